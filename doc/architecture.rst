@@ -164,6 +164,91 @@ wrapper (``tcl_port``) wires them.
      - Windows, requester ID, bus range, MRRS, MPS, RCB, tag limit, timeout, error mode and CRS
        settings
 
+Interfaces of the write, ordering, inbound and containment paths
+----------------------------------------------------------------
+
+The units that complete the first release connect to the read path and to each other through
+the bundles below. Payload structs come from the ``TCL_TYPEDEF_*`` macros, and every bundle is
+valid/ready unless it is marked as a pulse or a level. A unit may add a signal to a bundle it
+owns, and the table is updated with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 26 46
+
+   * - From, to
+     - Signals
+     - Content
+   * - Front end to write engine (per port)
+     - ``wr_req`` (``wr_req_t``)
+     - Decoded AW: ID, address, len, size, burst and kind (memory, Type 0 or Type 1). The port
+       takes it only with posted buffer space for the whole burst reserved. An ECAM write
+       reaches the port only after the front end has checked it (one beat, strobes in one DW)
+   * - Front end to write engine (per port)
+     - ``wr_data`` (``wr_data_t``)
+     - W beats of the port's bursts, in AW order
+   * - Write engine to front end (per port)
+     - ``wr_resp`` (``wr_resp_t``)
+     - B, with ``ecam`` naming the port's ECAM target for the per-ID rule
+   * - Containment to front end, DMA master, message unit and router
+     - ``contained`` (level, per port)
+     - The port is flushing or contained. New host requests to it are answered locally
+   * - Write engine to read engine
+     - ``cfg_wr`` (``cfg_wr_t``)
+     - A configuration write: it takes a tag and follows the configuration request rules of
+       reads, and its CfgWr carries the DW in ``np_data``
+   * - Reassembly engine to write engine
+     - ``cfg_wr_done`` (``cfg_wr_done_t``)
+     - The answered configuration write and its B response
+   * - Write engine to ordering queues
+     - ``posted`` (``posted_beat_t``), ``posted_take`` (pulse)
+     - MWr TLPs in posted-number order; ``posted_take`` takes the next outbound posted number
+       when a burst's last W beat is buffered, and ``seq_last`` marks the TLP that retires it
+   * - Read engine to ordering queues
+     - ``np`` (``np_hdr``, ``np_data``)
+     - Non-posted header and, for a CfgWr, its data DW
+   * - Inbound engine to ordering queues
+     - ``ib_cpl`` (``tlp_beat_t``), ``ib_cpl_reserve``, ``ib_cpl_grant``
+     - Completions for device requests. A device read is sent to AXI only once its whole
+       completion size is reserved in the outbound completion buffer
+   * - Router to ordering queues (per egress port)
+     - ``peer_posted``, ``peer_np``, ``peer_cpl`` (``tlp_beat_t``)
+     - Peer traffic, weighted against the host's at the egress port
+   * - Ordering queues to containment
+     - ``credit_stall`` (pulse), ``queues_empty`` (level)
+     - A queue head has waited for credits longer than the programmed limit, and every queue
+       is empty
+   * - Receive parser to inbound engine
+     - ``rq`` (``tlp_beat_t``), ``rq_class``
+     - Device requests and messages, posted and non-posted in their own queues
+   * - Inbound engine to reassembly engine
+     - ``inbound_posted_seq``, ``inbound_visible_seq``
+     - The inbound posted number taken last and the one retired last, for the completion
+       barrier
+   * - Inbound engine to DMA master
+     - ``dma_wr``, ``dma_w``, ``dma_b``, ``dma_rd``, ``dma_r``
+     - AXI requests of the port and their responses, routed back by slot
+   * - DMA master to containment
+     - ``dma_busy`` (level, per port)
+     - The port has an AXI transaction outstanding
+   * - Inbound engine to message unit
+     - ``msg`` (``tcl_irq_record_t``)
+     - MSI, INTx and error messages after their inbound posted barrier; the hand-over retires
+       the message's inbound number
+   * - Containment to reassembly engine
+     - ``flush`` (``tag_event_t``), ``contained``
+     - A flush for one waiting tag, and the flag that makes every pick an error
+   * - Containment to message unit
+     - ``event`` (``tcl_irq_record_t``)
+     - Block events where enabled
+   * - Units to containment
+     - Error pulses, one signal per kind and source, with the header of the TLP at fault
+     - The containment unit counts them, logs the first unmasked header and starts containment
+       on a fatal one
+   * - Registers to a unit's own register block
+     - ``tcl_reg_req_t``, ``tcl_reg_resp_t``
+     - An APB access inside the unit's address range, answered in the same cycle
+
 The tag issue record (``tag_issue_t``) is what a tag keeps for its checks and for the R
 sequencer. It holds the tag, AXI ID, kind, flush bit, number of R beats (1 to 256), the offset
 of the first beat in its cell, the beat size, whether the piece carries RLAST, the Byte Count

@@ -392,4 +392,22 @@ package tcl_pkg;
     logic                contained;
   } tcl_port_status_t;
 
+  // Register sub-bus from the APB block to a unit's own registers; the unit answers in the
+  // same cycle from flops
+  typedef struct packed {
+    logic                   valid;
+    logic                   write;
+    logic [7:0]             offset;
+    logic [ApbDataBits-1:0] wdata;
+    logic [3:0]             strb;
+  } tcl_reg_req_t;
+
+  typedef struct packed {
+    logic [ApbDataBits-1:0] rdata;
+    logic                   error;
+  } tcl_reg_resp_t;
+
+  // Configuration-space DW carried with a non-posted header (CfgWr); other requests leave it unused
+  typedef logic [31:0] tcl_np_data_t;
+
 endpackage

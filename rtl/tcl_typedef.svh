@@ -142,4 +142,55 @@
     tcl_pkg::tcl_tag_state_e state; \
   } name;
 
+// Host write as the front end hands it to a port; kind is REQ_MEM, REQ_CFG0 or REQ_CFG1
+`define TCL_TYPEDEF_WR_REQ(name, id_t) \
+  typedef struct packed { \
+    id_t id; \
+    logic [tcl_pkg::AddrBits-1:0] addr; \
+    logic [7:0] len; \
+    logic [2:0] size; \
+    logic [1:0] burst; \
+    tcl_pkg::tcl_req_kind_e kind; \
+  } name;
+
+// W beat routed to the port of its burst, in AW order
+`define TCL_TYPEDEF_WR_DATA(name, data_t, strb_t) \
+  typedef struct packed { \
+    data_t data; \
+    strb_t strb; \
+    logic last; \
+  } name;
+
+// B from a port; ecam names the port's ECAM target under the per-ID rule
+`define TCL_TYPEDEF_WR_RESP(name, id_t) \
+  typedef struct packed { \
+    id_t id; \
+    logic [1:0] resp; \
+    logic ecam; \
+  } name;
+
+// Configuration write handed from the write engine to the read engine, which owns tags
+`define TCL_TYPEDEF_CFG_WR(name, id_t) \
+  typedef struct packed { \
+    id_t id; \
+    logic [tcl_pkg::AddrBits-1:0] addr; \
+    tcl_pkg::tcl_req_kind_e kind; \
+    logic [3:0] first_be; \
+    logic [31:0] data; \
+  } name;
+
+// Outcome of a configuration write, from the reassembly engine to the write engine
+`define TCL_TYPEDEF_CFG_WR_DONE(name, id_t) \
+  typedef struct packed { \
+    id_t id; \
+    logic [1:0] resp; \
+  } name;
+
+// Posted TLP beat toward the ordering queues; seq_last marks the last TLP of a posted number
+`define TCL_TYPEDEF_POSTED_BEAT(name, tlp_beat_t) \
+  typedef struct packed { \
+    tlp_beat_t tlp; \
+    logic seq_last; \
+  } name;
+
 `endif
