@@ -99,13 +99,16 @@
     logic tag_end; \
   } name;
 
-// One read piece as issued: what the tag keeps for checks and for the R sequencer
+// One read piece or configuration write as issued: what the tag keeps for checks and for the R
+// sequencer; vendor_id marks a configuration read that covers the Vendor ID
 `define TCL_TYPEDEF_TAG_ISSUE(name, tag_t, id_t) \
   typedef struct packed { \
     tag_t tag; \
     id_t id; \
     tcl_pkg::tcl_req_kind_e kind; \
     logic flush; \
+    logic write; \
+    logic vendor_id; \
     logic [8:0] beats; \
     logic [5:0] first_offset; \
     logic [2:0] size; \

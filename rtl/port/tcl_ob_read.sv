@@ -4,13 +4,16 @@
 // tcl_ob_read_cut turns the burst into byte ranges relative to the 4 KB page of its start
 // address, and the three stages here turn each range into the request header and the tag entry.
 // A piece issues in the cycle it gets a free tag, its cell reservation and an NP queue slot, so
-// pieces leave in order at up to one per cycle.
+// pieces leave in order at up to one per cycle. Configuration writes from the write engine take
+// a tag here too, and we keep the header of the one configuration request outstanding so that
+// a CRS completion can have it sent again.
 
 module tcl_ob_read
   import tcl_pkg::*;
 #(
     parameter tcl_cfg_t Cfg = TclCfgDefault,
     parameter type rd_req_t = logic,
+    parameter type cfg_wr_t = logic,
     parameter type tag_issue_t = logic,
     localparam int unsigned TagBits = tcl_tag_bits(Cfg)
 ) (
@@ -26,21 +29,28 @@ module tcl_ob_read
     input  rd_req_t rd_req_i,
     output logic    rd_req_ready_o,
 
+    input  logic    cfg_wr_valid_i,
+    input  cfg_wr_t cfg_wr_i,
+    output logic    cfg_wr_ready_o,
+
     input logic               free_valid_i,
     input logic [TagBits-1:0] free_tag_i,
 
     output logic                     reserve_valid_o,
     output logic [PieceCellBits-1:0] reserve_cells_o,
     input  logic                     reserve_grant_i,
+    output logic                     reserve_take_o,
 
     output logic         np_valid_o,
     output tcl_tlp_hdr_t np_hdr_o,
+    output tcl_np_data_t np_data_o,
     input  logic         np_ready_i,
 
     output logic       issue_valid_o,
     output tag_issue_t issue_o,
 
-    input logic cfg_retire_i
+    input logic cfg_retire_i,
+    input logic crs_reissue_i
 );
 
   localparam int unsigned PosBits = 16;
@@ -86,6 +96,8 @@ module tcl_ob_read
     id_t                      id;
     tcl_req_kind_e            kind;
     logic                     flush;
+    logic                     write;
+    logic                     vendor_id;
     logic [8:0]               beats;
     logic [5:0]               first_offset;
     logic [2:0]               size;
@@ -115,6 +127,15 @@ module tcl_ob_read
   logic issue_is_cfg;
   logic cfg_pending_q;
   logic fire;
+  logic write_fire;
+  logic reissue_go;
+  logic reissue_pending_q;
+  logic write_valid_q;
+  tcl_tlp_hdr_t write_hdr_q;
+  entry_t write_entry_q;
+  tcl_np_data_t write_data_q;
+  tcl_tlp_hdr_t held_hdr_q;
+  tcl_np_data_t held_data_q;
 
   // Burst cutting
   tcl_ob_read_cut #(
@@ -262,6 +283,8 @@ module tcl_ob_read
     entry_d.id = sums_q.id;
     entry_d.kind = sums_q.kind;
     entry_d.flush = sums_q.flush;
+    entry_d.write = 1'b0;
+    entry_d.vendor_id = is_cfg && address[11:2] == '0 && first_be[1:0] == 2'b11;
     entry_d.beats = sums_q.single ? 9'd1 : 9'(sums_q.stop_beat - sums_q.first_beat);
     entry_d.first_offset = sums_q.start[5:0];
     entry_d.size = sums_q.size;
@@ -298,38 +321,129 @@ module tcl_ob_read
     end
   end
 
-  // Issue: tag, cells and NP slot in one cycle
+  // Configuration write stage: CfgWr header and tag entry from the record
+  tcl_hdr_dw0_t write_dw0;
+  tcl_req_dw1_t write_dw1;
+  tcl_cfg_dw2_t write_dw2;
+  tcl_tlp_hdr_t write_hdr_d;
+  entry_t write_entry_d;
+
+  always_comb begin
+    write_dw0 = '0;
+    write_dw0.fmt = 3'b010;
+    write_dw0.kind = cfg_wr_i.kind == REQ_CFG1 ? 5'b00101 : 5'b00100;
+    write_dw0.length = 10'd1;
+
+    write_dw1 = '0;
+    write_dw1.requester_id = ctrl_i.requester_id;
+    write_dw1.first_be = cfg_wr_i.first_be;
+
+    write_dw2.bus = cfg_wr_i.addr[27:20];
+    write_dw2.device = cfg_wr_i.addr[19:15];
+    write_dw2.function_number = cfg_wr_i.addr[14:12];
+    write_dw2.reserved = '0;
+    write_dw2.ext_register = cfg_wr_i.addr[11:8];
+    write_dw2.register_number = cfg_wr_i.addr[7:2];
+    write_dw2.reserved_low = '0;
+
+    write_hdr_d = '0;
+    write_hdr_d[31:0] = write_dw0;
+    write_hdr_d[63:32] = write_dw1;
+    write_hdr_d[95:64] = write_dw2;
+
+    write_entry_d = '0;
+    write_entry_d.id = cfg_wr_i.id;
+    write_entry_d.kind = cfg_wr_i.kind;
+    write_entry_d.write = 1'b1;
+    write_entry_d.beats = 9'd1;
+    write_entry_d.first_offset = {cfg_wr_i.addr[5:2], 2'b00};
+    write_entry_d.size = 3'd2;
+    write_entry_d.last = 1'b1;
+    write_entry_d.byte_count = ByteCountBits'(4);
+  end
+
+  assign cfg_wr_ready_o = !write_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_valid_q <= 1'b0;
+    end else if (cfg_wr_valid_i && cfg_wr_ready_o) begin
+      write_valid_q <= 1'b1;
+    end else if (write_fire) begin
+      write_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cfg_wr_valid_i && cfg_wr_ready_o) begin
+      write_hdr_q   <= write_hdr_d;
+      write_entry_q <= write_entry_d;
+      write_data_q  <= cfg_wr_i.data;
+    end
+  end
+
+  // Issue: tag, cells and NP slot in one cycle. A CRS re-issue goes first, then a
+  // configuration write, then the head piece. A write reserves no cells.
+  assign reissue_go = reissue_pending_q && np_ready_i;
+  assign write_fire = write_valid_q && free_valid_i && np_ready_i && !cfg_pending_q &&
+      !reissue_pending_q;
   assign issue_is_cfg = entry_q.kind == REQ_CFG0 || entry_q.kind == REQ_CFG1;
   assign fire = issue_valid_q && free_valid_i && reserve_grant_i && np_ready_i &&
-      !(issue_is_cfg && cfg_pending_q);
+      !(issue_is_cfg && cfg_pending_q) && !write_fire && !reissue_pending_q;
   assign issue_ready = fire;
 
   assign reserve_valid_o = issue_valid_q;
   assign reserve_cells_o = entry_q.cells;
-  assign issue_valid_o = fire;
-  assign np_valid_o = fire;
+  assign reserve_take_o = fire;
+  assign issue_valid_o = fire || write_fire;
+  assign np_valid_o = fire || write_fire || reissue_go;
 
   logic [MaxTagBits-1:0] tag_wide;
+  tcl_tlp_hdr_t issue_hdr;
 
   assign tag_wide = MaxTagBits'(free_tag_i);
 
   always_comb begin
-    issue_o = tag_issue_t'({free_tag_i, entry_q});
+    issue_o = tag_issue_t'({free_tag_i, write_fire ? write_entry_q : entry_q});
 
-    np_hdr_o = hdr_q;
-    np_hdr_o[47:40] = tag_wide[7:0];
-    np_hdr_o[19] = tag_wide[8];
-    np_hdr_o[23] = tag_wide[9];
+    issue_hdr = write_fire ? write_hdr_q : hdr_q;
+    issue_hdr[47:40] = tag_wide[7:0];
+    issue_hdr[19] = tag_wide[8];
+    issue_hdr[23] = tag_wide[9];
+
+    if (reissue_pending_q) begin
+      np_hdr_o  = held_hdr_q;
+      np_data_o = held_data_q;
+    end else begin
+      np_hdr_o  = issue_hdr;
+      np_data_o = write_fire ? write_data_q : '0;
+    end
   end
 
-  // One configuration request outstanding
+  // One configuration request outstanding, kept for CRS re-issue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cfg_pending_q <= 1'b0;
-    end else if (fire && issue_is_cfg) begin
-      cfg_pending_q <= 1'b1;
-    end else if (cfg_retire_i) begin
-      cfg_pending_q <= 1'b0;
+      reissue_pending_q <= 1'b0;
+    end else begin
+      if ((fire && issue_is_cfg) || write_fire) begin
+        cfg_pending_q <= 1'b1;
+      end else if (cfg_retire_i) begin
+        cfg_pending_q <= 1'b0;
+      end
+      // A request answered while its re-issue waits for a queue slot is not sent again
+      if (crs_reissue_i) begin
+        reissue_pending_q <= 1'b1;
+      end else if (reissue_go || cfg_retire_i) begin
+        reissue_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if ((fire && issue_is_cfg) || write_fire) begin
+      held_hdr_q  <= issue_hdr;
+      held_data_q <= np_data_o;
     end
   end
 
@@ -352,14 +466,28 @@ module tcl_ob_read
 
   issue_needs_all :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      issue_valid_o |-> free_valid_i && reserve_grant_i && np_ready_i && np_valid_o);
+      issue_valid_o |-> free_valid_i && np_ready_i && np_valid_o && (write_fire || reserve_grant_i));
 
   cfg_one_outstanding :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      issue_valid_o && issue_is_cfg |-> !cfg_pending_q);
+      (fire && issue_is_cfg) || write_fire |-> !cfg_pending_q);
 
   retire_only_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_retire_i |-> cfg_pending_q);
+
+  reissue_only_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      crs_reissue_i |-> cfg_pending_q && !reissue_pending_q);
+
+  cfg_wr_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cfg_wr_valid_i && !cfg_wr_ready_o |=> cfg_wr_valid_i && $stable(
+      cfg_wr_i
+  ));
+
+  cfg_wr_one_dw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cfg_wr_valid_i |-> cfg_wr_i.kind == REQ_CFG0 || cfg_wr_i.kind == REQ_CFG1);
 
   piece_bounds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -60,6 +60,8 @@ module tcl_port
   `TCL_TYPEDEF_CPL_BEAT(cpl_beat_t, data_t)
   `TCL_TYPEDEF_TAG_EVENT(tag_event_t, tag_t)
   `TCL_TYPEDEF_TAG_WRITE(tag_write_t, tag_t)
+  `TCL_TYPEDEF_CFG_WR(cfg_wr_t, id_t)
+  `TCL_TYPEDEF_CFG_WR_DONE(cfg_wr_done_t, id_t)
 
   // Tags and reservations
   logic                                                 free_valid;
@@ -70,6 +72,10 @@ module tcl_port
   logic                                                 issue_valid;
   tag_issue_t                                           issue;
   logic                                                 cfg_retire;
+  logic                                                 reserve_take;
+  logic                                                 crs_wait_valid;
+  tag_t                                                 crs_wait_tag;
+  logic                                                 crs_reissue;
   tag_t                                                 entry_read_tag;
   tag_issue_t                                           entry_read;
   tcl_tag_state_e   [     Cfg.tags-1:0]                 tag_state;
@@ -87,6 +93,7 @@ module tcl_port
   // Requests toward the link
   logic                                                 np_valid;
   tcl_tlp_hdr_t                                         np_hdr;
+  tcl_np_data_t                                         np_data;
   logic                                                 np_ready;
   logic                                                 np_head_valid;
   tcl_tlp_hdr_t                                         np_head_hdr;
@@ -118,6 +125,14 @@ module tcl_port
   logic                                                 rx_dropped_request;
   tcl_port_events_t                                     reasm_events;
 
+  // Configuration writes, tied off until the write engine drives them
+  logic                                                 cfg_wr_valid;
+  cfg_wr_t                                              cfg_wr;
+  logic                                                 cfg_wr_ready;
+  logic                                                 cfg_wr_done_valid;
+  cfg_wr_done_t                                         cfg_wr_done;
+  logic                                                 cfg_wr_done_ready;
+
   // Paths not built yet
   logic                                                 posted_ready;
   logic                                                 tx_cpl_ready;
@@ -127,6 +142,7 @@ module tcl_port
   tcl_ob_read #(
       .Cfg        (Cfg),
       .rd_req_t   (rd_req_t),
+      .cfg_wr_t   (cfg_wr_t),
       .tag_issue_t(tag_issue_t)
   ) u_ob_read (
       .clk_i          (clk_i),
@@ -135,17 +151,23 @@ module tcl_port
       .rd_req_valid_i (rd_req_valid_i),
       .rd_req_i       (rd_req_i),
       .rd_req_ready_o (rd_req_ready_o),
+      .cfg_wr_valid_i (cfg_wr_valid),
+      .cfg_wr_i       (cfg_wr),
+      .cfg_wr_ready_o (cfg_wr_ready),
       .free_valid_i   (free_valid),
       .free_tag_i     (free_tag),
       .reserve_valid_o(reserve_valid),
       .reserve_cells_o(reserve_cells),
       .reserve_grant_i(reserve_grant),
+      .reserve_take_o (reserve_take),
       .np_valid_o     (np_valid),
       .np_hdr_o       (np_hdr),
+      .np_data_o      (np_data),
       .np_ready_i     (np_ready),
       .issue_valid_o  (issue_valid),
       .issue_o        (issue),
-      .cfg_retire_i   (cfg_retire)
+      .cfg_retire_i   (cfg_retire),
+      .crs_reissue_i  (crs_reissue)
   );
 
   // Tags and timeouts
@@ -171,6 +193,8 @@ module tcl_port
       .expire_valid_o  (expire_valid),
       .expire_o        (expire),
       .expire_ready_i  (expire_ready),
+      .crs_wait_valid_i(crs_wait_valid),
+      .crs_wait_tag_i  (crs_wait_tag),
       .outstanding_o   (outstanding_tags)
   );
 
@@ -183,19 +207,20 @@ module tcl_port
       .reserve_valid_i(reserve_valid),
       .reserve_cells_i(reserve_cells),
       .reserve_grant_o(reserve_grant),
-      .reserve_take_i (issue_valid),
+      .reserve_take_i (reserve_take),
       .release_cells_i(release_cells),
       .reserved_o     (reserved_cells)
   );
 
   // Completion reassembly, with containment and the inbound barrier tied off
   tcl_cpl_reasm #(
-      .Cfg        (Cfg),
-      .cpl_beat_t (cpl_beat_t),
-      .tag_issue_t(tag_issue_t),
-      .tag_event_t(tag_event_t),
-      .tag_write_t(tag_write_t),
-      .rd_beat_t  (rd_beat_t)
+      .Cfg          (Cfg),
+      .cpl_beat_t   (cpl_beat_t),
+      .tag_issue_t  (tag_issue_t),
+      .tag_event_t  (tag_event_t),
+      .tag_write_t  (tag_write_t),
+      .rd_beat_t    (rd_beat_t),
+      .cfg_wr_done_t(cfg_wr_done_t)
   ) u_cpl_reasm (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
@@ -227,6 +252,12 @@ module tcl_port
       .rd_ready_i           (rd_ready_i),
       .rd_urgent_o          (rd_urgent_o),
       .cfg_retire_o         (cfg_retire),
+      .cfg_wr_done_valid_o  (cfg_wr_done_valid),
+      .cfg_wr_done_o        (cfg_wr_done),
+      .cfg_wr_done_ready_i  (cfg_wr_done_ready),
+      .crs_wait_valid_o     (crs_wait_valid),
+      .crs_wait_tag_o       (crs_wait_tag),
+      .crs_reissue_o        (crs_reissue),
       .events_o             (reasm_events),
       .free_cells_o         (free_cells)
   );
@@ -350,8 +381,14 @@ module tcl_port
 
   assign link_disable_o = 1'b0;
 
+  // Configuration writes, tied off until the write engine drives them
+  assign cfg_wr_valid = 1'b0;
+  assign cfg_wr = '0;
+  assign cfg_wr_done_ready = 1'b1;
+
   // Outputs with no consumer yet
   logic unused_port;
-  assign unused_port = ^{posted_ready, tx_cpl_ready, flush_ready};
+  assign unused_port = ^{posted_ready, tx_cpl_ready, flush_ready, np_data, cfg_wr_ready,
+                         cfg_wr_done_valid, cfg_wr_done};
 
 endmodule

@@ -14,7 +14,7 @@ module tcl_tag_tracker #(
     input  logic                                            clk_i,
     input  logic                                            rst_ni,
     // verilator lint_off UNUSEDSIGNAL
-    // Only the tag limit, 10-bit enable and timer fields are used here.
+    // Only the tag limit, 10-bit enable, timer and CRS delay fields are used here.
     input  tcl_pkg::tcl_port_ctrl_t                         ctrl_i,
     // verilator lint_on UNUSEDSIGNAL
     output logic                                            free_valid_o,
@@ -30,6 +30,8 @@ module tcl_tag_tracker #(
     output logic                                            expire_valid_o,
     output tag_event_t                                      expire_o,
     input  logic                                            expire_ready_i,
+    input  logic                                            crs_wait_valid_i,
+    input  logic                    [          TagBits-1:0] crs_wait_tag_i,
     output logic                    [tcl_pkg::MaxTagBits:0] outstanding_o
 );
 
@@ -214,6 +216,9 @@ module tcl_tag_tracker #(
       .rst_ni          (rst_ni),
       .timeout_ticks_i (ctrl_i.timeout_ticks),
       .tick_prescaler_i(ctrl_i.tick_prescaler),
+      .crs_delay_i     (ctrl_i.crs_retry_delay),
+      .crs_wait_valid_i(crs_wait_valid_i),
+      .crs_wait_tag_i  (crs_wait_tag_i),
       .issue_valid_i   (issue_write),
       .issue_tag_i     (issue_tag),
       .tag_state_i     (state_q),
@@ -255,8 +260,17 @@ module tcl_tag_tracker #(
 
   rmw_from_waiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rmw_write_i.valid |-> state_q[rmw_write_i.tag] == TAG_WAITING &&
-      (rmw_write_i.state == TAG_COMPLETE || rmw_write_i.state == TAG_FAILED));
+      rmw_write_i.valid && state_q[rmw_write_i.tag] == TAG_WAITING |->
+      rmw_write_i.state inside {TAG_COMPLETE, TAG_FAILED, TAG_RETRY});
+
+  rmw_from_retry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rmw_write_i.valid && state_q[rmw_write_i.tag] == TAG_RETRY |->
+      rmw_write_i.state inside {TAG_WAITING, TAG_FAILED});
+
+  rmw_owns_waiting_and_retry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rmw_write_i.valid |-> state_q[rmw_write_i.tag] inside {TAG_WAITING, TAG_RETRY});
 
   pick_from_complete_or_failed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

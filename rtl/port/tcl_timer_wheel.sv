@@ -4,7 +4,9 @@
 // deadline (tick at issue plus the timeout) is written to a RAM at issue. A hand reads one
 // deadline per cycle and, two cycles later, looks at the tag's state: a waiting tag past its
 // deadline is offered for expiry, and a quarantined tag one timeout past its deadline is freed.
-// When the expiry queue is full the hand goes back to that tag and visits it again.
+// When the expiry queue is full the hand goes back to that tag and visits it again. The one
+// configuration request that waits out a CRS delay has its own due tick, and its retry event
+// shares the expiry queue.
 module tcl_timer_wheel #(
     parameter tcl_pkg::tcl_cfg_t Cfg = tcl_pkg::TclCfgDefault,
     parameter type tag_event_t = logic,
@@ -14,6 +16,9 @@ module tcl_timer_wheel #(
     input  logic                                            rst_ni,
     input  logic                    [tcl_pkg::TickBits-1:0] timeout_ticks_i,
     input  logic                    [                 23:0] tick_prescaler_i,
+    input  logic                    [tcl_pkg::TickBits-1:0] crs_delay_i,
+    input  logic                                            crs_wait_valid_i,
+    input  logic                    [          TagBits-1:0] crs_wait_tag_i,
     input  logic                                            issue_valid_i,
     input  logic                    [          TagBits-1:0] issue_tag_i,
     input  tcl_pkg::tcl_tag_state_e [         Cfg.tags-1:0] tag_state_i,
@@ -105,13 +110,41 @@ module tcl_timer_wheel #(
   logic  expire_full;
   logic  revisit;
 
+  // CRS retry: one tag at a time, because one configuration request is outstanding
+  logic  retry_valid_q;
+  tag_t  retry_tag_q;
+  tick_t retry_due_q;
+  tick_t retry_distance;
+  logic  retry_live;
+  logic  retry_push;
+
+  assign retry_distance = tick_q - retry_due_q;
+  assign retry_live = tag_state_i[retry_tag_q] == tcl_pkg::TAG_RETRY;
+  assign retry_push = retry_valid_q && retry_live && !retry_distance[TickBits-1] && !expire_full;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_valid_q <= 1'b0;
+      retry_tag_q   <= '0;
+      retry_due_q   <= '0;
+    end else if (crs_wait_valid_i) begin
+      retry_valid_q <= 1'b1;
+      retry_tag_q   <= crs_wait_tag_i;
+      retry_due_q   <= tick_q + crs_delay_i;
+    end else if (retry_push || (retry_valid_q && !retry_live)) begin
+      retry_valid_q <= 1'b0;
+    end
+  end
+
   assign expire_distance = tick_q - read_deadline;
   assign release_distance = release_tick_q - read_deadline;
 
-  assign act_waiting = tag_state_i[act_tag_q] == tcl_pkg::TAG_WAITING;
+  // A tag waiting out a CRS delay keeps its deadline and expires like a waiting one
+  assign act_waiting = tag_state_i[act_tag_q] == tcl_pkg::TAG_WAITING ||
+      tag_state_i[act_tag_q] == tcl_pkg::TAG_RETRY;
   assign act_quarantined = tag_state_i[act_tag_q] == tcl_pkg::TAG_QUARANTINED;
   assign expire_want = act_valid_q && !act_stale_q && act_waiting && act_expired_q;
-  assign revisit = expire_want && expire_full;
+  assign revisit = expire_want && (expire_full || retry_push);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -149,9 +182,14 @@ module tcl_timer_wheel #(
   tag_event_t expire_event;
 
   always_comb begin
-    expire_event      = '0;
-    expire_event.kind = tcl_pkg::EVENT_EXPIRE;
-    expire_event.tag  = act_tag_q;
+    expire_event = '0;
+    if (retry_push) begin
+      expire_event.kind = tcl_pkg::EVENT_CRS_RETRY;
+      expire_event.tag  = retry_tag_q;
+    end else begin
+      expire_event.kind = tcl_pkg::EVENT_EXPIRE;
+      expire_event.tag  = act_tag_q;
+    end
   end
 
   // Unused FIFO status outputs
@@ -163,7 +201,7 @@ module tcl_timer_wheel #(
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (1'b0),
-      .push_valid_i(expire_want),
+      .push_valid_i((expire_want && !revisit) || retry_push),
       .push_ready_o(),
       .push_data_i (expire_event),
       .pop_valid_o (expire_valid_o),
@@ -188,6 +226,9 @@ module tcl_timer_wheel #(
   release_only_quarantined :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       free_valid_o |-> tag_state_i[free_tag_o] == tcl_pkg::TAG_QUARANTINED);
+
+  one_retry_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) crs_wait_valid_i |-> !retry_live);
 
   period_clamped :
   assert property (@(posedge clk_i) disable iff (!rst_ni) period_q >= MinPeriod);

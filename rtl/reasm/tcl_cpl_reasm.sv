@@ -3,8 +3,8 @@
 // Completion reassembly engine of one root port. Completions are checked
 // against their tag in a read-modify-write pipeline and their payload is
 // written, realigned, into 64-byte cells linked per tag. A finished tag at
-// the head of its AXI ID chain enters the ready FIFO, and the R sequencer
-// streams its cells as R beats and frees them.
+// the head of its AXI ID chain and past its inbound posted barrier enters the
+// ready FIFO, and the R sequencer streams its cells as R beats and frees them.
 module tcl_cpl_reasm #(
     parameter tcl_pkg::tcl_cfg_t Cfg = tcl_pkg::TclCfgDefault,
     parameter type cpl_beat_t = logic,
@@ -12,6 +12,7 @@ module tcl_cpl_reasm #(
     parameter type tag_event_t = logic,
     parameter type tag_write_t = logic,
     parameter type rd_beat_t = logic,
+    parameter type cfg_wr_done_t = logic,
     localparam int unsigned Tags = Cfg.tags,
     localparam int unsigned TagBits = tcl_pkg::tcl_tag_bits(Cfg),
     localparam int unsigned CellBits = tcl_pkg::tcl_cell_bits(Cfg),
@@ -47,6 +48,12 @@ module tcl_cpl_reasm #(
     input  logic                                    rd_ready_i,
     output logic                                    rd_urgent_o,
     output logic                                    cfg_retire_o,
+    output logic                                    cfg_wr_done_valid_o,
+    output cfg_wr_done_t                            cfg_wr_done_o,
+    input  logic                                    cfg_wr_done_ready_i,
+    output logic                                    crs_wait_valid_o,
+    output logic                      [TagBits-1:0] crs_wait_tag_o,
+    output logic                                    crs_reissue_o,
     output tcl_pkg::tcl_port_events_t               events_o,
     output logic                      [       12:0] free_cells_o
 );
@@ -71,6 +78,10 @@ module tcl_cpl_reasm #(
   logic  [CellBits-1:0] link_wdata;
   logic                 commit_valid;
   logic  [ TagBits-1:0] commit_tag;
+  logic                 commit_hold;
+  logic  [ SeqBits-1:0] commit_stamp;
+  logic                 barrier_done_valid;
+  logic  [ TagBits-1:0] barrier_done_tag;
   logic                 done_write;
   logic  [ TagBits-1:0] done_tag;
   done_t                done;
@@ -99,45 +110,51 @@ module tcl_cpl_reasm #(
       .tag_write_t(tag_write_t),
       .done_t     (done_t)
   ) u_rmw (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .ctrl_i              (ctrl_i),
-      .cpl_valid_i         (cpl_valid_i),
-      .cpl_i               (cpl_i),
-      .cpl_malformed_i     (cpl_malformed_i),
-      .cpl_ready_o         (cpl_ready_o),
-      .issue_valid_i       (issue_valid_i),
-      .issue_i             (issue_i),
-      .entry_read_tag_o    (entry_read_tag_o),
-      .entry_read_i        (entry_read_i),
-      .tag_state_i         (tag_state_i),
-      .rmw_write_o         (rmw_write_o),
-      .expire_valid_i      (expire_valid_i),
-      .expire_i            (expire_i),
-      .expire_ready_o      (expire_ready_o),
-      .flush_valid_i       (flush_valid_i),
-      .flush_i             (flush_i),
-      .flush_ready_o       (flush_ready_o),
-      .inbound_posted_seq_i(inbound_posted_seq_i),
-      .row_want_cell_o     (row_want_cell),
-      .row_want_fixed_o    (row_want_fixed),
-      .row_fixed_bank_o    (row_fixed_bank),
-      .row_take_cell_o     (row_take_cell),
-      .alloc_cell_i        (alloc_cell),
-      .row_valid_o         (row_valid),
-      .row_cell_o          (row_cell),
-      .row_select_o        (row_select),
-      .row_data_o          (row_data),
-      .row_poison_o        (row_poison),
-      .link_write_o        (link_write),
-      .link_waddr_o        (link_waddr),
-      .link_wdata_o        (link_wdata),
-      .commit_valid_o      (commit_valid),
-      .commit_tag_o        (commit_tag),
-      .done_write_o        (done_write),
-      .done_tag_o          (done_tag),
-      .done_o              (done),
-      .events_o            (events_o)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .ctrl_i               (ctrl_i),
+      .cpl_valid_i          (cpl_valid_i),
+      .cpl_i                (cpl_i),
+      .cpl_malformed_i      (cpl_malformed_i),
+      .cpl_ready_o          (cpl_ready_o),
+      .issue_valid_i        (issue_valid_i),
+      .issue_i              (issue_i),
+      .entry_read_tag_o     (entry_read_tag_o),
+      .entry_read_i         (entry_read_i),
+      .tag_state_i          (tag_state_i),
+      .rmw_write_o          (rmw_write_o),
+      .expire_valid_i       (expire_valid_i),
+      .expire_i             (expire_i),
+      .expire_ready_o       (expire_ready_o),
+      .flush_valid_i        (flush_valid_i),
+      .flush_i              (flush_i),
+      .flush_ready_o        (flush_ready_o),
+      .inbound_posted_seq_i (inbound_posted_seq_i),
+      .inbound_visible_seq_i(inbound_visible_seq_i),
+      .crs_wait_valid_o     (crs_wait_valid_o),
+      .crs_wait_tag_o       (crs_wait_tag_o),
+      .crs_reissue_o        (crs_reissue_o),
+      .row_want_cell_o      (row_want_cell),
+      .row_want_fixed_o     (row_want_fixed),
+      .row_fixed_bank_o     (row_fixed_bank),
+      .row_take_cell_o      (row_take_cell),
+      .alloc_cell_i         (alloc_cell),
+      .row_valid_o          (row_valid),
+      .row_cell_o           (row_cell),
+      .row_select_o         (row_select),
+      .row_data_o           (row_data),
+      .row_poison_o         (row_poison),
+      .link_write_o         (link_write),
+      .link_waddr_o         (link_waddr),
+      .link_wdata_o         (link_wdata),
+      .commit_valid_o       (commit_valid),
+      .commit_tag_o         (commit_tag),
+      .commit_hold_o        (commit_hold),
+      .commit_stamp_o       (commit_stamp),
+      .done_write_o         (done_write),
+      .done_tag_o           (done_tag),
+      .done_o               (done),
+      .events_o             (events_o)
   );
 
   tcl_cell_alloc #(
@@ -181,6 +198,21 @@ module tcl_cpl_reasm #(
       .link_rdata_o  (link_rdata)
   );
 
+  tcl_reasm_barrier #(
+      .Cfg(Cfg)
+  ) u_barrier (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .contained_i          (contained_i),
+      .inbound_visible_seq_i(inbound_visible_seq_i),
+      .commit_valid_i       (commit_valid),
+      .commit_tag_i         (commit_tag),
+      .commit_hold_i        (commit_hold),
+      .commit_stamp_i       (commit_stamp),
+      .done_valid_o         (barrier_done_valid),
+      .done_tag_o           (barrier_done_tag)
+  );
+
   tcl_reasm_order #(
       .Cfg(Cfg)
   ) u_order (
@@ -189,52 +221,55 @@ module tcl_cpl_reasm #(
       .issue_valid_i (issue_valid_i),
       .issue_tag_i   (issue_i.tag),
       .issue_id_i    (issue_i.id),
-      .commit_valid_i(commit_valid),
-      .commit_tag_i  (commit_tag),
-      .tag_state_i   (tag_state_i),
+      .issue_write_i (issue_i.write),
+      .commit_valid_i(barrier_done_valid),
+      .commit_tag_i  (barrier_done_tag),
       .ready_valid_o (ready_valid),
       .ready_tag_o   (ready_tag),
       .ready_pop_i   (ready_pop)
   );
 
   tcl_r_sequencer #(
-      .Cfg        (Cfg),
-      .rd_beat_t  (rd_beat_t),
-      .tag_write_t(tag_write_t),
-      .done_t     (done_t)
+      .Cfg          (Cfg),
+      .rd_beat_t    (rd_beat_t),
+      .tag_write_t  (tag_write_t),
+      .done_t       (done_t),
+      .cfg_wr_done_t(cfg_wr_done_t)
   ) u_sequencer (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .ctrl_i               (ctrl_i),
-      .contained_i          (contained_i),
-      .inbound_visible_seq_i(inbound_visible_seq_i),
-      .ready_valid_i        (ready_valid),
-      .ready_tag_i          (ready_tag),
-      .ready_pop_o          (ready_pop),
-      .done_write_i         (done_write),
-      .done_tag_i           (done_tag),
-      .done_i               (done),
-      .pick_write_o         (pick_write_o),
-      .retire_write_o       (retire_write_o),
-      .cfg_retire_o         (cfg_retire_o),
-      .read_want_o          (read_want),
-      .read_bank_o          (read_bank),
-      .read_yield_i         (read_yield),
-      .cell_read_o          (cell_read),
-      .cell_o               (read_cell),
-      .row_o                (read_row),
-      .cell_data_i          (cell_data),
-      .cell_poison_i        (cell_poison),
-      .link_read_o          (link_read),
-      .link_raddr_o         (link_raddr),
-      .link_rdata_i         (link_rdata),
-      .free_valid_o         (free_valid),
-      .free_cell_o          (free_cell),
-      .release_cells_o      (release_cells_o),
-      .rd_valid_o           (rd_valid_o),
-      .rd_beat_o            (rd_beat_o),
-      .rd_ready_i           (rd_ready_i),
-      .rd_urgent_o          (rd_urgent_o)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .ctrl_i             (ctrl_i),
+      .contained_i        (contained_i),
+      .ready_valid_i      (ready_valid),
+      .ready_tag_i        (ready_tag),
+      .ready_pop_o        (ready_pop),
+      .done_write_i       (done_write),
+      .done_tag_i         (done_tag),
+      .done_i             (done),
+      .pick_write_o       (pick_write_o),
+      .retire_write_o     (retire_write_o),
+      .cfg_retire_o       (cfg_retire_o),
+      .read_want_o        (read_want),
+      .read_bank_o        (read_bank),
+      .read_yield_i       (read_yield),
+      .cell_read_o        (cell_read),
+      .cell_o             (read_cell),
+      .row_o              (read_row),
+      .cell_data_i        (cell_data),
+      .cell_poison_i      (cell_poison),
+      .link_read_o        (link_read),
+      .link_raddr_o       (link_raddr),
+      .link_rdata_i       (link_rdata),
+      .free_valid_o       (free_valid),
+      .free_cell_o        (free_cell),
+      .release_cells_o    (release_cells_o),
+      .rd_valid_o         (rd_valid_o),
+      .rd_beat_o          (rd_beat_o),
+      .rd_ready_i         (rd_ready_i),
+      .rd_urgent_o        (rd_urgent_o),
+      .cfg_wr_done_valid_o(cfg_wr_done_valid_o),
+      .cfg_wr_done_o      (cfg_wr_done_o),
+      .cfg_wr_done_ready_i(cfg_wr_done_ready_i)
   );
 
 `ifndef SYNTHESIS

@@ -4,11 +4,13 @@
 // Each cell is freed once its last beat is read, and the reservation of cells
 // that never arrived is released at the end of the tag. Failed tags stream
 // the same number of beats with an error and free whatever cells they hold.
+// A configuration write streams no beat and leaves as one cfg_wr_done.
 module tcl_r_sequencer #(
     parameter tcl_pkg::tcl_cfg_t Cfg = tcl_pkg::TclCfgDefault,
     parameter type rd_beat_t = logic,
     parameter type tag_write_t = logic,
     parameter type done_t = logic,
+    parameter type cfg_wr_done_t = logic,
     localparam int unsigned Tags = Cfg.tags,
     localparam int unsigned TagBits = tcl_pkg::tcl_tag_bits(Cfg),
     localparam int unsigned CellBits = tcl_pkg::tcl_cell_bits(Cfg),
@@ -16,7 +18,7 @@ module tcl_r_sequencer #(
     localparam int unsigned IdBits = Cfg.axi_id_bits,
     localparam int unsigned BankBits = $clog2(tcl_pkg::CellBanks),
     localparam int unsigned RowsPerCell = tcl_pkg::tcl_rows_per_cell(Cfg),
-    localparam int unsigned SeqBits = tcl_pkg::PostedSeqBits
+    localparam int unsigned Lanes = DataBits / 32
 ) (
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
@@ -25,7 +27,6 @@ module tcl_r_sequencer #(
     input  tcl_pkg::tcl_port_ctrl_t                ctrl_i,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                                   contained_i,
-    input  logic                    [ SeqBits-1:0] inbound_visible_seq_i,
     // Ready FIFO and tag records
     input  logic                                   ready_valid_i,
     input  logic                    [ TagBits-1:0] ready_tag_i,
@@ -55,15 +56,24 @@ module tcl_r_sequencer #(
     output logic                                   rd_valid_o,
     output rd_beat_t                               rd_beat_o,
     input  logic                                   rd_ready_i,
-    output logic                                   rd_urgent_o
+    output logic                                   rd_urgent_o,
+    // Configuration write outcomes
+    output logic                                   cfg_wr_done_valid_o,
+    output cfg_wr_done_t                           cfg_wr_done_o,
+    input  logic                                   cfg_wr_done_ready_i
 );
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     MODE_DATA,
     MODE_ZERO,
     MODE_ONES,
-    MODE_ERROR
+    MODE_ERROR,
+    MODE_CRS,
+    MODE_WRITE
   } mode_e;
+
+  // CRS shown to software: Vendor ID 0x0001, the rest of the DW all ones
+  localparam logic [31:0] CrsVendorDw = 32'hFFFF_0001;
 
   localparam int unsigned OutDepth = 3;
 
@@ -82,7 +92,9 @@ module tcl_r_sequencer #(
   logic  [TagBits-1:0] load_tag;
   logic                load_contained;
   logic                load_cfg;
+  logic                load_soft;
   mode_e               load_mode;
+  logic  [        1:0] load_write_resp;
   logic                stream_end;
 
   tcl_ram_1r1w #(
@@ -141,17 +153,37 @@ module tcl_r_sequencer #(
     end
   end
 
+  // UR, and CRS past its retries, answer a configuration request as UR does
+  assign load_soft = load_record.fail == tcl_pkg::FAIL_UR || load_record.fail == tcl_pkg::FAIL_CA ||
+      load_record.fail == tcl_pkg::FAIL_CRS;
+
   always_comb begin
-    if (load_contained) begin
+    if (load_record.write) begin
+      load_mode = MODE_WRITE;
+    end else if (load_contained) begin
       load_mode = MODE_ERROR;
-    end else if (load_record.fail == tcl_pkg::FAIL_UR && load_cfg) begin
+    end else if (load_cfg && (load_record.fail == tcl_pkg::FAIL_UR ||
+                              load_record.fail == tcl_pkg::FAIL_CRS)) begin
       load_mode = MODE_ONES;
     end else if (load_record.fail != tcl_pkg::FAIL_NONE) begin
       load_mode = MODE_ERROR;
+    end else if (load_record.crs_visible) begin
+      load_mode = MODE_CRS;
     end else if (load_record.flush) begin
       load_mode = MODE_ZERO;
     end else begin
       load_mode = MODE_DATA;
+    end
+
+    // The response mode is taken at the pick, so B holds still while it waits
+    if (load_contained) begin
+      load_write_resp = tcl_pkg::AxiRespSlverr;
+    end else if (load_record.fail == tcl_pkg::FAIL_NONE) begin
+      load_write_resp = tcl_pkg::AxiRespOkay;
+    end else if (load_soft && ctrl_i.error_all_ones) begin
+      load_write_resp = tcl_pkg::AxiRespOkay;
+    end else begin
+      load_write_resp = tcl_pkg::AxiRespSlverr;
     end
   end
 
@@ -166,14 +198,14 @@ module tcl_r_sequencer #(
   logic                               cfg_q;
   mode_e                              mode_q;
   logic                               quarantine_q;
-  logic  [               SeqBits-1:0] stamp_q;
+  logic  [                       1:0] write_resp_q;
   logic  [              CellBits-1:0] cur_q;
   logic  [              CellBits-1:0] hold_q;
   logic                               use_hold_q;
   logic  [tcl_pkg::PieceCellBits-1:0] cells_left_q;
   logic  [                CellBits:0] release_q;
 
-  logic                               barrier_ok;
+  logic                               writes;
   logic                               credit_ok;
   logic                               go_want;
   logic                               go;
@@ -184,9 +216,6 @@ module tcl_r_sequencer #(
   logic                               cell_done;
   logic                               free;
   logic  [              CellBits-1:0] next_cell;
-  logic  [               SeqBits-1:0] load_gap;
-  logic  [               SeqBits-1:0] stream_gap;
-  logic                               barrier_q;
 
   logic                               beat_valid_q;
   logic                               beat_read_q;
@@ -197,23 +226,10 @@ module tcl_r_sequencer #(
 
   logic  [    $clog2(OutDepth+1)-1:0] out_count_q;
 
-  // Ordinary data waits for the inbound posted writes ahead of its final
-  // completion. The compare is registered, so a barrier that clears is seen a
-  // cycle late.
-  assign load_gap   = inbound_visible_seq_i - load_record.stamp;
-  assign stream_gap = inbound_visible_seq_i - stamp_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      barrier_q <= 1'b0;
-    end else begin
-      barrier_q <= load ? !load_gap[SeqBits-1] : !stream_gap[SeqBits-1];
-    end
-  end
-
-  assign barrier_ok = mode_q == MODE_ERROR || barrier_q;
-  assign credit_ok = 32'(out_count_q) + 32'(beat_valid_q) < OutDepth;
-  assign go_want = stream_valid_q && barrier_ok && credit_ok;
+  // A write's only step is its cfg_wr_done handshake
+  assign writes = mode_q == MODE_WRITE;
+  assign credit_ok = writes ? cfg_wr_done_ready_i : 32'(out_count_q) + 32'(beat_valid_q) < OutDepth;
+  assign go_want = stream_valid_q && credit_ok;
   assign reads = mode_q == MODE_DATA;
   assign read_want_o = go_want && reads;
   assign read_bank_o = cur_q[CellBits-1-:BankBits];
@@ -248,7 +264,7 @@ module tcl_r_sequencer #(
       cfg_q <= 1'b0;
       mode_q <= MODE_ERROR;
       quarantine_q <= 1'b0;
-      stamp_q <= '0;
+      write_resp_q <= tcl_pkg::AxiRespOkay;
       cur_q <= '0;
       hold_q <= '0;
       use_hold_q <= 1'b1;
@@ -265,7 +281,7 @@ module tcl_r_sequencer #(
       cfg_q <= load_cfg;
       mode_q <= load_mode;
       quarantine_q <= load_record.quarantine;
-      stamp_q <= load_record.stamp;
+      write_resp_q <= load_write_resp;
       cur_q <= load_record.head;
       hold_q <= load_record.second;
       use_hold_q <= 1'b1;
@@ -295,6 +311,15 @@ module tcl_r_sequencer #(
   assign cfg_retire_o = stream_end && cfg_q;
   assign release_cells_o = (CellBits + 1)'(free) + (stream_end ? release_q : '0);
 
+  // Configuration write outcome
+  assign cfg_wr_done_valid_o = stream_valid_q && writes;
+
+  always_comb begin
+    cfg_wr_done_o = '0;
+    cfg_wr_done_o.id = stream_id_q;
+    cfg_wr_done_o.resp = write_resp_q;
+  end
+
   // RAM output and R buffer
 
   rd_beat_t beat;
@@ -312,7 +337,7 @@ module tcl_r_sequencer #(
       beat_last_q <= 1'b0;
       beat_tag_end_q <= 1'b0;
     end else begin
-      beat_valid_q <= go;
+      beat_valid_q <= go && !writes;
       if (go) begin
         beat_read_q <= reads;
         beat_mode_q <= mode_q;
@@ -338,6 +363,7 @@ module tcl_r_sequencer #(
       case (beat_mode_q)
         MODE_DATA: beat.data = cell_data_i;
         MODE_ZERO: beat.data = '0;
+        MODE_CRS:  beat.data = {Lanes{CrsVendorDw}};
         default:   beat.data = '1;
       endcase
     end
@@ -395,6 +421,16 @@ module tcl_r_sequencer #(
   reservation_covers_cells :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       load |-> load_record.count <= load_record.cells);
+
+  cfg_wr_done_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cfg_wr_done_valid_o && !cfg_wr_done_ready_i |=> cfg_wr_done_valid_o && $stable(
+      cfg_wr_done_o
+  ));
+
+  write_is_one_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load && load_record.write |-> load_record.beats == 9'd1 && load_record.count == '0);
 
   beats_nonzero :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> load_record.beats != '0);

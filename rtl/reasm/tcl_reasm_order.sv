@@ -2,7 +2,8 @@
 // issue order, and only the head of a chain may enter the ready FIFO, once it
 // is done. The next tag is promoted in the cycle after the head is picked, and
 // a tag that commits in the very cycle it is promoted is caught by a direct
-// compare, so it enters the FIFO exactly once.
+// compare, so it enters the FIFO exactly once. A configuration write joins no
+// chain and enters the FIFO on its own once done.
 module tcl_reasm_order #(
     parameter tcl_pkg::tcl_cfg_t Cfg = tcl_pkg::TclCfgDefault,
     localparam int unsigned Tags = Cfg.tags,
@@ -10,17 +11,17 @@ module tcl_reasm_order #(
     localparam int unsigned IdBits = Cfg.axi_id_bits,
     localparam int unsigned Ids = 2 ** IdBits
 ) (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  logic                                  issue_valid_i,
-    input  logic                    [TagBits-1:0] issue_tag_i,
-    input  logic                    [ IdBits-1:0] issue_id_i,
-    input  logic                                  commit_valid_i,
-    input  logic                    [TagBits-1:0] commit_tag_i,
-    input  tcl_pkg::tcl_tag_state_e [   Tags-1:0] tag_state_i,
-    output logic                                  ready_valid_o,
-    output logic                    [TagBits-1:0] ready_tag_o,
-    input  logic                                  ready_pop_i
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic               issue_valid_i,
+    input  logic [TagBits-1:0] issue_tag_i,
+    input  logic [ IdBits-1:0] issue_id_i,
+    input  logic               issue_write_i,
+    input  logic               commit_valid_i,
+    input  logic [TagBits-1:0] commit_tag_i,
+    output logic               ready_valid_o,
+    output logic [TagBits-1:0] ready_tag_o,
+    input  logic               ready_pop_i
 );
 
   localparam int unsigned CountBits = TagBits + 1;
@@ -30,6 +31,9 @@ module tcl_reasm_order #(
   logic [     Tags-1:0][TagBits-1:0] next_q;
   logic [     Tags-1:0][ IdBits-1:0] tag_id_q;
   logic [     Tags-1:0]              at_head_q;
+  logic [     Tags-1:0]              done_q;
+  logic [     Tags-1:0]              solo_q;
+  logic                              chain_issue;
   logic [     Tags-1:0][TagBits-1:0] fifo_q;
   logic [  TagBits-1:0]              write_ptr_q;
   logic [  TagBits-1:0]              read_ptr_q;
@@ -65,11 +69,11 @@ module tcl_reasm_order #(
   assign pick = pick_q;
   assign pick_tag = pick_tag_q;
   assign pick_id = tag_id_q[pick_tag];
-  assign pick_is_tail = tail_valid_q[pick_id] && tail_tag_q[pick_id] == pick_tag;
+  assign pick_is_tail = solo_q[pick_tag] ||
+      (tail_valid_q[pick_id] && tail_tag_q[pick_id] == pick_tag);
   assign promote = pick && !pick_is_tail;
   assign promote_tag = next_q[pick_tag];
-  assign promote_done = tag_state_i[promote_tag] == tcl_pkg::TAG_COMPLETE ||
-      tag_state_i[promote_tag] == tcl_pkg::TAG_FAILED;
+  assign promote_done = done_q[promote_tag];
 
   // A commit and a promotion of one tag in one cycle push once, on the commit side
   assign push_commit = commit_valid_i &&
@@ -77,27 +81,34 @@ module tcl_reasm_order #(
   assign push_promote = promote && promote_done;
 
   // A chain whose only tag is picked in this cycle takes a new tag as its head
-  assign chain_live = tail_valid_q[issue_id_i] && !(pick && pick_is_tail && pick_id == issue_id_i);
+  assign chain_live = tail_valid_q[issue_id_i] &&
+      !(pick && pick_is_tail && !solo_q[pick_tag] && pick_id == issue_id_i);
+  assign chain_issue = issue_valid_i && !issue_write_i;
 
   // Chains
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tail_valid_q <= '0;
       at_head_q <= '0;
+      done_q <= '0;
+      solo_q <= '0;
     end else begin
       if (pick) at_head_q[pick_tag] <= 1'b0;
       if (promote) at_head_q[promote_tag] <= 1'b1;
-      if (pick && pick_is_tail) tail_valid_q[pick_id] <= 1'b0;
+      if (pick && pick_is_tail && !solo_q[pick_tag]) tail_valid_q[pick_id] <= 1'b0;
+      if (commit_valid_i) done_q[commit_tag_i] <= 1'b1;
+      if (chain_issue) tail_valid_q[issue_id_i] <= 1'b1;
       if (issue_valid_i) begin
-        tail_valid_q[issue_id_i] <= 1'b1;
-        at_head_q[issue_tag_i]   <= !chain_live;
+        at_head_q[issue_tag_i] <= issue_write_i || !chain_live;
+        done_q[issue_tag_i] <= 1'b0;
+        solo_q[issue_tag_i] <= issue_write_i;
       end
     end
   end
 
   // Link fields are only read behind a valid tail or head
   always_ff @(posedge clk_i) begin
-    if (issue_valid_i) begin
+    if (chain_issue) begin
       tail_tag_q[issue_id_i] <= issue_tag_i;
       tag_id_q[issue_tag_i]  <= issue_id_i;
       if (chain_live) next_q[tail_tag_q[issue_id_i]] <= issue_tag_i;
@@ -160,6 +171,9 @@ module tcl_reasm_order #(
 
   picked_at_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pick |-> at_head_q[pick_tag]);
+
+  commit_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_valid_i |-> !done_q[commit_tag_i]);
 
   issue_of_idle_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

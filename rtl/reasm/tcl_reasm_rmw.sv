@@ -7,7 +7,9 @@
 // and the last stage writes the row into a fresh cell, appends it to the
 // tag's list and moves the tag out of WAITING. Expiries and flushes take the
 // slot ahead of the next completion, so every change to a tag goes through
-// this one pipeline in order.
+// this one pipeline in order. A configuration request that meets CRS waits
+// here in TAG_RETRY for its re-issue, and every commit leaves with the
+// inbound posted barrier it still has to wait for.
 module tcl_reasm_rmw #(
     parameter tcl_pkg::tcl_cfg_t Cfg = tcl_pkg::TclCfgDefault,
     parameter type cpl_beat_t = logic,
@@ -29,7 +31,7 @@ module tcl_reasm_rmw #(
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
     // verilator lint_off UNUSEDSIGNAL
-    // Only the RCB field is used here.
+    // Only the RCB and CRS fields are used here.
     input  tcl_pkg::tcl_port_ctrl_t                  ctrl_i,
     // verilator lint_on UNUSEDSIGNAL
     // Completions
@@ -42,7 +44,7 @@ module tcl_reasm_rmw #(
     output logic                                     cpl_ready_o,
     input  logic                                     issue_valid_i,
     // verilator lint_off UNUSEDSIGNAL
-    // Only the tag of an issue is needed here.
+    // Only the tag and kind of an issue are needed here.
     input  tag_issue_t                               issue_i,
     // verilator lint_on UNUSEDSIGNAL
     // Tracker
@@ -57,6 +59,11 @@ module tcl_reasm_rmw #(
     input  tag_event_t                               flush_i,
     output logic                                     flush_ready_o,
     input  logic                      [ SeqBits-1:0] inbound_posted_seq_i,
+    input  logic                      [ SeqBits-1:0] inbound_visible_seq_i,
+    // CRS retry
+    output logic                                     crs_wait_valid_o,
+    output logic                      [ TagBits-1:0] crs_wait_tag_o,
+    output logic                                     crs_reissue_o,
     // Row writes
     output logic                                     row_want_cell_o,
     output logic                                     row_want_fixed_o,
@@ -74,6 +81,8 @@ module tcl_reasm_rmw #(
     // Finished tags
     output logic                                     commit_valid_o,
     output logic                      [ TagBits-1:0] commit_tag_o,
+    output logic                                     commit_hold_o,
+    output logic                      [ SeqBits-1:0] commit_stamp_o,
     output logic                                     done_write_o,
     output logic                      [ TagBits-1:0] done_tag_o,
     output done_t                                    done_o,
@@ -88,9 +97,11 @@ module tcl_reasm_rmw #(
   `TCL_TYPEDEF_REASM_LIST(list_t, CellBits)
 
   typedef struct packed {
-    count_t     remaining;
-    logic [6:0] lower_addr;
-    list_t      list;
+    count_t             remaining;
+    logic [6:0]         lower_addr;
+    logic               stamp_valid;
+    logic [SeqBits-1:0] stamp;
+    list_t              list;
   } dyn_t;
 
   // Input slot
@@ -251,6 +262,9 @@ module tcl_reasm_rmw #(
   tcl_pkg::tcl_cpl_status_e                            s2_status_q;
   logic                                                s2_with_data_q;
   logic                                                s2_ep_q;
+  logic                                                s2_ro_q;
+  logic                                                s2_stamp_valid_q;
+  logic                     [             SeqBits-1:0] s2_stamp_q;
   logic                                                s2_tc_ok_q;
   logic                                                s2_cfg_q;
   logic                                                s2_final_q;
@@ -283,7 +297,6 @@ module tcl_reasm_rmw #(
   logic                                                packet_row_q;
   tag_t                                                packet_tag_q;
   tag_issue_t                                          packet_entry_q;
-  logic                     [             SeqBits-1:0] packet_stamp_q;
   logic                                                extra_pending_q;
 
   logic                                                cpl_slot;
@@ -307,6 +320,19 @@ module tcl_reasm_rmw #(
   logic                                                fail_ur;
   logic                                                fail_ca;
   logic                                                fail_crs;
+  logic                                                crs;
+  logic                                                crs_show;
+  logic                                                crs_retry;
+  logic                                                retry_resume;
+  logic                                                retrying;
+  logic                                                data_ok;
+  logic                     [                     7:0] retries_q;
+  logic                                                stamp_base_valid;
+  logic                     [             SeqBits-1:0] stamp_base;
+  logic                                                stamp_after_valid;
+  logic                     [             SeqBits-1:0] stamp_after;
+  logic                     [             SeqBits-1:0] barrier_gap;
+  logic                                                needs_barrier;
   logic                                                malformed;
   logic                                                bc_error;
   logic                                                la_error;
@@ -470,6 +496,9 @@ module tcl_reasm_rmw #(
       s2_status_q <= tcl_pkg::CPL_SC;
       s2_with_data_q <= 1'b0;
       s2_ep_q <= 1'b0;
+      s2_ro_q <= 1'b0;
+      s2_stamp_valid_q <= 1'b0;
+      s2_stamp_q <= '0;
       s2_tc_ok_q <= 1'b0;
       s2_cfg_q <= 1'b0;
       s2_final_q <= 1'b0;
@@ -502,9 +531,13 @@ module tcl_reasm_rmw #(
         s2_status_q <= s1_hdr_q.status;
         s2_with_data_q <= s1_hdr_q.with_data;
         s2_ep_q <= s1_hdr_q.ep;
+        // IDO is taken as no RO, because no per-requester posted number reaches us
+        s2_ro_q <= s1_hdr_q.attr[tcl_pkg::AttrRo];
+        s2_stamp_valid_q <= s1_base.stamp_valid;
+        s2_stamp_q <= s1_base.stamp;
         s2_tc_ok_q <= s1_hdr_q.tc == entry_read_i.tc;
         s2_cfg_q <= s1_cfg;
-        s2_final_q <= s1_final;
+        s2_final_q <= s1_final || entry_read_i.write;
         s2_over_q <= s1_final && s1_over;
         s2_rcb_ok_q <= s1_rcb_ok;
         s2_bc_ok_x_q <= s1_hdr_q.byte_count == s2_new_remaining_q;
@@ -526,6 +559,7 @@ module tcl_reasm_rmw #(
   assign sop_slot = cpl_slot && s2_sop_q;
   // A tag issued after our entry read is a new piece, and the slot was meant for the old one
   assign waiting = tag_state_i[s2_tag_q] == tcl_pkg::TAG_WAITING && !s2_reissued_q;
+  assign retrying = tag_state_i[s2_tag_q] == tcl_pkg::TAG_RETRY && !s2_reissued_q;
   assign use_x = s2_xhyp_q && last_sop_accept_q;
   assign bc_ok = use_x ? s2_bc_ok_x_q : s2_bc_ok_y_q;
   assign la_ok = use_x ? s2_la_ok_x_q : s2_la_ok_y_q;
@@ -540,16 +574,23 @@ module tcl_reasm_rmw #(
   assign status_sc = s2_status_q == tcl_pkg::CPL_SC;
   assign fail_ur = checked && s2_status_q == tcl_pkg::CPL_UR;
   assign fail_ca = checked && s2_status_q == tcl_pkg::CPL_CA;
-  assign fail_crs = checked && s2_status_q == tcl_pkg::CPL_CRS && s2_cfg_q;
-  assign malformed = checked && !status_sc && !fail_ur && !fail_ca && !fail_crs;
+  assign crs = checked && s2_status_q == tcl_pkg::CPL_CRS && s2_cfg_q;
+  assign malformed = checked && !status_sc && !fail_ur && !fail_ca && !crs;
   assign bc_error = checked && status_sc && !bc_ok;
   assign la_error = checked && status_sc && bc_ok && !la_ok;
-  assign payload_error = checked && status_sc && bc_ok && la_ok && (!s2_with_data_q || s2_over_q);
-  assign rcb_error = checked && status_sc && bc_ok && la_ok && s2_with_data_q && !s2_over_q &&
-      !s2_final_q && !s2_rcb_ok_q;
-  assign accept = checked && status_sc && bc_ok && la_ok && s2_with_data_q && !s2_over_q &&
+  // A configuration write's completion carries no data
+  assign data_ok = s2_entry_q.write ? !s2_with_data_q : s2_with_data_q && !s2_over_q;
+  assign payload_error = checked && status_sc && bc_ok && la_ok && !data_ok;
+  assign rcb_error = checked && status_sc && bc_ok && la_ok && data_ok && !s2_final_q &&
+      !s2_rcb_ok_q;
+  assign accept = checked && status_sc && bc_ok && la_ok && data_ok &&
       (s2_final_q || s2_rcb_ok_q) && !s2_flagged_q;
-  assign fail_sop = checked && !accept;
+
+  // CRS: shown to software on a Vendor ID read, else re-issued up to the limit
+  assign crs_show = crs && ctrl_i.crs_visible && !s2_entry_q.write && s2_entry_q.vendor_id;
+  assign crs_retry = crs && !crs_show && retries_q < ctrl_i.crs_retry_limit;
+  assign fail_crs = crs && !crs_show && !crs_retry;
+  assign fail_sop = checked && !accept && !crs_show && !crs_retry;
 
   // A completion the parser flags at eop fails its tag like a payload error.
   // The parser has counted it already, so no event is raised here.
@@ -559,7 +600,9 @@ module tcl_reasm_rmw #(
   assign fail_quarantine = malformed || bc_error || la_error || payload_error || rcb_error ||
       fail_flagged;
 
-  assign event_fail = s2_valid_q && s2_event_q && waiting &&
+  assign retry_resume = s2_valid_q && s2_event_q && retrying &&
+      s2_event_kind_q == tcl_pkg::EVENT_CRS_RETRY;
+  assign event_fail = s2_valid_q && s2_event_q && (waiting || retrying) &&
       (s2_event_kind_q == tcl_pkg::EVENT_EXPIRE || s2_event_kind_q == tcl_pkg::EVENT_FLUSH);
 
   always_comb begin
@@ -573,13 +616,42 @@ module tcl_reasm_rmw #(
 
   assign final_commit = cpl_slot && s2_eop_q &&
       (s2_sop_q ? accept && s2_final_q : packet_accept_q && packet_final_q && !s2_flagged_q);
-  assign commit = fail_sop || fail_eop || event_fail || final_commit;
+  assign commit = fail_sop || fail_eop || event_fail || final_commit || crs_show;
+
+  // Retries used by the configuration request outstanding, one per port
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retries_q <= '0;
+    end else if (issue_valid_i &&
+                 (issue_i.kind == tcl_pkg::REQ_CFG0 || issue_i.kind == tcl_pkg::REQ_CFG1)) begin
+      retries_q <= '0;
+    end else if (crs_retry) begin
+      retries_q <= retries_q + 1'b1;
+    end
+  end
+
+  assign crs_wait_valid_o = crs_retry;
+  assign crs_wait_tag_o = s2_tag_q;
+  assign crs_reissue_o = retry_resume;
+
+  // Inbound posted barrier. Every completion without RO moves the tag's stamp to the
+  // posted number now, and a commit that still needs data or OKAY holds until that
+  // number is visible.
+  assign stamp_base_valid = ctx_hit ? ctx_q.stamp_valid : s2_stamp_valid_q;
+  assign stamp_base = ctx_hit ? ctx_q.stamp : s2_stamp_q;
+  assign stamp_after_valid = (sop_slot && !s2_ro_q) || stamp_base_valid;
+  assign stamp_after = (sop_slot && !s2_ro_q) ? inbound_posted_seq_i : stamp_base;
+  assign barrier_gap = inbound_visible_seq_i - stamp_after;
+  assign needs_barrier = final_commit || crs_show || (s2_cfg_q && (fail_ur || fail_crs));
+
+  assign commit_hold_o = needs_barrier && stamp_after_valid && barrier_gap[SeqBits-1];
+  assign commit_stamp_o = stamp_after;
 
   // Row write into a new cell, or into the second row of the tail cell
   assign row_hint = (cpl_slot && (s2_sop_q ? s2_with_data_q : packet_go)) || extra_pending_q;
   assign row_pos = (cpl_slot && s2_sop_q) ? s2_row_q : packet_row_q;
   assign need_cell = (cpl_slot && s2_sop_q) || !row_pos;
-  assign row_go = (cpl_slot && (s2_sop_q ? accept : packet_go)) || extra_pending_q;
+  assign row_go = (cpl_slot && (s2_sop_q ? accept && s2_with_data_q : packet_go)) || extra_pending_q;
   assign take_cell = row_go && need_cell;
   assign row_cell = take_cell ? alloc_cell_i : list_now.tail;
 
@@ -628,8 +700,10 @@ module tcl_reasm_rmw #(
     ctx_d = ctx_q;
     ctx_d.list = list_after;
     if (sop_slot) begin
-      ctx_d.remaining  = s2_new_remaining_q;
-      ctx_d.lower_addr = s2_new_lower_q;
+      ctx_d.remaining   = s2_new_remaining_q;
+      ctx_d.lower_addr  = s2_new_lower_q;
+      ctx_d.stamp_valid = stamp_after_valid;
+      ctx_d.stamp       = stamp_after;
     end
   end
 
@@ -680,7 +754,6 @@ module tcl_reasm_rmw #(
       packet_row_q <= 1'b0;
       packet_tag_q <= '0;
       packet_entry_q <= '0;
-      packet_stamp_q <= '0;
       extra_pending_q <= 1'b0;
     end else begin
       extra_pending_q <= extra_next;
@@ -692,18 +765,22 @@ module tcl_reasm_rmw #(
         packet_entry_q <= s2_entry_q;
       end
       if (row_go) packet_row_q <= RowsPerCell > 1 ? !row_pos : 1'b0;
-      if (final_commit) packet_stamp_q <= inbound_posted_seq_i;
     end
   end
 
   // Tag state and the finished-tag record
-  assign rmw_write_o.valid = commit;
-  assign rmw_write_o.tag = s2_tag_q;
-  assign rmw_write_o.state = final_commit ? tcl_pkg::TAG_COMPLETE : tcl_pkg::TAG_FAILED;
+  always_comb begin
+    rmw_write_o.valid = commit || crs_retry || retry_resume;
+    rmw_write_o.tag   = s2_tag_q;
+    if (final_commit || crs_show) rmw_write_o.state = tcl_pkg::TAG_COMPLETE;
+    else if (crs_retry) rmw_write_o.state = tcl_pkg::TAG_RETRY;
+    else if (retry_resume) rmw_write_o.state = tcl_pkg::TAG_WAITING;
+    else rmw_write_o.state = tcl_pkg::TAG_FAILED;
+  end
   assign commit_valid_o = commit;
   assign commit_tag_o = s2_tag_q;
 
-  assign done_now = fail_sop || fail_eop || event_fail || (final_commit && !s2_extra_q);
+  assign done_now = fail_sop || fail_eop || event_fail || crs_show || (final_commit && !s2_extra_q);
   assign done_extra = extra_pending_q && packet_final_q;
   assign done_write_o = done_now || done_extra;
   assign done_tag_o = slot_tag;
@@ -713,6 +790,8 @@ module tcl_reasm_rmw #(
     done_o.id = entry_now.id;
     done_o.kind = entry_now.kind;
     done_o.flush = entry_now.flush;
+    done_o.write = entry_now.write;
+    done_o.crs_visible = crs_show;
     done_o.beats = entry_now.beats;
     done_o.first_offset = entry_now.first_offset;
     done_o.size = entry_now.size;
@@ -723,7 +802,6 @@ module tcl_reasm_rmw #(
     done_o.count = list_after.count;
     done_o.fail = (fail_sop || fail_eop || event_fail) ? fail_kind : tcl_pkg::FAIL_NONE;
     done_o.quarantine = fail_quarantine || (event_fail && s2_event_kind_q == tcl_pkg::EVENT_EXPIRE);
-    done_o.stamp = done_extra ? packet_stamp_q : inbound_posted_seq_i;
   end
 
   // Event pulses
@@ -742,7 +820,7 @@ module tcl_reasm_rmw #(
       events_o.poisoned_cpl <= accept && s2_ep_q;
       events_o.ur_cpl <= fail_ur;
       events_o.ca_cpl <= fail_ca;
-      events_o.crs_cpl <= fail_crs;
+      events_o.crs_cpl <= crs;
     end
   end
 
@@ -778,7 +856,17 @@ module tcl_reasm_rmw #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) extra_pending_q |-> !s2_valid_q);
 
   commit_from_waiting :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) commit |-> waiting);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit |-> waiting || (event_fail && retrying));
+
+  one_outcome_per_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {commit, crs_retry, retry_resume}
+  ));
+
+  write_tag_has_no_cells :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sop_slot && accept && s2_entry_q.write |-> !take_cell && s2_eop_q);
 
   row_only_when_accepted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_cell |-> row_want_cell_o);

@@ -9,6 +9,8 @@
     logic [(id_bits)-1:0] id; \
     tcl_pkg::tcl_req_kind_e kind; \
     logic flush; \
+    logic write; \
+    logic crs_visible; \
     logic [8:0] beats; \
     logic [5:0] first_offset; \
     logic [2:0] size; \
@@ -19,7 +21,6 @@
     logic [tcl_pkg::PieceCellBits-1:0] count; \
     tcl_pkg::tcl_fail_e fail; \
     logic quarantine; \
-    logic [tcl_pkg::PostedSeqBits-1:0] stamp; \
   } name;
 
 // Cell list of one tag

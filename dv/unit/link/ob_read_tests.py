@@ -8,11 +8,49 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from bench_util import pulse_reset, start_clock
 
-from link_model import (BURST_FIXED, BURST_INCR, BURST_WRAP, REQ_CFG0, REQ_CFG1, REQ_MEM,
-                        piece_header, read_pieces)
+from cocotbext.pcie.core.tlp import Tlp, TlpType
+from cocotbext.pcie.core.utils import PcieId
 
-FIELDS = ("kind", "flush", "beats", "first_offset", "size", "last", "byte_count", "lower_addr",
-          "tc", "attr", "cells")
+from link_model import (BURST_FIXED, BURST_INCR, BURST_WRAP, REQ_CFG0, REQ_CFG1, REQ_MEM,
+                        hdr_to_int, piece_header, read_pieces)
+
+FIELDS = ("kind", "flush", "write", "vendor_id", "beats", "first_offset", "size", "last",
+          "byte_count", "lower_addr", "tc", "attr", "cells")
+
+
+def vendor_id_read(piece):
+    """A configuration read of register 0 whose First BE has bits 1 and 0 set."""
+    start, stop = piece["start"], piece["stop"]
+    return int(piece["kind"] in (REQ_CFG0, REQ_CFG1) and not piece["flush"]
+               and start & 0xFFF == 0 and stop - start >= 2)
+
+
+def write_entry(write):
+    """Tag entry of a configuration write, as the specification gives it."""
+    return dict(kind=write["kind"], flush=0, write=1, vendor_id=0, beats=1,
+                first_offset=write["addr"] & 0x3C, size=2, last=1, byte_count=4, lower_addr=0,
+                tc=0, attr=0, cells=0, id=write["id"])
+
+
+def write_header(write, tag, requester_id):
+    """Expected CfgWr header, encoded by cocotbext-pcie."""
+    addr = write["addr"]
+    tlp = Tlp()
+    tlp.fmt_type = TlpType.CFG_WRITE_0 if write["kind"] == REQ_CFG0 else TlpType.CFG_WRITE_1
+    tlp.requester_id = PcieId.from_int(requester_id)
+    tlp.tag = tag
+    tlp.length = 1
+    tlp.first_be = write["first_be"]
+    tlp.last_be = 0
+    tlp.completer_id = PcieId((addr >> 20) & 0xFF, (addr >> 15) & 0x1F, (addr >> 12) & 0x7)
+    tlp.address = addr & 0xFFC
+    return hdr_to_int(tlp.pack_header())
+
+
+def random_write(rng, id_bits=8):
+    addr = rng.randrange(1 << 28) & ~3
+    return dict(id=rng.randrange(1 << id_bits), addr=addr, kind=rng.choice((REQ_CFG0, REQ_CFG1)),
+                first_be=rng.randrange(1, 16), data=rng.getrandbits(32))
 def random_read(rng, max_size=6, id_bits=8, kinds=True):
     """One legal host read as the front end would pass it on."""
     roll = rng.random()
@@ -59,6 +97,13 @@ class ObReadBench:
         self.stall = 0.3
         self.requester_id = 0x0100
         self.first_cycle_request = None
+        self.writes = deque()
+        self.write_staged = None
+        self.held = None
+        self.reissue_pending = False
+        self.reissue_rate = 0.0
+        self.reissues = 0
+        self.writes_issued = 0
 
     def idle_inputs(self):
         dut = self.dut
@@ -75,6 +120,13 @@ class ObReadBench:
         dut.reserve_grant_i.value = 0
         dut.np_ready_i.value = 0
         dut.cfg_retire_i.value = 0
+        dut.cfg_wr_valid_i.value = 0
+        dut.cfg_wr_id_i.value = 0
+        dut.cfg_wr_addr_i.value = 0
+        dut.cfg_wr_kind_i.value = 0
+        dut.cfg_wr_first_be_i.value = 0
+        dut.cfg_wr_data_i.value = 0
+        dut.crs_reissue_i.value = 0
         dut.max_read_request_i.value = 2
         dut.requester_id_i.value = self.requester_id
 
@@ -84,6 +136,9 @@ class ObReadBench:
         self.expected.clear()
         self.cfg_pending = False
         self.retire_timer = 0
+        self.writes.clear()
+        self.write_staged = None
+        self.reissue_pending = False
 
     def drive(self):
         dut, rng = self.dut, self.rng
@@ -106,8 +161,22 @@ class ObReadBench:
         dut.free_tag_i.value = rng.randrange(1 << self.tag_bits)
         dut.reserve_grant_i.value = int(rng.random() >= stall)
         dut.np_ready_i.value = int(rng.random() >= stall)
+        if self.writes:
+            write = self.writes[0]
+            dut.cfg_wr_valid_i.value = 1
+            dut.cfg_wr_id_i.value = write["id"]
+            dut.cfg_wr_addr_i.value = write["addr"]
+            dut.cfg_wr_kind_i.value = write["kind"]
+            dut.cfg_wr_first_be_i.value = write["first_be"]
+            dut.cfg_wr_data_i.value = write["data"]
+        else:
+            dut.cfg_wr_valid_i.value = 0
+        # A CRS re-issue of the request outstanding, which then is not answered before it leaves
+        reissue = int(self.cfg_pending and not self.reissue_pending and
+                      rng.random() < self.reissue_rate)
+        dut.crs_reissue_i.value = reissue
         retire = 0
-        if self.cfg_pending:
+        if self.cfg_pending and not self.reissue_pending and not reissue:
             if self.retire_timer == 0:
                 retire = 1
             else:
@@ -126,28 +195,66 @@ class ObReadBench:
                 piece["id"] = request["id"]
                 self.expected.append(piece)
 
+        free = int(dut.free_valid_i.value)
+        np_ready = int(dut.np_ready_i.value)
         reserve_valid = int(dut.reserve_valid_o.value)
         issue_valid = int(dut.issue_valid_o.value)
-        assert int(dut.np_valid_o.value) == issue_valid
+        np_valid = int(dut.np_valid_o.value)
+        reissue_pending = self.reissue_pending
+        write_fire = bool(self.write_staged and free and np_ready and not self.cfg_pending
+                          and not reissue_pending)
+        if reissue_pending:
+            assert not issue_valid, "issue while a re-issue waits"
+            assert np_valid == np_ready, "re-issue not offered"
+            if np_valid:
+                assert int(dut.np_hdr_o.value) == self.held[0], "re-issued header"
+                assert int(dut.np_data_o.value) == self.held[1], "re-issued data"
+                self.reissue_pending = False
+                self.reissues += 1
+        else:
+            assert np_valid == issue_valid
+        piece_fire = False
         if reserve_valid:
             assert self.expected, "piece offered that the model does not expect"
             head = self.expected[0]
             assert int(dut.reserve_cells_o.value) == head["cells"], \
                 f"reserve cells {int(dut.reserve_cells_o.value)} != {head['cells']} for {head}"
             is_cfg = head["kind"] in (REQ_CFG0, REQ_CFG1) and not head["flush"]
-            allowed = (int(dut.free_valid_i.value) and int(dut.reserve_grant_i.value)
-                       and int(dut.np_ready_i.value) and not (is_cfg and self.cfg_pending))
-            assert issue_valid == int(bool(allowed)), \
-                f"issue {issue_valid} but rule gives {allowed} for {head}"
-        else:
-            assert not issue_valid
+            piece_fire = bool(free and int(dut.reserve_grant_i.value) and np_ready
+                              and not (is_cfg and self.cfg_pending) and not write_fire
+                              and not reissue_pending)
+        assert issue_valid == int(write_fire or piece_fire), \
+            f"issue {issue_valid}, rule gives write {write_fire} piece {piece_fire} "\
+            f"(cfg {self.cfg_pending}, re-issue {self.reissue_pending}, write {self.write_staged}, "\
+            f"head {self.expected[0] if self.expected else None})"
+        assert int(dut.reserve_take_o.value) == int(piece_fire)
 
         if int(dut.cfg_retire_i.value):
             self.cfg_pending = False
+        if int(dut.crs_reissue_i.value):
+            self.reissue_pending = True
 
-        if issue_valid:
+        tag = int(dut.free_tag_i.value)
+        if write_fire:
+            write = self.write_staged
+            self.write_staged = None
+            entry = write_entry(write)
+            assert int(dut.issue_tag_o.value) == tag
+            assert int(dut.issue_id_o.value) == write["id"], "write id"
+            for field in FIELDS:
+                got = int(getattr(dut, f"issue_{field}_o").value)
+                assert got == entry[field], f"write {field}: got {got} expected {entry[field]}"
+            want = write_header(write, tag, self.requester_id)
+            got = int(dut.np_hdr_o.value)
+            assert got == want, f"write header {got:032x} expected {want:032x} for {write}"
+            assert int(dut.np_data_o.value) == write["data"], "write data"
+            self.held = (want, write["data"])
+            self.cfg_pending = True
+            self.retire_timer = self.rng.randrange(6)
+            self.writes_issued += 1
+        elif piece_fire:
             head = self.expected.popleft()
-            tag = int(dut.free_tag_i.value)
+            head = dict(head, write=0, vendor_id=vendor_id_read(head))
             assert int(dut.issue_tag_o.value) == tag
             assert int(dut.issue_id_o.value) == head["id"], "id"
             for field in FIELDS:
@@ -156,10 +263,17 @@ class ObReadBench:
             want = piece_header(head, tag, self.requester_id)
             got = int(dut.np_hdr_o.value)
             assert got == want, f"header {got:032x} expected {want:032x} for {head}"
+            assert int(dut.np_data_o.value) == 0, "read with data"
             self.issued += 1
             if head["kind"] in (REQ_CFG0, REQ_CFG1) and not head["flush"]:
                 self.cfg_pending = True
+                self.held = (want, 0)
                 self.retire_timer = self.rng.randrange(6)
+
+        # A write taken now is offered from the next cycle
+        if int(dut.cfg_wr_valid_i.value) and int(dut.cfg_wr_ready_o.value):
+            assert self.write_staged is None, "write taken while one waits"
+            self.write_staged = self.writes.popleft()
 
     async def cycle(self, wait=True):
         if wait:
@@ -171,7 +285,8 @@ class ObReadBench:
     async def run(self, cycles_limit):
         for _ in range(cycles_limit):
             await self.cycle()
-            if not self.requests and not self.expected:
+            if (not self.requests and not self.expected and not self.writes
+                    and self.write_staged is None and not self.reissue_pending):
                 return
         raise AssertionError(f"stuck: {len(self.requests)} requests, {len(self.expected)} pieces")
 
@@ -287,3 +402,27 @@ async def reset_in_traffic(dut):
         assert int(dut.rd_req_valid_i.value) and int(dut.rd_req_ready_o.value), \
             "read not taken in the first cycle after reset"
         await bench.run(2000)
+
+
+@cocotb.test()
+async def cfg_writes(dut):
+    """Configuration writes among reads, one configuration request outstanding, and CRS
+    re-issues of the request outstanding that go ahead of every other request."""
+    bench = await start(dut, 16)
+    dut = bench.dut
+    await bench.reset()
+    bench.reissue_rate = 0.2
+    for _ in range(300):
+        request = random_read(bench.rng)
+        request["mrrs"] = bench.rng.randrange(8)
+        bench.requests.append(request)
+        if bench.rng.random() < 0.3:
+            bench.writes.append(random_write(bench.rng))
+    # ECAM offsets of register 0, including Vendor ID reads of one, two and four bytes
+    for size in (0, 1, 2):
+        bench.requests.append(dict(id=9, addr=0x0234_5000, len=0, size=size, burst=BURST_INCR,
+                                   flush=0, kind=REQ_CFG0, mrrs=2))
+    await bench.run(60000)
+    dut._log.info("%d pieces, %d writes, %d re-issues", bench.issued, bench.writes_issued,
+                  bench.reissues)
+    assert bench.writes_issued > 60 and bench.reissues > 20

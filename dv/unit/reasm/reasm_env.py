@@ -28,13 +28,13 @@ def pack(fields):
 
 def issue_bits(piece, tag_bits, id_bits):
     return pack([(tag_bits, piece.tag), (id_bits, piece.id), (2, piece.kind), (1, piece.flush),
-                 (9, piece.beats), (6, piece.addr & 63), (3, piece.size), (1, piece.last),
+                 (1, piece.write), (1, piece.vendor_id), (9, piece.beats), (6, piece.addr & 63), (3, piece.size), (1, piece.last),
                  (13, piece.byte_count), (7, piece.lower_addr), (3, piece.tc), (3, 0),
                  (7, piece.cells)])
 
 
 def header_bits(cpl, tag_field):
-    return pack([(1, cpl.with_data), (1, 0), (3, cpl.tc), (3, 0), (1, cpl.ep),
+    return pack([(1, cpl.with_data), (1, 0), (3, cpl.tc), (3, 2 * int(cpl.ro)), (1, cpl.ep),
                  (10, cpl.length & 0x3FF), (16, 0), (3, cpl.status), (1, 0),
                  (13, cpl.byte_count), (16, 0x0100), (10, tag_field), (7, cpl.lower_addr)])
 
@@ -50,7 +50,8 @@ class TestbenchError(AssertionError):
 class Env:
     def __init__(self, dut, seed, rcb=64, error_all_ones=False, contained=False,
                  ready_prob=1.0, valid_prob=1.0, latency=(8, 40), quarantine_cycles=3000,
-                 issue_prob=1.0, order="random", barrier=False):
+                 issue_prob=1.0, order="random", barrier=False, crs_visible=False,
+                 crs_limit=0, crs_delay=(20, 60)):
         self.dut = dut
         self.rng = random.Random(seed)
         self.data_bits = len(dut.rd_data_o)
@@ -71,6 +72,9 @@ class Env:
         self.order = order
         self.barrier = barrier
         self.barrier_waits = 0
+        self.crs_visible = crs_visible
+        self.crs_limit = crs_limit
+        self.crs_delay = crs_delay
         self.memory = self.rng.randbytes((1 << 20) + 8192)
         self.handles = {}
         self.written = {}
@@ -84,7 +88,12 @@ class Env:
     # State
 
     def reset_state(self):
-        self.model = m.CheckModel(self.rcb)
+        self.model = m.CheckModel(self.rcb, self.crs_visible, self.crs_limit)
+        self.writes = []
+        self.retry_due = deque()
+        self.crs_waits = 0
+        self.reissues = 0
+        self.write_ready = 1
         self.state = [m.FREE] * self.tags
         self.state_word = 0
         self.written = {}
@@ -156,13 +165,17 @@ class Env:
 
     def add_piece(self, piece):
         self.issue_queue.append(piece)
-        self.expected.setdefault(piece.id, deque()).append(piece)
+        if piece.write:
+            self.writes.append(piece)
+        else:
+            self.expected.setdefault(piece.id, deque()).append(piece)
         self.outstanding += 1
 
     def idle(self):
         return (self.outstanding == 0 and not self.issue_queue and self.packet is None
                 and not self.slots and not self.entered
                 and not any(self.pending.values()) and not self.inject
+                and not self.retry_due
                 and all(s in (m.FREE, m.QUARANTINED) for s in self.state))
 
     # ------------------------------------------------------------------
@@ -183,6 +196,9 @@ class Env:
         d = self.dut
         d.rcb_128_i.value = int(self.rcb == 128)
         d.error_all_ones_i.value = int(self.error_all_ones)
+        d.crs_visible_i.value = int(self.crs_visible)
+        d.crs_retry_limit_i.value = self.crs_limit
+        d.cfg_wr_done_ready_i.value = 1
         d.contained_i.value = int(self.contained)
         d.cpl_valid_i.value = 0
         d.cpl_sop_i.value = 0
@@ -243,9 +259,14 @@ class Env:
             self.model.issue(piece)
             cpls = piece.completions or m.split_completions(self.rng, piece, self.memory, self.rcb)
             piece.completions = cpls
+            if getattr(piece, "lost", False):
+                piece.completions = cpls = []
             if self.latency is not None:
-                ready = self.cycle + self.rng.randint(*self.latency)
-                self.pending.setdefault(piece.tag, deque()).extend((ready, c) for c in cpls)
+                self.send_later(piece, cpls)
+
+    def send_later(self, piece, cpls):
+        ready = self.cycle + self.rng.randint(*(self.latency or (8, 40)))
+        self.pending.setdefault(piece.tag, deque()).extend((ready, c) for c in cpls)
 
     def release_tag(self, tag):
         """Return a tag to the free list. Completions of its old piece that the device has
@@ -275,6 +296,10 @@ class Env:
 
         self.drive_completion()
 
+        # The modelled timer wheel offers a CRS retry once its delay has passed
+        if self.expire_offer is None and self.retry_due and self.retry_due[0][0] <= self.cycle:
+            self.expire_offer = (m.CRS_RETRY, self.retry_due.popleft()[1])
+
         for name, offer_name, source in (("expire", "expire_offer", self.expire_source),
                                          ("flush", "flush_offer", self.flush_source)):
             offer = getattr(self, offer_name)
@@ -290,9 +315,17 @@ class Env:
             self.drive_barrier()
         self.rd_ready = int(self.rng.random() < self.ready_prob)
         self.put("rd_ready_i", self.rd_ready)
+        self.write_ready = int(self.rng.random() < self.ready_prob)
+        self.put("cfg_wr_done_ready_i", self.write_ready)
 
     def drive_barrier(self):
-        """Inbound posted writes arrive at random and become visible in bursts."""
+        """Inbound posted writes arrive at random and become visible in bursts, or, with a
+        manual barrier, the test sets both numbers."""
+        if self.barrier == "manual":
+            self.put("inbound_posted_seq_i", self.posted)
+            self.put("inbound_visible_seq_i", self.visible)
+            self.visible_history.append(self.visible)
+            return
         if self.rng.random() < 0.3:
             self.posted = (self.posted + 1) & 0xFFFF
         self.posted_history.append(self.posted)
@@ -372,7 +405,7 @@ class Env:
         while self.slots and self.slots[0][0] == self.cycle:
             _, kind, item = self.slots.popleft()
             if kind == "cpl":
-                self.model.completion(item["cpl"], item["in_range"], self.cycle - 2)
+                self.model.completion(item["cpl"], item["in_range"], self.cycle - 2, self.posted)
             else:
                 self.model.event(*item, slot_cycle=self.cycle - 2)
 
@@ -405,7 +438,9 @@ class Env:
                 if (bits >> (len(m.EVENT_BITS) - 1 - i)) & 1:
                     self.dut_events[name] += 1
         self.cfg_retires += get("cfg_retire_o")
+        self.sample_crs()
         self.sample_r()
+        self.sample_cfg_wr_done()
 
     def sample_writes(self):
         touched = set()
@@ -418,15 +453,20 @@ class Env:
             touched.add(tag)
             old = self.state[tag]
             piece = self.model.by_tag.get(tag)
-            if kind == "rmw":
-                if old != m.WAITING or state not in (m.COMPLETE, m.FAILED):
+            if kind == "rmw" and (state == m.RETRY or old == m.RETRY and state == m.WAITING):
+                if (old, state) not in ((m.WAITING, m.RETRY), (m.RETRY, m.WAITING)):
+                    self.fail(f"rmw write {old}->{state} on tag {tag}")
+                if piece is None or piece.done or piece.in_retry != (state == m.RETRY):
+                    self.fail(f"tag {tag} moved {old}->{state} against the model")
+            elif kind == "rmw":
+                if old not in (m.WAITING, m.RETRY) or state not in (m.COMPLETE, m.FAILED):
                     self.fail(f"rmw write {old}->{state} on tag {tag}")
                 if piece is None or not piece.done:
                     self.fail(f"tag {tag} left WAITING while the model still waits")
                 if (state == m.COMPLETE) != (piece.fail is None):
                     self.fail(f"tag {tag} ended {state}, model fail={piece.fail}")
-                piece.stamp = self.posted
-                if self.barrier and ((self.visible - self.posted) & 0xFFFF) >= 0x8000:
+                if (self.barrier and piece.needs_barrier and piece.stamp is not None
+                        and ((self.visible - piece.stamp) & 0xFFFF) >= 0x8000):
                     self.barrier_waits += 1
             elif kind == "pick":
                 if old not in (m.COMPLETE, m.FAILED) or state != m.STREAMING:
@@ -457,7 +497,8 @@ class Env:
             if self.first_valid_cycle is None:
                 self.first_valid_cycle = self.cycle
                 # Data may leave only once the posted writes ahead of it are visible
-                if self.barrier and piece.fail is None and not self.contained:
+                if (self.barrier and piece.needs_barrier and piece.stamp is not None
+                        and not self.contained):
                     seen = self.visible_history[-2]
                     if ((seen - piece.stamp) & 0xFFFF) >= 0x8000:
                         self.fail(f"tag {piece.tag} answered with visible {seen:#x} before "
@@ -495,6 +536,41 @@ class Env:
                 self.latencies.append((piece, self.first_valid_cycle - piece.final_eop_cycle))
             self.current = None
             self.first_valid_cycle = None
+
+    def sample_crs(self):
+        """The modelled timer wheel takes each CRS wait, and the modelled device answers each
+        re-issue again."""
+        if self.get("crs_wait_valid_o"):
+            tag = self.get("crs_wait_tag_o")
+            self.crs_waits += 1
+            self.retry_due.append((self.cycle + self.rng.randint(*self.crs_delay), tag))
+        if self.get("crs_reissue_o"):
+            tag = self.get("u_reasm.u_rmw.s2_tag_q")
+            piece = self.model.by_tag.get(tag)
+            if piece is None or piece.done:
+                self.fail(f"re-issue of tag {tag}, which is not waiting")
+            self.reissues += 1
+            piece.completions = m.split_completions(self.rng, piece, self.memory, self.rcb)
+            self.send_later(piece, piece.completions)
+
+    def sample_cfg_wr_done(self):
+        if not (self.get("cfg_wr_done_valid_o") and self.write_ready):
+            return
+        ident = self.get("cfg_wr_done_id_o")
+        resp = self.get("cfg_wr_done_resp_o")
+        match = [p for p in self.writes if p.id == ident and not p.answered]
+        if not match:
+            self.fail(f"cfg_wr_done for ID {ident} with no write outstanding")
+        piece = match[0]
+        if not piece.done:
+            self.fail(f"write on ID {ident} answered before its tag is done in the model")
+        want = m.expected_write_resp(piece, self.error_all_ones, self.contained)
+        if resp != want:
+            self.fail(f"write tag {piece.tag} ID {ident}: resp {resp}, want {want} "
+                      f"(fail={piece.fail})")
+        piece.answered = True
+        self.answered.append(piece)
+        self.outstanding -= 1
 
     # ------------------------------------------------------------------
     # End-of-test checks

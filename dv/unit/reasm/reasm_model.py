@@ -11,7 +11,7 @@ CELL = 64
 PAGE = 4096
 
 # Tag states as the tracker encodes them
-FREE, WAITING, COMPLETE, FAILED, STREAMING, QUARANTINED = range(6)
+FREE, WAITING, COMPLETE, FAILED, STREAMING, QUARANTINED, RETRY = range(7)
 
 # Completion status
 SC, UR, CRS, CA = 0, 1, 2, 4
@@ -20,7 +20,10 @@ SC, UR, CRS, CA = 0, 1, 2, 4
 MEM, CFG0, CFG1 = 0, 1, 2
 
 # Event kinds
-EXPIRE, FLUSH = 0, 1
+EXPIRE, FLUSH, CRS_RETRY = 0, 1, 2
+
+# R data of a configuration read that shows CRS to software: Vendor ID 0x0001, the rest all ones
+CRS_VENDOR_DW = 0xFFFF0001
 
 OKAY, SLVERR = 0, 2
 
@@ -50,6 +53,7 @@ class Completion:
     final_of_piece: bool = False
     # The parser found its payload length wrong and flags its eop beat
     malformed: bool = False
+    ro: bool = False
 
 
 @dataclass
@@ -64,6 +68,9 @@ class Piece:
     tc: int = 0
     tag: int = -1
     cfg_value: int = 0
+    write: bool = False
+    # Device behaviour: CRS answers before the request is accepted
+    crs_left: int = 0
     completions: list = field(default_factory=list)
     # Model outcome
     issued: bool = False
@@ -77,6 +84,21 @@ class Piece:
     stamp: int = None
     issue_cycle: int = None
     answered: bool = False
+    retries: int = 0
+    in_retry: bool = False
+    crs_visible: bool = False
+
+    @property
+    def vendor_id(self):
+        """A configuration read whose bytes include both Vendor ID bytes of register 0."""
+        return (self.kind != MEM and not self.write and self.addr & 0xFFF == 0
+                and self.size >= 1)
+
+    @property
+    def needs_barrier(self):
+        """Answers that return data or OKAY wait for the inbound posted barrier."""
+        is_cfg = self.kind != MEM
+        return self.fail is None or (is_cfg and self.fail in ("ur", "crs"))
 
     def beat_addrs(self):
         cached = self.__dict__.get("_addrs")
@@ -113,6 +135,8 @@ class Piece:
 
     @property
     def cells(self):
+        if self.write:
+            return 0
         if self.kind != MEM or self.flush:
             return 1
         first = self.addr
@@ -150,6 +174,12 @@ def make_cfg_piece(rng, ident):
                  cfg_value=rng.getrandbits(32))
 
 
+def make_cfg_write_piece(rng, ident):
+    base = rng.randrange(0, 1 << 20, PAGE)
+    return Piece(id=ident, kind=rng.choice([CFG0, CFG1]), addr=base + rng.randrange(0, 64, 4),
+                 size=2, beats=1, write=True)
+
+
 def make_flush_piece(rng, ident):
     base = rng.randrange(0, 1 << 20, PAGE)
     return Piece(id=ident, kind=MEM, addr=base + rng.randrange(0, PAGE, 4), size=2, beats=1,
@@ -163,6 +193,13 @@ def dws_of(memory, first_dw_addr, length):
 
 def split_completions(rng, piece, memory, rcb, mps=512):
     """Completions a device returns for the piece, split at RCB boundaries."""
+    if piece.kind != MEM and piece.crs_left > 0:
+        piece.crs_left -= 1
+        return [Completion(tag=piece.tag, status=CRS, with_data=False, length=0, byte_count=4,
+                           lower_addr=0, piece=piece, final_of_piece=True)]
+    if piece.write:
+        return [Completion(tag=piece.tag, with_data=False, length=0, byte_count=4, lower_addr=0,
+                           piece=piece, final_of_piece=True)]
     if piece.kind != MEM:
         cpl = Completion(tag=piece.tag, length=1, byte_count=4, lower_addr=0,
                          dws=[piece.cfg_value], first_byte=0, end_byte=4, piece=piece,
@@ -193,8 +230,10 @@ def split_completions(rng, piece, memory, rcb, mps=512):
 class CheckModel:
     """Completion checks and tag outcomes, applied in the engine's slot order."""
 
-    def __init__(self, rcb):
+    def __init__(self, rcb, crs_visible=False, crs_limit=0):
         self.rcb = rcb
+        self.crs_visible = crs_visible
+        self.crs_limit = crs_limit
         self.by_tag = {}
         self.events = {name: 0 for name in EVENT_BITS}
         self.flagged_failures = 0
@@ -208,7 +247,7 @@ class CheckModel:
     def waiting(self, tag, slot_cycle=None):
         """A slot matches a piece issued before the slot entered the engine."""
         piece = self.by_tag.get(tag)
-        if piece is None or piece.done:
+        if piece is None or piece.done or piece.in_retry:
             return False
         return slot_cycle is None or piece.issue_cycle is None or piece.issue_cycle < slot_cycle
 
@@ -218,16 +257,22 @@ class CheckModel:
         piece.quarantine = quarantine
 
     def event(self, kind, tag, slot_cycle=None):
-        if not self.waiting(tag, slot_cycle):
+        piece = self.by_tag.get(tag)
+        if piece is not None and piece.in_retry and not piece.done:
+            # A configuration request waiting out its CRS delay
+            if kind == CRS_RETRY:
+                piece.in_retry = False
+                return
+            piece.in_retry = False
+        elif kind == CRS_RETRY or not self.waiting(tag, slot_cycle):
             return
-        piece = self.by_tag[tag]
         if kind == EXPIRE:
             self.events["timeout"] += 1
             self.finish(piece, "timeout", True)
         elif kind == FLUSH:
             self.finish(piece, "flush", False)
 
-    def completion(self, cpl, tag_in_range=True, slot_cycle=None):
+    def completion(self, cpl, tag_in_range=True, slot_cycle=None, posted=0):
         """Returns True when the completion ends its piece well."""
         if not tag_in_range or not self.waiting(cpl.tag, slot_cycle):
             self.events["unexpected"] += 1
@@ -236,6 +281,9 @@ class CheckModel:
         if cpl.tc != piece.tc:
             self.events["unexpected"] += 1
             return False
+        # Every completion without RO moves the piece's inbound posted barrier
+        if not cpl.ro:
+            piece.stamp = posted
         is_cfg = piece.kind in (CFG0, CFG1)
         if cpl.status == UR:
             self.events["ur"] += 1
@@ -247,6 +295,14 @@ class CheckModel:
             return False
         if cpl.status == CRS and is_cfg:
             self.events["crs"] += 1
+            if self.crs_visible and piece.vendor_id:
+                piece.crs_visible = True
+                self.finish(piece)
+                return True
+            if piece.retries < self.crs_limit:
+                piece.retries += 1
+                piece.in_retry = True
+                return False
             self.finish(piece, "crs")
             return False
         if cpl.status != SC:
@@ -261,6 +317,18 @@ class CheckModel:
             self.events["lower_addr"] += 1
             self.finish(piece, "check", True)
             return False
+        if piece.write:
+            # The completion of a configuration write carries no data
+            if cpl.with_data:
+                self.events["payload"] += 1
+                self.finish(piece, "check", True)
+                return False
+            if cpl.malformed:
+                self.flagged_failures += 1
+                self.finish(piece, "check", True)
+                return False
+            self.finish(piece)
+            return True
         span = (cpl.length or 1024) * 4
         avail = span - (cpl.lower_addr & 3)
         final = avail >= cpl.byte_count
@@ -300,11 +368,13 @@ def expected_beats(piece, memory, data_bytes, error_all_ones, contained):
         byte_range = piece.beat_bytes(k)
         last = piece.last and k == piece.beats - 1
         tag_end = k == piece.beats - 1
-        if contained or (piece.fail is not None and not (piece.fail == "ur" and is_cfg)):
+        if contained or (piece.fail is not None and not (piece.fail in ("ur", "crs") and is_cfg)):
             resp = error_resp
             value = 0xFF if error_all_ones else None
-        elif piece.fail == "ur":
+        elif piece.fail in ("ur", "crs"):
             resp, value = OKAY, 0xFF
+        elif piece.crs_visible:
+            resp, value = OKAY, "crs"
         elif any(lo <= b < hi for lo, hi in piece.poisoned for b in byte_range):
             resp = error_resp
             value = 0xFF if error_all_ones else None
@@ -313,7 +383,9 @@ def expected_beats(piece, memory, data_bytes, error_all_ones, contained):
         for b in byte_range:
             if value is None:
                 continue
-            if value == "data":
+            if value == "crs":
+                lanes[b % data_bytes] = (CRS_VENDOR_DW >> (8 * (b % 4))) & 0xFF
+            elif value == "data":
                 if piece.flush:
                     lanes[b % data_bytes] = 0
                 elif is_cfg:
@@ -324,3 +396,14 @@ def expected_beats(piece, memory, data_bytes, error_all_ones, contained):
                 lanes[b % data_bytes] = value
         beats.append((resp, lanes, last, tag_end))
     return beats
+
+
+def expected_write_resp(piece, error_all_ones, contained):
+    """B response of a configuration write from how its tag ended."""
+    if contained:
+        return SLVERR
+    if piece.fail is None:
+        return OKAY
+    if piece.fail in ("ur", "ca", "crs"):
+        return OKAY if error_all_ones else SLVERR
+    return SLVERR

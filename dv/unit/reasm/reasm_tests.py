@@ -536,3 +536,179 @@ async def free_fifo_refill(dut):
         f"only {tally['recycled'] - recycled_before} recycled cells after the counters ran out"
     assert not owner, f"{len(owner)} cells owned at idle"
     dut._log.info("cells taken: %s", tally)
+
+
+def write_fault_piece(env, ident, fault):
+    """A configuration write whose completion carries one fault, or none."""
+    piece = m.make_cfg_write_piece(env.rng, ident)
+    if fault in ("ur", "ca", "crs"):
+        status = {"ur": m.UR, "ca": m.CA, "crs": m.CRS}[fault]
+        piece.completions = [m.Completion(tag=-1, status=status, with_data=False, length=0,
+                                          byte_count=4, lower_addr=0, piece=piece)]
+    elif fault == "with_data":
+        piece.completions = [m.Completion(tag=-1, length=1, byte_count=4, lower_addr=0,
+                                          dws=[env.rng.getrandbits(32)], piece=piece)]
+    elif fault == "bc":
+        piece.completions = [m.Completion(tag=-1, with_data=False, length=0, byte_count=8,
+                                          lower_addr=0, piece=piece)]
+    elif fault == "lost":
+        piece.lost = True
+    return piece
+
+
+WRITE_FAULTS = ["good", "good", "ur", "ca", "crs", "with_data", "bc", "lost"]
+
+
+async def run_cfg_writes(dut, seed, error_all_ones):
+    env = Env(dut, seed, rcb=64, error_all_ones=error_all_ones, ready_prob=0.8,
+              quarantine_cycles=2000)
+    await env.start()
+    lost = []
+
+    def expire_lost(env_):
+        ready = [p for p in lost if p.issued and not p.done and env_.cycle > p.issue_cycle + 400]
+        return (m.EXPIRE, ready[0].tag) if ready else None
+
+    env.expire_source = expire_lost
+    writes = []
+    for round_ in range(6):
+        random_pieces(env, 20, list(range(8)), max_bytes=1024)
+        for fault in WRITE_FAULTS:
+            piece = write_fault_piece(env, 100 + len(writes), fault)
+            if fault == "lost":
+                lost.append(piece)
+            env.add_piece(piece)
+            writes.append((fault, piece))
+    await env.drain()
+    for fault, piece in writes:
+        assert piece.answered, f"{fault} write not answered"
+        want = {"good": None, "ur": "ur", "ca": "ca", "crs": "crs", "with_data": "check",
+                "bc": "check", "lost": "timeout"}[fault]
+        assert piece.fail == want, f"{fault} write ended with fail={piece.fail}"
+    assert env.model.events["payload"] >= 6 and env.model.events["timeout"] == 6
+    dut._log.info("configuration writes answered: %d, events: %s", len(writes), env.dut_events)
+
+
+@cocotb.test()
+async def cfg_writes(dut):
+    """Configuration writes among reads: SC gives OKAY, UR, CA and CRS past its limit give
+    SLVERR, a completion with data, a wrong Byte Count and a timeout give SLVERR."""
+    await run_cfg_writes(dut, SEED + 16, error_all_ones=False)
+
+
+@cocotb.test()
+async def cfg_writes_all_ones(dut):
+    """Configuration writes with error beats as OKAY: UR, CA and CRS past its limit give
+    OKAY, the other failures still SLVERR."""
+    await run_cfg_writes(dut, SEED + 17, error_all_ones=True)
+
+
+@cocotb.test()
+async def crs_retry(dut):
+    """One configuration request at a time meets CRS up to five times with a limit of three.
+    Vendor ID reads show CRS, the others are re-issued after their delay, stray completions
+    in the delay are dropped, and some requests expire or are flushed in the delay."""
+    env = Env(dut, SEED + 18, rcb=64, ready_prob=0.8, crs_visible=True, crs_limit=3,
+              crs_delay=(30, 120), quarantine_cycles=1500)
+    await env.start()
+    shots = []
+
+    def one_shot(env_):
+        return shots.pop() if shots else None
+
+    strays = 0
+    outcomes = {}
+    for round_ in range(36):
+        kind = round_ % 4
+        if kind == 0:
+            piece = m.make_cfg_piece(env.rng, 1)
+            piece.addr &= ~0xFFF
+            piece.size = env.rng.choice([1, 2])
+        elif kind == 1:
+            piece = m.make_cfg_piece(env.rng, 2)
+            piece.addr |= 0x100
+        else:
+            piece = m.make_cfg_write_piece(env.rng, 3)
+        piece.crs_left = env.rng.choice([0, 1, 2, 3, 4, 5])
+        env.add_piece(piece)
+        random_pieces(env, 3, list(range(4, 12)), cfg_share=0, max_bytes=1024)
+        await env.run(200, until=lambda e: piece.issued)
+        event = env.rng.random()
+        if piece.crs_left and event < 0.25:
+            # A completion in the delay meets a tag that is not waiting
+            await env.run(3000, until=lambda e: piece.in_retry or piece.done)
+            if piece.in_retry:
+                strays += 1
+                env.inject.append((env.cycle + 1, m.Completion(
+                    tag=piece.tag, with_data=False, length=0, byte_count=4, lower_addr=0)))
+        elif piece.crs_left and event < 0.4:
+            await env.run(3000, until=lambda e: piece.in_retry or piece.done)
+            if piece.in_retry:
+                shots.append((env.rng.choice([m.EXPIRE, m.FLUSH]), piece.tag))
+                env.expire_source = one_shot if shots[-1][0] == m.EXPIRE else None
+                env.flush_source = one_shot if shots[-1][0] == m.FLUSH else None
+        await env.drain()
+        env.expire_source = None
+        env.flush_source = None
+        shots.clear()
+        outcomes[piece.fail or ("visible" if piece.crs_visible else "ok")] = \
+            outcomes.get(piece.fail or ("visible" if piece.crs_visible else "ok"), 0) + 1
+    dut._log.info("outcomes %s, waits %d, re-issues %d, strays %d", outcomes, env.crs_waits,
+                  env.reissues, strays)
+    assert env.reissues > 10 and env.crs_waits >= env.reissues
+    assert outcomes.get("visible", 0) > 0 and outcomes.get("crs", 0) > 0
+    assert outcomes.get("ok", 0) > 0 and strays > 0
+
+
+@cocotb.test()
+async def barrier_passing(dut):
+    """A read held at its inbound posted barrier holds back neither other IDs nor reads whose
+    completions carry RO, and containment answers a held read at once with an error."""
+    env = Env(dut, SEED + 19, rcb=64, barrier="manual", latency=None, ready_prob=0.9)
+    await env.start()
+    env.posted = env.visible = 0x10
+
+    def piece_of(ident, min_bytes=200):
+        piece = m.make_mem_piece(env.rng, ident, env.data_bytes, min_bytes, 1024)
+        env.add_piece(piece)
+        return piece
+
+    def send(piece, cpls, ro=False):
+        for cpl in cpls:
+            cpl.ro = ro
+            env.inject.append((env.cycle + 2, cpl))
+
+    for round_ in range(6):
+        held = piece_of(1)
+        behind = piece_of(1)
+        other = piece_of(2, min_bytes=600)
+        relaxed = piece_of(3)
+        await env.run(200, until=lambda e: all(p.issued for p in (held, behind, other, relaxed)))
+        assert len(other.completions) > 1
+        # The other ID's first completions arrive before the inbound writes, its last with RO
+        send(other, other.completions[:-1])
+        await env.run(100)
+        env.posted = (env.posted + 3) & 0xFFFF
+        send(held, held.completions)
+        await env.run(200, until=lambda e: held.done)
+        send(other, other.completions[-1:], ro=True)
+        send(relaxed, relaxed.completions, ro=True)
+        send(behind, behind.completions)
+        await env.run(400, until=lambda e: relaxed.answered and other.answered and behind.done)
+        await env.run(20)
+        assert not held.answered and not behind.answered, "a read passed its barrier"
+        env.visible = env.posted
+        await env.run(400, until=lambda e: held.answered and behind.answered)
+        await env.drain()
+
+    # Containment answers a held read without waiting
+    held = piece_of(4)
+    await env.run(200, until=lambda e: held.issued)
+    env.posted = (env.posted + 1) & 0xFFFF
+    send(held, held.completions)
+    await env.run(400, until=lambda e: held.done)
+    await env.run(50)
+    assert not held.answered
+    env.contained = True
+    await env.drain()
+    assert held.answered

@@ -13,7 +13,7 @@ module tcl_reasm_tb #(
     localparam int unsigned TagBits = tcl_pkg::tcl_tag_bits(Cfg),
     localparam int unsigned CellBits = tcl_pkg::tcl_cell_bits(Cfg),
     localparam int unsigned IdBits = Cfg.axi_id_bits,
-    localparam int unsigned IssueBits = TagBits + IdBits + 2 + 1 + 9 + 6 + 3 + 1 +
+    localparam int unsigned IssueBits = TagBits + IdBits + 2 + 1 + 1 + 1 + 9 + 6 + 3 + 1 +
         tcl_pkg::ByteCountBits + 7 + 3 + 3 + tcl_pkg::PieceCellBits,
     localparam int unsigned WriteBits = 1 + TagBits + 3,
     localparam int unsigned EventBits = 2 + TagBits
@@ -22,6 +22,8 @@ module tcl_reasm_tb #(
     input  logic                                         rst_ni,
     input  logic                                         rcb_128_i,
     input  logic                                         error_all_ones_i,
+    input  logic                                         crs_visible_i,
+    input  logic [                                  7:0] crs_retry_limit_i,
     input  logic                                         cpl_valid_i,
     output logic                                         cpl_ready_o,
     input  logic                                         cpl_sop_i,
@@ -57,6 +59,13 @@ module tcl_reasm_tb #(
     output logic                                         rd_tag_end_o,
     output logic                                         rd_urgent_o,
     output logic                                         cfg_retire_o,
+    output logic                                         cfg_wr_done_valid_o,
+    output logic [                           IdBits-1:0] cfg_wr_done_id_o,
+    output logic [                                  1:0] cfg_wr_done_resp_o,
+    input  logic                                         cfg_wr_done_ready_i,
+    output logic                                         crs_wait_valid_o,
+    output logic [                          TagBits-1:0] crs_wait_tag_o,
+    output logic                                         crs_reissue_o,
     output logic [$bits(tcl_pkg::tcl_port_events_t)-1:0] events_o,
     output logic [                                 12:0] free_cells_o
 );
@@ -69,6 +78,7 @@ module tcl_reasm_tb #(
   `TCL_TYPEDEF_CPL_BEAT(cpl_beat_t, data_t)
   `TCL_TYPEDEF_TAG_EVENT(tag_event_t, tag_t)
   `TCL_TYPEDEF_TAG_WRITE(tag_write_t, tag_t)
+  `TCL_TYPEDEF_CFG_WR_DONE(cfg_wr_done_t, id_t)
 
   tcl_pkg::tcl_tag_state_e [Tags-1:0] tag_state;
 
@@ -78,11 +88,14 @@ module tcl_reasm_tb #(
   cpl_beat_t cpl;
   rd_beat_t rd_beat;
   tcl_pkg::tcl_port_events_t events;
+  cfg_wr_done_t cfg_wr_done;
 
   always_comb begin
     ctrl = '0;
     ctrl.rcb_128 = rcb_128_i;
     ctrl.error_all_ones = error_all_ones_i;
+    ctrl.crs_visible = crs_visible_i;
+    ctrl.crs_retry_limit = crs_retry_limit_i;
   end
 
   assign cpl.hdr = cpl_hdr_i;
@@ -92,12 +105,13 @@ module tcl_reasm_tb #(
   assign cpl.dw_count = cpl_dw_count_i;
 
   tcl_cpl_reasm #(
-      .Cfg        (Cfg),
-      .cpl_beat_t (cpl_beat_t),
-      .tag_issue_t(tag_issue_t),
-      .tag_event_t(tag_event_t),
-      .tag_write_t(tag_write_t),
-      .rd_beat_t  (rd_beat_t)
+      .Cfg          (Cfg),
+      .cpl_beat_t   (cpl_beat_t),
+      .tag_issue_t  (tag_issue_t),
+      .tag_event_t  (tag_event_t),
+      .tag_write_t  (tag_write_t),
+      .rd_beat_t    (rd_beat_t),
+      .cfg_wr_done_t(cfg_wr_done_t)
   ) u_reasm (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
@@ -129,6 +143,12 @@ module tcl_reasm_tb #(
       .rd_ready_i           (rd_ready_i),
       .rd_urgent_o          (rd_urgent_o),
       .cfg_retire_o         (cfg_retire_o),
+      .cfg_wr_done_valid_o  (cfg_wr_done_valid_o),
+      .cfg_wr_done_o        (cfg_wr_done),
+      .cfg_wr_done_ready_i  (cfg_wr_done_ready_i),
+      .crs_wait_valid_o     (crs_wait_valid_o),
+      .crs_wait_tag_o       (crs_wait_tag_o),
+      .crs_reissue_o        (crs_reissue_o),
       .events_o             (events),
       .free_cells_o         (free_cells_o)
   );
@@ -139,6 +159,8 @@ module tcl_reasm_tb #(
   assign rd_last_o = rd_beat.last;
   assign rd_tag_end_o = rd_beat.tag_end;
   assign events_o = events;
+  assign cfg_wr_done_id_o = cfg_wr_done.id;
+  assign cfg_wr_done_resp_o = cfg_wr_done.resp;
 
 endmodule
 

@@ -40,10 +40,15 @@ TESTS = [
     ("data512", "malformed_after_sop_all_ones"),
     ("data512", "expiry_before_first_completion"),
     ("data512", "free_fifo_refill"),
+    ("data512", "cfg_writes"),
+    ("data512", "cfg_writes_all_ones"),
+    ("data512", "crs_retry"),
+    ("data512", "barrier_passing"),
     ("min256", "random_many_ids"),
     ("min256", "latency"),
     ("min256", "expiry_every_cycle"),
     ("min256", "malformed_after_sop"),
+    ("min256", "crs_retry"),
 ]
 
 

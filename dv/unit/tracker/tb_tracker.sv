@@ -9,7 +9,7 @@ module tb_tracker #(
     localparam int unsigned CellBits = tcl_pkg::tcl_cell_bits(Cfg),
     localparam int unsigned StateBits = 3,
     // Width of tag_issue_t, field by field, checked against the struct below
-    localparam int unsigned IssueBits = TagBits + Cfg.axi_id_bits + 2 + 1 + 9 + 6 + 3 + 1
+    localparam int unsigned IssueBits = TagBits + Cfg.axi_id_bits + 2 + 1 + 1 + 1 + 9 + 6 + 3 + 1
         + tcl_pkg::ByteCountBits + 7 + 3 + 3 + tcl_pkg::PieceCellBits
 ) (
     input  logic                              clk_i,
@@ -19,6 +19,9 @@ module tb_tracker #(
     input  logic                              ten_bit_tags_i,
     input  logic [     tcl_pkg::TickBits-1:0] timeout_ticks_i,
     input  logic [                      23:0] tick_prescaler_i,
+    input  logic [     tcl_pkg::TickBits-1:0] crs_retry_delay_i,
+    input  logic                              crs_wait_valid_i,
+    input  logic [               TagBits-1:0] crs_wait_tag_i,
     // Tracker
     output logic                              free_valid_o,
     output logic [               TagBits-1:0] free_tag_o,
@@ -69,11 +72,12 @@ module tb_tracker #(
   tcl_pkg::tcl_tag_state_e [Cfg.tags-1:0] tag_state;
 
   always_comb begin
-    ctrl                = '0;
-    ctrl.tag_limit      = tag_limit_i;
-    ctrl.ten_bit_tags   = ten_bit_tags_i;
-    ctrl.timeout_ticks  = timeout_ticks_i;
-    ctrl.tick_prescaler = tick_prescaler_i;
+    ctrl                 = '0;
+    ctrl.tag_limit       = tag_limit_i;
+    ctrl.ten_bit_tags    = ten_bit_tags_i;
+    ctrl.timeout_ticks   = timeout_ticks_i;
+    ctrl.tick_prescaler  = tick_prescaler_i;
+    ctrl.crs_retry_delay = crs_retry_delay_i;
   end
 
   assign rmw_write = '{
@@ -114,6 +118,8 @@ module tb_tracker #(
       .expire_valid_o  (expire_valid_o),
       .expire_o        (expire),
       .expire_ready_i  (expire_ready_i),
+      .crs_wait_valid_i(crs_wait_valid_i),
+      .crs_wait_tag_i  (crs_wait_tag_i),
       .outstanding_o   (outstanding_o)
   );
 

@@ -91,7 +91,8 @@ class Bench:
                      "expire_ready_i", "reserve_valid_i", "reserve_take_i", "issue_i",
                      "entry_read_tag_i", "rmw_tag_i", "rmw_state_i", "pick_tag_i",
                      "pick_state_i", "retire_tag_i", "retire_state_i", "reserve_cells_i",
-                     "release_cells_i"):
+                     "release_cells_i", "crs_retry_delay_i", "crs_wait_valid_i",
+                     "crs_wait_tag_i"):
             getattr(dut, name).value = Immediate(0)
 
     async def start(self, **settings):
