@@ -97,8 +97,9 @@ The front end is built from the AR decoder (``tcl_ar_decode``), the per-ID targe
 the tracker has two free lists (``tcl_tag_free_list``, tags below 256 and tags from 256 up) and
 the timer wheel (``tcl_timer_wheel``). The reassembly engine is split into the read-modify-write
 stage (``tcl_reasm_rmw``), the payload realigner (``tcl_cpl_align``), the cell allocator
-(``tcl_cell_alloc``), the cell buffer with its link table (``tcl_cell_buffer``), the per-ID
-chains and ready FIFO (``tcl_reasm_order``) and the R sequencer (``tcl_r_sequencer``). The top
+(``tcl_cell_alloc``), the cell buffer with its link table (``tcl_cell_buffer``), the inbound
+posted barrier queue (``tcl_reasm_barrier``), the per-ID chains and ready FIFO
+(``tcl_reasm_order``) and the R sequencer (``tcl_r_sequencer``). The top
 level (``tcl_rc_top``) holds the reset synchronizer, the front end, the registers and one
 ``tcl_port`` per root port. The common blocks (FIFO, skid buffer, single-port and
 1R1W RAM wrappers, DW realigner, round-robin and weighted arbiters, reset synchronizer) are
@@ -124,8 +125,8 @@ wrapper (``tcl_port``) wires them.
      - ``free_valid``, ``free_tag``
      - Head of the free list, with the tag limit and the 10-bit rule applied
    * - Outbound read and admission
-     - ``reserve_valid``, ``reserve_cells``, ``reserve_grant``
-     - Cells the next piece needs, and whether they fit now
+     - ``reserve_valid``, ``reserve_cells``, ``reserve_grant``, ``reserve_take``
+     - Cells the next piece needs, whether they fit now, and the cycle the piece takes them
    * - Outbound read to NP queue
      - ``np_valid``, ``np_hdr``, ``np_ready``
      - The request header
@@ -154,8 +155,12 @@ wrapper (``tcl_port``) wires them.
      - ``rd_valid``, ``rd_beat`` (``rd_beat_t``), ``rd_urgent``
      - R beats with ``tag_end`` on the last beat of each tag, and the flushing flag
    * - Reassembly to outbound read
-     - ``cfg_retire``
-     - The outstanding configuration read has been answered
+     - ``cfg_retire``, ``crs_reissue`` (pulses)
+     - The outstanding configuration request has been answered, or must be sent again after
+       CRS
+   * - Reassembly to tracker
+     - ``crs_wait_valid``, ``crs_wait_tag`` (pulse)
+     - A configuration request has met CRS and waits out its delay in RETRY
    * - Units to registers
      - ``events`` (``tcl_port_events_t``), ``status`` (``tcl_port_status_t``)
      - Event pulses to count and gauges to show
@@ -250,9 +255,19 @@ owns, and the table is updated with it.
      - An APB access inside the unit's address range, answered in the same cycle
 
 The tag issue record (``tag_issue_t``) is what a tag keeps for its checks and for the R
-sequencer. It holds the tag, AXI ID, kind, flush bit, number of R beats (1 to 256), the offset
-of the first beat in its cell, the beat size, whether the piece carries RLAST, the Byte Count
-and Lower Address expected first, TC, attributes and the cells reserved (1 to 65).
+sequencer. It holds the tag, AXI ID, kind, flush bit, write bit (a configuration write), Vendor
+ID bit (a configuration read of register 0 with First BE bits 1:0 set), number of R beats (1 to
+256), the offset of the first beat in its cell, the beat size, whether the piece carries RLAST,
+the Byte Count and Lower Address expected first, TC, attributes and the cells reserved (0 for a
+configuration write, else 1 to 65).
+
+A configuration write reaches the read engine as ``cfg_wr`` and waits in a register of its own.
+It issues ahead of the head piece once no configuration request is outstanding, takes a tag and
+no cells, and sends its DW on ``np_data``. The read engine keeps the header and DW of the one
+configuration request outstanding, so a CRS re-issue sends them again, ahead of every other
+request. In the reassembly engine the write joins no ID chain. Its tag goes to the ready FIFO on
+its own once its completion is checked, and the sequencer answers it with one ``cfg_wr_done``
+handshake instead of R beats.
 
 Host read path
 ==============
@@ -280,7 +295,15 @@ tag's list. Completions of one tag arrive in address order, so the list is in ad
 When the final completion commits, the tag becomes complete. Each port keeps a chain of its
 tags per AXI ID in issue order. A complete tag at the head of its chain enters the ready FIFO,
 and the R sequencer streams its cells as R beats, freeing each cell and its reservation as it
-goes. The next tag of the ID is promoted in the cycle after the head is picked, not when the
+goes.
+
+A tag is complete for the chains only once its inbound posted barrier has passed. The commit
+stage compares the tag's posted number (taken at the arrival of its last completion without
+RO) with the visible number. A tag whose number is visible goes on to the chains in the same
+cycle, so the latency budget below is unchanged. Otherwise the tag and its number wait in the
+barrier queue, which releases its head once the number is visible, or at once while the port
+is contained, in a cycle with no direct commit. A held tag therefore holds back only tags of
+its own ID and later held tags, never a ready tag of another ID. The next tag of the ID is promoted in the cycle after the head is picked, not when the
 head ends, so tags of one ID stream back to back. A commit and a promotion of one tag in the
 same cycle are compared directly, so the tag enters the ready FIFO exactly once. An issue to an ID in the cycle in which
 the ID's picked tail is promoted past is compared directly in the same way, and the new tag
@@ -314,7 +337,7 @@ the final completion beat to the first R beat when the ID is at its head.
      - Checks, cell write, entry write-back, tag becomes complete
    * - 4
      - Ready FIFO
-     - Complete head tag pushed
+     - Complete head tag pushed, when its inbound posted barrier has passed
    * - 5
      - Sequencer pick
      - Tag popped, its done record (head cell and cell count) read
@@ -374,8 +397,12 @@ that a RAM could not.
      - To WAITING when a piece takes the tag
    * - WAITING
      - Read-modify-write stage
-     - To COMPLETE on the final completion, to FAILED on a failed check, UR, CA, CRS, expiry or
-       flush
+     - To COMPLETE on the final completion or a CRS shown to software, to FAILED on a failed
+       check, UR, CA, CRS past its limit, expiry or flush, to RETRY on a CRS to be re-issued
+   * - RETRY
+     - Read-modify-write stage
+     - To WAITING on its CRS retry event, when the request is sent again, to FAILED on expiry
+       or flush
    * - COMPLETE
      - Sequencer pick
      - To STREAMING when picked for R
@@ -454,6 +481,9 @@ macros are our own behavioural models (``tcl_asap7_sram_model`` and
    * - ID chains and ready FIFO
      - One tail per AXI ID, one next tag and head flag per tag, 256 ready entries
      - Flops
+   * - Barrier queue
+     - 256 entries of tag and posted number
+     - 1R1W behind ``tcl_fifo``
    * - Outbound posted, inbound posted and outbound completion data
      - 8 KiB each
      - Single-port banks (not yet built)

@@ -466,9 +466,49 @@ bytes on their address lanes.
 A UR completion to a configuration read returns all-ones data with OKAY, so that enumeration can
 probe empty slots.
 
-In this release a CRS completion to a configuration read fails the read, which returns an
-error beat. CRS software visibility and re-issue are specified below under CRS retry and are
-not yet built.
+A CRS completion is handled as given in the next section.
+
+CRS retry
+---------
+
+A device that is not ready yet answers a configuration request with CRS. What the port does
+then depends on ``CTRL.CRS_VISIBLE`` and on the bytes the request covers.
+
+When ``CRS_VISIBLE`` is set and the request is a configuration read of register 0 whose First
+BE has bits 1:0 both set (ARSIZE 1 or 2 at offset 0), the CRS is shown to software. The R beat
+returns OKAY with the DW 0xFFFF_0001 on its address lanes, so the Vendor ID reads 0x0001 and the
+Device ID reads all ones.
+
+Every other CRS to a configuration read or write has the request re-issued, with the same
+header and tag, after ``CRS_RETRY.DELAY`` wheel ticks. With P the tick period and D the delay,
+the re-issue enters the non-posted queue no earlier than (D-1)·P and no later than D·P cycles
+plus 16 after the CRS completion, and ahead of any piece that has not issued yet. A delay of 0
+re-issues at once. A request is re-issued at most ``CRS_RETRY.LIMIT`` times. The CRS that finds
+the limit used up ends the request as a UR would:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Request
+     - Outcome after the last re-issue meets CRS
+   * - Configuration read
+     - OKAY with all-ones data
+   * - Configuration write
+     - B with OKAY when ``CTRL.ERROR_ALL_ONES`` is set, SLVERR otherwise
+
+For example, with ``CRS_VISIBLE`` clear, a delay of 100 and a limit of 8, a read that meets CRS
+nine times in a row is sent nine times, about 800 ticks apart in total, and returns all ones.
+
+The tag keeps the deadline of the request's first issue through every delay and re-issue, so
+the whole exchange must end within one completion timeout. A request still in its CRS delay
+at its deadline times out like any other, with error beats or B SLVERR, and its tag is
+quarantined. Software should therefore keep ``DELAY`` times ``LIMIT`` well below
+``TIMEOUT.TICKS`` (800 against 5000 at reset). A completion that arrives while the request
+waits out its delay is dropped and counted as unexpected, and a containment flush in the delay
+fails the request. ``CRS_CPL`` counts every CRS completion, shown, retried or final. A CRS
+completion to a memory read has a status the request does not allow, so it fails the piece and
+counts as malformed.
 
 Flush reads
 -----------
@@ -521,7 +561,7 @@ next completion must carry. A piece starts with the Byte Count and Lower Address
    * - Flush read
      - 1
      - Bits 6:0 of the DW-aligned address
-   * - Configuration read
+   * - Configuration read or write
      - 4
      - 0
 
@@ -537,13 +577,14 @@ Every completion is then checked in the order below, and the first failing check
      - Unexpected completion, dropped
    * - TC matches the request's TC
      - Unexpected completion, dropped
-   * - Status is SC, UR or CA, or CRS for a configuration read
+   * - Status is SC, UR or CA, or CRS for a configuration request
      - The piece fails, counted as malformed
    * - Byte Count equals the bytes still to come
      - The piece fails
    * - Lower Address equals the expected Lower Address
      - The piece fails
-   * - An SC completion carries data, and its payload fits the bytes still to come
+   * - An SC completion carries data, and its payload fits the bytes still to come (for a
+       configuration write, an SC completion carries no data)
      - The piece fails
    * - A completion that does not finish the piece ends on an RCB boundary
      - The piece fails
@@ -581,8 +622,11 @@ A piece answers with exactly the R beats it covers. Its response is set by how i
    * - UR on a configuration read
      - OKAY
      - All-ones
-   * - CA or CRS on a configuration read
+   * - CA on a configuration read
      - Error on every beat
+     -
+   * - CRS on a configuration read
+     - See CRS retry
      -
    * - Timeout
      - Error on every beat
@@ -637,6 +681,9 @@ piece that fails the status, Byte Count, Lower Address, payload or RCB check, or
 completion whose Length is found broken at its last beat, is quarantined in the same way,
 because more completions can follow. A piece that ends with UR, CA, CRS or its
 final completion frees its tag as soon as it has been answered, because nothing can follow it.
+The tag counts as answered when the piece's last beat enters the port's R output buffer, so up
+to three R beats of the piece can still wait for their handshake when a new piece takes the
+tag.
 
 The block relies on one limit of the device. A late completion must arrive before its tag's
 deadline plus one timeout period. A completion later than that can meet a piece that has reused
@@ -682,8 +729,8 @@ counter that counts it (a port counter unless marked global).
    * - CA completion
      - Error beats
      - ``CA_CPL``
-   * - CRS completion, configuration read
-     - Error beats (until CRS retry is built)
+   * - CRS completion, configuration request
+     - See CRS retry
      - ``CRS_CPL``
    * - Poisoned completion
      - Error on the beats from its cells
@@ -750,8 +797,16 @@ result.
        stops when the queue is full. A piece that times out there is answered with an error,
        and its MRd is still sent once credits return. Until containment is built, an MRd that
        waits longer than its tag's quarantine can leave after the tag has been reused.
-   * - A configuration read while one is outstanding on the port
-     - It waits for the first to be answered. Later pieces of the port wait behind it.
+   * - A configuration read or write while one is outstanding on the port
+     - It waits for the first to be answered. Later pieces of the port wait behind a waiting
+       read. A waiting write goes ahead of the head piece once the first is answered.
+   * - A configuration request in its CRS delay meets a completion, a timeout or a flush
+     - The completion is dropped as unexpected. A timeout or flush fails the request.
+   * - A CRS re-issue and the next piece want the non-posted queue in one cycle
+     - The re-issue goes first.
+   * - A read complete but held at its inbound posted barrier, and a complete read of another
+       ID
+     - The other read is answered first whenever its own barrier has passed.
    * - A completion and the timeout of its tag in the same cycle
      - The timeout is applied first and the completion is dropped as unexpected.
    * - A completion and the timeout of its tag in different cycles
@@ -840,10 +895,33 @@ Configuration writes
 
 *Not yet built.*
 
+*The outbound read engine and the reassembly engine handle configuration writes already. The
+write engine that hands them over is not built yet.*
+
 An ECAM write must be one beat with its strobes inside one DW, and anything else gets SLVERR
-without a TLP. It becomes a CfgWr0 or CfgWr1 chosen as for reads, and B returns from its
-completion. UR returns OKAY, CA returns SLVERR, and CRS follows the retry rule of configuration
-reads.
+without a TLP. It becomes a CfgWr0 or CfgWr1 chosen as for reads, with Length 1, First BE from
+the strobes, Last BE 0000 and the DW as payload. It takes a tag and follows the configuration
+request rules of reads: one configuration request outstanding per port, in order with the
+port's pieces, and the Byte Count 4 and Lower Address 0 expected of its completion. B returns
+from the completion, which must be a Cpl without data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Outcome
+     - B response
+   * - SC
+     - OKAY
+   * - UR or CA, or CRS once its re-issues are used up
+     - OKAY when ``CTRL.ERROR_ALL_ONES`` is set, SLVERR otherwise
+   * - A failed check (status not allowed, Byte Count, Lower Address, a completion with data)
+     - SLVERR
+   * - Timeout, containment flush, or pending while the port is contained
+     - SLVERR
+
+CRS follows the rule of section CRS retry. Like a read's answer, an OKAY B waits for the
+inbound posted barrier of its completion (section Ordering queues).
 
 Inbound DMA
 -----------
@@ -874,7 +952,16 @@ that retires in order as it becomes visible. A completion for a host read carrie
 current at its arrival and is not returned until that number has retired, with the same RO and
 IDO exceptions. For a read split into several completions, every completion without RO moves
 the tag's barrier to the number current at its arrival, and a completion with RO leaves it
-as it was. Peer-bound posted requests join the source port's inbound numbering and retire
+as it was.
+
+The completion side of this barrier is built in the reassembly engine. A read that is complete
+but waits at its barrier is held apart from the per-ID order, so reads of other IDs, and reads
+whose barrier has passed, go ahead of it. Held reads leave in the order they completed, so one
+whose barrier has passed can wait behind an earlier one for as long as that one waits. The
+engine sees no posted number per requester ID, so it treats a completion with IDO and without
+RO like one without IDO, which never lets it pass a posted request it should wait for. While the
+port is contained, every held read is released at once and answered with an error. Error
+answers (other than all-ones for UR and CRS on a configuration read) never wait. Peer-bound posted requests join the source port's inbound numbering and retire
 when they enter the egress posted queue with their outbound number, or are dropped.
 
 Messages and interrupts
@@ -939,16 +1026,3 @@ Credit stall
 
 A queue head that cannot get credits for longer than a programmable limit raises a fatal
 credit-stall error, so that a dead device cannot hold the host slave.
-
-CRS retry
----------
-
-*Not yet built.*
-
-A CRS completion to a configuration read is handled by the port's ``CTRL.CRS_VISIBLE``. When it
-is set and the read covers the Vendor ID (register 0 with First BE bits 1:0 both set), the R
-beat returns 0x0001 in the Vendor ID bytes and all-ones in the other bytes, with OKAY. Otherwise
-the request is re-issued after ``CRS_RETRY.DELAY`` wheel ticks, up to ``CRS_RETRY.LIMIT`` times,
-and then fails with an error beat. A CRS on a configuration write follows the same re-issue
-rule. The retry enters the read-modify-write stage as an event, like a timeout. A completion
-that arrives while the read waits out its CRS delay is dropped as unexpected.

@@ -312,8 +312,16 @@ the rule as it was first written, the failing run is named by its entry in ``fau
    * - MF-10
      - A completion that arrives while a configuration read waits out its CRS delay is dropped
        as unexpected. The model has no device that sends one, so this rule is not exercised.
+       The RTL holds such a tag in RETRY, a state the read-modify-write stage owns, so the
+       completion finds no waiting tag.
      - none run
-     - new ``crs_delay_stray_completion``
+     - unit ``crs_retry``
+   * - MF-11
+     - A configuration request keeps the deadline of its first issue through every CRS delay
+       and re-issue, and an expiry or flush in the delay fails it. This was decided, not run,
+       because the message model has one retry and an abstract timer.
+     - none run
+     - unit ``crs_retry``
 
 The models also rely on a rule of the device, which the specification states as its limit: a
 late completion arrives before its tag's deadline plus one timeout period. A completion later

@@ -250,13 +250,13 @@ host front end directly.
      - 15:0
      - RW
      - 100
-     - ``DELAY``, wheel ticks before a configuration read is re-issued after CRS
+     - ``DELAY``, wheel ticks before a configuration request is re-issued after CRS
    * -
      -
      - 23:16
      - RW
      - 8
-     - ``LIMIT``, re-issues before the read fails
+     - ``LIMIT``, re-issues before the request ends as for UR
    * - 0x40
      - ``STATUS``
      - 0
@@ -367,9 +367,8 @@ is 0 claims no bus, because bus 0 is the root bus, so at reset no port claims an
 The wheel tick is ``max(PRESCALER, 2 * tags)`` cycles. At reset a tick is 5330 cycles (10 us
 at 533 MHz) and the timeout is 5000 ticks (50 ms).
 
-``CRS_VISIBLE``, ``CRS_RETRY`` and ``MPS`` are stored and read back, but the features that use
-them (CRS retry and host writes) are not built yet. ``CONTAINED`` reads 0 until containment is
-built.
+``MPS`` is stored and read back, but the feature that uses it (host writes) is not built yet.
+``CONTAINED`` reads 0 until containment is built.
 
 A settings write takes effect in the cycle after the APB access completes. Software changes a
 window, the bus range, the ECAM window or ``REQUESTER_ID`` only while no read is in flight to

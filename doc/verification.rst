@@ -72,15 +72,18 @@ tests live in ``dv/unit`` and ``dv/common``.
        ``check_failures_all_ones``, ``latency``, ``reset_in_traffic``, ``contained_and_flush``,
        ``posted_barrier``, ``issue_meets_pick``, ``malformed_after_sop``,
        ``malformed_after_sop_all_ones``, ``expiry_before_first_completion``,
-       ``free_fifo_refill``, on the 512-bit build, and ``random_many_ids``, ``latency``,
-       ``expiry_every_cycle`` and ``malformed_after_sop`` also on the 256-bit build
+       ``free_fifo_refill``, ``cfg_writes``, ``cfg_writes_all_ones``, ``crs_retry``,
+       ``barrier_passing``, on the 512-bit build, and ``random_many_ids``, ``latency``,
+       ``expiry_every_cycle``, ``malformed_after_sop`` and ``crs_retry`` also on the 256-bit
+       build
      - written
    * - Tag tracker and admission (``dv/unit/tracker``)
      - ``all_owners_every_cycle``, ``mass_expiry_under_full_rate``, ``quarantine_and_reuse``,
        ``limit_and_ten_bit_tags``, ``reset_in_traffic``, ``admission_random``
      - written
    * - Outbound read engine (``dv/unit/link``)
-     - ``random_reads``, ``directed_reads``, ``throughput``, ``reset_in_traffic``
+     - ``random_reads``, ``directed_reads``, ``throughput``, ``reset_in_traffic``,
+       ``cfg_writes``
      - written
    * - Receive parser (``dv/unit/link``)
      - ``random_tlps``, ``back_to_back``, ``reset_in_traffic``
@@ -447,7 +450,8 @@ Known issues
    * - Host write path with early B
      - Not yet built, so AW, W and B stay idle
    * - Configuration writes
-     - Not yet built, they need the write path
+     - The read engine and the reassembly engine handle them, and the write engine that hands
+       them over is not built yet, so no CfgWr leaves the block
    * - Inbound DMA and completer-side splitting
      - Not yet built, so the DMA master is idle and device requests are dropped
    * - Ordering queues and posted barriers
@@ -459,8 +463,6 @@ Known issues
    * - Containment and release
      - Not yet built, so ``link_disable_o`` stays low and a failing port is only answered by
        timeouts
-   * - CRS visibility and retry
-     - Not yet built, so every CRS completion fails its configuration read
    * - ``make coverage`` and ``make formal``
      - Not yet set up as targets, they follow once every unit runs at the top level
    * - ``make synth`` on the full four-port build, ``make pnr``
@@ -476,9 +478,9 @@ Known issues
    * - ``rx_ready_o`` is decoded from the header of the beat on offer
      - A combinational path from ``rx_hdr_i`` to ``rx_ready_o``. It meets timing before
        placement with 270 ps to spare, but a block output should come from a flop
-   * - Inbound posted barrier in the R sequencer
-     - The barrier is tested at the stream stage, so a tag waiting at its barrier holds ready
-       tags of other IDs behind it. No posted traffic exists until the inbound path is built
+   * - Inbound posted barrier with IDO
+     - A completion with IDO and without RO waits for the full barrier, because the
+       reassembly engine sees no posted number per requester ID. It never passes wrongly
    * - Per-ID chain tails held in flops
      - 2^IDbits entries of a tag number each, large for 12-bit IDs. They belong in a RAM with
        a pipelined issue
