@@ -31,6 +31,11 @@ Access types used below:
      - A 32-bit event counter. Any write to it clears it, whatever the data and strobes. It
        saturates at 0xFFFF_FFFF. An event in the same cycle as the clearing write is counted
        after the clear, so the counter then reads 1.
+   * - W1C
+     - Writing 1 to a bit clears it, writing 0 leaves it. An event in the same cycle as the
+       clearing write sets the bit again.
+   * - W1S
+     - Writing 1 to a bit sets it or starts its action, writing 0 has no effect.
 
 Global block
 ------------
@@ -347,6 +352,214 @@ host front end directly.
 An event is counted once per cycle in which it occurs. Where the receive parser and the
 reassembly engine report the same kind of event in one cycle (an unexpected or a malformed
 completion), the two count as one.
+
+Port error and containment block
+--------------------------------
+
+Each root port ``p`` has a second block at ``0x3000 + 0x100 * p`` that holds its error records
+and its containment control. The block sits inside the port, behind a register sub-bus, and is
+described here with the rest of the map. An offset that holds no register completes with
+PSLVERR.
+
+Every error the port detects is one of the kinds below. A kind has a status bit, a mask bit, a
+severity and a counter. The counter counts every occurrence, masked or not, and two
+occurrences in one cycle count two. An unmasked occurrence sets the status bit, and the first
+unmasked occurrence after ``ERR_FIRST`` was cleared is logged with its TLP header. An unmasked
+occurrence of fatal severity starts containment. The severity of the three message kinds only
+decides how they are logged, because messages start containment through
+``CONTAIN_CTRL`` instead.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 28 14 50
+
+   * - Kind
+     - Name
+     - Severity at reset
+     - Occurrence
+   * - 0
+     - ``MALFORMED_TLP``
+     - fatal
+     - A received TLP breaks a header, length, type, 4 KB, MPS or byte-enable rule
+   * - 1
+     - ``UNEXPECTED_CPL``
+     - non-fatal
+     - A completion meets no waiting tag or peer entry
+   * - 2
+     - ``POISONED_CPL``
+     - non-fatal
+     - A completion with EP set
+   * - 3
+     - ``POISONED_REQ``
+     - non-fatal
+     - A request with EP set
+   * - 4
+     - ``UR_CPL``
+     - non-fatal
+     - A completion with UR status
+   * - 5
+     - ``CA_CPL``
+     - non-fatal
+     - A completion with CA status
+   * - 6
+     - ``CRS_CPL``
+     - non-fatal
+     - A completion with CRS status where the request does not allow it
+   * - 7
+     - ``TIMEOUT``
+     - non-fatal
+     - A completion timeout
+   * - 8
+     - ``CPL_MISMATCH``
+     - non-fatal
+     - A Byte Count, Lower Address, RCB or payload check fails
+   * - 9
+     - ``RX_OVERFLOW``
+     - fatal
+     - A received TLP beyond the advertised credits
+   * - 10
+     - ``CREDIT_STALL``
+     - fatal
+     - A queue head waits for credits longer than ``CREDIT_STALL``
+   * - 11
+     - ``DMA_AXI_ERROR``
+     - non-fatal
+     - SLVERR or DECERR on the DMA master for this port
+   * - 12
+     - ``LINK_DOWN``
+     - fatal
+     - ``link_up_i`` falls while the port is running
+   * - 13
+     - ``UNSUPPORTED_REQ``
+     - non-fatal
+     - A received request the block does not support, or outside every window
+   * - 14
+     - ``MSG_ERR_COR``
+     - correctable
+     - An ERR_COR message
+   * - 15
+     - ``MSG_ERR_NONFATAL``
+     - non-fatal
+     - An ERR_NONFATAL message
+   * - 16
+     - ``MSG_ERR_FATAL``
+     - fatal
+     - An ERR_FATAL message
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 10 10 12 34
+
+   * - Offset
+     - Register
+     - Bits
+     - Type
+     - Reset
+     - Field
+   * - 0x00
+     - ``ERR_STATUS``
+     - 16:0
+     - W1C
+     - 0
+     - One bit per kind, set by an unmasked occurrence
+   * - 0x04
+     - ``ERR_MASK``
+     - 16:0
+     - RW
+     - 0
+     - One bit per kind; a masked kind is only counted
+   * - 0x08
+     - ``ERR_SEVERITY0``
+     - 31:0
+     - RW
+     - table
+     - Two bits per kind for kinds 0 to 15 (0 correctable, 1 non-fatal, 2 and 3 fatal)
+   * - 0x0C
+     - ``ERR_SEVERITY1``
+     - 1:0
+     - RW
+     - table
+     - Two bits for kind 16
+   * - 0x10
+     - ``ERR_FIRST``
+     - 4:0
+     - RO
+     - 0
+     - ``KIND`` of the first unmasked occurrence logged
+   * -
+     -
+     - 31
+     - W1C
+     - 0
+     - ``VALID``, a header is logged. Clearing it re-arms the log
+   * - 0x14 to 0x20
+     - ``ERR_HEADER0`` to ``ERR_HEADER3``
+     - 31:0
+     - RO
+     - 0
+     - Header DWs 0 to 3 of the logged TLP, zero where the kind has no TLP
+   * - 0x24
+     - ``ERR_IRQ_ENABLE``
+     - 16:0
+     - RW
+     - 0
+     - One bit per kind; an unmasked occurrence sends an ``IRQ_EVENT`` record
+   * - 0x30
+     - ``CONTAIN_CTRL``
+     - 0
+     - W1S
+     - 0
+     - ``TRIGGER``, writing 1 starts containment
+   * -
+     -
+     - 1
+     - W1S
+     - 0
+     - ``RELEASE``, writing 1 requests release; it takes effect once the flush is done and
+       the port has no DMA transaction outstanding, and reads 1 until then
+   * -
+     -
+     - 2
+     - RW
+     - 1
+     - ``FATAL_MSG``, an ERR_FATAL message starts containment
+   * -
+     -
+     - 3
+     - RW
+     - 0
+     - ``NONFATAL_MSG``, an ERR_NONFATAL message starts containment
+   * - 0x34
+     - ``CONTAIN_STATUS``
+     - 1:0
+     - RO
+     - 0
+     - ``STATE``: 0 running, 1 flushing, 2 contained
+   * - 0x38
+     - ``CREDIT_STALL``
+     - 23:0
+     - RW
+     - 0x10_0000
+     - Cycles a queue head may wait for credits before ``CREDIT_STALL`` is raised, 0 turns
+       the check off
+   * - 0x3C
+     - ``CONTAIN_COUNT``
+     - 31:0
+     - RC
+     - 0
+     - Times the port entered containment
+   * - 0x40
+     - ``LATE_DROPPED``
+     - 31:0
+     - RC
+     - 0
+     - TLPs received and dropped while the port was flushing or contained
+   * - 0x80 + 4k
+     - ``ERR_COUNT[k]``
+     - 31:0
+     - RC
+     - 0
+     - Occurrences of kind ``k``, saturating
 
 Field rules
 -----------

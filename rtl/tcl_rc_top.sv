@@ -143,6 +143,10 @@ module tcl_rc_top
   `TCL_TYPEDEF_RD_REQ(rd_req_t, id_t)
   `TCL_TYPEDEF_RD_BEAT(rd_beat_t, id_t, data_t)
   `TCL_TYPEDEF_TLP_BEAT(tlp_beat_t, data_t)
+  typedef logic [StrbBits-1:0] strb_t;
+  `TCL_TYPEDEF_WR_REQ(wr_req_t, id_t)
+  `TCL_TYPEDEF_WR_DATA(wr_data_t, data_t, strb_t)
+  `TCL_TYPEDEF_WR_RESP(wr_resp_t, id_t)
 
   // Build check
   if (!tcl_cfg_legal(Cfg)) begin : gen_cfg_check
@@ -165,6 +169,19 @@ module tcl_rc_top
   rd_beat_t         [   Ports-1:0] rd_beat;
   logic             [   Ports-1:0] rd_ready;
   logic             [   Ports-1:0] rd_urgent;
+  logic             [   Ports-1:0] wr_req_valid;
+  wr_req_t          [   Ports-1:0] wr_req;
+  logic             [   Ports-1:0] wr_req_ready;
+  logic             [   Ports-1:0] wr_data_valid;
+  wr_data_t         [   Ports-1:0] wr_data;
+  logic             [   Ports-1:0] wr_data_ready;
+  logic             [   Ports-1:0] wr_resp_valid;
+  wr_resp_t         [   Ports-1:0] wr_resp;
+  logic             [   Ports-1:0] wr_resp_ready;
+  logic             [   Ports-1:0] contained;
+  logic             [   Ports-1:0] dma_busy;
+  tcl_reg_req_t     [   Ports-1:0] port_reg_req;
+  tcl_reg_resp_t    [   Ports-1:0] port_reg_resp;
 
   // Reset
   tcl_reset_sync u_reset_sync (
@@ -177,7 +194,10 @@ module tcl_rc_top
   tcl_host_frontend #(
       .Cfg      (Cfg),
       .rd_req_t (rd_req_t),
-      .rd_beat_t(rd_beat_t)
+      .rd_beat_t(rd_beat_t),
+      .wr_req_t (wr_req_t),
+      .wr_data_t(wr_data_t),
+      .wr_resp_t(wr_resp_t)
   ) u_host_frontend (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
@@ -221,6 +241,16 @@ module tcl_rc_top
       .rd_beat_i     (rd_beat),
       .rd_ready_o    (rd_ready),
       .rd_urgent_i   (rd_urgent),
+      .wr_req_valid_o (wr_req_valid),
+      .wr_req_o       (wr_req),
+      .wr_req_ready_i (wr_req_ready),
+      .wr_data_valid_o(wr_data_valid),
+      .wr_data_o      (wr_data),
+      .wr_data_ready_i(wr_data_ready),
+      .wr_resp_valid_i(wr_resp_valid),
+      .wr_resp_i      (wr_resp),
+      .wr_resp_ready_o(wr_resp_ready),
+      .contained_i    (contained),
       .decode_error_o(decode_error)
   );
 
@@ -247,6 +277,8 @@ module tcl_rc_top
       .ecam_enable_o (ecam_enable),
       .status_i      (status),
       .events_i      (events),
+      .port_reg_req_o (port_reg_req),
+      .port_reg_resp_i(port_reg_resp),
       .decode_error_i(decode_error)
   );
 
@@ -271,6 +303,9 @@ module tcl_rc_top
         .Cfg       (Cfg),
         .rd_req_t  (rd_req_t),
         .rd_beat_t (rd_beat_t),
+        .wr_req_t  (wr_req_t),
+        .wr_data_t (wr_data_t),
+        .wr_resp_t (wr_resp_t),
         .tlp_beat_t(tlp_beat_t)
     ) u_port (
         .clk_i         (clk_i),
@@ -287,6 +322,19 @@ module tcl_rc_top
         .rd_beat_o     (rd_beat[port]),
         .rd_ready_i    (rd_ready[port]),
         .rd_urgent_o   (rd_urgent[port]),
+        .wr_req_valid_i (wr_req_valid[port]),
+        .wr_req_i       (wr_req[port]),
+        .wr_req_ready_o (wr_req_ready[port]),
+        .wr_data_valid_i(wr_data_valid[port]),
+        .wr_data_i      (wr_data[port]),
+        .wr_data_ready_o(wr_data_ready[port]),
+        .wr_resp_valid_o(wr_resp_valid[port]),
+        .wr_resp_o      (wr_resp[port]),
+        .wr_resp_ready_i(wr_resp_ready[port]),
+        .contained_o    (contained[port]),
+        .dma_busy_i     (dma_busy[port]),
+        .reg_req_i      (port_reg_req[port]),
+        .reg_resp_o     (port_reg_resp[port]),
         .tx_valid_o    (tx_valid_o[port]),
         .tx_o          (tx),
         .tx_ready_i    (tx_ready_i[port]),
@@ -306,6 +354,7 @@ module tcl_rc_top
   end
 
   // DMA master idle until the inbound path is built; B and R are never expected
+  assign dma_busy = '0;
   assign m_axi_awid    = '0;
   assign m_axi_awaddr  = '0;
   assign m_axi_awlen   = '0;

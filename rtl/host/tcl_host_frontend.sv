@@ -12,6 +12,9 @@ module tcl_host_frontend
     parameter tcl_cfg_t Cfg = TclCfgDefault,
     parameter type rd_req_t = logic,
     parameter type rd_beat_t = logic,
+    parameter type wr_req_t = logic,
+    parameter type wr_data_t = logic,
+    parameter type wr_resp_t = logic,
     localparam int unsigned Ports = Cfg.ports,
     localparam int unsigned DataBits = Cfg.data_bits,
     localparam int unsigned StrbBits = Cfg.data_bits / 8,
@@ -74,6 +77,20 @@ module tcl_host_frontend
     output logic     [Ports-1:0] rd_ready_o,
     input  logic     [Ports-1:0] rd_urgent_i,
 
+    // Writes to the ports, W in AW order, and B from the ports
+    output logic     [Ports-1:0] wr_req_valid_o,
+    output wr_req_t  [Ports-1:0] wr_req_o,
+    input  logic     [Ports-1:0] wr_req_ready_i,
+    output logic     [Ports-1:0] wr_data_valid_o,
+    output wr_data_t [Ports-1:0] wr_data_o,
+    input  logic     [Ports-1:0] wr_data_ready_i,
+    input  logic     [Ports-1:0] wr_resp_valid_i,
+    input  wr_resp_t [Ports-1:0] wr_resp_i,
+    output logic     [Ports-1:0] wr_resp_ready_o,
+
+    // Ports that are flushing or contained
+    input logic [Ports-1:0] contained_i,
+
     // A read answered locally
     output logic decode_error_o
 );
@@ -114,11 +131,17 @@ module tcl_host_frontend
   assign s_axi_bid     = '0;
   assign s_axi_bresp   = AxiRespOkay;
   assign s_axi_bvalid  = 1'b0;
+  assign wr_req_valid_o = '0;
+  assign wr_req_o = '0;
+  assign wr_data_valid_o = '0;
+  assign wr_data_o = '0;
+  assign wr_resp_ready_o = '0;
 
   logic unused_write;
   assign unused_write = ^{s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst,
                           s_axi_awvalid, s_axi_wdata, s_axi_wstrb, s_axi_wlast, s_axi_wvalid,
-                          s_axi_bready};
+                          s_axi_bready, wr_req_ready_i, wr_data_ready_i, wr_resp_valid_i,
+                          wr_resp_i, contained_i};
 
   // Only the merge needs tag_end
   logic unused_tag_end;

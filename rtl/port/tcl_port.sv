@@ -9,6 +9,9 @@ module tcl_port
     parameter tcl_cfg_t Cfg = TclCfgDefault,
     parameter type rd_req_t = logic,
     parameter type rd_beat_t = logic,
+    parameter type wr_req_t = logic,
+    parameter type wr_data_t = logic,
+    parameter type wr_resp_t = logic,
     parameter type tlp_beat_t = logic
 ) (
     input logic clk_i,
@@ -33,6 +36,25 @@ module tcl_port
     output rd_beat_t rd_beat_o,
     input  logic     rd_ready_i,
     output logic     rd_urgent_o,
+
+    // Host writes from the front end, and their B
+    input  logic     wr_req_valid_i,
+    input  wr_req_t  wr_req_i,
+    output logic     wr_req_ready_o,
+    input  logic     wr_data_valid_i,
+    input  wr_data_t wr_data_i,
+    output logic     wr_data_ready_o,
+    output logic     wr_resp_valid_o,
+    output wr_resp_t wr_resp_o,
+    input  logic     wr_resp_ready_i,
+
+    // Containment state and DMA transactions of this port still on AXI
+    output logic contained_o,
+    input  logic dma_busy_i,
+
+    // Error and containment registers of this port
+    input  tcl_reg_req_t  reg_req_i,
+    output tcl_reg_resp_t reg_resp_o,
 
     // Transmit TLP stream
     output logic      tx_valid_o,
@@ -350,8 +372,18 @@ module tcl_port
 
   assign link_disable_o = 1'b0;
 
+  // Write path and containment, not built yet
+  assign wr_req_ready_o = 1'b0;
+  assign wr_data_ready_o = 1'b0;
+  assign wr_resp_valid_o = 1'b0;
+  assign wr_resp_o = '0;
+  assign contained_o = 1'b0;
+  assign reg_resp_o.rdata = '0;
+  assign reg_resp_o.error = 1'b1;
+
   // Outputs with no consumer yet
   logic unused_port;
-  assign unused_port = ^{posted_ready, tx_cpl_ready, flush_ready};
+  assign unused_port = ^{posted_ready, tx_cpl_ready, flush_ready, wr_req_valid_i, wr_req_i,
+                        wr_data_valid_i, wr_data_i, wr_resp_ready_i, dma_busy_i, reg_req_i};
 
 endmodule

@@ -25,7 +25,12 @@ module tcl_regs
     // Gauges and event pulses
     input tcl_port_status_t [Ports-1:0] status_i,
     input tcl_port_events_t [Ports-1:0] events_i,
-    input logic                         decode_error_i
+
+    // Register blocks kept inside each port (errors and containment)
+    output tcl_reg_req_t  [Ports-1:0] port_reg_req_o,
+    input  tcl_reg_resp_t [Ports-1:0] port_reg_resp_i,
+
+    input logic decode_error_i
 );
 
   typedef logic [ApbDataBits-1:0] word_t;
@@ -49,6 +54,7 @@ module tcl_regs
   localparam logic [7:0] OffsetTagsOut = 8'h48;
   localparam logic [7:0] OffsetCounters = 8'h80;
   localparam int unsigned Counters = $bits(tcl_port_events_t);
+  localparam logic [3:0] PortUnitRegion = 4'h3;
 
   // Setting words by index (offset / 4)
   localparam int unsigned WordCtrl = 8;
@@ -125,6 +131,8 @@ module tcl_regs
   logic  [            3:0]                   counter_index;
   logic                                      mapped;
   word_t                                     read_word;
+  logic                                      unit_hit;
+  tcl_reg_resp_t                             unit_resp;
 
   // APB phases
   // The read word is also taken while an access phase waits for PREADY, which only happens
@@ -150,6 +158,26 @@ module tcl_regs
   assign setting_hit = offset[7:6] == 2'b00 && 32'(word_index) < SettingWords;
   assign counter_hit = offset[7:6] == OffsetCounters[7:6] && 32'(counter_index) < Counters;
 
+  assign unit_hit = apb_req_i.paddr[15:12] == PortUnitRegion && !apb_req_i.paddr[11]
+      && 32'(port) < Ports;
+
+  // Port register blocks see a read in its setup phase and a write in its access phase
+  always_comb begin
+    unit_resp = '0;
+    for (int unsigned index = 0; index < Ports; index++) begin
+      port_reg_req_o[index].valid = unit_hit && port == MaxPortBits'(index)
+          && apb_req_i.paddr[1:0] == '0 && apb_req_i.psel
+          && (apb_req_i.pwrite ? apb_req_i.penable && active_q : capture);
+      port_reg_req_o[index].write = apb_req_i.pwrite;
+      port_reg_req_o[index].offset = offset;
+      port_reg_req_o[index].wdata = apb_req_i.pwdata;
+      port_reg_req_o[index].strb = apb_req_i.pstrb;
+      if (port == MaxPortBits'(index)) begin
+        unit_resp = port_reg_resp_i[index];
+      end
+    end
+  end
+
   always_comb begin
     mapped = 1'b0;
     if (apb_req_i.paddr[1:0] == '0) begin
@@ -158,6 +186,8 @@ module tcl_regs
       end else if (port_hit) begin
         mapped = setting_hit || counter_hit || offset == OffsetStatus || offset == OffsetCells
             || offset == OffsetTagsOut;
+      end else if (unit_hit) begin
+        mapped = !unit_resp.error;
       end
     end
   end
@@ -177,6 +207,8 @@ module tcl_regs
         AddrDecodeErrors: read_word = decode_errors_q;
         default: read_word = '0;
       endcase
+    end else if (unit_hit) begin
+      read_word = unit_resp.rdata;
     end else begin
       for (int unsigned index = 0; index < Ports; index++) begin
         if (port_hit && port == MaxPortBits'(index)) begin

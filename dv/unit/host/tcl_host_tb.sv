@@ -78,6 +78,10 @@ module tcl_host_tb
   typedef logic [DataBits-1:0] data_t;
   `TCL_TYPEDEF_RD_REQ(rd_req_t, id_t)
   `TCL_TYPEDEF_RD_BEAT(rd_beat_t, id_t, data_t)
+  typedef logic [DataBits/8-1:0] strb_t;
+  `TCL_TYPEDEF_WR_REQ(wr_req_t, id_t)
+  `TCL_TYPEDEF_WR_DATA(wr_data_t, data_t, strb_t)
+  `TCL_TYPEDEF_WR_RESP(wr_resp_t, id_t)
 
   if ($bits(rd_req_t) != ReqBits || $bits(rd_beat_t) != BeatBits) begin : gen_width_check
     $error("testbench port widths do not match the structs");
@@ -96,6 +100,16 @@ module tcl_host_tb
   tcl_apb_resp_t                 apb_resp;
   rd_req_t        [   Ports-1:0] rd_req;
   rd_beat_t       [   Ports-1:0] rd_beat;
+  tcl_reg_req_t   [   Ports-1:0] port_reg_req;
+  tcl_reg_resp_t  [   Ports-1:0] port_reg_resp;
+  logic           [   Ports-1:0] wr_req_valid;
+  wr_req_t        [   Ports-1:0] wr_req;
+  logic           [   Ports-1:0] wr_data_valid;
+  wr_data_t       [   Ports-1:0] wr_data;
+  logic           [   Ports-1:0] wr_resp_ready;
+
+  // No port register block and no write path in this bench
+  assign port_reg_resp = '{default: '{rdata: '0, error: 1'b1}};
 
   assign apb_req.paddr = apb_paddr;
   assign apb_req.pprot = apb_pprot;
@@ -125,13 +139,18 @@ module tcl_host_tb
       .ecam_enable_o (ecam_enable),
       .status_i      (status_i),
       .events_i      (events_i),
+      .port_reg_req_o (port_reg_req),
+      .port_reg_resp_i(port_reg_resp),
       .decode_error_i(decode_error)
   );
 
   tcl_host_frontend #(
       .Cfg      (Cfg),
       .rd_req_t (rd_req_t),
-      .rd_beat_t(rd_beat_t)
+      .rd_beat_t(rd_beat_t),
+      .wr_req_t (wr_req_t),
+      .wr_data_t(wr_data_t),
+      .wr_resp_t(wr_resp_t)
   ) u_host_frontend (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -175,6 +194,16 @@ module tcl_host_tb
       .rd_beat_i     (rd_beat),
       .rd_ready_o    (rd_ready_o),
       .rd_urgent_i   (rd_urgent_i),
+      .wr_req_valid_o (wr_req_valid),
+      .wr_req_o       (wr_req),
+      .wr_req_ready_i ('0),
+      .wr_data_valid_o(wr_data_valid),
+      .wr_data_o      (wr_data),
+      .wr_data_ready_i('0),
+      .wr_resp_valid_i('0),
+      .wr_resp_i      ('0),
+      .wr_resp_ready_o(wr_resp_ready),
+      .contained_i    ('0),
       .decode_error_o(decode_error)
   );
 
