@@ -396,7 +396,9 @@ reset branches and in the simulation-only assertion blocks are not drawn. The ta
 ``dv/mutants/mutants.tsv`` holds each fault's unit, class, file, line, old text, new text and the
 tests that must catch it. It is committed before any run, a row leaves it only when it does not
 build or its line is gone, and later draws only add rows. Each fault is applied to a copy of the
-RTL and run against its tests. A survivor gets a new test or is shown equivalent with eqy or mcy,
+RTL and run against its tests. When an edit moves a drawn line within its file,
+``draw_mutants.py --follow`` moves the row to the line that now holds its old text, and a row
+whose text is gone from the file leaves the table. A survivor gets a new test or is shown equivalent with eqy or mcy,
 and at most two are waived, each with its reason. A unit's share joins CI when its own tests
 first pass.
 

@@ -153,9 +153,34 @@ def mutate(code, operators, path, number):
     return code.replace(pattern, replacement, 1)
 
 
+def follow(rows):
+    """Move each row whose line has shifted to the line that now holds its old text. A row
+    whose text is gone from its file leaves the table, and an ambiguous one takes the match
+    nearest its old line."""
+    kept = []
+    for row in rows:
+        lines = (REPO / row["file"]).read_text().splitlines() if (REPO / row["file"]).exists() else []
+        number = int(row["line"])
+        if 0 < number <= len(lines) and row["old"] in lines[number - 1]:
+            kept.append(row)
+            continue
+        matches = [n for n, text in enumerate(lines, start=1) if text.split("//")[0].strip() == row["old"]]
+        if not matches:
+            print(f"{row['id']}: its line is gone from {row['file']}, row removed")
+            continue
+        best = min(matches, key=lambda n: abs(n - number))
+        print(f"{row['id']}: {row['file']} line {number} -> {best}"
+              + (f" (nearest of {len(matches)})" if len(matches) > 1 else ""))
+        row["line"] = str(best)
+        kept.append(row)
+    return kept
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--units", nargs="+", required=True, help="units to draw for")
+    parser.add_argument("--units", nargs="*", default=[], help="units to draw for")
+    parser.add_argument("--follow", action="store_true",
+                        help="first move rows whose lines have shifted in their files")
     parser.add_argument("--total", type=int, default=30, help="rows across every unit")
     parser.add_argument("--seed", type=int, default=20261220)
     args = parser.parse_args()
@@ -164,11 +189,12 @@ def main():
     if TABLE.exists():
         with TABLE.open() as handle:
             rows = list(csv.DictReader(handle, delimiter="\t"))
+    if args.follow:
+        rows = follow(rows)
     have = {row["unit"] for row in rows}
     units = [unit for unit in args.units if unit not in have]
-    if not units:
+    if args.units and not units:
         print("every named unit already has rows; nothing drawn")
-        return 0
 
     # Share of the total by candidate count
     pools = {unit: [c for f in UNITS[unit]["files"] for c in candidate_lines(f)] for unit in UNITS}
