@@ -305,9 +305,12 @@ barrier queue, which releases its head once the number is visible, or at once wh
 is contained, in a cycle with no direct commit. A held tag therefore holds back only tags of
 its own ID and later held tags, never a ready tag of another ID. The next tag of the ID is promoted in the cycle after the head is picked, not when the
 head ends, so tags of one ID stream back to back. A commit and a promotion of one tag in the
-same cycle are compared directly, so the tag enters the ready FIFO exactly once. An issue to an ID in the cycle in which
-the ID's picked tail is promoted past is compared directly in the same way, and the new tag
-becomes the head of the chain.
+same cycle are compared directly, so the tag enters the ready FIFO exactly once. The tail of
+every ID sits in a RAM, which is read in the cycle a tag issues, and the new tag is linked
+behind it in the next cycle. The old tail still leads a live chain only while it is unpicked
+and owned by that ID. A pick of the old tail in the link cycle is compared directly, and the
+new tag becomes the head of the chain. Each tag keeps a successor bit, so a pick tells from one
+flop whether it was the tail.
 
 Failed tags go through the same sequencer, which emits the right number of beats with an error
 response and frees whatever cells the tag collected. The R merge takes whole tags from the ports
@@ -478,8 +481,11 @@ macros are our own behavioural models (``tcl_asap7_sram_model`` and
      - 256 entries (and 768 for tags from 256 up)
      - FIFO of two interleaved 1R1W banks, so the retire and the hand can both push in one
        cycle, behind a fill counter
-   * - ID chains and ready FIFO
-     - One tail per AXI ID, one next tag and head flag per tag, 256 ready entries
+   * - ID chain tails
+     - One tag per AXI ID (256 for 8-bit IDs, 4096 for 12-bit IDs)
+     - 1R1W, read at issue and written in the same cycle (old data on the read)
+   * - ID chain links and ready FIFO
+     - One next tag, successor, head and done flag per tag, 256 ready entries
      - Flops
    * - Barrier queue
      - 256 entries of tag and posted number

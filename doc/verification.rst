@@ -483,9 +483,6 @@ Known issues
    * - Inbound posted barrier with IDO
      - A completion with IDO and without RO waits for the full barrier, because the
        reassembly engine sees no posted number per requester ID. It never passes wrongly
-   * - Per-ID chain tails held in flops
-     - 2^IDbits entries of a tag number each, large for 12-bit IDs. They belong in a RAM with
-       a pipelined issue
    * - IDs wider than 8 bits in the per-ID target rule
      - Tracked by their low 8 bits, which can hold a read longer than needed but never lets
        one pass wrongly

@@ -2,7 +2,9 @@
 // issue order, and only the head of a chain may enter the ready FIFO, once it
 // is done. The next tag is promoted in the cycle after the head is picked, and
 // a tag that commits in the very cycle it is promoted is caught by a direct
-// compare, so it enters the FIFO exactly once. A configuration write joins no
+// compare, so it enters the FIFO exactly once. The tail of every ID sits in a
+// RAM, so a new tag is linked in the cycle after it issues, and a pick of the
+// tail in that cycle is compared directly. A configuration write joins no
 // chain and enters the FIFO on its own once done.
 module tcl_reasm_order #(
     parameter tcl_pkg::tcl_cfg_t Cfg = tcl_pkg::TclCfgDefault,
@@ -26,14 +28,18 @@ module tcl_reasm_order #(
 
   localparam int unsigned CountBits = TagBits + 1;
 
-  logic [      Ids-1:0][TagBits-1:0] tail_tag_q;
-  logic [      Ids-1:0]              tail_valid_q;
   logic [     Tags-1:0][TagBits-1:0] next_q;
+  logic [     Tags-1:0]              has_next_q;
+  logic [     Tags-1:0]              in_chain_q;
   logic [     Tags-1:0][ IdBits-1:0] tag_id_q;
   logic [     Tags-1:0]              at_head_q;
   logic [     Tags-1:0]              done_q;
   logic [     Tags-1:0]              solo_q;
   logic                              chain_issue;
+  logic                              link_valid_q;
+  logic [  TagBits-1:0]              link_tag_q;
+  logic [   IdBits-1:0]              link_id_q;
+  logic [  TagBits-1:0]              link_tail;
   logic [     Tags-1:0][TagBits-1:0] fifo_q;
   logic [  TagBits-1:0]              write_ptr_q;
   logic [  TagBits-1:0]              read_ptr_q;
@@ -43,7 +49,6 @@ module tcl_reasm_order #(
   logic [  TagBits-1:0]              pick_tag_q;
   logic                              pick;
   logic [  TagBits-1:0]              pick_tag;
-  logic [   IdBits-1:0]              pick_id;
   logic                              pick_is_tail;
   logic                              promote;
   logic [  TagBits-1:0]              promote_tag;
@@ -68,9 +73,7 @@ module tcl_reasm_order #(
 
   assign pick = pick_q;
   assign pick_tag = pick_tag_q;
-  assign pick_id = tag_id_q[pick_tag];
-  assign pick_is_tail = solo_q[pick_tag] ||
-      (tail_valid_q[pick_id] && tail_tag_q[pick_id] == pick_tag);
+  assign pick_is_tail = solo_q[pick_tag] || !has_next_q[pick_tag];
   assign promote = pick && !pick_is_tail;
   assign promote_tag = next_q[pick_tag];
   assign promote_done = done_q[promote_tag];
@@ -80,39 +83,76 @@ module tcl_reasm_order #(
       (at_head_q[commit_tag_i] || (promote && promote_tag == commit_tag_i));
   assign push_promote = promote && promote_done;
 
-  // A chain whose only tag is picked in this cycle takes a new tag as its head
-  assign chain_live = tail_valid_q[issue_id_i] &&
-      !(pick && pick_is_tail && !solo_q[pick_tag] && pick_id == issue_id_i);
+  // Tail of the issuing ID, read in the issue cycle and used in the link cycle. The old tail
+  // still leads a live chain only while it is unpicked and owned by this ID, and a chain whose
+  // tail is picked in the link cycle takes the new tag as its head.
   assign chain_issue = issue_valid_i && !issue_write_i;
 
-  // Chains
+  tcl_ram_1r1w #(
+      .Words          (Ids),
+      .Bits           (TagBits),
+      .ReadDuringWrite(tcl_common_pkg::RdwOldData)
+  ) u_tails (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (chain_issue),
+      .waddr_i(issue_id_i),
+      .wdata_i(issue_tag_i),
+      .re_i   (chain_issue),
+      .raddr_i(issue_id_i),
+      .rdata_o(link_tail)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tail_valid_q <= '0;
-      at_head_q <= '0;
-      done_q <= '0;
-      solo_q <= '0;
+      link_valid_q <= 1'b0;
+      link_tag_q <= '0;
+      link_id_q <= '0;
     end else begin
-      if (pick) at_head_q[pick_tag] <= 1'b0;
-      if (promote) at_head_q[promote_tag] <= 1'b1;
-      if (pick && pick_is_tail && !solo_q[pick_tag]) tail_valid_q[pick_id] <= 1'b0;
-      if (commit_valid_i) done_q[commit_tag_i] <= 1'b1;
-      if (chain_issue) tail_valid_q[issue_id_i] <= 1'b1;
-      if (issue_valid_i) begin
-        at_head_q[issue_tag_i] <= issue_write_i || !chain_live;
-        done_q[issue_tag_i] <= 1'b0;
-        solo_q[issue_tag_i] <= issue_write_i;
+      link_valid_q <= chain_issue;
+      if (chain_issue) begin
+        link_tag_q <= issue_tag_i;
+        link_id_q  <= issue_id_i;
       end
     end
   end
 
-  // Link fields are only read behind a valid tail or head
-  always_ff @(posedge clk_i) begin
-    if (chain_issue) begin
-      tail_tag_q[issue_id_i] <= issue_tag_i;
-      tag_id_q[issue_tag_i]  <= issue_id_i;
-      if (chain_live) next_q[tail_tag_q[issue_id_i]] <= issue_tag_i;
+  assign chain_live = link_valid_q && link_tail != link_tag_q && in_chain_q[link_tail] &&
+      tag_id_q[link_tail] == link_id_q && !(pick && pick_tag == link_tail);
+
+  // Chains
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      at_head_q <= '0;
+      done_q <= '0;
+      solo_q <= '0;
+      has_next_q <= '0;
+      in_chain_q <= '0;
+    end else begin
+      if (pick) begin
+        at_head_q[pick_tag]  <= 1'b0;
+        in_chain_q[pick_tag] <= 1'b0;
+      end
+      if (promote) at_head_q[promote_tag] <= 1'b1;
+      if (commit_valid_i) done_q[commit_tag_i] <= 1'b1;
+      if (issue_valid_i) begin
+        done_q[issue_tag_i] <= 1'b0;
+        solo_q[issue_tag_i] <= issue_write_i;
+        has_next_q[issue_tag_i] <= 1'b0;
+        in_chain_q[issue_tag_i] <= !issue_write_i;
+        if (issue_write_i) at_head_q[issue_tag_i] <= 1'b1;
+      end
+      if (link_valid_q) begin
+        at_head_q[link_tag_q] <= !chain_live;
+        if (chain_live) has_next_q[link_tail] <= 1'b1;
+      end
     end
+  end
+
+  // Link fields are only read behind a live chain or a successor bit
+  always_ff @(posedge clk_i) begin
+    if (chain_issue) tag_id_q[issue_tag_i] <= issue_id_i;
+    if (link_valid_q && chain_live) next_q[link_tail] <= link_tag_q;
   end
 
   // Ready FIFO, two pushes per cycle
@@ -174,6 +214,10 @@ module tcl_reasm_order #(
 
   commit_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_valid_i |-> !done_q[commit_tag_i]);
+
+  linked_before_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit_valid_i |-> !(link_valid_q && link_tag_q == commit_tag_i));
 
   issue_of_idle_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -295,7 +295,8 @@ async def posted_barrier(dut):
 @cocotb.test()
 async def issue_meets_pick(dut):
     """A tag of one ID issues in the cycles around the pick of the only other tag of that ID,
-    so the new tag sometimes becomes the head in the very cycle the old head is picked."""
+    so the new tag is sometimes linked in the very cycle the old head is picked, and then
+    becomes the head itself."""
     env = Env(dut, SEED + 11, latency=None)
     await env.start()
     hits = {"count": 0}
@@ -306,8 +307,8 @@ async def issue_meets_pick(dut):
             await RisingEdge(dut.clk_i)
             await ReadOnly()
             if int(order.pick.value) and int(order.pick_is_tail.value) and \
-                    int(dut.issue_valid_i.value) and \
-                    int(order.pick_id.value) == int(order.issue_id_i.value):
+                    int(order.link_valid_q.value) and \
+                    int(order.pick_tag.value) == int(order.link_tail.value):
                 hits["count"] += 1
 
     cocotb.start_soon(watch())
