@@ -432,7 +432,11 @@ The wheel is a 16-bit tick counter, a deadline table written at issue and a hand
 one tag per cycle. The tick period is never shorter than twice the build's tag count in
 cycles, so the hand passes every tag at least once per tick even when events lose it slots, and a
 timeout fires within one tick of its programmed value. A waiting tag past its deadline raises an
-expiry, held until the reassembly engine takes it. A quarantined tag whose deadline plus the
+expiry, held until the reassembly engine takes it. The expiry queue holds two events. When the hand finds
+an expired tag with the queue full, it goes back to that tag and visits it again until there is
+room, so expiries leave in hand order and none waits for the next sweep. The one configuration
+request of a port that waits out a CRS delay has its own due tick in the wheel, and its retry
+event takes the queue ahead of the hand. A quarantined tag whose deadline plus the
 timeout has passed is pushed back on the free list. Deadlines are compared modulo 2^16.
 
 RAMs

@@ -25,6 +25,10 @@ Modules
      - ``clear_i``, ``push_valid_i``, ``push_ready_o``, ``push_data_i`` (T),
        ``pop_valid_o``, ``pop_ready_i``, ``pop_data_o`` (T),
        ``count_o`` [``$clog2(Depth+1)``], ``full_o``, ``empty_o``
+   * - ``tcl_read_buffer``
+     - ``type T = logic``
+     - ``clear_i``, ``available_i``, ``fetch_o``, ``rdata_i`` (T), ``valid_o``,
+       ``data_o`` (T), ``pop_i``, ``buffered_o`` [2]
    * - ``tcl_skid``
      - ``type T = logic``
      - ``in_valid_i``, ``in_ready_o``, ``in_data_i`` (T), ``out_valid_o``,
@@ -78,12 +82,22 @@ FIFO does not accept a push in the cycle of a pop. A FIFO of depth one
 therefore passes at most one entry every two cycles, and depth two is the
 least for full throughput.
 
-With ``UseRam`` the entries are kept in a ``tcl_ram_1r1w`` and a two-entry
-output buffer keeps the head in a register. A push is visible at the output
+With ``UseRam`` the entries are kept in a ``tcl_ram_1r1w`` and a
+``tcl_read_buffer`` keeps the head in a register. A push is visible at the output
 three cycles later, so depth four is the least for full throughput. ``FallThrough`` is not
 available in this mode. ``clear_i`` empties either kind at the end of the
 cycle and drops a push made in that cycle, while a pop in that cycle still
 takes place.
+
+Read buffer
+-----------
+
+``tcl_read_buffer`` sits behind a RAM read of one cycle latency, in ``tcl_fifo`` and in the tag
+free list. It raises ``fetch_o`` (the read enable) whenever ``available_i`` says the RAM holds a
+word and fewer than two words are buffered or on their way, or two are and one is popped in
+that cycle. ``rdata_i`` is taken in the cycle after ``fetch_o``. ``buffered_o`` counts the
+words held and the one on its way, so the owner's count of entries is the words left in the RAM
+plus ``buffered_o``. ``pop_i`` must only be raised with ``valid_o``.
 
 RAM wrappers
 ------------

@@ -79,7 +79,8 @@ tests live in ``dv/unit`` and ``dv/common``.
      - written
    * - Tag tracker and admission (``dv/unit/tracker``)
      - ``all_owners_every_cycle``, ``mass_expiry_under_full_rate``, ``quarantine_and_reuse``,
-       ``limit_and_ten_bit_tags``, ``reset_in_traffic``, ``admission_random``
+       ``limit_and_ten_bit_tags``, ``reset_in_traffic``, ``admission_random``,
+       ``revisit_when_queue_full``, ``crs_retry_event``
      - written
    * - Outbound read engine (``dv/unit/link``)
      - ``random_reads``, ``directed_reads``, ``throughput``, ``reset_in_traffic``,
@@ -486,9 +487,6 @@ Known issues
    * - IDs wider than 8 bits in the per-ID target rule
      - Tracked by their low 8 bits, which can hold a read longer than needed but never lets
        one pass wrongly
-   * - The timer hand's revisit when its expiry queue is full
-     - No test depends on it (a planted fault there survived the tracker tests), because a
-       missed visit is caught one sweep later, still within one tick
    * - The reassembly Murphi model's run time
      - 191 s on a quiet machine and 297 s on a loaded one, close to the five-minute limit
    * - Builds with 1024 tags and 12-bit IDs
@@ -496,8 +494,5 @@ Known issues
    * - CI time
      - ``.ci/run`` took about 14 minutes on 8 cores on a clean clone, above the ten-minute aim.
        The top-level builds take about 4 minutes each and every mutant rebuilds its unit
-   * - The two-entry read buffer behind a RAM read
-     - The same logic stands in ``tcl_fifo`` and in the tag free list, and belongs in one common
-       block
    * - DR-19, one port stalling host reads to every port
      - Open in this release, AR stalls behind a read whose ID waits for another target

@@ -1,6 +1,6 @@
 // Synchronous FIFO with valid/ready on both sides. Entries are flops read
-// through a mux, or for large FIFOs a tcl_ram_1r1w followed by a two-entry
-// output buffer that keeps pops at one per cycle despite the read latency.
+// through a mux, or for large FIFOs a tcl_ram_1r1w followed by the two-entry
+// tcl_read_buffer that keeps pops at one per cycle despite the read latency.
 // With FallThrough a push into an empty flop FIFO is offered at the output in
 // the same cycle. A clear empties the FIFO and drops a push in that cycle.
 module tcl_fifo #(
@@ -100,12 +100,6 @@ module tcl_fifo #(
 
   end else begin : gen_ram
     logic [CountBits-1:0] stored_q;
-    logic                 pending_q;
-    logic                 head_valid_q;
-    logic                 tail_valid_q;
-    T                     head_q;
-    T                     tail_q;
-    T                     arriving;
     logic [ DataBits-1:0] ram_rdata;
     logic [          1:0] buffered;
 
@@ -113,22 +107,17 @@ module tcl_fifo #(
       $error("tcl_fifo: FallThrough needs flop storage");
     end
 
-    // Entries still in the RAM, and buffer slots taken or on their way
+    // Entries still in the RAM; the rest sit in the output buffer or are on their way
     assign store = push;
     assign enter = push;
     assign leave = pop;
-    assign buffered = 2'(head_valid_q) + 2'(tail_valid_q) + 2'(pending_q);
-    assign fetch = stored_q != '0 && (buffered < 2'd2 || (buffered == 2'd2 && pop));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        stored_q  <= '0;
-        pending_q <= 1'b0;
+        stored_q <= '0;
       end else if (clear_i) begin
-        stored_q  <= '0;
-        pending_q <= 1'b0;
+        stored_q <= '0;
       end else begin
-        pending_q <= fetch;
         if (store && !fetch) stored_q <= stored_q + 1'b1;
         else if (!store && fetch) stored_q <= stored_q - 1'b1;
       end
@@ -151,37 +140,20 @@ module tcl_fifo #(
         .rdata_o(ram_rdata)
     );
 
-    assign arriving = T'(ram_rdata);
-
-    // Output buffer, head always in a register
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        head_valid_q <= 1'b0;
-        tail_valid_q <= 1'b0;
-      end else if (clear_i) begin
-        head_valid_q <= 1'b0;
-        tail_valid_q <= 1'b0;
-      end else if (pop) begin
-        head_valid_q <= tail_valid_q || pending_q;
-        tail_valid_q <= tail_valid_q && pending_q;
-      end else if (pending_q) begin
-        head_valid_q <= 1'b1;
-        tail_valid_q <= head_valid_q;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (pop) begin
-        head_q <= tail_valid_q ? tail_q : arriving;
-        if (tail_valid_q && pending_q) tail_q <= arriving;
-      end else if (pending_q) begin
-        if (head_valid_q) tail_q <= arriving;
-        else head_q <= arriving;
-      end
-    end
-
-    assign pop_valid_o = head_valid_q;
-    assign pop_data_o  = head_q;
+    tcl_read_buffer #(
+        .T(T)
+    ) u_buffer (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clear_i    (clear_i),
+        .available_i(stored_q != '0),
+        .fetch_o    (fetch),
+        .rdata_i    (T'(ram_rdata)),
+        .valid_o    (pop_valid_o),
+        .data_o     (pop_data_o),
+        .pop_i      (pop),
+        .buffered_o (buffered)
+    );
   end
 
 `ifndef SYNTHESIS

@@ -2,7 +2,7 @@
 //
 // Tags that were never used since reset come from a fill counter, so the list needs no
 // initialization time. Returned tags go into a FIFO of two interleaved 1R1W banks, which takes
-// two pushes per cycle with one write port per bank, and a two-entry output buffer hides the
+// two pushes per cycle with one write port per bank, and the two-entry tcl_read_buffer hides the
 // read latency so that a tag can be taken every cycle.
 module tcl_tag_free_list #(
     parameter int unsigned TagBits = 8,
@@ -80,7 +80,6 @@ module tcl_tag_free_list #(
 
   // Banks
   logic [1:0][TagBits-1:0] bank_rdata;
-  logic                    pending_q;
   logic                    pending_bank_q;
 
   for (genvar bank = 0; bank < 2; bank++) begin : gen_bank
@@ -115,52 +114,40 @@ module tcl_tag_free_list #(
     );
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_bank_q <= 1'b0;
+    end else if (fetch) begin
+      pending_bank_q <= read_slot_q[0];
+    end
+  end
+
   // Output buffer
-  logic               head_valid_q;
-  logic               tail_valid_q;
-  logic [TagBits-1:0] head_q;
-  logic [TagBits-1:0] tail_q;
-  logic [TagBits-1:0] arriving;
+  logic               buffer_valid;
+  logic [TagBits-1:0] buffer_tag;
   logic [        1:0] buffered;
   logic               buffer_pop;
 
-  assign arriving = bank_rdata[pending_bank_q];
-  assign buffered = 2'(head_valid_q) + 2'(tail_valid_q) + 2'(pending_q);
   assign buffer_pop = pop_i && !fill_active;
-  assign fetch = stored_q != '0 && (buffered < 2'd2 || (buffered == 2'd2 && buffer_pop));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pending_q      <= 1'b0;
-      pending_bank_q <= 1'b0;
-      head_valid_q   <= 1'b0;
-      tail_valid_q   <= 1'b0;
-    end else begin
-      pending_q <= fetch;
-      if (fetch) pending_bank_q <= read_slot_q[0];
-      if (buffer_pop) begin
-        head_valid_q <= tail_valid_q || pending_q;
-        tail_valid_q <= tail_valid_q && pending_q;
-      end else if (pending_q) begin
-        head_valid_q <= 1'b1;
-        tail_valid_q <= head_valid_q;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (buffer_pop) begin
-      head_q <= tail_valid_q ? tail_q : arriving;
-      if (tail_valid_q && pending_q) tail_q <= arriving;
-    end else if (pending_q) begin
-      if (head_valid_q) tail_q <= arriving;
-      else head_q <= arriving;
-    end
-  end
+  tcl_read_buffer #(
+      .T(logic [TagBits-1:0])
+  ) u_buffer (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
+      .available_i(stored_q != '0),
+      .fetch_o    (fetch),
+      .rdata_i    (bank_rdata[pending_bank_q]),
+      .valid_o    (buffer_valid),
+      .data_o     (buffer_tag),
+      .pop_i      (buffer_pop),
+      .buffered_o (buffered)
+  );
 
   // Head and count
-  assign head_valid_o = fill_active || head_valid_q;
-  assign head_tag_o = fill_active ? TagBits'(fill_next_q) : head_q;
+  assign head_valid_o = fill_active || buffer_valid;
+  assign head_tag_o = fill_active ? TagBits'(fill_next_q) : buffer_tag;
   assign free_count_o = CountBits'(FillBits'(Base + Count) - fill_next_q) + stored_q
       + CountBits'(buffered);
 

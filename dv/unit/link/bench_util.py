@@ -9,7 +9,9 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 BENCH_INPUTS = {
     "u_ob_read": ("max_read_request_i", "requester_id_i", "rd_req_valid_i", "rd_id_i",
                   "rd_addr_i", "rd_len_i", "rd_size_i", "rd_burst_i", "rd_flush_i", "rd_kind_i",
-                  "free_valid_i", "free_tag_i", "reserve_grant_i", "np_ready_i", "cfg_retire_i"),
+                  "free_valid_i", "free_tag_i", "reserve_grant_i", "np_ready_i", "cfg_retire_i",
+                  "cfg_wr_valid_i", "cfg_wr_id_i", "cfg_wr_addr_i", "cfg_wr_kind_i",
+                  "cfg_wr_first_be_i", "cfg_wr_data_i", "crs_reissue_i"),
     "u_fc_manager": ("link_up_i", "update_valid_i", "update_init_i", "update_class_i",
                      "update_hdr_i", "update_data_i", "tx_need_valid_i", "tx_need_hdr_i",
                      "tx_need_data_i", "tx_consume_valid_i", "tx_consume_class_i",

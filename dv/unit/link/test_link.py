@@ -15,7 +15,7 @@ BUILD = Path(os.environ.get("TCL_UNIT_LINK_BUILD", tcl_runner.BUILD / "unit_link
 
 PACKAGES = [ROOT / "rtl" / "tcl_pkg.sv", ROOT / "rtl" / "common" / "tcl_common_pkg.sv",
             HERE / "tb_link_pkg.sv"]
-COMMON = [ROOT / "rtl" / "common" / "tcl_fifo.sv", ROOT / "rtl" / "common" / "tcl_ram_1r1w.sv",
+COMMON = [ROOT / "rtl" / "common" / "tcl_read_buffer.sv", ROOT / "rtl" / "common" / "tcl_fifo.sv", ROOT / "rtl" / "common" / "tcl_ram_1r1w.sv",
           ROOT / "rtl" / "common" / "tcl_regfile_macro.sv",
           ROOT / "rtl" / "common" / "tcl_sram_macro.sv"]
 PORT = ROOT / "rtl" / "port"

@@ -45,6 +45,8 @@ TESTS = [
     ("tags512", "limit_and_ten_bit_tags", 104, ()),
     ("tags512", "reset_in_traffic", 105, ()),
     ("tags512", "admission_random", 106, ()),
+    ("tags512", "revisit_when_queue_full", 107, ()),
+    ("tags512", "crs_retry_event", 108, ()),
     ("tags256", "all_owners_every_cycle", 201, (SLOW,)),
     ("tags256", "mass_expiry_under_full_rate", 202, (SLOW,)),
     ("tags256", "quarantine_and_reuse", 203, (SLOW,)),

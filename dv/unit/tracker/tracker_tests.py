@@ -535,3 +535,145 @@ async def admission_random(dut):
     bench.report()
     assert bench.stats["grant_refused"] > 50, bench.stats
     assert bench.admission.reserved <= bench.admission.cells
+
+
+
+async def _direct_start(dut, timeout, delay=0):
+    """Reset with every input idle and the prescaler at its floor, for directed tests that
+    drive the tracker's ports themselves."""
+    bench = Bench(dut, seed=cocotb.RANDOM_SEED)
+    await bench.start(timeout=timeout, prescaler=0)
+    dut.crs_retry_delay_i.value = delay
+    return bench
+
+
+async def _issue_silent(dut, bench, count):
+    """Issue count tags back to back, driving at falling edges, and return them."""
+    tags = []
+    while len(tags) < count:
+        await FallingEdge(dut.clk_i)
+        valid = int(dut.free_valid_o.value)
+        dut.issue_valid_i.value = valid
+        if valid:
+            tag = int(dut.free_tag_o.value)
+            dut.issue_i.value = tag << (bench.issue_bits - bench.tag_bits)
+            tags.append(tag)
+        await RisingEdge(dut.clk_i)
+    await FallingEdge(dut.clk_i)
+    dut.issue_valid_i.value = 0
+    return tags
+
+
+async def _owner_write(dut, owner, tag, state, crs_wait=False):
+    """One cycle in which only the named owner writes, optionally starting a CRS delay."""
+    await FallingEdge(dut.clk_i)
+    getattr(dut, f"{owner}_valid_i").value = 1
+    getattr(dut, f"{owner}_tag_i").value = tag
+    getattr(dut, f"{owner}_state_i").value = state
+    dut.crs_wait_valid_i.value = int(crs_wait)
+    dut.crs_wait_tag_i.value = tag
+    await RisingEdge(dut.clk_i)
+    await FallingEdge(dut.clk_i)
+    getattr(dut, f"{owner}_valid_i").value = 0
+    dut.crs_wait_valid_i.value = 0
+
+
+async def _wait_expiry(dut, limit, what):
+    """Cycles from now to the next offered expiry, with ready high."""
+    dut.expire_ready_i.value = 1
+    for waited in range(1, limit + 1):
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        if int(dut.expire_valid_o.value):
+            return waited
+    raise AssertionError(f"{what} not offered in {limit} cycles")
+
+
+RETRY = 6
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def revisit_when_queue_full(dut):
+    """Twelve tags expire in one tick while the expiry queue is held full. The hand must go
+    back to the first tag it could not offer, so once ready returns every expiry follows within
+    two cycles per tag plus the hand's pipeline, not a sweep later."""
+    bench = await _direct_start(dut, timeout=2)
+    tags = await _issue_silent(dut, bench, 12)
+    wheel = dut.u_tracker.u_timer_wheel
+
+    # Hold the queue full until the hand has been turned back a few times
+    dut.expire_ready_i.value = 0
+    revisits = 0
+    for _ in range(8 * bench.tags):
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        revisits += int(wheel.revisit.value)
+        if revisits >= 4:
+            break
+    assert revisits >= 4, "the expiry queue never turned the hand back"
+
+    # Take every expiry and fail its tag a cycle later, as the read-modify-write stage does
+    seen = []
+    fail_next = None
+    for cycle in range(4 * bench.tags):
+        await FallingEdge(dut.clk_i)
+        dut.expire_ready_i.value = 1
+        dut.rmw_valid_i.value = int(fail_next is not None)
+        if fail_next is not None:
+            dut.rmw_tag_i.value = fail_next
+            dut.rmw_state_i.value = FAILED
+        fail_next = None
+        if int(dut.expire_valid_o.value):
+            tag = int(dut.expire_tag_o.value)
+            assert tag in tags and tag not in [t for t, _ in seen], f"expiry of tag {tag}"
+            seen.append((tag, cycle))
+            fail_next = tag
+        await RisingEdge(dut.clk_i)
+        if len(seen) == len(tags) and fail_next is None:
+            break
+    await FallingEdge(dut.clk_i)
+    dut.rmw_valid_i.value = int(fail_next is not None)
+    if fail_next is not None:
+        dut.rmw_tag_i.value = fail_next
+        dut.rmw_state_i.value = FAILED
+    await RisingEdge(dut.clk_i)
+    await FallingEdge(dut.clk_i)
+    dut.rmw_valid_i.value = 0
+    dut._log.info("expiries after release (tag, cycle): %s", seen)
+    assert len(seen) == len(tags), f"only {len(seen)} of {len(tags)} tags expired"
+    bound = 2 * len(tags) + 8
+    late = [(tag, when) for tag, when in seen if when > bound]
+    assert not late, f"expiries later than {bound} cycles after release: {late}"
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def crs_retry_event(dut):
+    """A tag in RETRY gets its CRS retry event after the programmed delay, and a tag that stays
+    in RETRY past its deadline expires like a waiting one."""
+    delay = 3
+    timeout = 40
+    bench = await _direct_start(dut, timeout=timeout, delay=delay)
+    period = bench.model.period
+    for _ in range(3):
+        (tag,) = await _issue_silent(dut, bench, 1)
+        for _ in range(bench.rng.randrange(period)):
+            await RisingEdge(dut.clk_i)
+        await _owner_write(dut, "rmw", tag, RETRY, crs_wait=True)
+        waited = await _wait_expiry(dut, (delay + 2) * period, "retry event")
+        assert int(dut.expire_kind_o.value) == 2 and int(dut.expire_tag_o.value) == tag, \
+            f"event kind {int(dut.expire_kind_o.value)} tag {int(dut.expire_tag_o.value)}"
+        # One cycle of the wait above falls before the delay starts counting
+        assert (delay - 1) * period <= waited <= delay * period + 8, \
+            f"retry after {waited} cycles, tick {period}, delay {delay}"
+        # The retry takes the tag back to WAITING, and the request is answered
+        await _owner_write(dut, "rmw", tag, WAITING)
+        await _owner_write(dut, "rmw", tag, COMPLETE)
+        await _owner_write(dut, "pick", tag, STREAMING)
+        await _owner_write(dut, "retire", tag, FREE)
+
+    # A tag left in RETRY expires at its deadline, and its pending retry is dropped
+    (tag,) = await _issue_silent(dut, bench, 1)
+    await _owner_write(dut, "rmw", tag, RETRY)
+    waited = await _wait_expiry(dut, (timeout + 2) * period, "expiry in RETRY")
+    assert int(dut.expire_kind_o.value) == 0 and int(dut.expire_tag_o.value) == tag
+    assert waited >= (timeout - 2) * period, f"expired after {waited} cycles, tick {period}"
