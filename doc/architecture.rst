@@ -565,6 +565,13 @@ that. A 512-byte piece holds its cells for about 2.03 us, so it needs about 64 K
 roughly 50 ns to spare. MRRS therefore resets to 512 bytes, and larger values remain available
 where the latency is shorter.
 
+The half drain in that figure assumes that freed cells go back to work at once. Admission
+reserves a piece's cells whole, though, and 64 KiB holds exactly sixteen 4 KB pieces, so a new
+4 KB piece waits until the oldest has drained completely. Its hold is then about 1215 cycles
+instead of 1183, and the link is about 91% busy instead of 94%. Granting a piece against cells
+that a streaming tag has yet to free would close the gap, but a host that holds R could then
+leave a completion without a cell, so we keep whole reservations and MRRS 512.
+
 For the R target, 800 cycles are 1.5 us. At 85% of 64 B per cycle, 54.4 bytes leave R every
 cycle, and with the issue and return pipelines added about 850 cycles of data, 46 KB, must be
 in flight. With 256-byte reads that is about 180 tags, within the 256 tags and 64 KiB of the

@@ -80,7 +80,10 @@ tests live in ``dv/unit`` and ``dv/common``.
    * - Tag tracker and admission (``dv/unit/tracker``)
      - ``all_owners_every_cycle``, ``mass_expiry_under_full_rate``, ``quarantine_and_reuse``,
        ``limit_and_ten_bit_tags``, ``reset_in_traffic``, ``admission_random``,
-       ``revisit_when_queue_full``, ``crs_retry_event``
+       ``revisit_when_queue_full``, ``crs_retry_event``. A copy of the timer wheel whose hand
+       moves on instead of going back when the expiry queue is full was run against
+       ``revisit_when_queue_full`` by hand, and the test failed it (ten expiries about 500
+       cycles late)
      - written
    * - Outbound read engine (``dv/unit/link``)
      - ``random_reads``, ``directed_reads``, ``throughput``, ``reset_in_traffic``,
@@ -174,7 +177,7 @@ ID bits, large is 8 ports, 512 bits, 1024 tags, 256 KiB and 12 ID bits).
    * - ``cfg_read_ur_crs``
      - UR returns all-ones with OKAY, CA, and CRS with software visibility on and off
      - default
-     - written, needs CRS visibility
+     - written, expected to fail until the model has CRS retry
    * - ``cfg_endpoint``
      - A cocotbext-pcie endpoint behind the adapter answers configuration and memory reads
      - default
@@ -220,9 +223,10 @@ ID bits, large is 8 ports, 512 bits, 1024 tags, 256 KiB and 12 ID bits).
      - default
      - written
    * - ``mrrs_throughput_512``, ``mrrs_throughput_4096``
-     - Link throughput at 2 us device latency with MRRS 512 and 4096
+     - Link throughput at 2 us device latency with MRRS 512 and 4096, the 4096 limit taken from
+       the budget's arithmetic (93.7% in the default build)
      - default
-     - written
+     - written, 4096 expected to fail
 
 The tests below cover features of the first release that are not built yet.
 
@@ -494,5 +498,14 @@ Known issues
    * - CI time
      - ``.ci/run`` took about 14 minutes on 8 cores on a clean clone, above the ten-minute aim.
        The top-level builds take about 4 minutes each and every mutant rebuilds its unit
+   * - ``mrrs_throughput_4096`` below the budget
+     - Admission reserves a piece's cells whole, and 64 KiB holds exactly sixteen 4 KB pieces,
+       so the next piece waits until the oldest has drained completely, where the budget counts
+       half the drain. The hold grows from about 1183 to about 1215 cycles, which leaves the
+       link about 91% busy against the budget's 93.7% (``make target-link-throughput``). MRRS
+       512, the reset value, fits the budget
+   * - ``cfg_read_ur_crs`` against the reference model
+     - The model still fails every CRS on a configuration read, while the specification now
+       shows CRS on a Vendor ID read and re-issues the others
    * - DR-19, one port stalling host reads to every port
      - Open in this release, AR stalls behind a read whose ID waits for another target

@@ -82,6 +82,21 @@ async def cpl_to_r_latency(dut):
     await settle_and_check(tb)
 
 
+# Architecture, Budgets: a piece holds its cells for the issue time (about 0.03 us), the
+# device latency, the time its data takes on the link and half the time the sequencer takes to
+# drain it. The link stays full while the buffer covers that hold at the link rate.
+ISSUE_CYCLES = 16
+LATENCY_CYCLES = 1066
+
+
+def budget_share(build, mrrs):
+    """Share of the link that the architecture's budget gives at 2 us device latency."""
+    piece_beats = min(mrrs, 4096) / build.beat_bytes
+    hold = ISSUE_CYCLES + LATENCY_CYCLES + piece_beats / LINK_SHARE + piece_beats / 2
+    need = LINK_SHARE * build.beat_bytes * hold
+    return min(1.0, build.cells * 64 / need)
+
+
 async def _throughput(dut, mrrs, minimum):
     tb = await new_testbench(dut, mrrs=mrrs)
     link = tb.links[0]
@@ -89,7 +104,7 @@ async def _throughput(dut, mrrs, minimum):
     # Completions of each piece come back to back once its latency has passed, as the budget
     # assumes; random tag order would stretch every piece's hold time.
     device = tb.devices[0]
-    device.latency = 1066
+    device.latency = LATENCY_CYCLES
     device.split = "rcb"
     device.order = "fifo"
     beats = 4096 // tb.build.beat_bytes
@@ -115,9 +130,11 @@ async def _throughput(dut, mrrs, minimum):
     share = rate / LINK_SHARE
     tb.log.info(f"peak cells held by issued pieces on port 0: "
                 f"{tb.model.port_models[0].peak_cells} of {tb.build.cells}")
+    if minimum is None:
+        minimum = budget_share(tb.build, mrrs)
     target_line(tb, f"mrrs_throughput_{mrrs}", f"{100 * share:.1f}% of the link "
                 f"({rate:.3f} beats per cycle at 2 us latency)",
-                f">= {100 * minimum:.0f}%, budget about {94 if mrrs > 512 else 100}%")
+                f">= {100 * minimum:.1f}%, budget {100 * budget_share(tb.build, mrrs):.1f}%")
     if share < minimum:
         tb.model.error(f"MRRS {mrrs}: {100 * share:.1f}% of the link")
     await tb.wait_idle(limit=100000)
@@ -131,4 +148,4 @@ async def mrrs_throughput_512(dut):
 
 @cocotb.test()
 async def mrrs_throughput_4096(dut):
-    await _throughput(dut, 4096, 0.91)
+    await _throughput(dut, 4096, None)
