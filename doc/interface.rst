@@ -481,8 +481,11 @@ Device ID reads all ones.
 
 Every other CRS to a configuration read or write has the request re-issued, with the same
 header and tag, after ``CRS_RETRY.DELAY`` wheel ticks. With P the tick period and D the delay,
-the re-issue enters the non-posted queue no earlier than (D-1)·P and no later than D·P cycles
-plus 16 after the CRS completion, and ahead of any piece that has not issued yet. A delay of 0
+the re-issue enters the non-posted queue no earlier than (D-1)·P and no later than D·P + 256
+cycles after the CRS completion, and ahead of any piece that has not issued yet. The 256 cycles
+cover the retry event's wait for its slot in the read-modify-write stage, behind the rest of a
+received packet and up to two events ahead of it, and a full non-posted queue adds its own
+wait. A delay of 0
 re-issues at once. A request is re-issued at most ``CRS_RETRY.LIMIT`` times. The CRS that finds
 the limit used up ends the request as a UR would:
 

@@ -16,15 +16,17 @@ module tcl_read_buffer #(
     output logic [1:0] buffered_o
 );
 
-  logic pending_q;
-  logic head_valid_q;
-  logic tail_valid_q;
-  T     head_q;
-  T     tail_q;
+  logic [1:0] buffered;
+  logic       pending_q;
+  logic       head_valid_q;
+  logic       tail_valid_q;
+  T           head_q;
+  T           tail_q;
 
   // Words held or on their way from the RAM
-  assign buffered_o = 2'(head_valid_q) + 2'(tail_valid_q) + 2'(pending_q);
-  assign fetch_o = available_i && (buffered_o < 2'd2 || (buffered_o == 2'd2 && pop_i));
+  assign buffered = 2'(head_valid_q) + 2'(tail_valid_q) + 2'(pending_q);
+  assign buffered_o = buffered;
+  assign fetch_o = available_i && (buffered < 2'd2 || (buffered == 2'd2 && pop_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -65,7 +67,7 @@ module tcl_read_buffer #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> head_valid_q);
 
   never_three :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) buffered_o <= 2'd2);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) buffered <= 2'd2);
 
   head_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -485,7 +485,7 @@ module tcl_ob_read
       cfg_wr_i
   ));
 
-  cfg_wr_one_dw :
+  cfg_wr_kind :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cfg_wr_valid_i |-> cfg_wr_i.kind == REQ_CFG0 || cfg_wr_i.kind == REQ_CFG1);
 

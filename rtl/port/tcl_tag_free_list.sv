@@ -123,8 +123,8 @@ module tcl_tag_free_list #(
   end
 
   // Output buffer
-  logic               buffer_valid;
-  logic [TagBits-1:0] buffer_tag;
+  logic               head_valid_q;
+  logic [TagBits-1:0] head_q;
   logic [        1:0] buffered;
   logic               buffer_pop;
 
@@ -139,15 +139,15 @@ module tcl_tag_free_list #(
       .available_i(stored_q != '0),
       .fetch_o    (fetch),
       .rdata_i    (bank_rdata[pending_bank_q]),
-      .valid_o    (buffer_valid),
-      .data_o     (buffer_tag),
+      .valid_o    (head_valid_q),
+      .data_o     (head_q),
       .pop_i      (buffer_pop),
       .buffered_o (buffered)
   );
 
   // Head and count
-  assign head_valid_o = fill_active || buffer_valid;
-  assign head_tag_o = fill_active ? TagBits'(fill_next_q) : buffer_tag;
+  assign head_valid_o = fill_active || head_valid_q;
+  assign head_tag_o = fill_active ? TagBits'(fill_next_q) : head_q;
   assign free_count_o = CountBits'(FillBits'(Base + Count) - fill_next_q) + stored_q
       + CountBits'(buffered);
 

@@ -581,8 +581,8 @@ module tcl_reasm_rmw #(
   // A configuration write's completion carries no data
   assign data_ok = s2_entry_q.write ? !s2_with_data_q : s2_with_data_q && !s2_over_q;
   assign payload_error = checked && status_sc && bc_ok && la_ok && !data_ok;
-  assign rcb_error = checked && status_sc && bc_ok && la_ok && data_ok && !s2_final_q &&
-      !s2_rcb_ok_q;
+  assign rcb_error = checked && status_sc && bc_ok && la_ok && s2_with_data_q && !s2_over_q &&
+      !s2_final_q && !s2_rcb_ok_q;
   assign accept = checked && status_sc && bc_ok && la_ok && data_ok &&
       (s2_final_q || s2_rcb_ok_q) && !s2_flagged_q;
 
