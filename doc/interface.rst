@@ -923,8 +923,9 @@ from the completion, which must be a Cpl without data.
    * - Timeout, containment flush, or pending while the port is contained
      - SLVERR
 
-CRS follows the rule of section CRS retry. Like a read's answer, an OKAY B waits for the
-inbound posted barrier of its completion (section Ordering queues).
+CRS follows the rule of section CRS retry. Like a read's answer, B for SC, UR or CRS past its
+limit waits for the inbound posted barrier of its completion (section Ordering queues), and B
+for the other outcomes does not wait.
 
 Inbound DMA
 -----------

@@ -153,7 +153,7 @@ module tcl_r_sequencer #(
     end
   end
 
-  // UR, and CRS past its retries, answer a configuration request as UR does
+  // UR, CA and CRS past its retries give a configuration write the response of error beats
   assign load_soft = load_record.fail == tcl_pkg::FAIL_UR || load_record.fail == tcl_pkg::FAIL_CA ||
       load_record.fail == tcl_pkg::FAIL_CRS;
 

@@ -531,7 +531,7 @@ module tcl_reasm_rmw #(
         s2_status_q <= s1_hdr_q.status;
         s2_with_data_q <= s1_hdr_q.with_data;
         s2_ep_q <= s1_hdr_q.ep;
-        // IDO is taken as no RO, because no per-requester posted number reaches us
+        // IDO alone passes nothing, because no per-requester posted number reaches us
         s2_ro_q <= s1_hdr_q.attr[tcl_pkg::AttrRo];
         s2_stamp_valid_q <= s1_base.stamp_valid;
         s2_stamp_q <= s1_base.stamp;
