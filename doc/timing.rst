@@ -180,7 +180,9 @@ several thousand bits that will spread across the block.
      - Keep a per-tag successor bit, written with ``next_q``, so
        ``pick_is_tail`` needs one lookup. Register ``promote_tag`` and its
        state for one more stage, and extend the direct compare with a commit
-       to that extra cycle.
+       to that extra cycle. The RTL now has the successor bit, keeps the
+       tails in a RAM and reads ``promote_done`` from a per-tag flop. This
+       path has not been timed again.
    * - ``rx_dw_count_i`` to ``tcl_rx_parser`` ``shape_bad_q``
      - +460.8
      - 607
