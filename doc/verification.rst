@@ -363,6 +363,8 @@ Verilator coverage data file.
 #. Backpressure on R, on the transmit stream, on credits, on the tag pool and on admission
 #. MRd64 and MRd32 headers
 #. A configuration read waiting behind another on the same port
+#. A configuration write answered, a CRS shown to software, re-issued, and past its limit
+#. A read held at its inbound posted barrier while another read passes it
 #. The per-ID target rule holding AR
 
 Formal

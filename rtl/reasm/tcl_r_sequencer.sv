@@ -428,6 +428,10 @@ module tcl_r_sequencer #(
       cfg_wr_done_o
   ));
 
+  write_answered :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      cfg_wr_done_valid_o && cfg_wr_done_ready_i);
+
   write_is_one_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       load && load_record.write |-> load_record.beats == 9'd1 && load_record.count == '0);

@@ -68,6 +68,9 @@ module tcl_reasm_barrier #(
 `ifndef SYNTHESIS
   never_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> push_ready);
+
+  held_while_other_passes :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) head_valid && direct);
 `endif
 
 endmodule

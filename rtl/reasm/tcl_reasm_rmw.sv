@@ -864,6 +864,15 @@ module tcl_reasm_rmw #(
       {commit, crs_retry, retry_resume}
   ));
 
+  crs_shown :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) crs_show);
+
+  crs_reissued :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) retry_resume);
+
+  crs_past_limit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fail_crs);
+
   write_tag_has_no_cells :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sop_slot && accept && s2_entry_q.write |-> !take_cell && s2_eop_q);
