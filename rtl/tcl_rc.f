@@ -45,6 +45,8 @@ rtl/port/tcl_port.sv
 rtl/host/tcl_ar_decode.sv
 rtl/host/tcl_id_target.sv
 rtl/host/tcl_local_responder.sv
+rtl/host/tcl_ar_queue.sv
+rtl/host/tcl_host_write.sv
 rtl/host/tcl_r_merge.sv
 rtl/host/tcl_host_frontend.sv
 rtl/regs/tcl_regs.sv

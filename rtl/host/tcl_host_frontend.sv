@@ -1,11 +1,12 @@
 `include "tcl_typedef.svh"
 
-// Host AXI4 slave front end, read path
+// Host AXI4 slave front end
 //
-// Reads are decoded to a port, to a port's ECAM bus range or to the local responder, then held
-// at the head until the per-ID target rule lets them go. The head blocks every read behind it,
-// so one ID waiting to drain stalls AR. Returning tags from the ports and the local answers are
-// merged onto R. Writes are not served in this release, so AW, W and B stay idle.
+// Reads and writes are decoded to a port, to a port's ECAM bus range or to the local responder.
+// Decoded reads wait in the read queue, one list per target, so a port that takes no reads or
+// an ID held by the per-ID target rule stalls only its own reads. Writes go in AW order, with W
+// routed behind them. Requests to a contained port are answered here. Returning tags from the
+// ports and the local answers are merged onto R, and B from the ports and local answers onto B.
 module tcl_host_frontend
   import tcl_pkg::*;
 #(
@@ -91,16 +92,35 @@ module tcl_host_frontend
     // Ports that are flushing or contained
     input logic [Ports-1:0] contained_i,
 
-    // A read answered locally
+    // A read or write answered locally for a decode error
     output logic decode_error_o
 );
 
   localparam int unsigned TargetBits = $clog2(Ports + 1);
   localparam logic [TargetBits-1:0] LocalTarget = TargetBits'(Ports);
   localparam int unsigned Sources = Ports + 1;
+  localparam int unsigned ReadQueueEntries = 32;
 
   typedef logic [IdBits-1:0] id_t;
+  typedef logic [DataBits-1:0] data_t;
+  typedef logic [StrbBits-1:0] strb_t;
   `TCL_TYPEDEF_AXI_AR(ar_t, id_t)
+  `TCL_TYPEDEF_AXI_W(w_t, data_t, strb_t)
+  `TCL_TYPEDEF_AXI_B(b_t, id_t)
+
+  // Read waiting for its target
+  typedef struct packed {
+    id_t                   id;
+    logic [AddrBits-1:0]   addr;
+    logic [7:0]            len;
+    logic [2:0]            size;
+    logic [1:0]            burst;
+    logic                  flush;
+    tcl_req_kind_e         kind;
+    logic [1:0]            resp;
+    logic                  ones;
+    logic [TargetBits-1:0] target;
+  } read_entry_t;
 
   ar_t                            host_ar;
   logic                           dec_valid;
@@ -109,45 +129,44 @@ module tcl_host_frontend
   tcl_req_kind_e                  dec_kind;
   logic          [           1:0] dec_resp;
   logic                           dec_ready;
-  logic                           dec_local;
-  logic                           allow;
-  logic                           take;
-  rd_req_t                        port_req;
+  read_entry_t                    queue_in;
 
-  logic                           local_valid;
+  logic          [   Sources-1:0] out_valid;
+  read_entry_t   [   Sources-1:0] out_entry;
+  logic          [   Sources-1:0] out_ready;
   logic                           local_ready;
+  logic                           read_error;
+
+  ar_t                            host_aw;
+  logic                           aw_valid;
+  ar_t                            aw_dec;
+  logic          [TargetBits-1:0] aw_target;
+  tcl_req_kind_e                  aw_kind;
+  logic          [           1:0] aw_resp;
+  logic                           aw_ready;
+  w_t                             host_w;
+  logic                           w_valid;
+  w_t                             w_beat;
+  logic                           w_ready;
+  logic                           w_skid_ready;
+  logic                           w_active_q;
+  b_t                             b_beat;
+  logic                           write_error;
+  logic          [           1:0] error_backlog_q;
 
   logic          [   Sources-1:0] src_valid;
   rd_beat_t      [   Sources-1:0] src_beat;
   logic          [   Sources-1:0] src_urgent;
   logic          [   Sources-1:0] src_ready;
-  logic                           out_valid;
+  logic                           out_r_valid;
   rd_beat_t                       out_beat;
   logic                           rlast_done;
 
-  // Writes are not served yet
-  assign s_axi_awready = 1'b0;
-  assign s_axi_wready  = 1'b0;
-  assign s_axi_bid     = '0;
-  assign s_axi_bresp   = AxiRespOkay;
-  assign s_axi_bvalid  = 1'b0;
-  assign wr_req_valid_o = '0;
-  assign wr_req_o = '0;
-  assign wr_data_valid_o = '0;
-  assign wr_data_o = '0;
-  assign wr_resp_ready_o = '0;
-
-  logic unused_write;
-  assign unused_write = ^{s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst,
-                          s_axi_awvalid, s_axi_wdata, s_axi_wstrb, s_axi_wlast, s_axi_wvalid,
-                          s_axi_bready, wr_req_ready_i, wr_data_ready_i, wr_resp_valid_i,
-                          wr_resp_i, contained_i};
-
   // Only the merge needs tag_end
-  logic unused_tag_end;
+  logic                           unused_tag_end;
   assign unused_tag_end = out_beat.tag_end;
 
-  // Address decode
+  // Read address decode
   always_comb begin
     host_ar.id    = s_axi_arid;
     host_ar.addr  = s_axi_araddr;
@@ -177,59 +196,72 @@ module tcl_host_frontend
       .dec_ready_i  (dec_ready)
   );
 
-  // Per-ID target rule
-  tcl_id_target #(
-      .Cfg(Cfg)
-  ) u_id_target (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .check_id_i    (dec_ar.id),
-      .check_target_i(dec_target),
-      .allow_o       (allow),
-      .take_i        (take),
-      .take_id_i     (dec_ar.id),
-      .take_target_i (dec_target),
-      .done_i        (rlast_done),
-      .done_id_i     (s_axi_rid)
-  );
-
-  // Dispatch
-  assign dec_local = dec_target == LocalTarget;
-
+  // Reads to a contained port are answered locally with error beats
   always_comb begin
-    dec_ready = 1'b0;
-    if (allow) begin
-      if (dec_local) begin
-        dec_ready = local_ready;
-      end else begin
-        for (int unsigned port = 0; port < Ports; port++) begin
-          if (dec_target == TargetBits'(port)) begin
-            dec_ready = rd_req_ready_i[port];
-          end
-        end
+    queue_in.id     = dec_ar.id;
+    queue_in.addr   = dec_ar.addr;
+    queue_in.len    = dec_ar.len;
+    queue_in.size   = dec_ar.size;
+    queue_in.burst  = dec_ar.burst;
+    queue_in.flush  = dec_ar.flush;
+    queue_in.kind   = dec_kind;
+    queue_in.resp   = dec_resp;
+    queue_in.ones   = 1'b0;
+    queue_in.target = dec_target;
+    for (int unsigned port = 0; port < Ports; port++) begin
+      if (dec_target == TargetBits'(port) && contained_i[port]) begin
+        queue_in.kind   = REQ_LOCAL;
+        queue_in.resp   = ctrl_i[port].error_all_ones ? AxiRespOkay : AxiRespSlverr;
+        queue_in.ones   = 1'b1;
+        queue_in.target = LocalTarget;
       end
     end
   end
 
-  assign take = dec_valid && dec_ready;
-
-  always_comb begin
-    port_req.id    = dec_ar.id;
-    port_req.addr  = dec_ar.addr;
-    port_req.len   = dec_ar.len;
-    port_req.size  = dec_ar.size;
-    port_req.burst = dec_ar.burst;
-    port_req.flush = dec_ar.flush;
-    port_req.kind  = dec_kind;
-  end
+  // Read queue
+  tcl_ar_queue #(
+      .Cfg    (Cfg),
+      .entry_t(read_entry_t),
+      .Entries(ReadQueueEntries)
+  ) u_ar_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (dec_valid),
+      .in_entry_i (queue_in),
+      .in_ready_o (dec_ready),
+      .out_valid_o(out_valid),
+      .out_entry_o(out_entry),
+      .out_ready_i(out_ready),
+      .done_i     (rlast_done),
+      .done_id_i  (s_axi_rid)
+  );
 
   for (genvar port = 0; port < Ports; port++) begin : gen_port_req
-    assign rd_req_valid_o[port] = dec_valid && allow && dec_target == TargetBits'(port);
-    assign rd_req_o[port] = port_req;
+    assign rd_req_valid_o[port] = out_valid[port];
+    always_comb begin
+      rd_req_o[port].id    = out_entry[port].id;
+      rd_req_o[port].addr  = out_entry[port].addr;
+      rd_req_o[port].len   = out_entry[port].len;
+      rd_req_o[port].size  = out_entry[port].size;
+      rd_req_o[port].burst = out_entry[port].burst;
+      rd_req_o[port].flush = out_entry[port].flush;
+      rd_req_o[port].kind  = out_entry[port].kind;
+    end
   end
 
-  assign local_valid = dec_valid && allow && dec_local;
-  assign decode_error_o = local_valid && local_ready;
+  assign out_ready  = {local_ready, rd_req_ready_i};
+  assign read_error = out_valid[Ports] && local_ready && !out_entry[Ports].ones;
+
+  // Port entries carry fields that only local answers use
+  logic unused_entry;
+  always_comb begin
+    unused_entry = 1'b0;
+    for (int unsigned port = 0; port < Ports; port++) begin
+      unused_entry ^= ^{out_entry[port].resp, out_entry[port].ones, out_entry[port].target};
+    end
+    unused_entry ^= ^{out_entry[Ports].addr, out_entry[Ports].size, out_entry[Ports].burst,
+                      out_entry[Ports].flush, out_entry[Ports].kind, out_entry[Ports].target};
+  end
 
   // Local answers
   tcl_local_responder #(
@@ -238,10 +270,11 @@ module tcl_host_frontend
   ) u_local_responder (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_valid_i(local_valid),
-      .req_id_i   (dec_ar.id),
-      .req_len_i  (dec_ar.len),
-      .req_resp_i (dec_resp),
+      .req_valid_i(out_valid[Ports]),
+      .req_id_i   (out_entry[Ports].id),
+      .req_len_i  (out_entry[Ports].len),
+      .req_resp_i (out_entry[Ports].resp),
+      .req_ones_i (out_entry[Ports].ones),
       .req_ready_o(local_ready),
       .rd_valid_o (src_valid[Ports]),
       .rd_beat_o  (src_beat[Ports]),
@@ -265,17 +298,134 @@ module tcl_host_frontend
       .src_beat_i  (src_beat),
       .src_urgent_i(src_urgent),
       .src_ready_o (src_ready),
-      .out_valid_o (out_valid),
+      .out_valid_o (out_r_valid),
       .out_beat_o  (out_beat),
       .out_ready_i (s_axi_rready)
   );
 
-  assign s_axi_rvalid = out_valid;
+  assign s_axi_rvalid = out_r_valid;
   assign s_axi_rid = out_beat.id;
   assign s_axi_rdata = out_beat.data;
   assign s_axi_rresp = out_beat.resp;
   assign s_axi_rlast = out_beat.last;
-  assign rlast_done = out_valid && s_axi_rready && out_beat.last;
+  assign rlast_done = out_r_valid && s_axi_rready && out_beat.last;
+
+  // Write address decode
+  always_comb begin
+    host_aw.id    = s_axi_awid;
+    host_aw.addr  = s_axi_awaddr;
+    host_aw.len   = s_axi_awlen;
+    host_aw.size  = s_axi_awsize;
+    host_aw.burst = s_axi_awburst;
+    host_aw.flush = 1'b0;
+  end
+
+  tcl_ar_decode #(
+      .Cfg (Cfg),
+      .ar_t(ar_t)
+  ) u_aw_decode (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ar_valid_i   (s_axi_awvalid),
+      .ar_i         (host_aw),
+      .ar_ready_o   (s_axi_awready),
+      .ctrl_i       (ctrl_i),
+      .ecam_base_i  (ecam_base_i),
+      .ecam_enable_i(ecam_enable_i),
+      .dec_valid_o  (aw_valid),
+      .dec_ar_o     (aw_dec),
+      .dec_target_o (aw_target),
+      .dec_kind_o   (aw_kind),
+      .dec_resp_o   (aw_resp),
+      .dec_ready_i  (aw_ready)
+  );
+
+  // Write data slice, held off in reset and in the first cycle after it like AW
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_active_q <= 1'b0;
+    end else begin
+      w_active_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    host_w.data = s_axi_wdata;
+    host_w.strb = s_axi_wstrb;
+    host_w.last = s_axi_wlast;
+  end
+
+  tcl_skid #(
+      .T(w_t)
+  ) u_w_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (s_axi_wvalid && w_active_q),
+      .in_ready_o (w_skid_ready),
+      .in_data_i  (host_w),
+      .out_valid_o(w_valid),
+      .out_ready_i(w_ready),
+      .out_data_o (w_beat)
+  );
+
+  assign s_axi_wready = w_active_q && w_skid_ready;
+
+  // Write path
+  tcl_host_write #(
+      .Cfg      (Cfg),
+      .aw_t     (ar_t),
+      .w_t      (w_t),
+      .b_t      (b_t),
+      .wr_req_t (wr_req_t),
+      .wr_data_t(wr_data_t),
+      .wr_resp_t(wr_resp_t)
+  ) u_host_write (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .dec_valid_i        (aw_valid),
+      .dec_aw_i           (aw_dec),
+      .dec_target_i       (aw_target),
+      .dec_kind_i         (aw_kind),
+      .dec_resp_i         (aw_resp),
+      .dec_ready_o        (aw_ready),
+      .w_valid_i          (w_valid),
+      .w_i                (w_beat),
+      .w_ready_o          (w_ready),
+      .b_valid_o          (s_axi_bvalid),
+      .b_o                (b_beat),
+      .b_ready_i          (s_axi_bready),
+      .wr_req_valid_o     (wr_req_valid_o),
+      .wr_req_o           (wr_req_o),
+      .wr_req_ready_i     (wr_req_ready_i),
+      .wr_data_valid_o    (wr_data_valid_o),
+      .wr_data_o          (wr_data_o),
+      .wr_data_ready_i    (wr_data_ready_i),
+      .wr_resp_valid_i    (wr_resp_valid_i),
+      .wr_resp_i          (wr_resp_i),
+      .wr_resp_ready_o    (wr_resp_ready_o),
+      .contained_i        (contained_i),
+      .decode_error_o     (write_error),
+      .decode_error_room_i(error_backlog_q != 2'd2)
+  );
+
+  assign s_axi_bid   = b_beat.id;
+  assign s_axi_bresp = b_beat.resp;
+
+  // Decode errors
+  // A read and a write can both be answered for a decode error in one cycle, and the register
+  // block counts one per cycle, so the second waits in a backlog. Local writes stop while the
+  // backlog is full, which keeps it at two.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_backlog_q <= '0;
+    end else if (read_error && write_error) begin
+      error_backlog_q <= error_backlog_q + 1'b1;
+    end else if (!read_error && !write_error && error_backlog_q != '0) begin
+      error_backlog_q <= error_backlog_q - 1'b1;
+    end
+  end
+
+  assign decode_error_o = read_error || write_error || error_backlog_q != '0;
 
 `ifndef SYNTHESIS
   // Host R handshake
@@ -301,17 +451,29 @@ module tcl_host_frontend
     else $error("port read request changed while stalled");
   end
 
-  // Reads and kinds go where they were decoded
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({local_valid, rd_req_valid_o}))
-  else $error("read offered to two targets");
+  // Reads reach only the port they were queued for
+  for (genvar port = 0; port < Ports; port++) begin : gen_target_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rd_req_valid_o[port] |-> out_entry[port].target == TargetBits'(port))
+    else $error("read offered to a port it was not decoded to");
+  end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> allow)
-  else $error("read left against the per-ID rule");
-
-  // Writes stay idle
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !s_axi_awready && !s_axi_wready && !s_axi_bvalid)
-  else $error("write channel active");
+      out_valid[Ports] |-> out_entry[Ports].target == LocalTarget)
+  else $error("local answer for a read decoded to a port");
+
+  // Host B handshake
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(
+      s_axi_bid
+  ) && $stable(
+      s_axi_bresp
+  ))
+  else $error("host B changed while stalled");
+
+  // Decode error backlog
+  assert property (@(posedge clk_i) disable iff (!rst_ni) error_backlog_q != 2'd3)
+  else $error("decode error backlog overflowed");
 `endif
 
 endmodule

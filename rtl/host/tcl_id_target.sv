@@ -1,30 +1,32 @@
-// Per-ID target table of the host read path
+// Per-ID target table of the host read and write paths
 //
-// Every AXI ID keeps a count of reads in flight and the target they went to. A read may leave
-// only when its ID has nothing in flight or everything in flight sits at the same target, which
-// keeps AXI per-ID order because each target answers one ID in order. Reads count up when they
-// leave the front end and down at the RLAST of their burst on the host R channel.
+// Every AXI ID keeps a count of requests in flight and the target they went to. A request may
+// go only when its ID has nothing in flight or everything in flight sits at the same target,
+// which keeps AXI per-ID order because each target answers one ID in order. Requests count up
+// when they are committed to a target and down at their RLAST or B on the host side.
 module tcl_id_target
   import tcl_pkg::*;
 #(
     parameter tcl_cfg_t Cfg = TclCfgDefault,
+    parameter int unsigned Targets = Cfg.ports + 1,
+    parameter int unsigned Checks = 1,
     localparam int unsigned IdBits = Cfg.axi_id_bits,
-    localparam int unsigned TargetBits = $clog2(Cfg.ports + 1)
+    localparam int unsigned TargetBits = $clog2(Targets)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    // Lookup for the read at the head of the decode pipeline
-    input  logic [    IdBits-1:0] check_id_i,
-    input  logic [TargetBits-1:0] check_target_i,
-    output logic                  allow_o,
+    // Lookups for requests waiting to go
+    input  logic [Checks-1:0][    IdBits-1:0] check_id_i,
+    input  logic [Checks-1:0][TargetBits-1:0] check_target_i,
+    output logic [Checks-1:0]                 allow_o,
 
     // Read handed to its target
     input logic                  take_i,
     input logic [    IdBits-1:0] take_id_i,
     input logic [TargetBits-1:0] take_target_i,
 
-    // RLAST accepted by the host
+    // RLAST or B accepted by the host
     input logic              done_i,
     input logic [IdBits-1:0] done_id_i
 );
@@ -42,22 +44,23 @@ module tcl_id_target
   logic  [Entries-1:0][ CountBits-1:0] count_q;
   logic  [Entries-1:0][TargetBits-1:0] target_q;
 
-  look_t                               check_entry;
   look_t                               take_entry;
   look_t                               done_entry;
 
-  assign check_entry = look_t'(check_id_i);
-  assign take_entry  = look_t'(take_id_i);
-  assign done_entry  = look_t'(done_id_i);
+  assign take_entry = look_t'(take_id_i);
+  assign done_entry = look_t'(done_id_i);
 
   if (IdBits > LookBits) begin : gen_unused_id
     logic unused_id;
-    assign unused_id = ^{check_id_i[IdBits-1:LookBits], take_id_i[IdBits-1:LookBits],
-                         done_id_i[IdBits-1:LookBits]};
+    assign unused_id = ^{check_id_i, take_id_i[IdBits-1:LookBits], done_id_i[IdBits-1:LookBits]};
   end
 
-  assign allow_o = count_q[check_entry] == '0
-      || (target_q[check_entry] == check_target_i && count_q[check_entry] != CountMax);
+  for (genvar check = 0; check < Checks; check++) begin : gen_check
+    look_t check_entry;
+    assign check_entry = look_t'(check_id_i[check]);
+    assign allow_o[check] = count_q[check_entry] == '0
+        || (target_q[check_entry] == check_target_i[check] && count_q[check_entry] != CountMax);
+  end
 
   // Counts and targets
   // At most two entries change per cycle, so one incrementer and one decrementer serve the
@@ -92,11 +95,11 @@ module tcl_id_target
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       take_i |-> count_q[take_entry] == '0
       || (target_q[take_entry] == take_target_i && count_q[take_entry] != CountMax))
-  else $error("read sent to a second target of its ID");
+  else $error("request sent to a second target of its ID");
 
-  // One RLAST per read in flight
+  // One RLAST or B per request in flight
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_i |-> count_q[done_entry] != '0)
-  else $error("RLAST for an ID with no read in flight");
+  else $error("response for an ID with nothing in flight");
 `endif
 
 endmodule

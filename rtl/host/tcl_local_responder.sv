@@ -1,7 +1,8 @@
 // Local error answers for host reads that reach no port
 //
-// Each accepted read is answered with len+1 beats of zero data carrying the decoded response
-// (DECERR or SLVERR), RLAST on the last beat. The whole burst is one tag for the R merge. A new
+// Each accepted read is answered with len+1 beats carrying the decoded response, RLAST on the
+// last beat. Decode errors carry zero data with DECERR or SLVERR, and reads to a contained port
+// carry all-ones data with SLVERR or OKAY. The whole burst is one tag for the R merge. A new
 // read is taken in the cycle the last beat leaves, so answers run back to back.
 module tcl_local_responder
   import tcl_pkg::*;
@@ -18,6 +19,7 @@ module tcl_local_responder
     input  logic [IdBits-1:0] req_id_i,
     input  logic [       7:0] req_len_i,
     input  logic [       1:0] req_resp_i,
+    input  logic              req_ones_i,
     output logic              req_ready_o,
 
     // R beats toward the merge
@@ -29,6 +31,7 @@ module tcl_local_responder
   logic              busy_q;
   logic [IdBits-1:0] id_q;
   logic [       1:0] resp_q;
+  logic              ones_q;
   logic [       7:0] remain_q;
   logic              last;
   logic              send;
@@ -44,11 +47,13 @@ module tcl_local_responder
       busy_q   <= 1'b0;
       id_q     <= '0;
       resp_q   <= '0;
+      ones_q   <= 1'b0;
       remain_q <= '0;
     end else if (take) begin
       busy_q   <= 1'b1;
       id_q     <= req_id_i;
       resp_q   <= req_resp_i;
+      ones_q   <= req_ones_i;
       remain_q <= req_len_i;
     end else if (send) begin
       busy_q   <= !last;
@@ -59,6 +64,7 @@ module tcl_local_responder
   always_comb begin
     rd_beat_o = '0;
     rd_beat_o.id = id_q;
+    rd_beat_o.data = ones_q ? '1 : '0;
     rd_beat_o.resp = resp_q;
     rd_beat_o.last = last;
     rd_beat_o.tag_end = last;
@@ -74,6 +80,8 @@ module tcl_local_responder
       req_len_i
   ) && $stable(
       req_resp_i
+  ) && $stable(
+      req_ones_i
   ))
   else $error("local request changed while stalled");
 
@@ -84,8 +92,12 @@ module tcl_local_responder
   else $error("local R beat changed while stalled");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      take |-> req_resp_i == AxiRespDecerr || req_resp_i == AxiRespSlverr)
-  else $error("local answer without an error response");
+      take && !req_ones_i |-> req_resp_i == AxiRespDecerr || req_resp_i == AxiRespSlverr)
+  else $error("local decode answer without an error response");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take && req_ones_i |-> req_resp_i == AxiRespOkay || req_resp_i == AxiRespSlverr)
+  else $error("local containment answer with a decode response");
 `endif
 
 endmodule

@@ -63,6 +63,10 @@ class Build:
         self.status_bits = 39
         self.event_bits = len(EVENTS)
         self.look_bits = min(self.id_bits, 8)
+        self.strb_bits = self.data_bits // 8
+        self.wr_req_bits = self.id_bits + 64 + 15
+        self.wr_data_bits = self.data_bits + self.strb_bits + 1
+        self.wr_resp_bits = self.id_bits + 3
 
 
 class Ar:
@@ -78,6 +82,38 @@ class Ar:
         self.target = None
         self.kind = None
         self.resp = OKAY
+        self.ones = False
+
+
+class Aw:
+    """One host write with its beats and its expected target."""
+
+    serial = 0
+
+    def __init__(self, awid, addr, length, size=None, burst=1, strb=None):
+        self.id = awid
+        self.addr = addr
+        self.len = length
+        self.size = size
+        self.burst = burst
+        Aw.serial += 1
+        self.serial = Aw.serial
+        self.beats = []
+        for beat in range(length + 1):
+            data = (self.serial << 16) | (beat << 4) | 0xA
+            self.beats.append((data, strb))
+        self.target = None
+        self.kind = None
+        self.resp = OKAY
+        self.rule = None
+        self.counted = False
+        self.handed = False
+        self.w_sent = 0
+        self.w_taken = 0
+        self.b_seen = False
+        self.accepted = False
+        self.port_b = False
+        self.flush = 0
 
 
 class Decoder:
@@ -89,6 +125,8 @@ class Decoder:
         self.ecam_base = 0
         self.win = [[(0, 0xFFF, 0), (0, 0xFFF, 0)] for _ in range(ports)]
         self.bus = [(0, 0) for _ in range(ports)]
+        self.all_ones = [0] * ports
+        self.contained = [0] * ports
 
     def decode(self, ar):
         if self.ecam_enable and (ar.addr >> 28) == (self.ecam_base >> 28):
@@ -105,6 +143,32 @@ class Decoder:
                 if enable and base <= ar.addr <= limit:
                     return port, REQ_MEM, OKAY
         return LOCAL, REQ_LOCAL, DECERR
+
+    def decode_read(self, ar):
+        """Target of a read, with a contained port answered locally."""
+        target, kind, resp = self.decode(ar)
+        ar.ones = False
+        if target != LOCAL and self.contained[target]:
+            ar.ones = True
+            return LOCAL, REQ_LOCAL, OKAY if self.all_ones[target] else SLVERR
+        return target, kind, resp
+
+    def decode_write(self, aw, strb_bits):
+        """Target, kind, response, per-ID rule target and whether DECODE_ERRORS counts it."""
+        aw.flush = 0
+        target, kind, resp = self.decode(aw)
+        if target == LOCAL:
+            return LOCAL, REQ_LOCAL, resp, LOCAL, True
+        if kind != REQ_MEM:
+            strb = aw.beats[0][1]
+            if strb is None:
+                strb = (1 << strb_bits) - 1
+            lane = (aw.addr % strb_bits) & ~3
+            if strb & ~(0xF << lane):
+                return LOCAL, REQ_LOCAL, SLVERR, LOCAL, True
+        if self.contained[target]:
+            return LOCAL, REQ_LOCAL, SLVERR, LOCAL, False
+        return target, kind, OKAY, (target, kind != REQ_MEM), False
 
 
 def beat_data(port, tag_serial, tag_beat, tag_end, addr, burst_beat):
@@ -188,6 +252,72 @@ class PortModel:
         self.pending.append(req)
 
 
+class PortWriteModel:
+    """Write side of one root port: takes AW and W, posted B soon, configuration B late."""
+
+    def __init__(self, env, port):
+        self.env = env
+        self.port = port
+        self.rng = random.Random(env.seed * 53 + port)
+        self.req_ready_chance = 1.0
+        self.data_ready_chance = 1.0
+        self.hold = False
+        self.req_ready = 0
+        self.data_ready = 0
+        self.bursts = collections.deque()
+        self.posted_b = collections.deque()
+        self.config_b = collections.deque()
+        self.b_current = None
+        self.b_value = 0
+        self.taken = []
+        self.take_cycles = []
+        self.cfg_delay = (20, 60)
+
+    def drive(self, fired_b):
+        if fired_b:
+            self.b_current = None
+        cycle = self.env.cycle
+        self.req_ready = int(not self.hold and self.rng.random() < self.req_ready_chance)
+        self.data_ready = int(self.rng.random() < self.data_ready_chance)
+        if self.b_current is None:
+            ready = [queue for queue in (self.config_b, self.posted_b)
+                     if queue and queue[0][0] <= cycle]
+            if ready:
+                self.b_current = self.rng.choice(ready).popleft()[1]
+        if self.b_current is not None:
+            aw, ecam = self.b_current
+            self.b_value = (aw.id << 3) | (aw.resp << 1) | int(ecam)
+        return int(self.b_current is not None)
+
+    def take_req(self, aw, req):
+        self.taken.append(aw)
+        self.take_cycles.append(self.env.cycle)
+        self.bursts.append([aw, 0, req])
+
+    def take_data(self, data, strb, last):
+        env = self.env
+        if not self.bursts:
+            env.error(f"port {self.port} got a W beat with no burst")
+            return
+        burst = self.bursts[0]
+        aw, index, req = burst
+        want_data, want_strb = aw.beats[index]
+        if want_strb is None:
+            want_strb = (1 << env.build.strb_bits) - 1
+        if data != want_data or strb != want_strb or last != int(index == aw.len):
+            env.error(f"port {self.port} W beat {index} of write {aw.serial}: data {data:#x} "
+                      f"strb {strb:#x} last {last}, want {want_data:#x} {want_strb:#x}")
+        aw.w_taken += 1
+        burst[1] += 1
+        if burst[1] == aw.len + 1:
+            self.bursts.popleft()
+            if aw.kind == REQ_MEM:
+                self.posted_b.append((env.cycle + self.rng.randint(1, 4), (aw, False)))
+            else:
+                delay = self.rng.randint(*self.cfg_delay)
+                self.config_b.append((env.cycle + delay, (aw, True)))
+
+
 class HostEnv:
     def __init__(self, dut, seed):
         self.dut = dut
@@ -217,6 +347,25 @@ class HostEnv:
         self.events_manual = False
         self.status = [0] * self.build.ports
         self.running = False
+        self.wports = [PortWriteModel(self, port) for port in range(self.build.ports)]
+        self.aw_queue = collections.deque()
+        self.aw_current = None
+        self.aw_fired = False
+        self.aw_valid_chance = 1.0
+        self.w_queue = collections.deque()
+        self.w_current = None
+        self.w_fired = False
+        self.w_valid_chance = 1.0
+        self.w_lead = True
+        self.b_ready_chance = 1.0
+        self.b_ready = 0
+        self.writes = []
+        self.wexpected = collections.defaultdict(collections.deque)
+        self.b_log = []
+        self.fired_wreq = [False] * self.build.ports
+        self.fired_wdata = [False] * self.build.ports
+        self.fired_wresp = [False] * self.build.ports
+        self.counted_errors = 0
 
     # Packing, as the packed structs lay out their fields
     def pack_beat(self, arid, data, resp, last, tag_end):
@@ -249,7 +398,8 @@ class HostEnv:
                      "s_axi_aruser", "s_axi_arvalid", "s_axi_rready", "apb_paddr", "apb_pprot",
                      "apb_psel", "apb_penable", "apb_pwrite", "apb_pwdata", "apb_pstrb",
                      "rd_req_ready_i", "rd_valid_i", "rd_beat_i", "rd_urgent_i", "status_i",
-                     "events_i"):
+                     "events_i", "wr_req_ready_i", "wr_data_ready_i", "wr_resp_valid_i",
+                     "wr_resp_i", "contained_i"):
             getattr(dut, name).value = 0
         await Timer(1, unit="ns")
         Clock(dut.clk_i, 2, unit="ns").start(start_high=False)
@@ -265,7 +415,9 @@ class HostEnv:
     async def check_reset_readies(self):
         await ReadOnly()
         dut = self.dut
-        for name in ("s_axi_arready", "s_axi_awready", "s_axi_wready", "apb_pready"):
+        for name in ("s_axi_arready", "s_axi_awready", "s_axi_wready", "apb_pready",
+                     "s_axi_rvalid", "s_axi_bvalid", "rd_req_valid_o", "wr_req_valid_o",
+                     "wr_data_valid_o"):
             if int(getattr(dut, name).value) != 0:
                 self.error(f"{name} high in reset")
         await RisingEdge(dut.clk_i)
@@ -286,16 +438,53 @@ class HostEnv:
             model.tags.clear()
             model.current = None
             model.valid = 0
+        self.clear_writes()
         self.decoder = Decoder(self.build.ports)
         await RisingEdge(self.dut.clk_i)
         await self.check_reset_readies()
         self.dut.rst_ni.value = 1
 
+    def clear_writes(self):
+        self.aw_queue.clear()
+        self.aw_current = None
+        self.aw_fired = False
+        self.w_queue.clear()
+        self.w_current = None
+        self.w_fired = False
+        self.writes = []
+        self.wexpected.clear()
+        self.fired_wreq = [False] * self.build.ports
+        self.fired_wdata = [False] * self.build.ports
+        self.fired_wresp = [False] * self.build.ports
+        for model in self.wports:
+            model.bursts.clear()
+            model.posted_b.clear()
+            model.config_b.clear()
+            model.b_current = None
+
     def send(self, ar):
-        ar.target, ar.kind, ar.resp = self.decoder.decode(ar)
+        ar.target, ar.kind, ar.resp = self.decoder.decode_read(ar)
+        if ar.target == LOCAL and not ar.ones:
+            self.counted_errors += 1
         self.ar_queue.append(ar)
         self.expected[ar.id].append(ar)
         return ar
+
+    def send_write(self, aw, port_resp=OKAY):
+        if aw.size is None:
+            aw.size = (self.build.data_bits // 8).bit_length() - 1
+        aw.target, aw.kind, aw.resp, aw.rule, aw.counted = self.decoder.decode_write(
+            aw, self.build.strb_bits)
+        if aw.target != LOCAL:
+            aw.resp = port_resp
+        if aw.counted:
+            self.counted_errors += 1
+        self.aw_queue.append(aw)
+        for beat in range(aw.len + 1):
+            self.w_queue.append((aw, beat))
+        self.writes.append(aw)
+        self.wexpected[aw.id].append(aw)
+        return aw
 
     async def loop(self):
         dut = self.dut
@@ -308,6 +497,7 @@ class HostEnv:
                 self.ar_fired = False
                 self.fired_req = [False] * build.ports
                 self.fired_beat = [False] * build.ports
+                self.clear_writes()
                 continue
 
             # AR
@@ -329,6 +519,8 @@ class HostEnv:
             # R ready
             self.r_ready = 1 if self.rng.random() < self.r_ready_chance else 0
             dut.s_axi_rready.value = self.r_ready
+
+            self.drive_writes()
 
             # Ports
             ready = valid = urgent = beats = 0
@@ -361,6 +553,11 @@ class HostEnv:
             self.ar_fired = False
             self.fired_req = [False] * build.ports
             self.fired_beat = [False] * build.ports
+            self.aw_fired = False
+            self.w_fired = False
+            self.fired_wreq = [False] * build.ports
+            self.fired_wdata = [False] * build.ports
+            self.fired_wresp = [False] * build.ports
             return
         self.ar_fired = self.ar_current is not None and int(dut.s_axi_arready.value) == 1
         req_valid = int(dut.rd_req_valid_o.value)
@@ -376,14 +573,152 @@ class HostEnv:
                 model.take(req, self.cycle)
                 self.check_port_req(port, req)
             self.fired_beat[port] = bool(model.valid and (rd_ready >> port) & 1)
-        if int(dut.s_axi_awready.value) or int(dut.s_axi_wready.value) or int(dut.s_axi_bvalid.value):
-            self.error("write channel active")
+        self.sample_writes()
         rvalid = int(dut.s_axi_rvalid.value)
         if rvalid:
             self.r_valid_cycles.append(self.cycle)
         if rvalid and self.r_ready:
             self.check_r(int(dut.s_axi_rid.value), dut.s_axi_rdata.value.to_unsigned(),
                          int(dut.s_axi_rresp.value), int(dut.s_axi_rlast.value))
+
+    def drive_writes(self):
+        dut = self.dut
+        build = self.build
+
+        # AW
+        if self.aw_fired:
+            self.aw_current = None
+        if self.aw_current is None and self.aw_queue and self.rng.random() < self.aw_valid_chance:
+            self.aw_current = self.aw_queue.popleft()
+        aw = self.aw_current
+        if aw is not None:
+            dut.s_axi_awid.value = aw.id
+            dut.s_axi_awaddr.value = aw.addr
+            dut.s_axi_awlen.value = aw.len
+            dut.s_axi_awsize.value = aw.size
+            dut.s_axi_awburst.value = aw.burst
+        dut.s_axi_awvalid.value = int(aw is not None)
+
+        # W, which may run ahead of its AW unless w_lead is off
+        if self.w_fired:
+            self.w_current = None
+        if self.w_current is None and self.w_queue and self.rng.random() < self.w_valid_chance:
+            head = self.w_queue[0][0]
+            if self.w_lead or head.accepted:
+                self.w_current = self.w_queue.popleft()
+        if self.w_current is not None:
+            aw, beat = self.w_current
+            data, strb = aw.beats[beat]
+            if strb is None:
+                strb = (1 << build.strb_bits) - 1
+            dut.s_axi_wdata.value = data
+            dut.s_axi_wstrb.value = strb
+            dut.s_axi_wlast.value = int(beat == aw.len)
+        dut.s_axi_wvalid.value = int(self.w_current is not None)
+
+        self.b_ready = 1 if self.rng.random() < self.b_ready_chance else 0
+        dut.s_axi_bready.value = self.b_ready
+
+        # Port write sides
+        req_ready = data_ready = resp_valid = resp = 0
+        for model in self.wports:
+            valid = model.drive(self.fired_wresp[model.port])
+            req_ready |= model.req_ready << model.port
+            data_ready |= model.data_ready << model.port
+            resp_valid |= valid << model.port
+            resp |= model.b_value << (model.port * build.wr_resp_bits)
+        dut.wr_req_ready_i.value = req_ready
+        dut.wr_data_ready_i.value = data_ready
+        dut.wr_resp_valid_i.value = resp_valid
+        dut.wr_resp_i.value = resp
+        contained = 0
+        for port in range(build.ports):
+            contained |= self.decoder.contained[port] << port
+        dut.contained_i.value = contained
+
+    def sample_writes(self):
+        dut = self.dut
+        build = self.build
+        self.aw_fired = self.aw_current is not None and int(dut.s_axi_awready.value) == 1
+        if self.aw_fired:
+            self.aw_current.accepted = True
+        self.w_fired = self.w_current is not None and int(dut.s_axi_wready.value) == 1
+        if self.w_fired:
+            aw, beat = self.w_current
+            aw.w_sent += 1
+        req_valid = int(dut.wr_req_valid_o.value)
+        req_bits = dut.wr_req_o.value.to_unsigned()
+        data_valid = int(dut.wr_data_valid_o.value)
+        data_bits = dut.wr_data_o.value.to_unsigned()
+        resp_ready = int(dut.wr_resp_ready_o.value)
+        for model in self.wports:
+            port = model.port
+            fire = bool((req_valid >> port) & 1 and model.req_ready)
+            self.fired_wreq[port] = fire
+            if fire:
+                value = (req_bits >> (port * build.wr_req_bits)) & ((1 << build.wr_req_bits) - 1)
+                self.check_wr_req(model, value)
+            fire = bool((data_valid >> port) & 1 and model.data_ready)
+            self.fired_wdata[port] = fire
+            if fire:
+                value = (data_bits >> (port * build.wr_data_bits)) & ((1 << build.wr_data_bits) - 1)
+                model.take_data(value >> (build.strb_bits + 1),
+                                (value >> 1) & ((1 << build.strb_bits) - 1), value & 1)
+            self.fired_wresp[port] = bool(model.b_current is not None and (resp_ready >> port) & 1)
+            if self.fired_wresp[port]:
+                model.b_current[0].port_b = True
+        if int(dut.s_axi_bvalid.value) and self.b_ready:
+            self.check_b(int(dut.s_axi_bid.value), int(dut.s_axi_bresp.value))
+
+    def check_wr_req(self, model, value):
+        port = model.port
+        req = {
+            "kind": value & 3,
+            "burst": (value >> 2) & 3,
+            "size": (value >> 4) & 7,
+            "len": (value >> 7) & 0xFF,
+            "addr": (value >> 15) & ((1 << 64) - 1),
+            "id": value >> 79,
+        }
+        match = None
+        for aw in self.writes:
+            if aw.handed:
+                continue
+            aw.handed = True
+            if aw.target != LOCAL:
+                match = aw
+                break
+        if match is None or match.target != port:
+            self.error(f"port {port} took write {req}, expected "
+                       f"{None if match is None else (match.serial, match.target)}")
+            return
+        for field in ("id", "addr", "len", "size", "burst", "kind"):
+            if req[field] != getattr(match, field):
+                self.error(f"port {port} write {match.serial} {field}={req[field]:#x}, "
+                           f"want {getattr(match, field):#x}")
+        for earlier in self.wexpected[match.id]:
+            if earlier is match:
+                break
+            if earlier.rule != match.rule:
+                self.error(f"write {match.serial} of ID {match.id:#x} to {match.rule} while "
+                           f"write {earlier.serial} waits for B at {earlier.rule}")
+        model.take_req(match, req)
+
+    def check_b(self, bid, resp):
+        if not self.wexpected[bid]:
+            self.error(f"B for ID {bid:#x} with no write open")
+            return
+        aw = self.wexpected[bid].popleft()
+        aw.b_seen = True
+        self.b_log.append((self.cycle, aw))
+        if resp != aw.resp:
+            self.error(f"B of write {aw.serial} ID {bid:#x} resp {resp}, want {aw.resp}")
+        if aw.target == LOCAL:
+            aw.handed = True
+            if aw.w_sent != aw.len + 1:
+                self.error(f"local B of write {aw.serial} after {aw.w_sent} of {aw.len + 1} W beats")
+        elif not getattr(aw, "port_b", False):
+            self.error(f"B of write {aw.serial} before its port answered")
 
     def outstanding_targets(self, arid):
         """Targets of reads of this ID that were sent but have not seen RLAST."""
@@ -433,8 +768,10 @@ class HostEnv:
                 self.error(f"R switched inside a tag: {prev} then ID {rid:#x} target {ar.target}")
 
         if ar.target == LOCAL:
-            if data != 0 or resp != ar.resp:
-                self.error(f"local beat ID {rid:#x} data {data:#x} resp {resp} expected {ar.resp}")
+            want = (1 << self.build.data_bits) - 1 if ar.ones else 0
+            if data != want or resp != ar.resp:
+                self.error(f"local beat ID {rid:#x} data {data:#x} resp {resp} expected {ar.resp}"
+                           f" {'all-ones' if ar.ones else 'zero'}")
             tag_end = last
             ar.sent = True
             self.prev_beat = {"source": LOCAL, "id": rid, "tag": None, "end": bool(last)}
@@ -456,7 +793,10 @@ class HostEnv:
 
     def idle(self):
         return (not self.ar_queue and self.ar_current is None
-                and not any(self.expected[i] for i in self.expected))
+                and not any(self.expected[i] for i in self.expected)
+                and not self.aw_queue and self.aw_current is None and not self.w_queue
+                and self.w_current is None
+                and not any(self.wexpected[i] for i in self.wexpected))
 
     async def drain(self, limit=20000):
         for _ in range(limit):
@@ -464,7 +804,8 @@ class HostEnv:
                 return
             await RisingEdge(self.dut.clk_i)
         left = {hex(i): len(q) for i, q in self.expected.items() if q}
-        self.error(f"reads still open after {limit} cycles: {left}")
+        wleft = {hex(i): len(q) for i, q in self.wexpected.items() if q}
+        self.error(f"reads {left} and writes {wleft} still open after {limit} cycles")
 
     # APB, zero wait states expected
     async def apb(self, addr, write=False, data=0, strb=0xF):
@@ -543,6 +884,8 @@ class HostEnv:
                     if strb & 1:
                         enable = (data >> window) & 1
                     dec.win[port][window] = (base, limit, enable)
+                if strb & 1:
+                    dec.all_ones[port] = (data >> 4) & 1
             elif offset == P_BUS:
                 secondary, subordinate = dec.bus[port]
                 if strb & 1:

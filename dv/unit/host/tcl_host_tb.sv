@@ -12,6 +12,9 @@ module tcl_host_tb
     localparam int unsigned StrbBits = DataBits / 8,
     localparam int unsigned ReqBits = IdBits + AddrBits + 16,
     localparam int unsigned BeatBits = IdBits + DataBits + 4,
+    localparam int unsigned WrReqBits = IdBits + AddrBits + 15,
+    localparam int unsigned WrDataBits = DataBits + DataBits / 8 + 1,
+    localparam int unsigned WrRespBits = IdBits + 3,
     localparam int unsigned StatusBits = $bits(tcl_port_status_t),
     localparam int unsigned EventBits = $bits(tcl_port_events_t)
 ) (
@@ -71,7 +74,17 @@ module tcl_host_tb
     output logic [Ports-1:0]                 rd_ready_o,
     input  logic [Ports-1:0]                 rd_urgent_i,
     input  logic [Ports-1:0][StatusBits-1:0] status_i,
-    input  logic [Ports-1:0][ EventBits-1:0] events_i
+    input  logic [Ports-1:0][ EventBits-1:0] events_i,
+    output logic [Ports-1:0]                 wr_req_valid_o,
+    output logic [Ports-1:0][ WrReqBits-1:0] wr_req_o,
+    input  logic [Ports-1:0]                 wr_req_ready_i,
+    output logic [Ports-1:0]                 wr_data_valid_o,
+    output logic [Ports-1:0][WrDataBits-1:0] wr_data_o,
+    input  logic [Ports-1:0]                 wr_data_ready_i,
+    input  logic [Ports-1:0]                 wr_resp_valid_i,
+    input  logic [Ports-1:0][WrRespBits-1:0] wr_resp_i,
+    output logic [Ports-1:0]                 wr_resp_ready_o,
+    input  logic [Ports-1:0]                 contained_i
 );
 
   typedef logic [IdBits-1:0] id_t;
@@ -83,7 +96,17 @@ module tcl_host_tb
   `TCL_TYPEDEF_WR_DATA(wr_data_t, data_t, strb_t)
   `TCL_TYPEDEF_WR_RESP(wr_resp_t, id_t)
 
-  if ($bits(rd_req_t) != ReqBits || $bits(rd_beat_t) != BeatBits) begin : gen_width_check
+  if ($bits(
+          rd_req_t
+      ) != ReqBits || $bits(
+          rd_beat_t
+      ) != BeatBits || $bits(
+          wr_req_t
+      ) != WrReqBits || $bits(
+          wr_data_t
+      ) != WrDataBits || $bits(
+          wr_resp_t
+      ) != WrRespBits) begin : gen_width_check
     $error("testbench port widths do not match the structs");
   end
 
@@ -102,13 +125,11 @@ module tcl_host_tb
   rd_beat_t       [   Ports-1:0] rd_beat;
   tcl_reg_req_t   [   Ports-1:0] port_reg_req;
   tcl_reg_resp_t  [   Ports-1:0] port_reg_resp;
-  logic           [   Ports-1:0] wr_req_valid;
   wr_req_t        [   Ports-1:0] wr_req;
-  logic           [   Ports-1:0] wr_data_valid;
   wr_data_t       [   Ports-1:0] wr_data;
-  logic           [   Ports-1:0] wr_resp_ready;
+  wr_resp_t       [   Ports-1:0] wr_resp;
 
-  // No port register block and no write path in this bench
+  // No port register block in this bench
   assign port_reg_resp = '{default: '{rdata: '0, error: 1'b1}};
 
   assign apb_req.paddr = apb_paddr;
@@ -123,25 +144,28 @@ module tcl_host_tb
   assign apb_pslverr = apb_resp.pslverr;
 
   for (genvar port = 0; port < Ports; port++) begin : gen_port
-    assign rd_req_o[port] = rd_req[port];
-    assign rd_beat[port]  = rd_beat_i[port];
+    assign rd_req_o[port]  = rd_req[port];
+    assign rd_beat[port]   = rd_beat_i[port];
+    assign wr_req_o[port]  = wr_req[port];
+    assign wr_data_o[port] = wr_data[port];
+    assign wr_resp[port]   = wr_resp_i[port];
   end
 
   tcl_regs #(
       .Cfg(Cfg)
   ) u_regs (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .apb_req_i     (apb_req),
-      .apb_resp_o    (apb_resp),
-      .ctrl_o        (ctrl),
-      .ecam_base_o   (ecam_base),
-      .ecam_enable_o (ecam_enable),
-      .status_i      (status_i),
-      .events_i      (events_i),
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .apb_req_i      (apb_req),
+      .apb_resp_o     (apb_resp),
+      .ctrl_o         (ctrl),
+      .ecam_base_o    (ecam_base),
+      .ecam_enable_o  (ecam_enable),
+      .status_i       (status_i),
+      .events_i       (events_i),
       .port_reg_req_o (port_reg_req),
       .port_reg_resp_i(port_reg_resp),
-      .decode_error_i(decode_error)
+      .decode_error_i (decode_error)
   );
 
   tcl_host_frontend #(
@@ -152,59 +176,59 @@ module tcl_host_tb
       .wr_data_t(wr_data_t),
       .wr_resp_t(wr_resp_t)
   ) u_host_frontend (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .s_axi_awid    (s_axi_awid),
-      .s_axi_awaddr  (s_axi_awaddr),
-      .s_axi_awlen   (s_axi_awlen),
-      .s_axi_awsize  (s_axi_awsize),
-      .s_axi_awburst (s_axi_awburst),
-      .s_axi_awvalid (s_axi_awvalid),
-      .s_axi_awready (s_axi_awready),
-      .s_axi_wdata   (s_axi_wdata),
-      .s_axi_wstrb   (s_axi_wstrb),
-      .s_axi_wlast   (s_axi_wlast),
-      .s_axi_wvalid  (s_axi_wvalid),
-      .s_axi_wready  (s_axi_wready),
-      .s_axi_bid     (s_axi_bid),
-      .s_axi_bresp   (s_axi_bresp),
-      .s_axi_bvalid  (s_axi_bvalid),
-      .s_axi_bready  (s_axi_bready),
-      .s_axi_arid    (s_axi_arid),
-      .s_axi_araddr  (s_axi_araddr),
-      .s_axi_arlen   (s_axi_arlen),
-      .s_axi_arsize  (s_axi_arsize),
-      .s_axi_arburst (s_axi_arburst),
-      .s_axi_aruser  (s_axi_aruser),
-      .s_axi_arvalid (s_axi_arvalid),
-      .s_axi_arready (s_axi_arready),
-      .s_axi_rid     (s_axi_rid),
-      .s_axi_rdata   (s_axi_rdata),
-      .s_axi_rresp   (s_axi_rresp),
-      .s_axi_rlast   (s_axi_rlast),
-      .s_axi_rvalid  (s_axi_rvalid),
-      .s_axi_rready  (s_axi_rready),
-      .ctrl_i        (ctrl),
-      .ecam_base_i   (ecam_base),
-      .ecam_enable_i (ecam_enable),
-      .rd_req_valid_o(rd_req_valid_o),
-      .rd_req_o      (rd_req),
-      .rd_req_ready_i(rd_req_ready_i),
-      .rd_valid_i    (rd_valid_i),
-      .rd_beat_i     (rd_beat),
-      .rd_ready_o    (rd_ready_o),
-      .rd_urgent_i   (rd_urgent_i),
-      .wr_req_valid_o (wr_req_valid),
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .s_axi_awid     (s_axi_awid),
+      .s_axi_awaddr   (s_axi_awaddr),
+      .s_axi_awlen    (s_axi_awlen),
+      .s_axi_awsize   (s_axi_awsize),
+      .s_axi_awburst  (s_axi_awburst),
+      .s_axi_awvalid  (s_axi_awvalid),
+      .s_axi_awready  (s_axi_awready),
+      .s_axi_wdata    (s_axi_wdata),
+      .s_axi_wstrb    (s_axi_wstrb),
+      .s_axi_wlast    (s_axi_wlast),
+      .s_axi_wvalid   (s_axi_wvalid),
+      .s_axi_wready   (s_axi_wready),
+      .s_axi_bid      (s_axi_bid),
+      .s_axi_bresp    (s_axi_bresp),
+      .s_axi_bvalid   (s_axi_bvalid),
+      .s_axi_bready   (s_axi_bready),
+      .s_axi_arid     (s_axi_arid),
+      .s_axi_araddr   (s_axi_araddr),
+      .s_axi_arlen    (s_axi_arlen),
+      .s_axi_arsize   (s_axi_arsize),
+      .s_axi_arburst  (s_axi_arburst),
+      .s_axi_aruser   (s_axi_aruser),
+      .s_axi_arvalid  (s_axi_arvalid),
+      .s_axi_arready  (s_axi_arready),
+      .s_axi_rid      (s_axi_rid),
+      .s_axi_rdata    (s_axi_rdata),
+      .s_axi_rresp    (s_axi_rresp),
+      .s_axi_rlast    (s_axi_rlast),
+      .s_axi_rvalid   (s_axi_rvalid),
+      .s_axi_rready   (s_axi_rready),
+      .ctrl_i         (ctrl),
+      .ecam_base_i    (ecam_base),
+      .ecam_enable_i  (ecam_enable),
+      .rd_req_valid_o (rd_req_valid_o),
+      .rd_req_o       (rd_req),
+      .rd_req_ready_i (rd_req_ready_i),
+      .rd_valid_i     (rd_valid_i),
+      .rd_beat_i      (rd_beat),
+      .rd_ready_o     (rd_ready_o),
+      .rd_urgent_i    (rd_urgent_i),
+      .wr_req_valid_o (wr_req_valid_o),
       .wr_req_o       (wr_req),
-      .wr_req_ready_i ('0),
-      .wr_data_valid_o(wr_data_valid),
+      .wr_req_ready_i (wr_req_ready_i),
+      .wr_data_valid_o(wr_data_valid_o),
       .wr_data_o      (wr_data),
-      .wr_data_ready_i('0),
-      .wr_resp_valid_i('0),
-      .wr_resp_i      ('0),
-      .wr_resp_ready_o(wr_resp_ready),
-      .contained_i    ('0),
-      .decode_error_o(decode_error)
+      .wr_data_ready_i(wr_data_ready_i),
+      .wr_resp_valid_i(wr_resp_valid_i),
+      .wr_resp_i      (wr_resp),
+      .wr_resp_ready_o(wr_resp_ready_o),
+      .contained_i    (contained_i),
+      .decode_error_o (decode_error)
   );
 
 endmodule

@@ -16,10 +16,16 @@ BUILD = Path(os.environ.get("TCL_BUILD_DIR", tcl_runner.BUILD / "unit_host"))
 
 SOURCES = [
     "tcl_pkg.sv",
+    "common/tcl_common_pkg.sv",
+    "common/tcl_lzc.sv",
+    "common/tcl_fifo.sv",
     "common/tcl_skid.sv",
+    "common/tcl_rr_arb.sv",
     "host/tcl_ar_decode.sv",
     "host/tcl_id_target.sv",
     "host/tcl_local_responder.sv",
+    "host/tcl_ar_queue.sv",
+    "host/tcl_host_write.sv",
     "host/tcl_r_merge.sv",
     "host/tcl_host_frontend.sv",
     "regs/tcl_regs.sv",
@@ -33,6 +39,16 @@ TESTS = [
     "test_merge_urgent",
     "test_random_traffic",
     "test_registers",
+    "test_write_decode",
+    "test_write_routing",
+    "test_write_b_order",
+    "test_write_cfg_then_mem",
+    "test_error_counts",
+    "test_read_side_buffer",
+    "test_read_queue_full",
+    "test_contained",
+    "test_reset_mixed",
+    "test_random_mixed",
 ]
 
 BUILDS = {

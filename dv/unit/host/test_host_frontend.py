@@ -14,7 +14,7 @@ from host_env import (
     P_WIN0_BASE_LO, P_WIN0_LIMIT_HI, P_WIN0_LIMIT_LO, P_WIN1_BASE_HI, P_WIN1_BASE_LO,
     P_WIN1_LIMIT_HI, P_WIN1_LIMIT_LO, PORT_BASE, PORT_STRIDE, REG_BUILD0, REG_BUILD1,
     REG_BUILD2, REG_DECODE_ERRORS, REG_ECAM_BASE_HI, REG_ECAM_BASE_LO, REG_ECAM_CTRL, REG_ID, REQ_CFG0, REQ_CFG1,
-    REQ_MEM, SLVERR, Ar, HostEnv, port_reg,
+    REQ_LOCAL, REQ_MEM, SLVERR, LOCAL, OKAY, Ar, Aw, HostEnv, port_reg,
 )
 
 SEED = int(os.environ.get("TCL_SEED", "1"))
@@ -122,12 +122,13 @@ async def test_per_id_rule(dut):
     await ClockCycles(dut.clk_i, 60)
     assert [r["addr"] for r in port0.taken] == [first.addr, same.addr], "same target must pass"
     assert not port1.taken, "second target reached while the first was outstanding"
-    assert not port2.taken, "read behind the blocked head moved"
+    assert [r["addr"] for r in port2.taken] == [behind.addr], \
+        "a read of another ID waited behind the held read"
     port0.hold = False
     await env.drain()
     rlast = env.rlast_cycles[5][1]
     assert port1.accept_cycles[0] > rlast, "port 1 took the read before the RLAST"
-    assert port2.accept_cycles[0] >= port1.accept_cycles[0], "read behind the head overtook it"
+    assert port2.accept_cycles[0] < port1.accept_cycles[0], "read of another ID waited"
     assert [r["addr"] for r in port1.taken] == [other_target.addr]
     assert [r["addr"] for r in port2.taken] == [behind.addr]
 
@@ -480,4 +481,369 @@ async def test_registers(dut):
     dut.apb_penable.value = 0
     value, _ = await env.read(port_reg(0, P_TIMEOUT))
     assert value == 5000, f"TIMEOUT after reset reads {value}"
+    env.finish()
+
+
+def window_addresses(env):
+    """Start addresses inside and just outside every enabled window."""
+    addrs = []
+    for port in range(env.build.ports):
+        for base, limit, enable in env.decoder.win[port]:
+            addrs += [base, base + 0x40, limit - 0xFFF, limit - 0x3F, base - 0x1000, limit + 1]
+    return addrs
+
+
+async def decode_errors(env):
+    value, slverr = await env.read(REG_DECODE_ERRORS)
+    assert slverr == 0
+    return value
+
+
+@cocotb.test()
+async def test_write_decode(dut):
+    """AW goes where the map says, ECAM shapes and strobes are checked, errors are counted."""
+    env = await setup(dut, 11)
+    env.b_ready_chance = 0.7
+    for model in env.wports:
+        model.req_ready_chance = 0.6
+        model.data_ready_chance = 0.7
+    await env.standard_map()
+    await env.set_ctrl(1, 0x201)
+    full_size = (env.build.data_bits // 8).bit_length() - 1
+    strb_bits = env.build.strb_bits
+    rng = random.Random(SEED * 13)
+    awid = 0
+    beat_bytes = env.build.data_bits // 8
+    for addr in window_addresses(env):
+        addr &= (1 << 64) - 1
+        room = (0x1000 - addr % 0x1000) // beat_bytes
+        env.send_write(Aw(awid % 16, addr, rng.randint(0, min(7, room - 1)), size=full_size))
+        awid += 1
+    ecam = env.decoder.ecam_base
+    for bus in range(0, 12):
+        for offset, size, strb in ((0x0, 2, 0xF), (0x4, 2, 0x3), (0x2, 1, 0xC), (0x3C, 0, 0x8),
+                                   (0x10, 2, 0x0), (0x8, 2, 0xF0), (0x8, 2, 0x1F << 4),
+                                   (0x0, 2, 1 << (strb_bits - 1))):
+            addr = ecam_addr(ecam, bus, 2, 1, offset)
+            lane = offset % strb_bits & ~3
+            shifted = (strb << lane) & ((1 << strb_bits) - 1) if strb != 1 << (strb_bits - 1) \
+                else strb
+            env.send_write(Aw(awid % 16, addr, 0, size=size, strb=shifted))
+            awid += 1
+    env.send_write(Aw(1, ecam_addr(ecam, 1), 1, size=2))
+    env.send_write(Aw(2, ecam_addr(ecam, 1), 0, size=3))
+    for addr in (0, 0xDFFF_FFFF & ~0x3F, 0xF000_0000, 0xFFFF_FFFF_FFFF_F000):
+        env.send_write(Aw(3, addr, 2, size=full_size))
+    await env.drain()
+
+    kinds = {aw.kind for model in env.wports for aw in model.taken}
+    assert {REQ_MEM, REQ_CFG0, REQ_CFG1} <= kinds, f"kinds reaching ports: {kinds}"
+    local = {aw.resp for aw in env.writes if aw.target == LOCAL}
+    assert {DECERR, SLVERR} <= local, f"local write answers: {local}"
+    refused = [aw for aw in env.writes if aw.target == LOCAL and aw.kind == REQ_LOCAL
+               and aw.resp == SLVERR]
+    assert refused, "no ECAM write was refused"
+    assert await decode_errors(env) == env.counted_errors
+    env.finish()
+
+
+@cocotb.test()
+async def test_write_routing(dut):
+    """W beats reach the port of their burst in AW order under throttled ports and hosts."""
+    env = await setup(dut, 12)
+    await env.standard_map()
+    rng = random.Random(SEED * 17)
+    env.aw_valid_chance = 0.6
+    env.w_valid_chance = 0.7
+    env.b_ready_chance = 0.5
+    for model in env.wports:
+        model.req_ready_chance = rng.choice([0.2, 0.5, 1.0])
+        model.data_ready_chance = rng.choice([0.3, 0.6, 1.0])
+    full_size = (env.build.data_bits // 8).bit_length() - 1
+    for index in range(240):
+        port = rng.randrange(env.build.ports)
+        base = env.decoder.win[port][0][0]
+        length = rng.choice([0, 0, 1, 3, 7, 15, rng.randrange(64)])
+        strb = rng.getrandbits(env.build.strb_bits) if rng.random() < 0.2 else None
+        env.send_write(Aw(rng.randrange(8), base + rng.randrange(1 << 16) * 0x1000, length,
+                          size=full_size, strb=strb))
+        if index == 120:
+            env.w_lead = False
+    await env.drain(60000)
+    for model in env.wports:
+        assert model.taken, f"port {model.port} took no write"
+    total = sum(aw.len + 1 for aw in env.writes)
+    taken = sum(aw.w_taken for aw in env.writes)
+    assert taken == total, f"ports took {taken} of {total} W beats"
+    env.finish()
+
+
+@cocotb.test()
+async def test_write_b_order(dut):
+    """B keeps per-ID order across ports, ECAM ranges and local answers."""
+    env = await setup(dut, 13)
+    await env.standard_map()
+    rng = random.Random(SEED * 19)
+    env.b_ready_chance = 0.6
+    for model in env.wports:
+        model.req_ready_chance = 0.7
+        model.cfg_delay = (5, 40)
+    ecam = env.decoder.ecam_base
+    full_size = (env.build.data_bits // 8).bit_length() - 1
+    claimed = [bus for port in range(env.build.ports)
+               for bus in range(env.decoder.bus[port][0], env.decoder.bus[port][1] + 1)
+               if env.decoder.bus[port][0]]
+    for _ in range(200):
+        choice = rng.random()
+        awid = rng.randrange(4)
+        if choice < 0.5:
+            port = rng.randrange(env.build.ports)
+            aw = Aw(awid, env.decoder.win[port][rng.randrange(2)][0] + 0x40 * rng.randrange(64),
+                    rng.randrange(4), size=full_size)
+        elif choice < 0.85:
+            offset = 4 * rng.randrange(16)
+            lane = offset % env.build.strb_bits
+            aw = Aw(awid, ecam_addr(ecam, rng.choice(claimed), offset=offset), 0, size=2,
+                    strb=0xF << lane)
+        else:
+            aw = Aw(awid, 0x40 * rng.randrange(1024), rng.randrange(3), size=full_size)
+        env.send_write(aw, port_resp=rng.choice([OKAY, OKAY, SLVERR]))
+    await env.drain(60000)
+    env.finish()
+
+
+@cocotb.test()
+async def test_write_cfg_then_mem(dut):
+    """DR-3: a posted write after a configuration write of its ID waits for that B."""
+    env = await setup(dut, 14)
+    await env.standard_map()
+    model = env.wports[0]
+    model.cfg_delay = (80, 80)
+    ecam = env.decoder.ecam_base
+    secondary = env.decoder.bus[0][0]
+    cfg = env.send_write(Aw(5, ecam_addr(ecam, secondary, offset=0x10), 0, size=2, strb=0xF << 16))
+    mem = env.send_write(Aw(5, env.decoder.win[0][0][0], 1))
+    other = env.send_write(Aw(6, env.decoder.win[0][0][0] + 0x1000, 0))
+    await env.drain()
+    cycles = {aw.serial: cycle for cycle, aw in env.b_log}
+    take = {aw.serial: cycle for aw, cycle in zip(model.taken, model.take_cycles)}
+    assert [aw.serial for aw in model.taken] == [cfg.serial, mem.serial, other.serial]
+    assert take[mem.serial] > cycles[cfg.serial], "posted write handed on before the CfgWr's B"
+    assert cycles[mem.serial] > cycles[cfg.serial], "posted B overtook the configuration B"
+    env.finish()
+
+
+@cocotb.test()
+async def test_error_counts(dut):
+    """Local read and write answers in the same cycles are each counted once."""
+    env = await setup(dut, 15)
+    await env.set_ecam(0xE000_0000)
+    for index in range(60):
+        env.send(Ar(index % 8, 0x4000_0000 + index * 0x1000, 0))
+        env.send_write(Aw(index % 8, 0x5000_0000 + index * 0x1000, 0))
+    for index in range(10):
+        env.send_write(Aw(9, ecam_addr(0xE000_0000, 3), index % 3, size=2 + index % 2))
+    await env.drain()
+    assert env.counted_errors == 130
+    assert await decode_errors(env) == 130
+    env.finish()
+
+
+@cocotb.test()
+async def test_read_side_buffer(dut):
+    """DR-19: a port that takes no reads, and an ID held for another target, stall no one else."""
+    env = await setup(dut, 16)
+    await env.standard_map()
+    ports = env.build.ports
+    assert ports >= 3, "the case needs three ports"
+    blocked = env.ports[0]
+    blocked.ready_chance = 0.0
+    stuck = [env.send(Ar(1, env.decoder.win[0][0][0] + 0x1000 * index, 3)) for index in range(6)]
+
+    # ID 2 has a read at port 1 whose tags wait, so its read to port 2 is held
+    env.ports[1].hold = True
+    first = env.send(Ar(2, env.decoder.win[1][0][0], 1))
+    held = env.send(Ar(2, env.decoder.win[2][1][0], 0))
+
+    rng = random.Random(SEED * 23)
+    free = []
+    for index in range(40):
+        port = rng.randrange(2, ports + 1)
+        addr = env.decoder.win[port][0][0] + 0x40 * index if port < ports else 0x40 * index
+        free.append(env.send(Ar(3 + index % 5, addr, rng.randrange(4))))
+    for _ in range(3000):
+        await RisingEdge(dut.clk_i)
+        if all(ar not in env.expected[ar.id] for ar in free):
+            break
+    open_reads = [hex(ar.addr) for ar in free if ar in env.expected[ar.id]]
+    assert not open_reads, f"reads of other IDs still open: {open_reads}"
+    assert not blocked.taken, "port 0 took a read while not ready"
+    assert [r["addr"] for r in env.ports[1].taken] == [first.addr]
+    assert held.addr not in [r["addr"] for r in env.ports[2].taken], "held read passed"
+
+    env.ports[1].hold = False
+    blocked.ready_chance = 1.0
+    await env.drain()
+    assert [r["addr"] for r in blocked.taken] == [ar.addr for ar in stuck]
+    assert env.ports[2].accept_cycles[-1] > env.rlast_cycles[2][0], "held read left early"
+    env.finish()
+
+
+@cocotb.test()
+async def test_read_queue_full(dut):
+    """Reads past the queue's capacity for a blocked port stall AR, and nothing is lost."""
+    env = await setup(dut, 17)
+    await env.standard_map()
+    blocked = env.ports[0]
+    blocked.ready_chance = 0.0
+    for index in range(48):
+        env.send(Ar(index % 3, env.decoder.win[0][0][0] + 0x1000 * index, 1))
+    await ClockCycles(dut.clk_i, 200)
+    accepted = len(env.ar_accept)
+    assert 32 <= accepted < 48, f"{accepted} reads accepted for a port that takes none"
+    blocked.ready_chance = 0.5
+    await env.drain()
+    env.finish()
+
+
+@cocotb.test()
+async def test_contained(dut):
+    """A contained port's new requests are answered here, and other ports keep going."""
+    env = await setup(dut, 18)
+    await env.standard_map()
+    ports = env.build.ports
+    victim = env.ports[0]
+    victim.ready_chance = 0.0
+    env.wports[0].req_ready_chance = 0.0
+    base = env.decoder.win[0][0][0]
+    queued = [env.send(Ar(1, base + 0x1000 * index, 1)) for index in range(3)]
+    await ClockCycles(dut.clk_i, 20)
+    env.decoder.contained[0] = 1
+    await ClockCycles(dut.clk_i, 2)
+
+    before = await decode_errors(env)
+    rng = random.Random(SEED * 29)
+    answered = []
+    for index in range(20):
+        answered.append(env.send(Ar(2 + index % 3, base + 0x40 * index, rng.randrange(4))))
+        env.send_write(Aw(2 + index % 3, base + 0x40 * index, rng.randrange(4)))
+        if ports > 1:
+            port = 1 + index % (ports - 1)
+            env.send(Ar(6, env.decoder.win[port][0][0] + 0x40 * index, 1))
+            env.send_write(Aw(7, env.decoder.win[port][0][0] + 0x40 * index, 1))
+    secondary = env.decoder.bus[0][0]
+    env.send(Ar(8, ecam_addr(env.decoder.ecam_base, secondary), 0, size=2))
+    env.send_write(Aw(8, ecam_addr(env.decoder.ecam_base, secondary), 0, size=2, strb=0xF))
+    for _ in range(3000):
+        await RisingEdge(dut.clk_i)
+        if all(ar not in env.expected[ar.id] for ar in answered) and not any(
+                env.wexpected[i] for i in env.wexpected):
+            break
+    assert all(ar.ones for ar in answered)
+    assert all(ar not in env.expected[ar.id] for ar in answered), \
+        "reads to the contained port were not answered while it took nothing"
+    assert not env.wports[0].taken, "a write reached the contained port"
+    assert await decode_errors(env) == before, "contained answers counted as decode errors"
+
+    # All-ones with OKAY once ERROR_ALL_ONES is set
+    await env.set_ctrl(0, 0x213)
+    okay = [env.send(Ar(4, base + 0x2000, 2)) for _ in range(2)]
+    await ClockCycles(dut.clk_i, 200)
+    assert all(ar.resp == OKAY and ar not in env.expected[ar.id] for ar in okay)
+
+    # Reads queued before containment still go to the port
+    victim.ready_chance = 1.0
+    await env.drain()
+    assert [r["addr"] for r in victim.taken] == [ar.addr for ar in queued]
+    env.decoder.contained[0] = 0
+    await ClockCycles(dut.clk_i, 2)
+    env.send(Ar(1, base, 0))
+    env.send_write(Aw(1, base, 0))
+    env.wports[0].req_ready_chance = 1.0
+    await env.drain()
+    assert len(victim.taken) == len(queued) + 1 and len(env.wports[0].taken) == 1
+    env.finish()
+
+
+@cocotb.test()
+async def test_reset_mixed(dut):
+    """Reset under reads and writes, then a read and a write in the first cycle after it."""
+    env = await setup(dut, 19)
+    await env.standard_map()
+    rng = random.Random(SEED * 31)
+    env.w_valid_chance = 0.6
+    for model in env.wports:
+        model.req_ready_chance = 0.5
+    for index in range(60):
+        port = rng.randrange(env.build.ports)
+        env.send(Ar(index % 4, env.decoder.win[port][0][0] + index * 0x1000, 7))
+        env.send_write(Aw(index % 4, env.decoder.win[port][0][0] + index * 0x1000, 7))
+    await ClockCycles(dut.clk_i, 40)
+    assert env.b_log and env.r_beats, "no traffic before the reset"
+    await env.reset()
+    env.counted_errors = 0
+    env.send(Ar(3, 0x40, 0))
+    env.send_write(Aw(3, 0x80, 1))
+    await RisingEdge(dut.clk_i)
+    await ReadOnly()
+    assert int(dut.s_axi_arvalid.value) and int(dut.s_axi_awvalid.value), "no access offered"
+    await env.drain()
+    assert [aw.resp for aw in env.writes] == [DECERR]
+    assert await decode_errors(env) == 2
+    await env.standard_map()
+    port = env.build.ports - 1
+    env.send(Ar(4, env.decoder.win[port][0][0], 3))
+    env.send_write(Aw(4, env.decoder.win[port][0][0], 3))
+    await env.drain()
+    env.finish()
+
+
+@cocotb.test()
+async def test_random_mixed(dut):
+    """Random reads and writes to every target, with a port contained for a while."""
+    env = await setup(dut, 20)
+    await env.standard_map()
+    rng = random.Random(SEED * 37)
+    env.ar_valid_chance = 0.7
+    env.aw_valid_chance = 0.7
+    env.w_valid_chance = 0.8
+    env.r_ready_chance = 0.6
+    env.b_ready_chance = 0.6
+    for model in env.ports:
+        model.ready_chance = 0.5
+        model.valid_chance = 0.8
+    for model in env.wports:
+        model.req_ready_chance = 0.5
+        model.data_ready_chance = 0.7
+        model.cfg_delay = (5, 30)
+    ecam = env.decoder.ecam_base
+    full_size = (env.build.data_bits // 8).bit_length() - 1
+    claimed = [bus for port in range(env.build.ports)
+               for bus in range(env.decoder.bus[port][0], env.decoder.bus[port][1] + 1)
+               if env.decoder.bus[port][0]]
+    for phase in range(3):
+        if phase == 1:
+            env.decoder.contained[env.build.ports - 1] = 1
+        if phase == 2:
+            env.decoder.contained[env.build.ports - 1] = 0
+        await ClockCycles(dut.clk_i, 2)
+        for _ in range(120):
+            choice = rng.random()
+            port = rng.randrange(env.build.ports)
+            addr = env.decoder.win[port][rng.randrange(2)][0] + 0x40 * rng.randrange(64)
+            if choice < 0.4:
+                env.send(Ar(rng.randrange(6), addr, rng.randrange(8), size=full_size))
+            elif choice < 0.75:
+                env.send_write(Aw(rng.randrange(6), addr, rng.randrange(8), size=full_size))
+            elif choice < 0.85:
+                offset = 4 * rng.randrange(16)
+                env.send_write(Aw(rng.randrange(6), ecam_addr(ecam, rng.choice(claimed), offset=offset),
+                                  0, size=2, strb=(0xF << (offset % env.build.strb_bits))),
+                               port_resp=rng.choice([OKAY, SLVERR]))
+            elif choice < 0.93:
+                env.send(Ar(rng.randrange(6), ecam_addr(ecam, rng.randrange(12)), 0, size=2))
+            else:
+                env.send_write(Aw(rng.randrange(6), 0x40 * rng.randrange(4096), rng.randrange(4)))
+        await env.drain(60000)
+    assert await decode_errors(env) == env.counted_errors
     env.finish()

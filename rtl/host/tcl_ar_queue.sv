@@ -1,0 +1,410 @@
+// Decoded host reads waiting for their target
+//
+// A pool of entries in flops holds one linked list per target and a set of reads held by the
+// per-ID target rule. A read whose ID is clear goes straight to its target's list, or into the
+// target's output register when the list is empty, so a target that takes no reads stalls only
+// its own list. A held read and every later read of its ID are chained per ID, and only the
+// oldest of each ID is a candidate. One candidate per cycle, in rotation, is checked against the
+// rule and moved to its target's list when it passes. The per-ID count covers reads from the
+// moment they join a target's list, so each list is in per-ID order by construction.
+module tcl_ar_queue
+  import tcl_pkg::*;
+#(
+    parameter tcl_cfg_t Cfg = TclCfgDefault,
+    parameter type entry_t = logic,
+    parameter int unsigned Entries = 32,
+    localparam int unsigned Targets = Cfg.ports + 1,
+    localparam int unsigned TargetBits = $clog2(Targets),
+    localparam int unsigned IdBits = Cfg.axi_id_bits
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Decoded read, with its target in entry.target
+    input  logic   in_valid_i,
+    input  entry_t in_entry_i,
+    output logic   in_ready_o,
+
+    // One output register per target
+    output logic   [Targets-1:0] out_valid_o,
+    output entry_t [Targets-1:0] out_entry_o,
+    input  logic   [Targets-1:0] out_ready_i,
+
+    // RLAST accepted by the host
+    input logic              done_i,
+    input logic [IdBits-1:0] done_id_i
+);
+
+  localparam int unsigned Lists = Targets;
+  localparam int unsigned IndexBits = $clog2(Entries);
+  localparam int unsigned CountBits = $clog2(Entries + 1);
+  localparam int unsigned MaxLookBits = 8;
+  localparam int unsigned LookBits = IdBits > MaxLookBits ? MaxLookBits : IdBits;
+  localparam int unsigned LookEntries = 2 ** LookBits;
+  localparam int unsigned Checks = 2;
+  localparam int unsigned CheckIn = 0;
+  localparam int unsigned CheckHeld = 1;
+
+  typedef logic [IndexBits-1:0] index_t;
+  typedef logic [CountBits-1:0] count_t;
+  typedef logic [LookBits-1:0] look_t;
+
+  // Pool
+  entry_t [    Entries-1:0] entry_q;
+  index_t [    Entries-1:0] next_q;
+  logic   [    Entries-1:0] free_q;
+
+  // Lists
+  index_t [      Lists-1:0] head_q;
+  index_t [      Lists-1:0] tail_q;
+  count_t [      Lists-1:0] count_q;
+
+  // Output registers
+  logic   [    Targets-1:0] out_valid_q;
+  entry_t [    Targets-1:0] out_entry_q;
+
+  // Held reads, chained per ID
+  logic   [    Entries-1:0] held_q;
+  logic   [    Entries-1:0] held_first_q;
+  index_t [    Entries-1:0] held_next_q;
+  count_t [LookEntries-1:0] held_count_q;
+  index_t [LookEntries-1:0] held_tail_q;
+
+  // Held read checked this cycle
+  logic                     candidate_valid_q;
+  index_t                   candidate_q;
+  logic   [     IdBits-1:0] candidate_id_q;
+  logic   [ TargetBits-1:0] candidate_target_q;
+
+  index_t                   alloc_index;
+  logic                     alloc_none;
+  logic                     in_fire;
+  logic                     in_direct;
+  logic                     in_bypass;
+  logic                     held_move;
+  logic   [    Entries-1:0] pick_pool;
+  logic   [    Entries-1:0] pick_after;
+  index_t                   pick_first;
+  logic                     pick_first_none;
+  index_t                   pick_next;
+  logic                     pick_next_none;
+  index_t                   pick;
+  logic   [     Checks-1:0] allow;
+  logic                     push;
+  logic   [ TargetBits-1:0] push_target;
+  index_t                   push_index;
+  logic   [    Targets-1:0] out_free;
+  logic   [    Targets-1:0] pop;
+  logic                     take;
+  logic   [      Lists-1:0] list_push;
+  logic   [      Lists-1:0] list_pop;
+  logic   [    Entries-1:0] released;
+
+  // Free entry
+  tcl_lzc #(
+      .Bits    (Entries),
+      .Trailing(1'b1)
+  ) u_alloc (
+      .in_i   (free_q),
+      .count_o(alloc_index),
+      .empty_o(alloc_none)
+  );
+
+  // Per-ID target rule, checked for the incoming read and the held candidate
+  tcl_id_target #(
+      .Cfg   (Cfg),
+      .Checks(Checks)
+  ) u_id_target (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .check_id_i    ({candidate_id_q, in_entry_i.id}),
+      .check_target_i({candidate_target_q, in_entry_i.target}),
+      .allow_o       (allow),
+      .take_i        (take),
+      .take_id_i     (held_move ? candidate_id_q : in_entry_i.id),
+      .take_target_i (held_move ? candidate_target_q : in_entry_i.target),
+      .done_i        (done_i),
+      .done_id_i     (done_id_i)
+  );
+
+  // A held read moves first, and an incoming read waits in that cycle, so that each cycle has
+  // one push and one take at most.
+  assign held_move = candidate_valid_q && allow[CheckHeld];
+  assign in_ready_o = !alloc_none && !held_move;
+  assign in_fire = in_valid_i && in_ready_o;
+  assign in_direct = allow[CheckIn] && held_count_q[look_t'(in_entry_i.id)] == '0;
+  assign take = held_move || (in_fire && in_direct);
+
+  // Output registers load from their list, or from a direct read when the list is empty
+  always_comb begin
+    for (int unsigned target = 0; target < Targets; target++) begin
+      out_free[target] = !out_valid_q[target] || out_ready_i[target];
+      pop[target] = out_free[target] && count_q[target] != '0;
+    end
+  end
+
+  assign in_bypass = in_fire && in_direct && count_q[in_entry_i.target] == '0
+      && out_free[in_entry_i.target];
+
+  // One push per cycle into a target list, by a held read or a direct one
+  always_comb begin
+    push = 1'b0;
+    push_target = in_entry_i.target;
+    push_index = alloc_index;
+    if (held_move) begin
+      push = 1'b1;
+      push_target = candidate_target_q;
+      push_index = candidate_q;
+    end else if (in_fire && in_direct && !in_bypass) begin
+      push = 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned list = 0; list < Lists; list++) begin
+      list_push[list] = push && push_target == TargetBits'(list);
+      list_pop[list]  = pop[list];
+    end
+  end
+
+  // Pool entries
+  always_ff @(posedge clk_i) begin
+    if (in_fire && !in_bypass) begin
+      entry_q[alloc_index] <= in_entry_i;
+    end
+    for (int unsigned list = 0; list < Lists; list++) begin
+      // An empty list's tail is stale and may name a live entry of another list
+      if (list_push[list] && count_q[list] != '0) begin
+        next_q[tail_q[list]] <= push_index;
+      end
+    end
+  end
+
+  always_comb begin
+    released = '0;
+    for (int unsigned target = 0; target < Targets; target++) begin
+      if (pop[target]) begin
+        released[head_q[target]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= '1;
+    end else begin
+      for (int unsigned index = 0; index < Entries; index++) begin
+        if (released[index]) begin
+          free_q[index] <= 1'b1;
+        end else if (in_fire && !in_bypass && alloc_index == index_t'(index)) begin
+          free_q[index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // List heads, tails and counts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
+    end else begin
+      for (int unsigned list = 0; list < Lists; list++) begin
+        if (list_pop[list] && count_q[list] != count_t'(1)) begin
+          head_q[list] <= next_q[head_q[list]];
+        end else if (list_push[list] && (count_q[list] == '0 || list_pop[list])) begin
+          head_q[list] <= push_index;
+        end
+        if (list_push[list]) begin
+          tail_q[list] <= push_index;
+        end
+        if (list_push[list] && !list_pop[list]) begin
+          count_q[list] <= count_q[list] + 1'b1;
+        end else if (!list_push[list] && list_pop[list]) begin
+          count_q[list] <= count_q[list] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Output registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= '0;
+    end else begin
+      for (int unsigned target = 0; target < Targets; target++) begin
+        if (out_free[target]) begin
+          out_valid_q[target] <= pop[target]
+              || (in_bypass && in_entry_i.target == TargetBits'(target));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned target = 0; target < Targets; target++) begin
+      if (pop[target]) begin
+        out_entry_q[target] <= entry_q[head_q[target]];
+      end else if (in_bypass && in_entry_i.target == TargetBits'(target)) begin
+        out_entry_q[target] <= in_entry_i;
+      end
+    end
+  end
+
+  assign out_valid_o = out_valid_q;
+  assign out_entry_o = out_entry_q;
+
+  // Held reads
+  // A read joins the chain of its ID, and is its first when the ID has no other held read.
+  // Moving the first read out promotes the next one of its ID.
+  look_t held_in_look;
+  look_t held_out_look;
+  logic  held_join;
+
+  assign held_in_look = look_t'(in_entry_i.id);
+  assign held_out_look = look_t'(candidate_id_q);
+  assign held_join = in_fire && !in_direct;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q       <= '0;
+      held_first_q <= '0;
+      held_count_q <= '0;
+    end else begin
+      if (held_join) begin
+        held_q[alloc_index] <= 1'b1;
+        held_first_q[alloc_index] <= held_count_q[held_in_look] == '0;
+        held_count_q[held_in_look] <= held_count_q[held_in_look] + 1'b1;
+      end
+      if (held_move) begin
+        held_q[candidate_q] <= 1'b0;
+        held_first_q[candidate_q] <= 1'b0;
+        held_count_q[held_out_look] <= held_count_q[held_out_look] - 1'b1;
+        if (held_count_q[held_out_look] != count_t'(1)) begin
+          held_first_q[held_next_q[candidate_q]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (held_join) begin
+      held_tail_q[held_in_look] <= alloc_index;
+      if (held_count_q[held_in_look] != '0) begin
+        held_next_q[held_tail_q[held_in_look]] <= alloc_index;
+      end
+    end
+  end
+
+  // Candidates in rotation, the one after the current first
+  always_comb begin
+    pick_pool = held_first_q;
+    if (held_move) begin
+      pick_pool[candidate_q] = 1'b0;
+    end
+    for (int unsigned index = 0; index < Entries; index++) begin
+      pick_after[index] = pick_pool[index] && index_t'(index) > candidate_q;
+    end
+  end
+
+  tcl_lzc #(
+      .Bits    (Entries),
+      .Trailing(1'b1)
+  ) u_pick_first (
+      .in_i   (pick_pool),
+      .count_o(pick_first),
+      .empty_o(pick_first_none)
+  );
+
+  tcl_lzc #(
+      .Bits    (Entries),
+      .Trailing(1'b1)
+  ) u_pick_next (
+      .in_i   (pick_after),
+      .count_o(pick_next),
+      .empty_o(pick_next_none)
+  );
+
+  assign pick = pick_next_none ? pick_first : pick_next;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      candidate_valid_q <= 1'b0;
+      candidate_q <= '0;
+    end else begin
+      candidate_valid_q <= !pick_first_none;
+      candidate_q <= pick;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    candidate_id_q <= entry_q[pick].id;
+    candidate_target_q <= entry_q[pick].target;
+  end
+
+  if (IdBits > LookBits) begin : gen_unused_id
+    logic unused_id;
+    assign unused_id = ^candidate_id_q[IdBits-1:LookBits];
+  end
+
+`ifndef SYNTHESIS
+  // Every entry is free or on exactly one list
+  int unsigned listed;
+  always_comb begin
+    listed = 0;
+    for (int unsigned list = 0; list < Lists; list++) begin
+      listed += 32'(count_q[list]);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) listed + 32'($countones(
+      held_q
+  )) + 32'($countones(
+      free_q
+  )) == Entries)
+  else $error("read queue lost or duplicated an entry");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      candidate_valid_q |-> held_first_q[candidate_q] && held_q[candidate_q]
+      && candidate_id_q == entry_q[candidate_q].id
+      && candidate_target_q == entry_q[candidate_q].target)
+  else $error("held candidate is not the first held read of its ID");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (held_first_q & ~held_q) == '0)
+  else $error("first flag on a read that is not held");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_valid_i && !in_ready_o |=> in_valid_i && $stable(
+      in_entry_i
+  ))
+  else $error("queued read changed while stalled");
+
+  for (genvar target = 0; target < Targets; target++) begin : gen_out_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        out_valid_o[target] && !out_ready_i[target] |=> out_valid_o[target] && $stable(
+        out_entry_o[target]
+    ))
+    else $error("queued read changed while offered");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pop[target] |-> !free_q[head_q[target]])
+    else $error("read queue popped a free entry");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_fire && !in_bypass |-> free_q[alloc_index])
+  else $error("read queue allocated a busy entry");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      held_move |-> held_count_q[held_out_look] != '0)
+  else $error("held count lost a read");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_join |-> !held_q[alloc_index])
+  else $error("held read placed on a held entry");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_valid_i |-> 32'(in_entry_i.target) < Targets)
+  else $error("queued read with a target out of range");
+`endif
+
+endmodule
