@@ -44,8 +44,9 @@ Units
      - Job
    * - Host front end (``tcl_host_frontend``)
      - 1
-     - Decodes AR against the port windows and the ECAM window, keeps the per-ID target rule,
-       answers undecoded reads locally and merges R from the ports
+     - Decodes AR and AW against the port windows and the ECAM window, keeps the per-ID
+       target rule, queues reads per target, routes W in AW order, answers undecoded requests
+       and requests to contained ports locally, and merges R and B from the ports
    * - Outbound read engine (``tcl_ob_read``)
      - port
      - Cuts reads into pieces at MRRS and 4 KB, builds MRd and CfgRd headers, issues a piece
@@ -91,9 +92,11 @@ Units
      - 1
      - Forwards requests and completions between ports (not yet built)
 
-The front end is built from the AR decoder (``tcl_ar_decode``), the per-ID target table
-(``tcl_id_target``), the local responder (``tcl_local_responder``) and the R merge
-(``tcl_r_merge``). The outbound read engine keeps its burst cutter in ``tcl_ob_read_cut``, and
+The front end is built from the address decoder (``tcl_ar_decode``, one copy for AR and one
+for AW), the per-ID target table (``tcl_id_target``, one for reads and one for writes), the read
+queue (``tcl_ar_queue``), the local responder (``tcl_local_responder``), the R merge
+(``tcl_r_merge``) and the write path (``tcl_host_write``), which holds the AW head, the W
+router, the local write answers and the B merge. The outbound read engine keeps its burst cutter in ``tcl_ob_read_cut``, and
 the tracker has two free lists (``tcl_tag_free_list``, tags below 256 and tags from 256 up) and
 the timer wheel (``tcl_timer_wheel``). The reassembly engine is split into the read-modify-write
 stage (``tcl_reasm_rmw``), the payload realigner (``tcl_cpl_align``), the cell allocator
@@ -192,7 +195,9 @@ owns, and the table is updated with it.
      - B, with ``ecam`` naming the port's ECAM target for the per-ID rule
    * - Containment to front end, DMA master, message unit and router
      - ``contained`` (level, per port)
-     - The port is flushing or contained. New host requests to it are answered locally
+     - The port is flushing or contained. New host requests to it are answered locally. The
+       port still takes the reads and writes that the front end had queued for it or offered
+       to it before, and answers them
    * - Write engine to read engine
      - ``cfg_wr`` (``cfg_wr_t``)
      - A configuration write: it takes a tag and follows the configuration request rules of
@@ -258,9 +263,24 @@ Host read path
 ==============
 
 The front end registers an AR, compares its address with every window in two halves of 32 bits,
-picks the target in a second stage, and then applies the per-ID target rule. A read whose ID has
-reads outstanding at another target waits there, and AR waits with it. The rule keeps AXI
-per-ID order without any reorder buffer, because each port answers one ID in order.
+and picks the target in a second stage. The decoded read then enters the read queue, a pool of
+32 entries in flops with one linked list per target (each port and the local responder). A
+read joins its target's list only when the per-ID target rule allows it, so the per-ID count
+covers queued reads as well as reads in a port, and each list is already in per-ID order. A
+read that the rule holds, and every later read of its ID, is chained per ID in a held set
+instead. Only the oldest held read of each ID is a candidate, and one candidate per cycle, in
+rotation, is looked up in the per-ID table and moved to its target's list when it passes. Each
+target has an output register that is loaded from its list, or straight from the decoder when
+the list is empty. A port that takes no reads therefore holds only its own list, and an ID
+waiting to drain holds only its own reads. The rule keeps AXI per-ID order without any reorder
+buffer, because each port answers one ID in order.
+
+The write side keeps a single AW head, because W arrives in AW order and a write could pass
+another only with that write's W buffered. The head is handed to its port once the per-ID rule
+for writes allows it and the port takes it, and it leaves a route record in an 8-entry FIFO.
+W beats leave a register slice and follow the records. An ECAM write stays at the head until
+the route FIFO is empty and its W beat is in the slice, so its strobes can be checked before
+the port is offered the write.
 
 The outbound read engine cuts the read into pieces, spending a registered stage on the cut
 arithmetic because a stage at 533 MHz holds about one 32-bit add. The piece at the head issues
@@ -453,6 +473,9 @@ macros are our own behavioural models (``tcl_asap7_sram_model`` and
        cycle, behind a fill counter
    * - ID chains and ready FIFO
      - One tail per AXI ID, one next tag and head flag per tag, 256 ready entries
+     - Flops
+   * - Front end read queue (once per block)
+     - 32 decoded reads with their list links, and a held count and chain tail per 8-bit ID
      - Flops
    * - Outbound posted, inbound posted and outbound completion data
      - 8 KiB each

@@ -43,7 +43,7 @@ Review of the architecture
        early B overtakes the configuration write's late B.
      - high
      - For writes, each port's ECAM range is a target of its own under the per-ID target rule.
-     - planned ``cfg_write_then_mem_write``
+     - unit ``test_write_cfg_then_mem``, planned ``cfg_write_then_mem_write``
    * - DR-4
      - A sparse-strobe 4 KB write becomes 512 MWr TLPs. Its B returns after 64 cycles and a
        read issued then passes most of them.
@@ -64,7 +64,7 @@ Review of the architecture
      - high
      - An accepted burst always takes all its W beats, and its B is SLVERR unless it was already
        sent.
-     - planned ``contain_mid_write_burst``
+     - unit ``test_contained`` (front end), planned ``contain_mid_write_burst``
    * - DR-7
      - A complete read held at its posted barrier is never answered after containment, because
        discarded inbound writes never retire their numbers. The per-ID rule then blocks the ID
@@ -171,10 +171,11 @@ Second review of the plan
      - One unanswered read on a bad port stops host reads to every port, through the per-ID
        target rule and the single AR channel.
      - high
-     - Open in this release. The front end stalls AR behind a blocked ID. The fix is a side
-       buffer sized for the host's outstanding reads that keeps per-ID order and lets other
-       reads pass.
-     - ``hol_blocked_port``, expected to fail, known issue
+     - Decoded reads wait in a 32-entry read queue with one list per target. A read held by
+       the per-ID rule waits aside with the later reads of its ID, and other reads pass it. AR
+       stalls only when 32 reads wait. Writes keep one AW queue, because W arrives in AW order,
+       and that limit is listed among the known issues.
+     - ``hol_blocked_port``, unit ``test_read_side_buffer`` and ``test_read_queue_full``
    * - DR-20
      - Reads wait for write data that has not arrived, which deadlocks a legal AXI master that
        issues the read before sending W.

@@ -119,8 +119,10 @@ user bit that turns the read into a flush read.
 
 The host must keep to AXI4. ARSIZE is never larger than the bus, the reserved burst type is
 never used, a WRAP burst has 2, 4, 8 or 16 beats and an address aligned to its beat size, and a
-flush read has ARLEN 0. Assertions in the RTL check these rules in simulation. Until the write
-path is built, ``s_axi_awready``, ``s_axi_wready`` and ``s_axi_bvalid`` stay low.
+flush read has ARLEN 0. The same rules hold for AW, and W carries WLAST on beat AWLEN of
+every burst. Assertions in the RTL check these rules in simulation. Host writes to a port wait
+for the port's write engine, which is not yet built (see Host writes), so at the block's ports
+today only writes that the front end answers itself complete.
 
 DMA master (AXI4)
 -----------------
@@ -357,7 +359,24 @@ Software must keep windows of different ports from overlapping.
 The local responder answers with ``len+1`` beats of zero data. The response is DECERR for an
 address that decodes nowhere, and for an ECAM address whose bus no port claims. It is SLVERR
 for an ECAM read that is not one beat of at most four bytes (ARLEN 0 and ARSIZE 2 or less), and
-for a flush read to the ECAM window.
+for a flush read to the ECAM window. AW is decoded in the same way (see Host writes).
+
+Decoded reads wait in the front end's read queue until their target takes them. The queue holds
+32 reads of any targets, in one list per target, so a port that takes no more reads holds only
+the reads queued for it. Reads of one ID enter the lists in AR order, and a read whose ID has
+reads outstanding at another target is held aside, with every later read of its ID, until those
+have returned RLAST (see R data and order). Reads therefore reach a port in the order their ARs
+were accepted, except that a held read reaches it only once released, after any reads of other
+IDs accepted behind it. Reads of one ID always reach a port in AR order. For example, if ID 1
+has a read open at port 0, then ID 1 reads from port 1 and ID 2 reads from port 1, the ID 2 read
+reaches port 1 first and its MRd leaves first. While fewer than 32 reads wait, AR keeps accepting
+reads for every target. With 32 waiting (for example after the host has sent 32 reads to a port
+that takes none), AR stalls until one of them leaves.
+
+While a port's containment is active, a read that enters the queue for that port or its ECAM
+bus range is answered by the local responder instead, with ``len+1`` error beats (all-ones
+data with SLVERR, or with OKAY where the port's ``CTRL.ERROR_ALL_ONES`` is set). Reads already
+in the port's list when containment starts are still handed to the port, which answers them.
 
 Read pieces
 -----------
@@ -415,7 +434,7 @@ Examples with MRRS 512 on a 512-bit build:
      - 0x0002 to 0x0005 (4 narrow beats)
 
 A piece needs a free tag, a slot in the non-posted queue and a reservation of every 64-byte cell
-that its byte range touches. Pieces of one port leave in the order their ARs were accepted, so
+that its byte range touches. Pieces of one port leave in the order their reads reached the port, so
 the oldest piece always gets its reservation first and the buffer cannot deadlock.
 
 Request header
@@ -609,9 +628,10 @@ after a fatal error goes first.
 A read of one ID is held at the front end while that ID has reads outstanding at another
 target (a port or the local responder), and it stays held until they have all returned RLAST.
 In builds with IDs wider than 8 bits, IDs whose low eight bits agree share one count and hold
-each other in the same way. One ID can have at most ``2*tags - 1`` reads outstanding, and a
-further read of it waits. Because AR is a single channel, the held read also holds every read behind it
-(see Requests that meet).
+each other in the same way. One ID can have at most ``2*tags - 1`` reads outstanding, queued
+reads included, and a further read of it waits. A held read waits aside in the read queue with the later
+reads of its ID, so that ID keeps its order while reads of other IDs pass. The oldest held read
+of each ID is checked against the rule, one ID per cycle in rotation.
 
 The target for latency is at most 8 cycles from the last beat of the final completion of a
 piece on the receive stream to its first R beat, when every earlier read of the ID has been
@@ -664,6 +684,15 @@ counter that counts it (a port counter unless marked global).
    * - ECAM read not one beat of at most 4 bytes, or a flush read to ECAM
      - SLVERR on ``len+1`` beats
      - ``DECODE_ERRORS`` (global)
+   * - AW decodes to no port, or to an ECAM bus that no port claims
+     - DECERR on B, after every W beat
+     - ``DECODE_ERRORS`` (global)
+   * - ECAM write not one beat of at most 4 bytes, or with strobes outside its DW
+     - SLVERR on B, after every W beat
+     - ``DECODE_ERRORS`` (global)
+   * - Read or write to a port whose containment is active
+     - Error beats on R, or SLVERR on B after every W beat
+     - None
    * - Completion timeout
      - Error beats
      - ``TIMEOUT``
@@ -724,15 +753,30 @@ result.
      - R returns in AR order. The second read's TLP can leave before the first read's data
        returns.
    * - Same AXI ID, reads to two ports (or to a port and the local responder)
-     - The second read waits at the front end until every read of the ID at the first target
-       has returned RLAST. AR is blocked for every ID meanwhile.
+     - The second read, and every later read of the ID, waits in the read queue until every
+       read of the ID at the first target has returned RLAST. Reads of other IDs pass it.
    * - Different AXI IDs, any targets
-     - Order is free. Pieces of one burst may be interleaved with pieces of the other.
+     - Order is free. Pieces of one burst may be interleaved with pieces of the other. A read
+       held by the per-ID rule reaches its port after reads of other IDs accepted behind it.
    * - Different AXI IDs that share their low eight bits (ID width above 8)
      - The target rule treats them as one ID, so a read to a second target waits as above. R
        order between them is still free.
    * - Two reads of the same address from different IDs
      - Order is free. Each gets the data the device returned for its own request.
+   * - Same AXI ID, writes to two targets (two ports, a port's memory window and its ECAM
+       range, or a port and the local responder)
+     - The second write waits at the head of AW until the host has accepted the B of every
+       earlier write of the ID. Every write behind it waits too.
+   * - A write to a port that has no posted buffer space for the burst
+     - It waits at the head of AW, and every write behind it waits, until the port takes it or
+       its containment starts. Reads are not held.
+   * - A read and a write answered by the front end for a decode error in the same cycle
+     - ``DECODE_ERRORS`` counts both, the second one or two cycles later.
+   * - A request to a port whose containment is active
+     - A read that enters the read queue, or a write that reaches the head of AW, is answered
+       by the front end. A request queued for the port or offered to it earlier goes to the
+       port. Which of the two a request meets in the cycles around the rise of ``contained``
+       is free, and a test changes it only while no request for the port is on its way.
    * - A read and a write of the same address
      - With the write path, a read accepted after the write's B on the same port reaches the
        device after every TLP of the write. A read accepted before that B is free to see old or
@@ -741,8 +785,8 @@ result.
      - The lowest-numbered port wins. An ECAM address wins over every memory window.
    * - The tag pool is empty, or ``TAG_LIMIT`` tags are outstanding
      - The piece waits and the pieces behind it on the port wait. Once the port takes no more
-       reads, the front end holds the next read for that port at its head, which holds AR for
-       every port.
+       reads, later reads for it wait in the front end's read queue while reads to other
+       targets pass. AR stalls only when 32 reads wait in the queue.
    * - The reassembly buffer cannot hold the piece's cells
      - The piece waits until enough cells have drained, with the same backpressure.
    * - The port has no NP header credit, or its link is down
@@ -824,16 +868,70 @@ The features below belong to the first release and are specified here. Each is m
 Host writes
 -----------
 
-*Not yet built.*
+*The front end's part, described first, is built. The port's write engine is not yet built, and
+until it is a port takes no AW, so a write to a port window or a claimed ECAM bus waits at the
+head of AW.*
 
-An AW is accepted only when its port can reserve posted buffer space for the whole burst, so W
-never stalls in mid-burst behind a slow port. Memory writes become MWr TLPs cut at MPS, at 4 KB
+The front end decodes an AW by its start address in the same order and with the same windows as
+an AR. Decoded writes go to their targets one at a time, in the order their AWs were accepted.
+The write at the head goes once the per-ID target rule allows it and its target takes it. A
+port takes an AW only with posted buffer space for the whole burst reserved, so it then takes
+every W beat of the burst without waiting on its link.
+
+W beats follow the accepted AWs in order, each burst to the target of its AW. W may arrive
+before its AW, and then waits. Up to 8 writes can be handed to their targets ahead of their W.
+
+For B the per-ID target rule counts a write from its hand-over until its B is accepted by the
+host. The targets are each port's memory windows, each port's ECAM range and the local
+responder, so an ID that has a configuration write open on a port holds its posted writes to
+the same port until that write's B has returned. Because every ID has writes open at one
+target at a time, and every target answers in order, B keeps AXI per-ID order. B from the ports
+and from the local answers is merged round-robin.
+
+An ECAM write waits at the head until its one W beat has arrived, and the front end checks it
+before the port sees the write. The write must be one beat of at most four bytes (AWLEN 0 and
+AWSIZE 2 or less), and its strobes must lie inside the DW that its address names. Any strobe
+pattern inside that DW, none included, is handed to the port, which sends it as the First BE.
+For example, a write to offset 0x44 on a 512-bit build may set only strobes 7:4.
+
+The front end answers a write itself, after taking all its W beats, in these cases:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Write
+     - B
+     - Counted in ``DECODE_ERRORS``
+   * - Address decodes to no window, or to an ECAM bus that no port claims
+     - DECERR
+     - yes
+   * - ECAM write of more than one beat, of more than four bytes, or with strobes outside the
+       addressed DW
+     - SLVERR
+     - yes
+   * - To a port whose containment is active when the write reaches the head
+     - SLVERR
+     - no
+
+A write already offered to a port when the port's containment starts is still handed to it,
+and the port takes it and answers it.
+
+The AW queue is one queue, so a write that waits at the head holds every write behind it, and
+W with it. A write waits there for the per-ID rule, for a port without posted space, or, if it
+is an ECAM write, for its W beat. Writes to other targets cannot pass it, because W beats arrive
+in AW order, so passing would mean buffering the waiting burst's W (up to 16 KiB) in the front
+end. The wait ends when the port frees posted space or its containment starts, and the
+credit-stall error starts containment when a port stops draining.
+
+The port's part follows. Memory writes become MWr TLPs cut at MPS, at 4 KB
+and at strobe holes, and use the one-DW and QW-aligned two-DW byte-enable forms where they
+apply. Memory writes become MWr TLPs cut at MPS, at 4 KB
 and at strobe holes, and use the one-DW and QW-aligned two-DW byte-enable forms where they
 apply. B returns OKAY once the last W beat is in the posted buffer. The burst takes its posted
 number when its last W beat is in the posted buffer, and that number retires when the burst's
 last TLP leaves, so a read issued after B waits for every TLP of the write while a read issued
-before it does not wait for W. Writes follow the same per-ID target rule as reads for B, and
-each port's ECAM range counts as a target of its own.
+before it does not wait for W.
 
 Configuration writes
 --------------------
@@ -922,7 +1020,11 @@ anyway. A flush is injected into every waiting
 tag, so every outstanding host read is answered through the R sequencer, and every pending
 configuration write gets SLVERR. Requests still queued in the port get tags and fail at once
 without a TLP, and queued posted writes and completions are discarded. The front end answers
-new requests to the port locally with SLVERR. Flushed tags skip quarantine, because the disabled
+new requests to the port itself (see Address decode and Host writes), reads with error beats
+and writes with SLVERR, and counts none of them in ``DECODE_ERRORS``. Requests that the front
+end had queued for the port or offered to it before ``contained`` rose are still handed to the
+port, so a port must keep taking reads and writes while it is flushing or contained, and
+answer them with errors. Flushed tags skip quarantine, because the disabled
 link can deliver no late completion. A write burst whose AW was accepted still takes all its W
 beats, and its B is SLVERR unless it was already sent. DMA transactions already on AXI finish,
 their results are dropped, and their IDs stay busy until they return. Every outstanding request

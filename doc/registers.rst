@@ -115,7 +115,8 @@ Global block
      - 31:0
      - RC
      - 0
-     - Host reads answered by the local responder, with DECERR or SLVERR
+     - Host reads and writes answered by the front end with DECERR or SLVERR for a decode
+       error (not those to a contained port)
 
 With the default build ``BUILD0`` reads 0x0200_0004, ``BUILD1`` reads 0x0040_0100 and
 ``BUILD2`` reads 0x0000_2008.

@@ -93,7 +93,11 @@ tests live in ``dv/unit`` and ``dv/common``.
      - written
    * - Host front end and registers (``dv/unit/host``)
      - ``test_decode``, ``test_local_beats``, ``test_per_id_rule``, ``test_merge_round_robin``,
-       ``test_merge_urgent``, ``test_random_traffic``, ``test_registers``
+       ``test_merge_urgent``, ``test_random_traffic``, ``test_registers``,
+       ``test_write_decode``, ``test_write_routing``, ``test_write_b_order``,
+       ``test_write_cfg_then_mem``, ``test_error_counts``, ``test_read_side_buffer``,
+       ``test_read_queue_full``, ``test_contained``, ``test_reset_mixed``,
+       ``test_random_mixed``, on the default build and on 8 ports, 256 bits and 12-bit IDs
      - written
    * - Common blocks (``dv/common``)
      - FIFO, skid buffer, RAM wrappers, realigner, arbiters, counters and reset synchronizer, as
@@ -158,7 +162,7 @@ ID bits, large is 8 ports, 512 bits, 1024 tags, 256 KiB and 12 ID bits).
    * - ``hol_blocked_port``
      - One port never answers while reads of other IDs go to other ports
      - default
-     - expected to fail (DR-19)
+     - written
    * - ``cfg_read_offsets``
      - ECAM reads of 1, 2 and 4 bytes at offsets 0x00, 0x02, 0x10 and 0x3E, Type 0 and Type 1
      - default
@@ -447,7 +451,8 @@ Known issues
    * - Issue
      - Reason
    * - Host write path with early B
-     - Not yet built, so AW, W and B stay idle
+     - The port's write engine is not yet built, so a port takes no AW and a write to a port
+       stalls AW. The front end's part (decode, W routing, B merge, local answers) is built
    * - Configuration writes
      - Not yet built, they need the write path
    * - Inbound DMA and completer-side splitting
@@ -473,8 +478,15 @@ Known issues
      - It is still sent when credits return, after its tag may have been reused. Containment on
        link down and the credit-stall error remove it, and neither is built
    * - A port out of tags, cells or NP queue space
-     - Its next read stalls AR for every port, because the front end has one AR queue. This is
-       the same head-of-line case as DR-19
+     - Reads for it wait in the front end's 32-entry read queue, and AR stalls for every port
+       once all 32 entries wait
+   * - A write that waits at the head of AW (per-ID rule, no posted space, an ECAM write
+       waiting for its W)
+     - It holds every write behind it, because W arrives in AW order and the front end does
+       not buffer a waiting burst's W. Reads are not held
+   * - Held reads in the read queue
+     - The oldest held read of each ID is checked once per rotation over all held IDs, so a
+       held read can wait up to one cycle per held ID (at most 32) after its ID has drained
    * - ``rx_ready_o`` is decoded from the header of the beat on offer
      - A combinational path from ``rx_hdr_i`` to ``rx_ready_o``. It meets timing before
        placement with 270 ps to spare, but a block output should come from a flop
@@ -500,5 +512,3 @@ Known issues
    * - The two-entry read buffer behind a RAM read
      - The same logic stands in ``tcl_fifo`` and in the tag free list, and belongs in one common
        block
-   * - DR-19, one port stalling host reads to every port
-     - Open in this release, AR stalls behind a read whose ID waits for another target
