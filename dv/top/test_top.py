@@ -21,9 +21,7 @@ CASES = [
     ("cocotb_reads", "same_id_ports", DEFAULT, []),
     ("cocotb_reads", "flush_read", DEFAULT, []),
     ("cocotb_reads", "reset_traffic", DEFAULT, []),
-    ("cocotb_reads", "hol_blocked_port", DEFAULT,
-     [pytest.mark.xfail(strict=False, reason="DR-19: AR stalls behind a read whose ID waits "
-                                             "for another target")]),
+    ("cocotb_reads", "hol_blocked_port", DEFAULT, []),
     ("cocotb_config", "cfg_read_offsets", DEFAULT, []),
     ("cocotb_config", "cfg_read_completer_id", DEFAULT, []),
     ("cocotb_config", "cfg_read_ur_crs", DEFAULT, []),
