@@ -406,7 +406,7 @@ whose text is gone from the file leaves the table. A survivor gets a new test or
 and at most two are waived, each with its reason. A unit's share joins CI when its own tests
 first pass.
 
-The table holds 31 rows, 16 of them in control logic, and every unit's share runs in CI.
+The table holds 30 rows, 15 of them in control logic, and every unit's share runs in CI.
 
 .. list-table::
    :header-rows: 1
@@ -425,8 +425,8 @@ The table holds 31 rows, 16 of them in control logic, and every unit's share run
      - 8
      - none
    * - Host front end and registers
-     - 6
-     - 6
+     - 5
+     - 5
      - none
    * - Common blocks
      - 4
