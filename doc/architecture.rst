@@ -186,7 +186,8 @@ owns, and the table is updated with it.
      - ``wr_req`` (``wr_req_t``)
      - Decoded AW: ID, address, len, size, burst and kind (memory, Type 0 or Type 1). The port
        takes it only with posted buffer space for the whole burst reserved. An ECAM write
-       reaches the port only after the front end has checked it (one beat, strobes in one DW)
+       reaches the port only after the front end has checked it (one beat of at most four
+       bytes, strobes inside the DW that the address names)
    * - Front end to write engine (per port)
      - ``wr_data`` (``wr_data_t``)
      - W beats of the port's bursts, in AW order

@@ -35,7 +35,6 @@ module tcl_ar_queue
     input logic [IdBits-1:0] done_id_i
 );
 
-  localparam int unsigned Lists = Targets;
   localparam int unsigned IndexBits = $clog2(Entries);
   localparam int unsigned CountBits = $clog2(Entries + 1);
   localparam int unsigned MaxLookBits = 8;
@@ -54,10 +53,10 @@ module tcl_ar_queue
   index_t [    Entries-1:0] next_q;
   logic   [    Entries-1:0] free_q;
 
-  // Lists
-  index_t [      Lists-1:0] head_q;
-  index_t [      Lists-1:0] tail_q;
-  count_t [      Lists-1:0] count_q;
+  // Target lists
+  index_t [    Targets-1:0] head_q;
+  index_t [    Targets-1:0] tail_q;
+  count_t [    Targets-1:0] count_q;
 
   // Output registers
   logic   [    Targets-1:0] out_valid_q;
@@ -96,8 +95,8 @@ module tcl_ar_queue
   logic   [    Targets-1:0] out_free;
   logic   [    Targets-1:0] pop;
   logic                     take;
-  logic   [      Lists-1:0] list_push;
-  logic   [      Lists-1:0] list_pop;
+  logic   [    Targets-1:0] list_push;
+  logic   [    Targets-1:0] list_pop;
   logic   [    Entries-1:0] released;
 
   // Free entry
@@ -161,9 +160,9 @@ module tcl_ar_queue
   end
 
   always_comb begin
-    for (int unsigned list = 0; list < Lists; list++) begin
-      list_push[list] = push && push_target == TargetBits'(list);
-      list_pop[list]  = pop[list];
+    for (int unsigned target = 0; target < Targets; target++) begin
+      list_push[target] = push && push_target == TargetBits'(target);
+      list_pop[target]  = pop[target];
     end
   end
 
@@ -172,10 +171,10 @@ module tcl_ar_queue
     if (in_fire && !in_bypass) begin
       entry_q[alloc_index] <= in_entry_i;
     end
-    for (int unsigned list = 0; list < Lists; list++) begin
+    for (int unsigned target = 0; target < Targets; target++) begin
       // An empty list's tail is stale and may name a live entry of another list
-      if (list_push[list] && count_q[list] != '0) begin
-        next_q[tail_q[list]] <= push_index;
+      if (list_push[target] && count_q[target] != '0) begin
+        next_q[tail_q[target]] <= push_index;
       end
     end
   end
@@ -210,19 +209,19 @@ module tcl_ar_queue
       tail_q  <= '0;
       count_q <= '0;
     end else begin
-      for (int unsigned list = 0; list < Lists; list++) begin
-        if (list_pop[list] && count_q[list] != count_t'(1)) begin
-          head_q[list] <= next_q[head_q[list]];
-        end else if (list_push[list] && (count_q[list] == '0 || list_pop[list])) begin
-          head_q[list] <= push_index;
+      for (int unsigned target = 0; target < Targets; target++) begin
+        if (list_pop[target] && count_q[target] != count_t'(1)) begin
+          head_q[target] <= next_q[head_q[target]];
+        end else if (list_push[target] && (count_q[target] == '0 || list_pop[target])) begin
+          head_q[target] <= push_index;
         end
-        if (list_push[list]) begin
-          tail_q[list] <= push_index;
+        if (list_push[target]) begin
+          tail_q[target] <= push_index;
         end
-        if (list_push[list] && !list_pop[list]) begin
-          count_q[list] <= count_q[list] + 1'b1;
-        end else if (!list_push[list] && list_pop[list]) begin
-          count_q[list] <= count_q[list] - 1'b1;
+        if (list_push[target] && !list_pop[target]) begin
+          count_q[target] <= count_q[target] + 1'b1;
+        end else if (!list_push[target] && list_pop[target]) begin
+          count_q[target] <= count_q[target] - 1'b1;
         end
       end
     end
@@ -353,8 +352,8 @@ module tcl_ar_queue
   int unsigned listed;
   always_comb begin
     listed = 0;
-    for (int unsigned list = 0; list < Lists; list++) begin
-      listed += 32'(count_q[list]);
+    for (int unsigned target = 0; target < Targets; target++) begin
+      listed += 32'(count_q[target]);
     end
   end
 

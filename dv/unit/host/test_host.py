@@ -49,6 +49,7 @@ TESTS = [
     "test_contained",
     "test_reset_mixed",
     "test_random_mixed",
+    "test_held_ids",
 ]
 
 BUILDS = {

@@ -847,3 +847,27 @@ async def test_random_mixed(dut):
         await env.drain(60000)
     assert await decode_errors(env) == env.counted_errors
     env.finish()
+
+
+@cocotb.test()
+async def test_held_ids(dut):
+    """Held reads of many IDs leave as their own IDs drain, not in the order they were held."""
+    env = await setup(dut, 21)
+    await env.standard_map()
+    first, second = env.ports[0], env.ports[1]
+    first.hold = True
+    ids = list(range(12))
+    for arid in ids:
+        env.send(Ar(arid, env.decoder.win[0][0][0] + 0x1000 * arid, 1))
+    held = {}
+    for arid in reversed(ids):
+        held[arid] = env.send(Ar(arid, env.decoder.win[1][0][0] + 0x1000 * arid, 0))
+    await ClockCycles(dut.clk_i, 60)
+    assert not second.taken, "a held read left before its ID drained"
+    first.hold = False
+    await env.drain()
+    taken = {req["id"]: cycle for req, cycle in zip(second.taken, second.accept_cycles)}
+    for arid in ids:
+        wait = taken[arid] - env.rlast_cycles[arid][0]
+        assert 0 < wait <= len(ids) + 6, f"ID {arid} held read left {wait} cycles after its RLAST"
+    env.finish()
