@@ -1,12 +1,10 @@
 // Decoded host reads waiting for their target
 //
-// A pool of entries in flops holds one linked list per target and a set of reads held by the
-// per-ID target rule. A read whose ID is clear goes straight to its target's list, or into the
-// target's output register when the list is empty, so a target that takes no reads stalls only
-// its own list. A held read and every later read of its ID are chained per ID, and only the
-// oldest of each ID is a candidate. One candidate per cycle, in rotation, is checked against the
-// rule and moved to its target's list when it passes. The per-ID count covers reads from the
-// moment they join a target's list, so each list is in per-ID order by construction.
+// A pool of entries in flops holds one linked list per target, so a target that takes no reads
+// stalls only its own list, and a read whose ID is clear joins its list or goes straight to the
+// target's output register. A read held by the per-ID target rule, with every later read of its
+// ID, is chained per ID in a held set instead. One oldest-of-its-ID held read per cycle, in
+// rotation, is checked against the rule and moved to its target's list when it passes.
 module tcl_ar_queue
   import tcl_pkg::*;
 #(

@@ -2,11 +2,11 @@
 
 // Host AXI4 slave front end
 //
-// Reads and writes are decoded to a port, to a port's ECAM bus range or to the local responder.
-// Decoded reads wait in the read queue, one list per target, so a port that takes no reads or
-// an ID held by the per-ID target rule stalls only its own reads. Writes go in AW order, with W
-// routed behind them. Requests to a contained port are answered here. Returning tags from the
-// ports and the local answers are merged onto R, and B from the ports and local answers onto B.
+// Reads and writes are decoded to a port, to a port's ECAM bus range or to the local responder,
+// and requests to a contained port are answered here. Decoded reads wait in the read queue, one
+// list per target, so a blocked port or an ID held by the per-ID target rule stalls only its own
+// reads, while writes go in AW order with W routed behind them. R and B from the ports and the
+// local answers are merged onto the host channels.
 module tcl_host_frontend
   import tcl_pkg::*;
 #(

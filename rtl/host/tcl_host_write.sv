@@ -1,10 +1,10 @@
 // Host write path behind the AW decoder
 //
 // The decoded AW at the head goes to its port once the per-ID target rule allows it and the
-// port takes it, or is answered here. Each AW handed on leaves a route record, and W beats
-// follow the records in AW order to their port or into the local sink. An ECAM write waits at
-// the head until its one W beat is in front of the router, so its strobes are checked before
-// the port sees it. B from the ports and the local answers are merged round-robin.
+// port takes it, or is answered here, and leaves a route record that W beats follow in AW order.
+// An ECAM write waits at the head until its one W beat is in front of the router, so its strobes
+// are checked before the port sees it. B from the ports and the local answers is merged
+// round-robin.
 module tcl_host_write
   import tcl_pkg::*;
 #(
