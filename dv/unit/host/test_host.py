@@ -50,6 +50,7 @@ TESTS = [
     "test_reset_mixed",
     "test_random_mixed",
     "test_held_ids",
+    "test_read_queue_stress",
 ]
 
 BUILDS = {

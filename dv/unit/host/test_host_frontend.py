@@ -871,3 +871,35 @@ async def test_held_ids(dut):
         wait = taken[arid] - env.rlast_cycles[arid][0]
         assert 0 < wait <= len(ids) + 6, f"ID {arid} held read left {wait} cycles after its RLAST"
     env.finish()
+
+
+@cocotb.test()
+async def test_read_queue_stress(dut):
+    """Few IDs over every target while ports stop taking reads for long spells."""
+    env = await setup(dut, 22)
+    await env.standard_map()
+    rng = random.Random(SEED * 41)
+    env.r_ready_chance = 0.7
+    for model in env.ports:
+        model.max_tag_beats = 3
+    targets = [(port, env.decoder.win[port][0][0]) for port in range(env.build.ports)]
+    for index in range(250):
+        port, base = rng.choice(targets + [(None, 0)])
+        env.send(Ar(rng.randrange(4), base + 0x40 * rng.randrange(1 << 12), rng.randrange(4)))
+    peak = 0
+    for _ in range(40000):
+        await RisingEdge(dut.clk_i)
+        if env.cycle % 100 == 0:
+            for model in env.ports:
+                model.ready_chance = rng.choice([0.0, 0.0, 0.3, 1.0])
+                model.hold = rng.random() < 0.3
+        if env.cycle % 8 == 0:
+            peak = max(peak, sum(len(q) for q in env.expected.values()))
+            if env.idle():
+                break
+    for model in env.ports:
+        model.ready_chance = 1.0
+        model.hold = False
+    await env.drain()
+    assert peak >= 32, f"at most {peak} reads were open at once"
+    env.finish()
