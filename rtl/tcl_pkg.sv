@@ -410,4 +410,22 @@ package tcl_pkg;
   // Configuration-space DW carried with a non-posted header (CfgWr); other requests leave it unused
   typedef logic [31:0] tcl_np_data_t;
 
+  // Outbound ordering: posted numbers are counted per source (host writes, peer writes), and
+  // every non-posted or completion entry keeps one count per source as its barrier
+  localparam int unsigned OrderSources = 2;
+  localparam int unsigned OrderHost = 0;
+  localparam int unsigned OrderPeer = 1;
+  localparam int unsigned OrderSeqBits = 32;
+  localparam int unsigned SourceWeightBits = 4;
+  localparam int unsigned CreditStallBits = 24;
+  localparam int unsigned CplBufferBytes = 8192;
+  localparam int unsigned CplLineBits = 9;
+
+  typedef logic [OrderSources-1:0][OrderSeqBits-1:0] tcl_posted_count_t;
+
+  // Lines of the outbound completion buffer, one TLP beat each
+  function automatic int unsigned tcl_cpl_lines(input tcl_cfg_t cfg);
+    return CplBufferBytes * 8 / cfg.data_bits;
+  endfunction
+
 endpackage

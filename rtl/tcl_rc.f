@@ -30,9 +30,12 @@ rtl/port/tcl_tag_free_list.sv
 rtl/port/tcl_timer_wheel.sv
 rtl/port/tcl_tag_tracker.sv
 rtl/port/tcl_admission.sv
+rtl/port/tcl_order_queue.sv
 rtl/port/tcl_np_queue.sv
+rtl/port/tcl_ob_seq.sv
 rtl/port/tcl_tx_arb.sv
 rtl/port/tcl_fc_manager.sv
+rtl/port/tcl_ob_order.sv
 rtl/port/tcl_rx_parser.sv
 rtl/reasm/tcl_cpl_align.sv
 rtl/reasm/tcl_cell_alloc.sv

@@ -1,17 +1,16 @@
 // Flow-control credit manager
 //
 // Transmit side: per class we keep the partner's header and data credit limits and what we have
-// consumed, and answer each class head's need one cycle later with the modular PCIe test. Receive
+// consumed, and answer each class head's need one cycle later with the modular PCIe test. The
+// answer for the cycle after a consume, or while no head waits, is whether one more TLP of the
+// largest payload would still fit, so a class can send back to back. Receive
 // side: we advertise fixed P and NP credits and infinite completion credits, count what arrives,
 // hand freed credits to the data link layer and flag a TLP beyond what we advertised.
 
 module tcl_fc_manager
   import tcl_pkg::*;
 #(
-    // Taken for a uniform unit interface; nothing here depends on the build sizes
-    /* verilator lint_off UNUSEDPARAM */
     parameter tcl_cfg_t Cfg = TclCfgDefault
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -49,6 +48,7 @@ module tcl_fc_manager
   localparam logic [FcDataBits-1:0] RxNonpostedData = 12'd32;
 
   localparam int unsigned Classes = 3;
+  localparam logic [FcDataBits-1:0] LargestData = FcDataBits'(Cfg.max_payload_bytes / 16);
 
   typedef logic [FcHdrBits-1:0] hdr_t;
   typedef logic [FcDataBits-1:0] data_t;
@@ -88,7 +88,6 @@ module tcl_fc_manager
   for (genvar c = 0; c < Classes; c++) begin : gen_tx
     logic update;
     logic consume;
-    logic fits;
 
     assign update  = fc_update_i.valid && fc_update_i.fc_class == tcl_fc_class_e'(c);
     assign consume = tx_consume_valid_i && tx_consume_class_i == tcl_fc_class_e'(c);
@@ -128,17 +127,36 @@ module tcl_fc_manager
       end
     end
 
-    // Registered answer. It is dropped for the cycle after a consume of this class, because it
-    // was formed from the count before that consume.
+    // Registered answer. After a consume the head changes, so the answer covers the consumed
+    // need plus any next TLP, and with no head waiting it covers any TLP.
+    logic fits;
+    logic fits_next;
+    logic fits_any;
+
     assign fits = (tx_hdr_infinite_q[c] || hdr_fits(
         tx_hdr_limit_q[c], tx_hdr_consumed_q[c], tx_need_hdr_i[c]
     )) && (tx_data_infinite_q[c] || data_fits(
         tx_data_limit_q[c], tx_data_consumed_q[c], tx_need_data_i[c]
     ));
 
+    assign fits_next = (tx_hdr_infinite_q[c] || hdr_fits(
+        tx_hdr_limit_q[c], tx_hdr_consumed_q[c], tx_need_hdr_i[c] + 1'b1
+    )) && (tx_data_infinite_q[c] || data_fits(
+        tx_data_limit_q[c], tx_data_consumed_q[c], tx_need_data_i[c] + LargestData
+    ));
+
+    assign fits_any = (tx_hdr_infinite_q[c] || hdr_fits(
+        tx_hdr_limit_q[c], tx_hdr_consumed_q[c], hdr_t'(1)
+    )) && (tx_data_infinite_q[c] || data_fits(
+        tx_data_limit_q[c], tx_data_consumed_q[c], LargestData
+    ));
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) tx_ok_q[c] <= 1'b0;
-      else tx_ok_q[c] <= link_up_i && !link_down && tx_need_valid_i[c] && fits && !consume;
+      else if (!link_up_i || link_down) tx_ok_q[c] <= 1'b0;
+      else if (consume) tx_ok_q[c] <= fits_next;
+      else if (tx_need_valid_i[c]) tx_ok_q[c] <= fits;
+      else tx_ok_q[c] <= fits_any;
     end
   end
 
@@ -231,6 +249,10 @@ module tcl_fc_manager
 
 `ifndef SYNTHESIS
   for (genvar c = 0; c < Classes; c++) begin : gen_tx_checks
+    need_within_largest :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        tx_need_valid_i[c] |-> tx_need_data_i[c] <= LargestData && tx_need_hdr_i[c] == hdr_t'(1));
+
     consume_only_when_ok :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         tx_consume_valid_i && tx_consume_class_i == tcl_fc_class_e'(c) |-> tx_ok_q[c]);

@@ -1,8 +1,8 @@
 `include "tcl_typedef.svh"
 
-// One root port, with its outbound read engine, tag tracker, admission, reassembly, NP queue,
-// transmit arbiter, credit manager and receive parser. The write, inbound and containment paths
-// are not built yet, so their inputs to these units are tied off here.
+// One root port, with its outbound read engine, tag tracker, admission, reassembly, ordering
+// queues and transmit arbiter, credit manager and receive parser. The write, inbound and
+// containment paths are not built yet, so their inputs to these units are tied off here.
 module tcl_port
   import tcl_pkg::*;
 #(
@@ -82,6 +82,7 @@ module tcl_port
   `TCL_TYPEDEF_CPL_BEAT(cpl_beat_t, data_t)
   `TCL_TYPEDEF_TAG_EVENT(tag_event_t, tag_t)
   `TCL_TYPEDEF_TAG_WRITE(tag_write_t, tag_t)
+  `TCL_TYPEDEF_POSTED_BEAT(posted_beat_t, tlp_beat_t)
 
   // Tags and reservations
   logic                                                 free_valid;
@@ -110,9 +111,6 @@ module tcl_port
   logic                                                 np_valid;
   tcl_tlp_hdr_t                                         np_hdr;
   logic                                                 np_ready;
-  logic                                                 np_head_valid;
-  tcl_tlp_hdr_t                                         np_head_hdr;
-  logic                                                 np_head_ready;
 
   // Credits
   logic             [              2:0]                 tx_need_valid;
@@ -141,9 +139,25 @@ module tcl_port
   tcl_port_events_t                                     reasm_events;
 
   // Paths not built yet
-  logic                                                 posted_ready;
-  logic                                                 tx_cpl_ready;
   logic                                                 flush_ready;
+
+  // Ordering queues; weights and the stall limit at their register reset values
+  localparam logic [CreditStallBits-1:0] CreditStallReset = 24'h10_0000;
+
+  logic              [OrderSources-1:0][SourceWeightBits-1:0] order_weight;
+  logic                                                       posted_ready;
+  logic                                                       ib_cpl_ready;
+  logic                                                       ib_cpl_grant;
+  logic                                                       peer_posted_ready;
+  logic                                                       peer_np_ready;
+  logic                                                       peer_cpl_ready;
+  logic                                                       peer_cpl_grant;
+  logic                                                       credit_stall;
+  logic                                                       queues_empty;
+  tcl_posted_count_t                                          posted_seq;
+  tcl_posted_count_t                                          posted_sent_seq;
+
+  assign order_weight = {OrderSources{SourceWeightBits'(1)}};
 
   // Outbound reads
   tcl_ob_read #(
@@ -253,49 +267,59 @@ module tcl_port
       .free_cells_o         (free_cells)
   );
 
-  // Non-posted queue; no posted TLP exists yet, so every barrier is already passed
-  tcl_np_queue #(
-      .Cfg       (Cfg),
-      .tlp_beat_t(tlp_beat_t)
-  ) u_np_queue (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .np_valid_i       (np_valid),
-      .np_hdr_i         (np_hdr),
-      .np_ready_o       (np_ready),
-      .posted_seq_i     ('0),
-      .posted_sent_seq_i('0),
-      .head_valid_o     (np_head_valid),
-      .head_hdr_o       (np_head_hdr),
-      .head_ready_i     (np_head_ready)
-  );
-
-  // Transmit arbiter
-  tcl_tx_arb #(
-      .Cfg       (Cfg),
-      .tlp_beat_t(tlp_beat_t)
-  ) u_tx_arb (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .posted_valid_i    (1'b0),
-      .posted_i          ('0),
-      .posted_ready_o    (posted_ready),
-      .np_valid_i        (np_head_valid),
-      .np_hdr_i          (np_head_hdr),
-      .np_ready_o        (np_head_ready),
-      .cpl_valid_i       (1'b0),
-      .cpl_i             ('0),
-      .cpl_ready_o       (tx_cpl_ready),
-      .tx_need_valid_o   (tx_need_valid),
-      .tx_need_hdr_o     (tx_need_hdr),
-      .tx_need_data_o    (tx_need_data),
-      .tx_ok_i           (tx_ok),
-      .tx_consume_valid_o(tx_consume_valid),
-      .tx_consume_class_o(tx_consume_class),
-      .tx_consume_data_o (tx_consume_data),
-      .tx_valid_o        (tx_valid_o),
-      .tx_o              (tx_o),
-      .tx_ready_i        (tx_ready_i)
+  // Ordering queues and transmit arbiter; the write, inbound, peer and containment inputs are
+  // tied off until those units connect them
+  tcl_ob_order #(
+      .Cfg          (Cfg),
+      .tlp_beat_t   (tlp_beat_t),
+      .posted_beat_t(posted_beat_t)
+  ) u_ob_order (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .port_id_i               (ctrl_i.requester_id),
+      .contained_i             (1'b0),
+      .weight_i                (order_weight),
+      .credit_stall_cycles_i   (CreditStallReset),
+      .credit_stall_o          (credit_stall),
+      .queues_empty_o          (queues_empty),
+      .posted_seq_o            (posted_seq),
+      .posted_sent_seq_o       (posted_sent_seq),
+      .posted_valid_i          (1'b0),
+      .posted_i                ('0),
+      .posted_ready_o          (posted_ready),
+      .posted_take_i           (1'b0),
+      .np_valid_i              (np_valid),
+      .np_hdr_i                (np_hdr),
+      .np_data_i               ('0),
+      .np_ready_o              (np_ready),
+      .ib_cpl_valid_i          (1'b0),
+      .ib_cpl_i                ('0),
+      .ib_cpl_ready_o          (ib_cpl_ready),
+      .ib_cpl_reserve_valid_i  (1'b0),
+      .ib_cpl_reserve_lines_i  ('0),
+      .ib_cpl_grant_o          (ib_cpl_grant),
+      .peer_posted_valid_i     (1'b0),
+      .peer_posted_i           ('0),
+      .peer_posted_ready_o     (peer_posted_ready),
+      .peer_np_valid_i         (1'b0),
+      .peer_np_i               ('0),
+      .peer_np_ready_o         (peer_np_ready),
+      .peer_cpl_valid_i        (1'b0),
+      .peer_cpl_i              ('0),
+      .peer_cpl_ready_o        (peer_cpl_ready),
+      .peer_cpl_reserve_valid_i(1'b0),
+      .peer_cpl_reserve_lines_i('0),
+      .peer_cpl_grant_o        (peer_cpl_grant),
+      .tx_need_valid_o         (tx_need_valid),
+      .tx_need_hdr_o           (tx_need_hdr),
+      .tx_need_data_o          (tx_need_data),
+      .tx_ok_i                 (tx_ok),
+      .tx_consume_valid_o      (tx_consume_valid),
+      .tx_consume_class_o      (tx_consume_class),
+      .tx_consume_data_o       (tx_consume_data),
+      .tx_valid_o              (tx_valid_o),
+      .tx_o                    (tx_o),
+      .tx_ready_i              (tx_ready_i)
   );
 
   // Credits
@@ -383,7 +407,10 @@ module tcl_port
 
   // Outputs with no consumer yet
   logic unused_port;
-  assign unused_port = ^{posted_ready, tx_cpl_ready, flush_ready, wr_req_valid_i, wr_req_i,
-                        wr_data_valid_i, wr_data_i, wr_resp_ready_i, dma_busy_i, reg_req_i};
+  assign unused_port = ^{flush_ready, wr_req_valid_i, wr_req_i, wr_data_valid_i, wr_data_i,
+                        wr_resp_ready_i, dma_busy_i, reg_req_i, posted_ready, ib_cpl_ready,
+                        ib_cpl_grant, peer_posted_ready, peer_np_ready, peer_cpl_ready,
+                        peer_cpl_grant, credit_stall, queues_empty, posted_seq,
+                        posted_sent_seq};
 
 endmodule

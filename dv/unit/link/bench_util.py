@@ -16,7 +16,7 @@ BENCH_INPUTS = {
                      "tx_consume_data_i", "rx_take_valid_i", "rx_take_class_i", "rx_take_data_i",
                      "rx_release_valid_i", "rx_release_class_i", "rx_release_data_i"),
     "u_tx_path": ("link_up_i", "update_valid_i", "update_init_i", "update_class_i",
-                  "update_hdr_i", "update_data_i", "np_valid_i", "np_hdr_i", "posted_seq_i",
+                  "update_hdr_i", "update_data_i", "np_valid_i", "np_hdr_i", "np_data_i", "posted_seq_i",
                   "posted_sent_seq_i", "posted_valid_i", "posted_hdr_i", "posted_data_i",
                   "posted_sop_i", "posted_eop_i", "posted_dw_count_i", "cpl_valid_i",
                   "cpl_hdr_i", "cpl_data_i", "cpl_sop_i", "cpl_eop_i", "cpl_dw_count_i",

@@ -9,6 +9,10 @@ from bench_util import pulse_reset, start_clock
 from link_model import FC_COMPLETION, FC_NONPOSTED, FC_POSTED, CreditModel
 
 
+# Data credits of the largest TLP payload of the build (512 bytes)
+LARGEST = 32
+
+
 class FcBench:
     def __init__(self, top, rng):
         self.top = top
@@ -98,8 +102,10 @@ class FcBench:
             fc_class = rng.choice(candidates)
             stimulus["consume"] = (fc_class, self.heads[fc_class])
         for c in range(3):
+            # A head never needs more than a TLP of the largest payload (512 bytes)
             if self.heads[c] is None and rng.random() < 0.5:
-                self.heads[c] = rng.choice((0, rng.randrange(self.need_range), 256))
+                self.heads[c] = rng.choice((0, rng.randrange(min(self.need_range, LARGEST + 1)),
+                                            LARGEST))
             if self.heads[c] is not None:
                 need_valid |= 1 << c
                 need_data |= self.heads[c] << (12 * c)
@@ -157,11 +163,18 @@ class FcBench:
         # Next cycle's registered outputs, from this cycle's state
         link_down = self.link_up_q and not self.link_up
         consume_class = stimulus["consume"][0] if stimulus["consume"] else None
+        # After a consume the answer covers that TLP and one more of the largest payload, and
+        # with no head it covers any TLP
         for c in range(3):
             need = stimulus["need"][c]
             fits = need is not None and model.fits(c, 1, need)
-            self.ok_expected[c] = int(bool(self.link_up and not link_down and fits
-                                           and consume_class != c))
+            if consume_class == c:
+                answer = model.fits(c, 2, need + LARGEST)
+            elif need is not None:
+                answer = fits
+            else:
+                answer = model.fits(c, 1, LARGEST)
+            self.ok_expected[c] = int(bool(self.link_up and not link_down and answer))
             if need is not None and not fits:
                 self.blocked[c] += 1
         overflow = False

@@ -14,11 +14,12 @@ module tb_tx_path
     input logic [ FcHdrBits-1:0] update_hdr_i,
     input logic [FcDataBits-1:0] update_data_i,
 
-    input  logic                             np_valid_i,
-    input  tcl_tlp_hdr_t                     np_hdr_i,
-    output logic                             np_ready_o,
-    input  logic         [PostedSeqBits-1:0] posted_seq_i,
-    input  logic         [PostedSeqBits-1:0] posted_sent_seq_i,
+    input  logic                            np_valid_i,
+    input  tcl_tlp_hdr_t                    np_hdr_i,
+    input  tcl_np_data_t                    np_data_i,
+    output logic                            np_ready_o,
+    input  logic         [OrderSeqBits-1:0] posted_seq_i,
+    input  logic         [OrderSeqBits-1:0] posted_sent_seq_i,
 
     input  logic                           posted_valid_i,
     input  tcl_tlp_hdr_t                   posted_hdr_i,
@@ -65,6 +66,19 @@ module tb_tx_path
   tcl_fc_advert_t advert;
   tcl_fc_release_t release_credits;
   logic rx_overflow;
+  tlp_beat_t np_head;
+  tcl_posted_count_t posted_seq;
+  tcl_posted_count_t posted_sent_seq;
+  logic np_empty;
+  logic credit_stall;
+
+  // Host writes only; the peer count stays at zero
+  always_comb begin
+    posted_seq = '0;
+    posted_sent_seq = '0;
+    posted_seq[OrderHost] = posted_seq_i;
+    posted_sent_seq[OrderHost] = posted_sent_seq_i;
+  end
 
   always_comb begin
     update.valid = update_valid_i;
@@ -90,41 +104,49 @@ module tb_tx_path
   ) u_np_queue (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .contained_i      (1'b0),
       .np_valid_i       (np_valid_i),
       .np_hdr_i         (np_hdr_i),
+      .np_data_i        (np_data_i),
       .np_ready_o       (np_ready_o),
-      .posted_seq_i     (posted_seq_i),
-      .posted_sent_seq_i(posted_sent_seq_i),
+      .posted_seq_i     (posted_seq),
+      .posted_sent_seq_i(posted_sent_seq),
       .head_valid_o     (head_valid_o),
-      .head_hdr_o       (head_hdr_o),
-      .head_ready_i     (head_ready_o)
+      .head_o           (np_head),
+      .head_ready_i     (head_ready_o),
+      .empty_o          (np_empty)
   );
+
+  assign head_hdr_o = np_head.hdr;
 
   tcl_tx_arb #(
       .Cfg       (Cfg),
       .tlp_beat_t(tlp_beat_t)
   ) u_tx_arb (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .posted_valid_i    (posted_valid_i),
-      .posted_i          (posted),
-      .posted_ready_o    (posted_ready_o),
-      .np_valid_i        (head_valid_o),
-      .np_hdr_i          (head_hdr_o),
-      .np_ready_o        (head_ready_o),
-      .cpl_valid_i       (cpl_valid_i),
-      .cpl_i             (cpl),
-      .cpl_ready_o       (cpl_ready_o),
-      .tx_need_valid_o   (need_valid),
-      .tx_need_hdr_o     (need_hdr),
-      .tx_need_data_o    (need_data),
-      .tx_ok_i           (tx_ok_o),
-      .tx_consume_valid_o(consume_valid_o),
-      .tx_consume_class_o(consume_class),
-      .tx_consume_data_o (consume_data_o),
-      .tx_valid_o        (tx_valid_o),
-      .tx_o              (tx),
-      .tx_ready_i        (tx_ready_i)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .contained_i          (1'b0),
+      .credit_stall_cycles_i('0),
+      .credit_stall_o       (credit_stall),
+      .posted_valid_i       (posted_valid_i),
+      .posted_i             (posted),
+      .posted_ready_o       (posted_ready_o),
+      .np_valid_i           (head_valid_o),
+      .np_i                 (np_head),
+      .np_ready_o           (head_ready_o),
+      .cpl_valid_i          (cpl_valid_i),
+      .cpl_i                (cpl),
+      .cpl_ready_o          (cpl_ready_o),
+      .tx_need_valid_o      (need_valid),
+      .tx_need_hdr_o        (need_hdr),
+      .tx_need_data_o       (need_data),
+      .tx_ok_i              (tx_ok_o),
+      .tx_consume_valid_o   (consume_valid_o),
+      .tx_consume_class_o   (consume_class),
+      .tx_consume_data_o    (consume_data_o),
+      .tx_valid_o           (tx_valid_o),
+      .tx_o                 (tx),
+      .tx_ready_i           (tx_ready_i)
   );
 
   tcl_fc_manager #(
@@ -161,6 +183,6 @@ module tb_tx_path
 
   // Receive side of the credit manager is not exercised here
   logic unused;
-  assign unused = ^{advert, release_credits, rx_overflow};
+  assign unused = ^{advert, release_credits, rx_overflow, np_empty, credit_stall};
 
 endmodule

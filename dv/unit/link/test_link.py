@@ -25,6 +25,7 @@ SOURCES = PACKAGES + [
     ROOT / "rtl" / "common" / "tcl_skid.sv",
     PORT / "tcl_ob_read.sv",
     PORT / "tcl_fc_manager.sv",
+    PORT / "tcl_order_queue.sv",
     PORT / "tcl_np_queue.sv",
     PORT / "tcl_tx_arb.sv",
     PORT / "tcl_rx_parser.sv",

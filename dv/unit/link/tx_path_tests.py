@@ -88,11 +88,13 @@ class TxBench:
         self.ready_rate = 0.8
         self.np_rate = 0.7
         self.updates = deque()
+        self.last_class = FC_COMPLETION
 
     def idle(self):
         dut = self.dut
         for name in ("link_up_i", "update_valid_i", "update_init_i", "update_class_i",
-                     "update_hdr_i", "update_data_i", "np_valid_i", "np_hdr_i", "posted_seq_i",
+                     "update_hdr_i", "update_data_i", "np_valid_i", "np_hdr_i", "np_data_i",
+                     "posted_seq_i",
                      "posted_sent_seq_i", "posted_valid_i", "cpl_valid_i", "tx_ready_i"):
             getattr(dut, name).value = 0
 
@@ -112,6 +114,7 @@ class TxBench:
         self.current = None
         self.link_up = 0
         self.updates.clear()
+        self.last_class = FC_COMPLETION
 
     # Traffic
     def next_serial(self):
@@ -120,13 +123,22 @@ class TxBench:
 
     def add_np(self):
         tlp = Tlp()
-        tlp.fmt_type = self.rng.choice((TlpType.MEM_READ, TlpType.MEM_READ_64, TlpType.CFG_READ_1))
+        tlp.fmt_type = self.rng.choice((TlpType.MEM_READ, TlpType.MEM_READ_64, TlpType.CFG_READ_1,
+                                        TlpType.CFG_WRITE_0))
         tlp.requester_id = PcieId(0, 1, 0)
         tlp.tag = self.next_serial()
-        tlp.set_addr_be(self.rng.randrange(1 << 30) << 2, 4 * self.rng.randrange(1, 64))
+        data = None
+        if tlp.fmt_type == TlpType.CFG_WRITE_0:
+            tlp.dest_id = PcieId(1, 0, 0)
+            tlp.address = 4 * self.rng.randrange(1024)
+            tlp.first_be = 0xF
+            tlp.length = 1
+            data = self.rng.getrandbits(32)
+        else:
+            tlp.set_addr_be(self.rng.randrange(1 << 30) << 2, 4 * self.rng.randrange(1, 64))
         if tlp.fmt_type == TlpType.MEM_READ_64:
             tlp.address |= 1 << 40
-        self.np_pending.append(hdr_to_int(tlp.pack_header()))
+        self.np_pending.append((hdr_to_int(tlp.pack_header()), data))
 
     def add_posted(self):
         tlp = Tlp()
@@ -140,7 +152,7 @@ class TxBench:
                      credits=data_credits(True, length & 0x3FF))
         self.posted.tlps.append(entry)
         self.expected[FC_POSTED].append(entry)
-        self.posted_seq = (self.posted_seq + 1) % 65536
+        self.posted_seq = (self.posted_seq + 1) % (1 << 32)
 
     def add_cpl(self):
         tlp = Tlp()
@@ -181,7 +193,8 @@ class TxBench:
         if self.np_pending and int(dut.np_ready_o.value) and rng.random() < self.np_rate:
             self.np_push = self.np_pending[0]
             dut.np_valid_i.value = 1
-            dut.np_hdr_i.value = self.np_push
+            dut.np_hdr_i.value = self.np_push[0]
+            dut.np_data_i.value = self.np_push[1] or 0
         else:
             dut.np_valid_i.value = 0
         dut.posted_seq_i.value = self.posted_seq
@@ -203,17 +216,19 @@ class TxBench:
 
         # NP queue head: FIFO order, shown exactly when its posted barrier is met
         head = self.np_queue[0] if self.np_queue else None
-        barrier_met = head is not None and (self.posted_sent - head["barrier"]) % 65536 < 32768
+        barrier_met = head is not None and (self.posted_sent - head["barrier"]) % (1 << 32) < (1 << 31)
         assert int(dut.head_valid_o.value) == int(barrier_met), \
             f"NP head valid {int(dut.head_valid_o.value)}, model {barrier_met}"
         if barrier_met:
-            assert int(dut.head_hdr_o.value) == head["hdr"]
+            assert int(dut.head_hdr_o.value) == head["hdr"][0]
         if int(dut.head_valid_o.value) and int(dut.head_ready_o.value):
             entry = self.np_queue.popleft()
+            hdr, data = entry["hdr"]
+            beat = (hdr, None, 1, 1, 0) if data is None else (hdr, data, 1, 1, 1)
             self.expected[FC_NONPOSTED].append(
-                dict(beats=[(entry["hdr"], None, 1, 1, 0)], next=0, credits=0))
+                dict(beats=[beat], next=0, credits=0 if data is None else 1))
 
-        # Pick: credits and priority
+        # Pick: credits and round-robin from the class after the last pick
         if int(dut.consume_valid_o.value):
             fc_class = int(dut.consume_class_o.value)
             queue = self.expected[fc_class]
@@ -228,7 +243,11 @@ class TxBench:
             eligible = [int(self.posted.head_sop()) and ok & 1,
                         int(dut.head_valid_o.value) and ok >> 1 & 1,
                         int(self.cpl.head_sop()) and ok >> 2 & 1]
-            assert not any(eligible[:fc_class]), f"class {fc_class} picked over {eligible}"
+            order = [(self.last_class + step) % 3 for step in (1, 2, 3)]
+            first = next(c for c in order if eligible[c])
+            assert fc_class == first, \
+                f"class {fc_class} picked, {first} was next after {self.last_class}: {eligible}"
+            self.last_class = fc_class
             model.consume(fc_class, data)
             picked["picked"] = True
 
@@ -254,7 +273,7 @@ class TxBench:
                 self.current = None
                 self.sent[fc_class] += 1
                 if fc_class == FC_POSTED:
-                    self.posted_sent = (self.posted_sent + 1) % 65536
+                    self.posted_sent = (self.posted_sent + 1) % (1 << 32)
             else:
                 self.current = (fc_class, entry, index + 1)
 

@@ -1,0 +1,530 @@
+// Outbound ordering queues and transmit arbiter of a port
+//
+// Each class has a host source and a peer source, merged by weighted round-robin into a skid
+// register ahead of the transmit arbiter. Posted TLPs never wait. Non-posted and completion
+// entries record the posted counts at enqueue and leave their queue only once those have
+// retired, and a posted number retires when its last TLP enters the transmit register. While
+// the port is contained every source is taken at full rate and dropped, and dropped posted
+// numbers retire as they pass. A TLP that is cut by the start of containment is dropped to its
+// eop even if containment ends first, so no queue ever holds a TLP without its sop.
+
+module tcl_ob_order
+  import tcl_pkg::*;
+#(
+    parameter tcl_cfg_t Cfg = TclCfgDefault,
+    parameter type tlp_beat_t = logic,
+    parameter type posted_beat_t = logic
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic              [               15:0]                       port_id_i,
+    input  logic                                                          contained_i,
+    input  logic              [   OrderSources-1:0][SourceWeightBits-1:0] weight_i,
+    input  logic              [CreditStallBits-1:0]                       credit_stall_cycles_i,
+    output logic                                                          credit_stall_o,
+    output logic                                                          queues_empty_o,
+    output tcl_posted_count_t                                             posted_seq_o,
+    output tcl_posted_count_t                                             posted_sent_seq_o,
+
+    // Host writes
+    input  logic         posted_valid_i,
+    input  posted_beat_t posted_i,
+    output logic         posted_ready_o,
+    input  logic         posted_take_i,
+
+    // Host reads
+    input  logic         np_valid_i,
+    input  tcl_tlp_hdr_t np_hdr_i,
+    input  tcl_np_data_t np_data_i,
+    output logic         np_ready_o,
+
+    // Completions of device requests
+    input  logic                        ib_cpl_valid_i,
+    input  tlp_beat_t                   ib_cpl_i,
+    output logic                        ib_cpl_ready_o,
+    input  logic                        ib_cpl_reserve_valid_i,
+    input  logic      [CplLineBits-1:0] ib_cpl_reserve_lines_i,
+    output logic                        ib_cpl_grant_o,
+
+    // Peer traffic
+    input  logic                        peer_posted_valid_i,
+    input  tlp_beat_t                   peer_posted_i,
+    output logic                        peer_posted_ready_o,
+    input  logic                        peer_np_valid_i,
+    input  tlp_beat_t                   peer_np_i,
+    output logic                        peer_np_ready_o,
+    input  logic                        peer_cpl_valid_i,
+    input  tlp_beat_t                   peer_cpl_i,
+    output logic                        peer_cpl_ready_o,
+    input  logic                        peer_cpl_reserve_valid_i,
+    input  logic      [CplLineBits-1:0] peer_cpl_reserve_lines_i,
+    output logic                        peer_cpl_grant_o,
+
+    // Credits
+    output logic          [           2:0]                 tx_need_valid_o,
+    output logic          [           2:0][ FcHdrBits-1:0] tx_need_hdr_o,
+    output logic          [           2:0][FcDataBits-1:0] tx_need_data_o,
+    input  logic          [           2:0]                 tx_ok_i,
+    output logic                                           tx_consume_valid_o,
+    output tcl_fc_class_e                                  tx_consume_class_o,
+    output logic          [FcDataBits-1:0]                 tx_consume_data_o,
+
+    // Transmit stream
+    output logic      tx_valid_o,
+    output tlp_beat_t tx_o,
+    input  logic      tx_ready_i
+);
+
+  localparam int unsigned CplLines = tcl_cpl_lines(Cfg);
+  localparam int unsigned PeerNpDepth = 4;
+  localparam int unsigned LookupPeerNp = 0;
+  localparam int unsigned LookupIbCpl = 1;
+  localparam int unsigned LookupPeerCpl = 2;
+  localparam int unsigned Lookups = 3;
+
+  typedef struct packed {
+    tlp_beat_t beat;
+    logic      host;
+    logic      retire;
+  } posted_slot_t;
+
+  // Header bits that ordering reads: Attr[2] (IDO) and Attr[1] (RO) in DW0, and the Requester
+  // ID of a request or the Completer ID of a completion in DW1
+  localparam int unsigned HdrIdoBit = 18;
+  localparam int unsigned HdrRoBit = 13;
+  localparam int unsigned HdrIdLow = 48;
+
+  // Posted numbering
+  logic              [        1:0]       host_retire;
+  logic              [        1:0]       peer_retire;
+  logic                                  peer_take;
+  logic              [Lookups-1:0]       lookup_ido;
+  logic              [Lookups-1:0]       lookup_free;
+  logic              [Lookups-1:0][15:0] lookup_id;
+  tcl_posted_count_t [Lookups-1:0]       lookup_barrier;
+  tcl_posted_count_t                     posted_seq;
+  tcl_posted_count_t                     posted_sent_seq;
+  logic                                  all_retired;
+
+  tcl_ob_seq #(
+      .Lookups(Lookups)
+  ) u_seq (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .port_id_i        (port_id_i),
+      .host_take_i      (posted_take_i),
+      .host_retire_i    (host_retire),
+      .peer_take_i      (peer_take),
+      .peer_take_id_i   (peer_posted_i.hdr[HdrIdLow+:16]),
+      .peer_retire_i    (peer_retire),
+      .lookup_ido_i     (lookup_ido),
+      .lookup_free_i    (lookup_free),
+      .lookup_id_i      (lookup_id),
+      .lookup_barrier_o (lookup_barrier),
+      .posted_seq_o     (posted_seq),
+      .posted_sent_seq_o(posted_sent_seq),
+      .all_retired_o    (all_retired)
+  );
+
+  assign posted_seq_o = posted_seq;
+  assign posted_sent_seq_o = posted_sent_seq;
+
+  // Posted class: host and peer merged, packets kept whole
+  logic         [OrderSources-1:0] posted_request;
+  logic         [OrderSources-1:0] posted_grant;
+  logic                            posted_merge_valid;
+  logic                            posted_merge_index;
+  logic                            posted_skid_ready;
+  posted_slot_t                    posted_merge;
+  logic                            posted_skid_valid;
+  posted_slot_t                    posted_skid;
+  logic                            posted_skid_take;
+  logic                            posted_arb_ready;
+
+  // Dropping: while contained, and after it up to the eop of a cut TLP
+  logic                            host_drop_q;
+  logic                            peer_drop_q;
+  logic                            host_dropping;
+  logic                            peer_dropping;
+
+  assign host_dropping = contained_i || host_drop_q;
+  assign peer_dropping = contained_i || peer_drop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_drop_q <= 1'b0;
+      peer_drop_q <= 1'b0;
+    end else begin
+      if (host_dropping && posted_valid_i) host_drop_q <= !posted_i.tlp.eop;
+      if (peer_dropping && peer_posted_valid_i) peer_drop_q <= !peer_posted_i.eop;
+    end
+  end
+
+  assign posted_request[OrderHost] = posted_valid_i && !host_dropping;
+  assign posted_request[OrderPeer] = peer_posted_valid_i && !peer_dropping;
+
+  always_comb begin
+    posted_merge.host = posted_merge_index == 1'(OrderHost);
+    if (posted_merge.host) begin
+      posted_merge.beat   = posted_i.tlp;
+      posted_merge.retire = posted_i.seq_last;
+    end else begin
+      posted_merge.beat   = peer_posted_i;
+      posted_merge.retire = 1'b1;
+    end
+  end
+
+  tcl_wrr_arb #(
+      .Requesters(OrderSources),
+      .WeightBits(SourceWeightBits)
+  ) u_posted_merge (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (posted_request),
+      .weight_i(weight_i),
+      .lock_i  (!posted_merge.beat.eop),
+      .ready_i (posted_skid_ready),
+      .valid_o (posted_merge_valid),
+      .grant_o (posted_grant),
+      .index_o (posted_merge_index)
+  );
+
+  assign posted_ready_o = host_dropping || (posted_grant[OrderHost] && posted_skid_ready);
+  assign peer_posted_ready_o = peer_dropping || (posted_grant[OrderPeer] && posted_skid_ready);
+
+  tcl_skid #(
+      .T(posted_slot_t)
+  ) u_posted_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (posted_merge_valid),
+      .in_ready_o (posted_skid_ready),
+      .in_data_i  (posted_merge),
+      .out_valid_o(posted_skid_valid),
+      .out_ready_i(posted_arb_ready || contained_i),
+      .out_data_o (posted_skid)
+  );
+
+  // Retirement: from the skid into the transmit register or dropped, or dropped at the source
+  logic host_pass_retire;
+  logic peer_pass_retire;
+  logic host_drop_retire;
+  logic peer_drop_retire;
+
+  assign posted_skid_take = posted_skid_valid && (posted_arb_ready || contained_i);
+  assign host_pass_retire = posted_skid_take && posted_skid.beat.eop && posted_skid.host &&
+      posted_skid.retire;
+  assign peer_pass_retire = posted_skid_take && posted_skid.beat.eop && !posted_skid.host;
+  assign host_drop_retire = host_dropping && posted_valid_i && posted_i.tlp.eop &&
+      posted_i.seq_last;
+  assign peer_drop_retire = peer_dropping && peer_posted_valid_i && peer_posted_i.eop;
+  assign host_retire = 2'(host_pass_retire) + 2'(host_drop_retire);
+  assign peer_retire = 2'(peer_pass_retire) + 2'(peer_drop_retire);
+  assign peer_take = peer_posted_valid_i && peer_posted_ready_o && peer_posted_i.sop;
+
+  // Non-posted class: host queue and peer queue
+  logic      host_np_valid;
+  tlp_beat_t host_np;
+  logic      host_np_ready;
+  logic      host_np_empty;
+  logic      peer_np_valid;
+  tlp_beat_t peer_np;
+  logic      peer_np_ready;
+  logic      peer_np_empty;
+
+  tcl_np_queue #(
+      .Cfg       (Cfg),
+      .tlp_beat_t(tlp_beat_t)
+  ) u_np_queue (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .contained_i      (contained_i),
+      .np_valid_i       (np_valid_i),
+      .np_hdr_i         (np_hdr_i),
+      .np_data_i        (np_data_i),
+      .np_ready_o       (np_ready_o),
+      .posted_seq_i     (posted_seq),
+      .posted_sent_seq_i(posted_sent_seq),
+      .head_valid_o     (host_np_valid),
+      .head_o           (host_np),
+      .head_ready_i     (host_np_ready),
+      .empty_o          (host_np_empty)
+  );
+
+  assign lookup_ido[LookupPeerNp]  = peer_np_i.hdr[HdrIdoBit];
+  assign lookup_free[LookupPeerNp] = 1'b0;
+  assign lookup_id[LookupPeerNp]   = peer_np_i.hdr[HdrIdLow+:16];
+
+  logic peer_np_sop;
+  logic peer_np_pop;
+  logic [$clog2(PeerNpDepth+1)-1:0] peer_np_count;
+
+  tcl_order_queue #(
+      .entry_t(tlp_beat_t),
+      .Depth  (PeerNpDepth)
+  ) u_peer_np_queue (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .contained_i   (contained_i),
+      .push_valid_i  (peer_np_valid_i),
+      .push_entry_i  (peer_np_i),
+      .push_sop_i    (1'b1),
+      .push_barrier_i(lookup_barrier[LookupPeerNp]),
+      .push_ready_o  (peer_np_ready_o),
+      .retired_i     (posted_sent_seq),
+      .head_valid_o  (peer_np_valid),
+      .head_entry_o  (peer_np),
+      .head_sop_o    (peer_np_sop),
+      .head_ready_i  (peer_np_ready),
+      .pop_o         (peer_np_pop),
+      .count_o       (peer_np_count),
+      .empty_o       (peer_np_empty)
+  );
+
+  logic      [OrderSources-1:0] np_request;
+  logic      [OrderSources-1:0] np_grant;
+  logic                         np_merge_valid;
+  logic                         np_merge_index;
+  logic                         np_skid_ready;
+  tlp_beat_t                    np_merge;
+  logic                         np_skid_valid;
+  tlp_beat_t                    np_skid;
+  logic                         np_arb_ready;
+
+  assign np_request[OrderHost] = host_np_valid;
+  assign np_request[OrderPeer] = peer_np_valid;
+  assign np_merge = np_merge_index == 1'(OrderHost) ? host_np : peer_np;
+
+  tcl_wrr_arb #(
+      .Requesters(OrderSources),
+      .WeightBits(SourceWeightBits)
+  ) u_np_merge (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (np_request),
+      .weight_i(weight_i),
+      .lock_i  (1'b0),
+      .ready_i (np_skid_ready),
+      .valid_o (np_merge_valid),
+      .grant_o (np_grant),
+      .index_o (np_merge_index)
+  );
+
+  assign host_np_ready = np_grant[OrderHost] && np_skid_ready;
+  assign peer_np_ready = np_grant[OrderPeer] && np_skid_ready;
+
+  tcl_skid #(
+      .T(tlp_beat_t)
+  ) u_np_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (np_merge_valid),
+      .in_ready_o (np_skid_ready),
+      .in_data_i  (np_merge),
+      .out_valid_o(np_skid_valid),
+      .out_ready_i(np_arb_ready || contained_i),
+      .out_data_o (np_skid)
+  );
+
+  // Completion class: inbound and peer queues, each behind its own reservation
+  logic      [OrderSources-1:0]                  cpl_valid;
+  tlp_beat_t [OrderSources-1:0]                  cpl_head;
+  logic      [OrderSources-1:0]                  cpl_ready;
+  logic      [OrderSources-1:0]                  cpl_empty;
+  logic      [OrderSources-1:0]                  cpl_push_valid;
+  tlp_beat_t [OrderSources-1:0]                  cpl_push;
+  logic      [OrderSources-1:0]                  cpl_push_ready;
+  logic      [OrderSources-1:0]                  reserve_valid;
+  logic      [OrderSources-1:0][CplLineBits-1:0] reserve_lines;
+  logic      [OrderSources-1:0]                  reserve_grant;
+
+  logic      [OrderSources-1:0]                  cpl_in_valid;
+  logic      [OrderSources-1:0]                  cpl_in_ready;
+
+  assign cpl_in_valid[OrderHost] = ib_cpl_valid_i;
+  assign cpl_push[OrderHost] = ib_cpl_i;
+  assign ib_cpl_ready_o = cpl_in_ready[OrderHost];
+  assign reserve_valid[OrderHost] = ib_cpl_reserve_valid_i;
+  assign reserve_lines[OrderHost] = ib_cpl_reserve_lines_i;
+  assign ib_cpl_grant_o = reserve_grant[OrderHost];
+
+  assign cpl_in_valid[OrderPeer] = peer_cpl_valid_i;
+  assign cpl_push[OrderPeer] = peer_cpl_i;
+  assign peer_cpl_ready_o = cpl_in_ready[OrderPeer];
+  assign reserve_valid[OrderPeer] = peer_cpl_reserve_valid_i;
+  assign reserve_lines[OrderPeer] = peer_cpl_reserve_lines_i;
+  assign peer_cpl_grant_o = reserve_grant[OrderPeer];
+
+  for (genvar source = 0; source < OrderSources; source++) begin : gen_cpl
+    localparam int unsigned Lookup = source == OrderHost ? LookupIbCpl : LookupPeerCpl;
+
+    logic                          head_sop;
+    logic                          pop;
+    logic [$clog2(CplLines+1)-1:0] count;
+    logic [       CplLineBits-1:0] reserved_q;
+    logic [         CplLineBits:0] reserved_sum;
+    logic                          drop_q;
+    logic                          dropping;
+    logic                          drop;
+
+    // Beats dropped at the input release their lines at once
+    assign dropping = contained_i || drop_q;
+    assign drop = cpl_in_valid[source] && dropping;
+    assign cpl_push_valid[source] = cpl_in_valid[source] && !dropping;
+    assign cpl_in_ready[source] = dropping || cpl_push_ready[source];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) drop_q <= 1'b0;
+      else if (drop) drop_q <= !cpl_push[source].eop;
+    end
+
+    assign lookup_ido[Lookup]  = cpl_push[source].hdr[HdrIdoBit];
+    assign lookup_free[Lookup] = cpl_push[source].hdr[HdrRoBit];
+    assign lookup_id[Lookup]   = cpl_push[source].hdr[HdrIdLow+:16];
+
+    tcl_order_queue #(
+        .entry_t(tlp_beat_t),
+        .Depth  (CplLines)
+    ) u_queue (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .contained_i   (contained_i),
+        .push_valid_i  (cpl_push_valid[source]),
+        .push_entry_i  (cpl_push[source]),
+        .push_sop_i    (cpl_push[source].sop),
+        .push_barrier_i(lookup_barrier[Lookup]),
+        .push_ready_o  (cpl_push_ready[source]),
+        .retired_i     (posted_sent_seq),
+        .head_valid_o  (cpl_valid[source]),
+        .head_entry_o  (cpl_head[source]),
+        .head_sop_o    (head_sop),
+        .head_ready_i  (cpl_ready[source]),
+        .pop_o         (pop),
+        .count_o       (count),
+        .empty_o       (cpl_empty[source])
+    );
+
+    // Lines reserved, held until their beat leaves the queue
+    assign reserved_sum = reserved_q + reserve_lines[source];
+    assign reserve_grant[source] = reserve_valid[source] &&
+        reserved_sum <= (CplLineBits + 1)'(CplLines);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        reserved_q <= '0;
+      end else begin
+        reserved_q <= reserved_q + (reserve_grant[source] ? reserve_lines[source] : '0) -
+            CplLineBits'(pop) - CplLineBits'(drop);
+      end
+    end
+
+    logic unused_cpl;
+    assign unused_cpl = head_sop;
+
+`ifndef SYNTHESIS
+    push_reserved :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cpl_in_valid[source] |-> cpl_in_ready[source]);
+
+    reserved_covers_queue :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        32'(reserved_q) >= 32'(count) && 32'(reserved_q) <= CplLines);
+`endif
+  end
+
+  logic      [OrderSources-1:0] cpl_grant;
+  logic                         cpl_merge_valid;
+  logic                         cpl_merge_index;
+  logic                         cpl_skid_ready;
+  tlp_beat_t                    cpl_merge;
+  logic                         cpl_skid_valid;
+  tlp_beat_t                    cpl_skid;
+  logic                         cpl_arb_ready;
+
+  assign cpl_merge = cpl_head[cpl_merge_index];
+
+  tcl_wrr_arb #(
+      .Requesters(OrderSources),
+      .WeightBits(SourceWeightBits)
+  ) u_cpl_merge (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (cpl_valid),
+      .weight_i(weight_i),
+      .lock_i  (!cpl_merge.eop),
+      .ready_i (cpl_skid_ready),
+      .valid_o (cpl_merge_valid),
+      .grant_o (cpl_grant),
+      .index_o (cpl_merge_index)
+  );
+
+  assign cpl_ready = cpl_grant & {OrderSources{cpl_skid_ready}};
+
+  tcl_skid #(
+      .T(tlp_beat_t)
+  ) u_cpl_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (cpl_merge_valid),
+      .in_ready_o (cpl_skid_ready),
+      .in_data_i  (cpl_merge),
+      .out_valid_o(cpl_skid_valid),
+      .out_ready_i(cpl_arb_ready || contained_i),
+      .out_data_o (cpl_skid)
+  );
+
+  // Transmit arbiter
+  tcl_tx_arb #(
+      .Cfg       (Cfg),
+      .tlp_beat_t(tlp_beat_t)
+  ) u_tx_arb (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .contained_i          (contained_i),
+      .credit_stall_cycles_i(credit_stall_cycles_i),
+      .credit_stall_o       (credit_stall_o),
+      .posted_valid_i       (posted_skid_valid),
+      .posted_i             (posted_skid.beat),
+      .posted_ready_o       (posted_arb_ready),
+      .np_valid_i           (np_skid_valid),
+      .np_i                 (np_skid),
+      .np_ready_o           (np_arb_ready),
+      .cpl_valid_i          (cpl_skid_valid),
+      .cpl_i                (cpl_skid),
+      .cpl_ready_o          (cpl_arb_ready),
+      .tx_need_valid_o      (tx_need_valid_o),
+      .tx_need_hdr_o        (tx_need_hdr_o),
+      .tx_need_data_o       (tx_need_data_o),
+      .tx_ok_i              (tx_ok_i),
+      .tx_consume_valid_o   (tx_consume_valid_o),
+      .tx_consume_class_o   (tx_consume_class_o),
+      .tx_consume_data_o    (tx_consume_data_o),
+      .tx_valid_o           (tx_valid_o),
+      .tx_o                 (tx_o),
+      .tx_ready_i           (tx_ready_i)
+  );
+
+  // Every queue, skid and the transmit register empty, every posted number retired
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queues_empty_o <= 1'b0;
+    end else begin
+      queues_empty_o <= host_np_empty && peer_np_empty && &cpl_empty && !posted_skid_valid &&
+          !np_skid_valid && !cpl_skid_valid && !tx_valid_o && all_retired;
+    end
+  end
+
+  logic unused_order;
+  assign unused_order = ^{peer_np_sop, peer_np_pop, peer_np_count};
+
+`ifndef SYNTHESIS
+  peer_np_one_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      peer_np_valid_i |-> peer_np_i.sop && peer_np_i.eop);
+
+  nothing_sent_while_contained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) contained_i |-> !tx_consume_valid_o);
+`endif
+
+endmodule
