@@ -63,12 +63,14 @@ Units
    * - Flow-control credit manager (``tcl_fc_manager``)
      - port
      - Transmit credit limits and tests, receive advertisement, release and overflow
-   * - Non-posted queue (``tcl_np_queue``)
+   * - Ordering queues (``tcl_ob_order``)
      - port
-     - Holds request headers until their posted barrier has passed
+     - Posted numbering, the non-posted and completion queues of the host and peer sources with
+       their posted barriers, completion reservations and the weighted merge of each class
    * - Transmit arbiter (``tcl_tx_arb``)
      - port
-     - Picks posted, non-posted or completion TLPs that have credits
+     - Picks round-robin among the classes whose head has credits, and raises the credit-stall
+       pulse
    * - Receive parser (``tcl_rx_parser``)
      - port
      - Decodes headers on sop and routes completions, requests and messages
@@ -78,9 +80,9 @@ Units
    * - Inbound request engine
      - port
      - Device reads and writes through the DMA master (not yet built)
-   * - Ordering queues
+   * - Inbound posted barrier
      - port
-     - Posted and completion queues and the inbound posted barrier (not yet built)
+     - Inbound posted numbering for completions to host reads (not yet built)
    * - Message and interrupt unit
      - 1
      - MSI, INTx and error messages to interrupt records (not yet built)
@@ -95,7 +97,10 @@ The front end is built from the AR decoder (``tcl_ar_decode``), the per-ID targe
 (``tcl_id_target``), the local responder (``tcl_local_responder``) and the R merge
 (``tcl_r_merge``). The outbound read engine keeps its burst cutter in ``tcl_ob_read_cut``, and
 the tracker has two free lists (``tcl_tag_free_list``, tags below 256 and tags from 256 up) and
-the timer wheel (``tcl_timer_wheel``). The reassembly engine is split into the read-modify-write
+the timer wheel (``tcl_timer_wheel``). The ordering queues keep the posted numbering and the
+table of recent peer IDs in ``tcl_ob_seq``, every queue with a barrier is a ``tcl_order_queue``
+(the host one wrapped as ``tcl_np_queue``), and the transmit arbiter ``tcl_tx_arb`` sits inside
+them. The reassembly engine is split into the read-modify-write
 stage (``tcl_reasm_rmw``), the payload realigner (``tcl_cpl_align``), the cell allocator
 (``tcl_cell_alloc``), the cell buffer with its link table (``tcl_cell_buffer``), the per-ID
 chains and ready FIFO (``tcl_reasm_order``) and the R sequencer (``tcl_r_sequencer``). The top
@@ -208,16 +213,22 @@ owns, and the table is updated with it.
      - ``np`` (``np_hdr``, ``np_data``)
      - Non-posted header and, for a CfgWr, its data DW
    * - Inbound engine to ordering queues
-     - ``ib_cpl`` (``tlp_beat_t``), ``ib_cpl_reserve``, ``ib_cpl_grant``
-     - Completions for device requests. A device read is sent to AXI only once its whole
-       completion size is reserved in the outbound completion buffer
+     - ``ib_cpl`` (``tlp_beat_t``), ``ib_cpl_reserve_valid``, ``ib_cpl_reserve_lines``,
+       ``ib_cpl_grant``
+     - Completions for device requests. A device read is sent to AXI only once the lines
+       (beats) of all its completions are reserved in the outbound completion buffer
    * - Router to ordering queues (per egress port)
-     - ``peer_posted``, ``peer_np``, ``peer_cpl`` (``tlp_beat_t``)
-     - Peer traffic, weighted against the host's at the egress port
+     - ``peer_posted``, ``peer_np``, ``peer_cpl`` (``tlp_beat_t``), ``peer_cpl_reserve_valid``,
+       ``peer_cpl_reserve_lines``, ``peer_cpl_grant``
+     - Peer traffic, weighted against the host's at the egress port. A peer non-posted request
+       is one beat, and a peer write takes its posted number when its first beat is taken
    * - Ordering queues to containment
      - ``credit_stall`` (pulse), ``queues_empty`` (level)
-     - A queue head has waited for credits longer than the programmed limit, and every queue
-       is empty
+     - A queue head has waited for credits for the programmed limit, and every queue is empty
+       with every posted number retired
+   * - Containment to ordering queues
+     - ``contained`` (level), ``credit_stall_cycles`` (``CREDIT_STALL``)
+     - Drop every queued and offered TLP, and the stall limit
    * - Receive parser to inbound engine
      - ``rq`` (``tlp_beat_t``), ``rq_class``
      - Device requests and messages, posted and non-posted in their own queues
@@ -405,6 +416,53 @@ timeout fires within one tick of its programmed value. A waiting tag past its de
 expiry, held until the reassembly engine takes it. A quarantined tag whose deadline plus the
 timeout has passed is pushed back on the free list. Deadlines are compared modulo 2^16.
 
+Outbound ordering
+=================
+
+Each class has a host source and a peer source. Host reads enter the host non-posted queue,
+peer requests the peer non-posted queue, and completions one completion queue per source.
+Posted writes have no queue of their own here, because the write engine's posted buffer and the
+router already hold them. The two sources of a class are merged by a weighted round-robin
+(``tcl_wrr_arb``, locked for the length of a TLP) into a two-entry skid register, and the skid
+registers of the three classes feed the transmit arbiter. The arbiter therefore sees stable,
+registered heads, and a head changes only when it is taken.
+
+::
+
+   host writes  --+                                 +--> posted skid --+
+   peer writes  --+--> merge ------------------------                  |
+   host reads   --> host NP queue   --+                                 +--> transmit  --> tx
+   peer reads   --> peer NP queue   --+--> merge ----> NP skid --------+    arbiter
+   ib cpl       --> ib cpl queue    --+                                 |   (round-robin,
+   peer cpl     --> peer cpl queue  --+--> merge ----> cpl skid -------+    credits)
+
+Posted numbers are counted per source rather than in one sequence. The host counts a number
+at every ``posted_take`` pulse and a peer write at its first beat, and each source retires its
+numbers in its own order when the TLP that ends the number enters the transmit register. With
+one sequence, a host burst taken early but sent late would hold back the retirement of peer
+writes behind it, and the retired point could not be tracked with a counter. An entry records
+the taken count of both sources at enqueue, or the retired count for a source it need not wait
+for, and its first beat leaves its queue only when both retired counts have reached the
+recorded ones. Counts are 32 bits and compared modulo 2^32. An entry would have to wait for
+2^31 posted TLPs of one source to be misread, and the credit-stall limit contains the port long
+before that.
+
+The table of recent peer IDs holds four IDs with the peer count after each one's last write,
+and a flag once that count has retired. A victim is chosen round-robin, and the newest count
+ever evicted is kept for IDs that miss. Host writes always carry the port's requester ID, so
+an IDO entry of another ID never waits for them.
+
+The credit manager answers each class head one cycle after it is shown. In the cycle a class
+consumes credits its head changes, so the answer for the next cycle tests the consumed need
+plus one TLP of the largest payload, and with no head shown it tests one TLP of the largest
+payload. This keeps one class sending back to back without a gap. The pick is round-robin from
+the class after the last pick, and the picked TLP's beats pass the transmit register until its
+eop, so TLPs never interleave.
+
+While ``contained`` is high the sources are taken and dropped at their inputs, each queue pops
+one beat per cycle, the skids drain and the arbiter forgets an open TLP. A source that was cut
+in mid-TLP keeps being dropped until its eop, even after containment ends.
+
 RAMs
 ====
 
@@ -454,7 +512,11 @@ macros are our own behavioural models (``tcl_asap7_sram_model`` and
    * - ID chains and ready FIFO
      - One tail per AXI ID, one next tag and head flag per tag, 256 ready entries
      - Flops
-   * - Outbound posted, inbound posted and outbound completion data
+   * - Outbound completion data
+     - 8 KiB per completion source (inbound engine and peer router)
+     - One FIFO per source in ``tcl_fifo`` with RAM storage, a line per beat holding the header
+       sideband, the beat and the entry's barrier
+   * - Outbound posted and inbound posted data
      - 8 KiB each
      - Single-port banks (not yet built)
 

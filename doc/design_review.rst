@@ -37,7 +37,8 @@ Review of the architecture
      - high
      - A peer read is forwarded only once its whole completion size is reserved in the
        requester port's completion buffer.
-     - planned ``peer_read_reserve``
+     - planned ``peer_read_reserve``, unit ``random_traffic`` and ``containment_discard`` of the
+       ordering queues (the reservation rule)
    * - DR-3
      - An ID writes a configuration register and then a BAR on one port. The posted write's
        early B overtakes the configuration write's late B.
@@ -50,7 +51,8 @@ Review of the architecture
      - medium
      - The burst holds one posted number that retires only when its last TLP leaves. The number
        is taken when the last W beat is buffered (DR-20).
-     - planned ``write_sparse_then_read``
+     - planned ``write_sparse_then_read``, unit ``random_traffic`` of the ordering queues
+       (bursts of several TLPs under one number)
    * - DR-5
      - A device writes a descriptor and asserts INTA, and the interrupt record leaves before the
        write's B.
@@ -157,8 +159,8 @@ Second review of the plan
      - high
      - Peer-bound posted requests join the source port's inbound numbering. They retire when
        they enter the egress posted queue with their outbound number, or when they are dropped.
-       Not built yet.
-     - planned ``peer_write_then_host_read``
+       The egress side is built, where peer writes are numbered apart from host writes.
+     - planned ``peer_write_then_host_read``, unit ``random_traffic`` of the ordering queues
    * - DR-18
      - During containment, a complete read waiting at its barrier can return OKAY after the
        write before it was discarded, or be answered twice when a flush meets a pick.

@@ -748,8 +748,18 @@ result.
    * - The port has no NP header credit, or its link is down
      - The MRd waits in the non-posted queue (16 entries) while its tag's timer runs, and issue
        stops when the queue is full. A piece that times out there is answered with an error,
-       and its MRd is still sent once credits return. Until containment is built, an MRd that
-       waits longer than its tag's quarantine can leave after the tag has been reused.
+       and its MRd is still sent once credits return. A head waits at most ``CREDIT_STALL``
+       cycles before containment discards the queue, so an MRd waits at most 16 times that.
+       At the reset values (2 ms against a 50 ms timeout) it is gone long before its tag
+       leaves quarantine, and software that raises ``CREDIT_STALL`` must keep 16 times it below
+       twice the timeout
+   * - A read or a completion queued behind a posted write of the port
+     - It leaves after the write, with the RO and IDO exceptions of Outbound ordering
+   * - Posted, non-posted and completion TLPs all ready on one port
+     - Round-robin by TLP among the classes with credits
+   * - Host and peer TLPs of one class on one port
+     - Weighted round-robin by TLP. Order holds within each source, and order between the two
+       sources is free
    * - A configuration read while one is outstanding on the port
      - It waits for the first to be answered. Later pieces of the port wait behind it.
    * - A completion and the timeout of its tag in the same cycle
@@ -796,6 +806,119 @@ result.
      - Each counter counts its own event.
    * - A counter write and an event of that counter in one cycle
      - The event is counted after the clear (access type RC).
+
+Outbound ordering
+=================
+
+Each port sends three classes of TLP on its transmit stream: posted writes (MWr from host
+writes and from peers), non-posted requests (the host's MRd, CfgRd and CfgWr, and peer
+requests) and completions (for device reads through the inbound engine, and from peers). Every
+class has a host source and a peer source. TLPs leave whole and one at a time, and the TLPs of
+one source leave in the order that source gave them.
+
+Ordering
+--------
+
+A posted write is earlier than a non-posted or completion entry when its posted number was
+taken in an earlier cycle than the one in which the entry was queued. A host write burst takes
+its number at its ``posted_take`` pulse and a peer write at the cycle its first beat enters the
+queue, so a number taken in the same cycle as an entry is queued does not bind that entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Later TLP
+     - Relation to an earlier posted write on the same port
+   * - Posted write
+     - Stays behind it when both come from one source. Writes of the host and of a peer are
+       not ordered against each other
+   * - Non-posted request
+     - Never passes it. With IDO set it waits only for writes whose Requester ID equals its own
+   * - Completion
+     - Never passes it, unless RO is set, or IDO is set and the write's Requester ID differs
+       from the completion's Completer ID
+
+Host writes carry the port's ``REQUESTER_ID``. Posted writes never wait for non-posted
+requests or completions, and completions never wait for non-posted requests, because every
+class has its own queue and its own credits. The recent peer requester IDs sit in a table of
+four, and an IDO entry whose ID is not in it waits for every peer write up to the newest one of
+an ID that has left the table. For example, once four other peers have written since peer
+0x0200 last did, 0x0200 has left the table, and an IDO read from 0x0200 waits for every peer
+write up to the last one of 0x0200, whatever their IDs.
+
+A host write burst keeps one number, which retires once the TLP marked ``seq_last`` has
+entered the transmit register, because every later TLP follows it on the link. A peer write
+retires its own number in the same way.
+
+Arbitration
+-----------
+
+Between TLPs the port picks among the classes whose head has passed its posted barrier and has
+credits, round-robin by TLP starting from the class after the last one sent. A class whose head
+is ready therefore waits for at most two TLPs of the other classes, and a steady stream of
+posted writes cannot starve reads or completions. Within a class the host and the peer source
+take turns by weighted round-robin by TLP. A source of weight w sends w TLPs per round, and a
+weight of 0 counts as 1. Both weights are 1 until their register fields exist.
+
+A class can send TLPs back to back at the full beat rate, because the credit test made after a
+TLP is picked also covers one more TLP of the largest payload (512 bytes). When credits run
+short, the next TLP of that class waits one cycle for a fresh test.
+
+Queues and the completion buffer
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 20 45
+
+   * - Queue
+     - Size
+     - Backpressure
+   * - Host non-posted
+     - 16 requests
+     - The read engine issues a piece only with a free slot
+   * - Peer non-posted
+     - 4 requests of one beat
+     - Ready to the router
+   * - Host and peer posted
+     - None of their own
+     - The write engine's posted buffer holds host writes, and peer writes wait in the router
+   * - Inbound completions, peer completions
+     - 8 KiB each (128 lines of 64 bytes on a 512-bit build, 256 lines of 32 bytes on a
+       256-bit build)
+     - Reservation
+
+A completion source reserves the lines (beats) of all the completions of one request before it
+sends the request onward, with ``reserve_valid`` and ``reserve_lines`` held until ``grant``. A
+grant is given when the lines already reserved plus the request fit in the buffer. A line is
+freed when its beat leaves the queue toward the transmit register or is dropped. A source must
+never send a beat it has not reserved, and an assertion checks that no beat is refused. The two
+completion sources have separate buffers, so a stalled peer cannot hold completions of the
+port's own device.
+
+Credit-stall pulse
+------------------
+
+A class head that has passed its barrier counts the cycles it waits without credits. When the
+count reaches ``CREDIT_STALL`` the port raises ``credit_stall`` for one cycle, on the next
+cycle, once per wait. The count restarts when the head gets its credits, and it does not run
+while the port is contained. ``CREDIT_STALL`` 0 turns the check off.
+
+Containment of the queues
+-------------------------
+
+While ``contained`` is high no TLP is picked. The beat already in the transmit register stays
+on offer until it is taken, so a TLP on the link can be cut after that beat, and the data link
+layer, which containment disables, discards it. Every queue drops one beat per cycle and every
+source is taken in every cycle it offers a beat, so no source stalls. A TLP cut at the start of
+containment is dropped up to its last beat even if containment ends first. A dropped host burst
+retires its number at its ``seq_last`` beat and a dropped peer write at its last beat, so
+nothing queued after release waits for them. Lines of dropped completion beats are freed at
+once.
+
+``queues_empty`` is high when every queue and the transmit register are empty and every posted
+number has retired. Reservations of completions that have not arrived yet do not count.
 
 Reset
 =====
@@ -862,13 +985,14 @@ bytes and DECERR with UR. A zero-length read gets a one-DW CplD without an AXI r
 Ordering queues
 ---------------
 
-*Not yet built.*
+*The outbound queues are built and specified under Outbound ordering. The inbound numbering is
+not yet built.*
 
 Each port has posted, non-posted and completion queues toward the link. Posted TLPs never wait
 for the other two. Every non-posted and completion entry records the outbound posted number at
 enqueue and leaves only when every posted TLP up to that number has left. A completion with RO
 set waits for nothing, and an entry with IDO set waits only for the last posted TLP of its own
-requester ID (a miss in the table of recent IDs falls back to the full barrier). On the inbound
+requester ID (a miss in the table of recent IDs waits as Outbound ordering states). On the inbound
 side every host-bound posted request (DMA write, MSI, INTx and error message) takes a number
 that retires in order as it becomes visible. A completion for a host read carries the number
 current at its arrival and is not returned until that number has retired, with the same RO and
@@ -935,7 +1059,8 @@ credits before it accepts TLPs.
 Credit stall
 ------------
 
-*Not yet built.*
+*The pulse is built (see Credit-stall pulse). The error it raises belongs to containment, which
+is not yet built.*
 
 A queue head that cannot get credits for longer than a programmable limit raises a fatal
 credit-stall error, so that a dead device cannot hold the host slave.

@@ -91,6 +91,11 @@ tests live in ``dv/unit`` and ``dv/common``.
    * - NP queue and transmit arbiter (``dv/unit/link``)
      - ``credits_withheld``, ``posted_barrier``, ``random_traffic``, ``reset_in_traffic``
      - written
+   * - Ordering queues, transmit arbiter and credit manager (``dv/unit/order``)
+     - ``random_traffic``, ``ro_and_ido``, ``steady_posted_fairness``,
+       ``credits_withheld_per_class``, ``credit_stall``, ``containment_discard``,
+       ``weighted_sources``, ``reset_in_traffic``
+     - written
    * - Host front end and registers (``dv/unit/host``)
      - ``test_decode``, ``test_local_beats``, ``test_per_id_rule``, ``test_merge_round_robin``,
        ``test_merge_urgent``, ``test_random_traffic``, ``test_registers``
@@ -450,8 +455,9 @@ Known issues
      - Not yet built, they need the write path
    * - Inbound DMA and completer-side splitting
      - Not yet built, so the DMA master is idle and device requests are dropped
-   * - Ordering queues and posted barriers
-     - Not yet built, so no posted traffic exists for reads to wait on
+   * - Inbound posted barrier
+     - Not yet built. The outbound queues are built, and their host write, inbound completion,
+       peer and containment inputs are tied off in the port until those units connect them
    * - Message and interrupt unit
      - Not yet built, so no interrupt record is sent
    * - Peer-to-peer router
@@ -466,10 +472,14 @@ Known issues
    * - ``make synth`` on the full four-port build, ``make pnr``
      - Not yet run. ``make synth`` was run on one-port builds only, before placement (see the
        timing chapter), and ``make pnr`` is not set up
-   * - An MRd held in the non-posted queue past its tag's quarantine (link down or no NP
-       credits for more than twice the timeout)
-     - It is still sent when credits return, after its tag may have been reused. Containment on
-       link down and the credit-stall error remove it, and neither is built
+   * - A TLP on the link when containment starts
+     - It is cut after the beat in the transmit register, and the data link layer that
+       containment disables must discard it
+   * - Completion queue lines
+     - Every line keeps a header sideband and a barrier, though only first beats need them. A
+       separate header FIFO would save about a fifth of the completion RAM
+   * - The barrier test at a queue head
+     - A 32-bit compare behind the FIFO read mux, not yet timed on its own
    * - A port out of tags, cells or NP queue space
      - Its next read stalls AR for every port, because the front end has one AR queue. This is
        the same head-of-line case as DR-19
