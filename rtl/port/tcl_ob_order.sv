@@ -1,12 +1,11 @@
 // Outbound ordering queues and transmit arbiter of a port
 //
-// Each class has a host source and a peer source, merged by weighted round-robin into a skid
-// register ahead of the transmit arbiter. Posted TLPs never wait. Non-posted and completion
-// entries record the posted counts at enqueue and leave their queue only once those have
-// retired, and a posted number retires when its last TLP enters the transmit register. While
-// the port is contained every source is taken at full rate and dropped, and dropped posted
-// numbers retire as they pass. A TLP that is cut by the start of containment is dropped to its
-// eop even if containment ends first, so no queue ever holds a TLP without its sop.
+// Each class has a host and a peer source, merged by weighted round-robin into a skid register
+// ahead of the transmit arbiter. Posted TLPs never wait, while non-posted and completion entries
+// record the posted counts at enqueue and leave their queue only once those have retired, which
+// happens when a number's last TLP enters the transmit register. While the port is contained
+// every source is taken at full rate and dropped, dropped posted numbers retire as they pass,
+// and a TLP cut by the start of containment is dropped to its eop even if containment ends.
 
 module tcl_ob_order
   import tcl_pkg::*;
@@ -219,8 +218,17 @@ module tcl_ob_order
   assign host_drop_retire = host_dropping && posted_valid_i && posted_i.tlp.eop &&
       posted_i.seq_last;
   assign peer_drop_retire = peer_dropping && peer_posted_valid_i && peer_posted_i.eop;
-  assign host_retire = 2'(host_pass_retire) + 2'(host_drop_retire);
-  assign peer_retire = 2'(peer_pass_retire) + 2'(peer_drop_retire);
+  // Retirements are counted a cycle late, which only holds entries a cycle longer, to keep
+  // tx_ready_i out of the 32-bit count adders
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_retire <= '0;
+      peer_retire <= '0;
+    end else begin
+      host_retire <= 2'(host_pass_retire) + 2'(host_drop_retire);
+      peer_retire <= 2'(peer_pass_retire) + 2'(peer_drop_retire);
+    end
+  end
   assign peer_take = peer_posted_valid_i && peer_posted_ready_o && peer_posted_i.sop;
 
   // Non-posted class: host queue and peer queue

@@ -12,12 +12,12 @@ from cocotbext.pcie.core.utils import PcieId
 
 FC_POSTED, FC_NONPOSTED, FC_COMPLETION = 0, 1, 2
 HOST, PEER = 0, 1
-BEAT_DWS = 16
-CPL_LINES = 128
-SEQ_BITS = 32
+DATA_BITS = int(cocotb.plusargs.get("data_bits", 512))
+BEAT_DWS = DATA_BITS // 32
+CPL_LINES = 8192 * 8 // DATA_BITS
+MAX_TLP_BEATS = 128 // BEAT_DWS
 PORT_ID = 0x0100
 PEER_IDS = (0x0200, 0x0300, 0x0400, 0x0500, 0x0600, 0x0700)
-MAX_TLP_BEATS = 8
 
 STREAMS = ("posted", "peer_posted", "peer_np", "ib_cpl", "peer_cpl")
 STREAM_SOURCE = {"posted": (FC_POSTED, HOST), "peer_posted": (FC_POSTED, PEER),
@@ -655,7 +655,12 @@ async def credits_withheld_per_class(dut):
         for _ in range(10):
             bench.host_read()
             bench.completions("ib_cpl", count=1, ro=False)
-        await bench.run(30)
+        for _ in range(300):
+            await bench.cycle()
+            if not (bench.np_pending or bench.reserve_pending["ib_cpl"]
+                    or bench.streams["ib_cpl"].tlps):
+                break
+        assert not bench.np_pending and not bench.streams["ib_cpl"].tlps
         for _ in range(10):
             bench.host_write(tlps=1, length=4)
         for cycle in range(400):

@@ -1,8 +1,12 @@
+`include "tcl_typedef.svh"
+
 // Testbench top: ordering queues, transmit arbiter and credit manager as tcl_port joins them
 module tb_order
   import tcl_pkg::*;
-  import tb_order_pkg::*;
-(
+#(
+    parameter int unsigned DataBits = 512,
+    localparam tcl_cfg_t Cfg = tcl_cfg_make(4, DataBits, 256, 64, 8)
+) (
     input logic                  clk_i,
     input logic                  rst_ni,
     input logic                  link_up_i,
@@ -29,35 +33,35 @@ module tb_order
     output logic                           np_ready_o,
     input  logic                           posted_valid_i,
     input  tcl_tlp_hdr_t                   posted_hdr_i,
-    input  data_t                          posted_data_i,
+    input  logic         [   DataBits-1:0] posted_data_i,
     input  logic                           posted_sop_i,
     input  logic                           posted_eop_i,
     input  logic         [DwCountBits-1:0] posted_dw_count_i,
     output logic                           posted_ready_o,
     input  logic                           peer_posted_valid_i,
     input  tcl_tlp_hdr_t                   peer_posted_hdr_i,
-    input  data_t                          peer_posted_data_i,
+    input  logic         [   DataBits-1:0] peer_posted_data_i,
     input  logic                           peer_posted_sop_i,
     input  logic                           peer_posted_eop_i,
     input  logic         [DwCountBits-1:0] peer_posted_dw_count_i,
     output logic                           peer_posted_ready_o,
     input  logic                           peer_np_valid_i,
     input  tcl_tlp_hdr_t                   peer_np_hdr_i,
-    input  data_t                          peer_np_data_i,
+    input  logic         [   DataBits-1:0] peer_np_data_i,
     input  logic                           peer_np_sop_i,
     input  logic                           peer_np_eop_i,
     input  logic         [DwCountBits-1:0] peer_np_dw_count_i,
     output logic                           peer_np_ready_o,
     input  logic                           ib_cpl_valid_i,
     input  tcl_tlp_hdr_t                   ib_cpl_hdr_i,
-    input  data_t                          ib_cpl_data_i,
+    input  logic         [   DataBits-1:0] ib_cpl_data_i,
     input  logic                           ib_cpl_sop_i,
     input  logic                           ib_cpl_eop_i,
     input  logic         [DwCountBits-1:0] ib_cpl_dw_count_i,
     output logic                           ib_cpl_ready_o,
     input  logic                           peer_cpl_valid_i,
     input  tcl_tlp_hdr_t                   peer_cpl_hdr_i,
-    input  data_t                          peer_cpl_data_i,
+    input  logic         [   DataBits-1:0] peer_cpl_data_i,
     input  logic                           peer_cpl_sop_i,
     input  logic                           peer_cpl_eop_i,
     input  logic         [DwCountBits-1:0] peer_cpl_dw_count_i,
@@ -70,7 +74,7 @@ module tb_order
     output logic                           peer_cpl_grant_o,
     output logic                           tx_valid_o,
     output tcl_tlp_hdr_t                   tx_hdr_o,
-    output data_t                          tx_data_o,
+    output logic         [   DataBits-1:0] tx_data_o,
     output logic                           tx_sop_o,
     output logic                           tx_eop_o,
     output logic         [DwCountBits-1:0] tx_dw_count_o,
@@ -82,6 +86,10 @@ module tb_order
     output logic       consume_valid_o,
     output logic [1:0] consume_class_o
 );
+
+  typedef logic [DataBits-1:0] data_t;
+  `TCL_TYPEDEF_TLP_BEAT(tlp_beat_t, data_t)
+  `TCL_TYPEDEF_POSTED_BEAT(posted_beat_t, tlp_beat_t)
 
   tcl_tb_assert_gate u_assert_gate (
       .clk_i (clk_i),

@@ -2,6 +2,8 @@
 
 from pathlib import Path
 
+import pytest
+
 import tcl_runner
 
 HERE = Path(__file__).resolve().parent
@@ -18,11 +20,17 @@ SOURCES = [
     PORT / "tcl_tx_arb.sv",
     PORT / "tcl_fc_manager.sv",
     PORT / "tcl_ob_order.sv",
-    HERE / "tb_order_pkg.sv",
     HERE / "tb_order.sv",
 ]
 
+# The default 512-bit build and the 256-bit build, whose completion queues hold 256 lines
+BUILDS = {"default": 512, "narrow": 256}
 
-def test_order():
-    tcl_runner.run(HERE / "order_tests.py", "tb_order", "default", sources=SOURCES,
-                   build_args=[f"-I{RTL}", "--build-jobs", "2"], seed=1)
+
+@pytest.mark.parametrize("build", BUILDS)
+def test_order(build):
+    data_bits = BUILDS[build]
+    tcl_runner.run(HERE / "order_tests.py", "tb_order", build, sources=SOURCES,
+                   parameters={"DataBits": data_bits},
+                   build_args=[f"-I{RTL}", "--build-jobs", "2"], seed=1,
+                   plusargs=[f"+data_bits={data_bits}"])
