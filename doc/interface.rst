@@ -748,8 +748,9 @@ result.
    * - The port has no NP header credit, or its link is down
      - The MRd waits in the non-posted queue (16 entries) while its tag's timer runs, and issue
        stops when the queue is full. A piece that times out there is answered with an error,
-       and its MRd is still sent once credits return. A head waits at most ``CREDIT_STALL``
-       cycles before containment discards the queue, so an MRd waits at most 16 times that.
+       and its MRd is still sent once credits return. With containment built, a head waits at
+       most ``CREDIT_STALL`` cycles before containment discards the queue, so an MRd waits at
+       most 16 times that.
        At the reset values (2 ms against a 50 ms timeout) it is gone long before its tag
        leaves quarantine, and software that raises ``CREDIT_STALL`` must keep 16 times it below
        twice the timeout

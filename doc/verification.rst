@@ -474,6 +474,11 @@ Known issues
    * - ``make synth`` on the full four-port build, ``make pnr``
      - Not yet run. ``make synth`` was run on one-port builds only, before placement (see the
        timing chapter), and ``make pnr`` is not set up
+   * - An MRd held in the non-posted queue past its tag's quarantine (link down or no NP
+       credits for more than twice the timeout)
+     - The queues discard it while contained and the credit-stall pulse is built, but
+       containment is not yet connected, so until then it can still leave after its tag has
+       been reused
    * - A TLP on the link when containment starts
      - It is cut after the beat in the transmit register, and the data link layer that
        containment disables must discard it
