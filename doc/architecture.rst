@@ -460,8 +460,10 @@ the class after the last pick, and the picked TLP's beats pass the transmit regi
 eop, so TLPs never interleave.
 
 While ``contained`` is high the sources are taken and dropped at their inputs, each queue pops
-one beat per cycle, the skids drain and the arbiter forgets an open TLP. A source that was cut
-in mid-TLP keeps being dropped until its eop, even after containment ends.
+one beat per cycle, the skids drain and the arbiter forgets an open TLP. Each source input
+tracks whether it is in the middle of a TLP, so a source that was cut keeps being dropped until
+its eop, even after containment ends. The merges see both requests high with the lock off while
+contained, which releases a packet lock that a cut TLP left behind.
 
 RAMs
 ====

@@ -913,13 +913,15 @@ While ``contained`` is high no TLP is picked. The beat already in the transmit r
 on offer until it is taken, so a TLP on the link can be cut after that beat, and the data link
 layer, which containment disables, discards it. Every queue drops one beat per cycle and every
 source is taken in every cycle it offers a beat, so no source stalls. A TLP cut at the start of
-containment is dropped up to its last beat even if containment ends first. A dropped host burst
+containment is dropped up to its last beat even if containment ends first, and also when its
+source offers none of the rest while the port is contained. A dropped host burst
 retires its number at its ``seq_last`` beat and a dropped peer write at its last beat, so
 nothing queued after release waits for them. Lines of dropped completion beats are freed at
 once.
 
-``queues_empty`` is high when every queue and the transmit register are empty and every posted
-number has retired. Reservations of completions that have not arrived yet do not count.
+``queues_empty`` is high when every queue and the transmit register are empty, every posted
+number has retired and no completion source is in the middle of a TLP. Reservations of
+completions that have not arrived yet do not count.
 
 Reset
 =====

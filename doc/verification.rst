@@ -94,7 +94,8 @@ tests live in ``dv/unit`` and ``dv/common``.
    * - Ordering queues, transmit arbiter and credit manager (``dv/unit/order``)
      - ``random_traffic``, ``ro_and_ido``, ``steady_posted_fairness``,
        ``credits_withheld_per_class``, ``credit_stall``, ``containment_discard``,
-       ``weighted_sources``, ``reset_in_traffic``, on the 512-bit and the 256-bit build
+       ``containment_cut``, ``weighted_sources``, ``reset_in_traffic``, on the 512-bit and the
+       256-bit build
      - written
    * - Host front end and registers (``dv/unit/host``)
      - ``test_decode``, ``test_local_beats``, ``test_per_id_rule``, ``test_merge_round_robin``,

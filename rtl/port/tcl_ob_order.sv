@@ -135,13 +135,19 @@ module tcl_ob_order
   logic                            posted_merge_valid;
   logic                            posted_merge_index;
   logic                            posted_skid_ready;
+  logic                            posted_skid_push;
   posted_slot_t                    posted_merge;
   logic                            posted_skid_valid;
   posted_slot_t                    posted_skid;
   logic                            posted_skid_take;
   logic                            posted_arb_ready;
 
-  // Dropping: while contained, and after it up to the eop of a cut TLP
+  // Dropping: while contained, and after it up to the eop of a TLP that containment cut, even
+  // one whose source offered no beat while the port was contained
+  logic                            host_open_q;
+  logic                            peer_open_q;
+  logic                            host_open;
+  logic                            peer_open;
   logic                            host_drop_q;
   logic                            peer_drop_q;
   logic                            host_dropping;
@@ -149,19 +155,27 @@ module tcl_ob_order
 
   assign host_dropping = contained_i || host_drop_q;
   assign peer_dropping = contained_i || peer_drop_q;
+  assign host_open = posted_valid_i && posted_ready_o ? !posted_i.tlp.eop : host_open_q;
+  assign peer_open = peer_posted_valid_i && peer_posted_ready_o ? !peer_posted_i.eop : peer_open_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      host_open_q <= 1'b0;
+      peer_open_q <= 1'b0;
       host_drop_q <= 1'b0;
       peer_drop_q <= 1'b0;
     end else begin
-      if (host_dropping && posted_valid_i) host_drop_q <= !posted_i.tlp.eop;
-      if (peer_dropping && peer_posted_valid_i) peer_drop_q <= !peer_posted_i.eop;
+      host_open_q <= host_open;
+      peer_open_q <= peer_open;
+      host_drop_q <= host_dropping && host_open;
+      peer_drop_q <= peer_dropping && peer_open;
     end
   end
 
-  assign posted_request[OrderHost] = posted_valid_i && !host_dropping;
-  assign posted_request[OrderPeer] = peer_posted_valid_i && !peer_dropping;
+  // While contained both requests are held high with the lock off, so that a packet lock left
+  // by a cut TLP is released; nothing merged then reaches the skid
+  assign posted_request[OrderHost] = contained_i || (posted_valid_i && !host_dropping);
+  assign posted_request[OrderPeer] = contained_i || (peer_posted_valid_i && !peer_dropping);
 
   always_comb begin
     posted_merge.host = posted_merge_index == 1'(OrderHost);
@@ -182,8 +196,8 @@ module tcl_ob_order
       .rst_ni  (rst_ni),
       .req_i   (posted_request),
       .weight_i(weight_i),
-      .lock_i  (!posted_merge.beat.eop),
-      .ready_i (posted_skid_ready),
+      .lock_i  (!posted_merge.beat.eop && !contained_i),
+      .ready_i (posted_skid_ready || contained_i),
       .valid_o (posted_merge_valid),
       .grant_o (posted_grant),
       .index_o (posted_merge_index)
@@ -191,13 +205,14 @@ module tcl_ob_order
 
   assign posted_ready_o = host_dropping || (posted_grant[OrderHost] && posted_skid_ready);
   assign peer_posted_ready_o = peer_dropping || (posted_grant[OrderPeer] && posted_skid_ready);
+  assign posted_skid_push = posted_merge_valid && !contained_i;
 
   tcl_skid #(
       .T(posted_slot_t)
   ) u_posted_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (posted_merge_valid),
+      .in_valid_i (posted_skid_push),
       .in_ready_o (posted_skid_ready),
       .in_data_i  (posted_merge),
       .out_valid_o(posted_skid_valid),
@@ -337,6 +352,8 @@ module tcl_ob_order
 
   // Completion class: inbound and peer queues, each behind its own reservation
   logic      [OrderSources-1:0]                  cpl_valid;
+  logic      [OrderSources-1:0]                  cpl_open;
+  logic      [OrderSources-1:0]                  cpl_request;
   tlp_beat_t [OrderSources-1:0]                  cpl_head;
   logic      [OrderSources-1:0]                  cpl_ready;
   logic      [OrderSources-1:0]                  cpl_empty;
@@ -372,6 +389,8 @@ module tcl_ob_order
     logic [$clog2(CplLines+1)-1:0] count;
     logic [       CplLineBits-1:0] reserved_q;
     logic [         CplLineBits:0] reserved_sum;
+    logic                          open_q;
+    logic                          open_now;
     logic                          drop_q;
     logic                          dropping;
     logic                          drop;
@@ -382,9 +401,17 @@ module tcl_ob_order
     assign cpl_push_valid[source] = cpl_in_valid[source] && !dropping;
     assign cpl_in_ready[source] = dropping || cpl_push_ready[source];
 
+    assign open_now = cpl_in_valid[source] && cpl_in_ready[source] ? !cpl_push[source].eop : open_q;
+    assign cpl_open[source] = open_q;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) drop_q <= 1'b0;
-      else if (drop) drop_q <= !cpl_push[source].eop;
+      if (!rst_ni) begin
+        open_q <= 1'b0;
+        drop_q <= 1'b0;
+      end else begin
+        open_q <= open_now;
+        drop_q <= dropping && open_now;
+      end
     end
 
     assign lookup_ido[Lookup]  = cpl_push[source].hdr[HdrIdoBit];
@@ -450,7 +477,8 @@ module tcl_ob_order
   tlp_beat_t                    cpl_skid;
   logic                         cpl_arb_ready;
 
-  assign cpl_merge = cpl_head[cpl_merge_index];
+  assign cpl_merge   = cpl_head[cpl_merge_index];
+  assign cpl_request = contained_i ? '1 : cpl_valid;
 
   tcl_wrr_arb #(
       .Requesters(OrderSources),
@@ -458,10 +486,10 @@ module tcl_ob_order
   ) u_cpl_merge (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .req_i   (cpl_valid),
+      .req_i   (cpl_request),
       .weight_i(weight_i),
-      .lock_i  (!cpl_merge.eop),
-      .ready_i (cpl_skid_ready),
+      .lock_i  (!cpl_merge.eop && !contained_i),
+      .ready_i (cpl_skid_ready || contained_i),
       .valid_o (cpl_merge_valid),
       .grant_o (cpl_grant),
       .index_o (cpl_merge_index)
@@ -474,7 +502,7 @@ module tcl_ob_order
   ) u_cpl_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (cpl_merge_valid),
+      .in_valid_i (cpl_merge_valid && !contained_i),
       .in_ready_o (cpl_skid_ready),
       .in_data_i  (cpl_merge),
       .out_valid_o(cpl_skid_valid),
@@ -519,7 +547,7 @@ module tcl_ob_order
       queues_empty_o <= 1'b0;
     end else begin
       queues_empty_o <= host_np_empty && peer_np_empty && &cpl_empty && !posted_skid_valid &&
-          !np_skid_valid && !cpl_skid_valid && !tx_valid_o && all_retired;
+          !np_skid_valid && !cpl_skid_valid && !tx_valid_o && all_retired && cpl_open == '0;
     end
   end
 

@@ -88,6 +88,7 @@ class Stream:
         self.tlps = deque()
         self.beat = None
         self.gap = 0.2
+        self.budget = None
 
     def signal(self, name):
         return getattr(self.dut, f"{self.prefix}_{name}")
@@ -97,7 +98,8 @@ class Stream:
         self.beat = None
 
     def drive(self):
-        if self.beat is None and self.tlps and self.bench.rng.random() >= self.gap:
+        held = self.budget is not None and self.budget <= 0
+        if self.beat is None and self.tlps and not held and self.bench.rng.random() >= self.gap:
             record = self.tlps[0]
             self.beat = record["beats"][record["next"]]
         if self.beat is None:
@@ -120,6 +122,8 @@ class Stream:
         record = self.tlps[0]
         sop = record["next"] == 0
         record["next"] += 1
+        if self.budget is not None:
+            self.budget -= 1
         if record["next"] == len(record["beats"]):
             self.tlps.popleft()
         self.beat = None
@@ -830,3 +834,60 @@ async def reset_in_traffic(dut):
         await bench.drain(2000)
         await bench.run(4)
         assert int(dut.queues_empty_o.value), "queues not empty after the drain"
+
+
+@cocotb.test()
+async def containment_cut(dut):
+    """Containment cuts TLPs whose sources then pause; after release the rest is dropped."""
+    bench = await make_bench(dut, 49)
+    bench.ready_rate = 1.0
+    for stream in bench.streams.values():
+        stream.gap = 0.0
+    bench.bring_up(hdr=(0, 0, 0), data=(0, 0, 0))
+    await bench.run(5)
+
+    # Host writes and both completion streams give two beats of a long TLP and then pause.
+    # The peer write waits whole behind the host's packet lock at the posted merge.
+    cut = ("posted", "ib_cpl", "peer_cpl")
+    for name in cut:
+        bench.streams[name].budget = 2
+    bench.streams["peer_posted"].budget = 0
+    bench.host_write(tlps=1, length=BEAT_DWS * MAX_TLP_BEATS)
+    bench.peer_write(length=BEAT_DWS * MAX_TLP_BEATS)
+    bench.completions("ib_cpl", count=1, ro=False, length=4 * BEAT_DWS)
+    bench.completions("peer_cpl", count=1, ro=False, length=4 * BEAT_DWS)
+    for _ in range(40):
+        await bench.cycle()
+        if all(bench.streams[name].budget == 0 for name in cut):
+            break
+    assert all(bench.streams[name].budget == 0 for name in cut), \
+        f"streams did not start: { {name: bench.streams[name].budget for name in cut} }"
+    records = [bench.streams[name].tlps[0] for name in cut]
+
+    # Contained while no source offers a beat
+    bench.contained = 1
+    bench.current = None
+    await bench.run(6)
+    bench.contained = 0
+    bench.tx_after_contain = 0
+    for record in records:
+        queue = bench.expected[(record["fc_class"], record["source"])]
+        if record in queue:
+            queue.remove(record)
+        bench.outstanding.pop((record["source"], record.get("number")), None)
+    for queue in bench.consumes.values():
+        queue.clear()
+    bench.reserved = {"ib_cpl": 0, "peer_cpl": 0}
+
+    # The rest of each cut TLP is dropped, and every source flows again
+    for name in cut + ("peer_posted",):
+        bench.streams[name].budget = None
+    for _ in range(600):
+        bench.random_traffic(ALL_RATES)
+        await bench.cycle()
+    await bench.drain(4000)
+    await bench.run(4)
+    assert all(record["next"] == len(record["beats"]) for record in records)
+    assert min(bench.sent_source[(c, s)] for c in (FC_POSTED, FC_COMPLETION)
+               for s in (HOST, PEER)) > 5, bench.sent_source
+    assert int(dut.queues_empty_o.value), "queues not empty after the drain"
