@@ -26,6 +26,10 @@ rtl/asap7/fakeregfile_64x64.sv
 rtl/asap7/fakeregfile_32x46.sv
 rtl/port/tcl_ob_read_cut.sv
 rtl/port/tcl_ob_read.sv
+rtl/port/tcl_ob_write_pack.sv
+rtl/port/tcl_ob_write_seg.sv
+rtl/port/tcl_ob_write_read.sv
+rtl/port/tcl_ob_write.sv
 rtl/port/tcl_tag_free_list.sv
 rtl/port/tcl_timer_wheel.sv
 rtl/port/tcl_tag_tracker.sv

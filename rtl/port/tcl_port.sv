@@ -1,8 +1,8 @@
 `include "tcl_typedef.svh"
 
-// One root port, with its outbound read engine, tag tracker, admission, reassembly, NP queue,
-// transmit arbiter, credit manager and receive parser. The write, inbound and containment paths
-// are not built yet, so their inputs to these units are tied off here.
+// One root port, with its outbound read and write engines, tag tracker, admission, reassembly,
+// NP queue, transmit arbiter, credit manager and receive parser. The inbound and containment
+// paths are not built yet, so their inputs to these units are tied off here.
 module tcl_port
   import tcl_pkg::*;
 #(
@@ -82,6 +82,9 @@ module tcl_port
   `TCL_TYPEDEF_CPL_BEAT(cpl_beat_t, data_t)
   `TCL_TYPEDEF_TAG_EVENT(tag_event_t, tag_t)
   `TCL_TYPEDEF_TAG_WRITE(tag_write_t, tag_t)
+  `TCL_TYPEDEF_CFG_WR(cfg_wr_t, id_t)
+  `TCL_TYPEDEF_CFG_WR_DONE(cfg_wr_done_t, id_t)
+  `TCL_TYPEDEF_POSTED_BEAT(posted_beat_t, tlp_beat_t)
 
   // Tags and reservations
   logic                                                 free_valid;
@@ -140,8 +143,18 @@ module tcl_port
   logic                                                 rx_dropped_request;
   tcl_port_events_t                                     reasm_events;
 
-  // Paths not built yet
+  // Host writes
+  logic                                                 posted_valid;
+  posted_beat_t                                         posted;
   logic                                                 posted_ready;
+  logic                                                 posted_take;
+  logic             [PostedSeqBits-1:0]                 posted_taken_q;
+  logic             [PostedSeqBits-1:0]                 posted_retired_q;
+  logic                                                 cfg_wr_valid;
+  cfg_wr_t                                              cfg_wr;
+  logic                                                 cfg_wr_done_ready;
+
+  // Paths not built yet
   logic                                                 tx_cpl_ready;
   logic                                                 flush_ready;
 
@@ -169,6 +182,56 @@ module tcl_port
       .issue_o        (issue),
       .cfg_retire_i   (cfg_retire)
   );
+
+  // Host writes; configuration writes wait here until the read engine takes cfg_wr, and
+  // containment is not built yet
+  tcl_ob_write #(
+      .Cfg          (Cfg),
+      .wr_req_t     (wr_req_t),
+      .wr_data_t    (wr_data_t),
+      .wr_resp_t    (wr_resp_t),
+      .cfg_wr_t     (cfg_wr_t),
+      .cfg_wr_done_t(cfg_wr_done_t),
+      .posted_beat_t(posted_beat_t)
+  ) u_ob_write (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .ctrl_i             (ctrl_i),
+      .contained_i        (1'b0),
+      .wr_req_valid_i     (wr_req_valid_i),
+      .wr_req_i           (wr_req_i),
+      .wr_req_ready_o     (wr_req_ready_o),
+      .wr_data_valid_i    (wr_data_valid_i),
+      .wr_data_i          (wr_data_i),
+      .wr_data_ready_o    (wr_data_ready_o),
+      .wr_resp_valid_o    (wr_resp_valid_o),
+      .wr_resp_o          (wr_resp_o),
+      .wr_resp_ready_i    (wr_resp_ready_i),
+      .cfg_wr_valid_o     (cfg_wr_valid),
+      .cfg_wr_o           (cfg_wr),
+      .cfg_wr_ready_i     (1'b0),
+      .cfg_wr_done_valid_i(1'b0),
+      .cfg_wr_done_i      ('0),
+      .cfg_wr_done_ready_o(cfg_wr_done_ready),
+      .posted_valid_o     (posted_valid),
+      .posted_o           (posted),
+      .posted_ready_i     (posted_ready),
+      .posted_take_o      (posted_take)
+  );
+
+  // Outbound posted numbers: taken when a burst's last W beat is buffered, retired when the
+  // TLP carrying seq_last is handed to the transmit arbiter
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      posted_taken_q   <= '0;
+      posted_retired_q <= '0;
+    end else begin
+      if (posted_take) posted_taken_q <= posted_taken_q + 1'b1;
+      if (posted_valid && posted_ready && posted.tlp.eop && posted.seq_last) begin
+        posted_retired_q <= posted_retired_q + 1'b1;
+      end
+    end
+  end
 
   // Tags and timeouts
   tcl_tag_tracker #(
@@ -253,7 +316,7 @@ module tcl_port
       .free_cells_o         (free_cells)
   );
 
-  // Non-posted queue; no posted TLP exists yet, so every barrier is already passed
+  // Non-posted queue, behind the posted numbers of the write engine
   tcl_np_queue #(
       .Cfg       (Cfg),
       .tlp_beat_t(tlp_beat_t)
@@ -263,8 +326,8 @@ module tcl_port
       .np_valid_i       (np_valid),
       .np_hdr_i         (np_hdr),
       .np_ready_o       (np_ready),
-      .posted_seq_i     ('0),
-      .posted_sent_seq_i('0),
+      .posted_seq_i     (posted_taken_q),
+      .posted_sent_seq_i(posted_retired_q),
       .head_valid_o     (np_head_valid),
       .head_hdr_o       (np_head_hdr),
       .head_ready_i     (np_head_ready)
@@ -277,8 +340,8 @@ module tcl_port
   ) u_tx_arb (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .posted_valid_i    (1'b0),
-      .posted_i          ('0),
+      .posted_valid_i    (posted_valid),
+      .posted_i          (posted.tlp),
       .posted_ready_o    (posted_ready),
       .np_valid_i        (np_head_valid),
       .np_hdr_i          (np_head_hdr),
@@ -372,18 +435,14 @@ module tcl_port
 
   assign link_disable_o = 1'b0;
 
-  // Write path and containment, not built yet
-  assign wr_req_ready_o = 1'b0;
-  assign wr_data_ready_o = 1'b0;
-  assign wr_resp_valid_o = 1'b0;
-  assign wr_resp_o = '0;
+  // Containment, not built yet
   assign contained_o = 1'b0;
   assign reg_resp_o.rdata = '0;
   assign reg_resp_o.error = 1'b1;
 
   // Outputs with no consumer yet
   logic unused_port;
-  assign unused_port = ^{posted_ready, tx_cpl_ready, flush_ready, wr_req_valid_i, wr_req_i,
-                        wr_data_valid_i, wr_data_i, wr_resp_ready_i, dma_busy_i, reg_req_i};
+  assign unused_port = ^{tx_cpl_ready, flush_ready, dma_busy_i, reg_req_i, cfg_wr_valid, cfg_wr,
+                        cfg_wr_done_ready};
 
 endmodule
