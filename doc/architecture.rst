@@ -50,6 +50,10 @@ Units
      - port
      - Cuts reads into pieces at MRRS and 4 KB, builds MRd and CfgRd headers, issues a piece
        when tag, cells and queue slot are all there
+   * - Outbound write engine (``tcl_ob_write``)
+     - port
+     - Reserves posted buffer rows for each AW, packs W beats into rows, cuts them into MWr
+       TLPs at MPS and strobe holes, sends early B and takes the posted numbers
    * - Tag and timeout tracker (``tcl_tag_tracker``)
      - port
      - Tag free lists, the issue table, tag state flops and the timer wheel
@@ -203,7 +207,8 @@ owns, and the table is updated with it.
    * - Write engine to ordering queues
      - ``posted`` (``posted_beat_t``), ``posted_take`` (pulse)
      - MWr TLPs in posted-number order; ``posted_take`` takes the next outbound posted number
-       when a burst's last W beat is buffered, and ``seq_last`` marks the TLP that retires it
+       when a burst's last W beat is buffered, and ``seq_last`` marks the TLP that retires it.
+       ``seq_last`` is set on every beat of that TLP
    * - Read engine to ordering queues
      - ``np`` (``np_hdr``, ``np_data``)
      - Non-posted header and, for a CfgWr, its data DW
@@ -355,6 +360,33 @@ meets a tag whose flag is still set takes an empty cell list as its base instead
 entry, and it leaves the flag set until the tag is issued again. Either way a promotion never
 hands the sequencer the head cell and count of the tag's previous life.
 
+Host write path
+===============
+
+The write engine of a port (``tcl_ob_write``) has three stages, each streaming one row per
+cycle. The packer (``tcl_ob_write_pack``) follows the beat addresses of the burst at the head
+of its AW queue, masks each beat's strobes to the bytes the beat carries and merges beats into
+the row register. A row is written to the posted buffer in the cycle after its last beat,
+together with an entry in the row FIFO that holds its strobes, its address and whether the next
+row of the burst continues it. The last beat of a burst queues its B and pulses
+``posted_take`` in the cycle its row is written, before any TLP of the burst can retire.
+
+The segmenter (``tcl_ob_write_seg``) reads the row FIFO. Its first stage marks every DW of a
+row as the start or the end of a TLP, which needs the first DW of the next row when the run
+continues, so it waits for that row. Its second stage walks the marks, one TLP per cycle, and
+a row with full strobes passes in one cycle. Its third stage forms the header. It holds the
+newest TLP until the next TLP or the end of its burst arrives, because a burst whose last rows
+have no strobes set only shows which TLP is its last at its end. The reader
+(``tcl_ob_write_read``) then reads each TLP's rows and shifts them down with ``tcl_realign``,
+so that the first DW is in lane 0.
+
+Buffer rows are counted, not allocated. An AW reserves ``len+1`` rows, the packer returns the
+rows its burst did not use, and the reader returns rows as the TLPs that last use them are
+read. A FIXED burst of 256 full-width beats needs every row, so the buffer is sized in rows of
+the bus width. With full strobes a 512-bit port moves one beat per
+cycle at every MPS, and an unaligned TLP costs the reader one extra cycle because the realigner
+absorbs its first row.
+
 Tag states
 ==========
 
@@ -454,7 +486,11 @@ macros are our own behavioural models (``tcl_asap7_sram_model`` and
    * - ID chains and ready FIFO
      - One tail per AXI ID, one next tag and head flag per tag, 256 ready entries
      - Flops
-   * - Outbound posted, inbound posted and outbound completion data
+   * - Outbound posted data
+     - 256 rows of ``data_bits`` (16 KiB at 512 bits)
+     - 1R1W, written by the packer and read by the TLP reader, with a 256-entry FIFO of row
+       strobes and addresses beside it
+   * - Inbound posted and outbound completion data
      - 8 KiB each
      - Single-port banks (not yet built)
 

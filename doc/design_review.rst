@@ -50,7 +50,8 @@ Review of the architecture
      - medium
      - The burst holds one posted number that retires only when its last TLP leaves. The number
        is taken when the last W beat is buffered (DR-20).
-     - planned ``write_sparse_then_read``
+     - planned ``write_sparse_then_read``, unit ``sparse_strobes`` (``seq_last`` on the last
+       TLP of each burst)
    * - DR-5
      - A device writes a descriptor and asserts INTA, and the interrupt record leaves before the
        write's B.
@@ -64,7 +65,7 @@ Review of the architecture
      - high
      - An accepted burst always takes all its W beats, and its B is SLVERR unless it was already
        sent.
-     - planned ``contain_mid_write_burst``
+     - planned ``contain_mid_write_burst``, unit ``containment_mid_burst``
    * - DR-7
      - A complete read held at its posted barrier is never answered after containment, because
        discarded inbound writes never retire their numbers. The per-ID rule then blocks the ID
@@ -180,5 +181,6 @@ Second review of the plan
        issues the read before sending W.
      - high
      - A write burst takes its posted number when its last W beat is in the posted buffer,
-       before B, so reads issued before that do not wait for it. Not built yet.
-     - planned ``read_before_write_data``
+       before B, so reads issued before that do not wait for it. Built in the write engine.
+     - planned ``read_before_write_data``, unit ``early_b`` (number and B with the posted
+       stream held)

@@ -737,6 +737,13 @@ result.
      - With the write path, a read accepted after the write's B on the same port reaches the
        device after every TLP of the write. A read accepted before that B is free to see old or
        new data.
+   * - Two write bursts to one port, any IDs
+     - Their TLPs leave in AW order, and their B responses leave in AW order.
+   * - A write burst whose strobes are all zero
+     - It sends no TLP, takes no posted number and gets B OKAY in its turn.
+   * - The posted buffer of a port has no room for a burst, or its B slots are in use
+     - The AW waits until earlier TLPs of the port have left or earlier B responses have been
+       taken. W beats of bursts already accepted are still taken.
    * - Two ports' windows or bus ranges overlap
      - The lowest-numbered port wins. An ECAM address wins over every memory window.
    * - The tag pool is empty, or ``TAG_LIMIT`` tags are outstanding
@@ -783,7 +790,7 @@ result.
      - The tag finishes streaming with its own data and responses.
    * - A completion and a containment flush of its tag in the same cycle
      - The flush is applied first and the completion is dropped.
-   * - A register write that changes a window, the ECAM base, MRRS or the requester ID
+   * - A register write that changes a window, the ECAM base, MRRS, MPS or the requester ID
      - It applies to ARs accepted after the APB access completes. An AR accepted in the few
        cycles before may see either value, so a test changes such a setting only while the
        port is idle.
@@ -824,7 +831,8 @@ The features below belong to the first release and are specified here. Each is m
 Host writes
 -----------
 
-*Not yet built.*
+*The write engine of each port is built. The front end does not pass AW and W to the ports
+yet.*
 
 An AW is accepted only when its port can reserve posted buffer space for the whole burst, so W
 never stalls in mid-burst behind a slow port. Memory writes become MWr TLPs cut at MPS, at 4 KB
@@ -835,15 +843,130 @@ last TLP leaves, so a read issued after B waits for every TLP of the write while
 before it does not wait for W. Writes follow the same per-ID target rule as reads for B, and
 each port's ECAM range counts as a target of its own.
 
+Posted buffer
+~~~~~~~~~~~~~
+
+Each port buffers write data in 256 rows of ``data_bits``. A memory burst reserves ``len+1``
+rows when its AW is accepted, so every legal AXI4 burst fits, including a FIXED burst of 256
+full-width beats. Beats of an INCR or WRAP burst that follow one another in the same
+``data_bits``-aligned row share that row, and the rows a burst does not use return when its
+last beat arrives. The other rows return as the burst's TLPs leave. A port also holds at most 8
+memory-write B responses and 2 configuration writes that it has not answered, and an AW waits
+while none is free. The W beats of accepted bursts are always taken at once.
+
+Write TLPs
+~~~~~~~~~~
+
+A beat carries the bytes from its address to the end of its size-aligned slot, as AXI defines
+it, and strobes outside those bytes are ignored. A burst is first split into address ranges:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Burst
+     - Ranges
+   * - INCR
+     - One range, from the start address to the last byte of the last beat.
+   * - WRAP
+     - One range over the whole wrap range when it fits in one ``data_bits``-aligned row.
+       Otherwise the range from the start address to the top of the wrap range, then the range
+       from its bottom up to the start address (only the first when the start is the bottom).
+   * - FIXED
+     - One range per beat.
+
+Each range is cut at every address that is a multiple of MPS (``128 << CTRL.MPS`` bytes, read
+when the AW is accepted). Because 4 KB is a multiple of MPS, no TLP crosses 4 KB. Inside each
+cut the DWs are taken in address order with their byte enables, the bytes of the cut whose
+strobe is set. A DW with no byte enabled sends nothing. Two neighbouring DWs go into one TLP
+when the enables of the lower one are contiguous up to its top byte (1000, 1100, 1110 or 1111)
+and those of the upper one are contiguous from its bottom byte (0001, 0011, 0111 or 1111). The
+chains this forms are as long as the rule allows, and every inner DW of a chain is fully
+enabled. Finally, a chain of one DW at an address that is a multiple of 8 and a chain of one
+DW at the next address are merged into one two-DW TLP, which PCIe allows with any non-zero
+byte enables because its address is QW-aligned. Each chain becomes one MWr.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Value
+   * - Fmt and Type
+     - MWr32 (0x40) when address bits 63:32 of the TLP are zero, otherwise MWr64 (0x60)
+   * - TC, Attr
+     - TC0, RO, NS and IDO clear
+   * - Length
+     - DWs in the chain (at most MPS/4)
+   * - Requester ID
+     - The port's ``REQUESTER_ID`` register
+   * - Tag
+     - Zero, with T9 and T8 clear
+   * - First BE, Last BE
+     - Enables of the first and of the last DW, Last BE 0000 for a one-DW TLP
+   * - Address
+     - Address of the first DW
+
+Payload bytes whose strobe is low are sent as zero. A burst's TLPs leave in the order of its
+ranges and in address order inside a range, and the bursts of a port leave in AW order. A
+burst with no strobe set sends no TLP.
+
+Examples with MPS 128 on a 512-bit build, full strobes unless given:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Burst and strobes
+     - MWr TLPs (address, Length, First BE, Last BE)
+   * - INCR, 0x1000_0040, len 3, size 6
+     - 0x1000_0040, 16, 1111, 1111; 0x1000_0080, 32, 1111, 1111; 0x1000_0100, 16, 1111, 1111
+   * - INCR, 0x2000_0002, len 0, size 6
+     - 0x2000_0000, 16, 1100, 1111
+   * - INCR, 0x3000_0000, len 0, size 6, strobes on bytes 0, 1, 6 and 7
+     - 0x3000_0000, 2, 0011, 1100 (QW-aligned pair)
+   * - INCR, 0x3000_0000, len 0, size 6, strobes on bytes 4, 5, 8 and 9
+     - 0x3000_0004, 1, 0011, 0000; 0x3000_0008, 1, 0011, 0000
+   * - INCR, 0x3000_0000, len 0, size 6, strobes on bytes 0 to 5 and 8 to 63
+     - 0x3000_0000, 2, 1111, 0011; 0x3000_0008, 14, 1111, 1111
+   * - WRAP, 0x4000_0028, len 15, size 3
+     - 0x4000_0028, 22, 1111, 1111; 0x4000_0000, 10, 1111, 1111
+   * - FIXED, 0x5000_0102, len 3, size 1
+     - 0x5000_0100, 1, 1100, 0000, four times
+
+In the fifth example DW 1 (0011) does not reach its top byte, so it ends a chain, and DWs 0 and
+1 form the first TLP as an ordinary contiguous chain.
+
+B responses and posted numbers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the last W beat of a memory burst is in the buffer, the burst takes the port's next
+outbound posted number, unless it sends no TLP, and its B (OKAY, ``ecam`` clear) is queued.
+Memory-write B responses of a port leave in AW order. The TLPs of a burst can leave before its
+last beat has arrived, but the TLP that retires the burst's number (the one with ``seq_last``)
+never leaves before the number is taken. The B register is loaded the cycle before B is
+offered, and a B loaded while the port's ``contained`` is asserted carries SLVERR instead of
+its response. A B already offered keeps its response. A burst accepted before containment
+still takes all its W beats and still sends its TLPs, which the ordering queues discard.
+
 Configuration writes
 --------------------
 
-*Not yet built.*
+*The write engine's part is built. The read engine does not take configuration writes yet.*
 
 An ECAM write must be one beat with its strobes inside one DW, and anything else gets SLVERR
 without a TLP. It becomes a CfgWr0 or CfgWr1 chosen as for reads, and B returns from its
 completion. UR returns OKAY, CA returns SLVERR, and CRS follows the retry rule of configuration
 reads.
+
+The write engine takes the beat and hands the read engine a record (``cfg_wr``) with the AXI ID,
+the address, the kind, the DW of the beat that holds the address and a First BE made of that
+DW's strobes. Strobes outside the beat's bytes are ignored, as for memory writes. Records leave
+in AW order. The B of a configuration write has ``ecam`` set and carries the response that the
+reassembly engine returns with ``cfg_wr_done``, or SLVERR when it is loaded while the port is
+contained. When a configuration answer and a memory-write B are both waiting, the configuration
+answer goes first. They never belong to one ID, because the front end's per-ID rule keeps a
+port's ECAM range and its memory windows apart.
 
 Inbound DMA
 -----------

@@ -580,9 +580,9 @@ is 0 claims no bus, because bus 0 is the root bus, so at reset no port claims an
 The wheel tick is ``max(PRESCALER, 2 * tags)`` cycles. At reset a tick is 5330 cycles (10 us
 at 533 MHz) and the timeout is 5000 ticks (50 ms).
 
-``CRS_VISIBLE``, ``CRS_RETRY`` and ``MPS`` are stored and read back, but the features that use
-them (CRS retry and host writes) are not built yet. ``CONTAINED`` reads 0 until containment is
-built.
+``CRS_VISIBLE`` and ``CRS_RETRY`` are stored and read back, but CRS retry is not built yet.
+``MPS`` is read by a port's write engine when it accepts an AW. ``CONTAINED`` reads 0 until
+containment is built.
 
 A settings write takes effect in the cycle after the APB access completes. Software changes a
 window, the bus range, the ECAM window or ``REQUESTER_ID`` only while no read is in flight to

@@ -82,6 +82,12 @@ tests live in ``dv/unit`` and ``dv/common``.
    * - Outbound read engine (``dv/unit/link``)
      - ``random_reads``, ``directed_reads``, ``throughput``, ``reset_in_traffic``
      - written
+   * - Outbound write engine (``dv/unit/write``)
+     - ``directed_bursts``, ``sparse_strobes``, ``random_traffic``, ``early_b``,
+       ``b_backpressure``, ``throughput``, ``containment_mid_burst``, ``cfg_writes``,
+       ``spec_examples``, ``reset_in_traffic`` on the 512-bit build, and ``directed_bursts``,
+       ``sparse_strobes``, ``random_traffic`` and ``throughput`` also on the 256-bit build
+     - written
    * - Receive parser (``dv/unit/link``)
      - ``random_tlps``, ``back_to_back``, ``reset_in_traffic``
      - written
@@ -99,6 +105,30 @@ tests live in ``dv/unit`` and ``dv/common``.
      - FIFO, skid buffer, RAM wrappers, realigner, arbiters, counters and reset synchronizer, as
        the common blocks document lists
      - written
+
+The write engine's testbench checks every MWr against TLPs that its own model builds with
+cocotbext-pcie's ``Tlp`` class, header and payload byte for byte, and checks ``seq_last``,
+``posted_take``, B and the configuration records. Its ``throughput`` test streams 24 bursts of
+4 KB with full strobes and no backpressure and counts posted beats from the first to the last.
+The figures below were measured with ``make test TESTS=dv/unit/write``, which prints them as
+``THROUGHPUT`` lines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Build
+     - MPS 128
+     - MPS 256
+     - MPS 512
+   * - 512-bit
+     - 1.000 beats per cycle
+     - 1.000 beats per cycle
+     - 1.000 beats per cycle
+   * - 256-bit
+     - 1.000 beats per cycle
+     - 1.000 beats per cycle
+     - 1.000 beats per cycle
 
 Top-level tests
 ===============
@@ -447,9 +477,14 @@ Known issues
    * - Issue
      - Reason
    * - Host write path with early B
-     - Not yet built, so AW, W and B stay idle
+     - The write engine of each port is built and tested on its own, but the front end does not
+       pass AW and W to the ports yet, so AW, W and B stay idle
    * - Configuration writes
-     - Not yet built, they need the write path
+     - The write engine hands out ``cfg_wr`` records, but the read engine does not take them
+       yet
+   * - Write-path event counters
+     - Not added. The register block counts every field of the port events, so new fields
+       would move its counters
    * - Inbound DMA and completer-side splitting
      - Not yet built, so the DMA master is idle and device requests are dropped
    * - Ordering queues and posted barriers

@@ -557,3 +557,43 @@ async def reset_in_traffic(dut):
         bench.add(request, make_beats(rng, request, "mixed"), 2)
     await bench.run(100000)
     bench.final_checks()
+
+
+def strobe_bytes(*spans):
+    strb = 0
+    for first, last in spans:
+        for byte in range(first, last + 1):
+            strb |= 1 << byte
+    return strb
+
+
+@cocotb.test(skip=DATA_BITS != 512)
+async def spec_examples(dut):
+    """The examples of the Write TLPs section, typed in, through the model and the engine."""
+    bench = await start(dut, 30)
+    rng = bench.rng
+    full = (1 << BUS_BYTES) - 1
+    examples = [
+        (mem(0x1000_0040, 3, 6), None,
+         [(0x1000_0040, 16, 0xF, 0xF), (0x1000_0080, 32, 0xF, 0xF), (0x1000_0100, 16, 0xF, 0xF)]),
+        (mem(0x2000_0002, 0, 6), None, [(0x2000_0000, 16, 0b1100, 0xF)]),
+        (mem(0x3000_0000, 0, 6), strobe_bytes((0, 1), (6, 7)), [(0x3000_0000, 2, 0b0011, 0b1100)]),
+        (mem(0x3000_0000, 0, 6), strobe_bytes((4, 5), (8, 9)),
+         [(0x3000_0004, 1, 0b0011, 0), (0x3000_0008, 1, 0b0011, 0)]),
+        (mem(0x3000_0000, 0, 6), strobe_bytes((0, 5), (8, 63)),
+         [(0x3000_0000, 2, 0xF, 0b0011), (0x3000_0008, 14, 0xF, 0xF)]),
+        (mem(0x4000_0028, 15, 3, BURST_WRAP), None,
+         [(0x4000_0028, 22, 0xF, 0xF), (0x4000_0000, 10, 0xF, 0xF)]),
+        (mem(0x5000_0102, 3, 1, BURST_FIXED), None, [(0x5000_0100, 1, 0b1100, 0)] * 4),
+    ]
+    for request, strb, listed in examples:
+        beats = make_beats(rng, request)
+        if strb is not None:
+            beats = [(data, strb & full) for data, _ in beats]
+        got = [(t.address, t.length, t.first_be, t.last_be)
+               for t in expected_tlps(request, beats, BUS_BYTES, 128, REQUESTER_ID)]
+        assert got == listed, f"model gives {got} for {request}, the specification {listed}"
+        bench.add(request, beats, 0)
+    await bench.run(20000)
+    bench.final_checks()
+    assert bench.tlp_count == 15
