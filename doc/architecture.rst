@@ -209,6 +209,10 @@ owns, and the table is updated with it.
      - MWr TLPs in posted-number order; ``posted_take`` takes the next outbound posted number
        when a burst's last W beat is buffered, and ``seq_last`` marks the TLP that retires it.
        ``seq_last`` is set on every beat of that TLP
+   * - Write engine to containment
+     - ``write_idle`` (level)
+     - Every reserved buffer row is back and every TLP read from the buffer has left, so no
+       write of the port is still inside it
    * - Read engine to ordering queues
      - ``np`` (``np_hdr``, ``np_data``)
      - Non-posted header and, for a CfgWr, its data DW
@@ -371,10 +375,12 @@ together with an entry in the row FIFO that holds its strobes, its address and w
 row of the burst continues it. The last beat of a burst queues its B and pulses
 ``posted_take`` in the cycle its row is written, before any TLP of the burst can retire.
 
-The segmenter (``tcl_ob_write_seg``) reads the row FIFO. Its first stage marks every DW of a
-row as the start or the end of a TLP, which needs the first DW of the next row when the run
-continues, so it waits for that row. Its second stage walks the marks, one TLP per cycle, and
-a row with full strobes passes in one cycle. Its third stage forms the header. It holds the
+The segmenter (``tcl_ob_write_seg``) reads the row FIFO. Its first stage works out, for a TLP
+starting at each DW of a row, the DW where it would end or whether it would run into the next
+row, and the next enabled DW from each position. The chain of the last DW needs the first DW of
+the next row, so the stage waits for that row when the run continues. Its second stage walks
+the row with two table look-ups per cycle and emits one TLP per cycle, and a row with full
+strobes passes in one cycle. Its third stage forms the header. It holds the
 newest TLP until the next TLP or the end of its burst arrives, because a burst whose last rows
 have no strobes set only shows which TLP is its last at its end. The reader
 (``tcl_ob_write_read``) then reads each TLP's rows and shifts them down with ``tcl_realign``,

@@ -869,22 +869,28 @@ it, and strobes outside those bytes are ignored. A burst is first split into add
    * - INCR
      - One range, from the start address to the last byte of the last beat.
    * - WRAP
-     - One range over the whole wrap range when it fits in one ``data_bits``-aligned row.
-       Otherwise the range from the start address to the top of the wrap range, then the range
-       from its bottom up to the start address (only the first when the start is the bottom).
+     - The range from the start address to the top of the wrap range, then the range from its
+       bottom up to the start address (only the first when the start is the bottom), as for
+       read pieces.
    * - FIXED
      - One range per beat.
 
 Each range is cut at every address that is a multiple of MPS (``128 << CTRL.MPS`` bytes, read
 when the AW is accepted). Because 4 KB is a multiple of MPS, no TLP crosses 4 KB. Inside each
 cut the DWs are taken in address order with their byte enables, the bytes of the cut whose
-strobe is set. A DW with no byte enabled sends nothing. Two neighbouring DWs go into one TLP
-when the enables of the lower one are contiguous up to its top byte (1000, 1100, 1110 or 1111)
-and those of the upper one are contiguous from its bottom byte (0001, 0011, 0111 or 1111). The
-chains this forms are as long as the rule allows, and every inner DW of a chain is fully
-enabled. Finally, a chain of one DW at an address that is a multiple of 8 and a chain of one
-DW at the next address are merged into one two-DW TLP, which PCIe allows with any non-zero
-byte enables because its address is QW-aligned. Each chain becomes one MWr.
+strobe is set. A DW with no byte enabled sends nothing. The cut is covered from its lowest
+address up, and each MWr is made as long as the PCIe byte-enable rules allow:
+
+#. An MWr starts at the lowest enabled DW not yet sent.
+#. It takes the next DW as long as the enables of its current last DW are contiguous up to
+   that DW's top byte (1000, 1100, 1110 or 1111) and the enables of the next DW are contiguous
+   from its bottom byte (0001, 0011, 0111 or 1111). Every inner DW is then fully enabled.
+#. If that gives a single DW whose address is a multiple of 8, and the DW at the next address
+   has any byte enabled, the MWr takes that DW as well. PCIe allows a QW-aligned two-DW request
+   with any non-zero byte enables.
+
+Covering from the lowest address with the longest MWr each time gives the fewest MWr TLPs that
+the rules allow.
 
 .. list-table::
    :header-rows: 1
@@ -929,13 +935,16 @@ Examples with MPS 128 on a 512-bit build, full strobes unless given:
      - 0x3000_0004, 1, 0011, 0000; 0x3000_0008, 1, 0011, 0000
    * - INCR, 0x3000_0000, len 0, size 6, strobes on bytes 0 to 5 and 8 to 63
      - 0x3000_0000, 2, 1111, 0011; 0x3000_0008, 14, 1111, 1111
+   * - INCR, 0x3000_0000, len 0, size 6, strobes on bytes 0, 2 and 4 to 11
+     - 0x3000_0000, 2, 0101, 1111; 0x3000_0008, 1, 1111, 0000
    * - WRAP, 0x4000_0028, len 15, size 3
      - 0x4000_0028, 22, 1111, 1111; 0x4000_0000, 10, 1111, 1111
    * - FIXED, 0x5000_0102, len 3, size 1
      - 0x5000_0100, 1, 1100, 0000, four times
 
-In the fifth example DW 1 (0011) does not reach its top byte, so it ends a chain, and DWs 0 and
-1 form the first TLP as an ordinary contiguous chain.
+In the fifth example DW 1 (0011) does not reach its top byte, so the first MWr ends there
+after DWs 0 and 1, which form an ordinary contiguous request. In the sixth, DW 0 (0101) has a
+hole, so it would stand alone and takes DW 1 as a QW-aligned pair, and DW 2 is left alone.
 
 B responses and posted numbers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

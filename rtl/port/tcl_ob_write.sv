@@ -1,11 +1,10 @@
 // Outbound write engine
 //
-// A memory AW is taken only when the posted buffer has a row free for every beat of the burst,
-// so its W beats never wait for the link. The packer merges the beats into buffer rows, the
-// segmenter cuts the rows into MWr TLPs at MPS, 4 KB and strobe holes, and the reader streams
-// them out on the posted stream in AW order. B returns OKAY as soon as the last beat of a burst
-// is in the buffer, which is also when the burst takes its posted number. A configuration
-// write is handed to the read engine as a record, and its B returns with cfg_wr_done.
+// A memory AW is taken only when the posted buffer has a row free for every beat, so its W
+// beats never wait for the link. The packer merges beats into buffer rows, the segmenter cuts
+// rows into MWr TLPs and the reader streams them out in AW order, while B returns OKAY, and the
+// burst takes its posted number, as soon as the last beat is buffered. A configuration write
+// is handed to the read engine as a record, and its B returns with cfg_wr_done.
 
 module tcl_ob_write
   import tcl_pkg::*;
@@ -50,7 +49,9 @@ module tcl_ob_write
     output logic         posted_valid_o,
     output posted_beat_t posted_o,
     input  logic         posted_ready_i,
-    output logic         posted_take_o
+    output logic         posted_take_o,
+
+    output logic idle_o
 );
 
   localparam int unsigned Rows = 256;
@@ -325,6 +326,21 @@ module tcl_ob_write
       .posted_ready_i (posted_ready_i)
   );
 
+  // Idle once every reserved row is back and the last TLP read has left
+  logic [3:0] tlps_out_q;
+  logic       tlp_read;
+  logic       tlp_sent;
+
+  assign tlp_read = desc_valid && desc_ready && desc.has_tlp;
+  assign tlp_sent = posted_valid_o && posted_ready_i && posted_o.tlp.eop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) tlps_out_q <= '0;
+    else tlps_out_q <= tlps_out_q + 4'(tlp_read) - 4'(tlp_sent);
+  end
+
+  assign idle_o = free_rows_q == 9'(Rows) && tlps_out_q == '0;
+
   // Row count: reserved at AW, unused rows back at the burst end, read rows back from the reader
   logic [8:0] rows_back;
 
@@ -449,6 +465,9 @@ module tcl_ob_write
       wr_resp_valid_o && !wr_resp_ready_i |=> wr_resp_valid_o && $stable(
       wr_resp_o
   ));
+
+  tlps_out_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tlps_out_q <= 4'd8);
 
   rows_never_over :
   assert property (@(posedge clk_i) disable iff (!rst_ni) free_rows_q <= 9'(Rows));

@@ -1,11 +1,9 @@
 // Write beat packer
 //
-// W beats of the burst at the head of the AW queue are merged into buffer rows, one row per
-// data_bits-aligned address row that the burst touches in a row of consecutive beats. A row is
-// written the cycle after its last beat, with its masked strobes and whether the next row of
-// the burst follows on at the next address with no MPS cut between. The last beat of a burst
-// also pushes its B, takes a posted number when any strobe was set, and returns the rows it
-// reserved but did not use. A configuration write's one beat becomes its cfg_wr record.
+// W beats of the burst at the head of the AW queue are merged into buffer rows. Consecutive
+// beats in one data_bits-aligned row share it, and a row is written the cycle after its last
+// beat with its masked strobes and whether the next row continues it. The last beat of a burst
+// also queues its B, takes a posted number when any strobe was set, and returns unused rows.
 
 module tcl_ob_write_pack
   import tcl_pkg::*;
@@ -85,6 +83,7 @@ module tcl_ob_write_pack
   logic   [     RowIndexBits-1:0] row_next;
   logic   [     RowIndexBits-1:0] row_after;
   logic                           mps_cut;
+  logic                           wrapped;
   logic                           row_end;
   logic                           link;
   logic   [                  8:0] spare_next;
@@ -118,7 +117,8 @@ module tcl_ob_write_pack
   assign row_next = next_position[11:RowShift];
   assign row_after = row_here + 1'b1;
   assign mps_cut = (4'(row_here) & burst_i.mps_rows) == burst_i.mps_rows;
-  assign row_end = last_beat || is_fixed || row_next != row_here;
+  assign wrapped = burst_i.burst == AxiBurstWrap && next_position < position;
+  assign row_end = last_beat || is_fixed || wrapped || row_next != row_here;
   assign link = !last_beat && !is_fixed && row_next == row_after && !mps_cut;
   assign spare_next = (first_q ? 9'd0 : spare_q) + 9'(!row_end);
   assign any_next = (first_q ? 1'b0 : any_q) || |strb;

@@ -1,11 +1,10 @@
 // Write TLP segmenter
 //
-// Buffered rows are cut into MWr TLPs by their strobes. The first stage marks, for every DW of
-// a row, whether it starts or ends a TLP, which needs the first DW of the following row when
-// the run goes on. The second stage walks those marks and emits one TLP per cycle, so a row
-// with full strobes passes in one cycle. The third builds the header and holds back the newest
-// TLP until the next one or the end of its burst shows whether it carries seq_last. Every
-// descriptor also says how many rows may be freed once it has been read.
+// Buffered rows are cut into MWr TLPs, each as long as the byte-enable rules allow from the
+// lowest address up. The first stage tabulates, for a TLP starting at each DW of a row, where
+// it ends and where the next enabled DW is, and the second walks the row with those tables at
+// one TLP per cycle. The third builds the header and holds the newest TLP back until the next
+// one or the end of its burst shows whether it carries seq_last.
 
 module tcl_ob_write_seg
   import tcl_pkg::*;
@@ -48,21 +47,16 @@ module tcl_ob_write_seg
   endfunction
 
   // Stage 1: current row, with the FIFO head as the row after it
-  logic current_valid_q;
-  row_t current_q;
-  ptr_t current_ptr_q;
-  logic join_in_q;
-  logic mark_go;
-  logic mark_ready;
+  logic   current_valid_q;
+  row_t   current_q;
+  ptr_t   current_ptr_q;
+  logic   mark_go;
+  logic   mark_ready;
 
   lanes_t nonzero;
   lanes_t top;
   lanes_t bottom;
-  logic [Lanes:0] joined;
-  lanes_t pair;
-  lanes_t link;
-  lanes_t starts;
-  lanes_t ends;
+  lanes_t joins;
 
   always_comb begin
     for (int unsigned dw = 0; dw < Lanes; dw++) begin
@@ -72,23 +66,59 @@ module tcl_ob_write_seg
     end
   end
 
-  // joined[k] links DW k-1 to DW k; joined[Lanes] links to the next row's DW 0
+  // joins[k] links DW k to DW k+1; the last one looks at the next row's DW 0
   always_comb begin
-    joined[0] = join_in_q;
-    for (int unsigned dw = 1; dw < Lanes; dw++) joined[dw] = top[dw-1] && bottom[dw];
-    joined[Lanes] = current_q.link_next && top[Lanes-1] && starts_bottom(row_i.strb[3:0]);
+    for (int unsigned dw = 0; dw + 1 < Lanes; dw++) joins[dw] = top[dw] && bottom[dw+1];
+    joins[Lanes-1] = current_q.link_next && top[Lanes-1] && starts_bottom(row_i.strb[3:0]);
   end
 
-  // Two lone DWs of one QW make a two-DW TLP with any byte enables
-  always_comb begin
-    pair = '0;
-    for (int unsigned dw = 0; dw < Lanes; dw += 2) begin
-      pair[dw] = nonzero[dw] && nonzero[dw+1] && !joined[dw] && !joined[dw+1] && !joined[dw+2];
+  // For a TLP starting at each DW: where its chain ends, or that it runs into the next row. A
+  // chain of one DW at an even DW takes the next DW as a QW-aligned pair.
+  lanes_t chain_runs;
+  lanes_t pair;
+  lane_t  chain_end [Lanes];
+  lane_t  tlp_end   [Lanes];
+  lanes_t tlp_runs;
+  lane_t  first_from[Lanes];
+  lanes_t any_from;
+
+  for (genvar dw = 0; dw < Lanes; dw++) begin : gen_from
+    lanes_t stops;
+    lanes_t enabled;
+
+    assign stops = ~joins & ({Lanes{1'b1}} << dw);
+    assign enabled = nonzero & ({Lanes{1'b1}} << dw);
+    assign chain_runs[dw] = stops == '0;
+    assign any_from[dw] = enabled != '0;
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    tcl_lzc #(
+        .Bits    (Lanes),
+        .Trailing(1'b1)
+    ) u_chain_end (
+        .in_i   (stops),
+        .count_o(chain_end[dw]),
+        .empty_o()
+    );
+
+    tcl_lzc #(
+        .Bits    (Lanes),
+        .Trailing(1'b1)
+    ) u_first_from (
+        .in_i   (enabled),
+        .count_o(first_from[dw]),
+        .empty_o()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    if (dw % 2 == 0) begin : gen_pair
+      assign pair[dw] = !joins[dw] && nonzero[dw+1];
+    end else begin : gen_no_pair
+      assign pair[dw] = 1'b0;
     end
-    for (int unsigned dw = 0; dw < Lanes; dw++) link[dw] = joined[dw+1] || pair[dw];
-    starts[0] = nonzero[0] && !join_in_q;
-    for (int unsigned dw = 1; dw < Lanes; dw++) starts[dw] = nonzero[dw] && !link[dw-1];
-    ends = nonzero & ~link;
+
+    assign tlp_end[dw]  = pair[dw] ? lane_t'(dw + 1) : chain_end[dw];
+    assign tlp_runs[dw] = chain_runs[dw] && !pair[dw];
   end
 
   assign mark_go = current_valid_q && (!current_q.link_next || row_valid_i) && mark_ready;
@@ -97,12 +127,10 @@ module tcl_ob_write_seg
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       current_valid_q <= 1'b0;
-      current_ptr_q <= '0;
-      join_in_q <= 1'b0;
+      current_ptr_q   <= '0;
     end else begin
       if (row_ready_o) current_valid_q <= row_valid_i;
       if (mark_go) current_ptr_q <= current_ptr_q + 1'b1;
-      if (mark_go) join_in_q <= joined[Lanes];
     end
   end
 
@@ -110,15 +138,19 @@ module tcl_ob_write_seg
     if (row_ready_o && row_valid_i) current_q <= row_i;
   end
 
-  // Stage 2: one TLP end per cycle
+  // Stage 2: one TLP per cycle, each as long as the byte-enable rules allow
   logic                         walk_valid_q;
-  lanes_t                       starts_q;
-  lanes_t                       ends_q;
-  lanes_t                       remain_q;
+  lane_t                        chain_end_q  [Lanes];
+  lane_t                        tlp_end_q    [Lanes];
+  lane_t                        first_from_q [Lanes];
+  lanes_t                       tlp_runs_q;
+  lanes_t                       any_from_q;
+  logic                         row_runs_q;
   logic   [Cfg.data_bits/8-1:0] walk_strb_q;
   logic   [    RowAddrBits-1:0] walk_row_q;
   ptr_t                         walk_ptr_q;
   logic                         walk_last_q;
+  lane_t                        position_q;
 
   logic                         open_q;
   ptr_t                         open_ptr_q;
@@ -127,59 +159,23 @@ module tcl_ob_write_seg
   logic   [                3:0] open_be_q;
   ptr_t                         free_base_q;
 
-  lanes_t                       end_mask;
-  lanes_t                       start_mask;
-  lanes_t                       through_end;
-  lanes_t                       remain_next;
-  lanes_t                       later_starts;
-  logic                         has_end;
-  logic                         row_done;
-  lane_t                        end_lane;
+  logic                         avail;
   lane_t                        start_lane;
-  lane_t                        later_lane;
-  logic                         later_start;
+  lane_t                        end_lane;
+  logic                         runs_on;
+  logic                         has_end;
+  logic                         more_after;
+  logic                         row_done;
   logic                         walk_go;
   logic                         emit_ready;
 
-  assign end_mask = ends_q & remain_q;
-  assign start_mask = starts_q & remain_q;
-  assign has_end = end_mask != '0;
-  assign through_end = end_mask ^ (end_mask - 1'b1);
-  assign remain_next = remain_q & ~through_end;
-  assign later_starts = starts_q & remain_next;
-  assign row_done = !has_end || (ends_q & remain_next) == '0;
-
-  // Lane indices are don't-care when their mask is empty
-  /* verilator lint_off PINCONNECTEMPTY */
-  tcl_lzc #(
-      .Bits    (Lanes),
-      .Trailing(1'b1)
-  ) u_end_lane (
-      .in_i   (end_mask),
-      .count_o(end_lane),
-      .empty_o()
-  );
-
-  tcl_lzc #(
-      .Bits    (Lanes),
-      .Trailing(1'b1)
-  ) u_start_lane (
-      .in_i   (start_mask),
-      .count_o(start_lane),
-      .empty_o()
-  );
-
-  tcl_lzc #(
-      .Bits    (Lanes),
-      .Trailing(1'b1)
-  ) u_later_lane (
-      .in_i   (later_starts),
-      .count_o(later_lane),
-      .empty_o()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign later_start = later_starts != '0;
+  assign avail = any_from_q[position_q];
+  assign start_lane = first_from_q[position_q];
+  assign runs_on = open_q ? row_runs_q : tlp_runs_q[start_lane];
+  assign end_lane = open_q ? chain_end_q[0] : tlp_end_q[start_lane];
+  assign has_end = (open_q || avail) && !runs_on;
+  assign more_after = end_lane != lane_t'(Lanes - 1) && any_from_q[end_lane+1'b1];
+  assign row_done = !has_end || !more_after;
   assign walk_go = walk_valid_q && emit_ready;
   assign mark_ready = !walk_valid_q || (walk_go && row_done);
 
@@ -193,15 +189,19 @@ module tcl_ob_write_seg
 
   always_ff @(posedge clk_i) begin
     if (mark_go) begin
-      starts_q <= starts;
-      ends_q <= ends;
-      remain_q <= '1;
+      chain_end_q <= chain_end;
+      tlp_end_q <= tlp_end;
+      first_from_q <= first_from;
+      tlp_runs_q <= tlp_runs;
+      any_from_q <= any_from;
+      row_runs_q <= chain_runs[0];
       walk_strb_q <= current_q.strb;
       walk_row_q <= current_q.row;
       walk_ptr_q <= current_ptr_q;
       walk_last_q <= current_q.burst_last;
+      position_q <= '0;
     end else if (walk_go) begin
-      remain_q <= remain_next;
+      position_q <= end_lane + 1'b1;
     end
   end
 
@@ -216,17 +216,13 @@ module tcl_ob_write_seg
       free_base_q <= '0;
     end else if (walk_go) begin
       if (has_end) begin
-        open_q <= row_done && later_start;
-        open_lane_q <= later_lane;
-        open_be_q <= walk_strb_q[4*later_lane+:4];
-      end else if (!open_q && start_mask != '0) begin
+        open_q <= 1'b0;
+      end else if (!open_q && avail) begin
         open_q <= 1'b1;
-        open_lane_q <= start_lane;
-        open_be_q <= walk_strb_q[4*start_lane+:4];
-      end
-      if ((has_end && row_done && later_start) || (!has_end && !open_q)) begin
         open_ptr_q <= walk_ptr_q;
+        open_lane_q <= start_lane;
         open_row_q <= walk_row_q;
+        open_be_q <= walk_strb_q[4*start_lane+:4];
       end
       if (row_done && walk_last_q) free_base_q <= walk_ptr_q + 1'b1;
       else if (has_end) free_base_q <= walk_ptr_q;
@@ -249,19 +245,16 @@ module tcl_ob_write_seg
   } found_t;
 
   found_t found;
-  logic   found_from_open;
-
-  assign found_from_open = open_q;
 
   always_comb begin
     found.has_tlp = has_end;
     found.burst_end = row_done && walk_last_q;
-    found.start_ptr = found_from_open ? open_ptr_q : walk_ptr_q;
+    found.start_ptr = open_q ? open_ptr_q : walk_ptr_q;
     found.end_ptr = walk_ptr_q;
-    found.start_lane = found_from_open ? open_lane_q : start_lane;
+    found.start_lane = open_q ? open_lane_q : start_lane;
     found.end_lane = end_lane;
-    found.start_row = found_from_open ? open_row_q : walk_row_q;
-    found.first_be = found_from_open ? open_be_q : walk_strb_q[4*start_lane+:4];
+    found.start_row = open_q ? open_row_q : walk_row_q;
+    found.first_be = open_q ? open_be_q : walk_strb_q[4*start_lane+:4];
     found.last_be = walk_strb_q[4*end_lane+:4];
     found.release_rows = walk_ptr_q - free_base_q;
     found.end_release = has_end ? PtrBits'(1) : walk_ptr_q + 1'b1 - free_base_q;
@@ -388,7 +381,10 @@ module tcl_ob_write_seg
 
   open_only_with_link :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mark_go && !current_q.link_next |-> !joined[Lanes]);
+      mark_go && !current_q.link_next |-> !joins[Lanes-1]);
+
+  open_row_continues :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_go && open_q |-> position_q == '0);
 `endif
 
 endmodule

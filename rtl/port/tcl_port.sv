@@ -153,6 +153,7 @@ module tcl_port
   logic                                                 cfg_wr_valid;
   cfg_wr_t                                              cfg_wr;
   logic                                                 cfg_wr_done_ready;
+  logic                                                 write_idle;
 
   // Paths not built yet
   logic                                                 tx_cpl_ready;
@@ -216,7 +217,8 @@ module tcl_port
       .posted_valid_o     (posted_valid),
       .posted_o           (posted),
       .posted_ready_i     (posted_ready),
-      .posted_take_o      (posted_take)
+      .posted_take_o      (posted_take),
+      .idle_o             (write_idle)
   );
 
   // Outbound posted numbers: taken when a burst's last W beat is buffered, retired when the
@@ -443,6 +445,6 @@ module tcl_port
   // Outputs with no consumer yet
   logic unused_port;
   assign unused_port = ^{tx_cpl_ready, flush_ready, dma_busy_i, reg_req_i, cfg_wr_valid, cfg_wr,
-                        cfg_wr_done_ready};
+                        cfg_wr_done_ready, write_idle};
 
 endmodule

@@ -58,7 +58,8 @@ module tb_ob_write
     output logic [DwCountBits-1:0] posted_dw_count_o,
     output logic                   posted_seq_last_o,
     input  logic                   posted_ready_i,
-    output logic                   posted_take_o
+    output logic                   posted_take_o,
+    output logic                   idle_o
 );
 
   typedef logic [IdBits-1:0] id_t;
@@ -128,7 +129,8 @@ module tb_ob_write
       .posted_valid_o     (posted_valid_o),
       .posted_o           (posted),
       .posted_ready_i     (posted_ready_i),
-      .posted_take_o      (posted_take_o)
+      .posted_take_o      (posted_take_o),
+      .idle_o             (idle_o)
   );
 
   assign wr_resp_id_o = wr_resp.id;

@@ -49,9 +49,8 @@ def byte_map(beat_list, addresses, size, bus_bytes):
 def write_runs(request, beats, bus_bytes):
     """Address ranges that TLPs may span, each with its bytes, in the order they are sent.
 
-    INCR is one range. WRAP is one range when the wrap fits in one bus row, otherwise the
-    range from the start to the top of the wrap and the range from its bottom to the start.
-    Each FIXED beat is a range of its own.
+    INCR is one range. WRAP is the range from the start to the top of the wrap, then the range
+    from its bottom to the start. Each FIXED beat is a range of its own.
     """
     addr, length, size, burst = request["addr"], request["len"], request["size"], request["burst"]
     addresses = beat_addresses(addr, length, size, burst)
@@ -66,7 +65,7 @@ def write_runs(request, beats, bus_bytes):
         return [(addr, beat_range(addresses[-1], size)[1], bytes_of)]
     total = (length + 1) << size
     base = addr & ~(total - 1)
-    if total <= bus_bytes or addr == base:
+    if addr == base:
         return [(base, base + total, bytes_of)]
     return [(addr, base + total, bytes_of), (base, addr, bytes_of)]
 
@@ -87,30 +86,27 @@ def segment_dws(start, stop, bytes_of):
 
 
 def cut_dws(dws):
-    """Group DWs into TLPs: contiguous enables across DW edges chain, lone DWs pair in a QW."""
-    chains = []
-    previous = None
-    for dw in dws:
-        address, be, _ = dw
-        if be == 0:
-            previous = None
-            continue
-        if previous is not None and previous[1] in TOP_BE and be in BOTTOM_BE:
-            chains[-1].append(dw)
-        else:
-            chains.append([dw])
-        previous = dw
+    """Group DWs into TLPs from the lowest address up, each as long as the rules allow.
+
+    A TLP starting at a DW runs on while the enables of each DW reach its top byte with no hole
+    and those of the next DW start at its bottom byte with no hole. If that gives one DW, a DW at
+    an address that is a multiple of 8 takes the next DW as well when it has any enable.
+    """
     groups = []
     index = 0
-    while index < len(chains):
-        chain = chains[index]
-        if (len(chain) == 1 and index + 1 < len(chains) and len(chains[index + 1]) == 1
-                and chain[0][0] % 8 == 0 and chains[index + 1][0][0] == chain[0][0] + 4):
-            groups.append(chain + chains[index + 1])
-            index += 2
-        else:
-            groups.append(chain)
+    while index < len(dws):
+        if dws[index][1] == 0:
             index += 1
+            continue
+        stop = index
+        while (stop + 1 < len(dws) and dws[stop][1] in TOP_BE
+               and dws[stop + 1][1] in BOTTOM_BE):
+            stop += 1
+        if (stop == index and dws[index][0] % 8 == 0 and index + 1 < len(dws)
+                and dws[index + 1][1] != 0):
+            stop = index + 1
+        groups.append(dws[index:stop + 1])
+        index = stop + 1
     return groups
 
 

@@ -194,6 +194,8 @@ class WriteBench:
     def check(self):
         top = self.top
         self.cycle_count += 1
+        if self.expected_tlps:
+            assert not int(top.idle_o.value), "idle_o high with a TLP still to send"
         if int(top.wr_req_valid_i.value) and int(top.wr_req_ready_o.value):
             self.accept_request()
         if int(top.wr_data_valid_i.value) and int(top.wr_data_ready_o.value):
@@ -297,11 +299,20 @@ class WriteBench:
         for _ in range(limit):
             await self.cycle()
             if not self.busy():
+                await self.expect_idle()
                 return
         raise AssertionError(
             f"stuck: {len(self.requests)} AW, {len(self.w_beats)} W, "
             f"{len(self.expected_tlps)} TLPs, {len(self.expected_b)} B, "
             f"{len(self.expected_cfg)} cfg, {len(self.cfg_b)} cfg B")
+
+    async def expect_idle(self):
+        """idle_o rises within a few cycles of the last TLP and B, and not before the last TLP."""
+        for _ in range(4):
+            if int(self.top.idle_o.value):
+                return
+            await self.cycle()
+        raise AssertionError("idle_o low with every TLP sent and every B taken")
 
     def final_checks(self):
         assert self.takes == self.nonempty_bursts, \
@@ -382,6 +393,8 @@ async def sparse_strobes(dut):
     patterns.append(int("10000001" * (lanes // 8), 2))
     patterns.append(full & ~(1 << 5))
     patterns.append(full & ~0xF0)
+    patterns.append(int("6FF6" * (lanes // 16), 16))
+    patterns.append(int("5FF0" * (lanes // 16), 16))
     patterns.append(0x0F0F)
     patterns.append(0xF00F)
     patterns.append(1 << (lanes - 1))
@@ -582,6 +595,8 @@ async def spec_examples(dut):
          [(0x3000_0004, 1, 0b0011, 0), (0x3000_0008, 1, 0b0011, 0)]),
         (mem(0x3000_0000, 0, 6), strobe_bytes((0, 5), (8, 63)),
          [(0x3000_0000, 2, 0xF, 0b0011), (0x3000_0008, 14, 0xF, 0xF)]),
+        (mem(0x3000_0000, 0, 6), strobe_bytes((0, 0), (2, 2), (4, 11)),
+         [(0x3000_0000, 2, 0b0101, 0xF), (0x3000_0008, 1, 0xF, 0)]),
         (mem(0x4000_0028, 15, 3, BURST_WRAP), None,
          [(0x4000_0028, 22, 0xF, 0xF), (0x4000_0000, 10, 0xF, 0xF)]),
         (mem(0x5000_0102, 3, 1, BURST_FIXED), None, [(0x5000_0100, 1, 0b1100, 0)] * 4),
@@ -596,4 +611,4 @@ async def spec_examples(dut):
         bench.add(request, beats, 0)
     await bench.run(20000)
     bench.final_checks()
-    assert bench.tlp_count == 15
+    assert bench.tlp_count == 17
