@@ -375,12 +375,14 @@ together with an entry in the row FIFO that holds its strobes, its address and w
 row of the burst continues it. The last beat of a burst queues its B and pulses
 ``posted_take`` in the cycle its row is written, before any TLP of the burst can retire.
 
-The segmenter (``tcl_ob_write_seg``) reads the row FIFO. Its first stage works out, for a TLP
-starting at each DW of a row, the DW where it would end or whether it would run into the next
-row, and the next enabled DW from each position. The chain of the last DW needs the first DW of
-the next row, so the stage waits for that row when the run continues. Its second stage walks
-the row with two table look-ups per cycle and emits one TLP per cycle, and a row with full
-strobes passes in one cycle. Its third stage forms the header. It holds the
+The segmenter (``tcl_ob_write_seg``) reads the row FIFO. Its first stage finds the runs of
+enabled bytes in a row and tabulates, for an MWr starting at each byte, the byte where it ends
+(or that it runs into the next row), and for each byte the next run start after it. The tables
+come from doubling scans, six levels of muxes at 512 bits. Whether the last run of a row goes
+on needs the first byte of the next row, so the stage waits for that row when the run
+continues. Its second stage walks the row with two table look-ups per cycle and emits one MWr
+per cycle, and a row with full strobes passes in one cycle. The reader clears the payload bytes
+outside each MWr's byte enables, because a hole inside a DW can split it between two MWr. Its third stage forms the header. It holds the
 newest TLP until the next TLP or the end of its burst arrives, because a burst whose last rows
 have no strobes set only shows which TLP is its last at its end. The reader
 (``tcl_ob_write_read``) then reads each TLP's rows and shifts them down with ``tcl_realign``,
@@ -494,8 +496,8 @@ macros are our own behavioural models (``tcl_asap7_sram_model`` and
      - Flops
    * - Outbound posted data
      - 256 rows of ``data_bits`` (16 KiB at 512 bits)
-     - 1R1W, written by the packer and read by the TLP reader, with a 256-entry FIFO of row
-       strobes and addresses beside it
+     - 1R1W, written by the packer and read by the TLP reader (16 ``fakeregfile_128x64`` at
+       512 bits), with a 256-entry FIFO of row strobes and addresses beside it (4 more)
    * - Inbound posted and outbound completion data
      - 8 KiB each
      - Single-port banks (not yet built)

@@ -849,8 +849,8 @@ Posted buffer
 Each port buffers write data in 256 rows of ``data_bits``. A memory burst reserves ``len+1``
 rows when its AW is accepted, so every legal AXI4 burst fits, including a FIXED burst of 256
 full-width beats. Beats of an INCR or WRAP burst that follow one another in the same
-``data_bits``-aligned row share that row, and the rows a burst does not use return when its
-last beat arrives. The other rows return as the burst's TLPs leave. A port also holds at most 8
+``data_bits``-aligned row share that row, except that a WRAP burst starts a new row at its wrap
+point. The rows a burst does not use return when its last beat arrives. The other rows return as the burst's TLPs leave. A port also holds at most 8
 memory-write B responses and 2 configuration writes that it has not answered, and an AW waits
 while none is free. The W beats of accepted bursts are always taken at once.
 
@@ -877,20 +877,18 @@ it, and strobes outside those bytes are ignored. A burst is first split into add
 
 Each range is cut at every address that is a multiple of MPS (``128 << CTRL.MPS`` bytes, read
 when the AW is accepted). Because 4 KB is a multiple of MPS, no TLP crosses 4 KB. Inside each
-cut the DWs are taken in address order with their byte enables, the bytes of the cut whose
-strobe is set. A DW with no byte enabled sends nothing. The cut is covered from its lowest
-address up, and each MWr is made as long as the PCIe byte-enable rules allow:
+cut, the bytes whose strobe is set form runs of consecutive addresses, and the runs are sent
+from the lowest address up:
 
-#. An MWr starts at the lowest enabled DW not yet sent.
-#. It takes the next DW as long as the enables of its current last DW are contiguous up to
-   that DW's top byte (1000, 1100, 1110 or 1111) and the enables of the next DW are contiguous
-   from its bottom byte (0001, 0011, 0111 or 1111). Every inner DW is then fully enabled.
-#. If that gives a single DW whose address is a multiple of 8, and the DW at the next address
-   has any byte enabled, the MWr takes that DW as well. PCIe allows a QW-aligned two-DW request
-   with any non-zero byte enables.
+#. A run is one MWr, from the DW holding its first byte to the DW holding its last. Its First
+   BE and Last BE enable the run's bytes in those DWs, and every DW between them is full.
+#. When a run ends inside the QW (aligned 8 bytes) where it starts, the MWr also takes every
+   later run that ends inside that QW. Such an MWr is one DW, or two DWs at a QW-aligned
+   address, and PCIe allows any non-zero byte enables in both forms.
 
-Covering from the lowest address with the longest MWr each time gives the fewest MWr TLPs that
-the rules allow.
+So a burst never sends more MWr than it has runs, and a hole inside a DW can split that DW
+between two MWr, each enabling its own bytes. A beat or a cut with no strobe set sends
+nothing.
 
 .. list-table::
    :header-rows: 1
@@ -903,17 +901,17 @@ the rules allow.
    * - TC, Attr
      - TC0, RO, NS and IDO clear
    * - Length
-     - DWs in the chain (at most MPS/4)
+     - DWs from the first DW to the last (at most MPS/4)
    * - Requester ID
      - The port's ``REQUESTER_ID`` register
    * - Tag
      - Zero, with T9 and T8 clear
    * - First BE, Last BE
-     - Enables of the first and of the last DW, Last BE 0000 for a one-DW TLP
+     - The MWr's bytes in its first and in its last DW, Last BE 0000 for a one-DW TLP
    * - Address
      - Address of the first DW
 
-Payload bytes whose strobe is low are sent as zero. A burst's TLPs leave in the order of its
+Payload bytes that the MWr's byte enables leave out are sent as zero. A burst's TLPs leave in the order of its
 ranges and in address order inside a range, and the bursts of a port leave in AW order. A
 burst with no strobe set sends no TLP.
 
@@ -936,15 +934,18 @@ Examples with MPS 128 on a 512-bit build, full strobes unless given:
    * - INCR, 0x3000_0000, len 0, size 6, strobes on bytes 0 to 5 and 8 to 63
      - 0x3000_0000, 2, 1111, 0011; 0x3000_0008, 14, 1111, 1111
    * - INCR, 0x3000_0000, len 0, size 6, strobes on bytes 0, 2 and 4 to 11
-     - 0x3000_0000, 2, 0101, 1111; 0x3000_0008, 1, 1111, 0000
+     - 0x3000_0000, 1, 0101, 0000; 0x3000_0004, 2, 1111, 1111
+   * - INCR, 0x3000_0000, len 0, size 6, strobes on bytes 1 to 20 and 22 to 63
+     - 0x3000_0000, 6, 1110, 0001; 0x3000_0014, 11, 1100, 1111
    * - WRAP, 0x4000_0028, len 15, size 3
      - 0x4000_0028, 22, 1111, 1111; 0x4000_0000, 10, 1111, 1111
    * - FIXED, 0x5000_0102, len 3, size 1
      - 0x5000_0100, 1, 1100, 0000, four times
 
-In the fifth example DW 1 (0011) does not reach its top byte, so the first MWr ends there
-after DWs 0 and 1, which form an ordinary contiguous request. In the sixth, DW 0 (0101) has a
-hole, so it would stand alone and takes DW 1 as a QW-aligned pair, and DW 2 is left alone.
+In the third example the runs (bytes 0 and 1, bytes 6 and 7) both lie in the first QW, so they
+share one two-DW MWr. In the sixth, bytes 0 and 2 share a one-DW MWr, while the run of bytes 4
+to 11 leaves the QW and is sent on its own. In the seventh, the hole at byte 21 splits DW
+0x14 between the two MWr.
 
 B responses and posted numbers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

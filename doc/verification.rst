@@ -386,6 +386,8 @@ Verilator coverage data file.
 #. MRd64 and MRd32 headers
 #. A configuration read waiting behind another on the same port
 #. The per-ID target rule holding AR
+#. Write TLPs: a QW-aligned pair with a hole, a TLP across buffer rows, MWr64, a burst whose
+   last rows have no strobes, a WRAP split at its wrap point, and an AW waiting for buffer rows
 
 Formal
 ======

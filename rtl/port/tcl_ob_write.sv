@@ -466,6 +466,10 @@ module tcl_ob_write
       wr_resp_o
   ));
 
+  aw_waits_for_rows :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_req_valid_i && is_memory && burst_push_ready && !fits);
+
   tlps_out_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tlps_out_q <= 4'd8);
 

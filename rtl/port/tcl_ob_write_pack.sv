@@ -263,6 +263,9 @@ module tcl_ob_write_pack
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       burst_valid_i && is_cfg |-> burst_i.len == '0);
 
+  wrap_split :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) accept && wrapped && !last_beat);
+
   incr_in_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       accept && !is_cfg && !last_beat && burst_i.burst == AxiBurstIncr |->

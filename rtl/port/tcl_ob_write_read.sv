@@ -169,10 +169,32 @@ module tcl_ob_write_read
       .out_side_o     (out_side)
   );
 
+  // Bytes outside the byte enables go out as zero, because a DW can be shared with the
+  // neighbouring MWr when a hole splits it
+  logic [3:0] out_first_be;
+  logic [3:0] out_last_be;
+  logic [Cfg.data_bits-1:0] keep;
+
+  // First BE and Last BE sit in the low byte of header DW 1
+  assign out_first_be = out_side.hdr[35:32];
+  assign out_last_be  = out_side.hdr[39:36];
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      logic [3:0] lane_keep;
+      lane_keep = 4'b1111;
+      if (out_sop && lane == 0) lane_keep = out_first_be;
+      else if (out_eop && lane_t'(lane) == out_last_lane) lane_keep = out_last_be;
+      for (int unsigned byte_index = 0; byte_index < 4; byte_index++) begin
+        keep[32*lane+8*byte_index+:8] = {8{lane_keep[byte_index]}};
+      end
+    end
+  end
+
   always_comb begin
     posted_o = '0;
     posted_o.tlp.hdr = out_side.hdr;
-    posted_o.tlp.data = out_data;
+    posted_o.tlp.data = out_data & keep;
     posted_o.tlp.sop = out_sop;
     posted_o.tlp.eop = out_eop;
     posted_o.tlp.dw_count = out_eop ? DwCountBits'(out_last_lane) + 1'b1 : DwCountBits'(Lanes);

@@ -33,92 +33,90 @@ module tcl_ob_write_seg
   localparam int unsigned RowShift = $clog2(Cfg.data_bits / 8);
   localparam int unsigned RowAddrBits = AddrBits - RowShift;
 
+  localparam int unsigned RowBytes = Cfg.data_bits / 8;
+  localparam int unsigned ByteBits = $clog2(RowBytes);
+
   typedef logic [PtrBits-1:0] ptr_t;
-  typedef logic [Lanes-1:0] lanes_t;
   typedef logic [LaneBits-1:0] lane_t;
+  typedef logic [RowBytes-1:0] bytes_t;
+  typedef logic [ByteBits-1:0] byte_t;
 
-  // Byte-enable shapes of one DW
-  function automatic logic reaches_top(input logic [3:0] be);
-    return be inside {4'b1000, 4'b1100, 4'b1110, 4'b1111};
-  endfunction
-
-  function automatic logic starts_bottom(input logic [3:0] be);
-    return be inside {4'b0001, 4'b0011, 4'b0111, 4'b1111};
-  endfunction
+  // A byte position and whether there is one
+  typedef struct packed {
+    logic  found;
+    byte_t index;
+  } spot_t;
 
   // Stage 1: current row, with the FIFO head as the row after it
   logic   current_valid_q;
   row_t   current_q;
   ptr_t   current_ptr_q;
+  logic   join_in_q;
+  logic   join_out;
   logic   mark_go;
   logic   mark_ready;
 
-  lanes_t nonzero;
-  lanes_t top;
-  lanes_t bottom;
-  lanes_t joins;
+  bytes_t enabled;
+  bytes_t starts;
+  bytes_t ends;
 
+  assign enabled  = current_q.strb;
+  assign join_out = current_q.link_next && enabled[RowBytes-1] && row_i.strb[0];
+
+  // Runs of enabled bytes; a run goes on into the next row when the run continues there
   always_comb begin
-    for (int unsigned dw = 0; dw < Lanes; dw++) begin
-      nonzero[dw] = current_q.strb[4*dw+:4] != '0;
-      top[dw] = reaches_top(current_q.strb[4*dw+:4]);
-      bottom[dw] = starts_bottom(current_q.strb[4*dw+:4]);
+    for (int unsigned byte_index = 0; byte_index < RowBytes; byte_index++) begin
+      if (byte_index == 0) starts[byte_index] = enabled[0] && !join_in_q;
+      else starts[byte_index] = enabled[byte_index] && !enabled[byte_index-1];
+      if (byte_index == RowBytes - 1) ends[byte_index] = enabled[byte_index] && !join_out;
+      else ends[byte_index] = enabled[byte_index] && !enabled[byte_index+1];
     end
   end
 
-  // joins[k] links DW k to DW k+1; the last one looks at the next row's DW 0
+  // Nearest start and end at or after each byte, by doubling scans
+  spot_t [RowBytes-1:0] start_from;
+  spot_t [RowBytes-1:0] end_from;
+
   always_comb begin
-    for (int unsigned dw = 0; dw + 1 < Lanes; dw++) joins[dw] = top[dw] && bottom[dw+1];
-    joins[Lanes-1] = current_q.link_next && top[Lanes-1] && starts_bottom(row_i.strb[3:0]);
+    spot_t [RowBytes-1:0] start_scan;
+    spot_t [RowBytes-1:0] end_scan;
+    for (int unsigned byte_index = 0; byte_index < RowBytes; byte_index++) begin
+      start_scan[byte_index] = '{found: starts[byte_index], index: byte_t'(byte_index)};
+      end_scan[byte_index]   = '{found: ends[byte_index], index: byte_t'(byte_index)};
+    end
+    for (int unsigned step = 1; step < RowBytes; step *= 2) begin
+      for (int unsigned byte_index = 0; byte_index + step < RowBytes; byte_index++) begin
+        if (!start_scan[byte_index].found) start_scan[byte_index] = start_scan[byte_index+step];
+        if (!end_scan[byte_index].found) end_scan[byte_index] = end_scan[byte_index+step];
+      end
+    end
+    start_from = start_scan;
+    end_from   = end_scan;
   end
 
-  // For a TLP starting at each DW: where its chain ends, or that it runs into the next row. A
-  // chain of one DW at an even DW takes the next DW as a QW-aligned pair.
-  lanes_t chain_runs;
-  lanes_t pair;
-  lane_t  chain_end [Lanes];
-  lane_t  tlp_end   [Lanes];
-  lanes_t tlp_runs;
-  lane_t  first_from[Lanes];
-  lanes_t any_from;
+  // For a run starting at each byte: the last byte of its MWr, and the next run after a byte.
+  // A run that ends inside the QW where it starts takes every later run ending in that QW.
+  byte_t  [RowBytes-1:0] tlp_end;
+  bytes_t                tlp_runs;
+  spot_t  [RowBytes-1:0] start_after;
 
-  for (genvar dw = 0; dw < Lanes; dw++) begin : gen_from
-    lanes_t stops;
-    lanes_t enabled;
-
-    assign stops = ~joins & ({Lanes{1'b1}} << dw);
-    assign enabled = nonzero & ({Lanes{1'b1}} << dw);
-    assign chain_runs[dw] = stops == '0;
-    assign any_from[dw] = enabled != '0;
-
-    /* verilator lint_off PINCONNECTEMPTY */
-    tcl_lzc #(
-        .Bits    (Lanes),
-        .Trailing(1'b1)
-    ) u_chain_end (
-        .in_i   (stops),
-        .count_o(chain_end[dw]),
-        .empty_o()
-    );
-
-    tcl_lzc #(
-        .Bits    (Lanes),
-        .Trailing(1'b1)
-    ) u_first_from (
-        .in_i   (enabled),
-        .count_o(first_from[dw]),
-        .empty_o()
-    );
-    /* verilator lint_on PINCONNECTEMPTY */
-
-    if (dw % 2 == 0) begin : gen_pair
-      assign pair[dw] = !joins[dw] && nonzero[dw+1];
-    end else begin : gen_no_pair
-      assign pair[dw] = 1'b0;
+  always_comb begin
+    for (int unsigned byte_index = 0; byte_index < RowBytes; byte_index++) begin
+      byte_t qw_top;
+      byte_t last_in_qw;
+      qw_top = byte_t'(byte_index | 7);
+      last_in_qw = end_from[byte_index].index;
+      for (int unsigned offset = 0; offset < 8; offset++) begin
+        if ((byte_index & ~7) + offset >= byte_index && ends[(byte_index&~7)+offset]) begin
+          last_in_qw = byte_t'((byte_index & ~7) + offset);
+        end
+      end
+      tlp_runs[byte_index] = !end_from[byte_index].found;
+      if (end_from[byte_index].index <= qw_top) tlp_end[byte_index] = last_in_qw;
+      else tlp_end[byte_index] = end_from[byte_index].index;
+      if (byte_index + 1 < RowBytes) start_after[byte_index] = start_from[byte_index+1];
+      else start_after[byte_index] = '0;
     end
-
-    assign tlp_end[dw]  = pair[dw] ? lane_t'(dw + 1) : chain_end[dw];
-    assign tlp_runs[dw] = chain_runs[dw] && !pair[dw];
   end
 
   assign mark_go = current_valid_q && (!current_q.link_next || row_valid_i) && mark_ready;
@@ -127,10 +125,12 @@ module tcl_ob_write_seg
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       current_valid_q <= 1'b0;
-      current_ptr_q   <= '0;
+      current_ptr_q <= '0;
+      join_in_q <= 1'b0;
     end else begin
       if (row_ready_o) current_valid_q <= row_valid_i;
       if (mark_go) current_ptr_q <= current_ptr_q + 1'b1;
+      if (mark_go) join_in_q <= join_out;
     end
   end
 
@@ -138,46 +138,55 @@ module tcl_ob_write_seg
     if (row_ready_o && row_valid_i) current_q <= row_i;
   end
 
-  // Stage 2: one TLP per cycle, each as long as the byte-enable rules allow
-  logic                         walk_valid_q;
-  lane_t                        chain_end_q  [Lanes];
-  lane_t                        tlp_end_q    [Lanes];
-  lane_t                        first_from_q [Lanes];
-  lanes_t                       tlp_runs_q;
-  lanes_t                       any_from_q;
-  logic                         row_runs_q;
-  logic   [Cfg.data_bits/8-1:0] walk_strb_q;
-  logic   [    RowAddrBits-1:0] walk_row_q;
-  ptr_t                         walk_ptr_q;
-  logic                         walk_last_q;
-  lane_t                        position_q;
+  // Stage 2: one MWr per cycle from the tables
+  logic                     walk_valid_q;
+  byte_t  [   RowBytes-1:0] tlp_end_q;
+  bytes_t                   tlp_runs_q;
+  spot_t  [   RowBytes-1:0] start_after_q;
+  spot_t                    first_end_q;
+  spot_t                    next_q;
+  bytes_t                   walk_strb_q;
+  logic   [RowAddrBits-1:0] walk_row_q;
+  ptr_t                     walk_ptr_q;
+  logic                     walk_last_q;
 
-  logic                         open_q;
-  ptr_t                         open_ptr_q;
-  lane_t                        open_lane_q;
-  logic   [    RowAddrBits-1:0] open_row_q;
-  logic   [                3:0] open_be_q;
-  ptr_t                         free_base_q;
+  logic                     open_q;
+  ptr_t                     open_ptr_q;
+  lane_t                    open_lane_q;
+  logic   [RowAddrBits-1:0] open_row_q;
+  logic   [            3:0] open_be_q;
+  ptr_t                     free_base_q;
 
-  logic                         avail;
-  lane_t                        start_lane;
-  lane_t                        end_lane;
-  logic                         runs_on;
-  logic                         has_end;
-  logic                         more_after;
-  logic                         row_done;
-  logic                         walk_go;
-  logic                         emit_ready;
+  byte_t                    start_byte;
+  byte_t                    end_byte;
+  lane_t                    start_lane;
+  lane_t                    end_lane;
+  logic                     runs_on;
+  logic                     has_end;
+  spot_t                    next_after;
+  logic                     row_done;
+  logic                     walk_go;
+  logic                     emit_ready;
+  logic   [            3:0] start_mask;
+  logic   [            3:0] end_mask;
+  logic                     same_dw;
 
-  assign avail = any_from_q[position_q];
-  assign start_lane = first_from_q[position_q];
-  assign runs_on = open_q ? row_runs_q : tlp_runs_q[start_lane];
-  assign end_lane = open_q ? chain_end_q[0] : tlp_end_q[start_lane];
-  assign has_end = (open_q || avail) && !runs_on;
-  assign more_after = end_lane != lane_t'(Lanes - 1) && any_from_q[end_lane+1'b1];
-  assign row_done = !has_end || !more_after;
+  assign start_byte = next_q.index;
+  assign runs_on = open_q ? !first_end_q.found : tlp_runs_q[start_byte];
+  assign end_byte = open_q ? first_end_q.index : tlp_end_q[start_byte];
+  assign has_end = (open_q || next_q.found) && !runs_on;
+  assign next_after = start_after_q[end_byte];
+  assign row_done = !has_end || !next_after.found;
   assign walk_go = walk_valid_q && emit_ready;
   assign mark_ready = !walk_valid_q || (walk_go && row_done);
+
+  assign start_lane = lane_t'(start_byte >> 2);
+  assign end_lane = lane_t'(end_byte >> 2);
+  assign same_dw = !open_q && start_lane == end_lane;
+  assign start_mask = (4'b1111 << start_byte[1:0]) & (same_dw ? 4'b1111 >> (2'd3 - end_byte[1:0]) :
+      4'b1111);
+  assign end_mask = (4'b1111 >> (2'd3 - end_byte[1:0])) & (same_dw ? 4'b1111 << start_byte[1:0] :
+      4'b1111);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -189,19 +198,17 @@ module tcl_ob_write_seg
 
   always_ff @(posedge clk_i) begin
     if (mark_go) begin
-      chain_end_q <= chain_end;
       tlp_end_q <= tlp_end;
-      first_from_q <= first_from;
       tlp_runs_q <= tlp_runs;
-      any_from_q <= any_from;
-      row_runs_q <= chain_runs[0];
+      start_after_q <= start_after;
+      first_end_q <= end_from[0];
+      next_q <= start_from[0];
       walk_strb_q <= current_q.strb;
       walk_row_q <= current_q.row;
       walk_ptr_q <= current_ptr_q;
       walk_last_q <= current_q.burst_last;
-      position_q <= '0;
     end else if (walk_go) begin
-      position_q <= end_lane + 1'b1;
+      next_q <= next_after;
     end
   end
 
@@ -217,12 +224,12 @@ module tcl_ob_write_seg
     end else if (walk_go) begin
       if (has_end) begin
         open_q <= 1'b0;
-      end else if (!open_q && avail) begin
+      end else if (!open_q && next_q.found) begin
         open_q <= 1'b1;
         open_ptr_q <= walk_ptr_q;
         open_lane_q <= start_lane;
         open_row_q <= walk_row_q;
-        open_be_q <= walk_strb_q[4*start_lane+:4];
+        open_be_q <= walk_strb_q[4*start_lane+:4] & start_mask;
       end
       if (row_done && walk_last_q) free_base_q <= walk_ptr_q + 1'b1;
       else if (has_end) free_base_q <= walk_ptr_q;
@@ -254,8 +261,8 @@ module tcl_ob_write_seg
     found.start_lane = open_q ? open_lane_q : start_lane;
     found.end_lane = end_lane;
     found.start_row = open_q ? open_row_q : walk_row_q;
-    found.first_be = open_q ? open_be_q : walk_strb_q[4*start_lane+:4];
-    found.last_be = walk_strb_q[4*end_lane+:4];
+    found.first_be = open_q ? open_be_q : walk_strb_q[4*start_lane+:4] & start_mask;
+    found.last_be = walk_strb_q[4*end_lane+:4] & end_mask;
     found.release_rows = walk_ptr_q - free_base_q;
     found.end_release = has_end ? PtrBits'(1) : walk_ptr_q + 1'b1 - free_base_q;
   end
@@ -381,10 +388,30 @@ module tcl_ob_write_seg
 
   open_only_with_link :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mark_go && !current_q.link_next |-> !joins[Lanes-1]);
+      mark_go && !current_q.link_next |-> !join_out);
 
-  open_row_continues :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_go && open_q |-> position_q == '0);
+  pair_with_hole :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      found_valid_q && found_q.has_tlp && dw_length == 10'd2 && !found_q.first_be[3]);
+
+  dw_split :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      walk_go && has_end && !open_q &&
+      (walk_strb_q[4*start_lane+:4] & ~(4'b1111 << start_byte[1:0])) != '0);
+
+  tlp_across_rows :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      found_valid_q && found_q.has_tlp && row_span != '0);
+
+  wide_address_tlp :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) found_valid_q && found_q.has_tlp && wide);
+
+  last_rows_empty :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) found_take && closes_held);
+
+  start_before_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      walk_go && has_end && !open_q |-> end_byte >= start_byte);
 `endif
 
 endmodule

@@ -7,10 +7,6 @@ BURST_FIXED, BURST_INCR, BURST_WRAP = 0, 1, 2
 REQ_MEM, REQ_CFG0, REQ_CFG1 = 0, 1, 2
 RESP_OKAY, RESP_SLVERR = 0, 2
 
-# Byte enables that reach the top byte of a DW, or start at its bottom byte, with no hole
-TOP_BE = {0b1000, 0b1100, 0b1110, 0b1111}
-BOTTOM_BE = {0b0001, 0b0011, 0b0111, 0b1111}
-
 
 def beat_addresses(addr, length, size, burst):
     """AXI4 beat addresses; the first beat keeps an unaligned start."""
@@ -70,44 +66,59 @@ def write_runs(request, beats, bus_bytes):
     return [(addr, base + total, bytes_of), (base, addr, bytes_of)]
 
 
-def segment_dws(start, stop, bytes_of):
-    """(DW address, byte enables, 4 data bytes) over [start, stop); disabled bytes are zero."""
-    dws = []
-    for dw in range(start & ~3, stop, 4):
-        be = 0
-        data = bytearray(4)
-        for offset in range(4):
-            byte = dw + offset
-            if start <= byte < stop and bytes_of[byte][0]:
-                be |= 1 << offset
-                data[offset] = bytes_of[byte][1]
-        dws.append((dw, be, bytes(data)))
-    return dws
+def byte_runs(start, stop, bytes_of):
+    """Runs of consecutive enabled bytes in [start, stop), as (first, last) addresses."""
+    runs = []
+    for byte in range(start, stop):
+        if not bytes_of[byte][0]:
+            continue
+        if runs and runs[-1][1] == byte - 1:
+            runs[-1] = (runs[-1][0], byte)
+        else:
+            runs.append((byte, byte))
+    return runs
 
 
-def cut_dws(dws):
-    """Group DWs into TLPs from the lowest address up, each as long as the rules allow.
-
-    A TLP starting at a DW runs on while the enables of each DW reach its top byte with no hole
-    and those of the next DW start at its bottom byte with no hole. If that gives one DW, a DW at
-    an address that is a multiple of 8 takes the next DW as well when it has any enable.
-    """
+def group_runs(runs):
+    """One MWr per run, except that a run ending inside the QW where it starts takes every
+    later run that also ends inside that QW."""
     groups = []
     index = 0
-    while index < len(dws):
-        if dws[index][1] == 0:
-            index += 1
-            continue
+    while index < len(runs):
+        first, last = runs[index]
+        qw_top = first | 7
         stop = index
-        while (stop + 1 < len(dws) and dws[stop][1] in TOP_BE
-               and dws[stop + 1][1] in BOTTOM_BE):
-            stop += 1
-        if (stop == index and dws[index][0] % 8 == 0 and index + 1 < len(dws)
-                and dws[index + 1][1] != 0):
-            stop = index + 1
-        groups.append(dws[index:stop + 1])
+        if last <= qw_top:
+            while stop + 1 < len(runs) and runs[stop + 1][1] <= qw_top:
+                stop += 1
+        groups.append(runs[index:stop + 1])
         index = stop + 1
     return groups
+
+
+def group_tlp(group, bytes_of, requester_id):
+    first = group[0][0]
+    last = group[-1][1]
+    enabled = set()
+    for run_first, run_last in group:
+        enabled.update(range(run_first, run_last + 1))
+    dw_first = first & ~3
+    dw_last = last & ~3
+    data = bytearray()
+    for dw in range(dw_first, dw_last + 4, 4):
+        for byte in range(dw, dw + 4):
+            data.append(bytes_of[byte][1] if byte in enabled else 0)
+    tlp = Tlp()
+    tlp.fmt_type = TlpType.MEM_WRITE if dw_first < (1 << 32) else TlpType.MEM_WRITE_64
+    tlp.address = dw_first
+    tlp.length = (dw_last - dw_first) // 4 + 1
+    tlp.first_be = sum(1 << k for k in range(4) if dw_first + k in enabled)
+    tlp.last_be = (sum(1 << k for k in range(4) if dw_last + k in enabled)
+                   if tlp.length > 1 else 0)
+    tlp.requester_id = PcieId.from_int(requester_id)
+    tlp.tag = 0
+    tlp.data = data
+    return tlp
 
 
 def expected_tlps(request, beats, bus_bytes, mps, requester_id):
@@ -117,18 +128,8 @@ def expected_tlps(request, beats, bus_bytes, mps, requester_id):
         cut = start
         while cut < stop:
             boundary = min(stop, (cut // mps + 1) * mps)
-            for group in cut_dws(segment_dws(cut, boundary, bytes_of)):
-                tlp = Tlp()
-                address = group[0][0]
-                tlp.fmt_type = TlpType.MEM_WRITE if address < (1 << 32) else TlpType.MEM_WRITE_64
-                tlp.address = address
-                tlp.length = len(group)
-                tlp.first_be = group[0][1]
-                tlp.last_be = group[-1][1] if len(group) > 1 else 0
-                tlp.requester_id = PcieId.from_int(requester_id)
-                tlp.tag = 0
-                tlp.data = bytearray(b"".join(dw[2] for dw in group))
-                tlps.append(tlp)
+            for group in group_runs(byte_runs(cut, boundary, bytes_of)):
+                tlps.append(group_tlp(group, bytes_of, requester_id))
             cut = boundary
     return tlps
 

@@ -596,7 +596,9 @@ async def spec_examples(dut):
         (mem(0x3000_0000, 0, 6), strobe_bytes((0, 5), (8, 63)),
          [(0x3000_0000, 2, 0xF, 0b0011), (0x3000_0008, 14, 0xF, 0xF)]),
         (mem(0x3000_0000, 0, 6), strobe_bytes((0, 0), (2, 2), (4, 11)),
-         [(0x3000_0000, 2, 0b0101, 0xF), (0x3000_0008, 1, 0xF, 0)]),
+         [(0x3000_0000, 1, 0b0101, 0), (0x3000_0004, 2, 0xF, 0xF)]),
+        (mem(0x3000_0000, 0, 6), strobe_bytes((1, 20), (22, 63)),
+         [(0x3000_0000, 6, 0b1110, 0b0001), (0x3000_0014, 11, 0b1100, 0xF)]),
         (mem(0x4000_0028, 15, 3, BURST_WRAP), None,
          [(0x4000_0028, 22, 0xF, 0xF), (0x4000_0000, 10, 0xF, 0xF)]),
         (mem(0x5000_0102, 3, 1, BURST_FIXED), None, [(0x5000_0100, 1, 0b1100, 0)] * 4),
@@ -611,4 +613,4 @@ async def spec_examples(dut):
         bench.add(request, beats, 0)
     await bench.run(20000)
     bench.final_checks()
-    assert bench.tlp_count == 17
+    assert bench.tlp_count == 19
