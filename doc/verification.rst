@@ -89,6 +89,12 @@ tests live in ``dv/unit`` and ``dv/common``.
      - ``random_reads``, ``directed_reads``, ``throughput``, ``reset_in_traffic``,
        ``cfg_writes``
      - written
+   * - Outbound write engine (``dv/unit/write``)
+     - ``directed_bursts``, ``sparse_strobes``, ``random_traffic``, ``early_b``,
+       ``b_backpressure``, ``throughput``, ``containment_mid_burst``, ``cfg_writes``,
+       ``spec_examples``, ``reset_in_traffic`` on the 512-bit build, and ``directed_bursts``,
+       ``sparse_strobes``, ``random_traffic`` and ``throughput`` also on the 256-bit build
+     - written
    * - Receive parser (``dv/unit/link``)
      - ``random_tlps``, ``back_to_back``, ``reset_in_traffic``
      - written
@@ -117,6 +123,30 @@ tests live in ``dv/unit`` and ``dv/common``.
      - FIFO, skid buffer, RAM wrappers, realigner, arbiters, counters and reset synchronizer, as
        the common blocks document lists
      - written
+
+The write engine's testbench checks every MWr against TLPs that its own model builds with
+cocotbext-pcie's ``Tlp`` class, header and payload byte for byte, and checks ``seq_last``,
+``posted_take``, B and the configuration records. Its ``throughput`` test streams 24 bursts of
+4 KB with full strobes and no backpressure and counts posted beats from the first to the last.
+The figures below were measured with ``make test TESTS=dv/unit/write``, which prints them as
+``THROUGHPUT`` lines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Build
+     - MPS 128
+     - MPS 256
+     - MPS 512
+   * - 512-bit
+     - 1.000 beats per cycle
+     - 1.000 beats per cycle
+     - 1.000 beats per cycle
+   * - 256-bit
+     - 1.000 beats per cycle
+     - 1.000 beats per cycle
+     - 1.000 beats per cycle
 
 Top-level tests
 ===============
@@ -375,6 +405,8 @@ Verilator coverage data file.
 #. MRd64 and MRd32 headers
 #. A configuration read waiting behind another on the same port
 #. The per-ID target rule holding AR
+#. Write TLPs: a QW-aligned pair with a hole, a TLP across buffer rows, MWr64, a burst whose
+   last rows have no strobes, a WRAP split at its wrap point, and an AW waiting for buffer rows
 
 Formal
 ======
@@ -465,12 +497,9 @@ Known issues
 
    * - Issue
      - Reason
-   * - Host write path with early B
-     - The port's write engine is not yet built, so a port takes no AW and a write to a port
-       stalls AW. The front end's part (decode, W routing, B merge, local answers) is built
-   * - Configuration writes
-     - The read engine and the reassembly engine handle them, and the write engine that hands
-       them over is not built yet, so no CfgWr leaves the block
+   * - Write-path event counters
+     - Not added. The register block counts every field of the port events, so new fields
+       would move its counters
    * - Inbound DMA and completer-side splitting
      - Not yet built, so the DMA master is idle and device requests are dropped
    * - Inbound posted barrier

@@ -1,7 +1,7 @@
 `include "tcl_typedef.svh"
 
-// One root port, with its outbound read engine, tag tracker, admission, reassembly, ordering
-// queues and transmit arbiter, credit manager and receive parser. The write, inbound and
+// One root port, with its outbound read and write engines, tag tracker, admission, reassembly,
+// ordering queues and transmit arbiter, credit manager and receive parser. The inbound and
 // containment paths are not built yet, so their inputs to these units are tied off here.
 module tcl_port
   import tcl_pkg::*;
@@ -145,7 +145,11 @@ module tcl_port
   logic                                                 rx_dropped_request;
   tcl_port_events_t                                     reasm_events;
 
-  // Configuration writes, tied off until the write engine drives them
+  // Host writes
+  logic                                                 posted_valid;
+  posted_beat_t                                         posted;
+  logic                                                 posted_take;
+  logic                                                 write_idle;
   logic                                                 cfg_wr_valid;
   cfg_wr_t                                              cfg_wr;
   logic                                                 cfg_wr_ready;
@@ -204,6 +208,42 @@ module tcl_port
       .issue_o        (issue),
       .cfg_retire_i   (cfg_retire),
       .crs_reissue_i  (crs_reissue)
+  );
+
+  // Host writes; containment is not built yet
+  tcl_ob_write #(
+      .Cfg          (Cfg),
+      .wr_req_t     (wr_req_t),
+      .wr_data_t    (wr_data_t),
+      .wr_resp_t    (wr_resp_t),
+      .cfg_wr_t     (cfg_wr_t),
+      .cfg_wr_done_t(cfg_wr_done_t),
+      .posted_beat_t(posted_beat_t)
+  ) u_ob_write (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .ctrl_i             (ctrl_i),
+      .contained_i        (1'b0),
+      .wr_req_valid_i     (wr_req_valid_i),
+      .wr_req_i           (wr_req_i),
+      .wr_req_ready_o     (wr_req_ready_o),
+      .wr_data_valid_i    (wr_data_valid_i),
+      .wr_data_i          (wr_data_i),
+      .wr_data_ready_o    (wr_data_ready_o),
+      .wr_resp_valid_o    (wr_resp_valid_o),
+      .wr_resp_o          (wr_resp_o),
+      .wr_resp_ready_i    (wr_resp_ready_i),
+      .cfg_wr_valid_o     (cfg_wr_valid),
+      .cfg_wr_o           (cfg_wr),
+      .cfg_wr_ready_i     (cfg_wr_ready),
+      .cfg_wr_done_valid_i(cfg_wr_done_valid),
+      .cfg_wr_done_i      (cfg_wr_done),
+      .cfg_wr_done_ready_o(cfg_wr_done_ready),
+      .posted_valid_o     (posted_valid),
+      .posted_o           (posted),
+      .posted_ready_i     (posted_ready),
+      .posted_take_o      (posted_take),
+      .idle_o             (write_idle)
   );
 
   // Tags and timeouts
@@ -315,10 +355,10 @@ module tcl_port
       .queues_empty_o          (queues_empty),
       .posted_seq_o            (posted_seq),
       .posted_sent_seq_o       (posted_sent_seq),
-      .posted_valid_i          (1'b0),
-      .posted_i                ('0),
+      .posted_valid_i          (posted_valid),
+      .posted_i                (posted),
       .posted_ready_o          (posted_ready),
-      .posted_take_i           (1'b0),
+      .posted_take_i           (posted_take),
       .np_valid_i              (np_valid),
       .np_hdr_i                (np_hdr),
       .np_data_i               (np_data),
@@ -427,26 +467,15 @@ module tcl_port
 
   assign link_disable_o = 1'b0;
 
-  // Configuration writes, tied off until the write engine drives them
-  assign cfg_wr_valid = 1'b0;
-  assign cfg_wr = '0;
-  assign cfg_wr_done_ready = 1'b1;
-
-  // Write path and containment, not built yet
-  assign wr_req_ready_o = 1'b0;
-  assign wr_data_ready_o = 1'b0;
-  assign wr_resp_valid_o = 1'b0;
-  assign wr_resp_o = '0;
+  // Containment, not built yet
   assign contained_o = 1'b0;
   assign reg_resp_o.rdata = '0;
   assign reg_resp_o.error = 1'b1;
 
   // Outputs with no consumer yet
   logic unused_port;
-  assign unused_port = ^{flush_ready, wr_req_valid_i, wr_req_i, wr_data_valid_i, wr_data_i,
-                         wr_resp_ready_i, dma_busy_i, reg_req_i, posted_ready, ib_cpl_ready,
-                         ib_cpl_grant, peer_posted_ready, peer_np_ready, peer_cpl_ready,
-                         peer_cpl_grant, credit_stall, queues_empty, posted_seq,
-                         posted_sent_seq, cfg_wr_ready, cfg_wr_done_valid, cfg_wr_done};
+  assign unused_port = ^{flush_ready, dma_busy_i, reg_req_i, ib_cpl_ready, ib_cpl_grant,
+                         peer_posted_ready, peer_np_ready, peer_cpl_ready, peer_cpl_grant,
+                         credit_stall, queues_empty, posted_seq, posted_sent_seq, write_idle};
 
 endmodule
