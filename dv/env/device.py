@@ -11,10 +11,12 @@ from cocotbext.pcie.core.port import SimPort
 from cocotbext.pcie.core.tlp import CplStatus, Tlp, TlpType
 from cocotbext.pcie.core.utils import PcieId
 
-from .link import FC_NONPOSTED
+from .link import FC_NONPOSTED, FC_POSTED
 
 MEMORY_READS = {TlpType.MEM_READ, TlpType.MEM_READ_64}
 CONFIG_READS = {TlpType.CFG_READ_0, TlpType.CFG_READ_1}
+CONFIG_WRITES = {TlpType.CFG_WRITE_0, TlpType.CFG_WRITE_1}
+MEMORY_WRITES = {TlpType.MEM_WRITE, TlpType.MEM_WRITE_64}
 
 
 def memory_byte(port, address, salt=0):
@@ -69,10 +71,16 @@ class DeviceModel:
         self.requests = []
         self.faults_applied = []
         self.return_np_credits = True
+        self.return_posted_credits = True
+        self.written = {}
+        self.posted = []
 
     # Requests from the root port
     def on_tx_tlp(self, port, tlp, cycle):
         if port != self.port:
+            return
+        if tlp.is_posted():
+            self.on_posted(tlp, cycle)
             return
         if not tlp.is_nonposted():
             return
@@ -85,6 +93,7 @@ class DeviceModel:
             self.streams.insert(0, Stream(cycle + 1, tlps, tlp.tag))
         fault = self.fault_plan(tlp, serial) if self.fault_plan else None
         tlps = self.complete(tlp, fault)
+        self.apply_writes(tlp, tlps)
         delay = self.latency + (self.random.randint(0, self.jitter) if self.jitter else 0)
         if fault:
             self.faults_applied.append((serial, tlp.tag, fault["kind"]))
@@ -106,6 +115,45 @@ class DeviceModel:
         if tlps:
             self.streams.append(Stream(cycle + delay, tlps, tlp.tag))
 
+    # Posted writes land in memory as they arrive, so a later read returns their bytes
+    def on_posted(self, tlp, cycle):
+        self.posted.append((cycle, tlp))
+        if self.return_posted_credits:
+            self.link.return_credits(FC_POSTED, 1, tlp.get_data_credits())
+        if tlp.fmt_type not in MEMORY_WRITES:
+            return
+        base = tlp.address & ~3
+        data = bytes(tlp.data)
+        for index in range(tlp.length):
+            mask = 0xF
+            if index == 0:
+                mask = tlp.first_be
+            elif index == tlp.length - 1:
+                mask = tlp.last_be
+            for lane in range(4):
+                if mask >> lane & 1:
+                    self.written[base + 4 * index + lane] = data[4 * index + lane]
+
+    def apply_writes(self, request, tlps):
+        if not self.written or request.fmt_type not in MEMORY_READS or request.first_be == 0:
+            return
+        first = request.address + request.get_first_be_offset()
+        total = request.get_be_byte_count()
+        for cpl in tlps:
+            if not cpl.data or cpl.status != CplStatus.SC:
+                continue
+            start = (first + total - (cpl.byte_count or 4096)) & ~3
+            data = bytearray(cpl.data)
+            for index in range(len(data)):
+                value = self.written.get(start + index)
+                if value is not None:
+                    data[index] = value
+            cpl.data = data
+
+    def read_byte(self, address):
+        value = self.written.get(address)
+        return memory_byte(self.port, address, self.salt) if value is None else value
+
     def next_tlp(self, cycle):
         ready = [stream for stream in self.streams if stream.ready <= cycle]
         if not ready:
@@ -124,7 +172,7 @@ class DeviceModel:
 
     # Completion building
     def completer_id(self, tlp):
-        if tlp.fmt_type in CONFIG_READS:
+        if tlp.fmt_type in CONFIG_READS or tlp.fmt_type in CONFIG_WRITES:
             return tlp.completer_id
         return PcieId(self.bus, 0, 0)
 
@@ -148,6 +196,11 @@ class DeviceModel:
             dword = config_dword(tlp.completer_id.bus, tlp.completer_id.device,
                                  tlp.completer_id.function, tlp.address)
             cpl.set_data(struct.pack("<L", dword))
+            cpl.byte_count = 4
+            cpl.lower_address = 0
+            return [cpl]
+        if tlp.fmt_type in CONFIG_WRITES:
+            cpl = Tlp.create_completion_for_tlp(tlp, completer)
             cpl.byte_count = 4
             cpl.lower_address = 0
             return [cpl]
@@ -250,6 +303,8 @@ class PcieEndpointDevice:
         self.requests.append((cycle, tlp))
         if tlp.is_nonposted():
             self.link.return_credits(FC_NONPOSTED, 1, tlp.get_data_credits())
+        elif tlp.is_posted():
+            self.link.return_credits(FC_POSTED, 1, tlp.get_data_credits())
         cocotb.start_soon(self.host_side.send(Tlp(tlp)))
 
     async def _receive(self, tlp):

@@ -33,11 +33,30 @@ class Scoreboard:
     def on_tx_tlp(self, port, tlp, cycle):
         if not self.enabled:
             return
+        entered = self.model.writes.claim_tx(port, tlp, cycle)
+        if entered is not None:
+            self.model.ordering.on_tx(port, tlp, cycle, entered)
+            return
         if tlp.is_nonposted():
             self.requests += 1
-            self.model.on_request(port, tlp, cycle)
+            piece = self.model.on_request(port, tlp, cycle)
+            self.model.ordering.on_tx(port, tlp, cycle, piece.ar.cycle if piece else None)
         else:
+            self.model.ordering.on_tx(port, tlp, cycle, None)
             self.model.error(f"port {port} cycle {cycle}: unexpected TLP from the block {tlp!r}")
+
+    # Host write side
+    def on_aw(self, aw):
+        if self.enabled:
+            self.model.writes.on_aw(aw)
+
+    def on_w(self, data, strobe, last, cycle):
+        if self.enabled:
+            self.model.writes.on_w(data, strobe, last, cycle)
+
+    def on_b(self, bid, resp, cycle):
+        if self.enabled:
+            self.model.writes.on_b(bid, resp, cycle)
 
     def on_rx_done(self, port, tlp, cycle):
         if isinstance(tlp, Malformed):
@@ -45,6 +64,7 @@ class Scoreboard:
                 self.model.registers.counters[port]["malformed"] += 1
             return
         if self.enabled and tlp is not None:
+            self.model.ordering.on_rx(port, tlp, cycle)
             self.completions += 1
             self.model.on_completion(port, tlp, cycle)
 

@@ -17,6 +17,7 @@ from .device import DeviceModel
 from .host import CycleCounter, HostMonitor
 from .link import PortLink
 from .scoreboard import Scoreboard
+from .writes import HostWriter, WriteMonitor
 
 CLOCK_NS = 2
 WINDOW_BASE = 0x1_0000_0000
@@ -101,6 +102,9 @@ class Testbench:
         self.monitor = HostMonitor(dut, self.clock, self.build.axi_id_bits)
         self.monitor.ar_listeners.append(self.scoreboard)
         self.monitor.r_listeners.append(self.scoreboard)
+        self.writer = HostWriter(self)
+        self.write_monitor = WriteMonitor(dut, self.clock)
+        self.write_monitor.listeners.append(self.scoreboard)
 
     @property
     def cycle(self):
@@ -115,6 +119,7 @@ class Testbench:
         self.model.registers.link_up = [False] * self.build.ports
         await ClockCycles(self.dut.clk, cycles)
         self.model.reset()
+        self.writer.reset_state()
         self.dut.rst_n.value = 1
         # The reset rules let a port hold ready low for a few cycles after reset, so APB wait
         # states are not flagged there; the read data still has to be right.

@@ -3,11 +3,14 @@
 from collections import defaultdict, deque
 
 from .config import BlockSettings, PortSettings
+from .crs import CrsRetry
 from .frontend import decode
 from .outbound import Piece, cut, ranges_cover_burst
 from .reassembly import begin, check_completion, expected_beat
 from .registers import RegisterModel
 from .tracker import TagTracker
+from .ordering import OrderingChecker
+from .writes import HostWrites
 
 ID_LOW_BITS = 8
 
@@ -61,6 +64,10 @@ class TclModel:
         self.r_beats = 0
         self.events = []
         self.pieces = []
+        self.writes = HostWrites(self)
+        self.crs = CrsRetry(self)
+        self.ordering = OrderingChecker(self)
+        self.completion_hooks = [self.writes.on_completion, self.crs.on_completion]
 
     # Reset drops everything in flight without responses
     def reset(self):
@@ -70,6 +77,8 @@ class TclModel:
         for port in self.port_models:
             port.reset()
         self.registers.reset()
+        self.writes.reset()
+        self.ordering.reset()
 
     def error(self, text):
         self.errors.append(text)
@@ -159,6 +168,11 @@ class TclModel:
             counters["unexpected"] += 1
             return "unexpected"
         piece = port.tracker.lookup(tlp.tag)
+        for hook in self.completion_hooks:
+            result = hook(port_index, piece, tlp, cycle)
+            if result is not None:
+                counters[result] += 1
+                return result
         if piece is not None and piece.state == "waiting":
             window = port.tracker.window(piece)
             if window is not None:
@@ -279,6 +293,7 @@ class TclModel:
             first = left[0]
             problems.append(f"{len(left)} pieces never answered, first AR {first.ar.serial} "
                             f"ID {first.ar.id:#x} addr {first.ar.addr:#x} state {first.state}")
+        problems += self.writes.check_idle()
         return problems
 
 

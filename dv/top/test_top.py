@@ -10,8 +10,15 @@ DEFAULT = BuildConfig()
 SMALL = BuildConfig(ports=2, data_bits=256, tags=32, buffer_kib=8, axi_id_bits=4)
 ONE_PORT = BuildConfig(ports=1, data_bits=512, tags=256, buffer_kib=64, axi_id_bits=8)
 LARGE = BuildConfig(ports=8, data_bits=512, tags=1024, buffer_kib=256, axi_id_bits=12)
+MIN = BuildConfig(ports=1, data_bits=256, tags=32, buffer_kib=8, axi_id_bits=4)
 
 slow = pytest.mark.slow
+
+WRITE_PATH = [pytest.mark.xfail(strict=False, reason="host write path not yet built, so AW, W "
+                                                     "and B stay idle")]
+CONFIG_WRITES = [pytest.mark.xfail(strict=False, reason="configuration writes not yet built")]
+CRS_RETRY = [pytest.mark.xfail(strict=False, reason="CRS visibility and re-issue not yet "
+                                                    "built")]
 
 CASES = [
     ("cocotb_reads", "read_basic", DEFAULT, []),
@@ -46,6 +53,24 @@ CASES = [
     ("cocotb_smoke", "smoke", ONE_PORT, []),
     ("cocotb_smoke", "smoke", LARGE, [slow]),
     ("cocotb_smoke", "smoke_ten_bit_tags", LARGE, [slow]),
+    ("cocotb_smoke", "smoke", MIN, []),
+    ("cocotb_writes", "write_bursts", DEFAULT, WRITE_PATH),
+    ("cocotb_writes", "write_strobes", DEFAULT, WRITE_PATH),
+    ("cocotb_writes", "write_mps_cuts", DEFAULT, WRITE_PATH),
+    ("cocotb_writes", "cfg_write_offsets", DEFAULT, CONFIG_WRITES),
+    ("cocotb_writes", "cfg_write_status", DEFAULT, CONFIG_WRITES),
+    ("cocotb_writes", "cfg_write_then_mem_write", DEFAULT, CONFIG_WRITES),
+    ("cocotb_writes", "write_sparse_then_read", DEFAULT, WRITE_PATH),
+    ("cocotb_writes", "read_before_write_data", DEFAULT, WRITE_PATH),
+    ("cocotb_writes", "cfg_crs_retry", DEFAULT, CRS_RETRY),
+    ("cocotb_writes", "write_throughput_mps128", DEFAULT, WRITE_PATH),
+    ("cocotb_writes", "write_throughput_mps256", DEFAULT, WRITE_PATH),
+    ("cocotb_writes", "write_throughput_mps512", DEFAULT, WRITE_PATH),
+    ("cocotb_writes", "smoke_writes", MIN, WRITE_PATH),
+    ("cocotb_ordering", "posted_mixed_reads", DEFAULT, WRITE_PATH),
+    ("cocotb_ordering", "posted_not_blocked", DEFAULT, WRITE_PATH),
+    ("cocotb_ordering", "posted_stream_fairness", DEFAULT, WRITE_PATH),
+    ("cocotb_ordering", "reset_write_traffic", DEFAULT, WRITE_PATH),
 ]
 
 

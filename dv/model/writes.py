@@ -1,0 +1,547 @@
+"""Host writes: AW decode, W beats, MWr and CfgWr checks, early B and per-ID B order."""
+
+from collections import defaultdict, deque
+from dataclasses import dataclass, field
+
+from .frontend import (BURST_FIXED, RESP_OKAY, RESP_SLVERR, ArRecord, beat_addresses,
+                       decode)
+
+FMT_MWR32 = 0x40
+FMT_MWR64 = 0x60
+FMT_CFGWR0 = 0x44
+FMT_CFGWR1 = 0x45
+FMT_CFGRD0 = 0x04
+FMT_CFGRD1 = 0x05
+
+STATUS_SC = 0
+STATUS_UR = 1
+STATUS_CRS = 2
+STATUS_CA = 4
+
+CONTIGUOUS_FIRST = (0xF, 0xE, 0xC, 0x8)
+CONTIGUOUS_LAST = (0xF, 0x7, 0x3, 0x1)
+
+
+@dataclass
+class AwRecord:
+    id: int
+    addr: int
+    len: int
+    size: int
+    burst: int
+    cycle: int = 0
+    serial: int = 0
+
+
+@dataclass
+class WriteBurst:
+    aw: AwRecord
+    target: object
+    kind: str  # "mem", "cfg0", "cfg1" or "local"
+    port: int
+    beats: list
+    resp: int = RESP_OKAY
+    w_beats: list = field(default_factory=list)
+    last_w_cycle: int = -1
+    b_cycle: int = -1
+
+    # memory writes: enabled bytes in the order the TLPs must carry them
+    sequence: list = field(default_factory=list)
+    segment_of: list = field(default_factory=list)
+    beat_of: list = field(default_factory=list)
+    cursor: int = 0
+    tlps: int = 0
+    minimum_tlps: int = 0
+    done_cycle: int = -1
+
+    # configuration writes
+    first_be: int = 0
+    register: int = 0
+    data: bytes = b""
+    settings: object = None
+    tag: int = -1
+    tx_cycle: int = -1
+    state: str = "queued"
+    requests: int = 0
+    crs_cycle: int = -1
+    completion_cycle: int = -1
+    last: bool = True
+    quarantine: bool = False
+
+    @property
+    def ar(self):
+        return self.aw
+
+    @property
+    def w_done(self):
+        return self.last_w_cycle >= 0
+
+    def b_ready(self):
+        if not self.w_done:
+            return False
+        if self.kind in ("cfg0", "cfg1"):
+            return self.state == "answered"
+        return True
+
+
+def byte_enables(tlp):
+    """Byte addresses a write TLP enables, ascending."""
+    addresses = []
+    base = tlp.address & ~3
+    for index in range(tlp.length):
+        if index == 0:
+            mask = tlp.first_be
+        elif index == tlp.length - 1:
+            mask = tlp.last_be
+        else:
+            mask = 0xF
+        for lane in range(4):
+            if mask >> lane & 1:
+                addresses.append(base + 4 * index + lane)
+    return addresses
+
+
+def be_problems(tlp):
+    """Byte-enable rules of a memory write request."""
+    length = tlp.length
+    if length == 1:
+        if tlp.first_be == 0:
+            return "one-DW write with First BE 0000"
+        if tlp.last_be != 0:
+            return f"one-DW write with Last BE {tlp.last_be:04b}"
+        return None
+    if tlp.first_be == 0 or tlp.last_be == 0:
+        return f"{length}-DW write with First BE {tlp.first_be:04b} Last BE {tlp.last_be:04b}"
+    if length == 2 and tlp.address % 8 == 0:
+        return None
+    if tlp.first_be not in CONTIGUOUS_FIRST or tlp.last_be not in CONTIGUOUS_LAST:
+        return (f"{length}-DW write at {tlp.address:#x} with non-contiguous enables "
+                f"{tlp.first_be:04b}/{tlp.last_be:04b}")
+    return None
+
+
+def minimum_tlps(addresses, mps):
+    """Fewest legal MWr TLPs that carry these ascending byte addresses in order.
+
+    Legal byte sets are closed under taking a sub-range, so taking the longest legal TLP at
+    each step is optimal. A TLP is a contiguous run inside one MPS block, any bytes of one DW,
+    or any bytes of one QW-aligned pair of DWs."""
+    count = 0
+    index = 0
+    total = len(addresses)
+    while index < total:
+        start = addresses[index]
+        block_end = (start // mps + 1) * mps
+        reach = index
+        while (reach + 1 < total and addresses[reach + 1] == addresses[reach] + 1
+               and addresses[reach + 1] < block_end):
+            reach += 1
+        limit = (start & ~7) + 8 if start & 4 == 0 else (start & ~3) + 4
+        span = index
+        while span + 1 < total and addresses[span + 1] < limit:
+            span += 1
+        index = max(reach, span) + 1
+        count += 1
+    return count
+
+
+class HostWrites:
+    def __init__(self, model):
+        self.model = model
+        self.build = model.build
+        self.by_id = defaultdict(deque)
+        self.w_owner = deque()
+        self.w_early = deque()
+        self.posted = [deque() for _ in range(self.build.ports)]
+        self.config = [deque() for _ in range(self.build.ports)]
+        self.bursts = []
+        self.aw_count = 0
+        self.b_count = 0
+        self.w_count = 0
+        self.mwr_count = 0
+        self.mwr_log = []
+        self.crs_reads = None
+
+    def reset(self):
+        self.by_id.clear()
+        self.w_owner.clear()
+        self.w_early.clear()
+        for queue in self.posted + self.config:
+            queue.clear()
+
+    def error(self, text):
+        self.model.error(text)
+
+    # AW accepted
+    def on_aw(self, aw):
+        self.aw_count += 1
+        aw.serial = self.aw_count
+        probe = ArRecord(aw.id, aw.addr, 0, 0, aw.burst, False, aw.cycle)
+        target = decode(probe, self.build, self.model.block, self.model.ports)
+        kind = target.kind
+        resp = RESP_OKAY
+        if kind == "local":
+            resp = target.resp
+        elif kind in ("cfg0", "cfg1") and aw.len != 0:
+            kind = "local"
+            resp = RESP_SLVERR
+        burst = WriteBurst(aw, target, kind, target.port, beat_addresses(aw), resp)
+        if kind != "local":
+            burst.settings = _copy_settings(self.model.ports[target.port])
+        self.bursts.append(burst)
+        self.by_id[aw.id].append(burst)
+        self.w_owner.append(burst)
+        if kind == "mem":
+            self.posted[burst.port].append(burst)
+        while self.w_early and self.w_owner:
+            self._take_w(*self.w_early.popleft())
+        return burst
+
+    # W beat accepted; AXI4 W follows AW order, and W may come before its AW
+    def on_w(self, data, strobe, last, cycle):
+        self.w_count += 1
+        if not self.w_owner:
+            self.w_early.append((data, strobe, last, cycle))
+            return
+        self._take_w(data, strobe, last, cycle)
+
+    def _take_w(self, data, strobe, last, cycle):
+        burst = self.w_owner[0]
+        index = len(burst.w_beats)
+        burst.w_beats.append((data, strobe, cycle))
+        final = index == burst.aw.len
+        if bool(last) != final:
+            self.error(f"cycle {cycle}: WLAST {int(last)} on beat {index} of AW {burst.aw.serial} "
+                       f"with len {burst.aw.len}")
+        if burst.kind == "mem":
+            self._add_bytes(burst, index, data, strobe)
+        if final:
+            self.w_owner.popleft()
+            burst.last_w_cycle = cycle
+            if burst.kind == "mem":
+                mps = max_payload_bytes(burst.settings)
+                burst.minimum_tlps = sum(minimum_tlps(segment, mps)
+                                         for segment in _segments(burst))
+                if not burst.sequence:
+                    burst.done_cycle = cycle
+            elif burst.kind in ("cfg0", "cfg1"):
+                self._config_data(burst)
+
+    def _add_bytes(self, burst, index, data, strobe):
+        beat_bytes = self.build.beat_bytes
+        lo, hi = burst.beats[index]
+        for address in range(lo, hi + 1):
+            lane = address % beat_bytes
+            if not strobe >> lane & 1:
+                continue
+            # A new run starts where the address stops climbing, and with every FIXED beat
+            segment = burst.segment_of[-1] if burst.segment_of else 0
+            if burst.sequence:
+                previous_address = burst.sequence[-1][0]
+                if address <= previous_address or (burst.aw.burst == BURST_FIXED
+                                                   and burst.beat_of[-1] != index):
+                    segment += 1
+            burst.sequence.append((address, (data >> (8 * lane)) & 0xFF))
+            burst.segment_of.append(segment)
+            burst.beat_of.append(index)
+
+    def _config_data(self, burst):
+        beat_bytes = self.build.beat_bytes
+        data, strobe, _ = burst.w_beats[0]
+        lo, hi = burst.beats[0]
+        lanes = [address % beat_bytes for address in range(lo, hi + 1)
+                 if strobe >> (address % beat_bytes) & 1]
+        dws = {lane // 4 for lane in lanes}
+        if len(dws) != 1:
+            burst.kind = "local"
+            burst.resp = RESP_SLVERR
+            return
+        dw_lane = dws.pop()
+        burst.first_be = (strobe >> (4 * dw_lane)) & 0xF
+        dw_address = (lo & ~(beat_bytes - 1)) + 4 * dw_lane
+        burst.register = dw_address & 0xFFC
+        burst.data = ((data >> (32 * dw_lane)) & 0xFFFF_FFFF).to_bytes(4, "little")
+        self.config[burst.port].append(burst)
+
+    # Transmitted TLPs that belong to the write path or to a CRS re-issue
+    def claim_tx(self, port, tlp, cycle):
+        """Returns None for a TLP the read model takes, else the cycle its request entered."""
+        fmt_type = (tlp.fmt << 5) | tlp.type
+        if tlp.is_posted():
+            self.on_posted(port, tlp, cycle)
+            return -1
+        if fmt_type in (FMT_CFGWR0, FMT_CFGWR1):
+            burst = self.on_config_write(port, tlp, cycle)
+            return burst.last_w_cycle if burst is not None else -1
+        if fmt_type in (FMT_CFGRD0, FMT_CFGRD1):
+            piece = self.model.crs.claim_request(port, tlp, cycle)
+            if piece is not None:
+                return piece.ar.cycle
+            if self.config_write_open(port):
+                self.error(f"port {port} cycle {cycle}: CfgRd sent while a configuration write "
+                           f"is outstanding")
+        return None
+
+    # Posted TLP from a port
+    def on_posted(self, port, tlp, cycle):
+        fmt_type = (tlp.fmt << 5) | tlp.type
+        if fmt_type not in (FMT_MWR32, FMT_MWR64):
+            self.error(f"port {port} cycle {cycle}: posted TLP {fmt_type:#04x} from the block")
+            return None
+        queue = self.posted[port]
+        while queue and queue[0].w_done and queue[0].cursor >= len(queue[0].sequence):
+            self._retire(port, queue.popleft(), cycle)
+        if not queue:
+            self.error(f"port {port} cycle {cycle}: MWr to {tlp.address:#x} with no write "
+                       f"outstanding on the port")
+            return None
+        burst = queue[0]
+        self.mwr_count += 1
+        burst.tlps += 1
+        payload = len(tlp.data) if tlp.data else 0
+        self.mwr_log.append((port, cycle, payload))
+        problems = []
+        settings = self.model.ports[port]
+        expect_fmt = FMT_MWR32 if tlp.address >> 32 == 0 else FMT_MWR64
+        if fmt_type != expect_fmt:
+            problems.append(f"fmt/type {fmt_type:#04x} expected {expect_fmt:#04x}")
+        if int(tlp.requester_id) != settings.requester_id:
+            problems.append(f"requester {int(tlp.requester_id):#06x} expected "
+                            f"{settings.requester_id:#06x}")
+        if int(tlp.tc) != 0 or int(tlp.attr) != 0 or tlp.ep or tlp.td or tlp.th:
+            problems.append(f"TC {int(tlp.tc)} attr {int(tlp.attr)} EP {tlp.ep} TD {tlp.td}")
+        mps = max_payload_bytes(burst.settings)
+        first = tlp.address & ~3
+        last = first + 4 * tlp.length - 1
+        if 4 * tlp.length > mps or first // mps != last // mps:
+            problems.append(f"{tlp.length} DW at {first:#x} crosses an MPS {mps} boundary")
+        rule = be_problems(tlp)
+        if rule:
+            problems.append(rule)
+        enabled = byte_enables(tlp)
+        want = burst.sequence[burst.cursor:burst.cursor + len(enabled)]
+        if len(want) < len(enabled):
+            problems.append(f"{len(enabled)} bytes enabled, {len(want)} strobed bytes left "
+                            f"(W beats seen {len(burst.w_beats)} of {burst.aw.len + 1})")
+        segments = {burst.segment_of[index] for index in
+                    range(burst.cursor, min(burst.cursor + len(enabled), len(burst.sequence)))}
+        for index, address in enumerate(enabled[:len(want)]):
+            want_address, want_byte = want[index]
+            if address != want_address:
+                problems.append(f"byte {index} at {address:#x}, next strobed byte is at "
+                                f"{want_address:#x}")
+                break
+            got = tlp.data[address - first]
+            if got != want_byte:
+                problems.append(f"byte at {address:#x} is {got:#04x}, W data {want_byte:#04x}")
+                break
+        if len(segments) > 1:
+            problems.append("one TLP carries bytes of two runs that do not continue each other")
+        burst.cursor += len(enabled)
+        if problems:
+            self.error(f"port {port} cycle {cycle}: MWr {tlp.length} DW at {tlp.address:#x} "
+                       f"BE {tlp.first_be:x}/{tlp.last_be:x} of AW {burst.aw.serial} (ID "
+                       f"{burst.aw.id:#x} addr {burst.aw.addr:#x} len {burst.aw.len} size "
+                       f"{burst.aw.size} burst {burst.aw.burst}): " + "; ".join(problems))
+        if burst.w_done and burst.cursor >= len(burst.sequence):
+            queue.popleft()
+            self._retire(port, burst, cycle)
+        return burst
+
+    def _retire(self, port, burst, cycle):
+        if burst.done_cycle < 0:
+            burst.done_cycle = cycle
+        if burst.sequence and burst.tlps != burst.minimum_tlps:
+            self.error(f"port {port}: AW {burst.aw.serial} (addr {burst.aw.addr:#x} len "
+                       f"{burst.aw.len} size {burst.aw.size}) became {burst.tlps} MWr TLPs, "
+                       f"the byte-enable rules need {burst.minimum_tlps}")
+
+    # CfgWr from a port
+    def on_config_write(self, port, tlp, cycle):
+        queue = self.config[port]
+        waiting = [burst for burst in queue if burst.state == "crs_wait"]
+        if waiting:
+            burst = waiting[0]
+        else:
+            fresh = [burst for burst in queue if burst.state == "queued"]
+            if not fresh:
+                self.error(f"port {port} cycle {cycle}: CfgWr with no configuration write "
+                           f"outstanding: {tlp!r}")
+                return None
+            burst = fresh[0]
+        self._check_config_header(port, burst, tlp, cycle)
+        self._one_config_outstanding(port, cycle, burst)
+        tracker = self.model.port_models[port].tracker
+        if burst.state == "crs_wait":
+            self._check_retry_delay(port, burst, cycle, "CfgWr")
+            if tlp.tag != burst.tag:
+                tracker.owner.pop(burst.tag, None)
+        current = tracker.owner.get(tlp.tag)
+        if current is not None and current is not burst and current.state not in ("retired",):
+            self.error(f"port {port} cycle {cycle}: CfgWr took tag {tlp.tag} while its piece "
+                       f"is {current.state}")
+        tracker.owner[tlp.tag] = burst
+        burst.tag = tlp.tag
+        burst.tx_cycle = cycle
+        burst.state = "waiting"
+        burst.requests += 1
+        return burst
+
+    def _check_config_header(self, port, burst, tlp, cycle):
+        target = burst.target
+        problems = []
+        fmt_type = (tlp.fmt << 5) | tlp.type
+        expect = FMT_CFGWR0 if burst.kind == "cfg0" else FMT_CFGWR1
+        if fmt_type != expect:
+            problems.append(f"fmt/type {fmt_type:#04x} expected {expect:#04x}")
+        if tlp.length != 1 or tlp.first_be != burst.first_be or tlp.last_be != 0:
+            problems.append(f"length {tlp.length} BE {tlp.first_be:04b}/{tlp.last_be:04b} "
+                            f"expected 1 {burst.first_be:04b}/0000")
+        completer = (target.bus << 8) | (target.device << 3) | target.function
+        if int(tlp.completer_id) != completer or tlp.address != burst.register:
+            problems.append(f"target {int(tlp.completer_id):#06x}/{tlp.address:#x} expected "
+                            f"{completer:#06x}/{burst.register:#x}")
+        settings = self.model.ports[port]
+        if int(tlp.requester_id) != settings.requester_id:
+            problems.append(f"requester {int(tlp.requester_id):#06x}")
+        if int(tlp.tc) != 0 or int(tlp.attr) != 0 or tlp.ep:
+            problems.append(f"TC {int(tlp.tc)} attr {int(tlp.attr)} EP {tlp.ep}")
+        data = bytes(tlp.data)
+        for lane in range(4):
+            if burst.first_be >> lane & 1 and (len(data) < 4 or data[lane] != burst.data[lane]):
+                problems.append(f"data {data.hex()} expected {burst.data.hex()} on BE "
+                                f"{burst.first_be:04b}")
+                break
+        if problems:
+            self.error(f"port {port} cycle {cycle}: CfgWr of AW {burst.aw.serial} (ID "
+                       f"{burst.aw.id:#x} addr {burst.aw.addr:#x}): " + "; ".join(problems))
+
+    def _one_config_outstanding(self, port, cycle, current):
+        tracker = self.model.port_models[port].tracker
+        read = tracker.cfg_open
+        if read is not None and read.state in ("waiting", "crs_wait"):
+            self.error(f"port {port} cycle {cycle}: configuration write sent while a "
+                       f"configuration read is outstanding")
+        for burst in self.config[port]:
+            if burst is not current and burst.state in ("waiting", "crs_wait"):
+                self.error(f"port {port} cycle {cycle}: second configuration write sent while "
+                           f"AW {burst.aw.serial} is outstanding")
+
+    def config_write_open(self, port):
+        return any(burst.state in ("waiting", "crs_wait") for burst in self.config[port])
+
+    def _check_retry_delay(self, port, piece, cycle, what):
+        settings = piece.settings
+        period = settings.tick_period(self.build)
+        earliest = piece.crs_cycle + (settings.crs_retry_delay - 1) * period
+        latest = piece.crs_cycle + (settings.crs_retry_delay + 1) * period + 200
+        if not earliest <= cycle <= latest:
+            self.error(f"port {port} cycle {cycle}: {what} re-issued {cycle - piece.crs_cycle} "
+                       f"cycles after its CRS, expected between {earliest - piece.crs_cycle} "
+                       f"and {latest - piece.crs_cycle}")
+
+    # Completion for a configuration write; returns the counter name or None
+    def on_completion(self, port, piece, tlp, cycle):
+        if not isinstance(piece, WriteBurst):
+            return None
+        if piece.state != "waiting" or int(tlp.tc) != 0:
+            return "unexpected"
+        status = int(tlp.status)
+        piece.completion_cycle = cycle
+        settings = piece.settings
+        error_resp = RESP_OKAY if settings.error_all_ones else RESP_SLVERR
+        if status == STATUS_SC:
+            piece.resp = RESP_OKAY
+            counter = "ok"
+        elif status == STATUS_UR:
+            piece.resp = RESP_OKAY
+            counter = "ur"
+        elif status == STATUS_CA:
+            piece.resp = error_resp
+            counter = "ca"
+        elif status == STATUS_CRS:
+            counter = "crs"
+            if piece.requests <= settings.crs_retry_limit:
+                piece.state = "crs_wait"
+                piece.crs_cycle = cycle
+                return counter
+            piece.resp = error_resp
+        else:
+            piece.resp = error_resp
+            counter = "malformed"
+        piece.state = "answered"
+        return counter
+
+    # B accepted
+    def on_b(self, bid, resp, cycle):
+        self.b_count += 1
+        queue = self.by_id.get(bid)
+        if not queue:
+            self.error(f"cycle {cycle}: B for ID {bid:#x} with no write outstanding")
+            return None
+        burst = queue.popleft()
+        burst.b_cycle = cycle
+        problems = []
+        if not burst.w_done or burst.last_w_cycle >= cycle:
+            problems.append(f"B before the last W beat (W beats {len(burst.w_beats)} of "
+                            f"{burst.aw.len + 1})")
+        elif burst.kind in ("cfg0", "cfg1") and burst.state != "answered":
+            problems.append(f"B while the CfgWr is {burst.state}")
+        elif burst.kind in ("cfg0", "cfg1") and burst.completion_cycle >= cycle:
+            problems.append("B in the cycle of its completion")
+        if resp != burst.resp:
+            problems.append(f"BRESP {resp} expected {burst.resp}")
+        if problems:
+            self.error(f"cycle {cycle}: B of AW {burst.aw.serial} (ID {bid:#x} addr "
+                       f"{burst.aw.addr:#x} len {burst.aw.len} {burst.kind}): "
+                       + "; ".join(problems))
+        if burst.kind in ("cfg0", "cfg1") and burst in self.config[burst.port]:
+            self.config[burst.port].remove(burst)
+            tracker = self.model.port_models[burst.port].tracker
+            if tracker.owner.get(burst.tag) is burst:
+                burst.state = "retired"
+        return burst
+
+    # Idle checks
+    def outstanding(self):
+        return [burst for queue in self.by_id.values() for burst in queue]
+
+    def check_idle(self):
+        problems = []
+        left = self.outstanding()
+        if left:
+            first = left[0]
+            problems.append(f"{len(left)} writes never got B, first AW {first.aw.serial} ID "
+                            f"{first.aw.id:#x} addr {first.aw.addr:#x} {first.kind}")
+        for port, queue in enumerate(self.posted):
+            pending = [burst for burst in queue if not (burst.w_done and burst.cursor
+                                                        >= len(burst.sequence))]
+            if pending:
+                first = pending[0]
+                problems.append(f"port {port}: {len(pending)} writes not fully sent, first AW "
+                                f"{first.aw.serial} at byte {first.cursor} of "
+                                f"{len(first.sequence)}")
+            for burst in list(queue):
+                if burst.w_done and burst.cursor >= len(burst.sequence):
+                    queue.remove(burst)
+                    self._retire(port, burst, -1)
+        if self.w_early:
+            problems.append(f"{len(self.w_early)} W beats without an AW")
+        return problems
+
+
+def _segments(burst):
+    """Byte addresses of each run, a run being bytes whose addresses keep climbing."""
+    runs = defaultdict(list)
+    for (address, _), segment in zip(burst.sequence, burst.segment_of):
+        runs[segment].append(address)
+    return [runs[key] for key in sorted(runs)]
+
+
+def max_payload_bytes(settings):
+    return 128 << settings.max_payload
+
+
+def _copy_settings(settings):
+    from .block import _snapshot
+    return _snapshot(settings)

@@ -1,0 +1,188 @@
+"""Outbound ordering: posted writes mixed with reads, posted never blocked, fairness, reset."""
+
+import cocotb
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+
+from env.link import FC_NONPOSTED
+from env.testbench import ecam_address, port_buses
+from model.frontend import BURST_INCR, BURST_WRAP
+
+from .common import address_in, new_testbench, throttle, unthrottle
+from .write_helpers import (posted_pending, random_strobes, set_mps, settle_writes_and_check,
+                            throttle_writes, unthrottle_writes, writes_done)
+
+# A read waits for the posted writes whose B came before its AR; after the last of them has
+# left, a fair arbiter sends it behind at most one more posted TLP.
+READ_WAIT_LIMIT = 64
+
+
+@cocotb.test()
+async def posted_mixed_reads(dut):
+    tb = await new_testbench(dut, mrrs=256, np_credits=8)
+    throttle(tb, r_stall=0.3, tx_ready=0.7)
+    throttle_writes(tb, w_stall=0.3, b_stall=0.4)
+    rng = tb.random
+    largest = tb.build.beat_bytes.bit_length() - 1
+    await set_mps(tb, 256)
+    for device in tb.devices:
+        device.latency = rng.randint(20, 200)
+        device.jitter = 60
+        device.split = "random"
+    ids = 1 << min(tb.build.axi_id_bits, 4)
+    for _ in range(300):
+        port = rng.randrange(tb.build.ports)
+        offset = rng.randrange(0, 0x8000) & ~0x3F
+        low = rng.random() < 0.3
+        choice = rng.random()
+        if choice < 0.45:
+            beats = rng.choice([1, 2, 4, 8, 16])
+            size = rng.choice([largest, largest, 2])
+            strobes = random_strobes(rng, rng.choice([0.3, 0.9])) if rng.random() < 0.3 else None
+            tb.writer.write(address_in(port, offset, low), beats, awid=rng.randrange(ids),
+                            size=size, strobes=strobes)
+        elif choice < 0.5:
+            tb.writer.write(ecam_address(port_buses(port)[0], 0, 0, 4 * rng.randrange(64)), 1,
+                            awid=rng.randrange(ids), size=2)
+        else:
+            tb.read(address_in(port, offset, low), rng.choice([1, 2, 4, 8]),
+                    arid=rng.randrange(ids))
+        if rng.random() < 0.2:
+            await ClockCycles(dut.clk, rng.randint(1, 30))
+    await writes_done(tb)
+    await tb.wait_idle()
+    unthrottle(tb)
+    unthrottle_writes(tb)
+    tb.log.info(f"ordering checked on {tb.model.ordering.checked} TLPs")
+    await settle_writes_and_check(tb)
+
+
+@cocotb.test()
+async def posted_not_blocked(dut):
+    """With no non-posted credits left, reads stall in the port while writes still leave."""
+    tb = await new_testbench(dut, np_credits=4)
+    device = tb.devices[0]
+    device.return_np_credits = False
+    reads = [tb.read(address_in(0, 0x100 * index), 2, arid=index % 4) for index in range(12)]
+    await ClockCycles(dut.clk, 200)
+    handles = [tb.writer.write(address_in(0, 0x10000 + 0x1000 * index), 8, awid=index % 4)
+               for index in range(24)]
+    await writes_done(tb, limit=20000)
+    sent = len(device.posted)
+    answered = sum(1 for event in reads if event.is_set())
+    tb.log.info(f"{sent} MWr TLPs left while {12 - answered} reads waited for credits")
+    if posted_pending(tb) or sent == 0 or any(handle.resp is None for handle in handles):
+        tb.model.error("posted writes did not all leave while reads waited for NP credits")
+    if answered > 4:
+        tb.model.error(f"{answered} reads answered with 4 NP credits granted")
+    device.return_np_credits = True
+    tb.links[0].return_credits(FC_NONPOSTED, 32, 0)
+    await tb.wait_idle()
+    await settle_writes_and_check(tb)
+
+
+@cocotb.test()
+async def posted_stream_fairness(dut):
+    """A steady stream of 4 KB writes to one port while reads of other IDs are issued: each read
+    leaves soon after the writes it must follow, not after the stream ends."""
+    tb = await new_testbench(dut)
+    await set_mps(tb, 512, ports=[0])
+    beat = tb.build.beat_bytes
+    tb.devices[0].latency = 60
+    bursts = 120
+    for index in range(bursts):
+        tb.writer.write(address_in(0, 0x100000 + 4096 * index), 4096 // beat, awid=index % 8)
+    reads = []
+    await ClockCycles(dut.clk, 300)
+    for index in range(24):
+        reads.append(tb.read(address_in(0, 0x40 * index), 1, arid=8 + index % 8))
+        await ClockCycles(dut.clk, 150)
+    await writes_done(tb)
+    await tb.wait_idle()
+    pieces = [piece for piece in tb.model.pieces if piece.port == 0 and piece.kind == "mem"]
+    writes = [burst for burst in tb.model.writes.bursts if burst.port == 0]
+    worst = 0
+    during = 0
+    for piece in pieces:
+        barrier = max([burst.done_cycle for burst in writes
+                       if 0 <= burst.b_cycle < piece.ar.cycle] + [piece.ar.cycle])
+        wait = piece.tx_cycle - barrier
+        worst = max(worst, wait)
+        if any(burst.done_cycle > piece.tx_cycle for burst in writes):
+            during += 1
+    last_write = max(burst.done_cycle for burst in writes)
+    tb.log.info(f"{len(pieces)} reads, {during} left while writes were still being sent, worst "
+                f"wait {worst} cycles after their barrier, stream ended at {last_write}")
+    if worst > READ_WAIT_LIMIT:
+        tb.model.error(f"a read waited {worst} cycles after the writes before it had left, "
+                       f"more than {READ_WAIT_LIMIT}")
+    if during < len(pieces) // 2:
+        tb.model.error(f"only {during} of {len(pieces)} reads left while the write stream ran")
+    await settle_writes_and_check(tb)
+
+
+@cocotb.test()
+async def reset_write_traffic(dut):
+    tb = await new_testbench(dut)
+    throttle(tb, r_stall=0.3, tx_ready=0.6)
+    throttle_writes(tb, w_stall=0.2, b_stall=0.3)
+    ports = tb.build.ports
+    for index in range(80):
+        tb.writer.write(address_in(index % ports, 0x1000 * index), 8, awid=index % 16)
+        if index % 4 == 0:
+            tb.read(address_in(index % ports, 0x1000 * index + 0x800), 4, arid=index % 16)
+        if index % 10 == 0:
+            tb.writer.write(ecam_address(port_buses(index % ports)[0], 0, 0, 0x10), 1,
+                            awid=index % 16, size=2)
+    await ClockCycles(dut.clk, 300)
+
+    # Reset in mid-burst: everything in flight is dropped without responses
+    tb.scoreboard.enabled = False
+    tb.write_monitor.enabled = False
+    dut.rst_n.value = 0
+    for link in tb.links:
+        link.take_down()
+        link.reset_state()
+    for device in tb.devices:
+        device.streams.clear()
+    await ClockCycles(dut.clk, 5)
+    unthrottle(tb)
+    unthrottle_writes(tb)
+    tb.model.reset()
+    tb.writer.reset_state()
+    problems = []
+
+    # AW, W, an AR and an APB access are offered in the first cycle after reset
+    for link in tb.links:
+        link.link_up = True
+    await FallingEdge(dut.clk)
+    tb.scoreboard.enabled = True
+    tb.write_monitor.enabled = True
+    dut.rst_n.value = 1
+    tb.apb.grace_until = tb.cycle + 4
+    for port, link in enumerate(tb.links):
+        link.bring_up()
+        tb.model.registers.link_up[port] = True
+    first = tb.writer.write(address_in(0, 0x40), 2, awid=1)
+    tb.read(address_in(0, 0x40), 2, arid=1)
+    apb = cocotb.start_soon(tb.apb.read(tb.model.registers.id_register()))
+    await RisingEdge(dut.clk)
+    for name in ("s_axi_awready", "s_axi_wready", "s_axi_bvalid", "s_axi_arready",
+                 "s_axi_rvalid", "apb_pready"):
+        if int(getattr(dut, name).value):
+            problems.append(f"{name} high in the first cycle after reset")
+    for port in range(ports):
+        if int(getattr(dut, f"p{port}_tx_valid").value):
+            problems.append(f"p{port}_tx_valid high in the first cycle after reset")
+    await apb
+    for line in problems:
+        tb.model.error(line)
+    await writes_done(tb, limit=20000)
+    if first.resp is None:
+        tb.model.error("write offered in the first cycle after reset got no B")
+    await tb.wait_idle()
+
+    # The windows are back at reset values, so set them up again and write once more
+    await tb.configure()
+    tb.writer.write(address_in(1 % ports, 0x80), 4, awid=2, burst=BURST_WRAP, size=4)
+    tb.writer.write(address_in(1 % ports, 0x1000), 4, awid=2, burst=BURST_INCR)
+    await settle_writes_and_check(tb)
