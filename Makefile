@@ -41,7 +41,7 @@ help:
 	@echo "make test   pytest over $(TESTS) with $(JOBS) workers, tests marked slow left out"
 	@echo "make mutants  one-line RTL faults of the enabled units against their own tests"
 	@echo "make targets  measured targets (target-r-busy, target-latency, target-timeout,"
-	@echo "            target-link-throughput, target-ur-flood)"
+	@echo "            target-link-throughput, target-ur-flood, target-write-throughput)"
 	@echo "make synth  OpenROAD flow synthesis and setup slack of one build (outside CI)"
 	@echo "make model  Murphi protocol models (dv/murphi/model.mk)"
 	@echo "make format verible-verilog-format on every SystemVerilog file"
@@ -94,7 +94,8 @@ TARGET_TESTS_latency := cpl_to_r_latency
 TARGET_TESTS_timeout := timeout_window or timeout_burst_under_load
 TARGET_TESTS_link-throughput := mrrs_throughput
 TARGET_TESTS_ur-flood := ur_flood_32_tags
-TARGETS := r-busy latency timeout link-throughput ur-flood
+TARGET_TESTS_write-throughput := write_throughput
+TARGETS := r-busy latency timeout link-throughput ur-flood write-throughput
 
 targets: $(addprefix target-,$(TARGETS))
 

@@ -29,7 +29,7 @@ Review of the architecture
      - high
      - A configuration tag expects Byte Count 4 and Lower Address 0, and its DW is placed by the
        request address.
-     - ``cfg_read_offsets``, planned ``cfg_write_offsets``
+     - ``cfg_read_offsets``, ``cfg_write_offsets``
    * - DR-2
      - Peer reads of 16 KiB from port 1 to a device on port 2 fill port 1's completion buffer
        while port 1 waits for posted credits. Port 2's receive stream stops, and its DMA writes
@@ -43,14 +43,14 @@ Review of the architecture
        early B overtakes the configuration write's late B.
      - high
      - For writes, each port's ECAM range is a target of its own under the per-ID target rule.
-     - planned ``cfg_write_then_mem_write``
+     - ``cfg_write_then_mem_write``, expected to fail until configuration writes are built
    * - DR-4
      - A sparse-strobe 4 KB write becomes 512 MWr TLPs. Its B returns after 64 cycles and a
        read issued then passes most of them.
      - medium
      - The burst holds one posted number that retires only when its last TLP leaves. The number
        is taken when the last W beat is buffered (DR-20).
-     - planned ``write_sparse_then_read``
+     - ``write_sparse_then_read``, expected to fail until the write path is built
    * - DR-5
      - A device writes a descriptor and asserts INTA, and the interrupt record leaves before the
        write's B.
@@ -181,4 +181,4 @@ Second review of the plan
      - high
      - A write burst takes its posted number when its last W beat is in the posted buffer,
        before B, so reads issued before that do not wait for it. Not built yet.
-     - planned ``read_before_write_data``
+     - ``read_before_write_data``, expected to fail until the write path is built

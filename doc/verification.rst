@@ -41,6 +41,13 @@ Environment
    * - Scoreboard
      - Compares every R beat, TLP and register read with the model and checks the three
        invariants below
+   * - Host write side (``dv/env/writes.py``)
+     - AW and W bursts with any strobes through cocotbext-axi's write channel drivers, random
+       throttling of AW, W and B, and a monitor of every AW, W and B handshake
+   * - Write model (``dv/model/writes.py``, ``dv/model/crs.py``, ``dv/model/ordering.py``)
+     - Write decode, the bytes each burst must carry, MWr and CfgWr checks, B responses in
+       per-ID AW order, CRS re-issue of configuration reads and writes, and the outbound
+       ordering table
 
 The scoreboard checks these invariants in every top-level test:
 
@@ -51,6 +58,25 @@ The scoreboard checks these invariants in every top-level test:
 
 Each test also runs with the assertions inside the RTL enabled, and an assertion failure fails
 the test.
+
+Host writes are checked byte by byte. The model lists the strobed bytes of each burst in beat
+order and splits them into runs wherever the address stops climbing (a WRAP burst at its wrap
+point, a FIXED burst at every beat). Each MWr of the port must carry the next bytes of the
+oldest unfinished burst, in AW order, with the W data on every enabled byte. It must be an
+MWr32 below 4 GB and an MWr64 above, stay inside one MPS-aligned block, and use the byte
+enables PCIe allows: any pattern in a one-DW TLP or in a QW-aligned two-DW TLP, and otherwise
+a contiguous run. A burst must become the fewest such TLPs, which the model finds by always
+taking the longest legal TLP. For example, with MPS 128 a 64-byte beat at a QW-aligned address
+whose strobes are 0x5 in the first DW and 0xF in the second becomes one MWr of two DWs, while
+a 4 KB burst with one byte in every eight becomes 512 one-DW MWrs.
+
+B must come after the last W beat of its burst, and after the completion for a configuration
+write, in AW order for each ID. The ordering table is checked on every transmitted TLP: a
+non-posted request must not leave while a posted write whose B was seen before the request
+entered the block (its AR, or the W beat of a configuration write) still has bytes to send.
+A completion is held to the same rule from the arrival of the device request it answers,
+unless RO is set, or IDO is set and the IDs differ. Posted writes of one port must leave in
+AW order.
 
 Unit testbenches
 ================
@@ -120,7 +146,7 @@ ID bits, large is 8 ports, 512 bits, 1024 tags, 256 KiB and 12 ID bits).
      - Status
    * - ``smoke``
      - A few reads end to end
-     - small, one-port, large
+     - small, one-port, min, large
      - written, one-port expected to fail
    * - ``smoke_ten_bit_tags``
      - Enough reads outstanding on one port to use tags above 255
@@ -219,6 +245,77 @@ ID bits, large is 8 ports, 512 bits, 1024 tags, 256 KiB and 12 ID bits).
      - Link throughput at 2 us device latency with MRRS 512 and 4096
      - default
      - written
+   * - ``write_bursts``
+     - INCR of 1 to 256 beats at every size, aligned and unaligned, WRAP in one and two runs,
+       FIXED of several beats, MWr32 and MWr64
+     - default
+     - written, expected to fail until the write path is built
+   * - ``write_strobes``
+     - Sparse, random, all-zero and alternating strobes, narrow sparse beats, a burst that
+       strobes nothing
+     - default
+     - written, expected to fail until the write path is built
+   * - ``write_mps_cuts``
+     - MPS 128, 256 and 512 with unaligned starts and lengths, 4 KB bursts ending on the page
+       boundary, holes at every MPS block
+     - default
+     - written, expected to fail until the write path is built
+   * - ``cfg_write_offsets``
+     - ECAM writes of 1, 2 and 4 bytes at offsets 0x00, 0x02, 0x10 and 0x3E, Type 0 and Type 1,
+       a full-width beat strobing one DW, SLVERR for two beats or two DWs, DECERR
+     - default
+     - written, expected to fail until configuration writes are built
+   * - ``cfg_write_status``
+     - Configuration writes answered with SC, UR, CA, CRS then SC, and CRS past the limit, in
+       both error response modes
+     - default
+     - written, expected to fail until configuration writes are built
+   * - ``cfg_write_then_mem_write``
+     - One ID mixes configuration, memory and undecoded writes on two ports, with W and B
+       throttled, and its B responses keep AW order (DR-3)
+     - default
+     - written, expected to fail until configuration writes are built
+   * - ``write_sparse_then_read``
+     - A 4 KB write with one byte in eight, and reads of it before and after its B, with the
+       TLP side throttled (DR-4)
+     - default
+     - written, expected to fail until the write path is built
+   * - ``read_before_write_data``
+     - AW, then a read that must return before the write's W beats are sent (DR-20)
+     - default
+     - written, expected to fail until the write path is built
+   * - ``cfg_crs_retry``
+     - CRS on configuration reads with visibility on and off, re-issue delay and limit, and CRS
+       on configuration writes
+     - default
+     - written, expected to fail until CRS retry is built
+   * - ``posted_mixed_reads``
+     - Random writes, configuration writes and reads on every port, with backpressure on B, R,
+       W, the TLP side and NP credits
+     - default
+     - written, expected to fail until the write path is built
+   * - ``posted_not_blocked``
+     - NP credits used up by reads while writes to the port still get B and leave
+     - default
+     - written, expected to fail until the write path is built
+   * - ``posted_stream_fairness``
+     - A steady stream of 4 KB writes while reads of other IDs are issued, each read leaving
+       within 64 cycles of the last write it must follow
+     - default
+     - written, expected to fail until the write path is built
+   * - ``reset_write_traffic``
+     - Reset in mid-burst under write and read traffic, then AW, W, AR and APB in the first
+       cycle after reset
+     - default
+     - written, expected to fail until the write path is built
+   * - ``smoke_writes``
+     - A few writes of each kind with reads, throttled
+     - min
+     - written, expected to fail until the write path is built
+   * - ``write_throughput_mps128``, ``write_throughput_mps256``, ``write_throughput_mps512``
+     - Full-strobe 4 KB writes to one port, MWr payload per cycle on the link
+     - default
+     - written, expected to fail until the write path is built
 
 The tests below cover features of the first release that are not built yet.
 
@@ -229,12 +326,6 @@ The tests below cover features of the first release that are not built yet.
    * - Test
      - Covers
      - Status
-   * - ``cfg_write_offsets``, ``cfg_write_then_mem_write``
-     - Configuration writes, B order for one ID across ECAM and memory
-     - planned
-   * - ``write_sparse_then_read``, ``read_before_write_data``
-     - Write splitting at MPS and strobe holes, early B, read ordering, no wait for W
-     - planned
    * - ``inbound_dma``
      - Device reads and writes, completer-side splitting cross-checked with cocotbext-pcie's
        root complex
@@ -249,9 +340,6 @@ The tests below cover features of the first release that are not built yet.
        ``contain_answer_time``, ``contain_release_first_cycle``
      - Containment, answers within the timeout plus 64 cycles, release and the first access
        after it
-     - planned
-   * - ``cfg_crs_retry``
-     - CRS visibility, re-issue delay and limit
      - planned
 
 Targets
@@ -281,6 +369,16 @@ beside its target.
    * - Containment answer time
      - Trigger to each answer
      - ``contain_answer_time`` (planned)
+   * - Host write throughput
+     - MWr payload bytes per cycle on the link, over the middle half of the bytes of 160
+       full-strobe 4 KB writes, at MPS 128, 256 and 512
+     - ``write_throughput_mps128``, ``write_throughput_mps256``, ``write_throughput_mps512``
+       (``make target-write-throughput``)
+
+The write throughput target is the link rate, because a steady write load must be able to fill
+the link. At 533 MHz the 64-byte data path carries 34.1 GB/s and the link needs 31.5 GB/s, so
+the MWr payload must reach 31.5 / 34.1, or 92.4%, of a full beat per cycle on the default
+build. The header travels beside the data, so an MPS of 128 bytes costs no beat of its own.
 
 Make targets
 ============
@@ -500,3 +598,20 @@ Known issues
        block
    * - DR-19, one port stalling host reads to every port
      - Open in this release, AR stalls behind a read whose ID waits for another target
+   * - ``write_bursts``, ``write_strobes``, ``write_mps_cuts``, ``write_sparse_then_read``,
+       ``read_before_write_data``, ``posted_mixed_reads``, ``posted_not_blocked``,
+       ``posted_stream_fairness``, ``reset_write_traffic``, ``smoke_writes`` and the three
+       ``write_throughput`` tests
+     - Expected to fail until the host write path is built, because AW is never accepted.
+       ``make target-write-throughput`` fails for the same reason
+   * - ``cfg_write_offsets``, ``cfg_write_status``, ``cfg_write_then_mem_write``
+     - Expected to fail until configuration writes are built
+   * - ``cfg_crs_retry``
+     - Expected to fail until CRS visibility and re-issue are built. The model keeps the
+       behaviour of this release (every CRS fails the read) for the other tests until then
+   * - The model's rules for MWr cuts at MPS-aligned addresses, for the response of a failed
+       configuration write when ``CTRL.ERROR_ALL_ONES`` is set, and for a tag that returns
+       up to two R beats before the last R handshake
+     - The specification does not state them. The model follows what a user would expect
+       (aligned cuts as for reads, OKAY with ``ERROR_ALL_ONES`` as for error beats, a tag
+       freed once the sequencer has read its last cell) until the specification settles them

@@ -6,6 +6,15 @@ from .outbound import FMT_CFGRD0, FMT_CFGRD1
 # cycle are taken from the AR cycle (earliest) and the transmit cycle (latest).
 SLACK = 4
 
+# The sequencer frees a tag when it has read the last cell, and the beats it has read wait in
+# the output registers while R is held, so a tag can come back a few R beats early.
+TAG_SLACK_BEATS = 2
+
+
+def _drained(piece):
+    left = len(piece.beats) - piece.beats_sent
+    return piece.state in ("complete", "failed") and left <= TAG_SLACK_BEATS
+
 
 class TagTracker:
     def __init__(self, build, port, settings, errors):
@@ -66,7 +75,7 @@ class TagTracker:
             self.errors.append(f"port {self.port} cycle {cycle}: tag {tag} beyond the usable "
                                f"{limit_tags} tags")
         current = self.owner.get(tag)
-        if current is not None and current.state != "retired":
+        if current is not None and current.state != "retired" and not _drained(current):
             self.errors.append(f"port {self.port} cycle {cycle}: tag {tag} reused while its "
                                f"piece is {current.state}")
         reuse = self.reuse_after.get(tag)
