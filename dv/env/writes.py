@@ -3,7 +3,7 @@
 from collections import defaultdict, deque
 
 import cocotb
-from cocotb.triggers import ClockCycles, Event
+from cocotb.triggers import ClockCycles, Event, RisingEdge
 
 from model.frontend import BURST_INCR, beat_addresses
 from model.writes import AwRecord
@@ -65,18 +65,25 @@ class HostWriter:
         write_if._process_write_resp_cr = cocotb.start_soon(self._take_b())
 
     def reset_state(self):
+        """Drop every burst in flight, including those already queued in the channel drivers,
+        so nothing from before a reset is offered after it."""
         self.outstanding.clear()
         self.aw_pending.clear()
         self.w_pending.clear()
+        self.aw.clear()
+        self.w.clear()
 
     # The channel drivers hold two beats, so the rest of a test's traffic waits here
     async def _feed(self, channel, pending, wake):
+        edge = RisingEdge(self.tb.dut.clk)
         while True:
             if not pending:
                 wake.clear()
                 await wake.wait()
-                continue
-            await channel.send(pending.popleft())
+            elif channel.full():
+                await edge
+            else:
+                channel.send_nowait(pending.popleft())
 
     async def _take_b(self):
         while True:

@@ -31,7 +31,8 @@ async def posted_mixed_reads(dut):
     ids = 1 << min(tb.build.axi_id_bits, 4)
     for _ in range(300):
         port = rng.randrange(tb.build.ports)
-        offset = rng.randrange(0, 0x8000) & ~0x3F
+        # Bursts stay inside their 4 KB page, as AXI requires
+        offset = (rng.randrange(8) << 12) | (rng.randrange(0x800) & ~0x3F)
         low = rng.random() < 0.3
         choice = rng.random()
         if choice < 0.45:

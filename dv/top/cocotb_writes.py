@@ -364,8 +364,8 @@ async def smoke_writes(dut):
         tb.read(address_in(port, 0x40), 4, arid=port % ids)
     for _ in range(40):
         port = rng.randrange(tb.build.ports)
-        tb.writer.write(address_in(port, rng.randrange(0, 0x10000) & ~0x3F),
-                        rng.choice([1, 2, 8]), awid=rng.randrange(ids),
+        offset = (rng.randrange(16) << 12) | (rng.randrange(0x800) & ~0x3F)
+        tb.writer.write(address_in(port, offset), rng.choice([1, 2, 8]), awid=rng.randrange(ids),
                         size=rng.choice([largest, largest, 2]), burst=BURST_INCR)
     await writes_done(tb)
     await tb.wait_idle()
