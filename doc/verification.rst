@@ -265,6 +265,11 @@ ID bits, large is 8 ports, 512 bits, 1024 tags, 256 KiB and 12 ID bits).
        a full-width beat strobing one DW, SLVERR for two beats or two DWs, DECERR
      - default
      - written, expected to fail until configuration writes are built
+   * - ``cfg_write_endpoint``
+     - Configuration writes to a cocotbext-pcie endpoint (BAR, Command, Interrupt Line), read
+       back through the block and compared with the endpoint's own registers
+     - default
+     - written, expected to fail until configuration writes are built
    * - ``cfg_write_status``
      - Configuration writes answered with SC, UR, CA, CRS then SC, and CRS past the limit, in
        both error response modes
@@ -604,7 +609,8 @@ Known issues
        ``write_throughput`` tests
      - Expected to fail until the host write path is built, because AW is never accepted.
        ``make target-write-throughput`` fails for the same reason
-   * - ``cfg_write_offsets``, ``cfg_write_status``, ``cfg_write_then_mem_write``
+   * - ``cfg_write_offsets``, ``cfg_write_endpoint``, ``cfg_write_status``,
+       ``cfg_write_then_mem_write``
      - Expected to fail until configuration writes are built
    * - ``cfg_crs_retry``
      - Expected to fail until CRS visibility and re-issue are built. The model keeps the

@@ -372,3 +372,41 @@ async def smoke_writes(dut):
     unthrottle(tb)
     unthrottle_writes(tb)
     await settle_writes_and_check(tb)
+
+
+@cocotb.test()
+async def cfg_write_endpoint(dut):
+    """Configuration writes to a cocotbext-pcie endpoint, read back through the block and
+    compared with the endpoint's own registers."""
+    from env.device import PcieEndpointDevice
+    tb = await new_testbench(dut)
+    base = address_in(0, 0, low=True)
+    endpoint = PcieEndpointDevice(0, tb.links[0], base, bar_size=1 << 16, latency=60)
+    endpoint.clock = tb.clock
+    link = tb.links[0]
+    link.listeners.remove(tb.devices[0])
+    link.listeners.append(endpoint)
+    link.source = endpoint
+    tb.devices[0] = endpoint
+    beat = tb.build.beat_bytes
+    secondary = port_buses(0)[0]
+    writes = ((0x10, 0xFFFF_FFFF, 0xF), (0x10, base & 0xFFFF_FFFF, 0xF), (0x04, 0x0006, 0x3),
+              (0x3C, 0x0B, 0x1))
+    for register, value, enables in writes:
+        address = ecam_address(secondary, 0, 0, register)
+        lane = address % beat
+        handle = tb.writer.write(address, 1, awid=1, size=2, data=[value << (8 * lane)],
+                                 strobes=[enables << lane])
+        await tb.writer.wait()
+        if handle.resp != 0:
+            tb.model.error(f"CfgWr to {register:#x} answered {handle.resp}")
+        read = tb.read(address, 1, size=2, arid=1)
+        await tb.wait_idle()
+        seen = int.from_bytes(read.data.data[:4], "little")
+        held = await endpoint.endpoint.read_config_register(register >> 2)
+        if seen != held:
+            tb.model.error(f"register {register:#x} reads {seen:#010x} through the block, the "
+                           f"endpoint holds {held:#010x}")
+    if not endpoint.endpoint.bus_master_enable or not endpoint.endpoint.memory_space_enable:
+        tb.model.error("Command register write did not reach the endpoint")
+    await settle_writes_and_check(tb)

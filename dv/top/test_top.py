@@ -60,6 +60,7 @@ CASES = [
     ("cocotb_writes", "cfg_write_offsets", DEFAULT, CONFIG_WRITES),
     ("cocotb_writes", "cfg_write_status", DEFAULT, CONFIG_WRITES),
     ("cocotb_writes", "cfg_write_then_mem_write", DEFAULT, CONFIG_WRITES),
+    ("cocotb_writes", "cfg_write_endpoint", DEFAULT, CONFIG_WRITES),
     ("cocotb_writes", "write_sparse_then_read", DEFAULT, WRITE_PATH),
     ("cocotb_writes", "read_before_write_data", DEFAULT, WRITE_PATH),
     ("cocotb_writes", "cfg_crs_retry", DEFAULT, CRS_RETRY),
