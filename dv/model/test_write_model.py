@@ -192,3 +192,77 @@ def test_b_order_and_early_b():
     bench.send(0, mwr(0x02, [first.sequence]))
     bench.b(7, resp=2)
     assert any("BRESP 2 expected 0" in line for line in bench.model.errors)
+
+
+def _config_request(model, port, piece_or_burst, write, tag, data=b"\0\0\0\0"):
+    target = piece_or_burst.target
+    request = Tlp()
+    request.fmt_type = {(False, "cfg0"): TlpType.CFG_READ_0, (False, "cfg1"): TlpType.CFG_READ_1,
+                        (True, "cfg0"): TlpType.CFG_WRITE_0,
+                        (True, "cfg1"): TlpType.CFG_WRITE_1}[(write, piece_or_burst.kind)]
+    request.requester_id = PcieId.from_int(model.ports[port].requester_id)
+    request.completer_id = PcieId(target.bus, target.device, target.function)
+    request.address = target.register & 0xFFC
+    request.length = 1
+    request.first_be = piece_or_burst.first_be
+    request.tag = tag
+    if write:
+        request.data = data
+    return request
+
+
+def _crs_completion(model, port, request, status):
+    from cocotbext.pcie.core.tlp import CplStatus
+    cpl = Tlp.create_completion_for_tlp(request, PcieId(0, 0, 0), False, CplStatus(status))
+    cpl.byte_count = 4
+    return cpl
+
+
+@pytest.mark.parametrize("write", [False, True])
+@pytest.mark.parametrize("statuses", [(2, 0), (2, 2)])
+def test_crs_reissue(write, statuses):
+    """LIMIT 1: a CRS, one re-issue after the delay, then SC succeeds and CRS fails."""
+    from cocotbext.pcie.core.tlp import CplStatus
+    bench = Bench()
+    model = bench.model
+    model.crs.built = True
+    model.block.ecam_enable = True
+    model.block.ecam_base = 0x8000_0000_0000
+    settings = model.ports[0]
+    settings.secondary_bus, settings.subordinate_bus = 0x10, 0x1F
+    settings.crs_retry_delay, settings.crs_retry_limit = 2, 1
+    address = 0x8000_0000_0000 | (0x10 << 20) | 0x10
+    if write:
+        model.writes.on_aw(AwRecord(1, address, 0, 2, BURST_INCR, bench.tick()))
+        model.writes.on_w(0x1234_5678 << 128, 0xF << 16, 1, bench.tick())
+        item = model.writes.config[0][0]
+        data = (0x1234_5678).to_bytes(4, "little")
+    else:
+        model.on_ar(ArRecord(1, address, 0, 2, BURST_INCR, False, bench.tick()))
+        item = model.port_models[0].expected[0]
+        data = b""
+    period = settings.tick_period(model.build)
+    for attempt, status in enumerate(statuses):
+        request = _config_request(model, 0, item, write, 5, data)
+        cycle = bench.tick()
+        if write or attempt:
+            model.writes.claim_tx(0, request, cycle)
+        else:
+            model.on_request(0, request, cycle)
+        if status == 0 and not write:
+            cpl = Tlp.create_completion_data_for_tlp(request, PcieId(0, 0, 0))
+            cpl.set_data(b"\1\2\3\4")
+            cpl.byte_count = 4
+        else:
+            cpl = Tlp.create_completion_for_tlp(request, PcieId(0, 0, 0), False,
+                                                CplStatus(status))
+            cpl.byte_count = 4
+        model.on_completion(0, cpl, bench.tick())
+        bench.cycle += 2 * period
+    assert not model.errors, model.errors
+    assert model.registers.counters[0]["crs"] == statuses.count(2)
+    failed = statuses[-1] == 2
+    if write:
+        assert item.state == "answered" and item.resp == (2 if failed else 0)
+    else:
+        assert item.outcome == ("error" if failed else "data")

@@ -7,6 +7,7 @@ from env.device import PcieEndpointDevice
 from env.testbench import ecam_address, port_buses
 
 from .common import address_in, new_testbench, settle_and_check
+from .write_helpers import set_crs_retry
 
 OFFSETS = (0x00, 0x02, 0x10, 0x3E)
 
@@ -52,6 +53,8 @@ async def cfg_read_completer_id(dut):
 @cocotb.test()
 async def cfg_read_ur_crs(dut):
     tb = await new_testbench(dut, crs_visible=True)
+    # Short re-issue delays keep the run short once CRS retry is built
+    await set_crs_retry(tb, delay=2, limit=8, prescaler=16)
     device = tb.devices[0]
     secondary = port_buses(0)[0]
     cases = [("ur", 0x00, 2), ("ur", 0x3E, 1), ("crs", 0x00, 2), ("crs", 0x00, 1),
