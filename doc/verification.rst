@@ -305,7 +305,8 @@ ID bits, large is 8 ports, 512 bits, 1024 tags, 256 KiB and 12 ID bits).
      - written, expected to fail until the write path is built
    * - ``posted_stream_fairness``
      - A steady stream of 4 KB writes while reads of other IDs are issued, each read leaving
-       within 64 cycles of the last write it must follow
+       within 200 cycles of the writes whose last W beat came before its AR, with the link
+       ready 70% of cycles
      - default
      - written, expected to fail until the write path is built
    * - ``reset_write_traffic``

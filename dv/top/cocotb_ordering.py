@@ -11,9 +11,10 @@ from .common import address_in, new_testbench, throttle, unthrottle
 from .write_helpers import (posted_pending, random_strobes, set_mps, settle_writes_and_check,
                             throttle_writes, unthrottle_writes, writes_done)
 
-# A read waits for the posted writes whose B came before its AR; after the last of them has
-# left, a fair arbiter sends it behind at most one more posted TLP.
-READ_WAIT_LIMIT = 64
+# A read may wait for every write whose last W beat came before its AR, and for one more 4 KB
+# write whose number was taken while the read was in the pipeline. With the link ready 70% of
+# cycles that is about 92 cycles, plus one MPS TLP and the pipeline.
+READ_WAIT_LIMIT = 200
 
 
 @cocotb.test()
@@ -89,6 +90,7 @@ async def posted_stream_fairness(dut):
     await set_mps(tb, 512, ports=[0])
     beat = tb.build.beat_bytes
     tb.devices[0].latency = 60
+    tb.links[0].tx_ready_prob = 0.7
     bursts = 120
     for index in range(bursts):
         tb.writer.write(address_in(0, 0x100000 + 4096 * index), 4096 // beat, awid=index % 8)
@@ -99,13 +101,14 @@ async def posted_stream_fairness(dut):
         await ClockCycles(dut.clk, 150)
     await writes_done(tb)
     await tb.wait_idle()
+    tb.links[0].tx_ready_prob = 1.0
     pieces = [piece for piece in tb.model.pieces if piece.port == 0 and piece.kind == "mem"]
     writes = [burst for burst in tb.model.writes.bursts if burst.port == 0]
     worst = 0
     during = 0
     for piece in pieces:
         barrier = max([burst.done_cycle for burst in writes
-                       if 0 <= burst.b_cycle < piece.ar.cycle] + [piece.ar.cycle])
+                       if 0 <= burst.last_w_cycle < piece.ar.cycle] + [piece.ar.cycle])
         wait = piece.tx_cycle - barrier
         worst = max(worst, wait)
         if any(burst.done_cycle > piece.tx_cycle for burst in writes):
