@@ -131,10 +131,15 @@ Top-level tests
 
 Top-level tests run on ``tcl_rc_top`` with the model, the adapter and the devices, one seed
 each. Directed tests come first, then random traffic, each with backpressure on R, on the TLP
-streams and on credits. Tests marked slow (those on the largest builds) are left out of
-``make test``. The build column names the configuration (default is 4
-ports, 512 bits, 256 tags, 64 KiB and 8 ID bits, small is 1 port, 256 bits, 32 tags, 8 KiB and 4
-ID bits, large is 8 ports, 512 bits, 1024 tags, 256 KiB and 12 ID bits).
+streams and on credits. Tests marked slow (``smoke_ten_bit_tags`` on the large build) are left
+out of ``make test``. The build column names the configuration (default is 4
+ports, 512 bits, 256 tags, 64 KiB and 8 ID bits, small is 2 ports, 256 bits, 32 tags, 8 KiB and 4
+ID bits, min is the same with 1 port, one-port is the default with 1 port, and large is 8 ports,
+512 bits, 1024 tags, 256 KiB and 12 ID bits).
+
+The smallest and the largest builds each get one short ``smoke`` run in ``make test``. The
+large build took 8 minutes 10 seconds to compile with two jobs on the shared 8-core machine,
+and its smoke run 16 seconds, so it adds one long build to one worker of the CI run.
 
 .. list-table::
    :header-rows: 1
@@ -412,7 +417,7 @@ default (4 ports, 512 bits, 256 tags, 64 KiB, 8 ID bits), min (1 port, 256 bits,
      - pytest over ``dv``, every unit and top-level test not marked slow, on fixed seeds
      - CI
    * - ``pytest dv -m slow``
-     - The tests on the largest builds, whose compiles take longest
+     - ``smoke_ten_bit_tags`` on the large build
      - By hand, not yet in a make target
    * - ``make model``
      - The Murphi models with rumur
@@ -597,10 +602,12 @@ Known issues
    * - The reassembly Murphi model's run time
      - 191 s on a quiet machine and 297 s on a loaded one, close to the five-minute limit
    * - Builds with 1024 tags and 12-bit IDs
-     - Only the slow smoke tests run them, outside CI
+     - Only the short ``smoke`` runs them in CI, and ``smoke_ten_bit_tags`` runs outside it
    * - CI time
      - ``.ci/run`` took about 14 minutes on 8 cores on a clean clone, above the ten-minute aim.
-       The top-level builds take about 4 minutes each and every mutant rebuilds its unit
+       The top-level builds take about 4 minutes each and every mutant rebuilds its unit. The
+       large build's smoke adds a compile of about 8 minutes on one worker, and the CI time
+       with it has not been measured
    * - The two-entry read buffer behind a RAM read
      - The same logic stands in ``tcl_fifo`` and in the tag free list, and belongs in one common
        block

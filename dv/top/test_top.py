@@ -51,7 +51,7 @@ CASES = [
     ("cocotb_registers", "registers", DEFAULT, []),
     ("cocotb_smoke", "smoke", SMALL, []),
     ("cocotb_smoke", "smoke", ONE_PORT, []),
-    ("cocotb_smoke", "smoke", LARGE, [slow]),
+    ("cocotb_smoke", "smoke", LARGE, []),
     ("cocotb_smoke", "smoke_ten_bit_tags", LARGE, [slow]),
     ("cocotb_smoke", "smoke", MIN, []),
     ("cocotb_writes", "write_bursts", DEFAULT, WRITE_PATH),
