@@ -267,7 +267,7 @@ and its smoke run 16 seconds, so it adds one long build to one worker of the CI 
      - written, expected to fail until the write path is built
    * - ``cfg_write_offsets``
      - ECAM writes of 1, 2 and 4 bytes at offsets 0x00, 0x02, 0x10 and 0x3E, Type 0 and Type 1,
-       a full-width beat strobing one DW, SLVERR for two beats or two DWs, DECERR
+       partial and empty strobes, SLVERR for two beats and for beats wider than a DW, DECERR
      - default
      - written, expected to fail until configuration writes are built
    * - ``cfg_write_endpoint``
@@ -625,9 +625,6 @@ Known issues
    * - ``cfg_crs_retry``
      - Expected to fail until CRS visibility and re-issue are built. The model keeps the
        behaviour of this release (every CRS fails the read) for the other tests until then
-   * - The model's rules for MWr cuts at MPS-aligned addresses, for the response of a failed
-       configuration write when ``CTRL.ERROR_ALL_ONES`` is set, and for a tag that returns
-       up to two R beats before the last R handshake
-     - The specification does not state them. The model follows what a user would expect
-       (aligned cuts as for reads, OKAY with ``ERROR_ALL_ONES`` as for error beats, a tag
-       freed once the sequencer has read its last cell) until the specification settles them
+   * - MWr cuts at MPS-aligned addresses, and the fewest MWr TLPs per burst
+     - The specification says only "cut at MPS". The model expects aligned cuts, as reads cut
+       at MRRS-aligned addresses, until the specification settles it

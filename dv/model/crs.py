@@ -42,8 +42,9 @@ class CrsRetry:
             piece.state = "crs_wait"
             piece.crs_cycle = cycle
             return "crs"
+        # The CRS that finds the re-issues used up ends the read as a UR would
         piece.state = "failed"
-        piece.outcome = "error"
+        piece.outcome = "all_ones"
         piece.fail_reason = f"crs after {requests - 1} re-issues"
         return "crs"
 
@@ -63,15 +64,13 @@ class CrsRetry:
         self.model.writes._check_retry_delay(port, piece, cycle, "CfgRd")
         tracker = self.model.port_models[port].tracker
         if tlp.tag != piece.tag:
-            current = tracker.owner.get(tlp.tag)
-            if current is not None and current.state != "retired":
-                self.model.error(f"port {port} cycle {cycle}: re-issued CfgRd took tag "
-                                 f"{tlp.tag} while its piece is {current.state}")
+            self.model.error(f"port {port} cycle {cycle}: CfgRd re-issued with tag {tlp.tag}, "
+                             f"its first issue had tag {piece.tag}")
             tracker.owner.pop(piece.tag, None)
             tracker.owner[tlp.tag] = piece
             piece.tag = tlp.tag
+        # The deadline stays the one of the first issue
         piece.state = "waiting"
-        piece.tx_cycle = cycle
         piece.requests += 1
         begin(piece, piece.settings)
         self.reissued += 1

@@ -221,7 +221,8 @@ def _crs_completion(model, port, request, status):
 @pytest.mark.parametrize("write", [False, True])
 @pytest.mark.parametrize("statuses", [(2, 0), (2, 2)])
 def test_crs_reissue(write, statuses):
-    """LIMIT 1: a CRS, one re-issue after the delay, then SC succeeds and CRS fails."""
+    """LIMIT 1: a CRS, one re-issue after the delay, then SC succeeds, and a second CRS ends
+    the request as a UR would."""
     from cocotbext.pcie.core.tlp import CplStatus
     bench = Bench()
     model = bench.model
@@ -265,4 +266,4 @@ def test_crs_reissue(write, statuses):
     if write:
         assert item.state == "answered" and item.resp == (2 if failed else 0)
     else:
-        assert item.outcome == ("error" if failed else "data")
+        assert item.outcome == ("all_ones" if failed else "data")

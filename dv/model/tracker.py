@@ -6,9 +6,9 @@ from .outbound import FMT_CFGRD0, FMT_CFGRD1
 # cycle are taken from the AR cycle (earliest) and the transmit cycle (latest).
 SLACK = 4
 
-# The sequencer frees a tag when it has read the last cell, and the beats it has read wait in
-# the output registers while R is held, so a tag can come back a few R beats early.
-TAG_SLACK_BEATS = 2
+# A tag is freed when the piece's last beat enters the port's R output buffer, which holds up
+# to three beats while R is held, so a tag can come back that many R beats early.
+TAG_SLACK_BEATS = 3
 
 
 def _drained(piece):

@@ -18,6 +18,10 @@ STATUS_UR = 1
 STATUS_CRS = 2
 STATUS_CA = 4
 
+# The re-issue enters the non-posted queue within D*P + 16 cycles of the CRS, and then waits
+# its turn in the queue and at the transmit arbiter
+RETRY_QUEUE_SLACK = 48
+
 CONTIGUOUS_FIRST = (0xF, 0xE, 0xC, 0x8)
 CONTIGUOUS_LAST = (0xF, 0x7, 0x3, 0x1)
 
@@ -182,9 +186,11 @@ class HostWrites:
         resp = RESP_OKAY
         if kind == "local":
             resp = target.resp
-        elif kind in ("cfg0", "cfg1") and aw.len != 0:
+        elif kind in ("cfg0", "cfg1") and (aw.len != 0 or aw.size > 2):
             kind = "local"
             resp = RESP_SLVERR
+        if kind == "local":
+            self.model.registers.count_decode_error()
         burst = WriteBurst(aw, target, kind, target.port, beat_addresses(aw), resp)
         if kind != "local":
             burst.settings = _copy_settings(self.model.ports[target.port])
@@ -246,20 +252,18 @@ class HostWrites:
             burst.beat_of.append(index)
 
     def _config_data(self, burst):
+        """The strobes must lie in the DW that AWADDR names; no strobe at all is a CfgWr with
+        First BE 0000."""
         beat_bytes = self.build.beat_bytes
         data, strobe, _ = burst.w_beats[0]
-        lo, hi = burst.beats[0]
-        lanes = [address % beat_bytes for address in range(lo, hi + 1)
-                 if strobe >> (address % beat_bytes) & 1]
-        dws = {lane // 4 for lane in lanes}
-        if len(dws) != 1:
+        dw_lane = (burst.aw.addr % beat_bytes) // 4
+        if strobe & ~(0xF << (4 * dw_lane)):
             burst.kind = "local"
             burst.resp = RESP_SLVERR
+            self.model.registers.count_decode_error()
             return
-        dw_lane = dws.pop()
         burst.first_be = (strobe >> (4 * dw_lane)) & 0xF
-        dw_address = (lo & ~(beat_bytes - 1)) + 4 * dw_lane
-        burst.register = dw_address & 0xFFC
+        burst.register = burst.aw.addr & 0xFFC
         burst.data = ((data >> (32 * dw_lane)) & 0xFFFF_FFFF).to_bytes(4, "little")
         self.config[burst.port].append(burst)
 
@@ -375,14 +379,17 @@ class HostWrites:
         if burst.state == "crs_wait":
             self._check_retry_delay(port, burst, cycle, "CfgWr")
             if tlp.tag != burst.tag:
+                self.error(f"port {port} cycle {cycle}: CfgWr re-issued with tag {tlp.tag}, "
+                           f"its first issue had tag {burst.tag}")
                 tracker.owner.pop(burst.tag, None)
         current = tracker.owner.get(tlp.tag)
         if current is not None and current is not burst and current.state not in ("retired",):
             self.error(f"port {port} cycle {cycle}: CfgWr took tag {tlp.tag} while its piece "
                        f"is {current.state}")
         tracker.owner[tlp.tag] = burst
+        if burst.tx_cycle < 0:
+            burst.tx_cycle = cycle
         burst.tag = tlp.tag
-        burst.tx_cycle = cycle
         burst.state = "waiting"
         burst.requests += 1
         return burst
@@ -434,7 +441,7 @@ class HostWrites:
         settings = piece.settings
         period = settings.tick_period(self.build)
         earliest = piece.crs_cycle + (settings.crs_retry_delay - 1) * period
-        latest = piece.crs_cycle + (settings.crs_retry_delay + 1) * period + 200
+        latest = piece.crs_cycle + settings.crs_retry_delay * period + 16 + RETRY_QUEUE_SLACK
         if not earliest <= cycle <= latest:
             self.error(f"port {port} cycle {cycle}: {what} re-issued {cycle - piece.crs_cycle} "
                        f"cycles after its CRS, expected between {earliest - piece.crs_cycle} "
@@ -442,6 +449,9 @@ class HostWrites:
 
     # Completion for a configuration write; returns the counter name or None
     def on_completion(self, port, piece, tlp, cycle):
+        """Checks in the order of the completion check table. UR, CA and a CRS past the
+        re-issue limit answer OKAY with ERROR_ALL_ONES and SLVERR without it, and a failed
+        check answers SLVERR in both modes."""
         if not isinstance(piece, WriteBurst):
             return None
         if piece.state != "waiting" or int(tlp.tc) != 0:
@@ -449,28 +459,35 @@ class HostWrites:
         status = int(tlp.status)
         piece.completion_cycle = cycle
         settings = piece.settings
-        error_resp = RESP_OKAY if settings.error_all_ones else RESP_SLVERR
-        if status == STATUS_SC:
-            piece.resp = RESP_OKAY
-            counter = "ok"
-        elif status == STATUS_UR:
-            piece.resp = RESP_OKAY
-            counter = "ur"
-        elif status == STATUS_CA:
-            piece.resp = error_resp
-            counter = "ca"
-        elif status == STATUS_CRS:
-            counter = "crs"
+        soft_resp = RESP_OKAY if settings.error_all_ones else RESP_SLVERR
+        piece.state = "answered"
+        piece.quarantine = False
+        if status == STATUS_UR:
+            piece.resp = soft_resp
+            return "ur"
+        if status == STATUS_CA:
+            piece.resp = soft_resp
+            return "ca"
+        if status == STATUS_CRS:
             if piece.requests <= settings.crs_retry_limit:
                 piece.state = "crs_wait"
                 piece.crs_cycle = cycle
-                return counter
-            piece.resp = error_resp
-        else:
-            piece.resp = error_resp
-            counter = "malformed"
-        piece.state = "answered"
-        return counter
+            else:
+                piece.resp = soft_resp
+            return "crs"
+        piece.resp = RESP_SLVERR
+        piece.quarantine = True
+        if status != STATUS_SC:
+            return "malformed"
+        if (tlp.byte_count or 4096) != 4:
+            return "byte_count"
+        if tlp.lower_address != 0:
+            return "lower_addr"
+        if tlp.has_data():
+            return "payload"
+        piece.resp = RESP_OKAY
+        piece.quarantine = False
+        return "ok"
 
     # B accepted
     def on_b(self, bid, resp, cycle):
@@ -498,8 +515,7 @@ class HostWrites:
         if burst.kind in ("cfg0", "cfg1") and burst in self.config[burst.port]:
             self.config[burst.port].remove(burst)
             tracker = self.model.port_models[burst.port].tracker
-            if tracker.owner.get(burst.tag) is burst:
-                burst.state = "retired"
+            tracker.retire(burst, cycle, burst.quarantine)
         return burst
 
     # Idle checks

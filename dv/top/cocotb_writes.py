@@ -146,15 +146,23 @@ async def cfg_write_offsets(dut):
                     writer.write(ecam_address(bus, 0, 1, offset), 1, awid=port, size=size)
         writer.write(ecam_address(secondary, 3, 5, 0x104), 1, awid=port, size=2)
         writer.write(ecam_address(secondary + 2, 31, 7, 0xFFC), 1, awid=port, size=2)
-        # A full-width beat whose strobes sit in one DW
-        writer.write(ecam_address(secondary, 0, 0, 0x40 * tb.build.beat_bytes // 64), 1,
-                     awid=port, size=largest, strobes=lambda index, lanes: 0x3 << 24)
+        # Strobes in part of the DW, and none at all (a CfgWr with First BE 0000)
+        writer.write(ecam_address(secondary, 0, 0, 0x44), 1, awid=port, size=2,
+                     strobes=lambda index, lanes: lanes & (0x6 << 4))
+        writer.write(ecam_address(secondary, 0, 0, 0x48), 1, awid=port, size=2,
+                     strobes=lambda index, lanes: 0)
         writer.write(address_in(port, 0x40), 2, awid=port)
 
-    # Refused: two beats, strobes over two DWs, and buses nobody claims
+    # Refused: two beats, a beat wider than a DW, full-width beats with their strobes in one DW
+    # (inside and outside the DW that AWADDR names), and buses nobody claims
     secondary = port_buses(0)[0]
+    beat = tb.build.beat_bytes
     writer.write(ecam_address(secondary, 0, 0, 0x10), 2, awid=1, size=2)
     writer.write(ecam_address(secondary, 0, 0, 0x18), 1, awid=1, size=3)
+    writer.write(ecam_address(secondary, 0, 0, beat), 1, awid=1, size=largest,
+                 strobes=lambda index, lanes: 0x3)
+    writer.write(ecam_address(secondary, 0, 0, beat), 1, awid=1, size=largest,
+                 strobes=lambda index, lanes: 0x3 << 24)
     writer.write(ecam_address(0xF0, 0, 0, 0), 1, awid=2, size=2)
     writer.write(0x10, 3, awid=2)
     await settle_writes_and_check(tb)
