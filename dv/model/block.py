@@ -120,7 +120,7 @@ class TclModel:
         if not port.expected:
             self.error(f"port {port_index} cycle {cycle}: unexpected request TLP {tlp!r}")
             return None
-        piece = port.expected.popleft()
+        piece = _take_expected(port.expected, tlp, self.build.axi_id_bits)
         mismatches = []
         fmt_type = (tlp.fmt << 5) | tlp.type
         if fmt_type != piece.fmt_type:
@@ -295,6 +295,33 @@ class TclModel:
                             f"ID {first.ar.id:#x} addr {first.ar.addr:#x} state {first.state}")
         problems += self.writes.check_idle()
         return problems
+
+
+def _matches(piece, tlp):
+    fmt_type = (tlp.fmt << 5) | tlp.type
+    if (fmt_type != piece.fmt_type or tlp.length != piece.length
+            or tlp.first_be != piece.first_be or tlp.last_be != piece.last_be):
+        return False
+    if piece.kind in ("cfg0", "cfg1"):
+        return tlp.address == (piece.target.register & 0xFFC)
+    return tlp.address == piece.address
+
+
+def _take_expected(expected, tlp, id_bits):
+    """The piece a request TLP belongs to. Reads of one ID reach a port in AR order, but a read
+    held aside by the per-ID target rule lets reads of other IDs pass it, so the TLP is matched
+    against the oldest waiting piece of each ID (low eight bits), oldest AR first. A TLP that
+    matches none is checked against the oldest piece and reported."""
+    seen = set()
+    for index, piece in enumerate(expected):
+        key = piece.ar.id & ((1 << min(id_bits, ID_LOW_BITS)) - 1)
+        if key in seen:
+            continue
+        seen.add(key)
+        if _matches(piece, tlp):
+            del expected[index]
+            return piece
+    return expected.popleft()
 
 
 def _beats(ar):

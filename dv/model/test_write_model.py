@@ -146,8 +146,7 @@ def test_planted_faults_are_reported(fault):
 def test_wrap_fixed_and_zero_strobes():
     bench = Bench(mps_code=2)
     wrap = bench.burst(1, 0x3000 + 0x0C0, 4, kind=BURST_WRAP, awid=2)
-    runs = [wrap.sequence[:64], wrap.sequence[64:]]
-    bench.send(1, mwr(0x0A, runs))
+    bench.send(1, mwr(0x0A, [sorted(wrap.sequence)]))
     bench.b(2)
     fixed = bench.burst(1, 0x4000 + 0x100, 3, size=3, kind=BURST_FIXED, awid=3)
     bench.send(1, mwr(0x0A, [fixed.sequence[0:8], fixed.sequence[8:16], fixed.sequence[16:]]))
@@ -155,10 +154,16 @@ def test_wrap_fixed_and_zero_strobes():
     bench.burst(1, 0x5000, 2, strobes=lambda index: 0, awid=4)
     bench.b(4)
     assert not bench.model.errors
-    merged = bench.burst(1, 0x6000 + 0x0C0, 4, kind=BURST_WRAP, awid=5)
-    bench.send(1, mwr(0x0A, [sorted(merged.sequence)]))
+    split_at_wrap = bench.burst(1, 0x6000 + 0x0C0, 4, kind=BURST_WRAP, awid=5)
+    top = [pair for pair in split_at_wrap.sequence if pair[0] >= 0x2_0000_60C0]
+    bottom = [pair for pair in split_at_wrap.sequence if pair[0] < 0x2_0000_60C0]
+    bench.send(1, mwr(0x0A, [top, bottom]))
     bench.b(5)
-    assert bench.model.errors
+    assert not bench.model.errors
+    every_dw = bench.burst(1, 0x7000, 1, awid=6)
+    bench.send(1, mwr(0x0A, [every_dw.sequence[index:index + 4] for index in range(0, 64, 4)]))
+    bench.b(6)
+    assert any("allow 1 to 1" in line for line in bench.model.errors)
 
 
 def test_read_after_b_must_not_pass():

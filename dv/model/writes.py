@@ -3,7 +3,7 @@
 from collections import defaultdict, deque
 from dataclasses import dataclass, field
 
-from .frontend import (BURST_FIXED, RESP_OKAY, RESP_SLVERR, ArRecord, beat_addresses,
+from .frontend import (BURST_FIXED, BURST_WRAP, RESP_OKAY, RESP_SLVERR, ArRecord, beat_addresses,
                        decode)
 
 FMT_MWR32 = 0x40
@@ -56,6 +56,8 @@ class WriteBurst:
     cursor: int = 0
     tlps: int = 0
     minimum_tlps: int = 0
+    maximum_tlps: int = 0
+    pending: dict = None
     done_cycle: int = -1
 
     # configuration writes
@@ -149,6 +151,17 @@ def minimum_tlps(addresses, mps):
     return count
 
 
+def hole_cuts(addresses, mps):
+    """TLPs when every strobe hole and every MPS block boundary is cut."""
+    count = 0
+    previous = None
+    for address in addresses:
+        if previous is None or address != previous + 1 or address % mps == 0:
+            count += 1
+        previous = address
+    return count
+
+
 class HostWrites:
     def __init__(self, model):
         self.model = model
@@ -226,8 +239,15 @@ class HostWrites:
             burst.last_w_cycle = cycle
             if burst.kind == "mem":
                 mps = max_payload_bytes(burst.settings)
-                burst.minimum_tlps = sum(minimum_tlps(segment, mps)
-                                         for segment in _segments(burst))
+                runs = _segments(burst)
+                burst.minimum_tlps = sum(minimum_tlps(run, mps) for run in runs)
+                burst.maximum_tlps = sum(hole_cuts(run, mps) for run in runs)
+                if burst.aw.burst == BURST_WRAP:
+                    # Every byte of a WRAP burst is written once, so its TLPs may also carry
+                    # the wrap range in address order
+                    merged = sorted(address for address, _ in burst.sequence)
+                    burst.minimum_tlps = minimum_tlps(merged, mps)
+                    burst.pending = dict(burst.sequence)
                 if not burst.sequence:
                     burst.done_cycle = cycle
             elif burst.kind in ("cfg0", "cfg1"):
@@ -323,6 +343,9 @@ class HostWrites:
         if rule:
             problems.append(rule)
         enabled = byte_enables(tlp)
+        if burst.pending is not None:
+            self._take_wrap_bytes(burst, tlp, enabled, first, problems)
+            enabled = []
         want = burst.sequence[burst.cursor:burst.cursor + len(enabled)]
         if len(want) < len(enabled):
             problems.append(f"{len(enabled)} bytes enabled, {len(want)} strobed bytes left "
@@ -352,13 +375,29 @@ class HostWrites:
             self._retire(port, burst, cycle)
         return burst
 
+    def _take_wrap_bytes(self, burst, tlp, enabled, first, problems):
+        """A WRAP burst's bytes may leave in any order, each exactly once."""
+        for address in enabled:
+            want = burst.pending.pop(address, None)
+            if want is None:
+                problems.append(f"byte at {address:#x} is not strobed or was sent before")
+                break
+            got = tlp.data[address - first]
+            if got != want:
+                problems.append(f"byte at {address:#x} is {got:#04x}, W data {want:#04x}")
+                break
+        burst.cursor += len(enabled)
+
     def _retire(self, port, burst, cycle):
+        """The TLP count lies between the fewest the byte-enable rules allow and one TLP per
+        contiguous run of strobed bytes inside an MPS block."""
         if burst.done_cycle < 0:
             burst.done_cycle = cycle
-        if burst.sequence and burst.tlps != burst.minimum_tlps:
+        if burst.sequence and not burst.minimum_tlps <= burst.tlps <= burst.maximum_tlps:
             self.error(f"port {port}: AW {burst.aw.serial} (addr {burst.aw.addr:#x} len "
                        f"{burst.aw.len} size {burst.aw.size}) became {burst.tlps} MWr TLPs, "
-                       f"the byte-enable rules need {burst.minimum_tlps}")
+                       f"the byte-enable rules allow {burst.minimum_tlps} to "
+                       f"{burst.maximum_tlps}")
 
     # CfgWr from a port
     def on_config_write(self, port, tlp, cycle):

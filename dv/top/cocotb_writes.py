@@ -9,7 +9,7 @@ from model.frontend import BURST_FIXED, BURST_INCR, BURST_WRAP
 from .common import address_in, new_testbench, throttle, unthrottle
 from .write_helpers import (every_nth_byte, random_strobes, set_crs_retry, set_mps,
                             settle_writes_and_check, throttle_writes, unthrottle_writes,
-                            writes_done)
+                            wait_b, writes_done)
 
 LINK_SHARE = 31.5 / 34.1
 
@@ -228,10 +228,10 @@ async def write_sparse_then_read(dut):
     base = address_in(0, 0x30000)
     handle = writer.write(base, 4096 // beat, awid=1, strobes=every_nth_byte(8))
     early = tb.read(base, 4096 // beat, arid=2)
-    await handle.done.wait()
+    await wait_b(tb, handle)
     after = tb.read(base, 4096 // beat, arid=3)
     narrow = writer.write(base + 0x1000, 4, awid=1, size=2, strobes=every_nth_byte(2, 1))
-    await narrow.done.wait()
+    await wait_b(tb, narrow)
     after_narrow = tb.read(base + 0x1000, 1, size=4, arid=3)
     await writes_done(tb)
     await tb.wait_idle()
@@ -256,7 +256,7 @@ async def read_before_write_data(dut):
     for round_index, (write_port, read_port) in enumerate(((0, 0), (0, 1 % tb.build.ports),
                                                            (1 % tb.build.ports, 0))):
         earlier = writer.write(address_in(write_port, 0x800 * round_index), 2, awid=4)
-        await earlier.done.wait()
+        await wait_b(tb, earlier)
         handle = writer.write(address_in(write_port, 0x800 * round_index + 0x100), 4, awid=4,
                               hold_w=True)
         read = tb.read(address_in(read_port, 0x800 * round_index + 0x200), 2, arid=7)
@@ -270,7 +270,7 @@ async def read_before_write_data(dut):
             writer.send_w(handle)
             break
         writer.send_w(handle)
-        await handle.done.wait()
+        await wait_b(tb, handle)
     await settle_writes_and_check(tb)
 
 

@@ -53,6 +53,19 @@ async def writes_done(tb, limit=200000):
                                  f"{limit} cycles")
 
 
+async def wait_b(tb, handle, limit=20000):
+    """Wait for the B of one burst, failing the test if it does not come."""
+    start = tb.cycle
+    while not handle.done.is_set():
+        await ClockCycles(tb.dut.clk, 8)
+        if tb.cycle - start > limit:
+            dut = tb.dut
+            raise AssertionError(
+                f"no B for the write of ID {handle.awid:#x} to {handle.address:#x} in {limit} "
+                f"cycles; awready {int(dut.s_axi_awready.value)} wready "
+                f"{int(dut.s_axi_wready.value)}, AW accepted {tb.model.writes.aw_count}")
+
+
 async def settle_writes_and_check(tb, limit=400000):
     await writes_done(tb, limit)
     await tb.wait_idle(limit=limit)
