@@ -148,7 +148,9 @@ class HostWriter:
         for channel, generator in ((self.aw, generator_aw), (self.w, generator_w),
                                    (self.b, generator_b)):
             if generator is None:
+                # Clearing the generator keeps its last value, which may be a pause
                 channel.clear_pause_generator()
+                channel.pause = False
             else:
                 channel.set_pause_generator(generator)
 

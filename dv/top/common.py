@@ -21,7 +21,9 @@ def throttle(tb, r_stall=0.3, tx_ready=0.7):
 
 
 def unthrottle(tb):
+    # Clearing the generator keeps its last value, which may be a pause
     tb.host.read_if.r_channel.clear_pause_generator()
+    tb.host.read_if.r_channel.pause = False
     for link in tb.links:
         link.tx_ready_prob = 1.0
 
