@@ -163,9 +163,6 @@ async def reset_write_traffic(dut):
     tb.write_monitor.enabled = True
     dut.rst_n.value = 1
     tb.apb.grace_until = tb.cycle + 4
-    for port, link in enumerate(tb.links):
-        link.bring_up()
-        tb.model.registers.link_up[port] = True
     first = tb.writer.write(address_in(0, 0x40), 2, awid=1)
     tb.read(address_in(0, 0x40), 2, arid=1)
     apb = cocotb.start_soon(tb.apb.read(tb.model.registers.id_register()))
@@ -178,6 +175,11 @@ async def reset_write_traffic(dut):
         if int(getattr(dut, f"p{port}_tx_valid").value):
             problems.append(f"p{port}_tx_valid high in the first cycle after reset")
     await apb
+
+    # InitFC only once the block is out of reset, because it ignores credit updates before
+    for port, link in enumerate(tb.links):
+        link.bring_up()
+        tb.model.registers.link_up[port] = True
     for line in problems:
         tb.model.error(line)
     await writes_done(tb, limit=20000)
