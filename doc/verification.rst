@@ -152,7 +152,7 @@ and its smoke run 16 seconds, so it adds one long build to one worker of the CI 
    * - ``smoke``
      - A few reads end to end
      - small, one-port, min, large
-     - written, one-port expected to fail
+     - written
    * - ``smoke_ten_bit_tags``
      - Enough reads outstanding on one port to use tags above 255
      - large
@@ -613,12 +613,21 @@ Known issues
        block
    * - DR-19, one port stalling host reads to every port
      - Open in this release, AR stalls behind a read whose ID waits for another target
-   * - ``write_bursts``, ``write_strobes``, ``write_mps_cuts``, ``write_sparse_then_read``,
+   * - ``write_bursts``, ``write_mps_cuts``, ``write_sparse_then_read``,
        ``read_before_write_data``, ``posted_mixed_reads``, ``posted_not_blocked``,
-       ``posted_stream_fairness``, ``reset_write_traffic``, ``smoke_writes`` and the three
-       ``write_throughput`` tests
+       ``posted_stream_fairness``, ``reset_write_traffic`` and ``smoke_writes``
      - Expected to fail until the host write path is built, because AW is never accepted.
-       ``make target-write-throughput`` fails for the same reason
+       ``posted_mixed_reads`` and ``smoke_writes`` also need configuration writes
+   * - ``write_strobes``
+     - Expected to fail until the host write path is built. With the front end's and the
+       write engine's write paths put together, some sparse beats became more MWr TLPs than
+       cutting at every strobe hole gives (20 against 17 for one 4-beat burst), because a
+       one-DW TLP took bytes from both sides of a hole
+   * - ``write_throughput_mps128``, ``write_throughput_mps256``, ``write_throughput_mps512``
+     - Expected to fail until the host write path is built, and ``make
+       target-write-throughput`` with them. With the write paths put together the transmit
+       stream idled one cycle after every MWr, which gave 66.7%, 80.0% and 88.9% of the data
+       path against the 92.4% the link needs
    * - ``cfg_write_offsets``, ``cfg_write_endpoint``, ``cfg_write_status``,
        ``cfg_write_then_mem_write``
      - Expected to fail until configuration writes are built
