@@ -619,15 +619,16 @@ Known issues
      - Expected to fail until the host write path is built, because AW is never accepted.
        ``posted_mixed_reads`` and ``smoke_writes`` also need configuration writes
    * - ``write_strobes``
-     - Expected to fail until the host write path is built. With the front end's and the
-       write engine's write paths put together, some sparse beats became more MWr TLPs than
+     - Expected to fail until the host write path is built. On a trial merge of the front
+       end's and the write engine's write paths some sparse beats became more MWr TLPs than
        cutting at every strobe hole gives (20 against 17 for one 4-beat burst), because a
        one-DW TLP took bytes from both sides of a hole
    * - ``write_throughput_mps128``, ``write_throughput_mps256``, ``write_throughput_mps512``
      - Expected to fail until the host write path is built, and ``make
-       target-write-throughput`` with them. With the write paths put together the transmit
-       stream idled one cycle after every MWr, which gave 66.7%, 80.0% and 88.9% of the data
-       path against the 92.4% the link needs
+       target-write-throughput`` with them. On the same trial merge these tests, run directly
+       with pytest, measured 66.7%, 80.0% and
+       88.9% of the data path against the 92.4% the link needs, because the transmit stream
+       idled one cycle after every MWr
    * - ``cfg_write_offsets``, ``cfg_write_endpoint``, ``cfg_write_status``,
        ``cfg_write_then_mem_write``
      - Expected to fail until configuration writes are built
