@@ -626,9 +626,8 @@ Known issues
    * - ``write_throughput_mps128``, ``write_throughput_mps256``, ``write_throughput_mps512``
      - Expected to fail until the host write path is built, and ``make
        target-write-throughput`` with them. On the same trial merge these tests, run directly
-       with pytest, measured 66.7%, 80.0% and
-       88.9% of the data path against the 92.4% the link needs, because the transmit stream
-       idled one cycle after every MWr
+       with pytest, measured 66.7%, 80.0% and 88.9% of the data path against the 92.4% the
+       link needs, because the transmit stream idled one cycle after every MWr
    * - ``cfg_write_offsets``, ``cfg_write_endpoint``, ``cfg_write_status``,
        ``cfg_write_then_mem_write``
      - Expected to fail until configuration writes are built
