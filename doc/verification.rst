@@ -201,7 +201,7 @@ and its smoke run 16 seconds, so it adds one long build to one worker of the CI 
    * - ``cfg_read_ur_crs``
      - UR returns all-ones with OKAY, CA, and CRS with software visibility on and off
      - default
-     - written, needs CRS visibility
+     - written, expected to fail until CRS retry is built
    * - ``cfg_endpoint``
      - A cocotbext-pcie endpoint behind the adapter answers configuration and memory reads
      - default
@@ -631,9 +631,11 @@ Known issues
    * - ``cfg_write_offsets``, ``cfg_write_endpoint``, ``cfg_write_status``,
        ``cfg_write_then_mem_write``
      - Expected to fail until configuration writes are built
-   * - ``cfg_crs_retry``
-     - Expected to fail until CRS visibility and re-issue are built. The model keeps the
-       behaviour of this release (every CRS fails the read) for the other tests until then
+   * - ``cfg_crs_retry``, ``cfg_read_ur_crs``
+     - Expected to fail until CRS visibility and re-issue are built, because the model follows
+       the specified re-issue rule while the block fails every CRS. On a trial merge of the
+       read path that builds them, ``cfg_read_ur_crs`` and the read half of ``cfg_crs_retry``
+       passed
    * - MWr cuts at MPS-aligned addresses, and the fewest MWr TLPs per burst
      - The specification says only "cut at MPS". The model expects aligned cuts, as reads cut
        at MRRS-aligned addresses, until the specification settles it

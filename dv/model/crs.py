@@ -6,9 +6,8 @@ STATUS_CRS = 2
 FMT_CFGRD0 = 0x04
 FMT_CFGRD1 = 0x05
 
-# The re-issue rule is specified and not built yet, so the block fails every CRS read and the
-# model follows that until the rule is switched on.
-CRS_RETRY_BUILT = False
+# Set to False to model a block that fails every CRS on a configuration read
+CRS_RETRY_BUILT = True
 
 
 class CrsRetry:

@@ -278,7 +278,6 @@ async def read_before_write_data(dut):
 async def cfg_crs_retry(dut):
     """CRS on configuration reads and writes: visibility, re-issue delay and limit."""
     tb = await new_testbench(dut, timeout_ticks=4000)
-    tb.model.crs.built = True
     device = tb.devices[0]
     secondary = port_buses(0)[0]
     plan = []

@@ -39,7 +39,7 @@ CASES = [
                                              "for another target")]),
     ("cocotb_config", "cfg_read_offsets", DEFAULT, []),
     ("cocotb_config", "cfg_read_completer_id", DEFAULT, []),
-    ("cocotb_config", "cfg_read_ur_crs", DEFAULT, []),
+    ("cocotb_config", "cfg_read_ur_crs", DEFAULT, CRS_RETRY),
     ("cocotb_config", "cfg_endpoint", DEFAULT, []),
     ("cocotb_errors", "cpl_errors", DEFAULT, []),
     ("cocotb_errors", "timeout_window", DEFAULT, []),
