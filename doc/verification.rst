@@ -59,16 +59,13 @@ The scoreboard checks these invariants in every top-level test:
 Each test also runs with the assertions inside the RTL enabled, and an assertion failure fails
 the test.
 
-Host writes are checked byte by byte. The model lists the strobed bytes of each burst in beat
-order and splits them into runs wherever the address stops climbing (a WRAP burst at its wrap
-point, a FIXED burst at every beat). Each MWr of the port must carry the next bytes of the
-oldest unfinished burst, in AW order, with the W data on every enabled byte. It must be an
-MWr32 below 4 GB and an MWr64 above, stay inside one MPS-aligned block, and use the byte
-enables PCIe allows: any pattern in a one-DW TLP or in a QW-aligned two-DW TLP, and otherwise
-a contiguous run. A burst must become the fewest such TLPs, which the model finds by always
-taking the longest legal TLP. For example, with MPS 128 a 64-byte beat at a QW-aligned address
-whose strobes are 0x5 in the first DW and 0xF in the second becomes one MWr of two DWs, while
-a 4 KB burst with one byte in every eight becomes 512 one-DW MWrs.
+Host writes are checked TLP by TLP. The model splits each burst into address ranges, cuts
+them at MPS and chains the DWs exactly as the interface specification gives in section Write
+TLPs, so every MWr must have the expected address, Length and byte enables, the W data on its
+enabled bytes and zero on the others. The TLPs of a burst can leave before its last W beat, so
+the model holds them until that beat is known and then compares. The specification's own
+examples are checked against this cut in ``dv/model/test_write_model.py``, which also plants
+faults (TLPs swapped, split, merged across MPS, a wrong byte) and expects each to be reported.
 
 B must come after the last W beat of its burst, and after the completion for a configuration
 write, in AW order for each ID. The ordering table is checked on every transmitted TLP: a
@@ -636,6 +633,7 @@ Known issues
        the specified re-issue rule while the block fails every CRS. On a trial merge of the
        read path that builds them, ``cfg_read_ur_crs`` and the read half of ``cfg_crs_retry``
        passed
-   * - MWr cuts at MPS-aligned addresses, and the fewest MWr TLPs per burst
-     - The specification says only "cut at MPS". The model expects aligned cuts, as reads cut
-       at MRRS-aligned addresses, until the specification settles it
+   * - The write TLP cut of the interface specification is not always the fewest TLPs
+     - Its chain never splits the bytes of one DW between two TLPs. For example, bytes 1 to 13
+       and 15 to 20 become three MWr, where a TLP ending with Last BE 0011 and one starting
+       with First BE 1000 in the same DW would need two. The model follows the specified cut

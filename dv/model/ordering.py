@@ -50,5 +50,5 @@ class OrderingChecker:
                 f"port {port} cycle {cycle}: {tlp.fmt_type.name} passed the posted write of AW "
                 f"{burst.aw.serial} (ID {burst.aw.id:#x} addr {burst.aw.addr:#x}), whose B at "
                 f"cycle {burst.b_cycle} came before the request entered at cycle {entered}; "
-                f"{burst.cursor} of its {len(burst.sequence)} bytes were sent")
+                f"{len(burst.received)} of its MWr TLPs were sent")
             return

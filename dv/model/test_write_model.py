@@ -10,7 +10,7 @@ from cocotbext.pcie.core.utils import PcieId
 from model import BuildConfig, TclModel
 from model.config import Window
 from model.frontend import ArRecord, BURST_FIXED, BURST_INCR, BURST_WRAP
-from model.writes import AwRecord, minimum_tlps
+from model.writes import AwRecord
 
 BEAT = 64
 FULL = (1 << BEAT) - 1
@@ -26,15 +26,20 @@ class Bench:
                                 Window(True, low, low + 0xFF_FFFF)]
             settings.requester_id = 2 | port << 3
             settings.max_payload = mps_code
+        # Port 0 also takes the addresses of the specification's examples
+        self.model.ports[0].windows[1] = Window(True, 0x1000_0000, 0x3FFF_FFFF)
+        self.model.ports[3].windows[1] = Window(True, 0x4300_0000, 0x5FFF_FFFF)
         self.cycle = 10
 
     def tick(self):
         self.cycle += 1
         return self.cycle
 
-    def burst(self, port, offset, beats, size=6, kind=BURST_INCR, strobes=None, awid=1, seed=0):
+    def burst(self, port, offset, beats, size=6, kind=BURST_INCR, strobes=None, awid=1, seed=0,
+              address=None):
         rng = random.Random(seed)
-        address = self.model.ports[port].windows[0].base + offset
+        if address is None:
+            address = self.model.ports[port].windows[0].base + offset
         aw = AwRecord(awid, address, beats - 1, size, kind, self.tick())
         burst = self.model.writes.on_aw(aw)
         for index, (lo, hi) in enumerate(burst.beats):
@@ -52,74 +57,76 @@ class Bench:
         self.model.writes.on_b(awid, resp, self.tick())
 
 
-def mwr(requester, runs):
-    """One MWr per run of (address, byte) pairs, byte enables from the pairs present."""
-    tlps = []
-    for run in runs:
-        first = run[0][0] & ~3
-        last = run[-1][0] | 3
-        data = bytearray(last - first + 1)
-        enabled = set()
-        for address, value in run:
-            data[address - first] = value
-            enabled.add(address)
-        tlp = Tlp()
-        tlp.fmt_type = TlpType.MEM_WRITE if first >> 32 == 0 else TlpType.MEM_WRITE_64
-        tlp.requester_id = PcieId.from_int(requester)
-        tlp.address = first
-        tlp.length = len(data) // 4
-
-        def enables(dw):
-            return sum(1 << lane for lane in range(4) if first + 4 * dw + lane in enabled)
-
-        tlp.first_be = enables(0)
-        tlp.last_be = enables(tlp.length - 1) if tlp.length > 1 else 0
-        tlp.data = bytes(data)
-        tlps.append(tlp)
-    return tlps
+def mwr(requester, shape, enabled):
+    """One MWr of the given shape, carrying the strobed bytes and zero elsewhere."""
+    address, length, first_be, last_be = shape
+    data = bytearray(4 * length)
+    for offset in range(4 * length):
+        mask = first_be if offset < 4 else (last_be if offset >= 4 * (length - 1) else 0xF)
+        if mask >> (offset % 4) & 1:
+            data[offset] = enabled[address + offset]
+    tlp = Tlp()
+    tlp.fmt_type = TlpType.MEM_WRITE if address >> 32 == 0 else TlpType.MEM_WRITE_64
+    tlp.requester_id = PcieId.from_int(requester)
+    tlp.address = address
+    tlp.length = length
+    tlp.first_be = first_be
+    tlp.last_be = last_be
+    tlp.data = bytes(data)
+    return tlp
 
 
-def split(sequence, sizes):
-    runs = []
-    index = 0
-    for size in sizes:
-        runs.append(sequence[index:index + size])
-        index += size
-    return runs
+def legal(burst, requester):
+    return [mwr(requester, shape, enabled) for shape, enabled in burst.expected]
 
 
-def test_minimum_counts():
-    assert minimum_tlps(list(range(4096)), 128) == 32
-    assert minimum_tlps(list(range(0, 4096, 8)), 512) == 512
-    assert minimum_tlps([0, 2, 4, 5, 6, 7, 9], 128) == 2
-    assert minimum_tlps([4, 6, 8, 9, 10, 11], 128) == 2
-    assert minimum_tlps(list(range(120, 136)), 128) == 2
+def strobe_bytes(*groups):
+    mask = 0
+    for group in groups:
+        for byte in group:
+            mask |= 1 << byte
+    return lambda index: mask
 
 
-def test_full_burst_at_mps_blocks_passes():
+SPEC_EXAMPLES = [
+    (0x1000_0040, 3, 6, BURST_INCR, None,
+     [(0x1000_0040, 16, 0xF, 0xF), (0x1000_0080, 32, 0xF, 0xF), (0x1000_0100, 16, 0xF, 0xF)]),
+    (0x2000_0002, 0, 6, BURST_INCR, None, [(0x2000_0000, 16, 0b1100, 0xF)]),
+    (0x3000_0000, 0, 6, BURST_INCR, strobe_bytes((0, 1, 6, 7)),
+     [(0x3000_0000, 2, 0b0011, 0b1100)]),
+    (0x3000_0000, 0, 6, BURST_INCR, strobe_bytes((4, 5, 8, 9)),
+     [(0x3000_0004, 1, 0b0011, 0), (0x3000_0008, 1, 0b0011, 0)]),
+    (0x3000_0000, 0, 6, BURST_INCR, strobe_bytes(range(6), range(8, 64)),
+     [(0x3000_0000, 2, 0xF, 0b0011), (0x3000_0008, 14, 0xF, 0xF)]),
+    (0x3000_0000, 0, 6, BURST_INCR, strobe_bytes((0, 2), range(4, 12)),
+     [(0x3000_0000, 2, 0b0101, 0xF), (0x3000_0008, 1, 0xF, 0)]),
+    (0x4300_0028, 15, 3, BURST_WRAP, None,
+     [(0x4300_0028, 22, 0xF, 0xF), (0x4300_0000, 10, 0xF, 0xF)]),
+    (0x5000_0102, 3, 1, BURST_FIXED, None, [(0x5000_0100, 1, 0b1100, 0)] * 4),
+]
+
+
+@pytest.mark.parametrize("example", range(len(SPEC_EXAMPLES)))
+def test_specification_examples(example):
+    """The cut of each example in the interface specification, MPS 128 on a 512-bit build."""
+    address, length, size, kind, strobes, want = SPEC_EXAMPLES[example]
     bench = Bench(mps_code=0)
-    burst = bench.burst(0, 0x1040, 4)
-    sequence = burst.sequence
-    bench.send(0, mwr(0x02, split(sequence, (64, 128, 64))))
+    port = 0 if address < 0x4000_0000 else 3
+    burst = bench.burst(port, 0, length + 1, size=size, kind=kind, strobes=strobes,
+                        address=address)
+    assert [shape for shape, _ in burst.expected] == want
+    bench.send(port, legal(burst, bench.model.ports[port].requester_id))
     bench.b()
-    assert not bench.model.errors
+    assert not bench.model.errors, bench.model.errors
     assert not bench.model.writes.check_idle()
 
 
 @pytest.mark.parametrize("fault", ["none", "swap", "data", "extra_split", "mps_cross",
-                                   "be_holes"])
+                                   "dirty_disabled_byte", "missing"])
 def test_planted_faults_are_reported(fault):
     bench = Bench(mps_code=0)
     burst = bench.burst(0, 0x2000, 4, strobes=lambda index: FULL & ~(1 << (3 * index)))
-    runs = []
-    current = []
-    for address, value in burst.sequence:
-        if current and (address != current[-1][0] + 1 or address % 128 == 0):
-            runs.append(current)
-            current = []
-        current.append((address, value))
-    runs.append(current)
-    tlps = mwr(0x02, runs)
+    tlps = legal(burst, 0x02)
     if fault == "swap":
         tlps[0], tlps[1] = tlps[1], tlps[0]
     elif fault == "data":
@@ -127,13 +134,19 @@ def test_planted_faults_are_reported(fault):
         data[5] ^= 1
         tlps[0].data = bytes(data)
     elif fault == "extra_split":
-        run = runs[-1]
-        tlps = tlps[:-1] + mwr(0x02, [run[:4], run[4:]])
+        (address, length, first_be, last_be), enabled = burst.expected[-1]
+        tlps[-1:] = [mwr(0x02, (address, 1, first_be, 0), enabled),
+                     mwr(0x02, (address + 4, length - 1, 0xF, last_be), enabled)]
     elif fault == "mps_cross":
-        tlps = tlps[:1] + mwr(0x02, [runs[1] + runs[2]]) + tlps[3:]
-    elif fault == "be_holes":
-        tlps = mwr(0x02, [[pair for run in runs for pair in run][:200]]) + \
-            mwr(0x02, [[pair for run in runs for pair in run][200:]])
+        (address, length, first_be, _), enabled = burst.expected[1]
+        (_, length_next, _, last_be), _ = burst.expected[2]
+        tlps[1:3] = [mwr(0x02, (address, length + length_next, first_be, last_be), enabled)]
+    elif fault == "dirty_disabled_byte":
+        data = bytearray(tlps[0].data)
+        data[0] = 0x5A
+        tlps[0].data = bytes(data)
+    elif fault == "missing":
+        tlps = tlps[:-1]
     bench.send(0, tlps)
     bench.b()
     bench.model.errors.extend(bench.model.writes.check_idle())
@@ -143,27 +156,20 @@ def test_planted_faults_are_reported(fault):
         assert bench.model.errors, f"{fault} went unreported"
 
 
-def test_wrap_fixed_and_zero_strobes():
+def test_early_tlps_wait_for_the_last_beat():
     bench = Bench(mps_code=2)
-    wrap = bench.burst(1, 0x3000 + 0x0C0, 4, kind=BURST_WRAP, awid=2)
-    bench.send(1, mwr(0x0A, [sorted(wrap.sequence)]))
-    bench.b(2)
-    fixed = bench.burst(1, 0x4000 + 0x100, 3, size=3, kind=BURST_FIXED, awid=3)
-    bench.send(1, mwr(0x0A, [fixed.sequence[0:8], fixed.sequence[8:16], fixed.sequence[16:]]))
-    bench.b(3)
-    bench.burst(1, 0x5000, 2, strobes=lambda index: 0, awid=4)
+    model = bench.model
+    address = model.ports[1].windows[0].base + 0x9000
+    burst = model.writes.on_aw(AwRecord(4, address, 1, 6, BURST_INCR, bench.tick()))
+    model.writes.on_w(0, FULL, 0, bench.tick())
+    model.writes.on_w(0, FULL, 1, bench.tick())
     bench.b(4)
-    assert not bench.model.errors
-    split_at_wrap = bench.burst(1, 0x6000 + 0x0C0, 4, kind=BURST_WRAP, awid=5)
-    top = [pair for pair in split_at_wrap.sequence if pair[0] >= 0x2_0000_60C0]
-    bottom = [pair for pair in split_at_wrap.sequence if pair[0] < 0x2_0000_60C0]
-    bench.send(1, mwr(0x0A, [top, bottom]))
+    bench.send(1, legal(burst, 0x0A))
+    assert not model.errors and not model.writes.check_idle()
+    zero = bench.burst(1, 0xA000, 2, strobes=lambda index: 0, awid=5)
+    assert zero.expected == [] and zero.sent_all()
     bench.b(5)
-    assert not bench.model.errors
-    every_dw = bench.burst(1, 0x7000, 1, awid=6)
-    bench.send(1, mwr(0x0A, [every_dw.sequence[index:index + 4] for index in range(0, 64, 4)]))
-    bench.b(6)
-    assert any("allow 1 to 1" in line for line in bench.model.errors)
+    assert not model.errors
 
 
 def test_read_after_b_must_not_pass():
@@ -194,7 +200,7 @@ def test_b_order_and_early_b():
     bench.burst(0, 0x9000, 1, awid=7)
     bench.b(7)
     assert not bench.model.errors
-    bench.send(0, mwr(0x02, [first.sequence]))
+    bench.send(0, legal(first, 0x02))
     bench.b(7, resp=2)
     assert any("BRESP 2 expected 0" in line for line in bench.model.errors)
 

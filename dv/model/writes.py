@@ -49,15 +49,14 @@ class WriteBurst:
     last_w_cycle: int = -1
     b_cycle: int = -1
 
-    # memory writes: enabled bytes in the order the TLPs must carry them
-    sequence: list = field(default_factory=list)
-    segment_of: list = field(default_factory=list)
-    beat_of: list = field(default_factory=list)
-    cursor: int = 0
+    # memory writes: strobed bytes, the MWr TLPs the cut gives, and the TLPs seen
+    written: dict = field(default_factory=dict)
+    fixed_bytes: list = field(default_factory=list)
+    expected_ranges: list = field(default_factory=list)
+    expected: list = None
+    received: list = field(default_factory=list)
     tlps: int = 0
-    minimum_tlps: int = 0
-    maximum_tlps: int = 0
-    pending: dict = None
+    checked: int = 0
     done_cycle: int = -1
 
     # configuration writes
@@ -82,12 +81,8 @@ class WriteBurst:
     def w_done(self):
         return self.last_w_cycle >= 0
 
-    def b_ready(self):
-        if not self.w_done:
-            return False
-        if self.kind in ("cfg0", "cfg1"):
-            return self.state == "answered"
-        return True
+    def sent_all(self):
+        return self.expected is not None and len(self.received) >= len(self.expected)
 
 
 def byte_enables(tlp):
@@ -126,40 +121,50 @@ def be_problems(tlp):
     return None
 
 
-def minimum_tlps(addresses, mps):
-    """Fewest legal MWr TLPs that carry these ascending byte addresses in order.
-
-    Legal byte sets are closed under taking a sub-range, so taking the longest legal TLP at
-    each step is optimal. A TLP is a contiguous run inside one MPS block, any bytes of one DW,
-    or any bytes of one QW-aligned pair of DWs."""
-    count = 0
-    index = 0
-    total = len(addresses)
-    while index < total:
-        start = addresses[index]
-        block_end = (start // mps + 1) * mps
-        reach = index
-        while (reach + 1 < total and addresses[reach + 1] == addresses[reach] + 1
-               and addresses[reach + 1] < block_end):
-            reach += 1
-        limit = (start & ~7) + 8 if start & 4 == 0 else (start & ~3) + 4
-        span = index
-        while span + 1 < total and addresses[span + 1] < limit:
-            span += 1
-        index = max(reach, span) + 1
-        count += 1
-    return count
+def write_ranges(burst):
+    """Address ranges of a burst, in the order its TLPs leave: one for INCR, the part from the
+    start to the top of the wrap range and then the rest for WRAP, one per beat for FIXED."""
+    beats = burst.beats
+    if burst.aw.burst == BURST_FIXED:
+        return [(lo, hi) for lo, hi in beats]
+    if burst.aw.burst == BURST_WRAP:
+        total = (burst.aw.len + 1) << burst.aw.size
+        bottom = burst.aw.addr - burst.aw.addr % total
+        top = bottom + total - 1
+        ranges = [(burst.aw.addr, top)]
+        if burst.aw.addr != bottom:
+            ranges.append((bottom, burst.aw.addr - 1))
+        return ranges
+    return [(beats[0][0], beats[-1][1])]
 
 
-def hole_cuts(addresses, mps):
-    """TLPs when every strobe hole and every MPS block boundary is cut."""
-    count = 0
-    previous = None
-    for address in addresses:
-        if previous is None or address != previous + 1 or address % mps == 0:
-            count += 1
-        previous = address
-    return count
+def cut_tlps(lo, hi, enabled, mps):
+    """MWr TLPs (address, Length, First BE, Last BE) for the strobed bytes of one range."""
+    tlps = []
+    block = lo
+    while block <= hi:
+        end = min(hi, (block // mps + 1) * mps - 1)
+        dws = []
+        for dw in range(block & ~3, end + 1, 4):
+            mask = sum(1 << lane for lane in range(4)
+                       if block <= dw + lane <= end and dw + lane in enabled)
+            if mask:
+                dws.append((dw, mask))
+        index = 0
+        while index < len(dws):
+            last = index
+            while (last + 1 < len(dws) and dws[last + 1][0] == dws[last][0] + 4
+                   and dws[last][1] in CONTIGUOUS_FIRST and dws[last + 1][1] in CONTIGUOUS_LAST):
+                last += 1
+            if (last == index and dws[index][0] % 8 == 0 and index + 1 < len(dws)
+                    and dws[index + 1][0] == dws[index][0] + 4):
+                last += 1
+            length = last - index + 1
+            tlps.append((dws[index][0], length, dws[index][1],
+                         dws[last][1] if length > 1 else 0))
+            index = last + 1
+        block = end + 1
+    return tlps
 
 
 class HostWrites:
@@ -239,37 +244,30 @@ class HostWrites:
             burst.last_w_cycle = cycle
             if burst.kind == "mem":
                 mps = max_payload_bytes(burst.settings)
-                runs = _segments(burst)
-                burst.minimum_tlps = sum(minimum_tlps(run, mps) for run in runs)
-                burst.maximum_tlps = sum(hole_cuts(run, mps) for run in runs)
-                if burst.aw.burst == BURST_WRAP:
-                    # Every byte of a WRAP burst is written once, so its TLPs may also carry
-                    # the wrap range in address order
-                    merged = sorted(address for address, _ in burst.sequence)
-                    burst.minimum_tlps = minimum_tlps(merged, mps)
-                    burst.pending = dict(burst.sequence)
-                if not burst.sequence:
+                burst.expected = []
+                for lo, hi in write_ranges(burst):
+                    enabled = burst.fixed_bytes[len(burst.expected_ranges)] \
+                        if burst.aw.burst == BURST_FIXED else burst.written
+                    burst.expected_ranges.append((lo, hi))
+                    burst.expected += [(tlp, enabled) for tlp in
+                                       cut_tlps(lo, hi, enabled, mps)]
+                if not burst.expected:
                     burst.done_cycle = cycle
+                self._check_received(burst)
             elif burst.kind in ("cfg0", "cfg1"):
                 self._config_data(burst)
 
     def _add_bytes(self, burst, index, data, strobe):
+        """Strobes outside the beat's bytes are ignored, and a FIXED beat keeps its own."""
         beat_bytes = self.build.beat_bytes
         lo, hi = burst.beats[index]
+        beat = {}
         for address in range(lo, hi + 1):
             lane = address % beat_bytes
-            if not strobe >> lane & 1:
-                continue
-            # A new run starts where the address stops climbing, and with every FIXED beat
-            segment = burst.segment_of[-1] if burst.segment_of else 0
-            if burst.sequence:
-                previous_address = burst.sequence[-1][0]
-                if address <= previous_address or (burst.aw.burst == BURST_FIXED
-                                                   and burst.beat_of[-1] != index):
-                    segment += 1
-            burst.sequence.append((address, (data >> (8 * lane)) & 0xFF))
-            burst.segment_of.append(segment)
-            burst.beat_of.append(index)
+            if strobe >> lane & 1:
+                beat[address] = (data >> (8 * lane)) & 0xFF
+        burst.written.update(beat)
+        burst.fixed_bytes.append(beat)
 
     def _config_data(self, burst):
         """The strobes must lie in the DW that AWADDR names; no strobe at all is a CfgWr with
@@ -313,7 +311,7 @@ class HostWrites:
             self.error(f"port {port} cycle {cycle}: posted TLP {fmt_type:#04x} from the block")
             return None
         queue = self.posted[port]
-        while queue and queue[0].w_done and queue[0].cursor >= len(queue[0].sequence):
+        while queue and queue[0].sent_all():
             self._retire(port, queue.popleft(), cycle)
         if not queue:
             self.error(f"port {port} cycle {cycle}: MWr to {tlp.address:#x} with no write "
@@ -324,80 +322,72 @@ class HostWrites:
         burst.tlps += 1
         payload = len(tlp.data) if tlp.data else 0
         self.mwr_log.append((port, cycle, payload))
+        burst.received.append((tlp, cycle))
+        self._check_received(burst)
+        if burst.sent_all():
+            queue.popleft()
+            self._retire(port, burst, cycle)
+        return burst
+
+    def _check_received(self, burst):
+        """Compare the TLPs seen so far with the cut, once the burst's last W beat is known.
+        The TLPs of a burst can leave before its last beat, and the cut of its last bytes
+        depends on that beat, so they wait here until then."""
+        if burst.expected is None:
+            return
+        while burst.checked < len(burst.received):
+            index = burst.checked
+            tlp, cycle = burst.received[index]
+            burst.checked += 1
+            problems = self._tlp_problems(burst, index, tlp)
+            if problems:
+                want = burst.expected[index][0] if index < len(burst.expected) else None
+                shape = (f"{want[1]} DW at {want[0]:#x} BE {want[2]:04b}/{want[3]:04b}"
+                         if want else "nothing")
+                self.error(f"port {burst.port} cycle {cycle}: MWr {index} of AW "
+                           f"{burst.aw.serial} (ID {burst.aw.id:#x} addr {burst.aw.addr:#x} len "
+                           f"{burst.aw.len} size {burst.aw.size} burst {burst.aw.burst}) is "
+                           f"{tlp.length} DW at {tlp.address:#x} BE {tlp.first_be:04b}/"
+                           f"{tlp.last_be:04b}, expected {shape}: " + "; ".join(problems))
+
+    def _tlp_problems(self, burst, index, tlp):
         problems = []
-        settings = self.model.ports[port]
+        settings = self.model.ports[burst.port]
+        fmt_type = (tlp.fmt << 5) | tlp.type
         expect_fmt = FMT_MWR32 if tlp.address >> 32 == 0 else FMT_MWR64
         if fmt_type != expect_fmt:
             problems.append(f"fmt/type {fmt_type:#04x} expected {expect_fmt:#04x}")
         if int(tlp.requester_id) != settings.requester_id:
             problems.append(f"requester {int(tlp.requester_id):#06x} expected "
                             f"{settings.requester_id:#06x}")
-        if int(tlp.tc) != 0 or int(tlp.attr) != 0 or tlp.ep or tlp.td or tlp.th:
-            problems.append(f"TC {int(tlp.tc)} attr {int(tlp.attr)} EP {tlp.ep} TD {tlp.td}")
-        mps = max_payload_bytes(burst.settings)
-        first = tlp.address & ~3
-        last = first + 4 * tlp.length - 1
-        if 4 * tlp.length > mps or first // mps != last // mps:
-            problems.append(f"{tlp.length} DW at {first:#x} crosses an MPS {mps} boundary")
+        if int(tlp.tc) != 0 or int(tlp.attr) != 0 or tlp.ep or tlp.td or tlp.th or tlp.tag:
+            problems.append(f"TC {int(tlp.tc)} attr {int(tlp.attr)} EP {tlp.ep} TD {tlp.td} "
+                            f"tag {tlp.tag}")
         rule = be_problems(tlp)
         if rule:
             problems.append(rule)
-        enabled = byte_enables(tlp)
-        if burst.pending is not None:
-            self._take_wrap_bytes(burst, tlp, enabled, first, problems)
-            enabled = []
-        want = burst.sequence[burst.cursor:burst.cursor + len(enabled)]
-        if len(want) < len(enabled):
-            problems.append(f"{len(enabled)} bytes enabled, {len(want)} strobed bytes left "
-                            f"(W beats seen {len(burst.w_beats)} of {burst.aw.len + 1})")
-        segments = {burst.segment_of[index] for index in
-                    range(burst.cursor, min(burst.cursor + len(enabled), len(burst.sequence)))}
-        for index, address in enumerate(enabled[:len(want)]):
-            want_address, want_byte = want[index]
-            if address != want_address:
-                problems.append(f"byte {index} at {address:#x}, next strobed byte is at "
-                                f"{want_address:#x}")
+        if index >= len(burst.expected):
+            problems.append(f"the burst needs only {len(burst.expected)} MWr")
+            return problems
+        (address, length, first_be, last_be), enabled = burst.expected[index]
+        if (tlp.address, tlp.length, tlp.first_be, tlp.last_be) != (address, length, first_be,
+                                                                     last_be):
+            problems.append("shape differs")
+            return problems
+        data = bytes(tlp.data)
+        for offset in range(4 * length):
+            byte_address = address + offset
+            mask = first_be if offset < 4 else (last_be if offset >= 4 * (length - 1) else 0xF)
+            want = enabled.get(byte_address, 0) if mask >> (offset % 4) & 1 else 0
+            if data[offset] != want:
+                problems.append(f"byte at {byte_address:#x} is {data[offset]:#04x}, expected "
+                                f"{want:#04x}")
                 break
-            got = tlp.data[address - first]
-            if got != want_byte:
-                problems.append(f"byte at {address:#x} is {got:#04x}, W data {want_byte:#04x}")
-                break
-        if len(segments) > 1:
-            problems.append("one TLP carries bytes of two runs that do not continue each other")
-        burst.cursor += len(enabled)
-        if problems:
-            self.error(f"port {port} cycle {cycle}: MWr {tlp.length} DW at {tlp.address:#x} "
-                       f"BE {tlp.first_be:x}/{tlp.last_be:x} of AW {burst.aw.serial} (ID "
-                       f"{burst.aw.id:#x} addr {burst.aw.addr:#x} len {burst.aw.len} size "
-                       f"{burst.aw.size} burst {burst.aw.burst}): " + "; ".join(problems))
-        if burst.w_done and burst.cursor >= len(burst.sequence):
-            queue.popleft()
-            self._retire(port, burst, cycle)
-        return burst
-
-    def _take_wrap_bytes(self, burst, tlp, enabled, first, problems):
-        """A WRAP burst's bytes may leave in any order, each exactly once."""
-        for address in enabled:
-            want = burst.pending.pop(address, None)
-            if want is None:
-                problems.append(f"byte at {address:#x} is not strobed or was sent before")
-                break
-            got = tlp.data[address - first]
-            if got != want:
-                problems.append(f"byte at {address:#x} is {got:#04x}, W data {want:#04x}")
-                break
-        burst.cursor += len(enabled)
+        return problems
 
     def _retire(self, port, burst, cycle):
-        """The TLP count lies between the fewest the byte-enable rules allow and one TLP per
-        contiguous run of strobed bytes inside an MPS block."""
         if burst.done_cycle < 0:
             burst.done_cycle = cycle
-        if burst.sequence and not burst.minimum_tlps <= burst.tlps <= burst.maximum_tlps:
-            self.error(f"port {port}: AW {burst.aw.serial} (addr {burst.aw.addr:#x} len "
-                       f"{burst.aw.len} size {burst.aw.size}) became {burst.tlps} MWr TLPs, "
-                       f"the byte-enable rules allow {burst.minimum_tlps} to "
-                       f"{burst.maximum_tlps}")
 
     # CfgWr from a port
     def on_config_write(self, port, tlp, cycle):
@@ -569,28 +559,19 @@ class HostWrites:
             problems.append(f"{len(left)} writes never got B, first AW {first.aw.serial} ID "
                             f"{first.aw.id:#x} addr {first.aw.addr:#x} {first.kind}")
         for port, queue in enumerate(self.posted):
-            pending = [burst for burst in queue if not (burst.w_done and burst.cursor
-                                                        >= len(burst.sequence))]
+            pending = [burst for burst in queue if not burst.sent_all()]
             if pending:
                 first = pending[0]
+                sent = len(first.received)
+                want = len(first.expected) if first.expected is not None else "?"
                 problems.append(f"port {port}: {len(pending)} writes not fully sent, first AW "
-                                f"{first.aw.serial} at byte {first.cursor} of "
-                                f"{len(first.sequence)}")
-            for burst in list(queue):
-                if burst.w_done and burst.cursor >= len(burst.sequence):
-                    queue.remove(burst)
-                    self._retire(port, burst, -1)
+                                f"{first.aw.serial} with {sent} of {want} MWr")
+            for burst in [burst for burst in queue if burst.sent_all()]:
+                queue.remove(burst)
+                self._retire(port, burst, -1)
         if self.w_early:
             problems.append(f"{len(self.w_early)} W beats without an AW")
         return problems
-
-
-def _segments(burst):
-    """Byte addresses of each run, a run being bytes whose addresses keep climbing."""
-    runs = defaultdict(list)
-    for (address, _), segment in zip(burst.sequence, burst.segment_of):
-        runs[segment].append(address)
-    return [runs[key] for key in sorted(runs)]
 
 
 def max_payload_bytes(settings):

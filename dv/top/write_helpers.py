@@ -38,8 +38,7 @@ def unthrottle_writes(tb):
 
 def posted_pending(tb):
     writes = tb.model.writes
-    return sum(1 for queue in writes.posted for burst in queue
-               if not (burst.w_done and burst.cursor >= len(burst.sequence)))
+    return sum(1 for queue in writes.posted for burst in queue if not burst.sent_all())
 
 
 async def writes_done(tb, limit=200000):
