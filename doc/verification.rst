@@ -68,7 +68,7 @@ examples are checked against this cut in ``dv/model/test_write_model.py``, which
 faults (TLPs swapped, split, merged across MPS, a wrong byte) and expects each to be reported.
 
 B must come after the last W beat of its burst, and after the completion for a configuration
-write, in AW order for each ID. The ordering table is checked on every transmitted TLP: a
+write, in AW order for each ID, and the memory-write B responses of one port in AW order. The ordering table is checked on every transmitted TLP: a
 non-posted request must not leave while a posted write whose B was seen before the request
 entered the block (its AR, or the W beat of a configuration write) still has bytes to send.
 A completion is held to the same rule from the arrival of the device request it answers,

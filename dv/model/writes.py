@@ -176,6 +176,7 @@ class HostWrites:
         self.w_early = deque()
         self.posted = [deque() for _ in range(self.build.ports)]
         self.config = [deque() for _ in range(self.build.ports)]
+        self.memory_b = [deque() for _ in range(self.build.ports)]
         self.bursts = []
         self.aw_count = 0
         self.b_count = 0
@@ -188,7 +189,7 @@ class HostWrites:
         self.by_id.clear()
         self.w_owner.clear()
         self.w_early.clear()
-        for queue in self.posted + self.config:
+        for queue in self.posted + self.config + self.memory_b:
             queue.clear()
 
     def error(self, text):
@@ -217,6 +218,7 @@ class HostWrites:
         self.w_owner.append(burst)
         if kind == "mem":
             self.posted[burst.port].append(burst)
+            self.memory_b[burst.port].append(burst)
         while self.w_early and self.w_owner:
             self._take_w(*self.w_early.popleft())
         return burst
@@ -537,6 +539,14 @@ class HostWrites:
             problems.append("B in the cycle of its completion")
         if resp != burst.resp:
             problems.append(f"BRESP {resp} expected {burst.resp}")
+        if burst.kind == "mem":
+            # Memory-write B responses of one port keep AW order across IDs
+            order = self.memory_b[burst.port]
+            if order and order[0] is not burst:
+                problems.append(f"B ahead of AW {order[0].aw.serial} (ID {order[0].aw.id:#x}) "
+                                f"of the same port")
+            if burst in order:
+                order.remove(burst)
         if problems:
             self.error(f"cycle {cycle}: B of AW {burst.aw.serial} (ID {bid:#x} addr "
                        f"{burst.aw.addr:#x} len {burst.aw.len} {burst.kind}): "
