@@ -610,16 +610,13 @@ Known issues
        block
    * - DR-19, one port stalling host reads to every port
      - Open in this release, AR stalls behind a read whose ID waits for another target
-   * - ``write_bursts``, ``write_mps_cuts``, ``write_sparse_then_read``,
+   * - ``write_bursts``, ``write_strobes``, ``write_mps_cuts``, ``write_sparse_then_read``,
        ``read_before_write_data``, ``posted_mixed_reads``, ``posted_not_blocked``,
        ``posted_stream_fairness``, ``reset_write_traffic`` and ``smoke_writes``
      - Expected to fail until the host write path is built, because AW is never accepted.
-       ``posted_mixed_reads`` and ``smoke_writes`` also need configuration writes
-   * - ``write_strobes``
-     - Expected to fail until the host write path is built. On a trial merge of the front
-       end's and the write engine's write paths some sparse beats became more MWr TLPs than
-       cutting at every strobe hole gives (20 against 17 for one 4-beat burst), because a
-       one-DW TLP took bytes from both sides of a hole
+       ``posted_mixed_reads`` and ``smoke_writes`` also need configuration writes. On a trial
+       merge of the front end's and the write engine's write paths, every test of this row
+       but those two passed
    * - ``write_throughput_mps128``, ``write_throughput_mps256``, ``write_throughput_mps512``
      - Expected to fail until the host write path is built, and ``make
        target-write-throughput`` with them. On the same trial merge these tests, run directly

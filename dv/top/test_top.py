@@ -19,9 +19,6 @@ WRITE_PATH = [pytest.mark.xfail(strict=False, reason="host write path not yet bu
 CONFIG_WRITES = [pytest.mark.xfail(strict=False, reason="configuration writes not yet built")]
 CRS_RETRY = [pytest.mark.xfail(strict=False, reason="CRS visibility and re-issue not yet "
                                                     "built")]
-SPARSE_COUNT = [pytest.mark.xfail(strict=False, reason="host write path not yet built; with it, "
-                                                       "some sparse strobes give more MWr TLPs "
-                                                       "than one per contiguous run")]
 WRITE_RATE = [pytest.mark.xfail(strict=False, reason="host write path not yet built; with it, "
                                                      "an idle transmit cycle after every MWr "
                                                      "keeps writes below the link rate")]
@@ -61,7 +58,7 @@ CASES = [
     ("cocotb_smoke", "smoke_ten_bit_tags", LARGE, [slow]),
     ("cocotb_smoke", "smoke", MIN, []),
     ("cocotb_writes", "write_bursts", DEFAULT, WRITE_PATH),
-    ("cocotb_writes", "write_strobes", DEFAULT, SPARSE_COUNT),
+    ("cocotb_writes", "write_strobes", DEFAULT, WRITE_PATH),
     ("cocotb_writes", "write_mps_cuts", DEFAULT, WRITE_PATH),
     ("cocotb_writes", "cfg_write_offsets", DEFAULT, CONFIG_WRITES),
     ("cocotb_writes", "cfg_write_status", DEFAULT, CONFIG_WRITES),
