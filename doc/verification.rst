@@ -60,8 +60,8 @@ Each test also runs with the assertions inside the RTL enabled, and an assertion
 the test.
 
 Host writes are checked TLP by TLP. The model splits each burst into address ranges, cuts
-them at MPS and chains the DWs exactly as the interface specification gives in section Write
-TLPs, so every MWr must have the expected address, Length and byte enables, the W data on its
+them at MPS and groups the strobed bytes into runs exactly as the interface specification gives
+in section Write TLPs, so every MWr must have the expected address, Length and byte enables, the W data on its
 enabled bytes and zero on the others. The TLPs of a burst can leave before its last W beat, so
 the model holds them until that beat is known and then compares. The specification's own
 examples are checked against this cut in ``dv/model/test_write_model.py``, which also plants
@@ -630,7 +630,3 @@ Known issues
        the specified re-issue rule while the block fails every CRS. On a trial merge of the
        read path that builds them, ``cfg_read_ur_crs`` and the read half of ``cfg_crs_retry``
        passed
-   * - The write TLP cut of the interface specification is not always the fewest TLPs
-     - Its chain never splits the bytes of one DW between two TLPs. For example, bytes 1 to 13
-       and 15 to 20 become three MWr, where a TLP ending with Last BE 0011 and one starting
-       with First BE 1000 in the same DW would need two. The model follows the specified cut

@@ -139,30 +139,39 @@ def write_ranges(burst):
 
 
 def cut_tlps(lo, hi, enabled, mps):
-    """MWr TLPs (address, Length, First BE, Last BE) for the strobed bytes of one range."""
+    """MWr TLPs (address, Length, First BE, Last BE) for the strobed bytes of one range. Each run
+    of consecutive strobed bytes inside an MPS block is one MWr, except that a run lying inside
+    one aligned QW also takes the later runs that end inside that QW."""
     tlps = []
     block = lo
     while block <= hi:
         end = min(hi, (block // mps + 1) * mps - 1)
-        dws = []
-        for dw in range(block & ~3, end + 1, 4):
-            mask = sum(1 << lane for lane in range(4)
-                       if block <= dw + lane <= end and dw + lane in enabled)
-            if mask:
-                dws.append((dw, mask))
+        runs = []
+        for address in range(block, end + 1):
+            if address not in enabled:
+                continue
+            if runs and runs[-1][-1] == address - 1:
+                runs[-1].append(address)
+            else:
+                runs.append([address])
         index = 0
-        while index < len(dws):
-            last = index
-            while (last + 1 < len(dws) and dws[last + 1][0] == dws[last][0] + 4
-                   and dws[last][1] in CONTIGUOUS_FIRST and dws[last + 1][1] in CONTIGUOUS_LAST):
-                last += 1
-            if (last == index and dws[index][0] % 8 == 0 and index + 1 < len(dws)
-                    and dws[index + 1][0] == dws[index][0] + 4):
-                last += 1
-            length = last - index + 1
-            tlps.append((dws[index][0], length, dws[index][1],
-                         dws[last][1] if length > 1 else 0))
-            index = last + 1
+        while index < len(runs):
+            chosen = list(runs[index])
+            quad = runs[index][0] // 8
+            index += 1
+            if chosen[-1] // 8 == quad:
+                while index < len(runs) and runs[index][-1] // 8 == quad:
+                    chosen += runs[index]
+                    index += 1
+            first_dw = chosen[0] & ~3
+            last_dw = chosen[-1] & ~3
+            length = (last_dw - first_dw) // 4 + 1
+
+            def enables(dw):
+                return sum(1 << (address - dw) for address in chosen if address & ~3 == dw)
+
+            tlps.append((first_dw, length, enables(first_dw),
+                         enables(last_dw) if length > 1 else 0))
         block = end + 1
     return tlps
 
