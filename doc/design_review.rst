@@ -29,7 +29,7 @@ Review of the architecture
      - high
      - A configuration tag expects Byte Count 4 and Lower Address 0, and its DW is placed by the
        request address.
-     - ``cfg_read_offsets``, planned ``cfg_write_offsets``
+     - ``cfg_read_offsets``, ``cfg_write_offsets``
    * - DR-2
      - Peer reads of 16 KiB from port 1 to a device on port 2 fill port 1's completion buffer
        while port 1 waits for posted credits. Port 2's receive stream stops, and its DMA writes
@@ -44,15 +44,15 @@ Review of the architecture
        early B overtakes the configuration write's late B.
      - high
      - For writes, each port's ECAM range is a target of its own under the per-ID target rule.
-     - unit ``test_write_cfg_then_mem``, planned ``cfg_write_then_mem_write``
+     - ``cfg_write_then_mem_write``, unit ``test_write_cfg_then_mem``
    * - DR-4
      - A sparse-strobe 4 KB write becomes 512 MWr TLPs. Its B returns after 64 cycles and a
        read issued then passes most of them.
      - medium
      - The burst holds one posted number that retires only when its last TLP leaves. The number
        is taken when the last W beat is buffered (DR-20).
-     - planned ``write_sparse_then_read``, unit ``random_traffic`` of the ordering queues
-       (bursts of several TLPs under one number), unit ``sparse_strobes`` of the write engine
+     - ``write_sparse_then_read``, unit ``random_traffic`` of the ordering queues (bursts of
+       several TLPs under one number), unit ``sparse_strobes`` of the write engine
        (``seq_last`` on the last TLP of each burst)
    * - DR-5
      - A device writes a descriptor and asserts INTA, and the interrupt record leaves before the
@@ -186,5 +186,4 @@ Second review of the plan
      - high
      - A write burst takes its posted number when its last W beat is in the posted buffer,
        before B, so reads issued before that do not wait for it. Built in the write engine.
-     - planned ``read_before_write_data``, unit ``early_b`` (number and B with the posted
-       stream held)
+     - ``read_before_write_data``, unit ``early_b`` (number and B with the posted stream held)

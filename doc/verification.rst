@@ -41,6 +41,13 @@ Environment
    * - Scoreboard
      - Compares every R beat, TLP and register read with the model and checks the three
        invariants below
+   * - Host write side (``dv/env/writes.py``)
+     - AW and W bursts with any strobes through cocotbext-axi's write channel drivers, random
+       throttling of AW, W and B, and a monitor of every AW, W and B handshake
+   * - Write model (``dv/model/writes.py``, ``dv/model/crs.py``, ``dv/model/ordering.py``)
+     - Write decode, the bytes each burst must carry, MWr and CfgWr checks, B responses in
+       per-ID AW order, CRS re-issue of configuration reads and writes, and the outbound
+       ordering table
 
 The scoreboard checks these invariants in every top-level test:
 
@@ -51,6 +58,22 @@ The scoreboard checks these invariants in every top-level test:
 
 Each test also runs with the assertions inside the RTL enabled, and an assertion failure fails
 the test.
+
+Host writes are checked TLP by TLP. The model splits each burst into address ranges, cuts
+them at MPS and groups the strobed bytes into runs exactly as the interface specification gives
+in section Write TLPs, so every MWr must have the expected address, Length and byte enables, the W data on its
+enabled bytes and zero on the others. The TLPs of a burst can leave before its last W beat, so
+the model holds them until that beat is known and then compares. The specification's own
+examples are checked against this cut in ``dv/model/test_write_model.py``, which also plants
+faults (TLPs swapped, split, merged across MPS, a wrong byte) and expects each to be reported.
+
+B must come after the last W beat of its burst, and after the completion for a configuration
+write, in AW order for each ID, and the memory-write B responses of one port in AW order. The ordering table is checked on every transmitted TLP: a
+non-posted request must not leave while a posted write whose B was seen before the request
+entered the block (its AR, or the W beat of a configuration write) still has bytes to send.
+A completion is held to the same rule from the arrival of the device request it answers,
+unless RO is set, or IDO is set and the IDs differ. Posted writes of one port must leave in
+AW order.
 
 Unit testbenches
 ================
@@ -153,10 +176,15 @@ Top-level tests
 
 Top-level tests run on ``tcl_rc_top`` with the model, the adapter and the devices, one seed
 each. Directed tests come first, then random traffic, each with backpressure on R, on the TLP
-streams and on credits. Tests marked slow (those on the largest builds) are left out of
-``make test``. The build column names the configuration (default is 4
-ports, 512 bits, 256 tags, 64 KiB and 8 ID bits, small is 1 port, 256 bits, 32 tags, 8 KiB and 4
-ID bits, large is 8 ports, 512 bits, 1024 tags, 256 KiB and 12 ID bits).
+streams and on credits. Tests marked slow (``smoke_ten_bit_tags`` on the large build) are left
+out of ``make test``. The build column names the configuration (default is 4
+ports, 512 bits, 256 tags, 64 KiB and 8 ID bits, small is 2 ports, 256 bits, 32 tags, 8 KiB and 4
+ID bits, min is the same with 1 port, one-port is the default with 1 port, and large is 8 ports,
+512 bits, 1024 tags, 256 KiB and 12 ID bits).
+
+The smallest and the largest builds each get one short ``smoke`` run in ``make test``. The
+large build took 8 minutes 10 seconds to compile with two jobs on the shared 8-core machine,
+and its smoke run 16 seconds, so it adds one long build to one worker of the CI run.
 
 .. list-table::
    :header-rows: 1
@@ -168,8 +196,8 @@ ID bits, large is 8 ports, 512 bits, 1024 tags, 256 KiB and 12 ID bits).
      - Status
    * - ``smoke``
      - A few reads end to end
-     - small, one-port, large
-     - written, one-port expected to fail
+     - small, one-port, min, large
+     - written
    * - ``smoke_ten_bit_tags``
      - Enough reads outstanding on one port to use tags above 255
      - large
@@ -218,7 +246,7 @@ ID bits, large is 8 ports, 512 bits, 1024 tags, 256 KiB and 12 ID bits).
    * - ``cfg_read_ur_crs``
      - UR returns all-ones with OKAY, CA, and CRS with software visibility on and off
      - default
-     - written, expected to fail until the model has CRS retry
+     - written, expected to fail until CRS retry is built
    * - ``cfg_endpoint``
      - A cocotbext-pcie endpoint behind the adapter answers configuration and memory reads
      - default
@@ -268,6 +296,83 @@ ID bits, large is 8 ports, 512 bits, 1024 tags, 256 KiB and 12 ID bits).
        the budget's arithmetic (93.7% in the default build)
      - default
      - written, 4096 expected to fail
+   * - ``write_bursts``
+     - INCR of 1 to 256 beats at every size, aligned and unaligned, WRAP in one and two runs,
+       FIXED of several beats, MWr32 and MWr64
+     - default
+     - written, expected to fail until the write path is built
+   * - ``write_strobes``
+     - Sparse, random, all-zero and alternating strobes, narrow sparse beats, a burst that
+       strobes nothing
+     - default
+     - written, expected to fail until the write path is built
+   * - ``write_mps_cuts``
+     - MPS 128, 256 and 512 with unaligned starts and lengths, 4 KB bursts ending on the page
+       boundary, holes at every MPS block
+     - default
+     - written, expected to fail until the write path is built
+   * - ``cfg_write_offsets``
+     - ECAM writes of 1, 2 and 4 bytes at offsets 0x00, 0x02, 0x10 and 0x3E, Type 0 and Type 1,
+       partial and empty strobes, SLVERR for two beats and for beats wider than a DW, DECERR
+     - default
+     - written, expected to fail until configuration writes are built
+   * - ``cfg_write_endpoint``
+     - Configuration writes to a cocotbext-pcie endpoint (BAR, Command, Interrupt Line), read
+       back through the block and compared with the endpoint's own registers
+     - default
+     - written, expected to fail until configuration writes are built
+   * - ``cfg_write_status``
+     - Configuration writes answered with SC, UR, CA, CRS then SC, and CRS past the limit, in
+       both error response modes
+     - default
+     - written, expected to fail until configuration writes are built
+   * - ``cfg_write_then_mem_write``
+     - One ID mixes configuration, memory and undecoded writes on two ports, with W and B
+       throttled, and its B responses keep AW order (DR-3)
+     - default
+     - written, expected to fail until configuration writes are built
+   * - ``write_sparse_then_read``
+     - A 4 KB write with one byte in eight, and reads of it before and after its B, with the
+       TLP side throttled (DR-4)
+     - default
+     - written, expected to fail until the write path is built
+   * - ``read_before_write_data``
+     - AW, then a read that must return before the write's W beats are sent (DR-20)
+     - default
+     - written, expected to fail until the write path is built
+   * - ``cfg_crs_retry``
+     - CRS on configuration reads with visibility on and off, re-issue delay and limit, and CRS
+       on configuration writes
+     - default
+     - written, expected to fail until CRS retry is built
+   * - ``posted_mixed_reads``
+     - Random writes, configuration writes and reads on every port, with backpressure on B, R,
+       W, the TLP side and NP credits
+     - default
+     - written, expected to fail until the write path is built
+   * - ``posted_not_blocked``
+     - NP credits used up by reads while writes to the port still get B and leave
+     - default
+     - written, expected to fail until the write path is built
+   * - ``posted_stream_fairness``
+     - A steady stream of 4 KB writes while reads of other IDs are issued, each read leaving
+       within 200 cycles of the writes whose last W beat came before its AR, with the link
+       ready 70% of cycles
+     - default
+     - written, expected to fail until the write path is built
+   * - ``reset_write_traffic``
+     - Reset in mid-burst under write and read traffic, then AW, W, AR and APB in the first
+       cycle after reset
+     - default
+     - written, expected to fail until the write path is built
+   * - ``smoke_writes``
+     - A few writes of each kind with reads, throttled
+     - min
+     - written, expected to fail until the write path is built
+   * - ``write_throughput_mps128``, ``write_throughput_mps256``, ``write_throughput_mps512``
+     - Full-strobe 4 KB writes to one port, MWr payload per cycle on the link
+     - default
+     - written, expected to fail until the write path is built
 
 The tests below cover features of the first release that are not built yet.
 
@@ -278,12 +383,6 @@ The tests below cover features of the first release that are not built yet.
    * - Test
      - Covers
      - Status
-   * - ``cfg_write_offsets``, ``cfg_write_then_mem_write``
-     - Configuration writes, B order for one ID across ECAM and memory
-     - planned
-   * - ``write_sparse_then_read``, ``read_before_write_data``
-     - Write splitting at MPS and strobe holes, early B, read ordering, no wait for W
-     - planned
    * - ``inbound_dma``
      - Device reads and writes, completer-side splitting cross-checked with cocotbext-pcie's
        root complex
@@ -298,9 +397,6 @@ The tests below cover features of the first release that are not built yet.
        ``contain_answer_time``, ``contain_release_first_cycle``
      - Containment, answers within the timeout plus 64 cycles, release and the first access
        after it
-     - planned
-   * - ``cfg_crs_retry``
-     - CRS visibility, re-issue delay and limit
      - planned
 
 Targets
@@ -330,6 +426,16 @@ beside its target.
    * - Containment answer time
      - Trigger to each answer
      - ``contain_answer_time`` (planned)
+   * - Host write throughput
+     - MWr payload bytes per cycle on the link, over the middle half of the bytes of 160
+       full-strobe 4 KB writes, at MPS 128, 256 and 512
+     - ``write_throughput_mps128``, ``write_throughput_mps256``, ``write_throughput_mps512``
+       (``make target-write-throughput``)
+
+The write throughput target is the link rate, because a steady write load must be able to fill
+the link. At 533 MHz the 64-byte data path carries 34.1 GB/s and the link needs 31.5 GB/s, so
+the MWr payload must reach 31.5 / 34.1, or 92.4%, of a full beat per cycle on the default
+build. The header travels beside the data, so an MPS of 128 bytes costs no beat of its own.
 
 Make targets
 ============
@@ -357,7 +463,7 @@ default (4 ports, 512 bits, 256 tags, 64 KiB, 8 ID bits), min (1 port, 256 bits,
      - pytest over ``dv``, every unit and top-level test not marked slow, on fixed seeds
      - CI
    * - ``pytest dv -m slow``
-     - The tests on the largest builds, whose compiles take longest
+     - ``smoke_ten_bit_tags`` on the large build
      - By hand, not yet in a make target
    * - ``make model``
      - The Murphi models with rumur
@@ -557,21 +663,40 @@ Known issues
    * - The reassembly Murphi model's run time
      - 191 s on a quiet machine and 297 s on a loaded one, close to the five-minute limit
    * - Builds with 1024 tags and 12-bit IDs
-     - Only the slow smoke tests run them, outside CI
+     - Only the short ``smoke`` runs them in CI, and ``smoke_ten_bit_tags`` runs outside it
    * - CI time
      - ``.ci/run`` took about 14 minutes on 8 cores on a clean clone, above the ten-minute aim.
-       The top-level builds take about 4 minutes each and every mutant rebuilds its unit
+       The top-level builds take about 4 minutes each and every mutant rebuilds its unit. The
+       large build's smoke adds a compile of about 8 minutes on one worker, and the CI time
+       with it has not been measured
    * - ``mrrs_throughput_4096`` below the budget
      - Admission reserves a piece's cells whole, and 64 KiB holds exactly sixteen 4 KB pieces,
        so the next piece waits until the oldest has drained completely, where the budget counts
        half the drain. The hold grows from about 1183 to about 1215 cycles, which leaves the
        link about 91% busy against the budget's 93.7% (``make target-link-throughput``). MRRS
        512, the reset value, fits the budget
-   * - ``cfg_read_ur_crs`` against the reference model
-     - The model still fails every CRS on a configuration read, while the specification now
-       shows CRS on a Vendor ID read and re-issues the others
-   * - DR-19, one port stalling host reads to every port
-     - Open in this release, AR stalls behind a read whose ID waits for another target
    * - The two-entry read buffer behind a RAM read
      - The same logic stands in ``tcl_fifo`` and in the tag free list, and belongs in one common
        block
+   * - DR-19, one port stalling host reads to every port
+     - Open in this release, AR stalls behind a read whose ID waits for another target
+   * - ``write_bursts``, ``write_strobes``, ``write_mps_cuts``, ``write_sparse_then_read``,
+       ``read_before_write_data``, ``posted_mixed_reads``, ``posted_not_blocked``,
+       ``posted_stream_fairness``, ``reset_write_traffic`` and ``smoke_writes``
+     - Expected to fail until the host write path is built, because AW is never accepted.
+       ``posted_mixed_reads`` and ``smoke_writes`` also need configuration writes. On a trial
+       merge of the front end's and the write engine's write paths, every test of this row
+       but those two passed
+   * - ``write_throughput_mps128``, ``write_throughput_mps256``, ``write_throughput_mps512``
+     - Expected to fail until the host write path is built, and ``make
+       target-write-throughput`` with them. On the same trial merge these tests, run directly
+       with pytest, measured 66.7%, 80.0% and 88.9% of the data path against the 92.4% the
+       link needs, because the transmit stream idled one cycle after every MWr
+   * - ``cfg_write_offsets``, ``cfg_write_endpoint``, ``cfg_write_status``,
+       ``cfg_write_then_mem_write``
+     - Expected to fail until configuration writes are built
+   * - ``cfg_crs_retry``, ``cfg_read_ur_crs``
+     - Expected to fail until CRS visibility and re-issue are built, because the model follows
+       the specified re-issue rule while the block fails every CRS. On a trial merge of the
+       read path that builds them, ``cfg_read_ur_crs`` and the read half of ``cfg_crs_retry``
+       passed

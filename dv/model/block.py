@@ -3,11 +3,14 @@
 from collections import defaultdict, deque
 
 from .config import BlockSettings, PortSettings
+from .crs import CrsRetry
 from .frontend import decode
 from .outbound import Piece, cut, ranges_cover_burst
 from .reassembly import begin, check_completion, expected_beat
 from .registers import RegisterModel
 from .tracker import TagTracker
+from .ordering import OrderingChecker
+from .writes import HostWrites
 
 ID_LOW_BITS = 8
 
@@ -61,6 +64,10 @@ class TclModel:
         self.r_beats = 0
         self.events = []
         self.pieces = []
+        self.writes = HostWrites(self)
+        self.crs = CrsRetry(self)
+        self.ordering = OrderingChecker(self)
+        self.completion_hooks = [self.writes.on_completion, self.crs.on_completion]
 
     # Reset drops everything in flight without responses
     def reset(self):
@@ -70,6 +77,8 @@ class TclModel:
         for port in self.port_models:
             port.reset()
         self.registers.reset()
+        self.writes.reset()
+        self.ordering.reset()
 
     def error(self, text):
         self.errors.append(text)
@@ -111,7 +120,7 @@ class TclModel:
         if not port.expected:
             self.error(f"port {port_index} cycle {cycle}: unexpected request TLP {tlp!r}")
             return None
-        piece = port.expected.popleft()
+        piece = _take_expected(port.expected, tlp, self.build.axi_id_bits)
         mismatches = []
         fmt_type = (tlp.fmt << 5) | tlp.type
         if fmt_type != piece.fmt_type:
@@ -159,6 +168,11 @@ class TclModel:
             counters["unexpected"] += 1
             return "unexpected"
         piece = port.tracker.lookup(tlp.tag)
+        for hook in self.completion_hooks:
+            result = hook(port_index, piece, tlp, cycle)
+            if result is not None:
+                counters[result] += 1
+                return result
         if piece is not None and piece.state == "waiting":
             window = port.tracker.window(piece)
             if window is not None:
@@ -279,7 +293,35 @@ class TclModel:
             first = left[0]
             problems.append(f"{len(left)} pieces never answered, first AR {first.ar.serial} "
                             f"ID {first.ar.id:#x} addr {first.ar.addr:#x} state {first.state}")
+        problems += self.writes.check_idle()
         return problems
+
+
+def _matches(piece, tlp):
+    fmt_type = (tlp.fmt << 5) | tlp.type
+    if (fmt_type != piece.fmt_type or tlp.length != piece.length
+            or tlp.first_be != piece.first_be or tlp.last_be != piece.last_be):
+        return False
+    if piece.kind in ("cfg0", "cfg1"):
+        return tlp.address == (piece.target.register & 0xFFC)
+    return tlp.address == piece.address
+
+
+def _take_expected(expected, tlp, id_bits):
+    """The piece a request TLP belongs to. Reads of one ID reach a port in AR order, but a read
+    held aside by the per-ID target rule lets reads of other IDs pass it, so the TLP is matched
+    against the oldest waiting piece of each ID (low eight bits), oldest AR first. A TLP that
+    matches none is checked against the oldest piece and reported."""
+    seen = set()
+    for index, piece in enumerate(expected):
+        key = piece.ar.id & ((1 << min(id_bits, ID_LOW_BITS)) - 1)
+        if key in seen:
+            continue
+        seen.add(key)
+        if _matches(piece, tlp):
+            del expected[index]
+            return piece
+    return expected.popleft()
 
 
 def _beats(ar):

@@ -10,8 +10,18 @@ DEFAULT = BuildConfig()
 SMALL = BuildConfig(ports=2, data_bits=256, tags=32, buffer_kib=8, axi_id_bits=4)
 ONE_PORT = BuildConfig(ports=1, data_bits=512, tags=256, buffer_kib=64, axi_id_bits=8)
 LARGE = BuildConfig(ports=8, data_bits=512, tags=1024, buffer_kib=256, axi_id_bits=12)
+MIN = BuildConfig(ports=1, data_bits=256, tags=32, buffer_kib=8, axi_id_bits=4)
 
 slow = pytest.mark.slow
+
+WRITE_PATH = [pytest.mark.xfail(strict=False, reason="host write path not yet built, so AW, W "
+                                                     "and B stay idle")]
+CONFIG_WRITES = [pytest.mark.xfail(strict=False, reason="configuration writes not yet built")]
+CRS_RETRY = [pytest.mark.xfail(strict=False, reason="CRS visibility and re-issue not yet "
+                                                    "built")]
+WRITE_RATE = [pytest.mark.xfail(strict=False, reason="host write path not yet built; with it, "
+                                                     "an idle transmit cycle after every MWr "
+                                                     "keeps writes below the link rate")]
 
 CASES = [
     ("cocotb_reads", "read_basic", DEFAULT, []),
@@ -24,10 +34,7 @@ CASES = [
     ("cocotb_reads", "hol_blocked_port", DEFAULT, []),
     ("cocotb_config", "cfg_read_offsets", DEFAULT, []),
     ("cocotb_config", "cfg_read_completer_id", DEFAULT, []),
-    ("cocotb_config", "cfg_read_ur_crs", DEFAULT,
-     [pytest.mark.xfail(strict=False, reason="the reference model still fails every CRS, "
-                                             "while the specification now shows it on a Vendor "
-                                             "ID read and re-issues the others")]),
+    ("cocotb_config", "cfg_read_ur_crs", DEFAULT, CRS_RETRY),
     ("cocotb_config", "cfg_endpoint", DEFAULT, []),
     ("cocotb_errors", "cpl_errors", DEFAULT, []),
     ("cocotb_errors", "timeout_window", DEFAULT, []),
@@ -48,8 +55,27 @@ CASES = [
     ("cocotb_registers", "registers", DEFAULT, []),
     ("cocotb_smoke", "smoke", SMALL, []),
     ("cocotb_smoke", "smoke", ONE_PORT, []),
-    ("cocotb_smoke", "smoke", LARGE, [slow]),
+    ("cocotb_smoke", "smoke", LARGE, []),
     ("cocotb_smoke", "smoke_ten_bit_tags", LARGE, [slow]),
+    ("cocotb_smoke", "smoke", MIN, []),
+    ("cocotb_writes", "write_bursts", DEFAULT, WRITE_PATH),
+    ("cocotb_writes", "write_strobes", DEFAULT, WRITE_PATH),
+    ("cocotb_writes", "write_mps_cuts", DEFAULT, WRITE_PATH),
+    ("cocotb_writes", "cfg_write_offsets", DEFAULT, CONFIG_WRITES),
+    ("cocotb_writes", "cfg_write_status", DEFAULT, CONFIG_WRITES),
+    ("cocotb_writes", "cfg_write_then_mem_write", DEFAULT, CONFIG_WRITES),
+    ("cocotb_writes", "cfg_write_endpoint", DEFAULT, CONFIG_WRITES),
+    ("cocotb_writes", "write_sparse_then_read", DEFAULT, WRITE_PATH),
+    ("cocotb_writes", "read_before_write_data", DEFAULT, WRITE_PATH),
+    ("cocotb_writes", "cfg_crs_retry", DEFAULT, CRS_RETRY),
+    ("cocotb_writes", "write_throughput_mps128", DEFAULT, WRITE_RATE),
+    ("cocotb_writes", "write_throughput_mps256", DEFAULT, WRITE_RATE),
+    ("cocotb_writes", "write_throughput_mps512", DEFAULT, WRITE_RATE),
+    ("cocotb_writes", "smoke_writes", MIN, WRITE_PATH),
+    ("cocotb_ordering", "posted_mixed_reads", DEFAULT, WRITE_PATH),
+    ("cocotb_ordering", "posted_not_blocked", DEFAULT, WRITE_PATH),
+    ("cocotb_ordering", "posted_stream_fairness", DEFAULT, WRITE_PATH),
+    ("cocotb_ordering", "reset_write_traffic", DEFAULT, WRITE_PATH),
 ]
 
 
