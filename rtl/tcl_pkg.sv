@@ -407,6 +407,86 @@ package tcl_pkg;
     logic                   error;
   } tcl_reg_resp_t;
 
+  // A completion header rebuilt from its decoded fields, for the error log. LN, TH, TD, AT and
+  // the reserved bits were not kept and read as zero.
+  function automatic tcl_tlp_hdr_t tcl_cpl_hdr_encode(input tcl_cpl_hdr_t cpl);
+    tcl_hdr_dw0_t dw0;
+    tcl_cpl_dw1_t dw1;
+    tcl_cpl_dw2_t dw2;
+    dw0 = '0;
+    dw0.fmt = cpl.with_data ? 3'b010 : 3'b000;
+    dw0.kind = {4'b0101, cpl.locked};
+    dw0.tag9 = cpl.tag[9];
+    dw0.tc = cpl.tc;
+    dw0.tag8 = cpl.tag[8];
+    dw0.ido = cpl.attr[AttrIdo];
+    dw0.ep = cpl.ep;
+    dw0.ro = cpl.attr[AttrRo];
+    dw0.ns = cpl.attr[AttrNs];
+    dw0.length = cpl.length;
+    dw1.completer_id = cpl.completer_id;
+    dw1.status = cpl.status;
+    dw1.bcm = cpl.bcm;
+    dw1.byte_count = cpl.byte_count[11:0];
+    dw2.requester_id = cpl.requester_id;
+    dw2.tag = cpl.tag[7:0];
+    dw2.reserved = 1'b0;
+    dw2.lower_addr = cpl.lower_addr;
+    return {32'h0, dw2, dw1, dw0};
+  endfunction
+
+  // Error kinds of the port error block, in register bit order
+  typedef enum logic [4:0] {
+    ERR_MALFORMED_TLP    = 5'd0,
+    ERR_UNEXPECTED_CPL   = 5'd1,
+    ERR_POISONED_CPL     = 5'd2,
+    ERR_POISONED_REQ     = 5'd3,
+    ERR_UR_CPL           = 5'd4,
+    ERR_CA_CPL           = 5'd5,
+    ERR_CRS_CPL          = 5'd6,
+    ERR_TIMEOUT          = 5'd7,
+    ERR_CPL_MISMATCH     = 5'd8,
+    ERR_RX_OVERFLOW      = 5'd9,
+    ERR_CREDIT_STALL     = 5'd10,
+    ERR_DMA_AXI_ERROR    = 5'd11,
+    ERR_LINK_DOWN        = 5'd12,
+    ERR_UNSUPPORTED_REQ  = 5'd13,
+    ERR_MSG_ERR_COR      = 5'd14,
+    ERR_MSG_ERR_NONFATAL = 5'd15,
+    ERR_MSG_ERR_FATAL    = 5'd16
+  } tcl_err_kind_e;
+
+  localparam int unsigned ErrKinds = 17;
+
+  // One error report per source and cycle: a bit per kind and the header of the TLP at fault
+  typedef struct packed {
+    logic [ErrKinds-1:0] kinds;
+    tcl_tlp_hdr_t        hdr;
+  } tcl_err_report_t;
+
+  // Error sources of a port; when several log in one cycle the lowest index wins
+  localparam int unsigned ErrSources = 8;
+  localparam int unsigned ErrSrcParser = 0;
+  localparam int unsigned ErrSrcReasm = 1;
+  localparam int unsigned ErrSrcCredits = 2;
+  localparam int unsigned ErrSrcQueues = 3;
+  localparam int unsigned ErrSrcInbound = 4;
+  localparam int unsigned ErrSrcDmaWrite = 5;
+  localparam int unsigned ErrSrcDmaRead = 6;
+  localparam int unsigned ErrSrcLink = 7;
+
+  // Containment states as CONTAIN_STATUS shows them
+  typedef enum logic [1:0] {
+    CONTAIN_RUNNING   = 2'd0,
+    CONTAIN_FLUSHING  = 2'd1,
+    CONTAIN_CONTAINED = 2'd2
+  } tcl_contain_state_e;
+
+  // Interrupt record data fields: INTx pin and level, and the event codes
+  localparam int unsigned IrqIntxLevel = 8;
+  localparam int unsigned IrqEventContain = 16;
+  localparam int unsigned IrqEventSeverityLow = 8;
+
   // Configuration-space DW carried with a non-posted header (CfgWr); other requests leave it unused
   typedef logic [31:0] tcl_np_data_t;
 

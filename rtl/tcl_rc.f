@@ -34,6 +34,8 @@ rtl/port/tcl_np_queue.sv
 rtl/port/tcl_tx_arb.sv
 rtl/port/tcl_fc_manager.sv
 rtl/port/tcl_rx_parser.sv
+rtl/port/tcl_err_log.sv
+rtl/port/tcl_contain.sv
 rtl/reasm/tcl_cpl_align.sv
 rtl/reasm/tcl_cell_alloc.sv
 rtl/reasm/tcl_cell_buffer.sv
@@ -48,4 +50,5 @@ rtl/host/tcl_local_responder.sv
 rtl/host/tcl_r_merge.sv
 rtl/host/tcl_host_frontend.sv
 rtl/regs/tcl_regs.sv
+rtl/msg/tcl_msg_unit.sv
 rtl/tcl_rc_top.sv

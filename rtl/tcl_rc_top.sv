@@ -160,6 +160,7 @@ module tcl_rc_top
   tcl_port_ctrl_t   [   Ports-1:0] ctrl;
   tcl_port_status_t [   Ports-1:0] status;
   tcl_port_events_t [   Ports-1:0] events;
+  tcl_port_events_t [   Ports-1:0] rx_events;
   logic             [AddrBits-1:0] ecam_base;
   logic                            ecam_enable;
   logic             [   Ports-1:0] rd_req_valid;
@@ -180,6 +181,14 @@ module tcl_rc_top
   logic             [   Ports-1:0] wr_resp_ready;
   logic             [   Ports-1:0] contained;
   logic             [   Ports-1:0] dma_busy;
+  logic             [   Ports-1:0] dma_write_error;
+  logic             [   Ports-1:0] dma_read_error;
+  logic             [   Ports-1:0] msg_valid;
+  tcl_irq_record_t  [   Ports-1:0] msg;
+  logic             [   Ports-1:0] msg_ready;
+  logic             [   Ports-1:0] event_valid;
+  tcl_irq_record_t  [   Ports-1:0] event_record;
+  logic             [   Ports-1:0] event_ready;
   tcl_reg_req_t     [   Ports-1:0] port_reg_req;
   tcl_reg_resp_t    [   Ports-1:0] port_reg_resp;
 
@@ -277,6 +286,7 @@ module tcl_rc_top
       .ecam_enable_o (ecam_enable),
       .status_i      (status),
       .events_i      (events),
+      .rx_events_i   (rx_events),
       .port_reg_req_o (port_reg_req),
       .port_reg_resp_i(port_reg_resp),
       .decode_error_i(decode_error)
@@ -313,6 +323,7 @@ module tcl_rc_top
         .ctrl_i        (ctrl[port]),
         .status_o      (status[port]),
         .events_o      (events[port]),
+        .rx_events_o   (rx_events[port]),
         .link_up_i     (link_up_i[port]),
         .link_disable_o(link_disable_o[port]),
         .rd_req_valid_i(rd_req_valid[port]),
@@ -333,6 +344,14 @@ module tcl_rc_top
         .wr_resp_ready_i(wr_resp_ready[port]),
         .contained_o    (contained[port]),
         .dma_busy_i     (dma_busy[port]),
+        .dma_write_error_i(dma_write_error[port]),
+        .dma_read_error_i (dma_read_error[port]),
+        .msg_valid_o      (msg_valid[port]),
+        .msg_o            (msg[port]),
+        .msg_ready_i      (msg_ready[port]),
+        .event_valid_o    (event_valid[port]),
+        .event_o          (event_record[port]),
+        .event_ready_i    (event_ready[port]),
         .reg_req_i      (port_reg_req[port]),
         .reg_resp_o     (port_reg_resp[port]),
         .tx_valid_o    (tx_valid_o[port]),
@@ -355,6 +374,8 @@ module tcl_rc_top
 
   // DMA master idle until the inbound path is built; B and R are never expected
   assign dma_busy = '0;
+  assign dma_write_error = '0;
+  assign dma_read_error = '0;
   assign m_axi_awid    = '0;
   assign m_axi_awaddr  = '0;
   assign m_axi_awlen   = '0;
@@ -374,19 +395,34 @@ module tcl_rc_top
   assign m_axi_arvalid = 1'b0;
   assign m_axi_rready  = 1'b0;
 
-  // Interrupt records idle until the message unit is built
-  assign irq_valid_o  = 1'b0;
-  assign irq_record_o = '0;
+  // Interrupt records
+  tcl_msg_unit #(
+      .Cfg(Cfg)
+  ) u_msg_unit (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .msg_valid_i  (msg_valid),
+      .msg_i        (msg),
+      .msg_ready_o  (msg_ready),
+      .event_valid_i(event_valid),
+      .event_i      (event_record),
+      .event_ready_o(event_ready),
+      .link_up_i    (link_up_i),
+      .contained_i  (contained),
+      .irq_valid_o  (irq_valid_o),
+      .irq_record_o (irq_record_o),
+      .irq_ready_i  (irq_ready_i)
+  );
 
   logic unused_idle;
   assign unused_idle = ^{m_axi_awready, m_axi_wready, m_axi_bid, m_axi_bresp, m_axi_bvalid,
                          m_axi_arready, m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast,
-                         m_axi_rvalid, irq_ready_i};
+                         m_axi_rvalid};
 
 `ifndef SYNTHESIS
   // Idle outputs stay idle
   assert property (@(posedge clk_i) disable iff (!rst_n)
-      !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid && !irq_valid_o)
+      !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid)
   else $error("idle interface became active");
 `endif
 

@@ -1,8 +1,8 @@
 `include "tcl_typedef.svh"
 
 // One root port, with its outbound read engine, tag tracker, admission, reassembly, NP queue,
-// transmit arbiter, credit manager and receive parser. The write, inbound and containment paths
-// are not built yet, so their inputs to these units are tied off here.
+// transmit arbiter, credit manager, receive parser, error log and containment. The write and
+// inbound paths are not built yet, so their inputs to these units are tied off here.
 module tcl_port
   import tcl_pkg::*;
 #(
@@ -21,6 +21,7 @@ module tcl_port
     input  tcl_port_ctrl_t   ctrl_i,
     output tcl_port_status_t status_o,
     output tcl_port_events_t events_o,
+    output tcl_port_events_t rx_events_o,
 
     // Link state
     input  logic link_up_i,
@@ -48,9 +49,19 @@ module tcl_port
     output wr_resp_t wr_resp_o,
     input  logic     wr_resp_ready_i,
 
-    // Containment state and DMA transactions of this port still on AXI
+    // Containment state, and DMA transactions of this port still on AXI and their errors
     output logic contained_o,
     input  logic dma_busy_i,
+    input  logic dma_write_error_i,
+    input  logic dma_read_error_i,
+
+    // Message records after their inbound barrier, and block events, to the message unit
+    output logic            msg_valid_o,
+    output tcl_irq_record_t msg_o,
+    input  logic            msg_ready_i,
+    output logic            event_valid_o,
+    output tcl_irq_record_t event_o,
+    input  logic            event_ready_i,
 
     // Error and containment registers of this port
     input  tcl_reg_req_t  reg_req_i,
@@ -74,6 +85,8 @@ module tcl_port
 
   localparam int unsigned TagBits = tcl_tag_bits(Cfg);
   localparam int unsigned CellBits = tcl_cell_bits(Cfg);
+  // Cycles from a completion beat entering the reassembly engine to its event pulse
+  localparam int unsigned ReasmStages = 3;
 
   typedef logic [Cfg.axi_id_bits-1:0] id_t;
   typedef logic [TagBits-1:0] tag_t;
@@ -140,10 +153,31 @@ module tcl_port
   logic                                                 rx_dropped_request;
   tcl_port_events_t                                     reasm_events;
 
+  // Errors and containment
+  tcl_err_report_t  [       ErrSources-1:0]             err_report;
+  tcl_tlp_hdr_t                                         rx_hdr_q;
+  tcl_tlp_hdr_t                                         rx_hdr_prev_q;
+  tcl_cpl_hdr_t     [       ReasmStages-1:0]            cpl_hdr_q;
+  logic             [       ReasmStages-1:0]            cpl_sop_q;
+  logic                                                 contain_trigger;
+  logic                                                 release_request;
+  logic                                                 release_pending;
+  logic                                                 contain_entered;
+  tcl_contain_state_e                                   contain_state;
+  logic                                                 contained;
+  logic                                                 link_down;
+  logic                                                 flush_valid;
+  tag_event_t                                           flush;
+  logic                                                 flush_ready;
+  logic             [             23:0]                 credit_stall_cycles;
+  logic                                                 queues_empty;
+
   // Paths not built yet
   logic                                                 posted_ready;
   logic                                                 tx_cpl_ready;
-  logic                                                 flush_ready;
+  tcl_err_report_t                                      inbound_report;
+  logic                                                 credit_stall;
+  logic                                                 late_dropped;
 
   // Outbound reads
   tcl_ob_read #(
@@ -237,10 +271,10 @@ module tcl_port
       .expire_valid_i       (expire_valid),
       .expire_i             (expire),
       .expire_ready_o       (expire_ready),
-      .flush_valid_i        (1'b0),
-      .flush_i              ('0),
+      .flush_valid_i        (flush_valid),
+      .flush_i              (flush),
       .flush_ready_o        (flush_ready),
-      .contained_i          (1'b0),
+      .contained_i          (contained),
       .inbound_posted_seq_i ('0),
       .inbound_visible_seq_i('0),
       .release_cells_o      (release_cells),
@@ -351,14 +385,124 @@ module tcl_port
       .dropped_request_o (rx_dropped_request)
   );
 
-  // Events; a parser pulse and a reassembly pulse of one kind in one cycle count once
+  // Events; the receive side counts beside the reassembly engine, so two pulses count two
+  assign events_o = reasm_events;
+
   always_comb begin
-    events_o = reasm_events;
-    events_o.malformed_cpl = reasm_events.malformed_cpl || rx_malformed;
-    events_o.unexpected_cpl = reasm_events.unexpected_cpl || rx_unexpected_cpl;
-    events_o.rx_overflow = reasm_events.rx_overflow || rx_overflow;
-    events_o.decode_error = reasm_events.decode_error || rx_dropped_request;
+    rx_events_o = '0;
+    rx_events_o.malformed_cpl = rx_malformed;
+    rx_events_o.unexpected_cpl = rx_unexpected_cpl;
+    rx_events_o.rx_overflow = rx_overflow;
+    rx_events_o.decode_error = rx_dropped_request;
   end
+
+  // Headers of the TLPs at fault
+  // The parser pulses one cycle after the sop beat or the eop beat of a TLP, and the credit
+  // manager one cycle later, so the last sop header and the one before serve both.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_hdr_q <= '0;
+      rx_hdr_prev_q <= '0;
+      cpl_hdr_q <= '0;
+      cpl_sop_q <= '0;
+    end else begin
+      if (rx_valid_i && rx_ready_o && rx_i.sop) rx_hdr_q <= rx_i.hdr;
+      rx_hdr_prev_q <= rx_hdr_q;
+      cpl_hdr_q <= {cpl_hdr_q[ReasmStages-2:0], cpl.hdr};
+      cpl_sop_q <= {cpl_sop_q[ReasmStages-2:0], cpl_valid && cpl_ready && cpl.sop};
+    end
+  end
+
+  // Error reports, one per source
+  always_comb begin
+    err_report = '0;
+
+    err_report[ErrSrcParser].kinds[ERR_MALFORMED_TLP] = rx_malformed;
+    err_report[ErrSrcParser].kinds[ERR_UNEXPECTED_CPL] = rx_unexpected_cpl;
+    err_report[ErrSrcParser].hdr = rx_hdr_q;
+
+    // A status the request does not allow is a CRS misuse or a malformed completion
+    err_report[ErrSrcReasm].kinds[ERR_MALFORMED_TLP] = reasm_events.malformed_cpl
+        && cpl_hdr_q[ReasmStages-1].status != CPL_CRS;
+    err_report[ErrSrcReasm].kinds[ERR_CRS_CPL] = reasm_events.malformed_cpl
+        && cpl_hdr_q[ReasmStages-1].status == CPL_CRS;
+    err_report[ErrSrcReasm].kinds[ERR_UNEXPECTED_CPL] = reasm_events.unexpected_cpl;
+    err_report[ErrSrcReasm].kinds[ERR_POISONED_CPL] = reasm_events.poisoned_cpl;
+    err_report[ErrSrcReasm].kinds[ERR_UR_CPL] = reasm_events.ur_cpl;
+    err_report[ErrSrcReasm].kinds[ERR_CA_CPL] = reasm_events.ca_cpl;
+    err_report[ErrSrcReasm].kinds[ERR_TIMEOUT] = reasm_events.timeout;
+    err_report[ErrSrcReasm].kinds[ERR_CPL_MISMATCH] = reasm_events.byte_count_error
+        || reasm_events.lower_addr_error || reasm_events.rcb_error || reasm_events.payload_error;
+    err_report[ErrSrcReasm].hdr = reasm_events.timeout ? '0 :
+        tcl_cpl_hdr_encode(cpl_hdr_q[ReasmStages-1]);
+
+    err_report[ErrSrcCredits].kinds[ERR_RX_OVERFLOW] = rx_overflow;
+    err_report[ErrSrcCredits].hdr = rx_hdr_prev_q;
+
+    err_report[ErrSrcQueues].kinds[ERR_CREDIT_STALL] = credit_stall;
+    err_report[ErrSrcInbound] = inbound_report;
+    err_report[ErrSrcDmaWrite].kinds[ERR_DMA_AXI_ERROR] = dma_write_error_i;
+    err_report[ErrSrcDmaRead].kinds[ERR_DMA_AXI_ERROR] = dma_read_error_i;
+    err_report[ErrSrcLink].kinds[ERR_LINK_DOWN] = link_down;
+  end
+
+  // Error records and registers
+  tcl_err_log #(
+      .Cfg(Cfg)
+  ) u_err_log (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .reg_req_i            (reg_req_i),
+      .reg_resp_o           (reg_resp_o),
+      .report_i             (err_report),
+      .late_dropped_i       (late_dropped),
+      .contain_state_i      (contain_state),
+      .contain_entered_i    (contain_entered),
+      .release_pending_i    (release_pending),
+      .trigger_o            (contain_trigger),
+      .release_request_o    (release_request),
+      .credit_stall_cycles_o(credit_stall_cycles),
+      .event_valid_o        (event_valid_o),
+      .event_o              (event_o),
+      .event_ready_i        (event_ready_i)
+  );
+
+  // Containment
+  tcl_contain #(
+      .Cfg        (Cfg),
+      .tag_event_t(tag_event_t)
+  ) u_contain (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .trigger_i        (contain_trigger),
+      .release_request_i(release_request),
+      .link_up_i        (link_up_i),
+      .dma_busy_i       (dma_busy_i),
+      .queues_empty_i   (queues_empty),
+      .issue_valid_i    (issue_valid),
+      .tag_state_i      (tag_state),
+      .flush_valid_o    (flush_valid),
+      .flush_o          (flush),
+      .flush_ready_i    (flush_ready),
+      .state_o          (contain_state),
+      .contained_o      (contained),
+      .link_disable_o   (link_disable_o),
+      .release_pending_o(release_pending),
+      .entered_o        (contain_entered),
+      .link_down_o      (link_down)
+  );
+
+  assign contained_o = contained;
+
+  // Until the ordering queues discard on containment, the flush waits for the NP queue to drain
+  assign queues_empty = !np_head_valid;
+
+  // Inbound engine and ordering queues, not built yet
+  assign inbound_report = '0;
+  assign credit_stall = 1'b0;
+  assign late_dropped = 1'b0;
+  assign msg_valid_o = 1'b0;
+  assign msg_o = '0;
 
   // Gauges
   always_comb begin
@@ -367,23 +511,29 @@ module tcl_port
     status_o.reserved_cells = reserved_cells;
     status_o.outstanding_tags = outstanding_tags;
     status_o.link_up = link_up_i;
-    status_o.contained = 1'b0;
+    status_o.contained = contained;
   end
-
-  assign link_disable_o = 1'b0;
 
   // Write path and containment, not built yet
   assign wr_req_ready_o = 1'b0;
   assign wr_data_ready_o = 1'b0;
   assign wr_resp_valid_o = 1'b0;
   assign wr_resp_o = '0;
-  assign contained_o = 1'b0;
-  assign reg_resp_o.rdata = '0;
-  assign reg_resp_o.error = 1'b1;
 
   // Outputs with no consumer yet
   logic unused_port;
-  assign unused_port = ^{posted_ready, tx_cpl_ready, flush_ready, wr_req_valid_i, wr_req_i,
-                        wr_data_valid_i, wr_data_i, wr_resp_ready_i, dma_busy_i, reg_req_i};
+  assign unused_port = ^{posted_ready, tx_cpl_ready, wr_req_valid_i, wr_req_i,
+                        wr_data_valid_i, wr_data_i, wr_resp_ready_i, msg_ready_i,
+                        credit_stall_cycles};
+
+`ifndef SYNTHESIS
+  // The completion header delay line lines up with the reassembly engine's event pulses
+  reasm_event_has_header :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reasm_events.unexpected_cpl || reasm_events.malformed_cpl || reasm_events.poisoned_cpl
+      || reasm_events.ur_cpl || reasm_events.ca_cpl || reasm_events.byte_count_error
+      || reasm_events.lower_addr_error || reasm_events.rcb_error || reasm_events.payload_error
+      |-> cpl_sop_q[ReasmStages-1]);
+`endif
 
 endmodule

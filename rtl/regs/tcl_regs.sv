@@ -25,6 +25,7 @@ module tcl_regs
     // Gauges and event pulses
     input tcl_port_status_t [Ports-1:0] status_i,
     input tcl_port_events_t [Ports-1:0] events_i,
+    input tcl_port_events_t [Ports-1:0] rx_events_i,
 
     // Register blocks kept inside each port (errors and containment)
     output tcl_reg_req_t  [Ports-1:0] port_reg_req_o,
@@ -163,7 +164,6 @@ module tcl_regs
 
   // Port register blocks see a read in its setup phase and a write in its access phase
   always_comb begin
-    unit_resp = '0;
     for (int unsigned index = 0; index < Ports; index++) begin
       port_reg_req_o[index].valid = unit_hit && port == MaxPortBits'(index)
           && apb_req_i.paddr[1:0] == '0 && apb_req_i.psel
@@ -172,6 +172,14 @@ module tcl_regs
       port_reg_req_o[index].offset = offset;
       port_reg_req_o[index].wdata = apb_req_i.pwdata;
       port_reg_req_o[index].strb = apb_req_i.pstrb;
+    end
+  end
+
+  // Kept apart from the requests above, so that a port block whose answer follows its offset
+  // does not close a loop through one process
+  always_comb begin
+    unit_resp = '0;
+    for (int unsigned index = 0; index < Ports; index++) begin
       if (port == MaxPortBits'(index)) begin
         unit_resp = port_reg_resp_i[index];
       end
@@ -281,7 +289,8 @@ module tcl_regs
   for (genvar index = 0; index < Ports; index++) begin : gen_port
     word_t [SettingWords-1:0] setting_d;
     logic  [    Counters-1:0] clear;
-    logic  [    Counters-1:0] count;
+    logic  [    Counters-1:0][1:0] count;
+    logic  [    Counters-1:0][ApbDataBits:0] sum;
 
     always_comb begin
       setting_d = setting_q[index];
@@ -308,12 +317,15 @@ module tcl_regs
     end
 
     // Event counters
-    // A write clears a counter, and an event in the same cycle is counted after the clear.
+    // A write clears a counter, and an event in the same cycle is counted after the clear. The
+    // receive side and the reassembly engine may both report one kind in a cycle.
     always_comb begin
       for (int unsigned counter = 0; counter < Counters; counter++) begin
         clear[counter] = access_write && port_hit && counter_hit && port == MaxPortBits'(index)
             && counter_index == 4'(counter);
-        count[counter] = events_i[index][Counters-1-counter];
+        count[counter] = 2'(events_i[index][Counters-1-counter])
+            + 2'(rx_events_i[index][Counters-1-counter]);
+        sum[counter] = {1'b0, counter_q[index][counter]} + (ApbDataBits + 1)'(count[counter]);
       end
     end
 
@@ -323,9 +335,10 @@ module tcl_regs
       end else begin
         for (int unsigned counter = 0; counter < Counters; counter++) begin
           if (clear[counter]) begin
-            counter_q[index][counter] <= count[counter] ? 32'd1 : 32'd0;
-          end else if (count[counter] && counter_q[index][counter] != '1) begin
-            counter_q[index][counter] <= counter_q[index][counter] + 1'b1;
+            counter_q[index][counter] <= word_t'(count[counter]);
+          end else begin
+            counter_q[index][counter] <= sum[counter][ApbDataBits] ? '1 :
+                sum[counter][ApbDataBits-1:0];
           end
         end
       end

@@ -110,4 +110,68 @@
 #define TCL_RC_CNT_RX_OVERFLOW           0xACu
 #define TCL_RC_CNT_DECODE_ERROR          0xB0u
 
+/* Port error and containment blocks */
+#define TCL_RC_ERR_BASE                  0x3000u
+#define TCL_RC_ERR_STRIDE                0x0100u
+#define TCL_RC_ERR(port, offset)         (TCL_RC_ERR_BASE + TCL_RC_ERR_STRIDE * (port) + (offset))
+
+/* Error kinds, as bit numbers of the status, mask and enable registers */
+#define TCL_RC_KIND_MALFORMED_TLP        0u
+#define TCL_RC_KIND_UNEXPECTED_CPL       1u
+#define TCL_RC_KIND_POISONED_CPL         2u
+#define TCL_RC_KIND_POISONED_REQ         3u
+#define TCL_RC_KIND_UR_CPL               4u
+#define TCL_RC_KIND_CA_CPL               5u
+#define TCL_RC_KIND_CRS_CPL              6u
+#define TCL_RC_KIND_TIMEOUT              7u
+#define TCL_RC_KIND_CPL_MISMATCH         8u
+#define TCL_RC_KIND_RX_OVERFLOW          9u
+#define TCL_RC_KIND_CREDIT_STALL         10u
+#define TCL_RC_KIND_DMA_AXI_ERROR        11u
+#define TCL_RC_KIND_LINK_DOWN            12u
+#define TCL_RC_KIND_UNSUPPORTED_REQ      13u
+#define TCL_RC_KIND_MSG_ERR_COR          14u
+#define TCL_RC_KIND_MSG_ERR_NONFATAL     15u
+#define TCL_RC_KIND_MSG_ERR_FATAL        16u
+#define TCL_RC_KINDS                     17u
+
+#define TCL_RC_ERR_STATUS                0x00u
+#define TCL_RC_ERR_MASK                  0x04u
+#define TCL_RC_ERR_SEVERITY0             0x08u
+#define TCL_RC_ERR_SEVERITY1             0x0Cu
+#define TCL_RC_ERR_SEVERITY_SHIFT(kind)  (2u * ((kind) % 16u))
+#define TCL_RC_ERR_SEVERITY_CORRECTABLE  0u
+#define TCL_RC_ERR_SEVERITY_NONFATAL     1u
+#define TCL_RC_ERR_SEVERITY_FATAL        2u
+#define TCL_RC_ERR_FIRST                 0x10u
+#define TCL_RC_ERR_FIRST_KIND_MASK       0x0000001Fu
+#define TCL_RC_ERR_FIRST_VALID           0x80000000u
+#define TCL_RC_ERR_HEADER(dw)            (0x14u + 4u * (dw))
+#define TCL_RC_ERR_IRQ_ENABLE            0x24u
+#define TCL_RC_CONTAIN_CTRL              0x30u
+#define TCL_RC_CONTAIN_CTRL_TRIGGER      0x00000001u
+#define TCL_RC_CONTAIN_CTRL_RELEASE      0x00000002u
+#define TCL_RC_CONTAIN_CTRL_FATAL_MSG    0x00000004u
+#define TCL_RC_CONTAIN_CTRL_NONFATAL_MSG 0x00000008u
+#define TCL_RC_CONTAIN_CTRL_STATE_IRQ    0x00000010u
+#define TCL_RC_CONTAIN_STATUS            0x34u
+#define TCL_RC_CONTAIN_STATE_MASK        0x00000003u
+#define TCL_RC_CONTAIN_RUNNING           0u
+#define TCL_RC_CONTAIN_FLUSHING          1u
+#define TCL_RC_CONTAIN_CONTAINED         2u
+#define TCL_RC_CREDIT_STALL              0x38u
+#define TCL_RC_CREDIT_STALL_MASK         0x00FFFFFFu
+#define TCL_RC_CONTAIN_COUNT             0x3Cu
+#define TCL_RC_LATE_DROPPED              0x40u
+#define TCL_RC_ERR_COUNT(kind)           (0x80u + 4u * (kind))
+
+/* Interrupt record data */
+#define TCL_RC_IRQ_INTX_PIN_MASK         0x00000003u
+#define TCL_RC_IRQ_INTX_LEVEL            0x00000100u
+#define TCL_RC_IRQ_EVENT_KIND_MASK       0x0000001Fu
+#define TCL_RC_IRQ_EVENT_SEVERITY_SHIFT  8u
+#define TCL_RC_IRQ_EVENT_SEVERITY_MASK   0x00000300u
+#define TCL_RC_IRQ_EVENT_CONTAIN         0x00010000u
+#define TCL_RC_IRQ_EVENT_STATE_MASK      0x00000003u
+
 #endif

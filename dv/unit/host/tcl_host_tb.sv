@@ -139,6 +139,7 @@ module tcl_host_tb
       .ecam_enable_o (ecam_enable),
       .status_i      (status_i),
       .events_i      (events_i),
+      .rx_events_i   ('0),
       .port_reg_req_o (port_reg_req),
       .port_reg_resp_i(port_reg_resp),
       .decode_error_i(decode_error)

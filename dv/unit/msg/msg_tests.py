@@ -1,0 +1,270 @@
+"""Unit tests of the message and interrupt unit, against a model written from the interface."""
+
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+PERIOD_NS = 10
+PINS = 4
+IRQ_MSI = 0
+IRQ_INTX = 1
+IRQ_ERR_COR = 2
+IRQ_ERR_NONFATAL = 3
+IRQ_ERR_FATAL = 4
+IRQ_EVENT = 5
+PASSED_KINDS = (IRQ_MSI, IRQ_ERR_COR, IRQ_ERR_NONFATAL, IRQ_ERR_FATAL)
+LEVEL_BIT = 1 << 8
+
+
+class Bench:
+    """Per-port message and event queues in front of the unit, and the record stream behind it."""
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.ports = len(dut.msg_valid_i)
+        self.cycle = 0
+        self.msg_queues = [deque() for _ in range(self.ports)]
+        self.event_queues = [deque() for _ in range(self.ports)]
+        self.link_up = [True] * self.ports
+        self.contained = [False] * self.ports
+        self.ready_rate = 1.0
+        # Model of the INTx levels
+        self.level = [[0] * PINS for _ in range(self.ports)]
+        self.records = []
+        self.expected = {}
+        self.waited = {}
+        self.problems = []
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk_i, PERIOD_NS, unit="ns").start())
+        dut.rst_ni.value = 0
+        for name in ("msg_valid_i", "msg_kind_i", "msg_requester_i", "msg_address_i",
+                     "msg_data_i", "event_valid_i", "event_data_i", "contained_i"):
+            getattr(dut, name).value = 0
+        dut.link_up_i.value = (1 << self.ports) - 1
+        dut.irq_ready_i.value = 1
+        for _ in range(3):
+            await RisingEdge(dut.clk_i)
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        await RisingEdge(dut.clk_i)
+
+    def error(self, text):
+        self.problems.append(f"cycle {self.cycle}: {text}")
+
+    def pin_level(self, pin):
+        return int(any(self.level[port][pin] for port in range(self.ports)))
+
+    def pack(self, values, bits):
+        word = 0
+        for index, value in enumerate(values):
+            word |= value << (bits * index)
+        return word
+
+    async def tick(self):
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        heads = [queue[0] if queue else None for queue in self.msg_queues]
+        events = [queue[0] if queue else None for queue in self.event_queues]
+        dut.msg_valid_i.value = self.pack([int(head is not None) for head in heads], 1)
+        dut.msg_kind_i.value = self.pack([head[0] if head else 0 for head in heads], 4)
+        dut.msg_requester_i.value = self.pack([head[1] if head else 0 for head in heads], 16)
+        dut.msg_address_i.value = self.pack([head[2] if head else 0 for head in heads], 64)
+        dut.msg_data_i.value = self.pack([head[3] if head else 0 for head in heads], 32)
+        dut.event_valid_i.value = self.pack([int(event is not None) for event in events], 1)
+        dut.event_data_i.value = self.pack([event if event is not None else 0
+                                            for event in events], 32)
+        dut.link_up_i.value = self.pack([int(up) for up in self.link_up], 1)
+        dut.contained_i.value = self.pack([int(flag) for flag in self.contained], 1)
+        ready = self.rng.random() < self.ready_rate
+        dut.irq_ready_i.value = int(ready)
+
+        await ReadOnly()
+        msg_ready = int(dut.msg_ready_o.value)
+        event_ready = int(dut.event_ready_o.value)
+        if int(dut.irq_valid_o.value) and ready:
+            record = (int(dut.irq_kind_o.value), int(dut.irq_port_o.value),
+                      int(dut.irq_requester_o.value), int(dut.irq_address_o.value),
+                      int(dut.irq_data_o.value))
+            self.records.append((self.cycle, record))
+
+        # Hand-overs at this edge, and the levels they set
+        for port in range(self.ports):
+            head = heads[port]
+            if head is not None and msg_ready >> port & 1:
+                self.msg_queues[port].popleft()
+                if head[0] == IRQ_INTX:
+                    if self.link_up[port] and not self.contained[port]:
+                        self.level[port][head[3] & 3] = int(bool(head[3] & LEVEL_BIT))
+                self.waited.pop(("msg", port), None)
+            elif head is not None and head[0] == IRQ_INTX:
+                self.error(f"INTx message of port {port} not taken at once")
+            elif head is not None:
+                self.waited[("msg", port)] = self.waited.get(("msg", port), 0) + 1
+            if events[port] is not None and event_ready >> port & 1:
+                self.event_queues[port].popleft()
+                self.waited.pop(("event", port), None)
+            elif events[port] is not None:
+                self.waited[("event", port)] = self.waited.get(("event", port), 0) + 1
+            if not self.link_up[port] or self.contained[port]:
+                self.level[port] = [0] * PINS
+        await RisingEdge(dut.clk_i)
+        self.cycle += 1
+
+    async def idle(self, cycles):
+        for _ in range(cycles):
+            await self.tick()
+
+    def intx(self, port, pin, level):
+        self.msg_queues[port].append((IRQ_INTX, self.rng.getrandbits(16), 0,
+                                      pin | (LEVEL_BIT if level else 0)))
+
+    def intx_records(self):
+        return [(cycle, record) for cycle, record in self.records if record[0] == IRQ_INTX]
+
+    def check_intx_sequence(self):
+        """Each pin's records alternate, starting from a rise, and end at the pin's level."""
+        last = [0] * PINS
+        for _, record in self.intx_records():
+            kind, port, requester, address, data = record
+            pin = data & 3
+            level = int(bool(data & LEVEL_BIT))
+            if port or requester or address or data & ~(3 | LEVEL_BIT):
+                self.error(f"INTx record with stray fields {record}")
+            if level == last[pin]:
+                self.error(f"INTx record repeats level {level} of pin {pin}")
+            last[pin] = level
+        for pin in range(PINS):
+            if last[pin] != self.pin_level(pin):
+                self.error(f"pin {pin} last sent {last[pin]}, level is {self.pin_level(pin)}")
+
+    def finish(self):
+        assert not self.problems, "\n".join(self.problems[:20])
+
+
+@cocotb.test()
+async def intx_aggregation(dut):
+    """Levels per port and pin, OR across ports, drops on link down and containment."""
+    bench = Bench(dut, cocotb.RANDOM_SEED)
+    await bench.start()
+    rng = bench.rng
+
+    # One change at a time with the stream free: exactly one record per change of a pin
+    for _ in range(60):
+        port = rng.randrange(bench.ports)
+        pin = rng.randrange(PINS)
+        before = bench.pin_level(pin)
+        sent = len(bench.intx_records())
+        bench.intx(port, pin, rng.random() < 0.6)
+        await bench.idle(6)
+        after = bench.pin_level(pin)
+        records = bench.intx_records()[sent:]
+        if after == before and records:
+            bench.error(f"record {records} without a change of pin {pin}")
+        if after != before:
+            if len(records) != 1:
+                bench.error(f"pin {pin} changed to {after} with {len(records)} records")
+            elif records[0][1][4] != (pin | (LEVEL_BIT if after else 0)):
+                bench.error(f"record {records[0]} for pin {pin} at level {after}")
+
+    # Link down and containment drop a port's levels
+    for port in range(bench.ports):
+        for pin in range(PINS):
+            bench.intx(port, pin, True)
+    await bench.idle(20)
+    bench.link_up[1] = False
+    bench.contained[2] = True
+    await bench.idle(10)
+    bench.check_intx_sequence()
+    bench.intx(1, 0, True)
+    bench.intx(2, 3, True)
+    await bench.idle(10)
+    for port in (1, 2):
+        if any(bench.level[port]):
+            bench.error(f"port {port} holds a level while down or contained")
+    bench.link_up[1] = True
+    bench.contained[2] = False
+    bench.check_intx_sequence()
+
+    # Random traffic with the record stream held back
+    bench.ready_rate = 0.2
+    for _ in range(1500):
+        if rng.random() < 0.3:
+            bench.intx(rng.randrange(bench.ports), rng.randrange(PINS), rng.random() < 0.5)
+        if rng.random() < 0.02:
+            port = rng.randrange(bench.ports)
+            bench.link_up[port] = not bench.link_up[port]
+        if rng.random() < 0.02:
+            port = rng.randrange(bench.ports)
+            bench.contained[port] = not bench.contained[port]
+        await bench.tick()
+    bench.ready_rate = 1.0
+    await bench.idle(30)
+    bench.check_intx_sequence()
+    dut._log.info(f"{len(bench.intx_records())} INTx records")
+    bench.finish()
+
+
+@cocotb.test()
+async def record_backpressure(dut):
+    """Every message and event record leaves once, in order per source, and no source starves."""
+    bench = Bench(dut, cocotb.RANDOM_SEED)
+    await bench.start()
+    rng = bench.rng
+    expected = {}
+    for port in range(bench.ports):
+        for index in range(80):
+            kind = rng.choice(PASSED_KINDS)
+            record = (kind, rng.getrandbits(16), rng.getrandbits(64) if kind == IRQ_MSI else 0,
+                      rng.getrandbits(32))
+            bench.msg_queues[port].append(record)
+            expected.setdefault(("msg", port), []).append((kind, port, record[1], record[2],
+                                                           record[3]))
+            if index % 2 == 0:
+                data = rng.getrandbits(17)
+                bench.event_queues[port].append(data)
+                expected.setdefault(("event", port), []).append((IRQ_EVENT, port, 0, 0, data))
+    bench.ready_rate = 0.6
+    limit = 2 * bench.ports
+    for _ in range(3000):
+        await bench.tick()
+        for key, waited in bench.waited.items():
+            if waited > limit / bench.ready_rate + 40:
+                bench.error(f"{key} waited {waited} cycles")
+                bench.waited[key] = 0
+        if not any(bench.msg_queues) and not any(bench.event_queues):
+            break
+    await bench.idle(10)
+
+    seen = {}
+    for _, record in bench.records:
+        key = ("event" if record[0] == IRQ_EVENT else "msg", record[1])
+        seen.setdefault(key, []).append(record)
+    for key, records in expected.items():
+        if seen.get(key, []) != records:
+            got = seen.get(key, [])
+            bench.error(f"{key}: {len(got)} records of {len(records)}, first difference "
+                        f"{next((pair for pair in zip(got, records) if pair[0] != pair[1]), None)}")
+
+    # With every source busy and the stream free, no source waits for more than one round
+    for port in range(bench.ports):
+        for _ in range(20):
+            bench.msg_queues[port].append((IRQ_MSI, 1, 2, 3))
+            bench.event_queues[port].append(4)
+    bench.ready_rate = 1.0
+    bench.records = []
+    for _ in range(2 * bench.ports * 20):
+        await bench.tick()
+    order = [("event" if record[0] == IRQ_EVENT else "msg", record[1])
+             for _, record in bench.records]
+    for start in range(0, len(order) - limit, limit):
+        window = order[start:start + limit]
+        if len(set(window)) != limit:
+            bench.error(f"records {start} to {start + limit} are not one round: {window}")
+            break
+    bench.finish()

@@ -1,0 +1,185 @@
+// Message and interrupt unit
+//
+// Each port hands over its message records (MSI, INTx and error messages, already past their
+// inbound posted barrier) and its block events. MSI, error and event records go out as they are,
+// with the port filled in. INTx messages only set a level per port and pin, and the unit sends a
+// record whenever a pin's level, the OR across ports, differs from the level it sent last. The
+// ports, their events and the INTx pins take turns round-robin at one output register.
+module tcl_msg_unit
+  import tcl_pkg::*;
+#(
+    parameter tcl_cfg_t Cfg = TclCfgDefault,
+    parameter type irq_record_t = tcl_irq_record_t,
+    localparam int unsigned Ports = Cfg.ports
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Message records from the inbound engines
+    input  logic        [Ports-1:0] msg_valid_i,
+    input  irq_record_t [Ports-1:0] msg_i,
+    output logic        [Ports-1:0] msg_ready_o,
+
+    // Block events from the error blocks
+    input  logic        [Ports-1:0] event_valid_i,
+    input  irq_record_t [Ports-1:0] event_i,
+    output logic        [Ports-1:0] event_ready_o,
+
+    // Port state
+    input logic [Ports-1:0] link_up_i,
+    input logic [Ports-1:0] contained_i,
+
+    // Interrupt records
+    output logic        irq_valid_o,
+    output irq_record_t irq_record_o,
+    input  logic        irq_ready_i
+);
+
+  localparam int unsigned Pins = 4;
+  localparam int unsigned PinBits = 2;
+  localparam int unsigned Requesters = 2 * Ports + 1;
+  localparam int unsigned IndexBits = $clog2(Requesters);
+  localparam int unsigned IntxRequester = 2 * Ports;
+
+  typedef logic [Pins-1:0] pins_t;
+
+  pins_t       [     Ports-1:0] level_q;
+  pins_t                        pin_level;
+  pins_t                        reported_q;
+  pins_t                        pin_pending;
+  logic        [   PinBits-1:0] intx_pin;
+  logic        [     Ports-1:0] intx_message;
+  logic        [Requesters-1:0] request;
+  logic        [Requesters-1:0] grant;
+  logic        [ IndexBits-1:0] index;
+  logic                         pick;
+  logic                         out_ready;
+  logic                         take;
+  irq_record_t                  record;
+
+  // INTx levels; a port's levels are held at zero while its link is down or it is contained
+  for (genvar port = 0; port < Ports; port++) begin : gen_level
+    logic [PinBits-1:0] pin;
+
+    assign intx_message[port] = msg_valid_i[port] && msg_i[port].kind == IRQ_INTX;
+    assign pin = msg_i[port].data[PinBits-1:0];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        level_q[port] <= '0;
+      end else if (!link_up_i[port] || contained_i[port]) begin
+        level_q[port] <= '0;
+      end else if (intx_message[port]) begin
+        level_q[port][pin] <= msg_i[port].data[IrqIntxLevel];
+      end
+    end
+  end
+
+  always_comb begin
+    pin_level = '0;
+    for (int unsigned port = 0; port < Ports; port++) begin
+      pin_level |= level_q[port];
+    end
+  end
+
+  assign pin_pending = pin_level ^ reported_q;
+
+  always_comb begin
+    intx_pin = '0;
+    for (int pin = Pins - 1; pin >= 0; pin--) begin
+      if (pin_pending[pin]) intx_pin = PinBits'(pin);
+    end
+  end
+
+  // Requests: message and event of each port, then the INTx pins
+  always_comb begin
+    for (int unsigned port = 0; port < Ports; port++) begin
+      request[2*port] = msg_valid_i[port] && !intx_message[port];
+      request[2*port+1] = event_valid_i[port];
+    end
+    request[IntxRequester] = pin_pending != '0;
+  end
+
+  tcl_rr_arb #(
+      .Requesters(Requesters)
+  ) u_arb (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (request),
+      .lock_i (1'b0),
+      .ready_i(out_ready),
+      .valid_o(pick),
+      .grant_o(grant),
+      .index_o(index)
+  );
+
+  assign take = pick && out_ready;
+
+  for (genvar port = 0; port < Ports; port++) begin : gen_ready
+    assign msg_ready_o[port] = intx_message[port] || (grant[2*port] && out_ready);
+    assign event_ready_o[port] = grant[2*port+1] && out_ready;
+  end
+
+  // Record of the winner
+  always_comb begin
+    record = '0;
+    if (32'(index) == IntxRequester) begin
+      record.kind = IRQ_INTX;
+      record.data[PinBits-1:0] = intx_pin;
+      record.data[IrqIntxLevel] = pin_level[intx_pin];
+    end else begin
+      for (int unsigned port = 0; port < Ports; port++) begin
+        if (32'(index) == 2 * port) record = msg_i[port];
+        if (32'(index) == 2 * port + 1) record = event_i[port];
+      end
+      record.port = MaxPortBits'(index >> 1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reported_q <= '0;
+    end else if (take && grant[IntxRequester]) begin
+      reported_q[intx_pin] <= pin_level[intx_pin];
+    end
+  end
+
+  tcl_skid #(
+      .T(irq_record_t)
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (pick),
+      .in_ready_o (out_ready),
+      .in_data_i  (record),
+      .out_valid_o(irq_valid_o),
+      .out_ready_i(irq_ready_i),
+      .out_data_o (irq_record_o)
+  );
+
+`ifndef SYNTHESIS
+  for (genvar port = 0; port < Ports; port++) begin : gen_checks
+    msg_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        msg_valid_i[port] && !msg_ready_o[port] |=> msg_valid_i[port] && $stable(
+        msg_i[port]
+    ));
+
+    event_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        event_valid_i[port] && !event_ready_o[port] |=> event_valid_i[port] && $stable(
+        event_i[port]
+    ));
+
+    msg_kind_known :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        msg_valid_i[port] |-> msg_i[port].kind inside {IRQ_MSI, IRQ_INTX, IRQ_ERR_COR,
+                                                       IRQ_ERR_NONFATAL, IRQ_ERR_FATAL});
+  end
+
+  intx_record_changes_pin :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take && grant[IntxRequester] |-> pin_level[intx_pin] != reported_q[intx_pin]);
+`endif
+
+endmodule

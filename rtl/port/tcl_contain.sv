@@ -1,0 +1,186 @@
+// Containment state machine of one root port
+//
+// A trigger takes the port from running to flushing. While the port is flushing or contained we
+// walk the tag state flops one tag per cycle and hand a flush to the reassembly engine for every
+// waiting tag, and we keep walking so that a piece issued behind the walk is flushed on the next
+// pass. A pass that finds every tag free or quarantined, sees no issue and finds the queues empty
+// ends the flush. Release waits for such a pass and for the port's DMA transactions to return.
+module tcl_contain
+  import tcl_pkg::*;
+#(
+    parameter tcl_cfg_t Cfg = TclCfgDefault,
+    parameter type tag_event_t = logic,
+    localparam int unsigned Tags = Cfg.tags,
+    localparam int unsigned TagBits = tcl_tag_bits(Cfg)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Requests from the error block
+    input logic trigger_i,
+    input logic release_request_i,
+
+    // Port state
+    input logic                           link_up_i,
+    input logic                           dma_busy_i,
+    input logic                           queues_empty_i,
+    input logic                           issue_valid_i,
+    input tcl_tag_state_e [     Tags-1:0] tag_state_i,
+
+    // Flushes toward the reassembly engine
+    output logic       flush_valid_o,
+    output tag_event_t flush_o,
+    input  logic       flush_ready_i,
+
+    // State
+    output tcl_contain_state_e state_o,
+    output logic               contained_o,
+    output logic               link_disable_o,
+    output logic               release_pending_o,
+    output logic               entered_o,
+    output logic               link_down_o
+);
+
+  typedef logic [TagBits-1:0] tag_t;
+
+  tcl_contain_state_e state_q;
+  logic               link_up_q;
+  logic               release_pending_q;
+  tag_t               walk_tag_q;
+  logic               pass_clean_q;
+  logic               last_pass_clean_q;
+  logic               flush_valid_q;
+  tag_t               flush_tag_q;
+
+  logic               walking;
+  tcl_tag_state_e     visit_state;
+  logic               visit_waiting;
+  logic               visit_settled;
+  logic               flush_free;
+  logic               load_flush;
+  logic               advance;
+  logic               pass_end;
+  logic               pass_clean;
+  logic               enter;
+  logic               release_now;
+
+  assign walking = state_q != CONTAIN_RUNNING;
+  assign enter = state_q == CONTAIN_RUNNING && trigger_i;
+
+  // Tag walk
+  assign visit_state = tag_state_i[walk_tag_q];
+  assign visit_waiting = visit_state == TAG_WAITING;
+  assign visit_settled = visit_state == TAG_FREE || visit_state == TAG_QUARANTINED;
+  assign flush_free = !flush_valid_q || flush_ready_i;
+  assign load_flush = walking && visit_waiting && flush_free;
+  assign advance = walking && (!visit_waiting || flush_free);
+  assign pass_end = advance && walk_tag_q == tag_t'(Tags - 1);
+
+  // An issue anywhere in the pass may have put a waiting tag behind the walk
+  assign pass_clean = pass_clean_q && !issue_valid_i && queues_empty_i
+      && (!advance || visit_settled);
+
+  assign release_now = state_q == CONTAIN_CONTAINED && release_pending_q && last_pass_clean_q
+      && !flush_valid_q && queues_empty_i && !dma_busy_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_tag_q <= '0;
+      pass_clean_q <= 1'b1;
+      last_pass_clean_q <= 1'b0;
+      flush_valid_q <= 1'b0;
+      flush_tag_q <= '0;
+    end else begin
+      if (enter) begin
+        walk_tag_q <= '0;
+        pass_clean_q <= 1'b1;
+        last_pass_clean_q <= 1'b0;
+      end else if (walking) begin
+        if (advance) walk_tag_q <= pass_end ? '0 : walk_tag_q + 1'b1;
+        if (pass_end) begin
+          pass_clean_q <= 1'b1;
+          last_pass_clean_q <= pass_clean;
+        end else begin
+          pass_clean_q <= pass_clean;
+        end
+      end
+      if (load_flush) begin
+        flush_valid_q <= 1'b1;
+        flush_tag_q <= walk_tag_q;
+      end else if (flush_ready_i) begin
+        flush_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign flush_valid_o = flush_valid_q;
+  always_comb begin
+    flush_o = '0;
+    flush_o.kind = EVENT_FLUSH;
+    flush_o.tag = flush_tag_q;
+  end
+
+  // States
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= CONTAIN_RUNNING;
+      release_pending_q <= 1'b0;
+    end else begin
+      case (state_q)
+        CONTAIN_RUNNING: if (trigger_i) state_q <= CONTAIN_FLUSHING;
+        CONTAIN_FLUSHING: if (pass_end && pass_clean) state_q <= CONTAIN_CONTAINED;
+        CONTAIN_CONTAINED: if (release_now) state_q <= CONTAIN_RUNNING;
+        default: state_q <= CONTAIN_RUNNING;
+      endcase
+      if (release_now) release_pending_q <= 1'b0;
+      else if (release_request_i && walking) release_pending_q <= 1'b1;
+    end
+  end
+
+  // Link down while running
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_up_q <= 1'b0;
+      link_down_o <= 1'b0;
+      entered_o <= 1'b0;
+    end else begin
+      link_up_q <= link_up_i;
+      link_down_o <= link_up_q && !link_up_i && state_q == CONTAIN_RUNNING;
+      entered_o <= enter;
+    end
+  end
+
+  assign state_o = state_q;
+  assign contained_o = walking;
+  assign link_disable_o = walking;
+  assign release_pending_o = release_pending_q;
+
+`ifndef SYNTHESIS
+  flush_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_valid_o && !flush_ready_i |=> flush_valid_o && $stable(
+      flush_o
+  ));
+
+  flush_only_when_walking :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_flush |-> walking && visit_waiting);
+
+  state_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q inside {CONTAIN_RUNNING, CONTAIN_FLUSHING, CONTAIN_CONTAINED});
+
+  release_after_clean_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == CONTAIN_CONTAINED && $past(
+      state_q
+  ) == CONTAIN_FLUSHING |-> last_pass_clean_q);
+
+  no_flush_while_running :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == CONTAIN_RUNNING && $past(
+      state_q
+  ) == CONTAIN_RUNNING |-> !flush_valid_o);
+`endif
+
+endmodule
