@@ -94,7 +94,7 @@ module tcl_msg_unit
   // Requests: message and event of each port, then the INTx pins
   always_comb begin
     for (int unsigned port = 0; port < Ports; port++) begin
-      request[2*port] = msg_valid_i[port] && !intx_message[port];
+      request[2*port]   = msg_valid_i[port] && !intx_message[port];
       request[2*port+1] = event_valid_i[port];
     end
     request[IntxRequester] = pin_pending != '0;
@@ -116,7 +116,7 @@ module tcl_msg_unit
   assign take = pick && out_ready;
 
   for (genvar port = 0; port < Ports; port++) begin : gen_ready
-    assign msg_ready_o[port] = intx_message[port] || (grant[2*port] && out_ready);
+    assign msg_ready_o[port]   = intx_message[port] || (grant[2*port] && out_ready);
     assign event_ready_o[port] = grant[2*port+1] && out_ready;
   end
 

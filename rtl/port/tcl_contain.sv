@@ -21,11 +21,11 @@ module tcl_contain
     input logic release_request_i,
 
     // Port state
-    input logic                           link_up_i,
-    input logic                           dma_busy_i,
-    input logic                           queues_empty_i,
-    input logic                           issue_valid_i,
-    input tcl_tag_state_e [     Tags-1:0] tag_state_i,
+    input logic                      link_up_i,
+    input logic                      dma_busy_i,
+    input logic                      queues_empty_i,
+    input logic                      issue_valid_i,
+    input tcl_tag_state_e [Tags-1:0] tag_state_i,
 
     // Flushes toward the reassembly engine
     output logic       flush_valid_o,
@@ -106,7 +106,7 @@ module tcl_contain
       end
       if (load_flush) begin
         flush_valid_q <= 1'b1;
-        flush_tag_q <= walk_tag_q;
+        flush_tag_q   <= walk_tag_q;
       end else if (flush_ready_i) begin
         flush_valid_q <= 1'b0;
       end
@@ -140,13 +140,13 @@ module tcl_contain
   // Link down while running
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      link_up_q <= 1'b0;
+      link_up_q   <= 1'b0;
       link_down_o <= 1'b0;
-      entered_o <= 1'b0;
+      entered_o   <= 1'b0;
     end else begin
-      link_up_q <= link_up_i;
+      link_up_q   <= link_up_i;
       link_down_o <= link_up_q && !link_up_i && state_q == CONTAIN_RUNNING;
-      entered_o <= enter;
+      entered_o   <= enter;
     end
   end
 
@@ -163,22 +163,19 @@ module tcl_contain
   ));
 
   flush_only_when_walking :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      load_flush |-> walking && visit_waiting);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_flush |-> walking && visit_waiting);
 
   state_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q inside {CONTAIN_RUNNING, CONTAIN_FLUSHING, CONTAIN_CONTAINED});
 
   release_after_clean_pass :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == CONTAIN_CONTAINED && $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == CONTAIN_CONTAINED && $past(
       state_q
   ) == CONTAIN_FLUSHING |-> last_pass_clean_q);
 
   no_flush_while_running :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == CONTAIN_RUNNING && $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == CONTAIN_RUNNING && $past(
       state_q
   ) == CONTAIN_RUNNING |-> !flush_valid_o);
 `endif

@@ -82,32 +82,32 @@ module tcl_err_log
   localparam logic [CreditStallBits-1:0] CreditStallReset = 24'h10_0000;
 
   // Registered reports
-  tcl_err_report_t [ErrSources-1:0] report_q;
-  logic                             late_q;
+  tcl_err_report_t [     ErrSources-1:0] report_q;
+  logic                                  late_q;
 
   // Registers
-  kinds_t                           status_q;
-  kinds_t                           mask_q;
-  logic            [2*ErrKinds-1:0] severity_q;
-  kinds_t                           irq_enable_q;
-  logic                             first_valid_q;
-  tcl_err_kind_e                    first_kind_q;
-  tcl_tlp_hdr_t                     first_hdr_q;
-  logic                             fatal_msg_q;
-  logic                             nonfatal_msg_q;
-  logic                             state_irq_q;
+  kinds_t                                status_q;
+  kinds_t                                mask_q;
+  logic            [     2*ErrKinds-1:0] severity_q;
+  kinds_t                                irq_enable_q;
+  logic                                  first_valid_q;
+  tcl_err_kind_e                         first_kind_q;
+  tcl_tlp_hdr_t                          first_hdr_q;
+  logic                                  fatal_msg_q;
+  logic                                  nonfatal_msg_q;
+  logic                                  state_irq_q;
   logic            [CreditStallBits-1:0] credit_stall_q;
-  word_t                            contain_count_q;
-  word_t                            late_dropped_q;
-  word_t           [  ErrKinds-1:0] count_q;
-  occurrences_t    [  ErrKinds-1:0] occurrences_q;
+  word_t                                 contain_count_q;
+  word_t                                 late_dropped_q;
+  word_t           [       ErrKinds-1:0] count_q;
+  occurrences_t    [       ErrKinds-1:0] occurrences_q;
 
   // Access decode
-  logic                             write;
-  word_t                            strobe_mask;
-  word_t                            wdata;
-  logic                             counter_hit;
-  logic            [  KindBits-1:0] counter_index;
+  logic                                  write;
+  word_t                                 strobe_mask;
+  word_t                                 wdata;
+  logic                                  counter_hit;
+  logic            [       KindBits-1:0] counter_index;
 
   always_comb begin
     for (int unsigned lane = 0; lane < ApbDataBits / 8; lane++) begin
@@ -137,13 +137,13 @@ module tcl_err_log
   end
 
   // Occurrences of this cycle
-  kinds_t          any;
-  kinds_t          unmasked;
-  kinds_t          contain_kinds;
-  logic            contain_now;
-  logic            log_now;
-  tcl_err_kind_e   log_kind;
-  tcl_tlp_hdr_t    log_hdr;
+  kinds_t        any;
+  kinds_t        unmasked;
+  kinds_t        contain_kinds;
+  logic          contain_now;
+  logic          log_now;
+  tcl_err_kind_e log_kind;
+  tcl_tlp_hdr_t  log_hdr;
 
   always_comb begin
     any = '0;
@@ -170,7 +170,7 @@ module tcl_err_log
   // First unmasked occurrence: the lowest source, then its lowest kind
   always_comb begin
     log_kind = ERR_MALFORMED_TLP;
-    log_hdr = '0;
+    log_hdr  = '0;
     for (int source = ErrSources - 1; source >= 0; source--) begin
       if (|(report_q[source].kinds & ~mask_q)) begin
         log_hdr = report_q[source].hdr;
@@ -205,8 +205,8 @@ module tcl_err_log
           kinds_t'(wdata) : '0)) | unmasked;
       if (log_now) begin
         first_valid_q <= 1'b1;
-        first_kind_q <= log_kind;
-        first_hdr_q <= log_hdr;
+        first_kind_q  <= log_kind;
+        first_hdr_q   <= log_hdr;
       end else if (first_clear) begin
         first_valid_q <= 1'b0;
       end
@@ -311,15 +311,15 @@ module tcl_err_log
   // IRQ_EVENT records
   // One record is pending per kind, so occurrences of a kind while its record waits share it.
   // The containment state record carries the state at the time it leaves.
-  logic               [   EventSources-1:0] pending_q;
-  logic               [   EventSources-1:0] pending_set;
-  logic               [   EventSources-1:0] event_grant;
-  logic               [ EventIndexBits-1:0] event_index;
-  logic                                     event_pick;
-  logic                                     event_load;
-  logic                                     event_valid_q;
-  irq_record_t                              event_q;
-  tcl_contain_state_e                       state_q;
+  logic               [  EventSources-1:0] pending_q;
+  logic               [  EventSources-1:0] pending_set;
+  logic               [  EventSources-1:0] event_grant;
+  logic               [EventIndexBits-1:0] event_index;
+  logic                                    event_pick;
+  logic                                    event_load;
+  logic                                    event_valid_q;
+  irq_record_t                             event_q;
+  tcl_contain_state_e                      state_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) state_q <= CONTAIN_RUNNING;
@@ -327,7 +327,7 @@ module tcl_err_log
   end
 
   assign pending_set = {state_irq_q && contain_state_i != state_q, unmasked & irq_enable_q};
-  assign event_load = !event_valid_q || event_ready_i;
+  assign event_load  = !event_valid_q || event_ready_i;
 
   tcl_rr_arb #(
       .Requesters(EventSources)
@@ -409,12 +409,16 @@ module tcl_err_log
   ));
 
   first_kind_reported :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      log_now |-> unmasked[log_kind]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) log_now |-> unmasked[log_kind]);
 
   status_only_unmasked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (status_q & ~$past(status_q)) != '0 |-> ((status_q & ~$past(status_q)) & $past(mask_q)) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (status_q & ~$past(
+      status_q
+  )) != '0 |-> ((status_q & ~$past(
+      status_q
+  )) & $past(
+      mask_q
+  )) == '0);
 `endif
 
 endmodule

@@ -8,41 +8,41 @@ module tb_contain #(
     localparam int unsigned Sources = tcl_pkg::ErrSources,
     localparam int unsigned Kinds = tcl_pkg::ErrKinds
 ) (
-    input  logic                                            clk_i,
-    input  logic                                            rst_ni,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
     // Error reports
-    input  logic [Sources-1:0][                Kinds-1:0]   kinds_i,
-    input  logic [Sources-1:0][tcl_pkg::HeaderBits-1:0]     hdr_i,
-    input  logic                                            late_dropped_i,
+    input  logic [Sources-1:0][              Kinds-1:0] kinds_i,
+    input  logic [Sources-1:0][tcl_pkg::HeaderBits-1:0] hdr_i,
+    input  logic                                        late_dropped_i,
     // Register sub-bus
-    input  logic                                            reg_valid_i,
-    input  logic                                            reg_write_i,
-    input  logic [                                    7:0]  reg_offset_i,
-    input  logic [                                   31:0]  reg_wdata_i,
-    input  logic [                                    3:0]  reg_strb_i,
-    output logic [                                   31:0]  reg_rdata_o,
-    output logic                                            reg_error_o,
+    input  logic                                        reg_valid_i,
+    input  logic                                        reg_write_i,
+    input  logic [        7:0]                          reg_offset_i,
+    input  logic [       31:0]                          reg_wdata_i,
+    input  logic [        3:0]                          reg_strb_i,
+    output logic [       31:0]                          reg_rdata_o,
+    output logic                                        reg_error_o,
     // Port state
-    input  logic                                            link_up_i,
-    input  logic                                            dma_busy_i,
-    input  logic                                            queues_empty_i,
-    input  logic                                            issue_valid_i,
-    input  logic [                           Tags*3-1:0]    tag_state_i,
+    input  logic                                        link_up_i,
+    input  logic                                        dma_busy_i,
+    input  logic                                        queues_empty_i,
+    input  logic                                        issue_valid_i,
+    input  logic [ Tags*3-1:0]                          tag_state_i,
     // Flushes
-    output logic                                            flush_valid_o,
-    output logic [                          TagBits-1:0]    flush_tag_o,
-    output logic [                                    1:0]  flush_kind_o,
-    input  logic                                            flush_ready_i,
+    output logic                                        flush_valid_o,
+    output logic [TagBits-1:0]                          flush_tag_o,
+    output logic [        1:0]                          flush_kind_o,
+    input  logic                                        flush_ready_i,
     // State
-    output logic [                                    1:0]  state_o,
-    output logic                                            contained_o,
-    output logic                                            link_disable_o,
-    output logic                                            link_down_o,
+    output logic [        1:0]                          state_o,
+    output logic                                        contained_o,
+    output logic                                        link_disable_o,
+    output logic                                        link_down_o,
     // IRQ_EVENT records
-    output logic                                            event_valid_o,
-    output logic [                                    3:0]  event_kind_o,
-    output logic [                                   31:0]  event_data_o,
-    input  logic                                            event_ready_i
+    output logic                                        event_valid_o,
+    output logic [        3:0]                          event_kind_o,
+    output logic [       31:0]                          event_data_o,
+    input  logic                                        event_ready_i
 );
 
   typedef logic [TagBits-1:0] tag_t;
@@ -65,7 +65,7 @@ module tb_contain #(
   always_comb begin
     for (int unsigned source = 0; source < Sources; source++) begin
       report[source].kinds = kinds_i[source];
-      report[source].hdr = hdr_i[source];
+      report[source].hdr   = hdr_i[source];
     end
     // The link source is the state machine's own link-down pulse, as in the port
     report[tcl_pkg::ErrSrcLink].kinds[tcl_pkg::ERR_LINK_DOWN] =
@@ -73,11 +73,11 @@ module tb_contain #(
     for (int unsigned tag = 0; tag < Tags; tag++) begin
       tag_state[tag] = tcl_pkg::tcl_tag_state_e'(tag_state_i[3*tag+:3]);
     end
-    reg_req.valid = reg_valid_i;
-    reg_req.write = reg_write_i;
+    reg_req.valid  = reg_valid_i;
+    reg_req.write  = reg_write_i;
     reg_req.offset = reg_offset_i;
-    reg_req.wdata = reg_wdata_i;
-    reg_req.strb = reg_strb_i;
+    reg_req.wdata  = reg_wdata_i;
+    reg_req.strb   = reg_strb_i;
   end
 
   tcl_err_log #(

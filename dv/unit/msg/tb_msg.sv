@@ -3,30 +3,30 @@ module tb_msg #(
     parameter int unsigned Ports = 4,
     localparam tcl_pkg::tcl_cfg_t Cfg = tcl_pkg::tcl_cfg_make(Ports, 256, 32, 8, 4)
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
     // Message records
-    input  logic [Ports-1:0]            msg_valid_i,
-    input  logic [Ports-1:0][      3:0] msg_kind_i,
-    input  logic [Ports-1:0][     15:0] msg_requester_i,
-    input  logic [Ports-1:0][     63:0] msg_address_i,
-    input  logic [Ports-1:0][     31:0] msg_data_i,
-    output logic [Ports-1:0]            msg_ready_o,
+    input  logic [Ports-1:0]       msg_valid_i,
+    input  logic [Ports-1:0][ 3:0] msg_kind_i,
+    input  logic [Ports-1:0][15:0] msg_requester_i,
+    input  logic [Ports-1:0][63:0] msg_address_i,
+    input  logic [Ports-1:0][31:0] msg_data_i,
+    output logic [Ports-1:0]       msg_ready_o,
     // Events
-    input  logic [Ports-1:0]            event_valid_i,
-    input  logic [Ports-1:0][     31:0] event_data_i,
-    output logic [Ports-1:0]            event_ready_o,
+    input  logic [Ports-1:0]       event_valid_i,
+    input  logic [Ports-1:0][31:0] event_data_i,
+    output logic [Ports-1:0]       event_ready_o,
     // Port state
-    input  logic [Ports-1:0]            link_up_i,
-    input  logic [Ports-1:0]            contained_i,
+    input  logic [Ports-1:0]       link_up_i,
+    input  logic [Ports-1:0]       contained_i,
     // Records
-    output logic                        irq_valid_o,
-    input  logic                        irq_ready_i,
-    output logic [      3:0]            irq_kind_o,
-    output logic [      2:0]            irq_port_o,
-    output logic [     15:0]            irq_requester_o,
-    output logic [     63:0]            irq_address_o,
-    output logic [     31:0]            irq_data_o
+    output logic                   irq_valid_o,
+    input  logic                   irq_ready_i,
+    output logic [      3:0]       irq_kind_o,
+    output logic [      2:0]       irq_port_o,
+    output logic [     15:0]       irq_requester_o,
+    output logic [     63:0]       irq_address_o,
+    output logic [     31:0]       irq_data_o
 );
 
   tcl_pkg::tcl_irq_record_t [Ports-1:0] msg;
