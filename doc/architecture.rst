@@ -81,12 +81,16 @@ Units
    * - Ordering queues
      - port
      - Posted and completion queues and the inbound posted barrier (not yet built)
-   * - Message and interrupt unit
+   * - Message and interrupt unit (``tcl_msg_unit``)
      - 1
-     - MSI, INTx and error messages to interrupt records (not yet built)
-   * - Error detection and containment
+     - INTx levels and records, and the round-robin record stream of message and event records
+   * - Error log (``tcl_err_log``)
      - port
-     - Error logging and the containment state machine (not yet built)
+     - Error reports of the port's units, status, mask, severity, counts, first header, event
+       records and the containment registers
+   * - Containment (``tcl_contain``)
+     - port
+     - Containment state machine, link-down detection and the flush walk over the tag states
    * - Peer-to-peer router
      - 1
      - Forwards requests and completions between ports (not yet built)
@@ -484,8 +488,17 @@ is set before any discarded posted number retires, so a complete read waiting at
 cannot return OKAY after the write before it was lost. Injected flushes change only waiting
 tags, so a tag that is being picked is answered once, with an error. Flushed tags skip
 quarantine. Software releases the port once the flush has finished and no DMA transaction of
-the port is outstanding. Containment is not yet built, and the reassembly engine already has
-its flush input and flag.
+the port is outstanding.
+
+The containment unit walks the tag state flops one tag per cycle, through the same read port
+that the other owners use, and hands a flush for every waiting tag to the reassembly engine's
+event slot. It keeps walking until the port is released, because a piece that was still queued
+when containment started can take a tag behind the walk. The flush ends with the first pass that
+finds every tag free or quarantined, sees no issue and finds the queues empty, so no count of
+outstanding reads is needed. Error reports from the units are registered in the error log before
+they are combined, and the per-kind counts are registered again ahead of the 32-bit counter
+adders, so each stage holds one add. The walk's tag multiplexer reads 3 bits from up to 1024
+flops, about ten levels of 2-to-1 multiplexers.
 
 Budgets
 =======

@@ -72,14 +72,14 @@ Review of the architecture
      - high
      - The flush fails every tag not already streaming, and discarded inbound posted numbers
        retire at once. Containment does not reset the tag tables or the sequencer.
-     - planned ``contain_read_at_barrier``
+     - planned ``contain_read_at_barrier``, unit ``flush_walk``
    * - DR-8
      - DMA AXI IDs are reused after release while old transactions are still on AXI, so old R
        data reaches a new device read.
      - high
      - DMA slots and posted numbering survive containment, and release waits until the port has
        no DMA transaction outstanding.
-     - planned ``contain_dma_release``
+     - planned ``contain_dma_release``, unit ``release_rules``
    * - DR-9
      - UR completions quarantine their tags for a whole timeout, so 32 UR reads empty a 32-tag
        port and stall the shared AR channel.
@@ -91,7 +91,7 @@ Review of the architecture
        with three ports of 4 KB reads take about 94 us, past the shortest timeout of 50 us.
      - high
      - A flushing port has strict priority at the R merge, and its error beats read no cells.
-     - unit ``test_merge_urgent``, planned ``contain_answer_time``
+     - unit ``test_merge_urgent``, unit ``flush_walk``, planned ``contain_answer_time``
    * - DR-11
      - Tags of one ID are promoted only after the head finishes, so one-ID traffic of 256-byte
        reads keeps R at most 44% busy. A commit racing the promotion of the same tag can hang

@@ -214,7 +214,23 @@ Interrupts, error messages and block events leave as one record per valid/ready 
      - 32
      - MSI data, or the INTx pin and level, or the event code
 
-The message and interrupt unit is not yet built, so ``irq_valid_o`` stays low.
+.. list-table:: Record fields by kind
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Kind
+     - Fields
+   * - ``IRQ_MSI``
+     - ``port``, the requester ID, address and data of the MSI write
+   * - ``IRQ_INTX``
+     - ``data[1:0]`` the pin (0 for INTA to 3 for INTD) and ``data[8]`` its new level. ``port``,
+       ``requester_id`` and ``address`` are zero, because the level is the OR across ports
+   * - ``IRQ_ERR_COR``, ``IRQ_ERR_NONFATAL``, ``IRQ_ERR_FATAL``
+     - ``port`` and the requester ID of the message, address and data zero
+   * - ``IRQ_EVENT``
+     - ``port`` and the event code in ``data``, given with the port error block
+
+Until the inbound engine is built, only ``IRQ_EVENT`` records are sent.
 
 Link ports
 ----------
@@ -326,8 +342,8 @@ Link state
 ~~~~~~~~~~
 
 ``link_up_i`` comes from the data link layer. ``link_disable_o`` is raised by containment to
-take the link down and is released when software releases the port. Containment is not yet
-built, so ``link_disable_o`` stays low.
+take the link down and is released when software releases the port. It is high exactly while
+the port is flushing or contained.
 
 Host reads
 ==========
@@ -748,8 +764,9 @@ result.
    * - The port has no NP header credit, or its link is down
      - The MRd waits in the non-posted queue (16 entries) while its tag's timer runs, and issue
        stops when the queue is full. A piece that times out there is answered with an error,
-       and its MRd is still sent once credits return. Until containment is built, an MRd that
-       waits longer than its tag's quarantine can leave after the tag has been reused.
+       and its MRd is still sent once credits return. Until the ordering queues drop their
+       entries on containment, an MRd that waits longer than its tag's quarantine can leave
+       after the tag has been reused.
    * - A configuration read while one is outstanding on the port
      - It waits for the first to be answered. Later pieces of the port wait behind it.
    * - A completion and the timeout of its tag in the same cycle
@@ -793,7 +810,28 @@ result.
        it was issued with, while quarantine release uses the current value. Outstanding tags,
        including tags from 256 up, finish normally, and new tags follow the new limit.
    * - Two events of one port in one cycle
-     - Each counter counts its own event.
+     - Each counter counts its own event. Two units reporting one kind count two, in the port
+       counters and in ``ERR_COUNT``, and the log takes the unit that comes first in the order
+       of the port error block.
+   * - An error occurrence and a W1C or RC write of its status bit, ``ERR_FIRST.VALID`` or
+       counter in one cycle
+     - The write is applied first and the occurrence is kept.
+   * - A trigger while the port is flushing or contained
+     - No effect. ``CONTAIN_COUNT`` does not change.
+   * - ``RELEASE`` written while the port is running
+     - Ignored, and ``RELEASE`` reads 0.
+   * - ``RELEASE`` written before the flush has finished, or while a DMA transaction of the
+       port is outstanding
+     - The release waits and takes effect once the port is idle (see Release).
+   * - A piece takes a tag while the port is flushing or contained
+     - The walk flushes it on its next visit, and the flush cannot end in the pass in which the
+       piece took its tag.
+   * - ``link_up_i`` falls while the port is flushing or contained
+     - Not an error. It is the expected result of ``link_disable_o``.
+   * - An INTx message and the containment or link down of its port in one cycle
+     - The level stays zero.
+   * - A pin's level changes while the record stream is held
+     - Changes merge, and the record carries the level when it leaves.
    * - A counter write and an event of that counter in one cycle
      - The event is counted after the clear (access type RC).
 
@@ -880,14 +918,26 @@ when they enter the egress posted queue with their outbound number, or are dropp
 Messages and interrupts
 -----------------------
 
-*Not yet built.*
+*The message unit is built. Its message records come from the inbound engine, which is not yet
+built, so today only* ``IRQ_EVENT`` *records appear.*
 
 MWr requests in the MSI window become ``IRQ_MSI`` records after their posted barrier.
-Assert_INTx and Deassert_INTx set a level per port and pin, the pin's level is the OR across
-ports, and every change of a pin emits an ``IRQ_INTX`` record. A port's levels drop when its link
-goes down or it is contained. ERR_COR, ERR_NONFATAL and ERR_FATAL are logged and forwarded with
-the source's requester ID. Block events such as containment or a logged error emit
-``IRQ_EVENT`` records where enabled.
+Assert_INTx and Deassert_INTx set a level per port and pin, and the pin's level is the OR across
+ports. A port's levels are held at zero while its link is down or it is contained, and an INTx
+message that arrives then is ignored. ERR_COR, ERR_NONFATAL and ERR_FATAL are logged in the
+port's error block and forwarded with the source's requester ID. Block events, a logged error or
+a change of containment state, emit ``IRQ_EVENT`` records where enabled.
+
+The unit sends an ``IRQ_INTX`` record whenever a pin's level differs from the level it sent last
+for that pin, so the records of one pin alternate between 1 and 0, starting with 1 after reset.
+While the record stream is held, changes of one pin merge. The record carries the level at the
+time it leaves, and a pin that has returned to the level sent last sends nothing. With the
+stream free, a change of a pin leaves as a record two cycles after the message that caused it.
+
+The message records of every port, the event records of every port and the INTx pins take turns
+at the record stream round-robin. A full stream holds the sources back and never drops a record,
+and no port waits for another port's records. MSI and error message records and event records
+leave in the order each port handed them over.
 
 Peer-to-peer
 ------------
@@ -907,30 +957,149 @@ answered with UR if not.
 Containment
 -----------
 
-*Not yet built.*
+*Built in the port. The parts that belong to the write engine, the ordering queues, the inbound
+engine and the DMA master come with those units, as the table below marks.*
 
-ERR_FATAL from the device, ERR_NONFATAL where enabled, a fatal error of the port, link down and
-a software trigger start containment. The port goes from running to flushing to contained, and
-back to running when software releases it. Containment is not a reset, and the tag tables, the
-sequencer, the DMA slots and the posted numbering keep running through it.
+Containment takes a failing port out of service without touching the other ports. Any of these
+starts it:
 
-On entry the port raises ``link_disable_o``, stops sending requests and drops every received
-TLP. A containment flag is set before any discarded inbound posted number retires, and while it
-is set every pick of a tag for R answers with an error. A complete tag at the head of its ID
-then goes to R without waiting for its posted barrier, because it is answered with an error
-anyway. A flush is injected into every waiting
-tag, so every outstanding host read is answered through the R sequencer, and every pending
-configuration write gets SLVERR. Requests still queued in the port get tags and fail at once
-without a TLP, and queued posted writes and completions are discarded. The front end answers
-new requests to the port locally with SLVERR. Flushed tags skip quarantine, because the disabled
-link can deliver no late completion. A write burst whose AW was accepted still takes all its W
-beats, and its B is SLVERR unless it was already sent. DMA transactions already on AXI finish,
-their results are dropped, and their IDs stay busy until they return. Every outstanding request
-of the port is answered within its timeout plus 64 cycles of the trigger.
+* an unmasked error of fatal severity (see Port error and containment block), which at reset is
+  a receive overflow, a credit stall or link down while running,
+* an unmasked ERR_FATAL message while ``CONTAIN_CTRL.FATAL_MSG`` is set, as it is at reset, or an
+  unmasked ERR_NONFATAL message while ``CONTAIN_CTRL.NONFATAL_MSG`` is set,
+* a write of 1 to ``CONTAIN_CTRL.TRIGGER``.
 
-Software releases the port by a register write, which takes effect once the flush has finished
-and no DMA transaction of the port is outstanding. The port then waits for link up and fresh
-credits before it accepts TLPs.
+The port then goes from running to flushing to contained, and back to running when software
+releases it. ``CONTAIN_STATUS`` shows the state and ``CONTAIN_COUNT`` counts the entries into
+flushing. A trigger while the port is flushing or contained has no further effect. Containment
+is not a reset, and the tag tables, the sequencer, the DMA slots and the posted numbering keep
+running through it. The port enters flushing two cycles after the trigger reaches the error
+block (four cycles after a unit reports a fatal error, three after the ``TRIGGER`` write).
+
+While the port is flushing or contained, ``link_disable_o`` is high and every unit of the port
+sees its containment flag. The flag is the same register for every unit, so the reassembly
+engine sees it in the cycle the inbound engine first may retire a discarded posted number.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 60 16
+
+   * - Unit
+     - While the port is flushing or contained
+     - Built
+   * - Containment walk
+     - Injects a flush into every waiting tag, as described below
+     - yes
+   * - Reassembly engine
+     - Answers every pick of a tag for R with error beats. A complete tag at the head of its
+       ID goes to R without waiting for its posted barrier, because it is answered with an error
+       anyway. A flushed tag frees without quarantine, because the disabled link delivers no
+       late completion. The port has strict priority at the R merge
+     - yes
+   * - Message unit
+     - Holds the port's INTx levels at zero
+     - yes
+   * - Front end
+     - Answers new requests to the port locally with SLVERR
+     - with the front end
+   * - Receive parser
+     - Drops every received TLP and counts it in ``LATE_DROPPED``
+     - with the inbound path
+   * - Ordering queues
+     - Send nothing. Queued posted writes are discarded and their posted numbers retire,
+       queued completions are discarded, and queued non-posted requests are dropped, so their
+       pieces fail through the flush without a TLP
+     - with the ordering queues
+   * - Write engine
+     - A burst whose AW was accepted still takes all its W beats, and its B is SLVERR unless it
+       was already sent. Every pending configuration write gets SLVERR
+     - with the write path
+   * - DMA master
+     - Transactions already on AXI finish, their results are dropped, and their IDs stay busy
+       until they return
+     - with the inbound path
+
+Flush
+~~~~~
+
+The containment unit reads the tag state flops one tag per cycle, round and round, for as long
+as the port is flushing or contained. For every tag it finds waiting it hands the reassembly
+engine a flush, and the walk stops until the engine has taken it. The engine fails a tag that is
+still waiting when the flush reaches its read-modify-write stage, and the failed tag is answered
+through the R sequencer. A flush that finds the tag no longer waiting changes nothing. Because the
+walk goes on, a piece that takes a tag behind the walk (a request that was still queued in the
+port) is flushed on the next pass. Tags already quarantined by a timeout or a failed check stay
+quarantined until their deadline plus one timeout period, because their late completions may
+have been on the link before it went down.
+
+A pass is clean when every tag it visited was free or quarantined, no piece took a tag during the
+pass and the ordering queues were empty throughout. The first clean pass ends the flush, and the
+port goes from flushing to contained. At that point every host read of the port has been
+answered. For example, with 256 tags and 40 tags waiting, the walk takes about 256 cycles for the
+first pass, and the port is contained after the pass in which the last failed tag has streamed
+its error beats.
+
+Every tag that is waiting when containment starts leaves WAITING within 4·``tags`` + 16 cycles
+of the trigger. The walk visits one tag per cycle, and the reassembly engine takes a flush at
+least every fourth cycle, because it takes an event at most every other cycle and alternates
+between expiries and flushes. The wheel tick is at least 2·``tags`` cycles, so with
+``TIMEOUT.TICKS`` of 2 or more every read is answered within its timeout plus 64 cycles of the
+trigger, as long as the host takes R.
+
+Release
+~~~~~~~
+
+Software releases the port by writing 1 to ``CONTAIN_CTRL.RELEASE``. The write is ignored while
+the port is running. Otherwise the release waits, and ``RELEASE`` reads 1, until all of these
+hold in one cycle:
+
+* the port is contained and its last pass was clean, with no flush waiting for the engine,
+* the ordering queues are empty,
+* no DMA transaction of the port is outstanding.
+
+The port is then running again and ``link_disable_o`` falls. The port waits for link up and for
+the partner's InitFC before it sends, as after any link down. Tags that are quarantined stay so
+until their deadline plus one timeout period, and a later completion for one of them is dropped as
+unexpected. Software can release as soon as it has written the trigger, and the port leaves
+containment by itself once it is idle.
+
+Isolation
+~~~~~~~~~
+
+No state, queue or channel of another port ever waits on a contained port. The table gives
+each place where ports share something and why it cannot wait.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Shared resource
+     - Rule
+   * - AR and AW channels of the host slave
+     - New requests to a contained port are answered by the front end, so the channel never
+       waits for the port. A read whose ID has reads outstanding at the contained port waits
+       for them under the per-ID target rule, and the flush bounds that wait. The general case is
+       DR-19 in the Design review.
+   * - W channel
+     - A contained port takes every W beat of the bursts it accepted.
+   * - R merge
+     - The contained port's error beats go first, and a port with no beat is skipped, so the
+       merge never holds a beat of another port for it.
+   * - B merge
+     - The contained port's write engine answers its bursts itself, and the merge takes those B
+       responses round-robin like any other.
+   * - DMA master
+     - The contained port's transactions finish on AXI and their results are dropped. Slots are
+       per port, and release waits for the port's own transactions, so the master never waits
+       for the port.
+   * - Interrupt record stream
+     - The message unit takes the ports round-robin, and a contained port's INTx levels drop to
+       zero.
+   * - Registers
+     - Accesses to the contained port's blocks complete with zero wait states.
+   * - Peer-to-peer router (not yet built)
+     - A request to a contained port is dropped if posted and answered with UR if not, and peer
+       read entries of either port release their reservation and are quarantined.
 
 Credit stall
 ------------

@@ -349,9 +349,9 @@ host front end directly.
      - Received requests and messages that no unit takes. Until the inbound path is built
        every received request and message is dropped and counted here.
 
-An event is counted once per cycle in which it occurs. Where the receive parser and the
+An event is counted once per unit and cycle in which it occurs. Where the receive parser and the
 reassembly engine report the same kind of event in one cycle (an unexpected or a malformed
-completion), the two count as one.
+completion), the counter goes up by two.
 
 Port error and containment block
 --------------------------------
@@ -365,9 +365,9 @@ Every error the port detects is one of the kinds below. A kind has a status bit,
 severity and a counter. The counter counts every occurrence, masked or not, and two
 occurrences in one cycle count two. An unmasked occurrence sets the status bit, and the first
 unmasked occurrence after ``ERR_FIRST`` was cleared is logged with its TLP header. An unmasked
-occurrence of fatal severity starts containment. The severity of the three message kinds only
-decides how they are logged, because messages start containment through
-``CONTAIN_CTRL`` instead.
+occurrence of fatal severity starts containment. The severity of the three message kinds is only
+reported in their ``IRQ_EVENT`` records, because messages start containment through
+``CONTAIN_CTRL`` instead. A masked kind is only counted, so it starts nothing.
 
 .. list-table::
    :header-rows: 1
@@ -379,7 +379,7 @@ decides how they are logged, because messages start containment through
      - Occurrence
    * - 0
      - ``MALFORMED_TLP``
-     - fatal
+     - non-fatal
      - A received TLP breaks a header, length, type, 4 KB, MPS or byte-enable rule
    * - 1
      - ``UNEXPECTED_CPL``
@@ -404,7 +404,8 @@ decides how they are logged, because messages start containment through
    * - 6
      - ``CRS_CPL``
      - non-fatal
-     - A completion with CRS status where the request does not allow it
+     - A completion with CRS status where the request does not allow it (a CRS to a
+       configuration read is not an error)
    * - 7
      - ``TIMEOUT``
      - non-fatal
@@ -472,20 +473,21 @@ decides how they are logged, because messages start containment through
      - ``ERR_SEVERITY0``
      - 31:0
      - RW
-     - table
+     - 0x4669_5555
      - Two bits per kind for kinds 0 to 15 (0 correctable, 1 non-fatal, 2 and 3 fatal)
    * - 0x0C
      - ``ERR_SEVERITY1``
      - 1:0
      - RW
-     - table
+     - 2
      - Two bits for kind 16
    * - 0x10
      - ``ERR_FIRST``
      - 4:0
      - RO
      - 0
-     - ``KIND`` of the first unmasked occurrence logged
+     - ``KIND`` of the occurrence logged last. It and the header keep their values when
+       ``VALID`` is cleared, until the next occurrence is logged
    * -
      -
      - 31
@@ -515,8 +517,9 @@ decides how they are logged, because messages start containment through
      - 1
      - W1S
      - 0
-     - ``RELEASE``, writing 1 requests release; it takes effect once the flush is done and
-       the port has no DMA transaction outstanding, and reads 1 until then
+     - ``RELEASE``, writing 1 while the port is flushing or contained requests release. It
+       takes effect once the flush is done, the queues are empty and the port has no DMA
+       transaction outstanding, and reads 1 until then. A write while running is ignored
    * -
      -
      - 2
@@ -529,6 +532,12 @@ decides how they are logged, because messages start containment through
      - RW
      - 0
      - ``NONFATAL_MSG``, an ERR_NONFATAL message starts containment
+   * -
+     -
+     - 4
+     - RW
+     - 0
+     - ``STATE_IRQ``, a change of ``STATE`` sends an ``IRQ_EVENT`` record
    * - 0x34
      - ``CONTAIN_STATUS``
      - 1:0
@@ -561,6 +570,78 @@ decides how they are logged, because messages start containment through
      - 0
      - Occurrences of kind ``k``, saturating
 
+Each unit of the port reports its errors as one report per cycle, with a bit for every kind and
+the header of the TLP at fault. The units below report in this order, and when several unmasked
+occurrences arrive in one cycle the one logged is from the first unit in the table, and of that
+unit's occurrences the lowest kind.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 24 40
+
+   * - Order
+     - Unit
+     - Kinds
+     - Header logged
+   * - 0
+     - Receive parser
+     - 0, 1
+     - The received header
+   * - 1
+     - Reassembly engine
+     - 0, 1, 2, 4, 5, 6, 7, 8
+     - Rebuilt from the decoded completion, so LN, TH, TD, AT and reserved bits read as zero.
+       Zero for a timeout
+   * - 2
+     - Credit manager
+     - 9
+     - The received header
+   * - 3
+     - Ordering queues
+     - 10
+     - Zero
+   * - 4
+     - Inbound engine
+     - 3, 13, 14, 15, 16
+     - The received header
+   * - 5, 6
+     - DMA master, write and read responses
+     - 11
+     - Zero
+   * - 7
+     - Containment
+     - 12
+     - Zero
+
+The reassembly engine reports a completion whose status the request does not allow as
+``CRS_CPL`` when the status is CRS, and as ``MALFORMED_TLP`` otherwise. A Byte Count, Lower
+Address, RCB or payload mismatch is one ``CPL_MISMATCH`` occurrence. An occurrence reaches the
+status bit, the log and the containment trigger two cycles after the unit reports it, and its
+counter one cycle later. A W1C or RC write in the cycle the occurrence arrives there is applied
+first, so the occurrence is kept. ``LINK_DOWN`` occurs when ``link_up_i`` falls while
+``STATE`` is running, so a link taken down by containment is not an error.
+
+An unmasked occurrence of a kind whose ``ERR_IRQ_ENABLE`` bit is set makes one ``IRQ_EVENT``
+record of that kind pending. Further occurrences of the kind while its record waits for the
+record stream share that record, so no occurrence is lost and none is queued twice. With
+``STATE_IRQ`` set, a change of ``STATE`` makes one containment record pending, which carries the
+state at the time it leaves. Pending records of the port leave round-robin.
+
+.. list-table:: Data of an ``IRQ_EVENT`` record
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bits
+     - Meaning
+   * - 4:0
+     - Error kind, for an error record
+   * - 9:8
+     - Severity of the kind when the record left, for an error record
+   * - 16
+     - 1 for a containment record, 0 for an error record
+   * - 1:0
+     - ``STATE`` when the record left, for a containment record
+
 Field rules
 -----------
 
@@ -581,8 +662,7 @@ The wheel tick is ``max(PRESCALER, 2 * tags)`` cycles. At reset a tick is 5330 c
 at 533 MHz) and the timeout is 5000 ticks (50 ms).
 
 ``CRS_VISIBLE``, ``CRS_RETRY`` and ``MPS`` are stored and read back, but the features that use
-them (CRS retry and host writes) are not built yet. ``CONTAINED`` reads 0 until containment is
-built.
+them (CRS retry and host writes) are not built yet.
 
 A settings write takes effect in the cycle after the APB access completes. Software changes a
 window, the bus range, the ECAM window or ``REQUESTER_ID`` only while no read is in flight to

@@ -91,6 +91,13 @@ tests live in ``dv/unit`` and ``dv/common``.
    * - NP queue and transmit arbiter (``dv/unit/link``)
      - ``credits_withheld``, ``posted_barrier``, ``random_traffic``, ``reset_in_traffic``
      - written
+   * - Port error log and containment (``dv/unit/contain``)
+     - ``error_records``, ``contain_triggers``, ``flush_walk``, ``release_rules``,
+       ``event_records`` on a 32-tag build, and ``flush_walk`` also on a 256-tag build (slow)
+     - written
+   * - Message and interrupt unit (``dv/unit/msg``)
+     - ``intx_aggregation``, ``record_backpressure`` on a four-port build
+     - written
    * - Host front end and registers (``dv/unit/host``)
      - ``test_decode``, ``test_local_beats``, ``test_per_id_rule``, ``test_merge_round_robin``,
        ``test_merge_urgent``, ``test_random_traffic``, ``test_registers``
@@ -279,8 +286,9 @@ beside its target.
      - Issue of the MRd to the error answer on R
      - ``timeout_window``, ``timeout_burst_under_load``
    * - Containment answer time
-     - Trigger to each answer
-     - ``contain_answer_time`` (planned)
+     - Trigger to each answer. The unit test measures trigger to the last waiting tag leaving
+       WAITING against 4·``tags`` + 16 cycles and logs the figure
+     - ``contain_answer_time`` (planned), unit ``flush_walk``
 
 Make targets
 ============
@@ -454,13 +462,18 @@ Known issues
      - Not yet built, so the DMA master is idle and device requests are dropped
    * - Ordering queues and posted barriers
      - Not yet built, so no posted traffic exists for reads to wait on
-   * - Message and interrupt unit
-     - Not yet built, so no interrupt record is sent
+   * - Message records
+     - The message unit is built, but the inbound engine that hands it MSI, INTx and error
+       messages is not, so only ``IRQ_EVENT`` records are sent
    * - Peer-to-peer router
      - Not yet built, so completions for other requester IDs are dropped as unexpected
    * - Containment and release
-     - Not yet built, so ``link_disable_o`` stays low and a failing port is only answered by
-       timeouts
+     - The error log, the state machine and the flush are built, but the units that must act
+       on the containment flag are not all there. The front end still sends new requests to a
+       contained port, the parser does not drop received TLPs, and the non-posted queue keeps
+       its MRds. Release waits for that queue to drain, which it cannot do while the link is
+       disabled, so a port with MRds queued at the trigger stays contained until the ordering
+       queues are built. No top-level containment test is written yet
    * - CRS visibility and retry
      - Not yet built, so every CRS completion fails its configuration read
    * - ``make coverage`` and ``make formal``
@@ -471,7 +484,8 @@ Known issues
    * - An MRd held in the non-posted queue past its tag's quarantine (link down or no NP
        credits for more than twice the timeout)
      - It is still sent when credits return, after its tag may have been reused. Containment on
-       link down and the credit-stall error remove it, and neither is built
+       link down is built, but the queue drops its entries only once the ordering queues are
+       built, and the credit-stall error is not built
    * - A port out of tags, cells or NP queue space
      - Its next read stalls AR for every port, because the front end has one AR queue. This is
        the same head-of-line case as DR-19
