@@ -126,6 +126,8 @@ module tcl_port
   logic                                                 np_head_valid;
   tcl_tlp_hdr_t                                         np_head_hdr;
   logic                                                 np_head_ready;
+  logic                                                 np_send_valid;
+  logic                                                 np_send_ready;
 
   // Credits
   logic             [              2:0]                 tx_need_valid;
@@ -314,9 +316,9 @@ module tcl_port
       .posted_valid_i    (1'b0),
       .posted_i          ('0),
       .posted_ready_o    (posted_ready),
-      .np_valid_i        (np_head_valid),
+      .np_valid_i        (np_send_valid),
       .np_hdr_i          (np_head_hdr),
-      .np_ready_o        (np_head_ready),
+      .np_ready_o        (np_send_ready),
       .cpl_valid_i       (1'b0),
       .cpl_i             ('0),
       .cpl_ready_o       (tx_cpl_ready),
@@ -494,7 +496,10 @@ module tcl_port
 
   assign contained_o = contained;
 
-  // Until the ordering queues discard on containment, the flush waits for the NP queue to drain
+  // A contained port drops its queued MRds without sending them, because the flush fails and
+  // frees their tags. This stands in until the ordering queues discard on containment.
+  assign np_send_valid = np_head_valid && !contained;
+  assign np_head_ready = contained || np_send_ready;
   assign queues_empty = !np_head_valid;
 
   // Inbound engine and ordering queues, not built yet

@@ -10,6 +10,7 @@ from contain_model import (
     CONTAIN_STATUS,
     CONTAINED,
     CREDIT_STALL,
+    CREDIT_STALL_REG,
     CTRL_FATAL_MSG,
     CTRL_NONFATAL_MSG,
     CTRL_RELEASE,
@@ -298,6 +299,10 @@ async def error_records(dut):
     bench.access = (True, ERR_MASK, 0xFFFF_FFFF, 0x4)
     await bench.tick()
     bench.model.mask = 0x1_0000
+    await bench.check_registers()
+
+    # Credit-stall limit, 24 bits
+    await bench.write(CREDIT_STALL_REG, rng.getrandbits(32))
     await bench.check_registers()
 
     # Offsets without a register answer with an error
