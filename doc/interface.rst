@@ -764,9 +764,10 @@ result.
    * - The port has no NP header credit, or its link is down
      - The MRd waits in the non-posted queue (16 entries) while its tag's timer runs, and issue
        stops when the queue is full. A piece that times out there is answered with an error,
-       and its MRd is still sent once credits return. Until the ordering queues drop their
-       entries on containment, an MRd that waits longer than its tag's quarantine can leave
-       after the tag has been reused.
+       and its MRd is still sent once credits return. A contained port drops its queued MRds.
+       Until the credit-stall error is built, an MRd that waits longer than its tag's
+       quarantine because the partner withholds NP credits can leave after the tag has been
+       reused.
    * - A configuration read while one is outstanding on the port
      - It waits for the first to be answered. Later pieces of the port wait behind it.
    * - A completion and the timeout of its tag in the same cycle
@@ -1005,10 +1006,13 @@ engine sees it in the cycle the inbound engine first may retire a discarded post
    * - Receive parser
      - Drops every received TLP and counts it in ``LATE_DROPPED``
      - with the inbound path
-   * - Ordering queues
-     - Send nothing. Queued posted writes are discarded and their posted numbers retire,
-       queued completions are discarded, and queued non-posted requests are dropped, so their
-       pieces fail through the flush without a TLP
+   * - Non-posted queue
+     - Sends nothing and drops its queued requests, whose pieces fail through the flush
+       without a TLP
+     - yes
+   * - Posted and completion queues
+     - Send nothing. Queued posted writes are discarded and their posted numbers retire, and
+       queued completions are discarded
      - with the ordering queues
    * - Write engine
      - A burst whose AW was accepted still takes all its W beats, and its B is SLVERR unless it

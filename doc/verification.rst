@@ -470,10 +470,9 @@ Known issues
    * - Containment and release
      - The error log, the state machine and the flush are built, but the units that must act
        on the containment flag are not all there. The front end still sends new requests to a
-       contained port, the parser does not drop received TLPs, and the non-posted queue keeps
-       its MRds. Release waits for that queue to drain, which it cannot do while the link is
-       disabled, so a port with MRds queued at the trigger stays contained until the ordering
-       queues are built. No top-level containment test is written yet
+       contained port (they are answered by the flush), the parser does not drop received TLPs,
+       and the posted and completion queues, the write engine and the DMA master do not exist
+       yet. No top-level containment test is written yet
    * - CRS visibility and retry
      - Not yet built, so every CRS completion fails its configuration read
    * - ``make coverage`` and ``make formal``
@@ -484,8 +483,8 @@ Known issues
    * - An MRd held in the non-posted queue past its tag's quarantine (link down or no NP
        credits for more than twice the timeout)
      - It is still sent when credits return, after its tag may have been reused. Containment on
-       link down is built, but the queue drops its entries only once the ordering queues are
-       built, and the credit-stall error is not built
+       link down drops it, but the credit-stall error, which would catch withheld credits, is
+       not built
    * - A port out of tags, cells or NP queue space
      - Its next read stalls AR for every port, because the front end has one AR queue. This is
        the same head-of-line case as DR-19
