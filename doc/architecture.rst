@@ -246,9 +246,15 @@ owns, and the table is updated with it.
      - ``event`` (``tcl_irq_record_t``)
      - Block events where enabled
    * - Units to containment
-     - Error pulses, one signal per kind and source, with the header of the TLP at fault
-     - The containment unit counts them, logs the first unmasked header and starts containment
-       on a fatal one
+     - ``tcl_err_report_t``, one report per unit and cycle
+     - A bit per error kind and the header of the TLP at fault. The error log counts them, logs
+       the first unmasked header and starts containment on a fatal one
+   * - DMA master to containment
+     - ``dma_write_error``, ``dma_read_error`` (pulses, per port)
+     - SLVERR or DECERR on a B or an R of the port, two reports so that both count in one cycle
+   * - Receive parser to containment
+     - ``late_dropped`` (pulse)
+     - A TLP dropped because the port is flushing or contained
    * - Registers to a unit's own register block
      - ``tcl_reg_req_t``, ``tcl_reg_resp_t``
      - An APB access inside the unit's address range, answered in the same cycle
