@@ -938,7 +938,8 @@ stream free, a change of a pin leaves as a record two cycles after the message t
 The message records of every port, the event records of every port and the INTx pins take turns
 at the record stream round-robin. A full stream holds the sources back and never drops a record,
 and no port waits for another port's records. MSI and error message records and event records
-leave in the order each port handed them over.
+leave in the order each port handed them over. The inbound engine may withdraw a record that is
+still waiting when its port is contained, and retires its inbound number then.
 
 Peer-to-peer
 ------------
@@ -974,8 +975,10 @@ The port then goes from running to flushing to contained, and back to running wh
 releases it. ``CONTAIN_STATUS`` shows the state and ``CONTAIN_COUNT`` counts the entries into
 flushing. A trigger while the port is flushing or contained has no further effect. Containment
 is not a reset, and the tag tables, the sequencer, the DMA slots and the posted numbering keep
-running through it. The port enters flushing two cycles after the trigger reaches the error
-block (four cycles after a unit reports a fatal error, three after the ``TRIGGER`` write).
+running through it. ``link_disable_o`` rises three cycles after a unit reports a fatal error,
+two cycles after the access phase of the ``TRIGGER`` write and four cycles after ``link_up_i``
+falls. The receive parser reports one cycle after the beat that shows the error, and the credit
+manager two cycles after the sop beat of an overflowing TLP.
 
 While the port is flushing or contained, ``link_disable_o`` is high and every unit of the port
 sees its containment flag. The flag is the same register for every unit, so the reassembly
@@ -1058,11 +1061,15 @@ the port is running. Otherwise the release waits, and ``RELEASE`` reads 1, until
 hold in one cycle:
 
 * the port is contained and its last pass was clean, with no flush waiting for the engine,
-* the ordering queues are empty,
+* the ordering queues are empty and the write engine has sent every burst it accepted,
 * no DMA transaction of the port is outstanding.
 
-The port is then running again and ``link_disable_o`` falls. The port waits for link up and for
-the partner's InitFC before it sends, as after any link down. Tags that are quarantined stay so
+A release that waits takes effect within 2·``tags`` + 16 cycles of the cycle in which the last
+of these conditions came true, because the walk must finish a whole clean pass. In the same way
+the port reaches contained within 2·``tags`` + 16 cycles of its last R beat when nothing else is
+pending. The port is then running again and ``link_disable_o`` falls. The port waits for link up
+and for the partner's InitFC before it sends, as after any link down. If the data link layer
+never took the link down, the port goes on with the credits it had. Tags that are quarantined stay so
 until their deadline plus one timeout period, and a later completion for one of them is dropped as
 unexpected. Software can release as soon as it has written the trigger, and the port leaves
 containment by itself once it is idle.

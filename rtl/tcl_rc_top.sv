@@ -181,8 +181,6 @@ module tcl_rc_top
   logic             [   Ports-1:0] wr_resp_ready;
   logic             [   Ports-1:0] contained;
   logic             [   Ports-1:0] dma_busy;
-  logic             [   Ports-1:0] dma_write_error;
-  logic             [   Ports-1:0] dma_read_error;
   logic             [   Ports-1:0] msg_valid;
   tcl_irq_record_t  [   Ports-1:0] msg;
   logic             [   Ports-1:0] msg_ready;
@@ -344,8 +342,6 @@ module tcl_rc_top
         .wr_resp_ready_i(wr_resp_ready[port]),
         .contained_o    (contained[port]),
         .dma_busy_i     (dma_busy[port]),
-        .dma_write_error_i(dma_write_error[port]),
-        .dma_read_error_i (dma_read_error[port]),
         .msg_valid_o      (msg_valid[port]),
         .msg_o            (msg[port]),
         .msg_ready_i      (msg_ready[port]),
@@ -374,8 +370,6 @@ module tcl_rc_top
 
   // DMA master idle until the inbound path is built; B and R are never expected
   assign dma_busy = '0;
-  assign dma_write_error = '0;
-  assign dma_read_error = '0;
   assign m_axi_awid    = '0;
   assign m_axi_awaddr  = '0;
   assign m_axi_awlen   = '0;

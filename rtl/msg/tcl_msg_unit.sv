@@ -159,11 +159,11 @@ module tcl_msg_unit
 
 `ifndef SYNTHESIS
   for (genvar port = 0; port < Ports; port++) begin : gen_checks
+    // The inbound engine withdraws a waiting record when its port is contained
     msg_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        msg_valid_i[port] && !msg_ready_o[port] |=> msg_valid_i[port] && $stable(
-        msg_i[port]
-    ));
+        msg_valid_i[port] && !msg_ready_o[port] |=> contained_i[port]
+        || msg_valid_i[port] && $stable(msg_i[port]));
 
     event_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -24,6 +24,7 @@ module tcl_contain
     input logic                      link_up_i,
     input logic                      dma_busy_i,
     input logic                      queues_empty_i,
+    input logic                      write_idle_i,
     input logic                      issue_valid_i,
     input tcl_tag_state_e [Tags-1:0] tag_state_i,
 
@@ -81,7 +82,7 @@ module tcl_contain
       && (!advance || visit_settled);
 
   assign release_now = state_q == CONTAIN_CONTAINED && release_pending_q && last_pass_clean_q
-      && !flush_valid_q && queues_empty_i && !dma_busy_i;
+      && !flush_valid_q && queues_empty_i && write_idle_i && !dma_busy_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

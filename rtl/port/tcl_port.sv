@@ -49,11 +49,9 @@ module tcl_port
     output wr_resp_t wr_resp_o,
     input  logic     wr_resp_ready_i,
 
-    // Containment state, and DMA transactions of this port still on AXI and their errors
+    // Containment state and DMA transactions of this port still on AXI
     output logic contained_o,
     input  logic dma_busy_i,
-    input  logic dma_write_error_i,
-    input  logic dma_read_error_i,
 
     // Message records after their inbound barrier, and block events, to the message unit
     output logic            msg_valid_o,
@@ -178,6 +176,9 @@ module tcl_port
   logic                                                 posted_ready;
   logic                                                 tx_cpl_ready;
   tcl_err_report_t                                      inbound_report;
+  logic                                                 dma_write_error;
+  logic                                                 dma_read_error;
+  logic                                                 write_idle;
   logic                                                 credit_stall;
   logic                                                 late_dropped;
 
@@ -443,8 +444,8 @@ module tcl_port
 
     err_report[ErrSrcQueues].kinds[ERR_CREDIT_STALL] = credit_stall;
     err_report[ErrSrcInbound] = inbound_report;
-    err_report[ErrSrcDmaWrite].kinds[ERR_DMA_AXI_ERROR] = dma_write_error_i;
-    err_report[ErrSrcDmaRead].kinds[ERR_DMA_AXI_ERROR] = dma_read_error_i;
+    err_report[ErrSrcDmaWrite].kinds[ERR_DMA_AXI_ERROR] = dma_write_error;
+    err_report[ErrSrcDmaRead].kinds[ERR_DMA_AXI_ERROR] = dma_read_error;
     err_report[ErrSrcLink].kinds[ERR_LINK_DOWN] = link_down;
   end
 
@@ -481,6 +482,7 @@ module tcl_port
       .link_up_i        (link_up_i),
       .dma_busy_i       (dma_busy_i),
       .queues_empty_i   (queues_empty),
+      .write_idle_i     (write_idle),
       .issue_valid_i    (issue_valid),
       .tag_state_i      (tag_state),
       .flush_valid_o    (flush_valid),
@@ -502,8 +504,11 @@ module tcl_port
   assign np_head_ready = contained || np_send_ready;
   assign queues_empty = !np_head_valid;
 
-  // Inbound engine and ordering queues, not built yet
+  // Write path, inbound engine and ordering queues, not built yet
+  assign write_idle = 1'b1;
   assign inbound_report = '0;
+  assign dma_write_error = 1'b0;
+  assign dma_read_error = 1'b0;
   assign credit_stall = 1'b0;
   assign late_dropped = 1'b0;
   assign msg_valid_o = 1'b0;

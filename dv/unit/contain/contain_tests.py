@@ -64,6 +64,7 @@ class Bench:
         self.link_up = True
         self.dma_busy = False
         self.queues_empty = True
+        self.write_idle = True
         self.event_ready_rate = 1.0
         self.issue_rate = 0.0
         self.records = []
@@ -99,6 +100,7 @@ class Bench:
         dut.link_up_i.value = 1
         dut.dma_busy_i.value = 0
         dut.queues_empty_i.value = 1
+        dut.write_idle_i.value = 1
         dut.issue_valid_i.value = 0
         dut.tag_state_i.value = 0
         dut.flush_ready_i.value = 0
@@ -144,6 +146,7 @@ class Bench:
         dut.link_up_i.value = int(self.link_up)
         dut.dma_busy_i.value = int(self.dma_busy)
         dut.queues_empty_i.value = int(self.queues_empty)
+        dut.write_idle_i.value = int(self.write_idle)
         event_ready = self.rng.random() < self.event_ready_rate
         dut.event_ready_i.value = int(event_ready)
 
@@ -160,8 +163,8 @@ class Bench:
             if state == RUNNING:
                 if not self.port.settled():
                     self.error("released with tags not yet answered")
-                if self.dma_busy:
-                    self.error("released with a DMA transaction outstanding")
+                if self.dma_busy or not self.queues_empty or not self.write_idle:
+                    self.error("released with the DMA master, queues or write engine busy")
             self.state = state
         flush_taken = None
         if int(dut.flush_valid_o.value):
@@ -552,7 +555,13 @@ async def release_rules(dut):
     await bench.idle(6 * tags)
     if bench.state != CONTAINED:
         bench.error(f"state {bench.state} with queues not empty, expected contained")
+    # So does a write engine that still streams accepted bursts
     bench.queues_empty = True
+    bench.write_idle = False
+    await bench.idle(6 * tags)
+    if bench.state != CONTAINED:
+        bench.error(f"state {bench.state} with the write engine busy, expected contained")
+    bench.write_idle = True
     if not await wait_state(bench, RUNNING, 2 * tags + 8):
         bench.error("release did not take effect once the port was idle")
     value, _ = await bench.read(CONTAIN_CTRL)

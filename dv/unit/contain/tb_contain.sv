@@ -26,6 +26,7 @@ module tb_contain #(
     input  logic                                        link_up_i,
     input  logic                                        dma_busy_i,
     input  logic                                        queues_empty_i,
+    input  logic                                        write_idle_i,
     input  logic                                        issue_valid_i,
     input  logic [ Tags*3-1:0]                          tag_state_i,
     // Flushes
@@ -111,6 +112,7 @@ module tb_contain #(
       .link_up_i        (link_up_i),
       .dma_busy_i       (dma_busy_i),
       .queues_empty_i   (queues_empty_i),
+      .write_idle_i     (write_idle_i),
       .issue_valid_i    (issue_valid_i),
       .tag_state_i      (tag_state),
       .flush_valid_o    (flush_valid_o),
