@@ -1030,8 +1030,8 @@ Flush
 ~~~~~
 
 The containment unit reads the tag state flops one tag per cycle, round and round, for as long
-as the port is flushing or contained. For every tag it finds waiting it hands the reassembly
-engine a flush, and the walk stops until the engine has taken it. The engine fails a tag that is
+as the port is flushing or contained. For every tag it finds waiting, or waiting out a CRS
+delay, it hands the reassembly engine a flush, and the walk stops until the engine has taken it. The engine fails a tag that is
 still waiting when the flush reaches its read-modify-write stage, and the failed tag is answered
 through the R sequencer. A flush that finds the tag no longer waiting changes nothing. Because the
 walk goes on, a piece that takes a tag behind the walk (a request that was still queued in the

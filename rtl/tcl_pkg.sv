@@ -233,7 +233,8 @@ package tcl_pkg;
     TAG_COMPLETE    = 3'd2,
     TAG_FAILED      = 3'd3,
     TAG_STREAMING   = 3'd4,
-    TAG_QUARANTINED = 3'd5
+    TAG_QUARANTINED = 3'd5,
+    TAG_RETRY       = 3'd6
   } tcl_tag_state_e;
 
   // How a failed tag is answered

@@ -70,7 +70,8 @@ module tcl_contain
 
   // Tag walk
   assign visit_state = tag_state_i[walk_tag_q];
-  assign visit_waiting = visit_state == TAG_WAITING;
+  // A configuration read waiting out its CRS delay is flushed like a waiting tag
+  assign visit_waiting = visit_state == TAG_WAITING || visit_state == TAG_RETRY;
   assign visit_settled = visit_state == TAG_FREE || visit_state == TAG_QUARANTINED;
   assign flush_free = !flush_valid_q || flush_ready_i;
   assign load_flush = walking && visit_waiting && flush_free;

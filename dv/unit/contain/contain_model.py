@@ -61,6 +61,7 @@ COMPLETE = 2
 FAILED = 3
 STREAMING = 4
 QUARANTINED = 5
+RETRY = 6
 
 IRQ_EVENT = 5
 
@@ -201,6 +202,7 @@ class ErrorLogModel:
 class PortStub:
     """Tag states of the port as the reassembly engine and the sequencer move them.
 
+    A configuration read can wait out a CRS delay in RETRY, and a flush fails it there too.
     The read-modify-write stage holds one flush and one expiry, takes an event in at most every
     other cycle, alternates between the two when both wait, and writes the tag two cycles later,
     as the interface of the reassembly engine describes. A failed or complete tag is picked after
@@ -227,6 +229,7 @@ class PortStub:
         # Knobs
         self.expire_rate = 0.0
         self.complete_rate = 0.0
+        self.crs_rate = 0.0
         self.issue_rate = 0.0
         self.pick_rate = 0.3
         self.hold_streaming = False
@@ -259,7 +262,7 @@ class PortStub:
         due = [item for item in self.writes if item[0] == self.cycle]
         self.writes = [item for item in self.writes if item[0] != self.cycle]
         for _, (kind, tag) in due:
-            if self.state[tag] == WAITING:
+            if self.state[tag] == WAITING or (kind == "flush" and self.state[tag] == RETRY):
                 self.state[tag] = FAILED
                 self.quarantine[tag] = kind == "expire"
                 self.timer[tag] = self.rng.randint(1, 12)
@@ -276,6 +279,13 @@ class PortStub:
                 self.state[tag] = COMPLETE
                 self.timer[tag] = self.rng.randint(1, 12)
                 self.left_waiting_at[tag] = self.cycle
+            elif state == WAITING and self.rng.random() < self.crs_rate:
+                self.state[tag] = RETRY
+                self.timer[tag] = self.rng.randint(50, 400)
+            elif state == RETRY:
+                self.timer[tag] -= 1
+                if self.timer[tag] <= 0:
+                    self.state[tag] = WAITING
             elif state in (COMPLETE, FAILED):
                 if self.rng.random() < self.pick_rate:
                     self.state[tag] = STREAMING

@@ -38,6 +38,7 @@ from contain_model import (
     SOURCES,
     TIMEOUT,
     UNEXPECTED_CPL,
+    RETRY,
     WAITING,
     ErrorLogModel,
     PortStub,
@@ -438,12 +439,14 @@ async def run_containment(bench, trigger_by_report, bound):
     port = bench.port
     # Most tags waiting at the trigger, then expiries that compete with the flushes
     port.complete_rate = 0.005
+    port.crs_rate = 0.002
     port.expire_rate = 0.02
     bench.issue_rate = 0.8
     await bench.idle(rng.randint(100, 300))
 
     trigger_cycle = bench.cycle
-    waiting = [tag for tag in range(bench.tags) if port.state[tag] == WAITING]
+    waiting = [tag for tag in range(bench.tags) if port.state[tag] in (WAITING, RETRY)]
+    retrying = sum(1 for tag in waiting if port.state[tag] == RETRY)
     if trigger_by_report:
         bench.reports = [(rng.randrange(SOURCES), 1 << RX_OVERFLOW, bench.random_header())]
         bench.model.occur(bench.reports)
@@ -451,6 +454,7 @@ async def run_containment(bench, trigger_by_report, bound):
     else:
         await bench.write(CONTAIN_CTRL, CTRL_TRIGGER | CTRL_FATAL_MSG)
     port.complete_rate = 0.0
+    port.crs_rate = 0.0
     port.expire_rate = 0.4
 
     # Pieces still queued in the port take tags for a while after the trigger
@@ -484,7 +488,8 @@ async def run_containment(bench, trigger_by_report, bound):
             bench.error(f"tag {tag} issued behind the walk was never flushed")
         elif left - at > 2 * bound:
             bench.error(f"tag {tag} issued behind the walk flushed after {left - at} cycles")
-    bench.dut._log.info(f"{len(waiting)} tags waiting at the trigger, the last left WAITING "
+    bench.dut._log.info(f"{len(waiting)} tags waiting at the trigger ({retrying} in a CRS "
+                        f"delay), the last left WAITING "
                         f"{latest} cycles after it (bound {bound})")
     return len(waiting), len(late_pieces)
 
