@@ -345,6 +345,11 @@ Link state
 take the link down and is released when software releases the port. It is high exactly while
 the port is flushing or contained.
 
+The data link layer offers whole TLPs on the receive stream. Once it has offered the sop beat of
+a TLP it offers the remaining beats up to eop, even if ``link_up_i`` falls in between, as a data
+link layer that checks LCRC before it forwards a TLP does anyway. The port relies on this,
+because expiries and flushes enter the reassembly engine only between received TLPs.
+
 Host reads
 ==========
 
