@@ -305,6 +305,21 @@ async def error_records(dut):
     bench.model.mask = 0x1_0000
     await bench.check_registers()
 
+    # Counters saturate: two occurrences in one cycle on a counter one below the top. The
+    # counter is preset through the simulator, because 2^32 occurrences take too long.
+    await bench.idle(4)
+    await FallingEdge(dut.clk_i)
+    counts = dut.u_err_log.count_q
+    near_top = MASK32 - 1
+    value = int(counts.value) & ~(MASK32 << (32 * UNEXPECTED_CPL))
+    counts.value = value | near_top << (32 * UNEXPECTED_CPL)
+    bench.model.counts[UNEXPECTED_CPL] = near_top
+    await bench.occur([(0, 1 << UNEXPECTED_CPL, bench.random_header()),
+                       (1, 1 << UNEXPECTED_CPL, bench.random_header())])
+    await bench.check_registers()
+    if bench.model.counts[UNEXPECTED_CPL] != MASK32:
+        bench.error("model did not saturate")
+
     # Credit-stall limit, 24 bits
     await bench.write(CREDIT_STALL_REG, rng.getrandbits(32))
     await bench.check_registers()
