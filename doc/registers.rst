@@ -518,8 +518,9 @@ reported in their ``IRQ_EVENT`` records, because messages start containment thro
      - W1S
      - 0
      - ``RELEASE``, writing 1 while the port is flushing or contained requests release. It
-       takes effect once the flush is done, the queues are empty and the port has no DMA
-       transaction outstanding, and reads 1 until then. A write while running is ignored
+       takes effect once the flush is done, the queues are empty, the write engine is idle and
+       the port has no DMA transaction outstanding, and reads 1 until then. A write while
+       running is ignored
    * -
      -
      - 2
@@ -585,7 +586,7 @@ unit's occurrences the lowest kind.
      - Header logged
    * - 0
      - Receive parser
-     - 0, 1
+     - 0, 1, 3, 13
      - The received header
    * - 1
      - Reassembly engine
@@ -605,7 +606,7 @@ unit's occurrences the lowest kind.
      - 3, 13, 14, 15, 16
      - The received header
    * - 5, 6
-     - DMA master, write and read responses
+     - Inbound engine, for the write and the read responses of the DMA master
      - 11
      - Zero
    * - 7
