@@ -96,7 +96,7 @@ tests live in ``dv/unit`` and ``dv/common``.
        ``event_records`` on a 32-tag build, and ``flush_walk`` also on a 256-tag build (slow)
      - written
    * - Message and interrupt unit (``dv/unit/msg``)
-     - ``intx_aggregation``, ``record_backpressure`` on a four-port build
+     - ``intx_aggregation``, ``record_backpressure`` on one-, four- and eight-port builds
      - written
    * - Host front end and registers (``dv/unit/host``)
      - ``test_decode``, ``test_local_beats``, ``test_per_id_rule``, ``test_merge_round_robin``,

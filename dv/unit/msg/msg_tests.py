@@ -177,18 +177,20 @@ async def intx_aggregation(dut):
         for pin in range(PINS):
             bench.intx(port, pin, True)
     await bench.idle(20)
-    bench.link_up[1] = False
-    bench.contained[2] = True
+    down = 1 % bench.ports
+    held = 2 % bench.ports
+    bench.link_up[down] = False
+    bench.contained[held] = True
     await bench.idle(10)
     bench.check_intx_sequence()
-    bench.intx(1, 0, True)
-    bench.intx(2, 3, True)
+    bench.intx(down, 0, True)
+    bench.intx(held, 3, True)
     await bench.idle(10)
-    for port in (1, 2):
+    for port in (down, held):
         if any(bench.level[port]):
             bench.error(f"port {port} holds a level while down or contained")
-    bench.link_up[1] = True
-    bench.contained[2] = False
+    bench.link_up[down] = True
+    bench.contained[held] = False
     bench.check_intx_sequence()
 
     # Random traffic with the record stream held back

@@ -27,11 +27,17 @@ BUILD_ARGS = tcl_runner.BUILD_ARGS + ["--build-jobs", "2"]
 
 BUILDS = {
     "ports4": {"Ports": 4},
+    "ports1": {"Ports": 1},
+    "ports8": {"Ports": 8},
 }
 
 TESTS = [
     ("ports4", "intx_aggregation", 501),
     ("ports4", "record_backpressure", 502),
+    ("ports1", "intx_aggregation", 511),
+    ("ports1", "record_backpressure", 512),
+    ("ports8", "intx_aggregation", 521),
+    ("ports8", "record_backpressure", 522),
 ]
 
 
