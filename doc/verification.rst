@@ -133,6 +133,13 @@ tests live in ``dv/unit`` and ``dv/common``.
        ``containment_cut``, ``weighted_sources``, ``reset_in_traffic``, on the 512-bit and the
        256-bit build
      - written
+   * - Port error log and containment (``dv/unit/contain``)
+     - ``error_records``, ``contain_triggers``, ``flush_walk``, ``release_rules``,
+       ``event_records`` on a 32-tag build, and ``flush_walk`` also on a 256-tag build (slow)
+     - written
+   * - Message and interrupt unit (``dv/unit/msg``)
+     - ``intx_aggregation``, ``record_backpressure`` on one-, four- and eight-port builds
+     - written
    * - Host front end and registers (``dv/unit/host``)
      - ``test_decode``, ``test_local_beats``, ``test_per_id_rule``, ``test_merge_round_robin``,
        ``test_merge_urgent``, ``test_random_traffic``, ``test_registers``,
@@ -424,8 +431,9 @@ beside its target.
      - Issue of the MRd to the error answer on R
      - ``timeout_window``, ``timeout_burst_under_load``
    * - Containment answer time
-     - Trigger to each answer
-     - ``contain_answer_time`` (planned)
+     - Trigger to each answer. The unit test measures trigger to the last waiting tag leaving
+       WAITING against 4·``tags`` + 16 cycles and logs the figure
+     - ``contain_answer_time``, unit ``flush_walk``
    * - Host write throughput
      - MWr payload bytes per cycle on the link, over the middle half of the bytes of 160
        full-strobe 4 KB writes, at MPS 128, 256 and 512
@@ -609,25 +617,21 @@ Known issues
    * - Inbound DMA and completer-side splitting
      - Not yet built, so the DMA master is idle and device requests are dropped
    * - Inbound posted barrier
-     - Not yet built. The outbound queues are built, and their host write, inbound completion,
-       peer and containment inputs are tied off in the port until those units connect them
-   * - Message and interrupt unit
-     - Not yet built, so no interrupt record is sent
+     - Not yet built. The inbound completion and peer inputs of the outbound queues are tied
+       off in the port until those units connect them
+   * - Message records
+     - The message unit is built, but the inbound engine that hands it MSI, INTx and error
+       messages is not, so only ``IRQ_EVENT`` records are sent
    * - Peer-to-peer router
      - Not yet built, so completions for other requester IDs are dropped as unexpected
-   * - Containment and release
-     - Not yet built, so ``link_disable_o`` stays low and a failing port is only answered by
-       timeouts
+   * - Containment on the receive side and the DMA master
+     - The parser does not drop received TLPs of a contained port and the DMA master does not
+       exist yet, so those parts of containment wait for the inbound path
    * - ``make coverage`` and ``make formal``
      - Not yet set up as targets, they follow once every unit runs at the top level
    * - ``make synth`` on the full four-port build, ``make pnr``
      - Not yet run. ``make synth`` was run on one-port builds only, before placement (see the
        timing chapter), and ``make pnr`` is not set up
-   * - An MRd held in the non-posted queue past its tag's quarantine (link down or no NP
-       credits for more than twice the timeout)
-     - The queues discard it while contained and the credit-stall pulse is built, but
-       containment is not yet connected, so until then it can still leave after its tag has
-       been reused
    * - A TLP on the link when containment starts
      - It is cut after the beat in the transmit register, and the data link layer that
        containment disables must discard it
