@@ -27,6 +27,13 @@ Environment
    * - Reference model (``dv/model``)
      - Front end decode, piece cutting, tag and completion checks, per-ID order, timeouts and
        register state, in Python
+   * - Error and containment model (``dv/model/errors.py``, ``dv/model/containment.py``)
+     - Every error kind of the port error block with its status, mask, severity, count, header
+       log and ``IRQ_EVENT`` record, and the containment episodes of each port
+   * - Error injection and link events (``dv/env/device.py``, ``dv/env/events.py``)
+     - TLPs for every error kind sent by the device side, a data link layer that drops the link
+       on ``link_disable_o`` and trains it again after release, and monitors of the interrupt
+       records and of the DMA master
    * - Host and memory
      - cocotbext-axi AXI master on the host slave and AXI RAM on the DMA master, with random
        ready and valid throttling
@@ -245,14 +252,93 @@ The tests below cover features of the first release that are not built yet.
    * - ``peer_read_reserve``, ``peer_read_target_dies``, ``peer_write_then_host_read``
      - Peer-to-peer forwarding, reservation, timeout and ordering
      - planned
-   * - ``contain_mid_write_burst``, ``contain_read_at_barrier``, ``contain_dma_release``,
-       ``contain_answer_time``, ``contain_release_first_cycle``
-     - Containment, answers within the timeout plus 64 cycles, release and the first access
-       after it
-     - planned
+   * - ``contain_trigger_basic``
+     - Software trigger with reads outstanding, local answers while contained, a completion
+       dropped and counted in ``LATE_DROPPED``, release and reads again
+     - written, expected to fail
+   * - ``contain_release_first_cycle``
+     - An AR and an APB read in the first cycle after the release takes effect
+     - written, expected to fail
+   * - ``contain_release_too_early``
+     - A release written while R holds the flush answers waits and reads back 1, and a release
+       written while running does nothing
+     - written, expected to fail
+   * - ``contain_answer_time``
+     - DR-10, every port loaded with 4 KB reads and each one contained in turn
+     - written, expected to fail
+   * - ``contain_queued_requests``
+     - Reads queued without NP credits fail at once when the port is contained (the message
+       model's fault M11)
+     - written, expected to fail
+   * - ``contain_credit_stall``
+     - A queue head without credits past ``CREDIT_STALL`` is fatal
+     - written, expected to fail
+   * - ``contain_link_down_traffic``
+     - One port's link drops under R-busy load on every port, the other ports keep their R
+       busy figure, then release and an access in the first cycle
+     - written, expected to fail
+   * - ``contain_repeat_random``
+     - Twelve episodes on random ports by software, malformed TLP, ERR_FATAL, link down and a
+       kind made fatal, under random reads, from a fixed seed
+     - written, expected to fail
+   * - ``contain_read_at_barrier``, ``contain_read_at_barrier_b_held``
+     - DR-7, DR-18 and the findings MF-3 and MF-2: a complete read at its posted barrier when
+       the port is contained, with the device write discarded or with its B held
+     - written, expected to fail (needs the inbound path)
+   * - ``contain_dma_release``
+     - DR-8, release waits for a DMA read on AXI, and a device read after release gets its own
+       data
+     - written, expected to fail (needs the inbound path)
+   * - ``contain_mid_write_burst``
+     - DR-6, a burst cut by containment takes all its W beats and gets SLVERR
+     - written, expected to fail (needs the write path)
+   * - ``error_kinds``
+     - Each non-fatal error kind injected alone, with its status bit, count, header log, port
+       counter and ``IRQ_EVENT`` record
+     - written, expected to fail
+   * - ``error_fatal_kinds``
+     - Malformed TLP, ERR_FATAL, link down and credit stall, one port each, each contained and
+       released
+     - written, expected to fail
+   * - ``error_mask_severity``
+     - Masked kinds only counted, severity and the message enables deciding containment
+     - written, expected to fail
+   * - ``error_count_same_cycle``
+     - Parser and reassembly unexpected completions back to back, each counted
+     - written, expected to fail
+   * - ``late_completion_after_reuse``, ``poisoned_mid_request``
+     - A completion after its timeout and after its tag's reuse, and a poisoned completion in
+       the middle of a 4 KB read, with their header logs
+     - written, expected to fail
    * - ``cfg_crs_retry``
      - CRS visibility, re-issue delay and limit
      - planned
+
+Containment in the model
+========================
+
+A trigger, a release and the front end's switch to local answers reach the port's units
+through a few registered stages, so the model allows a window of 16 cycles around each. A read
+picked for R or accepted within 16 cycles of a trigger may return its own data or an error,
+and later ones must return an error. A contained answer is SLVERR, or OKAY with all-ones data
+where ``CTRL.ERROR_ALL_ONES`` is set. The trigger is the cycle the APB write completes, the
+last beat of the fatal TLP on the receive stream, or the fall of ``link_up_i``, and
+``link_disable_o`` must rise within 16 cycles of it. A release that the rule allows must take
+effect within 256 cycles. Completions received more than 16 cycles after a trigger must be
+dropped and counted in ``LATE_DROPPED``. The testbench's data link layer drops the link 8
+cycles after ``link_disable_o`` rises, resets the device model, and trains again with fresh
+InitFC 32 cycles after it falls.
+
+Occurrences of error kinds are reported through pipelines of different depth, so the model
+accepts any unmasked occurrence within 16 cycles of the earliest as the one logged in
+``ERR_FIRST``. Where the specification leaves a field open, the model decides as follows: fatal
+severity is code 2 at reset, an ``IRQ_EVENT`` record carries the kind number in ``data``, and
+the header log is zero for timeouts, credit stalls, DMA errors and link down.
+
+Because containment is not built yet, the model predicts episodes only in the containment and
+error tests. A test that meets a fatal error on the way, such as the malformed TLPs of
+``cpl_errors``, expects no episode until ``CONTAINMENT_BUILT`` is set in
+``dv/model/containment.py`` with the block.
 
 Targets
 =======
@@ -279,8 +365,9 @@ beside its target.
      - Issue of the MRd to the error answer on R
      - ``timeout_window``, ``timeout_burst_under_load``
    * - Containment answer time
-     - Trigger to each answer
-     - ``contain_answer_time`` (planned)
+     - Trigger to the last R beat of each read outstanding at the trigger, against that read's
+       timeout plus 64 cycles (``make target-containment``)
+     - ``contain_answer_time``, expected to fail until containment is built
 
 Make targets
 ============
@@ -500,3 +587,16 @@ Known issues
        block
    * - DR-19, one port stalling host reads to every port
      - Open in this release, AR stalls behind a read whose ID waits for another target
+   * - ``error_*``, ``contain_*``, ``late_completion_after_reuse``, ``poisoned_mid_request``
+     - Expected to fail until the port error and containment block is built. Today every
+       access to it gets PSLVERR and ``link_disable_o`` stays low
+   * - ``contain_read_at_barrier``, ``contain_read_at_barrier_b_held``, ``contain_dma_release``
+     - Expected to fail until the inbound path is built as well
+   * - ``contain_mid_write_burst``
+     - Expected to fail until the host write path is built as well
+   * - ``make target-containment``
+     - No figure until containment is built. The target fails because its test is expected to
+       fail and prints no TARGET line
+   * - A parser and a reassembly event of one kind in one cycle
+     - The port block section counts them as one and the error block as two. The model counts
+       two in both, and ``error_count_same_cycle`` checks it

@@ -12,6 +12,7 @@ from cocotbext.pcie.core.tlp import CplStatus, Tlp, TlpType
 from cocotbext.pcie.core.utils import PcieId
 
 from .link import FC_NONPOSTED
+from .tlp_codec import Beat, header_int, tlp_to_beats
 
 MEMORY_READS = {TlpType.MEM_READ, TlpType.MEM_READ_64}
 CONFIG_READS = {TlpType.CFG_READ_0, TlpType.CFG_READ_1}
@@ -264,3 +265,145 @@ class PcieEndpointDevice:
 
     def idle(self):
         return not self.queue
+
+
+# Error injection from the device side
+MSG_TO_RC = 0x10
+MSG_LOCAL = 0x14
+MSG_ERR_COR = 0x30
+MSG_ERR_NONFATAL = 0x31
+MSG_ERR_FATAL = 0x33
+MSG_ASSERT_INTA = 0x20
+MSG_DEASSERT_INTA = 0x24
+
+
+class InjectedTlp:
+    """A TLP sent by the device model on purpose, with the header as it goes on the stream.
+
+    kind is one of "malformed", "request", "poisoned_request", "message", "unexpected" or
+    "overflow"; tlp is the cocotbext-pcie Tlp where one can describe it.
+    """
+
+    injected = True
+
+    def __init__(self, kind, header, tlp=None, detail=""):
+        self.kind = kind
+        self.header = header
+        self.tlp = tlp
+        self.detail = detail
+
+    def __repr__(self):
+        return f"InjectedTlp({self.kind}, {self.detail}, hdr {self.header:#034x})"
+
+
+def _raw_header(*dws):
+    value = 0
+    for index, dw in enumerate(dws):
+        value |= (dw & 0xFFFF_FFFF) << (32 * index)
+    return value
+
+
+class ErrorInjector:
+    """Builds the TLPs that make each error kind of a port occur, and queues them on its
+    receive stream."""
+
+    def __init__(self, link, requester_id):
+        self.link = link
+        self.requester_id = requester_id
+
+    def _send_raw(self, injected, payload_dws=()):
+        beats = []
+        lanes = self.link.data_bits // 32
+        if not payload_dws:
+            beats.append(Beat(injected.header, 0, True, True, 0))
+        for start in range(0, len(payload_dws), lanes):
+            chunk = payload_dws[start:start + lanes]
+            data = 0
+            for lane, dw in enumerate(chunk):
+                data |= (dw & 0xFFFF_FFFF) << (32 * lane)
+            beats.append(Beat(injected.header if start == 0 else 0, data, start == 0, False,
+                              len(chunk)))
+        beats[-1].eop = True
+        beats[-1].tlp = injected
+        self.link.rx_beats.extend(beats)
+        return injected
+
+    def _send_tlp(self, kind, tlp, detail):
+        injected = InjectedTlp(kind, header_int(tlp.pack_header()), tlp, detail)
+        beats = tlp_to_beats(tlp, self.link.data_bits)
+        beats[-1].tlp = injected
+        self.link.rx_beats.extend(beats)
+        return injected
+
+    # MALFORMED_TLP
+    def malformed_type(self):
+        """A header-only TLP of a reserved type (Fmt 000, Type 00011)."""
+        header = _raw_header((0b000 << 29) | (0b00011 << 24) | 1, self.requester_id << 16)
+        return self._send_raw(InjectedTlp("malformed", header, detail="reserved type"))
+
+    def malformed_length(self, tag=0x33):
+        """A CplD whose Length asks for 8 DWs while its only beat carries 2."""
+        header = _raw_header((0b010 << 29) | (0x0A << 24) | 8, 32, (self.requester_id << 16)
+                             | (tag << 8))
+        return self._send_raw(InjectedTlp("malformed", header, detail="short CplD"),
+                              [0x1111_1111, 0x2222_2222])
+
+    def locked_completion(self, tag=0x21):
+        tlp = Tlp()
+        tlp.fmt_type = TlpType.CPL_LOCKED_DATA
+        tlp.requester_id = PcieId.from_int(self.requester_id)
+        tlp.tag = tag
+        tlp.byte_count = 4
+        tlp.set_data(b"\x01\x02\x03\x04")
+        return self._send_tlp("malformed", tlp, "locked completion")
+
+    # UNEXPECTED_CPL
+    def stray_completion(self, tag=0x7E):
+        tlp = Tlp()
+        tlp.fmt_type = TlpType.CPL_DATA
+        tlp.requester_id = PcieId.from_int(self.requester_id)
+        tlp.tag = tag
+        tlp.byte_count = 4
+        tlp.set_data(b"\x11\x22\x33\x44")
+        return self._send_tlp("unexpected", tlp, "completion for a free tag")
+
+    # POISONED_REQ and UNSUPPORTED_REQ
+    def memory_write(self, address, data, poisoned=False, requester_id=0x0100, tag=0,
+                     kind="dma"):
+        tlp = Tlp()
+        tlp.fmt_type = TlpType.MEM_WRITE_64 if address >> 32 else TlpType.MEM_WRITE
+        tlp.requester_id = PcieId.from_int(requester_id)
+        tlp.tag = tag
+        tlp.set_addr_be_data(address, data)
+        tlp.ep = poisoned
+        kind = "poisoned_request" if poisoned else kind
+        return self._send_tlp(kind, tlp, f"MWr {address:#x} {len(data)} bytes")
+
+    def memory_read(self, address, length, requester_id=0x0100, tag=0, kind="dma"):
+        tlp = Tlp()
+        tlp.fmt_type = TlpType.MEM_READ_64 if address >> 32 else TlpType.MEM_READ
+        tlp.requester_id = PcieId.from_int(requester_id)
+        tlp.tag = tag
+        tlp.set_addr_be(address, length)
+        return self._send_tlp(kind, tlp, f"MRd {address:#x} {length} bytes")
+
+    def io_read(self, address=0x100, requester_id=0x0100, tag=1):
+        tlp = Tlp()
+        tlp.fmt_type = TlpType.IO_READ
+        tlp.requester_id = PcieId.from_int(requester_id)
+        tlp.tag = tag
+        tlp.set_addr_be(address, 4)
+        return self._send_tlp("request", tlp, "IO read")
+
+    # Messages: ERR_COR, ERR_NONFATAL, ERR_FATAL and INTx
+    def message(self, code, requester_id=0x0100, routing=MSG_TO_RC, tag=0):
+        header = _raw_header((0b001 << 29) | (routing << 24), (requester_id << 16)
+                             | (tag << 8) | code)
+        injected = InjectedTlp("message", header, detail=f"message {code:#04x}")
+        injected.code = code
+        injected.requester_id = requester_id
+        return self._send_raw(injected)
+
+    def intx(self, pin, assert_level, requester_id=0x0100):
+        code = (MSG_ASSERT_INTA if assert_level else MSG_DEASSERT_INTA) + pin
+        return self.message(code, requester_id, MSG_LOCAL)

@@ -36,13 +36,22 @@ class Scoreboard:
         if tlp.is_nonposted():
             self.requests += 1
             self.model.on_request(port, tlp, cycle)
+        elif self.model.containment.on_tx_other(port, tlp, cycle):
+            return
         else:
             self.model.error(f"port {port} cycle {cycle}: unexpected TLP from the block {tlp!r}")
 
     def on_rx_done(self, port, tlp, cycle):
-        if isinstance(tlp, Malformed):
+        if getattr(tlp, "injected", False):
             if self.enabled:
+                self.model.containment.on_injected(port, tlp, cycle)
+            return
+        if isinstance(tlp, Malformed):
+            if self.enabled and self.model.containment.on_completion(port, tlp,
+                                                                     cycle) != "dropped":
                 self.model.registers.counters[port]["malformed"] += 1
+                self.model.containment.occur(port, "MALFORMED_TLP", cycle,
+                                             getattr(tlp, "header", None))
             return
         if self.enabled and tlp is not None:
             self.completions += 1

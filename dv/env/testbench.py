@@ -14,6 +14,7 @@ from model.config import Window
 
 from .apb import ApbDriver
 from .device import DeviceModel
+from .events import install as install_events
 from .host import CycleCounter, HostMonitor
 from .link import PortLink
 from .scoreboard import Scoreboard
@@ -101,6 +102,7 @@ class Testbench:
         self.monitor = HostMonitor(dut, self.clock, self.build.axi_id_bits)
         self.monitor.ar_listeners.append(self.scoreboard)
         self.monitor.r_listeners.append(self.scoreboard)
+        install_events(self)
 
     @property
     def cycle(self):

@@ -3,6 +3,7 @@
 from collections import defaultdict, deque
 
 from .config import BlockSettings, PortSettings
+from .containment import ContainmentModel
 from .frontend import decode
 from .outbound import Piece, cut, ranges_cover_burst
 from .reassembly import begin, check_completion, expected_beat
@@ -61,6 +62,8 @@ class TclModel:
         self.r_beats = 0
         self.events = []
         self.pieces = []
+        self.containment = ContainmentModel(self)
+        self.registers.containment = self.containment
 
     # Reset drops everything in flight without responses
     def reset(self):
@@ -70,6 +73,7 @@ class TclModel:
         for port in self.port_models:
             port.reset()
         self.registers.reset()
+        self.containment.reset()
 
     def error(self, text):
         self.errors.append(text)
@@ -100,6 +104,7 @@ class TclModel:
         for piece in pieces:
             self.by_id[ar.id & ((1 << self.build.axi_id_bits) - 1)].append(piece)
             self.pieces.append(piece)
+        self.containment.on_ar(ar, target, pieces)
         return target, pieces
 
     def port_models_counter(self, target):
@@ -108,6 +113,8 @@ class TclModel:
     # Request TLP seen on a port's transmit stream
     def on_request(self, port_index, tlp, cycle):
         port = self.port_models[port_index]
+        if self.containment.on_request(port_index, tlp, cycle):
+            return None
         if not port.expected:
             self.error(f"port {port_index} cycle {cycle}: unexpected request TLP {tlp!r}")
             return None
@@ -152,11 +159,19 @@ class TclModel:
     def on_completion(self, port_index, tlp, cycle):
         port = self.port_models[port_index]
         counters = self.registers.counters[port_index]
+        contained = self.containment.on_completion(port_index, tlp, cycle)
+        if contained == "dropped":
+            return "dropped"
         if tlp.fmt_type in (_locked_types()) or tlp.fmt in (1, 3):
             counters["malformed"] += 1
+            self.containment.completion_result(port_index, "malformed", tlp, cycle)
             return "malformed"
         if int(tlp.requester_id) != port.settings.requester_id:
             counters["unexpected"] += 1
+            self.containment.completion_result(port_index, "unexpected", tlp, cycle,
+                                               contained == "maybe")
+            if contained == "maybe":
+                self.registers.uncertain[port_index].add("unexpected")
             return "unexpected"
         piece = port.tracker.lookup(tlp.tag)
         if piece is not None and piece.state == "waiting":
@@ -169,6 +184,9 @@ class TclModel:
                     piece.ambiguous = True
         result = check_completion(piece, tlp, port.settings, cycle)
         counters[result] += 1
+        self.containment.completion_result(port_index, result, tlp, cycle, contained == "maybe")
+        if contained == "maybe":
+            self.registers.uncertain[port_index].add(result)
         if piece is not None and piece.ambiguous:
             self.registers.uncertain[port_index].update(
                 {"timeout", "unexpected", result})
@@ -180,9 +198,13 @@ class TclModel:
         piece.fail_reason = "timeout"
         piece.quarantine = True
         self.registers.counters[port.index]["timeout"] += 1
+        self.containment.occur(port.index, "TIMEOUT", cycle)
 
     # R beat seen on the host slave
     def on_r(self, rid, data, resp, last, cycle):
+        contained = self.containment.on_r(rid, data, resp, last, cycle)
+        if contained is not None:
+            return contained
         self.r_beats += 1
         queue = self.by_id.get(rid)
         while queue and queue[0].beats_sent >= len(queue[0].beats):
@@ -253,6 +275,7 @@ class TclModel:
             self.streaming = None
             piece.answered_cycle = cycle
             self.last_answered[rid] = cycle
+            self.containment.normal_answer(piece, cycle)
             if piece.kind != "local":
                 port = self.port_models[piece.port]
                 port.tracker.retire(piece, cycle, getattr(piece, "quarantine", False))
@@ -274,6 +297,7 @@ class TclModel:
         for port in self.port_models:
             if port.expected:
                 problems.append(f"port {port.index}: {len(port.expected)} pieces never sent")
+        problems += self.containment.check_answers()
         left = self.outstanding_pieces()
         if left:
             first = left[0]

@@ -3,6 +3,8 @@
 from collections import defaultdict
 
 from .config import Window
+from .errors import (CONTAIN_CTRL, CONTAIN_STATUS, COUNTER_KIND, ERR_COUNT_BASE, ERR_STATUS,
+                     ERROR_BLOCK_BASE, ERROR_BLOCK_STRIDE, KIND, STATE_RUNNING, error_register)
 
 ID_VALUE = 0x5443_5243
 DMA_SLOTS = 32
@@ -78,6 +80,7 @@ class RegisterModel:
         self.decode_errors = 0
         self.link_up = [False] * build.ports
         self.errors = port_models[0].errors if port_models else []
+        self.containment = None
         self.reset()
 
     # Reset values of every field
@@ -116,6 +119,8 @@ class RegisterModel:
         """(port or None, offset) for a mapped register, else None."""
         if address & 3:
             return None
+        if self._error_block(address) is not None:
+            return self._error_block(address)
         if address < PORT_BASE:
             if address in (GLOBAL_ID, GLOBAL_BUILD0, GLOBAL_BUILD1, GLOBAL_BUILD2,
                            GLOBAL_ECAM_CTRL, GLOBAL_ECAM_BASE_LO, GLOBAL_ECAM_BASE_HI,
@@ -133,11 +138,16 @@ class RegisterModel:
 
     # Predicted read value, or None where the value depends on timing (gauges under traffic)
     def read_value(self, address, idle=False):
+        if self._error_block(address) is not None:
+            return self._error_read(*self._error_block(address))
         where = self.locate(address)
         if where is None:
             return 0
         port, offset = where
         build = self.build
+        if port is None and offset == GLOBAL_DECODE_ERRORS and self.containment is not None \
+                and self.containment.local_answers:
+            return None
         if port is None:
             return {
                 GLOBAL_ID: ID_VALUE,
@@ -174,6 +184,8 @@ class RegisterModel:
         if offset == CRS_RETRY:
             return settings.crs_retry_delay | (settings.crs_retry_limit << 16)
         if offset == STATUS:
+            if self.containment is not None:
+                return self._status_values(port)
             return int(self.link_up[port])
         if offset == CELLS:
             return (build.cells | (0 << 16)) if idle else None
@@ -204,6 +216,9 @@ class RegisterModel:
             self.errors.append(f"APB write {address:#06x}: PSLVERR {int(error)}, expected "
                                f"{int(expect_error)}")
         if where is None:
+            return
+        if self._error_block(address) is not None:
+            self._error_write(*self._error_block(address), value, strobe)
             return
         port, offset = where
         mask = _strobe_mask(strobe)
@@ -275,6 +290,11 @@ class RegisterModel:
             self.errors.append(f"APB read {address:#06x}: PSLVERR {int(error)}, expected "
                                f"{int(expect_error)}")
         expected = self.read_value(address, idle)
+        if isinstance(expected, set):
+            if value not in expected:
+                self.errors.append(f"APB read {address:#06x}: {value:#010x}, expected one of "
+                                   + ", ".join(f"{item:#010x}" for item in sorted(expected)))
+            return
         if expected is not None and value != expected:
             self.errors.append(f"APB read {address:#06x}: {value:#010x}, expected "
                                f"{expected:#010x}")
@@ -342,4 +362,74 @@ class RegisterModel:
                 addresses.append(port_register(port, offset))
             for name in COUNTERS:
                 addresses.append(counter_register(port, name))
+        return addresses
+
+    # Port error and containment blocks
+    def _error_block(self, address):
+        if self.containment is None or address & 3 or address < ERROR_BLOCK_BASE:
+            return None
+        port = (address - ERROR_BLOCK_BASE) // ERROR_BLOCK_STRIDE
+        offset = (address - ERROR_BLOCK_BASE) % ERROR_BLOCK_STRIDE
+        if port >= self.build.ports or not self.containment.blocks[port].mapped(offset):
+            return None
+        return port, offset
+
+    def _uncertain_kinds(self, port):
+        kinds = {COUNTER_KIND[name] for name in self.uncertain[port] if name in COUNTER_KIND}
+        if "malformed" in self.uncertain[port]:
+            kinds |= {"MALFORMED_TLP", "CRS_CPL"}
+        return {KIND[name].code for name in kinds}
+
+    def _error_read(self, port, offset):
+        containment = self.containment
+        block = containment.blocks[port]
+        cycle = containment.now()
+        unsure = self._uncertain_kinds(port)
+        if offset == CONTAIN_STATUS:
+            return containment.state(port, cycle)
+        if offset == ERR_STATUS:
+            value = block.read_value(offset)
+            loose = sum(1 << code for code in unsure)
+            if not loose:
+                return value
+            choices = set()
+            subset = loose
+            while True:
+                choices.add((value & ~loose) | subset)
+                if subset == 0:
+                    return choices
+                subset = (subset - 1) & loose
+        if offset >= ERR_COUNT_BASE and (offset - ERR_COUNT_BASE) // 4 in unsure:
+            return None
+        value = block.read_value(offset)
+        if offset == CONTAIN_CTRL and containment.current(port) is not None \
+                and block.release_pending and containment.release_allowed(port, cycle):
+            return {value, value & ~2}
+        return value
+
+    def _error_write(self, port, offset, value, strobe):
+        containment = self.containment
+        action = containment.blocks[port].write(offset, value, strobe)
+        cycle = containment.now()
+        if action == "trigger":
+            containment.trigger(port, cycle, "software")
+        if action == "release" or (offset == CONTAIN_CTRL and value & 2 and strobe & 1):
+            containment.request_release(port, cycle)
+
+    def _status_values(self, port):
+        link = int(self.link_up[port])
+        states = self.containment.state(port, self.containment.now())
+        values = {link | (0 if state == STATE_RUNNING else 2) for state in states}
+        episode = self.containment.current(port)
+        if episode is None and self.containment.episodes[port]:
+            last = self.containment.episodes[port][-1]
+            if self.containment.now() <= last.release + 2:
+                values |= {link | 2}
+        return values if len(values) > 1 else values.pop()
+
+    def error_addresses(self):
+        addresses = []
+        for port in range(self.build.ports):
+            for offset in self.containment.blocks[port].all_offsets():
+                addresses.append(error_register(port, offset))
         return addresses

@@ -43,6 +43,14 @@ async def new_testbench(dut, **settings):
     return tb
 
 
+async def containment_testbench(dut, **settings):
+    """A testbench whose model predicts containment whether or not it is built."""
+    tb = Testbench(dut)
+    tb.model.containment.built = True
+    await tb.start(**settings)
+    return tb
+
+
 async def run_cycles(tb, cycles):
     await ClockCycles(tb.dut.clk, cycles)
 

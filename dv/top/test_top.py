@@ -13,6 +13,14 @@ LARGE = BuildConfig(ports=8, data_bits=512, tags=1024, buffer_kib=256, axi_id_bi
 
 slow = pytest.mark.slow
 
+NO_ERROR_BLOCK = pytest.mark.xfail(strict=False, reason="port error and containment block not "
+                                                        "built")
+NO_CONTAINMENT = pytest.mark.xfail(strict=False, reason="containment not built")
+NO_CREDIT_STALL = pytest.mark.xfail(strict=False, reason="credit stall and containment not "
+                                                         "built")
+NO_INBOUND = pytest.mark.xfail(strict=False, reason="inbound DMA and containment not built")
+NO_WRITES = pytest.mark.xfail(strict=False, reason="host write path and containment not built")
+
 CASES = [
     ("cocotb_reads", "read_basic", DEFAULT, []),
     ("cocotb_reads", "read_pieces", DEFAULT, []),
@@ -42,6 +50,24 @@ CASES = [
     ("cocotb_targets", "mrrs_throughput_512", DEFAULT, []),
     ("cocotb_targets", "mrrs_throughput_4096", DEFAULT, []),
     ("cocotb_registers", "registers", DEFAULT, []),
+    ("cocotb_error_records", "error_kinds", DEFAULT, [NO_ERROR_BLOCK]),
+    ("cocotb_error_records", "error_fatal_kinds", DEFAULT, [NO_CONTAINMENT]),
+    ("cocotb_error_records", "error_mask_severity", DEFAULT, [NO_CONTAINMENT]),
+    ("cocotb_error_records", "error_count_same_cycle", DEFAULT, [NO_ERROR_BLOCK]),
+    ("cocotb_error_records", "late_completion_after_reuse", DEFAULT, [NO_ERROR_BLOCK]),
+    ("cocotb_error_records", "poisoned_mid_request", DEFAULT, [NO_ERROR_BLOCK]),
+    ("cocotb_containment", "contain_trigger_basic", DEFAULT, [NO_CONTAINMENT]),
+    ("cocotb_containment", "contain_release_first_cycle", DEFAULT, [NO_CONTAINMENT]),
+    ("cocotb_containment", "contain_release_too_early", DEFAULT, [NO_CONTAINMENT]),
+    ("cocotb_containment", "contain_answer_time", DEFAULT, [NO_CONTAINMENT]),
+    ("cocotb_containment", "contain_queued_requests", DEFAULT, [NO_CONTAINMENT]),
+    ("cocotb_containment", "contain_credit_stall", DEFAULT, [NO_CREDIT_STALL]),
+    ("cocotb_containment", "contain_link_down_traffic", DEFAULT, [NO_CONTAINMENT]),
+    ("cocotb_containment", "contain_repeat_random", DEFAULT, [NO_CONTAINMENT]),
+    ("cocotb_containment", "contain_read_at_barrier", DEFAULT, [NO_INBOUND]),
+    ("cocotb_containment", "contain_read_at_barrier_b_held", DEFAULT, [NO_INBOUND]),
+    ("cocotb_containment", "contain_dma_release", DEFAULT, [NO_INBOUND]),
+    ("cocotb_containment", "contain_mid_write_burst", DEFAULT, [NO_WRITES]),
     ("cocotb_smoke", "smoke", SMALL, []),
     ("cocotb_smoke", "smoke", ONE_PORT, []),
     ("cocotb_smoke", "smoke", LARGE, [slow]),

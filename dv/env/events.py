@@ -1,0 +1,151 @@
+"""Link disable follower, interrupt record monitor and DMA master monitor."""
+
+from collections import Counter
+
+
+IRQ_MSI = 0
+IRQ_INTX = 1
+IRQ_ERR_COR = 2
+IRQ_ERR_NONFATAL = 3
+IRQ_ERR_FATAL = 4
+IRQ_EVENT = 5
+
+# Cycles the data link layer model takes to drop the link after link_disable_o and to train it
+# again after release
+LINK_DOWN_DELAY = 8
+LINK_UP_DELAY = 32
+
+
+class LinkDisableFollower:
+    """Data link layer behaviour on link_disable_o: the link goes down, the device loses
+    everything it had queued, and the link trains again once the disable is released."""
+
+    def __init__(self, tb, port):
+        self.tb = tb
+        self.port = port
+        self.signal = getattr(tb.dut, f"p{port}_link_disable")
+        self.disabled_at = None
+        self.released_at = None
+        self.enabled = True
+        self.rises = []
+        self.falls = []
+
+    def step(self, cycle):
+        value = self.signal.value
+        value = int(value) if value.is_resolvable else 0
+        self.tb.model.containment.observe_disable(self.port, value, cycle)
+        link = self.tb.links[self.port]
+        if value and self.disabled_at is None:
+            self.disabled_at = cycle
+            self.released_at = None
+            self.rises.append(cycle)
+            reset_device(self.tb.devices[self.port])
+        if not value and self.disabled_at is not None:
+            self.disabled_at = None
+            self.released_at = cycle
+            self.falls.append(cycle)
+        if not self.enabled:
+            return
+        if self.disabled_at is not None and link.link_up and \
+                cycle >= self.disabled_at + LINK_DOWN_DELAY and link.rx_current is None \
+                and not link.rx_beats:
+            link.take_down()
+            self.tb.model.registers.link_up[self.port] = False
+        if self.released_at is not None and not link.link_up and \
+                cycle >= self.released_at + LINK_UP_DELAY:
+            self.released_at = None
+            link.reset_state()
+            link.bring_up()
+            self.tb.model.registers.link_up[self.port] = True
+
+
+def reset_device(device):
+    """A contained device forgets every request it had not answered."""
+    for name in ("streams", "queue"):
+        pending = getattr(device, name, None)
+        if pending is not None:
+            pending.clear()
+    stale = getattr(device, "stale", None)
+    if stale is not None:
+        stale.clear()
+
+
+class IrqMonitor:
+    """Every record taken on the interrupt stream, as (cycle, kind, port, requester, address,
+    data)."""
+
+    def __init__(self, dut, clock):
+        self.dut = dut
+        self.records = []
+        self.ready_prob = 1.0
+        self.random = None
+        clock.samplers.append(self.step)
+
+    def step(self, cycle):
+        dut = self.dut
+        if int(dut.irq_valid.value) and int(dut.irq_ready.value):
+            self.records.append((cycle, int(dut.irq_kind.value), int(dut.irq_port.value),
+                                 int(dut.irq_requester_id.value), int(dut.irq_address.value),
+                                 int(dut.irq_data.value)))
+        if self.ready_prob < 1.0 and self.random is not None:
+            dut.irq_ready.value = int(self.random.random() < self.ready_prob)
+
+    def of_kind(self, kind):
+        return [record for record in self.records if record[1] == kind]
+
+
+class DmaMonitor:
+    """Counts DMA master transactions in flight per port, from the top ID bits."""
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.dut = tb.dut
+        self.id_bits = len(tb.dut.m_axi_arid)
+        self.slot_bits = self.id_bits - 3
+        self.reads = Counter()
+        self.writes = Counter()
+        self.issued = Counter()
+        self.errors = []
+        tb.clock.samplers.append(self.step)
+
+    def port_of(self, identifier):
+        return identifier >> self.slot_bits
+
+    def step(self, cycle):
+        dut = self.dut
+        containment = self.tb.model.containment
+        if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
+            port = self.port_of(int(dut.m_axi_arid.value))
+            if port < self.tb.build.ports:
+                self.reads[port] += 1
+                self.issued[port] += 1
+                containment.dma_issue(port)
+        if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value) and \
+                int(dut.m_axi_rlast.value):
+            port = self.port_of(int(dut.m_axi_rid.value))
+            if port < self.tb.build.ports:
+                self.reads[port] -= 1
+                containment.dma_done(port, cycle)
+        if int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value):
+            port = self.port_of(int(dut.m_axi_awid.value))
+            if port < self.tb.build.ports:
+                self.writes[port] += 1
+                self.issued[port] += 1
+                containment.dma_issue(port)
+        if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
+            port = self.port_of(int(dut.m_axi_bid.value))
+            if port < self.tb.build.ports:
+                self.writes[port] -= 1
+                containment.dma_done(port, cycle)
+
+
+def install(tb):
+    """Attach the followers and monitors to a testbench, once."""
+    if getattr(tb, "followers", None) is not None:
+        return
+    tb.model.containment.now = lambda: tb.clock.cycle
+    tb.followers = [LinkDisableFollower(tb, port) for port in range(tb.build.ports)]
+    for follower in tb.followers:
+        tb.clock.samplers.append(follower.step)
+    tb.irq = IrqMonitor(tb.dut, tb.clock)
+    tb.dma = DmaMonitor(tb)

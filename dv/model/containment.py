@@ -1,0 +1,486 @@
+"""Containment of a root port: triggers, answers to outstanding and new reads, and release."""
+
+from dataclasses import dataclass, field
+
+from .errors import (COUNTER_KIND, STATE_CONTAINED, STATE_FLUSHING, STATE_RUNNING,
+                     PortErrorBlock)
+from .frontend import RESP_OKAY, RESP_SLVERR
+from .reassembly import expected_beat
+
+# Cycles from a trigger, or from a release, within which a read may still see the old state.
+# A trigger reaches the front end, the sequencer and the receive parser through a few
+# registered stages, so a read picked or accepted in this window may go either way.
+GRACE = 16
+
+# Extra cycles allowed on top of a read's timeout for its answer after a trigger
+ANSWER_MARGIN = 64
+
+# A release that is allowed must take effect within this many cycles
+RELEASE_LIMIT = 256
+
+# Containment is specified but not built in this release. Until it is, tests that only meet a
+# fatal error on the way (a malformed TLP in cpl_errors, for example) expect no episode, and
+# the containment tests turn the prediction on for themselves.
+CONTAINMENT_BUILT = False
+
+
+@dataclass
+class Episode:
+    port: int
+    trigger: int
+    cause: str
+    release_request: int = -1
+    release: int = -1
+    affected: list = field(default_factory=list)
+    answers: list = field(default_factory=list)
+    last_answer: int = -1
+    flagged: bool = False
+
+    def active_at(self, cycle):
+        return self.trigger <= cycle and (self.release < 0 or cycle < self.release)
+
+
+def _error_form(piece, index, beat_bytes, resp, data):
+    """A contained answer is SLVERR, or all-ones with OKAY where ERROR_ALL_ONES is set."""
+    if resp == RESP_SLVERR:
+        return True
+    settings = piece.settings
+    if resp != RESP_OKAY or settings is None or not settings.error_all_ones:
+        return False
+    saved = piece.outcome
+    piece.outcome = "error"
+    _, lanes = expected_beat(piece, index, beat_bytes)
+    piece.outcome = saved
+    return all(((data >> (8 * lane)) & 0xFF) == 0xFF for lane in lanes)
+
+
+class ContainmentModel:
+    def __init__(self, model):
+        self.model = model
+        self.build = model.build
+        self.blocks = [PortErrorBlock(port) for port in range(self.build.ports)]
+        self.episodes = [[] for _ in range(self.build.ports)]
+        self.dma_outstanding = [0] * self.build.ports
+        self.dma_idle_since = [0] * self.build.ports
+        self.disable_seen = [False] * self.build.ports
+        self.irq_records = []
+        self.now = lambda: 0
+        self.listeners = []
+        self.irq_expected = []
+        self.ur_expected = []
+        self.checked_record_kinds = {2, 3, 4, 5}
+        self.posted_sink = None
+        self.accept_completions = False
+        self.local_answers = 0
+        self.built = CONTAINMENT_BUILT
+
+    def reset(self):
+        for block in self.blocks:
+            block.reset()
+        self.episodes = [[] for _ in range(self.build.ports)]
+        self.dma_outstanding = [0] * self.build.ports
+        self.disable_seen = [False] * self.build.ports
+        self.irq_expected = []
+        self.ur_expected = []
+        self.local_answers = 0
+
+    def error(self, text):
+        self.model.error(text)
+
+    # Episodes
+    def current(self, port):
+        episodes = self.episodes[port]
+        if episodes and episodes[-1].release < 0:
+            return episodes[-1]
+        return None
+
+    def contained_at(self, port, cycle):
+        return any(episode.active_at(cycle) for episode in self.episodes[port])
+
+    def trigger(self, port, cycle, cause):
+        """Start containment unless the port already is flushing or contained."""
+        if self.current(port) is not None or not self.built:
+            return None
+        episode = Episode(port, cycle, cause)
+        self.episodes[port].append(episode)
+        block = self.blocks[port]
+        block.contain_count = min(block.contain_count + 1, 0xFFFF_FFFF)
+        port_model = self.model.port_models[port]
+        for piece in list(port_model.expected):
+            piece.maybe_unsent = True
+        for queue in self.model.by_id.values():
+            for piece in queue:
+                if piece.port == port and piece.kind != "local" \
+                        and piece.beats_sent < len(piece.beats):
+                    episode.affected.append(piece)
+        for listener in self.listeners:
+            listener(port, cycle, cause)
+        return episode
+
+    def request_release(self, port, cycle):
+        episode = self.current(port)
+        if episode is None:
+            return
+        if episode.release_request < 0:
+            episode.release_request = cycle
+        self.blocks[port].release_pending = True
+
+    def flush_done(self, port, cycle):
+        episode = self.current(port)
+        if episode is None:
+            return True
+        return all(piece.beats_sent >= len(piece.beats) and piece.answered_cycle <= cycle
+                   for piece in episode.affected)
+
+    def release_allowed(self, port, cycle):
+        episode = self.current(port)
+        return (episode is not None and episode.release_request >= 0
+                and self.flush_done(port, cycle) and self.dma_outstanding[port] == 0)
+
+    # link_disable_o as sampled every cycle
+    def observe_disable(self, port, value, cycle):
+        episode = self.current(port)
+        was = self.disable_seen[port]
+        self.disable_seen[port] = bool(value)
+        if value and not was:
+            if episode is None:
+                self.error(f"port {port} cycle {cycle}: link_disable_o raised without a "
+                           f"containment trigger")
+            elif cycle > episode.trigger + GRACE and not episode.flagged:
+                self.error(f"port {port} cycle {cycle}: link_disable_o raised "
+                           f"{cycle - episode.trigger} cycles after the trigger")
+            return
+        if not value and was:
+            if episode is None:
+                return
+            if not self.release_allowed(port, cycle):
+                self.error(f"port {port} cycle {cycle}: released before the release rule "
+                           f"allows (release written: {episode.release_request >= 0}, flush "
+                           f"done: {self.flush_done(port, cycle)}, DMA outstanding: "
+                           f"{self.dma_outstanding[port]})")
+            self._released(port, episode, cycle)
+            return
+        if episode is None or episode.flagged:
+            return
+        if not value and cycle > episode.trigger + GRACE:
+            episode.flagged = True
+            self.error(f"port {port} cycle {cycle}: link_disable_o still low "
+                       f"{cycle - episode.trigger} cycles after the trigger ({episode.cause})")
+        elif value and self.release_allowed(port, cycle):
+            since = max(episode.release_request, episode.last_answer)
+            if cycle > since + RELEASE_LIMIT:
+                episode.flagged = True
+                self.error(f"port {port} cycle {cycle}: release written at "
+                           f"{episode.release_request} and allowed, but not taken after "
+                           f"{cycle - since} cycles")
+
+    def _released(self, port, episode, cycle):
+        episode.release = cycle
+        self.blocks[port].release_pending = False
+        port_model = self.model.port_models[port]
+        for piece in port_model.expected:
+            if piece.ar.cycle <= cycle + GRACE:
+                piece.maybe_unsent = True
+
+    def state(self, port, cycle):
+        """Accepted values of CONTAIN_STATUS.STATE at this cycle."""
+        episode = self.current(port)
+        if episode is None:
+            return {STATE_RUNNING}
+        if cycle <= episode.trigger + 2:
+            return {STATE_RUNNING, STATE_FLUSHING}
+        if self.flush_done(port, cycle) and cycle > episode.last_answer + ANSWER_MARGIN:
+            return {STATE_CONTAINED}
+        return {STATE_FLUSHING, STATE_CONTAINED}
+
+    # DMA master transactions per port, from the AXI monitor
+    def dma_issue(self, port):
+        self.dma_outstanding[port] += 1
+
+    def dma_done(self, port, cycle):
+        self.dma_outstanding[port] -= 1
+        if self.dma_outstanding[port] == 0:
+            self.dma_idle_since[port] = cycle
+
+    # Error occurrences reported by the model and the testbench
+    def occur(self, port, kind, cycle, header=0, uncertain=False):
+        fatal = self.blocks[port].occur(kind, cycle, header, uncertain)
+        if fatal and not uncertain:
+            self.trigger(port, cycle, kind)
+        return fatal
+
+    def completion_result(self, port, result, tlp, cycle, uncertain=False):
+        from env.tlp_codec import header_int
+        kind = COUNTER_KIND.get(result)
+        if result == "malformed":
+            kind = "CRS_CPL" if int(tlp.status) == 2 else "MALFORMED_TLP"
+        if kind is None:
+            return
+        self.occur(port, kind, cycle, header_int(tlp.pack_header()), uncertain)
+
+    # Hooks from the transaction model
+    def on_ar(self, ar, target, pieces):
+        if target.kind == "local":
+            return
+        port = target.port
+        episode = self._episode_near(port, ar.cycle)
+        if episode is None:
+            return
+        port_model = self.model.port_models[port]
+        self.local_answers += 1
+        for piece in pieces:
+            piece.maybe_unsent = True
+            piece.contain_episode = episode
+            inside = episode.trigger + GRACE < ar.cycle and (
+                episode.release < 0 or ar.cycle < episode.release - GRACE)
+            if inside:
+                piece.contain_mode = "error"
+                if piece in port_model.expected:
+                    port_model.expected.remove(piece)
+
+    def _episode_near(self, port, cycle):
+        for episode in reversed(self.episodes[port]):
+            if episode.trigger <= cycle and (episode.release < 0
+                                             or cycle <= episode.release + GRACE):
+                return episode
+        return None
+
+    def on_request(self, port, tlp, cycle):
+        """True when the TLP is handled here and the normal check must not run."""
+        episode = self.current(port)
+        if episode is not None and cycle > episode.trigger + GRACE:
+            self.error(f"port {port} cycle {cycle}: request TLP sent while the port is "
+                       f"contained: {tlp!r}")
+            return True
+        port_model = self.model.port_models[port]
+        while port_model.expected and getattr(port_model.expected[0], "maybe_unsent", False):
+            head = port_model.expected[0]
+            matches = ((tlp.fmt << 5) | tlp.type) == head.fmt_type and (
+                head.kind in ("cfg0", "cfg1") or tlp.address == head.address)
+            if matches:
+                break
+            port_model.expected.popleft()
+            head.never_sent = True
+        return False
+
+    def on_completion(self, port, tlp, cycle):
+        """'dropped' when the port drops the TLP, 'maybe' near a trigger, else None."""
+        episode = self._episode_near(port, cycle)
+        if episode is None or cycle < episode.trigger:
+            return None
+        block = self.blocks[port]
+        if episode.release >= 0 and cycle > episode.release:
+            return None
+        if cycle > episode.trigger + GRACE:
+            block.late_dropped = min(block.late_dropped + 1, 0xFFFF_FFFF)
+            return "dropped"
+        if cycle > episode.trigger:
+            block.late_uncertain += 1
+            return "maybe"
+        return None
+
+    def on_r(self, rid, data, resp, last, cycle):
+        """Handle an R beat of a read that containment answers; None leaves it to the model."""
+        model = self.model
+        queue = model.by_id.get(rid)
+        while queue and queue[0].beats_sent >= len(queue[0].beats):
+            queue.popleft()
+        if not queue:
+            return None
+        piece = queue[0]
+        if piece.kind == "local" or piece.port < 0:
+            return None
+        mode = getattr(piece, "contain_mode", None)
+        if mode is None:
+            if piece.beats_sent:
+                return None
+            episode = self._affecting(piece, cycle)
+            if episode is None:
+                return None
+            piece.contain_episode = episode
+            near_trigger = cycle <= episode.trigger + GRACE
+            near_release = episode.release >= 0 and piece.ar.cycle >= episode.release - GRACE
+            if _error_form(piece, 0, self.build.beat_bytes, resp, data):
+                mode = "error"
+            elif near_trigger or near_release or piece.outcome == "error":
+                mode = "normal"
+            else:
+                mode = "error"
+            piece.contain_mode = mode
+        if mode == "normal":
+            return None
+        index = piece.beats_sent
+        problems = []
+        if not _error_form(piece, index, self.build.beat_bytes, resp, data):
+            problems.append(f"RRESP {resp} with data that is not an error beat")
+        expect_last = piece.last and index == len(piece.beats) - 1
+        if bool(last) != expect_last:
+            problems.append(f"RLAST {int(last)} expected {int(expect_last)}")
+        if model.streaming is not None and model.streaming is not piece:
+            problems.append(f"beat inside the piece of AR {model.streaming.ar.serial}")
+        if problems:
+            self.error(f"cycle {cycle}: R beat {index} of AR {piece.ar.serial} (ID {rid:#x} "
+                       f"addr {piece.ar.addr:#x}) on contained port {piece.port}: "
+                       + "; ".join(problems))
+        if index == 0:
+            piece.first_r_cycle = cycle
+        piece.beats_sent += 1
+        model.r_beats += 1
+        if piece.beats_sent < len(piece.beats):
+            model.streaming = piece
+            return piece
+        model.streaming = None
+        piece.answered_cycle = cycle
+        piece.outcome = piece.outcome or "error"
+        piece.fail_reason = piece.fail_reason or "contained"
+        model.last_answered[rid] = cycle
+        port_model = model.port_models[piece.port]
+        if piece.tag >= 0:
+            port_model.tracker.retire(piece, cycle, False)
+        if piece in port_model.open:
+            port_model.open.remove(piece)
+        if piece in port_model.expected:
+            port_model.expected.remove(piece)
+        queue.popleft()
+        if piece.last:
+            model.bursts_done += 1
+        self.answered(piece, cycle)
+        return piece
+
+    def _affecting(self, piece, cycle):
+        for episode in reversed(self.episodes[piece.port]):
+            if episode.trigger < cycle and (episode.release < 0
+                                            or piece.ar.cycle <= episode.release + GRACE):
+                return episode
+        return None
+
+    def answered(self, piece, cycle):
+        episode = getattr(piece, "contain_episode", None)
+        if episode is None:
+            return
+        episode.last_answer = max(episode.last_answer, cycle)
+        if piece in episode.affected:
+            settings = piece.settings
+            limit = settings.timeout_ticks * settings.tick_period(self.build) + ANSWER_MARGIN
+            episode.answers.append((piece, cycle - episode.trigger, limit))
+
+    def normal_answer(self, piece, cycle):
+        """A read answered through the normal path while an episode was open."""
+        for episode in self.episodes[piece.port] if piece.port >= 0 else []:
+            if piece in episode.affected:
+                piece.contain_episode = episode
+                self.answered(piece, cycle)
+                return
+
+    # Checks at the end of a test
+    def answer_times(self):
+        return [answer for episodes in self.episodes for episode in episodes
+                for answer in episode.answers]
+
+    def check_answers(self):
+        problems = []
+        for episodes in self.episodes:
+            for episode in episodes:
+                for piece in episode.affected:
+                    if piece.beats_sent < len(piece.beats):
+                        problems.append(f"port {episode.port}: AR {piece.ar.serial} outstanding "
+                                        f"at the trigger at {episode.trigger} never answered")
+                for piece, elapsed, limit in episode.answers:
+                    if elapsed > limit:
+                        problems.append(f"port {episode.port}: AR {piece.ar.serial} answered "
+                                        f"{elapsed} cycles after the trigger, limit {limit}")
+        return problems
+
+    # TLPs the device model injects on purpose
+    def on_injected(self, port, injected, cycle):
+        contained = self.on_completion(port, injected, cycle)
+        if contained == "dropped":
+            return
+        uncertain = contained == "maybe"
+        counters = self.model.registers.counters[port]
+        kind = injected.kind
+        if kind == "malformed":
+            counters["malformed"] += 1
+            self.occur(port, "MALFORMED_TLP", cycle, injected.header, uncertain)
+        elif kind == "unexpected":
+            counters["unexpected"] += 1
+            self.occur(port, "UNEXPECTED_CPL", cycle, injected.header, uncertain)
+        elif kind == "request":
+            counters["decode_error"] += 1
+            self.occur(port, "UNSUPPORTED_REQ", cycle, injected.header, uncertain)
+            if injected.tlp is not None and injected.tlp.is_nonposted():
+                self.ur_expected.append((port, injected, cycle))
+        elif kind == "poisoned_request":
+            self.occur(port, "POISONED_REQ", cycle, injected.header, uncertain)
+        elif kind == "message":
+            name = MESSAGE_NAMES.get(injected.code)
+            if name is None:
+                return
+            self.occur(port, name, cycle, injected.header, uncertain)
+            self.irq_expected.append((cycle, MESSAGE_RECORDS[name], port,
+                                      injected.requester_id, 0, None))
+        if uncertain:
+            self.model.registers.uncertain[port].add(
+                {"unexpected": "unexpected", "request": "decode_error"}.get(kind, "malformed"))
+
+    def on_tx_other(self, port, tlp, cycle):
+        """A completion the block sends for an injected request; True when it was expected."""
+        if self.posted_sink is not None and tlp.is_posted():
+            self.posted_sink.append((port, tlp, cycle))
+            return True
+        if self.accept_completions and tlp.is_completion():
+            return True
+        for index, (expected_port, injected, sent) in enumerate(self.ur_expected):
+            request = injected.tlp
+            if expected_port == port and tlp.is_completion() and tlp.tag == request.tag \
+                    and int(tlp.requester_id) == int(request.requester_id):
+                del self.ur_expected[index]
+                if int(tlp.status) != 1:
+                    self.error(f"port {port} cycle {cycle}: completion for the unsupported "
+                               f"{injected.detail} has status {int(tlp.status)}, UR expected")
+                return True
+        return False
+
+    # Interrupt records
+    def expected_records(self):
+        records = list(self.irq_expected)
+        for port, block in enumerate(self.blocks):
+            for cycle, code, uncertain in block.irq_expected:
+                records.append((cycle, IRQ_EVENT_KIND, port, None, 0, code))
+        return records
+
+    def check_records(self, seen):
+        """Match every record taken on the interrupt stream with one the model expects.
+        Requester ID and data set to None in an expectation are not compared."""
+        problems = []
+        left = list(seen)
+        for cycle, kind, port, requester, address, data in self.expected_records():
+            match = None
+            for index, record in enumerate(left):
+                if record[0] < cycle or record[1] != kind or record[2] != port:
+                    continue
+                if requester is not None and record[3] != requester:
+                    continue
+                if data is not None and record[5] != data:
+                    continue
+                if record[4] != address:
+                    continue
+                match = index
+                break
+            if match is None:
+                problems.append(f"no interrupt record of kind {kind} from port {port} "
+                                f"(requester {requester}, data {data}) after cycle {cycle}")
+            else:
+                del left[match]
+        for record in left:
+            if record[1] in self.checked_record_kinds:
+                problems.append(f"interrupt record not predicted: {record}")
+        for port, injected, cycle in self.ur_expected:
+            problems.append(f"port {port}: no UR completion for {injected.detail} sent at "
+                            f"cycle {cycle}")
+        return problems
+
+
+IRQ_EVENT_KIND = 5
+MESSAGE_NAMES = {0x30: "MSG_ERR_COR", 0x31: "MSG_ERR_NONFATAL", 0x33: "MSG_ERR_FATAL"}
+MESSAGE_RECORDS = {"MSG_ERR_COR": 2, "MSG_ERR_NONFATAL": 3, "MSG_ERR_FATAL": 4}

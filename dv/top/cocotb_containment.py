@@ -1,0 +1,500 @@
+"""Port containment: triggers, answers to outstanding and new reads, release."""
+
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from env.device import ErrorInjector
+from model.errors import (CONTAIN_CTRL, CONTAIN_COUNT, CONTAIN_STATUS, CREDIT_STALL,
+                          ERR_SEVERITY0, LATE_DROPPED, STATE_FLUSHING,
+                          error_register)
+from model.registers import STATUS, TAGS_OUT, port_register
+
+from .common import (address_in, containment_testbench, pause_pattern, settle_and_check,
+                     target_line)
+from .contain_common import (Traffic, answer_report, check_error_block, check_records,
+                             contain_and_release, read_state, request_release, trigger,
+                             wait_contained, wait_events, wait_for, wait_released, wait_tasks)
+
+TICKS = 40
+
+
+def _slow_device(tb, port, latency=3000):
+    device = tb.devices[port]
+    device.latency = latency
+    device.jitter = latency // 4
+    device.split = "rcb"
+    device.order = "random"
+
+
+async def _outstanding_reads(tb, port, count, beats=4, first_id=0):
+    events = []
+    for index in range(count):
+        events.append(tb.read(address_in(port, 0x1000 * index + 0x40 * (index % 4)), beats,
+                              arid=first_id + index % 16))
+    await wait_for(tb, lambda: len(tb.model.port_models[port].open) >= min(count, 16), 20000,
+                   f"{min(count, 16)} reads issued on port {port}")
+    return events
+
+
+async def _finish(tb, ports=None):
+    await tb.wait_idle(limit=400000)
+    await check_error_block(tb, ports)
+    check_records(tb)
+    await settle_and_check(tb)
+
+
+@cocotb.test()
+async def contain_trigger_basic(dut):
+    """Software trigger with reads outstanding, new reads answered locally, late completions
+    dropped, release and reads again."""
+    tb = await containment_testbench(dut, timeout_ticks=TICKS, tick_prescaler=0)
+    port = 1
+    _slow_device(tb, port)
+    await _outstanding_reads(tb, port, 64)
+    tb.followers[port].enabled = False
+    cycle = await trigger(tb, port)
+    tb.log.info(f"port {port} triggered at {cycle}")
+    await tb.read_register(port_register(port, STATUS))
+    await tb.read_register(error_register(port, CONTAIN_STATUS))
+
+    # New reads while contained, to the contained port and to another
+    events = [tb.read(address_in(port, 0x80000 + 0x100 * index), 2, arid=0x20)
+              for index in range(8)]
+    events += [tb.read(address_in(0, 0x80000 + 0x100 * index), 2, arid=0x21)
+               for index in range(8)]
+    await wait_events(tb, events)
+    await wait_contained(tb, port)
+    await tb.read_register(port_register(port, TAGS_OUT), idle=True)
+    await tb.read_register(port_register(port, STATUS))
+    await tb.read_register(error_register(port, CONTAIN_COUNT))
+
+    # A completion that arrives while contained is dropped and counted. The link is held up
+    # for it, then dropped before the release, because release waits for fresh credits.
+    injector = ErrorInjector(tb.links[port], tb.model.ports[port].requester_id)
+    injector.stray_completion()
+    await ClockCycles(dut.clk, 64)
+    await tb.read_register(error_register(port, LATE_DROPPED))
+    tb.followers[port].enabled = True
+    await ClockCycles(dut.clk, 64)
+    await request_release(tb, port)
+    await wait_released(tb, port)
+
+    tb.devices[port].latency = 100
+    tb.devices[port].jitter = 0
+    events = [tb.read(address_in(port, 0x90000 + 0x100 * index), 4, arid=0x22)
+              for index in range(16)]
+    await wait_events(tb, events)
+    await tb.read_register(error_register(port, CONTAIN_COUNT))
+    await _finish(tb)
+
+
+@cocotb.test()
+async def contain_release_first_cycle(dut):
+    """An AR and an APB read in the first cycle after the release takes effect."""
+    tb = await containment_testbench(dut, timeout_ticks=TICKS, tick_prescaler=0)
+    port = 0
+    _slow_device(tb, port, 1000)
+    await _outstanding_reads(tb, port, 32)
+    await trigger(tb, port)
+    await wait_contained(tb, port)
+    await request_release(tb, port)
+    follower = tb.followers[port]
+    start = tb.cycle
+    while not follower.falls and tb.cycle - start < 20000:
+        await RisingEdge(dut.clk)
+    if not follower.falls:
+        tb.model.error(f"port {port}: release never took effect")
+    else:
+        event = tb.read(address_in(port, 0x4000), 4, arid=0x31)
+        await tb.read_register(error_register(port, CONTAIN_STATUS))
+        await wait_events(tb, [event])
+    await wait_released(tb, port)
+    tb.devices[port].latency = 50
+    tb.devices[port].jitter = 0
+    event = tb.read(address_in(port, 0x5000), 4, arid=0x31)
+    await wait_events(tb, [event])
+    await _finish(tb)
+
+
+@cocotb.test()
+async def contain_release_too_early(dut):
+    """A release written while the flush is still held by R backpressure waits for it, reads
+    back 1 until then, and a release written while running does nothing."""
+    tb = await containment_testbench(dut, timeout_ticks=TICKS, tick_prescaler=0)
+    port = 2
+    await request_release(tb, port)
+    await tb.read_register(error_register(port, CONTAIN_CTRL))
+    await tb.read_register(error_register(port, CONTAIN_STATUS))
+
+    _slow_device(tb, port, 400)
+    await _outstanding_reads(tb, port, 48, beats=8)
+    r_channel = tb.host.read_if.r_channel
+    r_channel.set_pause_generator(iter(lambda: True, False))
+    await ClockCycles(dut.clk, 16)
+    await trigger(tb, port)
+    await ClockCycles(dut.clk, 64)
+    await request_release(tb, port)
+    for _ in range(8):
+        await ClockCycles(dut.clk, 200)
+        value = await tb.read_register(error_register(port, CONTAIN_CTRL))
+        if not value & 2:
+            tb.model.error(f"port {port}: RELEASE reads 0 while the flush is held")
+        state = await read_state(tb, port)
+        if state != STATE_FLUSHING:
+            tb.model.error(f"port {port}: state {state} while answers are held on R")
+    r_channel.clear_pause_generator()
+    await wait_released(tb, port)
+    await tb.read_register(error_register(port, CONTAIN_CTRL))
+    await _finish(tb)
+
+
+@cocotb.test()
+async def contain_answer_time(dut):
+    """DR-10: every port loaded with 4 KB reads, and each port in turn contained with reads
+    outstanding. Every outstanding read must be answered within its timeout plus 64 cycles."""
+    tb = await containment_testbench(dut, timeout_ticks=TICKS, tick_prescaler=0)
+    for port in range(tb.build.ports):
+        _slow_device(tb, port, 1500)
+    traffic = Traffic(tb, range(tb.build.ports), beats=64, batch=4, stride=0x1000).start()
+    await ClockCycles(dut.clk, 3000)
+    for port in range(tb.build.ports):
+        await _outstanding_reads(tb, port, 96, beats=2, first_id=0x80 + 16 * port)
+        await contain_and_release(tb, port, settle=200)
+        await ClockCycles(dut.clk, 500)
+    await wait_tasks(tb, [cocotb.start_soon(traffic.finish())])
+    worst, margin, count = answer_report(tb)
+    period = tb.model.ports[0].tick_period(tb.build)
+    limit = TICKS * period + 64
+    if worst is None:
+        tb.model.error("no outstanding read was answered after a trigger")
+        value = "no answers"
+    else:
+        piece, elapsed, _ = worst
+        value = (f"{elapsed} cycles worst over {count} outstanding reads on "
+                 f"{tb.build.ports} loaded ports, {margin} cycles to spare")
+    target_line(tb, "contain_answer_time", value, f"<= timeout plus 64 = {limit} cycles")
+    await _finish(tb)
+
+
+@cocotb.test()
+async def contain_queued_requests(dut):
+    """Murphi M11: reads queued in the port without NP credits get tags and fail at once when
+    the port is contained, and the flush finishes."""
+    tb = await containment_testbench(dut, timeout_ticks=TICKS, tick_prescaler=0, np_credits=2)
+    port = 0
+    tb.devices[port].return_np_credits = False
+    tb.devices[port].latency = 200
+    events = [tb.read(address_in(port, 0x2000 * index), 2, arid=index % 8) for index in range(40)]
+    await ClockCycles(dut.clk, 2000)
+    await trigger(tb, port)
+    await wait_events(tb, events)
+    await wait_contained(tb, port)
+    await tb.read_register(port_register(port, TAGS_OUT), idle=True)
+    tb.devices[port].return_np_credits = True
+    await request_release(tb, port)
+    await wait_released(tb, port)
+    event = tb.read(address_in(port, 0x100), 2, arid=1)
+    await wait_events(tb, [event])
+    await _finish(tb)
+
+
+@cocotb.test()
+async def contain_credit_stall(dut):
+    """A queue head without NP credits for longer than CREDIT_STALL is a fatal error."""
+    tb = await containment_testbench(dut, timeout_ticks=TICKS, tick_prescaler=0, np_credits=1)
+    port = 3
+    tb.devices[port].return_np_credits = False
+    await tb.write_register(error_register(port, CREDIT_STALL), 2000)
+    events = [tb.read(address_in(port, 0x1000 * index), 1, arid=index % 4) for index in range(6)]
+    await ClockCycles(dut.clk, 6000)
+    stall_cycle = tb.cycle
+    if tb.model.containment.current(port) is None:
+        tb.model.error(f"port {port}: no containment by cycle {stall_cycle} with the queue "
+                       f"head stalled for credits")
+        tb.model.containment.occur(port, "CREDIT_STALL", stall_cycle, uncertain=True)
+    await wait_events(tb, events)
+    await check_error_block(tb, [port])
+    tb.devices[port].return_np_credits = True
+    await request_release(tb, port)
+    await wait_released(tb, port)
+    await _finish(tb)
+
+
+@cocotb.test()
+async def contain_link_down_traffic(dut):
+    """One port's link goes down under traffic on every port. The other ports keep reading,
+    the port is released and used again from the first cycle, and the R busy figure of the
+    other ports under the R-busy load does not drop while it is contained."""
+    tb = await containment_testbench(dut, timeout_ticks=TICKS, tick_prescaler=0)
+    for device in tb.devices:
+        device.latency = 800
+        device.split = "rcb"
+        device.rcb = 64
+        device.order = "random"
+    victim = 2
+    others = [port for port in range(tb.build.ports) if port != victim]
+    beats = 256 // tb.build.beat_bytes
+    busy = {"before": [0, 0], "during": [0, 0]}
+    phase = ["before"]
+
+    def sample(cycle):
+        if phase[0] not in busy:
+            return
+        dut_ = tb.dut
+        busy[phase[0]][1] += 1
+        if int(dut_.s_axi_rvalid.value) and int(dut_.s_axi_rready.value) and \
+                int(dut_.s_axi_rid.value) // 16 != victim:
+            busy[phase[0]][0] += 1
+
+    async def feeder(port, lane):
+        index = 0
+        while phase[0] != "stop":
+            events = [tb.read(address_in(port, 0x200000 * lane + 256 * ((index + k) % 4096)),
+                              beats, arid=16 * port + lane) for k in range(16)]
+            index += 16
+            for event in events:
+                await event.wait()
+
+    tasks = [cocotb.start_soon(feeder(port, lane)) for port in range(tb.build.ports)
+             for lane in range(12)]
+    await ClockCycles(dut.clk, 3000)
+    tb.clock.samplers.append(sample)
+    await ClockCycles(dut.clk, 6000)
+
+    # Link down while running
+    phase[0] = "during"
+    link = tb.links[victim]
+    cycle = tb.cycle
+    link.take_down()
+    tb.model.registers.link_up[victim] = False
+    tb.model.containment.occur(victim, "LINK_DOWN", cycle)
+    await ClockCycles(dut.clk, 6000)
+    phase[0] = "after"
+    await wait_contained(tb, victim)
+    await tb.read_register(port_register(victim, STATUS))
+    await request_release(tb, victim)
+    follower = tb.followers[victim]
+    start = tb.cycle
+    while not follower.falls and tb.cycle - start < 20000:
+        await RisingEdge(dut.clk)
+    event = tb.read(address_in(victim, 0x7000), 4, arid=0xF0)
+    await wait_events(tb, [event])
+    await wait_released(tb, victim)
+    phase[0] = "stop"
+    await wait_tasks(tb, tasks)
+
+    before = busy["before"][0] / max(1, busy["before"][1])
+    during = busy["during"][0] / max(1, busy["during"][1])
+    target_line(tb, "contain_link_down_r_busy", f"R {100 * during:.1f}% busy while port "
+                f"{victim} is contained, {100 * before:.1f}% before", "no drop")
+    if during < min(0.85, before - 0.02):
+        tb.model.error(f"R busy dropped from {100 * before:.1f}% to {100 * during:.1f}% while "
+                       f"port {victim} was contained")
+    await _finish(tb)
+
+
+@cocotb.test()
+async def contain_repeat_random(dut):
+    """Containment repeated on random ports with random causes and release times, under
+    random reads on every port, from fixed seeds."""
+    tb = await containment_testbench(dut, timeout_ticks=TICKS, tick_prescaler=0)
+    generator = random.Random(tb.seed * 977 + 5)
+    for device in tb.devices:
+        device.latency = generator.randint(100, 2000)
+        device.jitter = 200
+    traffic = Traffic(tb, range(tb.build.ports), beats=4, batch=6).start(lanes=3)
+    causes = ("software", "malformed", "fatal_message", "link_down", "fatal_severity")
+    for episode in range(12):
+        port = generator.randrange(tb.build.ports)
+        cause = causes[generator.randrange(len(causes))]
+        await ClockCycles(dut.clk, generator.randint(200, 3000))
+        tb.log.info(f"episode {episode}: port {port} by {cause} at {tb.cycle}")
+        injector = ErrorInjector(tb.links[port], tb.model.ports[port].requester_id)
+        if cause == "software":
+            await trigger(tb, port)
+        elif cause == "malformed":
+            injector.malformed_type()
+        elif cause == "fatal_message":
+            injector.message(0x33, requester_id=tb.devices[port].bus << 8)
+        elif cause == "link_down":
+            tb.links[port].take_down()
+            tb.model.registers.link_up[port] = False
+            tb.model.containment.occur(port, "LINK_DOWN", tb.cycle)
+        else:
+            # UNEXPECTED_CPL made fatal, then a stray completion
+            severity = tb.model.containment.blocks[port].severity[0] | (3 << 2)
+            await tb.write_register(error_register(port, ERR_SEVERITY0), severity)
+            injector.stray_completion()
+        await wait_contained(tb, port)
+        if cause == "fatal_severity":
+            severity = tb.model.containment.blocks[port].severity[0] & ~(3 << 2) | (1 << 2)
+            await tb.write_register(error_register(port, ERR_SEVERITY0), severity)
+        await ClockCycles(dut.clk, generator.randint(0, 500))
+        await request_release(tb, port)
+        await wait_released(tb, port)
+        await check_error_block(tb, [port])
+    await wait_tasks(tb, [cocotb.start_soon(traffic.finish())])
+    worst, margin, count = answer_report(tb)
+    tb.log.info(f"{count} outstanding reads answered after triggers, worst {worst and worst[1]}"
+                f" cycles, {margin} cycles to spare")
+    await _finish(tb)
+
+
+def _memory_pattern(length, salt):
+    return bytes(((index * 7) ^ salt) & 0xFF for index in range(length))
+
+
+@cocotb.test()
+async def contain_read_at_barrier(dut):
+    """DR-7, DR-18 and Murphi MF-3: a device write still queued (AW held) ahead of the final
+    completion of a host read, then containment. The write is discarded, and the complete
+    read must be answered with an error, never OKAY."""
+    tb = await containment_testbench(dut, timeout_ticks=TICKS, tick_prescaler=0)
+    port = 0
+    device = tb.devices[port]
+    device.latency = 300
+    device.order = "fifo"
+    aw = tb.memory.write_if.aw_channel
+    aw.set_pause_generator(iter(lambda: True, False))
+    injector = ErrorInjector(tb.links[port], tb.model.ports[port].requester_id)
+    event = tb.read(address_in(port, 0x3000), 4, arid=5)
+    while not tb.model.port_models[port].open:
+        await ClockCycles(dut.clk, 4)
+    injector.memory_write(0x2000, _memory_pattern(64, 1), requester_id=device.bus << 8)
+    await ClockCycles(dut.clk, 600)
+    piece = tb.model.port_models[port].open[0] if tb.model.port_models[port].open else None
+    await trigger(tb, port)
+    await wait_events(tb, [event])
+    if piece is not None and getattr(piece, "contain_mode", None) != "error" \
+            and piece.outcome == "data":
+        tb.model.error("the read held at its barrier returned data after its write was "
+                       "discarded")
+    aw.clear_pause_generator()
+    await wait_contained(tb, port)
+    await request_release(tb, port)
+    await wait_released(tb, port)
+    await _finish(tb)
+
+
+@cocotb.test()
+async def contain_read_at_barrier_b_held(dut):
+    """Murphi MF-2: a complete read waits at its barrier for a device write already on AXI,
+    the memory holds B through the whole flush, and the read is still answered within its
+    timeout plus 64 cycles."""
+    tb = await containment_testbench(dut, timeout_ticks=TICKS, tick_prescaler=0)
+    port = 1
+    device = tb.devices[port]
+    device.latency = 300
+    device.order = "fifo"
+    b_channel = tb.memory.write_if.b_channel
+    b_channel.set_pause_generator(iter(lambda: True, False))
+    injector = ErrorInjector(tb.links[port], tb.model.ports[port].requester_id)
+    event = tb.read(address_in(port, 0x3000), 4, arid=6)
+    while not tb.model.port_models[port].open:
+        await ClockCycles(dut.clk, 4)
+    injector.memory_write(0x4000, _memory_pattern(64, 2), requester_id=device.bus << 8)
+    await ClockCycles(dut.clk, 600)
+    await trigger(tb, port)
+    await wait_events(tb, [event])
+    await request_release(tb, port)
+    await ClockCycles(dut.clk, 2000)
+    if tb.model.containment.current(port) is None:
+        tb.model.error(f"port {port} released while its DMA write waited for B")
+    b_channel.clear_pause_generator()
+    await wait_released(tb, port)
+    worst, margin, count = answer_report(tb)
+    if not count:
+        tb.model.error("the read held at its barrier was not answered after the trigger")
+    await _finish(tb)
+
+
+@cocotb.test()
+async def contain_dma_release(dut):
+    """DR-8: a device read is on the DMA master with R held when the port is contained. The
+    release waits for it, its data is dropped, and a device read after the release returns
+    its own data."""
+    tb = await containment_testbench(dut, timeout_ticks=TICKS, tick_prescaler=0)
+    tb.model.containment.accept_completions = True
+    port = 3
+    device = tb.devices[port]
+    tb.memory.write(0x8000, _memory_pattern(256, 3))
+    tb.memory.write(0x9000, _memory_pattern(256, 4))
+    r_channel = tb.memory.read_if.r_channel
+    r_channel.set_pause_generator(iter(lambda: True, False))
+    injector = ErrorInjector(tb.links[port], tb.model.ports[port].requester_id)
+    injector.memory_read(0x8000, 256, requester_id=device.bus << 8, tag=3)
+    await ClockCycles(dut.clk, 400)
+    if not tb.dma.reads[port]:
+        tb.model.error(f"port {port}: the device read never reached the DMA master")
+    await trigger(tb, port)
+    await request_release(tb, port)
+    await ClockCycles(dut.clk, 3000)
+    if tb.model.containment.current(port) is None:
+        tb.model.error(f"port {port} released with a DMA read outstanding")
+    r_channel.clear_pause_generator()
+    await wait_released(tb, port)
+    seen = []
+    tb.links[port].listeners.append(_CompletionCatcher(port, seen))
+    injector.memory_read(0x9000, 256, requester_id=device.bus << 8, tag=3)
+    await ClockCycles(dut.clk, 2000)
+    data = b"".join(bytes(tlp.data) for tlp in seen)
+    if data != _memory_pattern(256, 4):
+        tb.model.error(f"device read after release returned {len(data)} bytes, "
+                       f"{'wrong data' if data else 'nothing'}")
+    await _finish(tb)
+
+
+class _CompletionCatcher:
+    def __init__(self, port, seen):
+        self.port = port
+        self.seen = seen
+
+    def on_tx_tlp(self, port, tlp, cycle):
+        if port == self.port and tlp.is_completion():
+            self.seen.append(tlp)
+
+
+@cocotb.test()
+async def contain_mid_write_burst(dut):
+    """DR-6: a fatal error after 4 beats of a 16-beat write burst. The burst still takes all
+    its W beats and gets SLVERR, and a write to another port behind it completes."""
+    tb = await containment_testbench(dut, timeout_ticks=TICKS, tick_prescaler=0)
+    port = 0
+    posted = []
+    tb.model.containment.posted_sink = posted
+    w_channel = tb.host.write_if.w_channel
+    beats_taken = [0]
+
+    def count_w(cycle):
+        if int(dut.s_axi_wvalid.value) and int(dut.s_axi_wready.value):
+            beats_taken[0] += 1
+
+    tb.clock.samplers.append(count_w)
+    pattern = pause_pattern(tb.seed, 0.0)
+    w_channel.set_pause_generator(iter(lambda: beats_taken[0] >= 4, None))
+    data = _memory_pattern(16 * tb.build.beat_bytes, 5)
+    first = cocotb.start_soon(tb.host.write(address_in(port, 0x10000), data, awid=3))
+    start = tb.cycle
+    await wait_for(tb, lambda: beats_taken[0] >= 4, 5000, "four W beats taken")
+    if beats_taken[0] < 4:
+        tb.model.error(f"only {beats_taken[0]} W beats taken by the write path")
+    await trigger(tb, port)
+    w_channel.set_pause_generator(pattern)
+    second = cocotb.start_soon(tb.host.write(address_in(1, 0x10000), data[:256], awid=3))
+    if await wait_tasks(tb, [first, second]):
+        result = first.result()
+        if int(result.resp) != 2:
+            tb.model.error(f"write burst cut by containment answered {result.resp}, SLVERR "
+                           f"expected")
+        result = second.result()
+        if int(result.resp) != 0:
+            tb.model.error(f"write to port 1 after the contained burst answered "
+                           f"{result.resp}")
+    late = [item for item in posted if item[0] == port and item[2] > start + 64]
+    if late:
+        tb.model.error(f"{len(late)} MWr TLPs left contained port {port}")
+    await request_release(tb, port)
+    await wait_released(tb, port)
+    await _finish(tb)
