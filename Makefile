@@ -42,7 +42,7 @@ help:
 	@echo "make mutants  one-line RTL faults of the enabled units against their own tests"
 	@echo "make targets  measured targets (target-r-busy, target-latency, target-timeout,"
 	@echo "            target-link-throughput, target-ur-flood)"
-	@echo "            and target-containment"
+	@echo "            target-containment and target-dma-throughput"
 	@echo "make synth  OpenROAD flow synthesis and setup slack of one build (outside CI)"
 	@echo "make model  Murphi protocol models (dv/murphi/model.mk)"
 	@echo "make format verible-verilog-format on every SystemVerilog file"
@@ -97,7 +97,8 @@ TARGET_TESTS_link-throughput := mrrs_throughput
 TARGET_TESTS_ur-flood := ur_flood_32_tags
 TARGETS := r-busy latency timeout link-throughput ur-flood
 TARGET_TESTS_containment := contain_answer_time
-TARGETS += containment
+TARGET_TESTS_dma-throughput := dma_throughput
+TARGETS += containment dma-throughput
 
 targets: $(addprefix target-,$(TARGETS))
 

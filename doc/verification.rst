@@ -242,13 +242,36 @@ The tests below cover features of the first release that are not built yet.
    * - ``write_sparse_then_read``, ``read_before_write_data``
      - Write splitting at MPS and strobe holes, early B, read ordering, no wait for W
      - planned
-   * - ``inbound_dma``
-     - Device reads and writes, completer-side splitting cross-checked with cocotbext-pcie's
-       root complex
-     - planned
-   * - ``intx_after_dma_write``, ``msi_after_dma_write``
-     - Message and interrupt records after their posted barrier
-     - planned
+   * - ``dma_read_sizes``
+     - Device reads of 20 sizes from 1 to 4096 bytes at 7 alignments, RCB 64 and 128, MPS 128,
+       256 and 512, each checked against the completer rules and memory, and its payload
+       against cocotbext-pcie's root complex
+     - written, expected to fail
+   * - ``dma_zero_length``, ``dma_write_sizes``, ``dma_unsupported``
+     - Zero-length reads and writes, device writes of every size and alignment, a read after
+       the device's own write, and an IO read answered with UR
+     - written, expected to fail
+   * - ``dma_endpoint_master``
+     - cocotbext-pcie's endpoint as DMA master through the link adapter
+     - written, expected to fail
+   * - ``dma_rx_overflow``
+     - Posted writes beyond the advertised credits with AW held are a fatal RX_OVERFLOW
+     - written, expected to fail
+   * - ``dma_backpressure``
+     - Device reads, writes and INTx on every port with random backpressure on every DMA
+       master channel and on the record stream
+     - written, expected to fail
+   * - ``intx_after_dma_write``, ``intx_levels``
+     - DR-5, the INTx record after the write's B, and INTx levels ORed across ports and
+       dropped by containment
+     - written, expected to fail
+   * - ``host_read_after_inbound_write``
+     - A host read completion waits for an earlier device write's B, and an RO completion
+       passes it
+     - written, expected to fail
+   * - ``msi_after_dma_write``
+     - An MSI record after a burst of device writes
+     - planned, the MSI window has no register yet
    * - ``peer_read_reserve``, ``peer_read_target_dies``, ``peer_write_then_host_read``
      - Peer-to-peer forwarding, reservation, timeout and ordering
      - planned
@@ -354,6 +377,10 @@ beside its target.
    * - Target
      - Measured by
      - Test
+   * - DMA throughput (no stated target, reported beside the link rate)
+     - R and W beats of the DMA master over the cycles of a 512-byte read and write stream on
+       every port (``make target-dma-throughput``)
+     - ``dma_throughput``, expected to fail until the inbound path is built
    * - R busy
      - Busy R cycles over the cycles from the first to the last R beat
      - ``r_busy_many_ids_one_port``, ``r_busy_many_ids_all_ports``, ``r_busy_one_id_one_port``,
@@ -597,6 +624,14 @@ Known issues
    * - ``make target-containment``
      - No figure until containment is built. The target fails because its test is expected to
        fail and prints no TARGET line
+   * - ``dma_*``, ``intx_*``, ``host_read_after_inbound_write`` and ``make
+       target-dma-throughput``
+     - Expected to fail until the inbound path, the message unit and the inbound posted
+       barrier are built. The tests assume that device addresses below 1 MiB reach the DMA
+       master unchanged, because the register map has no DMA or MSI window yet
+   * - Host reads that time out in the non-posted queue before their MRd is sent
+     - The model cannot predict them and expects data, so ``error_fatal_kinds`` also reports
+       them until containment answers those reads first
    * - A parser and a reassembly event of one kind in one cycle
      - The port block section counts them as one and the error block as two. The model counts
        two in both, and ``error_count_same_cycle`` checks it

@@ -74,8 +74,9 @@ class IrqMonitor:
     """Every record taken on the interrupt stream, as (cycle, kind, port, requester, address,
     data)."""
 
-    def __init__(self, dut, clock):
+    def __init__(self, dut, clock, containment):
         self.dut = dut
+        self.containment = containment
         self.records = []
         self.ready_prob = 1.0
         self.random = None
@@ -83,6 +84,8 @@ class IrqMonitor:
 
     def step(self, cycle):
         dut = self.dut
+        self.containment.observe_r(int(dut.s_axi_rvalid.value), int(dut.s_axi_rready.value),
+                                   cycle)
         if int(dut.irq_valid.value) and int(dut.irq_ready.value):
             self.records.append((cycle, int(dut.irq_kind.value), int(dut.irq_port.value),
                                  int(dut.irq_requester_id.value), int(dut.irq_address.value),
@@ -147,5 +150,5 @@ def install(tb):
     tb.followers = [LinkDisableFollower(tb, port) for port in range(tb.build.ports)]
     for follower in tb.followers:
         tb.clock.samplers.append(follower.step)
-    tb.irq = IrqMonitor(tb.dut, tb.clock)
+    tb.irq = IrqMonitor(tb.dut, tb.clock, tb.model.containment)
     tb.dma = DmaMonitor(tb)

@@ -53,6 +53,9 @@ class Scoreboard:
                 self.model.containment.occur(port, "MALFORMED_TLP", cycle,
                                              getattr(tlp, "header", None))
             return
+        if self.enabled and tlp is not None and not tlp.is_completion():
+            self.model.containment.on_device_request(port, tlp, cycle)
+            return
         if self.enabled and tlp is not None:
             self.completions += 1
             self.model.on_completion(port, tlp, cycle)

@@ -18,6 +18,9 @@ ANSWER_MARGIN = 64
 # A release that is allowed must take effect within this many cycles
 RELEASE_LIMIT = 256
 
+# Pieces the sequencer may have picked ahead of R while the host holds RREADY low
+PICKED_AHEAD = 4
+
 # Containment is specified but not built in this release. Until it is, tests that only meet a
 # fatal error on the way (a malformed TLP in cpl_errors, for example) expect no episode, and
 # the containment tests turn the prediction on for themselves.
@@ -73,6 +76,19 @@ class ContainmentModel:
         self.accept_completions = False
         self.local_answers = 0
         self.built = CONTAINMENT_BUILT
+        self.r_stall_start = None
+        self.last_stall_start = None
+        self.first_beats_after_stall = 0
+
+    def observe_r(self, valid, ready, cycle):
+        """R held by the host: pieces picked before a trigger may leave long after it."""
+        if valid and not ready:
+            if self.r_stall_start is None:
+                self.r_stall_start = cycle
+        elif self.r_stall_start is not None:
+            self.last_stall_start = self.r_stall_start
+            self.first_beats_after_stall = 0
+            self.r_stall_start = None
 
     def reset(self):
         for block in self.blocks:
@@ -282,6 +298,8 @@ class ContainmentModel:
     def on_r(self, rid, data, resp, last, cycle):
         """Handle an R beat of a read that containment answers; None leaves it to the model."""
         model = self.model
+        if self.r_stall_start is not None:
+            self.observe_r(1, 1, cycle)
         queue = model.by_id.get(rid)
         while queue and queue[0].beats_sent >= len(queue[0].beats):
             queue.popleft()
@@ -298,7 +316,11 @@ class ContainmentModel:
             if episode is None:
                 return None
             piece.contain_episode = episode
-            near_trigger = cycle <= episode.trigger + GRACE
+            near_trigger = cycle <= episode.trigger + GRACE or (
+                self.last_stall_start is not None
+                and self.last_stall_start <= episode.trigger + GRACE
+                and self.first_beats_after_stall < PICKED_AHEAD)
+            self.first_beats_after_stall += 1
             near_release = episode.release >= 0 and piece.ar.cycle >= episode.release - GRACE
             if _error_form(piece, 0, self.build.beat_bytes, resp, data):
                 mode = "error"
@@ -410,6 +432,9 @@ class ContainmentModel:
             self.occur(port, "UNSUPPORTED_REQ", cycle, injected.header, uncertain)
             if injected.tlp is not None and injected.tlp.is_nonposted():
                 self.ur_expected.append((port, injected, cycle))
+        elif kind == "overflow":
+            counters["rx_overflow"] += 1
+            self.occur(port, "RX_OVERFLOW", cycle, injected.header, uncertain)
         elif kind == "poisoned_request":
             self.occur(port, "POISONED_REQ", cycle, injected.header, uncertain)
         elif kind == "message":
@@ -422,6 +447,10 @@ class ContainmentModel:
         if uncertain:
             self.model.registers.uncertain[port].add(
                 {"unexpected": "unexpected", "request": "decode_error"}.get(kind, "malformed"))
+
+    def on_device_request(self, port, tlp, cycle):
+        """A request or message from a device model that is not an injected fault."""
+        self.on_completion(port, tlp, cycle)
 
     def on_tx_other(self, port, tlp, cycle):
         """A completion the block sends for an injected request; True when it was expected."""
@@ -457,7 +486,7 @@ class ContainmentModel:
         for cycle, kind, port, requester, address, data in self.expected_records():
             match = None
             for index, record in enumerate(left):
-                if record[0] < cycle or record[1] != kind or record[2] != port:
+                if record[1] != kind or record[2] != port:
                     continue
                 if requester is not None and record[3] != requester:
                     continue

@@ -14,8 +14,9 @@ from model.registers import STATUS, TAGS_OUT, port_register
 from .common import (address_in, containment_testbench, pause_pattern, settle_and_check,
                      target_line)
 from .contain_common import (Traffic, answer_report, check_error_block, check_records,
-                             contain_and_release, read_state, request_release, trigger,
-                             wait_contained, wait_events, wait_for, wait_released, wait_tasks)
+                             contain_and_release, credit_stall_trigger, read_state,
+                             request_release, trigger, wait_contained, wait_events, wait_for,
+                             wait_released, wait_tasks)
 
 TICKS = 40
 
@@ -39,7 +40,7 @@ async def _outstanding_reads(tb, port, count, beats=4, first_id=0):
 
 
 async def _finish(tb, ports=None):
-    await tb.wait_idle(limit=400000)
+    await tb.wait_idle(limit=100000)
     await check_error_block(tb, ports)
     check_records(tb)
     await settle_and_check(tb)
@@ -208,12 +209,7 @@ async def contain_credit_stall(dut):
     tb.devices[port].return_np_credits = False
     await tb.write_register(error_register(port, CREDIT_STALL), 2000)
     events = [tb.read(address_in(port, 0x1000 * index), 1, arid=index % 4) for index in range(6)]
-    await ClockCycles(dut.clk, 6000)
-    stall_cycle = tb.cycle
-    if tb.model.containment.current(port) is None:
-        tb.model.error(f"port {port}: no containment by cycle {stall_cycle} with the queue "
-                       f"head stalled for credits")
-        tb.model.containment.occur(port, "CREDIT_STALL", stall_cycle, uncertain=True)
+    await credit_stall_trigger(tb, port, 2000)
     await wait_events(tb, events)
     await check_error_block(tb, [port])
     tb.devices[port].return_np_credits = True

@@ -10,9 +10,9 @@ from model.errors import (CONTAIN_CTRL, CONTAIN_FATAL_MSG, CONTAIN_NONFATAL_MSG,
 from model.registers import COUNTERS, counter_register
 
 from .common import address_in, containment_testbench, settle_and_check
-from .contain_common import (check_error_block, check_records, clear_errors, enable_records,
-                             request_release, wait_contained, wait_events, wait_for,
-                             wait_released)
+from .contain_common import (check_error_block, check_records, clear_errors,
+                             credit_stall_trigger, enable_records, request_release,
+                             wait_contained, wait_events, wait_for, wait_released)
 
 TICKS = 12
 
@@ -31,7 +31,7 @@ async def _checked(tb, port):
 
 
 async def _finish(tb):
-    await tb.wait_idle(limit=400000)
+    await tb.wait_idle(limit=100000)
     await check_error_block(tb)
     check_records(tb)
     await settle_and_check(tb)
@@ -112,10 +112,7 @@ async def error_fatal_kinds(dut):
         await tb.write_register(error_register(3, 0x38), 1500)
         for index in range(4):
             tb.read(address_in(3, 0x1000 * index), 1, arid=3)
-        await ClockCycles(dut.clk, 4000)
-        if tb.model.containment.current(3) is None:
-            tb.model.error("port 3: no containment after the credit stall limit")
-            tb.model.containment.occur(3, "CREDIT_STALL", tb.cycle, uncertain=True)
+        await credit_stall_trigger(tb, 3, 1500)
     for port in range(tb.build.ports):
         await wait_contained(tb, port)
         await check_error_block(tb, [port])

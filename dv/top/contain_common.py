@@ -161,11 +161,23 @@ async def wait_for(tb, condition, limit, what):
     return True
 
 
-async def wait_events(tb, events, limit=200000):
+async def wait_events(tb, events, limit=60000):
     return await wait_for(tb, lambda: all(event.is_set() for event in events), limit,
                           f"answers to {len(events)} reads")
 
 
-async def wait_tasks(tb, tasks, limit=200000):
+async def wait_tasks(tb, tasks, limit=60000):
     return await wait_for(tb, lambda: all(task.done() for task in tasks), limit,
                           f"{len(tasks)} host transfers")
+
+
+async def credit_stall_trigger(tb, port, limit):
+    """The second read of a port granted one NP header credit becomes the queue head when its
+    AR is accepted, and CREDIT_STALL cycles later the stall is a fatal error."""
+    await wait_for(tb, lambda: sum(1 for piece in tb.model.pieces if piece.port == port) >= 2,
+                   10000, f"two reads accepted for port {port}")
+    head = [piece for piece in tb.model.pieces if piece.port == port][1]
+    due = head.ar.cycle + limit
+    if tb.cycle < due:
+        await ClockCycles(tb.dut.clk, due - tb.cycle)
+    tb.model.containment.occur(port, "CREDIT_STALL", tb.cycle)

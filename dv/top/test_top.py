@@ -19,6 +19,8 @@ NO_CONTAINMENT = pytest.mark.xfail(strict=False, reason="containment not built")
 NO_CREDIT_STALL = pytest.mark.xfail(strict=False, reason="credit stall and containment not "
                                                          "built")
 NO_INBOUND = pytest.mark.xfail(strict=False, reason="inbound DMA and containment not built")
+NO_MESSAGES = pytest.mark.xfail(strict=False, reason="inbound path and message unit not built")
+NO_ORDERING = pytest.mark.xfail(strict=False, reason="inbound path and posted barrier not built")
 NO_WRITES = pytest.mark.xfail(strict=False, reason="host write path and containment not built")
 
 CASES = [
@@ -68,6 +70,17 @@ CASES = [
     ("cocotb_containment", "contain_read_at_barrier_b_held", DEFAULT, [NO_INBOUND]),
     ("cocotb_containment", "contain_dma_release", DEFAULT, [NO_INBOUND]),
     ("cocotb_containment", "contain_mid_write_burst", DEFAULT, [NO_WRITES]),
+    ("cocotb_inbound", "dma_read_sizes", DEFAULT, [NO_INBOUND]),
+    ("cocotb_inbound", "dma_zero_length", DEFAULT, [NO_INBOUND]),
+    ("cocotb_inbound", "dma_write_sizes", DEFAULT, [NO_INBOUND]),
+    ("cocotb_inbound", "dma_unsupported", DEFAULT, [NO_INBOUND]),
+    ("cocotb_inbound", "dma_endpoint_master", DEFAULT, [NO_INBOUND]),
+    ("cocotb_inbound", "dma_rx_overflow", DEFAULT, [NO_INBOUND]),
+    ("cocotb_inbound", "intx_after_dma_write", DEFAULT, [NO_MESSAGES]),
+    ("cocotb_inbound", "intx_levels", DEFAULT, [NO_MESSAGES]),
+    ("cocotb_inbound", "host_read_after_inbound_write", DEFAULT, [NO_ORDERING]),
+    ("cocotb_inbound", "dma_backpressure", DEFAULT, [NO_INBOUND]),
+    ("cocotb_inbound", "dma_throughput", DEFAULT, [NO_INBOUND]),
     ("cocotb_smoke", "smoke", SMALL, []),
     ("cocotb_smoke", "smoke", ONE_PORT, []),
     ("cocotb_smoke", "smoke", LARGE, [slow]),
