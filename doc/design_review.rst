@@ -57,14 +57,14 @@ Review of the architecture
      - medium
      - INTx and error messages take numbers in the inbound posted sequence and act only after
        their barrier.
-     - planned ``intx_after_dma_write``
+     - ``intx_after_dma_write``, expected to fail until the inbound path is built
    * - DR-6
      - A fatal error after 4 beats of a 16-beat write burst to one port loses the B and can stop
        the shared W channel.
      - high
      - An accepted burst always takes all its W beats, and its B is SLVERR unless it was already
        sent.
-     - planned ``contain_mid_write_burst``
+     - ``contain_mid_write_burst``, expected to fail until writes and containment are built
    * - DR-7
      - A complete read held at its posted barrier is never answered after containment, because
        discarded inbound writes never retire their numbers. The per-ID rule then blocks the ID
@@ -72,14 +72,14 @@ Review of the architecture
      - high
      - The flush fails every tag not already streaming, and discarded inbound posted numbers
        retire at once. Containment does not reset the tag tables or the sequencer.
-     - planned ``contain_read_at_barrier``
+     - ``contain_read_at_barrier``, expected to fail until containment is built
    * - DR-8
      - DMA AXI IDs are reused after release while old transactions are still on AXI, so old R
        data reaches a new device read.
      - high
      - DMA slots and posted numbering survive containment, and release waits until the port has
        no DMA transaction outstanding.
-     - planned ``contain_dma_release``
+     - ``contain_dma_release``, expected to fail until containment is built
    * - DR-9
      - UR completions quarantine their tags for a whole timeout, so 32 UR reads empty a 32-tag
        port and stall the shared AR channel.
@@ -91,7 +91,8 @@ Review of the architecture
        with three ports of 4 KB reads take about 94 us, past the shortest timeout of 50 us.
      - high
      - A flushing port has strict priority at the R merge, and its error beats read no cells.
-     - unit ``test_merge_urgent``, planned ``contain_answer_time``
+     - unit ``test_merge_urgent``, ``contain_answer_time`` (expected to fail until containment
+       is built)
    * - DR-11
      - Tags of one ID are promoted only after the head finishes, so one-ID traffic of 256-byte
        reads keeps R at most 44% busy. A commit racing the promotion of the same tag can hang
@@ -166,7 +167,8 @@ Second review of the plan
      - A containment flag is set before discarded numbers retire, and the sequencer answers
        every pick with an error while it is set. Injected flushes change only waiting tags.
        Built in the reassembly engine, tested once containment exists.
-     - unit ``contained_and_flush``, planned ``contain_read_at_barrier``
+     - unit ``contained_and_flush``, ``contain_read_at_barrier`` (expected to fail until
+       containment is built)
    * - DR-19
      - One unanswered read on a bad port stops host reads to every port, through the per-ID
        target rule and the single AR channel.

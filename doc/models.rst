@@ -258,7 +258,7 @@ the rule as it was first written, the failing run is named by its entry in ``fau
      - F2: a complete read waits at its barrier for a DMA write already on AXI, the memory holds
        that B, and the flush never finishes, so the read is not answered within its timeout
        plus 64 cycles.
-     - new ``contain_read_at_barrier_b_held``
+     - ``contain_read_at_barrier_b_held`` (expected to fail until containment is built)
    * - MF-3
      - The sequencer tests the containment flag at pick and answers every tag picked while the
        port is flushing or contained with an error. Injected flushes change only waiting tags.

@@ -254,6 +254,15 @@ The tests below cover features of the first release that are not built yet.
    * - ``dma_endpoint_master``
      - cocotbext-pcie's endpoint as DMA master through the link adapter
      - written, expected to fail
+   * - ``dma_axi_error``
+     - SLVERR on the DMA master ends a device read with CA and counts ``DMA_AXI_ERROR``, and
+       a device write with SLVERR on B counts it too. DECERR is not tested, because the AXI
+       memory model never returns it
+     - written, expected to fail
+   * - ``dma_reset_traffic``
+     - Reset while devices read and write on every port and the host reads, then a host read
+       and a device write
+     - written, expected to fail
    * - ``dma_rx_overflow``
      - Posted writes beyond the advertised credits with AW held are a fatal RX_OVERFLOW
      - written, expected to fail

@@ -9,7 +9,7 @@ from cocotbext.pcie.core.tlp import Tlp, TlpType
 from cocotbext.pcie.core.utils import PcieId
 
 from env.device import ErrorInjector, PcieEndpointDevice
-from env.events import IRQ_INTX
+from env.events import IRQ_INTX, reset_device
 from env.link import FC_NONPOSTED, FC_POSTED
 from model.inbound import ReferenceCompleter, split_problems
 from model.registers import CTRL, port_register
@@ -154,7 +154,8 @@ async def _drain(tb, catcher, requests):
                     and int(got[-1].status) == 0 and got[-1].byte_count > len(got[-1].data):
                 return False
         return True
-    await wait_for(tb, answered, 20000, f"completions for {len(requests)} device reads")
+    if not await wait_for(tb, answered, 20000, f"completions for {len(requests)} device reads"):
+        raise AssertionError(f"device reads not answered: {tb.model.errors[-1]}")
 
 
 @cocotb.test()
@@ -498,4 +499,64 @@ async def dma_throughput(dut):
                     "no stated target; the link carries 0.924 beats per cycle per port")
         if samples[channel] < beats:
             tb.model.error(f"DMA {channel.upper()}: {samples[channel]} of {beats} beats moved")
+    await _finish(tb)
+
+
+@cocotb.test()
+async def dma_axi_error(dut):
+    """A device read that runs past the end of memory gets SLVERR on AXI and ends with CA for
+    the remaining bytes, and a device write there gets SLVERR on B. Each counts one
+    DMA_AXI_ERROR."""
+    tb = await _start(dut)
+    port = 0
+    catcher = CompletionCatcher(port)
+    tb.links[port].listeners.append(catcher)
+    injector = ErrorInjector(tb.links[port], tb.model.ports[port].requester_id)
+    injector.memory_read(MEMORY_SIZE - 0x40, 256, requester_id=_requester(tb, port), tag=21)
+    await wait_for(tb, lambda: 21 in catcher.by_tag and int(catcher.by_tag[21][-1].status),
+                   5000, "CA completion after the AXI error")
+    got = catcher.by_tag.get(21, [])
+    good = b"".join(bytes(cpl.data) for cpl in got if int(cpl.status) == 0)
+    if not good.startswith(pattern(MEMORY_SIZE - 0x40, 0x40)[:len(good)]):
+        tb.model.error("data before the AXI error differs from memory")
+    if got and int(got[-1].status) != 4:
+        tb.model.error(f"last completion status {int(got[-1].status)}, CA expected")
+    tb.model.containment.occur(port, "DMA_AXI_ERROR", tb.cycle)
+    injector.memory_write(MEMORY_SIZE + 0x100, pattern(0, 64), requester_id=_requester(tb, port))
+    await ClockCycles(dut.clk, 1000)
+    tb.model.containment.occur(port, "DMA_AXI_ERROR", tb.cycle)
+    await _finish(tb)
+
+
+@cocotb.test()
+async def dma_reset_traffic(dut):
+    """Reset while devices read and write on every port and the host reads, then a host read
+    and a device write in the first cycle after reset."""
+    tb = await _start(dut)
+    for port in range(tb.build.ports):
+        injector = ErrorInjector(tb.links[port], tb.model.ports[port].requester_id)
+        for index in range(8):
+            injector.memory_write(0x30000 * (port + 1) + 0x100 * index, pattern(index, 128),
+                                  requester_id=_requester(tb, port))
+            injector.memory_read(0x30000 * (port + 1) + 0x100 * index, 128,
+                                 requester_id=_requester(tb, port), tag=index)
+        tb.read(address_in(port, 0x1000), 4, arid=port)
+    await ClockCycles(dut.clk, 150)
+    tb.scoreboard.enabled = False
+    tb.monitor.enabled = False
+    for device in tb.devices:
+        reset_device(device)
+    await tb.reset()
+    tb.scoreboard.enabled = True
+    tb.monitor.enabled = True
+    tb.model.containment.accept_completions = True
+    injector = ErrorInjector(tb.links[0], tb.model.ports[0].requester_id)
+    await tb.configure(timeout_ticks=40, tick_prescaler=0)
+    await tb.link_up()
+    event = tb.read(address_in(0, 0x2000), 4, arid=1)
+    injector.memory_write(0x7000, pattern(0x77, 64), requester_id=_requester(tb, 0))
+    await wait_events(tb, [event])
+    await ClockCycles(dut.clk, 1000)
+    if tb.memory.read(0x7000, 64) != pattern(0x77, 64):
+        tb.model.error("device write after reset did not reach memory")
     await _finish(tb)

@@ -81,6 +81,8 @@ CASES = [
     ("cocotb_inbound", "host_read_after_inbound_write", DEFAULT, [NO_ORDERING]),
     ("cocotb_inbound", "dma_backpressure", DEFAULT, [NO_INBOUND]),
     ("cocotb_inbound", "dma_throughput", DEFAULT, [NO_INBOUND]),
+    ("cocotb_inbound", "dma_axi_error", DEFAULT, [NO_INBOUND]),
+    ("cocotb_inbound", "dma_reset_traffic", DEFAULT, [NO_INBOUND]),
     ("cocotb_smoke", "smoke", SMALL, []),
     ("cocotb_smoke", "smoke", ONE_PORT, []),
     ("cocotb_smoke", "smoke", LARGE, [slow]),
