@@ -2,7 +2,7 @@
 
 from cocotbext.axi.address_space import MemoryRegion
 from cocotbext.pcie.core.rc import RootComplex
-from cocotbext.pcie.core.tlp import CplStatus
+from cocotbext.pcie.core.tlp import CplStatus, Tlp, TlpType
 
 
 def split_problems(request, completions, rcb, mps, memory=None):
@@ -59,13 +59,19 @@ def split_problems(request, completions, rcb, mps, memory=None):
     return problems
 
 
+# The root complex model keeps regions of its own at low addresses, so its copy of host memory
+# is placed at this offset, which leaves the low seven address bits alone.
+REFERENCE_OFFSET = 1 << 40
+
+
 class ReferenceCompleter:
     """cocotbext-pcie's root complex as a completer over a copy of host memory."""
 
     def __init__(self, base, size):
         self.rc = RootComplex()
         self.region = MemoryRegion(size)
-        self.rc.mem_address_space.register_region(self.region, base)
+        self.base = base
+        self.rc.mem_address_space.register_region(self.region, REFERENCE_OFFSET + base)
         self.sent = []
 
         async def capture(tlp):
@@ -80,5 +86,8 @@ class ReferenceCompleter:
         self.rc.read_completion_boundary = rcb == 128
         self.rc._max_payload_size = (mps // 128).bit_length() - 1
         self.sent = []
-        await self.rc.handle_mem_read_tlp(request)
+        moved = Tlp(request)
+        moved.fmt_type = TlpType.MEM_READ_64
+        moved.address = request.address + REFERENCE_OFFSET
+        await self.rc.handle_mem_read_tlp(moved)
         return list(self.sent)

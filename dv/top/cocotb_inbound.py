@@ -262,7 +262,7 @@ async def dma_endpoint_master(dut):
     link.source = endpoint
     tb.devices[port] = endpoint
     function = endpoint.endpoint
-    task = cocotb.start_soon(function.mem_read(0x5000, 700, timeout=200, timeout_unit="us"))
+    task = cocotb.start_soon(function.mem_read(0x5000, 700, timeout=40, timeout_unit="us"))
     await wait_for(tb, task.done, 100000, "endpoint DMA read")
     if task.done():
         data = task.result()

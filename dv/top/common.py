@@ -48,6 +48,12 @@ async def containment_testbench(dut, **settings):
     tb = Testbench(dut)
     tb.model.containment.built = True
     await tb.start(**settings)
+
+    # Stop at once where the block is missing, because every later wait would run to its limit
+    _, error = await tb.apb.read(0x3004)
+    if error:
+        raise AssertionError("the port error and containment block is not built "
+                             "(PSLVERR at 0x3004)")
     return tb
 
 

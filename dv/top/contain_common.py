@@ -150,10 +150,18 @@ def grace():
     return GRACE
 
 
+# A test stops once this many mismatches are logged, because a block that does not contain at
+# all fails every later step the same way.
+ERROR_LIMIT = 400
+
+
 async def wait_for(tb, condition, limit, what):
     """Wait until condition() holds; a wait past the limit is a failure, never a hang."""
     start = tb.cycle
     while not condition():
+        if len(tb.model.errors) > ERROR_LIMIT:
+            raise AssertionError(f"{len(tb.model.errors)} mismatches while waiting for {what}, "
+                                 f"first: {tb.model.errors[0]}")
         if tb.cycle - start > limit:
             tb.model.error(f"cycle {tb.cycle}: {what} did not happen within {limit} cycles")
             return False
