@@ -27,6 +27,13 @@ PICKED_AHEAD = 4
 CONTAINMENT_BUILT = False
 
 
+def tlp_header(tlp):
+    """Header as it sits on the sideband: DW i in bits 32*i+31 to 32*i."""
+    raw = bytes(tlp.pack_header()).ljust(16, b"\0")
+    return sum(int.from_bytes(raw[4 * index:4 * index + 4], "big") << (32 * index)
+               for index in range(4))
+
+
 @dataclass
 class Episode:
     port: int
@@ -226,13 +233,12 @@ class ContainmentModel:
         return fatal
 
     def completion_result(self, port, result, tlp, cycle, uncertain=False):
-        from env.tlp_codec import header_int
         kind = COUNTER_KIND.get(result)
         if result == "malformed":
             kind = "CRS_CPL" if int(tlp.status) == 2 else "MALFORMED_TLP"
         if kind is None:
             return
-        self.occur(port, kind, cycle, header_int(tlp.pack_header()), uncertain)
+        self.occur(port, kind, cycle, tlp_header(tlp), uncertain)
 
     # Hooks from the transaction model
     def on_ar(self, ar, target, pieces):

@@ -1,0 +1,147 @@
+"""Checks of the error block and containment model on their own, without a simulator."""
+
+from cocotbext.pcie.core.tlp import Tlp, TlpType
+from cocotbext.pcie.core.utils import PcieId
+
+from model import BuildConfig, TclModel
+from model.containment import ANSWER_MARGIN, GRACE
+from model.errors import (CONTAIN_CTRL, CONTAIN_STATUS, ERR_COUNT_BASE, ERR_FIRST, ERR_HEADER0,
+                          ERR_MASK, ERR_SEVERITY0, ERR_STATUS, KIND, PortErrorBlock,
+                          error_register, severity_reset)
+from model.frontend import ArRecord
+from model.registers import port_register, STATUS
+
+
+def _model():
+    model = TclModel(BuildConfig())
+    model.containment.built = True
+    clock = {"cycle": 0}
+    model.containment.now = lambda: clock["cycle"]
+    for port, settings in enumerate(model.ports):
+        settings.windows[0].enable = True
+        settings.windows[0].base = 0x1_0000_0000 * (port + 1)
+        settings.windows[0].limit = settings.windows[0].base + 0xFFFF_FFFF
+        settings.requester_id = port << 3
+    return model, clock
+
+
+def _request(model, port, piece):
+    tlp = Tlp()
+    tlp.fmt_type = TlpType.MEM_READ_64
+    tlp.requester_id = PcieId.from_int(model.ports[port].requester_id)
+    tlp.tag = 5
+    tlp.length = piece.length
+    tlp.first_be = piece.first_be
+    tlp.last_be = piece.last_be
+    tlp.address = piece.address
+    return tlp
+
+
+def test_severity_reset_and_kinds():
+    block = PortErrorBlock(0)
+    assert severity_reset(0) == 0x4669_5556
+    assert severity_reset(1) == 2
+    assert block.occur("MALFORMED_TLP", 10, 0x1234)
+    assert not block.occur("UR_CPL", 11, 0x5678)
+    assert block.read_value(ERR_STATUS) == 0b10001
+    assert block.read_value(ERR_FIRST) == {(1 << 31) | 0, (1 << 31) | 4}
+    assert block.read_value(ERR_COUNT_BASE + 4 * KIND["UR_CPL"].code) == 1
+
+
+def test_mask_counts_only_and_w1c():
+    block = PortErrorBlock(0)
+    block.write(ERR_MASK, 1 << KIND["MALFORMED_TLP"].code, 0xF)
+    assert not block.occur("MALFORMED_TLP", 5, 0xAB)
+    assert block.read_value(ERR_STATUS) == 0
+    assert block.read_value(ERR_FIRST) == 0
+    assert block.read_value(ERR_COUNT_BASE) == 1
+    block.occur("TIMEOUT", 6)
+    block.occur("TIMEOUT", 6)
+    assert block.read_value(ERR_COUNT_BASE + 4 * KIND["TIMEOUT"].code) == 2
+    assert block.read_value(ERR_HEADER0) == {0}
+    block.write(ERR_STATUS, 1 << KIND["TIMEOUT"].code, 0xF)
+    assert block.read_value(ERR_STATUS) == 0
+
+
+def test_message_enables():
+    block = PortErrorBlock(0)
+    assert block.occur("MSG_ERR_FATAL", 1, 0)
+    assert not block.occur("MSG_ERR_NONFATAL", 2, 0)
+    block.write(CONTAIN_CTRL, 1 << 3, 0xF)
+    assert not block.occur("MSG_ERR_FATAL", 3, 0)
+    assert block.occur("MSG_ERR_NONFATAL", 4, 0)
+    block.write(ERR_SEVERITY0, 0xFFFF_FFFF, 0xF)
+    assert not block.occur("MSG_ERR_COR", 5, 0)
+
+
+def test_flush_answers_and_release_rule():
+    model, clock = _model()
+    containment = model.containment
+    port = 1
+    base = model.ports[port].windows[0].base
+    ar = ArRecord(3, base + 0x100, 1, 6, 1, False, cycle=10)
+    _, pieces = model.on_ar(ar)
+    model.on_request(port, _request(model, port, pieces[0]), 14)
+    assert not model.errors
+
+    # Trigger, and the link disable follows within the grace window
+    clock["cycle"] = 100
+    containment.trigger(port, 100, "software")
+    containment.observe_disable(port, 1, 104)
+    assert containment.state(port, 110) == {1, 2}
+    registers = model.registers
+    assert registers.read_value(port_register(port, STATUS)) == {0, 2}
+
+    # SLVERR beats are the answer, and the answer time is counted from the trigger
+    model.on_r(3, 0, 2, 0, 100 + GRACE + 6)
+    model.on_r(3, 0, 2, 1, 100 + GRACE + 7)
+    assert not model.errors
+    [(piece, elapsed, limit)] = containment.answer_times()
+    assert elapsed == GRACE + 7 and limit > ANSWER_MARGIN
+    assert model.port_models[port].tracker.lookup(5).state == "retired"
+
+    # A release that falls before it was written is early
+    containment.observe_disable(port, 0, 200)
+    assert any("released before" in text for text in model.errors)
+
+
+def test_new_reads_answered_locally_and_state():
+    model, clock = _model()
+    containment = model.containment
+    port = 2
+    base = model.ports[port].windows[0].base
+    clock["cycle"] = 50
+    model.registers.write(error_register(port, CONTAIN_CTRL), 1 | 4, False)
+    containment.observe_disable(port, 1, 52)
+    ar = ArRecord(7, base + 0x40, 0, 6, 1, False, cycle=50 + GRACE + 10)
+    _, pieces = model.on_ar(ar)
+    assert pieces[0] not in model.port_models[port].expected
+    model.on_r(7, 0, 2, 1, 50 + GRACE + 20)
+    assert not model.errors
+    clock["cycle"] = 50 + GRACE + 20 + ANSWER_MARGIN + 1
+    assert model.registers.read_value(error_register(port, CONTAIN_STATUS)) == {2}
+    clock["cycle"] += 10
+    model.registers.write(error_register(port, CONTAIN_CTRL), 2 | 4, False)
+    assert containment.release_allowed(port, clock["cycle"])
+    containment.observe_disable(port, 0, clock["cycle"] + 5)
+    assert not model.errors
+    assert containment.current(port) is None
+
+
+def test_data_after_trigger_is_an_error():
+    model, clock = _model()
+    port = 0
+    base = model.ports[port].windows[0].base
+    _, pieces = model.on_ar(ArRecord(4, base, 0, 6, 1, False, cycle=5))
+    model.on_request(port, _request(model, port, pieces[0]), 9)
+    clock["cycle"] = 40
+    model.containment.trigger(port, 40, "software")
+    model.on_r(4, 0, 0, 1, 40 + GRACE + 1)
+    assert any("not an error beat" in text for text in model.errors)
+
+
+def test_not_built_predicts_no_episode():
+    model = TclModel(BuildConfig())
+    assert model.containment.trigger(0, 10, "software") is None
+    assert model.containment.occur(0, "MALFORMED_TLP", 10, 0)
+    assert model.containment.current(0) is None
