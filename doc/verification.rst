@@ -106,6 +106,11 @@ tests live in ``dv/unit`` and ``dv/common``.
      - FIFO, skid buffer, RAM wrappers, realigner, arbiters, counters and reset synchronizer, as
        the common blocks document lists
      - written
+   * - Error and containment model (``dv/model``)
+     - ``test_containment_model.py`` (severity reset, mask, messages, flush answers, local
+       answers, release rule) and ``test_inbound_model.py`` (the completer splitting checks),
+       in Python without a simulator
+     - written, passing
 
 Top-level tests
 ===============
