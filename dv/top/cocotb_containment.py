@@ -161,7 +161,7 @@ async def contain_answer_time(dut):
     traffic = Traffic(tb, range(tb.build.ports), beats=64, batch=4, stride=0x1000).start()
     await ClockCycles(dut.clk, 3000)
     for port in range(tb.build.ports):
-        await _outstanding_reads(tb, port, 96, beats=2, first_id=0x80 + 16 * port)
+        await _outstanding_reads(tb, port, 160, beats=4, first_id=0x80 + 16 * port)
         await contain_and_release(tb, port, settle=200)
         await ClockCycles(dut.clk, 500)
     await wait_tasks(tb, [cocotb.start_soon(traffic.finish())])
