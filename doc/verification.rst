@@ -334,8 +334,8 @@ The tests below cover features of the first release that are not built yet.
        counter and ``IRQ_EVENT`` record
      - written, expected to fail
    * - ``error_fatal_kinds``
-     - Malformed TLP, ERR_FATAL, link down and credit stall, one port each, each contained and
-       released
+     - A malformed TLP made fatal, ERR_FATAL, link down and credit stall, one port each, each
+       contained and released
      - written, expected to fail
    * - ``error_mask_severity``
      - Masked kinds only counted, severity and the message enables deciding containment
@@ -357,25 +357,32 @@ Containment in the model
 A trigger, a release and the front end's switch to local answers reach the port's units
 through a few registered stages, so the model allows a window of 16 cycles around each. A read
 picked for R or accepted within 16 cycles of a trigger may return its own data or an error,
-and later ones must return an error. A contained answer is SLVERR, or OKAY with all-ones data
-where ``CTRL.ERROR_ALL_ONES`` is set. The trigger is the cycle the APB write completes, the
-last beat of the fatal TLP on the receive stream, or the fall of ``link_up_i``, and
-``link_disable_o`` must rise within 16 cycles of it. A release that the rule allows must take
-effect within 256 cycles. Completions received more than 16 cycles after a trigger must be
-dropped and counted in ``LATE_DROPPED``. The testbench's data link layer drops the link 8
-cycles after ``link_disable_o`` rises, resets the device model, and trains again with fresh
-InitFC 32 cycles after it falls.
+and later ones must return an error. The first few pieces after R was held across the trigger
+may also return their own data, because the sequencer picked them before it. A contained
+answer is all-ones data with SLVERR, or with OKAY where the port's ``CTRL.ERROR_ALL_ONES`` is
+set, and a local answer to a contained port does not count in ``DECODE_ERRORS``. The trigger
+is the cycle the APB write completes, the last beat of the fatal TLP on the receive stream, or
+the fall of ``link_up_i``, and ``link_disable_o`` must rise within 16 cycles of it. A release
+that the rule allows must take effect, and a finished flush must show in ``CONTAIN_STATUS``,
+within 2 * tags + 24 cycles, which is one clean pass of the tag walk and some slack. The flush
+has finished once every host read outstanding at the trigger has had its last R beat.
+Completions received more than 16 cycles after a trigger must be dropped and counted in
+``LATE_DROPPED``. The testbench's data link layer drops the link 8 cycles after
+``link_disable_o`` rises, resets the device model, and trains again with fresh InitFC 32
+cycles after it falls.
 
 Occurrences of error kinds are reported through pipelines of different depth, so the model
-accepts any unmasked occurrence within 16 cycles of the earliest as the one logged in
-``ERR_FIRST``. Where the specification leaves a field open, the model decides as follows: fatal
-severity is code 2 at reset, an ``IRQ_EVENT`` record carries the kind number in ``data``, and
-the header log is zero for timeouts, credit stalls, DMA errors and link down.
+accepts any unmasked occurrence within 16 cycles of the first as the one logged in
+``ERR_FIRST``. Fatal severity is code 2, so ``ERR_SEVERITY0`` resets to 0x4669_5555. One
+``IRQ_EVENT`` record can be pending per port and kind, so the model expects between one record
+and one per occurrence for every enabled kind that occurred, none for other kinds, and a record
+no earlier than the kind's last occurrence. A record carries the kind in ``data[4:0]`` and its
+severity in ``data[9:8]``. The header log is zero for timeouts, credit stalls, DMA errors and
+link down.
 
 Because containment is not built yet, the model predicts episodes only in the containment and
-error tests. A test that meets a fatal error on the way, such as the malformed TLPs of
-``cpl_errors``, expects no episode until ``CONTAINMENT_BUILT`` is set in
-``dv/model/containment.py`` with the block.
+error tests. A test that meets a fatal error on the way expects no episode until
+``CONTAINMENT_BUILT`` is set in ``dv/model/containment.py`` with the block.
 
 Targets
 =======

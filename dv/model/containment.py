@@ -2,8 +2,8 @@
 
 from dataclasses import dataclass, field
 
-from .errors import (COUNTER_KIND, STATE_CONTAINED, STATE_FLUSHING, STATE_RUNNING,
-                     PortErrorBlock)
+from .errors import (COUNTER_KIND, FIRST_LOG_SKEW, KIND, STATE_CONTAINED, STATE_FLUSHING,
+                     STATE_RUNNING, PortErrorBlock)
 from .frontend import RESP_OKAY, RESP_SLVERR
 from .reassembly import expected_beat
 
@@ -15,8 +15,9 @@ GRACE = 16
 # Extra cycles allowed on top of a read's timeout for its answer after a trigger
 ANSWER_MARGIN = 64
 
-# A release that is allowed must take effect within this many cycles
-RELEASE_LIMIT = 256
+# A release that the rule allows takes effect, and a finished flush shows in CONTAIN_STATUS,
+# within one clean pass of the tag walk, 2 * tags + 16 cycles, plus this many for sampling
+RELEASE_SLACK = 8
 
 # Pieces the sequencer may have picked ahead of R while the host holds RREADY low
 PICKED_AHEAD = 4
@@ -51,11 +52,11 @@ class Episode:
 
 
 def _error_form(piece, index, beat_bytes, resp, data):
-    """A contained answer is SLVERR, or all-ones with OKAY where ERROR_ALL_ONES is set."""
-    if resp == RESP_SLVERR:
-        return True
+    """A contained answer is all-ones data with SLVERR, or with OKAY where the port's
+    ERROR_ALL_ONES is set."""
     settings = piece.settings
-    if resp != RESP_OKAY or settings is None or not settings.error_all_ones:
+    all_ones = settings is not None and settings.error_all_ones
+    if resp != (RESP_OKAY if all_ones else RESP_SLVERR):
         return False
     saved = piece.outcome
     piece.outcome = "error"
@@ -155,6 +156,9 @@ class ContainmentModel:
         return all(piece.beats_sent >= len(piece.beats) and piece.answered_cycle <= cycle
                    for piece in episode.affected)
 
+    def walk_limit(self):
+        return 2 * self.build.tags + 16 + RELEASE_SLACK
+
     def release_allowed(self, port, cycle):
         episode = self.current(port)
         return (episode is not None and episode.release_request >= 0
@@ -191,7 +195,7 @@ class ContainmentModel:
                        f"{cycle - episode.trigger} cycles after the trigger ({episode.cause})")
         elif value and self.release_allowed(port, cycle):
             since = max(episode.release_request, episode.last_answer)
-            if cycle > since + RELEASE_LIMIT:
+            if cycle > since + self.walk_limit():
                 episode.flagged = True
                 self.error(f"port {port} cycle {cycle}: release written at "
                            f"{episode.release_request} and allowed, but not taken after "
@@ -212,7 +216,7 @@ class ContainmentModel:
             return {STATE_RUNNING}
         if cycle <= episode.trigger + 2:
             return {STATE_RUNNING, STATE_FLUSHING}
-        if self.flush_done(port, cycle) and cycle > episode.last_answer + ANSWER_MARGIN:
+        if self.flush_done(port, cycle) and cycle > episode.last_answer + self.walk_limit():
             return {STATE_CONTAINED}
         return {STATE_FLUSHING, STATE_CONTAINED}
 
@@ -477,19 +481,49 @@ class ContainmentModel:
         return False
 
     # Interrupt records
-    def expected_records(self):
-        records = list(self.irq_expected)
+    def check_event_records(self, seen):
+        """IRQ_EVENT records: one may be pending per port and kind, so occurrences while it
+        waits share it. Each kind with enabled occurrences has between one record and one per
+        occurrence, and a record no earlier than its last occurrence less the log skew."""
+        problems = []
+        events = [record for record in seen if record[1] == IRQ_EVENT_KIND]
         for port, block in enumerate(self.blocks):
-            for cycle, code, uncertain in block.irq_expected:
-                records.append((cycle, IRQ_EVENT_KIND, port, None, 0, code))
-        return records
+            for code in range(len(block.counts)):
+                expected = [item for item in block.irq_expected if item[1] == code]
+                records = [record for record in events if record[2] == port
+                           and record[5] & 0x1F == code and not record[5] >> 16 & 1]
+                if not expected:
+                    if records:
+                        problems.append(f"port {port}: IRQ_EVENT record for kind {code} without "
+                                        f"an enabled occurrence: {records[0]}")
+                    continue
+                if not 1 <= len(records) <= len(expected):
+                    problems.append(f"port {port}: {len(records)} IRQ_EVENT records of kind "
+                                    f"{code} for {len(expected)} occurrences")
+                    continue
+                last = max(item[0] for item in expected)
+                timing_known = code != KIND["TIMEOUT"].code
+                if timing_known and max(record[0] for record in records) < last - FIRST_LOG_SKEW:
+                    problems.append(f"port {port}: no IRQ_EVENT record of kind {code} after its "
+                                    f"last occurrence at cycle {last}")
+                severities = {item[3] for item in expected}
+                for record in records:
+                    if (record[5] >> 8) & 3 not in severities or record[5] & ~0x31F \
+                            or record[3] or record[4]:
+                        problems.append(f"port {port}: IRQ_EVENT record {record} for kind {code}"
+                                        f", severities {sorted(severities)} expected")
+        for record in events:
+            if record[5] >> 16 & 1 and not self.blocks[record[2]].state_irq:
+                problems.append(f"containment state record {record} with STATE_IRQ clear")
+        return problems
 
     def check_records(self, seen):
         """Match every record taken on the interrupt stream with one the model expects.
         Requester ID and data set to None in an expectation are not compared."""
-        problems = []
+        problems = self.check_event_records(seen)
+        seen = [record for record in seen if record[1] != IRQ_EVENT_KIND]
         left = list(seen)
-        for cycle, kind, port, requester, address, data in self.expected_records():
+        for cycle, kind, port, requester, address, data in self.irq_expected:
             match = None
             for index, record in enumerate(left):
                 if record[1] != kind or record[2] != port:

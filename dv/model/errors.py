@@ -23,6 +23,7 @@ CONTAIN_TRIGGER = 1 << 0
 CONTAIN_RELEASE = 1 << 1
 CONTAIN_FATAL_MSG = 1 << 2
 CONTAIN_NONFATAL_MSG = 1 << 3
+CONTAIN_STATE_IRQ = 1 << 4
 ERR_FIRST_VALID = 1 << 31
 
 STATE_RUNNING = 0
@@ -47,7 +48,7 @@ class ErrorKind:
 # Kinds in register bit order, with their reset severity. has_header is the model's reading of
 # "zero where the kind has no TLP".
 ERROR_KINDS = (
-    ErrorKind(0, "MALFORMED_TLP", SEVERITY_FATAL, True),
+    ErrorKind(0, "MALFORMED_TLP", SEVERITY_NONFATAL, True),
     ErrorKind(1, "UNEXPECTED_CPL", SEVERITY_NONFATAL, True),
     ErrorKind(2, "POISONED_CPL", SEVERITY_NONFATAL, True),
     ErrorKind(3, "POISONED_REQ", SEVERITY_NONFATAL, True),
@@ -151,8 +152,11 @@ class PortErrorBlock:
         self.late_uncertain = 0
         self.counts = [0] * KIND_COUNT
         self.count_uncertain = [0] * KIND_COUNT
-        self.first_candidates = []
-        self.first_logged = None
+        self.log_choices = []
+        self.log_valid = False
+        self.log_start = 0
+        self.log_pinned = False
+        self.state_irq = False
         self.occurrences = []
         self.irq_expected = []
         self.state = STATE_RUNNING
@@ -178,28 +182,33 @@ class PortErrorBlock:
         if masked:
             return False
         self.status |= 1 << kind.code
-        if self.first_logged is None:
-            self.first_candidates.append(self.occurrences[-1])
+        occurrence = self.occurrences[-1]
+        if not self.log_valid:
+            self.log_valid = True
+            self.log_choices = [occurrence]
+            self.log_start = cycle
+            self.log_pinned = False
+        elif not self.log_pinned and cycle <= self.log_start + FIRST_LOG_SKEW:
+            self.log_choices.append(occurrence)
         if self.irq_enable >> kind.code & 1:
-            self.irq_expected.append((cycle, kind.code, uncertain))
+            self.irq_expected.append((cycle, kind.code, uncertain, self.severity_of(kind)))
         if name in MESSAGE_KINDS:
             return ((name == "MSG_ERR_FATAL" and self.fatal_msg)
                     or (name == "MSG_ERR_NONFATAL" and self.nonfatal_msg))
         return self.severity_of(kind) == SEVERITY_FATAL
 
-    # First-error log: any unmasked occurrence within the skew of the earliest may be the one
+    # First-error log: any unmasked occurrence within the skew of the first may be the one. KIND
+    # and the header keep their values after VALID is cleared, until the next log.
     def first_choices(self):
-        if not self.first_candidates:
-            return []
-        earliest = min(item.cycle for item in self.first_candidates)
-        return [item for item in self.first_candidates if item.cycle <= earliest + FIRST_LOG_SKEW]
+        return list(self.log_choices)
 
     def settle_first(self, first_value, headers):
         """Pin the logged occurrence once software has read it back."""
-        for item in self.first_choices():
+        for item in self.log_choices:
             if (first_value & 0x1F) == item.kind.code and (
                     item.header is None or headers == header_words(item.header)):
-                self.first_logged = item
+                self.log_choices = [item]
+                self.log_pinned = True
                 return True
         return False
 
@@ -214,30 +223,24 @@ class PortErrorBlock:
         if offset == ERR_SEVERITY1:
             return self.severity[1] & 3
         if offset == ERR_FIRST:
-            if self.first_logged is not None:
-                return ERR_FIRST_VALID | self.first_logged.kind.code
-            choices = self.first_choices()
-            if not choices:
+            if not self.log_choices:
                 return 0
-            return {ERR_FIRST_VALID | item.kind.code for item in choices}
+            valid = ERR_FIRST_VALID if self.log_valid else 0
+            return {valid | item.kind.code for item in self.log_choices}
         if ERR_HEADER0 <= offset < ERR_HEADER0 + 16:
             word = (offset - ERR_HEADER0) // 4
-            if self.first_logged is not None:
-                if self.first_logged.header is None:
-                    return None
-                return header_words(self.first_logged.header)[word]
-            choices = self.first_choices()
-            if not choices:
+            if not self.log_choices:
                 return 0
-            if any(item.header is None for item in choices):
+            if any(item.header is None for item in self.log_choices):
                 return None
-            return {header_words(item.header)[word] for item in choices}
+            return {header_words(item.header)[word] for item in self.log_choices}
         if offset == ERR_IRQ_ENABLE:
             return self.irq_enable
         if offset == CONTAIN_CTRL:
             return ((CONTAIN_RELEASE if self.release_pending else 0)
                     | (CONTAIN_FATAL_MSG if self.fatal_msg else 0)
-                    | (CONTAIN_NONFATAL_MSG if self.nonfatal_msg else 0))
+                    | (CONTAIN_NONFATAL_MSG if self.nonfatal_msg else 0)
+                    | (CONTAIN_STATE_IRQ if self.state_irq else 0))
         if offset == CONTAIN_STATUS:
             if self.state_uncertain:
                 return {STATE_FLUSHING, STATE_CONTAINED}
@@ -273,14 +276,14 @@ class PortErrorBlock:
             self.severity[1] = ((self.severity[1] & ~mask) | value) & 3
         elif offset == ERR_FIRST:
             if value & ERR_FIRST_VALID:
-                self.first_logged = None
-                self.first_candidates = []
+                self.log_valid = False
         elif offset == ERR_IRQ_ENABLE:
             self.irq_enable = ((self.irq_enable & ~mask) | value) & KIND_MASK
         elif offset == CONTAIN_CTRL:
             if mask & 0xFF:
                 self.fatal_msg = bool(value & CONTAIN_FATAL_MSG)
                 self.nonfatal_msg = bool(value & CONTAIN_NONFATAL_MSG)
+                self.state_irq = bool(value & CONTAIN_STATE_IRQ)
                 if value & CONTAIN_TRIGGER:
                     action = "trigger"
                 elif value & CONTAIN_RELEASE:

@@ -145,9 +145,6 @@ class RegisterModel:
             return 0
         port, offset = where
         build = self.build
-        if port is None and offset == GLOBAL_DECODE_ERRORS and self.containment is not None \
-                and self.containment.local_answers:
-            return None
         if port is None:
             return {
                 GLOBAL_ID: ID_VALUE,

@@ -12,6 +12,9 @@ from model.frontend import ArRecord
 from model.registers import port_register, STATUS
 
 
+ONES = (1 << 512) - 1
+
+
 def _model():
     model = TclModel(BuildConfig())
     model.containment.built = True
@@ -39,12 +42,17 @@ def _request(model, port, piece):
 
 def test_severity_reset_and_kinds():
     block = PortErrorBlock(0)
-    assert severity_reset(0) == 0x4669_5556
+    assert severity_reset(0) == 0x4669_5555
     assert severity_reset(1) == 2
-    assert block.occur("MALFORMED_TLP", 10, 0x1234)
+    assert not block.occur("MALFORMED_TLP", 10, 0x1234)
     assert not block.occur("UR_CPL", 11, 0x5678)
-    assert block.read_value(ERR_STATUS) == 0b10001
-    assert block.read_value(ERR_FIRST) == {(1 << 31) | 0, (1 << 31) | 4}
+    assert block.occur("RX_OVERFLOW", 12, 0x9ABC)
+    assert block.read_value(ERR_STATUS) == 0b10_0001_0001
+    assert block.read_value(ERR_FIRST) == {(1 << 31) | 0, (1 << 31) | 4, (1 << 31) | 9}
+    assert block.settle_first((1 << 31) | 4, [0x5678, 0, 0, 0])
+    block.write(ERR_FIRST, 1 << 31, 0xF)
+    assert block.read_value(ERR_FIRST) == {4}
+    assert block.read_value(ERR_HEADER0) == {0x5678}
     assert block.read_value(ERR_COUNT_BASE + 4 * KIND["UR_CPL"].code) == 1
 
 
@@ -93,8 +101,8 @@ def test_flush_answers_and_release_rule():
     assert registers.read_value(port_register(port, STATUS)) == {0, 2}
 
     # SLVERR beats are the answer, and the answer time is counted from the trigger
-    model.on_r(3, 0, 2, 0, 100 + GRACE + 6)
-    model.on_r(3, 0, 2, 1, 100 + GRACE + 7)
+    model.on_r(3, ONES, 2, 0, 100 + GRACE + 6)
+    model.on_r(3, ONES, 2, 1, 100 + GRACE + 7)
     assert not model.errors
     [(piece, elapsed, limit)] = containment.answer_times()
     assert elapsed == GRACE + 7 and limit > ANSWER_MARGIN
@@ -117,8 +125,12 @@ def test_new_reads_answered_locally_and_state():
     _, pieces = model.on_ar(ar)
     assert pieces[0] not in model.port_models[port].expected
     model.on_r(7, 0, 2, 1, 50 + GRACE + 20)
+    assert any("not an error beat" in text for text in model.errors)
+    model.errors.clear()
+    _, pieces = model.on_ar(ArRecord(7, base + 0x80, 0, 6, 1, False, cycle=50 + GRACE + 30))
+    model.on_r(7, ONES, 2, 1, 50 + GRACE + 40)
     assert not model.errors
-    clock["cycle"] = 50 + GRACE + 20 + ANSWER_MARGIN + 1
+    clock["cycle"] = 50 + GRACE + 40 + containment.walk_limit() + 1
     assert model.registers.read_value(error_register(port, CONTAIN_STATUS)) == {2}
     clock["cycle"] += 10
     model.registers.write(error_register(port, CONTAIN_CTRL), 2 | 4, False)
@@ -143,5 +155,5 @@ def test_data_after_trigger_is_an_error():
 def test_not_built_predicts_no_episode():
     model = TclModel(BuildConfig())
     assert model.containment.trigger(0, 10, "software") is None
-    assert model.containment.occur(0, "MALFORMED_TLP", 10, 0)
+    assert model.containment.occur(0, "RX_OVERFLOW", 10, 0)
     assert model.containment.current(0) is None

@@ -300,6 +300,9 @@ async def contain_repeat_random(dut):
     for device in tb.devices:
         device.latency = generator.randint(100, 2000)
         device.jitter = 200
+    for port in range(tb.build.ports):
+        block = tb.model.containment.blocks[port]
+        await tb.write_register(error_register(port, ERR_SEVERITY0), block.severity[0] & ~3 | 2)
     traffic = Traffic(tb, range(tb.build.ports), beats=4, batch=6).start(lanes=3)
     causes = ("software", "malformed", "fatal_message", "link_down", "fatal_severity")
     for episode in range(12):
@@ -320,7 +323,7 @@ async def contain_repeat_random(dut):
             tb.model.containment.occur(port, "LINK_DOWN", tb.cycle)
         else:
             # UNEXPECTED_CPL made fatal, then a stray completion
-            severity = tb.model.containment.blocks[port].severity[0] | (3 << 2)
+            severity = tb.model.containment.blocks[port].severity[0] | (2 << 2)
             await tb.write_register(error_register(port, ERR_SEVERITY0), severity)
             injector.stray_completion()
         await wait_contained(tb, port)

@@ -96,12 +96,15 @@ async def error_fatal_kinds(dut):
         await enable_records(tb, port)
         tb.devices[port].latency = 100
 
-    # Port 0: malformed TLP, port 1: ERR_FATAL, port 2: link down, port 3: credit stall
+    # Port 0: malformed TLP made fatal, port 1: ERR_FATAL, port 2: link down, port 3: credit
+    # stall
     injectors = [ErrorInjector(link, tb.model.ports[port].requester_id)
                  for port, link in enumerate(tb.links)]
     for port in range(tb.build.ports):
         tb.read(address_in(port, 0x100), 2, arid=port)
     await ClockCycles(dut.clk, 400)
+    block = tb.model.containment.blocks[0]
+    await tb.write_register(error_register(0, ERR_SEVERITY0), block.severity[0] & ~3 | 2)
     injectors[0].malformed_type()
     injectors[1].message(MSG_ERR_FATAL, requester_id=tb.devices[1].bus << 8)
     tb.links[2].take_down()
@@ -137,6 +140,8 @@ async def error_mask_severity(dut):
     await enable_records(tb, port)
 
     # Masked: counted, no status, no log, no record, and a masked fatal kind does not contain
+    block = tb.model.containment.blocks[port]
+    await tb.write_register(error_register(port, ERR_SEVERITY0), block.severity[0] & ~3 | 2)
     await tb.write_register(error_register(port, ERR_MASK),
                             (1 << KIND["UNEXPECTED_CPL"].code) | (1 << KIND["MALFORMED_TLP"].code))
     injector.stray_completion()
@@ -145,10 +150,8 @@ async def error_mask_severity(dut):
     await _checked(tb, port)
     await tb.write_register(error_register(port, ERR_MASK), 0)
 
-    # MALFORMED_TLP made non-fatal: logged, no containment
-    block = tb.model.containment.blocks[port]
-    await tb.write_register(error_register(port, ERR_SEVERITY0),
-                            block.severity[0] & ~3 | 1)
+    # MALFORMED_TLP back at its reset severity, non-fatal: logged, no containment
+    await tb.write_register(error_register(port, ERR_SEVERITY0), severity_reset(0))
     injector.malformed_length()
     await ClockCycles(dut.clk, 100)
     await _checked(tb, port)

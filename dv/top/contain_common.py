@@ -5,7 +5,7 @@ from cocotb.triggers import ClockCycles
 
 from model.containment import GRACE
 from model.errors import (CONTAIN_CTRL, CONTAIN_FATAL_MSG, CONTAIN_NONFATAL_MSG,
-                          CONTAIN_RELEASE, CONTAIN_STATUS, CONTAIN_TRIGGER, ERR_FIRST,
+                          CONTAIN_RELEASE, CONTAIN_STATE_IRQ, CONTAIN_STATUS, CONTAIN_TRIGGER, ERR_FIRST,
                           ERR_FIRST_VALID, ERR_IRQ_ENABLE, ERR_STATUS, KIND_MASK,
                           STATE_CONTAINED, error_register)
 
@@ -15,7 +15,8 @@ from .common import address_in
 def message_bits(tb, port):
     block = tb.model.containment.blocks[port]
     return ((CONTAIN_FATAL_MSG if block.fatal_msg else 0)
-            | (CONTAIN_NONFATAL_MSG if block.nonfatal_msg else 0))
+            | (CONTAIN_NONFATAL_MSG if block.nonfatal_msg else 0)
+            | (CONTAIN_STATE_IRQ if block.state_irq else 0))
 
 
 async def trigger(tb, port):
