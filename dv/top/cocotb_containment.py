@@ -16,7 +16,7 @@ from .common import (address_in, containment_testbench, pause_pattern, settle_an
 from .contain_common import (Traffic, answer_report, check_error_block, check_records,
                              contain_and_release, credit_stall_trigger, read_state,
                              request_release, trigger, wait_contained, wait_events, wait_for,
-                             wait_released, wait_tasks)
+                             wait_released, wait_tasks, resume)
 
 TICKS = 40
 
@@ -145,7 +145,7 @@ async def contain_release_too_early(dut):
         state = await read_state(tb, port)
         if state != STATE_FLUSHING:
             tb.model.error(f"port {port}: state {state} while answers are held on R")
-    r_channel.clear_pause_generator()
+    resume(r_channel)
     await wait_released(tb, port)
     await tb.read_register(error_register(port, CONTAIN_CTRL))
     await _finish(tb)
@@ -370,7 +370,7 @@ async def contain_read_at_barrier(dut):
             and piece.outcome == "data":
         tb.model.error("the read held at its barrier returned data after its write was "
                        "discarded")
-    aw.clear_pause_generator()
+    resume(aw)
     await wait_contained(tb, port)
     await request_release(tb, port)
     await wait_released(tb, port)
@@ -401,7 +401,7 @@ async def contain_read_at_barrier_b_held(dut):
     await ClockCycles(dut.clk, 2000)
     if tb.model.containment.current(port) is None:
         tb.model.error(f"port {port} released while its DMA write waited for B")
-    b_channel.clear_pause_generator()
+    resume(b_channel)
     await wait_released(tb, port)
     worst, margin, count = answer_report(tb)
     if not count:
@@ -432,7 +432,7 @@ async def contain_dma_release(dut):
     await ClockCycles(dut.clk, 3000)
     if tb.model.containment.current(port) is None:
         tb.model.error(f"port {port} released with a DMA read outstanding")
-    r_channel.clear_pause_generator()
+    resume(r_channel)
     await wait_released(tb, port)
     seen = []
     tb.links[port].listeners.append(_CompletionCatcher(port, seen))

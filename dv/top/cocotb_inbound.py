@@ -16,8 +16,8 @@ from model.registers import CTRL, port_register
 
 from .common import (address_in, containment_testbench, pause_pattern, settle_and_check,
                      target_line)
-from .contain_common import (check_error_block, check_records, request_release, trigger,
-                             wait_contained, wait_events, wait_for, wait_released)
+from .contain_common import (check_error_block, check_records, request_release, resume,
+                             trigger, wait_contained, wait_events, wait_for, wait_released)
 
 MEMORY_SIZE = 1 << 20
 LENGTHS = (1, 2, 3, 4, 5, 63, 64, 65, 127, 128, 129, 255, 256, 257, 511, 512, 513, 1000, 2048,
@@ -299,7 +299,7 @@ async def dma_rx_overflow(dut):
     if not overflowed:
         tb.model.error("the port released posted credits with AW held, no overflow reached")
     await ClockCycles(dut.clk, 200)
-    aw.clear_pause_generator()
+    resume(aw)
     await _finish(tb)
 
 
@@ -319,7 +319,7 @@ async def intx_after_dma_write(dut):
     early = tb.irq.of_kind(IRQ_INTX)
     if early:
         tb.model.error(f"INTx record at cycle {early[0][0]} while the write's B is held")
-    b_channel.clear_pause_generator()
+    resume(b_channel)
     await wait_for(tb, lambda: tb.irq.of_kind(IRQ_INTX), 5000, "INTx record after B")
     records = tb.irq.of_kind(IRQ_INTX)
     if records and watch.cycles and records[0][0] <= watch.cycles[0]:
@@ -397,7 +397,7 @@ async def host_read_after_inbound_write(dut):
         if relaxed and not answered:
             tb.model.error("host read with RO completions waited for the device write")
         held_b = len(watch.cycles)
-        b_channel.clear_pause_generator()
+        resume(b_channel)
         await wait_events(tb, [event])
         await wait_for(tb, lambda: len(watch.cycles) > held_b, 5000, "B of the device write")
         if relaxed:

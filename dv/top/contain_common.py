@@ -190,3 +190,14 @@ async def credit_stall_trigger(tb, port, limit):
     if tb.cycle < due:
         await ClockCycles(tb.dut.clk, due - tb.cycle)
     tb.model.containment.occur(port, "CREDIT_STALL", tb.cycle)
+
+
+def hold(channel):
+    """Stall a cocotbext-axi channel until resume()."""
+    channel.set_pause_generator(iter(lambda: True, None))
+
+
+def resume(channel):
+    """Clearing a pause generator leaves the channel in its last state, so unpause it too."""
+    channel.clear_pause_generator()
+    channel.pause = False
