@@ -54,9 +54,7 @@ class LinkDisableFollower:
         if self.released_at is not None and not link.link_up and \
                 cycle >= self.released_at + LINK_UP_DELAY:
             self.released_at = None
-            link.reset_state()
-            link.bring_up()
-            self.tb.model.registers.link_up[self.port] = True
+            link_up(self.tb, self.port)
 
 
 def reset_device(device):
@@ -152,3 +150,20 @@ def install(tb):
         tb.clock.samplers.append(follower.step)
     tb.irq = IrqMonitor(tb.dut, tb.clock, tb.model.containment)
     tb.dma = DmaMonitor(tb)
+
+
+def link_down(tb, port):
+    """The data link layer loses the link while the port is running: LINK_DOWN for the model,
+    and the device forgets its queued completions."""
+    tb.links[port].take_down()
+    tb.model.registers.link_up[port] = False
+    reset_device(tb.devices[port])
+    tb.model.containment.occur(port, "LINK_DOWN", tb.cycle)
+
+
+def link_up(tb, port):
+    """Train the link again with fresh InitFC."""
+    link = tb.links[port]
+    link.reset_state()
+    link.bring_up()
+    tb.model.registers.link_up[port] = True

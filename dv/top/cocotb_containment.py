@@ -6,6 +6,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from env.device import ErrorInjector
+from env.events import link_down
 from model.errors import (CONTAIN_CTRL, CONTAIN_COUNT, CONTAIN_STATUS, CREDIT_STALL,
                           ERR_SEVERITY0, LATE_DROPPED, STATE_FLUSHING,
                           error_register)
@@ -261,11 +262,7 @@ async def contain_link_down_traffic(dut):
 
     # Link down while running
     phase[0] = "during"
-    link = tb.links[victim]
-    cycle = tb.cycle
-    link.take_down()
-    tb.model.registers.link_up[victim] = False
-    tb.model.containment.occur(victim, "LINK_DOWN", cycle)
+    link_down(tb, victim)
     await ClockCycles(dut.clk, 6000)
     phase[0] = "after"
     await wait_contained(tb, victim)
@@ -318,9 +315,7 @@ async def contain_repeat_random(dut):
         elif cause == "fatal_message":
             injector.message(0x33, requester_id=tb.devices[port].bus << 8)
         elif cause == "link_down":
-            tb.links[port].take_down()
-            tb.model.registers.link_up[port] = False
-            tb.model.containment.occur(port, "LINK_DOWN", tb.cycle)
+            link_down(tb, port)
         else:
             # UNEXPECTED_CPL made fatal, then a stray completion
             severity = tb.model.containment.blocks[port].severity[0] | (2 << 2)

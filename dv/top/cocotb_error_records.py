@@ -4,6 +4,7 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from env.device import MSG_ERR_COR, MSG_ERR_FATAL, MSG_ERR_NONFATAL, ErrorInjector
+from env.events import link_down
 from model.errors import (CONTAIN_CTRL, CONTAIN_FATAL_MSG, CONTAIN_NONFATAL_MSG, ERR_MASK,
                           ERR_SEVERITY0, ERR_SEVERITY1, KIND, error_count_register,
                           error_register, severity_reset)
@@ -107,9 +108,7 @@ async def error_fatal_kinds(dut):
     await tb.write_register(error_register(0, ERR_SEVERITY0), block.severity[0] & ~3 | 2)
     injectors[0].malformed_type()
     injectors[1].message(MSG_ERR_FATAL, requester_id=tb.devices[1].bus << 8)
-    tb.links[2].take_down()
-    tb.model.registers.link_up[2] = False
-    tb.model.containment.occur(2, "LINK_DOWN", tb.cycle)
+    link_down(tb, 2)
     if tb.build.ports > 3:
         tb.devices[3].return_np_credits = False
         await tb.write_register(error_register(3, 0x38), 1500)
