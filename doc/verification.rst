@@ -330,9 +330,13 @@ The tests below cover features of the first release that are not built yet.
      - DR-6, a burst cut by containment takes all its W beats and gets SLVERR
      - written, expected to fail (needs the write path)
    * - ``error_kinds``
-     - Each non-fatal error kind injected alone, with its status bit, count, header log, port
+     - Each completion error kind injected alone, with its status bit, count, header log, port
        counter and ``IRQ_EVENT`` record
      - written, expected to fail
+   * - ``error_kinds_inbound``
+     - The same for unsupported and poisoned requests and for ERR_COR and ERR_NONFATAL, with
+       their forwarded records
+     - written, expected to fail (needs the inbound path)
    * - ``error_fatal_kinds``
      - A malformed TLP made fatal, ERR_FATAL, link down and credit stall, one port each, each
        contained and released

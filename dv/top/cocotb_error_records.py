@@ -69,11 +69,22 @@ async def error_kinds(dut):
         await _checked(tb, port)
     device.fault_plan = None
 
-    # Unexpected completion, unsupported request, poisoned request, correctable and
-    # non-fatal messages
+    # Unexpected completion
     injector.stray_completion()
     await ClockCycles(dut.clk, 64)
     await _checked(tb, port)
+    await _finish(tb)
+
+
+@cocotb.test()
+async def error_kinds_inbound(dut):
+    """The kinds that the inbound path reports: unsupported and poisoned requests, and the
+    correctable and non-fatal messages with their forwarded records."""
+    tb = await containment_testbench(dut, timeout_ticks=TICKS, tick_prescaler=0)
+    port = 0
+    device = tb.devices[port]
+    injector = ErrorInjector(tb.links[port], tb.model.ports[port].requester_id)
+    await enable_records(tb, port)
     injector.io_read(requester_id=device.bus << 8, tag=9)
     await ClockCycles(dut.clk, 64)
     await _checked(tb, port)

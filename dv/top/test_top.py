@@ -53,6 +53,7 @@ CASES = [
     ("cocotb_targets", "mrrs_throughput_4096", DEFAULT, []),
     ("cocotb_registers", "registers", DEFAULT, []),
     ("cocotb_error_records", "error_kinds", DEFAULT, [NO_ERROR_BLOCK]),
+    ("cocotb_error_records", "error_kinds_inbound", DEFAULT, [NO_MESSAGES]),
     ("cocotb_error_records", "error_fatal_kinds", DEFAULT, [NO_CONTAINMENT]),
     ("cocotb_error_records", "error_mask_severity", DEFAULT, [NO_CONTAINMENT]),
     ("cocotb_error_records", "error_count_same_cycle", DEFAULT, [NO_ERROR_BLOCK]),
