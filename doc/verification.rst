@@ -338,9 +338,12 @@ The tests below cover features of the first release that are not built yet.
        their forwarded records
      - written, expected to fail (needs the inbound path)
    * - ``error_fatal_kinds``
-     - A malformed TLP made fatal, ERR_FATAL, link down and credit stall, one port each, each
-       contained and released
+     - A malformed TLP and an unexpected completion made fatal, and link down, one port each,
+       each contained and released
      - written, expected to fail
+   * - ``error_fatal_message_stall``
+     - The same for ERR_FATAL and for a credit stall
+     - written, expected to fail (needs the inbound path and the ordering queues)
    * - ``error_mask_severity``
      - Masked kinds only counted, severity and the message enables deciding containment
      - written, expected to fail

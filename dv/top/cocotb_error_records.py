@@ -99,44 +99,63 @@ async def error_kinds_inbound(dut):
     await _finish(tb)
 
 
-@cocotb.test()
-async def error_fatal_kinds(dut):
-    """Each fatal kind on a port of its own starts containment, with its record, and each port
-    is released again."""
+async def _fatal_kinds(dut, causes):
+    """Each cause on a port of its own starts containment, with its record, and each port is
+    released again."""
     tb = await containment_testbench(dut, timeout_ticks=TICKS, tick_prescaler=0, np_credits=1)
-    for port in range(tb.build.ports):
+    ports = [port for port in causes if port < tb.build.ports]
+    for port in ports:
         await enable_records(tb, port)
         tb.devices[port].latency = 100
-
-    # Port 0: malformed TLP made fatal, port 1: ERR_FATAL, port 2: link down, port 3: credit
-    # stall
-    injectors = [ErrorInjector(link, tb.model.ports[port].requester_id)
-                 for port, link in enumerate(tb.links)]
-    for port in range(tb.build.ports):
+    for port in ports:
         tb.read(address_in(port, 0x100), 2, arid=port)
     await ClockCycles(dut.clk, 400)
-    block = tb.model.containment.blocks[0]
-    await tb.write_register(error_register(0, ERR_SEVERITY0), block.severity[0] & ~3 | 2)
-    injectors[0].malformed_type()
-    injectors[1].message(MSG_ERR_FATAL, requester_id=tb.devices[1].bus << 8)
-    link_down(tb, 2)
-    if tb.build.ports > 3:
-        tb.devices[3].return_np_credits = False
-        await tb.write_register(error_register(3, 0x38), 1500)
-        for index in range(4):
-            tb.read(address_in(3, 0x1000 * index), 1, arid=3)
-        await credit_stall_trigger(tb, 3, 1500)
-    for port in range(tb.build.ports):
+    for port in ports:
+        injector = ErrorInjector(tb.links[port], tb.model.ports[port].requester_id)
+        block = tb.model.containment.blocks[port]
+        cause = causes[port]
+        if cause == "malformed":
+            await tb.write_register(error_register(port, ERR_SEVERITY0),
+                                    block.severity[0] & ~3 | 2)
+            injector.malformed_type()
+        elif cause == "unexpected":
+            await tb.write_register(error_register(port, ERR_SEVERITY0),
+                                    block.severity[0] & ~(3 << 2) | (2 << 2))
+            injector.stray_completion()
+        elif cause == "message":
+            injector.message(MSG_ERR_FATAL, requester_id=tb.devices[port].bus << 8)
+        elif cause == "link_down":
+            link_down(tb, port)
+        elif cause == "credit_stall":
+            tb.devices[port].return_np_credits = False
+            await tb.write_register(error_register(port, 0x38), 1500)
+            for index in range(4):
+                tb.read(address_in(port, 0x1000 * index), 1, arid=port)
+            await credit_stall_trigger(tb, port, 1500)
+    for port in ports:
         await wait_contained(tb, port)
         await check_error_block(tb, [port])
-    for port in range(tb.build.ports):
+    for port in ports:
         tb.devices[port].return_np_credits = True
         await request_release(tb, port)
-    for port in range(tb.build.ports):
+    for port in ports:
         await wait_released(tb, port)
-    events = [tb.read(address_in(port, 0x2000), 2, arid=port) for port in range(tb.build.ports)]
+    events = [tb.read(address_in(port, 0x2000), 2, arid=port) for port in ports]
     await wait_events(tb, events)
     await _finish(tb)
+
+
+@cocotb.test()
+async def error_fatal_kinds(dut):
+    """A malformed TLP and an unexpected completion made fatal, and link down at its reset
+    severity."""
+    await _fatal_kinds(dut, {0: "malformed", 1: "unexpected", 2: "link_down"})
+
+
+@cocotb.test()
+async def error_fatal_message_stall(dut):
+    """ERR_FATAL with FATAL_MSG at reset, and a credit stall."""
+    await _fatal_kinds(dut, {1: "message", 3: "credit_stall"})
 
 
 @cocotb.test()

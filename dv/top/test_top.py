@@ -55,6 +55,7 @@ CASES = [
     ("cocotb_error_records", "error_kinds", DEFAULT, [NO_ERROR_BLOCK]),
     ("cocotb_error_records", "error_kinds_inbound", DEFAULT, [NO_MESSAGES]),
     ("cocotb_error_records", "error_fatal_kinds", DEFAULT, [NO_CONTAINMENT]),
+    ("cocotb_error_records", "error_fatal_message_stall", DEFAULT, [NO_MESSAGES]),
     ("cocotb_error_records", "error_mask_severity", DEFAULT, [NO_CONTAINMENT]),
     ("cocotb_error_records", "error_count_same_cycle", DEFAULT, [NO_ERROR_BLOCK]),
     ("cocotb_error_records", "late_completion_after_reuse", DEFAULT, [NO_ERROR_BLOCK]),
