@@ -194,7 +194,7 @@ class ContainmentModel:
             self.error(f"port {port} cycle {cycle}: link_disable_o still low "
                        f"{cycle - episode.trigger} cycles after the trigger ({episode.cause})")
         elif value and self.release_allowed(port, cycle):
-            since = max(episode.release_request, episode.last_answer)
+            since = max(episode.release_request, episode.last_answer, episode.trigger)
             if cycle > since + self.walk_limit():
                 episode.flagged = True
                 self.error(f"port {port} cycle {cycle}: release written at "
@@ -216,7 +216,8 @@ class ContainmentModel:
             return {STATE_RUNNING}
         if cycle <= episode.trigger + 2:
             return {STATE_RUNNING, STATE_FLUSHING}
-        if self.flush_done(port, cycle) and cycle > episode.last_answer + self.walk_limit():
+        settled = max(episode.last_answer, episode.trigger) + self.walk_limit()
+        if self.flush_done(port, cycle) and cycle > settled:
             return {STATE_CONTAINED}
         return {STATE_FLUSHING, STATE_CONTAINED}
 
