@@ -60,14 +60,14 @@ Review of the architecture
      - medium
      - INTx and error messages take numbers in the inbound posted sequence and act only after
        their barrier.
-     - planned ``intx_after_dma_write``
+     - ``intx_after_dma_write``, expected to fail until the inbound path is built
    * - DR-6
      - A fatal error after 4 beats of a 16-beat write burst to one port loses the B and can stop
        the shared W channel.
      - high
      - An accepted burst always takes all its W beats, and its B is SLVERR unless it was already
        sent.
-     - planned ``contain_mid_write_burst``, unit ``test_contained`` (front end), unit
+     - ``contain_mid_write_burst``, unit ``test_contained`` (front end), unit
        ``containment_mid_burst`` (write engine)
    * - DR-7
      - A complete read held at its posted barrier is never answered after containment, because
@@ -76,14 +76,14 @@ Review of the architecture
      - high
      - The flush fails every tag not already streaming, and discarded inbound posted numbers
        retire at once. Containment does not reset the tag tables or the sequencer.
-     - planned ``contain_read_at_barrier``, unit ``flush_walk``
+     - ``contain_read_at_barrier``, unit ``flush_walk``
    * - DR-8
      - DMA AXI IDs are reused after release while old transactions are still on AXI, so old R
        data reaches a new device read.
      - high
      - DMA slots and posted numbering survive containment, and release waits until the port has
        no DMA transaction outstanding.
-     - planned ``contain_dma_release``, unit ``release_rules``
+     - ``contain_dma_release``, unit ``release_rules``
    * - DR-9
      - UR completions quarantine their tags for a whole timeout, so 32 UR reads empty a 32-tag
        port and stall the shared AR channel.
@@ -95,7 +95,7 @@ Review of the architecture
        with three ports of 4 KB reads take about 94 us, past the shortest timeout of 50 us.
      - high
      - A flushing port has strict priority at the R merge, and its error beats read no cells.
-     - unit ``test_merge_urgent``, unit ``flush_walk``, planned ``contain_answer_time``
+     - unit ``test_merge_urgent``, unit ``flush_walk``, ``contain_answer_time``
    * - DR-11
      - Tags of one ID are promoted only after the head finishes, so one-ID traffic of 256-byte
        reads keeps R at most 44% busy. A commit racing the promotion of the same tag can hang
@@ -170,7 +170,8 @@ Second review of the plan
      - A containment flag is set before discarded numbers retire, and the sequencer answers
        every pick with an error while it is set. Injected flushes change only waiting tags.
        Built in the reassembly engine, tested once containment exists.
-     - unit ``contained_and_flush``, planned ``contain_read_at_barrier``
+     - unit ``contained_and_flush``, ``contain_read_at_barrier`` (expected to fail until
+       containment is built)
    * - DR-19
      - One unanswered read on a bad port stops host reads to every port, through the per-ID
        target rule and the single AR channel.

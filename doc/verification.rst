@@ -27,6 +27,13 @@ Environment
    * - Reference model (``dv/model``)
      - Front end decode, piece cutting, tag and completion checks, per-ID order, timeouts and
        register state, in Python
+   * - Error and containment model (``dv/model/errors.py``, ``dv/model/containment.py``)
+     - Every error kind of the port error block with its status, mask, severity, count, header
+       log and ``IRQ_EVENT`` record, and the containment episodes of each port
+   * - Error injection and link events (``dv/env/device.py``, ``dv/env/events.py``)
+     - TLPs for every error kind sent by the device side, a data link layer that drops the link
+       on ``link_disable_o`` and trains it again after release, and monitors of the interrupt
+       records and of the DMA master
    * - Host and memory
      - cocotbext-axi AXI master on the host slave and AXI RAM on the DMA master, with random
        ready and valid throttling
@@ -153,6 +160,11 @@ tests live in ``dv/unit`` and ``dv/common``.
      - FIFO, skid buffer, RAM wrappers, realigner, arbiters, counters and reset synchronizer, as
        the common blocks document lists
      - written
+   * - Error and containment model (``dv/model``)
+     - ``test_containment_model.py`` (severity reset, mask, messages, flush answers, local
+       answers, release rule) and ``test_inbound_model.py`` (the completer splitting checks),
+       in Python without a simulator
+     - written, passing
 
 The write engine's testbench checks every MWr against TLPs that its own model builds with
 cocotbext-pcie's ``Tlp`` class, header and payload byte for byte, and checks ``seq_last``,
@@ -390,21 +402,149 @@ The tests below cover features of the first release that are not built yet.
    * - Test
      - Covers
      - Status
-   * - ``inbound_dma``
-     - Device reads and writes, completer-side splitting cross-checked with cocotbext-pcie's
-       root complex
-     - planned
-   * - ``intx_after_dma_write``, ``msi_after_dma_write``
-     - Message and interrupt records after their posted barrier
-     - planned
+   * - ``dma_read_sizes``
+     - Device reads of 20 sizes from 1 to 4096 bytes at 7 alignments, RCB 64 and 128, MPS 128,
+       256 and 512, each checked against the completer rules and memory, and its payload
+       against cocotbext-pcie's root complex
+     - written, expected to fail
+   * - ``dma_zero_length``, ``dma_write_sizes``, ``dma_unsupported``
+     - Zero-length reads and writes, device writes of every size and alignment, a read after
+       the device's own write, and an IO read answered with UR
+     - written, expected to fail
+   * - ``dma_endpoint_master``
+     - cocotbext-pcie's endpoint as DMA master through the link adapter
+     - written, expected to fail
+   * - ``dma_axi_error``
+     - SLVERR on the DMA master ends a device read with CA and counts ``DMA_AXI_ERROR``, and
+       a device write with SLVERR on B counts it too. DECERR is not tested, because the AXI
+       memory model never returns it
+     - written, expected to fail
+   * - ``dma_reset_traffic``
+     - Reset while devices read and write on every port and the host reads, then a host read
+       and a device write
+     - written, expected to fail
+   * - ``dma_rx_overflow``
+     - Posted writes beyond the advertised credits with AW held are a fatal RX_OVERFLOW
+     - written, expected to fail
+   * - ``dma_backpressure``
+     - Device reads, writes and INTx on every port with random backpressure on every DMA
+       master channel and on the record stream
+     - written, expected to fail
+   * - ``intx_after_dma_write``, ``intx_levels``
+     - DR-5, the INTx record after the write's B, and INTx levels ORed across ports and
+       dropped by containment
+     - written, expected to fail
+   * - ``host_read_after_inbound_write``
+     - A host read completion waits for an earlier device write's B, and an RO completion
+       passes it
+     - written, expected to fail
+   * - ``msi_after_dma_write``
+     - An MSI record after a burst of device writes
+     - planned, the MSI window has no register yet
    * - ``peer_read_reserve``, ``peer_read_target_dies``, ``peer_write_then_host_read``
      - Peer-to-peer forwarding, reservation, timeout and ordering
      - planned
-   * - ``contain_mid_write_burst``, ``contain_read_at_barrier``, ``contain_dma_release``,
-       ``contain_answer_time``, ``contain_release_first_cycle``
-     - Containment, answers within the timeout plus 64 cycles, release and the first access
-       after it
+   * - ``contain_trigger_basic``
+     - Software trigger with reads outstanding, local answers while contained, a completion
+       dropped and counted in ``LATE_DROPPED``, release and reads again
+     - written, expected to fail
+   * - ``contain_release_first_cycle``
+     - An AR and an APB read in the first cycle after the release takes effect
+     - written, expected to fail
+   * - ``contain_release_too_early``
+     - A release written while R holds the flush answers waits and reads back 1, and a release
+       written while running does nothing
+     - written, expected to fail
+   * - ``contain_answer_time``
+     - DR-10, every port loaded with 4 KB reads and each one contained in turn
+     - written, expected to fail
+   * - ``contain_queued_requests``
+     - Reads queued without NP credits fail at once when the port is contained (the message
+       model's fault M11)
+     - written, expected to fail
+   * - ``contain_credit_stall``
+     - A queue head without credits past ``CREDIT_STALL`` is fatal
+     - written, expected to fail
+   * - ``contain_link_down_traffic``
+     - One port's link drops under R-busy load on every port, the other ports keep their R
+       busy figure, then release and an access in the first cycle
+     - written, expected to fail
+   * - ``contain_repeat_random``
+     - Twelve episodes on random ports by software, malformed TLP, ERR_FATAL, link down and a
+       kind made fatal, under random reads, from a fixed seed
+     - written, expected to fail
+   * - ``contain_read_at_barrier``, ``contain_read_at_barrier_b_held``
+     - DR-7, DR-18 and the findings MF-3 and MF-2: a complete read at its posted barrier when
+       the port is contained, with the device write discarded or with its B held
+     - written, expected to fail (needs the inbound path)
+   * - ``contain_dma_release``
+     - DR-8, release waits for a DMA read on AXI, and a device read after release gets its own
+       data
+     - written, expected to fail (needs the inbound path)
+   * - ``contain_mid_write_burst``
+     - DR-6, a burst cut by containment takes all its W beats and gets SLVERR
+     - written, expected to fail (needs the write path)
+   * - ``error_kinds``
+     - Each completion error kind injected alone, with its status bit, count, header log, port
+       counter and ``IRQ_EVENT`` record
+     - written, expected to fail
+   * - ``error_kinds_inbound``
+     - The same for unsupported and poisoned requests and for ERR_COR and ERR_NONFATAL, with
+       their forwarded records
+     - written, expected to fail (needs the inbound path)
+   * - ``error_fatal_kinds``
+     - A malformed TLP and an unexpected completion made fatal, and link down, one port each,
+       each contained and released
+     - written, expected to fail
+   * - ``error_fatal_message_stall``
+     - The same for ERR_FATAL and for a credit stall
+     - written, expected to fail (needs the inbound path and the ordering queues)
+   * - ``error_mask_severity``
+     - Masked kinds only counted, severity and the message enables deciding containment
+     - written, expected to fail
+   * - ``error_count_same_cycle``
+     - Parser and reassembly unexpected completions back to back, each counted
+     - written, expected to fail
+   * - ``late_completion_after_reuse``, ``poisoned_mid_request``
+     - A completion after its timeout and after its tag's reuse, and a poisoned completion in
+       the middle of a 4 KB read, with their header logs
+     - written, expected to fail
+   * - ``cfg_crs_retry``
+     - CRS visibility, re-issue delay and limit
      - planned
+
+Containment in the model
+========================
+
+A trigger, a release and the front end's switch to local answers reach the port's units
+through a few registered stages, so the model allows a window of 16 cycles around each. A read
+picked for R or accepted within 16 cycles of a trigger may return its own data or an error,
+and later ones must return an error. The first few pieces after R was held across the trigger
+may also return their own data, because the sequencer picked them before it. A contained
+answer is all-ones data with SLVERR, or with OKAY where the port's ``CTRL.ERROR_ALL_ONES`` is
+set, and a local answer to a contained port does not count in ``DECODE_ERRORS``. The trigger
+is the cycle the APB write completes, the last beat of the fatal TLP on the receive stream, or
+the fall of ``link_up_i``, and ``link_disable_o`` must rise within 16 cycles of it. A release
+that the rule allows must take effect, and a finished flush must show in ``CONTAIN_STATUS``,
+within 2 * tags + 24 cycles, which is one clean pass of the tag walk and some slack. The flush
+has finished once every host read outstanding at the trigger has had its last R beat.
+Completions received more than 16 cycles after a trigger must be dropped and counted in
+``LATE_DROPPED``. The testbench's data link layer drops the link 8 cycles after
+``link_disable_o`` rises, resets the device model, and trains again with fresh InitFC 32
+cycles after it falls.
+
+Occurrences of error kinds are reported through pipelines of different depth, so the model
+accepts any unmasked occurrence within 16 cycles of the first as the one logged in
+``ERR_FIRST``. Fatal severity is code 2, so ``ERR_SEVERITY0`` resets to 0x4669_5555. One
+``IRQ_EVENT`` record can be pending per port and kind, so the model expects between one record
+and one per occurrence for every enabled kind that occurred, none for other kinds, and a record
+no earlier than the kind's last occurrence. A record carries the kind in ``data[4:0]`` and its
+severity in ``data[9:8]``. The header log is zero for timeouts, credit stalls, DMA errors and
+link down.
+
+Because containment is not built yet, the model predicts episodes only in the containment and
+error tests. A test that meets a fatal error on the way expects no episode until
+``CONTAINMENT_BUILT`` is set in ``dv/model/containment.py`` with the block.
 
 Targets
 =======
@@ -420,6 +560,10 @@ beside its target.
    * - Target
      - Measured by
      - Test
+   * - DMA throughput (no stated target, reported beside the link rate)
+     - R and W beats of the DMA master over the cycles of a 512-byte read and write stream on
+       every port (``make target-dma-throughput``)
+     - ``dma_throughput``, expected to fail until the inbound path is built
    * - R busy
      - Busy R cycles over the cycles from the first to the last R beat
      - ``r_busy_many_ids_one_port``, ``r_busy_many_ids_all_ports``, ``r_busy_one_id_one_port``,
@@ -431,8 +575,9 @@ beside its target.
      - Issue of the MRd to the error answer on R
      - ``timeout_window``, ``timeout_burst_under_load``
    * - Containment answer time
-     - Trigger to each answer. The unit test measures trigger to the last waiting tag leaving
-       WAITING against 4·``tags`` + 16 cycles and logs the figure
+     - Trigger to the last R beat of each read outstanding at the trigger, against that read's
+       timeout plus 64 cycles (``make target-containment``). The unit test measures trigger to
+       the last waiting tag leaving WAITING against 4·``tags`` + 16 cycles
      - ``contain_answer_time``, unit ``flush_walk``
    * - Host write throughput
      - MWr payload bytes per cycle on the link, over the middle half of the bytes of 160
@@ -704,3 +849,24 @@ Known issues
        the specified re-issue rule while the block fails every CRS. On a trial merge of the
        read path that builds them, ``cfg_read_ur_crs`` and the read half of ``cfg_crs_retry``
        passed
+   * - ``error_*``, ``contain_*``, ``late_completion_after_reuse``, ``poisoned_mid_request``
+     - Expected to fail until the port error and containment block is built. Today every
+       access to it gets PSLVERR and ``link_disable_o`` stays low
+   * - ``contain_read_at_barrier``, ``contain_read_at_barrier_b_held``, ``contain_dma_release``
+     - Expected to fail until the inbound path is built as well
+   * - ``contain_mid_write_burst``
+     - Expected to fail until the host write path is built as well
+   * - ``make target-containment``
+     - No figure until containment is built. The target fails because its test is expected to
+       fail and prints no TARGET line
+   * - ``dma_*``, ``intx_*``, ``host_read_after_inbound_write`` and ``make
+       target-dma-throughput``
+     - Expected to fail until the inbound path, the message unit and the inbound posted
+       barrier are built. The tests assume that device addresses below 1 MiB reach the DMA
+       master unchanged, because the register map has no DMA or MSI window yet
+   * - Host reads that time out in the non-posted queue before their MRd is sent
+     - The model cannot predict them and expects data, so ``error_fatal_kinds`` also reports
+       them until containment answers those reads first
+   * - A parser and a reassembly event of one kind in one cycle
+     - The port block section counts them as one and the error block as two. The model counts
+       two in both, and ``error_count_same_cycle`` checks it
