@@ -22,9 +22,7 @@ RELEASE_SLACK = 8
 # Pieces the sequencer may have picked ahead of R while the host holds RREADY low
 PICKED_AHEAD = 4
 
-# Containment is specified but not built in this release. Until it is, tests that only meet a
-# fatal error on the way (a malformed TLP in cpl_errors, for example) expect no episode, and
-# the containment tests turn the prediction on for themselves.
+# With the switch off the model predicts no containment episode, for a block built without it.
 CONTAINMENT_BUILT = True
 
 

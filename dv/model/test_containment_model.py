@@ -154,6 +154,7 @@ def test_data_after_trigger_is_an_error():
 
 def test_not_built_predicts_no_episode():
     model = TclModel(BuildConfig())
+    model.containment.built = False
     assert model.containment.trigger(0, 10, "software") is None
     assert model.containment.occur(0, "RX_OVERFLOW", 10, 0)
     assert model.containment.current(0) is None
