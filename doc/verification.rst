@@ -265,7 +265,7 @@ and its smoke run 16 seconds, so it adds one long build to one worker of the CI 
    * - ``cfg_read_ur_crs``
      - UR returns all-ones with OKAY, CA, and CRS with software visibility on and off
      - default
-     - written, expected to fail until CRS retry is built
+     - written, passes with CRS retry built
    * - ``cfg_endpoint``
      - A cocotbext-pcie endpoint behind the adapter answers configuration and memory reads
      - default
@@ -339,7 +339,7 @@ and its smoke run 16 seconds, so it adds one long build to one worker of the CI 
      - Configuration writes to a cocotbext-pcie endpoint (BAR, Command, Interrupt Line), read
        back through the block and compared with the endpoint's own registers
      - default
-     - written, expected to fail until configuration writes are built
+     - written, expected to fail (the endpoint model completes a CfgWr with Byte Count 0)
    * - ``cfg_write_status``
      - Configuration writes answered with SC, UR, CA, CRS then SC, and CRS past the limit, in
        both error response modes
@@ -363,7 +363,7 @@ and its smoke run 16 seconds, so it adds one long build to one worker of the CI 
      - CRS on configuration reads with visibility on and off, re-issue delay and limit, and CRS
        on configuration writes
      - default
-     - written, expected to fail until CRS retry is built
+     - written, passes with CRS retry built
    * - ``posted_mixed_reads``
      - Random writes, configuration writes and reads on every port, with backpressure on B, R,
        W, the TLP side and NP credits
@@ -509,9 +509,6 @@ The tests below cover features of the first release that are not built yet.
      - A completion after its timeout and after its tag's reuse, and a poisoned completion in
        the middle of a 4 KB read, with their header logs
      - written, expected to fail
-   * - ``cfg_crs_retry``
-     - CRS visibility, re-issue delay and limit
-     - planned
 
 Containment in the model
 ========================
@@ -826,9 +823,6 @@ Known issues
        half the drain. The hold grows from about 1183 to about 1215 cycles, which leaves the
        link about 91% busy against the budget's 93.7% (``make target-link-throughput``). MRRS
        512, the reset value, fits the budget
-   * - The two-entry read buffer behind a RAM read
-     - The same logic stands in ``tcl_fifo`` and in the tag free list, and belongs in one common
-       block
    * - DR-19, one port stalling host reads to every port
      - Open in this release, AR stalls behind a read whose ID waits for another target
    * - ``write_bursts``, ``write_strobes``, ``write_mps_cuts``, ``write_sparse_then_read``,
@@ -843,14 +837,13 @@ Known issues
        target-write-throughput`` with them. On the same trial merge these tests, run directly
        with pytest, measured 66.7%, 80.0% and 88.9% of the data path against the 92.4% the
        link needs, because the transmit stream idled one cycle after every MWr
-   * - ``cfg_write_offsets``, ``cfg_write_endpoint``, ``cfg_write_status``,
-       ``cfg_write_then_mem_write``
-     - Expected to fail until configuration writes are built
-   * - ``cfg_crs_retry``, ``cfg_read_ur_crs``
-     - Expected to fail until CRS visibility and re-issue are built, because the model follows
-       the specified re-issue rule while the block fails every CRS. On a trial merge of the
-       read path that builds them, ``cfg_read_ur_crs`` and the read half of ``cfg_crs_retry``
-       passed
+   * - ``cfg_write_offsets``, ``cfg_write_status``, ``cfg_write_then_mem_write``
+     - Marked expected to fail until configuration writes were built. With the write engine
+       and the read path together they pass
+   * - ``cfg_write_endpoint``
+     - The cocotbext-pcie endpoint completes a CfgWr with Byte Count 0, which reads as 4096,
+       so the Byte Count check fails the write and B is SLVERR. PCIe asks for Byte Count 4 on
+       every completion that is not for a memory read, so the block keeps the check
    * - ``error_*``, ``contain_*``, ``late_completion_after_reuse``, ``poisoned_mid_request``
      - Expected to fail until the port error and containment block is built. Today every
        access to it gets PSLVERR and ``link_disable_o`` stays low
