@@ -1281,10 +1281,8 @@ still takes all its W beats and still sends its TLPs, which the ordering queues 
 Configuration writes
 --------------------
 
-*The write engine's part is built. The read engine does not take configuration writes yet.*
-
-*The outbound read engine and the reassembly engine handle configuration writes already. The
-write engine that hands them over is not built yet.*
+*Built. The write engine hands each configuration write to the outbound read engine, which
+gives it a tag, and the reassembly engine returns its outcome.*
 
 An ECAM write must be one beat with its strobes inside one DW, and anything else gets SLVERR
 without a TLP. It becomes a CfgWr0 or CfgWr1 chosen as for reads, with Length 1, First BE from
