@@ -213,15 +213,19 @@ owns, and the table is updated with it.
      - ``np`` (``np_hdr``, ``np_data``)
      - Non-posted header and, for a CfgWr, its data DW
    * - Inbound engine to ordering queues
-     - ``ib_cpl`` (``tlp_beat_t``), ``ib_cpl_reserve_valid``, ``ib_cpl_reserve_lines``,
-       ``ib_cpl_grant``
-     - Completions for device requests. A device read is sent to AXI only once the lines
-       (beats) of all its completions are reserved in the outbound completion buffer
+     - ``ib_cpl`` (``tlp_beat_t``), ``ib_cpl_reserve`` (valid, ``dws``, ``tlps``),
+       ``ib_cpl_grant``, ``ib_cpl_unused`` (pulse with ``dws`` and ``tlps``)
+     - Completions for device requests. A device read is sent to AXI only once its whole
+       completion size (payload DWs and completion count) is reserved in the outbound
+       completion buffer, and the reservation is held valid until granted. ``ib_cpl_unused``
+       returns the part of a reservation that an AXI error or containment leaves unsent, and
+       the buffer frees the rest as completions leave
    * - Router to ordering queues (per egress port)
-     - ``peer_posted``, ``peer_np``, ``peer_cpl`` (``tlp_beat_t``), ``peer_cpl_reserve_valid``,
-       ``peer_cpl_reserve_lines``, ``peer_cpl_grant``
+     - ``peer_posted``, ``peer_np``, ``peer_cpl`` (``tlp_beat_t``), ``peer_cpl_reserve``,
+       ``peer_cpl_grant``, ``peer_cpl_unused``
      - Peer traffic, weighted against the host's at the egress port. A peer non-posted request
-       is one beat, and a peer write takes its posted number when its first beat is taken
+       is one beat, a peer write takes its posted number when its first beat is taken, and
+       peer completions are reserved as the inbound engine's are
    * - Ordering queues to containment
      - ``credit_stall`` (pulse), ``queues_empty`` (level)
      - A queue head has waited for credits for the programmed limit, and every queue is empty

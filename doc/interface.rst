@@ -890,13 +890,22 @@ Queues and the completion buffer
        256-bit build)
      - Reservation
 
-A completion source reserves the lines (beats) of all the completions of one request before it
-sends the request onward, with ``reserve_valid`` and ``reserve_lines`` held until ``grant``. A
-grant is given when the lines already reserved plus the request fit in the buffer. A line is
-freed when its beat leaves the queue toward the transmit register or is dropped. A source must
-never send a beat it has not reserved, and an assertion checks that no beat is refused. The two
-completion sources have separate buffers, so a stalled peer cannot hold completions of the
-port's own device.
+A completion source reserves all the completions of one request before it sends the request
+onward, with ``reserve_valid``, the payload DWs (``reserve_dws``) and the number of completions
+(``reserve_tlps``) held until ``grant``. A completion of d payload DWs takes at most d divided by
+the DWs of a beat, rounded down, plus one line, so the buffer counts reserved DWs and
+completions and grants a request when
+
+   floor((reserved DWs + requested DWs) / beat DWs) + reserved completions + requested
+   completions <= lines of the buffer.
+
+A beat frees its DWs when it leaves the queue toward the transmit register or is dropped, and a
+last beat frees its completion. The ``unused`` pulse returns the DWs and completions of a
+reservation that will never be sent, for example after an AXI error or containment. A source
+must never send a completion it has not reserved, and an assertion checks that no beat is
+refused. For example, on a 512-bit build 32 completions of 48 DWs fill the 128 lines exactly.
+The two completion sources have separate buffers, so a stalled peer cannot hold completions of
+the port's own device.
 
 Credit-stall pulse
 ------------------

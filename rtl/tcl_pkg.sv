@@ -419,7 +419,8 @@ package tcl_pkg;
   localparam int unsigned SourceWeightBits = 4;
   localparam int unsigned CreditStallBits = 24;
   localparam int unsigned CplBufferBytes = 8192;
-  localparam int unsigned CplLineBits = 9;
+  localparam int unsigned CplDwBits = 11;
+  localparam int unsigned CplTlpBits = 6;
 
   typedef logic [OrderSources-1:0][OrderSeqBits-1:0] tcl_posted_count_t;
 

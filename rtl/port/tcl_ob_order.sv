@@ -39,26 +39,34 @@ module tcl_ob_order
     output logic         np_ready_o,
 
     // Completions of device requests
-    input  logic                        ib_cpl_valid_i,
-    input  tlp_beat_t                   ib_cpl_i,
-    output logic                        ib_cpl_ready_o,
-    input  logic                        ib_cpl_reserve_valid_i,
-    input  logic      [CplLineBits-1:0] ib_cpl_reserve_lines_i,
-    output logic                        ib_cpl_grant_o,
+    input  logic                       ib_cpl_valid_i,
+    input  tlp_beat_t                  ib_cpl_i,
+    output logic                       ib_cpl_ready_o,
+    input  logic                       ib_cpl_reserve_valid_i,
+    input  logic      [ CplDwBits-1:0] ib_cpl_reserve_dws_i,
+    input  logic      [CplTlpBits-1:0] ib_cpl_reserve_tlps_i,
+    output logic                       ib_cpl_grant_o,
+    input  logic                       ib_cpl_unused_valid_i,
+    input  logic      [ CplDwBits-1:0] ib_cpl_unused_dws_i,
+    input  logic      [CplTlpBits-1:0] ib_cpl_unused_tlps_i,
 
     // Peer traffic
-    input  logic                        peer_posted_valid_i,
-    input  tlp_beat_t                   peer_posted_i,
-    output logic                        peer_posted_ready_o,
-    input  logic                        peer_np_valid_i,
-    input  tlp_beat_t                   peer_np_i,
-    output logic                        peer_np_ready_o,
-    input  logic                        peer_cpl_valid_i,
-    input  tlp_beat_t                   peer_cpl_i,
-    output logic                        peer_cpl_ready_o,
-    input  logic                        peer_cpl_reserve_valid_i,
-    input  logic      [CplLineBits-1:0] peer_cpl_reserve_lines_i,
-    output logic                        peer_cpl_grant_o,
+    input  logic                       peer_posted_valid_i,
+    input  tlp_beat_t                  peer_posted_i,
+    output logic                       peer_posted_ready_o,
+    input  logic                       peer_np_valid_i,
+    input  tlp_beat_t                  peer_np_i,
+    output logic                       peer_np_ready_o,
+    input  logic                       peer_cpl_valid_i,
+    input  tlp_beat_t                  peer_cpl_i,
+    output logic                       peer_cpl_ready_o,
+    input  logic                       peer_cpl_reserve_valid_i,
+    input  logic      [ CplDwBits-1:0] peer_cpl_reserve_dws_i,
+    input  logic      [CplTlpBits-1:0] peer_cpl_reserve_tlps_i,
+    output logic                       peer_cpl_grant_o,
+    input  logic                       peer_cpl_unused_valid_i,
+    input  logic      [ CplDwBits-1:0] peer_cpl_unused_dws_i,
+    input  logic      [CplTlpBits-1:0] peer_cpl_unused_tlps_i,
 
     // Credits
     output logic          [           2:0]                 tx_need_valid_o,
@@ -76,6 +84,9 @@ module tcl_ob_order
 );
 
   localparam int unsigned CplLines = tcl_cpl_lines(Cfg);
+  localparam int unsigned BeatDwBits = $clog2(Cfg.data_bits / 32);
+  localparam int unsigned ReservedDwBits = 13;
+  localparam int unsigned ReservedTlpBits = 10;
   localparam int unsigned PeerNpDepth = 4;
   localparam int unsigned LookupPeerNp = 0;
   localparam int unsigned LookupIbCpl = 1;
@@ -351,34 +362,46 @@ module tcl_ob_order
   );
 
   // Completion class: inbound and peer queues, each behind its own reservation
-  logic      [OrderSources-1:0]                  cpl_valid;
-  logic      [OrderSources-1:0]                  cpl_open;
-  logic      [OrderSources-1:0]                  cpl_request;
-  tlp_beat_t [OrderSources-1:0]                  cpl_head;
-  logic      [OrderSources-1:0]                  cpl_ready;
-  logic      [OrderSources-1:0]                  cpl_empty;
-  logic      [OrderSources-1:0]                  cpl_push_valid;
-  tlp_beat_t [OrderSources-1:0]                  cpl_push;
-  logic      [OrderSources-1:0]                  cpl_push_ready;
-  logic      [OrderSources-1:0]                  reserve_valid;
-  logic      [OrderSources-1:0][CplLineBits-1:0] reserve_lines;
-  logic      [OrderSources-1:0]                  reserve_grant;
+  logic      [OrderSources-1:0]                 cpl_valid;
+  logic      [OrderSources-1:0]                 cpl_open;
+  logic      [OrderSources-1:0]                 cpl_request;
+  tlp_beat_t [OrderSources-1:0]                 cpl_head;
+  logic      [OrderSources-1:0]                 cpl_ready;
+  logic      [OrderSources-1:0]                 cpl_empty;
+  logic      [OrderSources-1:0]                 cpl_push_valid;
+  tlp_beat_t [OrderSources-1:0]                 cpl_push;
+  logic      [OrderSources-1:0]                 cpl_push_ready;
+  logic      [OrderSources-1:0]                 reserve_valid;
+  logic      [OrderSources-1:0][ CplDwBits-1:0] reserve_dws;
+  logic      [OrderSources-1:0][CplTlpBits-1:0] reserve_tlps;
+  logic      [OrderSources-1:0]                 reserve_grant;
+  logic      [OrderSources-1:0]                 unused_valid;
+  logic      [OrderSources-1:0][ CplDwBits-1:0] unused_dws;
+  logic      [OrderSources-1:0][CplTlpBits-1:0] unused_tlps;
 
-  logic      [OrderSources-1:0]                  cpl_in_valid;
-  logic      [OrderSources-1:0]                  cpl_in_ready;
+  logic      [OrderSources-1:0]                 cpl_in_valid;
+  logic      [OrderSources-1:0]                 cpl_in_ready;
 
   assign cpl_in_valid[OrderHost] = ib_cpl_valid_i;
   assign cpl_push[OrderHost] = ib_cpl_i;
   assign ib_cpl_ready_o = cpl_in_ready[OrderHost];
   assign reserve_valid[OrderHost] = ib_cpl_reserve_valid_i;
-  assign reserve_lines[OrderHost] = ib_cpl_reserve_lines_i;
+  assign reserve_dws[OrderHost] = ib_cpl_reserve_dws_i;
+  assign reserve_tlps[OrderHost] = ib_cpl_reserve_tlps_i;
+  assign unused_valid[OrderHost] = ib_cpl_unused_valid_i;
+  assign unused_dws[OrderHost] = ib_cpl_unused_dws_i;
+  assign unused_tlps[OrderHost] = ib_cpl_unused_tlps_i;
   assign ib_cpl_grant_o = reserve_grant[OrderHost];
 
   assign cpl_in_valid[OrderPeer] = peer_cpl_valid_i;
   assign cpl_push[OrderPeer] = peer_cpl_i;
   assign peer_cpl_ready_o = cpl_in_ready[OrderPeer];
   assign reserve_valid[OrderPeer] = peer_cpl_reserve_valid_i;
-  assign reserve_lines[OrderPeer] = peer_cpl_reserve_lines_i;
+  assign reserve_dws[OrderPeer] = peer_cpl_reserve_dws_i;
+  assign reserve_tlps[OrderPeer] = peer_cpl_reserve_tlps_i;
+  assign unused_valid[OrderPeer] = peer_cpl_unused_valid_i;
+  assign unused_dws[OrderPeer] = peer_cpl_unused_dws_i;
+  assign unused_tlps[OrderPeer] = peer_cpl_unused_tlps_i;
   assign peer_cpl_grant_o = reserve_grant[OrderPeer];
 
   for (genvar source = 0; source < OrderSources; source++) begin : gen_cpl
@@ -387,15 +410,20 @@ module tcl_ob_order
     logic                          head_sop;
     logic                          pop;
     logic [$clog2(CplLines+1)-1:0] count;
-    logic [       CplLineBits-1:0] reserved_q;
-    logic [         CplLineBits:0] reserved_sum;
+    logic [    ReservedDwBits-1:0] reserved_dws_q;
+    logic [   ReservedTlpBits-1:0] reserved_tlps_q;
+    logic [    ReservedDwBits-1:0] dws_sum;
+    logic [   ReservedTlpBits-1:0] tlps_sum;
+    logic [   ReservedTlpBits-1:0] lines_bound;
+    logic [    ReservedDwBits-1:0] freed_dws;
+    logic [   ReservedTlpBits-1:0] freed_tlps;
     logic                          open_q;
     logic                          open_now;
     logic                          drop_q;
     logic                          dropping;
     logic                          drop;
 
-    // Beats dropped at the input release their lines at once
+    // Beats dropped at the input release their reservation at once
     assign dropping = contained_i || drop_q;
     assign drop = cpl_in_valid[source] && dropping;
     assign cpl_push_valid[source] = cpl_in_valid[source] && !dropping;
@@ -440,17 +468,31 @@ module tcl_ob_order
         .empty_o       (cpl_empty[source])
     );
 
-    // Lines reserved, held until their beat leaves the queue
-    assign reserved_sum = reserved_q + reserve_lines[source];
+    // Reservation in payload DWs and completions. A completion of d DWs takes at most
+    // floor(d / beat DWs) + 1 lines, so the sum of those bounds must fit the buffer.
+    assign dws_sum = reserved_dws_q + ReservedDwBits'(reserve_dws[source]);
+    assign tlps_sum = reserved_tlps_q + ReservedTlpBits'(reserve_tlps[source]);
+    assign lines_bound = ReservedTlpBits'(dws_sum >> BeatDwBits) + tlps_sum;
     assign reserve_grant[source] = reserve_valid[source] &&
-        reserved_sum <= (CplLineBits + 1)'(CplLines);
+        lines_bound <= ReservedTlpBits'(CplLines);
+
+    // Freed as beats leave the queue or are dropped at its input
+    assign freed_dws = (pop ? ReservedDwBits'(cpl_head[source].dw_count) : '0) +
+        (drop ? ReservedDwBits'(cpl_push[source].dw_count) : '0);
+    assign freed_tlps = ReservedTlpBits'(pop && cpl_head[source].eop) +
+        ReservedTlpBits'(drop && cpl_push[source].eop);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        reserved_q <= '0;
+        reserved_dws_q  <= '0;
+        reserved_tlps_q <= '0;
       end else begin
-        reserved_q <= reserved_q + (reserve_grant[source] ? reserve_lines[source] : '0) -
-            CplLineBits'(pop) - CplLineBits'(drop);
+        reserved_dws_q <= reserved_dws_q +
+            (reserve_grant[source] ? ReservedDwBits'(reserve_dws[source]) : '0) -
+            (unused_valid[source] ? ReservedDwBits'(unused_dws[source]) : '0) - freed_dws;
+        reserved_tlps_q <= reserved_tlps_q +
+            (reserve_grant[source] ? ReservedTlpBits'(reserve_tlps[source]) : '0) -
+            (unused_valid[source] ? ReservedTlpBits'(unused_tlps[source]) : '0) - freed_tlps;
       end
     end
 
@@ -462,9 +504,14 @@ module tcl_ob_order
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         cpl_in_valid[source] |-> cpl_in_ready[source]);
 
+    logic [ReservedTlpBits-1:0] held_bound;
+
+    assign held_bound = ReservedTlpBits'(reserved_dws_q >> BeatDwBits) + reserved_tlps_q;
+
     reserved_covers_queue :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        32'(reserved_q) >= 32'(count) && 32'(reserved_q) <= CplLines);
+        32'(count) <= 32'(held_bound) && 32'(held_bound) <= CplLines &&
+        !reserved_dws_q[ReservedDwBits-1] && !reserved_tlps_q[ReservedTlpBits-1]);
 `endif
   end
 

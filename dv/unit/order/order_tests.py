@@ -16,6 +16,10 @@ DATA_BITS = int(cocotb.plusargs.get("data_bits", 512))
 BEAT_DWS = DATA_BITS // 32
 CPL_LINES = 8192 * 8 // DATA_BITS
 MAX_TLP_BEATS = 128 // BEAT_DWS
+# Completions of one request that fill the buffer exactly: 32 of them, with the payload that
+# makes the sum of their line bounds equal the buffer
+FULL_TLPS = 32
+FULL_DWS = (CPL_LINES - FULL_TLPS) * BEAT_DWS // FULL_TLPS
 PORT_ID = 0x0100
 PEER_IDS = (0x0200, 0x0300, 0x0400, 0x0500, 0x0600, 0x0700)
 
@@ -166,7 +170,8 @@ class OrderBench:
             stream.clear()
         self.np_pending = deque()
         self.reserve_pending = {"ib_cpl": deque(), "peer_cpl": deque()}
-        self.reserved = {"ib_cpl": 0, "peer_cpl": 0}
+        self.reserved = {"ib_cpl": [0, 0], "peer_cpl": [0, 0]}
+        self.unused_now = {}
         self.bursts = deque()
         self.take_now = None
         self.taken = [0, 0]
@@ -273,7 +278,8 @@ class OrderBench:
                     fc_class=fc_class, source=source, ro=ro, ido=ido,
                     rid=int(tlp.completer_id) if fc_class == FC_COMPLETION
                     else int(tlp.requester_id),
-                    credits=data_credits(tlp), seq_last=True)
+                    credits=data_credits(tlp), seq_last=True,
+                    dws=tlp.length if with_data else 0)
 
     # Credits
     def update(self, fc_class, init, hdr, data):
@@ -294,12 +300,14 @@ class OrderBench:
         for name in ("link_up_i", "update_valid_i", "update_init_i", "update_class_i",
                      "update_hdr_i", "update_data_i", "contained_i", "weight_i",
                      "credit_stall_cycles_i", "posted_take_i", "posted_seq_last_i",
-                     "np_valid_i", "np_hdr_i", "np_data_i", "ib_cpl_reserve_valid_i",
-                     "ib_cpl_reserve_lines_i", "peer_cpl_reserve_valid_i",
-                     "peer_cpl_reserve_lines_i", "tx_ready_i"):
+                     "np_valid_i", "np_hdr_i", "np_data_i", "tx_ready_i"):
             getattr(dut, name).value = 0
         for stream in STREAMS:
             for field in ("valid_i", "hdr_i", "data_i", "sop_i", "eop_i", "dw_count_i"):
+                getattr(dut, f"{stream}_{field}").value = 0
+        for stream in ("ib_cpl", "peer_cpl"):
+            for field in ("reserve_valid_i", "reserve_dws_i", "reserve_tlps_i", "unused_valid_i",
+                          "unused_dws_i", "unused_tlps_i"):
                 getattr(dut, f"{stream}_{field}").value = 0
         dut.port_id_i.value = PORT_ID
 
@@ -332,12 +340,19 @@ class OrderBench:
         for stream, pending in self.reserve_pending.items():
             signal = getattr(dut, f"{stream}_reserve_valid_i")
             if pending:
-                lines = sum(len(record["beats"]) for record in pending[0])
-                self.reserve_now[stream] = lines
+                dws = sum(record["dws"] for record in pending[0])
+                self.reserve_now[stream] = (dws, len(pending[0]))
                 signal.value = 1
-                getattr(dut, f"{stream}_reserve_lines_i").value = lines
+                getattr(dut, f"{stream}_reserve_dws_i").value = dws
+                getattr(dut, f"{stream}_reserve_tlps_i").value = len(pending[0])
             else:
                 signal.value = 0
+        for stream in ("ib_cpl", "peer_cpl"):
+            unused = self.unused_now.get(stream)
+            getattr(dut, f"{stream}_unused_valid_i").value = int(unused is not None)
+            if unused is not None:
+                getattr(dut, f"{stream}_unused_dws_i").value = unused[0]
+                getattr(dut, f"{stream}_unused_tlps_i").value = unused[1]
         dut.tx_ready_i.value = int(rng.random() < self.ready_rate)
         self.update_now = self.updates.popleft() if self.updates else None
         if self.update_now:
@@ -367,20 +382,24 @@ class OrderBench:
         dut, credits = self.dut, self.credits
         cycle = self.cycle_count
 
-        # Reservations: a grant only when the lines fit, never refused when they fit for sure
-        # (not checked while contained, when dropped beats free their lines at once)
-        for stream, lines in self.reserve_now.items():
+        # Reservations: a completion of d DWs takes at most d // (beat DWs) + 1 lines, and a
+        # grant comes only when those bounds fit the buffer. The model frees a reservation when
+        # the beat leaves on the link, later than the queue does, so a grant may exceed its
+        # view by the three beats between queue and link, and a refusal must exceed it. Neither
+        # is checked while contained, when dropped beats free their reservation at once.
+        for stream, (dws, tlps) in self.reserve_now.items():
             granted = int(getattr(dut, f"{stream}_grant_o").value)
-            held = self.reserved[stream]
+            held_dws, held_tlps = self.reserved[stream]
+            bound = (held_dws + dws) // BEAT_DWS + held_tlps + tlps
             if granted:
-                assert self.contained or held + lines <= CPL_LINES + 3, \
-                    f"{stream} granted {lines} over {held}"
-                self.reserved[stream] += lines
+                assert self.contained or bound <= CPL_LINES + 6, \
+                    f"{stream} granted {dws} DWs and {tlps} TLPs, bound {bound}"
+                self.reserved[stream] = [held_dws + dws, held_tlps + tlps]
                 for record in self.reserve_pending[stream].popleft():
                     self.streams[stream].tlps.append(record)
             else:
-                assert self.contained or held + lines > CPL_LINES, \
-                    f"{stream} refused {lines} with {held} held"
+                assert self.contained or bound > CPL_LINES, \
+                    f"{stream} refused {dws} DWs and {tlps} TLPs, bound {bound}"
 
         # Round-robin among the classes with a head and credits: a ready class is passed by at
         # most two TLPs of the others
@@ -427,6 +446,10 @@ class OrderBench:
         # A number taken now binds only entries that arrive after this cycle
         if self.take_now is not None:
             self.outstanding[(HOST, self.take_now)] = PORT_ID
+        for stream, (dws, tlps) in self.unused_now.items():
+            self.reserved[stream][0] -= dws
+            self.reserved[stream][1] -= tlps
+        self.unused_now = {}
         if self.update_now:
             credits.update(*self.update_now)
         if int(dut.credit_stall_o.value):
@@ -458,9 +481,11 @@ class OrderBench:
                 self.latency[fc_class].append(cycle - record["enqueued"])
             self.current = (record, 0)
         record, index = self.current
-        if record["fc_class"] == FC_COMPLETION:
-            self.reserved[("ib_cpl", "peer_cpl")[record["source"]]] -= 1
         want = record["beats"][index]
+        if record["fc_class"] == FC_COMPLETION:
+            held = self.reserved[("ib_cpl", "peer_cpl")[record["source"]]]
+            held[0] -= want[4]
+            held[1] -= want[3]
         assert beat[2:] == want[2:], f"beat framing {beat[2:]} expected {want[2:]}"
         if want[4]:
             mask = (1 << (32 * want[4])) - 1
@@ -762,11 +787,11 @@ async def containment_discard(dut):
         queue.clear()
     for queue in bench.consumes.values():
         queue.clear()
-    bench.reserved = {"ib_cpl": 0, "peer_cpl": 0}
+    bench.reserved = {"ib_cpl": [0, 0], "peer_cpl": [0, 0]}
     bench.contained = 0
     bench.tx_after_contain = 0
-    bench.completions("ib_cpl", count=CPL_LINES // 2, ro=False, length=2 * BEAT_DWS)
-    bench.completions("peer_cpl", count=CPL_LINES // 2, ro=False, length=2 * BEAT_DWS)
+    bench.completions("ib_cpl", count=FULL_TLPS, ro=False, length=FULL_DWS)
+    bench.completions("peer_cpl", count=FULL_TLPS, ro=False, length=FULL_DWS)
     await bench.cycle()
     assert not any(bench.reserve_pending.values()), "whole buffer not granted after the discard"
 
@@ -877,7 +902,7 @@ async def containment_cut(dut):
         bench.outstanding.pop((record["source"], record.get("number")), None)
     for queue in bench.consumes.values():
         queue.clear()
-    bench.reserved = {"ib_cpl": 0, "peer_cpl": 0}
+    bench.reserved = {"ib_cpl": [0, 0], "peer_cpl": [0, 0]}
 
     # The rest of each cut TLP is dropped, and every source flows again
     for name in cut + ("peer_posted",):
@@ -891,3 +916,36 @@ async def containment_cut(dut):
     assert min(bench.sent_source[(c, s)] for c in (FC_POSTED, FC_COMPLETION)
                for s in (HOST, PEER)) > 5, bench.sent_source
     assert int(dut.queues_empty_o.value), "queues not empty after the drain"
+
+
+@cocotb.test()
+async def reservation_unused(dut):
+    """The part of a reservation that is never sent comes back through the unused port."""
+    bench = await make_bench(dut, 50)
+    bench.ready_rate = 1.0
+    for stream in bench.streams.values():
+        stream.gap = 0.0
+    bench.bring_up(hdr=(0, 0, 0), data=(0, 0, 0))
+    await bench.run(5)
+    count = FULL_TLPS
+    for name in ("ib_cpl", "peer_cpl"):
+        bench.completions(name, count=count, ro=True, length=FULL_DWS)
+    await bench.cycle()
+    assert not any(bench.reserve_pending.values()), "a whole-buffer reservation was refused"
+
+    # Half of each is sent, the rest returned, and a second whole-buffer group then fits
+    for name in ("ib_cpl", "peer_cpl"):
+        stream = bench.streams[name]
+        kept = list(stream.tlps)[:count // 2]
+        returned = list(stream.tlps)[count // 2:]
+        assert all(record["next"] == 0 for record in returned)
+        stream.tlps = deque(kept)
+        bench.unused_now[name] = (sum(record["dws"] for record in returned), len(returned))
+        bench.completions(name, count=count, ro=True, length=FULL_DWS)
+    for _ in range(600):
+        await bench.cycle()
+        if not any(bench.reserve_pending.values()):
+            break
+    assert not any(bench.reserve_pending.values()), "returned reservation never freed"
+    await bench.drain(2000)
+    assert bench.sent[FC_COMPLETION] == 2 * (count // 2 + count), bench.sent
