@@ -870,9 +870,8 @@ result.
    * - The port has no NP header credit, or its link is down
      - The MRd waits in the non-posted queue (16 entries) while its tag's timer runs, and issue
        stops when the queue is full. A piece that times out there is answered with an error,
-       and its MRd is still sent once credits return. With containment built, a head waits at
-       most ``CREDIT_STALL`` cycles before containment discards the queue, so an MRd waits at
-       most 16 times that.
+       and its MRd is still sent once credits return. A head waits at most ``CREDIT_STALL``
+       cycles before containment discards the queue, so an MRd waits at most 16 times that.
        At the reset values (2 ms against a 50 ms timeout) it is gone long before its tag
        leaves quarantine, and software that raises ``CREDIT_STALL`` must keep 16 times it below
        twice the timeout
@@ -1575,8 +1574,8 @@ each place where ports share something and why it cannot wait.
 Credit stall
 ------------
 
-*The pulse is built (see Credit-stall pulse). The error it raises belongs to containment, which
-is not yet built.*
+*Built. The pulse is specified under Credit-stall pulse, and the error it raises under
+Containment.*
 
 A queue head that cannot get credits for longer than a programmable limit raises a fatal
 credit-stall error, so that a dead device cannot hold the host slave.
