@@ -343,6 +343,8 @@ package tcl_pkg;
     return 13'd128 << code;
   endfunction
 
+  localparam int unsigned OrderWeightBits = 4;
+
   // Per-port run-time settings from the register block
   typedef struct packed {
     logic [AddrBits-1:0]    window0_base;
@@ -365,6 +367,8 @@ package tcl_pkg;
     logic                   crs_visible;
     logic [15:0]            crs_retry_delay;
     logic [7:0]             crs_retry_limit;
+    logic [OrderWeightBits-1:0] order_host_weight;
+    logic [OrderWeightBits-1:0] order_peer_weight;
   } tcl_port_ctrl_t;
 
   // Per-port event pulses that the register block counts
@@ -392,6 +396,37 @@ package tcl_pkg;
     logic                link_up;
     logic                contained;
   } tcl_port_status_t;
+
+  // Per-port traffic pulses that the register block counts: a TLP in each direction at its eop
+  // beat, with the class and payload bytes of its header, and the write engine's AW and B
+  localparam int unsigned PayloadByteBits = 13;
+
+  typedef struct packed {
+    logic                       tx_tlp;
+    tcl_fc_class_e              tx_class;
+    logic [PayloadByteBits-1:0] tx_bytes;
+    logic                       rx_tlp;
+    tcl_fc_class_e              rx_class;
+    logic [PayloadByteBits-1:0] rx_bytes;
+    logic                       write_burst;
+    logic                       write_response;
+  } tcl_port_stats_t;
+
+  // Flow-control class of a TLP from its Fmt and Type. Messages are posted, and every request
+  // that is not a memory write or a message is non-posted.
+  function automatic tcl_fc_class_e tcl_tlp_class(input logic with_data, input logic [4:0] kind);
+    if (kind[4:3] == TlpTypeMsgPrefix) return FC_POSTED;
+    if (kind[4:1] == 4'b0101) return FC_COMPLETION;
+    if (kind == 5'b00000 && with_data) return FC_POSTED;
+    return FC_NONPOSTED;
+  endfunction
+
+  // Payload bytes as Length gives them, 4096 for a Length of zero
+  function automatic logic [PayloadByteBits-1:0] tcl_tlp_payload_bytes(input logic with_data,
+                                                                       input logic [9:0] length);
+    if (!with_data) return '0;
+    return {length == '0, length, 2'b00};
+  endfunction
 
   // Register sub-bus from the APB block to a unit's own registers; the unit answers in the
   // same cycle from flops

@@ -161,6 +161,7 @@ module tcl_rc_top
   tcl_port_status_t [   Ports-1:0] status;
   tcl_port_events_t [   Ports-1:0] events;
   tcl_port_events_t [   Ports-1:0] rx_events;
+  tcl_port_stats_t  [   Ports-1:0] stats;
   logic             [AddrBits-1:0] ecam_base;
   logic                            ecam_enable;
   logic             [   Ports-1:0] rd_req_valid;
@@ -285,6 +286,7 @@ module tcl_rc_top
       .status_i      (status),
       .events_i      (events),
       .rx_events_i   (rx_events),
+      .stats_i       (stats),
       .port_reg_req_o (port_reg_req),
       .port_reg_resp_i(port_reg_resp),
       .decode_error_i(decode_error)
@@ -322,6 +324,7 @@ module tcl_rc_top
         .status_o      (status[port]),
         .events_o      (events[port]),
         .rx_events_o   (rx_events[port]),
+        .stats_o       (stats[port]),
         .link_up_i     (link_up_i[port]),
         .link_disable_o(link_disable_o[port]),
         .rd_req_valid_i(rd_req_valid[port]),

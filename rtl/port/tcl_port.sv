@@ -23,6 +23,7 @@ module tcl_port
     output tcl_port_status_t status_o,
     output tcl_port_events_t events_o,
     output tcl_port_events_t rx_events_o,
+    output tcl_port_stats_t  stats_o,
 
     // Link state
     input  logic link_up_i,
@@ -187,13 +188,22 @@ module tcl_port
   logic                                                 flush_ready;
   logic             [  CreditStallBits-1:0]             credit_stall_cycles;
 
+  // Traffic statistics
+  tcl_fc_class_e                                        tx_class_q;
+  logic             [PayloadByteBits-1:0]               tx_bytes_q;
+  tcl_fc_class_e                                        rx_class_q;
+  logic             [PayloadByteBits-1:0]               rx_bytes_q;
+  tcl_port_stats_t                                      stats_q;
+  tcl_hdr_dw0_t                                         tx_dw0;
+  tcl_hdr_dw0_t                                         rx_dw0;
+
   // Inbound path, not built yet
   tcl_err_report_t                                      inbound_report;
   logic                                                 dma_write_error;
   logic                                                 dma_read_error;
   logic                                                 late_dropped;
 
-  // Ordering queues; weights at their register reset values
+  // Ordering queues
   logic              [OrderSources-1:0][SourceWeightBits-1:0] order_weight;
   logic                                                       posted_ready;
   logic                                                       ib_cpl_ready;
@@ -207,7 +217,8 @@ module tcl_port
   tcl_posted_count_t                                          posted_seq;
   tcl_posted_count_t                                          posted_sent_seq;
 
-  assign order_weight = {OrderSources{SourceWeightBits'(1)}};
+  assign order_weight[OrderHost] = ctrl_i.order_host_weight;
+  assign order_weight[OrderPeer] = ctrl_i.order_peer_weight;
 
   // Outbound reads
   tcl_ob_read #(
@@ -488,6 +499,47 @@ module tcl_port
     rx_events_o.decode_error = rx_dropped_request;
   end
 
+  // Traffic statistics
+  // Class and size are taken from the sop header and counted at the eop beat, one flop behind
+  // the handshake to keep the counters off the stream paths.
+  assign tx_dw0 = tx_o.hdr[31:0];
+  assign rx_dw0 = rx_i.hdr[31:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tx_class_q <= FC_POSTED;
+      tx_bytes_q <= '0;
+      rx_class_q <= FC_POSTED;
+      rx_bytes_q <= '0;
+      stats_q <= '0;
+    end else begin
+      if (tx_valid_o && tx_ready_i && tx_o.sop) begin
+        tx_class_q <= tcl_tlp_class(tx_dw0.fmt[1], tx_dw0.kind);
+        tx_bytes_q <= tcl_tlp_payload_bytes(tx_dw0.fmt[1], tx_dw0.length);
+      end
+      if (rx_valid_i && rx_ready_o && rx_i.sop) begin
+        rx_class_q <= tcl_tlp_class(rx_dw0.fmt[1], rx_dw0.kind);
+        rx_bytes_q <= tcl_tlp_payload_bytes(rx_dw0.fmt[1], rx_dw0.length);
+      end
+
+      stats_q.tx_tlp <= tx_valid_o && tx_ready_i && tx_o.eop;
+      stats_q.tx_class <= tx_o.sop ? tcl_tlp_class(tx_dw0.fmt[1], tx_dw0.kind) : tx_class_q;
+      stats_q.tx_bytes <= tx_o.sop ? tcl_tlp_payload_bytes(tx_dw0.fmt[1], tx_dw0.length) :
+          tx_bytes_q;
+      stats_q.rx_tlp <= rx_valid_i && rx_ready_o && rx_i.eop;
+      stats_q.rx_class <= rx_i.sop ? tcl_tlp_class(rx_dw0.fmt[1], rx_dw0.kind) : rx_class_q;
+      stats_q.rx_bytes <= rx_i.sop ? tcl_tlp_payload_bytes(rx_dw0.fmt[1], rx_dw0.length) :
+          rx_bytes_q;
+      stats_q.write_burst <= wr_req_valid_i && wr_req_ready_o;
+      stats_q.write_response <= wr_resp_valid_o && wr_resp_ready_i;
+    end
+  end
+
+  assign stats_o = stats_q;
+
+  logic unused_statistics;
+  assign unused_statistics = ^{tx_dw0, rx_dw0};
+
   // Headers of the TLPs at fault
   // The parser pulses one cycle after the sop beat or the eop beat of a TLP, and the credit
   // manager one cycle later, so the last sop header and the one before serve both.
@@ -611,6 +663,10 @@ module tcl_port
                          peer_cpl_ready, peer_cpl_grant, posted_seq, posted_sent_seq,
                          msg_ready_i};
 
+  if (OrderWeightBits != SourceWeightBits) begin : gen_weight_bits_check
+    $error("ORDER_WEIGHT fields and the ordering queues' weights differ in width");
+  end
+
 `ifndef SYNTHESIS
   // The completion header delay line lines up with the reassembly engine's event pulses
   reasm_event_has_header :
@@ -619,6 +675,10 @@ module tcl_port
       || reasm_events.ur_cpl || reasm_events.ca_cpl || reasm_events.byte_count_error
       || reasm_events.lower_addr_error || reasm_events.rcb_error || reasm_events.payload_error
       |-> cpl_sop_q[ReasmStages-1]);
+
+  stats_class_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stats_o.tx_class != 2'd3 && stats_o.rx_class != 2'd3);
 `endif
 
 endmodule

@@ -26,6 +26,7 @@ module tcl_regs
     input tcl_port_status_t [Ports-1:0] status_i,
     input tcl_port_events_t [Ports-1:0] events_i,
     input tcl_port_events_t [Ports-1:0] rx_events_i,
+    input tcl_port_stats_t  [Ports-1:0] stats_i,
 
     // Register blocks kept inside each port (errors and containment)
     output tcl_reg_req_t  [Ports-1:0] port_reg_req_o,
@@ -56,6 +57,24 @@ module tcl_regs
   localparam logic [7:0] OffsetCounters = 8'h80;
   localparam int unsigned Counters = $bits(tcl_port_events_t);
   localparam logic [3:0] PortUnitRegion = 4'h3;
+
+  // Egress weights of the ordering queues
+  localparam logic [7:0] OffsetOrderWeight = 8'h50;
+  localparam int unsigned HostWeightLow = 0;
+  localparam int unsigned PeerWeightLow = 8;
+  localparam word_t OrderWeightMask = 32'h0000_0F0F;
+  localparam word_t OrderWeightReset = 32'h0000_0101;
+
+  // Traffic counters from 0xC0, TLPs and payload bytes by class, then the write engine's
+  // bursts and responses
+  localparam logic [1:0] StatisticRegion = 2'b11;
+  localparam int unsigned Statistics = 14;
+  localparam int unsigned StatTxTlps = 0;
+  localparam int unsigned StatRxTlps = 3;
+  localparam int unsigned StatTxBytes = 6;
+  localparam int unsigned StatRxBytes = 9;
+  localparam int unsigned StatWriteBursts = 12;
+  localparam int unsigned StatWriteResponses = 13;
 
   // Setting words by index (offset / 4)
   localparam int unsigned WordCtrl = 8;
@@ -118,6 +137,8 @@ module tcl_regs
   word_t                                     decode_errors_q;
   word_t [      Ports-1:0][SettingWords-1:0] setting_q;
   word_t [      Ports-1:0][    Counters-1:0] counter_q;
+  word_t [      Ports-1:0]                   order_weight_q;
+  word_t [      Ports-1:0][  Statistics-1:0] statistic_q;
 
   logic                                      capture;
   logic                                      access_write;
@@ -130,6 +151,8 @@ module tcl_regs
   logic                                      counter_hit;
   logic  [            3:0]                   word_index;
   logic  [            3:0]                   counter_index;
+  logic                                      weight_hit;
+  logic                                      statistic_hit;
   logic                                      mapped;
   word_t                                     read_word;
   logic                                      unit_hit;
@@ -158,6 +181,8 @@ module tcl_regs
       && 32'(port) < Ports;
   assign setting_hit = offset[7:6] == 2'b00 && 32'(word_index) < SettingWords;
   assign counter_hit = offset[7:6] == OffsetCounters[7:6] && 32'(counter_index) < Counters;
+  assign weight_hit = offset == OffsetOrderWeight;
+  assign statistic_hit = offset[7:6] == StatisticRegion && 32'(counter_index) < Statistics;
 
   assign unit_hit = apb_req_i.paddr[15:12] == PortUnitRegion && !apb_req_i.paddr[11]
       && 32'(port) < Ports;
@@ -193,7 +218,7 @@ module tcl_regs
         mapped = offset <= AddrEcamBaseHi[7:0] || offset == AddrDecodeErrors[7:0];
       end else if (port_hit) begin
         mapped = setting_hit || counter_hit || offset == OffsetStatus || offset == OffsetCells
-            || offset == OffsetTagsOut;
+            || offset == OffsetTagsOut || weight_hit || statistic_hit;
       end else if (unit_hit) begin
         mapped = !unit_resp.error;
       end
@@ -230,6 +255,10 @@ module tcl_regs
             read_word = {3'h0, status_i[index].reserved_cells, 3'h0, status_i[index].free_cells};
           end else if (offset == OffsetTagsOut) begin
             read_word = 32'(status_i[index].outstanding_tags);
+          end else if (weight_hit) begin
+            read_word = order_weight_q[index];
+          end else if (statistic_hit) begin
+            read_word = statistic_q[index][counter_index];
           end
         end
       end
@@ -344,6 +373,58 @@ module tcl_regs
       end
     end
 
+    // Egress weights
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        order_weight_q[index] <= OrderWeightReset;
+      end else if (access_write && port_hit && weight_hit && port == MaxPortBits'(index)) begin
+        order_weight_q[index] <= (order_weight_q[index] & ~(strobe_mask & OrderWeightMask))
+            | (apb_req_i.pwdata & strobe_mask & OrderWeightMask);
+      end
+    end
+
+    // Traffic counters
+    // Byte counters add up to 4096 a cycle. Clearing follows the event counters above.
+    logic [Statistics-1:0]                      statistic_clear;
+    logic [Statistics-1:0][PayloadByteBits-1:0] statistic_step;
+    logic [Statistics-1:0][    ApbDataBits:0]   statistic_sum;
+
+    always_comb begin
+      statistic_step = '0;
+      if (stats_i[index].tx_tlp) begin
+        statistic_step[StatTxTlps+32'(stats_i[index].tx_class)] = PayloadByteBits'(1);
+        statistic_step[StatTxBytes+32'(stats_i[index].tx_class)] = stats_i[index].tx_bytes;
+      end
+      if (stats_i[index].rx_tlp) begin
+        statistic_step[StatRxTlps+32'(stats_i[index].rx_class)] = PayloadByteBits'(1);
+        statistic_step[StatRxBytes+32'(stats_i[index].rx_class)] = stats_i[index].rx_bytes;
+      end
+      statistic_step[StatWriteBursts] = PayloadByteBits'(stats_i[index].write_burst);
+      statistic_step[StatWriteResponses] = PayloadByteBits'(stats_i[index].write_response);
+
+      for (int unsigned counter = 0; counter < Statistics; counter++) begin
+        statistic_clear[counter] = access_write && port_hit && statistic_hit
+            && port == MaxPortBits'(index) && counter_index == 4'(counter);
+        statistic_sum[counter] = {1'b0, statistic_q[index][counter]}
+            + (ApbDataBits + 1)'(statistic_step[counter]);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        statistic_q[index] <= '0;
+      end else begin
+        for (int unsigned counter = 0; counter < Statistics; counter++) begin
+          if (statistic_clear[counter]) begin
+            statistic_q[index][counter] <= word_t'(statistic_step[counter]);
+          end else begin
+            statistic_q[index][counter] <= statistic_sum[counter][ApbDataBits] ? '1 :
+                statistic_sum[counter][ApbDataBits-1:0];
+          end
+        end
+      end
+    end
+
     // Settings out
     always_comb begin
       ctrl_o[index] = '0;
@@ -367,6 +448,10 @@ module tcl_regs
       ctrl_o[index].tick_prescaler = setting_q[index][WordPrescaler][23:0];
       ctrl_o[index].crs_retry_delay = setting_q[index][WordCrsRetry][15:0];
       ctrl_o[index].crs_retry_limit = setting_q[index][WordCrsRetry][23:16];
+      ctrl_o[index].order_host_weight =
+          order_weight_q[index][HostWeightLow+:OrderWeightBits];
+      ctrl_o[index].order_peer_weight =
+          order_weight_q[index][PeerWeightLow+:OrderWeightBits];
     end
   end
 
@@ -401,6 +486,11 @@ module tcl_regs
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         ctrl_o[index].max_read_request <= MrrsMax && ctrl_o[index].max_payload <= MpsMax)
     else $error("size code out of range");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (stats_i[index].tx_tlp |-> stats_i[index].tx_class != 2'd3)
+        and (stats_i[index].rx_tlp |-> stats_i[index].rx_class != 2'd3))
+    else $error("traffic pulse without a flow-control class");
   end
 `endif
 

@@ -95,6 +95,14 @@
 #define TCL_RC_TAGS_OUT                  0x48u
 #define TCL_RC_TAGS_OUT_MASK             0x000007FFu
 
+/* Egress weights of the ordering queues, TLPs per round; 0 acts as 1 */
+#define TCL_RC_ORDER_WEIGHT              0x50u
+#define TCL_RC_ORDER_WEIGHT_HOST_SHIFT   0u
+#define TCL_RC_ORDER_WEIGHT_HOST_MASK    0x0000000Fu
+#define TCL_RC_ORDER_WEIGHT_PEER_SHIFT   8u
+#define TCL_RC_ORDER_WEIGHT_PEER_MASK    0x00000F00u
+#define TCL_RC_ORDER_WEIGHT_RESET        0x00000101u
+
 /* Event counters; any write clears one */
 #define TCL_RC_CNT_TIMEOUT               0x80u
 #define TCL_RC_CNT_UNEXPECTED_CPL        0x84u
@@ -109,6 +117,22 @@
 #define TCL_RC_CNT_CRS_CPL               0xA8u
 #define TCL_RC_CNT_RX_OVERFLOW           0xACu
 #define TCL_RC_CNT_DECODE_ERROR          0xB0u
+
+/* Traffic counters; bytes are payload bytes, and any write clears one */
+#define TCL_RC_STAT_TX_POSTED_TLPS       0xC0u
+#define TCL_RC_STAT_TX_NONPOSTED_TLPS    0xC4u
+#define TCL_RC_STAT_TX_COMPLETION_TLPS   0xC8u
+#define TCL_RC_STAT_RX_POSTED_TLPS       0xCCu
+#define TCL_RC_STAT_RX_NONPOSTED_TLPS    0xD0u
+#define TCL_RC_STAT_RX_COMPLETION_TLPS   0xD4u
+#define TCL_RC_STAT_TX_POSTED_BYTES      0xD8u
+#define TCL_RC_STAT_TX_NONPOSTED_BYTES   0xDCu
+#define TCL_RC_STAT_TX_COMPLETION_BYTES  0xE0u
+#define TCL_RC_STAT_RX_POSTED_BYTES      0xE4u
+#define TCL_RC_STAT_RX_NONPOSTED_BYTES   0xE8u
+#define TCL_RC_STAT_RX_COMPLETION_BYTES  0xECu
+#define TCL_RC_STAT_WRITE_BURSTS         0xF0u
+#define TCL_RC_STAT_WRITE_RESPONSES      0xF4u
 
 /* Port error and containment blocks */
 #define TCL_RC_ERR_BASE                  0x3000u

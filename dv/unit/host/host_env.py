@@ -47,6 +47,26 @@ EVENTS = [
     "rcb_error", "payload_error", "poisoned_cpl", "ur_cpl", "ca_cpl", "crs_cpl", "rx_overflow",
     "decode_error",
 ]
+P_ORDER_WEIGHT = 0x50
+P_STATISTIC = 0xC0
+STATISTICS = [
+    "tx_posted_tlps", "tx_nonposted_tlps", "tx_completion_tlps",
+    "rx_posted_tlps", "rx_nonposted_tlps", "rx_completion_tlps",
+    "tx_posted_bytes", "tx_nonposted_bytes", "tx_completion_bytes",
+    "rx_posted_bytes", "rx_nonposted_bytes", "rx_completion_bytes",
+    "write_bursts", "write_responses",
+]
+STATS_BITS = 34
+
+
+def stats_word(tx=None, rx=None, burst=0, response=0):
+    """Packed traffic pulse of one port: tx and rx are (class, bytes) or None."""
+    word = (burst << 1) | response
+    if rx is not None:
+        word |= (1 << 17) | (rx[0] << 15) | (rx[1] << 2)
+    if tx is not None:
+        word |= (1 << 33) | (tx[0] << 31) | (tx[1] << 18)
+    return word
 
 
 def port_reg(port, offset):
@@ -344,6 +364,7 @@ class HostEnv:
         self.r_valid_cycles = []
         self.prev_beat = None
         self.event_pulses = [collections.deque() for _ in range(self.build.ports)]
+        self.stats_pulses = [collections.deque() for _ in range(self.build.ports)]
         self.events_manual = False
         self.status = [0] * self.build.ports
         self.running = False
@@ -398,7 +419,7 @@ class HostEnv:
                      "s_axi_aruser", "s_axi_arvalid", "s_axi_rready", "apb_paddr", "apb_pprot",
                      "apb_psel", "apb_penable", "apb_pwrite", "apb_pwdata", "apb_pstrb",
                      "rd_req_ready_i", "rd_valid_i", "rd_beat_i", "rd_urgent_i", "status_i",
-                     "events_i", "wr_req_ready_i", "wr_data_ready_i", "wr_resp_valid_i",
+                     "events_i", "stats_i", "wr_req_ready_i", "wr_data_ready_i", "wr_resp_valid_i",
                      "wr_resp_i", "contained_i"):
             getattr(dut, name).value = 0
         await Timer(1, unit="ns")
@@ -534,12 +555,15 @@ class HostEnv:
             dut.rd_valid_i.value = valid
             dut.rd_urgent_i.value = urgent
             dut.rd_beat_i.value = beats
-            status = events = 0
+            status = events = stats = 0
             for port in range(build.ports):
                 status |= self.status[port] << (port * build.status_bits)
+                if self.stats_pulses[port]:
+                    stats |= self.stats_pulses[port].popleft() << (port * STATS_BITS)
                 if self.event_pulses[port]:
                     events |= self.event_pulses[port].popleft() << (port * build.event_bits)
             dut.status_i.value = status
+            dut.stats_i.value = stats
             if not self.events_manual:
                 dut.events_i.value = events
 

@@ -16,7 +16,8 @@ module tcl_host_tb
     localparam int unsigned WrDataBits = DataBits + DataBits / 8 + 1,
     localparam int unsigned WrRespBits = IdBits + 3,
     localparam int unsigned StatusBits = $bits(tcl_port_status_t),
-    localparam int unsigned EventBits = $bits(tcl_port_events_t)
+    localparam int unsigned EventBits = $bits(tcl_port_events_t),
+    localparam int unsigned StatsBits = $bits(tcl_port_stats_t)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -75,6 +76,8 @@ module tcl_host_tb
     input  logic [Ports-1:0]                 rd_urgent_i,
     input  logic [Ports-1:0][StatusBits-1:0] status_i,
     input  logic [Ports-1:0][ EventBits-1:0] events_i,
+    input  logic [Ports-1:0][ StatsBits-1:0] stats_i,
+    output logic [Ports-1:0][2*OrderWeightBits-1:0] order_weight_o,
     output logic [Ports-1:0]                 wr_req_valid_o,
     output logic [Ports-1:0][ WrReqBits-1:0] wr_req_o,
     input  logic [Ports-1:0]                 wr_req_ready_i,
@@ -164,10 +167,16 @@ module tcl_host_tb
       .status_i       (status_i),
       .events_i       (events_i),
       .rx_events_i    ('0),
+      .stats_i        (stats_i),
       .port_reg_req_o (port_reg_req),
       .port_reg_resp_i(port_reg_resp),
       .decode_error_i (decode_error)
   );
+
+  // Egress weights, peer above host
+  for (genvar port = 0; port < Ports; port++) begin : gen_weight
+    assign order_weight_o[port] = {ctrl[port].order_peer_weight, ctrl[port].order_host_weight};
+  end
 
   tcl_host_frontend #(
       .Cfg      (Cfg),

@@ -39,6 +39,7 @@ TESTS = [
     "test_merge_urgent",
     "test_random_traffic",
     "test_registers",
+    "test_statistics",
     "test_write_decode",
     "test_write_routing",
     "test_write_b_order",

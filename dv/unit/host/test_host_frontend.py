@@ -16,6 +16,7 @@ from host_env import (
     REG_BUILD2, REG_DECODE_ERRORS, REG_ECAM_BASE_HI, REG_ECAM_BASE_LO, REG_ECAM_CTRL, REG_ID, REQ_CFG0, REQ_CFG1,
     REQ_LOCAL, REQ_MEM, SLVERR, LOCAL, OKAY, Ar, Aw, HostEnv, port_reg,
 )
+from host_env import P_ORDER_WEIGHT, P_STATISTIC, STATISTICS, stats_word
 
 SEED = int(os.environ.get("TCL_SEED", "1"))
 
@@ -630,6 +631,120 @@ async def test_write_cfg_then_mem(dut):
     assert [aw.serial for aw in model.taken] == [cfg.serial, mem.serial, other.serial]
     assert take[mem.serial] > cycles[cfg.serial], "posted write handed on before the CfgWr's B"
     assert cycles[mem.serial] > cycles[cfg.serial], "posted B overtook the configuration B"
+    env.finish()
+
+
+@cocotb.test()
+async def test_statistics(dut):
+    """Egress weights and traffic counters: reset, masks, counting, clearing and PSLVERR."""
+    env = await setup(dut, 31)
+    ports = env.build.ports
+    rng = random.Random(SEED * 31)
+    mask32 = 0xFFFF_FFFF
+
+    # The software header agrees with the map used here
+    header = header_defines()
+    for name, value in (("ORDER_WEIGHT", P_ORDER_WEIGHT), ("ORDER_WEIGHT_RESET", 0x0101),
+                        ("ORDER_WEIGHT_HOST_MASK", 0x000F), ("ORDER_WEIGHT_PEER_MASK", 0x0F00),
+                        ("ORDER_WEIGHT_HOST_SHIFT", 0), ("ORDER_WEIGHT_PEER_SHIFT", 8)):
+        assert header.get(name) == value, f"header TCL_RC_{name} is {header.get(name)}, want {value:#x}"
+    for index, name in enumerate(STATISTICS):
+        key = "STAT_" + name.upper()
+        assert header.get(key) == P_STATISTIC + 4 * index, f"header TCL_RC_{key}"
+
+    def weights(port):
+        value = int(dut.order_weight_o.value) >> (8 * port)
+        return value & 0xF, (value >> 4) & 0xF
+
+    # Reset values
+    for port in range(ports):
+        value, slverr = await env.read(port_reg(port, P_ORDER_WEIGHT))
+        assert (value, slverr) == (0x0101, 0), f"ORDER_WEIGHT reset {value:#x}/{slverr}"
+        assert weights(port) == (1, 1), f"port {port} weights at reset {weights(port)}"
+        for index, name in enumerate(STATISTICS):
+            value, slverr = await env.read(port_reg(port, P_STATISTIC + 4 * index))
+            assert (value, slverr) == (0, 0), f"port {port} {name} reset {value:#x}/{slverr}"
+
+    # Weight fields, strobes and the settings they drive
+    shadow = [0x0101] * ports
+    for _ in range(40):
+        port = rng.randrange(ports)
+        data = rng.getrandbits(32)
+        strb = rng.choice([0xF, 0x1, 0x2, 0x4, 0x3, 0x0])
+        assert await env.write(port_reg(port, P_ORDER_WEIGHT), data, strb) == 0
+        mask = 0x0F0F
+        for lane in range(4):
+            if not (strb >> lane) & 1:
+                mask &= ~(0xFF << (8 * lane))
+        shadow[port] = (shadow[port] & ~mask) | (data & mask)
+        value, slverr = await env.read(port_reg(port, P_ORDER_WEIGHT))
+        assert (value, slverr) == (shadow[port], 0), \
+            f"ORDER_WEIGHT wrote {data:#x}/{strb:#x} read {value:#x}, want {shadow[port]:#x}"
+        assert weights(port) == (shadow[port] & 0xF, (shadow[port] >> 8) & 0xF), \
+            f"port {port} weights {weights(port)} after {shadow[port]:#x}"
+
+    # Counting: one TLP per direction and cycle, payload bytes, bursts and responses
+    counts = [[0] * len(STATISTICS) for _ in range(ports)]
+    for _ in range(300):
+        for port in range(ports):
+            tx = rx = None
+            if rng.random() < 0.6:
+                tx = (rng.randrange(3), rng.choice([0, 4, 64, 512, 4096, rng.randrange(1, 1025) * 4]))
+                counts[port][tx[0]] += 1
+                counts[port][6 + tx[0]] += tx[1]
+            if rng.random() < 0.6:
+                rx = (rng.randrange(3), rng.choice([0, 4, 128, 4096, rng.randrange(1, 1025) * 4]))
+                counts[port][3 + rx[0]] += 1
+                counts[port][9 + rx[0]] += rx[1]
+            burst = int(rng.random() < 0.3)
+            response = int(rng.random() < 0.3)
+            counts[port][12] += burst
+            counts[port][13] += response
+            env.stats_pulses[port].append(stats_word(tx, rx, burst, response))
+    await ClockCycles(dut.clk_i, 305)
+    assert sum(counts[0][6:12]) > 0, "no bytes were counted"
+    for port in range(ports):
+        for index, name in enumerate(STATISTICS):
+            value, _ = await env.read(port_reg(port, P_STATISTIC + 4 * index))
+            want = min(counts[port][index], mask32)
+            assert value == want, f"port {port} {name} counted {value}, want {want}"
+
+    # Any write clears, whatever the data and strobes, and a pulse in the clearing cycle counts
+    # after the clear
+    for index in range(len(STATISTICS)):
+        assert await env.write(port_reg(1 % ports, P_STATISTIC + 4 * index), 0x5A5A, 0x0) == 0
+        value, _ = await env.read(port_reg(1 % ports, P_STATISTIC + 4 * index))
+        assert value == 0, f"{STATISTICS[index]} reads {value} after a clear"
+    await RisingEdge(dut.clk_i)
+    dut.apb_paddr.value = port_reg(0, P_STATISTIC + 4 * 6)
+    dut.apb_pwrite.value = 1
+    dut.apb_pwdata.value = 0
+    dut.apb_pstrb.value = 0xF
+    dut.apb_psel.value = 1
+    dut.apb_penable.value = 0
+    await RisingEdge(dut.clk_i)
+    dut.apb_penable.value = 1
+    env.stats_pulses[0].append(stats_word(tx=(0, 256)))
+    await RisingEdge(dut.clk_i)
+    dut.apb_psel.value = 0
+    dut.apb_penable.value = 0
+    await ClockCycles(dut.clk_i, 2)
+    value, _ = await env.read(port_reg(0, P_STATISTIC + 4 * 6))
+    assert value == 256, f"byte counter cleared with a same-cycle TLP reads {value}, want 256"
+    value, _ = await env.read(port_reg(0, P_STATISTIC))
+    assert value == counts[0][0] + 1, f"TX_POSTED_TLPS reads {value}, want {counts[0][0] + 1}"
+
+    # Offsets around the new registers hold nothing
+    for offset in (0x4C, 0x54, 0x5C, 0xB4, 0xBC, 0xF8, 0xFC, 0x51, 0xC2):
+        value, slverr = await env.read(port_reg(0, offset))
+        assert slverr == 1 and value == 0, f"read of {offset:#04x} gave {value:#x}/{slverr}"
+        assert await env.write(port_reg(0, offset), 0xFFFF_FFFF) == 1, \
+            f"write to {offset:#04x} gave no PSLVERR"
+    value, _ = await env.read(port_reg(0, P_ORDER_WEIGHT))
+    assert value == shadow[0], "an unmapped write changed ORDER_WEIGHT"
+    if ports < 8:
+        value, slverr = await env.read(port_reg(ports, P_ORDER_WEIGHT))
+        assert (value, slverr) == (0, 1), "ORDER_WEIGHT of a port beyond the build answered"
     env.finish()
 
 
