@@ -1011,7 +1011,8 @@ credits, round-robin by TLP starting from the class after the last one sent. A c
 is ready therefore waits for at most two TLPs of the other classes, and a steady stream of
 posted writes cannot starve reads or completions. Within a class the host and the peer source
 take turns by weighted round-robin by TLP. A source of weight w sends w TLPs per round, and a
-weight of 0 counts as 1. Both weights are 1 until their register fields exist.
+weight of 0 counts as 1. The weights are the ``HOST`` and ``PEER`` fields of the port's
+``ORDER_WEIGHT`` register, both 1 at reset.
 
 A class can send TLPs back to back at the full beat rate, because the credit test made after a
 TLP is picked also covers one more TLP of the largest payload (512 bytes). When credits run

@@ -4,7 +4,7 @@ Register map
 Software reaches the registers through the APB4 port. Every register is 32 bits wide at a
 word-aligned byte address. A global block at 0x0000 holds identification, build readback, the
 ECAM window and the count of reads answered locally. Each root port ``p`` has a block at
-``0x1000 + 0x100 * p`` with its settings, gauges and event counters. The C header
+``0x1000 + 0x100 * p`` with its settings, gauges, event counters and traffic counters. The C header
 ``sw/include/tcl_rc_regs.h`` gives the same offsets, shifts and masks.
 
 An access completes with zero wait states, because PREADY is high in the access phase. The
@@ -293,12 +293,30 @@ host front end directly.
      - RO
      - 0
      - Tags that are not free, quarantined tags included
+   * - 0x50
+     - ``ORDER_WEIGHT``
+     - 3:0
+     - RW
+     - 1
+     - ``HOST``, weight of the host source of each class at the port's egress
+   * -
+     -
+     - 11:8
+     - RW
+     - 1
+     - ``PEER``, weight of the peer source of each class at the port's egress
    * - 0x80 to 0xB0
      - event counters
      - 31:0
      - RC
      - 0
      - One counter per event, in the order of the table below
+   * - 0xC0 to 0xF4
+     - traffic counters
+     - 31:0
+     - RC
+     - 0
+     - One counter per class, direction and quantity, in the order of the traffic table
 
 .. list-table::
    :header-rows: 1
@@ -349,6 +367,73 @@ host front end directly.
      - ``DECODE_ERROR``
      - Received requests and messages that no unit takes. Until the inbound path is built
        every received request and message is dropped and counted here.
+
+The traffic counters follow the port's transmit and receive streams and its write engine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 58
+
+   * - Offset
+     - Counter
+     - Counts
+   * - 0xC0
+     - ``TX_POSTED_TLPS``
+     - Posted TLPs sent (memory writes and messages)
+   * - 0xC4
+     - ``TX_NONPOSTED_TLPS``
+     - Non-posted TLPs sent (reads, configuration and I/O requests)
+   * - 0xC8
+     - ``TX_COMPLETION_TLPS``
+     - Completions sent
+   * - 0xCC
+     - ``RX_POSTED_TLPS``
+     - Posted TLPs received
+   * - 0xD0
+     - ``RX_NONPOSTED_TLPS``
+     - Non-posted TLPs received
+   * - 0xD4
+     - ``RX_COMPLETION_TLPS``
+     - Completions received
+   * - 0xD8
+     - ``TX_POSTED_BYTES``
+     - Payload bytes of the posted TLPs sent
+   * - 0xDC
+     - ``TX_NONPOSTED_BYTES``
+     - Payload bytes of the non-posted TLPs sent
+   * - 0xE0
+     - ``TX_COMPLETION_BYTES``
+     - Payload bytes of the completions sent
+   * - 0xE4
+     - ``RX_POSTED_BYTES``
+     - Payload bytes of the posted TLPs received
+   * - 0xE8
+     - ``RX_NONPOSTED_BYTES``
+     - Payload bytes of the non-posted TLPs received
+   * - 0xEC
+     - ``RX_COMPLETION_BYTES``
+     - Payload bytes of the completions received
+   * - 0xF0
+     - ``WRITE_BURSTS``
+     - Host write bursts (AW) the port's write engine accepted, memory and configuration
+       writes alike
+   * - 0xF4
+     - ``WRITE_RESPONSES``
+     - B responses the port's write engine returned to the front end
+
+A TLP is counted when its eop beat is transferred, in the class that the Fmt and Type of its
+header give. Memory writes and messages are posted, Cpl, CplD, CplLk and CplDLk are
+completions, and every other request is non-posted. The byte counters add the payload size
+that Length gives, four bytes per DW with a Length of 0 meaning 1024 DWs, and nothing for a
+TLP without data. Byte enables are not looked at, so a one-DW MWr counts 4 bytes whatever its
+First BE. For example, a 256-byte read split at a 64-byte RCB adds 1 to ``TX_NONPOSTED_TLPS``,
+4 to ``RX_COMPLETION_TLPS`` and 256 to ``RX_COMPLETION_BYTES``.
+
+The receive counters count every TLP the port accepts on its receive stream, including TLPs that
+are later dropped as malformed, unexpected or late. A transmitted TLP that containment cuts
+before its eop beat is not counted. A TLP, a burst or a response shows in its counters two
+cycles after its handshake. At the full link rate a byte counter saturates after about 136 ms
+(4 GiB at 31.5 GB/s), so software that keeps totals reads and clears them more often.
 
 An event is counted once per unit and cycle in which it occurs. Where the receive parser and the
 reassembly engine report the same kind of event in one cycle (an unexpected or a malformed
@@ -664,6 +749,11 @@ The wheel tick is ``max(PRESCALER, 2 * tags)`` cycles. At reset a tick is 5330 c
 at 533 MHz) and the timeout is 5000 ticks (50 ms).
 
 ``MPS`` is read by a port's write engine when it accepts an AW.
+
+``ORDER_WEIGHT`` sets the weighted round-robin between the host and the peer source within each
+class of the port's ordering queues (Interface, Arbitration). A source of weight w sends up to w
+TLPs of a class per round, and a weight of 0 acts as 1. A changed weight applies from the next
+round of the merge.
 
 A settings write takes effect in the cycle after the APB access completes. Software changes a
 window, the bus range, the ECAM window or ``REQUESTER_ID`` only while no read is in flight to

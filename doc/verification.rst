@@ -149,7 +149,7 @@ tests live in ``dv/unit`` and ``dv/common``.
      - written
    * - Host front end and registers (``dv/unit/host``)
      - ``test_decode``, ``test_local_beats``, ``test_per_id_rule``, ``test_merge_round_robin``,
-       ``test_merge_urgent``, ``test_random_traffic``, ``test_registers``,
+       ``test_merge_urgent``, ``test_random_traffic``, ``test_registers``, ``test_statistics``,
        ``test_write_decode``, ``test_write_routing``, ``test_write_b_order``,
        ``test_write_cfg_then_mem``, ``test_error_counts``, ``test_read_side_buffer``,
        ``test_read_queue_full``, ``test_contained``, ``test_reset_mixed``,
@@ -756,9 +756,6 @@ Known issues
 
    * - Issue
      - Reason
-   * - Write-path event counters
-     - Not added. The register block counts every field of the port events, so new fields
-       would move its counters
    * - Inbound DMA and completer-side splitting
      - Not yet built, so the DMA master is idle and device requests are dropped
    * - Inbound posted barrier

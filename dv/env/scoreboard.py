@@ -32,7 +32,9 @@ class Scoreboard:
     # Link side
     def on_tx_tlp(self, port, tlp, cycle):
         if not self.enabled:
+            self.model.registers.traffic_unknown_direction(port, "tx")
             return
+        self._count_traffic(port, "tx", tlp)
         entered = self.model.writes.claim_tx(port, tlp, cycle)
         if entered is not None:
             self.model.ordering.on_tx(port, tlp, cycle, entered)
@@ -60,7 +62,23 @@ class Scoreboard:
         if self.enabled:
             self.model.writes.on_b(bid, resp, cycle)
 
+    # Traffic counters; a TLP cut by containment may or may not have counted
+    def _count_traffic(self, port, direction, tlp):
+        registers = self.model.registers
+        if self.model.containment.episodes[port]:
+            registers.traffic_unknown_direction(port, direction)
+        elif tlp is None or isinstance(tlp, Malformed) or getattr(tlp, "injected", False) \
+                or not all(hasattr(tlp, name) for name in ("fmt", "type", "length")):
+            registers.traffic_unknown_direction(port, direction)
+        else:
+            registers.count_tlp(port, direction, (int(tlp.fmt) << 5) | int(tlp.type),
+                                int(tlp.length))
+
     def on_rx_done(self, port, tlp, cycle):
+        if self.enabled:
+            self._count_traffic(port, "rx", tlp)
+        else:
+            self.model.registers.traffic_unknown_direction(port, "rx")
         if getattr(tlp, "injected", False):
             if self.enabled:
                 self.model.containment.on_injected(port, tlp, cycle)

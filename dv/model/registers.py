@@ -35,10 +35,23 @@ CRS_RETRY = 0x38
 STATUS = 0x40
 CELLS = 0x44
 TAGS_OUT = 0x48
+ORDER_WEIGHT = 0x50
+ORDER_WEIGHT_MASK = 0x0F0F
+ORDER_WEIGHT_RESET = 0x0101
 
 COUNTERS = ("timeout", "unexpected", "malformed", "byte_count", "lower_addr", "rcb", "payload",
             "poisoned", "ur", "ca", "crs", "rx_overflow", "decode_error")
 COUNTER_BASE = 0x80
+
+# Traffic counters: TLPs and payload bytes by class and direction, then the write engine's
+# bursts and responses
+STATISTICS = ("tx_posted_tlps", "tx_nonposted_tlps", "tx_completion_tlps",
+              "rx_posted_tlps", "rx_nonposted_tlps", "rx_completion_tlps",
+              "tx_posted_bytes", "tx_nonposted_bytes", "tx_completion_bytes",
+              "rx_posted_bytes", "rx_nonposted_bytes", "rx_completion_bytes",
+              "write_bursts", "write_responses")
+STATISTIC_BASE = 0xC0
+CLASSES = ("posted", "nonposted", "completion")
 
 CTRL_WIN0_EN = 1 << 0
 CTRL_WIN1_EN = 1 << 1
@@ -61,6 +74,31 @@ def counter_register(port, name):
     return port_register(port, COUNTER_BASE + 4 * COUNTERS.index(name))
 
 
+def statistic_register(port, name):
+    return port_register(port, STATISTIC_BASE + 4 * STATISTICS.index(name))
+
+
+def tlp_class(fmt_type):
+    """Flow-control class from the first header byte: messages and memory writes are posted,
+    completions are completions, every other request is non-posted."""
+    kind = fmt_type & 0x1F
+    with_data = bool(fmt_type & 0x40)
+    if kind >> 3 == 0b10:
+        return "posted"
+    if kind >> 1 == 0b0101:
+        return "completion"
+    if kind == 0 and with_data:
+        return "posted"
+    return "nonposted"
+
+
+def payload_bytes(fmt_type, length_dw):
+    """Four bytes per DW of Length, whatever the byte enables; nothing without data."""
+    if not fmt_type & 0x40:
+        return 0
+    return 4 * (length_dw if length_dw else 1024)
+
+
 def _strobe_mask(strobe):
     mask = 0
     for byte in range(4):
@@ -76,6 +114,9 @@ class RegisterModel:
         self.ports = ports
         self.port_models = port_models
         self.counters = [defaultdict(int) for _ in range(build.ports)]
+        self.statistics = [defaultdict(int) for _ in range(build.ports)]
+        self.statistics_uncertain = [set() for _ in range(build.ports)]
+        self.order_weight = [ORDER_WEIGHT_RESET] * build.ports
         self.uncertain = [set() for _ in range(build.ports)]
         self.decode_errors = 0
         self.link_up = [False] * build.ports
@@ -89,6 +130,11 @@ class RegisterModel:
             counter.clear()
         for uncertain in self.uncertain:
             uncertain.clear()
+        for statistics in self.statistics:
+            statistics.clear()
+        for uncertain in self.statistics_uncertain:
+            uncertain.clear()
+        self.order_weight = [ORDER_WEIGHT_RESET] * self.build.ports
         self.decode_errors = 0
         self.block.ecam_enable = False
         self.block.ecam_base = 0
@@ -114,6 +160,22 @@ class RegisterModel:
     def count_decode_error(self):
         self.decode_errors = min(self.decode_errors + 1, MASK32)
 
+    # Traffic counters
+    def count_tlp(self, port, direction, fmt_type, length_dw):
+        group = tlp_class(fmt_type)
+        self.statistics[port][f"{direction}_{group}_tlps"] += 1
+        self.statistics[port][f"{direction}_{group}_bytes"] += payload_bytes(fmt_type, length_dw)
+
+    def count_write(self, port, name):
+        self.statistics[port][name] += 1
+
+    def traffic_unknown(self, port, names):
+        """The counters named can no longer be predicted until they are cleared."""
+        self.statistics_uncertain[port].update(names)
+
+    def traffic_unknown_direction(self, port, direction):
+        self.traffic_unknown(port, [name for name in STATISTICS if name.startswith(direction)])
+
     # Address decode of the register block
     def locate(self, address):
         """(port or None, offset) for a mapped register, else None."""
@@ -132,8 +194,10 @@ class RegisterModel:
         if port >= self.build.ports:
             return None
         mapped = offset < 0x20 or offset in (CTRL, REQUESTER_ID, BUS, TAG_LIMIT, TIMEOUT,
-                                             PRESCALER, CRS_RETRY, STATUS, CELLS, TAGS_OUT)
+                                             PRESCALER, CRS_RETRY, STATUS, CELLS, TAGS_OUT,
+                                             ORDER_WEIGHT)
         mapped = mapped or COUNTER_BASE <= offset < COUNTER_BASE + 4 * len(COUNTERS)
+        mapped = mapped or STATISTIC_BASE <= offset < STATISTIC_BASE + 4 * len(STATISTICS)
         return (port, offset) if mapped else None
 
     # Predicted read value, or None where the value depends on timing (gauges under traffic)
@@ -188,6 +252,13 @@ class RegisterModel:
             return (build.cells | (0 << 16)) if idle else None
         if offset == TAGS_OUT:
             return 0 if idle else None
+        if offset == ORDER_WEIGHT:
+            return self.order_weight[port]
+        if offset >= STATISTIC_BASE:
+            name = STATISTICS[(offset - STATISTIC_BASE) // 4]
+            if name in self.statistics_uncertain[port]:
+                return None
+            return min(self.statistics[port][name], MASK32)
         name = COUNTERS[(offset - COUNTER_BASE) // 4]
         if name in self.uncertain[port]:
             return None
@@ -276,6 +347,12 @@ class RegisterModel:
             raw = merge(settings.crs_retry_delay | (settings.crs_retry_limit << 16))
             settings.crs_retry_delay = raw & 0xFFFF
             settings.crs_retry_limit = (raw >> 16) & 0xFF
+        elif offset == ORDER_WEIGHT:
+            self.order_weight[port] = merge(self.order_weight[port]) & ORDER_WEIGHT_MASK
+        elif offset >= STATISTIC_BASE:
+            name = STATISTICS[(offset - STATISTIC_BASE) // 4]
+            self.statistics[port][name] = 0
+            self.statistics_uncertain[port].discard(name)
         elif offset >= COUNTER_BASE:
             name = COUNTERS[(offset - COUNTER_BASE) // 4]
             self.counters[port][name] = 0
@@ -355,11 +432,15 @@ class RegisterModel:
         for port in range(self.build.ports):
             for offset in list(range(0, 0x20, 4)) + [CTRL, REQUESTER_ID, BUS, TAG_LIMIT,
                                                        TIMEOUT, PRESCALER, CRS_RETRY, STATUS,
-                                                       CELLS, TAGS_OUT]:
+                                                       CELLS, TAGS_OUT, ORDER_WEIGHT]:
                 addresses.append(port_register(port, offset))
             for name in COUNTERS:
                 addresses.append(counter_register(port, name))
         return addresses
+
+    def statistic_addresses(self):
+        return [statistic_register(port, name) for port in range(self.build.ports)
+                for name in STATISTICS]
 
     # Port error and containment blocks
     def _error_block(self, address):

@@ -48,6 +48,7 @@ class WriteBurst:
     w_beats: list = field(default_factory=list)
     last_w_cycle: int = -1
     b_cycle: int = -1
+    at_port: bool = False
 
     # memory writes: strobed bytes, the MWr TLPs the cut gives, and the TLPs seen
     written: dict = field(default_factory=dict)
@@ -222,6 +223,12 @@ class HostWrites:
         burst = WriteBurst(aw, target, kind, target.port, beat_addresses(aw), resp)
         if kind != "local":
             burst.settings = _copy_settings(self.model.ports[target.port])
+            burst.at_port = True
+            registers = self.model.registers
+            if self.model.containment.episodes[target.port]:
+                registers.traffic_unknown(target.port, ("write_bursts", "write_responses"))
+            else:
+                registers.count_write(target.port, "write_bursts")
         self.bursts.append(burst)
         self.by_id[aw.id].append(burst)
         self.w_owner.append(burst)
@@ -287,6 +294,7 @@ class HostWrites:
         data, strobe, _ = burst.w_beats[0]
         dw_lane = (burst.aw.addr % beat_bytes) // 4
         if strobe & ~(0xF << (4 * dw_lane)):
+            self.model.registers.traffic_unknown(burst.port, ("write_responses",))
             burst.kind = "local"
             burst.resp = RESP_SLVERR
             self.model.registers.count_decode_error()
@@ -538,6 +546,8 @@ class HostWrites:
             return None
         burst = queue.popleft()
         burst.b_cycle = cycle
+        if getattr(burst, "at_port", False):
+            self.model.registers.count_write(burst.port, "write_responses")
         problems = []
         if not burst.w_done or burst.last_w_cycle >= cycle:
             problems.append(f"B before the last W beat (W beats {len(burst.w_beats)} of "

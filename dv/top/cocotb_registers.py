@@ -4,13 +4,14 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from env.testbench import Testbench
-from model.registers import (COUNTERS, CTRL, GLOBAL_DECODE_ERRORS, PORT_BASE, PORT_STRIDE,
-                             counter_register, port_register)
+from model.registers import (COUNTERS, CTRL, GLOBAL_DECODE_ERRORS, ORDER_WEIGHT, PORT_BASE,
+                             PORT_STRIDE, STATISTICS, counter_register, port_register,
+                             statistic_register)
 
 from .common import address_in, settle_and_check
 
 UNMAPPED_GLOBAL = (0x002, 0x01C, 0x024, 0x100, 0xFFC)
-UNMAPPED_PORT = (0x3C, 0x4C, 0x7C, 0xB4, 0xFC, 0x21)
+UNMAPPED_PORT = (0x3C, 0x4C, 0x54, 0x7C, 0xB4, 0xBC, 0xF8, 0xFC, 0x21, 0x52, 0xC2)
 
 
 @cocotb.test()
@@ -21,7 +22,7 @@ async def registers(dut):
     rng = tb.random
 
     # Reset values, before any link is up
-    for address in regs.all_addresses():
+    for address in regs.all_addresses() + regs.statistic_addresses():
         await tb.read_register(address, idle=True)
 
     # Addresses without a register
@@ -44,6 +45,11 @@ async def registers(dut):
             await tb.write_register(address, rng.getrandbits(32), strobe)
         for address in writable:
             await tb.read_register(address, idle=True)
+
+    # Traffic counters clear on any write, whatever the data and strobes
+    for address in regs.statistic_addresses():
+        await tb.write_register(address, rng.getrandbits(32), rng.choice((0xF, 0x0, 0x2)))
+        await tb.read_register(address, idle=True)
 
     # Field clamps
     for port in range(ports):
@@ -68,5 +74,29 @@ async def registers(dut):
     for name in COUNTERS:
         await tb.read_register(counter_register(0, name))
     await tb.read_register(GLOBAL_DECODE_ERRORS)
+
+    # Traffic counters under real traffic: reads, a memory write and a configuration read on
+    # port 0, then the egress weights at non-reset values
+    await tb.write_register(port_register(0, ORDER_WEIGHT), 0x0302)
+    await tb.read_register(port_register(0, ORDER_WEIGHT))
+    tb.read(address_in(0, 0x1000), 4, arid=3)
+    tb.read(address_in(0, 0x2040), 1, arid=4)
+    tb.writer.write(address_in(0, 0x3000), 2, awid=5)
+    tb.writer.write(address_in(0, 0x4000), 1, awid=6)
+    await tb.writer.wait()
+    await tb.wait_idle()
+    predicted = regs.statistics[0]
+    assert predicted["tx_nonposted_tlps"] >= 3 and predicted["rx_completion_tlps"] >= 3, \
+        f"too little read traffic for the counter check: {dict(predicted)}"
+    assert predicted["tx_posted_tlps"] >= 2 and predicted["tx_posted_bytes"] > 0, \
+        f"too little write traffic for the counter check: {dict(predicted)}"
+    assert predicted["write_bursts"] == 2 and predicted["write_responses"] == 2, \
+        f"write bursts not predicted: {dict(predicted)}"
+    for port in range(ports):
+        for name in STATISTICS:
+            await tb.read_register(statistic_register(port, name))
+    for name in STATISTICS:
+        await tb.write_register(statistic_register(0, name), 0)
+        await tb.read_register(statistic_register(0, name))
     await ClockCycles(dut.clk, 4)
     await settle_and_check(tb)
