@@ -180,10 +180,14 @@ wrapper (``tcl_port``) wires them.
    * - Units to registers
      - ``events`` (``tcl_port_events_t``), ``status`` (``tcl_port_status_t``)
      - Event pulses to count and gauges to show
+   * - Port to registers
+     - ``stats`` (``tcl_port_stats_t``)
+     - One registered pulse per TLP sent or received, with its class and payload bytes, and
+       the write engine's AW and B handshakes
    * - Registers to units
      - ``ctrl`` (``tcl_port_ctrl_t``)
-     - Windows, requester ID, bus range, MRRS, MPS, RCB, tag limit, timeout, error mode and CRS
-       settings
+     - Windows, requester ID, bus range, MRRS, MPS, RCB, tag limit, timeout, error mode, CRS
+       settings and the egress weights of the ordering queues
 
 Interfaces of the write, ordering, inbound and containment paths
 ----------------------------------------------------------------

@@ -1,7 +1,7 @@
 // APB4 register block
 //
 // A global block at 0x0000 holds identification, build readback and the ECAM window, and each
-// port has a block at 0x1000 + 0x100 * port with its settings, gauges and event counters. The
+// port has a block at 0x1000 + 0x100 * port with its settings, gauges and counters. The
 // read word is picked in the APB setup phase and registered, so an access completes with zero
 // wait states once the block is out of reset. An address that holds no register answers PSLVERR.
 module tcl_regs
@@ -387,16 +387,16 @@ module tcl_regs
     // Byte counters add up to 4096 a cycle. Clearing follows the event counters above.
     logic [Statistics-1:0]                      statistic_clear;
     logic [Statistics-1:0][PayloadByteBits-1:0] statistic_step;
-    logic [Statistics-1:0][    ApbDataBits:0]   statistic_sum;
+    logic [Statistics-1:0][      ApbDataBits:0] statistic_sum;
 
     always_comb begin
       statistic_step = '0;
       if (stats_i[index].tx_tlp) begin
-        statistic_step[StatTxTlps+32'(stats_i[index].tx_class)] = PayloadByteBits'(1);
+        statistic_step[StatTxTlps+32'(stats_i[index].tx_class)]  = PayloadByteBits'(1);
         statistic_step[StatTxBytes+32'(stats_i[index].tx_class)] = stats_i[index].tx_bytes;
       end
       if (stats_i[index].rx_tlp) begin
-        statistic_step[StatRxTlps+32'(stats_i[index].rx_class)] = PayloadByteBits'(1);
+        statistic_step[StatRxTlps+32'(stats_i[index].rx_class)]  = PayloadByteBits'(1);
         statistic_step[StatRxBytes+32'(stats_i[index].rx_class)] = stats_i[index].rx_bytes;
       end
       statistic_step[StatWriteBursts] = PayloadByteBits'(stats_i[index].write_burst);
@@ -448,10 +448,8 @@ module tcl_regs
       ctrl_o[index].tick_prescaler = setting_q[index][WordPrescaler][23:0];
       ctrl_o[index].crs_retry_delay = setting_q[index][WordCrsRetry][15:0];
       ctrl_o[index].crs_retry_limit = setting_q[index][WordCrsRetry][23:16];
-      ctrl_o[index].order_host_weight =
-          order_weight_q[index][HostWeightLow+:OrderWeightBits];
-      ctrl_o[index].order_peer_weight =
-          order_weight_q[index][PeerWeightLow+:OrderWeightBits];
+      ctrl_o[index].order_host_weight = order_weight_q[index][HostWeightLow+:OrderWeightBits];
+      ctrl_o[index].order_peer_weight = order_weight_q[index][PeerWeightLow+:OrderWeightBits];
     end
   end
 

@@ -17,7 +17,8 @@ module tcl_host_tb
     localparam int unsigned WrRespBits = IdBits + 3,
     localparam int unsigned StatusBits = $bits(tcl_port_status_t),
     localparam int unsigned EventBits = $bits(tcl_port_events_t),
-    localparam int unsigned StatsBits = $bits(tcl_port_stats_t)
+    localparam int unsigned StatsBits = $bits(tcl_port_stats_t),
+    localparam int unsigned WeightBits = 2 * OrderWeightBits
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -77,7 +78,7 @@ module tcl_host_tb
     input  logic [Ports-1:0][StatusBits-1:0] status_i,
     input  logic [Ports-1:0][ EventBits-1:0] events_i,
     input  logic [Ports-1:0][ StatsBits-1:0] stats_i,
-    output logic [Ports-1:0][2*OrderWeightBits-1:0] order_weight_o,
+    output logic [Ports-1:0][WeightBits-1:0] order_weight_o,
     output logic [Ports-1:0]                 wr_req_valid_o,
     output logic [Ports-1:0][ WrReqBits-1:0] wr_req_o,
     input  logic [Ports-1:0]                 wr_req_ready_i,
