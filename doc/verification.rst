@@ -302,7 +302,9 @@ and its smoke run 16 seconds, so it adds one long build to one worker of the CI 
      - default
      - written
    * - ``registers``
-     - Reset values, access types, PSLVERR, counters and gauges
+     - Reset values, access types, PSLVERR, counters and gauges, and the traffic counters after
+       reads and writes on port 0, predicted by the model from the TLPs on the link. The effect of
+       ``ORDER_WEIGHT`` needs peer traffic and is covered by the ordering unit test only
      - default
      - written
    * - ``r_busy_many_ids_one_port``, ``r_busy_many_ids_all_ports``,
