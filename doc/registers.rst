@@ -4,8 +4,8 @@ Register map
 Software reaches the registers through the APB4 port. Every register is 32 bits wide at a
 word-aligned byte address. A global block at 0x0000 holds identification, build readback, the
 ECAM window and the count of reads answered locally. Each root port ``p`` has a block at
-``0x1000 + 0x100 * p`` with its settings, gauges, event counters and traffic counters. The C header
-``sw/include/tcl_rc_regs.h`` gives the same offsets, shifts and masks.
+``0x1000 + 0x100 * p`` with its settings, gauges, event counters and traffic counters. The C
+header ``sw/include/tcl_rc_regs.h`` gives the same offsets, shifts and masks.
 
 An access completes with zero wait states, because PREADY is high in the access phase. The
 exception is an access that starts while the block is in reset or just after it, which waits
