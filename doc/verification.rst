@@ -149,7 +149,7 @@ tests live in ``dv/unit`` and ``dv/common``.
      - written
    * - Host front end and registers (``dv/unit/host``)
      - ``test_decode``, ``test_local_beats``, ``test_per_id_rule``, ``test_merge_round_robin``,
-       ``test_merge_urgent``, ``test_random_traffic``, ``test_registers``,
+       ``test_merge_urgent``, ``test_random_traffic``, ``test_registers``, ``test_statistics``,
        ``test_write_decode``, ``test_write_routing``, ``test_write_b_order``,
        ``test_write_cfg_then_mem``, ``test_error_counts``, ``test_read_side_buffer``,
        ``test_read_queue_full``, ``test_contained``, ``test_reset_mixed``,
@@ -302,7 +302,9 @@ and its smoke run 16 seconds, so it adds one long build to one worker of the CI 
      - default
      - written
    * - ``registers``
-     - Reset values, access types, PSLVERR, counters and gauges
+     - Reset values, access types, PSLVERR, counters and gauges, and the traffic counters after
+       reads and writes on port 0, predicted by the model from the TLPs on the link. The effect of
+       ``ORDER_WEIGHT`` needs peer traffic and is covered by the ordering unit test only
      - default
      - written
    * - ``r_busy_many_ids_one_port``, ``r_busy_many_ids_all_ports``,
@@ -755,9 +757,6 @@ Known issues
 
    * - Issue
      - Reason
-   * - Write-path event counters
-     - Not added. The register block counts every field of the port events, so new fields
-       would move its counters
    * - Inbound DMA and completer-side splitting
      - Not yet built, so the DMA master is idle and device requests are dropped
    * - Inbound posted barrier
