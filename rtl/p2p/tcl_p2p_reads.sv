@@ -1,0 +1,383 @@
+// Peer read table of one requester port
+//
+// Every peer read that a device below this port sends through the router takes an entry here,
+// holding its requester ID, tag, remaining bytes, expected Lower Address, completion lines and
+// deadline. Completion lines are reserved at the port's outbound completion buffer before the
+// read is forwarded and kept in a pool; an entry takes its worst case from the pool and gives
+// back what its completions did not use. A hand visits one entry per cycle for timeouts,
+// containment and quarantine release, and a failed entry answers the requester with a
+// completion without data before it is quarantined against late completions.
+
+module tcl_p2p_reads
+  import tcl_pkg::*;
+#(
+    parameter tcl_cfg_t Cfg = TclCfgDefault,
+    parameter type tlp_beat_t = logic,
+    parameter int unsigned Entries = 8,
+    localparam int unsigned Ports = Cfg.ports,
+    localparam int unsigned PortBits = Ports > 1 ? $clog2(Ports) : 1,
+    localparam int unsigned EntryBits = Entries > 1 ? $clog2(Entries) : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                        tick_i,
+    input logic [        TickBits-1:0] timeout_ticks_i,
+    input logic                        self_contained_i,
+    input logic [           Ports-1:0] contained_i,
+    input logic [Ports-1:0][     15:0] port_id_i,
+
+    // Allocation by the port's non-posted head
+    input  logic                      alloc_valid_i,
+    input  logic                      alloc_fail_i,
+    input  logic    [           15:0] alloc_requester_id_i,
+    input  logic    [ MaxTagBits-1:0] alloc_tag_i,
+    input  logic    [ByteCountBits-1:0] alloc_bytes_i,
+    input  logic    [            6:0] alloc_lower_addr_i,
+    input  logic    [   PortBits-1:0] alloc_target_i,
+    input  logic    [            2:0] alloc_tc_i,
+    input  logic    [            2:0] alloc_attr_i,
+    input  logic    [CplLineBits-1:0] alloc_lines_i,
+    output logic                      alloc_ready_o,
+    input  logic                      alloc_take_i,
+
+    // Reservation at the port's outbound completion buffer
+    output logic                   reserve_valid_o,
+    output logic [CplLineBits-1:0] reserve_lines_o,
+    input  logic                   grant_i,
+
+    // Lookups by the completion heads of every port
+    input  logic [Ports-1:0]                    lookup_valid_i,
+    input  logic [Ports-1:0][             15:0] lookup_requester_id_i,
+    input  logic [Ports-1:0][   MaxTagBits-1:0] lookup_tag_i,
+    output logic [Ports-1:0]                    lookup_hit_o,
+    output logic [Ports-1:0][    EntryBits-1:0] lookup_index_o,
+    output logic [Ports-1:0][ByteCountBits-1:0] lookup_remaining_o,
+    output logic [Ports-1:0][              6:0] lookup_lower_addr_o,
+    output logic [Ports-1:0][  CplLineBits-1:0] lookup_lines_o,
+
+    // A forwarded completion, at its first beat
+    input logic                     update_valid_i,
+    input logic [    EntryBits-1:0] update_index_i,
+    input logic                     update_done_i,
+    input logic [ByteCountBits-1:0] update_remaining_i,
+    input logic [              6:0] update_lower_addr_i,
+    input logic [  CplLineBits-1:0] update_beats_i,
+
+    // Completion without data for a failed entry
+    output logic      answer_valid_o,
+    output tlp_beat_t answer_o,
+    input  logic      answer_ready_i,
+
+    output logic timeout_o
+);
+
+  localparam int unsigned PoolBits = CplLineBits + 1;
+
+  typedef enum logic [1:0] {
+    EntryFree   = 2'd0,
+    EntryWait   = 2'd1,
+    EntryFail   = 2'd2,
+    EntryQuiet  = 2'd3
+  } entry_state_e;
+
+  typedef struct packed {
+    entry_state_e             state;
+    logic [15:0]              requester_id;
+    logic [MaxTagBits-1:0]    tag;
+    logic [ByteCountBits-1:0] remaining;
+    logic [6:0]               lower_addr;
+    logic [CplLineBits-1:0]   lines;
+    logic [TickBits-1:0]      deadline;
+    logic [PortBits-1:0]      target;
+    logic [2:0]               tc;
+    logic [2:0]               attr;
+    tcl_cpl_status_e          status;
+    logic                     forwarded;
+  } entry_t;
+
+  entry_t [Entries-1:0] entry_q;
+  logic   [TickBits-1:0] now_q;
+
+  // Tick count of the port
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= '0;
+    end else if (tick_i) begin
+      now_q <= now_q + 1'b1;
+    end
+  end
+
+  // Free entry
+  logic [Entries-1:0]   free;
+  logic [EntryBits-1:0] free_index;
+  logic                 none_free;
+
+  always_comb begin
+    for (int unsigned index = 0; index < Entries; index++) begin
+      free[index] = entry_q[index].state == EntryFree;
+    end
+  end
+
+  tcl_lzc #(
+      .Bits    (Entries),
+      .Trailing(1'b1)
+  ) u_free (
+      .in_i   (free),
+      .count_o(free_index),
+      .empty_o(none_free)
+  );
+
+  // Line pool and reservation
+  logic [PoolBits-1:0]    pool_q;
+  logic                   ask_valid_q;
+  logic [CplLineBits-1:0] ask_q;
+  logic                   short;
+
+  assign short = PoolBits'(alloc_lines_i) > pool_q;
+  assign alloc_ready_o = alloc_valid_i && !none_free && !short;
+  assign reserve_valid_o = ask_valid_q;
+  assign reserve_lines_o = ask_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ask_valid_q <= 1'b0;
+      ask_q <= '0;
+    end else if (ask_valid_q) begin
+      ask_valid_q <= !grant_i;
+    end else if (alloc_valid_i && short) begin
+      ask_valid_q <= 1'b1;
+      ask_q <= CplLineBits'(PoolBits'(alloc_lines_i) - pool_q);
+    end
+  end
+
+  // Lookups: only a waiting entry of the completing port matches
+  for (genvar source = 0; source < Ports; source++) begin : gen_lookup
+    logic [Entries-1:0]   match;
+    logic [EntryBits-1:0] match_index;
+    logic                 no_match;
+
+    always_comb begin
+      for (int unsigned index = 0; index < Entries; index++) begin
+        match[index] = lookup_valid_i[source] && entry_q[index].state == EntryWait &&
+            32'(entry_q[index].target) == source &&
+            entry_q[index].requester_id == lookup_requester_id_i[source] &&
+            entry_q[index].tag == lookup_tag_i[source];
+      end
+    end
+
+    tcl_lzc #(
+        .Bits    (Entries),
+        .Trailing(1'b1)
+    ) u_match (
+        .in_i   (match),
+        .count_o(match_index),
+        .empty_o(no_match)
+    );
+
+    assign lookup_hit_o[source] = !no_match;
+    assign lookup_index_o[source] = match_index;
+    assign lookup_remaining_o[source] = entry_q[match_index].remaining;
+    assign lookup_lower_addr_o[source] = entry_q[match_index].lower_addr;
+    assign lookup_lines_o[source] = entry_q[match_index].lines;
+  end
+
+  // Answer for the lowest failed entry
+  logic [Entries-1:0]   failed;
+  logic [EntryBits-1:0] answer_index;
+  logic                 no_answer;
+  logic                 answer_take;
+  // Only the fields of the answer header and the lines are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  entry_t               answer_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  tcl_hdr_dw0_t         answer_dw0;
+  tcl_cpl_dw1_t         answer_dw1;
+  tcl_cpl_dw2_t         answer_dw2;
+
+  always_comb begin
+    for (int unsigned index = 0; index < Entries; index++) begin
+      failed[index] = entry_q[index].state == EntryFail;
+    end
+  end
+
+  tcl_lzc #(
+      .Bits    (Entries),
+      .Trailing(1'b1)
+  ) u_answer (
+      .in_i   (failed),
+      .count_o(answer_index),
+      .empty_o(no_answer)
+  );
+
+  assign answer_entry = entry_q[answer_index];
+  assign answer_valid_o = !no_answer;
+  assign answer_take = answer_valid_o && answer_ready_i;
+
+  always_comb begin
+    answer_dw0 = '0;
+    answer_dw0.kind = 5'b01010;
+    answer_dw0.tag9 = answer_entry.tag[9];
+    answer_dw0.tag8 = answer_entry.tag[8];
+    answer_dw0.tc = answer_entry.tc;
+    answer_dw0.ido = answer_entry.attr[AttrIdo];
+    answer_dw0.ro = answer_entry.attr[AttrRo];
+    answer_dw0.ns = answer_entry.attr[AttrNs];
+    answer_dw1.completer_id = port_id_i[answer_entry.target];
+    answer_dw1.status = answer_entry.status;
+    answer_dw1.bcm = 1'b0;
+    answer_dw1.byte_count = answer_entry.remaining[11:0];
+    answer_dw2.requester_id = answer_entry.requester_id;
+    answer_dw2.tag = answer_entry.tag[7:0];
+    answer_dw2.reserved = 1'b0;
+    answer_dw2.lower_addr = answer_entry.lower_addr;
+    answer_o = '0;
+    answer_o.hdr = {32'h0, answer_dw2, answer_dw1, answer_dw0};
+    answer_o.sop = 1'b1;
+    answer_o.eop = 1'b1;
+  end
+
+  // Hand: timeouts, containment and quarantine release, one entry per cycle
+  logic [EntryBits-1:0] hand_q;
+  // Only the state, target, deadline and lines are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  entry_t               hand_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                 hand_busy;
+  logic                 hand_expired;
+  logic                 hand_fail;
+  logic                 hand_quiet;
+  logic                 hand_free;
+  logic                 hand_timeout;
+
+  assign hand_entry = entry_q[hand_q];
+  assign hand_busy = (update_valid_i && update_index_i == hand_q) ||
+      (answer_take && answer_index == hand_q);
+  assign hand_expired = !(now_q - hand_entry.deadline >= TickBits'(1 << (TickBits - 1)));
+
+  always_comb begin
+    hand_fail = 1'b0;
+    hand_quiet = 1'b0;
+    hand_free = 1'b0;
+    hand_timeout = 1'b0;
+    if (!hand_busy) begin
+      unique case (hand_entry.state)
+        EntryWait: begin
+          hand_quiet = self_contained_i;
+          hand_fail = !self_contained_i && (contained_i[hand_entry.target] || hand_expired);
+          hand_timeout = hand_fail && !contained_i[hand_entry.target];
+        end
+        EntryFail: hand_quiet = self_contained_i;
+        EntryQuiet: hand_free = hand_expired;
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hand_q <= '0;
+      timeout_o <= 1'b0;
+    end else begin
+      hand_q <= hand_q == EntryBits'(Entries - 1) ? '0 : hand_q + 1'b1;
+      timeout_o <= hand_timeout;
+    end
+  end
+
+  // Lines given back: one from a completion or an answer, one from the hand
+  logic [PoolBits-1:0] give_update;
+  logic [PoolBits-1:0] give_answer;
+  logic [PoolBits-1:0] give_hand;
+  logic [PoolBits-1:0] take_alloc;
+  logic [PoolBits-1:0] take_grant;
+
+  assign give_update = update_valid_i && update_done_i ?
+      PoolBits'(entry_q[update_index_i].lines - update_beats_i) : '0;
+  assign give_answer = answer_take ? PoolBits'(answer_entry.lines - 1'b1) : '0;
+  assign give_hand = hand_quiet ? PoolBits'(hand_entry.lines) : '0;
+  assign take_alloc = alloc_take_i ? PoolBits'(alloc_lines_i) : '0;
+  assign take_grant = ask_valid_q && grant_i ? PoolBits'(ask_q) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pool_q <= '0;
+    end else begin
+      pool_q <= pool_q + take_grant + give_update + give_answer + give_hand - take_alloc;
+    end
+  end
+
+  // Entry writes; the hand never acts on an entry that a completion or answer changes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned index = 0; index < Entries; index++) begin
+        entry_q[index].state <= EntryFree;
+      end
+    end else begin
+      if (alloc_take_i) begin
+        entry_q[free_index].state <= alloc_fail_i ? EntryFail : EntryWait;
+        entry_q[free_index].requester_id <= alloc_requester_id_i;
+        entry_q[free_index].tag <= alloc_tag_i;
+        entry_q[free_index].remaining <= alloc_bytes_i;
+        entry_q[free_index].lower_addr <= alloc_lower_addr_i;
+        entry_q[free_index].lines <= alloc_lines_i;
+        entry_q[free_index].deadline <= now_q + timeout_ticks_i;
+        entry_q[free_index].target <= alloc_target_i;
+        entry_q[free_index].tc <= alloc_tc_i;
+        entry_q[free_index].attr <= alloc_attr_i;
+        entry_q[free_index].status <= CPL_UR;
+        entry_q[free_index].forwarded <= !alloc_fail_i;
+      end
+
+      if (update_valid_i) begin
+        entry_q[update_index_i].state <= update_done_i ? EntryFree : EntryWait;
+        entry_q[update_index_i].remaining <= update_remaining_i;
+        entry_q[update_index_i].lower_addr <= update_lower_addr_i;
+        entry_q[update_index_i].lines <= entry_q[update_index_i].lines - update_beats_i;
+      end
+
+      if (answer_take) begin
+        entry_q[answer_index].state <= answer_entry.forwarded ? EntryQuiet : EntryFree;
+        entry_q[answer_index].deadline <= now_q + timeout_ticks_i;
+      end
+
+      if (hand_fail) begin
+        entry_q[hand_q].state <= EntryFail;
+        entry_q[hand_q].status <= contained_i[hand_entry.target] ? CPL_UR : CPL_CA;
+      end
+      if (hand_quiet) begin
+        entry_q[hand_q].state <= EntryQuiet;
+        entry_q[hand_q].lines <= '0;
+        entry_q[hand_q].deadline <= now_q + timeout_ticks_i;
+      end
+      if (hand_free) begin
+        entry_q[hand_q].state <= EntryFree;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  alloc_when_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_take_i |-> alloc_ready_o);
+
+  reserve_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reserve_valid_o && !grant_i |=> reserve_valid_o && $stable(reserve_lines_o));
+
+  update_on_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      update_valid_i |-> entry_q[update_index_i].state == EntryWait);
+
+  update_within_lines :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      update_valid_i |-> update_beats_i <= entry_q[update_index_i].lines);
+
+  pool_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(pool_q) <= tcl_cpl_lines(Cfg));
+
+  lookup_one_hit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $onehot0(gen_lookup[0].match));
+`endif
+
+endmodule

@@ -1,0 +1,603 @@
+// Peer-to-peer router
+//
+// Device requests that hit another port's memory window come in from the source port's receive
+// parser, and completions for requester IDs below another port come in from the completing
+// port. Posted requests and completions are buffered whole, then every egress port picks among
+// the other ports by weighted round-robin for each class. A peer read takes an entry and its
+// worst-case completion lines at the requester port before it is forwarded, its completions
+// are checked against that entry, and a read that times out or loses its target is answered
+// from the entry with a completion without data.
+
+module tcl_p2p_router
+  import tcl_pkg::*;
+#(
+    parameter tcl_cfg_t Cfg = TclCfgDefault,
+    parameter type tlp_beat_t = logic,
+    localparam int unsigned Ports = Cfg.ports,
+    localparam int unsigned PortBits = Ports > 1 ? $clog2(Ports) : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input tcl_port_ctrl_t [Ports-1:0]                            ctrl_i,
+    input logic           [Ports-1:0][Ports-1:0]                 enable_i,
+    input logic           [Ports-1:0][Ports-1:0][SourceWeightBits-1:0] weight_i,
+    input logic           [Ports-1:0]                            contained_i,
+    input logic           [Ports-1:0]                            tick_i,
+
+    // Window decode for the receive parsers, one cycle after the address
+    input  logic [Ports-1:0][AddrBits-1:0] decode_addr_i,
+    output logic [Ports-1:0]               decode_hit_o,
+    output logic [Ports-1:0]               decode_allowed_o,
+    output logic [Ports-1:0][PortBits-1:0] decode_target_o,
+
+    // Requests and completions from every port
+    input  logic      [Ports-1:0]               posted_valid_i,
+    input  tlp_beat_t [Ports-1:0]               posted_i,
+    input  logic      [Ports-1:0][PortBits-1:0] posted_target_i,
+    output logic      [Ports-1:0]               posted_ready_o,
+    output logic      [Ports-1:0]               posted_retire_o,
+    input  logic      [Ports-1:0]               np_valid_i,
+    input  tlp_beat_t [Ports-1:0]               np_i,
+    input  logic      [Ports-1:0][PortBits-1:0] np_target_i,
+    output logic      [Ports-1:0]               np_ready_o,
+    input  logic      [Ports-1:0]               cpl_valid_i,
+    input  tlp_beat_t [Ports-1:0]               cpl_i,
+    output logic      [Ports-1:0]               cpl_ready_o,
+
+    // Peer traffic toward every port's ordering queues
+    output logic      [Ports-1:0]                  peer_posted_valid_o,
+    output tlp_beat_t [Ports-1:0]                  peer_posted_o,
+    input  logic      [Ports-1:0]                  peer_posted_ready_i,
+    output logic      [Ports-1:0]                  peer_np_valid_o,
+    output tlp_beat_t [Ports-1:0]                  peer_np_o,
+    input  logic      [Ports-1:0]                  peer_np_ready_i,
+    output logic      [Ports-1:0]                  peer_cpl_valid_o,
+    output tlp_beat_t [Ports-1:0]                  peer_cpl_o,
+    input  logic      [Ports-1:0]                  peer_cpl_ready_i,
+    output logic      [Ports-1:0]                  peer_cpl_reserve_valid_o,
+    output logic      [Ports-1:0][CplLineBits-1:0] peer_cpl_reserve_lines_o,
+    input  logic      [Ports-1:0]                  peer_cpl_grant_i,
+
+    // Events counted per port
+    output logic [Ports-1:0] unexpected_cpl_o,
+    output logic [Ports-1:0] timeout_o
+);
+
+  localparam int unsigned Entries = 8;
+  localparam int unsigned EntryBits = $clog2(Entries);
+  localparam int unsigned BeatDws = tcl_beat_dws(Cfg);
+  localparam int unsigned RowShift = $clog2(CellBytes * 8 / Cfg.data_bits);
+  localparam int unsigned TlpBeats = Cfg.max_payload_bytes * 8 / Cfg.data_bits;
+  localparam int unsigned IngressDepth = 2 * TlpBeats;
+  localparam int unsigned CplSources = Ports + 1;
+  localparam int unsigned LengthBits = 11;
+
+  typedef struct packed {
+    tlp_beat_t           beat;
+    logic [PortBits-1:0] target;
+  } routed_t;
+
+  typedef logic [LengthBits-1:0] length_t;
+
+  // Header fields, each function reading only its own bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic length_t header_dws(input tcl_tlp_hdr_t hdr);
+    return {hdr[9:0] == '0, hdr[9:0]};
+  endfunction
+
+  function automatic logic [MaxTagBits-1:0] request_tag(input tcl_tlp_hdr_t hdr);
+    return {hdr[23], hdr[19], hdr[47:40]};
+  endfunction
+
+  function automatic logic [MaxTagBits-1:0] completion_tag(input tcl_tlp_hdr_t hdr);
+    return {hdr[23], hdr[19], hdr[79:72]};
+  endfunction
+
+  function automatic logic [6:2] request_addr_dw(input tcl_tlp_hdr_t hdr);
+    return hdr[29] ? hdr[102:98] : hdr[70:66];
+  endfunction
+
+  function automatic logic [1:0] lowest_byte(input logic [3:0] enables);
+    if (enables[0]) return 2'd0;
+    if (enables[1]) return 2'd1;
+    if (enables[2]) return 2'd2;
+    if (enables[3]) return 2'd3;
+    return 2'd0;
+  endfunction
+
+  function automatic logic [1:0] highest_byte(input logic [3:0] enables);
+    if (enables[3]) return 2'd3;
+    if (enables[2]) return 2'd2;
+    if (enables[1]) return 2'd1;
+    return 2'd0;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Byte Count of a read request, from its Length and byte enables
+  function automatic logic [ByteCountBits-1:0] request_bytes(input tcl_tlp_hdr_t hdr);
+    logic [3:0] first_be;
+    logic [3:0] last_be;
+    length_t    dws;
+    first_be = hdr[35:32];
+    last_be = hdr[39:36];
+    dws = header_dws(hdr);
+    if (dws == length_t'(1)) begin
+      if (first_be == '0) return ByteCountBits'(1);
+      return ByteCountBits'(highest_byte(first_be)) - ByteCountBits'(lowest_byte(first_be)) +
+          ByteCountBits'(1);
+    end
+    return ByteCountBits'({dws, 2'b00}) - ByteCountBits'(lowest_byte(first_be)) -
+        ByteCountBits'(2'd3 - highest_byte(last_be));
+  endfunction
+
+  // Worst-case completion lines: every 64-byte block the read touches can end a completion
+  function automatic logic [CplLineBits-1:0] request_lines(input tcl_tlp_hdr_t hdr);
+    logic [LengthBits:0] blocks;
+    blocks = ((LengthBits + 1)'(request_addr_dw(hdr)[5:2]) + (LengthBits + 1)'(header_dws(hdr)) +
+              (LengthBits + 1)'(15)) >> 4;
+    return CplLineBits'(blocks << RowShift);
+  endfunction
+
+  // Window decode
+  for (genvar source = 0; source < Ports; source++) begin : gen_decode
+    tcl_p2p_decode #(
+        .Cfg   (Cfg),
+        .Source(source)
+    ) u_decode (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .ctrl_i   (ctrl_i),
+        .enable_i (enable_i[source]),
+        .addr_i   (decode_addr_i[source]),
+        .hit_o    (decode_hit_o[source]),
+        .allowed_o(decode_allowed_o[source]),
+        .target_o (decode_target_o[source])
+    );
+  end
+
+  // Requester port tables
+  logic      [Ports-1:0]                                    alloc_valid;
+  logic      [Ports-1:0]                                    alloc_fail;
+  logic      [Ports-1:0]                                    alloc_ready;
+  logic      [Ports-1:0]                                    alloc_take;
+  logic      [Ports-1:0][      Ports-1:0]                   lookup_valid;
+  logic      [Ports-1:0][      Ports-1:0]                   lookup_hit;
+  logic      [Ports-1:0][      Ports-1:0][   EntryBits-1:0] lookup_index;
+  logic      [Ports-1:0][      Ports-1:0][ByteCountBits-1:0] lookup_remaining;
+  logic      [Ports-1:0][      Ports-1:0][             6:0] lookup_lower_addr;
+  logic      [Ports-1:0][      Ports-1:0][ CplLineBits-1:0] lookup_lines;
+  logic      [Ports-1:0][           15:0]                   lookup_requester_id;
+  logic      [Ports-1:0][ MaxTagBits-1:0]                   lookup_tag;
+  logic      [Ports-1:0]                                    update_valid;
+  logic      [Ports-1:0][  EntryBits-1:0]                   update_index;
+  logic      [Ports-1:0]                                    update_done;
+  logic      [Ports-1:0][ByteCountBits-1:0]                 update_remaining;
+  logic      [Ports-1:0][            6:0]                   update_lower_addr;
+  logic      [Ports-1:0][CplLineBits-1:0]                   update_beats;
+  logic      [Ports-1:0]                                    answer_valid;
+  tlp_beat_t [Ports-1:0]                                    answer;
+  logic      [Ports-1:0]                                    answer_ready;
+  logic      [Ports-1:0][           15:0]                   port_id;
+  routed_t   [Ports-1:0]                                    np_head;
+
+  always_comb begin
+    for (int unsigned port = 0; port < Ports; port++) begin
+      port_id[port] = ctrl_i[port].requester_id;
+    end
+  end
+
+  for (genvar port = 0; port < Ports; port++) begin : gen_reads
+    tcl_p2p_reads #(
+        .Cfg       (Cfg),
+        .tlp_beat_t(tlp_beat_t),
+        .Entries   (Entries)
+    ) u_reads (
+        .clk_i                (clk_i),
+        .rst_ni               (rst_ni),
+        .tick_i               (tick_i[port]),
+        .timeout_ticks_i      (ctrl_i[port].timeout_ticks),
+        .self_contained_i     (contained_i[port]),
+        .contained_i          (contained_i),
+        .port_id_i            (port_id),
+        .alloc_valid_i        (alloc_valid[port]),
+        .alloc_fail_i         (alloc_fail[port]),
+        .alloc_requester_id_i (np_head[port].beat.hdr[63:48]),
+        .alloc_tag_i          (request_tag(np_head[port].beat.hdr)),
+        .alloc_bytes_i        (request_bytes(np_head[port].beat.hdr)),
+        .alloc_lower_addr_i   ({request_addr_dw(np_head[port].beat.hdr),
+                                lowest_byte(np_head[port].beat.hdr[35:32])}),
+        .alloc_target_i       (np_head[port].target),
+        .alloc_tc_i           (np_head[port].beat.hdr[22:20]),
+        .alloc_attr_i         ({np_head[port].beat.hdr[18], np_head[port].beat.hdr[13:12]}),
+        .alloc_lines_i        (alloc_fail[port] ? CplLineBits'(1) :
+                               request_lines(np_head[port].beat.hdr)),
+        .alloc_ready_o        (alloc_ready[port]),
+        .alloc_take_i         (alloc_take[port]),
+        .reserve_valid_o      (peer_cpl_reserve_valid_o[port]),
+        .reserve_lines_o      (peer_cpl_reserve_lines_o[port]),
+        .grant_i              (peer_cpl_grant_i[port]),
+        .lookup_valid_i       (lookup_valid[port]),
+        .lookup_requester_id_i(lookup_requester_id),
+        .lookup_tag_i         (lookup_tag),
+        .lookup_hit_o         (lookup_hit[port]),
+        .lookup_index_o       (lookup_index[port]),
+        .lookup_remaining_o   (lookup_remaining[port]),
+        .lookup_lower_addr_o  (lookup_lower_addr[port]),
+        .lookup_lines_o       (lookup_lines[port]),
+        .update_valid_i       (update_valid[port]),
+        .update_index_i       (update_index[port]),
+        .update_done_i        (update_done[port]),
+        .update_remaining_i   (update_remaining[port]),
+        .update_lower_addr_i  (update_lower_addr[port]),
+        .update_beats_i       (update_beats[port]),
+        .answer_valid_o       (answer_valid[port]),
+        .answer_o             (answer[port]),
+        .answer_ready_i       (answer_ready[port]),
+        .timeout_o            (timeout_o[port])
+    );
+  end
+
+  // Sources: posted and completion TLPs buffered whole, non-posted in a small queue
+  logic    [Ports-1:0]               posted_head_valid;
+  routed_t [Ports-1:0]               posted_head;
+  logic    [Ports-1:0]               posted_head_bad;
+  logic    [Ports-1:0]               posted_pop;
+  logic    [Ports-1:0]               posted_drop;
+  logic    [Ports-1:0]               posted_drop_q;
+  logic    [Ports-1:0]               np_head_valid;
+  logic    [Ports-1:0]               np_pop;
+  logic    [Ports-1:0]               np_drop;
+  logic    [Ports-1:0]               np_forward;
+  logic    [Ports-1:0]               cpl_head_valid;
+  routed_t [Ports-1:0]               cpl_head;
+  logic    [Ports-1:0]               cpl_head_bad;
+  logic    [Ports-1:0]               cpl_pop;
+  logic    [Ports-1:0]               cpl_forward;
+  logic    [Ports-1:0]               cpl_drop;
+  logic    [Ports-1:0]               cpl_drop_q;
+  logic    [Ports-1:0][PortBits-1:0] cpl_route;
+  logic    [Ports-1:0][PortBits-1:0] cpl_route_q;
+  logic    [Ports-1:0]               cpl_route_hit;
+  logic    [Ports-1:0]               cpl_check_ok;
+  logic    [Ports-1:0][Ports-1:0]    posted_accept;
+  logic    [Ports-1:0][Ports-1:0]    np_accept;
+  logic    [Ports-1:0][Ports-1:0]    cpl_accept;
+  logic    [Ports-1:0]               source_done;
+  logic    [Ports-1:0][ByteCountBits-1:0] source_remaining;
+  logic    [Ports-1:0][6:0]          source_lower_addr;
+  logic    [Ports-1:0][CplLineBits-1:0] source_beats;
+
+  for (genvar source = 0; source < Ports; source++) begin : gen_source
+    routed_t posted_in;
+    routed_t cpl_in;
+    routed_t np_in;
+
+    assign posted_in.beat = posted_i[source];
+    assign posted_in.target = posted_target_i[source];
+    assign cpl_in.beat = cpl_i[source];
+    assign cpl_in.target = '0;
+    assign np_in.beat = np_i[source];
+    assign np_in.target = np_target_i[source];
+
+    tcl_p2p_ingress #(
+        .T    (routed_t),
+        .Depth(IngressDepth)
+    ) u_posted (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .contained_i (contained_i[source]),
+        .in_valid_i  (posted_valid_i[source]),
+        .in_i        (posted_in),
+        .in_sop_i    (posted_i[source].sop),
+        .in_eop_i    (posted_i[source].eop),
+        .in_ready_o  (posted_ready_o[source]),
+        .head_valid_o(posted_head_valid[source]),
+        .head_o      (posted_head[source]),
+        .head_bad_o  (posted_head_bad[source]),
+        .head_ready_i(posted_pop[source])
+    );
+
+    tcl_p2p_ingress #(
+        .T    (routed_t),
+        .Depth(IngressDepth)
+    ) u_cpl (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .contained_i (contained_i[source]),
+        .in_valid_i  (cpl_valid_i[source]),
+        .in_i        (cpl_in),
+        .in_sop_i    (cpl_i[source].sop),
+        .in_eop_i    (cpl_i[source].eop),
+        .in_ready_o  (cpl_ready_o[source]),
+        .head_valid_o(cpl_head_valid[source]),
+        .head_o      (cpl_head[source]),
+        .head_bad_o  (cpl_head_bad[source]),
+        .head_ready_i(cpl_pop[source])
+    );
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    tcl_fifo #(
+        .T    (routed_t),
+        .Depth(2)
+    ) u_np (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .clear_i     (1'b0),
+        .push_valid_i(np_valid_i[source]),
+        .push_ready_o(np_ready_o[source]),
+        .push_data_i (np_in),
+        .pop_valid_o (np_head_valid[source]),
+        .pop_ready_i (np_pop[source]),
+        .pop_data_o  (np_head[source]),
+        .count_o     (),
+        .full_o      (),
+        .empty_o     ()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    // Posted: a TLP is dropped whole when bad, disabled or bound for a contained port
+    logic [PortBits-1:0] posted_target;
+
+    assign posted_target = posted_head[source].target;
+    assign posted_drop[source] = posted_head[source].beat.sop ?
+        (posted_head_bad[source] || contained_i[source] || contained_i[posted_target] ||
+         !enable_i[source][posted_target] || 32'(posted_target) == source) :
+        posted_drop_q[source];
+
+    always_comb begin
+      posted_pop[source] = posted_head_valid[source] && posted_drop[source];
+      for (int unsigned egress = 0; egress < Ports; egress++) begin
+        posted_pop[source] = posted_pop[source] || posted_accept[egress][source];
+      end
+    end
+
+    assign posted_retire_o[source] = posted_pop[source] && posted_head[source].beat.sop;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        posted_drop_q[source] <= 1'b0;
+      end else if (posted_pop[source] && posted_head[source].beat.sop) begin
+        posted_drop_q[source] <= posted_drop[source];
+      end
+    end
+
+    // Non-posted: a read to a contained or disabled port is answered with UR from an entry
+    logic [PortBits-1:0] np_target;
+
+    assign np_target = np_head[source].target;
+    assign np_drop[source] = np_head_valid[source] && contained_i[source];
+    assign alloc_valid[source] = np_head_valid[source] && !contained_i[source];
+    assign alloc_fail[source] = contained_i[np_target] || !enable_i[source][np_target] ||
+        32'(np_target) == source;
+    assign np_forward[source] = alloc_ready[source] && !alloc_fail[source];
+
+    always_comb begin
+      alloc_take[source] = alloc_ready[source] && alloc_fail[source];
+      for (int unsigned egress = 0; egress < Ports; egress++) begin
+        alloc_take[source] = alloc_take[source] || np_accept[egress][source];
+      end
+    end
+
+    assign np_pop[source] = np_drop[source] || alloc_take[source];
+
+    // Completions: routed by requester bus and checked against the requester's entry
+    tcl_tlp_hdr_t        cpl_hdr;
+    logic [Ports-1:0]    below;
+    logic                no_route;
+    logic [ByteCountBits-1:0] byte_count;
+    logic [ByteCountBits-1:0] remaining;
+    logic [ByteCountBits-1:0] payload;
+    logic [6:0]          lower_addr;
+    length_t             dws;
+    logic                with_data;
+    logic                success;
+    logic                final_cpl;
+    logic [CplLineBits-1:0] beats;
+    logic [CplLineBits-1:0] lines;
+
+    assign cpl_hdr = cpl_head[source].beat.hdr;
+
+    always_comb begin
+      for (int unsigned port = 0; port < Ports; port++) begin
+        below[port] = port != source && cpl_hdr[95:88] >= ctrl_i[port].secondary_bus &&
+            cpl_hdr[95:88] <= ctrl_i[port].subordinate_bus;
+      end
+    end
+
+    tcl_lzc #(
+        .Bits    (Ports),
+        .Trailing(1'b1)
+    ) u_route (
+        .in_i   (below),
+        .count_o(cpl_route[source]),
+        .empty_o(no_route)
+    );
+
+    assign cpl_route_hit[source] = !no_route;
+    assign lookup_requester_id[source] = cpl_hdr[95:80];
+    assign lookup_tag[source] = completion_tag(cpl_hdr);
+
+    always_comb begin
+      for (int unsigned port = 0; port < Ports; port++) begin
+        lookup_valid[port][source] = cpl_head_valid[source] && cpl_head[source].beat.sop &&
+            cpl_route_hit[source] && 32'(cpl_route[source]) == port;
+      end
+    end
+
+    assign byte_count = {cpl_hdr[43:32] == '0, cpl_hdr[43:32]};
+    assign lower_addr = cpl_hdr[70:64];
+    assign dws = header_dws(cpl_hdr);
+    assign with_data = cpl_hdr[30];
+    assign success = cpl_hdr[47:45] == CPL_SC;
+    assign remaining = lookup_remaining[cpl_route[source]][source];
+    assign payload = ByteCountBits'({dws, 2'b00}) - ByteCountBits'(lower_addr[1:0]);
+    assign final_cpl = !success || payload >= remaining;
+    assign beats = with_data ? CplLineBits'((dws + length_t'(BeatDws - 1)) >> $clog2(BeatDws)) :
+        CplLineBits'(1);
+    assign lines = lookup_lines[cpl_route[source]][source];
+
+    assign cpl_check_ok[source] = cpl_route_hit[source] &&
+        lookup_hit[cpl_route[source]][source] && byte_count == remaining &&
+        lower_addr == lookup_lower_addr[cpl_route[source]][source] &&
+        with_data == success && (!success || payload - remaining < ByteCountBits'(4)) &&
+        {1'b0, beats} + (final_cpl ? '0 : (CplLineBits + 1)'(1)) <= {1'b0, lines};
+
+    assign source_done[source] = final_cpl;
+    assign source_remaining[source] = final_cpl ? '0 : remaining - payload;
+    assign source_lower_addr[source] = lower_addr + payload[6:0];
+    assign source_beats[source] = beats;
+
+    assign cpl_drop[source] = cpl_head[source].beat.sop ?
+        (cpl_head_bad[source] || contained_i[source] || !cpl_check_ok[source] ||
+         contained_i[cpl_route[source]]) : cpl_drop_q[source];
+    assign cpl_forward[source] = cpl_head_valid[source] && !cpl_drop[source];
+
+    always_comb begin
+      cpl_pop[source] = cpl_head_valid[source] && cpl_drop[source];
+      for (int unsigned egress = 0; egress < Ports; egress++) begin
+        cpl_pop[source] = cpl_pop[source] || cpl_accept[egress][source];
+      end
+    end
+
+    assign unexpected_cpl_o[source] = cpl_pop[source] && cpl_head[source].beat.sop &&
+        cpl_drop[source] && !cpl_head_bad[source] && !contained_i[source] &&
+        !(cpl_route_hit[source] && contained_i[cpl_route[source]]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cpl_drop_q[source]  <= 1'b0;
+        cpl_route_q[source] <= '0;
+      end else if (cpl_pop[source] && cpl_head[source].beat.sop) begin
+        cpl_drop_q[source]  <= cpl_drop[source];
+        cpl_route_q[source] <= cpl_route[source];
+      end
+    end
+  end
+
+  // Egress ports: weighted round-robin over the other ports, per class
+  for (genvar egress = 0; egress < Ports; egress++) begin : gen_egress
+    logic [Ports-1:0]          posted_request;
+    logic [Ports-1:0]          posted_grant;
+    logic [PortBits-1:0]       posted_index;
+    logic [Ports-1:0]          np_request;
+    logic [Ports-1:0]          np_grant;
+    logic [PortBits-1:0]       np_index;
+    logic [CplSources-1:0]     cpl_request;
+    logic [CplSources-1:0]     cpl_grant;
+    logic [$clog2(CplSources)-1:0] cpl_index;
+    logic [CplSources-1:0][SourceWeightBits-1:0] cpl_weight;
+    logic                      cpl_from_answer;
+    logic                      cpl_lock;
+
+    always_comb begin
+      for (int unsigned source = 0; source < Ports; source++) begin
+        posted_request[source] = posted_head_valid[source] && !posted_drop[source] &&
+            32'(posted_head[source].target) == egress;
+        np_request[source] = np_head_valid[source] && np_forward[source] &&
+            32'(np_head[source].target) == egress;
+        cpl_request[source] = cpl_forward[source] &&
+            32'(cpl_head[source].beat.sop ? cpl_route[source] : cpl_route_q[source]) == egress;
+        cpl_weight[source] = weight_i[egress][source];
+      end
+      cpl_request[Ports] = answer_valid[egress];
+      cpl_weight[Ports] = SourceWeightBits'(1);
+    end
+
+    tcl_wrr_arb #(
+        .Requesters(Ports),
+        .WeightBits(SourceWeightBits)
+    ) u_posted_arb (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .req_i   (posted_request),
+        .weight_i(weight_i[egress]),
+        .lock_i  (!peer_posted_o[egress].eop),
+        .ready_i (peer_posted_ready_i[egress]),
+        .valid_o (peer_posted_valid_o[egress]),
+        .grant_o (posted_grant),
+        .index_o (posted_index)
+    );
+
+    assign peer_posted_o[egress] = posted_head[posted_index].beat;
+
+    tcl_wrr_arb #(
+        .Requesters(Ports),
+        .WeightBits(SourceWeightBits)
+    ) u_np_arb (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .req_i   (np_request),
+        .weight_i(weight_i[egress]),
+        .lock_i  (1'b0),
+        .ready_i (peer_np_ready_i[egress]),
+        .valid_o (peer_np_valid_o[egress]),
+        .grant_o (np_grant),
+        .index_o (np_index)
+    );
+
+    assign peer_np_o[egress] = np_head[np_index].beat;
+
+    tcl_wrr_arb #(
+        .Requesters(CplSources),
+        .WeightBits(SourceWeightBits)
+    ) u_cpl_arb (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .req_i   (cpl_request),
+        .weight_i(cpl_weight),
+        .lock_i  (cpl_lock),
+        .ready_i (peer_cpl_ready_i[egress]),
+        .valid_o (peer_cpl_valid_o[egress]),
+        .grant_o (cpl_grant),
+        .index_o (cpl_index)
+    );
+
+    assign cpl_from_answer = 32'(cpl_index) == Ports;
+    assign peer_cpl_o[egress] = cpl_from_answer ? answer[egress] :
+        cpl_head[PortBits'(cpl_index)].beat;
+    assign cpl_lock = !peer_cpl_o[egress].eop;
+    assign answer_ready[egress] = cpl_grant[Ports] && peer_cpl_ready_i[egress];
+
+    for (genvar source = 0; source < Ports; source++) begin : gen_accept
+      assign posted_accept[egress][source] = posted_grant[source] && peer_posted_ready_i[egress];
+      assign np_accept[egress][source] = np_grant[source] && peer_np_ready_i[egress];
+      assign cpl_accept[egress][source] = cpl_grant[source] && peer_cpl_ready_i[egress];
+    end
+
+    // A forwarded completion updates its entry at its first beat
+    logic [PortBits-1:0] cpl_source;
+
+    assign cpl_source = PortBits'(cpl_index);
+    assign update_valid[egress] = peer_cpl_valid_o[egress] && peer_cpl_ready_i[egress] &&
+        !cpl_from_answer && peer_cpl_o[egress].sop;
+    assign update_index[egress] = lookup_index[egress][cpl_source];
+    assign update_done[egress] = source_done[cpl_source];
+    assign update_remaining[egress] = source_remaining[cpl_source];
+    assign update_lower_addr[egress] = source_lower_addr[cpl_source];
+    assign update_beats[egress] = source_beats[cpl_source];
+  end
+
+`ifndef SYNTHESIS
+  for (genvar port = 0; port < Ports; port++) begin : gen_assert
+    peer_np_one_beat :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        peer_np_valid_o[port] |-> peer_np_o[port].sop && peer_np_o[port].eop);
+
+    np_input_one_beat :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        np_valid_i[port] |-> np_i[port].sop && np_i[port].eop);
+
+    retire_at_first_beat :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        posted_retire_o[port] |-> posted_pop[port] && posted_head[port].beat.sop);
+
+    answer_taken_whole :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        answer_ready[port] |-> answer[port].sop && answer[port].eop);
+
+  end
+`endif
+
+endmodule
