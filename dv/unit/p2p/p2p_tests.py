@@ -1,0 +1,667 @@
+"""Peer-to-peer router against a routing, reservation and peer read model."""
+
+import random
+import struct
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotbext.pcie.core.tlp import CplStatus, Tlp, TlpType
+from cocotbext.pcie.core.utils import PcieId
+
+PORTS = 4
+DATA_BITS = 512
+BEAT_BYTES = DATA_BITS // 8
+BEAT_DWS = DATA_BITS // 32
+BEAT_BITS = 128 + DATA_BITS + 2 + 5
+CPL_LINES = 8192 * 8 // DATA_BITS
+PORT_BITS = 2
+WEIGHT_BITS = 4
+RCB = 64
+MPS = 256
+
+
+def port_id(port):
+    """Root port's own ID: bus 0, device port."""
+    return port << 3
+
+
+def device_id(port, function=0):
+    """A device below the port, on its secondary bus."""
+    return ((0x10 * (port + 1)) << 8) | function
+
+
+def window(port):
+    base = (port + 1) << 32
+    return base, base + 0x0FFF_FFFF
+
+
+def hdr_to_int(pkt):
+    """Header bytes as the 128-bit sideband: DW i in bits 32*i+31..32*i."""
+    pkt = bytes(pkt) + bytes(16 - len(pkt))
+    value = 0
+    for index in range(4):
+        (dw,) = struct.unpack_from(">L", pkt, 4 * index)
+        value |= dw << (32 * index)
+    return value
+
+
+def int_to_hdr(value):
+    return b"".join(struct.pack(">L", (value >> (32 * index)) & 0xFFFF_FFFF)
+                    for index in range(4))
+
+
+def beat_int(hdr, data, sop, eop, dw_count):
+    value = hdr
+    value = (value << DATA_BITS) | data
+    value = (value << 1) | sop
+    value = (value << 1) | eop
+    return (value << 5) | dw_count
+
+
+def beat_fields(value):
+    dw_count = value & 0x1F
+    eop = (value >> 5) & 1
+    sop = (value >> 6) & 1
+    data = (value >> 7) & ((1 << DATA_BITS) - 1)
+    hdr = value >> (7 + DATA_BITS)
+    return hdr, data, sop, eop, dw_count
+
+
+def tlp_beats(tlp):
+    """The TLP as stream beats: header on the sop beat, payload from lane 0."""
+    hdr = hdr_to_int(tlp.pack_header())
+    payload = bytes(tlp.data) if tlp.has_data() else b""
+    dws = len(payload) // 4
+    count = max(1, -(-dws // BEAT_DWS))
+    beats = []
+    for index in range(count):
+        chunk = payload[index * BEAT_BYTES:(index + 1) * BEAT_BYTES]
+        beats.append(beat_int(hdr if index == 0 else 0, int.from_bytes(chunk, "little"),
+                              int(index == 0), int(index == count - 1), len(chunk) // 4 % 32))
+    return beats
+
+
+def field(value, port, bits):
+    return (value >> (port * bits)) & ((1 << bits) - 1)
+
+
+def lower_address(tlp):
+    """Lower Address of a read's first completion (address bits and first enabled byte)."""
+    return (tlp.address & 0x7C) + tlp.get_first_be_offset()
+
+
+def completion_lines(address, dws):
+    """Worst-case completion lines: every 64-byte block the read touches, in beats."""
+    first = address & ~63
+    last = (address + 4 * dws - 1) & ~63
+    return ((last - first) // 64 + 1) * (64 // BEAT_BYTES)
+
+
+class Model:
+    """Routing rules of the peer-to-peer router: windows, enables, containment, peer reads."""
+
+    def __init__(self):
+        self.enable = [[source != target for target in range(PORTS)] for source in range(PORTS)]
+        self.contained = [False] * PORTS
+
+    def decode(self, source, address):
+        for target in range(PORTS):
+            base, limit = window(target)
+            if target != source and base <= address <= limit:
+                return True, self.enable[source][target], target
+        return False, False, 0
+
+    def route_completion(self, requester_id):
+        bus = requester_id >> 8
+        for port in range(PORTS):
+            if 0x10 * (port + 1) <= bus <= 0x10 * (port + 1) + 0xF:
+                return port
+        return None
+
+
+class Bench:
+    def __init__(self, dut, rng):
+        self.dut = dut
+        self.rng = rng
+        self.model = Model()
+        self.weights = [[1] * PORTS for _ in range(PORTS)]
+        self.timeout = [40] * PORTS
+        self.ready_rate = {"posted": [1.0] * PORTS, "np": [1.0] * PORTS, "cpl": [1.0] * PORTS}
+        self.room = [CPL_LINES] * PORTS
+        self.respond = False
+        self.strict = True
+        self.reset_model()
+
+    def reset_model(self):
+        self.inputs = {name: [deque() for _ in range(PORTS)] for name in ("posted", "np", "cpl")}
+        self.current = {name: [None] * PORTS for name in ("posted", "np", "cpl")}
+        self.expected = {name: {} for name in ("posted", "np", "cpl")}
+        self.received = {name: [[] for _ in range(PORTS)] for name in ("posted", "np", "cpl")}
+        self.assembling = {name: [[] for _ in range(PORTS)] for name in ("posted", "np", "cpl")}
+        self.reserved = [0] * PORTS
+        self.reserve_asks = [[] for _ in range(PORTS)]
+        self.retired = [0] * PORTS
+        self.numbered = [0] * PORTS
+        self.unexpected = [0] * PORTS
+        self.timeouts = [0] * PORTS
+        self.cycle_count = 0
+        self.ticks = [False] * PORTS
+
+    # Stimulus
+
+    def send(self, name, source, tlp, target=0):
+        beats = tlp_beats(tlp)
+        if name == "np":
+            assert len(beats) == 1
+        self.inputs[name][source].append((beats, target))
+
+    def expect(self, name, egress, source, tlp):
+        self.expected[name].setdefault((source, egress), deque()).append(tlp_beats(tlp))
+
+    def posted_write(self, source, target, size=None, expect=True):
+        tlp = Tlp()
+        tlp.fmt_type = TlpType.MEM_WRITE_64
+        tlp.requester_id = PcieId.from_int(device_id(source))
+        base, _ = window(target)
+        size = size or self.rng.choice((4, 32, 64, 100, 256, 512))
+        address = base + self.rng.randrange(0, 0x10000, 4)
+        tlp.set_addr_be_data(address, bytes(self.rng.randrange(256) for _ in range(size)))
+        self.send("posted", source, tlp, target)
+        self.numbered[source] += 1
+        if expect:
+            self.expect("posted", target, source, tlp)
+        return tlp
+
+    def read_request(self, source, target, size=None, tag=None, address=None):
+        tlp = Tlp()
+        tlp.fmt_type = TlpType.MEM_READ_64
+        tlp.requester_id = PcieId.from_int(device_id(source))
+        tlp.tag = self.rng.randrange(256) if tag is None else tag
+        base, _ = window(target)
+        size = size or self.rng.choice((4, 64, 128, 200, 512, 1024))
+        address = base + self.rng.randrange(0, 0x10000) if address is None else address
+        tlp.set_addr_be(address, size)
+        return tlp
+
+    def completions(self, request, completer, whole=False):
+        """Completions for a read, ending on RCB boundaries and carrying at most MPS."""
+        remaining = request.get_be_byte_count()
+        address = (request.address & ~3) + request.get_first_be_offset()
+        out = []
+        while remaining:
+            ends = [boundary for boundary in range((address // RCB + 1) * RCB,
+                                                   address + remaining, RCB)
+                    if boundary - (address & ~3) <= MPS]
+            if remaining + (address & 3) <= MPS:
+                ends.append(address + remaining)
+                if whole:
+                    ends = ends[-1:]
+            size = self.rng.choice(ends) - address
+            cpl = Tlp.create_completion_data_for_tlp(request, PcieId.from_int(device_id(completer)))
+            cpl.byte_count = remaining % 4096
+            cpl.lower_address = address & 0x7F
+            data = bytes(address & 3) + bytes(self.rng.randrange(256) for _ in range(size))
+            cpl.set_data(data + bytes(-len(data) % 4))
+            out.append(cpl)
+            remaining -= size
+            address += size
+        return out
+
+    # Cycle
+
+    def drive(self):
+        dut = self.dut
+        for name in ("posted", "np", "cpl"):
+            valid = 0
+            value = 0
+            targets = 0
+            for port in range(PORTS):
+                if self.current[name][port] is None and self.inputs[name][port]:
+                    beats, target = self.inputs[name][port].popleft()
+                    self.current[name][port] = [deque(beats), target]
+                if self.current[name][port] is not None:
+                    beats, target = self.current[name][port]
+                    valid |= 1 << port
+                    value |= beats[0] << (port * BEAT_BITS)
+                    targets |= target << (port * PORT_BITS)
+            getattr(dut, f"{name}_valid_i").value = valid
+            getattr(dut, f"{name}_i").value = value
+            if name != "cpl":
+                getattr(dut, f"{name}_target_i").value = targets
+            ready = 0
+            for port in range(PORTS):
+                if self.rng.random() < self.ready_rate[name][port]:
+                    ready |= 1 << port
+            getattr(dut, f"peer_{name}_ready_i").value = ready
+        grant = 0
+        reserve_valid = int(dut.peer_cpl_reserve_valid_o.value)
+        reserve_lines = int(dut.peer_cpl_reserve_lines_o.value)
+        for port in range(PORTS):
+            lines = field(reserve_lines, port, 9)
+            if reserve_valid >> port & 1 and self.reserved[port] + lines <= self.room[port]:
+                grant |= 1 << port
+        dut.peer_cpl_grant_i.value = grant
+        dut.tick_i.value = sum(1 << port for port in range(PORTS) if self.ticks[port])
+        dut.contained_i.value = sum(1 << port for port in range(PORTS)
+                                    if self.model.contained[port])
+        dut.enable_i.value = sum(int(self.model.enable[s][t]) << (s * PORTS + t)
+                                 for s in range(PORTS) for t in range(PORTS))
+        dut.weight_i.value = sum(self.weights[e][s] << ((e * PORTS + s) * WEIGHT_BITS)
+                                 for e in range(PORTS) for s in range(PORTS))
+        dut.timeout_ticks_i.value = sum(self.timeout[p] << (16 * p) for p in range(PORTS))
+
+    def check(self):
+        dut = self.dut
+        for name in ("posted", "np", "cpl"):
+            valid = int(getattr(dut, f"{name}_valid_i").value)
+            ready = int(getattr(dut, f"{name}_ready_o").value)
+            for port in range(PORTS):
+                if valid >> port & 1 and ready >> port & 1:
+                    beats = self.current[name][port][0]
+                    beats.popleft()
+                    if not beats:
+                        self.current[name][port] = None
+            out_valid = int(getattr(dut, f"peer_{name}_valid_o").value)
+            out_ready = int(getattr(dut, f"peer_{name}_ready_i").value)
+            out = int(getattr(dut, f"peer_{name}_o").value) if out_valid else 0
+            for port in range(PORTS):
+                if out_valid >> port & 1 and out_ready >> port & 1:
+                    beat = field(out, port, BEAT_BITS)
+                    self.assembling[name][port].append(beat)
+                    if name == "cpl":
+                        self.reserved[port] -= 1
+                        assert self.reserved[port] >= 0, \
+                            f"completion beat at port {port} without a reserved line"
+                    if beat_fields(beat)[3]:
+                        self.on_tlp(name, port, self.assembling[name][port])
+                        self.assembling[name][port] = []
+        reserve_valid = int(dut.peer_cpl_reserve_valid_o.value)
+        reserve_lines = int(dut.peer_cpl_reserve_lines_o.value)
+        grant = int(dut.peer_cpl_grant_i.value)
+        for port in range(PORTS):
+            if reserve_valid >> port & 1 and grant >> port & 1:
+                lines = field(reserve_lines, port, 9)
+                self.reserved[port] += lines
+                self.reserve_asks[port].append(lines)
+        retire = int(dut.posted_retire_o.value)
+        unexpected = int(dut.unexpected_cpl_o.value)
+        timeouts = int(dut.timeout_o.value)
+        for port in range(PORTS):
+            self.retired[port] += retire >> port & 1
+            self.unexpected[port] += unexpected >> port & 1
+            self.timeouts[port] += timeouts >> port & 1
+
+    def on_tlp(self, name, egress, beats):
+        """A whole TLP left at the egress: it must be the oldest expected of one source."""
+        self.received[name][egress].append(list(beats))
+        if not self.strict:
+            return
+        if name == "np" and self.respond:
+            request = Tlp.unpack_header(int_to_hdr(beat_fields(beats[0])[0]))
+            source = self.model.route_completion(int(request.requester_id))
+            for cpl in self.completions(request, egress):
+                self.send("cpl", egress, cpl)
+                self.expect("cpl", source, egress, cpl)
+        for (source, port), queue in self.expected[name].items():
+            if port == egress and queue and queue[0] == beats:
+                queue.popleft()
+                return
+        raise AssertionError(
+            f"{name} TLP at port {egress} is the head of no source: "
+            f"{Tlp.unpack_header(int_to_hdr(beat_fields(beats[0])[0]))!r}")
+
+    async def cycle(self):
+        await FallingEdge(self.dut.clk_i)
+        self.drive()
+        await ReadOnly()
+        self.check()
+        self.cycle_count += 1
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.cycle()
+
+    def pending(self):
+        return (any(any(q) for q in self.inputs.values())
+                or any(any(c is not None for c in v) for v in self.current.values())
+                or any(q for v in self.expected.values() for q in v.values()))
+
+    async def drain(self, limit=5000):
+        for _ in range(limit):
+            await self.cycle()
+            if not self.pending():
+                await self.run(20)
+                return
+        left = {name: {k: len(q) for k, q in v.items() if q} for name, v in self.expected.items()}
+        raise AssertionError(f"not drained: expected still {left}")
+
+    async def tick(self, ports, count=1):
+        for _ in range(count):
+            self.ticks = [port in ports for port in range(PORTS)]
+            await self.cycle()
+            self.ticks = [False] * PORTS
+            await self.run(9)
+
+    def idle_inputs(self):
+        dut = self.dut
+        for name in ("posted", "np", "cpl"):
+            getattr(dut, f"{name}_valid_i").value = 0
+            getattr(dut, f"{name}_i").value = 0
+            getattr(dut, f"peer_{name}_ready_i").value = 0
+        dut.posted_target_i.value = 0
+        dut.np_target_i.value = 0
+        dut.peer_cpl_grant_i.value = 0
+        dut.tick_i.value = 0
+        dut.contained_i.value = 0
+        dut.decode_addr_i.value = 0
+        dut.window_base_i.value = sum(window(p)[0] << (64 * p) for p in range(PORTS))
+        dut.window_limit_i.value = sum(window(p)[1] << (64 * p) for p in range(PORTS))
+        dut.secondary_bus_i.value = sum((0x10 * (p + 1)) << (8 * p) for p in range(PORTS))
+        dut.subordinate_bus_i.value = sum((0x10 * (p + 1) + 0xF) << (8 * p) for p in range(PORTS))
+        dut.port_id_i.value = sum(port_id(p) << (16 * p) for p in range(PORTS))
+        dut.timeout_ticks_i.value = sum(self.timeout[p] << (16 * p) for p in range(PORTS))
+        dut.enable_i.value = 0
+        dut.weight_i.value = 0
+
+
+async def make_bench(dut, seed):
+    bench = Bench(dut, random.Random(seed))
+    dut.rst_ni.value = 0
+    dut.clk_i.value = 0
+    bench.idle_inputs()
+    await Timer(1, unit="ns")
+    cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start(start_high=False))
+    await reset(bench)
+    return bench
+
+
+async def reset(bench, cycles=3):
+    """Reset for some cycles; returns at the falling edge where reset ends."""
+    dut = bench.dut
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 0
+    bench.idle_inputs()
+    for _ in range(cycles):
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        for name in ("peer_posted_valid_o", "peer_np_valid_o", "peer_cpl_valid_o",
+                     "peer_cpl_reserve_valid_o", "posted_retire_o"):
+            assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    bench.reset_model()
+
+
+def answer_of(bench, port):
+    """Decoded completions without data that the router made at a port."""
+    answers = []
+    for beats in bench.received["cpl"][port]:
+        hdr = Tlp.unpack_header(int_to_hdr(beat_fields(beats[0])[0]))
+        if hdr.fmt_type == TlpType.CPL:
+            answers.append(hdr)
+    return answers
+
+
+def expect_answer(bench, requester, request, target, status, remaining, lower):
+    cpl = Tlp.create_completion_for_tlp(request, PcieId.from_int(port_id(target)), False, status)
+    cpl.byte_count = remaining % 4096
+    cpl.lower_address = lower
+    bench.expect("cpl", requester, ("answer", requester), cpl)
+
+
+@cocotb.test()
+async def decode_windows(dut):
+    """Window decode of every source against the model, with some pairs disabled."""
+    bench = await make_bench(dut, 1)
+    bench.model.enable[1][2] = False
+    bench.model.enable[3][0] = False
+    bench.drive()
+    rng = bench.rng
+    for _ in range(200):
+        addresses = []
+        for source in range(PORTS):
+            target = rng.randrange(PORTS + 1)
+            if target < PORTS:
+                base, limit = window(target)
+                address = rng.choice((base, limit, rng.randrange(base, limit)))
+            else:
+                address = rng.choice((0, 0x8000_0000, (PORTS + 2) << 32, window(0)[1] + 1))
+            addresses.append(address)
+        await FallingEdge(dut.clk_i)
+        dut.decode_addr_i.value = sum(a << (64 * p) for p, a in enumerate(addresses))
+        await FallingEdge(dut.clk_i)
+        await ReadOnly()
+        hit = int(dut.decode_hit_o.value)
+        allowed = int(dut.decode_allowed_o.value)
+        target = int(dut.decode_target_o.value)
+        for source, address in enumerate(addresses):
+            want = bench.model.decode(source, address)
+            got = (bool(hit >> source & 1), bool(allowed >> source & 1),
+                   field(target, source, PORT_BITS))
+            assert got[:2] == want[:2], f"source {source} address {address:x}: {got} {want}"
+            if want[0]:
+                assert got[2] == want[2], f"source {source} address {address:x}: {got} {want}"
+
+
+@cocotb.test()
+async def forward_every_pair(dut):
+    """Posted and non-posted requests between every pair, and their completions routed back."""
+    bench = await make_bench(dut, 2)
+    for name in ("posted", "np", "cpl"):
+        bench.ready_rate[name] = [0.7] * PORTS
+    bench.respond = True
+    tag = 0
+    for source in range(PORTS):
+        for target in range(PORTS):
+            if source == target:
+                continue
+            for _ in range(4):
+                bench.posted_write(source, target)
+                request = bench.read_request(source, target, tag=tag)
+                bench.send("np", source, request, target)
+                bench.expect("np", target, source, request)
+                tag += 1
+    await bench.drain(20000)
+    assert bench.retired == bench.numbered, f"retired {bench.retired} of {bench.numbered}"
+    reads = sum(len(tlps) for tlps in bench.received["np"])
+    writes = sum(len(tlps) for tlps in bench.received["posted"])
+    completions = sum(len(tlps) for tlps in bench.received["cpl"])
+    cocotb.log.info(f"{writes} writes, {reads} reads, {completions} completions forwarded")
+    assert writes == reads == tag and completions >= reads
+    assert bench.unexpected == [0] * PORTS
+    assert bench.timeouts == [0] * PORTS
+    for port in range(PORTS):
+        assert not answer_of(bench, port)
+
+
+@cocotb.test()
+async def congested_egress_weights(dut):
+    """Two sources into one congested egress: shares 1:1 and 1:7 follow the weights."""
+    bench = await make_bench(dut, 3)
+    bench.ready_rate["posted"] = [0.5] * PORTS
+    for weights in ((1, 1), (1, 7)):
+        bench.weights[0][1], bench.weights[0][2] = weights
+        for _ in range(700):
+            bench.posted_write(1, 0, size=32)
+            bench.posted_write(2, 0, size=32)
+        await bench.run(100)
+        start = len(bench.received["posted"][0])
+        await bench.run(600)
+        window_tlps = bench.received["posted"][0][start:]
+        counts = [0, 0]
+        for beats in window_tlps:
+            rid = Tlp.unpack_header(int_to_hdr(beat_fields(beats[0])[0])).requester_id
+            counts[0 if int(rid) == device_id(1) else 1] += 1
+        total = sum(counts)
+        share = counts[1] / total
+        want = weights[1] / sum(weights)
+        cocotb.log.info(f"weights {weights}: {counts} share {share:.3f}, model {want:.3f}")
+        assert total > 250, f"egress too slow: {total} TLPs"
+        assert abs(share - want) < 0.03, f"share {share:.3f} with weights {weights}"
+        await bench.drain(20000)
+    assert bench.retired == bench.numbered
+
+
+@cocotb.test()
+async def peer_read_reserve(dut):
+    """A read is forwarded only once its worst-case completion lines are reserved."""
+    bench = await make_bench(dut, 4)
+    bench.room[1] = 10
+    request = bench.read_request(1, 2, size=4096, tag=5, address=window(2)[0] + 0x1000)
+    bench.send("np", 1, request, 2)
+    bench.expect("np", 2, 1, request)
+    await bench.run(100)
+    assert not bench.received["np"][2], "read forwarded without its completion lines"
+    assert bench.reserve_asks[1] == []
+    bench.room[1] = CPL_LINES
+    await bench.drain()
+    want = completion_lines(request.address, request.length)
+    assert bench.reserve_asks[1] == [want], f"asked {bench.reserve_asks[1]}, model {want}"
+    # The big read's completions use every line. A 128-byte read at offset 0x20 touches three
+    # blocks but comes back in one two-beat completion, so the line left over serves the next
+    # one-line read without a new reservation.
+    for cpl in bench.completions(request, 2):
+        bench.send("cpl", 2, cpl)
+        bench.expect("cpl", 1, 2, cpl)
+    await bench.drain()
+    small = bench.read_request(1, 3, size=128, tag=6, address=window(3)[0] + 0x20)
+    bench.send("np", 1, small, 3)
+    bench.expect("np", 3, 1, small)
+    await bench.drain()
+    small_lines = completion_lines(small.address, small.length)
+    assert bench.reserve_asks[1] == [want, small_lines], f"asked {bench.reserve_asks[1]}"
+    for cpl in bench.completions(small, 3, whole=True):
+        bench.send("cpl", 3, cpl)
+        bench.expect("cpl", 1, 3, cpl)
+    await bench.drain()
+    tiny = bench.read_request(1, 2, size=4, tag=7)
+    bench.send("np", 1, tiny, 2)
+    bench.expect("np", 2, 1, tiny)
+    await bench.drain()
+    assert bench.reserve_asks[1] == [want, small_lines], "the line given back was not reused"
+    assert bench.unexpected == [0] * PORTS
+
+
+@cocotb.test()
+async def peer_read_target_dies(dut):
+    """Timeout and target containment answer the requester, and late completions are dropped."""
+    bench = await make_bench(dut, 5)
+    # Timeout: CA for every byte, then the late completion is dropped
+    request = bench.read_request(0, 1, size=256, tag=9, address=window(1)[0] + 0x40)
+    bench.send("np", 0, request, 1)
+    bench.expect("np", 1, 0, request)
+    await bench.drain()
+    expect_answer(bench, 0, request, 1, CplStatus.CA, 256, lower_address(request))
+    await bench.tick([0], bench.timeout[0] - 1)
+    assert not answer_of(bench, 0), "answered before the timeout"
+    await bench.tick([0], 2)
+    await bench.drain()
+    assert bench.timeouts[0] == 1
+    late = bench.completions(request, 1)
+    for cpl in late:
+        bench.send("cpl", 1, cpl)
+    await bench.drain()
+    assert bench.unexpected[1] == len(late), f"{bench.unexpected[1]} of {len(late)} dropped"
+
+    # Target contained halfway: UR for the remaining bytes
+    unexpected = bench.unexpected[2]
+    request = bench.read_request(3, 2, size=512, tag=10, address=window(2)[0] + 0x100)
+    bench.send("np", 3, request, 2)
+    bench.expect("np", 2, 3, request)
+    await bench.drain()
+    cpls = bench.completions(request, 2)
+    first = cpls[0]
+    bench.send("cpl", 2, first)
+    bench.expect("cpl", 3, 2, first)
+    await bench.drain()
+    sent = first.byte_count - cpls[1].byte_count
+    bench.model.contained[2] = True
+    expect_answer(bench, 3, request, 2, CplStatus.UR, 512 - sent,
+                  (first.lower_address + sent) & 0x7F)
+    await bench.drain()
+    bench.model.contained[2] = False
+    await bench.run(5)
+    for cpl in cpls[1:]:
+        bench.send("cpl", 2, cpl)
+    await bench.drain()
+    assert bench.unexpected[2] - unexpected == len(cpls) - 1
+    assert bench.timeouts[3] == 0
+
+
+@cocotb.test()
+async def disabled_pairs(dut):
+    """A disabled pair drops posted requests and answers reads with UR."""
+    bench = await make_bench(dut, 6)
+    bench.model.enable[2][0] = False
+    bench.posted_write(2, 0, expect=False)
+    request = bench.read_request(2, 0, size=64, tag=3)
+    bench.send("np", 2, request, 0)
+    expect_answer(bench, 2, request, 0, CplStatus.UR, request.get_be_byte_count(),
+                  lower_address(request))
+    bench.posted_write(2, 1)
+    await bench.drain()
+    assert not bench.received["posted"][0] and not bench.received["np"][0]
+    assert bench.retired == bench.numbered
+
+
+@cocotb.test()
+async def containment_source_and_target(dut):
+    """Contained targets drop writes and answer reads, a contained source's TLPs are dropped."""
+    bench = await make_bench(dut, 7)
+    bench.model.contained[3] = True
+    bench.posted_write(0, 3, expect=False)
+    request = bench.read_request(0, 3, size=100, tag=1)
+    bench.send("np", 0, request, 3)
+    expect_answer(bench, 0, request, 3, CplStatus.UR, 100, lower_address(request))
+    bench.posted_write(0, 1)
+    await bench.drain()
+    assert not bench.received["posted"][3]
+    bench.model.contained[3] = False
+
+    # Source contained halfway through a write: nothing of it leaves, the egress keeps going
+    bench.ready_rate["posted"] = [1.0] * PORTS
+    tlp = Tlp()
+    tlp.fmt_type = TlpType.MEM_WRITE_64
+    tlp.requester_id = PcieId.from_int(device_id(1))
+    tlp.set_addr_be_data(window(2)[0], bytes(range(256)) * 2)
+    beats = tlp_beats(tlp)
+    bench.inputs["posted"][1].append((beats[:3], 2))
+    bench.numbered[1] += 1
+    await bench.run(10)
+    bench.model.contained[1] = True
+    await bench.run(10)
+    bench.model.contained[1] = False
+    for _ in range(5):
+        bench.posted_write(3, 2)
+    bench.posted_write(1, 2)
+    await bench.drain()
+    assert bench.retired == bench.numbered, f"retired {bench.retired} of {bench.numbered}"
+    for beats_out in bench.received["posted"][2]:
+        rid = Tlp.unpack_header(int_to_hdr(beat_fields(beats_out[0])[0])).requester_id
+        assert int(rid) in (device_id(1), device_id(3))
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """Reset under traffic, then a write and a read in the first cycle after reset."""
+    bench = await make_bench(dut, 8)
+    for source in range(PORTS):
+        for target in range(PORTS):
+            if source != target:
+                bench.posted_write(source, target)
+                bench.send("np", source, bench.read_request(source, target), target)
+    bench.strict = False
+    await bench.run(25)
+    await reset(bench)
+    bench.strict = True
+    bench.posted_write(1, 0, size=64)
+    request = bench.read_request(2, 3, size=64, tag=7)
+    bench.send("np", 2, request, 3)
+    bench.expect("np", 3, 2, request)
+    bench.drive()
+    await ReadOnly()
+    bench.check()
+    await bench.drain()
+    assert bench.retired == bench.numbered
