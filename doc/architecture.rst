@@ -88,12 +88,16 @@ Units
    * - Inbound posted barrier
      - port
      - Inbound posted numbering for completions to host reads (not yet built)
-   * - Message and interrupt unit
+   * - Message and interrupt unit (``tcl_msg_unit``)
      - 1
-     - MSI, INTx and error messages to interrupt records (not yet built)
-   * - Error detection and containment
+     - INTx levels and records, and the round-robin record stream of message and event records
+   * - Error log (``tcl_err_log``)
      - port
-     - Error logging and the containment state machine (not yet built)
+     - Error reports of the port's units, status, mask, severity, counts, first header, event
+       records and the containment registers
+   * - Containment (``tcl_contain``)
+     - port
+     - Containment state machine, link-down detection and the flush walk over the tag states
    * - Peer-to-peer router
      - 1
      - Forwards requests and completions between ports (not yet built)
@@ -273,9 +277,15 @@ owns, and the table is updated with it.
      - ``event`` (``tcl_irq_record_t``)
      - Block events where enabled
    * - Units to containment
-     - Error pulses, one signal per kind and source, with the header of the TLP at fault
-     - The containment unit counts them, logs the first unmasked header and starts containment
-       on a fatal one
+     - ``tcl_err_report_t``, one report per unit and cycle
+     - A bit per error kind and the header of the TLP at fault. The error log counts them, logs
+       the first unmasked header and starts containment on a fatal one
+   * - DMA master to containment
+     - ``dma_write_error``, ``dma_read_error`` (pulses, per port)
+     - SLVERR or DECERR on a B or an R of the port, two reports so that both count in one cycle
+   * - Receive parser to containment
+     - ``late_dropped`` (pulse)
+     - A TLP dropped because the port is flushing or contained
    * - Registers to a unit's own register block
      - ``tcl_reg_req_t``, ``tcl_reg_resp_t``
      - An APB access inside the unit's address range, answered in the same cycle
@@ -656,8 +666,17 @@ is set before any discarded posted number retires, so a complete read waiting at
 cannot return OKAY after the write before it was lost. Injected flushes change only waiting
 tags, so a tag that is being picked is answered once, with an error. Flushed tags skip
 quarantine. Software releases the port once the flush has finished and no DMA transaction of
-the port is outstanding. Containment is not yet built, and the reassembly engine already has
-its flush input and flag.
+the port is outstanding.
+
+The containment unit walks the tag state flops one tag per cycle, through the same read port
+that the other owners use, and hands a flush for every waiting tag to the reassembly engine's
+event slot. It keeps walking until the port is released, because a piece that was still queued
+when containment started can take a tag behind the walk. The flush ends with the first pass that
+finds every tag free or quarantined, sees no issue and finds the queues empty, so no count of
+outstanding reads is needed. Error reports from the units are registered in the error log before
+they are combined, and the per-kind counts are registered again ahead of the 32-bit counter
+adders, so each stage holds one add. The walk's tag multiplexer reads 3 bits from up to 1024
+flops, about ten levels of 2-to-1 multiplexers.
 
 Budgets
 =======

@@ -41,6 +41,8 @@ class Scoreboard:
             self.requests += 1
             piece = self.model.on_request(port, tlp, cycle)
             self.model.ordering.on_tx(port, tlp, cycle, piece.ar.cycle if piece else None)
+        elif self.model.containment.on_tx_other(port, tlp, cycle):
+            return
         else:
             self.model.ordering.on_tx(port, tlp, cycle, None)
             self.model.error(f"port {port} cycle {cycle}: unexpected TLP from the block {tlp!r}")
@@ -59,9 +61,19 @@ class Scoreboard:
             self.model.writes.on_b(bid, resp, cycle)
 
     def on_rx_done(self, port, tlp, cycle):
-        if isinstance(tlp, Malformed):
+        if getattr(tlp, "injected", False):
             if self.enabled:
+                self.model.containment.on_injected(port, tlp, cycle)
+            return
+        if isinstance(tlp, Malformed):
+            if self.enabled and self.model.containment.on_completion(port, tlp,
+                                                                     cycle) != "dropped":
                 self.model.registers.counters[port]["malformed"] += 1
+                self.model.containment.occur(port, "MALFORMED_TLP", cycle,
+                                             getattr(tlp, "header", None))
+            return
+        if self.enabled and tlp is not None and not tlp.is_completion():
+            self.model.containment.on_device_request(port, tlp, cycle)
             return
         if self.enabled and tlp is not None:
             self.model.ordering.on_rx(port, tlp, cycle)

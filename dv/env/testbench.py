@@ -14,6 +14,7 @@ from model.config import Window
 
 from .apb import ApbDriver
 from .device import DeviceModel
+from .events import install as install_events
 from .host import CycleCounter, HostMonitor
 from .link import PortLink
 from .scoreboard import Scoreboard
@@ -105,6 +106,7 @@ class Testbench:
         self.writer = HostWriter(self)
         self.write_monitor = WriteMonitor(dut, self.clock)
         self.write_monitor.listeners.append(self.scoreboard)
+        install_events(self)
 
     @property
     def cycle(self):

@@ -22,6 +22,15 @@ CRS_RETRY = [pytest.mark.xfail(strict=False, reason="CRS visibility and re-issue
 WRITE_RATE = [pytest.mark.xfail(strict=False, reason="host write path not yet built; with it, "
                                                      "an idle transmit cycle after every MWr "
                                                      "keeps writes below the link rate")]
+NO_ERROR_BLOCK = pytest.mark.xfail(strict=False, reason="port error and containment block not "
+                                                        "built")
+NO_CONTAINMENT = pytest.mark.xfail(strict=False, reason="containment not built")
+NO_CREDIT_STALL = pytest.mark.xfail(strict=False, reason="credit stall and containment not "
+                                                         "built")
+NO_INBOUND = pytest.mark.xfail(strict=False, reason="inbound DMA and containment not built")
+NO_MESSAGES = pytest.mark.xfail(strict=False, reason="inbound path and message unit not built")
+NO_ORDERING = pytest.mark.xfail(strict=False, reason="inbound path and posted barrier not built")
+NO_WRITES = pytest.mark.xfail(strict=False, reason="host write path and containment not built")
 
 CASES = [
     ("cocotb_reads", "read_basic", DEFAULT, []),
@@ -53,6 +62,39 @@ CASES = [
                                              "for the full drain of the oldest, below the "
                                              "architecture's budget")]),
     ("cocotb_registers", "registers", DEFAULT, []),
+    ("cocotb_error_records", "error_kinds", DEFAULT, [NO_ERROR_BLOCK]),
+    ("cocotb_error_records", "error_kinds_inbound", DEFAULT, [NO_MESSAGES]),
+    ("cocotb_error_records", "error_fatal_kinds", DEFAULT, [NO_CONTAINMENT]),
+    ("cocotb_error_records", "error_fatal_message_stall", DEFAULT, [NO_MESSAGES]),
+    ("cocotb_error_records", "error_mask_severity", DEFAULT, [NO_CONTAINMENT]),
+    ("cocotb_error_records", "error_count_same_cycle", DEFAULT, [NO_ERROR_BLOCK]),
+    ("cocotb_error_records", "late_completion_after_reuse", DEFAULT, [NO_ERROR_BLOCK]),
+    ("cocotb_error_records", "poisoned_mid_request", DEFAULT, [NO_ERROR_BLOCK]),
+    ("cocotb_containment", "contain_trigger_basic", DEFAULT, [NO_CONTAINMENT]),
+    ("cocotb_containment", "contain_release_first_cycle", DEFAULT, [NO_CONTAINMENT]),
+    ("cocotb_containment", "contain_release_too_early", DEFAULT, [NO_CONTAINMENT]),
+    ("cocotb_containment", "contain_answer_time", DEFAULT, [NO_CONTAINMENT]),
+    ("cocotb_containment", "contain_queued_requests", DEFAULT, [NO_CONTAINMENT]),
+    ("cocotb_containment", "contain_credit_stall", DEFAULT, [NO_CREDIT_STALL]),
+    ("cocotb_containment", "contain_link_down_traffic", DEFAULT, [NO_CONTAINMENT]),
+    ("cocotb_containment", "contain_repeat_random", DEFAULT, [NO_CONTAINMENT]),
+    ("cocotb_containment", "contain_read_at_barrier", DEFAULT, [NO_INBOUND]),
+    ("cocotb_containment", "contain_read_at_barrier_b_held", DEFAULT, [NO_INBOUND]),
+    ("cocotb_containment", "contain_dma_release", DEFAULT, [NO_INBOUND]),
+    ("cocotb_containment", "contain_mid_write_burst", DEFAULT, [NO_WRITES]),
+    ("cocotb_inbound", "dma_read_sizes", DEFAULT, [NO_INBOUND]),
+    ("cocotb_inbound", "dma_zero_length", DEFAULT, [NO_INBOUND]),
+    ("cocotb_inbound", "dma_write_sizes", DEFAULT, [NO_INBOUND]),
+    ("cocotb_inbound", "dma_unsupported", DEFAULT, [NO_INBOUND]),
+    ("cocotb_inbound", "dma_endpoint_master", DEFAULT, [NO_INBOUND]),
+    ("cocotb_inbound", "dma_rx_overflow", DEFAULT, [NO_INBOUND]),
+    ("cocotb_inbound", "intx_after_dma_write", DEFAULT, [NO_MESSAGES]),
+    ("cocotb_inbound", "intx_levels", DEFAULT, [NO_MESSAGES]),
+    ("cocotb_inbound", "host_read_after_inbound_write", DEFAULT, [NO_ORDERING]),
+    ("cocotb_inbound", "dma_backpressure", DEFAULT, [NO_INBOUND]),
+    ("cocotb_inbound", "dma_throughput", DEFAULT, [NO_INBOUND]),
+    ("cocotb_inbound", "dma_axi_error", DEFAULT, [NO_INBOUND]),
+    ("cocotb_inbound", "dma_reset_traffic", DEFAULT, [NO_INBOUND]),
     ("cocotb_smoke", "smoke", SMALL, []),
     ("cocotb_smoke", "smoke", ONE_PORT, []),
     ("cocotb_smoke", "smoke", LARGE, []),
