@@ -13,9 +13,9 @@ module tcl_p2p_lint
     input logic clk_i,
     input logic rst_ni,
 
-    input tcl_port_ctrl_t [PORTS-1:0]                                  ctrl_i,
-    input logic           [PORTS-1:0][PORTS-1:0]                       enable_i,
-    input logic           [PORTS-1:0][PORTS-1:0][SourceWeightBits-1:0] weight_i,
+    input  tcl_port_ctrl_t [PORTS-1:0] ctrl_i,
+    input  tcl_reg_req_t               reg_req_i,
+    output tcl_reg_resp_t              reg_resp_o,
     input logic           [PORTS-1:0]                                  contained_i,
     input logic           [PORTS-1:0]                                  tick_i,
 
@@ -63,8 +63,8 @@ module tcl_p2p_lint
       .clk_i                   (clk_i),
       .rst_ni                  (rst_ni),
       .ctrl_i                  (ctrl_i),
-      .enable_i                (enable_i),
-      .weight_i                (weight_i),
+      .reg_req_i               (reg_req_i),
+      .reg_resp_o              (reg_resp_o),
       .contained_i             (contained_i),
       .tick_i                  (tick_i),
       .decode_addr_i           (decode_addr_i),

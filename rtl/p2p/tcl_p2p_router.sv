@@ -13,17 +13,19 @@ module tcl_p2p_router
 #(
     parameter tcl_cfg_t Cfg = TclCfgDefault,
     parameter type tlp_beat_t = logic,
+    parameter type reg_req_t = tcl_reg_req_t,
+    parameter type reg_resp_t = tcl_reg_resp_t,
     localparam int unsigned Ports = Cfg.ports,
     localparam int unsigned PortBits = Ports > 1 ? $clog2(Ports) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input tcl_port_ctrl_t [Ports-1:0]                            ctrl_i,
-    input logic           [Ports-1:0][Ports-1:0]                 enable_i,
-    input logic           [Ports-1:0][Ports-1:0][SourceWeightBits-1:0] weight_i,
-    input logic           [Ports-1:0]                            contained_i,
-    input logic           [Ports-1:0]                            tick_i,
+    input  tcl_port_ctrl_t [Ports-1:0] ctrl_i,
+    input  logic           [Ports-1:0] contained_i,
+    input  logic           [Ports-1:0] tick_i,
+    input  reg_req_t                   reg_req_i,
+    output reg_resp_t                  reg_resp_o,
 
     // Window decode for the receive parsers, one cycle after the address
     input  logic [Ports-1:0][AddrBits-1:0] decode_addr_i,
@@ -140,6 +142,23 @@ module tcl_p2p_router
     return CplLineBits'(blocks << RowShift);
   endfunction
 
+  // Pair enables and egress weights
+  logic [Ports-1:0][Ports-1:0]                       enable;
+  logic [Ports-1:0][Ports-1:0][SourceWeightBits-1:0] weight;
+
+  tcl_p2p_regs #(
+      .Cfg       (Cfg),
+      .reg_req_t (reg_req_t),
+      .reg_resp_t(reg_resp_t)
+  ) u_regs (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .reg_req_i (reg_req_i),
+      .reg_resp_o(reg_resp_o),
+      .enable_o  (enable),
+      .weight_o  (weight)
+  );
+
   // Window decode
   for (genvar source = 0; source < Ports; source++) begin : gen_decode
     tcl_p2p_decode #(
@@ -149,7 +168,7 @@ module tcl_p2p_router
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .ctrl_i   (ctrl_i),
-        .enable_i (enable_i[source]),
+        .enable_i (enable[source]),
         .addr_i   (decode_addr_i[source]),
         .hit_o    (decode_hit_o[source]),
         .allowed_o(decode_allowed_o[source]),
@@ -343,7 +362,7 @@ module tcl_p2p_router
     assign posted_target = posted_head[source].target;
     assign posted_drop[source] = posted_head[source].beat.sop ?
         (posted_head_bad[source] || contained_i[source] || contained_i[posted_target] ||
-         !enable_i[source][posted_target] || 32'(posted_target) == source) :
+         !enable[source][posted_target] || 32'(posted_target) == source) :
         posted_drop_q[source];
 
     always_comb begin
@@ -369,7 +388,7 @@ module tcl_p2p_router
     assign np_target = np_head[source].target;
     assign np_drop[source] = np_head_valid[source] && contained_i[source];
     assign alloc_valid[source] = np_head_valid[source] && !contained_i[source];
-    assign alloc_fail[source] = contained_i[np_target] || !enable_i[source][np_target] ||
+    assign alloc_fail[source] = contained_i[np_target] || !enable[source][np_target] ||
         32'(np_target) == source;
     assign np_forward[source] = alloc_ready[source] && !alloc_fail[source];
 
@@ -500,7 +519,7 @@ module tcl_p2p_router
             32'(np_head[source].target) == egress;
         cpl_request[source] = cpl_forward[source] &&
             32'(cpl_head[source].beat.sop ? cpl_route[source] : cpl_route_q[source]) == egress;
-        cpl_weight[source] = weight_i[egress][source];
+        cpl_weight[source] = weight[egress][source];
       end
       cpl_request[Ports] = answer_valid[egress];
       cpl_weight[Ports] = SourceWeightBits'(1);
@@ -513,7 +532,7 @@ module tcl_p2p_router
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
         .req_i   (posted_request),
-        .weight_i(weight_i[egress]),
+        .weight_i(weight[egress]),
         .lock_i  (!peer_posted_o[egress].eop),
         .ready_i (peer_posted_ready_i[egress]),
         .valid_o (peer_posted_valid_o[egress]),
@@ -530,7 +549,7 @@ module tcl_p2p_router
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
         .req_i   (np_request),
-        .weight_i(weight_i[egress]),
+        .weight_i(weight[egress]),
         .lock_i  (1'b0),
         .ready_i (peer_np_ready_i[egress]),
         .valid_o (peer_np_valid_o[egress]),

@@ -141,6 +141,8 @@ class Bench:
         self.received = {name: [[] for _ in range(PORTS)] for name in ("posted", "np", "cpl")}
         self.assembling = {name: [[] for _ in range(PORTS)] for name in ("posted", "np", "cpl")}
         self.reserved = [0] * PORTS
+        self.reg_ops = deque()
+        self.reg_reads = []
         self.reserve_asks = [[] for _ in range(PORTS)]
         self.retired = [0] * PORTS
         self.numbered = [0] * PORTS
@@ -246,14 +248,22 @@ class Bench:
         dut.tick_i.value = sum(1 << port for port in range(PORTS) if self.ticks[port])
         dut.contained_i.value = sum(1 << port for port in range(PORTS)
                                     if self.model.contained[port])
-        dut.enable_i.value = sum(int(self.model.enable[s][t]) << (s * PORTS + t)
-                                 for s in range(PORTS) for t in range(PORTS))
-        dut.weight_i.value = sum(self.weights[e][s] << ((e * PORTS + s) * WEIGHT_BITS)
-                                 for e in range(PORTS) for s in range(PORTS))
+        if self.reg_ops:
+            write, offset, value, strobes = self.reg_ops[0]
+            dut.reg_valid_i.value = 1
+            dut.reg_write_i.value = int(write)
+            dut.reg_offset_i.value = offset
+            dut.reg_wdata_i.value = value
+            dut.reg_strb_i.value = strobes
+        else:
+            dut.reg_valid_i.value = 0
         dut.timeout_ticks_i.value = sum(self.timeout[p] << (16 * p) for p in range(PORTS))
 
     def check(self):
         dut = self.dut
+        if self.reg_ops:
+            write, offset, _, _ = self.reg_ops.popleft()
+            self.reg_reads.append((offset, int(dut.reg_rdata_o.value), int(dut.reg_error_o.value)))
         for name in ("posted", "np", "cpl"):
             valid = int(getattr(dut, f"{name}_valid_i").value)
             ready = int(getattr(dut, f"{name}_ready_o").value)
@@ -337,6 +347,19 @@ class Bench:
         left = {name: {k: len(q) for k, q in v.items() if q} for name, v in self.expected.items()}
         raise AssertionError(f"not drained: expected still {left}")
 
+    async def write_settings(self):
+        """Enable words per source and weight words per egress, as the model holds them."""
+        for source in range(PORTS):
+            value = sum(int(self.model.enable[source][target]) << target
+                        for target in range(PORTS))
+            self.reg_ops.append((True, 4 * source, value, 0xF))
+        for egress in range(PORTS):
+            value = sum(self.weights[egress][source] << (WEIGHT_BITS * source)
+                        for source in range(PORTS))
+            self.reg_ops.append((True, 0x20 + 4 * egress, value, 0xF))
+        while self.reg_ops:
+            await self.cycle()
+
     async def tick(self, ports, count=1):
         for _ in range(count):
             self.ticks = [port in ports for port in range(PORTS)]
@@ -362,8 +385,11 @@ class Bench:
         dut.subordinate_bus_i.value = sum((0x10 * (p + 1) + 0xF) << (8 * p) for p in range(PORTS))
         dut.port_id_i.value = sum(port_id(p) << (16 * p) for p in range(PORTS))
         dut.timeout_ticks_i.value = sum(self.timeout[p] << (16 * p) for p in range(PORTS))
-        dut.enable_i.value = 0
-        dut.weight_i.value = 0
+        dut.reg_valid_i.value = 0
+        dut.reg_write_i.value = 0
+        dut.reg_offset_i.value = 0
+        dut.reg_wdata_i.value = 0
+        dut.reg_strb_i.value = 0
 
 
 async def make_bench(dut, seed):
@@ -374,6 +400,7 @@ async def make_bench(dut, seed):
     await Timer(1, unit="ns")
     cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start(start_high=False))
     await reset(bench)
+    await bench.write_settings()
     return bench
 
 
@@ -417,7 +444,7 @@ async def decode_windows(dut):
     bench = await make_bench(dut, 1)
     bench.model.enable[1][2] = False
     bench.model.enable[3][0] = False
-    bench.drive()
+    await bench.write_settings()
     rng = bench.rng
     for _ in range(200):
         addresses = []
@@ -483,6 +510,7 @@ async def congested_egress_weights(dut):
     bench.ready_rate["posted"] = [0.5] * PORTS
     for weights in ((1, 1), (1, 7)):
         bench.weights[0][1], bench.weights[0][2] = weights
+        await bench.write_settings()
         for _ in range(700):
             bench.posted_write(1, 0, size=32)
             bench.posted_write(2, 0, size=32)
@@ -595,6 +623,7 @@ async def disabled_pairs(dut):
     """A disabled pair drops posted requests and answers reads with UR."""
     bench = await make_bench(dut, 6)
     bench.model.enable[2][0] = False
+    await bench.write_settings()
     bench.posted_write(2, 0, expect=False)
     request = bench.read_request(2, 0, size=64, tag=3)
     bench.send("np", 2, request, 0)
@@ -656,12 +685,63 @@ async def reset_in_traffic(dut):
     await bench.run(25)
     await reset(bench)
     bench.strict = True
-    bench.posted_write(1, 0, size=64)
+    # Pairs are disabled at reset: the write is dropped and the read answered with UR
+    bench.posted_write(1, 0, size=64, expect=False)
     request = bench.read_request(2, 3, size=64, tag=7)
     bench.send("np", 2, request, 3)
-    bench.expect("np", 3, 2, request)
+    expect_answer(bench, 2, request, 3, CplStatus.UR, 64, lower_address(request))
     bench.drive()
     await ReadOnly()
     bench.check()
     await bench.drain()
     assert bench.retired == bench.numbered
+    await bench.write_settings()
+    bench.posted_write(1, 0, size=64)
+    request = bench.read_request(2, 3, size=64, tag=8)
+    bench.send("np", 2, request, 3)
+    bench.expect("np", 3, 2, request)
+    await bench.drain()
+    assert bench.retired == bench.numbered
+
+
+@cocotb.test()
+async def register_block(dut):
+    """Reset values, byte strobes, the diagonal and unmapped offsets of the register block."""
+    bench = Bench(dut, random.Random(9))
+    dut.rst_ni.value = 0
+    dut.clk_i.value = 0
+    bench.idle_inputs()
+    await Timer(1, unit="ns")
+    cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start(start_high=False))
+    await reset(bench)
+    enable = [0] * PORTS
+    weight = [sum(1 << (WEIGHT_BITS * s) for s in range(PORTS))] * PORTS
+    reads = [(False, 4 * p, 0, 0xF) for p in range(PORTS)]
+    reads += [(False, 0x20 + 4 * p, 0, 0xF) for p in range(PORTS)]
+    bench.reg_ops.extend(reads)
+    # Writes: all ones with the diagonal, a weight word with only its low byte strobed
+    bench.reg_ops.append((True, 4 * 2, 0xFFFF_FFFF, 0xF))
+    enable[2] = ((1 << PORTS) - 1) & ~(1 << 2)
+    bench.reg_ops.append((True, 0x20 + 4 * 1, 0x7654_32F7, 0x1))
+    weight[1] = (weight[1] & ~0xFF) | 0xF7
+    bench.reg_ops.extend(reads)
+    unmapped = [0x4 * PORTS, 0x20 + 4 * PORTS, 0x40, 0x80, 0xFC, 0x02]
+    bench.reg_ops.extend((False, offset, 0, 0xF) for offset in unmapped)
+    while bench.reg_ops:
+        await bench.cycle()
+    reset_enable = [0] * PORTS
+    reset_weight = [sum(1 << (WEIGHT_BITS * s) for s in range(PORTS))] * PORTS
+    want = [(4 * p, reset_enable[p], 0) for p in range(PORTS)]
+    want += [(0x20 + 4 * p, reset_weight[p], 0) for p in range(PORTS)]
+    want += [(4 * 2, None, 0), (0x24, None, 0)]
+    want += [(4 * p, enable[p], 0) for p in range(PORTS)]
+    want += [(0x20 + 4 * p, weight[p], 0) for p in range(PORTS)]
+    want += [(offset, 0, 1) for offset in unmapped]
+    assert len(bench.reg_reads) == len(want)
+    for (offset, rdata, error), (want_offset, want_rdata, want_error) in zip(bench.reg_reads,
+                                                                             want):
+        assert offset == want_offset
+        assert error == want_error, f"offset {offset:#x}: error {error}, model {want_error}"
+        if want_rdata is not None:
+            assert rdata == want_rdata, \
+                f"offset {offset:#x}: read {rdata:#x}, model {want_rdata:#x}"

@@ -20,10 +20,16 @@ module tb_p2p
     input logic [Ports-1:0][        15:0] port_id_i,
     input logic [Ports-1:0][TickBits-1:0] timeout_ticks_i,
 
-    input logic [Ports-1:0][Ports-1:0]                       enable_i,
-    input logic [Ports-1:0][Ports-1:0][SourceWeightBits-1:0] weight_i,
-    input logic [Ports-1:0]                                  contained_i,
-    input logic [Ports-1:0]                                  tick_i,
+    input  logic                   reg_valid_i,
+    input  logic                   reg_write_i,
+    input  logic [            7:0] reg_offset_i,
+    input  logic [ApbDataBits-1:0] reg_wdata_i,
+    input  logic [            3:0] reg_strb_i,
+    output logic [ApbDataBits-1:0] reg_rdata_o,
+    output logic                   reg_error_o,
+
+    input logic [Ports-1:0] contained_i,
+    input logic [Ports-1:0] tick_i,
 
     input  logic [Ports-1:0][AddrBits-1:0] decode_addr_i,
     output logic [Ports-1:0]               decode_hit_o,
@@ -69,6 +75,16 @@ module tb_p2p
   );
 
   tcl_port_ctrl_t [Ports-1:0] ctrl;
+  tcl_reg_req_t               reg_req;
+  tcl_reg_resp_t              reg_resp;
+
+  assign reg_req.valid = reg_valid_i;
+  assign reg_req.write = reg_write_i;
+  assign reg_req.offset = reg_offset_i;
+  assign reg_req.wdata = reg_wdata_i;
+  assign reg_req.strb = reg_strb_i;
+  assign reg_rdata_o = reg_resp.rdata;
+  assign reg_error_o = reg_resp.error;
 
   always_comb begin
     for (int unsigned port = 0; port < Ports; port++) begin
@@ -90,8 +106,8 @@ module tb_p2p
       .clk_i                   (clk_i),
       .rst_ni                  (rst_ni),
       .ctrl_i                  (ctrl),
-      .enable_i                (enable_i),
-      .weight_i                (weight_i),
+      .reg_req_i               (reg_req),
+      .reg_resp_o              (reg_resp),
       .contained_i             (contained_i),
       .tick_i                  (tick_i),
       .decode_addr_i           (decode_addr_i),
