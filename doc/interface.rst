@@ -1391,17 +1391,165 @@ still waiting when its port is contained, and retires its inbound number then.
 Peer-to-peer
 ------------
 
-*Not yet built.*
+*The router is built and unit-tested. It is not yet connected to the receive parsers, the
+ordering queues or the APB register file at the top level, so no peer traffic flows in the
+block yet.*
 
-Posted and non-posted requests whose address falls in another port's window, and completions
-whose requester bus belongs to another port, are forwarded to that port's outbound queues. A
-peer non-posted request is forwarded only after its full completion size is reserved in the
-requester port's outbound completion buffer. Each forwarded peer read keeps an entry (requester
-ID, tag, remaining bytes and deadline) that its completions are checked against, and on timeout
-or containment of either port the reservation is released and the entry is quarantined. Each
-egress port arbitrates between host traffic and each peer with programmable weights, and order
-holds per source and destination. A request to a contained port is dropped if posted and
-answered with UR if not.
+The router is shared by all ports. A device request whose address falls in a memory window of
+another port goes to that port's ordering queues, posted requests to its posted merge and reads
+to its peer non-posted queue, with the requester's ID, tag and every header bit unchanged. A
+completion whose requester bus lies in another port's range from ``SECONDARY`` to
+``SUBORDINATE`` goes back to that port's peer completion queue, also unchanged. For example,
+with port 2's window at 0x3_0000_0000 to 0x3_0FFF_FFFF, an MWr from a device below port 0 to
+0x3_0000_1000 leaves port 2 as the same MWr, and a CplD that port 2's device returns for
+requester 0x2000 goes out of the port whose buses include 0x20.
+
+Decode
+~~~~~~
+
+The receive parser of each port hands the router the address of every memory request and gets
+the decode result one cycle later. The address is compared with both windows of every other port,
+and the lowest port wins where windows overlap. A port's own windows never hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Result
+     - What the parser does
+   * - ``hit`` low
+     - The request is not a peer request and goes on to the host DMA window decode
+   * - ``hit`` and ``allowed``
+     - The request goes to the router with ``target``
+   * - ``hit`` without ``allowed``
+     - The pair is disabled in ``PEER_ENABLE``. The request gets UR like any other unsupported
+       request, a read a UR completion from the inbound engine and a write nothing
+
+Only memory reads and writes are peer requests. A peer read is one beat (header only).
+
+Interfaces
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Signals (per port)
+     - Direction
+     - Content
+   * - ``decode_addr``, ``decode_hit``, ``decode_allowed``, ``decode_target``
+     - in, out
+     - Window decode, result one cycle after the address
+   * - ``posted``, ``posted_target``
+     - in
+     - Peer-bound writes from the port's parser, valid/ready, target held on every beat
+   * - ``posted_retire``
+     - out
+     - Pulse per peer-bound write that entered the egress posted merge or was dropped, in
+       arrival order, for the source port's inbound numbering
+   * - ``np``, ``np_target``
+     - in
+     - Peer-bound reads, one beat each
+   * - ``cpl``
+     - in
+     - Completions from the port's parser whose requester ID is not the port's own
+   * - ``peer_posted``, ``peer_np``, ``peer_cpl``, ``peer_cpl_reserve_*``
+     - out, in
+     - The port's ordering queue inputs (Outbound ordering)
+   * - ``contained``, ``tick``
+     - in
+     - The port's containment level and its timer wheel tick
+   * - ``unexpected_cpl``, ``timeout``
+     - out
+     - Pulse per completion dropped without a matching entry (at the completing port) and per
+       peer read that timed out (at the requester port)
+
+The router reads the windows, bus range, ``REQUESTER_ID`` and ``TIMEOUT`` of each port from the
+port settings.
+
+Arbitration and order
+~~~~~~~~~~~~~~~~~~~~~
+
+Writes and completions are buffered whole before they are offered to the egress port, in a
+buffer of two largest TLPs per source and class. A TLP that its source stops halfway therefore
+never holds an egress merge. At each egress port and for each class, every other port is a
+source of a weighted round-robin by TLP, with the weight the egress port's ``PEER_WEIGHT``
+gives it (0 counts as 1). The router's own answers (see below) are one more completion source
+of weight 1. The winner feeds the port's single peer input, which the ordering queues weigh
+against the host. With weights 1 and 7 for two busy sources, the second gets 7 of every 8
+TLPs.
+
+Each source keeps one queue per class, so the TLPs from one port to another leave in arrival
+order within each class. A write that waits for a busy egress port also holds the later
+writes of its source to other ports, as a switch ingress queue does.
+
+Peer reads
+~~~~~~~~~~
+
+Each requester port has a table of 8 peer read entries, so 8 peer reads may be outstanding per
+requester port. An entry holds the requester ID, tag, remaining bytes, the next expected Lower
+Address, the completion lines still held, the deadline, the target port and the TC and
+attributes of the read.
+
+A read is forwarded only when an entry is free and the requester port's peer completion buffer
+has its worst-case lines reserved (DR-2). The worst case is one completion per 64-byte block
+that the read touches, each taking as many beats as a 64-byte block (one at 512 bits, two at
+256 bits). For example, 128 bytes at offset 0x20 touch three blocks and reserve three lines.
+The router keeps lines that it reserved and did not use in a pool per port. A read takes its
+lines from the pool, and only when the pool is short does the router ask the ordering queues
+for the difference, with ``reserve_valid`` and ``reserve_lines`` held until ``grant``. An entry
+gives its unused lines back to the pool when it ends, because the ordering queues free a line
+only when a beat leaves.
+
+A completion is forwarded when it matches a waiting entry by requester ID, tag and completing
+port, its Byte Count equals the remaining bytes, it fits in the entry's lines while one line
+stays for a possible answer, and, for a successful completion, it carries data and its Lower
+Address is the expected one. A completion with a status other than SC ends the entry and is
+forwarded, whatever its Lower Address, because completers differ in what they put there. Any
+other completion is dropped whole and counted in ``unexpected_cpl`` at the completing port, and
+the entry keeps waiting.
+
+A hand visits one entry per cycle and ends an entry in one of three ways:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Outcome
+   * - Deadline passed (the requester port's ``TIMEOUT`` in wheel ticks since the read was
+       forwarded)
+     - The requester gets a Cpl with CA for the remaining bytes, ``timeout`` pulses, and the
+       entry is quarantined
+   * - Target port contained
+     - The requester gets a Cpl with UR for the remaining bytes, and the entry is quarantined
+   * - Requester port contained
+     - No answer (the port's queues drop everything), the lines go back to the pool, and the
+       entry is quarantined
+
+An answer carries the target root port's ``REQUESTER_ID`` as Completer ID, the entry's
+requester ID, tag, TC and attributes, the remaining bytes as Byte Count and the expected Lower
+Address, so the device sees a normal completion ending its request (DR-16). A quarantined entry
+drops every completion for its tag until the requester port's timeout has passed once more,
+and is then free. A timeout fires within one tick of the programmed value.
+
+Containment, enables and numbering
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A write to a contained or disabled port is dropped and a read to one is answered with a UR
+completion without data, Byte Count the request's bytes, from an entry that is freed as soon as
+the answer has left. TLPs of a contained source are dropped whole, including one whose tail
+arrives after release. No egress port waits for a contained one, because a dropped TLP is
+removed at one beat per cycle and a contained port's ordering queues take every beat offered
+to them.
+
+A peer-bound write retires its source port's inbound number when its first beat enters the
+egress posted merge, which is where it takes its outbound number, or when it is dropped
+(DR-17). The pulses of one port come in the order the writes arrived.
+
+After reset every pair is disabled and every weight is 1, the tables are empty and the pools
+hold no lines. The router's input readies follow its buffer space during reset, so its sources
+must be held in reset with it, as they are in the block.
 
 Containment
 -----------

@@ -459,7 +459,7 @@ module tcl_p2p_router
 
     assign cpl_check_ok[source] = cpl_route_hit[source] &&
         lookup_hit[cpl_route[source]][source] && byte_count == remaining &&
-        lower_addr == lookup_lower_addr[cpl_route[source]][source] &&
+        (!success || lower_addr == lookup_lower_addr[cpl_route[source]][source]) &&
         with_data == success &&
         (!success || !final_cpl || payload - remaining < ByteCountBits'(4)) &&
         {1'b0, beats} + (final_cpl ? '0 : (CplLineBits + 1)'(1)) <= {1'b0, lines};

@@ -619,6 +619,28 @@ async def peer_read_target_dies(dut):
 
 
 @cocotb.test()
+async def completer_error_status(dut):
+    """A UR completion from the target ends the entry, and later data for the tag is dropped."""
+    bench = await make_bench(dut, 10)
+    request = bench.read_request(2, 1, size=300, tag=11)
+    bench.send("np", 2, request, 1)
+    bench.expect("np", 1, 2, request)
+    await bench.drain()
+    cpl = Tlp.create_ur_completion_for_tlp(request, PcieId.from_int(device_id(1)))
+    cpl.byte_count = request.get_be_byte_count()
+    cpl.lower_address = 0
+    bench.send("cpl", 1, cpl)
+    bench.expect("cpl", 2, 1, cpl)
+    await bench.drain()
+    late = bench.completions(request, 1)
+    for data in late:
+        bench.send("cpl", 1, data)
+    await bench.drain()
+    assert bench.unexpected[1] == len(late)
+    assert not answer_of(bench, 2)[1:], "the router answered a read its target had ended"
+
+
+@cocotb.test()
 async def disabled_pairs(dut):
     """A disabled pair drops posted requests and answers reads with UR."""
     bench = await make_bench(dut, 6)
