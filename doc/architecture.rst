@@ -98,9 +98,11 @@ Units
    * - Containment (``tcl_contain``)
      - port
      - Containment state machine, link-down detection and the flush walk over the tag states
-   * - Peer-to-peer router
+   * - Peer-to-peer router (``tcl_p2p_router``)
      - 1
-     - Forwards requests and completions between ports (not yet built)
+     - Decodes peer windows, buffers peer writes and completions whole, arbitrates each egress
+       port by weight, keeps the peer read tables and answers failed peer reads (built and
+       unit-tested, not yet connected at the top level)
 
 The front end is built from the address decoder (``tcl_ar_decode``, one copy for AR and one
 for AW), the per-ID target table (``tcl_id_target``, one for reads and one for writes), the read
@@ -117,7 +119,10 @@ stage (``tcl_reasm_rmw``), the payload realigner (``tcl_cpl_align``), the cell a
 posted barrier queue (``tcl_reasm_barrier``), the per-ID chains and ready FIFO
 (``tcl_reasm_order``) and the R sequencer (``tcl_r_sequencer``). The top
 level (``tcl_rc_top``) holds the reset synchronizer, the front end, the registers and one
-``tcl_port`` per root port. The common blocks (FIFO, skid buffer, single-port and
+``tcl_port`` per root port. The router consists of one window decode per source
+(``tcl_p2p_decode``), a store-and-forward buffer per source and class (``tcl_p2p_ingress``),
+one peer read table per requester port (``tcl_p2p_reads``) and its register block
+(``tcl_p2p_regs``). The common blocks (FIFO, skid buffer, single-port and
 1R1W RAM wrappers, DW realigner, round-robin and weighted arbiters, reset synchronizer) are
 described in the common blocks document.
 
@@ -246,6 +251,20 @@ owns, and the table is updated with it.
        ``peer_cpl_reserve_lines``, ``peer_cpl_grant``
      - Peer traffic, weighted against the host's at the egress port. A peer non-posted request
        is one beat, and a peer write takes its posted number when its first beat is taken
+   * - Receive parser to router (per port)
+     - ``decode_addr``, ``decode_hit``, ``decode_allowed``, ``decode_target``, ``posted``,
+       ``posted_target``, ``np``, ``np_target``, ``cpl`` (``tlp_beat_t``)
+     - Window decode one cycle after the address, then peer-bound writes and reads with their
+       target port, and completions for requester IDs other than the port's own
+   * - Router to inbound engine (per port)
+     - ``posted_retire`` (pulse)
+     - A peer-bound write of the port left for its egress port or was dropped
+   * - Containment and timer wheel to router (per port)
+     - ``contained`` (level), ``tick`` (pulse)
+     - Drops and answers for a contained port, and the time base of its peer reads
+   * - Registers to router
+     - ``tcl_reg_req_t``, ``tcl_reg_resp_t``
+     - The peer-to-peer block (``PEER_ENABLE``, ``PEER_WEIGHT``)
    * - Ordering queues to containment
      - ``credit_stall`` (pulse), ``queues_empty`` (level)
      - A queue head has waited for credits for the programmed limit, and every queue is empty
@@ -632,6 +651,14 @@ macros are our own behavioural models (``tcl_asap7_sram_model`` and
      - 8 KiB per completion source (inbound engine and peer router)
      - One FIFO per source in ``tcl_fifo`` with RAM storage, a line per beat holding the header
        sideband, the beat and the entry's barrier
+   * - Peer buffers (once per block)
+     - Two largest TLPs of writes and two of completions per source port (16 beats each at
+       512 bits)
+     - ``tcl_fifo`` with RAM storage, one per source and class, beside a FIFO of one verdict
+       bit per TLP
+   * - Peer read tables (once per block)
+     - 8 entries per requester port
+     - Flops, with one key compare per entry for every completing port
    * - Outbound posted data
      - 256 rows of ``data_bits`` (16 KiB at 512 bits)
      - 1R1W, written by the packer and read by the TLP reader (16 ``fakeregfile_128x64`` at

@@ -37,8 +37,8 @@ Review of the architecture
      - high
      - A peer read is forwarded only once its whole completion size is reserved in the
        requester port's completion buffer.
-     - planned ``peer_read_reserve``, unit ``random_traffic`` and ``containment_discard`` of the
-       ordering queues (the reservation rule)
+     - unit ``peer_read_reserve`` of the router, unit ``random_traffic`` and
+       ``containment_discard`` of the ordering queues (the reservation rule)
    * - DR-3
      - An ID writes a configuration register and then a BAR on one port. The posted write's
        early B overtakes the configuration write's late B.
@@ -152,17 +152,23 @@ Second review of the plan
        requester port's DMA reads forever.
      - high
      - Each forwarded peer read keeps an entry (requester ID, tag, remaining bytes, deadline)
-       that its completions are checked against. On a timeout or containment of either port the
-       reservation is released and the entry is quarantined. Not built yet.
-     - planned ``peer_read_target_dies``
+       that its completions are checked against. On a timeout the requester gets a CA
+       completion for the remaining bytes and on containment of the target a UR completion,
+       and the entry's unused lines go back to the router's pool. On containment of the
+       requester no completion is sent. The entry is then quarantined for one more timeout.
+     - unit ``peer_read_target_dies`` and ``completer_error_status`` of the router
    * - DR-17
      - A completion for a host read passes an earlier peer-bound posted write from the same
        device.
      - high
      - Peer-bound posted requests join the source port's inbound numbering. They retire when
        they enter the egress posted queue with their outbound number, or when they are dropped.
-       The egress side is built, where peer writes are numbered apart from host writes.
-     - planned ``peer_write_then_host_read``, unit ``random_traffic`` of the ordering queues
+       The egress side is built, where peer writes are numbered apart from host writes, and the
+       router gives one retire pulse per write and source port. The inbound numbering that
+       counts the pulses is not connected yet.
+     - planned ``peer_write_then_host_read``, unit ``random_traffic`` of the ordering queues,
+       unit ``forward_every_pair`` and ``containment_source_and_target`` of the router (one
+       pulse per write)
    * - DR-18
      - During containment, a complete read waiting at its barrier can return OKAY after the
        write before it was discarded, or be answered twice when a flush meets a pick.

@@ -644,6 +644,45 @@ state at the time it leaves. Pending records of the port leave round-robin.
    * - 1:0
      - ``STATE`` when the record left, for a containment record
 
+Peer-to-peer block
+------------------
+
+The peer-to-peer router keeps its settings in a block of its own behind a register sub-bus,
+answered in the cycle of the access. The block is meant for ``0x2000``. It is not yet decoded by
+the APB register file, because the router is not yet connected at the top level, so an access
+to ``0x2000`` still completes with PSLVERR. Offsets below are from the block's base, and an
+offset that holds no register, including a word for a port beyond the build's port count,
+completes with PSLVERR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 10 8 12 38
+
+   * - Offset
+     - Register
+     - Bits
+     - Type
+     - Reset
+     - Field
+   * - 0x00 + 4 * s
+     - ``PEER_ENABLE`` of source port ``s``
+     - ``PORTS``-1:0
+     - RW
+     - 0
+     - Bit ``t`` lets devices below port ``s`` reach the windows of port ``t``. Bit ``s`` reads
+       as zero and cannot be set.
+   * - 0x20 + 4 * e
+     - ``PEER_WEIGHT`` of egress port ``e``
+     - 4 * ``PORTS``-1:0
+     - RW
+     - 1 in every field
+     - Bits ``4 * s + 3`` to ``4 * s`` are the weight of source port ``s`` at port ``e``, in
+       TLPs per round of each class. A weight of 0 counts as 1.
+
+For example, writing 0x0000_000A to ``PEER_ENABLE`` of port 0 lets devices below port 0 reach
+ports 1 and 3, and writing 0x0000_0710 to ``PEER_WEIGHT`` of port 0 gives sources 1 and 2 the
+weights 1 and 7 there. A change applies to requests decoded and TLPs picked after the access.
+
 Field rules
 -----------
 

@@ -144,6 +144,12 @@ tests live in ``dv/unit`` and ``dv/common``.
      - ``error_records``, ``contain_triggers``, ``flush_walk``, ``release_rules``,
        ``event_records`` on a 32-tag build, and ``flush_walk`` also on a 256-tag build (slow)
      - written
+   * - Peer-to-peer router (``dv/unit/p2p``)
+     - ``decode_windows``, ``forward_every_pair``, ``congested_egress_weights``,
+       ``peer_read_reserve``, ``peer_read_target_dies``, ``completer_error_status``,
+       ``disabled_pairs``, ``containment_source_and_target``, ``reset_in_traffic``,
+       ``register_block`` on a four-port 512-bit build
+     - written, passing
    * - Message and interrupt unit (``dv/unit/msg``)
      - ``intx_aggregation``, ``record_backpressure`` on one-, four- and eight-port builds
      - written
@@ -165,6 +171,17 @@ tests live in ``dv/unit`` and ``dv/common``.
        answers, release rule) and ``test_inbound_model.py`` (the completer splitting checks),
        in Python without a simulator
      - written, passing
+
+The router's testbench plays the receive parsers of four ports, a device below each port that
+answers every forwarded read with completions cut at random RCB boundaries, and each port's
+ordering queues, including the completion line reservation. Its model decodes the windows,
+expects every TLP unchanged and in order per source and egress pair, computes the worst-case
+lines of each read, and builds the answers for failed reads with cocotbext-pcie's ``Tlp``
+class. A completion beat sent without a reserved line fails the test. In
+``congested_egress_weights`` two sources send 32-byte writes to a port that takes a beat in
+half of the cycles, and over 600 cycles the second source got 150 of 301 TLPs with weights 1:1
+and 262 of 300 with weights 1:7, against shares of 0.5 and 0.875 from the weights (the test
+allows 0.03).
 
 The write engine's testbench checks every MWr against TLPs that its own model builds with
 cocotbext-pcie's ``Tlp`` class, header and payload byte for byte, and checks ``seq_last``,
@@ -768,7 +785,10 @@ Known issues
      - The message unit is built, but the inbound engine that hands it MSI, INTx and error
        messages is not, so only ``IRQ_EVENT`` records are sent
    * - Peer-to-peer router
-     - Not yet built, so completions for other requester IDs are dropped as unexpected
+     - Built and unit-tested, not yet connected to the receive parsers, the ordering queues,
+       the inbound numbering or the APB decode, so completions for other requester IDs are still
+       dropped as unexpected and no peer request is forwarded. Its testbench runs only the
+       four-port 512-bit build
    * - Containment on the receive side and the DMA master
      - The parser does not drop received TLPs of a contained port and the DMA master does not
        exist yet, so those parts of containment wait for the inbound path
