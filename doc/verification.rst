@@ -148,7 +148,7 @@ tests live in ``dv/unit`` and ``dv/common``.
      - ``decode_windows``, ``forward_every_pair``, ``congested_egress_weights``,
        ``peer_read_reserve``, ``peer_read_target_dies``, ``completer_error_status``,
        ``disabled_pairs``, ``containment_source_and_target``, ``reset_in_traffic``,
-       ``register_block`` on a four-port 512-bit build
+       ``register_block`` on four-port builds of 512 and 256 bits
      - written, passing
    * - Message and interrupt unit (``dv/unit/msg``)
      - ``intx_aggregation``, ``record_backpressure`` on one-, four- and eight-port builds
@@ -787,8 +787,8 @@ Known issues
    * - Peer-to-peer router
      - Built and unit-tested, not yet connected to the receive parsers, the ordering queues,
        the inbound numbering or the APB decode, so completions for other requester IDs are still
-       dropped as unexpected and no peer request is forwarded. Its testbench runs only the
-       four-port 512-bit build
+       dropped as unexpected and no peer request is forwarded. Its testbench runs only
+       four-port builds
    * - Containment on the receive side and the DMA master
      - The parser does not drop received TLPs of a contained port and the DMA master does not
        exist yet, so those parts of containment wait for the inbound path

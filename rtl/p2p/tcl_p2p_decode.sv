@@ -67,12 +67,18 @@ module tcl_p2p_decode
       enable_q <= '0;
     end else begin
       for (int unsigned port = 0; port < Ports; port++) begin
-        flags_q[port][0] <= compare(addr_i, ctrl_i[port].window0_base,
-                                    ctrl_i[port].window0_limit,
-                                    ctrl_i[port].window0_enable && port != Source);
-        flags_q[port][1] <= compare(addr_i, ctrl_i[port].window1_base,
-                                    ctrl_i[port].window1_limit,
-                                    ctrl_i[port].window1_enable && port != Source);
+        flags_q[port][0] <= compare(
+            addr_i,
+            ctrl_i[port].window0_base,
+            ctrl_i[port].window0_limit,
+            ctrl_i[port].window0_enable && port != Source
+        );
+        flags_q[port][1] <= compare(
+            addr_i,
+            ctrl_i[port].window1_base,
+            ctrl_i[port].window1_limit,
+            ctrl_i[port].window1_enable && port != Source
+        );
         enable_q[port] <= enable_i[port] && port != Source;
       end
     end

@@ -34,23 +34,23 @@ module tcl_p2p_ingress #(
 
   localparam int unsigned CountBits = $clog2(Depth + 1);
 
-  logic                 open_q;
-  logic                 bad_q;
-  logic                 filler;
-  logic                 tail;
-  logic                 push_valid;
-  logic                 push_ready;
-  slot_t                push_slot;
-  slot_t                head_slot;
-  logic                 beat_valid;
-  logic                 verdict_push;
-  logic                 verdict_bad;
-  logic                 verdict_valid;
-  logic                 verdict_head;
-  logic                 verdict_ready;
-  logic                 pop;
-  logic [CountBits-1:0] beat_count;
-  logic [CountBits-1:0] verdict_count;
+  logic                  open_q;
+  logic                  bad_q;
+  logic                  filler;
+  logic                  tail;
+  logic                  push_valid;
+  logic                  push_ready;
+  slot_t                 push_slot;
+  slot_t                 head_slot;
+  logic                  beat_valid;
+  logic                  verdict_push;
+  logic                  verdict_bad;
+  logic                  verdict_valid;
+  logic                  verdict_head;
+  logic                  verdict_ready;
+  logic                  pop;
+  logic  [CountBits-1:0] beat_count;
+  logic  [CountBits-1:0] verdict_count;
 
   // Input side
   assign filler = contained_i && open_q;
@@ -126,7 +126,9 @@ module tcl_p2p_ingress #(
 
   head_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      head_valid_o && !head_ready_i |=> head_valid_o && $stable(head_o));
+      head_valid_o && !head_ready_i |=> head_valid_o && $stable(
+      head_o
+  ));
 `endif
 
 endmodule

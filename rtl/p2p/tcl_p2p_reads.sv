@@ -21,25 +21,25 @@ module tcl_p2p_reads
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                        tick_i,
-    input logic [        TickBits-1:0] timeout_ticks_i,
-    input logic                        self_contained_i,
-    input logic [           Ports-1:0] contained_i,
-    input logic [Ports-1:0][     15:0] port_id_i,
+    input logic                      tick_i,
+    input logic [TickBits-1:0]       timeout_ticks_i,
+    input logic                      self_contained_i,
+    input logic [   Ports-1:0]       contained_i,
+    input logic [   Ports-1:0][15:0] port_id_i,
 
     // Allocation by the port's non-posted head
-    input  logic                      alloc_valid_i,
-    input  logic                      alloc_fail_i,
-    input  logic    [           15:0] alloc_requester_id_i,
-    input  logic    [ MaxTagBits-1:0] alloc_tag_i,
-    input  logic    [ByteCountBits-1:0] alloc_bytes_i,
-    input  logic    [            6:0] alloc_lower_addr_i,
-    input  logic    [   PortBits-1:0] alloc_target_i,
-    input  logic    [            2:0] alloc_tc_i,
-    input  logic    [            2:0] alloc_attr_i,
-    input  logic    [CplLineBits-1:0] alloc_lines_i,
-    output logic                      alloc_ready_o,
-    input  logic                      alloc_take_i,
+    input  logic                     alloc_valid_i,
+    input  logic                     alloc_fail_i,
+    input  logic [             15:0] alloc_requester_id_i,
+    input  logic [   MaxTagBits-1:0] alloc_tag_i,
+    input  logic [ByteCountBits-1:0] alloc_bytes_i,
+    input  logic [              6:0] alloc_lower_addr_i,
+    input  logic [     PortBits-1:0] alloc_target_i,
+    input  logic [              2:0] alloc_tc_i,
+    input  logic [              2:0] alloc_attr_i,
+    input  logic [  CplLineBits-1:0] alloc_lines_i,
+    output logic                     alloc_ready_o,
+    input  logic                     alloc_take_i,
 
     // Reservation at the port's outbound completion buffer
     output logic                   reserve_valid_o,
@@ -75,10 +75,10 @@ module tcl_p2p_reads
   localparam int unsigned PoolBits = CplLineBits + 1;
 
   typedef enum logic [1:0] {
-    EntryFree   = 2'd0,
-    EntryWait   = 2'd1,
-    EntryFail   = 2'd2,
-    EntryQuiet  = 2'd3
+    EntryFree  = 2'd0,
+    EntryWait  = 2'd1,
+    EntryFail  = 2'd2,
+    EntryQuiet = 2'd3
   } entry_state_e;
 
   typedef struct packed {
@@ -96,7 +96,7 @@ module tcl_p2p_reads
     logic                     forwarded;
   } entry_t;
 
-  entry_t [Entries-1:0] entry_q;
+  entry_t [ Entries-1:0] entry_q;
   logic   [TickBits-1:0] now_q;
 
   // Tick count of the port
@@ -109,7 +109,7 @@ module tcl_p2p_reads
   end
 
   // Free entry
-  logic [Entries-1:0]   free;
+  logic [  Entries-1:0] free;
   logic [EntryBits-1:0] free_index;
   logic                 none_free;
 
@@ -129,7 +129,7 @@ module tcl_p2p_reads
   );
 
   // Line pool and reservation
-  logic [PoolBits-1:0]    pool_q;
+  logic [   PoolBits-1:0] pool_q;
   logic                   ask_valid_q;
   logic [CplLineBits-1:0] ask_q;
   logic                   short;
@@ -153,7 +153,7 @@ module tcl_p2p_reads
 
   // Lookups: only a waiting entry of the completing port matches
   for (genvar source = 0; source < Ports; source++) begin : gen_lookup
-    logic [Entries-1:0]   match;
+    logic [  Entries-1:0] match;
     logic [EntryBits-1:0] match_index;
     logic                 no_match;
 
@@ -183,17 +183,17 @@ module tcl_p2p_reads
   end
 
   // Answer for the lowest failed entry
-  logic [Entries-1:0]   failed;
-  logic [EntryBits-1:0] answer_index;
-  logic                 no_answer;
-  logic                 answer_take;
+  logic         [  Entries-1:0] failed;
+  logic         [EntryBits-1:0] answer_index;
+  logic                         no_answer;
+  logic                         answer_take;
   // Only the fields of the answer header and the lines are read
   /* verilator lint_off UNUSEDSIGNAL */
-  entry_t               answer_entry;
+  entry_t                       answer_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  tcl_hdr_dw0_t         answer_dw0;
-  tcl_cpl_dw1_t         answer_dw1;
-  tcl_cpl_dw2_t         answer_dw2;
+  tcl_hdr_dw0_t                 answer_dw0;
+  tcl_cpl_dw1_t                 answer_dw1;
+  tcl_cpl_dw2_t                 answer_dw2;
 
   always_comb begin
     for (int unsigned index = 0; index < Entries; index++) begin
@@ -238,17 +238,17 @@ module tcl_p2p_reads
   end
 
   // Hand: timeouts, containment and quarantine release, one entry per cycle
-  logic [EntryBits-1:0] hand_q;
+  logic   [EntryBits-1:0] hand_q;
   // Only the state, target, deadline and lines are read
   /* verilator lint_off UNUSEDSIGNAL */
-  entry_t               hand_entry;
+  entry_t                 hand_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                 hand_busy;
-  logic                 hand_expired;
-  logic                 hand_fail;
-  logic                 hand_quiet;
-  logic                 hand_free;
-  logic                 hand_timeout;
+  logic                   hand_busy;
+  logic                   hand_expired;
+  logic                   hand_fail;
+  logic                   hand_quiet;
+  logic                   hand_free;
+  logic                   hand_timeout;
 
   assign hand_entry = entry_q[hand_q];
   assign hand_busy = (update_valid_i && update_index_i == hand_q) ||
@@ -341,7 +341,7 @@ module tcl_p2p_reads
       end
 
       if (hand_fail) begin
-        entry_q[hand_q].state <= EntryFail;
+        entry_q[hand_q].state  <= EntryFail;
         entry_q[hand_q].status <= contained_i[hand_entry.target] ? CPL_UR : CPL_CA;
       end
       if (hand_quiet) begin
@@ -361,7 +361,9 @@ module tcl_p2p_reads
 
   reserve_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      reserve_valid_o && !grant_i |=> reserve_valid_o && $stable(reserve_lines_o));
+      reserve_valid_o && !grant_i |=> reserve_valid_o && $stable(
+      reserve_lines_o
+  ));
 
   update_on_waiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -372,12 +374,10 @@ module tcl_p2p_reads
       update_valid_i |-> update_beats_i <= entry_q[update_index_i].lines);
 
   pool_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(pool_q) <= tcl_cpl_lines(Cfg));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(pool_q) <= tcl_cpl_lines(Cfg));
 
   lookup_one_hit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $onehot0(gen_lookup[0].match));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gen_lookup[0].match));
 `endif
 
 endmodule

@@ -127,17 +127,23 @@ module tcl_p2p_router
     dws = header_dws(hdr);
     if (dws == length_t'(1)) begin
       if (first_be == '0) return ByteCountBits'(1);
-      return ByteCountBits'(highest_byte(first_be)) - ByteCountBits'(lowest_byte(first_be)) +
-          ByteCountBits'(1);
+      return ByteCountBits'(highest_byte(
+          first_be
+      )) - ByteCountBits'(lowest_byte(
+          first_be
+      )) + ByteCountBits'(1);
     end
-    return ByteCountBits'({dws, 2'b00}) - ByteCountBits'(lowest_byte(first_be)) -
-        ByteCountBits'(2'd3 - highest_byte(last_be));
+    return ByteCountBits'({dws, 2'b00}) - ByteCountBits'(lowest_byte(
+        first_be
+    )) - ByteCountBits'(2'd3 - highest_byte(
+        last_be
+    ));
   endfunction
 
   // Worst-case completion lines: every 64-byte block the read touches can end a completion
   function automatic logic [CplLineBits-1:0] request_lines(input tcl_tlp_hdr_t hdr);
     logic [LengthBits:0] blocks;
-    blocks = ((LengthBits + 1)'(request_addr_dw(hdr)[5:2]) + (LengthBits + 1)'(header_dws(hdr)) +
+    blocks = ((LengthBits + 1)'(request_addr_dw(hdr) [5:2]) + (LengthBits + 1)'(header_dws(hdr)) +
               (LengthBits + 1)'(15)) >> 4;
     return CplLineBits'(blocks << RowShift);
   endfunction
@@ -177,29 +183,29 @@ module tcl_p2p_router
   end
 
   // Requester port tables
-  logic      [Ports-1:0]                                    alloc_valid;
-  logic      [Ports-1:0]                                    alloc_fail;
-  logic      [Ports-1:0]                                    alloc_ready;
-  logic      [Ports-1:0]                                    alloc_take;
-  logic      [Ports-1:0][      Ports-1:0]                   lookup_valid;
-  logic      [Ports-1:0][      Ports-1:0]                   lookup_hit;
-  logic      [Ports-1:0][      Ports-1:0][   EntryBits-1:0] lookup_index;
-  logic      [Ports-1:0][      Ports-1:0][ByteCountBits-1:0] lookup_remaining;
-  logic      [Ports-1:0][      Ports-1:0][             6:0] lookup_lower_addr;
-  logic      [Ports-1:0][      Ports-1:0][ CplLineBits-1:0] lookup_lines;
-  logic      [Ports-1:0][           15:0]                   lookup_requester_id;
-  logic      [Ports-1:0][ MaxTagBits-1:0]                   lookup_tag;
-  logic      [Ports-1:0]                                    update_valid;
-  logic      [Ports-1:0][  EntryBits-1:0]                   update_index;
-  logic      [Ports-1:0]                                    update_done;
-  logic      [Ports-1:0][ByteCountBits-1:0]                 update_remaining;
-  logic      [Ports-1:0][            6:0]                   update_lower_addr;
-  logic      [Ports-1:0][CplLineBits-1:0]                   update_beats;
-  logic      [Ports-1:0]                                    answer_valid;
-  tlp_beat_t [Ports-1:0]                                    answer;
-  logic      [Ports-1:0]                                    answer_ready;
-  logic      [Ports-1:0][           15:0]                   port_id;
-  routed_t   [Ports-1:0]                                    np_head;
+  logic      [Ports-1:0]                                       alloc_valid;
+  logic      [Ports-1:0]                                       alloc_fail;
+  logic      [Ports-1:0]                                       alloc_ready;
+  logic      [Ports-1:0]                                       alloc_take;
+  logic      [Ports-1:0][        Ports-1:0]                    lookup_valid;
+  logic      [Ports-1:0][        Ports-1:0]                    lookup_hit;
+  logic      [Ports-1:0][        Ports-1:0][    EntryBits-1:0] lookup_index;
+  logic      [Ports-1:0][        Ports-1:0][ByteCountBits-1:0] lookup_remaining;
+  logic      [Ports-1:0][        Ports-1:0][              6:0] lookup_lower_addr;
+  logic      [Ports-1:0][        Ports-1:0][  CplLineBits-1:0] lookup_lines;
+  logic      [Ports-1:0][             15:0]                    lookup_requester_id;
+  logic      [Ports-1:0][   MaxTagBits-1:0]                    lookup_tag;
+  logic      [Ports-1:0]                                       update_valid;
+  logic      [Ports-1:0][    EntryBits-1:0]                    update_index;
+  logic      [Ports-1:0]                                       update_done;
+  logic      [Ports-1:0][ByteCountBits-1:0]                    update_remaining;
+  logic      [Ports-1:0][              6:0]                    update_lower_addr;
+  logic      [Ports-1:0][  CplLineBits-1:0]                    update_beats;
+  logic      [Ports-1:0]                                       answer_valid;
+  tlp_beat_t [Ports-1:0]                                       answer;
+  logic      [Ports-1:0]                                       answer_ready;
+  logic      [Ports-1:0][             15:0]                    port_id;
+  routed_t   [Ports-1:0]                                       np_head;
 
   always_comb begin
     for (int unsigned port = 0; port < Ports; port++) begin
@@ -213,80 +219,80 @@ module tcl_p2p_router
         .tlp_beat_t(tlp_beat_t),
         .Entries   (Entries)
     ) u_reads (
-        .clk_i                (clk_i),
-        .rst_ni               (rst_ni),
-        .tick_i               (tick_i[port]),
-        .timeout_ticks_i      (ctrl_i[port].timeout_ticks),
-        .self_contained_i     (contained_i[port]),
-        .contained_i          (contained_i),
-        .port_id_i            (port_id),
-        .alloc_valid_i        (alloc_valid[port]),
-        .alloc_fail_i         (alloc_fail[port]),
-        .alloc_requester_id_i (np_head[port].beat.hdr[63:48]),
-        .alloc_tag_i          (request_tag(np_head[port].beat.hdr)),
-        .alloc_bytes_i        (request_bytes(np_head[port].beat.hdr)),
-        .alloc_lower_addr_i   ({request_addr_dw(np_head[port].beat.hdr),
-                                lowest_byte(np_head[port].beat.hdr[35:32])}),
-        .alloc_target_i       (np_head[port].target),
-        .alloc_tc_i           (np_head[port].beat.hdr[22:20]),
-        .alloc_attr_i         ({np_head[port].beat.hdr[18], np_head[port].beat.hdr[13:12]}),
-        .alloc_lines_i        (alloc_fail[port] ? CplLineBits'(1) :
-                               request_lines(np_head[port].beat.hdr)),
-        .alloc_ready_o        (alloc_ready[port]),
-        .alloc_take_i         (alloc_take[port]),
-        .reserve_valid_o      (peer_cpl_reserve_valid_o[port]),
-        .reserve_lines_o      (peer_cpl_reserve_lines_o[port]),
-        .grant_i              (peer_cpl_grant_i[port]),
-        .lookup_valid_i       (lookup_valid[port]),
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .tick_i(tick_i[port]),
+        .timeout_ticks_i(ctrl_i[port].timeout_ticks),
+        .self_contained_i(contained_i[port]),
+        .contained_i(contained_i),
+        .port_id_i(port_id),
+        .alloc_valid_i(alloc_valid[port]),
+        .alloc_fail_i(alloc_fail[port]),
+        .alloc_requester_id_i(np_head[port].beat.hdr[63:48]),
+        .alloc_tag_i(request_tag(np_head[port].beat.hdr)),
+        .alloc_bytes_i(request_bytes(np_head[port].beat.hdr)),
+        .alloc_lower_addr_i({
+          request_addr_dw(np_head[port].beat.hdr), lowest_byte(np_head[port].beat.hdr[35:32])
+        }),
+        .alloc_target_i(np_head[port].target),
+        .alloc_tc_i(np_head[port].beat.hdr[22:20]),
+        .alloc_attr_i({np_head[port].beat.hdr[18], np_head[port].beat.hdr[13:12]}),
+        .alloc_lines_i(alloc_fail[port] ? CplLineBits'(1) : request_lines(np_head[port].beat.hdr)),
+        .alloc_ready_o(alloc_ready[port]),
+        .alloc_take_i(alloc_take[port]),
+        .reserve_valid_o(peer_cpl_reserve_valid_o[port]),
+        .reserve_lines_o(peer_cpl_reserve_lines_o[port]),
+        .grant_i(peer_cpl_grant_i[port]),
+        .lookup_valid_i(lookup_valid[port]),
         .lookup_requester_id_i(lookup_requester_id),
-        .lookup_tag_i         (lookup_tag),
-        .lookup_hit_o         (lookup_hit[port]),
-        .lookup_index_o       (lookup_index[port]),
-        .lookup_remaining_o   (lookup_remaining[port]),
-        .lookup_lower_addr_o  (lookup_lower_addr[port]),
-        .lookup_lines_o       (lookup_lines[port]),
-        .update_valid_i       (update_valid[port]),
-        .update_index_i       (update_index[port]),
-        .update_done_i        (update_done[port]),
-        .update_remaining_i   (update_remaining[port]),
-        .update_lower_addr_i  (update_lower_addr[port]),
-        .update_beats_i       (update_beats[port]),
-        .answer_valid_o       (answer_valid[port]),
-        .answer_o             (answer[port]),
-        .answer_ready_i       (answer_ready[port]),
-        .timeout_o            (timeout_o[port])
+        .lookup_tag_i(lookup_tag),
+        .lookup_hit_o(lookup_hit[port]),
+        .lookup_index_o(lookup_index[port]),
+        .lookup_remaining_o(lookup_remaining[port]),
+        .lookup_lower_addr_o(lookup_lower_addr[port]),
+        .lookup_lines_o(lookup_lines[port]),
+        .update_valid_i(update_valid[port]),
+        .update_index_i(update_index[port]),
+        .update_done_i(update_done[port]),
+        .update_remaining_i(update_remaining[port]),
+        .update_lower_addr_i(update_lower_addr[port]),
+        .update_beats_i(update_beats[port]),
+        .answer_valid_o(answer_valid[port]),
+        .answer_o(answer[port]),
+        .answer_ready_i(answer_ready[port]),
+        .timeout_o(timeout_o[port])
     );
   end
 
   // Sources: posted and completion TLPs buffered whole, non-posted in a small queue
-  logic    [Ports-1:0]               posted_head_valid;
-  routed_t [Ports-1:0]               posted_head;
-  logic    [Ports-1:0]               posted_head_bad;
-  logic    [Ports-1:0]               posted_pop;
-  logic    [Ports-1:0]               posted_drop;
-  logic    [Ports-1:0]               posted_drop_q;
-  logic    [Ports-1:0]               np_head_valid;
-  logic    [Ports-1:0]               np_pop;
-  logic    [Ports-1:0]               np_drop;
-  logic    [Ports-1:0]               np_forward;
-  logic    [Ports-1:0]               cpl_head_valid;
-  routed_t [Ports-1:0]               cpl_head;
-  logic    [Ports-1:0]               cpl_head_bad;
-  logic    [Ports-1:0]               cpl_pop;
-  logic    [Ports-1:0]               cpl_forward;
-  logic    [Ports-1:0]               cpl_drop;
-  logic    [Ports-1:0]               cpl_drop_q;
-  logic    [Ports-1:0][PortBits-1:0] cpl_route;
-  logic    [Ports-1:0][PortBits-1:0] cpl_route_q;
-  logic    [Ports-1:0]               cpl_route_hit;
-  logic    [Ports-1:0]               cpl_check_ok;
-  logic    [Ports-1:0][Ports-1:0]    posted_accept;
-  logic    [Ports-1:0][Ports-1:0]    np_accept;
-  logic    [Ports-1:0][Ports-1:0]    cpl_accept;
-  logic    [Ports-1:0]               source_done;
+  logic    [Ports-1:0]                    posted_head_valid;
+  routed_t [Ports-1:0]                    posted_head;
+  logic    [Ports-1:0]                    posted_head_bad;
+  logic    [Ports-1:0]                    posted_pop;
+  logic    [Ports-1:0]                    posted_drop;
+  logic    [Ports-1:0]                    posted_drop_q;
+  logic    [Ports-1:0]                    np_head_valid;
+  logic    [Ports-1:0]                    np_pop;
+  logic    [Ports-1:0]                    np_drop;
+  logic    [Ports-1:0]                    np_forward;
+  logic    [Ports-1:0]                    cpl_head_valid;
+  routed_t [Ports-1:0]                    cpl_head;
+  logic    [Ports-1:0]                    cpl_head_bad;
+  logic    [Ports-1:0]                    cpl_pop;
+  logic    [Ports-1:0]                    cpl_forward;
+  logic    [Ports-1:0]                    cpl_drop;
+  logic    [Ports-1:0]                    cpl_drop_q;
+  logic    [Ports-1:0][     PortBits-1:0] cpl_route;
+  logic    [Ports-1:0][     PortBits-1:0] cpl_route_q;
+  logic    [Ports-1:0]                    cpl_route_hit;
+  logic    [Ports-1:0]                    cpl_check_ok;
+  logic    [Ports-1:0][        Ports-1:0] posted_accept;
+  logic    [Ports-1:0][        Ports-1:0] np_accept;
+  logic    [Ports-1:0][        Ports-1:0] cpl_accept;
+  logic    [Ports-1:0]                    source_done;
   logic    [Ports-1:0][ByteCountBits-1:0] source_remaining;
-  logic    [Ports-1:0][6:0]          source_lower_addr;
-  logic    [Ports-1:0][CplLineBits-1:0] source_beats;
+  logic    [Ports-1:0][              6:0] source_lower_addr;
+  logic    [Ports-1:0][  CplLineBits-1:0] source_beats;
 
   for (genvar source = 0; source < Ports; source++) begin : gen_source
     routed_t posted_in;
@@ -402,19 +408,19 @@ module tcl_p2p_router
     assign np_pop[source] = np_drop[source] || alloc_take[source];
 
     // Completions: routed by requester bus and checked against the requester's entry
-    tcl_tlp_hdr_t        cpl_hdr;
-    logic [Ports-1:0]    below;
-    logic                no_route;
-    logic [ByteCountBits-1:0] byte_count;
-    logic [ByteCountBits-1:0] remaining;
-    logic [ByteCountBits-1:0] payload;
-    logic [6:0]          lower_addr;
-    length_t             dws;
-    logic                with_data;
-    logic                success;
-    logic                final_cpl;
-    logic [CplLineBits-1:0] beats;
-    logic [CplLineBits-1:0] lines;
+    tcl_tlp_hdr_t                     cpl_hdr;
+    logic         [        Ports-1:0] below;
+    logic                             no_route;
+    logic         [ByteCountBits-1:0] byte_count;
+    logic         [ByteCountBits-1:0] remaining;
+    logic         [ByteCountBits-1:0] payload;
+    logic         [              6:0] lower_addr;
+    length_t                          dws;
+    logic                             with_data;
+    logic                             success;
+    logic                             final_cpl;
+    logic         [  CplLineBits-1:0] beats;
+    logic         [  CplLineBits-1:0] lines;
 
     assign cpl_hdr = cpl_head[source].beat.hdr;
 
@@ -453,8 +459,9 @@ module tcl_p2p_router
     assign remaining = lookup_remaining[cpl_route[source]][source];
     assign payload = ByteCountBits'({dws, 2'b00}) - ByteCountBits'(lower_addr[1:0]);
     assign final_cpl = !success || payload >= remaining;
-    assign beats = with_data ? CplLineBits'((dws + length_t'(BeatDws - 1)) >> $clog2(BeatDws)) :
-        CplLineBits'(1);
+    assign beats = with_data ? CplLineBits'((dws + length_t'(BeatDws - 1)) >> $clog2(
+        BeatDws
+    )) : CplLineBits'(1);
     assign lines = lookup_lines[cpl_route[source]][source];
 
     assign cpl_check_ok[source] = cpl_route_hit[source] &&
@@ -498,18 +505,18 @@ module tcl_p2p_router
 
   // Egress ports: weighted round-robin over the other ports, per class
   for (genvar egress = 0; egress < Ports; egress++) begin : gen_egress
-    logic [Ports-1:0]          posted_request;
-    logic [Ports-1:0]          posted_grant;
-    logic [PortBits-1:0]       posted_index;
-    logic [Ports-1:0]          np_request;
-    logic [Ports-1:0]          np_grant;
-    logic [PortBits-1:0]       np_index;
-    logic [CplSources-1:0]     cpl_request;
-    logic [CplSources-1:0]     cpl_grant;
-    logic [$clog2(CplSources)-1:0] cpl_index;
-    logic [CplSources-1:0][SourceWeightBits-1:0] cpl_weight;
-    logic                      cpl_from_answer;
-    logic                      cpl_lock;
+    logic [             Ports-1:0]                       posted_request;
+    logic [             Ports-1:0]                       posted_grant;
+    logic [          PortBits-1:0]                       posted_index;
+    logic [             Ports-1:0]                       np_request;
+    logic [             Ports-1:0]                       np_grant;
+    logic [          PortBits-1:0]                       np_index;
+    logic [        CplSources-1:0]                       cpl_request;
+    logic [        CplSources-1:0]                       cpl_grant;
+    logic [$clog2(CplSources)-1:0]                       cpl_index;
+    logic [        CplSources-1:0][SourceWeightBits-1:0] cpl_weight;
+    logic                                                cpl_from_answer;
+    logic                                                cpl_lock;
 
     always_comb begin
       for (int unsigned source = 0; source < Ports; source++) begin
@@ -522,7 +529,7 @@ module tcl_p2p_router
         cpl_weight[source] = weight[egress][source];
       end
       cpl_request[Ports] = answer_valid[egress];
-      cpl_weight[Ports] = SourceWeightBits'(1);
+      cpl_weight[Ports]  = SourceWeightBits'(1);
     end
 
     tcl_wrr_arb #(

@@ -11,7 +11,7 @@ from cocotbext.pcie.core.tlp import CplStatus, Tlp, TlpType
 from cocotbext.pcie.core.utils import PcieId
 
 PORTS = 4
-DATA_BITS = 512
+DATA_BITS = int(cocotb.plusargs.get("data_bits", 512))
 BEAT_BYTES = DATA_BITS // 8
 BEAT_DWS = DATA_BITS // 32
 BEAT_BITS = 128 + DATA_BITS + 2 + 5

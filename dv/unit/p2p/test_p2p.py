@@ -2,6 +2,8 @@
 
 from pathlib import Path
 
+import pytest
+
 import tcl_runner
 
 HERE = Path(__file__).resolve().parent
@@ -16,7 +18,14 @@ SOURCES = [
 ]
 
 
-def test_p2p():
-    tcl_runner.run(HERE / "p2p_tests.py", "tb_p2p", "default", sources=SOURCES,
-                   parameters={"Ports": 4, "DataBits": 512},
-                   build_args=[f"-I{RTL}", "--build-jobs", "2"], seed=1)
+# The default 512-bit build, and a 256-bit build where every 64-byte block takes two lines
+BUILDS = {"default": 512, "narrow": 256}
+
+
+@pytest.mark.parametrize("build", BUILDS)
+def test_p2p(build):
+    data_bits = BUILDS[build]
+    tcl_runner.run(HERE / "p2p_tests.py", "tb_p2p", build, sources=SOURCES,
+                   parameters={"Ports": 4, "DataBits": data_bits},
+                   build_args=[f"-I{RTL}", "--build-jobs", "2"], seed=1,
+                   plusargs=[f"+data_bits={data_bits}"])
