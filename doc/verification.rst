@@ -148,7 +148,7 @@ tests live in ``dv/unit`` and ``dv/common``.
      - ``decode_windows``, ``forward_every_pair``, ``congested_egress_weights``,
        ``peer_read_reserve``, ``peer_read_target_dies``, ``completer_error_status``,
        ``disabled_pairs``, ``containment_source_and_target``, ``reset_in_traffic``,
-       ``register_block`` on four-port builds of 512 and 256 bits
+       ``register_block``, ``random_traffic`` on four-port builds of 512 and 256 bits
      - written, passing
    * - Message and interrupt unit (``dv/unit/msg``)
      - ``intx_aggregation``, ``record_backpressure`` on one-, four- and eight-port builds

@@ -767,3 +767,41 @@ async def register_block(dut):
         if want_rdata is not None:
             assert rdata == want_rdata, \
                 f"offset {offset:#x}: read {rdata:#x}, model {want_rdata:#x}"
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Random writes and reads between random pairs, back-pressure and tight completion room."""
+    bench = await make_bench(dut, 11)
+    rng = bench.rng
+    bench.respond = True
+    # Room for the largest read (33 blocks), but well below the buffer on some ports
+    bench.room = [rng.choice((36, 48, CPL_LINES * BEAT_BYTES // 64)) * (64 // BEAT_BYTES)
+                  for _ in range(PORTS)]
+    for egress in range(PORTS):
+        for source in range(PORTS):
+            bench.weights[egress][source] = rng.randrange(16)
+    await bench.write_settings()
+    tags = [0] * PORTS
+    for _ in range(3000):
+        for name in ("posted", "np", "cpl"):
+            bench.ready_rate[name] = [rng.choice((0.3, 0.8, 1.0)) for _ in range(PORTS)]
+        if rng.random() < 0.08:
+            source = rng.randrange(PORTS)
+            target = rng.choice([p for p in range(PORTS) if p != source])
+            bench.posted_write(source, target)
+        if rng.random() < 0.06:
+            source = rng.randrange(PORTS)
+            target = rng.choice([p for p in range(PORTS) if p != source])
+            # Tags of one requester are never reused while the model may still expect them
+            request = bench.read_request(source, target, tag=tags[source] % 256,
+                                         size=rng.choice((4, 60, 64, 256, 700, 2048)))
+            tags[source] += 1
+            bench.send("np", source, request, target)
+            bench.expect("np", target, source, request)
+        await bench.cycle()
+    await bench.drain(40000)
+    assert bench.retired == bench.numbered
+    assert bench.unexpected == [0] * PORTS and bench.timeouts == [0] * PORTS
+    for port in range(PORTS):
+        assert bench.reserved[port] <= bench.room[port]
