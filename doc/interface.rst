@@ -373,10 +373,11 @@ reaches port 1 first and its MRd leaves first. While fewer than 32 reads wait, A
 reads for every target. With 32 waiting (for example after the host has sent 32 reads to a port
 that takes none), AR stalls until one of them leaves.
 
-While a port's containment is active, a read that enters the queue for that port or its ECAM
-bus range is answered by the local responder instead, with ``len+1`` error beats (all-ones
-data with SLVERR, or with OKAY where the port's ``CTRL.ERROR_ALL_ONES`` is set). Reads already
-in the port's list when containment starts are still handed to the port, which answers them.
+A read for a port, or for its ECAM bus range, that first reaches the read queue while the
+port's containment is active is answered by the local responder instead, with ``len+1`` error
+beats (all-ones data with SLVERR, or with OKAY where the port's ``CTRL.ERROR_ALL_ONES`` is set).
+Reads that reached the queue before containment started, including one still waiting at a full
+queue, are handed to the port, which answers them.
 
 Read pieces
 -----------
@@ -773,8 +774,8 @@ result.
    * - A read and a write answered by the front end for a decode error in the same cycle
      - ``DECODE_ERRORS`` counts both, the second one or two cycles later.
    * - A request to a port whose containment is active
-     - A read that enters the read queue, or a write that reaches the head of AW, is answered
-       by the front end. A request queued for the port or offered to it earlier goes to the
+     - A read that first reaches the read queue, or a write that reaches the head of AW, is
+       answered by the front end. A request queued for the port or offered to it earlier goes to the
        port. Which of the two a request meets in the cycles around the rise of ``contained``
        is free, and a test changes it only while no request for the port is on its way.
    * - A read and a write of the same address

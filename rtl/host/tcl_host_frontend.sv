@@ -130,6 +130,13 @@ module tcl_host_frontend
   logic          [           1:0] dec_resp;
   logic                           dec_ready;
   read_entry_t                    queue_in;
+  logic                           contained_now;
+  logic          [           1:0] contained_resp_now;
+  logic                           offer_held_q;
+  logic                           offer_local_q;
+  logic          [           1:0] offer_local_resp_q;
+  logic                           offer_local;
+  logic          [           1:0] offer_local_resp;
 
   logic          [   Sources-1:0] out_valid;
   read_entry_t   [   Sources-1:0] out_entry;
@@ -197,6 +204,36 @@ module tcl_host_frontend
   );
 
   // Reads to a contained port are answered locally with error beats
+  // The decision is taken when the read first reaches the queue and held while the queue
+  // stalls it, so a containment or register change meanwhile cannot alter a read on offer.
+  always_comb begin
+    contained_now = 1'b0;
+    contained_resp_now = AxiRespSlverr;
+    for (int unsigned port = 0; port < Ports; port++) begin
+      if (dec_target == TargetBits'(port) && contained_i[port]) begin
+        contained_now = 1'b1;
+        contained_resp_now = ctrl_i[port].error_all_ones ? AxiRespOkay : AxiRespSlverr;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_held_q       <= 1'b0;
+      offer_local_q      <= 1'b0;
+      offer_local_resp_q <= AxiRespSlverr;
+    end else begin
+      offer_held_q <= dec_valid && !dec_ready;
+      if (!offer_held_q) begin
+        offer_local_q      <= contained_now;
+        offer_local_resp_q <= contained_resp_now;
+      end
+    end
+  end
+
+  assign offer_local = offer_held_q ? offer_local_q : contained_now;
+  assign offer_local_resp = offer_held_q ? offer_local_resp_q : contained_resp_now;
+
   always_comb begin
     queue_in.id     = dec_ar.id;
     queue_in.addr   = dec_ar.addr;
@@ -208,13 +245,11 @@ module tcl_host_frontend
     queue_in.resp   = dec_resp;
     queue_in.ones   = 1'b0;
     queue_in.target = dec_target;
-    for (int unsigned port = 0; port < Ports; port++) begin
-      if (dec_target == TargetBits'(port) && contained_i[port]) begin
-        queue_in.kind   = REQ_LOCAL;
-        queue_in.resp   = ctrl_i[port].error_all_ones ? AxiRespOkay : AxiRespSlverr;
-        queue_in.ones   = 1'b1;
-        queue_in.target = LocalTarget;
-      end
+    if (offer_local) begin
+      queue_in.kind   = REQ_LOCAL;
+      queue_in.resp   = offer_local_resp;
+      queue_in.ones   = 1'b1;
+      queue_in.target = LocalTarget;
     end
   end
 

@@ -51,6 +51,7 @@ TESTS = [
     "test_random_mixed",
     "test_held_ids",
     "test_read_queue_stress",
+    "test_contained_while_offered",
 ]
 
 BUILDS = {

@@ -903,3 +903,26 @@ async def test_read_queue_stress(dut):
     await env.drain()
     assert peak >= 32, f"at most {peak} reads were open at once"
     env.finish()
+
+
+@cocotb.test()
+async def test_contained_while_offered(dut):
+    """A read waiting at a full read queue keeps its target when its port becomes contained."""
+    env = await setup(dut, 23)
+    await env.standard_map()
+    env.ports[0].ready_chance = 0.0
+    for index in range(33):
+        env.send(Ar(0, env.decoder.win[0][0][0] + 0x1000 * index, 0))
+    waiting = env.send(Ar(1, env.decoder.win[1][0][0], 1))
+    await ClockCycles(dut.clk_i, 60)
+    assert not env.ports[1].taken, "the read passed a full queue"
+    env.decoder.contained[1] = 1
+    await env.set_ctrl(1, 0x213)
+    await ClockCycles(dut.clk_i, 10)
+    env.ports[0].ready_chance = 1.0
+    await ClockCycles(dut.clk_i, 60)
+    answered = env.send(Ar(2, env.decoder.win[1][0][0] + 0x40, 0))
+    await env.drain()
+    assert [r["addr"] for r in env.ports[1].taken] == [waiting.addr]
+    assert answered.ones and answered.resp == OKAY
+    env.finish()
