@@ -27,6 +27,13 @@ Environment
    * - Reference model (``dv/model``)
      - Front end decode, piece cutting, tag and completion checks, per-ID order, timeouts and
        register state, in Python
+   * - Error and containment model (``dv/model/errors.py``, ``dv/model/containment.py``)
+     - Every error kind of the port error block with its status, mask, severity, count, header
+       log and ``IRQ_EVENT`` record, and the containment episodes of each port
+   * - Error injection and link events (``dv/env/device.py``, ``dv/env/events.py``)
+     - TLPs for every error kind sent by the device side, a data link layer that drops the link
+       on ``link_disable_o`` and trains it again after release, and monitors of the interrupt
+       records and of the DMA master
    * - Host and memory
      - cocotbext-axi AXI master on the host slave and AXI RAM on the DMA master, with random
        ready and valid throttling
@@ -41,6 +48,13 @@ Environment
    * - Scoreboard
      - Compares every R beat, TLP and register read with the model and checks the three
        invariants below
+   * - Host write side (``dv/env/writes.py``)
+     - AW and W bursts with any strobes through cocotbext-axi's write channel drivers, random
+       throttling of AW, W and B, and a monitor of every AW, W and B handshake
+   * - Write model (``dv/model/writes.py``, ``dv/model/crs.py``, ``dv/model/ordering.py``)
+     - Write decode, the bytes each burst must carry, MWr and CfgWr checks, B responses in
+       per-ID AW order, CRS re-issue of configuration reads and writes, and the outbound
+       ordering table
 
 The scoreboard checks these invariants in every top-level test:
 
@@ -51,6 +65,22 @@ The scoreboard checks these invariants in every top-level test:
 
 Each test also runs with the assertions inside the RTL enabled, and an assertion failure fails
 the test.
+
+Host writes are checked TLP by TLP. The model splits each burst into address ranges, cuts
+them at MPS and groups the strobed bytes into runs exactly as the interface specification gives
+in section Write TLPs, so every MWr must have the expected address, Length and byte enables, the W data on its
+enabled bytes and zero on the others. The TLPs of a burst can leave before its last W beat, so
+the model holds them until that beat is known and then compares. The specification's own
+examples are checked against this cut in ``dv/model/test_write_model.py``, which also plants
+faults (TLPs swapped, split, merged across MPS, a wrong byte) and expects each to be reported.
+
+B must come after the last W beat of its burst, and after the completion for a configuration
+write, in AW order for each ID, and the memory-write B responses of one port in AW order. The ordering table is checked on every transmitted TLP: a
+non-posted request must not leave while a posted write whose B was seen before the request
+entered the block (its AR, or the W beat of a configuration write) still has bytes to send.
+A completion is held to the same rule from the arrival of the device request it answers,
+unless RO is set, or IDO is set and the IDs differ. Posted writes of one port must leave in
+AW order.
 
 Unit testbenches
 ================
@@ -72,15 +102,28 @@ tests live in ``dv/unit`` and ``dv/common``.
        ``check_failures_all_ones``, ``latency``, ``reset_in_traffic``, ``contained_and_flush``,
        ``posted_barrier``, ``issue_meets_pick``, ``malformed_after_sop``,
        ``malformed_after_sop_all_ones``, ``expiry_before_first_completion``,
-       ``free_fifo_refill``, on the 512-bit build, and ``random_many_ids``, ``latency``,
-       ``expiry_every_cycle`` and ``malformed_after_sop`` also on the 256-bit build
+       ``free_fifo_refill``, ``cfg_writes``, ``cfg_writes_all_ones``, ``crs_retry``,
+       ``barrier_passing``, on the 512-bit build, and ``random_many_ids``, ``latency``,
+       ``expiry_every_cycle``, ``malformed_after_sop`` and ``crs_retry`` also on the 256-bit
+       build
      - written
    * - Tag tracker and admission (``dv/unit/tracker``)
      - ``all_owners_every_cycle``, ``mass_expiry_under_full_rate``, ``quarantine_and_reuse``,
-       ``limit_and_ten_bit_tags``, ``reset_in_traffic``, ``admission_random``
+       ``limit_and_ten_bit_tags``, ``reset_in_traffic``, ``admission_random``,
+       ``revisit_when_queue_full``, ``crs_retry_event``. A copy of the timer wheel whose hand
+       moves on instead of going back when the expiry queue is full was run against
+       ``revisit_when_queue_full`` by hand, and the test failed it (ten expiries about 500
+       cycles late)
      - written
    * - Outbound read engine (``dv/unit/link``)
-     - ``random_reads``, ``directed_reads``, ``throughput``, ``reset_in_traffic``
+     - ``random_reads``, ``directed_reads``, ``throughput``, ``reset_in_traffic``,
+       ``cfg_writes``
+     - written
+   * - Outbound write engine (``dv/unit/write``)
+     - ``directed_bursts``, ``sparse_strobes``, ``random_traffic``, ``early_b``,
+       ``b_backpressure``, ``throughput``, ``containment_mid_burst``, ``cfg_writes``,
+       ``spec_examples``, ``reset_in_traffic`` on the 512-bit build, and ``directed_bursts``,
+       ``sparse_strobes``, ``random_traffic`` and ``throughput`` also on the 256-bit build
      - written
    * - Receive parser (``dv/unit/link``)
      - ``random_tlps``, ``back_to_back``, ``reset_in_traffic``
@@ -90,6 +133,19 @@ tests live in ``dv/unit`` and ``dv/common``.
      - written
    * - NP queue and transmit arbiter (``dv/unit/link``)
      - ``credits_withheld``, ``posted_barrier``, ``random_traffic``, ``reset_in_traffic``
+     - written
+   * - Ordering queues, transmit arbiter and credit manager (``dv/unit/order``)
+     - ``random_traffic``, ``ro_and_ido``, ``steady_posted_fairness``,
+       ``credits_withheld_per_class``, ``credit_stall``, ``containment_discard``,
+       ``containment_cut``, ``weighted_sources``, ``reset_in_traffic``, on the 512-bit and the
+       256-bit build
+     - written
+   * - Port error log and containment (``dv/unit/contain``)
+     - ``error_records``, ``contain_triggers``, ``flush_walk``, ``release_rules``,
+       ``event_records`` on a 32-tag build, and ``flush_walk`` also on a 256-tag build (slow)
+     - written
+   * - Message and interrupt unit (``dv/unit/msg``)
+     - ``intx_aggregation``, ``record_backpressure`` on one-, four- and eight-port builds
      - written
    * - Host front end and registers (``dv/unit/host``)
      - ``test_decode``, ``test_local_beats``, ``test_per_id_rule``, ``test_merge_round_robin``,
@@ -105,16 +161,50 @@ tests live in ``dv/unit`` and ``dv/common``.
      - FIFO, skid buffer, RAM wrappers, realigner, arbiters, counters and reset synchronizer, as
        the common blocks document lists
      - written
+   * - Error and containment model (``dv/model``)
+     - ``test_containment_model.py`` (severity reset, mask, messages, flush answers, local
+       answers, release rule) and ``test_inbound_model.py`` (the completer splitting checks),
+       in Python without a simulator
+     - written, passing
+
+The write engine's testbench checks every MWr against TLPs that its own model builds with
+cocotbext-pcie's ``Tlp`` class, header and payload byte for byte, and checks ``seq_last``,
+``posted_take``, B and the configuration records. Its ``throughput`` test streams 24 bursts of
+4 KB with full strobes and no backpressure and counts posted beats from the first to the last.
+The figures below were measured with ``make test TESTS=dv/unit/write``, which prints them as
+``THROUGHPUT`` lines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Build
+     - MPS 128
+     - MPS 256
+     - MPS 512
+   * - 512-bit
+     - 1.000 beats per cycle
+     - 1.000 beats per cycle
+     - 1.000 beats per cycle
+   * - 256-bit
+     - 1.000 beats per cycle
+     - 1.000 beats per cycle
+     - 1.000 beats per cycle
 
 Top-level tests
 ===============
 
 Top-level tests run on ``tcl_rc_top`` with the model, the adapter and the devices, one seed
 each. Directed tests come first, then random traffic, each with backpressure on R, on the TLP
-streams and on credits. Tests marked slow (those on the largest builds) are left out of
-``make test``. The build column names the configuration (default is 4
-ports, 512 bits, 256 tags, 64 KiB and 8 ID bits, small is 1 port, 256 bits, 32 tags, 8 KiB and 4
-ID bits, large is 8 ports, 512 bits, 1024 tags, 256 KiB and 12 ID bits).
+streams and on credits. Tests marked slow (``smoke_ten_bit_tags`` on the large build) are left
+out of ``make test``. The build column names the configuration (default is 4
+ports, 512 bits, 256 tags, 64 KiB and 8 ID bits, small is 2 ports, 256 bits, 32 tags, 8 KiB and 4
+ID bits, min is the same with 1 port, one-port is the default with 1 port, and large is 8 ports,
+512 bits, 1024 tags, 256 KiB and 12 ID bits).
+
+The smallest and the largest builds each get one short ``smoke`` run in ``make test``. The
+large build took 8 minutes 10 seconds to compile with two jobs on the shared 8-core machine,
+and its smoke run 16 seconds, so it adds one long build to one worker of the CI run.
 
 .. list-table::
    :header-rows: 1
@@ -126,8 +216,8 @@ ID bits, large is 8 ports, 512 bits, 1024 tags, 256 KiB and 12 ID bits).
      - Status
    * - ``smoke``
      - A few reads end to end
-     - small, one-port, large
-     - written, one-port expected to fail
+     - small, one-port, min, large
+     - written
    * - ``smoke_ten_bit_tags``
      - Enough reads outstanding on one port to use tags above 255
      - large
@@ -176,7 +266,7 @@ ID bits, large is 8 ports, 512 bits, 1024 tags, 256 KiB and 12 ID bits).
    * - ``cfg_read_ur_crs``
      - UR returns all-ones with OKAY, CA, and CRS with software visibility on and off
      - default
-     - written, needs CRS visibility
+     - written, expected to fail until CRS retry is built
    * - ``cfg_endpoint``
      - A cocotbext-pcie endpoint behind the adapter answers configuration and memory reads
      - default
@@ -222,9 +312,87 @@ ID bits, large is 8 ports, 512 bits, 1024 tags, 256 KiB and 12 ID bits).
      - default
      - written
    * - ``mrrs_throughput_512``, ``mrrs_throughput_4096``
-     - Link throughput at 2 us device latency with MRRS 512 and 4096
+     - Link throughput at 2 us device latency with MRRS 512 and 4096, the 4096 limit taken from
+       the budget's arithmetic (93.7% in the default build)
      - default
-     - written
+     - written, 4096 expected to fail
+   * - ``write_bursts``
+     - INCR of 1 to 256 beats at every size, aligned and unaligned, WRAP in one and two runs,
+       FIXED of several beats, MWr32 and MWr64
+     - default
+     - written, expected to fail until the write path is built
+   * - ``write_strobes``
+     - Sparse, random, all-zero and alternating strobes, narrow sparse beats, a burst that
+       strobes nothing
+     - default
+     - written, expected to fail until the write path is built
+   * - ``write_mps_cuts``
+     - MPS 128, 256 and 512 with unaligned starts and lengths, 4 KB bursts ending on the page
+       boundary, holes at every MPS block
+     - default
+     - written, expected to fail until the write path is built
+   * - ``cfg_write_offsets``
+     - ECAM writes of 1, 2 and 4 bytes at offsets 0x00, 0x02, 0x10 and 0x3E, Type 0 and Type 1,
+       partial and empty strobes, SLVERR for two beats and for beats wider than a DW, DECERR
+     - default
+     - written, expected to fail until configuration writes are built
+   * - ``cfg_write_endpoint``
+     - Configuration writes to a cocotbext-pcie endpoint (BAR, Command, Interrupt Line), read
+       back through the block and compared with the endpoint's own registers
+     - default
+     - written, expected to fail until configuration writes are built
+   * - ``cfg_write_status``
+     - Configuration writes answered with SC, UR, CA, CRS then SC, and CRS past the limit, in
+       both error response modes
+     - default
+     - written, expected to fail until configuration writes are built
+   * - ``cfg_write_then_mem_write``
+     - One ID mixes configuration, memory and undecoded writes on two ports, with W and B
+       throttled, and its B responses keep AW order (DR-3)
+     - default
+     - written, expected to fail until configuration writes are built
+   * - ``write_sparse_then_read``
+     - A 4 KB write with one byte in eight, and reads of it before and after its B, with the
+       TLP side throttled (DR-4)
+     - default
+     - written, expected to fail until the write path is built
+   * - ``read_before_write_data``
+     - AW, then a read that must return before the write's W beats are sent (DR-20)
+     - default
+     - written, expected to fail until the write path is built
+   * - ``cfg_crs_retry``
+     - CRS on configuration reads with visibility on and off, re-issue delay and limit, and CRS
+       on configuration writes
+     - default
+     - written, expected to fail until CRS retry is built
+   * - ``posted_mixed_reads``
+     - Random writes, configuration writes and reads on every port, with backpressure on B, R,
+       W, the TLP side and NP credits
+     - default
+     - written, expected to fail until the write path is built
+   * - ``posted_not_blocked``
+     - NP credits used up by reads while writes to the port still get B and leave
+     - default
+     - written, expected to fail until the write path is built
+   * - ``posted_stream_fairness``
+     - A steady stream of 4 KB writes while reads of other IDs are issued, each read leaving
+       within 200 cycles of the writes whose last W beat came before its AR, with the link
+       ready 70% of cycles
+     - default
+     - written, expected to fail until the write path is built
+   * - ``reset_write_traffic``
+     - Reset in mid-burst under write and read traffic, then AW, W, AR and APB in the first
+       cycle after reset
+     - default
+     - written, expected to fail until the write path is built
+   * - ``smoke_writes``
+     - A few writes of each kind with reads, throttled
+     - min
+     - written, expected to fail until the write path is built
+   * - ``write_throughput_mps128``, ``write_throughput_mps256``, ``write_throughput_mps512``
+     - Full-strobe 4 KB writes to one port, MWr payload per cycle on the link
+     - default
+     - written, expected to fail until the write path is built
 
 The tests below cover features of the first release that are not built yet.
 
@@ -235,30 +403,149 @@ The tests below cover features of the first release that are not built yet.
    * - Test
      - Covers
      - Status
-   * - ``cfg_write_offsets``, ``cfg_write_then_mem_write``
-     - Configuration writes, B order for one ID across ECAM and memory
-     - planned
-   * - ``write_sparse_then_read``, ``read_before_write_data``
-     - Write splitting at MPS and strobe holes, early B, read ordering, no wait for W
-     - planned
-   * - ``inbound_dma``
-     - Device reads and writes, completer-side splitting cross-checked with cocotbext-pcie's
-       root complex
-     - planned
-   * - ``intx_after_dma_write``, ``msi_after_dma_write``
-     - Message and interrupt records after their posted barrier
-     - planned
+   * - ``dma_read_sizes``
+     - Device reads of 20 sizes from 1 to 4096 bytes at 7 alignments, RCB 64 and 128, MPS 128,
+       256 and 512, each checked against the completer rules and memory, and its payload
+       against cocotbext-pcie's root complex
+     - written, expected to fail
+   * - ``dma_zero_length``, ``dma_write_sizes``, ``dma_unsupported``
+     - Zero-length reads and writes, device writes of every size and alignment, a read after
+       the device's own write, and an IO read answered with UR
+     - written, expected to fail
+   * - ``dma_endpoint_master``
+     - cocotbext-pcie's endpoint as DMA master through the link adapter
+     - written, expected to fail
+   * - ``dma_axi_error``
+     - SLVERR on the DMA master ends a device read with CA and counts ``DMA_AXI_ERROR``, and
+       a device write with SLVERR on B counts it too. DECERR is not tested, because the AXI
+       memory model never returns it
+     - written, expected to fail
+   * - ``dma_reset_traffic``
+     - Reset while devices read and write on every port and the host reads, then a host read
+       and a device write
+     - written, expected to fail
+   * - ``dma_rx_overflow``
+     - Posted writes beyond the advertised credits with AW held are a fatal RX_OVERFLOW
+     - written, expected to fail
+   * - ``dma_backpressure``
+     - Device reads, writes and INTx on every port with random backpressure on every DMA
+       master channel and on the record stream
+     - written, expected to fail
+   * - ``intx_after_dma_write``, ``intx_levels``
+     - DR-5, the INTx record after the write's B, and INTx levels ORed across ports and
+       dropped by containment
+     - written, expected to fail
+   * - ``host_read_after_inbound_write``
+     - A host read completion waits for an earlier device write's B, and an RO completion
+       passes it
+     - written, expected to fail
+   * - ``msi_after_dma_write``
+     - An MSI record after a burst of device writes
+     - planned, the MSI window has no register yet
    * - ``peer_read_reserve``, ``peer_read_target_dies``, ``peer_write_then_host_read``
      - Peer-to-peer forwarding, reservation, timeout and ordering
      - planned
-   * - ``contain_mid_write_burst``, ``contain_read_at_barrier``, ``contain_dma_release``,
-       ``contain_answer_time``, ``contain_release_first_cycle``
-     - Containment, answers within the timeout plus 64 cycles, release and the first access
-       after it
-     - planned
+   * - ``contain_trigger_basic``
+     - Software trigger with reads outstanding, local answers while contained, a completion
+       dropped and counted in ``LATE_DROPPED``, release and reads again
+     - written, expected to fail
+   * - ``contain_release_first_cycle``
+     - An AR and an APB read in the first cycle after the release takes effect
+     - written, expected to fail
+   * - ``contain_release_too_early``
+     - A release written while R holds the flush answers waits and reads back 1, and a release
+       written while running does nothing
+     - written, expected to fail
+   * - ``contain_answer_time``
+     - DR-10, every port loaded with 4 KB reads and each one contained in turn
+     - written, expected to fail
+   * - ``contain_queued_requests``
+     - Reads queued without NP credits fail at once when the port is contained (the message
+       model's fault M11)
+     - written, expected to fail
+   * - ``contain_credit_stall``
+     - A queue head without credits past ``CREDIT_STALL`` is fatal
+     - written, expected to fail
+   * - ``contain_link_down_traffic``
+     - One port's link drops under R-busy load on every port, the other ports keep their R
+       busy figure, then release and an access in the first cycle
+     - written, expected to fail
+   * - ``contain_repeat_random``
+     - Twelve episodes on random ports by software, malformed TLP, ERR_FATAL, link down and a
+       kind made fatal, under random reads, from a fixed seed
+     - written, expected to fail
+   * - ``contain_read_at_barrier``, ``contain_read_at_barrier_b_held``
+     - DR-7, DR-18 and the findings MF-3 and MF-2: a complete read at its posted barrier when
+       the port is contained, with the device write discarded or with its B held
+     - written, expected to fail (needs the inbound path)
+   * - ``contain_dma_release``
+     - DR-8, release waits for a DMA read on AXI, and a device read after release gets its own
+       data
+     - written, expected to fail (needs the inbound path)
+   * - ``contain_mid_write_burst``
+     - DR-6, a burst cut by containment takes all its W beats and gets SLVERR
+     - written, expected to fail (needs the write path)
+   * - ``error_kinds``
+     - Each completion error kind injected alone, with its status bit, count, header log, port
+       counter and ``IRQ_EVENT`` record
+     - written, expected to fail
+   * - ``error_kinds_inbound``
+     - The same for unsupported and poisoned requests and for ERR_COR and ERR_NONFATAL, with
+       their forwarded records
+     - written, expected to fail (needs the inbound path)
+   * - ``error_fatal_kinds``
+     - A malformed TLP and an unexpected completion made fatal, and link down, one port each,
+       each contained and released
+     - written, expected to fail
+   * - ``error_fatal_message_stall``
+     - The same for ERR_FATAL and for a credit stall
+     - written, expected to fail (needs the inbound path and the ordering queues)
+   * - ``error_mask_severity``
+     - Masked kinds only counted, severity and the message enables deciding containment
+     - written, expected to fail
+   * - ``error_count_same_cycle``
+     - Parser and reassembly unexpected completions back to back, each counted
+     - written, expected to fail
+   * - ``late_completion_after_reuse``, ``poisoned_mid_request``
+     - A completion after its timeout and after its tag's reuse, and a poisoned completion in
+       the middle of a 4 KB read, with their header logs
+     - written, expected to fail
    * - ``cfg_crs_retry``
      - CRS visibility, re-issue delay and limit
      - planned
+
+Containment in the model
+========================
+
+A trigger, a release and the front end's switch to local answers reach the port's units
+through a few registered stages, so the model allows a window of 16 cycles around each. A read
+picked for R or accepted within 16 cycles of a trigger may return its own data or an error,
+and later ones must return an error. The first few pieces after R was held across the trigger
+may also return their own data, because the sequencer picked them before it. A contained
+answer is all-ones data with SLVERR, or with OKAY where the port's ``CTRL.ERROR_ALL_ONES`` is
+set, and a local answer to a contained port does not count in ``DECODE_ERRORS``. The trigger
+is the cycle the APB write completes, the last beat of the fatal TLP on the receive stream, or
+the fall of ``link_up_i``, and ``link_disable_o`` must rise within 16 cycles of it. A release
+that the rule allows must take effect, and a finished flush must show in ``CONTAIN_STATUS``,
+within 2 * tags + 24 cycles, which is one clean pass of the tag walk and some slack. The flush
+has finished once every host read outstanding at the trigger has had its last R beat.
+Completions received more than 16 cycles after a trigger must be dropped and counted in
+``LATE_DROPPED``. The testbench's data link layer drops the link 8 cycles after
+``link_disable_o`` rises, resets the device model, and trains again with fresh InitFC 32
+cycles after it falls.
+
+Occurrences of error kinds are reported through pipelines of different depth, so the model
+accepts any unmasked occurrence within 16 cycles of the first as the one logged in
+``ERR_FIRST``. Fatal severity is code 2, so ``ERR_SEVERITY0`` resets to 0x4669_5555. One
+``IRQ_EVENT`` record can be pending per port and kind, so the model expects between one record
+and one per occurrence for every enabled kind that occurred, none for other kinds, and a record
+no earlier than the kind's last occurrence. A record carries the kind in ``data[4:0]`` and its
+severity in ``data[9:8]``. The header log is zero for timeouts, credit stalls, DMA errors and
+link down.
+
+Because containment is not built yet, the model predicts episodes only in the containment and
+error tests. A test that meets a fatal error on the way expects no episode until
+``CONTAINMENT_BUILT`` is set in ``dv/model/containment.py`` with the block.
 
 Targets
 =======
@@ -274,6 +561,10 @@ beside its target.
    * - Target
      - Measured by
      - Test
+   * - DMA throughput (no stated target, reported beside the link rate)
+     - R and W beats of the DMA master over the cycles of a 512-byte read and write stream on
+       every port (``make target-dma-throughput``)
+     - ``dma_throughput``, expected to fail until the inbound path is built
    * - R busy
      - Busy R cycles over the cycles from the first to the last R beat
      - ``r_busy_many_ids_one_port``, ``r_busy_many_ids_all_ports``, ``r_busy_one_id_one_port``,
@@ -285,8 +576,20 @@ beside its target.
      - Issue of the MRd to the error answer on R
      - ``timeout_window``, ``timeout_burst_under_load``
    * - Containment answer time
-     - Trigger to each answer
-     - ``contain_answer_time`` (planned)
+     - Trigger to the last R beat of each read outstanding at the trigger, against that read's
+       timeout plus 64 cycles (``make target-containment``). The unit test measures trigger to
+       the last waiting tag leaving WAITING against 4·``tags`` + 16 cycles
+     - ``contain_answer_time``, unit ``flush_walk``
+   * - Host write throughput
+     - MWr payload bytes per cycle on the link, over the middle half of the bytes of 160
+       full-strobe 4 KB writes, at MPS 128, 256 and 512
+     - ``write_throughput_mps128``, ``write_throughput_mps256``, ``write_throughput_mps512``
+       (``make target-write-throughput``)
+
+The write throughput target is the link rate, because a steady write load must be able to fill
+the link. At 533 MHz the 64-byte data path carries 34.1 GB/s and the link needs 31.5 GB/s, so
+the MWr payload must reach 31.5 / 34.1, or 92.4%, of a full beat per cycle on the default
+build. The header travels beside the data, so an MPS of 128 bytes costs no beat of its own.
 
 Make targets
 ============
@@ -314,7 +617,7 @@ default (4 ports, 512 bits, 256 tags, 64 KiB, 8 ID bits), min (1 port, 256 bits,
      - pytest over ``dv``, every unit and top-level test not marked slow, on fixed seeds
      - CI
    * - ``pytest dv -m slow``
-     - The tests on the largest builds, whose compiles take longest
+     - ``smoke_ten_bit_tags`` on the large build
      - By hand, not yet in a make target
    * - ``make model``
      - The Murphi models with rumur
@@ -362,6 +665,8 @@ Verilator coverage data file.
 #. MRd64 and MRd32 headers
 #. A configuration read waiting behind another on the same port
 #. The per-ID target rule holding AR
+#. Write TLPs: a QW-aligned pair with a hole, a TLP across buffer rows, MWr64, a burst whose
+   last rows have no strobes, a WRAP split at its wrap point, and an AW waiting for buffer rows
 
 Formal
 ======
@@ -452,33 +757,35 @@ Known issues
 
    * - Issue
      - Reason
-   * - Host write path with early B
-     - The port's write engine is not yet built, so a port takes no AW and a write to a port
-       stalls AW. The front end's part (decode, W routing, B merge, local answers) is built
-   * - Configuration writes
-     - Not yet built, they need the write path
+   * - Write-path event counters
+     - Not added. The register block counts every field of the port events, so new fields
+       would move its counters
    * - Inbound DMA and completer-side splitting
      - Not yet built, so the DMA master is idle and device requests are dropped
-   * - Ordering queues and posted barriers
-     - Not yet built, so no posted traffic exists for reads to wait on
-   * - Message and interrupt unit
-     - Not yet built, so no interrupt record is sent
+   * - Inbound posted barrier
+     - Not yet built. The inbound completion and peer inputs of the outbound queues are tied
+       off in the port until those units connect them
+   * - Message records
+     - The message unit is built, but the inbound engine that hands it MSI, INTx and error
+       messages is not, so only ``IRQ_EVENT`` records are sent
    * - Peer-to-peer router
      - Not yet built, so completions for other requester IDs are dropped as unexpected
-   * - Containment and release
-     - Not yet built, so ``link_disable_o`` stays low and a failing port is only answered by
-       timeouts
-   * - CRS visibility and retry
-     - Not yet built, so every CRS completion fails its configuration read
+   * - Containment on the receive side and the DMA master
+     - The parser does not drop received TLPs of a contained port and the DMA master does not
+       exist yet, so those parts of containment wait for the inbound path
    * - ``make coverage`` and ``make formal``
      - Not yet set up as targets, they follow once every unit runs at the top level
    * - ``make synth`` on the full four-port build, ``make pnr``
      - Not yet run. ``make synth`` was run on one-port builds only, before placement (see the
        timing chapter), and ``make pnr`` is not set up
-   * - An MRd held in the non-posted queue past its tag's quarantine (link down or no NP
-       credits for more than twice the timeout)
-     - It is still sent when credits return, after its tag may have been reused. Containment on
-       link down and the credit-stall error remove it, and neither is built
+   * - A TLP on the link when containment starts
+     - It is cut after the beat in the transmit register, and the data link layer that
+       containment disables must discard it
+   * - Completion queue lines
+     - Every line keeps a header sideband and a barrier, though only first beats need them. A
+       separate header FIFO would save about a fifth of the completion RAM
+   * - The barrier test at a queue head
+     - A 32-bit compare behind the FIFO read mux, not yet timed on its own
    * - A port out of tags, cells or NP queue space
      - Reads for it wait in the front end's 32-entry read queue, and AR stalls for every port
        once all 32 entries wait
@@ -497,25 +804,70 @@ Known issues
    * - ``rx_ready_o`` is decoded from the header of the beat on offer
      - A combinational path from ``rx_hdr_i`` to ``rx_ready_o``. It meets timing before
        placement with 270 ps to spare, but a block output should come from a flop
-   * - Inbound posted barrier in the R sequencer
-     - The barrier is tested at the stream stage, so a tag waiting at its barrier holds ready
-       tags of other IDs behind it. No posted traffic exists until the inbound path is built
-   * - Per-ID chain tails held in flops
-     - 2^IDbits entries of a tag number each, large for 12-bit IDs. They belong in a RAM with
-       a pipelined issue
+   * - Inbound posted barrier with IDO
+     - A completion with IDO and without RO waits for the full barrier, because the
+       reassembly engine sees no posted number per requester ID. It never passes wrongly
    * - IDs wider than 8 bits in the per-ID target rule
      - Tracked by their low 8 bits, which can hold a read longer than needed but never lets
        one pass wrongly
-   * - The timer hand's revisit when its expiry queue is full
-     - No test depends on it (a planted fault there survived the tracker tests), because a
-       missed visit is caught one sweep later, still within one tick
    * - The reassembly Murphi model's run time
      - 191 s on a quiet machine and 297 s on a loaded one, close to the five-minute limit
    * - Builds with 1024 tags and 12-bit IDs
-     - Only the slow smoke tests run them, outside CI
+     - Only the short ``smoke`` runs them in CI, and ``smoke_ten_bit_tags`` runs outside it
    * - CI time
      - ``.ci/run`` took about 14 minutes on 8 cores on a clean clone, above the ten-minute aim.
-       The top-level builds take about 4 minutes each and every mutant rebuilds its unit
+       The top-level builds take about 4 minutes each and every mutant rebuilds its unit. The
+       large build's smoke adds a compile of about 8 minutes on one worker, and the CI time
+       with it has not been measured
+   * - ``mrrs_throughput_4096`` below the budget
+     - Admission reserves a piece's cells whole, and 64 KiB holds exactly sixteen 4 KB pieces,
+       so the next piece waits until the oldest has drained completely, where the budget counts
+       half the drain. The hold grows from about 1183 to about 1215 cycles, which leaves the
+       link about 91% busy against the budget's 93.7% (``make target-link-throughput``). MRRS
+       512, the reset value, fits the budget
    * - The two-entry read buffer behind a RAM read
      - The same logic stands in ``tcl_fifo`` and in the tag free list, and belongs in one common
        block
+   * - DR-19, one port stalling host reads to every port
+     - Open in this release, AR stalls behind a read whose ID waits for another target
+   * - ``write_bursts``, ``write_strobes``, ``write_mps_cuts``, ``write_sparse_then_read``,
+       ``read_before_write_data``, ``posted_mixed_reads``, ``posted_not_blocked``,
+       ``posted_stream_fairness``, ``reset_write_traffic`` and ``smoke_writes``
+     - Expected to fail until the host write path is built, because AW is never accepted.
+       ``posted_mixed_reads`` and ``smoke_writes`` also need configuration writes. On a trial
+       merge of the front end's and the write engine's write paths, every test of this row
+       but those two passed
+   * - ``write_throughput_mps128``, ``write_throughput_mps256``, ``write_throughput_mps512``
+     - Expected to fail until the host write path is built, and ``make
+       target-write-throughput`` with them. On the same trial merge these tests, run directly
+       with pytest, measured 66.7%, 80.0% and 88.9% of the data path against the 92.4% the
+       link needs, because the transmit stream idled one cycle after every MWr
+   * - ``cfg_write_offsets``, ``cfg_write_endpoint``, ``cfg_write_status``,
+       ``cfg_write_then_mem_write``
+     - Expected to fail until configuration writes are built
+   * - ``cfg_crs_retry``, ``cfg_read_ur_crs``
+     - Expected to fail until CRS visibility and re-issue are built, because the model follows
+       the specified re-issue rule while the block fails every CRS. On a trial merge of the
+       read path that builds them, ``cfg_read_ur_crs`` and the read half of ``cfg_crs_retry``
+       passed
+   * - ``error_*``, ``contain_*``, ``late_completion_after_reuse``, ``poisoned_mid_request``
+     - Expected to fail until the port error and containment block is built. Today every
+       access to it gets PSLVERR and ``link_disable_o`` stays low
+   * - ``contain_read_at_barrier``, ``contain_read_at_barrier_b_held``, ``contain_dma_release``
+     - Expected to fail until the inbound path is built as well
+   * - ``contain_mid_write_burst``
+     - Expected to fail until the host write path is built as well
+   * - ``make target-containment``
+     - No figure until containment is built. The target fails because its test is expected to
+       fail and prints no TARGET line
+   * - ``dma_*``, ``intx_*``, ``host_read_after_inbound_write`` and ``make
+       target-dma-throughput``
+     - Expected to fail until the inbound path, the message unit and the inbound posted
+       barrier are built. The tests assume that device addresses below 1 MiB reach the DMA
+       master unchanged, because the register map has no DMA or MSI window yet
+   * - Host reads that time out in the non-posted queue before their MRd is sent
+     - The model cannot predict them and expects data, so ``error_fatal_kinds`` also reports
+       them until containment answers those reads first
+   * - A parser and a reassembly event of one kind in one cycle
+     - The port block section counts them as one and the error block as two. The model counts
+       two in both, and ``error_count_same_cycle`` checks it

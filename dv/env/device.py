@@ -11,10 +11,13 @@ from cocotbext.pcie.core.port import SimPort
 from cocotbext.pcie.core.tlp import CplStatus, Tlp, TlpType
 from cocotbext.pcie.core.utils import PcieId
 
-from .link import FC_NONPOSTED
+from .link import FC_NONPOSTED, FC_POSTED
+from .tlp_codec import Beat, header_int, tlp_to_beats
 
 MEMORY_READS = {TlpType.MEM_READ, TlpType.MEM_READ_64}
 CONFIG_READS = {TlpType.CFG_READ_0, TlpType.CFG_READ_1}
+CONFIG_WRITES = {TlpType.CFG_WRITE_0, TlpType.CFG_WRITE_1}
+MEMORY_WRITES = {TlpType.MEM_WRITE, TlpType.MEM_WRITE_64}
 
 
 def memory_byte(port, address, salt=0):
@@ -69,10 +72,16 @@ class DeviceModel:
         self.requests = []
         self.faults_applied = []
         self.return_np_credits = True
+        self.return_posted_credits = True
+        self.written = {}
+        self.posted = []
 
     # Requests from the root port
     def on_tx_tlp(self, port, tlp, cycle):
         if port != self.port:
+            return
+        if tlp.is_posted():
+            self.on_posted(tlp, cycle)
             return
         if not tlp.is_nonposted():
             return
@@ -85,6 +94,7 @@ class DeviceModel:
             self.streams.insert(0, Stream(cycle + 1, tlps, tlp.tag))
         fault = self.fault_plan(tlp, serial) if self.fault_plan else None
         tlps = self.complete(tlp, fault)
+        self.apply_writes(tlp, tlps)
         delay = self.latency + (self.random.randint(0, self.jitter) if self.jitter else 0)
         if fault:
             self.faults_applied.append((serial, tlp.tag, fault["kind"]))
@@ -106,6 +116,45 @@ class DeviceModel:
         if tlps:
             self.streams.append(Stream(cycle + delay, tlps, tlp.tag))
 
+    # Posted writes land in memory as they arrive, so a later read returns their bytes
+    def on_posted(self, tlp, cycle):
+        self.posted.append((cycle, tlp))
+        if self.return_posted_credits:
+            self.link.return_credits(FC_POSTED, 1, tlp.get_data_credits())
+        if tlp.fmt_type not in MEMORY_WRITES:
+            return
+        base = tlp.address & ~3
+        data = bytes(tlp.data)
+        for index in range(tlp.length):
+            mask = 0xF
+            if index == 0:
+                mask = tlp.first_be
+            elif index == tlp.length - 1:
+                mask = tlp.last_be
+            for lane in range(4):
+                if mask >> lane & 1:
+                    self.written[base + 4 * index + lane] = data[4 * index + lane]
+
+    def apply_writes(self, request, tlps):
+        if not self.written or request.fmt_type not in MEMORY_READS or request.first_be == 0:
+            return
+        first = request.address + request.get_first_be_offset()
+        total = request.get_be_byte_count()
+        for cpl in tlps:
+            if not cpl.data or cpl.status != CplStatus.SC:
+                continue
+            start = (first + total - (cpl.byte_count or 4096)) & ~3
+            data = bytearray(cpl.data)
+            for index in range(len(data)):
+                value = self.written.get(start + index)
+                if value is not None:
+                    data[index] = value
+            cpl.data = data
+
+    def read_byte(self, address):
+        value = self.written.get(address)
+        return memory_byte(self.port, address, self.salt) if value is None else value
+
     def next_tlp(self, cycle):
         ready = [stream for stream in self.streams if stream.ready <= cycle]
         if not ready:
@@ -124,7 +173,7 @@ class DeviceModel:
 
     # Completion building
     def completer_id(self, tlp):
-        if tlp.fmt_type in CONFIG_READS:
+        if tlp.fmt_type in CONFIG_READS or tlp.fmt_type in CONFIG_WRITES:
             return tlp.completer_id
         return PcieId(self.bus, 0, 0)
 
@@ -148,6 +197,11 @@ class DeviceModel:
             dword = config_dword(tlp.completer_id.bus, tlp.completer_id.device,
                                  tlp.completer_id.function, tlp.address)
             cpl.set_data(struct.pack("<L", dword))
+            cpl.byte_count = 4
+            cpl.lower_address = 0
+            return [cpl]
+        if tlp.fmt_type in CONFIG_WRITES:
+            cpl = Tlp.create_completion_for_tlp(tlp, completer)
             cpl.byte_count = 4
             cpl.lower_address = 0
             return [cpl]
@@ -250,6 +304,8 @@ class PcieEndpointDevice:
         self.requests.append((cycle, tlp))
         if tlp.is_nonposted():
             self.link.return_credits(FC_NONPOSTED, 1, tlp.get_data_credits())
+        elif tlp.is_posted():
+            self.link.return_credits(FC_POSTED, 1, tlp.get_data_credits())
         cocotb.start_soon(self.host_side.send(Tlp(tlp)))
 
     async def _receive(self, tlp):
@@ -264,3 +320,145 @@ class PcieEndpointDevice:
 
     def idle(self):
         return not self.queue
+
+
+# Error injection from the device side
+MSG_TO_RC = 0x10
+MSG_LOCAL = 0x14
+MSG_ERR_COR = 0x30
+MSG_ERR_NONFATAL = 0x31
+MSG_ERR_FATAL = 0x33
+MSG_ASSERT_INTA = 0x20
+MSG_DEASSERT_INTA = 0x24
+
+
+class InjectedTlp:
+    """A TLP sent by the device model on purpose, with the header as it goes on the stream.
+
+    kind is one of "malformed", "request", "poisoned_request", "message", "unexpected" or
+    "overflow"; tlp is the cocotbext-pcie Tlp where one can describe it.
+    """
+
+    injected = True
+
+    def __init__(self, kind, header, tlp=None, detail=""):
+        self.kind = kind
+        self.header = header
+        self.tlp = tlp
+        self.detail = detail
+
+    def __repr__(self):
+        return f"InjectedTlp({self.kind}, {self.detail}, hdr {self.header:#034x})"
+
+
+def _raw_header(*dws):
+    value = 0
+    for index, dw in enumerate(dws):
+        value |= (dw & 0xFFFF_FFFF) << (32 * index)
+    return value
+
+
+class ErrorInjector:
+    """Builds the TLPs that make each error kind of a port occur, and queues them on its
+    receive stream."""
+
+    def __init__(self, link, requester_id):
+        self.link = link
+        self.requester_id = requester_id
+
+    def _send_raw(self, injected, payload_dws=()):
+        beats = []
+        lanes = self.link.data_bits // 32
+        if not payload_dws:
+            beats.append(Beat(injected.header, 0, True, True, 0))
+        for start in range(0, len(payload_dws), lanes):
+            chunk = payload_dws[start:start + lanes]
+            data = 0
+            for lane, dw in enumerate(chunk):
+                data |= (dw & 0xFFFF_FFFF) << (32 * lane)
+            beats.append(Beat(injected.header if start == 0 else 0, data, start == 0, False,
+                              len(chunk)))
+        beats[-1].eop = True
+        beats[-1].tlp = injected
+        self.link.rx_beats.extend(beats)
+        return injected
+
+    def _send_tlp(self, kind, tlp, detail):
+        injected = InjectedTlp(kind, header_int(tlp.pack_header()), tlp, detail)
+        beats = tlp_to_beats(tlp, self.link.data_bits)
+        beats[-1].tlp = injected
+        self.link.rx_beats.extend(beats)
+        return injected
+
+    # MALFORMED_TLP
+    def malformed_type(self):
+        """A header-only TLP of a reserved type (Fmt 000, Type 00011)."""
+        header = _raw_header((0b000 << 29) | (0b00011 << 24) | 1, self.requester_id << 16)
+        return self._send_raw(InjectedTlp("malformed", header, detail="reserved type"))
+
+    def malformed_length(self, tag=0x33):
+        """A CplD whose Length asks for 8 DWs while its only beat carries 2."""
+        header = _raw_header((0b010 << 29) | (0x0A << 24) | 8, 32, (self.requester_id << 16)
+                             | (tag << 8))
+        return self._send_raw(InjectedTlp("malformed", header, detail="short CplD"),
+                              [0x1111_1111, 0x2222_2222])
+
+    def locked_completion(self, tag=0x21):
+        tlp = Tlp()
+        tlp.fmt_type = TlpType.CPL_LOCKED_DATA
+        tlp.requester_id = PcieId.from_int(self.requester_id)
+        tlp.tag = tag
+        tlp.byte_count = 4
+        tlp.set_data(b"\x01\x02\x03\x04")
+        return self._send_tlp("malformed", tlp, "locked completion")
+
+    # UNEXPECTED_CPL
+    def stray_completion(self, tag=0x7E):
+        tlp = Tlp()
+        tlp.fmt_type = TlpType.CPL_DATA
+        tlp.requester_id = PcieId.from_int(self.requester_id)
+        tlp.tag = tag
+        tlp.byte_count = 4
+        tlp.set_data(b"\x11\x22\x33\x44")
+        return self._send_tlp("unexpected", tlp, "completion for a free tag")
+
+    # POISONED_REQ and UNSUPPORTED_REQ
+    def memory_write(self, address, data, poisoned=False, requester_id=0x0100, tag=0,
+                     kind="dma"):
+        tlp = Tlp()
+        tlp.fmt_type = TlpType.MEM_WRITE_64 if address >> 32 else TlpType.MEM_WRITE
+        tlp.requester_id = PcieId.from_int(requester_id)
+        tlp.tag = tag
+        tlp.set_addr_be_data(address, data)
+        tlp.ep = poisoned
+        kind = "poisoned_request" if poisoned else kind
+        return self._send_tlp(kind, tlp, f"MWr {address:#x} {len(data)} bytes")
+
+    def memory_read(self, address, length, requester_id=0x0100, tag=0, kind="dma"):
+        tlp = Tlp()
+        tlp.fmt_type = TlpType.MEM_READ_64 if address >> 32 else TlpType.MEM_READ
+        tlp.requester_id = PcieId.from_int(requester_id)
+        tlp.tag = tag
+        tlp.set_addr_be(address, length)
+        return self._send_tlp(kind, tlp, f"MRd {address:#x} {length} bytes")
+
+    def io_read(self, address=0x100, requester_id=0x0100, tag=1):
+        tlp = Tlp()
+        tlp.fmt_type = TlpType.IO_READ
+        tlp.requester_id = PcieId.from_int(requester_id)
+        tlp.tag = tag
+        tlp.set_addr_be(address, 4)
+        return self._send_tlp("request", tlp, "IO read")
+
+    # Messages: ERR_COR, ERR_NONFATAL, ERR_FATAL and INTx
+    def message(self, code, requester_id=0x0100, routing=MSG_TO_RC, tag=0):
+        header = _raw_header((0b001 << 29) | (routing << 24), (requester_id << 16)
+                             | (tag << 8) | code)
+        injected = InjectedTlp("message", header, detail=f"message {code:#04x}")
+        injected.code = code
+        injected.requester_id = requester_id
+        return self._send_raw(injected)
+
+    def intx(self, pin, assert_level, requester_id=0x0100):
+        code = (MSG_ASSERT_INTA if assert_level else MSG_DEASSERT_INTA) + pin
+        return self.message(code, requester_id, MSG_LOCAL)

@@ -3,11 +3,15 @@
 from collections import defaultdict, deque
 
 from .config import BlockSettings, PortSettings
+from .crs import CrsRetry
+from .containment import ContainmentModel
 from .frontend import decode
 from .outbound import Piece, cut, ranges_cover_burst
 from .reassembly import begin, check_completion, expected_beat
 from .registers import RegisterModel
 from .tracker import TagTracker
+from .ordering import OrderingChecker
+from .writes import HostWrites
 
 ID_LOW_BITS = 8
 
@@ -61,6 +65,12 @@ class TclModel:
         self.r_beats = 0
         self.events = []
         self.pieces = []
+        self.writes = HostWrites(self)
+        self.crs = CrsRetry(self)
+        self.ordering = OrderingChecker(self)
+        self.completion_hooks = [self.writes.on_completion, self.crs.on_completion]
+        self.containment = ContainmentModel(self)
+        self.registers.containment = self.containment
 
     # Reset drops everything in flight without responses
     def reset(self):
@@ -70,6 +80,9 @@ class TclModel:
         for port in self.port_models:
             port.reset()
         self.registers.reset()
+        self.writes.reset()
+        self.ordering.reset()
+        self.containment.reset()
 
     def error(self, text):
         self.errors.append(text)
@@ -100,6 +113,7 @@ class TclModel:
         for piece in pieces:
             self.by_id[ar.id & ((1 << self.build.axi_id_bits) - 1)].append(piece)
             self.pieces.append(piece)
+        self.containment.on_ar(ar, target, pieces)
         return target, pieces
 
     def port_models_counter(self, target):
@@ -108,10 +122,12 @@ class TclModel:
     # Request TLP seen on a port's transmit stream
     def on_request(self, port_index, tlp, cycle):
         port = self.port_models[port_index]
+        if self.containment.on_request(port_index, tlp, cycle):
+            return None
         if not port.expected:
             self.error(f"port {port_index} cycle {cycle}: unexpected request TLP {tlp!r}")
             return None
-        piece = port.expected.popleft()
+        piece = _take_expected(port.expected, tlp, self.build.axi_id_bits)
         mismatches = []
         fmt_type = (tlp.fmt << 5) | tlp.type
         if fmt_type != piece.fmt_type:
@@ -152,13 +168,26 @@ class TclModel:
     def on_completion(self, port_index, tlp, cycle):
         port = self.port_models[port_index]
         counters = self.registers.counters[port_index]
+        contained = self.containment.on_completion(port_index, tlp, cycle)
+        if contained == "dropped":
+            return "dropped"
         if tlp.fmt_type in (_locked_types()) or tlp.fmt in (1, 3):
             counters["malformed"] += 1
+            self.containment.completion_result(port_index, "malformed", tlp, cycle)
             return "malformed"
         if int(tlp.requester_id) != port.settings.requester_id:
             counters["unexpected"] += 1
+            self.containment.completion_result(port_index, "unexpected", tlp, cycle,
+                                               contained == "maybe")
+            if contained == "maybe":
+                self.registers.uncertain[port_index].add("unexpected")
             return "unexpected"
         piece = port.tracker.lookup(tlp.tag)
+        for hook in self.completion_hooks:
+            result = hook(port_index, piece, tlp, cycle)
+            if result is not None:
+                counters[result] += 1
+                return result
         if piece is not None and piece.state == "waiting":
             window = port.tracker.window(piece)
             if window is not None:
@@ -169,6 +198,9 @@ class TclModel:
                     piece.ambiguous = True
         result = check_completion(piece, tlp, port.settings, cycle)
         counters[result] += 1
+        self.containment.completion_result(port_index, result, tlp, cycle, contained == "maybe")
+        if contained == "maybe":
+            self.registers.uncertain[port_index].add(result)
         if piece is not None and piece.ambiguous:
             self.registers.uncertain[port_index].update(
                 {"timeout", "unexpected", result})
@@ -180,9 +212,13 @@ class TclModel:
         piece.fail_reason = "timeout"
         piece.quarantine = True
         self.registers.counters[port.index]["timeout"] += 1
+        self.containment.occur(port.index, "TIMEOUT", cycle)
 
     # R beat seen on the host slave
     def on_r(self, rid, data, resp, last, cycle):
+        contained = self.containment.on_r(rid, data, resp, last, cycle)
+        if contained is not None:
+            return contained
         self.r_beats += 1
         queue = self.by_id.get(rid)
         while queue and queue[0].beats_sent >= len(queue[0].beats):
@@ -253,6 +289,7 @@ class TclModel:
             self.streaming = None
             piece.answered_cycle = cycle
             self.last_answered[rid] = cycle
+            self.containment.normal_answer(piece, cycle)
             if piece.kind != "local":
                 port = self.port_models[piece.port]
                 port.tracker.retire(piece, cycle, getattr(piece, "quarantine", False))
@@ -274,12 +311,41 @@ class TclModel:
         for port in self.port_models:
             if port.expected:
                 problems.append(f"port {port.index}: {len(port.expected)} pieces never sent")
+        problems += self.containment.check_answers()
         left = self.outstanding_pieces()
         if left:
             first = left[0]
             problems.append(f"{len(left)} pieces never answered, first AR {first.ar.serial} "
                             f"ID {first.ar.id:#x} addr {first.ar.addr:#x} state {first.state}")
+        problems += self.writes.check_idle()
         return problems
+
+
+def _matches(piece, tlp):
+    fmt_type = (tlp.fmt << 5) | tlp.type
+    if (fmt_type != piece.fmt_type or tlp.length != piece.length
+            or tlp.first_be != piece.first_be or tlp.last_be != piece.last_be):
+        return False
+    if piece.kind in ("cfg0", "cfg1"):
+        return tlp.address == (piece.target.register & 0xFFC)
+    return tlp.address == piece.address
+
+
+def _take_expected(expected, tlp, id_bits):
+    """The piece a request TLP belongs to. Reads of one ID reach a port in AR order, but a read
+    held aside by the per-ID target rule lets reads of other IDs pass it, so the TLP is matched
+    against the oldest waiting piece of each ID (low eight bits), oldest AR first. A TLP that
+    matches none is checked against the oldest piece and reported."""
+    seen = set()
+    for index, piece in enumerate(expected):
+        key = piece.ar.id & ((1 << min(id_bits, ID_LOW_BITS)) - 1)
+        if key in seen:
+            continue
+        seen.add(key)
+        if _matches(piece, tlp):
+            del expected[index]
+            return piece
+    return expected.popleft()
 
 
 def _beats(ar):

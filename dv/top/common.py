@@ -21,7 +21,9 @@ def throttle(tb, r_stall=0.3, tx_ready=0.7):
 
 
 def unthrottle(tb):
+    # Clearing the generator keeps its last value, which may be a pause
     tb.host.read_if.r_channel.clear_pause_generator()
+    tb.host.read_if.r_channel.pause = False
     for link in tb.links:
         link.tx_ready_prob = 1.0
 
@@ -40,6 +42,20 @@ async def settle_and_check(tb, limit=400000):
 async def new_testbench(dut, **settings):
     tb = Testbench(dut)
     await tb.start(**settings)
+    return tb
+
+
+async def containment_testbench(dut, **settings):
+    """A testbench whose model predicts containment whether or not it is built."""
+    tb = Testbench(dut)
+    tb.model.containment.built = True
+    await tb.start(**settings)
+
+    # Stop at once where the block is missing, because every later wait would run to its limit
+    _, error = await tb.apb.read(0x3004)
+    if error:
+        raise AssertionError("the port error and containment block is not built "
+                             "(PSLVERR at 0x3004)")
     return tb
 
 
