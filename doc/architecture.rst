@@ -381,19 +381,20 @@ enabled bytes in a row and tabulates, for an MWr starting at each byte, the byte
 come from doubling scans, six levels of muxes at 512 bits. Whether the last run of a row goes
 on needs the first byte of the next row, so the stage waits for that row when the run
 continues. Its second stage walks the row with two table look-ups per cycle and emits one MWr
-per cycle, and a row with full strobes passes in one cycle. The reader clears the payload bytes
-outside each MWr's byte enables, because a hole inside a DW can split it between two MWr. Its third stage forms the header. It holds the
-newest TLP until the next TLP or the end of its burst arrives, because a burst whose last rows
-have no strobes set only shows which TLP is its last at its end. The reader
-(``tcl_ob_write_read``) then reads each TLP's rows and shifts them down with ``tcl_realign``,
-so that the first DW is in lane 0.
+per cycle, and a row with full strobes passes in one cycle. Its third stage forms the header.
+It holds the newest TLP until the next TLP or the end of its burst arrives, because a burst
+whose last rows have no strobes set only shows which TLP is its last at its end.
+
+The reader (``tcl_ob_write_read``) reads each TLP's rows and shifts them down with
+``tcl_realign``, so that the first DW is in lane 0. It clears the payload bytes outside each
+MWr's byte enables, because a hole inside a DW can split that DW between two MWr.
 
 Buffer rows are counted, not allocated. An AW reserves ``len+1`` rows, the packer returns the
 rows its burst did not use, and the reader returns rows as the TLPs that last use them are
 read. A FIXED burst of 256 full-width beats needs every row, so the buffer is sized in rows of
-the bus width. With full strobes a 512-bit port moves one beat per
-cycle at every MPS, and an unaligned TLP costs the reader one extra cycle because the realigner
-absorbs its first row.
+the bus width. With full strobes a port moves one beat per cycle at every MPS, and a TLP that
+does not start in lane 0 costs the reader one extra cycle because the realigner absorbs its
+first row.
 
 Tag states
 ==========

@@ -1,10 +1,10 @@
 // Write TLP segmenter
 //
-// Buffered rows are cut into MWr TLPs, each as long as the byte-enable rules allow from the
-// lowest address up. The first stage tabulates, for a TLP starting at each DW of a row, where
-// it ends and where the next enabled DW is, and the second walks the row with those tables at
-// one TLP per cycle. The third builds the header and holds the newest TLP back until the next
-// one or the end of its burst shows whether it carries seq_last.
+// Buffered rows are cut into MWr TLPs, one per run of strobed bytes, where runs that end inside
+// one QW share an MWr. The first stage tabulates, for an MWr starting at each byte of a row,
+// where it ends and where the next run starts, and the second walks the row with those tables
+// at one MWr per cycle. The third builds the header and holds the newest TLP back until the
+// next one or the end of its burst shows whether it carries seq_last.
 
 module tcl_ob_write_seg
   import tcl_pkg::*;
@@ -30,11 +30,10 @@ module tcl_ob_write_seg
 
   localparam int unsigned Lanes = Cfg.data_bits / 32;
   localparam int unsigned LaneBits = $clog2(Lanes);
-  localparam int unsigned RowShift = $clog2(Cfg.data_bits / 8);
-  localparam int unsigned RowAddrBits = AddrBits - RowShift;
-
   localparam int unsigned RowBytes = Cfg.data_bits / 8;
   localparam int unsigned ByteBits = $clog2(RowBytes);
+  localparam int unsigned RowShift = $clog2(RowBytes);
+  localparam int unsigned RowAddrBits = AddrBits - RowShift;
 
   typedef logic [PtrBits-1:0] ptr_t;
   typedef logic [LaneBits-1:0] lane_t;
