@@ -398,8 +398,7 @@ first row.
 
 Synthesis of a one-port 512-bit build before placement (``make synth TCL_PORTS=1 TCL_TAGS=32
 TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4``) gave 139,988 cells and a worst setup slack of 284.5 ps at
-the slow corner, and no path of the write engine was among the 400 worst endpoints. The
-segmenter's tables account for about 6,500 of those cells.
+the slow corner, and no path of the write engine was among the 400 worst endpoints.
 
 Tag states
 ==========
