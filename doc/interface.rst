@@ -1271,7 +1271,9 @@ B responses and posted numbers
 
 When the last W beat of a memory burst is in the buffer, the burst takes the port's next
 outbound posted number, unless it sends no TLP, and its B (OKAY, ``ecam`` clear) is queued.
-Memory-write B responses of a port leave in AW order. The TLPs of a burst can leave before its
+Memory-write B responses of a port leave in AW order, and with no B waiting ahead of it a B is
+offered in the third cycle after the handshake of its burst's last W beat, whatever the link
+does. The TLPs of a burst can leave before its
 last beat has arrived, but the TLP that retires the burst's number (the one with ``seq_last``)
 never leaves before the number is taken. The B register is loaded the cycle before B is
 offered, and a B loaded while the port's ``contained`` is asserted carries SLVERR instead of

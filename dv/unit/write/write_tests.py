@@ -119,6 +119,9 @@ class WriteBench:
         self.done_offer = False
         self.posted_beats_seen = 0
         self.nonempty_bursts = 0
+        self.w_kinds = deque()
+        self.last_w_cycles = deque()
+        self.b_latency_max = 0
 
     def idle(self):
         top = self.top
@@ -179,6 +182,7 @@ class WriteBench:
         self.aw_offer = False
         for index, (data, strb) in enumerate(beats):
             self.w_beats.append((data, strb, int(index == len(beats) - 1)))
+        self.w_kinds.append(request["kind"])
         if request["kind"] == REQ_MEM:
             tlps = expected_tlps(request, beats, BUS_BYTES, 128 << min(request["mps"], 2),
                                  REQUESTER_ID)
@@ -199,8 +203,10 @@ class WriteBench:
         if int(top.wr_req_valid_i.value) and int(top.wr_req_ready_o.value):
             self.accept_request()
         if int(top.wr_data_valid_i.value) and int(top.wr_data_ready_o.value):
-            self.w_beats.popleft()
+            _, _, last = self.w_beats.popleft()
             self.w_offer = False
+            if last and self.w_kinds.popleft() == REQ_MEM:
+                self.last_w_cycles.append(self.cycle_count)
         if int(top.posted_take_o.value):
             self.takes += 1
         if int(top.posted_valid_o.value) and int(top.posted_ready_i.value):
@@ -238,6 +244,8 @@ class WriteBench:
                 want_resp = RESP_SLVERR if self.b_slverr else RESP_OKAY
                 assert (bid, resp) == (want_id, want_resp), \
                     f"B {(bid, resp)} expected {(want_id, want_resp)}"
+                latency = self.cycle_count - self.last_w_cycles.popleft()
+                self.b_latency_max = max(self.b_latency_max, latency)
                 needed = self.takes_needed.popleft()
                 assert self.takes >= needed, f"B before its posted number ({self.takes} < {needed})"
             self.b_count += 1
@@ -446,6 +454,8 @@ async def early_b(dut):
             break
     assert bench.b_count == bursts, f"{bench.b_count} of {bursts} B with the posted stream held"
     assert bench.tlp_count == 0
+    dut._log.info("B offered %d cycles after the last W beat at most", bench.b_latency_max)
+    assert bench.b_latency_max <= 3, f"B {bench.b_latency_max} cycles after the last W beat"
     assert bench.takes == bursts
     # One more burst must wait for rows
     request = mem(0x7000_0000, 15, MAX_SIZE)
