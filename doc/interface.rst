@@ -1283,11 +1283,6 @@ still takes all its W beats and still sends its TLPs, which the ordering queues 
 Configuration writes
 --------------------
 
-*The write engine's part is built. The read engine does not take configuration writes yet.*
-
-*The outbound read engine and the reassembly engine handle configuration writes already. The
-write engine that hands them over is not built yet.*
-
 An ECAM write must be one beat with its strobes inside one DW, and anything else gets SLVERR
 without a TLP. It becomes a CfgWr0 or CfgWr1 chosen as for reads, with Length 1, First BE from
 the strobes, Last BE 0000 and the DW as payload. It takes a tag and follows the configuration
