@@ -298,7 +298,7 @@ and its smoke run 16 seconds, so it adds one long build to one worker of the CI 
      - written, expected to fail until CRS retry is built
    * - ``posted_mixed_reads``
      - Random writes, configuration writes and reads on every port, with backpressure on B, R,
-       W, the TLP side and NP credits
+       W, the TLP side, posted credits and NP credits
      - default
      - written, expected to fail until the write path is built
    * - ``posted_not_blocked``

@@ -3,8 +3,8 @@
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
-from env.link import FC_NONPOSTED
-from env.testbench import ecam_address, port_buses
+from env.link import FC_NONPOSTED, FC_POSTED
+from env.testbench import Testbench, ecam_address, port_buses
 from model.frontend import BURST_INCR, BURST_WRAP
 
 from .common import address_in, new_testbench, throttle, unthrottle
@@ -19,7 +19,11 @@ READ_WAIT_LIMIT = 200
 
 @cocotb.test()
 async def posted_mixed_reads(dut):
-    tb = await new_testbench(dut, mrrs=256, np_credits=8)
+    tb = Testbench(dut)
+    # Few posted credits, so MWr TLPs also wait for UpdateFC
+    for link in tb.links:
+        link.grant[FC_POSTED] = (8, 96)
+    await tb.start(mrrs=256, np_credits=8)
     throttle(tb, r_stall=0.3, tx_ready=0.7)
     throttle_writes(tb, w_stall=0.3, b_stall=0.4)
     rng = tb.random
