@@ -70,7 +70,6 @@ class WriteBurst:
     requests: int = 0
     crs_cycle: int = -1
     completion_cycle: int = -1
-    last: bool = True
     quarantine: bool = False
 
     @property
