@@ -309,6 +309,10 @@ class PcieEndpointDevice:
 
     async def _receive(self, tlp):
         tlp.release_fc()
+        # cocotbext-pcie leaves Byte Count 0 on the completion of a configuration write, where
+        # PCIe gives 4 for every completion but a memory read's, so the adapter sets it
+        if tlp.fmt_type == TlpType.CPL and tlp.status == CplStatus.SC and tlp.byte_count == 0:
+            tlp.byte_count = 4
         cycle = self.clock.cycle if self.clock else 0
         self.queue.append((cycle + self.latency, Tlp(tlp)))
 
