@@ -538,6 +538,9 @@ package tcl_pkg;
   localparam int unsigned CplDwBits = 11;
   localparam int unsigned CplTlpBits = 6;
 
+  // Completion buffer lines, as the peer router counts its reservations
+  localparam int unsigned CplLineBits = 9;
+
   typedef logic [OrderSources-1:0][OrderSeqBits-1:0] tcl_posted_count_t;
 
   // Lines of the outbound completion buffer, one TLP beat each
