@@ -793,11 +793,6 @@ Known issues
        waiting for its W)
      - It holds every write behind it, because W arrives in AW order and the front end does
        not buffer a waiting burst's W. Reads are not held
-   * - ``read_random``, ``same_id_ports`` and ``smoke`` on the small build
-     - They fail because the reference model expects a port's request TLPs in strict AR order,
-       while a read held by the per-ID rule now reaches its port after reads of other IDs
-       accepted behind it (Interface, Address decode). The model has to follow the
-       specification
    * - Held reads in the read queue
      - The oldest held read of each ID is checked once per rotation over all held IDs, so a
        held read can wait up to one cycle per held ID (at most 32) after its ID has drained
