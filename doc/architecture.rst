@@ -44,12 +44,17 @@ Units
      - Job
    * - Host front end (``tcl_host_frontend``)
      - 1
-     - Decodes AR against the port windows and the ECAM window, keeps the per-ID target rule,
-       answers undecoded reads locally and merges R from the ports
+     - Decodes AR and AW against the port windows and the ECAM window, keeps the per-ID
+       target rule, queues reads per target, routes W in AW order, answers undecoded requests
+       and requests to contained ports locally, and merges R and B from the ports
    * - Outbound read engine (``tcl_ob_read``)
      - port
      - Cuts reads into pieces at MRRS and 4 KB, builds MRd and CfgRd headers, issues a piece
        when tag, cells and queue slot are all there
+   * - Outbound write engine (``tcl_ob_write``)
+     - port
+     - Reserves posted buffer rows for each AW, packs W beats into rows, cuts them into MWr
+       TLPs at MPS and strobe holes, sends early B and takes the posted numbers
    * - Tag and timeout tracker (``tcl_tag_tracker``)
      - port
      - Tag free lists, the issue table, tag state flops and the timer wheel
@@ -63,12 +68,14 @@ Units
    * - Flow-control credit manager (``tcl_fc_manager``)
      - port
      - Transmit credit limits and tests, receive advertisement, release and overflow
-   * - Non-posted queue (``tcl_np_queue``)
+   * - Ordering queues (``tcl_ob_order``)
      - port
-     - Holds request headers until their posted barrier has passed
+     - Posted numbering, the non-posted and completion queues of the host and peer sources with
+       their posted barriers, completion reservations and the weighted merge of each class
    * - Transmit arbiter (``tcl_tx_arb``)
      - port
-     - Picks posted, non-posted or completion TLPs that have credits
+     - Picks round-robin among the classes whose head has credits, and raises the credit-stall
+       pulse
    * - Receive parser (``tcl_rx_parser``)
      - port
      - Decodes headers on sop and routes completions, requests and messages
@@ -78,27 +85,37 @@ Units
    * - Inbound request engine
      - port
      - Device reads and writes through the DMA master (not yet built)
-   * - Ordering queues
+   * - Inbound posted barrier
      - port
-     - Posted and completion queues and the inbound posted barrier (not yet built)
-   * - Message and interrupt unit
+     - Inbound posted numbering for completions to host reads (not yet built)
+   * - Message and interrupt unit (``tcl_msg_unit``)
      - 1
-     - MSI, INTx and error messages to interrupt records (not yet built)
-   * - Error detection and containment
+     - INTx levels and records, and the round-robin record stream of message and event records
+   * - Error log (``tcl_err_log``)
      - port
-     - Error logging and the containment state machine (not yet built)
+     - Error reports of the port's units, status, mask, severity, counts, first header, event
+       records and the containment registers
+   * - Containment (``tcl_contain``)
+     - port
+     - Containment state machine, link-down detection and the flush walk over the tag states
    * - Peer-to-peer router
      - 1
      - Forwards requests and completions between ports (not yet built)
 
-The front end is built from the AR decoder (``tcl_ar_decode``), the per-ID target table
-(``tcl_id_target``), the local responder (``tcl_local_responder``) and the R merge
-(``tcl_r_merge``). The outbound read engine keeps its burst cutter in ``tcl_ob_read_cut``, and
+The front end is built from the address decoder (``tcl_ar_decode``, one copy for AR and one
+for AW), the per-ID target table (``tcl_id_target``, one for reads and one for writes), the read
+queue (``tcl_ar_queue``), the local responder (``tcl_local_responder``), the R merge
+(``tcl_r_merge``) and the write path (``tcl_host_write``), which holds the AW head, the W
+router, the local write answers and the B merge. The outbound read engine keeps its burst cutter in ``tcl_ob_read_cut``, and
 the tracker has two free lists (``tcl_tag_free_list``, tags below 256 and tags from 256 up) and
-the timer wheel (``tcl_timer_wheel``). The reassembly engine is split into the read-modify-write
+the timer wheel (``tcl_timer_wheel``). The ordering queues keep the posted numbering and the
+table of recent peer IDs in ``tcl_ob_seq``, every queue with a barrier is a ``tcl_order_queue``
+(the host one wrapped as ``tcl_np_queue``), and the transmit arbiter ``tcl_tx_arb`` sits inside
+them. The reassembly engine is split into the read-modify-write
 stage (``tcl_reasm_rmw``), the payload realigner (``tcl_cpl_align``), the cell allocator
-(``tcl_cell_alloc``), the cell buffer with its link table (``tcl_cell_buffer``), the per-ID
-chains and ready FIFO (``tcl_reasm_order``) and the R sequencer (``tcl_r_sequencer``). The top
+(``tcl_cell_alloc``), the cell buffer with its link table (``tcl_cell_buffer``), the inbound
+posted barrier queue (``tcl_reasm_barrier``), the per-ID chains and ready FIFO
+(``tcl_reasm_order``) and the R sequencer (``tcl_r_sequencer``). The top
 level (``tcl_rc_top``) holds the reset synchronizer, the front end, the registers and one
 ``tcl_port`` per root port. The common blocks (FIFO, skid buffer, single-port and
 1R1W RAM wrappers, DW realigner, round-robin and weighted arbiters, reset synchronizer) are
@@ -124,8 +141,8 @@ wrapper (``tcl_port``) wires them.
      - ``free_valid``, ``free_tag``
      - Head of the free list, with the tag limit and the 10-bit rule applied
    * - Outbound read and admission
-     - ``reserve_valid``, ``reserve_cells``, ``reserve_grant``
-     - Cells the next piece needs, and whether they fit now
+     - ``reserve_valid``, ``reserve_cells``, ``reserve_grant``, ``reserve_take``
+     - Cells the next piece needs, whether they fit now, and the cycle the piece takes them
    * - Outbound read to NP queue
      - ``np_valid``, ``np_hdr``, ``np_ready``
      - The request header
@@ -154,8 +171,12 @@ wrapper (``tcl_port``) wires them.
      - ``rd_valid``, ``rd_beat`` (``rd_beat_t``), ``rd_urgent``
      - R beats with ``tag_end`` on the last beat of each tag, and the flushing flag
    * - Reassembly to outbound read
-     - ``cfg_retire``
-     - The outstanding configuration read has been answered
+     - ``cfg_retire``, ``crs_reissue`` (pulses)
+     - The outstanding configuration request has been answered, or must be sent again after
+       CRS
+   * - Reassembly to tracker
+     - ``crs_wait_valid``, ``crs_wait_tag`` (pulse)
+     - A configuration request has met CRS and waits out its delay in RETRY
    * - Units to registers
      - ``events`` (``tcl_port_events_t``), ``status`` (``tcl_port_status_t``)
      - Event pulses to count and gauges to show
@@ -183,7 +204,8 @@ owns, and the table is updated with it.
      - ``wr_req`` (``wr_req_t``)
      - Decoded AW: ID, address, len, size, burst and kind (memory, Type 0 or Type 1). The port
        takes it only with posted buffer space for the whole burst reserved. An ECAM write
-       reaches the port only after the front end has checked it (one beat, strobes in one DW)
+       reaches the port only after the front end has checked it (one beat of at most four
+       bytes, strobes inside the DW that the address names)
    * - Front end to write engine (per port)
      - ``wr_data`` (``wr_data_t``)
      - W beats of the port's bursts, in AW order
@@ -192,7 +214,9 @@ owns, and the table is updated with it.
      - B, with ``ecam`` naming the port's ECAM target for the per-ID rule
    * - Containment to front end, DMA master, message unit and router
      - ``contained`` (level, per port)
-     - The port is flushing or contained. New host requests to it are answered locally
+     - The port is flushing or contained. New host requests to it are answered locally. The
+       port still takes the reads and writes that the front end had queued for it or offered
+       to it before, and answers them
    * - Write engine to read engine
      - ``cfg_wr`` (``cfg_wr_t``)
      - A configuration write: it takes a tag and follows the configuration request rules of
@@ -203,21 +227,32 @@ owns, and the table is updated with it.
    * - Write engine to ordering queues
      - ``posted`` (``posted_beat_t``), ``posted_take`` (pulse)
      - MWr TLPs in posted-number order; ``posted_take`` takes the next outbound posted number
-       when a burst's last W beat is buffered, and ``seq_last`` marks the TLP that retires it
+       when a burst's last W beat is buffered, and ``seq_last`` marks the TLP that retires it.
+       ``seq_last`` is set on every beat of that TLP
+   * - Write engine to containment
+     - ``write_idle`` (level)
+     - Every reserved buffer row is back and every TLP read from the buffer has left, so no
+       write of the port is still inside it
    * - Read engine to ordering queues
      - ``np`` (``np_hdr``, ``np_data``)
      - Non-posted header and, for a CfgWr, its data DW
    * - Inbound engine to ordering queues
-     - ``ib_cpl`` (``tlp_beat_t``), ``ib_cpl_reserve``, ``ib_cpl_grant``
-     - Completions for device requests. A device read is sent to AXI only once its whole
-       completion size is reserved in the outbound completion buffer
+     - ``ib_cpl`` (``tlp_beat_t``), ``ib_cpl_reserve_valid``, ``ib_cpl_reserve_lines``,
+       ``ib_cpl_grant``
+     - Completions for device requests. A device read is sent to AXI only once the lines
+       (beats) of all its completions are reserved in the outbound completion buffer
    * - Router to ordering queues (per egress port)
-     - ``peer_posted``, ``peer_np``, ``peer_cpl`` (``tlp_beat_t``)
-     - Peer traffic, weighted against the host's at the egress port
+     - ``peer_posted``, ``peer_np``, ``peer_cpl`` (``tlp_beat_t``), ``peer_cpl_reserve_valid``,
+       ``peer_cpl_reserve_lines``, ``peer_cpl_grant``
+     - Peer traffic, weighted against the host's at the egress port. A peer non-posted request
+       is one beat, and a peer write takes its posted number when its first beat is taken
    * - Ordering queues to containment
      - ``credit_stall`` (pulse), ``queues_empty`` (level)
-     - A queue head has waited for credits longer than the programmed limit, and every queue
-       is empty
+     - A queue head has waited for credits for the programmed limit, and every queue is empty
+       with every posted number retired
+   * - Containment to ordering queues
+     - ``contained`` (level), ``credit_stall_cycles`` (``CREDIT_STALL``)
+     - Drop every queued and offered TLP, and the stall limit
    * - Receive parser to inbound engine
      - ``rq`` (``tlp_beat_t``), ``rq_class``
      - Device requests and messages, posted and non-posted in their own queues
@@ -242,25 +277,56 @@ owns, and the table is updated with it.
      - ``event`` (``tcl_irq_record_t``)
      - Block events where enabled
    * - Units to containment
-     - Error pulses, one signal per kind and source, with the header of the TLP at fault
-     - The containment unit counts them, logs the first unmasked header and starts containment
-       on a fatal one
+     - ``tcl_err_report_t``, one report per unit and cycle
+     - A bit per error kind and the header of the TLP at fault. The error log counts them, logs
+       the first unmasked header and starts containment on a fatal one
+   * - DMA master to containment
+     - ``dma_write_error``, ``dma_read_error`` (pulses, per port)
+     - SLVERR or DECERR on a B or an R of the port, two reports so that both count in one cycle
+   * - Receive parser to containment
+     - ``late_dropped`` (pulse)
+     - A TLP dropped because the port is flushing or contained
    * - Registers to a unit's own register block
      - ``tcl_reg_req_t``, ``tcl_reg_resp_t``
      - An APB access inside the unit's address range, answered in the same cycle
 
 The tag issue record (``tag_issue_t``) is what a tag keeps for its checks and for the R
-sequencer. It holds the tag, AXI ID, kind, flush bit, number of R beats (1 to 256), the offset
-of the first beat in its cell, the beat size, whether the piece carries RLAST, the Byte Count
-and Lower Address expected first, TC, attributes and the cells reserved (1 to 65).
+sequencer. It holds the tag, AXI ID, kind, flush bit, write bit (a configuration write), Vendor
+ID bit (a configuration read of register 0 with First BE bits 1:0 set), number of R beats (1 to
+256), the offset of the first beat in its cell, the beat size, whether the piece carries RLAST,
+the Byte Count and Lower Address expected first, TC, attributes and the cells reserved (0 for a
+configuration write, else 1 to 65).
+
+A configuration write reaches the read engine as ``cfg_wr`` and waits in a register of its own.
+It issues ahead of the head piece once no configuration request is outstanding, takes a tag and
+no cells, and sends its DW on ``np_data``. The read engine keeps the header and DW of the one
+configuration request outstanding, so a CRS re-issue sends them again, ahead of every other
+request. In the reassembly engine the write joins no ID chain. Its tag goes to the ready FIFO on
+its own once its completion is checked, and the sequencer answers it with one ``cfg_wr_done``
+handshake instead of R beats.
 
 Host read path
 ==============
 
 The front end registers an AR, compares its address with every window in two halves of 32 bits,
-picks the target in a second stage, and then applies the per-ID target rule. A read whose ID has
-reads outstanding at another target waits there, and AR waits with it. The rule keeps AXI
-per-ID order without any reorder buffer, because each port answers one ID in order.
+and picks the target in a second stage. The decoded read then enters the read queue, a pool of
+32 entries in flops with one linked list per target (each port and the local responder). A
+read joins its target's list only when the per-ID target rule allows it, so the per-ID count
+covers queued reads as well as reads in a port, and each list is already in per-ID order. A
+read that the rule holds, and every later read of its ID, is chained per ID in a held set
+instead. Only the oldest held read of each ID is a candidate, and one candidate per cycle, in
+rotation, is looked up in the per-ID table and moved to its target's list when it passes. Each
+target has an output register that is loaded from its list, or straight from the decoder when
+the list is empty. A port that takes no reads therefore holds only its own list, and an ID
+waiting to drain holds only its own reads. The rule keeps AXI per-ID order without any reorder
+buffer, because each port answers one ID in order.
+
+The write side keeps a single AW head, because W arrives in AW order and a write could pass
+another only with that write's W buffered. The head is handed to its port once the per-ID rule
+for writes allows it and the port takes it, and it leaves a route record in an 8-entry FIFO.
+W beats leave a register slice and follow the records. An ECAM write stays at the head until
+the route FIFO is empty and its W beat is in the slice, so its strobes can be checked before
+the port is offered the write.
 
 The outbound read engine cuts the read into pieces, spending a registered stage on the cut
 arithmetic because a stage at 533 MHz holds about one 32-bit add. The piece at the head issues
@@ -280,11 +346,22 @@ tag's list. Completions of one tag arrive in address order, so the list is in ad
 When the final completion commits, the tag becomes complete. Each port keeps a chain of its
 tags per AXI ID in issue order. A complete tag at the head of its chain enters the ready FIFO,
 and the R sequencer streams its cells as R beats, freeing each cell and its reservation as it
-goes. The next tag of the ID is promoted in the cycle after the head is picked, not when the
+goes.
+
+A tag is complete for the chains only once its inbound posted barrier has passed. The commit
+stage compares the tag's posted number (taken at the arrival of its last completion without
+RO) with the visible number. A tag whose number is visible goes on to the chains in the same
+cycle, so the latency budget below is unchanged. Otherwise the tag and its number wait in the
+barrier queue, which releases its head once the number is visible, or at once while the port
+is contained, in a cycle with no direct commit. A held tag therefore holds back only tags of
+its own ID and later held tags, never a ready tag of another ID. The next tag of the ID is promoted in the cycle after the head is picked, not when the
 head ends, so tags of one ID stream back to back. A commit and a promotion of one tag in the
-same cycle are compared directly, so the tag enters the ready FIFO exactly once. An issue to an ID in the cycle in which
-the ID's picked tail is promoted past is compared directly in the same way, and the new tag
-becomes the head of the chain.
+same cycle are compared directly, so the tag enters the ready FIFO exactly once. The tail of
+every ID sits in a RAM, which is read in the cycle a tag issues, and the new tag is linked
+behind it in the next cycle. The old tail still leads a live chain only while it is unpicked
+and owned by that ID. A pick of the old tail in the link cycle is compared directly, and the
+new tag becomes the head of the chain. Each tag keeps a successor bit, so a pick tells from one
+flop whether it was the tail.
 
 Failed tags go through the same sequencer, which emits the right number of beats with an error
 response and frees whatever cells the tag collected. The R merge takes whole tags from the ports
@@ -314,7 +391,7 @@ the final completion beat to the first R beat when the ID is at its head.
      - Checks, cell write, entry write-back, tag becomes complete
    * - 4
      - Ready FIFO
-     - Complete head tag pushed
+     - Complete head tag pushed, when its inbound posted barrier has passed
    * - 5
      - Sequencer pick
      - Tag popped, its done record (head cell and cell count) read
@@ -355,6 +432,37 @@ meets a tag whose flag is still set takes an empty cell list as its base instead
 entry, and it leaves the flag set until the tag is issued again. Either way a promotion never
 hands the sequencer the head cell and count of the tag's previous life.
 
+Host write path
+===============
+
+The write engine of a port (``tcl_ob_write``) has three stages, each streaming one row per
+cycle. The packer (``tcl_ob_write_pack``) follows the beat addresses of the burst at the head
+of its AW queue, masks each beat's strobes to the bytes the beat carries and merges beats into
+the row register. A row is written to the posted buffer in the cycle after its last beat,
+together with an entry in the row FIFO that holds its strobes, its address and whether the next
+row of the burst continues it. The last beat of a burst queues its B and pulses
+``posted_take`` in the cycle its row is written, before any TLP of the burst can retire.
+
+The segmenter (``tcl_ob_write_seg``) reads the row FIFO. Its first stage finds the runs of
+enabled bytes in a row and tabulates, for an MWr starting at each byte, the byte where it ends
+(or that it runs into the next row), and for each byte the next run start after it. The tables
+come from doubling scans, six levels of muxes at 512 bits. Whether the last run of a row goes
+on needs the first byte of the next row, so the stage waits for that row when the run
+continues. Its second stage walks the row with two table look-ups per cycle and emits one MWr
+per cycle, and a row with full strobes passes in one cycle. The reader clears the payload bytes
+outside each MWr's byte enables, because a hole inside a DW can split it between two MWr. Its third stage forms the header. It holds the
+newest TLP until the next TLP or the end of its burst arrives, because a burst whose last rows
+have no strobes set only shows which TLP is its last at its end. The reader
+(``tcl_ob_write_read``) then reads each TLP's rows and shifts them down with ``tcl_realign``,
+so that the first DW is in lane 0.
+
+Buffer rows are counted, not allocated. An AW reserves ``len+1`` rows, the packer returns the
+rows its burst did not use, and the reader returns rows as the TLPs that last use them are
+read. A FIXED burst of 256 full-width beats needs every row, so the buffer is sized in rows of
+the bus width. With full strobes a 512-bit port moves one beat per
+cycle at every MPS, and an unaligned TLP costs the reader one extra cycle because the realigner
+absorbs its first row.
+
 Tag states
 ==========
 
@@ -374,8 +482,12 @@ that a RAM could not.
      - To WAITING when a piece takes the tag
    * - WAITING
      - Read-modify-write stage
-     - To COMPLETE on the final completion, to FAILED on a failed check, UR, CA, CRS, expiry or
-       flush
+     - To COMPLETE on the final completion or a CRS shown to software, to FAILED on a failed
+       check, UR, CA, CRS past its limit, expiry or flush, to RETRY on a CRS to be re-issued
+   * - RETRY
+     - Read-modify-write stage
+     - To WAITING on its CRS retry event, when the request is sent again, to FAILED on expiry
+       or flush
    * - COMPLETE
      - Sequencer pick
      - To STREAMING when picked for R
@@ -402,8 +514,61 @@ The wheel is a 16-bit tick counter, a deadline table written at issue and a hand
 one tag per cycle. The tick period is never shorter than twice the build's tag count in
 cycles, so the hand passes every tag at least once per tick even when events lose it slots, and a
 timeout fires within one tick of its programmed value. A waiting tag past its deadline raises an
-expiry, held until the reassembly engine takes it. A quarantined tag whose deadline plus the
+expiry, held until the reassembly engine takes it. The expiry queue holds two events. When the hand finds
+an expired tag with the queue full, it goes back to that tag and visits it again until there is
+room, so expiries leave in hand order and none waits for the next sweep. The one configuration
+request of a port that waits out a CRS delay has its own due tick in the wheel, and its retry
+event takes the queue ahead of the hand. A quarantined tag whose deadline plus the
 timeout has passed is pushed back on the free list. Deadlines are compared modulo 2^16.
+
+Outbound ordering
+=================
+
+Each class has a host source and a peer source. Host reads enter the host non-posted queue,
+peer requests the peer non-posted queue, and completions one completion queue per source.
+Posted writes have no queue of their own here, because the write engine's posted buffer and the
+router already hold them. The two sources of a class are merged by a weighted round-robin
+(``tcl_wrr_arb``, locked for the length of a TLP) into a two-entry skid register, and the skid
+registers of the three classes feed the transmit arbiter. The arbiter therefore sees stable,
+registered heads, and a head changes only when it is taken.
+
+::
+
+   host writes  --+                                 +--> posted skid --+
+   peer writes  --+--> merge ------------------------                  |
+   host reads   --> host NP queue   --+                                 +--> transmit  --> tx
+   peer reads   --> peer NP queue   --+--> merge ----> NP skid --------+    arbiter
+   ib cpl       --> ib cpl queue    --+                                 |   (round-robin,
+   peer cpl     --> peer cpl queue  --+--> merge ----> cpl skid -------+    credits)
+
+Posted numbers are counted per source rather than in one sequence. The host counts a number
+at every ``posted_take`` pulse and a peer write at its first beat, and each source retires its
+numbers in its own order when the TLP that ends the number enters the transmit register. With
+one sequence, a host burst taken early but sent late would hold back the retirement of peer
+writes behind it, and the retired point could not be tracked with a counter. An entry records
+the taken count of both sources at enqueue, or the retired count for a source it need not wait
+for, and its first beat leaves its queue only when both retired counts have reached the
+recorded ones. Counts are 32 bits and compared modulo 2^32. An entry would have to wait for
+2^31 posted TLPs of one source to be misread, and the credit-stall limit contains the port long
+before that.
+
+The table of recent peer IDs holds four IDs with the peer count after each one's last write,
+and a flag once that count has retired. A victim is chosen round-robin, and the newest count
+ever evicted is kept for IDs that miss. Host writes always carry the port's requester ID, so
+an IDO entry of another ID never waits for them.
+
+The credit manager answers each class head one cycle after it is shown. In the cycle a class
+consumes credits its head changes, so the answer for the next cycle tests the consumed need
+plus one TLP of the largest payload, and with no head shown it tests one TLP of the largest
+payload. This keeps one class sending back to back without a gap. The pick is round-robin from
+the class after the last pick, and the picked TLP's beats pass the transmit register until its
+eop, so TLPs never interleave.
+
+While ``contained`` is high the sources are taken and dropped at their inputs, each queue pops
+one beat per cycle, the skids drain and the arbiter forgets an open TLP. Each source input
+tracks whether it is in the middle of a TLP, so a source that was cut keeps being dropped until
+its eop, even after containment ends. The merges see both requests high with the lock off while
+contained, which releases a packet lock that a cut TLP left behind.
 
 RAMs
 ====
@@ -451,10 +616,27 @@ macros are our own behavioural models (``tcl_asap7_sram_model`` and
      - 256 entries (and 768 for tags from 256 up)
      - FIFO of two interleaved 1R1W banks, so the retire and the hand can both push in one
        cycle, behind a fill counter
-   * - ID chains and ready FIFO
-     - One tail per AXI ID, one next tag and head flag per tag, 256 ready entries
+   * - ID chain tails
+     - One tag per AXI ID (256 for 8-bit IDs, 4096 for 12-bit IDs)
+     - 1R1W, read at issue and written in the same cycle (old data on the read)
+   * - ID chain links and ready FIFO
+     - One next tag, successor, head and done flag per tag, 256 ready entries
      - Flops
-   * - Outbound posted, inbound posted and outbound completion data
+   * - Barrier queue
+     - 256 entries of tag and posted number
+     - 1R1W behind ``tcl_fifo``
+   * - Front end read queue (once per block)
+     - 32 decoded reads with their list links, and a held count and chain tail per 8-bit ID
+     - Flops
+   * - Outbound completion data
+     - 8 KiB per completion source (inbound engine and peer router)
+     - One FIFO per source in ``tcl_fifo`` with RAM storage, a line per beat holding the header
+       sideband, the beat and the entry's barrier
+   * - Outbound posted data
+     - 256 rows of ``data_bits`` (16 KiB at 512 bits)
+     - 1R1W, written by the packer and read by the TLP reader (16 ``fakeregfile_128x64`` at
+       512 bits), with a 256-entry FIFO of row strobes and addresses beside it (4 more)
+   * - Inbound posted data
      - 8 KiB each
      - Single-port banks (not yet built)
 
@@ -484,8 +666,17 @@ is set before any discarded posted number retires, so a complete read waiting at
 cannot return OKAY after the write before it was lost. Injected flushes change only waiting
 tags, so a tag that is being picked is answered once, with an error. Flushed tags skip
 quarantine. Software releases the port once the flush has finished and no DMA transaction of
-the port is outstanding. Containment is not yet built, and the reassembly engine already has
-its flush input and flag.
+the port is outstanding.
+
+The containment unit walks the tag state flops one tag per cycle, through the same read port
+that the other owners use, and hands a flush for every waiting tag to the reassembly engine's
+event slot. It keeps walking until the port is released, because a piece that was still queued
+when containment started can take a tag behind the walk. The flush ends with the first pass that
+finds every tag free or quarantined, sees no issue and finds the queues empty, so no count of
+outstanding reads is needed. Error reports from the units are registered in the error log before
+they are combined, and the per-kind counts are registered again ahead of the 32-bit counter
+adders, so each stage holds one add. The walk's tag multiplexer reads 3 bits from up to 1024
+flops, about ten levels of 2-to-1 multiplexers.
 
 Budgets
 =======
@@ -524,6 +715,13 @@ then need 31.5 GB/s times 2.22 us, about 70 KB, in flight, and 64 KiB (65.5 KB) 
 that. A 512-byte piece holds its cells for about 2.03 us, so it needs about 64 KB and fits with
 roughly 50 ns to spare. MRRS therefore resets to 512 bytes, and larger values remain available
 where the latency is shorter.
+
+The half drain in that figure assumes that freed cells go back to work at once. Admission
+reserves a piece's cells whole, though, and 64 KiB holds exactly sixteen 4 KB pieces, so a new
+4 KB piece waits until the oldest has drained completely. Its hold is then about 1215 cycles
+instead of 1183, and the link is about 91% busy instead of 94%. Granting a piece against cells
+that a streaming tag has yet to free would close the gap, but a host that holds R could then
+leave a completion without a cell, so we keep whole reservations and MRRS 512.
 
 For the R target, 800 cycles are 1.5 us. At 85% of 64 B per cycle, 54.4 bytes leave R every
 cycle, and with the issue and return pipelines added about 850 cycles of data, 46 KB, must be

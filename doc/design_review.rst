@@ -37,34 +37,38 @@ Review of the architecture
      - high
      - A peer read is forwarded only once its whole completion size is reserved in the
        requester port's completion buffer.
-     - planned ``peer_read_reserve``
+     - planned ``peer_read_reserve``, unit ``random_traffic`` and ``containment_discard`` of the
+       ordering queues (the reservation rule)
    * - DR-3
      - An ID writes a configuration register and then a BAR on one port. The posted write's
        early B overtakes the configuration write's late B.
      - high
      - For writes, each port's ECAM range is a target of its own under the per-ID target rule.
-     - ``cfg_write_then_mem_write``, expected to fail until configuration writes are built
+     - ``cfg_write_then_mem_write``, unit ``test_write_cfg_then_mem``
    * - DR-4
      - A sparse-strobe 4 KB write becomes 512 MWr TLPs. Its B returns after 64 cycles and a
        read issued then passes most of them.
      - medium
      - The burst holds one posted number that retires only when its last TLP leaves. The number
        is taken when the last W beat is buffered (DR-20).
-     - ``write_sparse_then_read``, expected to fail until the write path is built
+     - ``write_sparse_then_read``, unit ``random_traffic`` of the ordering queues (bursts of
+       several TLPs under one number), unit ``sparse_strobes`` of the write engine
+       (``seq_last`` on the last TLP of each burst)
    * - DR-5
      - A device writes a descriptor and asserts INTA, and the interrupt record leaves before the
        write's B.
      - medium
      - INTx and error messages take numbers in the inbound posted sequence and act only after
        their barrier.
-     - planned ``intx_after_dma_write``
+     - ``intx_after_dma_write``, expected to fail until the inbound path is built
    * - DR-6
      - A fatal error after 4 beats of a 16-beat write burst to one port loses the B and can stop
        the shared W channel.
      - high
      - An accepted burst always takes all its W beats, and its B is SLVERR unless it was already
        sent.
-     - planned ``contain_mid_write_burst``
+     - ``contain_mid_write_burst``, unit ``test_contained`` (front end), unit
+       ``containment_mid_burst`` (write engine)
    * - DR-7
      - A complete read held at its posted barrier is never answered after containment, because
        discarded inbound writes never retire their numbers. The per-ID rule then blocks the ID
@@ -72,14 +76,14 @@ Review of the architecture
      - high
      - The flush fails every tag not already streaming, and discarded inbound posted numbers
        retire at once. Containment does not reset the tag tables or the sequencer.
-     - planned ``contain_read_at_barrier``
+     - ``contain_read_at_barrier``, unit ``flush_walk``
    * - DR-8
      - DMA AXI IDs are reused after release while old transactions are still on AXI, so old R
        data reaches a new device read.
      - high
      - DMA slots and posted numbering survive containment, and release waits until the port has
        no DMA transaction outstanding.
-     - planned ``contain_dma_release``
+     - ``contain_dma_release``, unit ``release_rules``
    * - DR-9
      - UR completions quarantine their tags for a whole timeout, so 32 UR reads empty a 32-tag
        port and stall the shared AR channel.
@@ -91,7 +95,7 @@ Review of the architecture
        with three ports of 4 KB reads take about 94 us, past the shortest timeout of 50 us.
      - high
      - A flushing port has strict priority at the R merge, and its error beats read no cells.
-     - unit ``test_merge_urgent``, planned ``contain_answer_time``
+     - unit ``test_merge_urgent``, unit ``flush_walk``, ``contain_answer_time``
    * - DR-11
      - Tags of one ID are promoted only after the head finishes, so one-ID traffic of 256-byte
        reads keeps R at most 44% busy. A commit racing the promotion of the same tag can hang
@@ -157,8 +161,8 @@ Second review of the plan
      - high
      - Peer-bound posted requests join the source port's inbound numbering. They retire when
        they enter the egress posted queue with their outbound number, or when they are dropped.
-       Not built yet.
-     - planned ``peer_write_then_host_read``
+       The egress side is built, where peer writes are numbered apart from host writes.
+     - planned ``peer_write_then_host_read``, unit ``random_traffic`` of the ordering queues
    * - DR-18
      - During containment, a complete read waiting at its barrier can return OKAY after the
        write before it was discarded, or be answered twice when a flush meets a pick.
@@ -166,19 +170,21 @@ Second review of the plan
      - A containment flag is set before discarded numbers retire, and the sequencer answers
        every pick with an error while it is set. Injected flushes change only waiting tags.
        Built in the reassembly engine, tested once containment exists.
-     - unit ``contained_and_flush``, planned ``contain_read_at_barrier``
+     - unit ``contained_and_flush``, ``contain_read_at_barrier`` (expected to fail until
+       containment is built)
    * - DR-19
      - One unanswered read on a bad port stops host reads to every port, through the per-ID
        target rule and the single AR channel.
      - high
-     - Open in this release. The front end stalls AR behind a blocked ID. The fix is a side
-       buffer sized for the host's outstanding reads that keeps per-ID order and lets other
-       reads pass.
-     - ``hol_blocked_port``, expected to fail, known issue
+     - Decoded reads wait in a 32-entry read queue with one list per target. A read held by
+       the per-ID rule waits aside with the later reads of its ID, and other reads pass it. AR
+       stalls only when 32 reads wait. Writes keep one AW queue, because W arrives in AW order,
+       and that limit is listed among the known issues.
+     - ``hol_blocked_port``, unit ``test_read_side_buffer`` and ``test_read_queue_full``
    * - DR-20
      - Reads wait for write data that has not arrived, which deadlocks a legal AXI master that
        issues the read before sending W.
      - high
      - A write burst takes its posted number when its last W beat is in the posted buffer,
-       before B, so reads issued before that do not wait for it. Not built yet.
-     - ``read_before_write_data``, expected to fail until the write path is built
+       before B, so reads issued before that do not wait for it. Built in the write engine.
+     - ``read_before_write_data``, unit ``early_b`` (number and B with the posted stream held)

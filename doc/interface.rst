@@ -119,8 +119,10 @@ user bit that turns the read into a flush read.
 
 The host must keep to AXI4. ARSIZE is never larger than the bus, the reserved burst type is
 never used, a WRAP burst has 2, 4, 8 or 16 beats and an address aligned to its beat size, and a
-flush read has ARLEN 0. Assertions in the RTL check these rules in simulation. Until the write
-path is built, ``s_axi_awready``, ``s_axi_wready`` and ``s_axi_bvalid`` stay low.
+flush read has ARLEN 0. The same rules hold for AW, and W carries WLAST on beat AWLEN of
+every burst. Assertions in the RTL check these rules in simulation. Host writes to a port wait
+for the port's write engine, which is not yet built (see Host writes), so at the block's ports
+today only writes that the front end answers itself complete.
 
 DMA master (AXI4)
 -----------------
@@ -214,7 +216,23 @@ Interrupts, error messages and block events leave as one record per valid/ready 
      - 32
      - MSI data, or the INTx pin and level, or the event code
 
-The message and interrupt unit is not yet built, so ``irq_valid_o`` stays low.
+.. list-table:: Record fields by kind
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Kind
+     - Fields
+   * - ``IRQ_MSI``
+     - ``port``, the requester ID, address and data of the MSI write
+   * - ``IRQ_INTX``
+     - ``data[1:0]`` the pin (0 for INTA to 3 for INTD) and ``data[8]`` its new level. ``port``,
+       ``requester_id`` and ``address`` are zero, because the level is the OR across ports
+   * - ``IRQ_ERR_COR``, ``IRQ_ERR_NONFATAL``, ``IRQ_ERR_FATAL``
+     - ``port`` and the requester ID of the message, address and data zero
+   * - ``IRQ_EVENT``
+     - ``port`` and the event code in ``data``, given with the port error block
+
+Until the inbound engine is built, only ``IRQ_EVENT`` records are sent.
 
 Link ports
 ----------
@@ -326,8 +344,13 @@ Link state
 ~~~~~~~~~~
 
 ``link_up_i`` comes from the data link layer. ``link_disable_o`` is raised by containment to
-take the link down and is released when software releases the port. Containment is not yet
-built, so ``link_disable_o`` stays low.
+take the link down and is released when software releases the port. It is high exactly while
+the port is flushing or contained.
+
+The data link layer offers whole TLPs on the receive stream. Once it has offered the sop beat of
+a TLP it offers the remaining beats up to eop, even if ``link_up_i`` falls in between, as a data
+link layer that checks LCRC before it forwards a TLP does anyway. The port relies on this,
+because expiries and flushes enter the reassembly engine only between received TLPs.
 
 Host reads
 ==========
@@ -357,7 +380,24 @@ Software must keep windows of different ports from overlapping.
 The local responder answers with ``len+1`` beats of zero data. The response is DECERR for an
 address that decodes nowhere, and for an ECAM address whose bus no port claims. It is SLVERR
 for an ECAM read that is not one beat of at most four bytes (ARLEN 0 and ARSIZE 2 or less), and
-for a flush read to the ECAM window.
+for a flush read to the ECAM window. AW is decoded in the same way (see Host writes).
+
+Decoded reads wait in the front end's read queue until their target takes them. The queue holds
+32 reads of any targets, in one list per target, so a port that takes no more reads holds only
+the reads queued for it. Reads of one ID enter the lists in AR order, and a read whose ID has
+reads outstanding at another target is held aside, with every later read of its ID, until those
+have returned RLAST (see R data and order). Reads therefore reach a port in the order their ARs
+were accepted, except that a held read reaches it only once released, after any reads of other
+IDs accepted behind it. Reads of one ID always reach a port in AR order. For example, if ID 1
+has a read open at port 0, then ID 1 reads from port 1 and ID 2 reads from port 1, the ID 2 read
+reaches port 1 first and its MRd leaves first. While fewer than 32 reads wait, AR keeps accepting
+reads for every target. With 32 waiting (for example after the host has sent 32 reads to a port
+that takes none), AR stalls until one of them leaves.
+
+While a port's containment is active, a read that enters the queue for that port or its ECAM
+bus range is answered by the local responder instead, with ``len+1`` error beats (all-ones
+data with SLVERR, or with OKAY where the port's ``CTRL.ERROR_ALL_ONES`` is set). Reads already
+in the port's list when containment starts are still handed to the port, which answers them.
 
 Read pieces
 -----------
@@ -415,7 +455,7 @@ Examples with MRRS 512 on a 512-bit build:
      - 0x0002 to 0x0005 (4 narrow beats)
 
 A piece needs a free tag, a slot in the non-posted queue and a reservation of every 64-byte cell
-that its byte range touches. Pieces of one port leave in the order their ARs were accepted, so
+that its byte range touches. Pieces of one port leave in the order their reads reached the port, so
 the oldest piece always gets its reservation first and the buffer cannot deadlock.
 
 Request header
@@ -466,9 +506,52 @@ bytes on their address lanes.
 A UR completion to a configuration read returns all-ones data with OKAY, so that enumeration can
 probe empty slots.
 
-In this release a CRS completion to a configuration read fails the read, which returns an
-error beat. CRS software visibility and re-issue are specified below under CRS retry and are
-not yet built.
+A CRS completion is handled as given in the next section.
+
+CRS retry
+---------
+
+A device that is not ready yet answers a configuration request with CRS. What the port does
+then depends on ``CTRL.CRS_VISIBLE`` and on the bytes the request covers.
+
+When ``CRS_VISIBLE`` is set and the request is a configuration read of register 0 whose First
+BE has bits 1:0 both set (ARSIZE 1 or 2 at offset 0), the CRS is shown to software. The R beat
+returns OKAY with the DW 0xFFFF_0001 on its address lanes, so the Vendor ID reads 0x0001 and the
+Device ID reads all ones.
+
+Every other CRS to a configuration read or write has the request re-issued, with the same
+header and tag, after ``CRS_RETRY.DELAY`` wheel ticks. With P the tick period and D the delay,
+the re-issue enters the non-posted queue no earlier than (D-1)·P and no later than D·P + 256
+cycles after the CRS completion, and ahead of any piece that has not issued yet. The 256 cycles
+cover the retry event's wait for its slot in the read-modify-write stage, behind the rest of a
+received packet and up to two events ahead of it, and a full non-posted queue adds its own
+wait. A delay of 0
+re-issues at once. A request is re-issued at most ``CRS_RETRY.LIMIT`` times. The CRS that finds
+the limit used up ends the request as a UR would:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Request
+     - Outcome after the last re-issue meets CRS
+   * - Configuration read
+     - OKAY with all-ones data
+   * - Configuration write
+     - B with OKAY when ``CTRL.ERROR_ALL_ONES`` is set, SLVERR otherwise
+
+For example, with ``CRS_VISIBLE`` clear, a delay of 100 and a limit of 8, a read that meets CRS
+nine times in a row is sent nine times, about 800 ticks apart in total, and returns all ones.
+
+The tag keeps the deadline of the request's first issue through every delay and re-issue, so
+the whole exchange must end within one completion timeout. A request still in its CRS delay
+at its deadline times out like any other, with error beats or B SLVERR, and its tag is
+quarantined. Software should therefore keep ``DELAY`` times ``LIMIT`` well below
+``TIMEOUT.TICKS`` (800 against 5000 at reset). A completion that arrives while the request
+waits out its delay is dropped and counted as unexpected, and a containment flush in the delay
+fails the request. ``CRS_CPL`` counts every CRS completion, shown, retried or final. A CRS
+completion to a memory read has a status the request does not allow, so it fails the piece and
+counts as malformed.
 
 Flush reads
 -----------
@@ -521,7 +604,7 @@ next completion must carry. A piece starts with the Byte Count and Lower Address
    * - Flush read
      - 1
      - Bits 6:0 of the DW-aligned address
-   * - Configuration read
+   * - Configuration read or write
      - 4
      - 0
 
@@ -537,13 +620,14 @@ Every completion is then checked in the order below, and the first failing check
      - Unexpected completion, dropped
    * - TC matches the request's TC
      - Unexpected completion, dropped
-   * - Status is SC, UR or CA, or CRS for a configuration read
+   * - Status is SC, UR or CA, or CRS for a configuration request
      - The piece fails, counted as malformed
    * - Byte Count equals the bytes still to come
      - The piece fails
    * - Lower Address equals the expected Lower Address
      - The piece fails
-   * - An SC completion carries data, and its payload fits the bytes still to come
+   * - An SC completion carries data, and its payload fits the bytes still to come (for a
+       configuration write, an SC completion carries no data)
      - The piece fails
    * - A completion that does not finish the piece ends on an RCB boundary
      - The piece fails
@@ -581,8 +665,11 @@ A piece answers with exactly the R beats it covers. Its response is set by how i
    * - UR on a configuration read
      - OKAY
      - All-ones
-   * - CA or CRS on a configuration read
+   * - CA on a configuration read
      - Error on every beat
+     -
+   * - CRS on a configuration read
+     - See CRS retry
      -
    * - Timeout
      - Error on every beat
@@ -609,9 +696,10 @@ after a fatal error goes first.
 A read of one ID is held at the front end while that ID has reads outstanding at another
 target (a port or the local responder), and it stays held until they have all returned RLAST.
 In builds with IDs wider than 8 bits, IDs whose low eight bits agree share one count and hold
-each other in the same way. One ID can have at most ``2*tags - 1`` reads outstanding, and a
-further read of it waits. Because AR is a single channel, the held read also holds every read behind it
-(see Requests that meet).
+each other in the same way. One ID can have at most ``2*tags - 1`` reads outstanding, queued
+reads included, and a further read of it waits. A held read waits aside in the read queue with the later
+reads of its ID, so that ID keeps its order while reads of other IDs pass. The oldest held read
+of each ID is checked against the rule, one ID per cycle in rotation.
 
 The target for latency is at most 8 cycles from the last beat of the final completion of a
 piece on the receive stream to its first R beat, when every earlier read of the ID has been
@@ -637,6 +725,9 @@ piece that fails the status, Byte Count, Lower Address, payload or RCB check, or
 completion whose Length is found broken at its last beat, is quarantined in the same way,
 because more completions can follow. A piece that ends with UR, CA, CRS or its
 final completion frees its tag as soon as it has been answered, because nothing can follow it.
+The tag counts as answered when the piece's last beat enters the port's R output buffer, so up
+to three R beats of the piece can still wait for their handshake when a new piece takes the
+tag.
 
 The block relies on one limit of the device. A late completion must arrive before its tag's
 deadline plus one timeout period. A completion later than that can meet a piece that has reused
@@ -664,6 +755,15 @@ counter that counts it (a port counter unless marked global).
    * - ECAM read not one beat of at most 4 bytes, or a flush read to ECAM
      - SLVERR on ``len+1`` beats
      - ``DECODE_ERRORS`` (global)
+   * - AW decodes to no port, or to an ECAM bus that no port claims
+     - DECERR on B, after every W beat
+     - ``DECODE_ERRORS`` (global)
+   * - ECAM write not one beat of at most 4 bytes, or with strobes outside its DW
+     - SLVERR on B, after every W beat
+     - ``DECODE_ERRORS`` (global)
+   * - Read or write to a port whose containment is active
+     - Error beats on R, or SLVERR on B after every W beat
+     - None
    * - Completion timeout
      - Error beats
      - ``TIMEOUT``
@@ -682,8 +782,8 @@ counter that counts it (a port counter unless marked global).
    * - CA completion
      - Error beats
      - ``CA_CPL``
-   * - CRS completion, configuration read
-     - Error beats (until CRS retry is built)
+   * - CRS completion, configuration request
+     - See CRS retry
      - ``CRS_CPL``
    * - Poisoned completion
      - Error on the beats from its cells
@@ -724,34 +824,75 @@ result.
      - R returns in AR order. The second read's TLP can leave before the first read's data
        returns.
    * - Same AXI ID, reads to two ports (or to a port and the local responder)
-     - The second read waits at the front end until every read of the ID at the first target
-       has returned RLAST. AR is blocked for every ID meanwhile.
+     - The second read, and every later read of the ID, waits in the read queue until every
+       read of the ID at the first target has returned RLAST. Reads of other IDs pass it.
    * - Different AXI IDs, any targets
-     - Order is free. Pieces of one burst may be interleaved with pieces of the other.
+     - Order is free. Pieces of one burst may be interleaved with pieces of the other. A read
+       held by the per-ID rule reaches its port after reads of other IDs accepted behind it.
    * - Different AXI IDs that share their low eight bits (ID width above 8)
      - The target rule treats them as one ID, so a read to a second target waits as above. R
        order between them is still free.
    * - Two reads of the same address from different IDs
      - Order is free. Each gets the data the device returned for its own request.
+   * - Same AXI ID, writes to two targets (two ports, a port's memory window and its ECAM
+       range, or a port and the local responder)
+     - The second write waits at the head of AW until the host has accepted the B of every
+       earlier write of the ID. Every write behind it waits too.
+   * - A write to a port that has no posted buffer space for the burst
+     - It waits at the head of AW, and every write behind it waits, until the port takes it or
+       its containment starts. Reads are not held.
+   * - A read and a write answered by the front end for a decode error in the same cycle
+     - ``DECODE_ERRORS`` counts both, the second one or two cycles later.
+   * - A request to a port whose containment is active
+     - A read that enters the read queue, or a write that reaches the head of AW, is answered
+       by the front end. A request queued for the port or offered to it earlier goes to the
+       port. Which of the two a request meets in the cycles around the rise of ``contained``
+       is free, and a test changes it only while no request for the port is on its way.
    * - A read and a write of the same address
      - With the write path, a read accepted after the write's B on the same port reaches the
        device after every TLP of the write. A read accepted before that B is free to see old or
        new data.
+   * - Two write bursts to one port, any IDs
+     - Their TLPs leave in AW order, and their B responses leave in AW order.
+   * - A write burst whose strobes are all zero
+     - It sends no TLP, takes no posted number and gets B OKAY in its turn.
+   * - The posted buffer of a port has no room for a burst, or its B slots are in use
+     - The AW waits until earlier TLPs of the port have left or earlier B responses have been
+       taken. W beats of bursts already accepted are still taken.
    * - Two ports' windows or bus ranges overlap
      - The lowest-numbered port wins. An ECAM address wins over every memory window.
    * - The tag pool is empty, or ``TAG_LIMIT`` tags are outstanding
      - The piece waits and the pieces behind it on the port wait. Once the port takes no more
-       reads, the front end holds the next read for that port at its head, which holds AR for
-       every port.
+       reads, later reads for it wait in the front end's read queue while reads to other
+       targets pass. AR stalls only when 32 reads wait in the queue.
    * - The reassembly buffer cannot hold the piece's cells
      - The piece waits until enough cells have drained, with the same backpressure.
    * - The port has no NP header credit, or its link is down
      - The MRd waits in the non-posted queue (16 entries) while its tag's timer runs, and issue
        stops when the queue is full. A piece that times out there is answered with an error,
-       and its MRd is still sent once credits return. Until containment is built, an MRd that
-       waits longer than its tag's quarantine can leave after the tag has been reused.
-   * - A configuration read while one is outstanding on the port
-     - It waits for the first to be answered. Later pieces of the port wait behind it.
+       and its MRd is still sent once credits return. With containment built, a head waits at
+       most ``CREDIT_STALL`` cycles before containment discards the queue, so an MRd waits at
+       most 16 times that.
+       At the reset values (2 ms against a 50 ms timeout) it is gone long before its tag
+       leaves quarantine, and software that raises ``CREDIT_STALL`` must keep 16 times it below
+       twice the timeout
+   * - A configuration read or write while one is outstanding on the port
+     - It waits for the first to be answered. Later pieces of the port wait behind a waiting
+       read. A waiting write goes ahead of the head piece once the first is answered.
+   * - A configuration request in its CRS delay meets a completion, a timeout or a flush
+     - The completion is dropped as unexpected. A timeout or flush fails the request.
+   * - A CRS re-issue and the next piece want the non-posted queue in one cycle
+     - The re-issue goes first.
+   * - A read complete but held at its inbound posted barrier, and a complete read of another
+       ID
+     - The other read is answered first whenever its own barrier has passed.
+   * - A read or a completion queued behind a posted write of the port
+     - It leaves after the write, with the RO and IDO exceptions of Outbound ordering
+   * - Posted, non-posted and completion TLPs all ready on one port
+     - Round-robin by TLP among the classes with credits
+   * - Host and peer TLPs of one class on one port
+     - Weighted round-robin by TLP. Order holds within each source, and order between the two
+       sources is free
    * - A completion and the timeout of its tag in the same cycle
      - The timeout is applied first and the completion is dropped as unexpected.
    * - A completion and the timeout of its tag in different cycles
@@ -783,7 +924,7 @@ result.
      - The tag finishes streaming with its own data and responses.
    * - A completion and a containment flush of its tag in the same cycle
      - The flush is applied first and the completion is dropped.
-   * - A register write that changes a window, the ECAM base, MRRS or the requester ID
+   * - A register write that changes a window, the ECAM base, MRRS, MPS or the requester ID
      - It applies to ARs accepted after the APB access completes. An AR accepted in the few
        cycles before may see either value, so a test changes such a setting only while the
        port is idle.
@@ -793,9 +934,145 @@ result.
        it was issued with, while quarantine release uses the current value. Outstanding tags,
        including tags from 256 up, finish normally, and new tags follow the new limit.
    * - Two events of one port in one cycle
-     - Each counter counts its own event.
+     - Each counter counts its own event. Two units reporting one kind count two, in the port
+       counters and in ``ERR_COUNT``, and the log takes the unit that comes first in the order
+       of the port error block.
+   * - An error occurrence and a W1C or RC write of its status bit, ``ERR_FIRST.VALID`` or
+       counter in one cycle
+     - The write is applied first and the occurrence is kept.
+   * - A trigger while the port is flushing or contained
+     - No effect. ``CONTAIN_COUNT`` does not change.
+   * - ``RELEASE`` written while the port is running
+     - Ignored, and ``RELEASE`` reads 0.
+   * - ``RELEASE`` written before the flush has finished, or while a DMA transaction of the
+       port is outstanding
+     - The release waits and takes effect once the port is idle (see Release).
+   * - A piece takes a tag while the port is flushing or contained
+     - The walk flushes it on its next visit, and the flush cannot end in the pass in which the
+       piece took its tag.
+   * - ``link_up_i`` falls while the port is flushing or contained
+     - Not an error. It is the expected result of ``link_disable_o``.
+   * - An INTx message and the containment or link down of its port in one cycle
+     - The level stays zero.
+   * - A pin's level changes while the record stream is held
+     - Changes merge, and the record carries the level when it leaves.
    * - A counter write and an event of that counter in one cycle
      - The event is counted after the clear (access type RC).
+
+Outbound ordering
+=================
+
+Each port sends three classes of TLP on its transmit stream: posted writes (MWr from host
+writes and from peers), non-posted requests (the host's MRd, CfgRd and CfgWr, and peer
+requests) and completions (for device reads through the inbound engine, and from peers). Every
+class has a host source and a peer source. TLPs leave whole and one at a time, and the TLPs of
+one source leave in the order that source gave them.
+
+Ordering
+--------
+
+A posted write is earlier than a non-posted or completion entry when its posted number was
+taken in an earlier cycle than the one in which the entry was queued. A host write burst takes
+its number at its ``posted_take`` pulse and a peer write at the cycle its first beat enters the
+queue, so a number taken in the same cycle as an entry is queued does not bind that entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Later TLP
+     - Relation to an earlier posted write on the same port
+   * - Posted write
+     - Stays behind it when both come from one source. Writes of the host and of a peer are
+       not ordered against each other
+   * - Non-posted request
+     - Never passes it. With IDO set it waits only for writes whose Requester ID equals its own
+   * - Completion
+     - Never passes it, unless RO is set, or IDO is set and the write's Requester ID differs
+       from the completion's Completer ID
+
+Host writes carry the port's ``REQUESTER_ID``. Posted writes never wait for non-posted
+requests or completions, and completions never wait for non-posted requests, because every
+class has its own queue and its own credits. The recent peer requester IDs sit in a table of
+four, and an IDO entry whose ID is not in it waits for every peer write up to the newest one of
+an ID that has left the table. For example, once four other peers have written since peer
+0x0200 last did, 0x0200 has left the table, and an IDO read from 0x0200 waits for every peer
+write up to the last one of 0x0200, whatever their IDs.
+
+A host write burst keeps one number, which retires once the TLP marked ``seq_last`` has
+entered the transmit register, because every later TLP follows it on the link. A peer write
+retires its own number in the same way.
+
+Arbitration
+-----------
+
+Between TLPs the port picks among the classes whose head has passed its posted barrier and has
+credits, round-robin by TLP starting from the class after the last one sent. A class whose head
+is ready therefore waits for at most two TLPs of the other classes, and a steady stream of
+posted writes cannot starve reads or completions. Within a class the host and the peer source
+take turns by weighted round-robin by TLP. A source of weight w sends w TLPs per round, and a
+weight of 0 counts as 1. Both weights are 1 until their register fields exist.
+
+A class can send TLPs back to back at the full beat rate, because the credit test made after a
+TLP is picked also covers one more TLP of the largest payload (512 bytes). When credits run
+short, the next TLP of that class waits one cycle for a fresh test.
+
+Queues and the completion buffer
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 20 45
+
+   * - Queue
+     - Size
+     - Backpressure
+   * - Host non-posted
+     - 16 requests
+     - The read engine issues a piece only with a free slot
+   * - Peer non-posted
+     - 4 requests of one beat
+     - Ready to the router
+   * - Host and peer posted
+     - None of their own
+     - The write engine's posted buffer holds host writes, and peer writes wait in the router
+   * - Inbound completions, peer completions
+     - 8 KiB each (128 lines of 64 bytes on a 512-bit build, 256 lines of 32 bytes on a
+       256-bit build)
+     - Reservation
+
+A completion source reserves the lines (beats) of all the completions of one request before it
+sends the request onward, with ``reserve_valid`` and ``reserve_lines`` held until ``grant``. A
+grant is given when the lines already reserved plus the request fit in the buffer. A line is
+freed when its beat leaves the queue toward the transmit register or is dropped. A source must
+never send a beat it has not reserved, and an assertion checks that no beat is refused. The two
+completion sources have separate buffers, so a stalled peer cannot hold completions of the
+port's own device.
+
+Credit-stall pulse
+------------------
+
+A class head that has passed its barrier counts the cycles it waits without credits. When the
+count reaches ``CREDIT_STALL`` the port raises ``credit_stall`` for one cycle, on the next
+cycle, once per wait. The count restarts when the head gets its credits, and it does not run
+while the port is contained. ``CREDIT_STALL`` 0 turns the check off.
+
+Containment of the queues
+-------------------------
+
+While ``contained`` is high no TLP is picked. The beat already in the transmit register stays
+on offer until it is taken, so a TLP on the link can be cut after that beat, and the data link
+layer, which containment disables, discards it. Every queue drops one beat per cycle and every
+source is taken in every cycle it offers a beat, so no source stalls. A TLP cut at the start of
+containment is dropped up to its last beat even if containment ends first, and also when its
+source offers none of the rest while the port is contained. A dropped host burst
+retires its number at its ``seq_last`` beat and a dropped peer write at its last beat, so
+nothing queued after release waits for them. Lines of dropped completion beats are freed at
+once.
+
+``queues_empty`` is high when every queue and the transmit register are empty, every posted
+number has retired and no completion source is in the middle of a TLP. Reservations of
+completions that have not arrived yet do not count.
 
 Reset
 =====
@@ -824,26 +1101,225 @@ The features below belong to the first release and are specified here. Each is m
 Host writes
 -----------
 
-*Not yet built.*
+The front end decodes an AW by its start address in the same order and with the same windows as
+an AR. Decoded writes go to their targets one at a time, in the order their AWs were accepted.
+The write at the head goes once the per-ID target rule allows it and its target takes it. A
+port takes an AW only with posted buffer space for the whole burst reserved, so it then takes
+every W beat of the burst without waiting on its link.
 
-An AW is accepted only when its port can reserve posted buffer space for the whole burst, so W
-never stalls in mid-burst behind a slow port. Memory writes become MWr TLPs cut at MPS, at 4 KB
+W beats follow the accepted AWs in order, each burst to the target of its AW. W may arrive
+before its AW, and then waits. Up to 8 writes can be handed to their targets ahead of their W.
+
+For B the per-ID target rule counts a write from its hand-over until its B is accepted by the
+host. The targets are each port's memory windows, each port's ECAM range and the local
+responder, so an ID that has a configuration write open on a port holds its posted writes to
+the same port until that write's B has returned. Because every ID has writes open at one
+target at a time, and every target answers in order, B keeps AXI per-ID order. B from the ports
+and from the local answers is merged round-robin.
+
+An ECAM write waits at the head until its one W beat has arrived, and the front end checks it
+before the port sees the write. The write must be one beat of at most four bytes (AWLEN 0 and
+AWSIZE 2 or less), and its strobes must lie inside the DW that its address names. Any strobe
+pattern inside that DW, none included, is handed to the port, which sends it as the First BE.
+For example, a write to offset 0x44 on a 512-bit build may set only strobes 7:4.
+
+The front end answers a write itself, after taking all its W beats, in these cases:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Write
+     - B
+     - Counted in ``DECODE_ERRORS``
+   * - Address decodes to no window, or to an ECAM bus that no port claims
+     - DECERR
+     - yes
+   * - ECAM write of more than one beat, of more than four bytes, or with strobes outside the
+       addressed DW
+     - SLVERR
+     - yes
+   * - To a port whose containment is active when the write reaches the head
+     - SLVERR
+     - no
+
+A write already offered to a port when the port's containment starts is still handed to it,
+and the port takes it and answers it.
+
+The AW queue is one queue, so a write that waits at the head holds every write behind it, and
+W with it. A write waits there for the per-ID rule, for a port without posted space, or, if it
+is an ECAM write, for its W beat. Writes to other targets cannot pass it, because W beats arrive
+in AW order, so passing would mean buffering the waiting burst's W (up to 16 KiB) in the front
+end. The wait ends when the port frees posted space or its containment starts, and the
+credit-stall error starts containment when a port stops draining.
+
+The port's part follows. Memory writes become MWr TLPs cut at MPS, at 4 KB
+and at strobe holes, and use the one-DW and QW-aligned two-DW byte-enable forms where they
+apply. Memory writes become MWr TLPs cut at MPS, at 4 KB
 and at strobe holes, and use the one-DW and QW-aligned two-DW byte-enable forms where they
 apply. B returns OKAY once the last W beat is in the posted buffer. The burst takes its posted
 number when its last W beat is in the posted buffer, and that number retires when the burst's
 last TLP leaves, so a read issued after B waits for every TLP of the write while a read issued
-before it does not wait for W. Writes follow the same per-ID target rule as reads for B, and
-each port's ECAM range counts as a target of its own.
+before it does not wait for W.
+
+Posted buffer
+~~~~~~~~~~~~~
+
+Each port buffers write data in 256 rows of ``data_bits``. A memory burst reserves ``len+1``
+rows when its AW is accepted, so every legal AXI4 burst fits, including a FIXED burst of 256
+full-width beats. Beats of an INCR or WRAP burst that follow one another in the same
+``data_bits``-aligned row share that row, except that a WRAP burst starts a new row at its wrap
+point. The rows a burst does not use return when its last beat arrives. The other rows return as the burst's TLPs leave. A port also holds at most 8
+memory-write B responses and 2 configuration writes that it has not answered, and an AW waits
+while none is free. The W beats of accepted bursts are always taken at once.
+
+Write TLPs
+~~~~~~~~~~
+
+A beat carries the bytes from its address to the end of its size-aligned slot, as AXI defines
+it, and strobes outside those bytes are ignored. A burst is first split into address ranges:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Burst
+     - Ranges
+   * - INCR
+     - One range, from the start address to the last byte of the last beat.
+   * - WRAP
+     - The range from the start address to the top of the wrap range, then the range from its
+       bottom up to the start address (only the first when the start is the bottom), as for
+       read pieces.
+   * - FIXED
+     - One range per beat.
+
+Each range is cut at every address that is a multiple of MPS (``128 << CTRL.MPS`` bytes, read
+when the AW is accepted). Because 4 KB is a multiple of MPS, no TLP crosses 4 KB. Inside each
+cut, the bytes whose strobe is set form runs of consecutive addresses, and the runs are sent
+from the lowest address up:
+
+#. A run is one MWr, from the DW holding its first byte to the DW holding its last. Its First
+   BE and Last BE enable the run's bytes in those DWs, and every DW between them is full.
+#. When a run ends inside the QW (aligned 8 bytes) where it starts, the MWr also takes every
+   later run that ends inside that QW. Such an MWr is one DW, or two DWs at a QW-aligned
+   address, and PCIe allows any non-zero byte enables in both forms.
+
+So a burst never sends more MWr than it has runs, and a hole inside a DW can split that DW
+between two MWr, each enabling its own bytes. A beat or a cut with no strobe set sends
+nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Value
+   * - Fmt and Type
+     - MWr32 (0x40) when address bits 63:32 of the TLP are zero, otherwise MWr64 (0x60)
+   * - TC, Attr
+     - TC0, RO, NS and IDO clear
+   * - Length
+     - DWs from the first DW to the last (at most MPS/4)
+   * - Requester ID
+     - The port's ``REQUESTER_ID`` register
+   * - Tag
+     - Zero, with T9 and T8 clear
+   * - First BE, Last BE
+     - The MWr's bytes in its first and in its last DW, Last BE 0000 for a one-DW TLP
+   * - Address
+     - Address of the first DW
+
+Payload bytes that the MWr's byte enables leave out are sent as zero. A burst's TLPs leave in the order of its
+ranges and in address order inside a range, and the bursts of a port leave in AW order. A
+burst with no strobe set sends no TLP.
+
+Examples with MPS 128 on a 512-bit build, full strobes unless given:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Burst and strobes
+     - MWr TLPs (address, Length, First BE, Last BE)
+   * - INCR, 0x1000_0040, len 3, size 6
+     - 0x1000_0040, 16, 1111, 1111; 0x1000_0080, 32, 1111, 1111; 0x1000_0100, 16, 1111, 1111
+   * - INCR, 0x2000_0002, len 0, size 6
+     - 0x2000_0000, 16, 1100, 1111
+   * - INCR, 0x3000_0000, len 0, size 6, strobes on bytes 0, 1, 6 and 7
+     - 0x3000_0000, 2, 0011, 1100 (QW-aligned pair)
+   * - INCR, 0x3000_0000, len 0, size 6, strobes on bytes 4, 5, 8 and 9
+     - 0x3000_0004, 1, 0011, 0000; 0x3000_0008, 1, 0011, 0000
+   * - INCR, 0x3000_0000, len 0, size 6, strobes on bytes 0 to 5 and 8 to 63
+     - 0x3000_0000, 2, 1111, 0011; 0x3000_0008, 14, 1111, 1111
+   * - INCR, 0x3000_0000, len 0, size 6, strobes on bytes 0, 2 and 4 to 11
+     - 0x3000_0000, 1, 0101, 0000; 0x3000_0004, 2, 1111, 1111
+   * - INCR, 0x3000_0000, len 0, size 6, strobes on bytes 1 to 20 and 22 to 63
+     - 0x3000_0000, 6, 1110, 0001; 0x3000_0014, 11, 1100, 1111
+   * - WRAP, 0x4000_0028, len 15, size 3
+     - 0x4000_0028, 22, 1111, 1111; 0x4000_0000, 10, 1111, 1111
+   * - FIXED, 0x5000_0102, len 3, size 1
+     - 0x5000_0100, 1, 1100, 0000, four times
+
+In the third example the runs (bytes 0 and 1, bytes 6 and 7) both lie in the first QW, so they
+share one two-DW MWr. In the sixth, bytes 0 and 2 share a one-DW MWr, while the run of bytes 4
+to 11 leaves the QW and is sent on its own. In the seventh, the hole at byte 21 splits DW
+0x14 between the two MWr.
+
+B responses and posted numbers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the last W beat of a memory burst is in the buffer, the burst takes the port's next
+outbound posted number, unless it sends no TLP, and its B (OKAY, ``ecam`` clear) is queued.
+Memory-write B responses of a port leave in AW order. The TLPs of a burst can leave before its
+last beat has arrived, but the TLP that retires the burst's number (the one with ``seq_last``)
+never leaves before the number is taken. The B register is loaded the cycle before B is
+offered, and a B loaded while the port's ``contained`` is asserted carries SLVERR instead of
+its response. A B already offered keeps its response. A burst accepted before containment
+still takes all its W beats and still sends its TLPs, which the ordering queues discard.
 
 Configuration writes
 --------------------
 
-*Not yet built.*
+*The write engine's part is built. The read engine does not take configuration writes yet.*
+
+*The outbound read engine and the reassembly engine handle configuration writes already. The
+write engine that hands them over is not built yet.*
 
 An ECAM write must be one beat with its strobes inside one DW, and anything else gets SLVERR
-without a TLP. It becomes a CfgWr0 or CfgWr1 chosen as for reads, and B returns from its
-completion. UR returns OKAY, CA returns SLVERR, and CRS follows the retry rule of configuration
-reads.
+without a TLP. It becomes a CfgWr0 or CfgWr1 chosen as for reads, with Length 1, First BE from
+the strobes, Last BE 0000 and the DW as payload. It takes a tag and follows the configuration
+request rules of reads: one configuration request outstanding per port, in order with the
+port's pieces, and the Byte Count 4 and Lower Address 0 expected of its completion. B returns
+from the completion, which must be a Cpl without data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Outcome
+     - B response
+   * - SC
+     - OKAY
+   * - UR or CA, or CRS once its re-issues are used up
+     - OKAY when ``CTRL.ERROR_ALL_ONES`` is set, SLVERR otherwise
+   * - A failed check (status not allowed, Byte Count, Lower Address, a completion with data)
+     - SLVERR
+   * - Timeout, containment flush, or pending while the port is contained
+     - SLVERR
+
+CRS follows the rule of section CRS retry. Like a read's answer, B for SC, UR or CRS past its
+limit waits for the inbound posted barrier of its completion (section Ordering queues), and B
+for the other outcomes does not wait.
+
+The write engine takes the beat and hands the read engine a record (``cfg_wr``) with the AXI ID,
+the address, the kind, the DW of the beat that holds the address and a First BE made of that
+DW's strobes. Strobes outside the beat's bytes are ignored, as for memory writes. Records leave
+in AW order. The B of a configuration write has ``ecam`` set and carries the response that the
+reassembly engine returns with ``cfg_wr_done``, or SLVERR when it is loaded while the port is
+contained. When a configuration answer and a memory-write B are both waiting, the configuration
+answer goes first. They never belong to one ID, because the front end's per-ID rule keeps a
+port's ECAM range and its memory windows apart.
 
 Inbound DMA
 -----------
@@ -862,32 +1338,55 @@ bytes and DECERR with UR. A zero-length read gets a one-DW CplD without an AXI r
 Ordering queues
 ---------------
 
-*Not yet built.*
+*The outbound queues are built and specified under Outbound ordering. The inbound numbering is
+not yet built.*
 
 Each port has posted, non-posted and completion queues toward the link. Posted TLPs never wait
 for the other two. Every non-posted and completion entry records the outbound posted number at
 enqueue and leaves only when every posted TLP up to that number has left. A completion with RO
 set waits for nothing, and an entry with IDO set waits only for the last posted TLP of its own
-requester ID (a miss in the table of recent IDs falls back to the full barrier). On the inbound
+requester ID (a miss in the table of recent IDs waits as Outbound ordering states). On the inbound
 side every host-bound posted request (DMA write, MSI, INTx and error message) takes a number
 that retires in order as it becomes visible. A completion for a host read carries the number
 current at its arrival and is not returned until that number has retired, with the same RO and
 IDO exceptions. For a read split into several completions, every completion without RO moves
 the tag's barrier to the number current at its arrival, and a completion with RO leaves it
-as it was. Peer-bound posted requests join the source port's inbound numbering and retire
+as it was.
+
+The completion side of this barrier is built in the reassembly engine. A read that is complete
+but waits at its barrier is held apart from the per-ID order, so reads of other IDs, and reads
+whose barrier has passed, go ahead of it. Held reads leave in the order they completed, so one
+whose barrier has passed can wait behind an earlier one for as long as that one waits. The
+engine sees no posted number per requester ID, so it treats a completion with IDO and without
+RO like one without IDO, which never lets it pass a posted request it should wait for. While the
+port is contained, every held read is released at once and answered with an error. Error
+answers (other than all-ones for UR and CRS on a configuration read) never wait. Peer-bound posted requests join the source port's inbound numbering and retire
 when they enter the egress posted queue with their outbound number, or are dropped.
 
 Messages and interrupts
 -----------------------
 
-*Not yet built.*
+*The message unit is built. Its message records come from the inbound engine, which is not yet
+built, so today only* ``IRQ_EVENT`` *records appear.*
 
 MWr requests in the MSI window become ``IRQ_MSI`` records after their posted barrier.
-Assert_INTx and Deassert_INTx set a level per port and pin, the pin's level is the OR across
-ports, and every change of a pin emits an ``IRQ_INTX`` record. A port's levels drop when its link
-goes down or it is contained. ERR_COR, ERR_NONFATAL and ERR_FATAL are logged and forwarded with
-the source's requester ID. Block events such as containment or a logged error emit
-``IRQ_EVENT`` records where enabled.
+Assert_INTx and Deassert_INTx set a level per port and pin, and the pin's level is the OR across
+ports. A port's levels are held at zero while its link is down or it is contained, and an INTx
+message that arrives then is ignored. ERR_COR, ERR_NONFATAL and ERR_FATAL are logged in the
+port's error block and forwarded with the source's requester ID. Block events, a logged error or
+a change of containment state, emit ``IRQ_EVENT`` records where enabled.
+
+The unit sends an ``IRQ_INTX`` record whenever a pin's level differs from the level it sent last
+for that pin, so the records of one pin alternate between 1 and 0, starting with 1 after reset.
+While the record stream is held, changes of one pin merge. The record carries the level at the
+time it leaves, and a pin that has returned to the level sent last sends nothing. With the
+stream free, a change of a pin leaves as a record two cycles after the message that caused it.
+
+The message records of every port, the event records of every port and the INTx pins take turns
+at the record stream round-robin. A full stream holds the sources back and never drops a record,
+and no port waits for another port's records. MSI and error message records and event records
+leave in the order each port handed them over. The inbound engine may withdraw a record that is
+still waiting when its port is contained, and retires its inbound number then.
 
 Peer-to-peer
 ------------
@@ -907,48 +1406,168 @@ answered with UR if not.
 Containment
 -----------
 
-*Not yet built.*
+*Built in the port. The parts that belong to the inbound engine and the DMA master come with
+those units, as the table below marks.*
 
-ERR_FATAL from the device, ERR_NONFATAL where enabled, a fatal error of the port, link down and
-a software trigger start containment. The port goes from running to flushing to contained, and
-back to running when software releases it. Containment is not a reset, and the tag tables, the
-sequencer, the DMA slots and the posted numbering keep running through it.
+Containment takes a failing port out of service without touching the other ports. Any of these
+starts it:
 
-On entry the port raises ``link_disable_o``, stops sending requests and drops every received
-TLP. A containment flag is set before any discarded inbound posted number retires, and while it
-is set every pick of a tag for R answers with an error. A complete tag at the head of its ID
-then goes to R without waiting for its posted barrier, because it is answered with an error
-anyway. A flush is injected into every waiting
-tag, so every outstanding host read is answered through the R sequencer, and every pending
-configuration write gets SLVERR. Requests still queued in the port get tags and fail at once
-without a TLP, and queued posted writes and completions are discarded. The front end answers
-new requests to the port locally with SLVERR. Flushed tags skip quarantine, because the disabled
-link can deliver no late completion. A write burst whose AW was accepted still takes all its W
-beats, and its B is SLVERR unless it was already sent. DMA transactions already on AXI finish,
-their results are dropped, and their IDs stay busy until they return. Every outstanding request
-of the port is answered within its timeout plus 64 cycles of the trigger.
+* an unmasked error of fatal severity (see Port error and containment block), which at reset is
+  a receive overflow, a credit stall or link down while running,
+* an unmasked ERR_FATAL message while ``CONTAIN_CTRL.FATAL_MSG`` is set, as it is at reset, or an
+  unmasked ERR_NONFATAL message while ``CONTAIN_CTRL.NONFATAL_MSG`` is set,
+* a write of 1 to ``CONTAIN_CTRL.TRIGGER``.
 
-Software releases the port by a register write, which takes effect once the flush has finished
-and no DMA transaction of the port is outstanding. The port then waits for link up and fresh
-credits before it accepts TLPs.
+The port then goes from running to flushing to contained, and back to running when software
+releases it. ``CONTAIN_STATUS`` shows the state and ``CONTAIN_COUNT`` counts the entries into
+flushing. A trigger while the port is flushing or contained has no further effect. Containment
+is not a reset, and the tag tables, the sequencer, the DMA slots and the posted numbering keep
+running through it. ``link_disable_o`` rises three cycles after a unit reports a fatal error,
+two cycles after the access phase of the ``TRIGGER`` write and four cycles after ``link_up_i``
+falls. The receive parser reports one cycle after the beat that shows the error, and the credit
+manager two cycles after the sop beat of an overflowing TLP.
+
+While the port is flushing or contained, ``link_disable_o`` is high and every unit of the port
+sees its containment flag. The flag is the same register for every unit, so the reassembly
+engine sees it in the cycle the inbound engine first may retire a discarded posted number.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 60 16
+
+   * - Unit
+     - While the port is flushing or contained
+     - Built
+   * - Containment walk
+     - Injects a flush into every waiting tag, as described below
+     - yes
+   * - Reassembly engine
+     - Answers every pick of a tag for R with error beats. A complete tag at the head of its
+       ID goes to R without waiting for its posted barrier, because it is answered with an error
+       anyway. A flushed tag frees without quarantine, because the disabled link delivers no
+       late completion. The port has strict priority at the R merge
+     - yes
+   * - Message unit
+     - Holds the port's INTx levels at zero
+     - yes
+   * - Front end
+     - Answers new requests to the port itself (see Address decode and Host writes), reads
+       with error beats and writes with SLVERR, and counts none of them in ``DECODE_ERRORS``.
+       Requests that it had queued for the port or offered to it before ``contained`` rose are
+       still handed to the port, so a port keeps taking reads and writes while it is flushing
+       or contained and answers them with errors
+     - yes
+   * - Receive parser
+     - Drops every received TLP and counts it in ``LATE_DROPPED``
+     - with the inbound path
+   * - Non-posted queue
+     - Sends nothing and drops its queued requests, whose pieces fail through the flush
+       without a TLP
+     - yes
+   * - Posted and completion queues
+     - Send nothing. Queued posted writes are discarded and their posted numbers retire, and
+       queued completions are discarded
+     - yes
+   * - Write engine
+     - A burst whose AW was accepted still takes all its W beats, and its B is SLVERR unless it
+       was already sent. Every pending configuration write gets SLVERR
+     - yes
+   * - DMA master
+     - Transactions already on AXI finish, their results are dropped, and their IDs stay busy
+       until they return
+     - with the inbound path
+
+Flush
+~~~~~
+
+The containment unit reads the tag state flops one tag per cycle, round and round, for as long
+as the port is flushing or contained. For every tag it finds waiting, or waiting out a CRS
+delay, it hands the reassembly engine a flush, and the walk stops until the engine has taken it. The engine fails a tag that is
+still waiting when the flush reaches its read-modify-write stage, and the failed tag is answered
+through the R sequencer. A flush that finds the tag no longer waiting changes nothing. Because the
+walk goes on, a piece that takes a tag behind the walk (a request that was still queued in the
+port) is flushed on the next pass. Tags already quarantined by a timeout or a failed check stay
+quarantined until their deadline plus one timeout period, because their late completions may
+have been on the link before it went down.
+
+A pass is clean when every tag it visited was free or quarantined, no piece took a tag during the
+pass and the ordering queues were empty throughout. The first clean pass ends the flush, and the
+port goes from flushing to contained. At that point every host read of the port has been
+answered. For example, with 256 tags and 40 tags waiting, the walk takes about 256 cycles for the
+first pass, and the port is contained after the pass in which the last failed tag has streamed
+its error beats.
+
+Every tag that is waiting when containment starts leaves WAITING within 4·``tags`` + 16 cycles
+of the trigger. The walk visits one tag per cycle, and the reassembly engine takes a flush at
+least every fourth cycle, because it takes an event at most every other cycle and alternates
+between expiries and flushes. The wheel tick is at least 2·``tags`` cycles, so with
+``TIMEOUT.TICKS`` of 2 or more every read is answered within its timeout plus 64 cycles of the
+trigger, as long as the host takes R.
+
+Release
+~~~~~~~
+
+Software releases the port by writing 1 to ``CONTAIN_CTRL.RELEASE``. The write is ignored while
+the port is running. Otherwise the release waits, and ``RELEASE`` reads 1, until all of these
+hold in one cycle:
+
+* the port is contained and its last pass was clean, with no flush waiting for the engine,
+* the ordering queues are empty and the write engine has sent every burst it accepted,
+* no DMA transaction of the port is outstanding.
+
+A release that waits takes effect within 2·``tags`` + 16 cycles of the cycle in which the last
+of these conditions came true, because the walk must finish a whole clean pass. In the same way
+the port reaches contained within 2·``tags`` + 16 cycles of its last R beat when nothing else is
+pending. The port is then running again and ``link_disable_o`` falls. The port waits for link up
+and for the partner's InitFC before it sends, as after any link down. If the data link layer
+never took the link down, the port goes on with the credits it had. Tags that are quarantined stay so
+until their deadline plus one timeout period, and a later completion for one of them is dropped as
+unexpected. Software can release as soon as it has written the trigger, and the port leaves
+containment by itself once it is idle.
+
+Isolation
+~~~~~~~~~
+
+No state, queue or channel of another port ever waits on a contained port. The table gives
+each place where ports share something and why it cannot wait.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Shared resource
+     - Rule
+   * - AR and AW channels of the host slave
+     - New requests to a contained port are answered by the front end, so the channel never
+       waits for the port. A read whose ID has reads outstanding at the contained port waits
+       for them under the per-ID target rule, and the flush bounds that wait. The general case is
+       DR-19 in the Design review.
+   * - W channel
+     - A contained port takes every W beat of the bursts it accepted.
+   * - R merge
+     - The contained port's error beats go first, and a port with no beat is skipped, so the
+       merge never holds a beat of another port for it.
+   * - B merge
+     - The contained port's write engine answers its bursts itself, and the merge takes those B
+       responses round-robin like any other.
+   * - DMA master
+     - The contained port's transactions finish on AXI and their results are dropped. Slots are
+       per port, and release waits for the port's own transactions, so the master never waits
+       for the port.
+   * - Interrupt record stream
+     - The message unit takes the ports round-robin, and a contained port's INTx levels drop to
+       zero.
+   * - Registers
+     - Accesses to the contained port's blocks complete with zero wait states.
+   * - Peer-to-peer router (not yet built)
+     - A request to a contained port is dropped if posted and answered with UR if not, and peer
+       read entries of either port release their reservation and are quarantined.
 
 Credit stall
 ------------
 
-*Not yet built.*
+*The pulse is built (see Credit-stall pulse). The error it raises belongs to containment, which
+is not yet built.*
 
 A queue head that cannot get credits for longer than a programmable limit raises a fatal
 credit-stall error, so that a dead device cannot hold the host slave.
-
-CRS retry
----------
-
-*Not yet built.*
-
-A CRS completion to a configuration read is handled by the port's ``CTRL.CRS_VISIBLE``. When it
-is set and the read covers the Vendor ID (register 0 with First BE bits 1:0 both set), the R
-beat returns 0x0001 in the Vendor ID bytes and all-ones in the other bytes, with OKAY. Otherwise
-the request is re-issued after ``CRS_RETRY.DELAY`` wheel ticks, up to ``CRS_RETRY.LIMIT`` times,
-and then fails with an error beat. A CRS on a configuration write follows the same re-issue
-rule. The retry enters the read-modify-write stage as an event, like a timeout. A completion
-that arrives while the read waits out its CRS delay is dropped as unexpected.
