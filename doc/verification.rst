@@ -265,7 +265,7 @@ and its smoke run 16 seconds, so it adds one long build to one worker of the CI 
    * - ``cfg_read_ur_crs``
      - UR returns all-ones with OKAY, CA, and CRS with software visibility on and off
      - default
-     - written, expected to fail until CRS retry is built
+     - written
    * - ``cfg_endpoint``
      - A cocotbext-pcie endpoint behind the adapter answers configuration and memory reads
      - default
@@ -319,79 +319,79 @@ and its smoke run 16 seconds, so it adds one long build to one worker of the CI 
      - INCR of 1 to 256 beats at every size, aligned and unaligned, WRAP in one and two runs,
        FIXED of several beats, MWr32 and MWr64
      - default
-     - written, expected to fail until the write path is built
+     - written
    * - ``write_strobes``
      - Sparse, random, all-zero and alternating strobes, narrow sparse beats, a burst that
        strobes nothing
      - default
-     - written, expected to fail until the write path is built
+     - written
    * - ``write_mps_cuts``
      - MPS 128, 256 and 512 with unaligned starts and lengths, 4 KB bursts ending on the page
        boundary, holes at every MPS block
      - default
-     - written, expected to fail until the write path is built
+     - written
    * - ``cfg_write_offsets``
      - ECAM writes of 1, 2 and 4 bytes at offsets 0x00, 0x02, 0x10 and 0x3E, Type 0 and Type 1,
        partial and empty strobes, SLVERR for two beats and for beats wider than a DW, DECERR
      - default
-     - written, expected to fail until configuration writes are built
+     - written
    * - ``cfg_write_endpoint``
      - Configuration writes to a cocotbext-pcie endpoint (BAR, Command, Interrupt Line), read
        back through the block and compared with the endpoint's own registers
      - default
-     - written, expected to fail until configuration writes are built
+     - written
    * - ``cfg_write_status``
      - Configuration writes answered with SC, UR, CA, CRS then SC, and CRS past the limit, in
        both error response modes
      - default
-     - written, expected to fail until configuration writes are built
+     - written
    * - ``cfg_write_then_mem_write``
      - One ID mixes configuration, memory and undecoded writes on two ports, with W and B
        throttled, and its B responses keep AW order (DR-3)
      - default
-     - written, expected to fail until configuration writes are built
+     - written
    * - ``write_sparse_then_read``
      - A 4 KB write with one byte in eight, and reads of it before and after its B, with the
        TLP side throttled (DR-4)
      - default
-     - written, expected to fail until the write path is built
+     - written
    * - ``read_before_write_data``
      - AW, then a read that must return before the write's W beats are sent (DR-20)
      - default
-     - written, expected to fail until the write path is built
+     - written
    * - ``cfg_crs_retry``
      - CRS on configuration reads with visibility on and off, re-issue delay and limit, and CRS
        on configuration writes
      - default
-     - written, expected to fail until CRS retry is built
+     - written
    * - ``posted_mixed_reads``
      - Random writes, configuration writes and reads on every port, with backpressure on B, R,
        W, the TLP side, posted credits and NP credits
      - default
-     - written, expected to fail until the write path is built
+     - written
    * - ``posted_not_blocked``
      - NP credits used up by reads while writes to the port still get B and leave
      - default
-     - written, expected to fail until the write path is built
+     - written
    * - ``posted_stream_fairness``
      - A steady stream of 4 KB writes while reads of other IDs are issued, each read leaving
        within 200 cycles of the writes whose last W beat came before its AR, with the link
        ready 70% of cycles
      - default
-     - written, expected to fail until the write path is built
+     - written
    * - ``reset_write_traffic``
      - Reset in mid-burst under write and read traffic, then AW, W, AR and APB in the first
        cycle after reset
      - default
-     - written, expected to fail until the write path is built
+     - written
    * - ``smoke_writes``
      - A few writes of each kind with reads, throttled
      - min
-     - written, expected to fail until the write path is built
+     - written
    * - ``write_throughput_mps128``, ``write_throughput_mps256``, ``write_throughput_mps512``
      - Full-strobe 4 KB writes to one port, MWr payload per cycle on the link
      - default
-     - written, expected to fail until the write path is built
+     - written
 
 The tests below cover features of the first release that are not built yet.
 
@@ -589,6 +589,8 @@ The write throughput target is the link rate, because a steady write load must b
 the link. At 533 MHz the 64-byte data path carries 34.1 GB/s and the link needs 31.5 GB/s, so
 the MWr payload must reach 31.5 / 34.1, or 92.4%, of a full beat per cycle on the default
 build. The header travels beside the data, so an MPS of 128 bytes costs no beat of its own.
+``make target-write-throughput`` measured 100.0% of the data path (64 bytes per cycle) at MPS
+128, 256 and 512.
 
 Make targets
 ============
@@ -829,26 +831,6 @@ Known issues
        block
    * - DR-19, one port stalling host reads to every port
      - Open in this release, AR stalls behind a read whose ID waits for another target
-   * - ``write_bursts``, ``write_strobes``, ``write_mps_cuts``, ``write_sparse_then_read``,
-       ``read_before_write_data``, ``posted_mixed_reads``, ``posted_not_blocked``,
-       ``posted_stream_fairness``, ``reset_write_traffic`` and ``smoke_writes``
-     - Expected to fail until the host write path is built, because AW is never accepted.
-       ``posted_mixed_reads`` and ``smoke_writes`` also need configuration writes. On a trial
-       merge of the front end's and the write engine's write paths, every test of this row
-       but those two passed
-   * - ``write_throughput_mps128``, ``write_throughput_mps256``, ``write_throughput_mps512``
-     - Expected to fail until the host write path is built, and ``make
-       target-write-throughput`` with them. On the same trial merge these tests, run directly
-       with pytest, measured 66.7%, 80.0% and 88.9% of the data path against the 92.4% the
-       link needs, because the transmit stream idled one cycle after every MWr
-   * - ``cfg_write_offsets``, ``cfg_write_endpoint``, ``cfg_write_status``,
-       ``cfg_write_then_mem_write``
-     - Expected to fail until configuration writes are built
-   * - ``cfg_crs_retry``, ``cfg_read_ur_crs``
-     - Expected to fail until CRS visibility and re-issue are built, because the model follows
-       the specified re-issue rule while the block fails every CRS. On a trial merge of the
-       read path that builds them, ``cfg_read_ur_crs`` and the read half of ``cfg_crs_retry``
-       passed
    * - ``error_*``, ``contain_*``, ``late_completion_after_reuse``, ``poisoned_mid_request``
      - Expected to fail until the port error and containment block is built. Today every
        access to it gets PSLVERR and ``link_disable_o`` stays low

@@ -14,14 +14,6 @@ MIN = BuildConfig(ports=1, data_bits=256, tags=32, buffer_kib=8, axi_id_bits=4)
 
 slow = pytest.mark.slow
 
-WRITE_PATH = [pytest.mark.xfail(strict=False, reason="host write path not yet built, so AW, W "
-                                                     "and B stay idle")]
-CONFIG_WRITES = [pytest.mark.xfail(strict=False, reason="configuration writes not yet built")]
-CRS_RETRY = [pytest.mark.xfail(strict=False, reason="CRS visibility and re-issue not yet "
-                                                    "built")]
-WRITE_RATE = [pytest.mark.xfail(strict=False, reason="host write path not yet built; with it, "
-                                                     "an idle transmit cycle after every MWr "
-                                                     "keeps writes below the link rate")]
 NO_ERROR_BLOCK = pytest.mark.xfail(strict=False, reason="port error and containment block not "
                                                         "built")
 NO_CONTAINMENT = pytest.mark.xfail(strict=False, reason="containment not built")
@@ -43,7 +35,7 @@ CASES = [
     ("cocotb_reads", "hol_blocked_port", DEFAULT, []),
     ("cocotb_config", "cfg_read_offsets", DEFAULT, []),
     ("cocotb_config", "cfg_read_completer_id", DEFAULT, []),
-    ("cocotb_config", "cfg_read_ur_crs", DEFAULT, CRS_RETRY),
+    ("cocotb_config", "cfg_read_ur_crs", DEFAULT, []),
     ("cocotb_config", "cfg_endpoint", DEFAULT, []),
     ("cocotb_errors", "cpl_errors", DEFAULT, []),
     ("cocotb_errors", "timeout_window", DEFAULT, []),
@@ -100,24 +92,24 @@ CASES = [
     ("cocotb_smoke", "smoke", LARGE, []),
     ("cocotb_smoke", "smoke_ten_bit_tags", LARGE, [slow]),
     ("cocotb_smoke", "smoke", MIN, []),
-    ("cocotb_writes", "write_bursts", DEFAULT, WRITE_PATH),
-    ("cocotb_writes", "write_strobes", DEFAULT, WRITE_PATH),
-    ("cocotb_writes", "write_mps_cuts", DEFAULT, WRITE_PATH),
-    ("cocotb_writes", "cfg_write_offsets", DEFAULT, CONFIG_WRITES),
-    ("cocotb_writes", "cfg_write_status", DEFAULT, CONFIG_WRITES),
-    ("cocotb_writes", "cfg_write_then_mem_write", DEFAULT, CONFIG_WRITES),
-    ("cocotb_writes", "cfg_write_endpoint", DEFAULT, CONFIG_WRITES),
-    ("cocotb_writes", "write_sparse_then_read", DEFAULT, WRITE_PATH),
-    ("cocotb_writes", "read_before_write_data", DEFAULT, WRITE_PATH),
-    ("cocotb_writes", "cfg_crs_retry", DEFAULT, CRS_RETRY),
-    ("cocotb_writes", "write_throughput_mps128", DEFAULT, WRITE_RATE),
-    ("cocotb_writes", "write_throughput_mps256", DEFAULT, WRITE_RATE),
-    ("cocotb_writes", "write_throughput_mps512", DEFAULT, WRITE_RATE),
-    ("cocotb_writes", "smoke_writes", MIN, WRITE_PATH),
-    ("cocotb_ordering", "posted_mixed_reads", DEFAULT, WRITE_PATH),
-    ("cocotb_ordering", "posted_not_blocked", DEFAULT, WRITE_PATH),
-    ("cocotb_ordering", "posted_stream_fairness", DEFAULT, WRITE_PATH),
-    ("cocotb_ordering", "reset_write_traffic", DEFAULT, WRITE_PATH),
+    ("cocotb_writes", "write_bursts", DEFAULT, []),
+    ("cocotb_writes", "write_strobes", DEFAULT, []),
+    ("cocotb_writes", "write_mps_cuts", DEFAULT, []),
+    ("cocotb_writes", "cfg_write_offsets", DEFAULT, []),
+    ("cocotb_writes", "cfg_write_status", DEFAULT, []),
+    ("cocotb_writes", "cfg_write_then_mem_write", DEFAULT, []),
+    ("cocotb_writes", "cfg_write_endpoint", DEFAULT, []),
+    ("cocotb_writes", "write_sparse_then_read", DEFAULT, []),
+    ("cocotb_writes", "read_before_write_data", DEFAULT, []),
+    ("cocotb_writes", "cfg_crs_retry", DEFAULT, []),
+    ("cocotb_writes", "write_throughput_mps128", DEFAULT, []),
+    ("cocotb_writes", "write_throughput_mps256", DEFAULT, []),
+    ("cocotb_writes", "write_throughput_mps512", DEFAULT, []),
+    ("cocotb_writes", "smoke_writes", MIN, []),
+    ("cocotb_ordering", "posted_mixed_reads", DEFAULT, []),
+    ("cocotb_ordering", "posted_not_blocked", DEFAULT, []),
+    ("cocotb_ordering", "posted_stream_fairness", DEFAULT, []),
+    ("cocotb_ordering", "reset_write_traffic", DEFAULT, []),
 ]
 
 
