@@ -410,4 +410,74 @@ package tcl_pkg;
   // Configuration-space DW carried with a non-posted header (CfgWr); other requests leave it unused
   typedef logic [31:0] tcl_np_data_t;
 
+  // Inbound requests as the receive parser queues them
+  typedef enum logic [2:0] {
+    IB_MEM_WRITE   = 3'd0,
+    IB_MEM_READ    = 3'd1,
+    IB_MSG_INTX    = 3'd2,
+    IB_MSG_ERR     = 3'd3,
+    IB_UNSUPPORTED = 3'd4
+  } tcl_ib_kind_e;
+
+  // Posted queue entry, pushed once the whole TLP is buffered. Drop marks a Length found broken
+  // at the last beat, and beats counts the payload beats queued with it.
+  typedef struct packed {
+    tcl_tlp_hdr_t hdr;
+    tcl_ib_kind_e kind;
+    logic         drop;
+    logic [5:0]   beats;
+  } tcl_ib_posted_t;
+
+  // Non-posted queue entry with the inbound posted number current at its arrival
+  typedef struct packed {
+    tcl_tlp_hdr_t             hdr;
+    tcl_ib_kind_e             kind;
+    logic [PostedSeqBits-1:0] barrier;
+  } tcl_ib_np_t;
+
+  // Error pulses of the receive parser, with the header of the TLP at fault
+  typedef struct packed {
+    logic         malformed_tlp;
+    logic         unsupported_req;
+    logic         poisoned_req;
+    logic         late_dropped;
+    tcl_tlp_hdr_t hdr;
+  } tcl_rx_errors_t;
+
+  // Error pulses of the inbound engine, with the header of the request at fault
+  typedef struct packed {
+    logic         unsupported_req;
+    logic         dma_axi_error;
+    logic         msg_err_cor;
+    logic         msg_err_nonfatal;
+    logic         msg_err_fatal;
+    tcl_tlp_hdr_t hdr;
+  } tcl_ib_errors_t;
+
+  // Global DMA and MSI windows, on a 4 KiB grid with inclusive limits
+  typedef struct packed {
+    logic                dma_enable;
+    logic [AddrBits-1:0] dma_base;
+    logic [AddrBits-1:0] dma_limit;
+    logic                msi_enable;
+    logic [AddrBits-1:0] msi_base;
+    logic [AddrBits-1:0] msi_limit;
+  } tcl_ib_ctrl_t;
+
+  // Device read handed from the inbound engine to its completer. Offsets are within the 4 KiB
+  // page of the request: start is the first byte and finish the byte after the last.
+  typedef struct packed {
+    logic [15:0]           requester_id;
+    logic [MaxTagBits-1:0] tag;
+    logic [2:0]            tc;
+    logic [2:0]            attr;
+    logic                  axi;
+    logic                  zero;
+    tcl_cpl_status_e       status;
+    logic [12:0]           start;
+    logic [12:0]           finish;
+  } tcl_ib_read_t;
+
+  localparam int unsigned DmaWeightBits = 4;
+
 endpackage

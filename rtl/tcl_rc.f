@@ -34,6 +34,9 @@ rtl/port/tcl_np_queue.sv
 rtl/port/tcl_tx_arb.sv
 rtl/port/tcl_fc_manager.sv
 rtl/port/tcl_rx_parser.sv
+rtl/inbound/tcl_ib_engine.sv
+rtl/inbound/tcl_ib_completer.sv
+rtl/inbound/tcl_dma_master.sv
 rtl/reasm/tcl_cpl_align.sv
 rtl/reasm/tcl_cell_alloc.sv
 rtl/reasm/tcl_cell_buffer.sv

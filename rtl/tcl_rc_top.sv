@@ -147,6 +147,9 @@ module tcl_rc_top
   `TCL_TYPEDEF_WR_REQ(wr_req_t, id_t)
   `TCL_TYPEDEF_WR_DATA(wr_data_t, data_t, strb_t)
   `TCL_TYPEDEF_WR_RESP(wr_resp_t, id_t)
+  `TCL_TYPEDEF_DMA_AX(dma_ax_t)
+  `TCL_TYPEDEF_AXI_W(dma_w_t, data_t, strb_t)
+  `TCL_TYPEDEF_DMA_R(dma_r_t, data_t)
 
   // Build check
   if (!tcl_cfg_legal(Cfg)) begin : gen_cfg_check
@@ -182,6 +185,25 @@ module tcl_rc_top
   logic             [   Ports-1:0] dma_busy;
   tcl_reg_req_t     [   Ports-1:0] port_reg_req;
   tcl_reg_resp_t    [   Ports-1:0] port_reg_resp;
+  tcl_ib_ctrl_t                    ib_ctrl;
+  logic             [   Ports-1:0][DmaWeightBits-1:0] dma_weight;
+  logic             [   Ports-1:0] dma_aw_valid;
+  dma_ax_t          [   Ports-1:0] dma_aw;
+  logic             [   Ports-1:0] dma_aw_ready;
+  logic             [   Ports-1:0] dma_w_valid;
+  dma_w_t           [   Ports-1:0] dma_w;
+  logic             [   Ports-1:0] dma_w_ready;
+  logic             [   Ports-1:0] dma_b_valid;
+  logic             [         1:0] dma_b_resp;
+  logic             [   Ports-1:0] dma_ar_valid;
+  dma_ax_t          [   Ports-1:0] dma_ar;
+  logic             [   Ports-1:0] dma_ar_ready;
+  logic             [   Ports-1:0] dma_r_valid;
+  dma_r_t                          dma_r;
+  logic             [   Ports-1:0] dma_r_ready;
+  logic             [   Ports-1:0] msg_valid;
+  tcl_irq_record_t  [   Ports-1:0] msg;
+  logic             [   Ports-1:0] msg_ready;
 
   // Reset
   tcl_reset_sync u_reset_sync (
@@ -279,6 +301,8 @@ module tcl_rc_top
       .events_i      (events),
       .port_reg_req_o (port_reg_req),
       .port_reg_resp_i(port_reg_resp),
+      .ib_ctrl_o      (ib_ctrl),
+      .dma_weight_o   (dma_weight),
       .decode_error_i(decode_error)
   );
 
@@ -306,11 +330,16 @@ module tcl_rc_top
         .wr_req_t  (wr_req_t),
         .wr_data_t (wr_data_t),
         .wr_resp_t (wr_resp_t),
-        .tlp_beat_t(tlp_beat_t)
+        .tlp_beat_t(tlp_beat_t),
+        .dma_ax_t  (dma_ax_t),
+        .dma_w_t   (dma_w_t),
+        .dma_r_t   (dma_r_t)
     ) u_port (
         .clk_i         (clk_i),
         .rst_ni        (rst_n),
         .ctrl_i        (ctrl[port]),
+        .ib_ctrl_i     (ib_ctrl),
+        .port_index_i  (MaxPortBits'(port)),
         .status_o      (status[port]),
         .events_o      (events[port]),
         .link_up_i     (link_up_i[port]),
@@ -333,6 +362,23 @@ module tcl_rc_top
         .wr_resp_ready_i(wr_resp_ready[port]),
         .contained_o    (contained[port]),
         .dma_busy_i     (dma_busy[port]),
+        .dma_aw_valid_o (dma_aw_valid[port]),
+        .dma_aw_o       (dma_aw[port]),
+        .dma_aw_ready_i (dma_aw_ready[port]),
+        .dma_w_valid_o  (dma_w_valid[port]),
+        .dma_w_o        (dma_w[port]),
+        .dma_w_ready_i  (dma_w_ready[port]),
+        .dma_b_valid_i  (dma_b_valid[port]),
+        .dma_b_resp_i   (dma_b_resp),
+        .dma_ar_valid_o (dma_ar_valid[port]),
+        .dma_ar_o       (dma_ar[port]),
+        .dma_ar_ready_i (dma_ar_ready[port]),
+        .dma_r_valid_i  (dma_r_valid[port]),
+        .dma_r_i        (dma_r),
+        .dma_r_ready_o  (dma_r_ready[port]),
+        .msg_valid_o    (msg_valid[port]),
+        .msg_o          (msg[port]),
+        .msg_ready_i    (msg_ready[port]),
         .reg_req_i      (port_reg_req[port]),
         .reg_resp_o     (port_reg_resp[port]),
         .tx_valid_o    (tx_valid_o[port]),
@@ -353,40 +399,75 @@ module tcl_rc_top
     assign tx_dw_count_o[port] = tx.dw_count;
   end
 
-  // DMA master idle until the inbound path is built; B and R are never expected
-  assign dma_busy = '0;
-  assign m_axi_awid    = '0;
-  assign m_axi_awaddr  = '0;
-  assign m_axi_awlen   = '0;
-  assign m_axi_awsize  = '0;
-  assign m_axi_awburst = '0;
-  assign m_axi_awvalid = 1'b0;
-  assign m_axi_wdata   = '0;
-  assign m_axi_wstrb   = '0;
-  assign m_axi_wlast   = 1'b0;
-  assign m_axi_wvalid  = 1'b0;
-  assign m_axi_bready  = 1'b0;
-  assign m_axi_arid    = '0;
-  assign m_axi_araddr  = '0;
-  assign m_axi_arlen   = '0;
-  assign m_axi_arsize  = '0;
-  assign m_axi_arburst = '0;
-  assign m_axi_arvalid = 1'b0;
-  assign m_axi_rready  = 1'b0;
+  // DMA master
+  tcl_dma_master #(
+      .Cfg     (Cfg),
+      .dma_ax_t(dma_ax_t),
+      .dma_w_t (dma_w_t),
+      .dma_r_t (dma_r_t)
+  ) u_dma_master (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .weight_i     (dma_weight),
+      .aw_valid_i   (dma_aw_valid),
+      .aw_i         (dma_aw),
+      .aw_ready_o   (dma_aw_ready),
+      .w_valid_i    (dma_w_valid),
+      .w_i          (dma_w),
+      .w_ready_o    (dma_w_ready),
+      .b_valid_o    (dma_b_valid),
+      .b_resp_o     (dma_b_resp),
+      .ar_valid_i   (dma_ar_valid),
+      .ar_i         (dma_ar),
+      .ar_ready_o   (dma_ar_ready),
+      .r_valid_o    (dma_r_valid),
+      .r_o          (dma_r),
+      .r_ready_i    (dma_r_ready),
+      .busy_o       (dma_busy),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready)
+  );
+
+  // Message records wait here until the message unit takes them
+  assign msg_ready = '0;
 
   // Interrupt records idle until the message unit is built
   assign irq_valid_o  = 1'b0;
   assign irq_record_o = '0;
 
   logic unused_idle;
-  assign unused_idle = ^{m_axi_awready, m_axi_wready, m_axi_bid, m_axi_bresp, m_axi_bvalid,
-                         m_axi_arready, m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast,
-                         m_axi_rvalid, irq_ready_i};
+  assign unused_idle = ^{irq_ready_i, msg_valid, msg};
 
 `ifndef SYNTHESIS
   // Idle outputs stay idle
-  assert property (@(posedge clk_i) disable iff (!rst_n)
-      !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid && !irq_valid_o)
+  assert property (@(posedge clk_i) disable iff (!rst_n) !irq_valid_o)
   else $error("idle interface became active");
 `endif
 

@@ -193,4 +193,19 @@
     logic seq_last; \
   } name;
 
+// DMA address channel of one port; the master adds the ID, size and burst
+`define TCL_TYPEDEF_DMA_AX(name) \
+  typedef struct packed { \
+    logic [tcl_pkg::AddrBits-1:0] addr; \
+    logic [7:0] len; \
+  } name;
+
+// DMA read data of one port
+`define TCL_TYPEDEF_DMA_R(name, data_t) \
+  typedef struct packed { \
+    data_t data; \
+    logic [1:0] resp; \
+    logic last; \
+  } name;
+
 `endif

@@ -1,8 +1,8 @@
 `include "tcl_typedef.svh"
 
 // One root port, with its outbound read engine, tag tracker, admission, reassembly, NP queue,
-// transmit arbiter, credit manager and receive parser. The write, inbound and containment paths
-// are not built yet, so their inputs to these units are tied off here.
+// transmit arbiter, credit manager, receive parser and inbound engine. The write and
+// containment paths are not built yet, so their inputs to these units are tied off here.
 module tcl_port
   import tcl_pkg::*;
 #(
@@ -12,13 +12,18 @@ module tcl_port
     parameter type wr_req_t = logic,
     parameter type wr_data_t = logic,
     parameter type wr_resp_t = logic,
-    parameter type tlp_beat_t = logic
+    parameter type tlp_beat_t = logic,
+    parameter type dma_ax_t = logic,
+    parameter type dma_w_t = logic,
+    parameter type dma_r_t = logic
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // Settings and register readback
     input  tcl_port_ctrl_t   ctrl_i,
+    input  tcl_ib_ctrl_t     ib_ctrl_i,
+    input  logic [MaxPortBits-1:0] port_index_i,
     output tcl_port_status_t status_o,
     output tcl_port_events_t events_o,
 
@@ -51,6 +56,27 @@ module tcl_port
     // Containment state and DMA transactions of this port still on AXI
     output logic contained_o,
     input  logic dma_busy_i,
+
+    // DMA requests of this port and their responses
+    output logic       dma_aw_valid_o,
+    output dma_ax_t    dma_aw_o,
+    input  logic       dma_aw_ready_i,
+    output logic       dma_w_valid_o,
+    output dma_w_t     dma_w_o,
+    input  logic       dma_w_ready_i,
+    input  logic       dma_b_valid_i,
+    input  logic [1:0] dma_b_resp_i,
+    output logic       dma_ar_valid_o,
+    output dma_ax_t    dma_ar_o,
+    input  logic       dma_ar_ready_i,
+    input  logic       dma_r_valid_i,
+    input  dma_r_t     dma_r_i,
+    output logic       dma_r_ready_o,
+
+    // Interrupt and message records, after their inbound posted barrier
+    output logic            msg_valid_o,
+    output tcl_irq_record_t msg_o,
+    input  logic            msg_ready_i,
 
     // Error and containment registers of this port
     input  tcl_reg_req_t  reg_req_i,
@@ -140,9 +166,39 @@ module tcl_port
   logic                                                 rx_dropped_request;
   tcl_port_events_t                                     reasm_events;
 
+  // Inbound requests
+  logic                                                 ib_posted_data_valid;
+  data_t                                                ib_posted_data;
+  logic                                                 ib_posted_valid;
+  tcl_ib_posted_t                                       ib_posted;
+  logic                                                 ib_posted_room;
+  logic                                                 ib_np_valid;
+  tcl_ib_np_t                                           ib_np;
+  logic                                                 ib_np_room;
+  logic             [PostedSeqBits-1:0]                 inbound_posted_seq;
+  logic             [PostedSeqBits-1:0]                 inbound_visible_seq;
+  logic                                                 rx_parser_release_valid;
+  tcl_fc_class_e                                        rx_parser_release_class;
+  logic             [   FcDataBits-1:0]                 rx_parser_release_data;
+  logic                                                 ib_release_valid;
+  tcl_fc_class_e                                        ib_release_class;
+  logic             [   FcDataBits-1:0]                 ib_release_data;
+  logic                                                 ib_read_valid;
+  tcl_ib_read_t                                         ib_read;
+  logic                                                 ib_read_ready;
+  logic                                                 ib_cpl_reserve_valid;
+  logic             [             10:0]                 ib_cpl_reserve_dws;
+  logic             [              5:0]                 ib_cpl_reserve_tlps;
+  logic                                                 ib_cpl_grant;
+  logic                                                 ib_cpl_valid;
+  tlp_beat_t                                            ib_cpl;
+  logic                                                 ib_cpl_ready;
+  tcl_rx_errors_t                                       rx_errors;
+  tcl_ib_errors_t                                       ib_errors;
+  logic                                                 ib_read_axi_error;
+
   // Paths not built yet
   logic                                                 posted_ready;
-  logic                                                 tx_cpl_ready;
   logic                                                 flush_ready;
 
   // Outbound reads
@@ -241,8 +297,8 @@ module tcl_port
       .flush_i              ('0),
       .flush_ready_o        (flush_ready),
       .contained_i          (1'b0),
-      .inbound_posted_seq_i ('0),
-      .inbound_visible_seq_i('0),
+      .inbound_posted_seq_i (inbound_posted_seq),
+      .inbound_visible_seq_i(inbound_visible_seq),
       .release_cells_o      (release_cells),
       .rd_valid_o           (rd_valid_o),
       .rd_beat_o            (rd_beat_o),
@@ -283,9 +339,9 @@ module tcl_port
       .np_valid_i        (np_head_valid),
       .np_hdr_i          (np_head_hdr),
       .np_ready_o        (np_head_ready),
-      .cpl_valid_i       (1'b0),
-      .cpl_i             ('0),
-      .cpl_ready_o       (tx_cpl_ready),
+      .cpl_valid_i       (ib_cpl_valid),
+      .cpl_i             (ib_cpl),
+      .cpl_ready_o       (ib_cpl_ready),
       .tx_need_valid_o   (tx_need_valid),
       .tx_need_hdr_o     (tx_need_hdr),
       .tx_need_data_o    (tx_need_data),
@@ -330,26 +386,117 @@ module tcl_port
       .tlp_beat_t(tlp_beat_t),
       .cpl_beat_t(cpl_beat_t)
   ) u_rx_parser (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .ctrl_i            (ctrl_i),
-      .rx_valid_i        (rx_valid_i),
-      .rx_i              (rx_i),
-      .rx_ready_o        (rx_ready_o),
-      .cpl_valid_o       (cpl_valid),
-      .cpl_o             (cpl),
-      .cpl_malformed_o   (cpl_malformed),
-      .cpl_ready_i       (cpl_ready),
-      .rx_take_valid_o   (rx_take_valid),
-      .rx_take_class_o   (rx_take_class),
-      .rx_take_data_o    (rx_take_data),
-      .rx_release_valid_o(rx_release_valid),
-      .rx_release_class_o(rx_release_class),
-      .rx_release_data_o (rx_release_data),
-      .malformed_o       (rx_malformed),
-      .unexpected_cpl_o  (rx_unexpected_cpl),
-      .dropped_request_o (rx_dropped_request)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .ctrl_i             (ctrl_i),
+      .contained_i        (contained_o),
+      .rx_valid_i         (rx_valid_i),
+      .rx_i               (rx_i),
+      .rx_ready_o         (rx_ready_o),
+      .cpl_valid_o        (cpl_valid),
+      .cpl_o              (cpl),
+      .cpl_malformed_o    (cpl_malformed),
+      .cpl_ready_i        (cpl_ready),
+      .posted_data_valid_o(ib_posted_data_valid),
+      .posted_data_o      (ib_posted_data),
+      .posted_valid_o     (ib_posted_valid),
+      .posted_o           (ib_posted),
+      .posted_room_i      (ib_posted_room),
+      .np_valid_o         (ib_np_valid),
+      .np_o               (ib_np),
+      .np_room_i          (ib_np_room),
+      .posted_seq_o       (inbound_posted_seq),
+      .rx_take_valid_o    (rx_take_valid),
+      .rx_take_class_o    (rx_take_class),
+      .rx_take_data_o     (rx_take_data),
+      .rx_release_valid_o (rx_parser_release_valid),
+      .rx_release_class_o (rx_parser_release_class),
+      .rx_release_data_o  (rx_parser_release_data),
+      .malformed_o        (rx_malformed),
+      .unexpected_cpl_o   (rx_unexpected_cpl),
+      .dropped_request_o  (rx_dropped_request),
+      .errors_o           (rx_errors)
   );
+
+  // Credits of dropped requests are released by the parser, and those of queued requests by
+  // the engine, which waits a cycle when both release at once
+  assign rx_release_valid = rx_parser_release_valid || ib_release_valid;
+  assign rx_release_class = rx_parser_release_valid ? rx_parser_release_class : ib_release_class;
+  assign rx_release_data = rx_parser_release_valid ? rx_parser_release_data : ib_release_data;
+
+  // Inbound engine and its completer
+  tcl_ib_engine #(
+      .Cfg     (Cfg),
+      .dma_ax_t(dma_ax_t),
+      .dma_w_t (dma_w_t)
+  ) u_ib_engine (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .ctrl_i             (ctrl_i),
+      .ib_ctrl_i          (ib_ctrl_i),
+      .port_i             (port_index_i),
+      .contained_i        (contained_o),
+      .posted_data_valid_i(ib_posted_data_valid),
+      .posted_data_i      (ib_posted_data),
+      .posted_valid_i     (ib_posted_valid),
+      .posted_i           (ib_posted),
+      .posted_room_o      (ib_posted_room),
+      .np_valid_i         (ib_np_valid),
+      .np_i               (ib_np),
+      .np_room_o          (ib_np_room),
+      .release_valid_o    (ib_release_valid),
+      .release_class_o    (ib_release_class),
+      .release_data_o     (ib_release_data),
+      .release_ready_i    (!rx_parser_release_valid),
+      .aw_valid_o         (dma_aw_valid_o),
+      .aw_o               (dma_aw_o),
+      .aw_ready_i         (dma_aw_ready_i),
+      .w_valid_o          (dma_w_valid_o),
+      .w_o                (dma_w_o),
+      .w_ready_i          (dma_w_ready_i),
+      .b_valid_i          (dma_b_valid_i),
+      .b_resp_i           (dma_b_resp_i),
+      .ar_valid_o         (dma_ar_valid_o),
+      .ar_o               (dma_ar_o),
+      .ar_ready_i         (dma_ar_ready_i),
+      .read_valid_o       (ib_read_valid),
+      .read_o             (ib_read),
+      .read_ready_i       (ib_read_ready),
+      .cpl_reserve_valid_o(ib_cpl_reserve_valid),
+      .cpl_reserve_dws_o  (ib_cpl_reserve_dws),
+      .cpl_reserve_tlps_o (ib_cpl_reserve_tlps),
+      .cpl_grant_i        (ib_cpl_grant),
+      .msg_valid_o        (msg_valid_o),
+      .msg_o              (msg_o),
+      .msg_ready_i        (msg_ready_i),
+      .visible_seq_o      (inbound_visible_seq),
+      .errors_o           (ib_errors)
+  );
+
+  tcl_ib_completer #(
+      .Cfg       (Cfg),
+      .tlp_beat_t(tlp_beat_t),
+      .dma_r_t   (dma_r_t)
+  ) u_ib_completer (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .ctrl_i      (ctrl_i),
+      .contained_i (contained_o),
+      .read_valid_i(ib_read_valid),
+      .read_i      (ib_read),
+      .read_ready_o(ib_read_ready),
+      .r_valid_i   (dma_r_valid_i),
+      .r_i         (dma_r_i),
+      .r_ready_o   (dma_r_ready_o),
+      .cpl_valid_o (ib_cpl_valid),
+      .cpl_o       (ib_cpl),
+      .cpl_ready_i (ib_cpl_ready),
+      .axi_error_o (ib_read_axi_error)
+  );
+
+  // Until the ordering queues hold the completion buffer, every reservation is granted and
+  // completions go straight to the transmit arbiter, so R can wait behind this port's link
+  assign ib_cpl_grant = ib_cpl_reserve_valid;
 
   // Events; a parser pulse and a reassembly pulse of one kind in one cycle count once
   always_comb begin
@@ -357,7 +504,8 @@ module tcl_port
     events_o.malformed_cpl = reasm_events.malformed_cpl || rx_malformed;
     events_o.unexpected_cpl = reasm_events.unexpected_cpl || rx_unexpected_cpl;
     events_o.rx_overflow = reasm_events.rx_overflow || rx_overflow;
-    events_o.decode_error = reasm_events.decode_error || rx_dropped_request;
+    events_o.decode_error = reasm_events.decode_error || rx_dropped_request ||
+        ib_errors.unsupported_req;
   end
 
   // Gauges
@@ -383,7 +531,9 @@ module tcl_port
 
   // Outputs with no consumer yet
   logic unused_port;
-  assign unused_port = ^{posted_ready, tx_cpl_ready, flush_ready, wr_req_valid_i, wr_req_i,
-                        wr_data_valid_i, wr_data_i, wr_resp_ready_i, dma_busy_i, reg_req_i};
+  assign unused_port = ^{posted_ready, flush_ready, wr_req_valid_i, wr_req_i,
+                        wr_data_valid_i, wr_data_i, wr_resp_ready_i, dma_busy_i, reg_req_i,
+                        rx_errors, ib_errors, ib_read_axi_error, ib_cpl_reserve_dws,
+                        ib_cpl_reserve_tlps};
 
 endmodule

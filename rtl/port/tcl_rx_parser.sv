@@ -1,24 +1,29 @@
 // Receive parser
 //
-// The header is decoded on the sop beat. Completions for our requester ID go on to the
-// reassembly engine with a decoded header, and everything else is dropped and counted for now.
-// A completion whose payload length breaks a rule seen only after sop is still forwarded, with
-// cpl_malformed_o set on its eop beat, so the reassembly engine can discard it at commit.
+// The header is decoded on the sop beat and the TLP is sorted by class. Completions for our
+// requester ID go to the reassembly engine, and posted and non-posted requests go to their own
+// inbound queues, whose space follows the credits we advertise. Requests we do not support,
+// poisoned writes and malformed TLPs are dropped here and their credits released at once. A
+// Length that only the later beats break is flagged at eop, so a queued request is marked for
+// dropping and a completion is failed by the reassembly engine. rx_ready_o is a flop that
+// promises room in every output for the next beat.
 
 module tcl_rx_parser
   import tcl_pkg::*;
 #(
     parameter tcl_cfg_t Cfg = TclCfgDefault,
     parameter type tlp_beat_t = logic,
-    parameter type cpl_beat_t = logic
+    parameter type cpl_beat_t = logic,
+    localparam type data_t = logic [Cfg.data_bits-1:0]
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    // Only requester_id is used
+    // Only requester_id and max_payload are used
     /* verilator lint_off UNUSEDSIGNAL */
     input tcl_port_ctrl_t ctrl_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic           contained_i,
 
     input  logic      rx_valid_i,
     input  tlp_beat_t rx_i,
@@ -29,6 +34,19 @@ module tcl_rx_parser
     output logic      cpl_malformed_o,
     input  logic      cpl_ready_i,
 
+    // Inbound queues; the room levels must allow two more pushes
+    output logic           posted_data_valid_o,
+    output data_t          posted_data_o,
+    output logic           posted_valid_o,
+    output tcl_ib_posted_t posted_o,
+    input  logic           posted_room_i,
+    output logic           np_valid_o,
+    output tcl_ib_np_t     np_o,
+    input  logic           np_room_i,
+
+    // Inbound posted number taken last
+    output logic [PostedSeqBits-1:0] posted_seq_o,
+
     output logic                           rx_take_valid_o,
     output tcl_fc_class_e                  rx_take_class_o,
     output logic          [FcDataBits-1:0] rx_take_data_o,
@@ -37,23 +55,32 @@ module tcl_rx_parser
     output tcl_fc_class_e                  rx_release_class_o,
     output logic          [FcDataBits-1:0] rx_release_data_o,
 
-    output logic malformed_o,
-    output logic unexpected_cpl_o,
-    output logic dropped_request_o
+    output logic           malformed_o,
+    output logic           unexpected_cpl_o,
+    output logic           dropped_request_o,
+    output tcl_rx_errors_t errors_o
 );
 
   localparam int unsigned BeatDws = tcl_beat_dws(Cfg);
   localparam int unsigned LengthBits = 11;
+  localparam int unsigned CplDepth = 3;
 
   typedef logic [LengthBits-1:0] length_t;
+
+  typedef enum logic [1:0] {
+    ROUTE_DROP   = 2'd0,
+    ROUTE_CPL    = 2'd1,
+    ROUTE_POSTED = 2'd2,
+    ROUTE_NP     = 2'd3
+  } route_e;
 
   // Header decode
   logic [2:0] fmt;
   logic [4:0] kind;
-  // LN, TH, TD, AT and the reserved bit of DW2 are not decoded
   /* verilator lint_off UNUSEDSIGNAL */
   logic [31:0] dw0;
   logic [31:0] dw2;
+  logic [31:0] dw3;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [31:0] dw1;
   length_t length;
@@ -62,7 +89,6 @@ module tcl_rx_parser
   logic is_nonposted;
   logic has_data;
   logic [FcDataBits-1:0] data_credits;
-  logic header_bad;
   logic sop_shape_bad;
   logic ours;
   tcl_cpl_hdr_t cpl_hdr;
@@ -70,6 +96,7 @@ module tcl_rx_parser
   assign dw0 = tcl_hdr_dw(rx_i.hdr, 0);
   assign dw1 = tcl_hdr_dw(rx_i.hdr, 1);
   assign dw2 = tcl_hdr_dw(rx_i.hdr, 2);
+  assign dw3 = tcl_hdr_dw(rx_i.hdr, 3);
   assign fmt = dw0[31:29];
   assign kind = dw0[28:24];
   assign has_data = fmt[1];
@@ -83,7 +110,7 @@ module tcl_rx_parser
                                     kind inside {5'b00001, 5'b00010, 5'b00100, 5'b00101,
                                                  5'b01100, 5'b01101, 5'b01110});
 
-  // Completion checks that the sop beat settles: 4-DW header, locked completion, payload shape
+  // Payload shape that the sop beat settles
   always_comb begin
     if (!has_data) begin
       sop_shape_bad = !rx_i.eop || rx_i.dw_count != '0;
@@ -94,8 +121,68 @@ module tcl_rx_parser
     end
   end
 
-  assign header_bad = !(is_cpl || is_posted || is_nonposted) ||
-      (is_cpl && (fmt[0] || kind[0] || sop_shape_bad));
+  // Request decode
+  logic       is_memory;
+  logic       is_message;
+  logic       is_io_cfg;
+  logic [3:0] first_be;
+  logic [3:0] last_be;
+  logic [9:0] addr_dw;
+  logic       addr_qw_odd;
+  logic       be_bad;
+  logic       crosses_4k;
+  logic       over_mps;
+  logic       request_bad;
+  logic [7:0] msg_code;
+  logic       msg_intx;
+  logic       msg_err;
+  logic       msg_silent;
+  logic       supported;
+  logic       poisoned;
+
+  assign is_memory = kind == 5'b00000;
+  assign is_message = kind[4:3] == 2'b10;
+  assign is_io_cfg = kind inside {5'b00010, 5'b00100, 5'b00101};
+  assign first_be = dw1[3:0];
+  assign last_be = dw1[7:4];
+  assign addr_dw = fmt[0] ? dw3[11:2] : dw2[11:2];
+  assign addr_qw_odd = fmt[0] ? dw3[2] : dw2[2];
+  assign msg_code = dw1[7:0];
+
+  // Byte enables: Last BE zero exactly for one DW, First BE set beyond one DW, and both
+  // contiguous unless the request is one DW or two QW-aligned DWs
+  always_comb begin
+    be_bad = 1'b0;
+    if (length == LengthBits'(1)) begin
+      be_bad = last_be != '0;
+    end else begin
+      be_bad = first_be == '0 || last_be == '0;
+      if (length > LengthBits'(2) || addr_qw_odd) begin
+        if (!(first_be inside {4'b1111, 4'b1110, 4'b1100, 4'b1000})) be_bad = 1'b1;
+        if (!(last_be inside {4'b1111, 4'b0111, 4'b0011, 4'b0001})) be_bad = 1'b1;
+      end
+    end
+  end
+
+  assign crosses_4k = {1'b0, addr_dw} + length > LengthBits'(1024);
+  assign over_mps = has_data && length > (LengthBits'(32) << ctrl_i.max_payload);
+
+  assign request_bad = (is_memory && (be_bad || crosses_4k || over_mps)) ||
+      (is_io_cfg && (fmt[0] || length != LengthBits'(1) || last_be != '0));
+
+  // Messages we act on: INTx routed locally and error messages routed to the root, both
+  // without data. Vendor-defined Type 1 messages are dropped silently, as PCIe allows.
+  assign msg_intx = !has_data && kind[2:0] == 3'b100 && msg_code[7:3] == 5'b00100;
+  assign msg_err = !has_data && kind[2:0] == 3'b000 &&
+      msg_code inside {MsgErrCor, MsgErrNonfatal, MsgErrFatal};
+  assign msg_silent = msg_code == 8'h7F;
+  assign supported = is_memory || (is_message && (msg_intx || msg_err));
+  assign poisoned = is_posted && has_data && dw0[14];
+
+  logic header_bad;
+
+  assign header_bad = !(is_cpl || is_posted || is_nonposted) || sop_shape_bad ||
+      (is_cpl && (fmt[0] || kind[0])) || (!is_cpl && request_bad);
   assign ours = dw2[31:16] == ctrl_i.requester_id;
 
   always_comb begin
@@ -117,51 +204,88 @@ module tcl_rx_parser
     cpl_hdr.lower_addr = dw2[6:0];
   end
 
-  // Route on sop, hold to eop
+  // Route chosen on sop
+  route_e route;
+  tcl_ib_kind_e request_kind;
+  logic silent_drop;
+
+  always_comb begin
+    route = ROUTE_DROP;
+    request_kind = IB_UNSUPPORTED;
+    silent_drop = 1'b0;
+    if (!header_bad && !contained_i) begin
+      if (is_cpl) begin
+        route = ours ? ROUTE_CPL : ROUTE_DROP;
+      end else if (is_nonposted) begin
+        route = ROUTE_NP;
+        request_kind = is_memory ? IB_MEM_READ : IB_UNSUPPORTED;
+      end else if (supported && !poisoned) begin
+        route = ROUTE_POSTED;
+        if (is_memory) request_kind = IB_MEM_WRITE;
+        else if (msg_intx) request_kind = IB_MSG_INTX;
+        else request_kind = IB_MSG_ERR;
+      end else begin
+        silent_drop = is_message && msg_silent;
+      end
+    end
+  end
+
+  // Stream state, held from sop to eop
   logic open_q;
-  logic forward_q;
+  route_e route_q;
+  tcl_ib_kind_e kind_q;
+  tcl_tlp_hdr_t hdr_q;
   length_t expected_q;
   length_t received_q;
   logic shape_bad_q;
-  logic forward;
-  logic out_ready;
-  logic accept;
+  logic [FcDataBits-1:0] credits_q;
+  logic [5:0] data_beats_q;
+  logic data_push;
   logic first;
+  route_e current_route;
+  logic accept;
   length_t received;
   logic beat_bad;
   logic length_bad;
-
-  logic cpl_valid_q;
-  cpl_beat_t cpl_q;
-  logic cpl_malformed_q;
+  logic late_bad;
 
   assign first = !open_q;
-  assign forward = first ? is_cpl && !header_bad && ours : forward_q;
-  assign out_ready = !cpl_valid_q || cpl_ready_i;
+  assign current_route = first ? route : route_q;
 
   // Ready stays low in reset and for the cycle after, because rx_ready_o is a block output
   logic running_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) running_q <= 1'b0;
-    else running_q <= 1'b1;
-  end
-
-  assign rx_ready_o = running_q && (forward ? out_ready : 1'b1);
-  assign accept = rx_valid_i && rx_ready_o;
-
-  // Payload length of a forwarded completion, checked per beat and at eop
-  assign received = (first ? '0 : received_q) + LengthBits'(rx_i.dw_count);
-  assign beat_bad = !rx_i.eop && rx_i.dw_count != DwCountBits'(BeatDws);
-  assign length_bad = received > (first ? length : expected_q);
+  logic ready_q;
+  logic cpl_push;
+  logic cpl_push_ready;
+  logic [$clog2(CplDepth+1)-1:0] cpl_count;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_q <= 1'b0;
-      forward_q <= 1'b0;
+      running_q <= 1'b0;
+      ready_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+      ready_q <= running_q && posted_room_i && np_room_i &&
+          32'(cpl_count) + 32'(cpl_push) < CplDepth;
+    end
+  end
+
+  assign rx_ready_o = ready_q;
+  assign accept = rx_valid_i && rx_ready_o;
+
+  // Payload length, checked per beat and at eop
+  assign received = (first ? '0 : received_q) + LengthBits'(rx_i.dw_count);
+  assign beat_bad = !rx_i.eop && rx_i.dw_count != DwCountBits'(BeatDws);
+  assign length_bad = received > (first ? length : expected_q);
+  assign late_bad = !first && (shape_bad_q || beat_bad || length_bad || received != expected_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q  <= 1'b0;
+      route_q <= ROUTE_DROP;
     end else if (accept) begin
       open_q <= !rx_i.eop;
-      if (first) forward_q <= forward;
+      if (first) route_q <= route;
     end
   end
 
@@ -169,46 +293,148 @@ module tcl_rx_parser
     if (accept) begin
       received_q  <= received;
       shape_bad_q <= (!first && shape_bad_q) || beat_bad || length_bad;
-      if (first) expected_q <= has_data ? length : '0;
+      if (first) begin
+        expected_q <= has_data ? length : '0;
+        hdr_q <= rx_i.hdr;
+        kind_q <= request_kind;
+        credits_q <= data_credits;
+      end
     end
   end
 
-  // Completion output register
+  // Completion output FIFO; its input side replaces the former output register
+  cpl_beat_t cpl_beat;
+  logic cpl_beat_malformed;
+
+  typedef struct packed {
+    cpl_beat_t beat;
+    logic      malformed;
+  } cpl_entry_t;
+
+  cpl_entry_t cpl_entry;
+  cpl_entry_t cpl_head;
+
+  always_comb begin
+    cpl_beat.hdr = cpl_hdr;
+    cpl_beat.data = rx_i.data;
+    cpl_beat.sop = rx_i.sop;
+    cpl_beat.eop = rx_i.eop;
+    cpl_beat.dw_count = rx_i.dw_count;
+    cpl_beat_malformed = rx_i.eop && late_bad;
+    cpl_entry.beat = cpl_beat;
+    cpl_entry.malformed = cpl_beat_malformed;
+  end
+
+  assign cpl_push = accept && current_route == ROUTE_CPL;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  tcl_fifo #(
+      .T          (cpl_entry_t),
+      .Depth      (CplDepth),
+      .FallThrough(1'b0),
+      .UseRam     (1'b0)
+  ) u_cpl_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(cpl_push),
+      .push_ready_o(cpl_push_ready),
+      .push_data_i (cpl_entry),
+      .pop_valid_o (cpl_valid_o),
+      .pop_ready_i (cpl_ready_i),
+      .pop_data_o  (cpl_head),
+      .count_o     (cpl_count),
+      .full_o      (),
+      .empty_o     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign cpl_o = cpl_head.beat;
+  assign cpl_malformed_o = cpl_head.malformed;
+
+  // Inbound queue pushes, one cycle after the beat
+  logic posted_eop;
+  logic np_eop;
+  logic [PostedSeqBits-1:0] posted_seq_q;
+
+  assign posted_eop = accept && rx_i.eop && current_route == ROUTE_POSTED;
+
+  // Payload beats past Length are never queued
+  assign data_push = accept && current_route == ROUTE_POSTED && rx_i.dw_count != '0 &&
+      (first || received_q < expected_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) data_beats_q <= '0;
+    else if (accept) data_beats_q <= rx_i.eop ? '0 : data_beats_q + 6'(data_push);
+  end
+  assign np_eop = accept && rx_i.eop && current_route == ROUTE_NP && !late_bad;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cpl_valid_q <= 1'b0;
-    end else if (out_ready) begin
-      cpl_valid_q <= accept && forward;
+      posted_data_valid_o <= 1'b0;
+      posted_valid_o <= 1'b0;
+      np_valid_o <= 1'b0;
+      posted_seq_q <= '0;
+    end else begin
+      posted_data_valid_o <= data_push;
+      posted_valid_o <= posted_eop;
+      np_valid_o <= np_eop;
+      if (posted_eop) posted_seq_q <= posted_seq_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (accept && forward) begin
-      cpl_q.hdr <= cpl_hdr;
-      cpl_q.data <= rx_i.data;
-      cpl_q.sop <= rx_i.sop;
-      cpl_q.eop <= rx_i.eop;
-      cpl_q.dw_count <= rx_i.dw_count;
-      cpl_malformed_q <= rx_i.eop && !first &&
-          (shape_bad_q || beat_bad || length_bad || received != expected_q);
+    if (accept) posted_data_o <= rx_i.data;
+    if (posted_eop) begin
+      posted_o.hdr <= first ? rx_i.hdr : hdr_q;
+      posted_o.kind <= first ? request_kind : kind_q;
+      posted_o.drop <= late_bad;
+      posted_o.beats <= data_beats_q + 6'(data_push);
+    end
+    if (np_eop) begin
+      np_o.hdr <= first ? rx_i.hdr : hdr_q;
+      np_o.kind <= first ? request_kind : kind_q;
+      np_o.barrier <= posted_seq_q;
     end
   end
 
-  assign cpl_valid_o = cpl_valid_q;
-  assign cpl_o = cpl_q;
-  assign cpl_malformed_o = cpl_malformed_q;
+  assign posted_seq_o = posted_seq_q;
 
-  // Credits and event pulses
+  // Credits: taken at sop, released here for every request that is not queued
   logic sop_accept;
+  logic release_sop;
+  logic release_eop;
   tcl_fc_class_e tlp_class;
+  tcl_fc_class_e class_q;
 
   assign sop_accept = accept && first;
+  assign release_sop = sop_accept && (is_posted || is_nonposted) &&
+      !(route inside {ROUTE_POSTED, ROUTE_NP});
+  assign release_eop = accept && rx_i.eop && current_route == ROUTE_NP && late_bad;
 
   always_comb begin
     if (is_posted) tlp_class = FC_POSTED;
     else if (is_nonposted) tlp_class = FC_NONPOSTED;
     else tlp_class = FC_COMPLETION;
   end
+
+  always_ff @(posedge clk_i) begin
+    if (sop_accept) class_q <= tlp_class;
+  end
+
+  // Event pulses and the header at fault
+  logic malformed_now;
+  logic unsupported_now;
+  logic malformed_tlp_q;
+  logic unsupported_req_q;
+  logic poisoned_req_q;
+  logic late_dropped_q;
+  tcl_tlp_hdr_t error_hdr_q;
+
+  assign malformed_now = (sop_accept && header_bad && !contained_i) ||
+      (accept && rx_i.eop && current_route != ROUTE_DROP && late_bad);
+  assign unsupported_now = sop_accept && !header_bad && !contained_i && !silent_drop &&
+      ((is_posted && !supported) || (is_nonposted && request_kind == IB_UNSUPPORTED));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -217,14 +443,20 @@ module tcl_rx_parser
       malformed_o <= 1'b0;
       unexpected_cpl_o <= 1'b0;
       dropped_request_o <= 1'b0;
+      malformed_tlp_q <= 1'b0;
+      unsupported_req_q <= 1'b0;
+      poisoned_req_q <= 1'b0;
+      late_dropped_q <= 1'b0;
     end else begin
       rx_take_valid_o <= sop_accept && (is_cpl || is_posted || is_nonposted);
-      rx_release_valid_o <= sop_accept && (is_posted || is_nonposted);
-      malformed_o <= (sop_accept && header_bad) ||
-          (accept && !first && forward_q && rx_i.eop &&
-           (shape_bad_q || beat_bad || length_bad || received != expected_q));
-      unexpected_cpl_o <= sop_accept && is_cpl && !header_bad && !ours;
-      dropped_request_o <= sop_accept && !header_bad && (is_posted || is_nonposted);
+      rx_release_valid_o <= release_sop || release_eop;
+      malformed_o <= malformed_now;
+      unexpected_cpl_o <= sop_accept && is_cpl && !header_bad && !ours && !contained_i;
+      dropped_request_o <= unsupported_now;
+      malformed_tlp_q <= malformed_now;
+      unsupported_req_q <= unsupported_now;
+      poisoned_req_q <= sop_accept && !header_bad && !contained_i && poisoned && supported;
+      late_dropped_q <= sop_accept && contained_i;
     end
   end
 
@@ -234,7 +466,19 @@ module tcl_rx_parser
       rx_take_data_o <= data_credits;
       rx_release_class_o <= tlp_class;
       rx_release_data_o <= data_credits;
+    end else if (release_eop) begin
+      rx_release_class_o <= class_q;
+      rx_release_data_o <= credits_q;
     end
+    if (accept) error_hdr_q <= first ? rx_i.hdr : hdr_q;
+  end
+
+  always_comb begin
+    errors_o.malformed_tlp = malformed_tlp_q;
+    errors_o.unsupported_req = unsupported_req_q;
+    errors_o.poisoned_req = poisoned_req_q;
+    errors_o.late_dropped = late_dropped_q;
+    errors_o.hdr = error_hdr_q;
   end
 
 `ifndef SYNTHESIS
@@ -257,6 +501,9 @@ module tcl_rx_parser
   ) && $stable(
       cpl_malformed_o
   ));
+
+  cpl_never_overflows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_push |-> cpl_push_ready);
 
   dw_count_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

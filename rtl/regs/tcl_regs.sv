@@ -30,6 +30,10 @@ module tcl_regs
     output tcl_reg_req_t  [Ports-1:0] port_reg_req_o,
     input  tcl_reg_resp_t [Ports-1:0] port_reg_resp_i,
 
+    // Inbound DMA and MSI windows, and the DMA master weight of each port
+    output tcl_ib_ctrl_t                          ib_ctrl_o,
+    output logic         [Ports-1:0][DmaWeightBits-1:0] dma_weight_o,
+
     input logic decode_error_i
 );
 
@@ -45,6 +49,49 @@ module tcl_regs
   localparam logic [ApbAddrBits-1:0] AddrEcamBaseHi = 16'h0018;
   localparam logic [ApbAddrBits-1:0] AddrDecodeErrors = 16'h0020;
   localparam word_t IdValue = 32'h5443_5243;
+
+  // Inbound windows, global words from 0x040
+  localparam logic [7:0] OffsetInbound = 8'h40;
+  localparam int unsigned InboundWords = 9;
+  localparam int unsigned WordDmaCtrl = 0;
+  localparam word_t [InboundWords-1:0] InboundMask = '{
+      32'hFFFF_FFFF,  // MSI_LIMIT_HI
+      32'hFFFF_F000,  // MSI_LIMIT_LO
+      32'hFFFF_FFFF,  // MSI_BASE_HI
+      32'hFFFF_F000,  // MSI_BASE_LO
+      32'hFFFF_FFFF,  // DMA_LIMIT_HI
+      32'hFFFF_F000,  // DMA_LIMIT_LO
+      32'hFFFF_FFFF,  // DMA_BASE_HI
+      32'hFFFF_F000,  // DMA_BASE_LO
+      32'h0000_0003  // DMA_CTRL
+  };
+  // The DMA window covers all of memory at reset, and the MSI window is off
+  localparam word_t [InboundWords-1:0] InboundReset = '{
+      32'h0000_0000,
+      32'h0000_0FFF,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0001
+  };
+  localparam word_t [InboundWords-1:0] InboundFixed = '{
+      32'h0000_0000,
+      32'h0000_0FFF,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0FFF,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000
+  };
+
+  // DMA master weight in the port block
+  localparam logic [7:0] OffsetDmaWeight = 8'h60;
+  localparam logic [DmaWeightBits-1:0] DmaWeightReset = DmaWeightBits'(1);
 
   // Port blocks
   localparam logic [3:0] PortRegion = 4'h1;
@@ -115,6 +162,10 @@ module tcl_regs
   logic  [          31:28]                   ecam_base_lo_q;
   word_t                                     ecam_base_hi_q;
   word_t                                     decode_errors_q;
+  word_t [InboundWords-1:0]                  inbound_q;
+  logic  [      Ports-1:0][DmaWeightBits-1:0] dma_weight_q;
+  logic                                      inbound_hit;
+  logic  [            3:0]                   inbound_index;
   word_t [      Ports-1:0][SettingWords-1:0] setting_q;
   word_t [      Ports-1:0][    Counters-1:0] counter_q;
 
@@ -158,6 +209,10 @@ module tcl_regs
   assign setting_hit = offset[7:6] == 2'b00 && 32'(word_index) < SettingWords;
   assign counter_hit = offset[7:6] == OffsetCounters[7:6] && 32'(counter_index) < Counters;
 
+  assign inbound_index = 4'((offset - OffsetInbound) >> 2);
+  assign inbound_hit = global_hit && offset >= OffsetInbound &&
+      32'(inbound_index) < InboundWords;
+
   assign unit_hit = apb_req_i.paddr[15:12] == PortUnitRegion && !apb_req_i.paddr[11]
       && 32'(port) < Ports;
 
@@ -182,10 +237,11 @@ module tcl_regs
     mapped = 1'b0;
     if (apb_req_i.paddr[1:0] == '0) begin
       if (global_hit) begin
-        mapped = offset <= AddrEcamBaseHi[7:0] || offset == AddrDecodeErrors[7:0];
+        mapped = offset <= AddrEcamBaseHi[7:0] || offset == AddrDecodeErrors[7:0] ||
+            inbound_hit;
       end else if (port_hit) begin
         mapped = setting_hit || counter_hit || offset == OffsetStatus || offset == OffsetCells
-            || offset == OffsetTagsOut;
+            || offset == OffsetTagsOut || offset == OffsetDmaWeight;
       end else if (unit_hit) begin
         mapped = !unit_resp.error;
       end
@@ -205,7 +261,7 @@ module tcl_regs
         AddrEcamBaseLo: read_word = {ecam_base_lo_q, 28'h0};
         AddrEcamBaseHi: read_word = ecam_base_hi_q;
         AddrDecodeErrors: read_word = decode_errors_q;
-        default: read_word = '0;
+        default: read_word = inbound_hit ? inbound_q[inbound_index] : '0;
       endcase
     end else if (unit_hit) begin
       read_word = unit_resp.rdata;
@@ -222,6 +278,8 @@ module tcl_regs
             read_word = {3'h0, status_i[index].reserved_cells, 3'h0, status_i[index].free_cells};
           end else if (offset == OffsetTagsOut) begin
             read_word = 32'(status_i[index].outstanding_tags);
+          end else if (offset == OffsetDmaWeight) begin
+            read_word = 32'(dma_weight_q[index]);
           end
         end
       end
@@ -264,6 +322,46 @@ module tcl_regs
       end
     end
   end
+
+  // Inbound windows
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned word = 0; word < InboundWords; word++) begin
+        inbound_q[word] <= InboundReset[word];
+      end
+    end else if (access_write && inbound_hit) begin
+      inbound_q[inbound_index] <= (inbound_q[inbound_index] & ~(strobe_mask &
+          InboundMask[inbound_index])) | (apb_req_i.pwdata & strobe_mask &
+          InboundMask[inbound_index]) | InboundFixed[inbound_index];
+    end
+  end
+
+  always_comb begin
+    ib_ctrl_o.dma_enable = inbound_q[WordDmaCtrl][0];
+    ib_ctrl_o.msi_enable = inbound_q[WordDmaCtrl][1];
+    ib_ctrl_o.dma_base = {inbound_q[2], inbound_q[1]};
+    ib_ctrl_o.dma_limit = {inbound_q[4], inbound_q[3]};
+    ib_ctrl_o.msi_base = {inbound_q[6], inbound_q[5]};
+    ib_ctrl_o.msi_limit = {inbound_q[8], inbound_q[7]};
+  end
+
+  // DMA master weights
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned index = 0; index < Ports; index++) begin
+        dma_weight_q[index] <= DmaWeightReset;
+      end
+    end else if (access_write && port_hit && offset == OffsetDmaWeight &&
+                 apb_req_i.pstrb[0]) begin
+      for (int unsigned index = 0; index < Ports; index++) begin
+        if (port == MaxPortBits'(index)) begin
+          dma_weight_q[index] <= apb_req_i.pwdata[DmaWeightBits-1:0];
+        end
+      end
+    end
+  end
+
+  assign dma_weight_o = dma_weight_q;
 
   // Reads answered by the local responder
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -21,8 +21,9 @@ BENCH_INPUTS = {
                   "posted_sop_i", "posted_eop_i", "posted_dw_count_i", "cpl_valid_i",
                   "cpl_hdr_i", "cpl_data_i", "cpl_sop_i", "cpl_eop_i", "cpl_dw_count_i",
                   "tx_ready_i"),
-    "u_rx_parser": ("requester_id_i", "rx_valid_i", "rx_hdr_i", "rx_data_i", "rx_sop_i",
-                    "rx_eop_i", "rx_dw_count_i", "cpl_ready_i"),
+    "u_rx_parser": ("requester_id_i", "max_payload_i", "contained_i", "posted_room_i",
+                    "np_room_i", "rx_valid_i", "rx_hdr_i", "rx_data_i", "rx_sop_i", "rx_eop_i",
+                    "rx_dw_count_i", "cpl_ready_i"),
 }
 
 

@@ -52,6 +52,7 @@ def random_request(rng):
     if tlp.has_data():
         length = rng.choice((1, 2, 16, rng.randrange(1, 65)))
         tlp.set_addr_be_data(address, bytes(rng.getrandbits(8) for _ in range(4 * length)))
+        tlp.ep = rng.random() < 0.1
     else:
         tlp.set_addr_be(address, 4 * rng.randrange(1, 64))
     return tlp
@@ -60,8 +61,10 @@ def random_request(rng):
 def message(rng, with_data):
     """Message header by hand, because the Tlp class packs no message header."""
     length = rng.randrange(1, 20) if with_data else 0
-    dw0 = ((0b011 if with_data else 0b001) << 29) | ((0b10000 | rng.randrange(6)) << 24) | length
-    dw1 = (rng.randrange(65536) << 16) | rng.randrange(256) << 8 | 0x20
+    routing = rng.choice((0, 4, rng.randrange(6)))
+    dw0 = ((0b011 if with_data else 0b001) << 29) | ((0b10000 | routing) << 24) | length
+    code = rng.choice((0x20, 0x23, 0x24, 0x27, 0x30, 0x31, 0x33, 0x7F, 0x7E, 0x19))
+    dw1 = (rng.randrange(65536) << 16) | rng.randrange(256) << 8 | code
     payload = [rng.getrandbits(32) for _ in range(length)]
     return dw0 | dw1 << 32, payload
 
@@ -126,15 +129,12 @@ def build_case(rng, beat_dws):
         tlp = random_request(rng)
     elif roll < 0.78:
         hdr, dws = message(rng, rng.random() < 0.5)
-        beats = pack_beats(hdr, dws, beat_dws)
-        fc_credits = data_credits(bool(dws), len(dws))
-        return dict(beats=beats, take=(FC_POSTED, fc_credits), release=(FC_POSTED, fc_credits),
-                    malformed=0, unexpected=0, dropped=1, forward=None)
+        return judge_request(hdr, dws, pack_beats(hdr, dws, beat_dws), beat_dws)
     elif roll < 0.81:
         # Unknown type, and a TLP prefix
         dw0 = rng.choice(((0b000 << 29) | (0b00011 << 24), (0b100 << 29) | (0b10000 << 24)))
         return dict(beats=pack_beats(dw0 | 1, [], beat_dws), take=None, release=None, malformed=1,
-                    unexpected=0, dropped=0, forward=None)
+                    unexpected=0, dropped=0, poisoned=0, forward=None, posted=None, np=None)
     else:
         # Malformed completions
         tlp = random_cpl(rng, OURS if rng.random() < 0.8 else 0x0200, length=rng.choice(
@@ -171,10 +171,81 @@ def build_case(rng, beat_dws):
                      payload=len(tlp.data) // 4 if tlp.has_data() else 0, beat_dws=beat_dws)
     hdr = hdr_to_int(tlp.pack_header())
     dws = payload_dws(tlp) if tlp.has_data() else []
-    fc_class = FC_POSTED if tlp.is_posted() else FC_NONPOSTED
-    fc_credits = data_credits(tlp.has_data(), tlp.length & 0x3FF)
-    return dict(beats=pack_beats(hdr, dws, beat_dws), take=(fc_class, fc_credits),
-                release=(fc_class, fc_credits), malformed=0, unexpected=0, dropped=1, forward=None)
+    return judge_request(hdr, dws, pack_beats(hdr, dws, beat_dws), beat_dws)
+
+
+MPS_CODE = 2
+MAIN_COUNTS = ("forwarded", "malformed", "unexpected", "dropped", "posted", "np")
+IB_MEM_WRITE, IB_MEM_READ, IB_MSG_INTX, IB_MSG_ERR, IB_UNSUPPORTED = 0, 1, 2, 3, 4
+
+
+def judge_request(hdr, dws, beats, beat_dws, mps_code=MPS_CODE):
+    """The parser's duty for a request or message, from the receive rules of the contract."""
+    dw0 = hdr & 0xFFFFFFFF
+    dw1 = (hdr >> 32) & 0xFFFFFFFF
+    address = (hdr >> 96) & 0xFFFFFFFF if (dw0 >> 29) & 1 else (hdr >> 64) & 0xFFFFFFFF
+    fmt = dw0 >> 29
+    kind = (dw0 >> 24) & 0x1F
+    has_data = bool(fmt & 2)
+    length = (dw0 & 0x3FF) or 1024
+    credits = data_credits(has_data, dw0 & 0x3FF)
+    first_be = dw1 & 0xF
+    last_be = (dw1 >> 4) & 0xF
+    code = dw1 & 0xFF
+    memory = kind == 0
+    message = kind >> 3 == 0b10
+    posted = (memory and has_data) or message
+    fc_class = FC_POSTED if posted else FC_NONPOSTED
+    shape_bad = sop_shape_bad(has_data, length, beats, beat_dws)
+    bad = shape_bad
+    if memory:
+        if length == 1:
+            bad |= last_be != 0
+        else:
+            bad |= first_be == 0 or last_be == 0
+            if length > 2 or (address >> 2) & 1:
+                bad |= first_be not in (0xF, 0xE, 0xC, 0x8) or last_be not in (0xF, 0x7, 0x3, 0x1)
+        bad |= ((address >> 2) & 0x3FF) + length > 1024
+        bad |= has_data and length > (32 << mps_code)
+    if kind in (0b00010, 0b00100, 0b00101):
+        bad |= bool(fmt & 1) or length != 1 or last_be != 0
+    case = dict(beats=beats, take=(fc_class, credits), release=None, malformed=0, unexpected=0,
+                dropped=0, poisoned=0, forward=None, posted=None, np=None)
+    if bad:
+        case["malformed"] = 1
+        case["release"] = (fc_class, credits)
+        return case
+    late_bad = has_data and (len(dws) != length or
+                             any(beat[4] != beat_dws for beat in beats[:-1]))
+    if not posted:
+        supported = memory
+        case["dropped"] = int(not supported)
+        if late_bad:
+            case["malformed"] = 1
+            case["release"] = (fc_class, credits)
+        else:
+            case["np"] = dict(hdr=hdr, kind=IB_MEM_READ if supported else IB_UNSUPPORTED)
+        return case
+    intx = message and not has_data and kind & 7 == 0b100 and code >> 3 == 0b00100
+    err = message and not has_data and kind & 7 == 0 and code in (0x30, 0x31, 0x33)
+    if memory and (dw0 >> 14) & 1:
+        case["poisoned"] = 1
+        case["release"] = (fc_class, credits)
+        return case
+    if not (memory or intx or err):
+        case["dropped"] = int(code != 0x7F)
+        case["release"] = (fc_class, credits)
+        return case
+    pushed = []
+    received = 0
+    for beat in beats:
+        if beat[4] and received < length:
+            pushed.append(beat[1])
+        received += beat[4]
+    kind_code = IB_MEM_WRITE if memory else IB_MSG_INTX if intx else IB_MSG_ERR
+    case["malformed"] = int(late_bad)
+    case["posted"] = dict(hdr=hdr, kind=kind_code, drop=int(late_bad), data=pushed)
+    return case
 
 
 def judge(tlp, beats, fourdw, payload, beat_dws):
@@ -185,7 +256,7 @@ def judge(tlp, beats, fourdw, payload, beat_dws):
     header_bad = fourdw or tlp.type == 0x0B or sop_shape_bad(with_data, length, beats, beat_dws)
     ours = int(tlp.requester_id) == OURS
     case = dict(beats=beats, take=(FC_COMPLETION, fc_credits), release=None, malformed=0,
-                unexpected=0, dropped=0, forward=None)
+                unexpected=0, dropped=0, poisoned=0, forward=None, posted=None, np=None)
     if header_bad:
         case["malformed"] = 1
         return case
@@ -214,11 +285,20 @@ class RxBench:
         self.events = []
         self.gap = 0.2
         self.cpl_ready_rate = 0.7
-        self.counts = dict(forwarded=0, malformed=0, unexpected=0, dropped=0)
+        self.counts = dict(forwarded=0, malformed=0, unexpected=0, dropped=0, posted=0, np=0)
+        self.expected_posted = deque()
+        self.expected_data = deque()
+        self.expected_np = deque()
+        self.posted_pushed = 0
+        self.since_reset = 0
 
     def idle(self):
         dut = self.dut
         dut.requester_id_i.value = OURS
+        dut.max_payload_i.value = MPS_CODE
+        dut.contained_i.value = 0
+        dut.posted_room_i.value = 1
+        dut.np_room_i.value = 1
         dut.rx_valid_i.value = 0
         dut.rx_hdr_i.value = 0
         dut.rx_data_i.value = 0
@@ -236,16 +316,28 @@ class RxBench:
         self.expected_beats.clear()
         self.expected_events.clear()
         self.events.clear()
+        self.expected_posted.clear()
+        self.expected_data.clear()
+        self.expected_np.clear()
+        self.posted_pushed = 0
+        self.since_reset = 0
 
     def add(self, case):
         self.cases.append(case)
         for key in ("take", "release"):
             if case[key] is not None:
                 self.expected_events.append((key, *case[key]))
-        for key in ("malformed", "unexpected", "dropped"):
+        for key in ("malformed", "unexpected", "dropped", "poisoned"):
             if case[key]:
                 self.expected_events.append((key,))
-                self.counts[key] += 1
+                self.counts[key] = self.counts.get(key, 0) + 1
+        if case["posted"] is not None:
+            self.counts["posted"] += 1
+            self.expected_posted.append(case["posted"])
+            self.expected_data.extend(case["posted"]["data"])
+        if case["np"] is not None:
+            self.counts["np"] += 1
+            self.expected_np.append(case["np"])
         if case["forward"] is not None:
             self.counts["forwarded"] += 1
             for index, beat in enumerate(case["beats"]):
@@ -277,8 +369,9 @@ class RxBench:
     def check(self):
         dut = self.dut
         if int(dut.rx_valid_i.value):
-            if self.current["forward"] is None:
-                assert int(dut.rx_ready_o.value), "a dropped TLP must never wait"
+            if not int(dut.rx_ready_o.value) and self.since_reset > 2:
+                # Only a completion that cannot leave may hold the stream
+                assert int(dut.cpl_valid_o.value), "receive stream held with room everywhere"
             if int(dut.rx_ready_o.value):
                 self.offered = False
                 self.beat_index += 1
@@ -301,19 +394,42 @@ class RxBench:
                     got = int(getattr(dut, f"cpl_{field}_o").value)
                     assert got == want, f"header {field}: got {got:#x} expected {want:#x}"
 
+        if int(dut.posted_data_valid_o.value):
+            assert self.expected_data, "posted payload beat the model does not expect"
+            want = self.expected_data.popleft()
+            assert int(dut.posted_data_o.value) == want, "posted payload beat"
+        if int(dut.posted_valid_o.value):
+            assert self.expected_posted, "posted request the model does not expect"
+            want = self.expected_posted.popleft()
+            assert int(dut.posted_hdr_o.value) == want["hdr"], "posted header"
+            assert int(dut.posted_kind_o.value) == want["kind"], "posted kind"
+            assert int(dut.posted_drop_o.value) == want["drop"], "posted drop flag"
+            assert int(dut.posted_beats_o.value) == len(want["data"]), "posted beat count"
+            self.posted_pushed += 1
+            assert int(dut.posted_seq_o.value) == self.posted_pushed % 65536, "posted number"
+        if int(dut.np_valid_o.value):
+            assert self.expected_np, "non-posted request the model does not expect"
+            want = self.expected_np.popleft()
+            assert int(dut.np_hdr_o.value) == want["hdr"], "non-posted header"
+            assert int(dut.np_kind_o.value) == want["kind"], "non-posted kind"
+            assert int(dut.np_barrier_o.value) == self.posted_pushed % 65536, "barrier"
         if int(dut.rx_take_valid_o.value):
             self.events.append(("take", int(dut.rx_take_class_o.value),
                                 int(dut.rx_take_data_o.value)))
         if int(dut.rx_release_valid_o.value):
             self.events.append(("release", int(dut.rx_release_class_o.value),
                                 int(dut.rx_release_data_o.value)))
+        assert int(dut.malformed_o.value) == int(dut.malformed_tlp_o.value)
+        assert int(dut.dropped_request_o.value) == int(dut.unsupported_req_o.value)
         for key, signal in (("malformed", dut.malformed_o), ("unexpected", dut.unexpected_cpl_o),
-                            ("dropped", dut.dropped_request_o)):
+                            ("dropped", dut.dropped_request_o),
+                            ("poisoned", dut.poisoned_req_o)):
             if int(signal.value):
                 self.events.append((key,))
 
     async def cycle(self):
         await FallingEdge(self.top.clk_i)
+        self.since_reset += 1
         self.drive()
         await ReadOnly()
         self.check()
@@ -321,7 +437,8 @@ class RxBench:
     async def run(self, limit):
         for _ in range(limit):
             await self.cycle()
-            if not self.cases and self.current is None and not self.expected_beats:
+            if not self.cases and self.current is None and not self.expected_beats and \
+                    not self.expected_posted and not self.expected_np:
                 break
         else:
             raise AssertionError("stream did not drain")
@@ -332,7 +449,8 @@ class RxBench:
     def compare_events(self):
         # Events of one TLP may come in a different cycle order (malformed at eop), so compare
         # per kind in TLP order
-        for kind in ("take", "release", "malformed", "unexpected", "dropped"):
+        assert not self.expected_data, "posted payload beats missing"
+        for kind in ("take", "release", "malformed", "unexpected", "dropped", "poisoned"):
             got = [event for event in self.events if event[0] == kind]
             want = [event for event in self.expected_events if event[0] == kind]
             assert got == want, f"{kind} events differ: {len(got)} seen, {len(want)} expected"
@@ -356,7 +474,8 @@ async def random_tlps(dut):
         bench.add(build_case(bench.rng, bench.beat_dws))
     await bench.run(40000)
     dut._log.info("%s", bench.counts)
-    assert min(bench.counts.values()) > 20
+    assert min(bench.counts[key] for key in MAIN_COUNTS) > 20
+    assert bench.counts.get("poisoned", 0) > 0
 
 
 @cocotb.test()
@@ -367,7 +486,7 @@ async def random_tlps_wide(dut):
     for _ in range(600):
         bench.add(build_case(bench.rng, bench.beat_dws))
     await bench.run(40000)
-    assert min(bench.counts.values()) > 10
+    assert min(bench.counts[key] for key in MAIN_COUNTS) > 10
 
 
 @cocotb.test()
@@ -383,7 +502,8 @@ async def back_to_back(dut):
         beats += len(case["beats"])
         bench.add(case)
     cycles = 0
-    while bench.cases or bench.current is not None or bench.expected_beats:
+    while bench.cases or bench.current is not None or bench.expected_beats or \
+            bench.expected_posted or bench.expected_np:
         await bench.cycle()
         cycles += 1
         assert cycles < 10 * beats

@@ -11,6 +11,8 @@ module tb_rx_parser
     input logic rst_ni,
 
     input logic [15:0] requester_id_i,
+    input logic [ 2:0] max_payload_i,
+    input logic        contained_i,
 
     input  logic                           rx_valid_i,
     input  tcl_tlp_hdr_t                   rx_hdr_i,
@@ -41,6 +43,21 @@ module tb_rx_parser
     output logic                     cpl_malformed_o,
     input  logic                     cpl_ready_i,
 
+    output logic                     posted_data_valid_o,
+    output logic [     DataBits-1:0] posted_data_o,
+    output logic                     posted_valid_o,
+    output tcl_tlp_hdr_t             posted_hdr_o,
+    output logic [              2:0] posted_kind_o,
+    output logic                     posted_drop_o,
+    output logic [              5:0] posted_beats_o,
+    input  logic                     posted_room_i,
+    output logic                     np_valid_o,
+    output tcl_tlp_hdr_t             np_hdr_o,
+    output logic [              2:0] np_kind_o,
+    output logic [PostedSeqBits-1:0] np_barrier_o,
+    input  logic                     np_room_i,
+    output logic [PostedSeqBits-1:0] posted_seq_o,
+
     output logic                  rx_take_valid_o,
     output logic [           1:0] rx_take_class_o,
     output logic [FcDataBits-1:0] rx_take_data_o,
@@ -50,7 +67,11 @@ module tb_rx_parser
 
     output logic malformed_o,
     output logic unexpected_cpl_o,
-    output logic dropped_request_o
+    output logic dropped_request_o,
+    output logic malformed_tlp_o,
+    output logic unsupported_req_o,
+    output logic poisoned_req_o,
+    output logic late_dropped_o
 );
 
   typedef logic [DataBits-1:0] data_t;
@@ -62,10 +83,14 @@ module tb_rx_parser
   cpl_beat_t cpl;
   tcl_fc_class_e take_class;
   tcl_fc_class_e release_class;
+  tcl_ib_posted_t posted;
+  tcl_ib_np_t np;
+  tcl_rx_errors_t errors;
 
   always_comb begin
     ctrl = '0;
     ctrl.requester_id = requester_id_i;
+    ctrl.max_payload = max_payload_i;
     rx.hdr = rx_hdr_i;
     rx.data = rx_data_i;
     rx.sop = rx_sop_i;
@@ -81,6 +106,7 @@ module tb_rx_parser
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .ctrl_i            (ctrl),
+      .contained_i       (contained_i),
       .rx_valid_i        (rx_valid_i),
       .rx_i              (rx),
       .rx_ready_o        (rx_ready_o),
@@ -88,6 +114,15 @@ module tb_rx_parser
       .cpl_o             (cpl),
       .cpl_malformed_o   (cpl_malformed_o),
       .cpl_ready_i       (cpl_ready_i),
+      .posted_data_valid_o(posted_data_valid_o),
+      .posted_data_o     (posted_data_o),
+      .posted_valid_o    (posted_valid_o),
+      .posted_o          (posted),
+      .posted_room_i     (posted_room_i),
+      .np_valid_o        (np_valid_o),
+      .np_o              (np),
+      .np_room_i         (np_room_i),
+      .posted_seq_o      (posted_seq_o),
       .rx_take_valid_o   (rx_take_valid_o),
       .rx_take_class_o   (take_class),
       .rx_take_data_o    (rx_take_data_o),
@@ -96,8 +131,24 @@ module tb_rx_parser
       .rx_release_data_o (rx_release_data_o),
       .malformed_o       (malformed_o),
       .unexpected_cpl_o  (unexpected_cpl_o),
-      .dropped_request_o (dropped_request_o)
+      .dropped_request_o (dropped_request_o),
+      .errors_o          (errors)
   );
+
+  assign posted_hdr_o = posted.hdr;
+  assign posted_kind_o = posted.kind;
+  assign posted_drop_o = posted.drop;
+  assign posted_beats_o = posted.beats;
+  assign np_hdr_o = np.hdr;
+  assign np_kind_o = np.kind;
+  assign np_barrier_o = np.barrier;
+  assign malformed_tlp_o = errors.malformed_tlp;
+  assign unsupported_req_o = errors.unsupported_req;
+  assign poisoned_req_o = errors.poisoned_req;
+  assign late_dropped_o = errors.late_dropped;
+
+  logic unused_errors;
+  assign unused_errors = ^errors.hdr;
 
   assign rx_take_class_o = take_class;
   assign rx_release_class_o = release_class;
