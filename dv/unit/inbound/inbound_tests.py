@@ -1,0 +1,384 @@
+"""Inbound path tests: device reads and writes through the DMA master, messages and errors."""
+
+import random
+
+import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotbext.pcie.core.tlp import CplStatus, Tlp, TlpType
+from cocotbext.pcie.core.utils import PcieId
+
+from ib_env import MEM_SIZE, InboundEnv, pack_beats, tlp_beats
+from ib_model import (IRQ_INTX, IRQ_MSI, MSG_ERR, check_cpl, expected_read_cpls, mem_read,
+                      mem_write, message_header, write_mask)
+
+DEVICE_ID = 0x0200
+MSI_BASE = 0xFEE0_0000 % MEM_SIZE + 0x4_0000_0000
+
+
+class Scenario:
+    """Requests of both ports with what the model expects from them."""
+
+    def __init__(self, env):
+        self.env = env
+        self.reads = [[], []]
+        self.records = [[], []]
+        self.tag = [0, 0]
+        self.rcb = 64
+        self.log = []
+
+    def next_tag(self, port):
+        self.tag[port] = (self.tag[port] + 1) % 256
+        return self.tag[port]
+
+    def write(self, port, address, data, ep=False):
+        env = self.env
+        tlp = mem_write(DEVICE_ID + port, address, data, ep=ep)
+        env.ports[port].send(tlp)
+        self.log.append(("write", port, address, len(data)))
+        if not ep:
+            mask = write_mask(tlp)
+            base = tlp.address
+            for offset in range(len(mask)):
+                if ((base + offset) % MEM_SIZE) // env.beat_bytes in env.bad_beats:
+                    mask[offset] = 0
+            payload = bytes(tlp.data)
+            env.memory.write(base, payload, mask)
+            # A write may pass an earlier read, so that read may also see the new bytes
+            low = base % MEM_SIZE
+            end = low + len(mask)
+            for _, wants in self.reads[port]:
+                for want in wants:
+                    start = want["start"] % MEM_SIZE
+                    stop = start + want["end"] - want["start"]
+                    if want["data"] is not None and start < end and low < stop:
+                        dw_start = want["start"] & ~3
+                        want["alternatives"].append(
+                            env.memory.read(dw_start, len(want["data"])))
+        return tlp
+
+    def read(self, port, address, length, tc=0, attr=0):
+        env = self.env
+        tlp = mem_read(DEVICE_ID + port, address, length, self.next_tag(port), tc, attr)
+        env.ports[port].send(tlp)
+        self.log.append(("read", port, address, length))
+        mps = 128 << env.ports[port].mps_code
+        want = expected_read_cpls(tlp, env.memory, mps, env.bad_beats, env.beat_bytes)
+        for item in want:
+            item["alternatives"] = []
+        self.reads[port].append((tlp, want))
+        return tlp
+
+    def unsupported(self, port, tlp):
+        """A non-posted request that gets one UR completion."""
+        tlp.requester_id = PcieId.from_int(DEVICE_ID + port)
+        tlp.tag = self.next_tag(port)
+        self.env.ports[port].send(tlp)
+        byte_count = 4
+        lower = 0
+        if tlp.fmt_type in (TlpType.MEM_READ, TlpType.MEM_READ_64):
+            byte_count = tlp.get_be_byte_count()
+            lower = tlp.get_lower_address() & 0x7F
+        self.reads[port].append((tlp, [dict(status=CplStatus.UR, byte_count=byte_count,
+                                            lower_address=lower, length=0, data=None,
+                                            start=0, end=0)]))
+
+    def check(self):
+        memory = self.env.ram.read(0, MEM_SIZE)
+        if memory != bytes(self.env.memory.data):
+            first = next(i for i in range(MEM_SIZE) if memory[i] != self.env.memory.data[i])
+            raise AssertionError(f"host memory differs from the model at {first:#x}")
+        for index, port in enumerate(self.env.ports):
+            want_all = [(request, want) for request, wants in self.reads[index]
+                        for want in wants]
+            assert len(port.cpls) == len(want_all), \
+                f"port {index}: {len(port.cpls)} completions, {len(want_all)} expected"
+            for got, (request, want) in zip(port.cpls, want_all):
+                check_cpl(got, want, request, port.requester_id, self.rcb,
+                          128 << port.mps_code)
+            assert port.records == self.records[index], f"port {index}: records differ"
+
+    def credits_balanced(self):
+        for index, port in enumerate(self.env.ports):
+            assert port.take == port.release, \
+                f"port {index}: credits taken {port.take} released {port.release}"
+
+
+def random_address(rng, length, port):
+    """Each port keeps to its own half of host memory, so their orders never meet."""
+    while True:
+        address = port * MEM_SIZE // 2 + rng.randrange(MEM_SIZE // 2)
+        if (address & 0xFFF) + max(length, 1) <= 4096:
+            if rng.random() < 0.3:
+                address += rng.randrange(1, 16) << 32
+            return address
+
+
+async def make_env(dut, seed):
+    env = InboundEnv(dut, seed)
+    await env.start()
+    return env
+
+
+@cocotb.test()
+async def reads_every_size(dut):
+    """Device reads of every size class and alignment at MPS 128 to 512, both ports, throttled."""
+    env = await make_env(dut, 1)
+    rng = env.rng
+    scenario = Scenario(env)
+    env.set_pause(0.3)
+    for port in env.ports:
+        port.gap = 0.2
+        port.cpl_ready_rate = 0.8
+    for mps_code in (0, 1, 2):
+        for port in env.ports:
+            port.mps_code = mps_code
+            port.dut.max_payload_i.value = mps_code
+        for _ in range(150):
+            port = rng.randrange(2)
+            length = rng.choice((1, 2, 3, 4, 5, 63, 64, 65, 127, 128, 129, 256, 511, 512,
+                                 rng.randrange(1, 4097), 4096, rng.randrange(1, 600)))
+            scenario.read(port, random_address(rng, length, port), length, tc=rng.randrange(8),
+                          attr=rng.choice((0, 1, 2, 4, 6)))
+        await env.drain()
+    scenario.rcb = 128
+    scenario.check()
+    scenario.credits_balanced()
+    total = sum(len(port.cpls) for port in env.ports)
+    dut._log.info("%d completions checked", total)
+
+
+@cocotb.test()
+async def writes_and_reads(dut):
+    """Random writes with byte enables, reads after them, zero-length reads and writes."""
+    env = await make_env(dut, 2)
+    rng = env.rng
+    scenario = Scenario(env)
+    env.set_pause(0.2)
+    for port in env.ports:
+        port.gap = 0.1
+    for _ in range(300):
+        port = rng.randrange(2)
+        roll = rng.random()
+        if roll < 0.45:
+            length = rng.choice((1, 2, 3, 4, 5, 8, 60, 64, 65, 128, rng.randrange(1, 509)))
+            address = random_address(rng, length, port)
+            scenario.write(port, address, bytes(rng.getrandbits(8) for _ in range(length)))
+            if rng.random() < 0.4:
+                scenario.read(port, address, length)
+        elif roll < 0.55:
+            scenario.read(port, random_address(rng, 4, port), 0)
+        elif roll < 0.6:
+            tlp = mem_write(DEVICE_ID + port, random_address(rng, 4, port) & ~3, b"\0\0\0\0")
+            tlp.first_be = 0
+            env.ports[port].send(tlp)
+        else:
+            length = rng.randrange(1, 700)
+            scenario.read(port, random_address(rng, length, port), length)
+    await env.drain()
+    scenario.check()
+    scenario.credits_balanced()
+
+
+
+def set_msi_window(env, base, limit):
+    for port in env.ports:
+        port.dut.msi_enable_i.value = 1
+        port.dut.msi_base_i.value = base
+        port.dut.msi_limit_i.value = limit
+
+
+@cocotb.test()
+async def messages_in_posted_order(dut):
+    """MSI writes, INTx and error messages become records after every earlier write is visible."""
+    env = await make_env(dut, 3)
+    rng = env.rng
+    scenario = Scenario(env)
+    set_msi_window(env, MSI_BASE, MSI_BASE + 0xFFF)
+    env.set_pause(0.3)
+    pending = [[], []]
+    checked = [0, 0]
+
+    def hook(index):
+        def check(record):
+            regions = pending[index][len(env.ports[index].records) - 1]
+            for address, length in regions:
+                got = env.ram.read(address % MEM_SIZE, length)
+                want = env.memory.read(address, length)
+                assert got == want, f"port {index}: record before its earlier write landed"
+            checked[index] += 1
+        return check
+
+    for index, port in enumerate(env.ports):
+        port.msg_ready_rate = 0.4
+        port.record_hook = hook(index)
+    writes_since = [[], []]
+    for _ in range(200):
+        port = rng.randrange(2)
+        roll = rng.random()
+        requester = DEVICE_ID + port
+        if roll < 0.5:
+            length = rng.randrange(1, 300)
+            address = random_address(rng, length, port)
+            scenario.write(port, address, bytes(rng.getrandbits(8) for _ in range(length)))
+            writes_since[port].append((address, length))
+            continue
+        if roll < 0.7:
+            address = MSI_BASE + 4 * rng.randrange(1024)
+            data = rng.getrandbits(32)
+            tlp = mem_write(requester, address, data.to_bytes(4, "little"))
+            env.ports[port].send(tlp)
+            record = dict(kind=IRQ_MSI, port=port, requester_id=requester, address=address,
+                          data=data)
+        elif roll < 0.85:
+            code = rng.randrange(0x20, 0x28)
+            env.ports[port].send(pack_beats(message_header(requester, 0b100, code), [],
+                                            env.beat_dws))
+            record = dict(kind=IRQ_INTX, port=port, requester_id=requester, address=0,
+                          data=(code & 3) | (0 if code & 4 else 4))
+        else:
+            code = rng.choice(list(MSG_ERR))
+            env.ports[port].send(pack_beats(message_header(requester, 0, code), [],
+                                            env.beat_dws))
+            record = dict(kind=MSG_ERR[code], port=port, requester_id=requester, address=0,
+                          data=0)
+        scenario.records[port].append(record)
+        pending[port].append(writes_since[port])
+        writes_since[port] = []
+    await env.drain()
+    scenario.check()
+    scenario.credits_balanced()
+    assert checked == [len(records) for records in scenario.records]
+    for index, port in enumerate(env.ports):
+        errors = sum(1 for record in scenario.records[index] if record["kind"] >= 2)
+        seen = (port.pulses["msg_err_cor_o"] + port.pulses["msg_err_nonfatal_o"] +
+                port.pulses["msg_err_fatal_o"])
+        assert seen == errors, f"port {index}: {seen} error message pulses, {errors} expected"
+
+
+def raw_request(requester, fmt_type, address, length, first_be, last_be, tag=0, data=None):
+    """A request header built field by field, for requests the Tlp helpers refuse to build."""
+    tlp = Tlp()
+    tlp.fmt_type = fmt_type
+    tlp.requester_id = PcieId.from_int(requester)
+    tlp.tag = tag
+    tlp.address = address
+    tlp.length = length % 1024
+    tlp.first_be = first_be
+    tlp.last_be = last_be
+    if data is not None:
+        tlp.data = bytearray(data)
+    return tlp
+
+
+@cocotb.test()
+async def unsupported_and_malformed(dut):
+    """UR for unsupported non-posted requests and window misses, drops for the rest."""
+    env = await make_env(dut, 4)
+    rng = env.rng
+    scenario = Scenario(env)
+    window = (MEM_SIZE // 4, MEM_SIZE // 4 + 0x1_FFFF)
+    for port in env.ports:
+        port.dut.dma_base_i.value = window[0]
+        port.dut.dma_limit_i.value = window[1]
+    expect = [dict(unsupported=0, engine=0, malformed=0, poisoned=0) for _ in range(2)]
+    for _ in range(120):
+        port = rng.randrange(2)
+        requester = DEVICE_ID + port
+        roll = rng.randrange(10)
+        inside = window[0] + rng.randrange(0, 0x1F000, 4)
+        if roll == 0:
+            tlp = Tlp()
+            tlp.fmt_type = rng.choice((TlpType.IO_READ, TlpType.CFG_READ_0, TlpType.CFG_READ_1))
+            tlp.set_addr_be(rng.randrange(0, 1 << 12, 4), 4)
+            tlp.length = 1
+            tlp.last_be = 0
+            scenario.unsupported(port, tlp)
+            expect[port]["unsupported"] += 1
+        elif roll == 1:
+            tlp = Tlp()
+            tlp.fmt_type = TlpType.MEM_READ_LOCKED
+            tlp.set_addr_be(inside, 8)
+            scenario.unsupported(port, tlp)
+            expect[port]["unsupported"] += 1
+        elif roll == 2:
+            tlp = raw_request(requester, TlpType.FETCH_ADD, inside, 1, 0xF, 0, data=b"\1\0\0\0")
+            scenario.unsupported(port, tlp)
+            expect[port]["unsupported"] += 1
+        elif roll == 3:
+            outside = window[1] + 1 + rng.randrange(0, 0x10000, 4)
+            tlp = mem_read(requester, outside + rng.randrange(4), rng.randrange(1, 200), 0)
+            scenario.unsupported(port, tlp)
+            expect[port]["engine"] += 1
+        elif roll == 4:
+            outside = window[0] - 0x1000 + rng.randrange(0, 0xF00, 4)
+            env.ports[port].send(mem_write(requester, outside, b"\xAA" * 16))
+            expect[port]["engine"] += 1
+        elif roll == 5:
+            code = rng.choice((0x19, 0x14, 0x50))
+            env.ports[port].send(pack_beats(message_header(requester, 0, code), [],
+                                            env.beat_dws))
+            expect[port]["unsupported"] += 1
+        elif roll == 6:
+            # 4 KB crossing, a Last BE with one DW, and a Length the payload breaks
+            kind = rng.randrange(3)
+            if kind == 0:
+                tlp = raw_request(requester, TlpType.MEM_READ, inside | 0xFF8, 4, 0xF, 0xF)
+                env.ports[port].send(tlp)
+            elif kind == 1:
+                tlp = raw_request(requester, TlpType.MEM_READ, inside, 1, 0xF, 0x3)
+                env.ports[port].send(tlp)
+            else:
+                tlp = mem_write(requester, inside, bytes(64))
+                beats = tlp_beats(tlp, env.beat_dws)
+                hdr, data, sop, eop, count = beats[0]
+                env.ports[port].send([(hdr, data, sop, eop, count - 1)])
+            expect[port]["malformed"] += 1
+        elif roll == 7:
+            scenario.write(port, inside, bytes(rng.getrandbits(8) for _ in range(20)), ep=True)
+            expect[port]["poisoned"] += 1
+        elif roll == 8:
+            length = rng.randrange(1, 300)
+            scenario.write(port, inside + (rng.randrange(4) if length > 3 else 0),
+                           bytes(rng.getrandbits(8) for _ in range(length)))
+        else:
+            scenario.read(port, inside + rng.randrange(4), rng.randrange(1, 512))
+    await env.drain()
+    scenario.check()
+    scenario.credits_balanced()
+    for index, port in enumerate(env.ports):
+        assert port.pulses["unsupported_o"] == expect[index]["unsupported"], f"port {index}"
+        assert port.pulses["engine_unsupported_o"] == expect[index]["engine"], f"port {index}"
+        assert port.pulses["malformed_o"] == expect[index]["malformed"], f"port {index}"
+        assert port.pulses["poisoned_o"] == expect[index]["poisoned"], f"port {index}"
+
+
+@cocotb.test()
+async def axi_errors(dut):
+    """SLVERR on a read turns the rest of the request into one CA completion, and on a write
+    it raises the DMA error pulse."""
+    env = await make_env(dut, 5)
+    rng = env.rng
+    scenario = Scenario(env)
+    env.set_pause(0.2)
+    reads_failing = 0
+    writes_failing = [0, 0]
+    beats = MEM_SIZE // env.beat_bytes
+    env.bad_beats.update(rng.randrange(beats) for _ in range(150))
+    for _ in range(150):
+        port = rng.randrange(2)
+        length = rng.randrange(1, 4097)
+        address = random_address(rng, length, port)
+        if rng.random() < 0.7:
+            tlp = scenario.read(port, address, length)
+            reads_failing += any(w["status"] != CplStatus.SC for w in scenario.reads[port][-1][1])
+        else:
+            length = min(length, 500)
+            tlp = scenario.write(port, address, bytes(rng.getrandbits(8) for _ in range(length)))
+            start = (tlp.address % MEM_SIZE) // env.beat_bytes
+            stop = ((tlp.address % MEM_SIZE) + 4 * tlp.length - 1) // env.beat_bytes
+            writes_failing[port] += any(beat in env.bad_beats for beat in range(start, stop + 1))
+    await env.drain()
+    scenario.check()
+    assert reads_failing > 10
+    for index, port in enumerate(env.ports):
+        assert port.pulses["write_error_o"] == writes_failing[index], f"port {index}"
