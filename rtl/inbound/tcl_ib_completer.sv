@@ -35,6 +35,11 @@ module tcl_ib_completer
     output tlp_beat_t cpl_o,
     input  logic      cpl_ready_i,
 
+    // Reserved completion space that will not be used, after an AXI error or containment
+    output logic        unused_valid_o,
+    output logic [10:0] unused_dws_o,
+    output logic [ 5:0] unused_tlps_o,
+
     output logic axi_error_o
 );
 
@@ -451,6 +456,41 @@ module tcl_ib_completer
       cpl_valid_o = direct_valid_q && inflight_q == '0;
       cpl_o = direct_q;
     end
+  end
+
+  // Reservations returned: completions skipped after an error, and completions discarded or
+  // cut down to a header at the emitter
+  logic skip;
+  logic [10:0] skip_dws;
+  logic [10:0] drop_dws;
+  logic [5:0] drop_tlps;
+
+  assign skip = wait_pop && failed_q;
+  assign skip_dws = skip ? wait_chunk.dws : '0;
+
+  always_comb begin
+    drop_dws = '0;
+    drop_tlps = '0;
+    if (start_discard) begin
+      drop_dws = ready_chunk.dws;
+      drop_tlps = direct_after ? 6'd0 : 6'd1;
+    end else if (start_direct && contained_i) begin
+      drop_dws = ready_chunk.zero ? 11'd1 : 11'd0;
+      drop_tlps = 6'd1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unused_valid_o <= 1'b0;
+    end else begin
+      unused_valid_o <= skip || drop_tlps != '0 || drop_dws != '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    unused_dws_o <= skip_dws + drop_dws;
+    unused_tlps_o <= 6'(skip) + drop_tlps;
   end
 
 `ifndef SYNTHESIS

@@ -196,6 +196,9 @@ module tcl_port
   tcl_rx_errors_t                                       rx_errors;
   tcl_ib_errors_t                                       ib_errors;
   logic                                                 ib_read_axi_error;
+  logic                                                 ib_cpl_unused_valid;
+  logic             [             10:0]                 ib_cpl_unused_dws;
+  logic             [              5:0]                 ib_cpl_unused_tlps;
 
   // Paths not built yet
   logic                                                 posted_ready;
@@ -491,6 +494,9 @@ module tcl_port
       .cpl_valid_o (ib_cpl_valid),
       .cpl_o       (ib_cpl),
       .cpl_ready_i (ib_cpl_ready),
+      .unused_valid_o(ib_cpl_unused_valid),
+      .unused_dws_o  (ib_cpl_unused_dws),
+      .unused_tlps_o (ib_cpl_unused_tlps),
       .axi_error_o (ib_read_axi_error)
   );
 
@@ -534,6 +540,7 @@ module tcl_port
   assign unused_port = ^{posted_ready, flush_ready, wr_req_valid_i, wr_req_i,
                         wr_data_valid_i, wr_data_i, wr_resp_ready_i, dma_busy_i, reg_req_i,
                         rx_errors, ib_errors, ib_read_axi_error, ib_cpl_reserve_dws,
-                        ib_cpl_reserve_tlps};
+                        ib_cpl_reserve_tlps, ib_cpl_unused_valid, ib_cpl_unused_dws,
+                        ib_cpl_unused_tlps};
 
 endmodule

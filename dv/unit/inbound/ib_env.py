@@ -136,6 +136,10 @@ class PortBench:
         if int(dut.reserve_valid_o.value) and int(dut.grant_i.value):
             self.reserved_dws += int(dut.reserve_dws_o.value)
             self.reserved_tlps += int(dut.reserve_tlps_o.value)
+        if int(dut.unused_valid_o.value):
+            self.reserved_dws -= int(dut.unused_dws_o.value)
+            self.reserved_tlps -= int(dut.unused_tlps_o.value)
+            assert self.reserved_dws >= 0 and self.reserved_tlps >= 0, "returned beyond reserved"
         if int(dut.cpl_valid_o.value) and int(dut.cpl_ready_i.value):
             self.cpl_busy_cycles += 1
             if self.first_cpl_cycle is None:
@@ -147,7 +151,7 @@ class PortBench:
                 assert not self.cpl_beats, "completion sop inside a completion"
                 self.cpl_hdr = int(dut.cpl_hdr_o.value)
             else:
-                assert self.cpl_beats or not self.cpl_beats, ""
+                assert self.cpl_beats, "completion beat without sop"
             data = int(dut.cpl_data_o.value)
             self.cpl_beats.extend((data >> (32 * lane)) & 0xFFFFFFFF for lane in range(count))
             self.reserved_dws -= count
@@ -279,7 +283,7 @@ class InboundEnv:
         for _ in range(count):
             await RisingEdge(self.top.clk_i)
 
-    async def drain(self, limit=200000, settle=60):
+    async def drain(self, limit=20000, settle=60):
         """Wait until every driver is empty and the block has been quiet for a while."""
         quiet = 0
         for _ in range(limit):
@@ -291,4 +295,14 @@ class InboundEnv:
                     return
             else:
                 quiet = 0
-        raise AssertionError("inbound path did not drain")
+        state = []
+        for port in self.ports:
+            engine = port.dut.u_engine
+            state.append(dict(tx=len(port.tx), beat=port.beat is not None,
+                              ready=int(port.dut.rx_ready_o.value),
+                              posted=int(engine.pe_valid_q.value),
+                              np=int(engine.nd_valid_q.value),
+                              reserve=int(port.dut.reserve_valid_o.value),
+                              msg=int(port.dut.msg_valid_o.value)))
+        raise AssertionError(f"inbound path did not drain: {state}, "
+                             f"busy {int(self.top.busy_o.value)}")

@@ -97,7 +97,8 @@ def expected_read_cpls(tlp, memory, mps, bad_beats=(), beat_bytes=64):
         dw_start = position & ~3
         dw_end = ((end - 1) | 3) + 1
         shift = beat_bytes.bit_length() - 1
-        if any(beat in bad_beats for beat in range(dw_start >> shift, ((dw_end - 1) >> shift) + 1)):
+        beats = range(dw_start >> shift, ((dw_end - 1) >> shift) + 1)
+        if any(((beat << shift) % memory.size) >> shift in bad_beats for beat in beats):
             cpls.append(dict(status=CplStatus.CA, byte_count=last + 1 - position,
                              lower_address=position & 0x7F, length=0, data=None,
                              start=position, end=last + 1))

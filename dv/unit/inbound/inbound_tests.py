@@ -77,7 +77,8 @@ class Scenario:
         lower = 0
         if tlp.fmt_type in (TlpType.MEM_READ, TlpType.MEM_READ_64):
             byte_count = tlp.get_be_byte_count()
-            lower = tlp.get_lower_address() & 0x7F
+            first = (tlp.first_be & -tlp.first_be).bit_length() - 1
+            lower = (tlp.address + first) & 0x7F
         self.reads[port].append((tlp, [dict(status=CplStatus.UR, byte_count=byte_count,
                                             lower_address=lower, length=0, data=None,
                                             start=0, end=0)]))
@@ -90,15 +91,17 @@ class Scenario:
         for index, port in enumerate(self.env.ports):
             want_all = [(request, want) for request, wants in self.reads[index]
                         for want in wants]
-            assert len(port.cpls) == len(want_all), \
-                f"port {index}: {len(port.cpls)} completions, {len(want_all)} expected"
             for got, (request, want) in zip(port.cpls, want_all):
                 check_cpl(got, want, request, port.requester_id, self.rcb,
                           128 << port.mps_code)
+            assert len(port.cpls) == len(want_all), \
+                f"port {index}: {len(port.cpls)} completions, {len(want_all)} expected"
             assert port.records == self.records[index], f"port {index}: records differ"
 
     def credits_balanced(self):
         for index, port in enumerate(self.env.ports):
+            assert port.reserved_dws == 0 and port.reserved_tlps == 0, \
+                f"port {index}: reservation left {port.reserved_dws} DWs {port.reserved_tlps} TLPs"
             assert port.take == port.release, \
                 f"port {index}: credits taken {port.take} released {port.release}"
 
@@ -337,11 +340,12 @@ async def unsupported_and_malformed(dut):
             scenario.write(port, inside, bytes(rng.getrandbits(8) for _ in range(20)), ep=True)
             expect[port]["poisoned"] += 1
         elif roll == 8:
-            length = rng.randrange(1, 300)
-            scenario.write(port, inside + (rng.randrange(4) if length > 3 else 0),
-                           bytes(rng.getrandbits(8) for _ in range(length)))
+            address = inside + rng.randrange(4)
+            length = min(rng.randrange(1, 300), 4096 - (address & 0xFFF))
+            scenario.write(port, address, bytes(rng.getrandbits(8) for _ in range(length)))
         else:
-            scenario.read(port, inside + rng.randrange(4), rng.randrange(1, 512))
+            address = inside + rng.randrange(4)
+            scenario.read(port, address, min(rng.randrange(1, 512), 4096 - (address & 0xFFF)))
     await env.drain()
     scenario.check()
     scenario.credits_balanced()
@@ -379,6 +383,7 @@ async def axi_errors(dut):
             writes_failing[port] += any(beat in env.bad_beats for beat in range(start, stop + 1))
     await env.drain()
     scenario.check()
+    scenario.credits_balanced()
     assert reads_failing > 10
     for index, port in enumerate(env.ports):
         assert port.pulses["write_error_o"] == writes_failing[index], f"port {index}"

@@ -47,6 +47,9 @@ module tb_ib_port
     output logic [10:0] reserve_dws_o,
     output logic [ 5:0] reserve_tlps_o,
     input  logic        grant_i,
+    output logic        unused_valid_o,
+    output logic [10:0] unused_dws_o,
+    output logic [ 5:0] unused_tlps_o,
 
     output logic                   msg_valid_o,
     output logic [            3:0] msg_kind_o,
@@ -249,6 +252,9 @@ module tb_ib_port
       .cpl_valid_o (cpl_valid_o),
       .cpl_o       (cpl),
       .cpl_ready_i (cpl_ready_i),
+      .unused_valid_o(unused_valid_o),
+      .unused_dws_o  (unused_dws_o),
+      .unused_tlps_o (unused_tlps_o),
       .axi_error_o (axi_error_o)
   );
 
