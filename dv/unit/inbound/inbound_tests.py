@@ -387,3 +387,149 @@ async def axi_errors(dut):
     assert reads_failing > 10
     for index, port in enumerate(env.ports):
         assert port.pulses["write_error_o"] == writes_failing[index], f"port {index}"
+
+
+def resync_memory(env):
+    env.memory.data[:] = env.ram.read(0, MEM_SIZE)
+
+
+@cocotb.test()
+async def containment_with_dma_in_flight(dut):
+    """Containment while reads are on AXI: results are dropped, DMA slots drain, and the port
+    works again after release, with a request in the first cycle after it."""
+    env = await make_env(dut, 6)
+    rng = env.rng
+    scenario = Scenario(env)
+    env.set_pause(0.7)
+    port0 = env.ports[0]
+    for _ in range(40):
+        length = rng.randrange(1, 2048)
+        scenario.read(0, random_address(rng, length, 0), length)
+        length = rng.randrange(1, 2048)
+        scenario.read(1, random_address(rng, length, 1), length)
+    for _ in range(20):
+        length = rng.randrange(1, 256)
+        address = MEM_SIZE // 2 - 0x10000 + rng.randrange(0, 0x8000, 4)
+        scenario.write(0, address, bytes(rng.getrandbits(8) for _ in range(length)))
+    await env.cycles(300)
+    assert int(dut.busy_o.value) & 1, "nothing of port 0 on AXI when containment starts"
+    port0.dut.contained_i.value = 1
+    late = 0
+    for _ in range(10):
+        length = rng.randrange(1, 512)
+        port0.send(mem_read(DEVICE_ID, random_address(rng, length, 0), length, 0x80))
+        late += 1
+    await env.drain()
+    seen = len(port0.cpls)
+    want_all = [(request, want) for request, wants in scenario.reads[0] for want in wants]
+    assert seen < len(want_all), "containment dropped nothing"
+    for got, (request, want) in zip(port0.cpls, want_all):
+        check_cpl(got, want, request, port0.requester_id, scenario.rcb, 512)
+    assert port0.pulses["late_o"] == late
+    assert port0.reserved_dws == 0 and port0.reserved_tlps == 0, "reservation not returned"
+    assert port0.take == port0.release, "credits of discarded requests not released"
+    scenario.reads[0] = []
+    port0.cpls = []
+    resync_memory(env)
+
+    # Release, with a read offered in the first cycle after
+    await FallingEdge(dut.clk_i)
+    port0.dut.contained_i.value = 0
+    scenario.read(0, random_address(rng, 64, 0), 64)
+    for _ in range(30):
+        port = rng.randrange(2)
+        length = rng.randrange(1, 1024)
+        scenario.read(port, random_address(rng, length, port), length)
+    await env.drain()
+    scenario.check()
+    scenario.credits_balanced()
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """Block reset under reads and writes on both ports, then traffic from the first cycle."""
+    env = await make_env(dut, 7)
+    rng = env.rng
+    env.set_pause(0.3)
+    for round_index in range(3):
+        scenario = Scenario(env)
+        for _ in range(60):
+            port = rng.randrange(2)
+            length = rng.randrange(1, 1024)
+            address = random_address(rng, length, port)
+            if rng.random() < 0.5:
+                scenario.write(port, address, bytes(rng.getrandbits(8)
+                                                    for _ in range(min(length, 500))))
+            else:
+                scenario.read(port, address, length)
+        await env.cycles(150 + 40 * round_index)
+        dut.rst_ni.value = 0
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        for port in env.ports:
+            assert not int(port.dut.rx_ready_o.value), "rx_ready_o high in reset"
+        await RisingEdge(dut.clk_i)
+        for port in env.ports:
+            port.tx.clear()
+            port.beat = None
+            port.cpls = []
+            port.cpl_beats = []
+            port.records = []
+            port.reserved_dws = 0
+            port.reserved_tlps = 0
+            port.take = [[0, 0], [0, 0]]
+            port.release = [[0, 0], [0, 0]]
+        await env.cycles(2)
+        await FallingEdge(dut.clk_i)
+        resync_memory(env)
+        scenario = Scenario(env)
+        for port in range(2):
+            scenario.read(port, random_address(rng, 200, port), 200)
+        dut.rst_ni.value = 1
+        for _ in range(40):
+            port = rng.randrange(2)
+            length = rng.randrange(1, 500)
+            address = random_address(rng, length, port)
+            if rng.random() < 0.5:
+                scenario.write(port, address, bytes(rng.getrandbits(8) for _ in range(length)))
+            else:
+                scenario.read(port, address, length)
+        await env.drain()
+        scenario.check()
+        scenario.credits_balanced()
+
+
+async def read_throughput(dut, size, count, seed, mps_code=2):
+    env = await make_env(dut, seed)
+    port = env.ports[0]
+    port.mps_code = mps_code
+    port.dut.max_payload_i.value = mps_code
+    scenario = Scenario(env)
+    base = 0x10000
+    for index in range(count):
+        scenario.read(0, base + (index * size) % 0x40000, size)
+    await env.drain()
+    scenario.check()
+    busy = port.cpl_busy_cycles / (port.last_cpl_cycle - port.first_cpl_cycle + 1)
+    dut._log.info("device reads of %d bytes at MPS %d: completion stream %.1f%% busy over %d "
+                  "cycles", size, 128 << mps_code, 100 * busy, port.last_cpl_cycle - port.first_cpl_cycle + 1)
+    # The link needs 31.5 of the 34.1 GB/s the data path carries
+    assert busy >= 31.5 / 34.1, f"completion stream only {100 * busy:.1f}% busy"
+
+
+@cocotb.test()
+async def throughput_512(dut):
+    """Back-to-back 512-byte device reads with host memory at full rate fill the link."""
+    await read_throughput(dut, 512, 128, 8)
+
+
+@cocotb.test()
+async def throughput_4096(dut):
+    """Back-to-back 4 KB device reads with host memory at full rate fill the link."""
+    await read_throughput(dut, 4096, 24, 9)
+
+
+@cocotb.test()
+async def throughput_4096_mps128(dut):
+    """The same with 128-byte completions, one every two beats."""
+    await read_throughput(dut, 4096, 24, 10, mps_code=0)
