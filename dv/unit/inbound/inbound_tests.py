@@ -117,7 +117,7 @@ def random_address(rng, length, port):
 
 
 async def make_env(dut, seed):
-    env = InboundEnv(dut, seed)
+    env = InboundEnv(dut, seed, data_bits=len(dut.m_axi_rdata))
     await env.start()
     return env
 

@@ -18,6 +18,7 @@ BUILD_ARGS = tcl_runner.BUILD_ARGS + ["--build-jobs", "2"]
 
 BUILDS = {
     "data512": {"DATA_BITS": 512},
+    "data256": {"DATA_BITS": 256},
 }
 
 TESTS = [
@@ -31,6 +32,10 @@ TESTS = [
     ("data512", "throughput_512"),
     ("data512", "throughput_4096"),
     ("data512", "throughput_4096_mps128"),
+    ("data256", "reads_every_size"),
+    ("data256", "writes_and_reads"),
+    ("data256", "axi_errors"),
+    ("data256", "throughput_4096"),
 ]
 
 
