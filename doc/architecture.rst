@@ -71,13 +71,19 @@ Units
      - Picks posted, non-posted or completion TLPs that have credits
    * - Receive parser (``tcl_rx_parser``)
      - port
-     - Decodes headers on sop and routes completions, requests and messages
+     - Decodes headers on sop, checks the request rules and sorts completions, posted and
+       non-posted requests into their own paths
    * - Registers and statistics (``tcl_regs``)
      - 1
      - APB4 register file, per-port controls, counters and gauges
-   * - Inbound request engine
+   * - Inbound request engine (``tcl_ib_engine``, ``tcl_ib_completer``)
      - port
-     - Device reads and writes through the DMA master (not yet built)
+     - Posted and non-posted queues, device writes and reads through the DMA master, the
+       inbound posted numbering, message records and the completions for device reads
+   * - DMA master (``tcl_dma_master``)
+     - 1
+     - Weighted round-robin of the ports onto one AXI4 master, W in AW order, R and B routed
+       back by port
    * - Ordering queues
      - port
      - Posted and completion queues and the inbound posted barrier (not yet built)
@@ -208,9 +214,13 @@ owns, and the table is updated with it.
      - ``np`` (``np_hdr``, ``np_data``)
      - Non-posted header and, for a CfgWr, its data DW
    * - Inbound engine to ordering queues
-     - ``ib_cpl`` (``tlp_beat_t``), ``ib_cpl_reserve``, ``ib_cpl_grant``
+     - ``ib_cpl`` (``tlp_beat_t``), ``ib_cpl_reserve`` (valid, ``dws``, ``tlps``),
+       ``ib_cpl_grant``, ``ib_cpl_unused`` (pulse with ``dws`` and ``tlps``)
      - Completions for device requests. A device read is sent to AXI only once its whole
-       completion size is reserved in the outbound completion buffer
+       completion size (payload DWs and completion count) is reserved in the outbound
+       completion buffer, and the reservation is held valid until granted. ``ib_cpl_unused``
+       returns the part of a reservation that an AXI error or containment leaves unsent, and
+       the buffer frees the rest as completions leave
    * - Router to ordering queues (per egress port)
      - ``peer_posted``, ``peer_np``, ``peer_cpl`` (``tlp_beat_t``)
      - Peer traffic, weighted against the host's at the egress port
@@ -219,22 +229,27 @@ owns, and the table is updated with it.
      - A queue head has waited for credits longer than the programmed limit, and every queue
        is empty
    * - Receive parser to inbound engine
-     - ``rq`` (``tlp_beat_t``), ``rq_class``
-     - Device requests and messages, posted and non-posted in their own queues
-   * - Inbound engine to reassembly engine
+     - ``posted_data`` (a payload beat), ``posted`` (``tcl_ib_posted_t``), ``np``
+       (``tcl_ib_np_t``), ``posted_room``, ``np_room`` (levels)
+     - Posted payload beats as they arrive, and the header of each queued request once its last
+       beat is in, with its kind, a drop flag for a Length broken after sop, and for a
+       non-posted request the inbound posted number at its arrival. The room levels allow the
+       pushes already on their way. These are valid-only pushes
+   * - Receive parser and inbound engine to reassembly engine
      - ``inbound_posted_seq``, ``inbound_visible_seq``
-     - The inbound posted number taken last and the one retired last, for the completion
-       barrier
+     - The inbound posted number taken last (from the parser) and the one retired last (from
+       the engine), for the completion barrier
    * - Inbound engine to DMA master
-     - ``dma_wr``, ``dma_w``, ``dma_b``, ``dma_rd``, ``dma_r``
-     - AXI requests of the port and their responses, routed back by slot
+     - ``dma_aw``, ``dma_w``, ``dma_b`` (valid-only), ``dma_ar``, ``dma_r``
+     - AXI requests of the port (address and length, the master adds ID, size and burst) and
+       their responses, routed back by the port number in the ID
    * - DMA master to containment
      - ``dma_busy`` (level, per port)
      - The port has an AXI transaction outstanding
    * - Inbound engine to message unit
-     - ``msg`` (``tcl_irq_record_t``)
+     - ``msg_valid``, ``msg`` (``tcl_irq_record_t``), ``msg_ready``
      - MSI, INTx and error messages after their inbound posted barrier; the hand-over retires
-       the message's inbound number
+       the message's inbound number. The port's ``msg_*`` ports carry it to the top level
    * - Containment to reassembly engine
      - ``flush`` (``tag_event_t``), ``contained``
      - A flush for one waiting tag, and the flag that makes every pick an error
@@ -405,6 +420,75 @@ timeout fires within one tick of its programmed value. A waiting tag past its de
 expiry, held until the reassembly engine takes it. A quarantined tag whose deadline plus the
 timeout has passed is pushed back on the free list. Deadlines are compared modulo 2^16.
 
+Inbound path
+============
+
+The receive parser decodes every header on its sop beat, in the same cycle it accepts the beat,
+and sorts the TLP. Completions for the port enter a three-entry FIFO toward the reassembly
+engine, whose input side replaces the former output register, so the completion-to-R budget
+keeps its eight cycles. Posted payload beats are pushed into the inbound posted data FIFO as
+they arrive, and a request's header follows once its last beat is in, so the engine sees only
+whole requests. ``rx_ready_o`` is a flop set from the completion FIFO's count and the queues'
+room levels, and it promises room for the next beat.
+
+The engine has two lanes, one per class, so a read waiting for its barrier or its reservation
+never holds a write. Each lane has a decode register that compares the address with the DMA and
+MSI windows in two 32-bit halves, and an execute stage that combines the halves and acts on one
+request. A write issues its AW and then streams its payload through a ``tcl_realign`` that moves
+the DWs to their address lanes, with strobes formed after the realigner. A record waits in the
+execute stage until its posted barrier has passed.
+
+Inbound posted numbers need no table. The engine counts the posted requests it has finished
+(``issued``), and a FIFO holds the number of every write still waiting for B. Because a port's B
+responses return in order, the visible number is one below the oldest number in that FIFO, or
+``issued`` when it is empty.
+
+Every read of a port carries one AXI ID, so R returns in request order and each completion can
+be built from a contiguous run of R beats. The completer plans one completion per cycle (start,
+Byte Count, Lower Address, Length and the R beats it covers), counts R beats into the plans,
+and hands a completion to the emitter once its last beat is in. The emitter moves the payload
+down to lane 0 with a second ``tcl_realign`` and puts the header beside the first beat. A
+completion that met an AXI error is sent as a header without data, and the rest of its read is
+skipped. Because MPS is at least 128 bytes, every cut is on a bus beat, so one R beat never
+feeds two completions.
+
+The DMA master arbitrates the ports' AW and AR requests with ``tcl_wrr_arb`` and keeps the
+order of AW grants in an eight-entry FIFO that steers W. R and B pass register slices and are
+routed by the port number in the top three ID bits. The master counts each port's bursts from
+grant to last response, which is the port's ``dma_busy``.
+
+Measured with ``make test TESTS=dv/unit/inbound/test_inbound.py`` (host memory answering at full
+rate, completions taken every cycle), back-to-back device reads keep the completion stream busy
+in every cycle from its first beat to its last:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 25 25
+
+   * - Reads
+     - MPS
+     - Completion stream busy
+     - Needed for the link
+   * - 128 of 512 bytes, 512-bit build
+     - 512
+     - 100% (1024 beats in 1024 cycles)
+     - 92.4%
+   * - 24 of 4 KB, 512-bit build
+     - 512
+     - 100% (1536 beats in 1536 cycles)
+     - 92.4%
+   * - 24 of 4 KB, 512-bit build
+     - 128
+     - 100% (1536 beats in 1536 cycles)
+     - 92.4%
+   * - 24 of 4 KB, 256-bit build
+     - 512
+     - 100% (3072 beats in 3072 cycles)
+     - 92.4%
+
+The link needs 31.5 of the 34.1 GB/s that one beat per cycle carries, which is the 92.4% in the
+last column. The completion header travels beside the first beat and costs no cycle.
+
 RAMs
 ====
 
@@ -454,9 +538,21 @@ macros are our own behavioural models (``tcl_asap7_sram_model`` and
    * - ID chains and ready FIFO
      - One tail per AXI ID, one next tag and head flag per tag, 256 ready entries
      - Flops
-   * - Outbound posted, inbound posted and outbound completion data
+   * - Outbound posted and outbound completion data
      - 8 KiB each
      - Single-port banks (not yet built)
+   * - Inbound posted data
+     - 200 beats of 64 bytes (328 of 32 bytes on a 256-bit build)
+     - FIFO in a ``tcl_ram_1r1w``. The 8 KiB of posted data credits need 128 full beats, and
+       each of the 64 posted headers can add one partial beat, plus the pushes in flight
+   * - Inbound posted and non-posted headers
+     - 72 and 40 entries
+     - FIFOs in ``tcl_ram_1r1w``, the 64 and 32 advertised header credits plus the pushes in
+       flight
+   * - Device read data
+     - Four completions of the largest MPS (32 beats of 64 bytes)
+     - FIFO in a ``tcl_ram_1r1w`` in the completer, where R beats wait until their completion
+       is whole
 
 Each table has one writer, which is why the tag fields are split by who writes them. The done
 record carries the head and second cell, the cell count and how the tag ended, so the sequencer

@@ -57,7 +57,7 @@ Review of the architecture
      - medium
      - INTx and error messages take numbers in the inbound posted sequence and act only after
        their barrier.
-     - planned ``intx_after_dma_write``
+     - unit ``messages_in_posted_order``, planned ``intx_after_dma_write``
    * - DR-6
      - A fatal error after 4 beats of a 16-beat write burst to one port loses the B and can stop
        the shared W channel.
@@ -78,8 +78,10 @@ Review of the architecture
        data reaches a new device read.
      - high
      - DMA slots and posted numbering survive containment, and release waits until the port has
-       no DMA transaction outstanding.
-     - planned ``contain_dma_release``
+       no DMA transaction outstanding. All reads of a port share one AXI ID and are matched to
+       their results in order, so a result that returns after containment meets its own read
+       and is dropped.
+     - unit ``containment_with_dma_in_flight``, planned ``contain_dma_release``
    * - DR-9
      - UR completions quarantine their tags for a whole timeout, so 32 UR reads empty a 32-tag
        port and stall the shared AR channel.

@@ -127,10 +127,13 @@ DMA master (AXI4)
 
 The DMA master carries device reads and writes of host memory. It has the same widths as the
 host slave, no user bits, and an ID of ``3 + log2(dma_slots)`` bits (8 in the default build).
-The top three ID bits hold the port number and the bits below hold the DMA slot of that port,
-so the ID of a transaction never changes with the number of ports in the build. Writes of one
-port use one slot, so their B responses return in order. Each read takes a slot of its own,
-and a slot is reused only after its last R beat has returned.
+The top three ID bits hold the port number, so the ID of a transaction never changes with the
+number of ports in the build, and the bits below are zero. Every read of a port carries the
+same ARID and every write the same AWID, so host memory returns a port's R data and B responses
+in request order, without interleaving the R beats of two reads of one port. Reads of
+different ports may interleave. A burst is always INCR with the full bus size and never crosses
+4 KB. Each port has at most ``dma_slots`` reads waiting for their completions and 16 writes
+waiting for B.
 
 .. list-table::
    :header-rows: 1
@@ -155,8 +158,10 @@ and a slot is reused only after its last R beat has returned.
      - in, out
      - Write response (id, resp)
 
-The DMA master is part of the inbound path, which is not yet built. Until then it issues
-nothing.
+The ports take turns at AW and at AR by weighted round-robin, one burst per grant, with each
+port's weight from its ``DMA_WEIGHT`` register. W beats follow AW order. Every channel passes a
+register slice at the block's ports. The master takes every B at once, and R is held only while
+the completer of the port it belongs to has no room (see Device requests).
 
 Register port (APB4)
 --------------------
@@ -212,9 +217,11 @@ Interrupts, error messages and block events leave as one record per valid/ready 
      - MSI address, zero for other kinds
    * - ``data``
      - 32
-     - MSI data, or the INTx pin and level, or the event code
+     - MSI data, or for ``IRQ_INTX`` the pin in bits 1:0 (0 for INTA to 3 for INTD) and bit 2
+       set for Assert_INTx and clear for Deassert_INTx, or the event code
 
-The message and interrupt unit is not yet built, so ``irq_valid_o`` stays low.
+The message and interrupt unit is not yet built, so ``irq_valid_o`` stays low. The ports
+already form their records (see Device requests) and hold them until the unit takes them.
 
 Link ports
 ----------
@@ -485,8 +492,7 @@ Completion checks
 The receive parser sends every completion whose Requester ID equals the port's
 ``REQUESTER_ID`` to the reassembly engine. A completion with another Requester ID is for
 peer-to-peer routing, which is not yet built, so it is dropped and counted as unexpected.
-Received requests and messages belong to the inbound path and are dropped and counted until it
-is built, and their credits are released at once.
+Received requests and messages go to the inbound path (see Device requests).
 
 The parser drops and counts as malformed every TLP with a prefix or an unknown type, a locked
 completion (CplLk or CplDLk), a completion with a 4-DW header, and a completion whose first beat
@@ -643,6 +649,163 @@ deadline plus one timeout period. A completion later than that can meet a piece 
 the tag, and it is then checked against that piece and fails it unless its Byte Count and Lower
 Address happen to match.
 
+Device requests
+===============
+
+Devices reach host memory with memory writes and reads, and they send MSI writes and messages.
+The receive parser sorts every received TLP by class. Completions go to the reassembly engine,
+posted requests (memory writes and messages) to a posted queue, and non-posted requests to a
+non-posted queue. The queues are sized by the credits the port advertises, so a device that
+keeps to its credits never stalls the receive stream, and a posted request never waits behind a
+non-posted request or a completion. ``rx_ready_o`` comes from a flop. It falls only while the
+completion path toward the reassembly engine is full, and it rises in the second cycle after
+reset ends.
+
+Posted requests are handled one at a time in arrival order, and so are non-posted requests, each
+class on its own. Every decision below is taken from the header and the global ``DMA_*`` and
+``MSI_*`` registers. An address is in a window when it lies between the window's base and its
+inclusive limit, and the MSI window is checked first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Request
+     - Outcome
+   * - MWr in the MSI window
+     - An ``IRQ_MSI`` record with the MWr's address, requester ID and first payload DW, after
+       its posted barrier. Nothing is written
+   * - MWr in the DMA window
+     - One AXI write burst (see Device writes)
+   * - MWr with Length 1 and First BE 0000 in the DMA window
+     - Nothing is written
+   * - MWr outside both windows
+     - Dropped, ``UNSUPPORTED_REQ``
+   * - MWr with EP set
+     - Dropped, ``POISONED_REQ``
+   * - MRd in the DMA window and outside the MSI window
+     - One AXI read burst and its completions (see Device reads)
+   * - MRd with Length 1 and First BE 0000 in the DMA window
+     - One CplD with Length 1, Byte Count 1, the Lower Address of the DW-aligned address and
+       zero data, after its posted barrier and without an AXI read
+   * - MRd outside the DMA window or in the MSI window
+     - One Cpl with UR, ``UNSUPPORTED_REQ``
+   * - MRdLk, IORd, IOWr, CfgRd0, CfgRd1, CfgWr0, CfgWr1, FetchAdd, Swap, CAS
+     - One Cpl with UR, Byte Count 4 and Lower Address 0, ``UNSUPPORTED_REQ``
+   * - Assert_INTx, Deassert_INTx (routing 100, no data)
+     - An ``IRQ_INTX`` record after its posted barrier
+   * - ERR_COR, ERR_NONFATAL, ERR_FATAL (routing 000, no data)
+     - An ``IRQ_ERR_COR``, ``IRQ_ERR_NONFATAL`` or ``IRQ_ERR_FATAL`` record with the message's
+       requester ID after its posted barrier, and the ``MSG_ERR_*`` error on arrival
+   * - Vendor-defined Type 1 message (code 0x7F)
+     - Dropped silently, as PCIe allows
+   * - Any other message
+     - Dropped, ``UNSUPPORTED_REQ``
+
+Every ``UNSUPPORTED_REQ`` also counts ``DECODE_ERROR``. A UR completion to a memory read
+carries the Byte Count and Lower Address that its first completion would have had.
+
+Malformed requests
+------------------
+
+The parser drops a request as malformed (``MALFORMED_TLP``, counted in ``MALFORMED_CPL``) when it
+breaks one of the rules below. The rules for TLP prefixes, unknown types and the payload shape
+of the first beat are those of completions (see Completion checks).
+
+* A memory request whose bytes cross a 4 KB boundary.
+* An MWr whose Length is larger than the port's MPS.
+* A memory request with Length 1 and a Last BE other than 0000, or with a longer Length and a
+  First BE or Last BE of 0000.
+* A memory request with non-contiguous byte enables (First BE not 1111, 1110, 1100 or 1000, or
+  Last BE not 1111, 0111, 0011 or 0001), unless its Length is 1, or 2 with a QW-aligned
+  address.
+* An I/O or configuration request with a 4-DW header, a Length other than 1 or a Last BE other
+  than 0000.
+* A request whose later beats break its Length. It is found at the last beat and counted once,
+  and the request never reaches AXI, a record or a completion.
+
+Credits of a dropped request are released at once, and those of a queued request when it leaves
+its queue, posted ones after their last payload beat. ``fc_release_o`` carries one TLP a cycle.
+
+Device writes
+-------------
+
+An MWr becomes one INCR burst at the DW address of its first DW, sized to the bus, with one beat
+for every bus beat its DWs touch. The payload is moved to its address lanes, and WSTRB enables
+the bytes of the First BE and Last BE and every byte between them. For example, on a 512-bit
+build an MWr of Length 10 at 0x1_0038 with First BE 1100 and Last BE 0011 is a burst of two
+beats at 0x1_0038. The first enables bytes 0x1_003A to 0x1_003F, and the second bytes 0x1_0040
+to 0x1_005D.
+A write's payload reaches AXI only once the whole TLP is in the posted queue. SLVERR or DECERR on
+B raises ``DMA_AXI_ERROR``, and the write still counts as visible.
+
+Device reads
+------------
+
+An MRd waits for its posted barrier, then reserves its completion space in the port's outbound
+completion queue (the payload DWs of all its completions and their number), and is then issued
+as one INCR burst at its DW address, covering every bus beat of its DWs. The data returns in
+completions that end at every address aligned to the port's MPS, so every completion but the
+last ends on an RCB boundary at either RCB and carries at most MPS bytes. The first completion
+carries the Lower Address of the first enabled byte and the Byte Count from there to the last
+enabled byte, and each later one the bytes left from its own start, as PCIe defines them. The
+Completer ID is the port's ``REQUESTER_ID``, TC and attributes are copied from the request, and
+EP is clear.
+
+For example, with MPS 128 an MRd at 0x2000_0034 with Length 80, First BE 1100 and Last BE 0011
+covers bytes 0x36 to 0x171 and is answered by three CplDs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Bytes
+     - Length
+     - Byte Count
+     - Lower Address
+   * - 0x036 to 0x07F
+     - 19
+     - 316
+     - 0x36
+   * - 0x080 to 0x0FF
+     - 32
+     - 242
+     - 0x00
+   * - 0x100 to 0x171
+     - 29
+     - 114
+     - 0x00
+
+A completion leaves only once all its R beats have arrived. When any of them carries SLVERR or
+DECERR, that completion becomes one Cpl without data with CA (for SLVERR) or UR (for DECERR), the
+Byte Count of the bytes left from its start and its Lower Address, and no later completion of
+the request is sent. The completions before it leave with their data, and ``DMA_AXI_ERROR`` is
+raised once. The completions of one port, UR and zero-length answers included, leave in the
+order their requests arrived.
+
+The completer tells the completion queue how much of a reservation will not be used
+(``ib_cpl_unused``), after an AXI error and for results dropped by containment.
+
+Inbound ordering
+----------------
+
+Every queued posted request of a port (a DMA write, an MSI write, an INTx or an error message)
+takes the next inbound posted number when its last beat is received. A number retires when its
+request is visible: a write when its B returns, a record when the message unit takes it, and a
+dropped or zero-length write when it leaves the posted queue. Numbers retire in order, because
+writes of a port return B in order and a record is offered only once every number before it has
+retired. The reassembly engine holds a completion for a host read until the number current at
+its arrival has retired. A device read waits until every posted number taken before it arrived
+has retired, so it never passes an earlier posted write of its port. RO and IDO do not relax
+this wait.
+
+While the port is contained, received TLPs are dropped and counted in ``LATE_DROPPED``, and
+their credits are released. Queued requests are discarded, and their posted numbers retire as
+they leave the queues, one a cycle. A write whose AW has gone out still sends all its W beats
+and retires on its B. Reads on AXI finish, and their completions are dropped. A record not yet
+taken is withdrawn and discarded. A port's ``dma_busy`` stays high until its last R or B has
+returned.
+
 .. include:: registers.rst
 
 Error responses
@@ -697,9 +860,12 @@ counter that counts it (a port counter unless marked global).
    * - Completion whose Length is found broken at its last beat
      - Error beats for the piece it was checked against
      - ``MALFORMED_CPL``
-   * - Received request or message (until the inbound path is built)
-     - Nothing
+   * - Received request that the block does not support, or outside the DMA window
+     - Nothing (a UR completion to the device for a non-posted request)
      - ``DECODE_ERROR``
+   * - Received request that breaks a header, length, 4 KB, MPS or byte-enable rule
+     - Nothing
+     - ``MALFORMED_CPL``
    * - Received TLP beyond the advertised credits
      - Nothing (fatal error of the port)
      - ``RX_OVERFLOW``
@@ -792,6 +958,21 @@ result.
      - RCB applies to every completion checked after the write. A deadline keeps the timeout
        it was issued with, while quarantine release uses the current value. Outstanding tags,
        including tags from 256 up, finish normally, and new tags follow the new limit.
+   * - A device write, then a device read of the same bytes on one port
+     - The read waits for the write's B and returns the new data.
+   * - A device read, then a device write of the same bytes on one port
+     - Order is free. The write may pass the read, as PCIe lets posted requests pass, so the
+       read returns old or new data, byte by byte.
+   * - Device requests of two ports to the same bytes
+     - Order is free between the ports. The DMA master takes the ports' bursts by weighted
+       round-robin.
+   * - A device write, then an MSI write or a message on one port
+     - The record is offered only after the write's B.
+   * - A device read waits for its completion reservation or its posted barrier
+     - Later reads of the port wait behind it, and posted requests go on.
+   * - Containment meets a device read on AXI
+     - A completion already on its way to the link is finished, the others are dropped and
+       their reservation returned, and the R beats are still taken.
    * - Two events of one port in one cycle
      - Each counter counts its own event.
    * - A counter write and an event of that counter in one cycle
@@ -845,20 +1026,6 @@ without a TLP. It becomes a CfgWr0 or CfgWr1 chosen as for reads, and B returns 
 completion. UR returns OKAY, CA returns SLVERR, and CRS follows the retry rule of configuration
 reads.
 
-Inbound DMA
------------
-
-*Not yet built.*
-
-The receive parser sends requests and messages of a port to the inbound engine, the peer
-router or the message unit in arrival order. Decode order is the MSI window, then the peer
-windows, then the host DMA window, and a request outside all of them gets UR. MWr payload is
-written through the DMA master once the whole TLP is buffered. An MRd becomes one AXI read,
-issued only when the port's outbound completion buffer has room for all its data, and the data
-returns in completions that end on RCB boundaries and carry at most the port's MPS, with Byte
-Count and Lower Address per PCIe. An AXI SLVERR ends the request with CA for the remaining
-bytes and DECERR with UR. A zero-length read gets a one-DW CplD without an AXI read.
-
 Ordering queues
 ---------------
 
@@ -882,8 +1049,8 @@ Messages and interrupts
 
 *Not yet built.*
 
-MWr requests in the MSI window become ``IRQ_MSI`` records after their posted barrier.
-Assert_INTx and Deassert_INTx set a level per port and pin, the pin's level is the OR across
+The ports turn MSI writes and messages into records, as Device requests describes, and the
+unit takes them. Assert_INTx and Deassert_INTx set a level per port and pin, the pin's level is the OR across
 ports, and every change of a pin emits an ``IRQ_INTX`` record. A port's levels drop when its link
 goes down or it is contained. ERR_COR, ERR_NONFATAL and ERR_FATAL are logged and forwarded with
 the source's requester ID. Block events such as containment or a logged error emit

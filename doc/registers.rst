@@ -116,6 +116,50 @@ Global block
      - RC
      - 0
      - Host reads answered by the local responder, with DECERR or SLVERR
+   * - 0x040
+     - ``DMA_CTRL``
+     - 0
+     - RW
+     - 1
+     - ``DMA_ENABLE``, device memory requests in the DMA window reach host memory
+   * -
+     -
+     - 1
+     - RW
+     - 0
+     - ``MSI_ENABLE``, memory writes in the MSI window become ``IRQ_MSI`` records
+   * - 0x044
+     - ``DMA_BASE_LO``
+     - 31:12
+     - RW
+     - 0
+     - DMA window base, address bits 31:12. Bits 11:0 read as zero.
+   * - 0x048
+     - ``DMA_BASE_HI``
+     - 31:0
+     - RW
+     - 0
+     - DMA window base, address bits 63:32
+   * - 0x04C
+     - ``DMA_LIMIT_LO``
+     - 31:12
+     - RW
+     - 0xFFFFF
+     - DMA window inclusive limit, address bits 31:12. Bits 11:0 read as 0xFFF.
+   * - 0x050
+     - ``DMA_LIMIT_HI``
+     - 31:0
+     - RW
+     - 0xFFFF_FFFF
+     - DMA window limit, address bits 63:32
+   * - 0x054 to 0x060
+     - ``MSI_BASE_LO`` to ``MSI_LIMIT_HI``
+     -
+     - RW
+     - 0, limit 0xFFF
+     - MSI window, laid out as the DMA window
+
+At reset the DMA window covers all of memory and the MSI window is off.
 
 With the default build ``BUILD0`` reads 0x0200_0004, ``BUILD1`` reads 0x0040_0100 and
 ``BUILD2`` reads 0x0000_2008.
@@ -292,6 +336,13 @@ host front end directly.
      - RO
      - 0
      - Tags that are not free, quarantined tags included
+   * - 0x60
+     - ``DMA_WEIGHT``
+     - 3:0
+     - RW
+     - 1
+     - Bursts the port may send on the DMA master per round when other ports wait, 0 counting
+       as 1
    * - 0x80 to 0xB0
      - event counters
      - 31:0
@@ -346,8 +397,8 @@ host front end directly.
      - Received TLPs beyond the advertised credits
    * - 0xB0
      - ``DECODE_ERROR``
-     - Received requests and messages that no unit takes. Until the inbound path is built
-       every received request and message is dropped and counted here.
+     - Received requests and messages that no unit takes: requests the block does not support
+       and requests outside the DMA window
 
 An event is counted once per cycle in which it occurs. Where the receive parser and the
 reassembly engine report the same kind of event in one cycle (an unexpected or a malformed
@@ -580,8 +631,10 @@ is 0 claims no bus, because bus 0 is the root bus, so at reset no port claims an
 The wheel tick is ``max(PRESCALER, 2 * tags)`` cycles. At reset a tick is 5330 cycles (10 us
 at 533 MHz) and the timeout is 5000 ticks (50 ms).
 
-``CRS_VISIBLE``, ``CRS_RETRY`` and ``MPS`` are stored and read back, but the features that use
-them (CRS retry and host writes) are not built yet. ``CONTAINED`` reads 0 until containment is
+``CRS_VISIBLE`` and ``CRS_RETRY`` are stored and read back, but CRS retry is not built yet.
+``MPS`` sets the largest device write the port accepts and the size of its completions to device
+reads. Software changes it and the DMA and MSI windows only while no device request is in
+flight, because a request already queued may see either value. ``CONTAINED`` reads 0 until containment is
 built.
 
 A settings write takes effect in the cycle after the APB access completes. Software changes a

@@ -159,7 +159,9 @@ several thousand bits that will spread across the block.
        requester ID compare), so a data input reaches a ready output without a
        flop. The small build has 210.7 ps here.
      - Drive ``rx_ready_o`` from flops only, with a ``tcl_skid`` on the
-       receive stream or a ready that does not look at the header.
+       receive stream or a ready that does not look at the header. Since done
+       (a ready flop set from the completion FIFO's count), and not yet
+       synthesized again.
    * - ``apb_paddr`` to ``tcl_regs`` ``counter_q``
      - +302.2
      - 815

@@ -83,7 +83,19 @@ tests live in ``dv/unit`` and ``dv/common``.
      - ``random_reads``, ``directed_reads``, ``throughput``, ``reset_in_traffic``
      - written
    * - Receive parser (``dv/unit/link``)
-     - ``random_tlps``, ``back_to_back``, ``reset_in_traffic``
+     - ``random_tlps``, ``random_tlps_wide``, ``back_to_back``, ``reset_in_traffic``, with
+       completions, requests, messages, poisoned and malformed TLPs sorted into their paths
+     - written
+   * - Inbound engine, completer and DMA master (``dv/unit/inbound``)
+     - ``reads_every_size`` (every size class and alignment, MPS 128 to 512, checked for RCB 64
+       and 128), ``writes_and_reads`` (byte enables, zero-length reads and writes, reads after
+       writes), ``messages_in_posted_order``, ``unsupported_and_malformed``, ``axi_errors``,
+       ``containment_with_dma_in_flight``, ``reset_in_traffic``, ``throughput_512``,
+       ``throughput_4096``, ``throughput_4096_mps128`` on the 512-bit build, and
+       ``reads_every_size``, ``writes_and_reads``, ``axi_errors`` and ``throughput_4096`` on the
+       256-bit build. Two ports share the DMA master, host memory is cocotbext-axi's
+       ``AxiRam`` with random pauses on all five channels, and a model of the completion queue
+       grants reservations and checks that none is exceeded or left over
      - written
    * - Credit manager (``dv/unit/link``)
      - ``credits_wrap``, ``infinite_and_link_down``, ``receive_overflow``, ``reset_in_traffic``
@@ -236,11 +248,12 @@ The tests below cover features of the first release that are not built yet.
      - Write splitting at MPS and strobe holes, early B, read ordering, no wait for W
      - planned
    * - ``inbound_dma``
-     - Device reads and writes, completer-side splitting cross-checked with cocotbext-pcie's
-       root complex
+     - Device reads and writes at the top level, completer-side splitting cross-checked with
+       cocotbext-pcie's root complex (the unit bench checks them against its own model)
      - planned
    * - ``intx_after_dma_write``, ``msi_after_dma_write``
-     - Message and interrupt records after their posted barrier
+     - Message and interrupt records after their posted barrier at the interrupt-record output
+       (the unit bench covers the records at the port, ``messages_in_posted_order``)
      - planned
    * - ``peer_read_reserve``, ``peer_read_target_dies``, ``peer_write_then_host_read``
      - Peer-to-peer forwarding, reservation, timeout and ordering
@@ -450,12 +463,21 @@ Known issues
      - Not yet built, so AW, W and B stay idle
    * - Configuration writes
      - Not yet built, they need the write path
-   * - Inbound DMA and completer-side splitting
-     - Not yet built, so the DMA master is idle and device requests are dropped
    * - Ordering queues and posted barriers
-     - Not yet built, so no posted traffic exists for reads to wait on
+     - Not yet built. Until then every completion reservation of a device read is granted at
+       once and its completions go straight to the transmit arbiter, so the DMA master's R
+       channel can wait behind one port's transmit stream
    * - Message and interrupt unit
-     - Not yet built, so no interrupt record is sent
+     - Not yet built, so no interrupt record is sent. The ports' record outputs are held, so a
+       device that sends an MSI write, INTx or error message stops the later posted requests of
+       its port at the top level
+   * - Inbound error pulses
+     - ``MALFORMED_TLP``, ``UNSUPPORTED_REQ``, ``POISONED_REQ``, ``DMA_AXI_ERROR`` and the
+       ``MSG_ERR_*`` pulses have no consumer until containment is built, so only
+       ``MALFORMED_CPL`` and ``DECODE_ERROR`` count them
+   * - Inbound posted data FIFO size
+     - 200 beats of 64 bytes (12.5 KiB) on a 512-bit build against 8 KiB in the RAM plan,
+       because a short posted TLP still takes a whole beat
    * - Peer-to-peer router
      - Not yet built, so completions for other requester IDs are dropped as unexpected
    * - Containment and release
@@ -475,12 +497,9 @@ Known issues
    * - A port out of tags, cells or NP queue space
      - Its next read stalls AR for every port, because the front end has one AR queue. This is
        the same head-of-line case as DR-19
-   * - ``rx_ready_o`` is decoded from the header of the beat on offer
-     - A combinational path from ``rx_hdr_i`` to ``rx_ready_o``. It meets timing before
-       placement with 270 ps to spare, but a block output should come from a flop
    * - Inbound posted barrier in the R sequencer
      - The barrier is tested at the stream stage, so a tag waiting at its barrier holds ready
-       tags of other IDs behind it. No posted traffic exists until the inbound path is built
+       tags of other IDs behind it
    * - Per-ID chain tails held in flops
      - 2^IDbits entries of a tag number each, large for 12-bit IDs. They belong in a RAM with
        a pipelined issue

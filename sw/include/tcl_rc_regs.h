@@ -28,6 +28,20 @@
 #define TCL_RC_ECAM_BASE_HI              0x0018u
 #define TCL_RC_DECODE_ERRORS             0x0020u
 
+/* Inbound DMA and MSI windows, 4 KiB grid; limits are inclusive */
+#define TCL_RC_DMA_CTRL                  0x0040u
+#define TCL_RC_DMA_CTRL_DMA_ENABLE       0x00000001u
+#define TCL_RC_DMA_CTRL_MSI_ENABLE       0x00000002u
+#define TCL_RC_DMA_BASE_LO               0x0044u
+#define TCL_RC_DMA_BASE_HI               0x0048u
+#define TCL_RC_DMA_LIMIT_LO              0x004Cu
+#define TCL_RC_DMA_LIMIT_HI              0x0050u
+#define TCL_RC_MSI_BASE_LO               0x0054u
+#define TCL_RC_MSI_BASE_HI               0x0058u
+#define TCL_RC_MSI_LIMIT_LO              0x005Cu
+#define TCL_RC_MSI_LIMIT_HI              0x0060u
+#define TCL_RC_WINDOW_LO_MASK            0xFFFFF000u
+
 /* Port blocks */
 #define TCL_RC_PORT_BASE                 0x1000u
 #define TCL_RC_PORT_STRIDE               0x0100u
@@ -94,6 +108,10 @@
 #define TCL_RC_CELLS_RESERVED_MASK       0x1FFF0000u
 #define TCL_RC_TAGS_OUT                  0x48u
 #define TCL_RC_TAGS_OUT_MASK             0x000007FFu
+
+/* DMA master weight of the port */
+#define TCL_RC_DMA_WEIGHT                0x60u
+#define TCL_RC_DMA_WEIGHT_MASK           0x0000000Fu
 
 /* Event counters; any write clears one */
 #define TCL_RC_CNT_TIMEOUT               0x80u
