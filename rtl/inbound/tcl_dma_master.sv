@@ -23,21 +23,21 @@ module tcl_dma_master
     input logic [Ports-1:0][DmaWeightBits-1:0] weight_i,
 
     // Per-port requests and responses
-    input  logic    [Ports-1:0]      aw_valid_i,
-    input  dma_ax_t [Ports-1:0]      aw_i,
-    output logic    [Ports-1:0]      aw_ready_o,
-    input  logic    [Ports-1:0]      w_valid_i,
-    input  dma_w_t  [Ports-1:0]      w_i,
-    output logic    [Ports-1:0]      w_ready_o,
-    output logic    [Ports-1:0]      b_valid_o,
-    output logic    [      1:0]      b_resp_o,
-    input  logic    [Ports-1:0]      ar_valid_i,
-    input  dma_ax_t [Ports-1:0]      ar_i,
-    output logic    [Ports-1:0]      ar_ready_o,
-    output logic    [Ports-1:0]      r_valid_o,
-    output dma_r_t                   r_o,
-    input  logic    [Ports-1:0]      r_ready_i,
-    output logic    [Ports-1:0]      busy_o,
+    input  logic    [Ports-1:0] aw_valid_i,
+    input  dma_ax_t [Ports-1:0] aw_i,
+    output logic    [Ports-1:0] aw_ready_o,
+    input  logic    [Ports-1:0] w_valid_i,
+    input  dma_w_t  [Ports-1:0] w_i,
+    output logic    [Ports-1:0] w_ready_o,
+    output logic    [Ports-1:0] b_valid_o,
+    output logic    [      1:0] b_resp_o,
+    input  logic    [Ports-1:0] ar_valid_i,
+    input  dma_ax_t [Ports-1:0] ar_i,
+    output logic    [Ports-1:0] ar_ready_o,
+    output logic    [Ports-1:0] r_valid_o,
+    output dma_r_t              r_o,
+    input  logic    [Ports-1:0] r_ready_i,
+    output logic    [Ports-1:0] busy_o,
 
     // AXI4 master
     output logic [  IdBits-1:0] m_axi_awid,
@@ -260,7 +260,7 @@ module tcl_dma_master
   port_t b_port;
 
   always_comb begin
-    b_in.id = m_axi_bid;
+    b_in.id   = m_axi_bid;
     b_in.resp = m_axi_bresp;
   end
 
@@ -277,7 +277,7 @@ module tcl_dma_master
       .out_data_o (b_slice)
   );
 
-  assign b_port = port_t'(b_slice.id[IdBits-1-:MaxPortBits]);
+  assign b_port   = port_t'(b_slice.id[IdBits-1-:MaxPortBits]);
   assign b_resp_o = b_slice.resp;
 
   always_comb begin
@@ -361,8 +361,7 @@ module tcl_dma_master
       (r_valid |-> 32'(r_port) < Ports) and (b_valid |-> 32'(b_port) < Ports));
 
   w_only_after_aw :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      |w_valid_i && !order_valid |-> !w_take);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |w_valid_i && !order_valid |-> !w_take);
 `endif
 
 endmodule

@@ -96,19 +96,19 @@ module tcl_ib_completer
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Planner, one completion per cycle
-  logic         plan_valid_q;
+  logic                plan_valid_q;
   // The start offset is taken straight from the record
   /* verilator lint_off UNUSEDSIGNAL */
-  tcl_ib_read_t plan_q;
+  tcl_ib_read_t        plan_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [12:0]  plan_cur_q;
-  chunk_t       plan_chunk;
-  logic         plan_push;
-  logic         plan_ready;
-  logic [12:0]  plan_next_block;
-  logic [12:0]  plan_end;
-  logic [12:0]  plan_end_byte;
-  logic [3:0]   plan_shift;
+  logic         [12:0] plan_cur_q;
+  chunk_t              plan_chunk;
+  logic                plan_push;
+  logic                plan_ready;
+  logic         [12:0] plan_next_block;
+  logic         [12:0] plan_end;
+  logic         [12:0] plan_end_byte;
+  logic         [ 3:0] plan_shift;
 
   assign plan_shift = 4'd7 + 4'(ctrl_i.max_payload);
   assign plan_next_block = ((plan_cur_q >> plan_shift) + 13'd1) << plan_shift;
@@ -135,7 +135,7 @@ module tcl_ib_completer
     plan_chunk.resp = AxiRespOkay;
   end
 
-  assign plan_push = plan_valid_q && plan_ready;
+  assign plan_push  = plan_valid_q && plan_ready;
   assign record_pop = record_valid && (!plan_valid_q || (plan_push && plan_chunk.last));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -184,16 +184,16 @@ module tcl_ib_completer
 
   // R beats counted into completions. Once a completion has seen an error the later beats of
   // the read are dropped and its later completions are never sent.
-  logic       failed_q;
-  logic [5:0] got_q;
-  logic [1:0] resp_q;
-  logic       beat_ready;
-  logic       done_ready;
-  logic       r_take;
-  logic       chunk_end;
-  logic [1:0] chunk_resp;
-  logic       done_push;
-  chunk_t     done_chunk;
+  logic         failed_q;
+  logic   [5:0] got_q;
+  logic   [1:0] resp_q;
+  logic         beat_ready;
+  logic         done_ready;
+  logic         r_take;
+  logic         chunk_end;
+  logic   [1:0] chunk_resp;
+  logic         done_push;
+  chunk_t       done_chunk;
 
   assign chunk_end = wait_chunk.beats == '0 || got_q + 6'd1 == wait_chunk.beats;
   assign r_ready_o = wait_valid && wait_chunk.beats != '0 && (failed_q || beat_ready) &&
@@ -218,7 +218,7 @@ module tcl_ib_completer
       got_q <= '0;
       resp_q <= AxiRespOkay;
     end else if (r_take) begin
-      got_q <= got_q + 6'd1;
+      got_q  <= got_q + 6'd1;
       resp_q <= chunk_resp;
     end
   end
@@ -338,8 +338,7 @@ module tcl_ib_completer
   assign error_status = ready_chunk.resp == AxiRespDecerr ? CPL_UR : CPL_CA;
   // The next completion starts in the cycle the last beat of the current one is fed
   assign start = (emit_q == EMIT_IDLE || feed_last) && ready_valid && !direct_valid_q;
-  assign start_stream = start && ready_chunk.axi && ready_chunk.resp == AxiRespOkay &&
-      !contained_i;
+  assign start_stream = start && ready_chunk.axi && ready_chunk.resp == AxiRespOkay && !contained_i;
   assign start_discard = start && ready_chunk.axi && !start_stream;
   assign start_direct = start && emit_q == EMIT_IDLE && !ready_chunk.axi && inflight_q == '0;
   assign direct_after = !contained_i && ready_chunk.resp != AxiRespOkay;
@@ -356,13 +355,13 @@ module tcl_ib_completer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       emit_q <= EMIT_IDLE;
-      fed_q <= '0;
+      fed_q  <= '0;
     end else if (start_stream) begin
       emit_q <= EMIT_STREAM;
-      fed_q <= '0;
+      fed_q  <= '0;
     end else if (start_discard) begin
       emit_q <= EMIT_DISCARD;
-      fed_q <= '0;
+      fed_q  <= '0;
     end else if (beat_pop) begin
       fed_q <= fed_q + 6'd1;
       if (feed_last) emit_q <= EMIT_IDLE;
@@ -382,16 +381,15 @@ module tcl_ib_completer
     direct_beat.sop = 1'b1;
     direct_beat.eop = 1'b1;
     if (start_direct) begin
-      direct_beat.hdr = cpl_header(ready_chunk, ready_chunk.zero, ready_chunk.status,
-                                   ctrl_i.requester_id);
+      direct_beat.hdr =
+          cpl_header(ready_chunk, ready_chunk.zero, ready_chunk.status, ctrl_i.requester_id);
       direct_beat.dw_count = ready_chunk.zero ? DwCountBits'(1) : '0;
     end else begin
       direct_beat.hdr = cpl_header(ready_chunk, 1'b0, error_status, ctrl_i.requester_id);
     end
   end
 
-  assign direct_load = (start_direct && !contained_i) ||
-      (start_discard && direct_after);
+  assign direct_load = (start_direct && !contained_i) || (start_discard && direct_after);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -469,13 +467,13 @@ module tcl_ib_completer
   assign skip_dws = skip ? wait_chunk.dws : '0;
 
   always_comb begin
-    drop_dws = '0;
+    drop_dws  = '0;
     drop_tlps = '0;
     if (start_discard) begin
-      drop_dws = ready_chunk.dws;
+      drop_dws  = ready_chunk.dws;
       drop_tlps = direct_after ? 6'd0 : 6'd1;
     end else if (start_direct && contained_i) begin
-      drop_dws = ready_chunk.zero ? 11'd1 : 11'd0;
+      drop_dws  = ready_chunk.zero ? 11'd1 : 11'd0;
       drop_tlps = 6'd1;
     end
   end
@@ -489,7 +487,7 @@ module tcl_ib_completer
   end
 
   always_ff @(posedge clk_i) begin
-    unused_dws_o <= skip_dws + drop_dws;
+    unused_dws_o  <= skip_dws + drop_dws;
     unused_tlps_o <= 6'(skip) + drop_tlps;
   end
 

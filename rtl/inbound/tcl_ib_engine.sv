@@ -21,11 +21,11 @@ module tcl_ib_engine
 
     // Only the MPS code is used
     /* verilator lint_off UNUSEDSIGNAL */
-    input tcl_port_ctrl_t ctrl_i,
+    input tcl_port_ctrl_t                   ctrl_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input tcl_ib_ctrl_t           ib_ctrl_i,
-    input logic [MaxPortBits-1:0] port_i,
-    input logic                   contained_i,
+    input tcl_ib_ctrl_t                     ib_ctrl_i,
+    input logic           [MaxPortBits-1:0] port_i,
+    input logic                             contained_i,
 
     // Queues filled by the receive parser
     input  logic           posted_data_valid_i,
@@ -44,14 +44,14 @@ module tcl_ib_engine
     input  logic                           release_ready_i,
 
     // DMA writes
-    output logic       aw_valid_o,
-    output dma_ax_t    aw_o,
-    input  logic       aw_ready_i,
-    output logic       w_valid_o,
-    output dma_w_t     w_o,
-    input  logic       w_ready_i,
-    input  logic       b_valid_i,
-    input  logic [1:0] b_resp_i,
+    output logic          aw_valid_o,
+    output dma_ax_t       aw_o,
+    input  logic          aw_ready_i,
+    output logic          w_valid_o,
+    output dma_w_t        w_o,
+    input  logic          w_ready_i,
+    input  logic          b_valid_i,
+    input  logic    [1:0] b_resp_i,
 
     // DMA reads and their completion records
     output logic         ar_valid_o,
@@ -136,21 +136,21 @@ module tcl_ib_engine
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Queues
-  tcl_ib_posted_t posted_head;
-  logic           posted_head_valid;
-  logic           posted_pop;
-  data_t          data_head;
-  logic           data_head_valid;
-  logic           data_pop;
-  tcl_ib_np_t     np_head;
-  logic           np_head_valid;
-  logic           np_pop;
-  logic [$clog2(PostedDepth+1)-1:0] posted_count;
-  logic [$clog2(PostedDataDepth+1)-1:0] data_count;
-  logic [$clog2(NpDepth+1)-1:0] np_count;
-  logic posted_push_ready;
-  logic data_push_ready;
-  logic np_push_ready;
+  tcl_ib_posted_t                                 posted_head;
+  logic                                           posted_head_valid;
+  logic                                           posted_pop;
+  data_t                                          data_head;
+  logic                                           data_head_valid;
+  logic                                           data_pop;
+  tcl_ib_np_t                                     np_head;
+  logic                                           np_head_valid;
+  logic                                           np_pop;
+  logic           [    $clog2(PostedDepth+1)-1:0] posted_count;
+  logic           [$clog2(PostedDataDepth+1)-1:0] data_count;
+  logic           [        $clog2(NpDepth+1)-1:0] np_count;
+  logic                                           posted_push_ready;
+  logic                                           data_push_ready;
+  logic                                           np_push_ready;
 
   /* verilator lint_off PINCONNECTEMPTY */
   tcl_fifo #(
@@ -256,7 +256,7 @@ module tcl_ib_engine
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issued_seq_q <= '0;
+      issued_seq_q  <= '0;
       visible_seq_q <= '0;
     end else begin
       if (posted_done) issued_seq_q <= issued_seq_q + 1'b1;
@@ -290,24 +290,24 @@ module tcl_ib_engine
     POSTED_MSG   = 2'd3
   } posted_action_e;
 
-  logic           pd_valid_q;
-  tcl_ib_posted_t pd_q;
-  window_flags_t  pd_msi_q;
-  window_flags_t  pd_dma_q;
-  logic           pd_advance;
+  logic                  pd_valid_q;
+  tcl_ib_posted_t        pd_q;
+  window_flags_t         pd_msi_q;
+  window_flags_t         pd_dma_q;
+  logic                  pd_advance;
 
-  logic           pe_valid_q;
+  logic                  pe_valid_q;
   // The drop flag and beat count are taken from the decode stage
   /* verilator lint_off UNUSEDSIGNAL */
-  tcl_ib_posted_t pe_q;
+  tcl_ib_posted_t        pe_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  posted_action_e pe_action_q;
-  logic           pe_unsupported;
-  beat_count_t    pe_beats_q;
-  logic           pe_aw_done_q;
-  logic           pe_first_beat_q;
-  logic [31:0]    pe_msi_data_q;
-  logic           pe_load;
+  posted_action_e        pe_action_q;
+  logic                  pe_unsupported;
+  beat_count_t           pe_beats_q;
+  logic                  pe_aw_done_q;
+  logic                  pe_first_beat_q;
+  logic           [31:0] pe_msi_data_q;
+  logic                  pe_load;
 
   assign posted_pop = posted_head_valid && (!pd_valid_q || pd_advance);
 
@@ -319,10 +319,12 @@ module tcl_ib_engine
   always_ff @(posedge clk_i) begin
     if (posted_pop) begin
       pd_q <= posted_head;
-      pd_msi_q <= window_flags(request_addr(posted_head.hdr), ib_ctrl_i.msi_base,
-                               ib_ctrl_i.msi_limit);
-      pd_dma_q <= window_flags(request_addr(posted_head.hdr), ib_ctrl_i.dma_base,
-                               ib_ctrl_i.dma_limit);
+      pd_msi_q <= window_flags(
+          request_addr(posted_head.hdr), ib_ctrl_i.msi_base, ib_ctrl_i.msi_limit
+      );
+      pd_dma_q <= window_flags(
+          request_addr(posted_head.hdr), ib_ctrl_i.dma_base, ib_ctrl_i.dma_limit
+      );
     end
   end
 
@@ -448,7 +450,7 @@ module tcl_ib_engine
   always_ff @(posedge clk_i) begin
     if (write_issue) begin
       aw_q.addr <= pe_addr;
-      aw_q.len <= 8'((({1'b0, 10'(pe_lane)} + pe_dws - 11'd1) >> LaneBits));
+      aw_q.len  <= 8'((({1'b0, 10'(pe_lane)} + pe_dws - 11'd1) >> LaneBits));
     end
   end
 
@@ -558,15 +560,15 @@ module tcl_ib_engine
   end
 
   // Non-posted decode stage
-  logic          nd_valid_q;
-  tcl_ib_np_t    nd_q;
-  window_flags_t nd_msi_q;
-  window_flags_t nd_dma_q;
-  logic [10:0]   nd_dw_last_q;
-  logic [10:0]   nd_lane_sum_q;
-  logic [1:0]    nd_first_offset_q;
-  logic [1:0]    nd_last_offset_q;
-  logic          nd_advance;
+  logic                 nd_valid_q;
+  tcl_ib_np_t           nd_q;
+  window_flags_t        nd_msi_q;
+  window_flags_t        nd_dma_q;
+  logic          [10:0] nd_dw_last_q;
+  logic          [10:0] nd_lane_sum_q;
+  logic          [ 1:0] nd_first_offset_q;
+  logic          [ 1:0] nd_last_offset_q;
+  logic                 nd_advance;
 
   function automatic logic [1:0] low_byte(input logic [3:0] be);
     if (be[0]) return 2'd0;
@@ -605,8 +607,7 @@ module tcl_ib_engine
       nd_dw_last_q <= {1'b0, np_head_addr[11:2]} + np_head_dws - 11'd1;
       nd_lane_sum_q <= 11'(np_head_addr[2+:LaneBits]) + np_head_dws - 11'd1;
       nd_first_offset_q <= low_byte(np_head.hdr[35:32]);
-      nd_last_offset_q <= high_byte(np_head_dws == 11'd1 ? np_head.hdr[35:32] :
-                                    np_head.hdr[39:36]);
+      nd_last_offset_q <= high_byte(np_head_dws == 11'd1 ? np_head.hdr[35:32] : np_head.hdr[39:36]);
     end
   end
 
@@ -617,29 +618,31 @@ module tcl_ib_engine
     NP_READ    = 2'd2
   } np_action_e;
 
-  np_action_e          nd_action;
-  logic [AddrBits-1:0] nd_addr;
-  logic [10:0]         nd_dws;
-  logic                nd_zero;
-  logic                nd_barrier;
-  logic [12:0]         nd_start;
-  logic [12:0]         nd_finish;
-  logic [12:0]         nd_last_byte;
-  logic [5:0]          nd_tlps;
-  logic                nd_ready;
-  logic                nd_window_ur;
-  logic                ar_valid_q;
-  dma_ax_t             ar_q;
-  seq_t                nd_passed;
+  np_action_e                nd_action;
+  logic       [AddrBits-1:0] nd_addr;
+  logic       [        10:0] nd_dws;
+  logic                      nd_zero;
+  logic                      nd_barrier;
+  logic       [        12:0] nd_start;
+  logic       [        12:0] nd_finish;
+  logic       [        12:0] nd_last_byte;
+  logic       [         5:0] nd_tlps;
+  logic                      nd_ready;
+  logic                      nd_window_ur;
+  logic                      ar_valid_q;
+  dma_ax_t                   ar_q;
+  seq_t                      nd_passed;
 
   assign nd_addr = request_addr(nd_q.hdr);
   assign nd_dws = request_dws(nd_q.hdr);
   assign nd_zero = nd_dws == 11'd1 && nd_q.hdr[35:32] == '0;
   assign nd_passed = visible_seq_q - nd_q.barrier;
   assign nd_barrier = !nd_passed[PostedSeqBits-1];
-  assign nd_window_ur = nd_q.kind == IB_MEM_READ &&
-      ((ib_ctrl_i.msi_enable && window_hit(nd_msi_q)) ||
-       !(ib_ctrl_i.dma_enable && window_hit(nd_dma_q)));
+  assign nd_window_ur = nd_q.kind == IB_MEM_READ && ((ib_ctrl_i.msi_enable && window_hit(
+      nd_msi_q
+  )) || !(ib_ctrl_i.dma_enable && window_hit(
+      nd_dma_q
+  )));
 
   always_comb begin
     if (contained_i) nd_action = NP_DISCARD;
@@ -696,7 +699,7 @@ module tcl_ib_engine
   always_ff @(posedge clk_i) begin
     if (read_valid_o && read_o.axi) begin
       ar_q.addr <= nd_addr;
-      ar_q.len <= 8'(nd_lane_sum_q >> LaneBits);
+      ar_q.len  <= 8'(nd_lane_sum_q >> LaneBits);
     end
   end
 
@@ -802,8 +805,7 @@ module tcl_ib_engine
       !(issued_seq_q - visible_seq_q >= seq_t'(1 << (PostedSeqBits - 1))));
 
   write_data_follows_aw :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      write_pop |-> pe_aw_done_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_pop |-> pe_aw_done_q);
 `endif
 
 endmodule

@@ -262,7 +262,7 @@ module tcl_rx_parser
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       running_q <= 1'b0;
-      ready_q <= 1'b0;
+      ready_q   <= 1'b0;
     end else begin
       running_q <= 1'b1;
       ready_q <= running_q && posted_room_i && np_room_i &&
@@ -386,9 +386,9 @@ module tcl_rx_parser
   always_ff @(posedge clk_i) begin
     if (accept) posted_data_o <= rx_i.data;
     if (posted_eop) begin
-      posted_o.hdr <= first ? rx_i.hdr : hdr_q;
-      posted_o.kind <= first ? request_kind : kind_q;
-      posted_o.drop <= late_bad;
+      posted_o.hdr   <= first ? rx_i.hdr : hdr_q;
+      posted_o.kind  <= first ? request_kind : kind_q;
+      posted_o.drop  <= late_bad;
       posted_o.beats <= data_beats_q + 6'(data_push);
     end
     if (np_eop) begin
@@ -468,7 +468,7 @@ module tcl_rx_parser
       rx_release_data_o <= data_credits;
     end else if (release_eop) begin
       rx_release_class_o <= class_q;
-      rx_release_data_o <= credits_q;
+      rx_release_data_o  <= credits_q;
     end
     if (accept) error_hdr_q <= first ? rx_i.hdr : hdr_q;
   end

@@ -8,7 +8,7 @@ from collections import deque
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
-from cocotbext.axi import AxiBus, AxiRam
+from cocotbext.axi import AxiBus, AxiRam, AxiResp
 from cocotbext.pcie.core.tlp import Tlp
 
 from ib_model import HostMemory, hdr_bytes
@@ -199,6 +199,7 @@ class InboundEnv:
         self.memory = HostMemory(MEM_SIZE)
         self.beat_bytes = data_bits // 8
         self.bad_beats = set()
+        self.decerr = False
 
     async def start(self):
         top = self.top
@@ -242,6 +243,23 @@ class InboundEnv:
 
         read_if._read = read
         write_if._write = write
+
+        # With decerr set, the failing beats answer DECERR instead
+        r_send = read_if.r_channel.send
+        b_send = write_if.b_channel.send
+
+        async def send_r(r):
+            if env.decerr and int(r.rresp) == AxiResp.SLVERR:
+                r.rresp = AxiResp.DECERR
+            await r_send(r)
+
+        async def send_b(b):
+            if env.decerr and int(b.bresp) == AxiResp.SLVERR:
+                b.bresp = AxiResp.DECERR
+            await b_send(b)
+
+        read_if.r_channel.send = send_r
+        write_if.b_channel.send = send_b
 
     async def reset(self, cycles=4):
         top = self.top

@@ -78,7 +78,7 @@ def message_header(requester_id, routing, code, tag=0):
     return dw0 | dw1 << 32
 
 
-def expected_read_cpls(tlp, memory, mps, bad_beats=(), beat_bytes=64):
+def expected_read_cpls(tlp, memory, mps, bad_beats=(), beat_bytes=64, error=CplStatus.CA):
     """Completions for a device read: cut at every MPS-aligned address, CA for the remainder
     from the first completion whose bus beats include one that fails."""
     address = tlp.address
@@ -99,7 +99,7 @@ def expected_read_cpls(tlp, memory, mps, bad_beats=(), beat_bytes=64):
         shift = beat_bytes.bit_length() - 1
         beats = range(dw_start >> shift, ((dw_end - 1) >> shift) + 1)
         if any(((beat << shift) % memory.size) >> shift in bad_beats for beat in beats):
-            cpls.append(dict(status=CplStatus.CA, byte_count=last + 1 - position,
+            cpls.append(dict(status=error, byte_count=last + 1 - position,
                              lower_address=position & 0x7F, length=0, data=None,
                              start=position, end=last + 1))
             break

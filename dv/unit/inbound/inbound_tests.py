@@ -62,7 +62,8 @@ class Scenario:
         env.ports[port].send(tlp)
         self.log.append(("read", port, address, length))
         mps = 128 << env.ports[port].mps_code
-        want = expected_read_cpls(tlp, env.memory, mps, env.bad_beats, env.beat_bytes)
+        error = CplStatus.UR if env.decerr else CplStatus.CA
+        want = expected_read_cpls(tlp, env.memory, mps, env.bad_beats, env.beat_bytes, error)
         for item in want:
             item["alternatives"] = []
         self.reads[port].append((tlp, want))
@@ -356,11 +357,9 @@ async def unsupported_and_malformed(dut):
         assert port.pulses["poisoned_o"] == expect[index]["poisoned"], f"port {index}"
 
 
-@cocotb.test()
-async def axi_errors(dut):
-    """SLVERR on a read turns the rest of the request into one CA completion, and on a write
-    it raises the DMA error pulse."""
-    env = await make_env(dut, 5)
+async def run_axi_errors(dut, seed, decerr):
+    env = await make_env(dut, seed)
+    env.decerr = decerr
     rng = env.rng
     scenario = Scenario(env)
     env.set_pause(0.2)
@@ -387,6 +386,20 @@ async def axi_errors(dut):
     assert reads_failing > 10
     for index, port in enumerate(env.ports):
         assert port.pulses["write_error_o"] == writes_failing[index], f"port {index}"
+    return reads_failing
+
+
+@cocotb.test()
+async def axi_errors(dut):
+    """SLVERR on a read turns the rest of the request into one CA completion, and on a write
+    it raises the DMA error pulse."""
+    await run_axi_errors(dut, 5, decerr=False)
+
+
+@cocotb.test()
+async def axi_decerr(dut):
+    """DECERR on a read turns the rest of the request into one UR completion."""
+    await run_axi_errors(dut, 11, decerr=True)
 
 
 def resync_memory(env):

@@ -27,6 +27,7 @@ TESTS = [
     ("data512", "messages_in_posted_order"),
     ("data512", "unsupported_and_malformed"),
     ("data512", "axi_errors"),
+    ("data512", "axi_decerr"),
     ("data512", "containment_with_dma_in_flight"),
     ("data512", "reset_in_traffic"),
     ("data512", "throughput_512"),
