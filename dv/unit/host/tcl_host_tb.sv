@@ -102,6 +102,8 @@ module tcl_host_tb
   rd_beat_t       [   Ports-1:0] rd_beat;
   tcl_reg_req_t   [   Ports-1:0] port_reg_req;
   tcl_reg_resp_t  [   Ports-1:0] port_reg_resp;
+  tcl_ib_ctrl_t                  ib_ctrl;
+  logic           [   Ports-1:0][DmaWeightBits-1:0] dma_weight;
   logic           [   Ports-1:0] wr_req_valid;
   wr_req_t        [   Ports-1:0] wr_req;
   logic           [   Ports-1:0] wr_data_valid;
@@ -141,6 +143,8 @@ module tcl_host_tb
       .events_i      (events_i),
       .port_reg_req_o (port_reg_req),
       .port_reg_resp_i(port_reg_resp),
+      .ib_ctrl_o      (ib_ctrl),
+      .dma_weight_o   (dma_weight),
       .decode_error_i(decode_error)
   );
 
