@@ -546,3 +546,38 @@ async def throughput_4096(dut):
 async def throughput_4096_mps128(dut):
     """The same with 128-byte completions, one every two beats."""
     await read_throughput(dut, 4096, 24, 10, mps_code=0)
+
+
+@cocotb.test()
+async def dma_weights(dut):
+    """With both ports always waiting, AW grants follow the DMA weights, 3 to 1."""
+    env = await make_env(dut, 12)
+    rng = env.rng
+    scenario = Scenario(env)
+    dut.weight_i.value = (1 << 4) | 3
+    rate = random.Random(5)
+
+    def slow():
+        while True:
+            yield rate.random() < 0.6
+
+    env.ram.write_if.aw_channel.set_pause_generator(slow())
+    order = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk_i)
+            if int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value):
+                order.append(int(dut.m_axi_awid.value) >> (len(dut.m_axi_awid) - 3))
+
+    cocotb.start_soon(watch())
+    for index in range(200):
+        for port in range(2):
+            address = port * MEM_SIZE // 2 + 0x1000 + 64 * index
+            scenario.write(port, address, bytes(rng.getrandbits(8) for _ in range(64)))
+    await env.drain()
+    scenario.check()
+    window = order[40:200]
+    share = window.count(0) / len(window)
+    dut._log.info("port 0 took %.2f of %d AW grants with weights 3 and 1", share, len(window))
+    assert 0.70 <= share <= 0.80, f"port 0 share {share:.2f}, weights give 0.75"

@@ -33,6 +33,7 @@ TESTS = [
     ("data512", "throughput_512"),
     ("data512", "throughput_4096"),
     ("data512", "throughput_4096_mps128"),
+    ("data512", "dma_weights"),
     ("data256", "reads_every_size"),
     ("data256", "writes_and_reads"),
     ("data256", "axi_errors"),
