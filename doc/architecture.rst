@@ -76,7 +76,7 @@ Units
    * - Registers and statistics (``tcl_regs``)
      - 1
      - APB4 register file, per-port controls, counters and gauges
-   * - Inbound request engine (``tcl_ib_engine``, ``tcl_ib_completer``)
+   * - Inbound request engine (``tcl_ib_engine``, ``tcl_ib_np_lane``, ``tcl_ib_completer``)
      - port
      - Posted and non-posted queues, device writes and reads through the DMA master, the
        inbound posted numbering, message records and the completions for device reads
@@ -432,7 +432,8 @@ whole requests. ``rx_ready_o`` is a flop set from the completion FIFO's count an
 room levels, and it promises room for the next beat.
 
 The engine has two lanes, one per class, so a read waiting for its barrier or its reservation
-never holds a write. Each lane has a decode register that compares the address with the DMA and
+never holds a write. The non-posted lane is its own module (``tcl_ib_np_lane``), and the window
+comparison and header field helpers are shared through ``tcl_ib_pkg``. Each lane has a decode register that compares the address with the DMA and
 MSI windows in two 32-bit halves, and an execute stage that combines the halves and acts on one
 request. A write issues its AW and then streams its payload through a ``tcl_realign`` that moves
 the DWs to their address lanes, with strobes formed after the realigner. A record waits in the
@@ -445,7 +446,8 @@ responses return in order, the visible number is one below the oldest number in 
 
 Every read of a port carries one AXI ID, so R returns in request order and each completion can
 be built from a contiguous run of R beats. The completer plans one completion per cycle (start,
-Byte Count, Lower Address, Length and the R beats it covers), counts R beats into the plans,
+Byte Count, Lower Address, Length and the R beats it covers), keeping the last byte of the read
+and of the current MPS block in flops so that each plan is one compare and one subtract, counts R beats into the plans,
 and hands a completion to the emitter once its last beat is in. The emitter moves the payload
 down to lane 0 with a second ``tcl_realign`` and puts the header beside the first beat. A
 completion that met an AXI error is sent as a header without data, and the rest of its read is

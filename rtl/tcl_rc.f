@@ -1,6 +1,7 @@
 +incdir+rtl
 +incdir+rtl/reasm
 rtl/tcl_pkg.sv
+rtl/inbound/tcl_ib_pkg.sv
 rtl/common/tcl_common_pkg.sv
 rtl/common/tcl_lzc.sv
 rtl/common/tcl_popcount.sv
@@ -34,6 +35,7 @@ rtl/port/tcl_np_queue.sv
 rtl/port/tcl_tx_arb.sv
 rtl/port/tcl_fc_manager.sv
 rtl/port/tcl_rx_parser.sv
+rtl/inbound/tcl_ib_np_lane.sv
 rtl/inbound/tcl_ib_engine.sv
 rtl/inbound/tcl_ib_completer.sv
 rtl/inbound/tcl_dma_master.sv

@@ -105,16 +105,17 @@ module tcl_ib_completer
   chunk_t              plan_chunk;
   logic                plan_push;
   logic                plan_ready;
-  logic         [12:0] plan_next_block;
-  logic         [12:0] plan_end;
+  logic         [12:0] plan_last_q;
+  logic         [12:0] plan_block_last_q;
+  logic                plan_final;
   logic         [12:0] plan_end_byte;
-  logic         [ 3:0] plan_shift;
+  logic         [12:0] plan_mps;
 
-  assign plan_shift = 4'd7 + 4'(ctrl_i.max_payload);
-  assign plan_next_block = ((plan_cur_q >> plan_shift) + 13'd1) << plan_shift;
-  assign plan_end = !plan_q.axi || plan_q.finish <= plan_next_block ? plan_q.finish :
-      plan_next_block;
-  assign plan_end_byte = plan_end - 13'd1;
+  // The last byte of the request and of the current MPS block are kept in flops, so a
+  // completion's end is one compare and its sizes one subtract
+  assign plan_mps = 13'd128 << ctrl_i.max_payload;
+  assign plan_final = !plan_q.axi || plan_block_last_q >= plan_last_q;
+  assign plan_end_byte = plan_final ? plan_last_q : plan_block_last_q;
 
   always_comb begin
     plan_chunk.requester_id = plan_q.requester_id;
@@ -131,7 +132,7 @@ module tcl_ib_completer
     plan_chunk.last_lane = plan_end_byte[2+:LaneBits];
     plan_chunk.beats = plan_q.axi ?
         6'((plan_end_byte >> BeatShift) - (plan_cur_q >> BeatShift) + 13'd1) : 6'd0;
-    plan_chunk.last = plan_end == plan_q.finish;
+    plan_chunk.last = plan_final;
     plan_chunk.resp = AxiRespOkay;
   end
 
@@ -152,8 +153,11 @@ module tcl_ib_completer
     if (record_pop) begin
       plan_q <= record;
       plan_cur_q <= record.start;
+      plan_last_q <= record.finish - 13'd1;
+      plan_block_last_q <= record.start | (plan_mps - 13'd1);
     end else if (plan_push) begin
-      plan_cur_q <= plan_end;
+      plan_cur_q <= plan_block_last_q + 13'd1;
+      plan_block_last_q <= plan_block_last_q + plan_mps;
     end
   end
 

@@ -1,15 +1,15 @@
 // Inbound request engine of one root port
 //
-// Device requests wait in a posted and a non-posted queue sized by the credits we advertise.
-// Posted requests are handled in order, one at a time: a memory write becomes one AXI burst
-// with its payload realigned to the bus, an MSI write or a message becomes a record once every
-// earlier posted request is visible, and anything we drop retires at once. Every posted request
-// takes an inbound posted number on arrival and retires it when it is visible, which for a
-// write is its B. A device read waits for the numbers before it, reserves its completion space
-// and goes to AXI, and the completer answers it.
+// Posted requests wait in a queue sized by the credits we advertise and are handled in order,
+// one at a time: a memory write becomes one AXI burst with its payload realigned to the bus, an
+// MSI write or a message becomes a record once every earlier posted request is visible, and
+// anything we drop retires at once. Every posted request takes an inbound posted number on
+// arrival and retires it when it is visible, which for a write is its B. Non-posted requests
+// run in their own lane (tcl_ib_np_lane), so a read waiting for its barrier never holds a write.
 
 module tcl_ib_engine
   import tcl_pkg::*;
+  import tcl_ib_pkg::*;
 #(
     parameter tcl_cfg_t Cfg = TclCfgDefault,
     parameter type dma_ax_t = logic,
@@ -82,58 +82,12 @@ module tcl_ib_engine
   localparam int unsigned LaneBits = $clog2(BeatDws);
   localparam int unsigned PostedDepth = 72;
   localparam int unsigned PostedDataDepth = 8192 / (Cfg.data_bits / 8) + 72;
-  localparam int unsigned NpDepth = 40;
   localparam int unsigned RoomSlack = 4;
   localparam int unsigned WriteSlots = 16;
   localparam int unsigned BeatCountBits = 11 - LaneBits + 1;
 
   typedef logic [PostedSeqBits-1:0] seq_t;
   typedef logic [BeatCountBits-1:0] beat_count_t;
-
-  // Window comparison in two 32-bit halves, combined a stage later
-  typedef struct packed {
-    logic base_hi_above;
-    logic base_hi_equal;
-    logic base_lo_at_or_above;
-    logic limit_hi_below;
-    logic limit_hi_equal;
-    logic limit_lo_at_or_below;
-  } window_flags_t;
-
-  function automatic window_flags_t window_flags(input logic [AddrBits-1:0] addr,
-                                                 input logic [AddrBits-1:0] base,
-                                                 input logic [AddrBits-1:0] limit);
-    window_flags_t flags;
-    flags.base_hi_above = addr[63:32] > base[63:32];
-    flags.base_hi_equal = addr[63:32] == base[63:32];
-    flags.base_lo_at_or_above = addr[31:0] >= base[31:0];
-    flags.limit_hi_below = addr[63:32] < limit[63:32];
-    flags.limit_hi_equal = addr[63:32] == limit[63:32];
-    flags.limit_lo_at_or_below = addr[31:0] <= limit[31:0];
-    return flags;
-  endfunction
-
-  function automatic logic window_hit(input window_flags_t flags);
-    return (flags.base_hi_above || (flags.base_hi_equal && flags.base_lo_at_or_above)) &&
-        (flags.limit_hi_below || (flags.limit_hi_equal && flags.limit_lo_at_or_below));
-  endfunction
-
-  // Header fields, each function reading only its own bits
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [AddrBits-1:0] request_addr(input tcl_tlp_hdr_t hdr);
-    if (hdr[29]) return {hdr[95:64], hdr[127:98], 2'b00};
-    return {32'h0, hdr[95:66], 2'b00};
-  endfunction
-
-  function automatic logic [10:0] request_dws(input tcl_tlp_hdr_t hdr);
-    return {hdr[9:0] == '0, hdr[9:0]};
-  endfunction
-
-  function automatic logic [FcDataBits-1:0] request_credits(input tcl_tlp_hdr_t hdr);
-    if (!hdr[30]) return '0;
-    return FcDataBits'((request_dws(hdr) + 11'd3) >> 2);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Queues
   tcl_ib_posted_t                                 posted_head;
@@ -142,15 +96,10 @@ module tcl_ib_engine
   data_t                                          data_head;
   logic                                           data_head_valid;
   logic                                           data_pop;
-  tcl_ib_np_t                                     np_head;
-  logic                                           np_head_valid;
-  logic                                           np_pop;
   logic           [    $clog2(PostedDepth+1)-1:0] posted_count;
   logic           [$clog2(PostedDataDepth+1)-1:0] data_count;
-  logic           [        $clog2(NpDepth+1)-1:0] np_count;
   logic                                           posted_push_ready;
   logic                                           data_push_ready;
-  logic                                           np_push_ready;
 
   /* verilator lint_off PINCONNECTEMPTY */
   tcl_fifo #(
@@ -192,35 +141,14 @@ module tcl_ib_engine
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  tcl_fifo #(
-      .T    (tcl_ib_np_t),
-      .Depth(NpDepth)
-  ) u_np_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
-      .push_valid_i(np_valid_i),
-      .push_ready_o(np_push_ready),
-      .push_data_i (np_i),
-      .pop_valid_o (np_head_valid),
-      .pop_ready_i (np_pop),
-      .pop_data_o  (np_head),
-      .count_o     (np_count),
-      .full_o      (),
-      .empty_o     ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // The parser registers its pushes, so room covers the pushes already on their way
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       posted_room_o <= 1'b0;
-      np_room_o <= 1'b0;
     end else begin
       posted_room_o <= 32'(posted_count) + RoomSlack <= PostedDepth &&
           32'(data_count) + RoomSlack <= PostedDataDepth;
-      np_room_o <= 32'(np_count) + RoomSlack <= NpDepth;
     end
   end
 
@@ -268,19 +196,20 @@ module tcl_ib_engine
   assign b_error = b_valid_i && b_resp_i inside {AxiRespSlverr, AxiRespDecerr};
 
   // Credit releases, posted before non-posted
-  logic posted_release_q;
-  logic [FcDataBits-1:0] posted_release_data_q;
-  logic np_release_q;
-  logic [FcDataBits-1:0] np_release_data_q;
-  logic posted_release_taken;
-  logic np_release_taken;
-  logic np_done;
+  logic                          np_release;
+  logic         [FcDataBits-1:0] np_release_data;
+  logic                          np_unsupported;
+  tcl_tlp_hdr_t                  np_unsupported_hdr;
+  logic                          posted_release_q;
+  logic         [FcDataBits-1:0] posted_release_data_q;
+  logic                          posted_release_taken;
+  logic                          np_release_taken;
 
-  assign release_valid_o = posted_release_q || np_release_q;
+  assign release_valid_o = posted_release_q || np_release;
   assign release_class_o = posted_release_q ? FC_POSTED : FC_NONPOSTED;
-  assign release_data_o = posted_release_q ? posted_release_data_q : np_release_data_q;
+  assign release_data_o = posted_release_q ? posted_release_data_q : np_release_data;
   assign posted_release_taken = posted_release_q && release_ready_i;
-  assign np_release_taken = !posted_release_q && np_release_q && release_ready_i;
+  assign np_release_taken = !posted_release_q && np_release && release_ready_i;
 
   // Posted decode stage
   typedef enum logic [1:0] {
@@ -290,24 +219,24 @@ module tcl_ib_engine
     POSTED_MSG   = 2'd3
   } posted_action_e;
 
-  logic                  pd_valid_q;
-  tcl_ib_posted_t        pd_q;
-  window_flags_t         pd_msi_q;
-  window_flags_t         pd_dma_q;
-  logic                  pd_advance;
+  logic                     pd_valid_q;
+  tcl_ib_posted_t           pd_q;
+  tcl_window_flags_t        pd_msi_q;
+  tcl_window_flags_t        pd_dma_q;
+  logic                     pd_advance;
 
-  logic                  pe_valid_q;
+  logic                     pe_valid_q;
   // The drop flag and beat count are taken from the decode stage
   /* verilator lint_off UNUSEDSIGNAL */
-  tcl_ib_posted_t        pe_q;
+  tcl_ib_posted_t           pe_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  posted_action_e        pe_action_q;
-  logic                  pe_unsupported;
-  beat_count_t           pe_beats_q;
-  logic                  pe_aw_done_q;
-  logic                  pe_first_beat_q;
-  logic           [31:0] pe_msi_data_q;
-  logic                  pe_load;
+  posted_action_e           pe_action_q;
+  logic                     pe_unsupported;
+  beat_count_t              pe_beats_q;
+  logic                     pe_aw_done_q;
+  logic                     pe_first_beat_q;
+  logic              [31:0] pe_msi_data_q;
+  logic                     pe_load;
 
   assign posted_pop = posted_head_valid && (!pd_valid_q || pd_advance);
 
@@ -319,11 +248,11 @@ module tcl_ib_engine
   always_ff @(posedge clk_i) begin
     if (posted_pop) begin
       pd_q <= posted_head;
-      pd_msi_q <= window_flags(
-          request_addr(posted_head.hdr), ib_ctrl_i.msi_base, ib_ctrl_i.msi_limit
+      pd_msi_q <= tcl_window_flags(
+          tcl_request_addr(posted_head.hdr), ib_ctrl_i.msi_base, ib_ctrl_i.msi_limit
       );
-      pd_dma_q <= window_flags(
-          request_addr(posted_head.hdr), ib_ctrl_i.dma_base, ib_ctrl_i.dma_limit
+      pd_dma_q <= tcl_window_flags(
+          tcl_request_addr(posted_head.hdr), ib_ctrl_i.dma_base, ib_ctrl_i.dma_limit
       );
     end
   end
@@ -334,9 +263,9 @@ module tcl_ib_engine
   logic pd_msi_hit;
   logic pd_dma_hit;
 
-  assign pd_msi_hit = ib_ctrl_i.msi_enable && window_hit(pd_msi_q);
-  assign pd_dma_hit = ib_ctrl_i.dma_enable && window_hit(pd_dma_q);
-  assign pd_zero_write = request_dws(pd_q.hdr) == 11'd1 && pd_q.hdr[35:32] == '0;
+  assign pd_msi_hit = ib_ctrl_i.msi_enable && tcl_window_hit(pd_msi_q);
+  assign pd_dma_hit = ib_ctrl_i.dma_enable && tcl_window_hit(pd_dma_q);
+  assign pd_zero_write = tcl_request_dws(pd_q.hdr) == 11'd1 && pd_q.hdr[35:32] == '0;
 
   always_comb begin
     pd_action = POSTED_DROP;
@@ -369,8 +298,8 @@ module tcl_ib_engine
   logic [10:0] pe_dws;
   logic [LaneBits-1:0] pe_lane;
 
-  assign pe_addr = request_addr(pe_q.hdr);
-  assign pe_dws = request_dws(pe_q.hdr);
+  assign pe_addr = tcl_request_addr(pe_q.hdr);
+  assign pe_dws = tcl_request_dws(pe_q.hdr);
   assign pe_lane = pe_addr[2+:LaneBits];
 
   // Containment turns what has not reached AXI into a drop
@@ -556,180 +485,48 @@ module tcl_ib_engine
   end
 
   always_ff @(posedge clk_i) begin
-    if (posted_done) posted_release_data_q <= request_credits(pe_q.hdr);
+    if (posted_done) posted_release_data_q <= tcl_request_credits(pe_q.hdr);
   end
 
-  // Non-posted decode stage
-  logic                 nd_valid_q;
-  tcl_ib_np_t           nd_q;
-  window_flags_t        nd_msi_q;
-  window_flags_t        nd_dma_q;
-  logic          [10:0] nd_dw_last_q;
-  logic          [10:0] nd_lane_sum_q;
-  logic          [ 1:0] nd_first_offset_q;
-  logic          [ 1:0] nd_last_offset_q;
-  logic                 nd_advance;
+  // Non-posted lane
 
-  function automatic logic [1:0] low_byte(input logic [3:0] be);
-    if (be[0]) return 2'd0;
-    if (be[1]) return 2'd1;
-    if (be[2]) return 2'd2;
-    if (be[3]) return 2'd3;
-    return 2'd0;
-  endfunction
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [1:0] high_byte(input logic [3:0] be);
-    if (be[3]) return 2'd3;
-    if (be[2]) return 2'd2;
-    if (be[1]) return 2'd1;
-    return 2'd0;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  logic [AddrBits-1:0] np_head_addr;
-  logic [10:0] np_head_dws;
-
-  assign np_head_addr = request_addr(np_head.hdr);
-  assign np_head_dws = request_dws(np_head.hdr);
-  assign np_pop = np_head_valid && (!nd_valid_q || nd_advance);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) nd_valid_q <= 1'b0;
-    else if (!nd_valid_q || nd_advance) nd_valid_q <= np_head_valid;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (np_pop) begin
-      nd_q <= np_head;
-      nd_msi_q <= window_flags(np_head_addr, ib_ctrl_i.msi_base, ib_ctrl_i.msi_limit);
-      nd_dma_q <= window_flags(np_head_addr, ib_ctrl_i.dma_base, ib_ctrl_i.dma_limit);
-      nd_dw_last_q <= {1'b0, np_head_addr[11:2]} + np_head_dws - 11'd1;
-      nd_lane_sum_q <= 11'(np_head_addr[2+:LaneBits]) + np_head_dws - 11'd1;
-      nd_first_offset_q <= low_byte(np_head.hdr[35:32]);
-      nd_last_offset_q <= high_byte(np_head_dws == 11'd1 ? np_head.hdr[35:32] : np_head.hdr[39:36]);
-    end
-  end
-
-  // Non-posted execute: the decode register is the execute stage
-  typedef enum logic [1:0] {
-    NP_DISCARD = 2'd0,
-    NP_UR      = 2'd1,
-    NP_READ    = 2'd2
-  } np_action_e;
-
-  np_action_e                nd_action;
-  logic       [AddrBits-1:0] nd_addr;
-  logic       [        10:0] nd_dws;
-  logic                      nd_zero;
-  logic                      nd_barrier;
-  logic       [        12:0] nd_start;
-  logic       [        12:0] nd_finish;
-  logic       [        12:0] nd_last_byte;
-  logic       [         5:0] nd_tlps;
-  logic                      nd_ready;
-  logic                      nd_window_ur;
-  logic                      ar_valid_q;
-  dma_ax_t                   ar_q;
-  seq_t                      nd_passed;
-
-  assign nd_addr = request_addr(nd_q.hdr);
-  assign nd_dws = request_dws(nd_q.hdr);
-  assign nd_zero = nd_dws == 11'd1 && nd_q.hdr[35:32] == '0;
-  assign nd_passed = visible_seq_q - nd_q.barrier;
-  assign nd_barrier = !nd_passed[PostedSeqBits-1];
-  assign nd_window_ur = nd_q.kind == IB_MEM_READ && ((ib_ctrl_i.msi_enable && window_hit(
-      nd_msi_q
-  )) || !(ib_ctrl_i.dma_enable && window_hit(
-      nd_dma_q
-  )));
-
-  always_comb begin
-    if (contained_i) nd_action = NP_DISCARD;
-    else if (nd_q.kind != IB_MEM_READ || nd_window_ur) nd_action = NP_UR;
-    else nd_action = NP_READ;
-  end
-
-  // Byte range within the 4 KiB page; a zero-length read covers its first byte
-  assign nd_start = {1'b0, nd_addr[11:2], nd_zero ? 2'b00 : nd_first_offset_q};
-  assign nd_last_byte = {nd_dw_last_q[10:0], nd_zero ? 2'b00 : nd_last_offset_q};
-  assign nd_finish = nd_last_byte + 13'd1;
-
-  // One completion per MPS-aligned block the range touches
-  always_comb begin
-    logic [12:0] first_block;
-    logic [12:0] last_block;
-    first_block = nd_start >> (7 + 32'(ctrl_i.max_payload));
-    last_block = nd_last_byte >> (7 + 32'(ctrl_i.max_payload));
-    nd_tlps = 6'(last_block - first_block + 13'd1);
-  end
-
-  // Every term only turns true while the reservation waits, so valid is held until granted
-  assign nd_ready = !np_release_q && read_ready_i && !ar_valid_q;
-
-  assign cpl_reserve_valid_o = nd_valid_q && nd_action != NP_DISCARD && nd_ready &&
-      (nd_action == NP_UR || nd_barrier);
-  assign cpl_reserve_dws_o = nd_action == NP_UR ? 11'd0 : nd_dws;
-  assign cpl_reserve_tlps_o = nd_action == NP_UR ? 6'd1 : nd_tlps;
-
-  assign np_done = nd_valid_q && (nd_action == NP_DISCARD ?
-      (!np_release_q || np_release_taken) : cpl_reserve_valid_o && cpl_grant_i);
-  assign nd_advance = np_done;
-
-  assign read_valid_o = np_done && nd_action != NP_DISCARD;
-
-  always_comb begin
-    read_o.requester_id = nd_q.hdr[63:48];
-    read_o.tag = {nd_q.hdr[23], nd_q.hdr[19], nd_q.hdr[47:40]};
-    read_o.tc = nd_q.hdr[22:20];
-    read_o.attr = {nd_q.hdr[18], nd_q.hdr[13:12]};
-    read_o.axi = nd_action == NP_READ && !nd_zero;
-    read_o.zero = nd_action == NP_READ && nd_zero;
-    read_o.status = nd_action == NP_UR ? CPL_UR : CPL_SC;
-    read_o.start = nd_q.kind == IB_MEM_READ ? nd_start : 13'd0;
-    read_o.finish = nd_q.kind == IB_MEM_READ ? nd_finish : 13'd4;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) ar_valid_q <= 1'b0;
-    else if (read_valid_o && read_o.axi) ar_valid_q <= 1'b1;
-    else if (ar_ready_i) ar_valid_q <= 1'b0;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (read_valid_o && read_o.axi) begin
-      ar_q.addr <= nd_addr;
-      ar_q.len  <= 8'(nd_lane_sum_q >> LaneBits);
-    end
-  end
-
-  assign ar_valid_o = ar_valid_q;
-  assign ar_o = ar_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      np_release_q <= 1'b0;
-    end else if (np_done) begin
-      np_release_q <= 1'b1;
-    end else if (np_release_taken) begin
-      np_release_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (np_done) np_release_data_q <= request_credits(nd_q.hdr);
-  end
+  tcl_ib_np_lane #(
+      .Cfg     (Cfg),
+      .dma_ax_t(dma_ax_t)
+  ) u_np_lane (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .ctrl_i             (ctrl_i),
+      .ib_ctrl_i          (ib_ctrl_i),
+      .contained_i        (contained_i),
+      .np_valid_i         (np_valid_i),
+      .np_i               (np_i),
+      .np_room_o          (np_room_o),
+      .visible_seq_i      (visible_seq_q),
+      .release_valid_o    (np_release),
+      .release_data_o     (np_release_data),
+      .release_taken_i    (np_release_taken),
+      .ar_valid_o         (ar_valid_o),
+      .ar_o               (ar_o),
+      .ar_ready_i         (ar_ready_i),
+      .read_valid_o       (read_valid_o),
+      .read_o             (read_o),
+      .read_ready_i       (read_ready_i),
+      .cpl_reserve_valid_o(cpl_reserve_valid_o),
+      .cpl_reserve_dws_o  (cpl_reserve_dws_o),
+      .cpl_reserve_tlps_o (cpl_reserve_tlps_o),
+      .cpl_grant_i        (cpl_grant_i),
+      .unsupported_o      (np_unsupported),
+      .unsupported_hdr_o  (np_unsupported_hdr)
+  );
 
   // Error pulses
-  logic np_unsupported;
   logic unsupported_req_q;
   logic dma_axi_error_q;
   logic msg_err_cor_q;
   logic msg_err_nonfatal_q;
   logic msg_err_fatal_q;
   tcl_tlp_hdr_t error_hdr_q;
-
-  assign np_unsupported = np_done && nd_action == NP_UR && nd_window_ur;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -752,7 +549,7 @@ module tcl_ib_engine
 
   always_ff @(posedge clk_i) begin
     if (pe_load) error_hdr_q <= pd_q.hdr;
-    else if (np_unsupported) error_hdr_q <= nd_q.hdr;
+    else if (np_unsupported) error_hdr_q <= np_unsupported_hdr;
     else if (b_error) error_hdr_q <= '0;
   end
 
@@ -770,9 +567,6 @@ module tcl_ib_engine
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (posted_valid_i |-> posted_push_ready) and (posted_data_valid_i |-> data_push_ready));
 
-  np_never_overflows :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) np_valid_i |-> np_push_ready);
-
   b_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_i |-> !writes_empty);
 
@@ -782,22 +576,10 @@ module tcl_ib_engine
       aw_o
   ));
 
-  ar_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(
-      ar_o
-  ));
-
   msg_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       msg_valid_o && !msg_ready_i && !contained_i |=> msg_valid_o && $stable(
       msg_o
-  ));
-
-  reserve_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cpl_reserve_valid_o && !cpl_grant_i && !contained_i |=> cpl_reserve_valid_o && $stable(
-      cpl_reserve_dws_o
   ));
 
   visible_not_ahead :

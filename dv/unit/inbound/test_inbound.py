@@ -44,8 +44,9 @@ TESTS = [
 def sources():
     files = tcl_runner.read_file_list("rtl/tcl_asap7_models.f")
     files += tcl_runner.read_file_list("rtl/tcl_common.f")
-    return [ROOT / "rtl" / "tcl_pkg.sv", *files,
+    return [ROOT / "rtl" / "tcl_pkg.sv", ROOT / "rtl" / "inbound" / "tcl_ib_pkg.sv", *files,
             ROOT / "rtl" / "port" / "tcl_rx_parser.sv",
+            ROOT / "rtl" / "inbound" / "tcl_ib_np_lane.sv",
             ROOT / "rtl" / "inbound" / "tcl_ib_engine.sv",
             ROOT / "rtl" / "inbound" / "tcl_ib_completer.sv",
             ROOT / "rtl" / "inbound" / "tcl_dma_master.sv",
