@@ -217,7 +217,7 @@ Interrupts, error messages and block events leave as one record per valid/ready 
      - MSI address, zero for other kinds
    * - ``data``
      - 32
-     - MSI data, or for ``IRQ_INTX`` the pin in bits 1:0 (0 for INTA to 3 for INTD) and bit 2
+     - MSI data, or for ``IRQ_INTX`` the pin in bits 1:0 (0 for INTA to 3 for INTD) and bit 8
        set for Assert_INTx and clear for Deassert_INTx, or the event code
 
 The message and interrupt unit is not yet built, so ``irq_valid_o`` stays low. The ports

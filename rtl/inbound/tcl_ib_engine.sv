@@ -84,6 +84,7 @@ module tcl_ib_engine
   localparam int unsigned PostedDataDepth = 8192 / (Cfg.data_bits / 8) + 72;
   localparam int unsigned RoomSlack = 4;
   localparam int unsigned WriteSlots = 16;
+  localparam int unsigned IntxLevelBit = 8;
   localparam int unsigned BeatCountBits = 11 - LaneBits + 1;
 
   typedef logic [PostedSeqBits-1:0] seq_t;
@@ -463,7 +464,8 @@ module tcl_ib_engine
       msg_o.data = pe_msi_data_q;
     end else if (pe_q.kind == IB_MSG_INTX) begin
       msg_o.kind = IRQ_INTX;
-      msg_o.data = {29'h0, !pe_q.hdr[34], pe_q.hdr[33:32]};
+      msg_o.data[IntxLevelBit] = !pe_q.hdr[34];
+      msg_o.data[1:0] = pe_q.hdr[33:32];
     end else begin
       case (pe_q.hdr[39:32])
         MsgErrCor: msg_o.kind = IRQ_ERR_COR;

@@ -238,7 +238,7 @@ async def messages_in_posted_order(dut):
             env.ports[port].send(pack_beats(message_header(requester, 0b100, code), [],
                                             env.beat_dws))
             record = dict(kind=IRQ_INTX, port=port, requester_id=requester, address=0,
-                          data=(code & 3) | (0 if code & 4 else 4))
+                          data=(code & 3) | (0 if code & 4 else 0x100))
         else:
             code = rng.choice(list(MSG_ERR))
             env.ports[port].send(pack_beats(message_header(requester, 0, code), [],
