@@ -253,6 +253,20 @@ module tcl_dma_master
   assign m_axi_arsize = BeatSize;
   assign m_axi_arburst = AxiBurstIncr;
 
+  // The response slices take nothing in reset or in the cycle after, because their ready
+  // outputs leave the block
+  logic running_q;
+  logic b_slice_ready;
+  logic r_slice_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) running_q <= 1'b0;
+    else running_q <= 1'b1;
+  end
+
+  assign m_axi_bready = running_q && b_slice_ready;
+  assign m_axi_rready = running_q && r_slice_ready;
+
   // B, always taken
   b_in_t b_in;
   b_in_t b_slice;
@@ -269,8 +283,8 @@ module tcl_dma_master
   ) u_b_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (m_axi_bvalid),
-      .in_ready_o (m_axi_bready),
+      .in_valid_i (m_axi_bvalid && running_q),
+      .in_ready_o (b_slice_ready),
       .in_data_i  (b_in),
       .out_valid_o(b_valid),
       .out_ready_i(1'b1),
@@ -304,8 +318,8 @@ module tcl_dma_master
   ) u_r_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (m_axi_rvalid),
-      .in_ready_o (m_axi_rready),
+      .in_valid_i (m_axi_rvalid && running_q),
+      .in_ready_o (r_slice_ready),
       .in_data_i  (r_in),
       .out_valid_o(r_valid),
       .out_ready_i(r_ready),

@@ -481,6 +481,9 @@ async def reset_in_traffic(dut):
         await ReadOnly()
         for port in env.ports:
             assert not int(port.dut.rx_ready_o.value), "rx_ready_o high in reset"
+        for name in ("m_axi_rready", "m_axi_bready", "m_axi_arvalid", "m_axi_awvalid",
+                     "m_axi_wvalid"):
+            assert not int(getattr(dut, name).value), f"{name} high in reset"
         await RisingEdge(dut.clk_i)
         for port in env.ports:
             port.tx.clear()
