@@ -800,8 +800,8 @@ has retired, so it never passes an earlier posted write of its port. RO and IDO 
 this wait.
 
 While the port is contained, received TLPs are dropped and counted in ``LATE_DROPPED``, and
-their credits are released. Queued requests are discarded, and their posted numbers retire as
-they leave the queues, one a cycle. A write whose AW has gone out still sends all its W beats
+their credits are released. Queued requests are discarded at one header or payload beat a
+cycle, and their posted numbers retire as they leave the queues. A write whose AW has gone out still sends all its W beats
 and retires on its B. Reads on AXI finish, and their completions are dropped. A record not yet
 taken is withdrawn and discarded. A port's ``dma_busy`` stays high until its last R or B has
 returned.
