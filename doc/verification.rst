@@ -91,8 +91,8 @@ tests live in ``dv/unit`` and ``dv/common``.
        and 128), ``writes_and_reads`` (byte enables, zero-length reads and writes, reads after
        writes), ``messages_in_posted_order``, ``unsupported_and_malformed``, ``axi_errors``,
        ``axi_decerr``, ``containment_with_dma_in_flight``, ``reset_in_traffic``,
-       ``throughput_512``, ``throughput_4096``, ``throughput_4096_mps128``, ``dma_weights`` on
-       the 512-bit build, and
+       ``throughput_512``, ``throughput_4096``, ``throughput_4096_mps128``, ``dma_weights``,
+       ``posted_pass_blocked_reads`` on the 512-bit build, and
        ``reads_every_size``, ``writes_and_reads``, ``axi_errors`` and ``throughput_4096`` on the
        256-bit build. Two ports share the DMA master, host memory is cocotbext-axi's
        ``AxiRam`` with random pauses on all five channels, and a model of the completion queue

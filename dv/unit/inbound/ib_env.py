@@ -84,6 +84,7 @@ class PortBench:
         self.last_cpl_cycle = None
         self.record_hook = None
         self.rx_accepted = 0
+        self.hold_grants = False
 
     def idle(self):
         dut = self.dut
@@ -121,7 +122,7 @@ class PortBench:
         dut.cpl_ready_i.value = int(rng.random() < self.cpl_ready_rate)
         dut.msg_ready_i.value = int(rng.random() < self.msg_ready_rate)
         grant = 0
-        if int(dut.reserve_valid_o.value):
+        if int(dut.reserve_valid_o.value) and not self.hold_grants:
             dws = int(dut.reserve_dws_o.value)
             tlps = int(dut.reserve_tlps_o.value)
             grant = int(self.reserved_dws + dws <= RESERVE_DWS and

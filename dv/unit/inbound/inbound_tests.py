@@ -584,3 +584,36 @@ async def dma_weights(dut):
     share = window.count(0) / len(window)
     dut._log.info("port 0 took %.2f of %d AW grants with weights 3 and 1", share, len(window))
     assert 0.70 <= share <= 0.80, f"port 0 share {share:.2f}, weights give 0.75"
+
+
+@cocotb.test()
+async def posted_pass_blocked_reads(dut):
+    """With no completion space granted, reads wait and later writes still reach memory."""
+    env = await make_env(dut, 13)
+    rng = env.rng
+    scenario = Scenario(env)
+    port = env.ports[0]
+    port.hold_grants = True
+    for _ in range(20):
+        length = rng.randrange(1, 512)
+        scenario.read(0, random_address(rng, length, 0) & ~0xFFFF, length)
+    writes = []
+    for _ in range(30):
+        length = rng.randrange(1, 256)
+        address = MEM_SIZE // 4 + rng.randrange(0, 0x8000, 4)
+        scenario.write(0, address, bytes(rng.getrandbits(8) for _ in range(length)))
+        writes.append((address, length))
+    for _ in range(3000):
+        await RisingEdge(dut.clk_i)
+        if port.quiet() and not int(dut.busy_o.value) & 1:
+            break
+    assert port.quiet(), "writes held behind reads that wait for completion space"
+    await env.cycles(50)
+    assert not port.cpls, "a read completed without its reservation"
+    for address, length in writes:
+        assert env.ram.read(address, length) == env.memory.read(address, length), \
+            f"write at {address:#x} not in memory while reads wait"
+    port.hold_grants = False
+    await env.drain()
+    scenario.check()
+    scenario.credits_balanced()

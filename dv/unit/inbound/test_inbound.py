@@ -34,6 +34,7 @@ TESTS = [
     ("data512", "throughput_4096"),
     ("data512", "throughput_4096_mps128"),
     ("data512", "dma_weights"),
+    ("data512", "posted_pass_blocked_reads"),
     ("data256", "reads_every_size"),
     ("data256", "writes_and_reads"),
     ("data256", "axi_errors"),
