@@ -658,13 +658,13 @@ posted requests (memory writes and messages) to a posted queue, and non-posted r
 non-posted queue. The queues are sized by the credits the port advertises, so a device that
 keeps to its credits never stalls the receive stream, and a posted request never waits behind a
 non-posted request or a completion. ``rx_ready_o`` comes from a flop. It falls only while the
-completion path toward the reassembly engine is full, and it rises in the second cycle after
-reset ends.
+completion path toward the reassembly engine is full, or while a queue is full because the
+device sent more than its credits allow, and it rises in the second cycle after reset ends.
 
 Posted requests are handled one at a time in arrival order, and so are non-posted requests, each
 class on its own. Every decision below is taken from the header and the global ``DMA_*`` and
-``MSI_*`` registers. An address is in a window when it lies between the window's base and its
-inclusive limit, and the MSI window is checked first.
+``MSI_*`` registers. An address is in a window when the window's enable bit is set and the
+address lies between its base and its inclusive limit, and the MSI window is checked first.
 
 .. list-table::
    :header-rows: 1
