@@ -489,7 +489,9 @@ in every cycle from its first beat to its last:
      - 92.4%
 
 The link needs 31.5 of the 34.1 GB/s that one beat per cycle carries, which is the 92.4% in the
-last column. The completion header travels beside the first beat and costs no cycle.
+last column. The completion header travels beside the first beat and costs no cycle. The
+non-posted lane starts a read at most every second cycle, so reads of a single beat fill at most
+half of the completion stream. That rate was not measured.
 
 RAMs
 ====
