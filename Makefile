@@ -31,6 +31,7 @@ MACROS := $(notdir $(basename $(filter rtl/asap7/fake%,$(file <rtl/tcl_asap7_mod
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall -Wno-SYNCASYNCNET syn/lint_waivers.vlt
 SLANG_LINT := $(SLANG) -q -Werror
 
+.PHONY: lint-p2p elab-p2p
 .PHONY: help lint elab test mutants targets model format clean lint-common elab-common \
 	$(addprefix target-,$(TARGETS)) \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
@@ -41,12 +42,13 @@ help:
 	@echo "make test   pytest over $(TESTS) with $(JOBS) workers, tests marked slow left out"
 	@echo "make mutants  one-line RTL faults of the enabled units against their own tests"
 	@echo "make targets  measured targets (target-r-busy, target-latency, target-timeout,"
-	@echo "            target-link-throughput, target-ur-flood)"
+	@echo "            target-link-throughput, target-ur-flood, target-write-throughput,"
+	@echo "            target-containment and target-dma-throughput)"
 	@echo "make synth  OpenROAD flow synthesis and setup slack of one build (outside CI)"
 	@echo "make model  Murphi protocol models (dv/murphi/model.mk)"
 	@echo "make format verible-verilog-format on every SystemVerilog file"
 
-lint: lint-common $(addprefix lint-,$(BUILDS))
+lint: lint-common $(addprefix lint-,$(BUILDS)) lint-p2p
 
 lint-common:
 	$(VERILATOR_LINT) $(COMMON_SOURCES) --top-module tcl_common_lint
@@ -56,7 +58,7 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	$(VERILATOR_LINT) $(TOP_SOURCES) --top-module tcl_rc_syn $(addprefix -G,$($*_PARAMS))
 	$(SLANG_LINT) $(TOP_SOURCES) --top tcl_rc_syn $(addprefix -G ,$($*_PARAMS))
 
-elab: elab-common $(addprefix elab-,$(BUILDS))
+elab: elab-common $(addprefix elab-,$(BUILDS)) elab-p2p
 
 # Ports 1 to 7 are copies of port 0, so only port 0 goes through check
 # (every port still goes through the latch and loop checks).
@@ -69,6 +71,25 @@ elab-common:
 	ELAB_PARAMS="" ELAB_MACROS="$(MACROS)" ELAB_WORK=$(BUILD)/elab/common \
 	$(YOSYS) -q -l $(BUILD)/elab/common.log -c syn/elab.tcl \
 	  || { echo "elab-common failed, see $(BUILD)/elab/common.log" >&2; exit 1; }
+
+# The peer-to-peer router on its own, until the top level holds it
+P2P_SOURCES := -f syn/tcl_p2p_lint.f
+P2P_BUILDS := PORTS=4,DATA_BITS=512 PORTS=1,DATA_BITS=256 PORTS=8,DATA_BITS=512
+
+lint-p2p:
+	for build in $(P2P_BUILDS); do \
+	  params="-G$${build//,/ -G}"; \
+	  $(VERILATOR_LINT) $(P2P_SOURCES) --top-module tcl_p2p_lint $$params; \
+	  $(SLANG_LINT) $(P2P_SOURCES) --top tcl_p2p_lint $${params//-G/-G }; \
+	done
+
+elab-p2p:
+	@mkdir -p $(BUILD)/elab/p2p
+	ELAB_TOP=tcl_p2p_lint \
+	ELAB_FILES="syn/tcl_p2p_lint.f" \
+	ELAB_PARAMS="PORTS=4 DATA_BITS=512" ELAB_MACROS="$(MACROS)" ELAB_WORK=$(BUILD)/elab/p2p \
+	$(YOSYS) -q -l $(BUILD)/elab/p2p.log -c syn/elab.tcl \
+	  || { echo "elab-p2p failed, see $(BUILD)/elab/p2p.log" >&2; exit 1; }
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(BUILD)/elab/$*
@@ -94,7 +115,11 @@ TARGET_TESTS_latency := cpl_to_r_latency
 TARGET_TESTS_timeout := timeout_window or timeout_burst_under_load
 TARGET_TESTS_link-throughput := mrrs_throughput
 TARGET_TESTS_ur-flood := ur_flood_32_tags
-TARGETS := r-busy latency timeout link-throughput ur-flood
+TARGET_TESTS_write-throughput := write_throughput
+TARGET_TESTS_containment := contain_answer_time
+TARGET_TESTS_dma-throughput := dma_throughput
+TARGETS := r-busy latency timeout link-throughput ur-flood write-throughput containment \
+	dma-throughput
 
 targets: $(addprefix target-,$(TARGETS))
 

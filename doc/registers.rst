@@ -4,8 +4,8 @@ Register map
 Software reaches the registers through the APB4 port. Every register is 32 bits wide at a
 word-aligned byte address. A global block at 0x0000 holds identification, build readback, the
 ECAM window and the count of reads answered locally. Each root port ``p`` has a block at
-``0x1000 + 0x100 * p`` with its settings, gauges and event counters. The C header
-``sw/include/tcl_rc_regs.h`` gives the same offsets, shifts and masks.
+``0x1000 + 0x100 * p`` with its settings, gauges, event counters and traffic counters. The C
+header ``sw/include/tcl_rc_regs.h`` gives the same offsets, shifts and masks.
 
 An access completes with zero wait states, because PREADY is high in the access phase. The
 exception is an access that starts while the block is in reset or just after it, which waits
@@ -115,7 +115,8 @@ Global block
      - 31:0
      - RC
      - 0
-     - Host reads answered by the local responder, with DECERR or SLVERR
+     - Host reads and writes answered by the front end with DECERR or SLVERR for a decode
+       error (not those to a contained port)
    * - 0x040
      - ``DMA_CTRL``
      - 0
@@ -299,13 +300,13 @@ host front end directly.
      - 15:0
      - RW
      - 100
-     - ``DELAY``, wheel ticks before a configuration read is re-issued after CRS
+     - ``DELAY``, wheel ticks before a configuration request is re-issued after CRS
    * -
      -
      - 23:16
      - RW
      - 8
-     - ``LIMIT``, re-issues before the read fails
+     - ``LIMIT``, re-issues before the request ends as for UR
    * - 0x40
      - ``STATUS``
      - 0
@@ -336,6 +337,18 @@ host front end directly.
      - RO
      - 0
      - Tags that are not free, quarantined tags included
+   * - 0x50
+     - ``ORDER_WEIGHT``
+     - 3:0
+     - RW
+     - 1
+     - ``HOST``, weight of the host source of each class at the port's egress
+   * -
+     -
+     - 11:8
+     - RW
+     - 1
+     - ``PEER``, weight of the peer source of each class at the port's egress
    * - 0x60
      - ``DMA_WEIGHT``
      - 3:0
@@ -349,6 +362,12 @@ host front end directly.
      - RC
      - 0
      - One counter per event, in the order of the table below
+   * - 0xC0 to 0xF4
+     - traffic counters
+     - 31:0
+     - RC
+     - 0
+     - One counter per class, direction and quantity, in the order of the traffic table
 
 .. list-table::
    :header-rows: 1
@@ -400,9 +419,76 @@ host front end directly.
      - Received requests and messages that no unit takes: requests the block does not support
        and requests outside the DMA window
 
-An event is counted once per cycle in which it occurs. Where the receive parser and the
+The traffic counters follow the port's transmit and receive streams and its write engine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 58
+
+   * - Offset
+     - Counter
+     - Counts
+   * - 0xC0
+     - ``TX_POSTED_TLPS``
+     - Posted TLPs sent (memory writes and messages)
+   * - 0xC4
+     - ``TX_NONPOSTED_TLPS``
+     - Non-posted TLPs sent (reads, configuration and I/O requests)
+   * - 0xC8
+     - ``TX_COMPLETION_TLPS``
+     - Completions sent
+   * - 0xCC
+     - ``RX_POSTED_TLPS``
+     - Posted TLPs received
+   * - 0xD0
+     - ``RX_NONPOSTED_TLPS``
+     - Non-posted TLPs received
+   * - 0xD4
+     - ``RX_COMPLETION_TLPS``
+     - Completions received
+   * - 0xD8
+     - ``TX_POSTED_BYTES``
+     - Payload bytes of the posted TLPs sent
+   * - 0xDC
+     - ``TX_NONPOSTED_BYTES``
+     - Payload bytes of the non-posted TLPs sent
+   * - 0xE0
+     - ``TX_COMPLETION_BYTES``
+     - Payload bytes of the completions sent
+   * - 0xE4
+     - ``RX_POSTED_BYTES``
+     - Payload bytes of the posted TLPs received
+   * - 0xE8
+     - ``RX_NONPOSTED_BYTES``
+     - Payload bytes of the non-posted TLPs received
+   * - 0xEC
+     - ``RX_COMPLETION_BYTES``
+     - Payload bytes of the completions received
+   * - 0xF0
+     - ``WRITE_BURSTS``
+     - Host write bursts (AW) the port's write engine accepted, memory and configuration
+       writes alike
+   * - 0xF4
+     - ``WRITE_RESPONSES``
+     - B responses the port's write engine returned to the front end
+
+A TLP is counted when its eop beat is transferred, in the class that the Fmt and Type of its
+header give. Memory writes and messages are posted, Cpl, CplD, CplLk and CplDLk are
+completions, and every other request is non-posted. The byte counters add the payload size
+that Length gives, four bytes per DW with a Length of 0 meaning 1024 DWs, and nothing for a
+TLP without data. Byte enables are not looked at, so a one-DW MWr counts 4 bytes whatever its
+First BE. For example, a 256-byte read split at a 64-byte RCB adds 1 to ``TX_NONPOSTED_TLPS``,
+4 to ``RX_COMPLETION_TLPS`` and 256 to ``RX_COMPLETION_BYTES``.
+
+The receive counters count every TLP the port accepts on its receive stream, including TLPs that
+are later dropped as malformed, unexpected or late. A transmitted TLP that containment cuts
+before its eop beat is not counted. A TLP, a burst or a response shows in its counters two
+cycles after its handshake. At the full link rate a byte counter saturates after about 136 ms
+(4 GiB at 31.5 GB/s), so software that keeps totals reads and clears them more often.
+
+An event is counted once per unit and cycle in which it occurs. Where the receive parser and the
 reassembly engine report the same kind of event in one cycle (an unexpected or a malformed
-completion), the two count as one.
+completion), the counter goes up by two.
 
 Port error and containment block
 --------------------------------
@@ -416,9 +502,9 @@ Every error the port detects is one of the kinds below. A kind has a status bit,
 severity and a counter. The counter counts every occurrence, masked or not, and two
 occurrences in one cycle count two. An unmasked occurrence sets the status bit, and the first
 unmasked occurrence after ``ERR_FIRST`` was cleared is logged with its TLP header. An unmasked
-occurrence of fatal severity starts containment. The severity of the three message kinds only
-decides how they are logged, because messages start containment through
-``CONTAIN_CTRL`` instead.
+occurrence of fatal severity starts containment. The severity of the three message kinds is only
+reported in their ``IRQ_EVENT`` records, because messages start containment through
+``CONTAIN_CTRL`` instead. A masked kind is only counted, so it starts nothing.
 
 .. list-table::
    :header-rows: 1
@@ -430,7 +516,7 @@ decides how they are logged, because messages start containment through
      - Occurrence
    * - 0
      - ``MALFORMED_TLP``
-     - fatal
+     - non-fatal
      - A received TLP breaks a header, length, type, 4 KB, MPS or byte-enable rule
    * - 1
      - ``UNEXPECTED_CPL``
@@ -455,7 +541,8 @@ decides how they are logged, because messages start containment through
    * - 6
      - ``CRS_CPL``
      - non-fatal
-     - A completion with CRS status where the request does not allow it
+     - A completion with CRS status where the request does not allow it (a CRS to a
+       configuration read is not an error)
    * - 7
      - ``TIMEOUT``
      - non-fatal
@@ -523,20 +610,21 @@ decides how they are logged, because messages start containment through
      - ``ERR_SEVERITY0``
      - 31:0
      - RW
-     - table
+     - 0x4669_5555
      - Two bits per kind for kinds 0 to 15 (0 correctable, 1 non-fatal, 2 and 3 fatal)
    * - 0x0C
      - ``ERR_SEVERITY1``
      - 1:0
      - RW
-     - table
+     - 2
      - Two bits for kind 16
    * - 0x10
      - ``ERR_FIRST``
      - 4:0
      - RO
      - 0
-     - ``KIND`` of the first unmasked occurrence logged
+     - ``KIND`` of the occurrence logged last. It and the header keep their values when
+       ``VALID`` is cleared, until the next occurrence is logged
    * -
      -
      - 31
@@ -566,8 +654,10 @@ decides how they are logged, because messages start containment through
      - 1
      - W1S
      - 0
-     - ``RELEASE``, writing 1 requests release; it takes effect once the flush is done and
-       the port has no DMA transaction outstanding, and reads 1 until then
+     - ``RELEASE``, writing 1 while the port is flushing or contained requests release. It
+       takes effect once the flush is done, the queues are empty, the write engine is idle and
+       the port has no DMA transaction outstanding, and reads 1 until then. A write while
+       running is ignored
    * -
      -
      - 2
@@ -580,6 +670,12 @@ decides how they are logged, because messages start containment through
      - RW
      - 0
      - ``NONFATAL_MSG``, an ERR_NONFATAL message starts containment
+   * -
+     -
+     - 4
+     - RW
+     - 0
+     - ``STATE_IRQ``, a change of ``STATE`` sends an ``IRQ_EVENT`` record
    * - 0x34
      - ``CONTAIN_STATUS``
      - 1:0
@@ -612,6 +708,117 @@ decides how they are logged, because messages start containment through
      - 0
      - Occurrences of kind ``k``, saturating
 
+Each unit of the port reports its errors as one report per cycle, with a bit for every kind and
+the header of the TLP at fault. The units below report in this order, and when several unmasked
+occurrences arrive in one cycle the one logged is from the first unit in the table, and of that
+unit's occurrences the lowest kind.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 24 40
+
+   * - Order
+     - Unit
+     - Kinds
+     - Header logged
+   * - 0
+     - Receive parser
+     - 0, 1, 3, 13
+     - The received header
+   * - 1
+     - Reassembly engine
+     - 0, 1, 2, 4, 5, 6, 7, 8
+     - Rebuilt from the decoded completion, so LN, TH, TD, AT and reserved bits read as zero.
+       Zero for a timeout
+   * - 2
+     - Credit manager
+     - 9
+     - The received header
+   * - 3
+     - Ordering queues
+     - 10
+     - Zero
+   * - 4
+     - Inbound engine
+     - 3, 13, 14, 15, 16
+     - The received header
+   * - 5, 6
+     - Inbound engine, for the write and the read responses of the DMA master
+     - 11
+     - Zero
+   * - 7
+     - Containment
+     - 12
+     - Zero
+
+The reassembly engine reports a completion whose status the request does not allow as
+``CRS_CPL`` when the status is CRS, and as ``MALFORMED_TLP`` otherwise. A Byte Count, Lower
+Address, RCB or payload mismatch is one ``CPL_MISMATCH`` occurrence. An occurrence reaches the
+status bit, the log and the containment trigger two cycles after the unit reports it, and its
+counter one cycle later. A W1C or RC write in the cycle the occurrence arrives there is applied
+first, so the occurrence is kept. ``LINK_DOWN`` occurs when ``link_up_i`` falls while
+``STATE`` is running, so a link taken down by containment is not an error.
+
+An unmasked occurrence of a kind whose ``ERR_IRQ_ENABLE`` bit is set makes one ``IRQ_EVENT``
+record of that kind pending. Further occurrences of the kind while its record waits for the
+record stream share that record, so no occurrence is lost and none is queued twice. With
+``STATE_IRQ`` set, a change of ``STATE`` makes one containment record pending, which carries the
+state at the time it leaves. Pending records of the port leave round-robin.
+
+.. list-table:: Data of an ``IRQ_EVENT`` record
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bits
+     - Meaning
+   * - 4:0
+     - Error kind, for an error record
+   * - 9:8
+     - Severity of the kind when the record left, for an error record
+   * - 16
+     - 1 for a containment record, 0 for an error record
+   * - 1:0
+     - ``STATE`` when the record left, for a containment record
+
+Peer-to-peer block
+------------------
+
+The peer-to-peer router keeps its settings in a block of its own behind a register sub-bus,
+answered in the cycle of the access. The block is meant for ``0x2000``. It is not yet decoded by
+the APB register file, because the router is not yet connected at the top level, so an access
+to ``0x2000`` still completes with PSLVERR. Offsets below are from the block's base, and an
+offset that holds no register, including a word for a port beyond the build's port count,
+completes with PSLVERR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 10 8 12 38
+
+   * - Offset
+     - Register
+     - Bits
+     - Type
+     - Reset
+     - Field
+   * - 0x00 + 4 * s
+     - ``PEER_ENABLE`` of source port ``s``
+     - ``PORTS``-1:0
+     - RW
+     - 0
+     - Bit ``t`` lets devices below port ``s`` reach the windows of port ``t``. Bit ``s`` reads
+       as zero and cannot be set.
+   * - 0x20 + 4 * e
+     - ``PEER_WEIGHT`` of egress port ``e``
+     - 4 * ``PORTS``-1:0
+     - RW
+     - 1 in every field
+     - Bits ``4 * s + 3`` to ``4 * s`` are the weight of source port ``s`` at port ``e``, in
+       TLPs per round of each class. A weight of 0 counts as 1.
+
+For example, writing 0x0000_000A to ``PEER_ENABLE`` of port 0 lets devices below port 0 reach
+ports 1 and 3, and writing 0x0000_0710 to ``PEER_WEIGHT`` of port 0 gives sources 1 and 2 the
+weights 1 and 7 there. A change applies to requests decoded and TLPs picked after the access.
+
 Field rules
 -----------
 
@@ -631,11 +838,15 @@ is 0 claims no bus, because bus 0 is the root bus, so at reset no port claims an
 The wheel tick is ``max(PRESCALER, 2 * tags)`` cycles. At reset a tick is 5330 cycles (10 us
 at 533 MHz) and the timeout is 5000 ticks (50 ms).
 
-``CRS_VISIBLE`` and ``CRS_RETRY`` are stored and read back, but CRS retry is not built yet.
-``MPS`` sets the largest device write the port accepts and the size of its completions to device
-reads. Software changes it and the DMA and MSI windows only while no device request is in
-flight, because a request already queued may see either value. ``CONTAINED`` reads 0 until containment is
-built.
+``MPS`` is read by a port's write engine when it accepts an AW.
+
+``ORDER_WEIGHT`` sets the weighted round-robin between the host and the peer source within each
+class of the port's ordering queues (Interface, Arbitration). A source of weight w sends up to w
+TLPs of a class per round, and a weight of 0 acts as 1. A changed weight applies from the next
+round of the merge.
+``MPS`` also sets the largest device write a port accepts and the size of its completions to
+device reads. Software changes it and the DMA and MSI windows only while no device request is in
+flight, because a request already queued may see either value.
 
 A settings write takes effect in the cycle after the APB access completes. Software changes a
 window, the bus range, the ECAM window or ``REQUESTER_ID`` only while no read is in flight to

@@ -163,6 +163,8 @@ module tcl_rc_top
   tcl_port_ctrl_t   [   Ports-1:0] ctrl;
   tcl_port_status_t [   Ports-1:0] status;
   tcl_port_events_t [   Ports-1:0] events;
+  tcl_port_events_t [   Ports-1:0] rx_events;
+  tcl_port_stats_t  [   Ports-1:0] stats;
   logic             [AddrBits-1:0] ecam_base;
   logic                            ecam_enable;
   logic             [   Ports-1:0] rd_req_valid;
@@ -183,6 +185,12 @@ module tcl_rc_top
   logic             [   Ports-1:0] wr_resp_ready;
   logic             [   Ports-1:0] contained;
   logic             [   Ports-1:0] dma_busy;
+  logic             [   Ports-1:0] msg_valid;
+  tcl_irq_record_t  [   Ports-1:0] msg;
+  logic             [   Ports-1:0] msg_ready;
+  logic             [   Ports-1:0] event_valid;
+  tcl_irq_record_t  [   Ports-1:0] event_record;
+  logic             [   Ports-1:0] event_ready;
   tcl_reg_req_t     [   Ports-1:0] port_reg_req;
   tcl_reg_resp_t    [   Ports-1:0] port_reg_resp;
   tcl_ib_ctrl_t                    ib_ctrl;
@@ -201,9 +209,6 @@ module tcl_rc_top
   logic             [   Ports-1:0] dma_r_valid;
   dma_r_t                          dma_r;
   logic             [   Ports-1:0] dma_r_ready;
-  logic             [   Ports-1:0] msg_valid;
-  tcl_irq_record_t  [   Ports-1:0] msg;
-  logic             [   Ports-1:0] msg_ready;
 
   // Reset
   tcl_reset_sync u_reset_sync (
@@ -299,6 +304,8 @@ module tcl_rc_top
       .ecam_enable_o (ecam_enable),
       .status_i      (status),
       .events_i      (events),
+      .rx_events_i   (rx_events),
+      .stats_i       (stats),
       .port_reg_req_o (port_reg_req),
       .port_reg_resp_i(port_reg_resp),
       .ib_ctrl_o      (ib_ctrl),
@@ -342,6 +349,8 @@ module tcl_rc_top
         .port_index_i  (MaxPortBits'(port)),
         .status_o      (status[port]),
         .events_o      (events[port]),
+        .rx_events_o   (rx_events[port]),
+        .stats_o       (stats[port]),
         .link_up_i     (link_up_i[port]),
         .link_disable_o(link_disable_o[port]),
         .rd_req_valid_i(rd_req_valid[port]),
@@ -376,9 +385,12 @@ module tcl_rc_top
         .dma_r_valid_i  (dma_r_valid[port]),
         .dma_r_i        (dma_r),
         .dma_r_ready_o  (dma_r_ready[port]),
-        .msg_valid_o    (msg_valid[port]),
-        .msg_o          (msg[port]),
-        .msg_ready_i    (msg_ready[port]),
+        .msg_valid_o      (msg_valid[port]),
+        .msg_o            (msg[port]),
+        .msg_ready_i      (msg_ready[port]),
+        .event_valid_o    (event_valid[port]),
+        .event_o          (event_record[port]),
+        .event_ready_i    (event_ready[port]),
         .reg_req_i      (port_reg_req[port]),
         .reg_resp_o     (port_reg_resp[port]),
         .tx_valid_o    (tx_valid_o[port]),
@@ -455,20 +467,24 @@ module tcl_rc_top
       .m_axi_rready (m_axi_rready)
   );
 
-  // Message records wait here until the message unit takes them
-  assign msg_ready = '0;
+  // Interrupt records
+  tcl_msg_unit #(
+      .Cfg(Cfg)
+  ) u_msg_unit (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .msg_valid_i  (msg_valid),
+      .msg_i        (msg),
+      .msg_ready_o  (msg_ready),
+      .event_valid_i(event_valid),
+      .event_i      (event_record),
+      .event_ready_o(event_ready),
+      .link_up_i    (link_up_i),
+      .contained_i  (contained),
+      .irq_valid_o  (irq_valid_o),
+      .irq_record_o (irq_record_o),
+      .irq_ready_i  (irq_ready_i)
+  );
 
-  // Interrupt records idle until the message unit is built
-  assign irq_valid_o  = 1'b0;
-  assign irq_record_o = '0;
-
-  logic unused_idle;
-  assign unused_idle = ^{irq_ready_i, msg_valid, msg};
-
-`ifndef SYNTHESIS
-  // Idle outputs stay idle
-  assert property (@(posedge clk_i) disable iff (!rst_n) !irq_valid_o)
-  else $error("idle interface became active");
-`endif
 
 endmodule

@@ -1,8 +1,8 @@
 `include "tcl_typedef.svh"
 
-// One root port, with its outbound read engine, tag tracker, admission, reassembly, NP queue,
-// transmit arbiter, credit manager, receive parser and inbound engine. The write and
-// containment paths are not built yet, so their inputs to these units are tied off here.
+// One root port, with its outbound read and write engines, tag tracker, admission, reassembly,
+// ordering queues and transmit arbiter, credit manager, receive parser, inbound engine, error
+// log and containment.
 module tcl_port
   import tcl_pkg::*;
 #(
@@ -26,6 +26,8 @@ module tcl_port
     input  logic [MaxPortBits-1:0] port_index_i,
     output tcl_port_status_t status_o,
     output tcl_port_events_t events_o,
+    output tcl_port_events_t rx_events_o,
+    output tcl_port_stats_t  stats_o,
 
     // Link state
     input  logic link_up_i,
@@ -73,10 +75,13 @@ module tcl_port
     input  dma_r_t     dma_r_i,
     output logic       dma_r_ready_o,
 
-    // Interrupt and message records, after their inbound posted barrier
+    // Message records after their inbound barrier, and block events, to the message unit
     output logic            msg_valid_o,
     output tcl_irq_record_t msg_o,
     input  logic            msg_ready_i,
+    output logic            event_valid_o,
+    output tcl_irq_record_t event_o,
+    input  logic            event_ready_i,
 
     // Error and containment registers of this port
     input  tcl_reg_req_t  reg_req_i,
@@ -100,6 +105,8 @@ module tcl_port
 
   localparam int unsigned TagBits = tcl_tag_bits(Cfg);
   localparam int unsigned CellBits = tcl_cell_bits(Cfg);
+  // Cycles from a completion beat entering the reassembly engine to its event pulse
+  localparam int unsigned ReasmStages = 3;
 
   typedef logic [Cfg.axi_id_bits-1:0] id_t;
   typedef logic [TagBits-1:0] tag_t;
@@ -108,6 +115,9 @@ module tcl_port
   `TCL_TYPEDEF_CPL_BEAT(cpl_beat_t, data_t)
   `TCL_TYPEDEF_TAG_EVENT(tag_event_t, tag_t)
   `TCL_TYPEDEF_TAG_WRITE(tag_write_t, tag_t)
+  `TCL_TYPEDEF_CFG_WR(cfg_wr_t, id_t)
+  `TCL_TYPEDEF_CFG_WR_DONE(cfg_wr_done_t, id_t)
+  `TCL_TYPEDEF_POSTED_BEAT(posted_beat_t, tlp_beat_t)
 
   // Tags and reservations
   logic                                                 free_valid;
@@ -118,6 +128,10 @@ module tcl_port
   logic                                                 issue_valid;
   tag_issue_t                                           issue;
   logic                                                 cfg_retire;
+  logic                                                 reserve_take;
+  logic                                                 crs_wait_valid;
+  tag_t                                                 crs_wait_tag;
+  logic                                                 crs_reissue;
   tag_t                                                 entry_read_tag;
   tag_issue_t                                           entry_read;
   tcl_tag_state_e   [     Cfg.tags-1:0]                 tag_state;
@@ -135,10 +149,8 @@ module tcl_port
   // Requests toward the link
   logic                                                 np_valid;
   tcl_tlp_hdr_t                                         np_hdr;
+  tcl_np_data_t                                         np_data;
   logic                                                 np_ready;
-  logic                                                 np_head_valid;
-  tcl_tlp_hdr_t                                         np_head_hdr;
-  logic                                                 np_head_ready;
 
   // Credits
   logic             [              2:0]                 tx_need_valid;
@@ -189,10 +201,8 @@ module tcl_port
   logic                                                 ib_cpl_reserve_valid;
   logic             [             10:0]                 ib_cpl_reserve_dws;
   logic             [              5:0]                 ib_cpl_reserve_tlps;
-  logic                                                 ib_cpl_grant;
   logic                                                 ib_cpl_valid;
   tlp_beat_t                                            ib_cpl;
-  logic                                                 ib_cpl_ready;
   tcl_rx_errors_t                                       rx_errors;
   tcl_ib_errors_t                                       ib_errors;
   logic                                                 ib_read_axi_error;
@@ -200,14 +210,73 @@ module tcl_port
   logic             [             10:0]                 ib_cpl_unused_dws;
   logic             [              5:0]                 ib_cpl_unused_tlps;
 
-  // Paths not built yet
-  logic                                                 posted_ready;
+  // Host writes
+  logic                                                 posted_valid;
+  posted_beat_t                                         posted;
+  logic                                                 posted_take;
+  logic                                                 write_idle;
+  logic                                                 cfg_wr_valid;
+  cfg_wr_t                                              cfg_wr;
+  logic                                                 cfg_wr_ready;
+  logic                                                 cfg_wr_done_valid;
+  cfg_wr_done_t                                         cfg_wr_done;
+  logic                                                 cfg_wr_done_ready;
+
+  // Errors and containment
+  tcl_err_report_t  [       ErrSources-1:0]             err_report;
+  tcl_tlp_hdr_t                                         rx_hdr_q;
+  tcl_tlp_hdr_t                                         rx_hdr_prev_q;
+  tcl_cpl_hdr_t     [       ReasmStages-1:0]            cpl_hdr_q;
+  logic             [       ReasmStages-1:0]            cpl_sop_q;
+  logic                                                 contain_trigger;
+  logic                                                 release_request;
+  logic                                                 release_pending;
+  logic                                                 contain_entered;
+  tcl_contain_state_e                                   contain_state;
+  logic                                                 contained;
+  logic                                                 link_down;
+  logic                                                 flush_valid;
+  tag_event_t                                           flush;
   logic                                                 flush_ready;
+  logic             [  CreditStallBits-1:0]             credit_stall_cycles;
+
+  // Traffic statistics
+  tcl_fc_class_e                                        tx_class_q;
+  logic             [PayloadByteBits-1:0]               tx_bytes_q;
+  tcl_fc_class_e                                        rx_class_q;
+  logic             [PayloadByteBits-1:0]               rx_bytes_q;
+  tcl_port_stats_t                                      stats_q;
+  tcl_hdr_dw0_t                                         tx_dw0;
+  tcl_hdr_dw0_t                                         rx_dw0;
+
+  // Inbound path, not built yet
+  tcl_err_report_t                                      inbound_report;
+  logic                                                 dma_write_error;
+  logic                                                 dma_read_error;
+  logic                                                 late_dropped;
+
+  // Ordering queues
+  logic              [OrderSources-1:0][SourceWeightBits-1:0] order_weight;
+  logic                                                       posted_ready;
+  logic                                                       ib_cpl_ready;
+  logic                                                       ib_cpl_grant;
+  logic                                                       peer_posted_ready;
+  logic                                                       peer_np_ready;
+  logic                                                       peer_cpl_ready;
+  logic                                                       peer_cpl_grant;
+  logic                                                       credit_stall;
+  logic                                                       queues_empty;
+  tcl_posted_count_t                                          posted_seq;
+  tcl_posted_count_t                                          posted_sent_seq;
+
+  assign order_weight[OrderHost] = ctrl_i.order_host_weight;
+  assign order_weight[OrderPeer] = ctrl_i.order_peer_weight;
 
   // Outbound reads
   tcl_ob_read #(
       .Cfg        (Cfg),
       .rd_req_t   (rd_req_t),
+      .cfg_wr_t   (cfg_wr_t),
       .tag_issue_t(tag_issue_t)
   ) u_ob_read (
       .clk_i          (clk_i),
@@ -216,17 +285,59 @@ module tcl_port
       .rd_req_valid_i (rd_req_valid_i),
       .rd_req_i       (rd_req_i),
       .rd_req_ready_o (rd_req_ready_o),
+      .cfg_wr_valid_i (cfg_wr_valid),
+      .cfg_wr_i       (cfg_wr),
+      .cfg_wr_ready_o (cfg_wr_ready),
       .free_valid_i   (free_valid),
       .free_tag_i     (free_tag),
       .reserve_valid_o(reserve_valid),
       .reserve_cells_o(reserve_cells),
       .reserve_grant_i(reserve_grant),
+      .reserve_take_o (reserve_take),
       .np_valid_o     (np_valid),
       .np_hdr_o       (np_hdr),
+      .np_data_o      (np_data),
       .np_ready_i     (np_ready),
       .issue_valid_o  (issue_valid),
       .issue_o        (issue),
-      .cfg_retire_i   (cfg_retire)
+      .cfg_retire_i   (cfg_retire),
+      .crs_reissue_i  (crs_reissue)
+  );
+
+  // Host writes
+  tcl_ob_write #(
+      .Cfg          (Cfg),
+      .wr_req_t     (wr_req_t),
+      .wr_data_t    (wr_data_t),
+      .wr_resp_t    (wr_resp_t),
+      .cfg_wr_t     (cfg_wr_t),
+      .cfg_wr_done_t(cfg_wr_done_t),
+      .posted_beat_t(posted_beat_t)
+  ) u_ob_write (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .ctrl_i             (ctrl_i),
+      .contained_i        (contained),
+      .wr_req_valid_i     (wr_req_valid_i),
+      .wr_req_i           (wr_req_i),
+      .wr_req_ready_o     (wr_req_ready_o),
+      .wr_data_valid_i    (wr_data_valid_i),
+      .wr_data_i          (wr_data_i),
+      .wr_data_ready_o    (wr_data_ready_o),
+      .wr_resp_valid_o    (wr_resp_valid_o),
+      .wr_resp_o          (wr_resp_o),
+      .wr_resp_ready_i    (wr_resp_ready_i),
+      .cfg_wr_valid_o     (cfg_wr_valid),
+      .cfg_wr_o           (cfg_wr),
+      .cfg_wr_ready_i     (cfg_wr_ready),
+      .cfg_wr_done_valid_i(cfg_wr_done_valid),
+      .cfg_wr_done_i      (cfg_wr_done),
+      .cfg_wr_done_ready_o(cfg_wr_done_ready),
+      .posted_valid_o     (posted_valid),
+      .posted_o           (posted),
+      .posted_ready_i     (posted_ready),
+      .posted_take_o      (posted_take),
+      .idle_o             (write_idle)
   );
 
   // Tags and timeouts
@@ -252,6 +363,8 @@ module tcl_port
       .expire_valid_o  (expire_valid),
       .expire_o        (expire),
       .expire_ready_i  (expire_ready),
+      .crs_wait_valid_i(crs_wait_valid),
+      .crs_wait_tag_i  (crs_wait_tag),
       .outstanding_o   (outstanding_tags)
   );
 
@@ -264,19 +377,20 @@ module tcl_port
       .reserve_valid_i(reserve_valid),
       .reserve_cells_i(reserve_cells),
       .reserve_grant_o(reserve_grant),
-      .reserve_take_i (issue_valid),
+      .reserve_take_i (reserve_take),
       .release_cells_i(release_cells),
       .reserved_o     (reserved_cells)
   );
 
   // Completion reassembly, with containment and the inbound barrier tied off
   tcl_cpl_reasm #(
-      .Cfg        (Cfg),
-      .cpl_beat_t (cpl_beat_t),
-      .tag_issue_t(tag_issue_t),
-      .tag_event_t(tag_event_t),
-      .tag_write_t(tag_write_t),
-      .rd_beat_t  (rd_beat_t)
+      .Cfg          (Cfg),
+      .cpl_beat_t   (cpl_beat_t),
+      .tag_issue_t  (tag_issue_t),
+      .tag_event_t  (tag_event_t),
+      .tag_write_t  (tag_write_t),
+      .rd_beat_t    (rd_beat_t),
+      .cfg_wr_done_t(cfg_wr_done_t)
   ) u_cpl_reasm (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
@@ -296,10 +410,10 @@ module tcl_port
       .expire_valid_i       (expire_valid),
       .expire_i             (expire),
       .expire_ready_o       (expire_ready),
-      .flush_valid_i        (1'b0),
-      .flush_i              ('0),
+      .flush_valid_i        (flush_valid),
+      .flush_i              (flush),
       .flush_ready_o        (flush_ready),
-      .contained_i          (1'b0),
+      .contained_i          (contained),
       .inbound_posted_seq_i (inbound_posted_seq),
       .inbound_visible_seq_i(inbound_visible_seq),
       .release_cells_o      (release_cells),
@@ -308,53 +422,77 @@ module tcl_port
       .rd_ready_i           (rd_ready_i),
       .rd_urgent_o          (rd_urgent_o),
       .cfg_retire_o         (cfg_retire),
+      .cfg_wr_done_valid_o  (cfg_wr_done_valid),
+      .cfg_wr_done_o        (cfg_wr_done),
+      .cfg_wr_done_ready_i  (cfg_wr_done_ready),
+      .crs_wait_valid_o     (crs_wait_valid),
+      .crs_wait_tag_o       (crs_wait_tag),
+      .crs_reissue_o        (crs_reissue),
       .events_o             (reasm_events),
       .free_cells_o         (free_cells)
   );
 
-  // Non-posted queue; no posted TLP exists yet, so every barrier is already passed
-  tcl_np_queue #(
-      .Cfg       (Cfg),
-      .tlp_beat_t(tlp_beat_t)
-  ) u_np_queue (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .np_valid_i       (np_valid),
-      .np_hdr_i         (np_hdr),
-      .np_ready_o       (np_ready),
-      .posted_seq_i     ('0),
-      .posted_sent_seq_i('0),
-      .head_valid_o     (np_head_valid),
-      .head_hdr_o       (np_head_hdr),
-      .head_ready_i     (np_head_ready)
-  );
-
-  // Transmit arbiter
-  tcl_tx_arb #(
-      .Cfg       (Cfg),
-      .tlp_beat_t(tlp_beat_t)
-  ) u_tx_arb (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .posted_valid_i    (1'b0),
-      .posted_i          ('0),
-      .posted_ready_o    (posted_ready),
-      .np_valid_i        (np_head_valid),
-      .np_hdr_i          (np_head_hdr),
-      .np_ready_o        (np_head_ready),
-      .cpl_valid_i       (ib_cpl_valid),
-      .cpl_i             (ib_cpl),
-      .cpl_ready_o       (ib_cpl_ready),
-      .tx_need_valid_o   (tx_need_valid),
-      .tx_need_hdr_o     (tx_need_hdr),
-      .tx_need_data_o    (tx_need_data),
-      .tx_ok_i           (tx_ok),
-      .tx_consume_valid_o(tx_consume_valid),
-      .tx_consume_class_o(tx_consume_class),
-      .tx_consume_data_o (tx_consume_data),
-      .tx_valid_o        (tx_valid_o),
-      .tx_o              (tx_o),
-      .tx_ready_i        (tx_ready_i)
+  // Ordering queues and transmit arbiter; the write, inbound, peer and containment inputs are
+  // tied off until those units connect them
+  tcl_ob_order #(
+      .Cfg          (Cfg),
+      .tlp_beat_t   (tlp_beat_t),
+      .posted_beat_t(posted_beat_t)
+  ) u_ob_order (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .port_id_i               (ctrl_i.requester_id),
+      .contained_i             (contained),
+      .weight_i                (order_weight),
+      .credit_stall_cycles_i   (credit_stall_cycles),
+      .credit_stall_o          (credit_stall),
+      .queues_empty_o          (queues_empty),
+      .posted_seq_o            (posted_seq),
+      .posted_sent_seq_o       (posted_sent_seq),
+      .posted_valid_i          (posted_valid),
+      .posted_i                (posted),
+      .posted_ready_o          (posted_ready),
+      .posted_take_i           (posted_take),
+      .np_valid_i              (np_valid),
+      .np_hdr_i                (np_hdr),
+      .np_data_i               (np_data),
+      .np_ready_o              (np_ready),
+      .ib_cpl_valid_i          (ib_cpl_valid),
+      .ib_cpl_i                (ib_cpl),
+      .ib_cpl_ready_o          (ib_cpl_ready),
+      .ib_cpl_reserve_valid_i  (ib_cpl_reserve_valid),
+      .ib_cpl_reserve_dws_i    (ib_cpl_reserve_dws),
+      .ib_cpl_reserve_tlps_i   (ib_cpl_reserve_tlps),
+      .ib_cpl_grant_o          (ib_cpl_grant),
+      .ib_cpl_unused_valid_i   (ib_cpl_unused_valid),
+      .ib_cpl_unused_dws_i     (ib_cpl_unused_dws),
+      .ib_cpl_unused_tlps_i    (ib_cpl_unused_tlps),
+      .peer_posted_valid_i     (1'b0),
+      .peer_posted_i           ('0),
+      .peer_posted_ready_o     (peer_posted_ready),
+      .peer_np_valid_i         (1'b0),
+      .peer_np_i               ('0),
+      .peer_np_ready_o         (peer_np_ready),
+      .peer_cpl_valid_i        (1'b0),
+      .peer_cpl_i              ('0),
+      .peer_cpl_ready_o        (peer_cpl_ready),
+      .peer_cpl_reserve_valid_i(1'b0),
+      .peer_cpl_reserve_dws_i  ('0),
+      .peer_cpl_reserve_tlps_i ('0),
+      .peer_cpl_grant_o        (peer_cpl_grant),
+      .peer_cpl_unused_valid_i (1'b0),
+      .peer_cpl_unused_dws_i   ('0),
+      .peer_cpl_unused_tlps_i  ('0),
+      .tx_need_valid_o         (tx_need_valid),
+      .tx_need_hdr_o           (tx_need_hdr),
+      .tx_need_data_o          (tx_need_data),
+      .tx_ok_i                 (tx_ok),
+      .tx_consume_valid_o      (tx_consume_valid),
+      .tx_consume_class_o      (tx_consume_class),
+      .tx_consume_data_o       (tx_consume_data),
+      .tx_valid_o              (tx_valid_o),
+      .tx_o                    (tx_o),
+      .tx_ready_i              (tx_ready_i)
   );
 
   // Credits
@@ -500,19 +638,173 @@ module tcl_port
       .axi_error_o (ib_read_axi_error)
   );
 
-  // Until the ordering queues hold the completion buffer, every reservation is granted and
-  // completions go straight to the transmit arbiter, so R can wait behind this port's link
-  assign ib_cpl_grant = ib_cpl_reserve_valid;
+  // Events; the receive side counts beside the reassembly engine, so two pulses count two
+  assign events_o = reasm_events;
 
-  // Events; a parser pulse and a reassembly pulse of one kind in one cycle count once
   always_comb begin
-    events_o = reasm_events;
-    events_o.malformed_cpl = reasm_events.malformed_cpl || rx_malformed;
-    events_o.unexpected_cpl = reasm_events.unexpected_cpl || rx_unexpected_cpl;
-    events_o.rx_overflow = reasm_events.rx_overflow || rx_overflow;
-    events_o.decode_error = reasm_events.decode_error || rx_dropped_request ||
-        ib_errors.unsupported_req;
+    rx_events_o = '0;
+    rx_events_o.malformed_cpl = rx_malformed;
+    rx_events_o.unexpected_cpl = rx_unexpected_cpl;
+    rx_events_o.rx_overflow = rx_overflow;
+    rx_events_o.decode_error = rx_dropped_request || ib_errors.unsupported_req;
   end
+
+  // Traffic statistics
+  // Class and size are taken from the sop header and counted at the eop beat, one flop behind
+  // the handshake to keep the counters off the stream paths.
+  assign tx_dw0 = tx_o.hdr[31:0];
+  assign rx_dw0 = rx_i.hdr[31:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tx_class_q <= FC_POSTED;
+      tx_bytes_q <= '0;
+      rx_class_q <= FC_POSTED;
+      rx_bytes_q <= '0;
+      stats_q <= '0;
+    end else begin
+      if (tx_valid_o && tx_ready_i && tx_o.sop) begin
+        tx_class_q <= tcl_tlp_class(tx_dw0.fmt[1], tx_dw0.kind);
+        tx_bytes_q <= tcl_tlp_payload_bytes(tx_dw0.fmt[1], tx_dw0.length);
+      end
+      if (rx_valid_i && rx_ready_o && rx_i.sop) begin
+        rx_class_q <= tcl_tlp_class(rx_dw0.fmt[1], rx_dw0.kind);
+        rx_bytes_q <= tcl_tlp_payload_bytes(rx_dw0.fmt[1], rx_dw0.length);
+      end
+
+      stats_q.tx_tlp <= tx_valid_o && tx_ready_i && tx_o.eop;
+      stats_q.tx_class <= tx_o.sop ? tcl_tlp_class(tx_dw0.fmt[1], tx_dw0.kind) : tx_class_q;
+      stats_q.tx_bytes <= tx_o.sop ? tcl_tlp_payload_bytes(tx_dw0.fmt[1], tx_dw0.length) :
+          tx_bytes_q;
+      stats_q.rx_tlp <= rx_valid_i && rx_ready_o && rx_i.eop;
+      stats_q.rx_class <= rx_i.sop ? tcl_tlp_class(rx_dw0.fmt[1], rx_dw0.kind) : rx_class_q;
+      stats_q.rx_bytes <= rx_i.sop ? tcl_tlp_payload_bytes(rx_dw0.fmt[1], rx_dw0.length) :
+          rx_bytes_q;
+      stats_q.write_burst <= wr_req_valid_i && wr_req_ready_o;
+      stats_q.write_response <= wr_resp_valid_o && wr_resp_ready_i;
+    end
+  end
+
+  assign stats_o = stats_q;
+
+  logic unused_statistics;
+  assign unused_statistics = ^{tx_dw0, rx_dw0};
+
+  // Headers of the TLPs at fault
+  // The parser pulses one cycle after the sop beat or the eop beat of a TLP, and the credit
+  // manager one cycle later, so the last sop header and the one before serve both.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_hdr_q <= '0;
+      rx_hdr_prev_q <= '0;
+      cpl_hdr_q <= '0;
+      cpl_sop_q <= '0;
+    end else begin
+      if (rx_valid_i && rx_ready_o && rx_i.sop) rx_hdr_q <= rx_i.hdr;
+      rx_hdr_prev_q <= rx_hdr_q;
+      cpl_hdr_q <= {cpl_hdr_q[ReasmStages-2:0], cpl.hdr};
+      cpl_sop_q <= {cpl_sop_q[ReasmStages-2:0], cpl_valid && cpl_ready && cpl.sop};
+    end
+  end
+
+  // Error reports, one per source
+  always_comb begin
+    err_report = '0;
+
+    err_report[ErrSrcParser].kinds[ERR_MALFORMED_TLP] = rx_malformed;
+    err_report[ErrSrcParser].kinds[ERR_UNEXPECTED_CPL] = rx_unexpected_cpl;
+    err_report[ErrSrcParser].kinds[ERR_POISONED_REQ] = rx_errors.poisoned_req;
+    err_report[ErrSrcParser].kinds[ERR_UNSUPPORTED_REQ] = rx_errors.unsupported_req;
+    err_report[ErrSrcParser].hdr = rx_hdr_q;
+
+    // A status the request does not allow is a CRS misuse or a malformed completion
+    err_report[ErrSrcReasm].kinds[ERR_MALFORMED_TLP] = reasm_events.malformed_cpl
+        && cpl_hdr_q[ReasmStages-1].status != CPL_CRS;
+    err_report[ErrSrcReasm].kinds[ERR_CRS_CPL] = reasm_events.malformed_cpl
+        && cpl_hdr_q[ReasmStages-1].status == CPL_CRS;
+    err_report[ErrSrcReasm].kinds[ERR_UNEXPECTED_CPL] = reasm_events.unexpected_cpl;
+    err_report[ErrSrcReasm].kinds[ERR_POISONED_CPL] = reasm_events.poisoned_cpl;
+    err_report[ErrSrcReasm].kinds[ERR_UR_CPL] = reasm_events.ur_cpl;
+    err_report[ErrSrcReasm].kinds[ERR_CA_CPL] = reasm_events.ca_cpl;
+    err_report[ErrSrcReasm].kinds[ERR_TIMEOUT] = reasm_events.timeout;
+    err_report[ErrSrcReasm].kinds[ERR_CPL_MISMATCH] = reasm_events.byte_count_error
+        || reasm_events.lower_addr_error || reasm_events.rcb_error || reasm_events.payload_error;
+    err_report[ErrSrcReasm].hdr = reasm_events.timeout ? '0 :
+        tcl_cpl_hdr_encode(cpl_hdr_q[ReasmStages-1]);
+
+    err_report[ErrSrcCredits].kinds[ERR_RX_OVERFLOW] = rx_overflow;
+    err_report[ErrSrcCredits].hdr = rx_hdr_prev_q;
+
+    err_report[ErrSrcQueues].kinds[ERR_CREDIT_STALL] = credit_stall;
+    err_report[ErrSrcInbound] = inbound_report;
+    err_report[ErrSrcDmaWrite].kinds[ERR_DMA_AXI_ERROR] = dma_write_error;
+    err_report[ErrSrcDmaRead].kinds[ERR_DMA_AXI_ERROR] = dma_read_error;
+    err_report[ErrSrcLink].kinds[ERR_LINK_DOWN] = link_down;
+  end
+
+  // Error records and registers
+  tcl_err_log #(
+      .Cfg(Cfg)
+  ) u_err_log (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .reg_req_i            (reg_req_i),
+      .reg_resp_o           (reg_resp_o),
+      .report_i             (err_report),
+      .late_dropped_i       (late_dropped),
+      .contain_state_i      (contain_state),
+      .contain_entered_i    (contain_entered),
+      .release_pending_i    (release_pending),
+      .trigger_o            (contain_trigger),
+      .release_request_o    (release_request),
+      .credit_stall_cycles_o(credit_stall_cycles),
+      .event_valid_o        (event_valid_o),
+      .event_o              (event_o),
+      .event_ready_i        (event_ready_i)
+  );
+
+  // Containment
+  tcl_contain #(
+      .Cfg        (Cfg),
+      .tag_event_t(tag_event_t)
+  ) u_contain (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .trigger_i        (contain_trigger),
+      .release_request_i(release_request),
+      .link_up_i        (link_up_i),
+      .dma_busy_i       (dma_busy_i),
+      .queues_empty_i   (queues_empty),
+      .write_idle_i     (write_idle),
+      .issue_valid_i    (issue_valid),
+      .tag_state_i      (tag_state),
+      .flush_valid_o    (flush_valid),
+      .flush_o          (flush),
+      .flush_ready_i    (flush_ready),
+      .state_o          (contain_state),
+      .contained_o      (contained),
+      .link_disable_o   (link_disable_o),
+      .release_pending_o(release_pending),
+      .entered_o        (contain_entered),
+      .link_down_o      (link_down)
+  );
+
+  assign contained_o = contained;
+
+  // Inbound engine, not built yet
+  // Inbound errors; the parser's share joins the parser report above
+  always_comb begin
+    inbound_report = '0;
+    inbound_report.kinds[ERR_UNSUPPORTED_REQ] = ib_errors.unsupported_req;
+    inbound_report.kinds[ERR_MSG_ERR_COR] = ib_errors.msg_err_cor;
+    inbound_report.kinds[ERR_MSG_ERR_NONFATAL] = ib_errors.msg_err_nonfatal;
+    inbound_report.kinds[ERR_MSG_ERR_FATAL] = ib_errors.msg_err_fatal;
+    inbound_report.hdr = ib_errors.hdr;
+  end
+
+  assign dma_write_error = ib_errors.dma_axi_error;
+  assign dma_read_error = ib_read_axi_error;
+  assign late_dropped = rx_errors.late_dropped;
 
   // Gauges
   always_comb begin
@@ -521,26 +813,30 @@ module tcl_port
     status_o.reserved_cells = reserved_cells;
     status_o.outstanding_tags = outstanding_tags;
     status_o.link_up = link_up_i;
-    status_o.contained = 1'b0;
+    status_o.contained = contained;
   end
-
-  assign link_disable_o = 1'b0;
-
-  // Write path and containment, not built yet
-  assign wr_req_ready_o = 1'b0;
-  assign wr_data_ready_o = 1'b0;
-  assign wr_resp_valid_o = 1'b0;
-  assign wr_resp_o = '0;
-  assign contained_o = 1'b0;
-  assign reg_resp_o.rdata = '0;
-  assign reg_resp_o.error = 1'b1;
 
   // Outputs with no consumer yet
   logic unused_port;
-  assign unused_port = ^{posted_ready, flush_ready, wr_req_valid_i, wr_req_i,
-                        wr_data_valid_i, wr_data_i, wr_resp_ready_i, dma_busy_i, reg_req_i,
-                        rx_errors, ib_errors, ib_read_axi_error, ib_cpl_reserve_dws,
-                        ib_cpl_reserve_tlps, ib_cpl_unused_valid, ib_cpl_unused_dws,
-                        ib_cpl_unused_tlps};
+  assign unused_port = ^{peer_posted_ready, peer_np_ready, peer_cpl_ready, peer_cpl_grant,
+                         posted_seq, posted_sent_seq, rx_errors.hdr, rx_errors.malformed_tlp};
+
+  if (OrderWeightBits != SourceWeightBits) begin : gen_weight_bits_check
+    $error("ORDER_WEIGHT fields and the ordering queues' weights differ in width");
+  end
+
+`ifndef SYNTHESIS
+  // The completion header delay line lines up with the reassembly engine's event pulses
+  reasm_event_has_header :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reasm_events.unexpected_cpl || reasm_events.malformed_cpl || reasm_events.poisoned_cpl
+      || reasm_events.ur_cpl || reasm_events.ca_cpl || reasm_events.byte_count_error
+      || reasm_events.lower_addr_error || reasm_events.rcb_error || reasm_events.payload_error
+      |-> cpl_sop_q[ReasmStages-1]);
+
+  stats_class_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stats_o.tx_class != 2'd3 && stats_o.rx_class != 2'd3);
+`endif
 
 endmodule

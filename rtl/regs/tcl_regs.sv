@@ -1,7 +1,7 @@
 // APB4 register block
 //
 // A global block at 0x0000 holds identification, build readback and the ECAM window, and each
-// port has a block at 0x1000 + 0x100 * port with its settings, gauges and event counters. The
+// port has a block at 0x1000 + 0x100 * port with its settings, gauges and counters. The
 // read word is picked in the APB setup phase and registered, so an access completes with zero
 // wait states once the block is out of reset. An address that holds no register answers PSLVERR.
 module tcl_regs
@@ -25,6 +25,8 @@ module tcl_regs
     // Gauges and event pulses
     input tcl_port_status_t [Ports-1:0] status_i,
     input tcl_port_events_t [Ports-1:0] events_i,
+    input tcl_port_events_t [Ports-1:0] rx_events_i,
+    input tcl_port_stats_t  [Ports-1:0] stats_i,
 
     // Register blocks kept inside each port (errors and containment)
     output tcl_reg_req_t  [Ports-1:0] port_reg_req_o,
@@ -103,6 +105,24 @@ module tcl_regs
   localparam int unsigned Counters = $bits(tcl_port_events_t);
   localparam logic [3:0] PortUnitRegion = 4'h3;
 
+  // Egress weights of the ordering queues
+  localparam logic [7:0] OffsetOrderWeight = 8'h50;
+  localparam int unsigned HostWeightLow = 0;
+  localparam int unsigned PeerWeightLow = 8;
+  localparam word_t OrderWeightMask = 32'h0000_0F0F;
+  localparam word_t OrderWeightReset = 32'h0000_0101;
+
+  // Traffic counters from 0xC0, TLPs and payload bytes by class, then the write engine's
+  // bursts and responses
+  localparam logic [1:0] StatisticRegion = 2'b11;
+  localparam int unsigned Statistics = 14;
+  localparam int unsigned StatTxTlps = 0;
+  localparam int unsigned StatRxTlps = 3;
+  localparam int unsigned StatTxBytes = 6;
+  localparam int unsigned StatRxBytes = 9;
+  localparam int unsigned StatWriteBursts = 12;
+  localparam int unsigned StatWriteResponses = 13;
+
   // Setting words by index (offset / 4)
   localparam int unsigned WordCtrl = 8;
   localparam int unsigned WordRequesterId = 9;
@@ -168,6 +188,8 @@ module tcl_regs
   logic  [            3:0]                   inbound_index;
   word_t [      Ports-1:0][SettingWords-1:0] setting_q;
   word_t [      Ports-1:0][    Counters-1:0] counter_q;
+  word_t [      Ports-1:0]                   order_weight_q;
+  word_t [      Ports-1:0][  Statistics-1:0] statistic_q;
 
   logic                                      capture;
   logic                                      access_write;
@@ -180,6 +202,8 @@ module tcl_regs
   logic                                      counter_hit;
   logic  [            3:0]                   word_index;
   logic  [            3:0]                   counter_index;
+  logic                                      weight_hit;
+  logic                                      statistic_hit;
   logic                                      mapped;
   word_t                                     read_word;
   logic                                      unit_hit;
@@ -208,6 +232,8 @@ module tcl_regs
       && 32'(port) < Ports;
   assign setting_hit = offset[7:6] == 2'b00 && 32'(word_index) < SettingWords;
   assign counter_hit = offset[7:6] == OffsetCounters[7:6] && 32'(counter_index) < Counters;
+  assign weight_hit = offset == OffsetOrderWeight;
+  assign statistic_hit = offset[7:6] == StatisticRegion && 32'(counter_index) < Statistics;
 
   assign inbound_index = 4'((offset - OffsetInbound) >> 2);
   assign inbound_hit = global_hit && offset >= OffsetInbound &&
@@ -218,7 +244,6 @@ module tcl_regs
 
   // Port register blocks see a read in its setup phase and a write in its access phase
   always_comb begin
-    unit_resp = '0;
     for (int unsigned index = 0; index < Ports; index++) begin
       port_reg_req_o[index].valid = unit_hit && port == MaxPortBits'(index)
           && apb_req_i.paddr[1:0] == '0 && apb_req_i.psel
@@ -227,6 +252,14 @@ module tcl_regs
       port_reg_req_o[index].offset = offset;
       port_reg_req_o[index].wdata = apb_req_i.pwdata;
       port_reg_req_o[index].strb = apb_req_i.pstrb;
+    end
+  end
+
+  // Kept apart from the requests above, so that a port block whose answer follows its offset
+  // does not close a loop through one process
+  always_comb begin
+    unit_resp = '0;
+    for (int unsigned index = 0; index < Ports; index++) begin
       if (port == MaxPortBits'(index)) begin
         unit_resp = port_reg_resp_i[index];
       end
@@ -241,7 +274,8 @@ module tcl_regs
             inbound_hit;
       end else if (port_hit) begin
         mapped = setting_hit || counter_hit || offset == OffsetStatus || offset == OffsetCells
-            || offset == OffsetTagsOut || offset == OffsetDmaWeight;
+            || offset == OffsetTagsOut || weight_hit || statistic_hit ||
+            offset == OffsetDmaWeight;
       end else if (unit_hit) begin
         mapped = !unit_resp.error;
       end
@@ -278,6 +312,10 @@ module tcl_regs
             read_word = {3'h0, status_i[index].reserved_cells, 3'h0, status_i[index].free_cells};
           end else if (offset == OffsetTagsOut) begin
             read_word = 32'(status_i[index].outstanding_tags);
+          end else if (weight_hit) begin
+            read_word = order_weight_q[index];
+          end else if (statistic_hit) begin
+            read_word = statistic_q[index][counter_index];
           end else if (offset == OffsetDmaWeight) begin
             read_word = 32'(dma_weight_q[index]);
           end
@@ -379,7 +417,8 @@ module tcl_regs
   for (genvar index = 0; index < Ports; index++) begin : gen_port
     word_t [SettingWords-1:0] setting_d;
     logic  [    Counters-1:0] clear;
-    logic  [    Counters-1:0] count;
+    logic  [    Counters-1:0][1:0] count;
+    logic  [    Counters-1:0][ApbDataBits:0] sum;
 
     always_comb begin
       setting_d = setting_q[index];
@@ -406,12 +445,15 @@ module tcl_regs
     end
 
     // Event counters
-    // A write clears a counter, and an event in the same cycle is counted after the clear.
+    // A write clears a counter, and an event in the same cycle is counted after the clear. The
+    // receive side and the reassembly engine may both report one kind in a cycle.
     always_comb begin
       for (int unsigned counter = 0; counter < Counters; counter++) begin
         clear[counter] = access_write && port_hit && counter_hit && port == MaxPortBits'(index)
             && counter_index == 4'(counter);
-        count[counter] = events_i[index][Counters-1-counter];
+        count[counter] = 2'(events_i[index][Counters-1-counter])
+            + 2'(rx_events_i[index][Counters-1-counter]);
+        sum[counter] = {1'b0, counter_q[index][counter]} + (ApbDataBits + 1)'(count[counter]);
       end
     end
 
@@ -421,9 +463,62 @@ module tcl_regs
       end else begin
         for (int unsigned counter = 0; counter < Counters; counter++) begin
           if (clear[counter]) begin
-            counter_q[index][counter] <= count[counter] ? 32'd1 : 32'd0;
-          end else if (count[counter] && counter_q[index][counter] != '1) begin
-            counter_q[index][counter] <= counter_q[index][counter] + 1'b1;
+            counter_q[index][counter] <= word_t'(count[counter]);
+          end else begin
+            counter_q[index][counter] <= sum[counter][ApbDataBits] ? '1 :
+                sum[counter][ApbDataBits-1:0];
+          end
+        end
+      end
+    end
+
+    // Egress weights
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        order_weight_q[index] <= OrderWeightReset;
+      end else if (access_write && port_hit && weight_hit && port == MaxPortBits'(index)) begin
+        order_weight_q[index] <= (order_weight_q[index] & ~(strobe_mask & OrderWeightMask))
+            | (apb_req_i.pwdata & strobe_mask & OrderWeightMask);
+      end
+    end
+
+    // Traffic counters
+    // Byte counters add up to 4096 a cycle. Clearing follows the event counters above.
+    logic [Statistics-1:0]                      statistic_clear;
+    logic [Statistics-1:0][PayloadByteBits-1:0] statistic_step;
+    logic [Statistics-1:0][      ApbDataBits:0] statistic_sum;
+
+    always_comb begin
+      statistic_step = '0;
+      if (stats_i[index].tx_tlp) begin
+        statistic_step[StatTxTlps+32'(stats_i[index].tx_class)]  = PayloadByteBits'(1);
+        statistic_step[StatTxBytes+32'(stats_i[index].tx_class)] = stats_i[index].tx_bytes;
+      end
+      if (stats_i[index].rx_tlp) begin
+        statistic_step[StatRxTlps+32'(stats_i[index].rx_class)]  = PayloadByteBits'(1);
+        statistic_step[StatRxBytes+32'(stats_i[index].rx_class)] = stats_i[index].rx_bytes;
+      end
+      statistic_step[StatWriteBursts] = PayloadByteBits'(stats_i[index].write_burst);
+      statistic_step[StatWriteResponses] = PayloadByteBits'(stats_i[index].write_response);
+
+      for (int unsigned counter = 0; counter < Statistics; counter++) begin
+        statistic_clear[counter] = access_write && port_hit && statistic_hit
+            && port == MaxPortBits'(index) && counter_index == 4'(counter);
+        statistic_sum[counter] = {1'b0, statistic_q[index][counter]}
+            + (ApbDataBits + 1)'(statistic_step[counter]);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        statistic_q[index] <= '0;
+      end else begin
+        for (int unsigned counter = 0; counter < Statistics; counter++) begin
+          if (statistic_clear[counter]) begin
+            statistic_q[index][counter] <= word_t'(statistic_step[counter]);
+          end else begin
+            statistic_q[index][counter] <= statistic_sum[counter][ApbDataBits] ? '1 :
+                statistic_sum[counter][ApbDataBits-1:0];
           end
         end
       end
@@ -452,6 +547,8 @@ module tcl_regs
       ctrl_o[index].tick_prescaler = setting_q[index][WordPrescaler][23:0];
       ctrl_o[index].crs_retry_delay = setting_q[index][WordCrsRetry][15:0];
       ctrl_o[index].crs_retry_limit = setting_q[index][WordCrsRetry][23:16];
+      ctrl_o[index].order_host_weight = order_weight_q[index][HostWeightLow+:OrderWeightBits];
+      ctrl_o[index].order_peer_weight = order_weight_q[index][PeerWeightLow+:OrderWeightBits];
     end
   end
 
@@ -486,6 +583,11 @@ module tcl_regs
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         ctrl_o[index].max_read_request <= MrrsMax && ctrl_o[index].max_payload <= MpsMax)
     else $error("size code out of range");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (stats_i[index].tx_tlp |-> stats_i[index].tx_class != 2'd3)
+        and (stats_i[index].rx_tlp |-> stats_i[index].rx_class != 2'd3))
+    else $error("traffic pulse without a flow-control class");
   end
 `endif
 
