@@ -788,22 +788,6 @@ Known issues
 
    * - Issue
      - Reason
-   * - Host write path with early B
-     - Not yet built, so AW, W and B stay idle
-   * - Configuration writes
-     - Not yet built, they need the write path
-   * - Ordering queues and posted barriers
-     - Not yet built. Until then every completion reservation of a device read is granted at
-       once and its completions go straight to the transmit arbiter, so the DMA master's R
-       channel can wait behind one port's transmit stream
-   * - Message and interrupt unit
-     - Not yet built, so no interrupt record is sent. The ports' record outputs are held, so a
-       device that sends an MSI write, INTx or error message stops the later posted requests of
-       its port at the top level
-   * - Inbound error pulses
-     - ``MALFORMED_TLP``, ``UNSUPPORTED_REQ``, ``POISONED_REQ``, ``DMA_AXI_ERROR`` and the
-       ``MSG_ERR_*`` pulses have no consumer until containment is built, so only
-       ``MALFORMED_CPL`` and ``DECODE_ERROR`` count them
    * - Inbound posted data FIFO size
      - 200 beats of 64 bytes (12.5 KiB) on a 512-bit build against 8 KiB in the RAM plan,
        because a short posted TLP still takes a whole beat
@@ -812,9 +796,6 @@ Known issues
        the inbound numbering or the APB decode, so completions for other requester IDs are still
        dropped as unexpected and no peer request is forwarded. Its testbench runs only
        four-port builds
-   * - Containment on the receive side and the DMA master
-     - The parser does not drop received TLPs of a contained port and the DMA master does not
-       exist yet, so those parts of containment wait for the inbound path
    * - ``make coverage`` and ``make formal``
      - Not yet set up as targets, they follow once every unit runs at the top level
    * - ``make synth`` on the full four-port build, ``make pnr``
