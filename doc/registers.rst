@@ -117,6 +117,50 @@ Global block
      - 0
      - Host reads and writes answered by the front end with DECERR or SLVERR for a decode
        error (not those to a contained port)
+   * - 0x040
+     - ``DMA_CTRL``
+     - 0
+     - RW
+     - 1
+     - ``DMA_ENABLE``, device memory requests in the DMA window reach host memory
+   * -
+     -
+     - 1
+     - RW
+     - 0
+     - ``MSI_ENABLE``, memory writes in the MSI window become ``IRQ_MSI`` records
+   * - 0x044
+     - ``DMA_BASE_LO``
+     - 31:12
+     - RW
+     - 0
+     - DMA window base, address bits 31:12. Bits 11:0 read as zero.
+   * - 0x048
+     - ``DMA_BASE_HI``
+     - 31:0
+     - RW
+     - 0
+     - DMA window base, address bits 63:32
+   * - 0x04C
+     - ``DMA_LIMIT_LO``
+     - 31:12
+     - RW
+     - 0xFFFFF
+     - DMA window inclusive limit, address bits 31:12. Bits 11:0 read as 0xFFF.
+   * - 0x050
+     - ``DMA_LIMIT_HI``
+     - 31:0
+     - RW
+     - 0xFFFF_FFFF
+     - DMA window limit, address bits 63:32
+   * - 0x054 to 0x060
+     - ``MSI_BASE_LO`` to ``MSI_LIMIT_HI``
+     -
+     - RW
+     - 0, limit 0xFFF
+     - MSI window, laid out as the DMA window
+
+At reset the DMA window covers all of memory and the MSI window is off.
 
 With the default build ``BUILD0`` reads 0x0200_0004, ``BUILD1`` reads 0x0040_0100 and
 ``BUILD2`` reads 0x0000_2008.
@@ -305,6 +349,13 @@ host front end directly.
      - RW
      - 1
      - ``PEER``, weight of the peer source of each class at the port's egress
+   * - 0x60
+     - ``DMA_WEIGHT``
+     - 3:0
+     - RW
+     - 1
+     - Bursts the port may send on the DMA master per round when other ports wait, 0 counting
+       as 1
    * - 0x80 to 0xB0
      - event counters
      - 31:0
@@ -365,8 +416,8 @@ host front end directly.
      - Received TLPs beyond the advertised credits
    * - 0xB0
      - ``DECODE_ERROR``
-     - Received requests and messages that no unit takes. Until the inbound path is built
-       every received request and message is dropped and counted here.
+     - Received requests and messages that no unit takes: requests the block does not support
+       and requests outside the DMA window
 
 The traffic counters follow the port's transmit and receive streams and its write engine.
 
@@ -793,6 +844,9 @@ at 533 MHz) and the timeout is 5000 ticks (50 ms).
 class of the port's ordering queues (Interface, Arbitration). A source of weight w sends up to w
 TLPs of a class per round, and a weight of 0 acts as 1. A changed weight applies from the next
 round of the merge.
+``MPS`` also sets the largest device write a port accepts and the size of its completions to
+device reads. Software changes it and the DMA and MSI windows only while no device request is in
+flight, because a request already queued may see either value.
 
 A settings write takes effect in the cycle after the APB access completes. Software changes a
 window, the bus range, the ECAM window or ``REQUESTER_ID`` only while no read is in flight to

@@ -126,7 +126,20 @@ tests live in ``dv/unit`` and ``dv/common``.
        ``sparse_strobes``, ``random_traffic`` and ``throughput`` also on the 256-bit build
      - written
    * - Receive parser (``dv/unit/link``)
-     - ``random_tlps``, ``back_to_back``, ``reset_in_traffic``
+     - ``random_tlps``, ``random_tlps_wide``, ``back_to_back``, ``reset_in_traffic``, with
+       completions, requests, messages, poisoned and malformed TLPs sorted into their paths
+     - written
+   * - Inbound engine, completer and DMA master (``dv/unit/inbound``)
+     - ``reads_every_size`` (every size class and alignment, MPS 128 to 512, checked for RCB 64
+       and 128), ``writes_and_reads`` (byte enables, zero-length reads and writes, reads after
+       writes), ``messages_in_posted_order``, ``unsupported_and_malformed``, ``axi_errors``,
+       ``axi_decerr``, ``containment_with_dma_in_flight``, ``reset_in_traffic``,
+       ``throughput_512``, ``throughput_4096``, ``throughput_4096_mps128``, ``dma_weights``,
+       ``posted_pass_blocked_reads`` on the 512-bit build, and
+       ``reads_every_size``, ``writes_and_reads``, ``axi_errors`` and ``throughput_4096`` on the
+       256-bit build. Two ports share the DMA master, host memory is cocotbext-axi's
+       ``AxiRam`` with random pauses on all five channels, and a model of the completion queue
+       grants reservations and checks that none is exceeded or left over
      - written
    * - Credit manager (``dv/unit/link``)
      - ``credits_wrap``, ``infinite_and_link_down``, ``receive_overflow``, ``reset_in_traffic``
@@ -777,22 +790,14 @@ Known issues
 
    * - Issue
      - Reason
-   * - Inbound DMA and completer-side splitting
-     - Not yet built, so the DMA master is idle and device requests are dropped
-   * - Inbound posted barrier
-     - Not yet built. The inbound completion and peer inputs of the outbound queues are tied
-       off in the port until those units connect them
-   * - Message records
-     - The message unit is built, but the inbound engine that hands it MSI, INTx and error
-       messages is not, so only ``IRQ_EVENT`` records are sent
+   * - Inbound posted data FIFO size
+     - 200 beats of 64 bytes (12.5 KiB) on a 512-bit build against 8 KiB in the RAM plan,
+       because a short posted TLP still takes a whole beat
    * - Peer-to-peer router
      - Built and unit-tested, not yet connected to the receive parsers, the ordering queues,
        the inbound numbering or the APB decode, so completions for other requester IDs are still
        dropped as unexpected and no peer request is forwarded. Its testbench runs only
        four-port builds
-   * - Containment on the receive side and the DMA master
-     - The parser does not drop received TLPs of a contained port and the DMA master does not
-       exist yet, so those parts of containment wait for the inbound path
    * - ``make coverage`` and ``make formal``
      - Not yet set up as targets, they follow once every unit runs at the top level
    * - ``make synth`` on the full four-port build, ``make pnr``
@@ -816,9 +821,6 @@ Known issues
    * - Held reads in the read queue
      - The oldest held read of each ID is checked once per rotation over all held IDs, so a
        held read can wait up to one cycle per held ID (at most 32) after its ID has drained
-   * - ``rx_ready_o`` is decoded from the header of the beat on offer
-     - A combinational path from ``rx_hdr_i`` to ``rx_ready_o``. It meets timing before
-       placement with 270 ps to spare, but a block output should come from a flop
    * - Inbound posted barrier with IDO
      - A completion with IDO and without RO waits for the full barrier, because the
        reassembly engine sees no posted number per requester ID. It never passes wrongly

@@ -1,9 +1,8 @@
 `include "tcl_typedef.svh"
 
 // One root port, with its outbound read and write engines, tag tracker, admission, reassembly,
-// ordering queues and transmit arbiter, credit manager, receive parser, error log and
-// containment. The inbound path is not built yet, so its inputs to these units are tied off
-// here.
+// ordering queues and transmit arbiter, credit manager, receive parser, inbound engine, error
+// log and containment.
 module tcl_port
   import tcl_pkg::*;
 #(
@@ -13,13 +12,18 @@ module tcl_port
     parameter type wr_req_t = logic,
     parameter type wr_data_t = logic,
     parameter type wr_resp_t = logic,
-    parameter type tlp_beat_t = logic
+    parameter type tlp_beat_t = logic,
+    parameter type dma_ax_t = logic,
+    parameter type dma_w_t = logic,
+    parameter type dma_r_t = logic
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // Settings and register readback
     input  tcl_port_ctrl_t   ctrl_i,
+    input  tcl_ib_ctrl_t     ib_ctrl_i,
+    input  logic [MaxPortBits-1:0] port_index_i,
     output tcl_port_status_t status_o,
     output tcl_port_events_t events_o,
     output tcl_port_events_t rx_events_o,
@@ -54,6 +58,22 @@ module tcl_port
     // Containment state and DMA transactions of this port still on AXI
     output logic contained_o,
     input  logic dma_busy_i,
+
+    // DMA requests of this port and their responses
+    output logic       dma_aw_valid_o,
+    output dma_ax_t    dma_aw_o,
+    input  logic       dma_aw_ready_i,
+    output logic       dma_w_valid_o,
+    output dma_w_t     dma_w_o,
+    input  logic       dma_w_ready_i,
+    input  logic       dma_b_valid_i,
+    input  logic [1:0] dma_b_resp_i,
+    output logic       dma_ar_valid_o,
+    output dma_ax_t    dma_ar_o,
+    input  logic       dma_ar_ready_i,
+    input  logic       dma_r_valid_i,
+    input  dma_r_t     dma_r_i,
+    output logic       dma_r_ready_o,
 
     // Message records after their inbound barrier, and block events, to the message unit
     output logic            msg_valid_o,
@@ -157,6 +177,38 @@ module tcl_port
   logic                                                 rx_unexpected_cpl;
   logic                                                 rx_dropped_request;
   tcl_port_events_t                                     reasm_events;
+
+  // Inbound requests
+  logic                                                 ib_posted_data_valid;
+  data_t                                                ib_posted_data;
+  logic                                                 ib_posted_valid;
+  tcl_ib_posted_t                                       ib_posted;
+  logic                                                 ib_posted_room;
+  logic                                                 ib_np_valid;
+  tcl_ib_np_t                                           ib_np;
+  logic                                                 ib_np_room;
+  logic             [PostedSeqBits-1:0]                 inbound_posted_seq;
+  logic             [PostedSeqBits-1:0]                 inbound_visible_seq;
+  logic                                                 rx_parser_release_valid;
+  tcl_fc_class_e                                        rx_parser_release_class;
+  logic             [   FcDataBits-1:0]                 rx_parser_release_data;
+  logic                                                 ib_release_valid;
+  tcl_fc_class_e                                        ib_release_class;
+  logic             [   FcDataBits-1:0]                 ib_release_data;
+  logic                                                 ib_read_valid;
+  tcl_ib_read_t                                         ib_read;
+  logic                                                 ib_read_ready;
+  logic                                                 ib_cpl_reserve_valid;
+  logic             [             10:0]                 ib_cpl_reserve_dws;
+  logic             [              5:0]                 ib_cpl_reserve_tlps;
+  logic                                                 ib_cpl_valid;
+  tlp_beat_t                                            ib_cpl;
+  tcl_rx_errors_t                                       rx_errors;
+  tcl_ib_errors_t                                       ib_errors;
+  logic                                                 ib_read_axi_error;
+  logic                                                 ib_cpl_unused_valid;
+  logic             [             10:0]                 ib_cpl_unused_dws;
+  logic             [              5:0]                 ib_cpl_unused_tlps;
 
   // Host writes
   logic                                                 posted_valid;
@@ -362,8 +414,8 @@ module tcl_port
       .flush_i              (flush),
       .flush_ready_o        (flush_ready),
       .contained_i          (contained),
-      .inbound_posted_seq_i ('0),
-      .inbound_visible_seq_i('0),
+      .inbound_posted_seq_i (inbound_posted_seq),
+      .inbound_visible_seq_i(inbound_visible_seq),
       .release_cells_o      (release_cells),
       .rd_valid_o           (rd_valid_o),
       .rd_beat_o            (rd_beat_o),
@@ -405,16 +457,16 @@ module tcl_port
       .np_hdr_i                (np_hdr),
       .np_data_i               (np_data),
       .np_ready_o              (np_ready),
-      .ib_cpl_valid_i          (1'b0),
-      .ib_cpl_i                ('0),
+      .ib_cpl_valid_i          (ib_cpl_valid),
+      .ib_cpl_i                (ib_cpl),
       .ib_cpl_ready_o          (ib_cpl_ready),
-      .ib_cpl_reserve_valid_i  (1'b0),
-      .ib_cpl_reserve_dws_i    ('0),
-      .ib_cpl_reserve_tlps_i   ('0),
+      .ib_cpl_reserve_valid_i  (ib_cpl_reserve_valid),
+      .ib_cpl_reserve_dws_i    (ib_cpl_reserve_dws),
+      .ib_cpl_reserve_tlps_i   (ib_cpl_reserve_tlps),
       .ib_cpl_grant_o          (ib_cpl_grant),
-      .ib_cpl_unused_valid_i   (1'b0),
-      .ib_cpl_unused_dws_i     ('0),
-      .ib_cpl_unused_tlps_i    ('0),
+      .ib_cpl_unused_valid_i   (ib_cpl_unused_valid),
+      .ib_cpl_unused_dws_i     (ib_cpl_unused_dws),
+      .ib_cpl_unused_tlps_i    (ib_cpl_unused_tlps),
       .peer_posted_valid_i     (1'b0),
       .peer_posted_i           ('0),
       .peer_posted_ready_o     (peer_posted_ready),
@@ -475,25 +527,115 @@ module tcl_port
       .tlp_beat_t(tlp_beat_t),
       .cpl_beat_t(cpl_beat_t)
   ) u_rx_parser (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .ctrl_i            (ctrl_i),
-      .rx_valid_i        (rx_valid_i),
-      .rx_i              (rx_i),
-      .rx_ready_o        (rx_ready_o),
-      .cpl_valid_o       (cpl_valid),
-      .cpl_o             (cpl),
-      .cpl_malformed_o   (cpl_malformed),
-      .cpl_ready_i       (cpl_ready),
-      .rx_take_valid_o   (rx_take_valid),
-      .rx_take_class_o   (rx_take_class),
-      .rx_take_data_o    (rx_take_data),
-      .rx_release_valid_o(rx_release_valid),
-      .rx_release_class_o(rx_release_class),
-      .rx_release_data_o (rx_release_data),
-      .malformed_o       (rx_malformed),
-      .unexpected_cpl_o  (rx_unexpected_cpl),
-      .dropped_request_o (rx_dropped_request)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .ctrl_i             (ctrl_i),
+      .contained_i        (contained_o),
+      .rx_valid_i         (rx_valid_i),
+      .rx_i               (rx_i),
+      .rx_ready_o         (rx_ready_o),
+      .cpl_valid_o        (cpl_valid),
+      .cpl_o              (cpl),
+      .cpl_malformed_o    (cpl_malformed),
+      .cpl_ready_i        (cpl_ready),
+      .posted_data_valid_o(ib_posted_data_valid),
+      .posted_data_o      (ib_posted_data),
+      .posted_valid_o     (ib_posted_valid),
+      .posted_o           (ib_posted),
+      .posted_room_i      (ib_posted_room),
+      .np_valid_o         (ib_np_valid),
+      .np_o               (ib_np),
+      .np_room_i          (ib_np_room),
+      .posted_seq_o       (inbound_posted_seq),
+      .rx_take_valid_o    (rx_take_valid),
+      .rx_take_class_o    (rx_take_class),
+      .rx_take_data_o     (rx_take_data),
+      .rx_release_valid_o (rx_parser_release_valid),
+      .rx_release_class_o (rx_parser_release_class),
+      .rx_release_data_o  (rx_parser_release_data),
+      .malformed_o        (rx_malformed),
+      .unexpected_cpl_o   (rx_unexpected_cpl),
+      .dropped_request_o  (rx_dropped_request),
+      .errors_o           (rx_errors)
+  );
+
+  // Credits of dropped requests are released by the parser, and those of queued requests by
+  // the engine, which waits a cycle when both release at once
+  assign rx_release_valid = rx_parser_release_valid || ib_release_valid;
+  assign rx_release_class = rx_parser_release_valid ? rx_parser_release_class : ib_release_class;
+  assign rx_release_data = rx_parser_release_valid ? rx_parser_release_data : ib_release_data;
+
+  // Inbound engine and its completer
+  tcl_ib_engine #(
+      .Cfg     (Cfg),
+      .dma_ax_t(dma_ax_t),
+      .dma_w_t (dma_w_t)
+  ) u_ib_engine (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .ctrl_i             (ctrl_i),
+      .ib_ctrl_i          (ib_ctrl_i),
+      .port_i             (port_index_i),
+      .contained_i        (contained_o),
+      .posted_data_valid_i(ib_posted_data_valid),
+      .posted_data_i      (ib_posted_data),
+      .posted_valid_i     (ib_posted_valid),
+      .posted_i           (ib_posted),
+      .posted_room_o      (ib_posted_room),
+      .np_valid_i         (ib_np_valid),
+      .np_i               (ib_np),
+      .np_room_o          (ib_np_room),
+      .release_valid_o    (ib_release_valid),
+      .release_class_o    (ib_release_class),
+      .release_data_o     (ib_release_data),
+      .release_ready_i    (!rx_parser_release_valid),
+      .aw_valid_o         (dma_aw_valid_o),
+      .aw_o               (dma_aw_o),
+      .aw_ready_i         (dma_aw_ready_i),
+      .w_valid_o          (dma_w_valid_o),
+      .w_o                (dma_w_o),
+      .w_ready_i          (dma_w_ready_i),
+      .b_valid_i          (dma_b_valid_i),
+      .b_resp_i           (dma_b_resp_i),
+      .ar_valid_o         (dma_ar_valid_o),
+      .ar_o               (dma_ar_o),
+      .ar_ready_i         (dma_ar_ready_i),
+      .read_valid_o       (ib_read_valid),
+      .read_o             (ib_read),
+      .read_ready_i       (ib_read_ready),
+      .cpl_reserve_valid_o(ib_cpl_reserve_valid),
+      .cpl_reserve_dws_o  (ib_cpl_reserve_dws),
+      .cpl_reserve_tlps_o (ib_cpl_reserve_tlps),
+      .cpl_grant_i        (ib_cpl_grant),
+      .msg_valid_o        (msg_valid_o),
+      .msg_o              (msg_o),
+      .msg_ready_i        (msg_ready_i),
+      .visible_seq_o      (inbound_visible_seq),
+      .errors_o           (ib_errors)
+  );
+
+  tcl_ib_completer #(
+      .Cfg       (Cfg),
+      .tlp_beat_t(tlp_beat_t),
+      .dma_r_t   (dma_r_t)
+  ) u_ib_completer (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .ctrl_i      (ctrl_i),
+      .contained_i (contained_o),
+      .read_valid_i(ib_read_valid),
+      .read_i      (ib_read),
+      .read_ready_o(ib_read_ready),
+      .r_valid_i   (dma_r_valid_i),
+      .r_i         (dma_r_i),
+      .r_ready_o   (dma_r_ready_o),
+      .cpl_valid_o (ib_cpl_valid),
+      .cpl_o       (ib_cpl),
+      .cpl_ready_i (ib_cpl_ready),
+      .unused_valid_o(ib_cpl_unused_valid),
+      .unused_dws_o  (ib_cpl_unused_dws),
+      .unused_tlps_o (ib_cpl_unused_tlps),
+      .axi_error_o (ib_read_axi_error)
   );
 
   // Events; the receive side counts beside the reassembly engine, so two pulses count two
@@ -504,7 +646,7 @@ module tcl_port
     rx_events_o.malformed_cpl = rx_malformed;
     rx_events_o.unexpected_cpl = rx_unexpected_cpl;
     rx_events_o.rx_overflow = rx_overflow;
-    rx_events_o.decode_error = rx_dropped_request;
+    rx_events_o.decode_error = rx_dropped_request || ib_errors.unsupported_req;
   end
 
   // Traffic statistics
@@ -571,6 +713,8 @@ module tcl_port
 
     err_report[ErrSrcParser].kinds[ERR_MALFORMED_TLP] = rx_malformed;
     err_report[ErrSrcParser].kinds[ERR_UNEXPECTED_CPL] = rx_unexpected_cpl;
+    err_report[ErrSrcParser].kinds[ERR_POISONED_REQ] = rx_errors.poisoned_req;
+    err_report[ErrSrcParser].kinds[ERR_UNSUPPORTED_REQ] = rx_errors.unsupported_req;
     err_report[ErrSrcParser].hdr = rx_hdr_q;
 
     // A status the request does not allow is a CRS misuse or a malformed completion
@@ -648,12 +792,19 @@ module tcl_port
   assign contained_o = contained;
 
   // Inbound engine, not built yet
-  assign inbound_report = '0;
-  assign dma_write_error = 1'b0;
-  assign dma_read_error = 1'b0;
-  assign late_dropped = 1'b0;
-  assign msg_valid_o = 1'b0;
-  assign msg_o = '0;
+  // Inbound errors; the parser's share joins the parser report above
+  always_comb begin
+    inbound_report = '0;
+    inbound_report.kinds[ERR_UNSUPPORTED_REQ] = ib_errors.unsupported_req;
+    inbound_report.kinds[ERR_MSG_ERR_COR] = ib_errors.msg_err_cor;
+    inbound_report.kinds[ERR_MSG_ERR_NONFATAL] = ib_errors.msg_err_nonfatal;
+    inbound_report.kinds[ERR_MSG_ERR_FATAL] = ib_errors.msg_err_fatal;
+    inbound_report.hdr = ib_errors.hdr;
+  end
+
+  assign dma_write_error = ib_errors.dma_axi_error;
+  assign dma_read_error = ib_read_axi_error;
+  assign late_dropped = rx_errors.late_dropped;
 
   // Gauges
   always_comb begin
@@ -667,9 +818,8 @@ module tcl_port
 
   // Outputs with no consumer yet
   logic unused_port;
-  assign unused_port = ^{ib_cpl_ready, ib_cpl_grant, peer_posted_ready, peer_np_ready,
-                         peer_cpl_ready, peer_cpl_grant, posted_seq, posted_sent_seq,
-                         msg_ready_i};
+  assign unused_port = ^{peer_posted_ready, peer_np_ready, peer_cpl_ready, peer_cpl_grant,
+                         posted_seq, posted_sent_seq, rx_errors.hdr, rx_errors.malformed_tlp};
 
   if (OrderWeightBits != SourceWeightBits) begin : gen_weight_bits_check
     $error("ORDER_WEIGHT fields and the ordering queues' weights differ in width");

@@ -129,6 +129,8 @@ module tcl_host_tb
   rd_beat_t       [   Ports-1:0] rd_beat;
   tcl_reg_req_t   [   Ports-1:0] port_reg_req;
   tcl_reg_resp_t  [   Ports-1:0] port_reg_resp;
+  tcl_ib_ctrl_t                  ib_ctrl;
+  logic           [   Ports-1:0][DmaWeightBits-1:0] dma_weight;
   wr_req_t        [   Ports-1:0] wr_req;
   wr_data_t       [   Ports-1:0] wr_data;
   wr_resp_t       [   Ports-1:0] wr_resp;
@@ -171,6 +173,8 @@ module tcl_host_tb
       .stats_i        (stats_i),
       .port_reg_req_o (port_reg_req),
       .port_reg_resp_i(port_reg_resp),
+      .ib_ctrl_o      (ib_ctrl),
+      .dma_weight_o   (dma_weight),
       .decode_error_i (decode_error)
   );
 

@@ -1,0 +1,595 @@
+// Inbound request engine of one root port
+//
+// Posted requests wait in a queue sized by the credits we advertise and are handled in order,
+// one at a time: a memory write becomes one AXI burst with its payload realigned to the bus, an
+// MSI write or a message becomes a record once every earlier posted request is visible, and
+// anything we drop retires at once. Every posted request takes an inbound posted number on
+// arrival and retires it when it is visible, which for a write is its B. Non-posted requests
+// run in their own lane (tcl_ib_np_lane), so a read waiting for its barrier never holds a write.
+
+module tcl_ib_engine
+  import tcl_pkg::*;
+  import tcl_ib_pkg::*;
+#(
+    parameter tcl_cfg_t Cfg = TclCfgDefault,
+    parameter type dma_ax_t = logic,
+    parameter type dma_w_t = logic,
+    localparam type data_t = logic [Cfg.data_bits-1:0]
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Only the MPS code is used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input tcl_port_ctrl_t                   ctrl_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input tcl_ib_ctrl_t                     ib_ctrl_i,
+    input logic           [MaxPortBits-1:0] port_i,
+    input logic                             contained_i,
+
+    // Queues filled by the receive parser
+    input  logic           posted_data_valid_i,
+    input  data_t          posted_data_i,
+    input  logic           posted_valid_i,
+    input  tcl_ib_posted_t posted_i,
+    output logic           posted_room_o,
+    input  logic           np_valid_i,
+    input  tcl_ib_np_t     np_i,
+    output logic           np_room_o,
+
+    // Receive credits of queued requests, freed as they leave
+    output logic                           release_valid_o,
+    output tcl_fc_class_e                  release_class_o,
+    output logic          [FcDataBits-1:0] release_data_o,
+    input  logic                           release_ready_i,
+
+    // DMA writes
+    output logic          aw_valid_o,
+    output dma_ax_t       aw_o,
+    input  logic          aw_ready_i,
+    output logic          w_valid_o,
+    output dma_w_t        w_o,
+    input  logic          w_ready_i,
+    input  logic          b_valid_i,
+    input  logic    [1:0] b_resp_i,
+
+    // DMA reads and their completion records
+    output logic         ar_valid_o,
+    output dma_ax_t      ar_o,
+    input  logic         ar_ready_i,
+    output logic         read_valid_o,
+    output tcl_ib_read_t read_o,
+    input  logic         read_ready_i,
+
+    // Completion space in the outbound completion queue
+    output logic        cpl_reserve_valid_o,
+    output logic [10:0] cpl_reserve_dws_o,
+    output logic [ 5:0] cpl_reserve_tlps_o,
+    input  logic        cpl_grant_i,
+
+    // Interrupt and message records
+    output logic            msg_valid_o,
+    output tcl_irq_record_t msg_o,
+    input  logic            msg_ready_i,
+
+    // Inbound posted number retired last
+    output logic [PostedSeqBits-1:0] visible_seq_o,
+
+    output tcl_ib_errors_t errors_o
+);
+
+  localparam int unsigned BeatDws = tcl_beat_dws(Cfg);
+  localparam int unsigned LaneBits = $clog2(BeatDws);
+  localparam int unsigned PostedDepth = 72;
+  localparam int unsigned PostedDataDepth = 8192 / (Cfg.data_bits / 8) + 72;
+  localparam int unsigned RoomSlack = 4;
+  localparam int unsigned WriteSlots = 16;
+  localparam int unsigned IntxLevelBit = 8;
+  localparam int unsigned BeatCountBits = 11 - LaneBits + 1;
+
+  typedef logic [PostedSeqBits-1:0] seq_t;
+  typedef logic [BeatCountBits-1:0] beat_count_t;
+
+  // Queues
+  tcl_ib_posted_t                                 posted_head;
+  logic                                           posted_head_valid;
+  logic                                           posted_pop;
+  data_t                                          data_head;
+  logic                                           data_head_valid;
+  logic                                           data_pop;
+  logic           [    $clog2(PostedDepth+1)-1:0] posted_count;
+  logic           [$clog2(PostedDataDepth+1)-1:0] data_count;
+  logic                                           posted_push_ready;
+  logic                                           data_push_ready;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  tcl_fifo #(
+      .T    (tcl_ib_posted_t),
+      .Depth(PostedDepth)
+  ) u_posted_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(posted_valid_i),
+      .push_ready_o(posted_push_ready),
+      .push_data_i (posted_i),
+      .pop_valid_o (posted_head_valid),
+      .pop_ready_i (posted_pop),
+      .pop_data_o  (posted_head),
+      .count_o     (posted_count),
+      .full_o      (),
+      .empty_o     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  tcl_fifo #(
+      .T    (data_t),
+      .Depth(PostedDataDepth)
+  ) u_posted_data_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(posted_data_valid_i),
+      .push_ready_o(data_push_ready),
+      .push_data_i (posted_data_i),
+      .pop_valid_o (data_head_valid),
+      .pop_ready_i (data_pop),
+      .pop_data_o  (data_head),
+      .count_o     (data_count),
+      .full_o      (),
+      .empty_o     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+
+  // The parser registers its pushes, so room covers the pushes already on their way
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      posted_room_o <= 1'b0;
+    end else begin
+      posted_room_o <= 32'(posted_count) + RoomSlack <= PostedDepth &&
+          32'(data_count) + RoomSlack <= PostedDataDepth;
+    end
+  end
+
+  // Posted numbering and visibility
+  seq_t issued_seq_q;
+  seq_t visible_seq_q;
+  logic posted_done;
+  logic write_issue;
+  logic writes_empty;
+  logic writes_push_ready;
+  seq_t oldest_write;
+  logic b_error;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  tcl_fifo #(
+      .T    (seq_t),
+      .Depth(WriteSlots)
+  ) u_write_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(write_issue),
+      .push_ready_o(writes_push_ready),
+      .push_data_i (issued_seq_q + 1'b1),
+      .pop_valid_o (),
+      .pop_ready_i (b_valid_i),
+      .pop_data_o  (oldest_write),
+      .count_o     (),
+      .full_o      (),
+      .empty_o     (writes_empty)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_seq_q  <= '0;
+      visible_seq_q <= '0;
+    end else begin
+      if (posted_done) issued_seq_q <= issued_seq_q + 1'b1;
+      visible_seq_q <= writes_empty ? issued_seq_q : oldest_write - 1'b1;
+    end
+  end
+
+  assign visible_seq_o = visible_seq_q;
+  assign b_error = b_valid_i && b_resp_i inside {AxiRespSlverr, AxiRespDecerr};
+
+  // Credit releases, posted before non-posted
+  logic                          np_release;
+  logic         [FcDataBits-1:0] np_release_data;
+  logic                          np_unsupported;
+  tcl_tlp_hdr_t                  np_unsupported_hdr;
+  logic                          posted_release_q;
+  logic         [FcDataBits-1:0] posted_release_data_q;
+  logic                          posted_release_taken;
+  logic                          np_release_taken;
+
+  assign release_valid_o = posted_release_q || np_release;
+  assign release_class_o = posted_release_q ? FC_POSTED : FC_NONPOSTED;
+  assign release_data_o = posted_release_q ? posted_release_data_q : np_release_data;
+  assign posted_release_taken = posted_release_q && release_ready_i;
+  assign np_release_taken = !posted_release_q && np_release && release_ready_i;
+
+  // Posted decode stage
+  typedef enum logic [1:0] {
+    POSTED_DROP  = 2'd0,
+    POSTED_WRITE = 2'd1,
+    POSTED_MSI   = 2'd2,
+    POSTED_MSG   = 2'd3
+  } posted_action_e;
+
+  logic                     pd_valid_q;
+  tcl_ib_posted_t           pd_q;
+  tcl_window_flags_t        pd_msi_q;
+  tcl_window_flags_t        pd_dma_q;
+  logic                     pd_advance;
+
+  logic                     pe_valid_q;
+  // The drop flag and beat count are taken from the decode stage
+  /* verilator lint_off UNUSEDSIGNAL */
+  tcl_ib_posted_t           pe_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  posted_action_e           pe_action_q;
+  logic                     pe_unsupported;
+  beat_count_t              pe_beats_q;
+  logic                     pe_aw_done_q;
+  logic                     pe_first_beat_q;
+  logic              [31:0] pe_msi_data_q;
+  logic                     pe_load;
+
+  assign posted_pop = posted_head_valid && (!pd_valid_q || pd_advance);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) pd_valid_q <= 1'b0;
+    else if (!pd_valid_q || pd_advance) pd_valid_q <= posted_head_valid;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (posted_pop) begin
+      pd_q <= posted_head;
+      pd_msi_q <= tcl_window_flags(
+          tcl_request_addr(posted_head.hdr), ib_ctrl_i.msi_base, ib_ctrl_i.msi_limit
+      );
+      pd_dma_q <= tcl_window_flags(
+          tcl_request_addr(posted_head.hdr), ib_ctrl_i.dma_base, ib_ctrl_i.dma_limit
+      );
+    end
+  end
+
+  // Posted action, settled when the request enters the execute stage
+  posted_action_e pd_action;
+  logic pd_zero_write;
+  logic pd_msi_hit;
+  logic pd_dma_hit;
+
+  assign pd_msi_hit = ib_ctrl_i.msi_enable && tcl_window_hit(pd_msi_q);
+  assign pd_dma_hit = ib_ctrl_i.dma_enable && tcl_window_hit(pd_dma_q);
+  assign pd_zero_write = tcl_request_dws(pd_q.hdr) == 11'd1 && pd_q.hdr[35:32] == '0;
+
+  always_comb begin
+    pd_action = POSTED_DROP;
+    if (!pd_q.drop && !contained_i) begin
+      case (pd_q.kind)
+        IB_MEM_WRITE: begin
+          if (pd_msi_hit) pd_action = POSTED_MSI;
+          else if (pd_dma_hit && !pd_zero_write) pd_action = POSTED_WRITE;
+        end
+        IB_MSG_INTX, IB_MSG_ERR: pd_action = POSTED_MSG;
+        default: pd_action = POSTED_DROP;
+      endcase
+    end
+  end
+
+  assign pe_unsupported = !pd_q.drop && !contained_i && pd_q.kind == IB_MEM_WRITE &&
+      !pd_msi_hit && !pd_dma_hit;
+
+  // Posted execute stage
+  logic pe_data_pop;
+  logic pe_last_pop;
+  logic pe_beats_done;
+  logic pe_drop_now;
+  logic pe_barrier;
+  logic pe_msg_taken;
+  logic aw_valid_q;
+  dma_ax_t aw_q;
+  logic realign_ready;
+  logic [AddrBits-1:0] pe_addr;
+  logic [10:0] pe_dws;
+  logic [LaneBits-1:0] pe_lane;
+
+  assign pe_addr = tcl_request_addr(pe_q.hdr);
+  assign pe_dws = tcl_request_dws(pe_q.hdr);
+  assign pe_lane = pe_addr[2+:LaneBits];
+
+  // Containment turns what has not reached AXI into a drop
+  assign pe_drop_now = pe_action_q == POSTED_DROP ||
+      (contained_i && !(pe_action_q == POSTED_WRITE && pe_aw_done_q));
+  assign pe_barrier = writes_empty;
+
+  always_comb begin
+    pe_data_pop = 1'b0;
+    if (pe_valid_q && pe_beats_q != '0 && data_head_valid) begin
+      if (pe_drop_now || pe_action_q == POSTED_MSI) pe_data_pop = 1'b1;
+      else if (pe_action_q == POSTED_WRITE) pe_data_pop = pe_aw_done_q && realign_ready;
+    end
+  end
+
+  assign data_pop = pe_data_pop;
+  assign pe_last_pop = pe_data_pop && pe_beats_q == beat_count_t'(1);
+  assign pe_beats_done = pe_beats_q == '0 || pe_last_pop;
+
+  assign msg_valid_o = pe_valid_q && !pe_drop_now && !posted_release_q &&
+      (pe_action_q == POSTED_MSI || pe_action_q == POSTED_MSG) && pe_beats_q == '0 &&
+      pe_barrier;
+  assign pe_msg_taken = msg_valid_o && msg_ready_i;
+
+  always_comb begin
+    posted_done = 1'b0;
+    if (pe_valid_q && (!posted_release_q || posted_release_taken)) begin
+      if (pe_drop_now) posted_done = pe_beats_done;
+      else if (pe_action_q == POSTED_WRITE) posted_done = pe_aw_done_q && pe_beats_done;
+      else posted_done = pe_msg_taken;
+    end
+  end
+
+  assign pd_advance = pd_valid_q && (!pe_valid_q || posted_done);
+  assign pe_load = pd_advance;
+
+  assign write_issue = pe_valid_q && !pe_drop_now && pe_action_q == POSTED_WRITE &&
+      !pe_aw_done_q && writes_push_ready && (!aw_valid_q || aw_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pe_valid_q <= 1'b0;
+      pe_action_q <= POSTED_DROP;
+      pe_beats_q <= '0;
+      pe_aw_done_q <= 1'b0;
+      pe_first_beat_q <= 1'b0;
+    end else begin
+      if (pe_load) begin
+        pe_valid_q <= 1'b1;
+        pe_action_q <= pd_action;
+        pe_beats_q <= beat_count_t'(pd_q.beats);
+        pe_aw_done_q <= 1'b0;
+        pe_first_beat_q <= 1'b1;
+      end else begin
+        if (posted_done) pe_valid_q <= 1'b0;
+        if (pe_data_pop) begin
+          pe_beats_q <= pe_beats_q - 1'b1;
+          pe_first_beat_q <= 1'b0;
+        end
+        if (write_issue) pe_aw_done_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pe_load) pe_q <= pd_q;
+    if (pe_data_pop && pe_first_beat_q) pe_msi_data_q <= data_head[31:0];
+  end
+
+  // AW
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) aw_valid_q <= 1'b0;
+    else if (write_issue) aw_valid_q <= 1'b1;
+    else if (aw_ready_i) aw_valid_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (write_issue) begin
+      aw_q.addr <= pe_addr;
+      aw_q.len  <= 8'((({1'b0, 10'(pe_lane)} + pe_dws - 11'd1) >> LaneBits));
+    end
+  end
+
+  assign aw_valid_o = aw_valid_q;
+  assign aw_o = aw_q;
+
+  // W: payload moved from lane 0 to the lane of its address, strobes from the byte enables
+  typedef struct packed {
+    logic [LaneBits-1:0] first_lane;
+    logic [3:0]          first_be;
+    logic [3:0]          last_be;
+    logic                single;
+  } w_side_t;
+
+  w_side_t w_side;
+  w_side_t w_side_out;
+  logic [Cfg.data_bits-1:0] w_data;
+  logic w_sop;
+  logic w_eop;
+  logic [LaneBits-1:0] w_last_lane;
+  logic write_pop;
+
+  assign write_pop = pe_data_pop && !pe_drop_now && pe_action_q == POSTED_WRITE;
+
+  always_comb begin
+    w_side.first_lane = pe_lane;
+    w_side.first_be = pe_q.hdr[35:32];
+    w_side.last_be = pe_q.hdr[39:36];
+    w_side.single = pe_dws == 11'd1;
+  end
+
+  tcl_realign #(
+      .DataBits(Cfg.data_bits),
+      .SideT   (w_side_t)
+  ) u_w_realign (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .in_valid_i     (write_pop),
+      .in_ready_o     (realign_ready),
+      .in_data_i      (data_head),
+      .in_sop_i       (pe_first_beat_q),
+      .in_eop_i       (pe_last_pop),
+      .in_first_lane_i('0),
+      .in_last_lane_i (LaneBits'(pe_dws - 11'd1)),
+      .target_lane_i  (pe_lane),
+      .in_side_i      (w_side),
+      .out_valid_o    (w_valid_o),
+      .out_ready_i    (w_ready_i),
+      .out_data_o     (w_data),
+      .out_sop_o      (w_sop),
+      .out_eop_o      (w_eop),
+      .out_last_lane_o(w_last_lane),
+      .out_side_o     (w_side_out)
+  );
+
+  always_comb begin
+    w_o.data = w_data;
+    w_o.last = w_eop;
+    for (int unsigned lane = 0; lane < BeatDws; lane++) begin
+      logic [3:0] be;
+      logic lane_on;
+      lane_on = (!w_sop || LaneBits'(lane) >= w_side_out.first_lane) &&
+          (!w_eop || LaneBits'(lane) <= w_last_lane);
+      be = 4'hF;
+      if (w_sop && LaneBits'(lane) == w_side_out.first_lane) be = w_side_out.first_be;
+      else if (w_eop && LaneBits'(lane) == w_last_lane && !w_side_out.single) begin
+        be = w_side_out.last_be;
+      end
+      w_o.strb[4*lane+:4] = lane_on ? be : 4'h0;
+    end
+  end
+
+  // Records
+  always_comb begin
+    msg_o = '0;
+    msg_o.port = port_i;
+    msg_o.requester_id = pe_q.hdr[63:48];
+    if (pe_action_q == POSTED_MSI) begin
+      msg_o.kind = IRQ_MSI;
+      msg_o.address = pe_addr;
+      msg_o.data = pe_msi_data_q;
+    end else if (pe_q.kind == IB_MSG_INTX) begin
+      msg_o.kind = IRQ_INTX;
+      msg_o.data[IntxLevelBit] = !pe_q.hdr[34];
+      msg_o.data[1:0] = pe_q.hdr[33:32];
+    end else begin
+      case (pe_q.hdr[39:32])
+        MsgErrCor: msg_o.kind = IRQ_ERR_COR;
+        MsgErrNonfatal: msg_o.kind = IRQ_ERR_NONFATAL;
+        default: msg_o.kind = IRQ_ERR_FATAL;
+      endcase
+    end
+  end
+
+  // Posted release, once the request has left
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      posted_release_q <= 1'b0;
+    end else if (posted_done) begin
+      posted_release_q <= 1'b1;
+    end else if (posted_release_taken) begin
+      posted_release_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (posted_done) posted_release_data_q <= tcl_request_credits(pe_q.hdr);
+  end
+
+  // Non-posted lane
+
+  tcl_ib_np_lane #(
+      .Cfg     (Cfg),
+      .dma_ax_t(dma_ax_t)
+  ) u_np_lane (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .ctrl_i             (ctrl_i),
+      .ib_ctrl_i          (ib_ctrl_i),
+      .contained_i        (contained_i),
+      .np_valid_i         (np_valid_i),
+      .np_i               (np_i),
+      .np_room_o          (np_room_o),
+      .visible_seq_i      (visible_seq_q),
+      .release_valid_o    (np_release),
+      .release_data_o     (np_release_data),
+      .release_taken_i    (np_release_taken),
+      .ar_valid_o         (ar_valid_o),
+      .ar_o               (ar_o),
+      .ar_ready_i         (ar_ready_i),
+      .read_valid_o       (read_valid_o),
+      .read_o             (read_o),
+      .read_ready_i       (read_ready_i),
+      .cpl_reserve_valid_o(cpl_reserve_valid_o),
+      .cpl_reserve_dws_o  (cpl_reserve_dws_o),
+      .cpl_reserve_tlps_o (cpl_reserve_tlps_o),
+      .cpl_grant_i        (cpl_grant_i),
+      .unsupported_o      (np_unsupported),
+      .unsupported_hdr_o  (np_unsupported_hdr)
+  );
+
+  // Error pulses
+  logic unsupported_req_q;
+  logic dma_axi_error_q;
+  logic msg_err_cor_q;
+  logic msg_err_nonfatal_q;
+  logic msg_err_fatal_q;
+  tcl_tlp_hdr_t error_hdr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unsupported_req_q <= 1'b0;
+      dma_axi_error_q <= 1'b0;
+      msg_err_cor_q <= 1'b0;
+      msg_err_nonfatal_q <= 1'b0;
+      msg_err_fatal_q <= 1'b0;
+    end else begin
+      unsupported_req_q <= (pe_load && pe_unsupported) || np_unsupported;
+      dma_axi_error_q <= b_error;
+      msg_err_cor_q <= pe_load && pd_action == POSTED_MSG && pd_q.kind == IB_MSG_ERR &&
+          pd_q.hdr[39:32] == MsgErrCor;
+      msg_err_nonfatal_q <= pe_load && pd_action == POSTED_MSG &&
+          pd_q.kind == IB_MSG_ERR && pd_q.hdr[39:32] == MsgErrNonfatal;
+      msg_err_fatal_q <= pe_load && pd_action == POSTED_MSG && pd_q.kind == IB_MSG_ERR &&
+          pd_q.hdr[39:32] == MsgErrFatal;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pe_load) error_hdr_q <= pd_q.hdr;
+    else if (np_unsupported) error_hdr_q <= np_unsupported_hdr;
+    else if (b_error) error_hdr_q <= '0;
+  end
+
+  always_comb begin
+    errors_o.unsupported_req = unsupported_req_q;
+    errors_o.dma_axi_error = dma_axi_error_q;
+    errors_o.msg_err_cor = msg_err_cor_q;
+    errors_o.msg_err_nonfatal = msg_err_nonfatal_q;
+    errors_o.msg_err_fatal = msg_err_fatal_q;
+    errors_o.hdr = error_hdr_q;
+  end
+
+`ifndef SYNTHESIS
+  posted_never_overflows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (posted_valid_i |-> posted_push_ready) and (posted_data_valid_i |-> data_push_ready));
+
+  b_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_i |-> !writes_empty);
+
+  aw_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(
+      aw_o
+  ));
+
+  msg_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      msg_valid_o && !msg_ready_i && !contained_i |=> msg_valid_o && $stable(
+      msg_o
+  ));
+
+  visible_not_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(issued_seq_q - visible_seq_q >= seq_t'(1 << (PostedSeqBits - 1))));
+
+  write_data_follows_aw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_pop |-> pe_aw_done_q);
+`endif
+
+endmodule
