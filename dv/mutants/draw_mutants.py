@@ -52,6 +52,30 @@ UNITS = {
         + ["rtl/regs/tcl_regs.sv"],
         "test": "dv/unit/host",
     },
+    "write": {
+        "files": sorted(str(p.relative_to(REPO)) for p in (REPO / "rtl/port").glob("tcl_ob_write*.sv")),
+        "test": "dv/unit/write",
+    },
+    "order": {
+        "files": ["rtl/port/tcl_ob_order.sv", "rtl/port/tcl_ob_seq.sv", "rtl/port/tcl_order_queue.sv"],
+        "test": "dv/unit/order",
+    },
+    "contain": {
+        "files": ["rtl/port/tcl_contain.sv", "rtl/port/tcl_err_log.sv"],
+        "test": "dv/unit/contain",
+    },
+    "msg": {
+        "files": ["rtl/msg/tcl_msg_unit.sv"],
+        "test": "dv/unit/msg",
+    },
+    "inbound": {
+        "files": sorted(str(p.relative_to(REPO)) for p in (REPO / "rtl/inbound").glob("*.sv")),
+        "test": "dv/unit/inbound",
+    },
+    "p2p": {
+        "files": sorted(str(p.relative_to(REPO)) for p in (REPO / "rtl/p2p").glob("*.sv")),
+        "test": "dv/unit/p2p",
+    },
     "common": {
         "files": [
             "rtl/common/tcl_fifo.sv",
