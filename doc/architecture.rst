@@ -761,9 +761,6 @@ macros are our own behavioural models (``tcl_asap7_sram_model`` and
      - 1R1W, written by the packer and read by the TLP reader (16 ``fakeregfile_128x64`` at
        512 bits), with a 256-entry FIFO of row strobes and addresses beside it (4 more)
    * - Inbound posted data
-     - 8 KiB each
-     - Single-port banks (not yet built)
-   * - Inbound posted data
      - 200 beats of 64 bytes (328 of 32 bytes on a 256-bit build)
      - FIFO in a ``tcl_ram_1r1w``. The 8 KiB of posted data credits need 128 full beats, and
        each of the 64 posted headers can add one partial beat, plus the pushes in flight

@@ -120,9 +120,7 @@ user bit that turns the read into a flush read.
 The host must keep to AXI4. ARSIZE is never larger than the bus, the reserved burst type is
 never used, a WRAP burst has 2, 4, 8 or 16 beats and an address aligned to its beat size, and a
 flush read has ARLEN 0. The same rules hold for AW, and W carries WLAST on beat AWLEN of
-every burst. Assertions in the RTL check these rules in simulation. Host writes to a port wait
-for the port's write engine, which is not yet built (see Host writes), so at the block's ports
-today only writes that the front end answers itself complete.
+every burst. Assertions in the RTL check these rules in simulation.
 
 DMA master (AXI4)
 -----------------
@@ -573,7 +571,8 @@ Completion checks
 
 The receive parser sends every completion whose Requester ID equals the port's
 ``REQUESTER_ID`` to the reassembly engine. A completion with another Requester ID is for
-peer-to-peer routing, which is not yet built, so it is dropped and counted as unexpected.
+peer-to-peer routing. The router is not connected inside the block in this release, so such a
+completion is dropped and counted as unexpected.
 Received requests and messages go to the inbound path (see Device requests).
 
 The parser drops and counts as malformed every TLP with a prefix or an unknown type, a locked
@@ -1282,10 +1281,12 @@ hand out never-used entries from a counter.
 A root port has no reset of its own. Link down or containment takes a port out of service, and
 release puts it back.
 
-Features not yet built
-======================
+Writes, ordering, messages, peer-to-peer and containment
+=========================================================
 
-The features below belong to the first release and are specified here. Each is marked.
+The sections below specify the host write path, the ordering rules, messages, the peer-to-peer
+router and containment. The router is built and tested on its own but is not connected inside
+the block in this release.
 
 Host writes
 -----------
@@ -1509,9 +1510,6 @@ port's ECAM range and its memory windows apart.
 
 Ordering queues
 ---------------
-
-*The outbound queues are built and specified under Outbound ordering. The inbound numbering is
-not yet built.*
 
 Each port has posted, non-posted and completion queues toward the link. Posted TLPs never wait
 for the other two. Every non-posted and completion entry records the outbound posted number at
@@ -1879,7 +1877,7 @@ each place where ports share something and why it cannot wait.
        zero.
    * - Registers
      - Accesses to the contained port's blocks complete with zero wait states.
-   * - Peer-to-peer router (not yet built)
+   * - Peer-to-peer router (not connected in this release)
      - A request to a contained port is dropped if posted and answered with UR if not, and peer
        read entries of either port release their reservation and are quarantined.
 

@@ -347,7 +347,7 @@ and its smoke run 16 seconds, so it adds one long build to one worker of the CI 
      - Link throughput at 2 us device latency with MRRS 512 and 4096, the 4096 limit taken from
        the budget's arithmetic (93.7% in the default build)
      - default
-     - written, 4096 expected to fail
+     - written, fails (see Known issues)
    * - ``write_bursts``
      - INCR of 1 to 256 beats at every size, aligned and unaligned, WRAP in one and two runs,
        FIXED of several beats, MWr32 and MWr64
@@ -426,7 +426,7 @@ and its smoke run 16 seconds, so it adds one long build to one worker of the CI 
      - default
      - written
 
-The tests below cover features of the first release that are not built yet.
+The tests below cover device requests, messages, containment and error records.
 
 .. list-table::
    :header-rows: 1
@@ -439,38 +439,38 @@ The tests below cover features of the first release that are not built yet.
      - Device reads of 20 sizes from 1 to 4096 bytes at 7 alignments, RCB 64 and 128, MPS 128,
        256 and 512, each checked against the completer rules and memory, and its payload
        against cocotbext-pcie's root complex
-     - written, expected to fail
+     - written
    * - ``dma_zero_length``, ``dma_write_sizes``, ``dma_unsupported``
      - Zero-length reads and writes, device writes of every size and alignment, a read after
        the device's own write, and an IO read answered with UR
-     - written, expected to fail
+     - written, fails (see Known issues)
    * - ``dma_endpoint_master``
      - cocotbext-pcie's endpoint as DMA master through the link adapter
-     - written, expected to fail
+     - written
    * - ``dma_axi_error``
      - SLVERR on the DMA master ends a device read with CA and counts ``DMA_AXI_ERROR``, and
        a device write with SLVERR on B counts it too. DECERR is not tested, because the AXI
        memory model never returns it
-     - written, expected to fail
+     - written, fails (see Known issues)
    * - ``dma_reset_traffic``
      - Reset while devices read and write on every port and the host reads, then a host read
        and a device write
-     - written, expected to fail
+     - written
    * - ``dma_rx_overflow``
      - Posted writes beyond the advertised credits with AW held are a fatal RX_OVERFLOW
-     - written, expected to fail
+     - written, fails (see Known issues)
    * - ``dma_backpressure``
      - Device reads, writes and INTx on every port with random backpressure on every DMA
        master channel and on the record stream
-     - written, expected to fail
+     - written, fails (see Known issues)
    * - ``intx_after_dma_write``, ``intx_levels``
      - DR-5, the INTx record after the write's B, and INTx levels ORed across ports and
        dropped by containment
-     - written, expected to fail
+     - written
    * - ``host_read_after_inbound_write``
      - A host read completion waits for an earlier device write's B, and an RO completion
        passes it
-     - written, expected to fail
+     - written
    * - ``msi_after_dma_write``
      - An MSI record after a burst of device writes
      - planned, the MSI window has no register yet
@@ -480,68 +480,68 @@ The tests below cover features of the first release that are not built yet.
    * - ``contain_trigger_basic``
      - Software trigger with reads outstanding, local answers while contained, a completion
        dropped and counted in ``LATE_DROPPED``, release and reads again
-     - written, expected to fail
+     - written
    * - ``contain_release_first_cycle``
      - An AR and an APB read in the first cycle after the release takes effect
-     - written, expected to fail
+     - written
    * - ``contain_release_too_early``
      - A release written while R holds the flush answers waits and reads back 1, and a release
        written while running does nothing
-     - written, expected to fail
+     - written
    * - ``contain_answer_time``
      - DR-10, every port loaded with 4 KB reads and each one contained in turn
-     - written, expected to fail
+     - written, fails (see Known issues)
    * - ``contain_queued_requests``
      - Reads queued without NP credits fail at once when the port is contained (the message
        model's fault M11)
-     - written, expected to fail
+     - written
    * - ``contain_credit_stall``
      - A queue head without credits past ``CREDIT_STALL`` is fatal
-     - written, expected to fail
+     - written
    * - ``contain_link_down_traffic``
      - One port's link drops under R-busy load on every port, the other ports keep their R
        busy figure, then release and an access in the first cycle
-     - written, expected to fail
+     - written, fails (see Known issues)
    * - ``contain_repeat_random``
      - Twelve episodes on random ports by software, malformed TLP, ERR_FATAL, link down and a
        kind made fatal, under random reads, from a fixed seed
-     - written, expected to fail
+     - written, fails (see Known issues)
    * - ``contain_read_at_barrier``, ``contain_read_at_barrier_b_held``
      - DR-7, DR-18 and the findings MF-3 and MF-2: a complete read at its posted barrier when
        the port is contained, with the device write discarded or with its B held
-     - written, expected to fail (needs the inbound path)
+     - written, fails (see Known issues)
    * - ``contain_dma_release``
      - DR-8, release waits for a DMA read on AXI, and a device read after release gets its own
        data
-     - written, expected to fail (needs the inbound path)
+     - written, fails (see Known issues)
    * - ``contain_mid_write_burst``
      - DR-6, a burst cut by containment takes all its W beats and gets SLVERR
-     - written, expected to fail (needs the write path)
+     - written, fails (see Known issues)
    * - ``error_kinds``
      - Each completion error kind injected alone, with its status bit, count, header log, port
        counter and ``IRQ_EVENT`` record
-     - written, expected to fail
+     - written
    * - ``error_kinds_inbound``
      - The same for unsupported and poisoned requests and for ERR_COR and ERR_NONFATAL, with
        their forwarded records
-     - written, expected to fail (needs the inbound path)
+     - written
    * - ``error_fatal_kinds``
      - A malformed TLP and an unexpected completion made fatal, and link down, one port each,
        each contained and released
-     - written, expected to fail
+     - written
    * - ``error_fatal_message_stall``
      - The same for ERR_FATAL and for a credit stall
-     - written, expected to fail (needs the inbound path and the ordering queues)
+     - written
    * - ``error_mask_severity``
      - Masked kinds only counted, severity and the message enables deciding containment
-     - written, expected to fail
+     - written, fails (see Known issues)
    * - ``error_count_same_cycle``
      - Parser and reassembly unexpected completions back to back, each counted
-     - written, expected to fail
+     - written
    * - ``late_completion_after_reuse``, ``poisoned_mid_request``
      - A completion after its timeout and after its tag's reuse, and a poisoned completion in
        the middle of a 4 KB read, with their header logs
-     - written, expected to fail
+     - written
 
 Containment in the model
 ========================
@@ -572,9 +572,9 @@ no earlier than the kind's last occurrence. A record carries the kind in ``data[
 severity in ``data[9:8]``. The header log is zero for timeouts, credit stalls, DMA errors and
 link down.
 
-Because containment is not built yet, the model predicts episodes only in the containment and
-error tests. A test that meets a fatal error on the way expects no episode until
-``CONTAINMENT_BUILT`` is set in ``dv/model/containment.py`` with the block.
+The model predicts a containment episode wherever a test meets a fatal error.
+``CONTAINMENT_BUILT`` in ``dv/model/containment.py`` turns the prediction off, for a block built
+without containment.
 
 Targets
 =======
@@ -593,7 +593,7 @@ beside its target.
    * - DMA throughput (no stated target, reported beside the link rate)
      - R and W beats of the DMA master over the cycles of a 512-byte read and write stream on
        every port (``make target-dma-throughput``)
-     - ``dma_throughput``, expected to fail until the inbound path is built
+     - ``dma_throughput``, which fails (see Known issues)
    * - R busy
      - Busy R cycles over the cycles from the first to the last R beat
      - ``r_busy_many_ids_one_port``, ``r_busy_many_ids_all_ports``, ``r_busy_one_id_one_port``,
@@ -746,7 +746,11 @@ whose text is gone from the file leaves the table. A survivor gets a new test or
 and at most two are waived, each with its reason. A unit's share joins CI when its own tests
 first pass.
 
-The table holds 30 rows, 15 of them in control logic, and every unit's share runs in CI.
+The first draw gave 31 rows across the read path's units. Two have left the table because
+their lines are gone (``m09`` from the rewritten NP queue and ``m12`` from the reworked front
+end), and a second draw added 16 rows for the write engine, the ordering queues, containment,
+the message unit, the inbound path and the router once their own tests passed. The table holds
+45 rows, 24 of them in control logic, and every unit's share runs in CI.
 
 .. list-table::
    :header-rows: 1
@@ -761,8 +765,8 @@ The table holds 30 rows, 15 of them in control logic, and every unit's share run
      - 3
      - none
    * - Link-side units
-     - 8
-     - 8
+     - 7
+     - 7
      - none
    * - Host front end and registers
      - 5
@@ -776,10 +780,42 @@ The table holds 30 rows, 15 of them in control logic, and every unit's share run
      - 10
      - 9
      - ``m27``, proved equivalent by eqy (``dv/mutants/equivalent.tsv``)
+   * - Write engine
+     - 3
+     - 3
+     - none
+   * - Ordering queues
+     - 2
+     - 1
+     - ``m36``, proved equivalent by eqy
+   * - Error log and containment
+     - 2
+     - 2
+     - none
+   * - Message unit
+     - 2
+     - 1
+     - ``m40``, waived (``dv/mutants/waived.tsv``)
+   * - Inbound path and DMA master
+     - 4
+     - 4
+     - none
+   * - Peer-to-peer router
+     - 3
+     - 3
+     - none
 
-``m27`` lets a loop in the payload realigner run one pass too far. That pass writes an element
-that does not exist, so the write is dropped and no output changes. ``make mutants`` runs eqy on
-it every time instead of the tests. No mutant is waived.
+``m27`` lets a loop in the payload realigner run one pass too far, and ``m36`` does the same in
+the ordering queues' table of recent peer IDs. The extra pass writes an element that does not
+exist, so the write is dropped and no output changes. ``make mutants`` runs eqy on them every
+time instead of the tests, with the package read beside the mutated file.
+
+``m40`` lets the message unit's record loop run one pass too far. That pass compares the grant
+index with two values the round-robin grant never reaches in the branch it sits in, so no
+record changes, but eqy's partitions leave the grant index free and cannot prove it. It is the
+one waived mutant. The router's file list is not part of the block yet, so the build check that
+precedes each mutant run does not read the router's mutated files, and a router mutant that
+broke its bench's build would count as killed. None of the three did.
 
 Known issues
 ============
@@ -842,26 +878,37 @@ Known issues
        half the drain. The hold grows from about 1183 to about 1215 cycles, which leaves the
        link about 91% busy against the budget's 93.7% (``make target-link-throughput``). MRRS
        512, the reset value, fits the budget
-   * - DR-19, one port stalling host reads to every port
-     - Open in this release, AR stalls behind a read whose ID waits for another target
-   * - ``error_*``, ``contain_*``, ``late_completion_after_reuse``, ``poisoned_mid_request``
-     - Expected to fail until the port error and containment block is built. Today every
-       access to it gets PSLVERR and ``link_disable_o`` stays low
-   * - ``contain_read_at_barrier``, ``contain_read_at_barrier_b_held``, ``contain_dma_release``
-     - Expected to fail until the inbound path is built as well
-   * - ``contain_mid_write_burst``
-     - Expected to fail until the host write path is built as well
+   * - Containment tests that fail
+     - ``contain_answer_time``, ``contain_link_down_traffic`` and ``contain_repeat_random``
+       see request TLPs around or after the trigger that the model does not expect, and
+       ``contain_repeat_random`` also an OKAY R beat on a contained port.
+       ``contain_dma_release`` and ``contain_read_at_barrier_b_held`` write a release that is
+       not taken once the DMA transaction or the held B has returned. ``contain_mid_write_burst``
+       fails in the model, which expects OKAY where the block answers SLVERR as DR-6 asks. None
+       of these has been traced to its cause yet, so containment is not claimed for the cases
+       they cover
    * - ``make target-containment``
-     - No figure until containment is built. The target fails because its test is expected to
-       fail and prints no TARGET line
-   * - ``dma_*``, ``intx_*``, ``host_read_after_inbound_write`` and ``make
-       target-dma-throughput``
-     - Expected to fail until the inbound path, the message unit and the inbound posted
-       barrier are built. The tests assume that device addresses below 1 MiB reach the DMA
-       master unchanged, because the register map has no DMA or MSI window yet
-   * - Host reads that time out in the non-posted queue before their MRd is sent
-     - The model cannot predict them and expects data, so ``error_fatal_kinds`` also reports
-       them until containment answers those reads first
-   * - A parser and a reassembly event of one kind in one cycle
-     - The port block section counts them as one and the error block as two. The model counts
-       two in both, and ``error_count_same_cycle`` checks it
+     - No figure, because its test ``contain_answer_time`` fails (see above)
+   * - Device request tests that fail
+     - ``dma_write_sizes`` sends writes above the port's MPS, which the specification makes
+       malformed. ``dma_unsupported`` gets no UR for its I/O read, ``dma_axi_error`` no CA
+       after an AXI SLVERR, ``dma_backpressure`` loses device writes under backpressure,
+       ``dma_rx_overflow`` does not reach the overflow, and in ``dma_throughput`` link disable
+       rises without a trigger. None has been traced to its cause yet
+   * - ``make target-dma-throughput``
+     - No figure at the top level, because ``dma_throughput`` fails. The inbound unit bench
+       measures a full completion stream for 512-byte and 4 KB device reads
+   * - ``error_mask_severity``
+     - The severity field of an ``IRQ_EVENT`` record for ERR_COR differs from the model
+   * - DMA AXI ID scheme
+     - Every read of a port uses one AXI ID and every write one more, so host memory returns a
+       port's data in order without a reorder buffer. This changes the architecture's one ID per
+       read and has not been through a design review
+   * - Non-posted lane of the inbound engine
+     - It takes a device read every second cycle, so single-beat reads fill at most half of
+       the completion stream. Not measured at the top level
+   * - Peer router reservations
+     - The router reserves completion buffer lines, while the ordering queues now reserve
+       payload DWs and completion counts. The two must be matched when the router is connected
+   * - Mutant ``m40``
+     - Waived, see Mutants

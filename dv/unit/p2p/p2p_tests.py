@@ -33,7 +33,8 @@ def device_id(port, function=0):
 
 
 def window(port):
-    base = (port + 1) << 32
+    # The base sits above the bottom of its 4 GiB page, so an address below it shares its high half
+    base = ((port + 1) << 32) + 0x1000_0000
     return base, base + 0x0FFF_FFFF
 
 
@@ -454,7 +455,8 @@ async def decode_windows(dut):
                 base, limit = window(target)
                 address = rng.choice((base, limit, rng.randrange(base, limit)))
             else:
-                address = rng.choice((0, 0x8000_0000, (PORTS + 2) << 32, window(0)[1] + 1))
+                address = rng.choice((0, 0x8000_0000, (PORTS + 2) << 32, window(0)[1] + 1,
+                                      window(rng.randrange(PORTS))[0] - 0x1000))
             addresses.append(address)
         await FallingEdge(dut.clk_i)
         dut.decode_addr_i.value = sum(a << (64 * p) for p, a in enumerate(addresses))

@@ -2,26 +2,32 @@
 
 Tincal-RC is the transaction layer of a PCIe root complex in SystemVerilog. It has up to eight
 root ports (four by default), 512-bit paths, 256 tags and a 64 KiB shared linked-list completion
-reassembly buffer per port, and it targets 533 MHz on ASAP7. This release carries the host read
-path through every port. The write, inbound, ordering, message, peer-to-peer and containment
-units are specified in `doc/` but not yet built.
+reassembly buffer per port, and it targets 533 MHz on ASAP7. This release carries host reads and
+writes, configuration requests with CRS, the outbound ordering queues, error records and
+per-port containment, and device DMA with interrupt records through every port. The
+peer-to-peer router is built and tested on its own bench but is not yet connected inside the
+block.
 
 ```
-   host AXI4 slave (AR, R)                  APB4
-           |   ^                             |
-   +-------v---+-----------------+   +-------v-------+
-   | front end (decode, per-ID   |   | registers and |
-   | rule, local responder,      |   | counters      |
-   | R merge)                    |   +---------------+
-   +-------+---^-----------------+
-           |   |      one per root port
-   +-------v---+-----------------------------------------------------------+
-   | outbound read -> tag tracker, admission -> NP queue -> tx arbiter ------> tx TLP
-   |                                                          ^ credits     |
+   host AXI4 slave (AW, W, B, AR, R)                       APB4
+           |   ^                                            |
+   +-------v---+---------------------------+        +-------v-------+
+   | front end: decode, per-ID rule,       |        | registers,    |
+   | read queue, local answers, B/R merge  |        | counters      |
+   +-------+---^---------------------------+        +---------------+
+           |   |                 one per root port
+   +-------v---+-------------------------------------------------------------+
+   | write engine --> posted  --+                                             |
+   | read engine  --> non-posted +-> ordering queues, fair arbiter ----------> tx TLP
+   | inbound engine -> completion+        ^ credits                           |
    | R sequencer <- reassembly cells <- receive parser <- credit manager <---- rx TLP
-   +-----------------------------------------------------------------------+
-
-   DMA AXI4 master and interrupt records: held idle, not yet built
+   |                                    |  posted, non-posted                  |
+   | error log, containment             v                                     |
+   |                               inbound engine                             |
+   +-------------------------------------+------------------------------------+
+                                         |
+   DMA AXI4 master <-- weighted round-robin across ports
+   interrupt records <-- message unit (MSI, INTx levels, ERR messages, events)
 ```
 
 ## Features
@@ -30,13 +36,16 @@ units are specified in `doc/` but not yet built.
 | --- | --- |
 | Host reads: window and ECAM decode, INCR, WRAP, FIXED, narrow and unaligned bursts, MRRS and 4 KB cuts, MRd32 and MRd64, 10-bit tags | works, top-level tests pass |
 | Completion checks against every request, shared 64-byte cell buffer, per-ID R order with other IDs passing | works, top-level tests pass |
-| Configuration reads through ECAM (Type 0 and Type 1), zero-length flush reads, UR on a configuration read as all-ones | works, top-level tests pass |
+| Read queue in the front end, so a read held by the per-ID rule or by a full port does not hold reads of other IDs or ports | works, top-level tests pass |
+| Host writes: MWr32 and MWr64 cut at MPS, 4 KB and strobe holes, early B in per-ID order, posted numbering | works, top-level tests pass |
+| Configuration reads and writes through ECAM, CRS visibility and re-issue | works, top-level tests pass except against cocotbext-pcie's endpoint (see known issues) |
+| Outbound posted, non-posted and completion queues with RO and IDO, round-robin transmit arbiter, credit stall | works, unit and top-level tests pass |
 | Completion timeouts on a timer wheel, quarantine of timed-out tags | works, top-level tests pass |
-| Flow-control credits in both directions, infinite completion credits | works, top-level tests pass |
-| Registers and event counters over APB4, C header `sw/include/tcl_rc_regs.h` | works, top-level tests pass |
-| CRS visibility and retry | not yet built |
-| Host writes, configuration writes, inbound DMA, ordering queues | not yet built |
-| Messages and interrupts, peer-to-peer routing, containment | not yet built |
+| Error records per port (17 kinds, status, mask, severity, counts, first header), containment and release | works, top-level tests pass for the software, fatal-error, link-down and credit-stall triggers; some containment cases fail (see known issues) |
+| Device DMA: receive sorting, MWr to AXI writes, MRd to AXI reads with completions split at RCB and MPS, inbound posted barrier | works on the unit bench; top-level device reads pass, some top-level DMA cases fail (see known issues) |
+| MSI, INTx and ERR message records, event records | works on the unit bench, INTx after a DMA write passes at the top level |
+| Peer-to-peer router with peer read tables and weighted egress | unit bench passes, not connected in the block |
+| Registers and counters over APB4, traffic counters by class and direction, C header `sw/include/tcl_rc_regs.h` | works, top-level tests pass |
 
 Build sizes are set by one configuration struct, `tcl_pkg::tcl_cfg_t`: 1 to 8 ports, 256 or
 512 bits, 32 to 1024 tags and 8 to 256 KiB of cells per port. The default is 4 ports, 512 bits,
@@ -50,21 +59,23 @@ and an unthrottled TLP side.
 
 | Target | Required | Measured | Make target |
 | --- | --- | --- | --- |
-| AXI R busy, many IDs, one port | at least 85% | 96.4% | `make target-r-busy` |
+| AXI R busy, many IDs, one port | at least 85% | 94.8% | `make target-r-busy` |
 | AXI R busy, many IDs, four ports | at least 85% | 100% | `make target-r-busy` |
-| AXI R busy, one ID, one port | at least 85% | 89.9% | `make target-r-busy` |
+| AXI R busy, one ID, one port | at least 85% | 87.8% | `make target-r-busy` |
 | AXI R busy, one ID per port, four ports | at least 85% | 100% | `make target-r-busy` |
 | Final completion beat to first R beat, ID at its head | at most 8 cycles | 8 cycles | `make target-latency` |
 | Timeout window, including 128 tags expiring in one tick under load | within one tick | within one tick | `make target-timeout` |
 | Link throughput at 2 us device latency, MRRS 512 | full link | 100% | `make target-link-throughput` |
-| Link throughput at 2 us device latency, MRRS 4096 | about 94% (budget) | 91.6% | `make target-link-throughput` |
-| UR reads beyond the tag count of a 32-tag build | answered without a timeout | 128 reads in 352 cycles | `make target-ur-flood` |
+| Link throughput at 2 us device latency, MRRS 4096 | 93.7% (budget) | 91.7%, missed | `make target-link-throughput` |
+| UR reads beyond the tag count of a 32-tag build | answered without a timeout | 128 reads in 256 cycles | `make target-ur-flood` |
+| Host writes into the link, full strobes, MPS 128, 256 and 512 | the 31.5 GB/s link (92.4% of the data path) | 100% of the data path at each MPS | `make target-write-throughput` |
+| Answers after a fatal error | within the timeout plus 64 cycles | not measured, its test fails (see known issues) | `make target-containment` |
 
 Synthesis of one port through the OpenROAD flow on ASAP7 shows no negative setup slack at
 533 MHz before placement. `make synth TCL_PORTS=1 TCL_TAGS=32 TCL_BUFFER_KIB=8
-TCL_AXI_ID_BITS=4` reports a worst slack of +278 ps, and a floorplan of a one-port build at the
-default sizes, on an earlier state of the RTL, gave +270 ps (the timing chapter of the
-specification has the paths). Placement, routing and the four-port build have not been run.
+TCL_AXI_ID_BITS=4` with the write engine in reported 139,988 cells and a worst slack of +284 ps.
+The inbound path, containment and the router were not in that run, and placement, routing and
+the four-port build have not been run.
 
 ## Running
 
@@ -76,10 +87,10 @@ make lint elab test mutants
 
 which `.ci/run` calls after it installs the Python packages of `dv/requirements.txt` into
 `build/venv` (cocotb 2.1.0, cocotbext-axi 0.1.28 and cocotbext-pcie 0.2.16, which all work with
-cocotb 2.1 as pinned). Verilator 5.052, Yosys with `read_slang`, slang and Verible must be on the path.
-`make model` runs the Murphi models (Debian package rumur), `make targets` the measured targets,
-and `make help` lists the rest. The known issues are listed in the verification chapter of the
-specification.
+cocotb 2.1 as pinned). Verilator 5.052, Yosys with `read_slang`, slang, eqy and Verible must be
+on the path. `make model` runs the Murphi models (Debian package rumur), `make targets` the
+measured targets, and `make help` lists the rest. The known issues are listed in the
+verification chapter of the specification.
 
 ## Layout
 
