@@ -39,7 +39,9 @@ Environment
        ready and valid throttling
    * - Link adapter (``dv/env``)
      - Turns the TLP stream and header sideband into cocotbext-pcie ``Tlp`` objects and back,
-       runs the credit exchange and link up
+       runs the credit exchange and link up. It sets Byte Count 4 on the endpoint model's
+       completions to configuration writes, which cocotbext-pcie leaves at 0 where PCIe asks
+       for 4
    * - Devices
      - cocotbext-pcie endpoint models behind the adapter for configuration space and memory,
        and a device model of our own that adds latency, RCB splitting, random tag order and
@@ -868,10 +870,10 @@ Known issues
    * - Builds with 1024 tags and 12-bit IDs
      - Only the short ``smoke`` runs them in CI, and ``smoke_ten_bit_tags`` runs outside it
    * - CI time
-     - ``.ci/run`` took about 14 minutes on 8 cores on a clean clone, above the ten-minute aim.
-       The top-level builds take about 4 minutes each and every mutant rebuilds its unit. The
-       large build's smoke adds a compile of about 8 minutes on one worker, and the CI time
-       with it has not been measured
+     - ``.ci/run`` took 35 minutes on 8 cores on a clean clone, well above the ten-minute aim:
+       about 2 minutes of lint and elaboration, 20.5 minutes of ``make test`` (309 tests, with
+       the large build's smoke compiling for about 8 minutes on one worker) and 11.7 minutes of
+       ``make mutants``, where every mutant rebuilds its unit bench
    * - ``mrrs_throughput_4096`` below the budget
      - Admission reserves a piece's cells whole, and 64 KiB holds exactly sixteen 4 KB pieces,
        so the next piece waits until the oldest has drained completely, where the budget counts

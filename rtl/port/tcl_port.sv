@@ -249,7 +249,7 @@ module tcl_port
   tcl_hdr_dw0_t                                         tx_dw0;
   tcl_hdr_dw0_t                                         rx_dw0;
 
-  // Inbound path, not built yet
+  // Inbound error reports
   tcl_err_report_t                                      inbound_report;
   logic                                                 dma_write_error;
   logic                                                 dma_read_error;
@@ -382,7 +382,7 @@ module tcl_port
       .reserved_o     (reserved_cells)
   );
 
-  // Completion reassembly, with containment and the inbound barrier tied off
+  // Completion reassembly
   tcl_cpl_reasm #(
       .Cfg          (Cfg),
       .cpl_beat_t   (cpl_beat_t),
@@ -432,8 +432,7 @@ module tcl_port
       .free_cells_o         (free_cells)
   );
 
-  // Ordering queues and transmit arbiter; the write, inbound, peer and containment inputs are
-  // tied off until those units connect them
+  // Ordering queues and transmit arbiter; the peer inputs wait for the router
   tcl_ob_order #(
       .Cfg          (Cfg),
       .tlp_beat_t   (tlp_beat_t),
@@ -791,7 +790,6 @@ module tcl_port
 
   assign contained_o = contained;
 
-  // Inbound engine, not built yet
   // Inbound errors; the parser's share joins the parser report above
   always_comb begin
     inbound_report = '0;

@@ -38,7 +38,7 @@ block.
 | Completion checks against every request, shared 64-byte cell buffer, per-ID R order with other IDs passing | works, top-level tests pass |
 | Read queue in the front end, so a read held by the per-ID rule or by a full port does not hold reads of other IDs or ports | works, top-level tests pass |
 | Host writes: MWr32 and MWr64 cut at MPS, 4 KB and strobe holes, early B in per-ID order, posted numbering | works, top-level tests pass |
-| Configuration reads and writes through ECAM, CRS visibility and re-issue | works, top-level tests pass except against cocotbext-pcie's endpoint (see known issues) |
+| Configuration reads and writes through ECAM, CRS visibility and re-issue | works, top-level tests pass |
 | Outbound posted, non-posted and completion queues with RO and IDO, round-robin transmit arbiter, credit stall | works, unit and top-level tests pass |
 | Completion timeouts on a timer wheel, quarantine of timed-out tags | works, top-level tests pass |
 | Error records per port (17 kinds, status, mask, severity, counts, first header), containment and release | works, top-level tests pass for the software, fatal-error, link-down and credit-stall triggers; some containment cases fail (see known issues) |
