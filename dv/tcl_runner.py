@@ -127,3 +127,55 @@ def run(
     )
     check_results(results)
     return results
+
+
+class WorkerBuilds:
+    """Models of one unit bench, built once per build name and pytest-xdist worker.
+
+    Each worker keeps its own build folder, build/<suite>/<build>-<worker>, so two workers never
+    rebuild one model, and a worker builds a model the first time a test asks for it.
+    """
+
+    def __init__(self, suite, toplevel, test_module, sources, builds):
+        self.suite = suite
+        self.toplevel = toplevel
+        self.test_module = test_module
+        self.sources = sources
+        self.builds = builds
+        self.runners = {}
+
+    def build_dir(self, build_name):
+        worker = os.environ.get("PYTEST_XDIST_WORKER")
+        name = f"{build_name}-{worker}" if worker else build_name
+        return BUILD / self.suite / name
+
+    def runner(self, build_name):
+        if build_name not in self.runners:
+            runner = cocotb_runner.get_runner("verilator")
+            runner.build(
+                sources=self.sources,
+                includes=[REPO / "rtl"],
+                hdl_toplevel=self.toplevel,
+                parameters=self.builds[build_name],
+                build_args=BUILD_ARGS + ["--build-jobs", "2"],
+                build_dir=self.build_dir(build_name),
+                always=True,
+                log_file=self.build_dir(build_name) / "build.log",
+            )
+            self.runners[build_name] = runner
+        return self.runners[build_name]
+
+    def run(self, build_name, testcase, seed):
+        """Run one cocotb test on its build and fail unless it passed."""
+        build_dir = self.build_dir(build_name)
+        results = self.runner(build_name).test(
+            hdl_toplevel=self.toplevel,
+            test_module=self.test_module,
+            testcase=testcase,
+            build_dir=build_dir,
+            seed=seed,
+            plusargs=PLUSARGS + [f"+verilator+seed+{seed}"],
+            results_xml=str(build_dir / f"{testcase}.xml"),
+            log_file=build_dir / f"{testcase}.log",
+        )
+        check_results(results)

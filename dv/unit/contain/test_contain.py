@@ -1,11 +1,9 @@
 """Builds the error log and containment testbench with Verilator and runs its cocotb tests."""
 
-import os
 import sys
 from pathlib import Path
 
 import pytest
-from cocotb_tools.runner import get_runner
 
 import tcl_runner
 
@@ -24,8 +22,6 @@ SOURCES = [
     HERE / "tb_contain.sv",
 ]
 
-BUILD_ARGS = tcl_runner.BUILD_ARGS + ["--build-jobs", "2"]
-
 # The 32-tag build keeps the walks short; the 256-tag build checks the answer-time bound at the
 # default tag count and is marked slow.
 BUILDS = {
@@ -42,31 +38,7 @@ TESTS = [
     ("tags256", "flush_walk", 411, (pytest.mark.slow,)),
 ]
 
-
-def build_dir(build):
-    worker = os.environ.get("PYTEST_XDIST_WORKER")
-    name = f"{build}-{worker}" if worker else build
-    return ROOT / "build" / "unit_contain" / name
-
-
-_runners = {}
-
-
-def build(build_name):
-    if build_name not in _runners:
-        runner = get_runner("verilator")
-        runner.build(
-            sources=SOURCES,
-            includes=[RTL],
-            hdl_toplevel="tb_contain",
-            parameters=BUILDS[build_name],
-            build_args=BUILD_ARGS,
-            build_dir=build_dir(build_name),
-            always=True,
-            log_file=build_dir(build_name) / "build.log",
-        )
-        _runners[build_name] = runner
-    return _runners[build_name]
+BENCH = tcl_runner.WorkerBuilds("unit_contain", "tb_contain", "contain_tests", SOURCES, BUILDS)
 
 
 @pytest.mark.parametrize(
@@ -74,15 +46,4 @@ def build(build_name):
     [pytest.param(b, t, s, marks=m, id=f"{b}-{t}") for b, t, s, m in TESTS],
 )
 def test_contain(build_name, testcase, seed):
-    runner = build(build_name)
-    results = runner.test(
-        hdl_toplevel="tb_contain",
-        test_module="contain_tests",
-        testcase=testcase,
-        build_dir=build_dir(build_name),
-        seed=seed,
-        plusargs=tcl_runner.PLUSARGS + [f"+verilator+seed+{seed}"],
-        results_xml=str(build_dir(build_name) / f"{testcase}.xml"),
-        log_file=build_dir(build_name) / f"{testcase}.log",
-    )
-    tcl_runner.check_results(results)
+    BENCH.run(build_name, testcase, seed)

@@ -1,11 +1,9 @@
 """Builds the message unit testbench with Verilator and runs its cocotb tests."""
 
-import os
 import sys
 from pathlib import Path
 
 import pytest
-from cocotb_tools.runner import get_runner
 
 import tcl_runner
 
@@ -23,8 +21,6 @@ SOURCES = [
     HERE / "tb_msg.sv",
 ]
 
-BUILD_ARGS = tcl_runner.BUILD_ARGS + ["--build-jobs", "2"]
-
 BUILDS = {
     "ports4": {"Ports": 4},
     "ports1": {"Ports": 1},
@@ -40,31 +36,7 @@ TESTS = [
     ("ports8", "record_backpressure", 522),
 ]
 
-
-def build_dir(build):
-    worker = os.environ.get("PYTEST_XDIST_WORKER")
-    name = f"{build}-{worker}" if worker else build
-    return ROOT / "build" / "unit_msg" / name
-
-
-_runners = {}
-
-
-def build(build_name):
-    if build_name not in _runners:
-        runner = get_runner("verilator")
-        runner.build(
-            sources=SOURCES,
-            includes=[RTL],
-            hdl_toplevel="tb_msg",
-            parameters=BUILDS[build_name],
-            build_args=BUILD_ARGS,
-            build_dir=build_dir(build_name),
-            always=True,
-            log_file=build_dir(build_name) / "build.log",
-        )
-        _runners[build_name] = runner
-    return _runners[build_name]
+BENCH = tcl_runner.WorkerBuilds("unit_msg", "tb_msg", "msg_tests", SOURCES, BUILDS)
 
 
 @pytest.mark.parametrize(
@@ -72,15 +44,4 @@ def build(build_name):
     [pytest.param(b, t, s, id=f"{b}-{t}") for b, t, s in TESTS],
 )
 def test_msg(build_name, testcase, seed):
-    runner = build(build_name)
-    results = runner.test(
-        hdl_toplevel="tb_msg",
-        test_module="msg_tests",
-        testcase=testcase,
-        build_dir=build_dir(build_name),
-        seed=seed,
-        plusargs=tcl_runner.PLUSARGS + [f"+verilator+seed+{seed}"],
-        results_xml=str(build_dir(build_name) / f"{testcase}.xml"),
-        log_file=build_dir(build_name) / f"{testcase}.log",
-    )
-    tcl_runner.check_results(results)
+    BENCH.run(build_name, testcase, seed)

@@ -1,11 +1,9 @@
 """Builds the tracker unit testbench with Verilator and runs its cocotb tests."""
 
-import os
 import sys
 from pathlib import Path
 
 import pytest
-from cocotb_tools.runner import get_runner
 
 import tcl_runner
 
@@ -24,8 +22,6 @@ SOURCES = [
     RTL / "port" / "tcl_admission.sv",
     HERE / "tb_tracker.sv",
 ]
-
-BUILD_ARGS = tcl_runner.BUILD_ARGS + ["--build-jobs", "2"]
 
 # One build with 10-bit tags carries the suite. The default build and the largest, whose 10-bit
 # free list holds 768 tags, are marked slow because each build adds up to half a minute. The seed
@@ -55,32 +51,7 @@ TESTS = [
     ("tags1024", "admission_random", 302, (SLOW,)),
 ]
 
-
-def build_dir(build):
-    # Each pytest-xdist worker builds on its own, so two workers never rebuild one model
-    worker = os.environ.get("PYTEST_XDIST_WORKER")
-    name = f"{build}-{worker}" if worker else build
-    return ROOT / "build" / "unit_tracker" / name
-
-
-_runners = {}
-
-
-def build(build_name):
-    if build_name not in _runners:
-        runner = get_runner("verilator")
-        runner.build(
-            sources=SOURCES,
-            includes=[RTL],
-            hdl_toplevel="tb_tracker",
-            parameters=BUILDS[build_name],
-            build_args=BUILD_ARGS,
-            build_dir=build_dir(build_name),
-            always=True,
-            log_file=build_dir(build_name) / "build.log",
-        )
-        _runners[build_name] = runner
-    return _runners[build_name]
+BENCH = tcl_runner.WorkerBuilds("unit_tracker", "tb_tracker", "tracker_tests", SOURCES, BUILDS)
 
 
 @pytest.mark.parametrize(
@@ -88,15 +59,4 @@ def build(build_name):
     [pytest.param(b, t, s, marks=m, id=f"{b}-{t}") for b, t, s, m in TESTS],
 )
 def test_tracker(build_name, testcase, seed):
-    runner = build(build_name)
-    results = runner.test(
-        hdl_toplevel="tb_tracker",
-        test_module="tracker_tests",
-        testcase=testcase,
-        build_dir=build_dir(build_name),
-        seed=seed,
-        plusargs=tcl_runner.PLUSARGS + [f"+verilator+seed+{seed}"],
-        results_xml=str(build_dir(build_name) / f"{testcase}.xml"),
-        log_file=build_dir(build_name) / f"{testcase}.log",
-    )
-    tcl_runner.check_results(results)
+    BENCH.run(build_name, testcase, seed)
