@@ -59,7 +59,7 @@ def ecam_address(bus, device, function, register):
 
 
 class Testbench:
-    def __init__(self, dut, seed=None):
+    def __init__(self, dut, seed=None, host_memory=None):
         self.dut = dut
         self.log = logging.getLogger("cocotb.tb")
         self.build = build_from_env()
@@ -94,8 +94,9 @@ class Testbench:
 
         self.host = AxiMaster(AxiBus.from_prefix(dut, "s_axi"), dut.clk, dut.rst_n,
                               reset_active_level=False)
-        self.memory = AxiRam(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n,
-                             reset_active_level=False, size=1 << 20)
+        if host_memory is None:
+            self.memory = AxiRam(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n,
+                                 reset_active_level=False, size=1 << 20)
         for name in ("cocotb.tcl_tb_top.s_axi", "cocotb.tcl_tb_top.m_axi"):
             logging.getLogger(name).setLevel(logging.WARNING)
         self.apb = ApbDriver(dut)
@@ -107,6 +108,8 @@ class Testbench:
         self.write_monitor = WriteMonitor(dut, self.clock)
         self.write_monitor.listeners.append(self.scoreboard)
         install_events(self)
+        if host_memory is not None:
+            self.memory = host_memory(self)
 
     @property
     def cycle(self):

@@ -59,6 +59,7 @@ class TclModel:
                             for index in range(build.ports)]
         self.registers = RegisterModel(build, self.block, self.ports, self.port_models)
         self.by_id = defaultdict(deque)
+        self.open_bursts = defaultdict(list)
         self.ar_count = 0
         self.bursts_done = 0
         self.streaming = None
@@ -77,6 +78,7 @@ class TclModel:
     # Reset drops everything in flight without responses
     def reset(self):
         self.by_id.clear()
+        self.open_bursts.clear()
         self.streaming = None
         self.last_answered.clear()
         for port in self.port_models:
@@ -116,8 +118,36 @@ class TclModel:
         for piece in pieces:
             self.by_id[ar.id & ((1 << self.build.axi_id_bits) - 1)].append(piece)
             self.pieces.append(piece)
+        self._hold(ar, target)
         self.containment.on_ar(ar, target, pieces)
         return target, pieces
+
+    # Per-ID target rule of the front end
+    def _id_key(self, ar):
+        return ar.id & ((1 << min(self.build.axi_id_bits, ID_LOW_BITS)) - 1)
+
+    def _hold(self, ar, target):
+        """A read waits in the front end's queue while an earlier read of its ID is open at
+        another target, and every later read of the ID waits with it."""
+        ar.target_key = "local" if target.kind == "local" else target.port
+        bursts = self.open_bursts[self._id_key(ar)]
+        ar.held = any(other.target_key != ar.target_key or other.held for other in bursts)
+        bursts.append(ar)
+
+    def burst_answered(self, ar, cycle):
+        """RLAST of a read: later reads of its ID whose hold ends now leave the read queue."""
+        bursts = self.open_bursts[self._id_key(ar)]
+        if ar in bursts:
+            bursts.remove(ar)
+        for index, other in enumerate(bursts):
+            if not other.held:
+                continue
+            if any(earlier.target_key != other.target_key or earlier.held
+                   for earlier in bursts[:index]):
+                continue
+            other.held = False
+            other.hold_end = cycle
+            self.containment.on_hold_end(other, cycle)
 
     def port_models_counter(self, target):
         self.registers.count_decode_error()
@@ -304,6 +334,7 @@ class TclModel:
             queue.popleft()
             if piece.last:
                 self.bursts_done += 1
+                self.burst_answered(piece.ar, cycle)
         elif piece.kind != "local":
             self.streaming = piece
         return piece

@@ -41,6 +41,8 @@ class Episode:
     release_request: int = -1
     release: int = -1
     affected: list = field(default_factory=list)
+    queued: list = field(default_factory=list)
+    handed: list = field(default_factory=list)
     affected_writes: list = field(default_factory=list)
     answers: list = field(default_factory=list)
     last_answer: int = -1
@@ -150,11 +152,16 @@ class ContainmentModel:
         port_model = self.model.port_models[port]
         for piece in list(port_model.expected):
             piece.maybe_unsent = True
+        # A read that waits in the front end's queue under the per-ID target rule is not the
+        # port's yet. The port gets it only when its hold ends, contained or running.
         for queue in self.model.by_id.values():
             for piece in queue:
                 if piece.port == port and piece.kind != "local" \
                         and piece.beats_sent < len(piece.beats):
-                    episode.affected.append(piece)
+                    if piece.ar.held:
+                        episode.queued.append(piece)
+                    else:
+                        episode.affected.append(piece)
         episode.affected_writes = [burst for burst in self.model.writes.bursts
                                    if burst.port == port and burst.kind != "local"
                                    and burst.b_cycle < 0]
@@ -178,11 +185,25 @@ class ContainmentModel:
         self.blocks[port].release_pending = True
 
     def flush_done(self, port, cycle):
+        """Every read the port held at the trigger or took while contained is answered. A
+        read handed over within the grace window may still be in flight to the port."""
         episode = self.current(port)
         if episode is None:
             return True
+        handed = [piece for piece in episode.handed
+                  if piece.ar.hold_end < cycle - GRACE]
         return all(piece.beats_sent >= len(piece.beats) and piece.answered_cycle <= cycle
-                   for piece in episode.affected)
+                   for piece in episode.affected + handed)
+
+    def on_hold_end(self, ar, cycle):
+        """A read leaves the front end's queue. While its port is flushing or contained the
+        port takes it and answers it with errors."""
+        for episode in self.episodes[ar.target_key] if isinstance(ar.target_key, int) else []:
+            if episode.release >= 0:
+                continue
+            for piece in episode.queued:
+                if piece.ar is ar:
+                    episode.handed.append(piece)
 
     def walk_limit(self):
         return 2 * self.build.tags + 16 + RELEASE_SLACK
@@ -251,6 +272,11 @@ class ContainmentModel:
         for piece in port_model.expected:
             if piece.ar.cycle <= cycle + GRACE:
                 piece.maybe_unsent = True
+
+        # Reads still in the front end's queue reach the running port and must be sent
+        for piece in episode.queued:
+            if piece.ar.held:
+                piece.maybe_unsent = False
 
     def state(self, port, cycle):
         """Accepted values of CONTAIN_STATUS.STATE at this cycle."""
@@ -394,8 +420,11 @@ class ContainmentModel:
             near_release = episode.release >= 0 and piece.ar.cycle >= episode.release - GRACE
 
             # A request TLP can leave only a running port, so a read whose TLP left after the
-            # release was taken by the port after it and gets its normal answer.
-            if _sent_after_release(piece, episode):
+            # release was taken by the port after it and gets its normal answer. So does a
+            # read that was still in the front end's queue at the release.
+            queued_at_release = piece in episode.queued and episode.release >= 0 and (
+                piece.ar.hold_end < 0 or piece.ar.hold_end > episode.release + GRACE)
+            if _sent_after_release(piece, episode) or queued_at_release:
                 mode = "normal"
             elif _error_form(piece, 0, self.build.beat_bytes, resp, data):
                 mode = "error"
@@ -446,6 +475,7 @@ class ContainmentModel:
         queue.popleft()
         if piece.last:
             model.bursts_done += 1
+            model.burst_answered(piece.ar, cycle)
         self.answered(piece, cycle)
         return piece
 

@@ -21,6 +21,9 @@ class ArRecord:
     flush: bool
     cycle: int = 0
     serial: int = 0
+    target_key: object = None
+    held: bool = False
+    hold_end: int = -1
 
 
 @dataclass

@@ -7,6 +7,8 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 from env.device import ErrorInjector
 from env.events import link_down
+from env.link import FC_POSTED
+from env.testbench import Testbench
 from env.testbench import ecam_address, port_buses
 from model.containment import ANSWER_MARGIN
 from model.errors import (CONTAIN_CTRL, CONTAIN_COUNT, CONTAIN_STATUS, CREDIT_STALL,
@@ -20,6 +22,7 @@ from .contain_common import (Traffic, answer_report, check_error_block, check_re
                              credit_stall_trigger, grace, read_state, request_release, resume,
                              trigger, wait_contained, wait_events, wait_for, wait_released,
                              wait_tasks)
+from .write_helpers import writes_done
 
 TICKS = 40
 READ_BYTES = 256
@@ -782,4 +785,138 @@ async def contain_mid_write_burst(dut):
         tb.model.error(f"{len(late)} MWr TLPs left contained port {port}")
     await request_release(tb, port)
     await wait_released(tb, port)
+    await _finish(tb)
+
+
+async def _issued_read(tb, address, beats, arid):
+    """Start a read and wait until its piece has left as an MRd."""
+    first = tb.model.ar_count
+    event = tb.read(address, beats, arid=arid)
+    await wait_for(tb, lambda: tb.model.ar_count > first, 2000, f"AR of ID {arid:#x} accepted")
+    piece = next(piece for piece in tb.model.pieces if piece.ar.serial == first + 1)
+    await wait_for(tb, lambda: piece.tx_cycle >= 0, 4000, f"MRd of ID {arid:#x} sent")
+    return event, piece
+
+
+async def _held_read(tb, address, beats, arid):
+    """Start a read that the per-ID target rule must keep in the front end's queue."""
+    first = tb.model.ar_count
+    event = tb.read(address, beats, arid=arid)
+    await wait_for(tb, lambda: tb.model.ar_count > first, 2000, f"AR of ID {arid:#x} accepted")
+    piece = next(piece for piece in tb.model.pieces if piece.ar.serial == first + 1)
+    if not piece.ar.held:
+        tb.model.error(f"AR {piece.ar.serial} of ID {arid:#x} is not held by the per-ID rule")
+    return event, piece
+
+
+@cocotb.test()
+async def contain_release_queued_read(dut):
+    """A read of an ID that is open on port 0 waits in the front end's queue while port 1 is
+    contained. Released before its hold ends, it reaches the running port and gets its data,
+    while the read port 1 held at the trigger gets error beats. Held until the port is
+    contained, the next one is taken by the contained port and answered with errors."""
+    tb = await containment_testbench(dut, timeout_ticks=TICKS, tick_prescaler=0)
+    port = 1
+    tb.devices[0].latency = 6000
+    tb.devices[port].latency = 3000
+
+    # Released while the read still waits in the front end
+    _, first = await _issued_read(tb, address_in(0, 0x10000), 4, 0x15)
+    queued_event, queued = await _held_read(tb, address_in(port, 0x20000), 4, 0x15)
+    port_event, held_by_port = await _issued_read(tb, address_in(port, 0x30000), 4, 0x16)
+    await trigger(tb, port)
+    await request_release(tb, port)
+    await wait_released(tb, port)
+    if first.answered_cycle >= 0 or not queued.ar.held:
+        tb.model.error(f"the first read of ID 0x15 was answered at {first.answered_cycle}, "
+                       f"before the release, so the queued read was never tested")
+    await wait_events(tb, [queued_event, port_event])
+    if queued.tx_cycle < 0 or queued.outcome == "error":
+        tb.model.error(f"AR {queued.ar.serial} queued at the release got no MRd "
+                       f"(sent at {queued.tx_cycle}, outcome {queued.outcome})")
+    if held_by_port.tx_cycle < 0 or getattr(held_by_port, "contain_mode", None) != "error":
+        tb.model.error(f"AR {held_by_port.ar.serial} held by the port at the trigger was not "
+                       f"answered with errors")
+
+    # Handed to the contained port when its hold ends
+    tb.devices[0].latency = 1500
+    _, first = await _issued_read(tb, address_in(0, 0x40000), 4, 0x17)
+    queued_event, queued = await _held_read(tb, address_in(port, 0x50000), 4, 0x17)
+    port_event, held_by_port = await _issued_read(tb, address_in(port, 0x60000), 4, 0x18)
+    await trigger(tb, port)
+    await wait_events(tb, [queued_event, port_event])
+    if queued.ar.hold_end < 0 or getattr(queued, "contain_mode", None) != "error":
+        tb.model.error(f"AR {queued.ar.serial} handed to the contained port at "
+                       f"{queued.ar.hold_end} was not answered with errors")
+    await request_release(tb, port)
+    await wait_released(tb, port)
+    tb.devices[port].latency = 100
+    event = tb.read(address_in(port, 0x70000), 4, arid=0x17)
+    await wait_events(tb, [event])
+    await _finish(tb)
+
+
+# Posted credits granted to the stalled port's partner, header and data
+STALLED_GRANT = (8, 128)
+AW_STALL_LIMIT = 2000
+
+
+@cocotb.test()
+async def contain_aw_head_credit_stall(dut):
+    """One port's device stops returning posted credits. Its posted buffer fills, its next
+    write waits at the head of AW and holds the writes of every other port, until the credit
+    stall contains the port. Then the other writes resume, and every write gets its B."""
+    tb = Testbench(dut)
+    tb.model.containment.built = True
+    port = 2
+    tb.links[port].grant[FC_POSTED] = STALLED_GRANT
+    await tb.start(timeout_ticks=TICKS, tick_prescaler=0)
+    device = tb.devices[port]
+    device.return_posted_credits = False
+    await tb.write_register(error_register(port, CREDIT_STALL), AW_STALL_LIMIT)
+
+    # Enough 4 KB writes for the stalled port to fill its 256 posted rows and leave one at
+    # the head, then writes to every other port behind it
+    stalled = [tb.writer.write(address_in(port, 0x100000 + 0x1000 * index), 64, awid=0x20)
+               for index in range(6)]
+    others = []
+    for index in range(12):
+        other = [p for p in range(tb.build.ports) if p != port][index % (tb.build.ports - 1)]
+        others.append(tb.writer.write(address_in(other, 0x200000 + 0x1000 * index), 16,
+                                      awid=0x21 + index % 4))
+
+    # The stall starts when the last posted TLP that the grant allows has left
+    await wait_for(tb, lambda: len(device.posted) >= 1, 4000, f"first MWr on port {port}")
+    last = None
+    while last != len(device.posted):
+        last = len(device.posted)
+        await ClockCycles(dut.clk, 200)
+    stall_start = device.posted[-1][0]
+    if any(handle.done.is_set() for handle in others):
+        tb.model.error("a write to another port got its B while the stalled port's write "
+                       "waited at the head of AW")
+    due = stall_start + AW_STALL_LIMIT - 4
+    if tb.cycle < due:
+        await ClockCycles(dut.clk, due - tb.cycle)
+    else:
+        tb.model.error(f"the posted stall on port {port} was found only at {tb.cycle}, "
+                       f"after its credit-stall limit ({due})")
+    tb.model.containment.occur(port, "CREDIT_STALL", tb.cycle)
+    contained = tb.cycle
+
+    # Writes to the other ports resume once the port is contained
+    await wait_for(tb, lambda: all(handle.done.is_set() for handle in others), 20000,
+                   "B of every write to the other ports")
+    answered = [burst.b_cycle for burst in tb.model.writes.bursts
+                if burst.port is not None and burst.port >= 0 and burst.port != port]
+    tb.log.info(f"writes to the other ports answered from {min(answered) - contained} to "
+                f"{max(answered) - contained} cycles after the credit stall of port {port}")
+    await wait_for(tb, lambda: all(handle.done.is_set() for handle in stalled), 20000,
+                   f"B of every write to port {port}")
+    await check_error_block(tb, [port])
+    device.return_posted_credits = True
+    await request_release(tb, port)
+    await wait_released(tb, port)
+    tb.writer.write(address_in(port, 0x300000), 4, awid=0x20)
+    await writes_done(tb, limit=40000)
     await _finish(tb)

@@ -5,7 +5,6 @@ import struct
 
 import cocotb
 from cocotb.triggers import ClockCycles
-from cocotbext.axi import AxiResp
 
 from cocotbext.pcie.core.tlp import Tlp, TlpType
 from cocotbext.pcie.core.utils import PcieId
@@ -15,6 +14,7 @@ from env.device import (MSG_ERR_COR, MSG_ERR_FATAL, MSG_ERR_NONFATAL, ErrorInjec
 from env.events import (IRQ_ERR_COR, IRQ_ERR_FATAL, IRQ_ERR_NONFATAL, IRQ_INTX, IRQ_MSI,
                         reset_device)
 from env.link import FC_NONPOSTED, FC_POSTED
+from env.memory import FaultyMemory
 from env.tlp_codec import Beat, header_int
 from model.inbound import (DMA_CTRL, DMA_ENABLE, DMA_WINDOW, MSI_ENABLE, MSI_WINDOW,
                            InboundRecords, ReferenceCompleter, mps_cut_lengths, split_problems,
@@ -740,53 +740,6 @@ async def dma_throughput(dut):
     await _finish(tb)
 
 
-class FaultyMemory:
-    """Host memory that answers SLVERR, or DECERR, for every beat in a range."""
-
-    def __init__(self, tb, start, end):
-        self.start = start
-        self.end = end
-        self.read_errors = 0
-        self.write_errors = 0
-        read_if = tb.memory.read_if
-        write_if = tb.memory.write_if
-        plain_read = read_if._read
-        plain_write = write_if._write
-
-        async def read(address, length):
-            if self.start <= address < self.end:
-                self.read_errors += 1
-                raise ValueError(f"read at {address:#x} in the failing range")
-            return await plain_read(address, length)
-
-        async def write(address, data):
-            if self.start <= address < self.end:
-                self.write_errors += 1
-                raise ValueError(f"write at {address:#x} in the failing range")
-            await plain_write(address, data)
-
-        read_if._read = read
-        write_if._write = write
-
-        # With decode_error set, the failing beats answer DECERR instead
-        self.decode_error = False
-        send_r = read_if.r_channel.send
-        send_b = write_if.b_channel.send
-
-        async def send_r_with(beat):
-            if self.decode_error and int(beat.rresp) == AxiResp.SLVERR:
-                beat.rresp = AxiResp.DECERR
-            await send_r(beat)
-
-        async def send_b_with(response):
-            if self.decode_error and int(response.bresp) == AxiResp.SLVERR:
-                response.bresp = AxiResp.DECERR
-            await send_b(response)
-
-        read_if.r_channel.send = send_r_with
-        write_if.b_channel.send = send_b_with
-
-
 @cocotb.test()
 async def dma_axi_error(dut):
     """SLVERR on an R beat in the middle of a device read: the completions before it leave with
@@ -799,7 +752,7 @@ async def dma_axi_error(dut):
     catcher = CompletionCatcher(port)
     tb.links[port].listeners.append(catcher)
     injector = ErrorInjector(tb.links[port], tb.model.ports[port].requester_id)
-    failing = FaultyMemory(tb, 0xF0080, 0xF00C0)
+    failing = FaultyMemory(tb.memory, lambda address: 0xF0080 <= address < 0xF00C0)
     blocks = tb.model.containment.blocks[port]
 
     # MPS 128 cuts 0xF0040 to 0xF013F at 0xF0080 and 0xF0100, and the second cut needs the
