@@ -660,6 +660,18 @@ The tests below cover device requests, messages, containment and error records.
        the port after the trigger, and a write of the same ID to another port behind it gets
        OKAY
      - written
+   * - ``contain_release_queued_read``
+     - A read held in the front end's read queue by the per-ID target rule while its port is
+       contained. Released before its hold ends, it reaches the running port and gets its MRd
+       and data, while the read the port held at the trigger gets error beats. Handed to the
+       contained port when its hold ends, it gets error beats and the release waits for it
+     - written
+   * - ``contain_aw_head_credit_stall``
+     - One port's device stops returning posted credits, its posted buffer fills and its next
+       write waits at the head of AW with writes to every other port behind it. None of them is
+       answered until the credit stall contains the port, then all get OKAY, the stalled
+       port's head write gets SLVERR or OKAY, and every MWr to the other ports leaves
+     - written
    * - ``error_kinds``
      - Each completion error kind injected alone, with its status bit, count, header log, port
        counter and ``IRQ_EVENT`` record
@@ -709,8 +721,17 @@ A ``RELEASE`` write counts only once ``link_disable_o`` is high, and one that co
 allows must take effect, and a finished flush must show in ``CONTAIN_STATUS``, within
 2 * tags + 24 cycles, which is one clean pass of the tag walk and some slack. The count starts
 at the last of the release write, the last answer of the flush and the last DMA response of the
-port. The flush has finished once every host read outstanding at the trigger has had its last
-R beat. The testbench's data link layer drops the link 8 cycles after ``link_disable_o`` rises,
+port. The flush has finished once every host read the port held at the trigger has had its last
+R beat.
+
+The model tracks the per-ID target rule, so it knows which reads still wait in the front end's
+read queue. A read whose ID has an earlier read open at another target, or an earlier read that
+is held, is held until those have returned RLAST. A read still held at the trigger is not the
+port's yet, and neither the flush nor the release waits for it. When its hold ends while the
+port is flushing or contained, the port takes it and must answer it with error beats, and the
+release waits for it unless the hold ended within 16 cycles of the release. A read still held
+at the release, or whose hold ends more than 16 cycles after it, must leave as an MRd and
+return its own data. The testbench's data link layer drops the link 8 cycles after ``link_disable_o`` rises,
 takes no transmit beat while the link is down, resets the device model, and trains again with
 fresh InitFC 32 cycles after ``link_disable_o`` falls.
 

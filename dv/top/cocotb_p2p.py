@@ -14,7 +14,7 @@ from model.registers import (CTRL, CTRL_MPS_SHIFT, GLOBAL_DMA_LIMIT_HI, GLOBAL_D
                              counter_register, peer_enable_register, peer_weight_register,
                              port_register)
 
-from .common import address_in, settle_and_check
+from .common import address_in, settle_and_check, target_line
 from .contain_common import (check_error_block, request_release, trigger, wait_contained,
                              wait_events, wait_for, wait_released)
 
@@ -567,4 +567,87 @@ async def peer_unexpected_cpl(dut):
     await wait_peer_idle(tb)
     if len(delivered(tb, 0, "completion")) != 2:
         tb.model.error("the entry's own completions did not both reach port 0")
+    await finish(tb)
+
+
+# Peer throughput at 2 us of target latency, measured over the middle half of the payload
+PEER_LATENCY = 1066
+LINK_SHARE = 31.5 / 34.1
+PEER_WRITE_SHARE = LINK_SHARE
+PEER_READ_SHARE = LINK_SHARE
+
+
+def _middle_rate(tb, events):
+    """Payload bytes per cycle over the middle half of (cycle, bytes) events."""
+    events = sorted(events)
+    total = sum(size for _, size in events)
+    moved = 0
+    begin = end = None
+    for cycle, size in events:
+        moved += size
+        if begin is None and moved >= total // 4:
+            begin = (cycle, moved)
+        if end is None and moved >= 3 * total // 4:
+            end = (cycle, moved)
+    if begin is None or end is None or end[0] <= begin[0]:
+        return 0.0
+    return (end[1] - begin[1]) / (end[0] - begin[0])
+
+
+async def _peer_write_stream(tb, source, egress, count, size):
+    credits = Credits(tb, source)
+    for index in range(count):
+        await write(tb, credits, source, peer_address(egress, 0x100000 + size * index),
+                    bytes((index + byte) & 0xFF for byte in range(size)), tag=index & 0xFF)
+
+
+async def _peer_read_stream(tb, source, target, count, size, window):
+    """Reads of `size` bytes kept `window` deep, each one's end seen as its last completion
+    leaving the source port."""
+    credits = Credits(tb, source)
+    done = lambda: sum(1 for item, tlp, _ in delivered(tb, source, "completion")
+                       if tlp.byte_count == tlp.length * 4 and int(tlp.status) == 0)
+    first = done()
+    for index in range(count):
+        await wait_for(tb, lambda: index - (done() - first) < window, 40000,
+                       f"peer read {index} below the window of {window}")
+        await read(tb, credits, source, peer_address(target, 0x200000 + size * index), size,
+                   tag=index & 0xFF)
+
+
+@cocotb.test()
+async def peer_throughput(dut):
+    """Peer writes and peer reads between two ports at 2 us of target latency."""
+    tb = await peer_testbench(dut, timeout_ticks=40)
+    source, egress = 0, 2
+    beat_bytes = tb.build.beat_bytes
+    for device in tb.devices:
+        device.latency = PEER_LATENCY
+        device.split = "rcb"
+        device.order = "fifo"
+
+    # Writes of MPS bytes, fed by the source device as fast as its credits allow
+    first = len(delivered(tb, egress, "posted"))
+    await _peer_write_stream(tb, source, egress, 600, 512)
+    await wait_peer_idle(tb)
+    writes = [(cycle, tlp.length * 4) for _, tlp, cycle in delivered(tb, egress, "posted")[first:]]
+    write_share = _middle_rate(tb, writes) / beat_bytes
+    target_line(tb, "peer_write_throughput", f"{100 * write_share:.1f}% of the data path "
+                f"({len(writes)} MWr of 512 bytes from port {source} to port {egress})",
+                f">= {100 * PEER_WRITE_SHARE:.1f}%")
+    if write_share < PEER_WRITE_SHARE:
+        tb.model.error(f"peer writes: {100 * write_share:.1f}% of the data path")
+
+    # Reads of 4 KB kept 32 deep, answered after 2 us by the target's device
+    first = len(delivered(tb, source, "completion"))
+    await _peer_read_stream(tb, source, egress, 120, 4096, 32)
+    await wait_peer_idle(tb)
+    completions = [(cycle, tlp.length * 4)
+                   for _, tlp, cycle in delivered(tb, source, "completion")[first:]]
+    read_share = _middle_rate(tb, completions) / beat_bytes
+    target_line(tb, "peer_read_throughput", f"{100 * read_share:.1f}% of the data path "
+                f"({len(completions)} completions of 4 KB reads at {PEER_LATENCY} cycles of "
+                f"target latency)", f">= {100 * PEER_READ_SHARE:.1f}%")
+    if read_share < PEER_READ_SHARE:
+        tb.model.error(f"peer reads: {100 * read_share:.1f}% of the data path")
     await finish(tb)

@@ -133,6 +133,7 @@ CASES = [
     ("cocotb_p2p", "peer_weights", DEFAULT, []),
     ("cocotb_p2p", "peer_contained_source", DEFAULT, []),
     ("cocotb_p2p", "peer_unexpected_cpl", DEFAULT, []),
+    ("cocotb_p2p", "peer_throughput", DEFAULT, []),
 ]
 
 
