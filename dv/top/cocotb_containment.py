@@ -22,7 +22,7 @@ from .contain_common import (Traffic, answer_report, check_error_block, check_re
                              credit_stall_trigger, grace, read_state, request_release, resume,
                              trigger, wait_contained, wait_events, wait_for, wait_released,
                              wait_tasks)
-from .write_helpers import writes_done
+from .write_helpers import set_mps, writes_done
 
 TICKS = 40
 READ_BYTES = 256
@@ -859,6 +859,8 @@ async def contain_release_queued_read(dut):
 # Posted credits granted to the stalled port's partner, header and data
 STALLED_GRANT = (8, 128)
 AW_STALL_LIMIT = 2000
+AW_STALL_MPS = 512
+AW_STALL_ROWS = 256
 
 
 @cocotb.test()
@@ -871,6 +873,7 @@ async def contain_aw_head_credit_stall(dut):
     port = 2
     tb.links[port].grant[FC_POSTED] = STALLED_GRANT
     await tb.start(timeout_ticks=TICKS, tick_prescaler=0)
+    await set_mps(tb, AW_STALL_MPS)
     device = tb.devices[port]
     device.return_posted_credits = False
     await tb.write_register(error_register(port, CREDIT_STALL), AW_STALL_LIMIT)
@@ -880,7 +883,7 @@ async def contain_aw_head_credit_stall(dut):
     stalled = [tb.writer.write(address_in(port, 0x100000 + 0x1000 * index), 64, awid=0x20)
                for index in range(6)]
     others = []
-    for index in range(12):
+    for index in range(24):
         other = [p for p in range(tb.build.ports) if p != port][index % (tb.build.ports - 1)]
         others.append(tb.writer.write(address_in(other, 0x200000 + 0x1000 * index), 16,
                                       awid=0x21 + index % 4))
@@ -911,6 +914,21 @@ async def contain_aw_head_credit_stall(dut):
                 if burst.port is not None and burst.port >= 0 and burst.port != port]
     tb.log.info(f"writes to the other ports answered from {min(answered) - contained} to "
                 f"{max(answered) - contained} cycles after the credit stall of port {port}")
+
+    # The AW channel takes a write again within CREDIT_STALL plus the rows of the posted
+    # buffer, the TLPs they hold and 32 cycles of the last posted TLP the port sent
+    rows = AW_STALL_ROWS
+    limit = AW_STALL_LIMIT + rows + rows * tb.build.beat_bytes // AW_STALL_MPS + 32
+    taken = [burst.aw.cycle for burst in tb.model.writes.bursts if burst.aw.cycle > stall_start]
+    if not taken:
+        tb.model.error("no AW was taken after the stalled port's last posted TLP")
+    else:
+        wait = min(taken) - stall_start
+        tb.log.info(f"first AW after the stall taken {wait} cycles after port {port}'s last "
+                    f"posted TLP, limit {limit}")
+        if wait > limit:
+            tb.model.error(f"the AW channel took no write for {wait} cycles after port {port} "
+                           f"stopped, limit {limit}")
     await wait_for(tb, lambda: all(handle.done.is_set() for handle in stalled), 20000,
                    f"B of every write to port {port}")
     await check_error_block(tb, [port])
