@@ -98,8 +98,9 @@ TARGET_TESTS_ur-flood := ur_flood_32_tags
 TARGET_TESTS_write-throughput := write_throughput
 TARGET_TESTS_containment := contain_answer_time
 TARGET_TESTS_dma-throughput := dma_throughput
+TARGET_TESTS_peer-throughput := peer_throughput
 TARGETS := r-busy latency timeout link-throughput ur-flood write-throughput containment \
-	dma-throughput
+	dma-throughput peer-throughput
 
 targets: $(addprefix target-,$(TARGETS))
 
