@@ -40,6 +40,21 @@ Environment
    * - Host and memory
      - cocotbext-axi AXI master on the host slave and AXI RAM on the DMA master, with random
        ready and valid throttling
+   * - Host memory models (``dv/env/memory.py``)
+     - ``FaultyMemory`` makes chosen addresses of the AXI RAM answer SLVERR, or DECERR, on R
+       and B, for the top-level and the inbound unit benches. ``TwoSlaveMemory`` is host memory
+       of two slaves behind an interconnect, with a latency per slave for reads and for writes.
+       By default the interconnect keeps one ID at one slave, so a burst whose ID has responses
+       outstanding at the other slave waits at the head of its channel with every burst behind
+       it. It can also send one ID's writes to both slaves at once and put only their B
+       responses back in order, so a write to a fast slave becomes visible before an earlier
+       one to a slow slave
+   * - DMA master rules (``dv/model/dma.py``)
+     - Every AR, R, AW and B handshake of the DMA master against the interface specification:
+       INCR bursts of the full bus width inside 4 KB, one ARID per read slot that is never
+       reused before its RLAST, at most ``dma_slots`` reads and 512 writes per port
+       outstanding, AWID with zero slot bits, and with ``WRITE_ORDER`` set, every AW sent while
+       writes wait for B in the granule of all of them
    * - Link adapter (``dv/env``)
      - Turns the TLP stream and header sideband into cocotbext-pcie ``Tlp`` objects and back,
        runs the credit exchange and link up. It sets Byte Count 4 on the endpoint model's
@@ -529,6 +544,32 @@ The tests below cover device requests, messages, containment and error records.
      - Reads of several sizes, zero-length reads and I/O reads on one port with R throttled:
        completions leave in request order, UR and zero-length answers included
      - written
+   * - ``dma_slow_slave``
+     - DR-22 and DR-23 on host memory of two slaves (``TwoSlaveMemory``), one answering reads
+       after 2,000 cycles and one after 100. Ports 0 and 1 stream 512-byte reads to the fast
+       slave, alone and then while port 0 has a 4 KB read and port 2 three at the slow one.
+       Each port's rate must stay within 5% of its rate alone, and every completion is
+       checked against memory
+     - written, fails until one read ID per slot is built (see Known issues)
+   * - ``dma_throughput_two_slaves``
+     - DR-22, 4 KB reads alternating between two slaves at 100 cycles of latency fill the link
+       (``make target-dma-throughput``)
+     - written, fails until one read ID per slot is built (see Known issues)
+   * - ``dma_throughput_write_round_trip``
+     - DR-26, device writes of MPS bytes at MPS 128, 256 and 512 to one slave whose B comes 533
+       cycles after the last W beat fill the link (``make target-dma-throughput``)
+     - written, fails until 512 writes per port wait for B (see Known issues)
+   * - ``dma_ordered_write_poll``
+     - DR-21 on host memory that sends one ID's writes to two slaves at once, the data slave
+       2,000 cycles slow. A reader polls a flag written after 512 bytes of data in the next
+       granule. With ``WRITE_ORDER`` clear the flag must show first, which shows that the
+       memory reorders, and with it set the flag must never show before its data
+     - written, fails until ``WRITE_ORDER`` is built (see Known issues)
+   * - ``dma_throughput_write_order``
+     - 512-byte writes to consecutive addresses over two slaves interleaved at 4 KB with a B
+       round trip of 533 cycles, with ``WRITE_ORDER`` clear and set, printed beside the link
+       rate and the cost of one round trip per granule (no stated target)
+     - written
    * - ``intx_after_dma_write``, ``intx_levels``
      - DR-5, the INTx record after the write's B, and INTx levels ORed across ports and
        dropped by containment
@@ -604,6 +645,11 @@ The tests below cover device requests, messages, containment and error records.
      - Completions for a requester below port 0 with a wrong tag, Byte Count, Lower Address or
        requester, or for a bus no port claims, dropped and counted at port 2, and the entry
        they missed then completes
+     - written
+   * - ``peer_throughput``
+     - Peer writes of 512 bytes from port 0 to port 1, and peer reads of 512 and of 128 bytes
+       that port 1's device answers after 1066 cycles (2 us), against the link for writes and
+       the figure of the 8 peer read entries for reads (``make target-peer-throughput``)
      - written
    * - ``contain_trigger_basic``
      - Software trigger with reads outstanding, local answers while contained, a completion
@@ -813,6 +859,21 @@ beside its target.
        full-strobe 4 KB writes, at MPS 128, 256 and 512
      - ``write_throughput_mps128``, ``write_throughput_mps256``, ``write_throughput_mps512``
        (``make target-write-throughput``)
+   * - DMA throughput over two slaves and with a slow B
+     - Completion beats per cycle over the middle half of 48 reads of 4 KB alternating between
+       two slaves at 100 cycles, and W beats per cycle over the middle half of 384 writes of MPS
+       bytes at MPS 128, 256 and 512 with a B round trip of 533 cycles, against the 92.4% a
+       full link needs. Write beats per cycle with ``WRITE_ORDER`` clear and set are printed
+       beside it
+     - ``dma_throughput_two_slaves``, ``dma_throughput_write_round_trip``,
+       ``dma_throughput_write_order`` (``make target-dma-throughput``)
+   * - Peer throughput (no stated target)
+     - Payload bytes per cycle at the egress port over the middle half of 600 peer writes of
+       512 bytes, against the link, and completion payload bytes per cycle at the requester
+       port for 160 peer reads of 512 and of 128 bytes at 1066 cycles of target latency,
+       against the figure of the 8 peer read entries (8 reads per 1066 + 50 cycles), which a
+       run must reach within 10%
+     - ``peer_throughput`` (``make target-peer-throughput``)
 
 The write throughput target is the link rate, because a steady write load must be able to fill
 the link. At 533 MHz the 64-byte data path carries 34.1 GB/s and the link needs 31.5 GB/s, so
@@ -832,6 +893,12 @@ cycles carrying a completion beat for 512-byte and for 4 KB reads, and for 4 KB 
 128, on the default and on the small build. Reads of one bus beat and device writes of MPS
 bytes at MPS 128, 256 and 512, which have no stated target, kept their streams 100.0% busy on
 both builds too.
+
+The requirements give no peer-to-peer figure, so ``make target-peer-throughput`` prints what
+the design gives beside the specification's own figure. It measured peer writes at 100.0% of
+the data path at the egress port, and peer reads at 3.77 bytes per cycle for 512-byte reads
+and 0.95 bytes per cycle for 128-byte reads, against about 3.67 and 0.92 from 8 peer read
+entries each held for the target latency and about 50 cycles.
 
 Make targets
 ============
@@ -1110,18 +1177,20 @@ Known issues
    * - Top-level tests on other seeds
      - The tests run on seed 1 in CI, and the wider runs on seeds 7 and 11 are listed under
        Top-level tests. ``link_disable_o`` high before the first clock edge and an assertion on
-       the random start state at time 0 were testbench faults and are fixed. In
-       ``reset_write_traffic`` on seed 7 the testbench sees a transmit beat without start of
-       packet on port 1 at cycle 421, shortly after the reset in mid-burst has ended, while the
-       test passes on seeds 1 and 11. Not yet traced, so whether the block or the testbench's
-       link state across the reset is at fault is open
+       the random start state at time 0 were testbench faults and are fixed. The transmit beat
+       without start of packet that ``reset_write_traffic`` met on seed 7 was a testbench fault
+       too. The reset fell in the cycle the eop of a two-beat MWr was taken, and the testbench
+       forgot the sop before it saw the eop. Its data link layer now discards a TLP cut by a
+       reset or a link down up to the next start of packet, as the interface specification
+       asks of it
    * - Timing of the peer decode
      - The router's window decode result reaches the inbound engine's inputs through logic in
        the receive parser that has not been timed, like the rest of the full build
-   * - Release while a read waits in the read queue
-     - The specification lets a release be taken while a read for the port still waits in the
-       front end's read queue. The reference model cannot tell such a read from one the port
-       itself holds, so it would report that release as early. No test makes that case today,
-       and a read taken by the port after release is checked only by the model's own tests
+   * - One AXI read ID per DMA read slot, 512 device writes waiting for B and ``WRITE_ORDER``
+     - Specified but not built. Until they are, ``dma_slow_slave``,
+       ``dma_throughput_two_slaves``, ``dma_throughput_write_round_trip`` and
+       ``dma_ordered_write_poll`` are expected to fail (38.8% of the link for reads over two
+       slaves, 5.9% for writes of 128 bytes with a B round trip of 533 cycles, and the flag
+       showing before its data)
    * - Mutant ``m40``
      - Waived, see Mutants

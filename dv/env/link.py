@@ -79,6 +79,7 @@ class PortLink:
 
         self.link_up = False
         self.tx_beats = []
+        self.tx_cut = False
         self.rx_beats = deque()
         self.rx_current = None
         self.tx_tlp_count = 0
@@ -86,7 +87,10 @@ class PortLink:
         self.rx_beat_count = 0
 
     def reset_state(self):
+        # A TLP cut by the reset or the link down is discarded up to the next start of packet,
+        # as a data link layer does
         self.tx_beats = []
+        self.tx_cut = True
         self.rx_beats.clear()
         self.rx_current = None
         self.pending_updates.clear()
@@ -209,6 +213,10 @@ class PortLink:
         self._drive("rx_valid", self.rx_valid_now)
 
     def _tx_beat(self, beat, cycle):
+        if self.tx_cut:
+            if not beat.sop:
+                return
+            self.tx_cut = False
         if not self.tx_beats and not beat.sop:
             self.errors.append(f"port {self.index} cycle {cycle}: transmit beat without sop")
             return

@@ -14,13 +14,15 @@ from env.device import (MSG_ERR_COR, MSG_ERR_FATAL, MSG_ERR_NONFATAL, ErrorInjec
 from env.events import (IRQ_ERR_COR, IRQ_ERR_FATAL, IRQ_ERR_NONFATAL, IRQ_INTX, IRQ_MSI,
                         reset_device)
 from env.link import FC_NONPOSTED, FC_POSTED
-from env.memory import FaultyMemory
+from env.memory import FaultyMemory, TwoSlaveMemory, watch_dma_rules
+from env.testbench import Testbench
 from env.tlp_codec import Beat, header_int
 from model.inbound import (DMA_CTRL, DMA_ENABLE, DMA_WINDOW, MSI_ENABLE, MSI_WINDOW,
                            InboundRecords, ReferenceCompleter, mps_cut_lengths, split_problems,
                            window_reads, window_writes)
 from model.errors import CONTAIN_CTRL, CONTAIN_FATAL_MSG, KIND, error_register
-from model.registers import CTRL, port_register
+from model.dma import GRANULE_RESET, GRANULE_SHIFT, WRITE_ORDER
+from model.registers import CTRL, GLOBAL_DMA_CTRL, port_register
 
 from .common import (address_in, containment_testbench, pause_pattern, settle_and_check,
                      target_line)
@@ -1526,4 +1528,263 @@ async def dma_malformed_requests(dut):
     if shapes != [(0, 8, 8, 0x40)]:
         tb.model.error(f"sparse read answered with {shapes}, one CplD of two DWs with Byte "
                        f"Count 8 and Lower Address 0x40 expected")
+    await _finish(tb)
+
+
+# Host memory of two slaves interleaved at 4 KB: even pages on slave 0, odd pages on slave 1
+PAGE_BYTES = 4096
+DMA_CTRL_ENABLE = 1 << 0
+B_ROUND_TRIP = 533
+
+
+def _page(slave, index):
+    return 0x10000 + PAGE_BYTES * (2 * index + slave)
+
+
+async def _start_two_slaves(dut, **memory):
+    tb = Testbench(dut, host_memory=lambda bench: TwoSlaveMemory(bench, size=MEMORY_SIZE,
+                                                                 **memory))
+    tb.model.containment.built = True
+    await tb.start(timeout_ticks=40, tick_prescaler=0)
+    tb.model.containment.accept_completions = True
+    tb.memory.write(0, pattern(0, MEMORY_SIZE))
+    rules = watch_dma_rules(tb)
+    for port in range(tb.build.ports):
+        await _set_mps(tb, port, 512)
+    return tb, rules
+
+
+async def _reads_to(tb, port, addresses, length, first_tag=0):
+    """Device reads at the given addresses, inside the port's non-posted credits."""
+    injector = ErrorInjector(tb.links[port], tb.model.ports[port].requester_id)
+    link = tb.links[port]
+    sent = link.released[FC_NONPOSTED][0]
+    requests = []
+    for index, address in enumerate(addresses):
+        await wait_for(tb, lambda: sent - link.released[FC_NONPOSTED][0] < NONPOSTED_HEADERS,
+                       20000, "non-posted credits")
+        requests.append(injector.memory_read(address, length, requester_id=_requester(tb, port),
+                                             tag=(first_tag + index) % 256).tlp)
+        sent += 1
+        await ClockCycles(tb.dut.clk, 1)
+    return requests
+
+
+def _check_reads(tb, catcher, requests, mps=512):
+    for request in requests:
+        for problem in split_problems(request, catcher.by_tag.get(request.tag, []), 64, mps,
+                                      pattern_byte):
+            tb.model.error(f"port {catcher.port} device read at {request.address:#x}: {problem}")
+
+
+def _rate_of(cycles, start, beats):
+    """Beats per cycle over the middle half of `beats` beats from index start."""
+    window = cycles[start:start + beats]
+    if len(window) < beats or beats < 8:
+        return 0.0
+    first, last = window[beats // 4], window[3 * beats // 4]
+    return (3 * beats // 4 - beats // 4) / max(1, last - first)
+
+
+async def _fast_reads(tb, streams, ports, slow_ports, count):
+    """Each port in ports streams 512-byte reads to slave 0, while each port in slow_ports
+    first sends 4 KB reads to slave 1. Returns each fast port's completion rate."""
+    catchers = {}
+    for port in set(ports) | set(slow_ports):
+        catchers[port] = CompletionCatcher(port)
+        tb.links[port].listeners.append(catchers[port])
+    start = {port: len(streams[port].cycles) for port in ports}
+    tasks = []
+    slow_reads = {port: 1 if port in ports else 3 for port in slow_ports}
+    # The slow reads go first, because two streams of one port would share its credits
+    for port, reads in slow_reads.items():
+        tasks.append(cocotb.start_soon(_reads_to(
+            tb, port, [_page(1, 40 + 4 * port + index) for index in range(reads)], 4096, 200)))
+    for task in tasks:
+        await task
+    for port in ports:
+        tasks.append(cocotb.start_soon(_reads_to(
+            tb, port, [_page(0, index // 8) + 512 * (index % 8) for index in range(count)], 512)))
+    await wait_for(tb, lambda: all(task.done() for task in tasks), 40000, "device reads sent")
+    requests = {}
+    for task in tasks:
+        for request in task.result():
+            port = next(port for port in catchers if int(request.requester_id) ==
+                        _requester(tb, port))
+            requests.setdefault(port, []).append(request)
+    for port, catcher in catchers.items():
+        await _drain(tb, catcher, requests[port])
+        _check_reads(tb, catcher, requests[port])
+        tb.links[port].listeners.remove(catcher)
+    beats = count * 512 // tb.build.beat_bytes
+    return {port: _rate_of(streams[port].cycles, start[port], beats) for port in ports}
+
+
+@cocotb.test()
+async def dma_slow_slave(dut):
+    """DR-22 and DR-23: one slave answers reads after 2,000 cycles and the other after 100.
+    Ports 0 and 1 stream 512-byte reads to the fast slave, alone and then while port 0 has a
+    4 KB read and port 2 has three waiting at the slow slave. The reads to the fast slave keep
+    their rate on both ports."""
+    tb, rules = await _start_two_slaves(dut, read_latency=(100, 2000))
+    ports = (0, 1)
+    streams = {port: BeatCycles(tb, getattr(dut, f"p{port}_tx_valid"),
+                                getattr(dut, f"p{port}_tx_ready")) for port in ports}
+    alone = await _fast_reads(tb, streams, ports, (), 96)
+    await tb.wait_idle(limit=20000)
+    slowed = await _fast_reads(tb, streams, ports, (0, 2), 96)
+    for port in ports:
+        tb.log.info(f"port {port}: {100 * alone[port]:.1f}% of the cycles carry a completion "
+                    f"beat alone, {100 * slowed[port]:.1f}% with reads waiting at the slow slave")
+        if slowed[port] < 0.95 * alone[port]:
+            tb.model.error(f"port {port}: reads to the fast slave fell from "
+                           f"{100 * alone[port]:.1f}% to {100 * slowed[port]:.1f}% while "
+                           f"reads waited at the slow slave")
+    await _finish(tb)
+
+
+@cocotb.test()
+async def dma_throughput_two_slaves(dut):
+    """DR-22: 4 KB device reads that alternate between two slaves with 100 cycles of latency
+    fill the link with completions."""
+    tb, rules = await _start_two_slaves(dut, read_latency=(100, 100))
+    port = 0
+    tx = BeatCycles(tb, getattr(dut, f"p{port}_tx_valid"), getattr(dut, f"p{port}_tx_ready"))
+    catcher = CompletionCatcher(port)
+    tb.links[port].listeners.append(catcher)
+    count = 48
+    requests = await _reads_to(tb, port, [_page(index % 2, index // 2) for index in range(count)],
+                               4096)
+    await _drain(tb, catcher, requests)
+    _check_reads(tb, catcher, requests)
+    rate = _rate_of(tx.cycles, 0, count * 4096 // tb.build.beat_bytes)
+    target_line(tb, "dma_read_two_slaves", f"{100 * rate:.1f}% of the cycles carry a "
+                f"completion beat ({count} reads of 4 KB alternating between two slaves at 100 "
+                f"cycles, peak {rules.peak_reads[port]} reads on AXI)",
+                f">= {100 * LINK_SHARE:.1f}%")
+    if rate < LINK_SHARE:
+        tb.model.error(f"4 KB reads over two slaves: {100 * rate:.1f}% of the link")
+    await _finish(tb)
+
+
+@cocotb.test()
+async def dma_throughput_write_round_trip(dut):
+    """DR-26: device writes of MPS bytes at MPS 128, 256 and 512 fill the link when every B
+    comes back 533 cycles (1 us) after the last W beat of its write."""
+    tb, rules = await _start_two_slaves(dut, select=lambda address: 0,
+                                        write_latency=(B_ROUND_TRIP, B_ROUND_TRIP))
+    port = 0
+    w = BeatCycles(tb, dut.m_axi_wvalid, dut.m_axi_wready)
+    count = 384
+    for mps in (128, 256, 512):
+        await _set_mps(tb, port, mps)
+        start = len(w.cycles)
+        await _write_stream(tb, port, mps, count)
+        await wait_for(tb, lambda: len(w.cycles) - start >= count * mps // tb.build.beat_bytes,
+                       40000, "W beats of the device writes")
+        rate = _rate_of(w.cycles, start, count * mps // tb.build.beat_bytes)
+        target_line(tb, f"dma_write_{mps}_round_trip_{B_ROUND_TRIP}", f"{100 * rate:.1f}% of "
+                    f"the cycles carry a W beat ({count} writes of {mps} bytes, peak "
+                    f"{rules.peak_writes[port]} waiting for B)", f">= {100 * LINK_SHARE:.1f}%")
+        if rate < LINK_SHARE:
+            tb.model.error(f"writes of {mps} bytes with a B round trip of {B_ROUND_TRIP} cycles: "
+                           f"{100 * rate:.1f}% of the link")
+        await tb.wait_idle(limit=100000)
+        await ClockCycles(dut.clk, 2 * B_ROUND_TRIP)
+        for address in (0x80000, 0x80000 + mps * (count - 1)):
+            if tb.memory.read(address, mps) != pattern(address ^ 0x33, mps):
+                tb.model.error(f"device write at {address:#x} not in memory")
+    await _finish(tb)
+
+
+class FlagPoller:
+    """A reader of host memory that polls a flag every cycle and reads the data once the flag
+    shows, as a CPU waiting for a device would."""
+
+    def __init__(self, tb, data_address, data, flag_address, flag):
+        self.memory = tb.memory
+        self.data_address = data_address
+        self.data = data
+        self.flag_address = flag_address
+        self.flag = flag
+        self.seen = None
+        self.stale = None
+        tb.clock.samplers.append(self.step)
+
+    def step(self, cycle):
+        if self.seen is not None:
+            return
+        if self.memory.read(self.flag_address, len(self.flag)) == self.flag:
+            self.seen = cycle
+            if self.memory.read(self.data_address, len(self.data)) != self.data:
+                self.stale = cycle
+
+
+async def _data_then_flag(tb, port, data_address, flag_address, salt):
+    data = pattern(data_address ^ salt, 512)
+    flag = bytes([salt & 0xFF] * 16)
+    poller = FlagPoller(tb, data_address, data, flag_address, flag)
+    injector = ErrorInjector(tb.links[port], tb.model.ports[port].requester_id)
+    injector.memory_write(data_address, data, requester_id=_requester(tb, port))
+    injector.memory_write(flag_address, flag, requester_id=_requester(tb, port))
+    await wait_for(tb, lambda: poller.seen is not None, 20000, "the flag in host memory")
+    return poller
+
+
+@cocotb.test()
+async def dma_ordered_write_poll(dut):
+    """DR-21: host memory sends one ID's writes to two slaves at once, the data slave makes a
+    write visible after 2,000 cycles and the flag slave after 20. A device writes 512 bytes of
+    data and then a 16-byte flag in the next 4 KiB granule. With WRITE_ORDER clear this memory
+    shows the flag first; with it set a reader that sees the flag must see the data."""
+    tb, rules = await _start_two_slaves(dut, write_latency=(2000, 20), serialize_writes=False)
+    port = 0
+    poller = await _data_then_flag(tb, port, _page(0, 4), _page(1, 4), 0x5A)
+    if poller.stale is None:
+        tb.model.error("with WRITE_ORDER clear the flag never showed before its data, so this "
+                       "host memory does not reproduce the reordering")
+    await tb.wait_idle(limit=20000)
+    await tb.write_register(GLOBAL_DMA_CTRL, DMA_CTRL_ENABLE | WRITE_ORDER
+                            | (GRANULE_RESET << GRANULE_SHIFT))
+    for index in range(4):
+        poller = await _data_then_flag(tb, port, _page(0, 8 + index), _page(1, 8 + index),
+                                       0x30 + index)
+        if poller.stale is not None:
+            tb.model.error(f"WRITE_ORDER set: the flag at {poller.flag_address:#x} showed at "
+                           f"cycle {poller.seen} before its data at {poller.data_address:#x}")
+    tb.log.info(f"{rules.ordered_checked} AWs checked against the ordered-write rule")
+    await tb.write_register(GLOBAL_DMA_CTRL, DMA_CTRL_ENABLE | (GRANULE_RESET << GRANULE_SHIFT))
+    await _finish(tb)
+
+
+@cocotb.test()
+async def dma_throughput_write_order(dut):
+    """Device writes of 512 bytes to consecutive addresses over two slaves interleaved at
+    4 KB, with a B round trip of 533 cycles, with WRITE_ORDER clear and set. The mode costs a
+    round trip at every granule; no figure is stated, so both are printed."""
+    tb, rules = await _start_two_slaves(dut, write_latency=(B_ROUND_TRIP, B_ROUND_TRIP),
+                                        serialize_writes=False)
+    port = 0
+    w = BeatCycles(tb, dut.m_axi_wvalid, dut.m_axi_wready)
+    count = 192
+    for mode in (0, WRITE_ORDER):
+        await tb.write_register(GLOBAL_DMA_CTRL, DMA_CTRL_ENABLE | mode
+                                | (GRANULE_RESET << GRANULE_SHIFT))
+        start = len(w.cycles)
+        await _write_stream(tb, port, 512, count)
+        await wait_for(tb, lambda: len(w.cycles) - start >= count * 512 // tb.build.beat_bytes,
+                       200000, "W beats of the device writes")
+        rate = _rate_of(w.cycles, start, count * 512 // tb.build.beat_bytes)
+        name = "on" if mode else "off"
+        cost = 4096 / (4096 / (LINK_SHARE * tb.build.beat_bytes) + B_ROUND_TRIP)
+        target_line(tb, f"dma_write_order_{name}", f"{100 * rate:.1f}% of the cycles carry a "
+                    f"W beat ({count} writes of 512 bytes over two slaves, B round trip "
+                    f"{B_ROUND_TRIP} cycles)", "no stated target, the link needs "
+                    f"{100 * LINK_SHARE:.1f}%" + (f", one round trip per 4 KiB gives about "
+                                                   f"{100 * cost / tb.build.beat_bytes:.1f}%"
+                                                   if mode else ""))
+        await tb.wait_idle(limit=100000)
+        await ClockCycles(dut.clk, 2 * B_ROUND_TRIP)
+    tb.log.info(f"{rules.ordered_checked} AWs checked against the ordered-write rule")
+    await tb.write_register(GLOBAL_DMA_CTRL, DMA_CTRL_ENABLE | (GRANULE_RESET << GRANULE_SHIFT))
     await _finish(tb)

@@ -97,6 +97,17 @@ CASES = [
     ("cocotb_inbound", "dma_window", DEFAULT, []),
     ("cocotb_inbound", "dma_completion_order", DEFAULT, []),
     ("cocotb_inbound", "dma_malformed_requests", DEFAULT, []),
+    ("cocotb_inbound", "dma_slow_slave", DEFAULT,
+     known("every read of a port carries one ARID, so an interconnect that keeps one ID at one "
+           "slave holds the port's fast reads behind its slow one (DR-22, DR-23)")),
+    ("cocotb_inbound", "dma_throughput_two_slaves", DEFAULT,
+     known("one ARID per port is serialized across two slaves, 38.8% of the link (DR-22)")),
+    ("cocotb_inbound", "dma_throughput_write_round_trip", DEFAULT,
+     known("16 writes per port waiting for B carry 5.9% of the link at MPS 128 with a B round "
+           "trip of 533 cycles (DR-26)")),
+    ("cocotb_inbound", "dma_ordered_write_poll", DEFAULT,
+     known("DMA_CTRL.WRITE_ORDER is not built, so the flag shows before its data (DR-21)")),
+    ("cocotb_inbound", "dma_throughput_write_order", DEFAULT, []),
     ("cocotb_inbound", "dma_read_sizes", SMALL, []),
     ("cocotb_inbound", "dma_write_sizes", SMALL, []),
     ("cocotb_inbound", "dma_throughput", SMALL, []),
