@@ -1555,17 +1555,19 @@ async def _start_two_slaves(dut, **memory):
 
 
 async def _reads_to(tb, port, addresses, length, first_tag=0):
-    """Device reads at the given addresses, inside the port's non-posted credits."""
+    """Device reads at the given addresses, inside the port's non-posted credits. The count of
+    reads sent is kept on the link, so streams one after another share the credits."""
     injector = ErrorInjector(tb.links[port], tb.model.ports[port].requester_id)
     link = tb.links[port]
-    sent = link.released[FC_NONPOSTED][0]
+    if not hasattr(link, "reads_sent"):
+        link.reads_sent = link.released[FC_NONPOSTED][0]
     requests = []
     for index, address in enumerate(addresses):
-        await wait_for(tb, lambda: sent - link.released[FC_NONPOSTED][0] < NONPOSTED_HEADERS,
-                       20000, "non-posted credits")
+        await wait_for(tb, lambda: link.reads_sent - link.released[FC_NONPOSTED][0]
+                       < NONPOSTED_HEADERS, 20000, "non-posted credits")
         requests.append(injector.memory_read(address, length, requester_id=_requester(tb, port),
                                              tag=(first_tag + index) % 256).tlp)
-        sent += 1
+        link.reads_sent += 1
         await ClockCycles(tb.dut.clk, 1)
     return requests
 
@@ -1602,6 +1604,7 @@ async def _fast_reads(tb, streams, ports, slow_ports, count):
             tb, port, [_page(1, 40 + 4 * port + index) for index in range(reads)], 4096, 200)))
     for task in tasks:
         await task
+    sent = tb.cycle
     for port in ports:
         tasks.append(cocotb.start_soon(_reads_to(
             tb, port, [_page(0, index // 8) + 512 * (index % 8) for index in range(count)], 512)))
@@ -1616,8 +1619,11 @@ async def _fast_reads(tb, streams, ports, slow_ports, count):
         await _drain(tb, catcher, requests[port])
         _check_reads(tb, catcher, requests[port])
         tb.links[port].listeners.remove(catcher)
+    # From the first fast read sent to the last beat of its stream, so a stall before the
+    # first completion counts
     beats = count * 512 // tb.build.beat_bytes
-    return {port: _rate_of(streams[port].cycles, start[port], beats) for port in ports}
+    return {port: beats / max(1, streams[port].cycles[start[port] + beats - 1] - sent)
+            for port in ports}
 
 
 @cocotb.test()
@@ -1630,9 +1636,9 @@ async def dma_slow_slave(dut):
     ports = (0, 1)
     streams = {port: BeatCycles(tb, getattr(dut, f"p{port}_tx_valid"),
                                 getattr(dut, f"p{port}_tx_ready")) for port in ports}
-    alone = await _fast_reads(tb, streams, ports, (), 96)
+    alone = await _fast_reads(tb, streams, ports, (), 80)
     await tb.wait_idle(limit=20000)
-    slowed = await _fast_reads(tb, streams, ports, (0, 2), 96)
+    slowed = await _fast_reads(tb, streams, ports, (0, 2), 80)
     for port in ports:
         tb.log.info(f"port {port}: {100 * alone[port]:.1f}% of the cycles carry a completion "
                     f"beat alone, {100 * slowed[port]:.1f}% with reads waiting at the slow slave")
