@@ -273,7 +273,7 @@ CI runs every top-level test on seed 1. On the default build, ``read_basic``, ``
 were also run on seeds 7 and 11 and passed, as were ``device_read_after_own_write``,
 ``msix_records``, ``record_backpressure``, ``err_messages``, ``intx_overlap``,
 ``dma_completion_order``, ``reset_traffic`` and ``dma_reset_traffic`` on both seeds.
-``reset_write_traffic`` passed on seeds 1 and 11 and fails on seed 7 (see Known issues). Other
+``reset_write_traffic`` passed on seeds 1, 7 and 11. Other
 seeds change the random initial state as
 well as the traffic, so they are how a dependence on initial values shows up.
 
