@@ -266,3 +266,27 @@ def test_not_built_predicts_no_episode():
     assert model.containment.trigger(0, 10, "software") is None
     assert model.containment.occur(0, "RX_OVERFLOW", 10, 0)
     assert model.containment.current(0) is None
+
+
+def test_read_held_in_the_front_end_at_release():
+    """A read held by the per-ID rule at the trigger is not the port's: the release need not
+    wait for it. Once its hold ends after the release it must get its own data, and one whose
+    hold ends while the port is contained must be answered before the release."""
+    model, clock = _model()
+    first = ArRecord(0x15, model.ports[0].windows[0].base, 0, 6, 1, False, cycle=10)
+    model.on_ar(first)
+    queued = ArRecord(0x15, model.ports[1].windows[0].base, 0, 6, 1, False, cycle=11)
+    model.on_ar(queued)
+    assert queued.held and not first.held
+    containment = model.containment
+    episode = containment.trigger(1, 100, "software")
+    queued_piece = next(piece for piece in model.pieces if piece.ar is queued)
+    assert queued_piece in episode.queued and queued_piece not in episode.affected
+    containment.request_release(1, 101)
+    assert containment.release_allowed(1, 200)
+
+    # Its hold ends while the port is contained: the port must answer it before the release
+    model.burst_answered(first, 150)
+    assert not queued.held and queued.hold_end == 150
+    assert queued_piece in episode.handed
+    assert not containment.release_allowed(1, 150 + GRACE + 1)
