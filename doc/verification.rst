@@ -716,7 +716,10 @@ The tests below cover device requests, messages, containment and error records.
      - One port's device stops returning posted credits, its posted buffer fills and its next
        write waits at the head of AW with writes to every other port behind it. None of them is
        answered until the credit stall contains the port, then all get OKAY, the stalled
-       port's head write gets SLVERR or OKAY, and every MWr to the other ports leaves
+       port's head write gets SLVERR or OKAY, and every MWr to the other ports leaves. The AW
+       channel must take a write again within ``CREDIT_STALL`` plus the rows of the posted
+       buffer, the TLPs they hold and 32 cycles of the port's last posted TLP (2030 cycles
+       measured against 2320 at ``CREDIT_STALL`` 2000 and MPS 512)
      - written
    * - ``error_kinds``
      - Each completion error kind injected alone, with its status bit, count, header log, port
