@@ -1,5 +1,7 @@
 """Verilator builds and cocotb runs for the pytest suites under dv/."""
 
+import fcntl
+import hashlib
 import os
 import shutil
 import sys
@@ -32,11 +34,69 @@ BUILD_ARGS = [
     "-O3",
 ]
 
+# Line, branch and cover point counts come from the same runs as the tests.
+# TCL_COVERAGE=0 builds without them (mutant copies, regression runs).
+COVERAGE = os.environ.get("TCL_COVERAGE", "1") != "0"
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"] if COVERAGE else []
+COVERAGE_DIR = Path(os.environ.get("TCL_COVERAGE_DIR", BUILD / "coverage"))
+BUILD_ARGS += COVERAGE_ARGS
+
 # Random initial state of every variable, from the simulation seed
 PLUSARGS = ["+verilator+rand+reset+2"]
 
 # Testbench tops instantiate tcl_tb_assert_gate next to the design
 TB_SOURCES = [REPO / "dv" / "common" / "tcl_tb_assert_gate.sv"]
+
+# Cover points bound into the units, one file per unit
+COVER = REPO / "dv" / "tb"
+
+
+def pick_seed(listed):
+    """The seed of one run. TCL_SEED, set by make regress, replaces the seed a test lists."""
+    return int(os.environ.get("TCL_SEED", listed))
+
+
+def coverage_plusargs(suite, name):
+    """Plusargs that send one run's coverage data to its own file.
+
+    The .want file beside it records that the run was started, so make coverage can tell a
+    run that wrote no data from one that never ran.
+    """
+    if not COVERAGE:
+        return []
+    path = COVERAGE_DIR / suite / f"{name}.dat"
+    path.parent.mkdir(parents=True, exist_ok=True)
+    path.unlink(missing_ok=True)
+    path.with_suffix(".want").write_text("")
+    return [f"+verilator+coverage+file+{path}"]
+
+
+def check_coverage(suite, name):
+    if COVERAGE and not (COVERAGE_DIR / suite / f"{name}.dat").is_file():
+        raise AssertionError(f"{suite}/{name}: the run wrote no coverage data")
+
+
+def fingerprint(sources, *settings):
+    digest = hashlib.sha256(repr(settings).encode())
+    for source in sources:
+        source = Path(source)
+        digest.update(str(source).encode())
+        digest.update(source.read_bytes() if source.is_file() else b"missing")
+    return digest.hexdigest()
+
+
+def shared_build(build_dir, digest, build):
+    """Run build() once per source state, under a lock shared by the pytest-xdist workers."""
+    build_dir = Path(build_dir)
+    build_dir.mkdir(parents=True, exist_ok=True)
+    stamp = build_dir / "fingerprint"
+    with open(build_dir.parent / f"{build_dir.name}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if stamp.is_file() and stamp.read_text() == digest:
+            return
+        stamp.unlink(missing_ok=True)
+        build()
+        stamp.write_text(digest)
 
 
 def read_file_list(path):
@@ -104,78 +164,98 @@ def run(
     all_sources += [Path(source).resolve() for source in sources] + TB_SOURCES
 
     runner = cocotb_runner.get_runner("verilator")
-    runner.build(
+    args = BUILD_ARGS + list(build_args)
+    digest = fingerprint(all_sources + [REPO / "rtl" / "tcl_typedef.svh"], toplevel,
+                         parameters, args, timescale)
+    shared_build(build_dir, digest, lambda: runner.build(
         sources=all_sources,
         hdl_toplevel=toplevel,
         parameters=parameters or {},
-        build_args=BUILD_ARGS + list(build_args),
+        build_args=args,
         build_dir=build_dir,
         timescale=timescale,
         always=True,
         log_file=build_dir / "build.log",
-    )
+    ))
+    run_seed = pick_seed(seed)
+    run_name = f"{name}-s{run_seed}"
     results = runner.test(
         test_module=test_path.stem,
         hdl_toplevel=toplevel,
         testcase=testcase,
-        seed=seed,
-        plusargs=PLUSARGS + [f"+verilator+seed+{seed}"] + list(plusargs),
+        seed=run_seed,
+        plusargs=PLUSARGS + [f"+verilator+seed+{run_seed}"] + list(plusargs)
+        + coverage_plusargs(str(suite).replace("/", "_"), run_name),
         build_dir=build_dir,
         test_dir=build_dir,
-        results_xml=str(build_dir / "results.xml"),
-        log_file=build_dir / "sim.log",
+        results_xml=str(build_dir / f"{run_name}.xml"),
+        log_file=build_dir / f"{run_name}.log",
     )
     check_results(results)
+    check_coverage(str(suite).replace("/", "_"), run_name)
     return results
 
 
-class WorkerBuilds:
-    """Models of one unit bench, built once per build name and pytest-xdist worker.
+class SharedBuilds:
+    """Models of one unit bench, built once per build name and source state.
 
-    Each worker keeps its own build folder, build/<suite>/<build>-<worker>, so two workers never
-    rebuild one model, and a worker builds a model the first time a test asks for it.
+    Every pytest-xdist worker uses the one model in build/<suite>/<build>; the first worker to
+    need it builds it under a lock while the others wait.
     """
 
-    def __init__(self, suite, toplevel, test_module, sources, builds):
+    def __init__(self, suite, toplevel, test_module, sources, builds, includes=(), env=None):
         self.suite = suite
         self.toplevel = toplevel
         self.test_module = test_module
-        self.sources = sources
+        self.sources = list(sources)
         self.builds = builds
-        self.runners = {}
+        self.includes = list(includes) or [REPO / "rtl"]
+        self.env = env or {}
 
     def build_dir(self, build_name):
-        worker = os.environ.get("PYTEST_XDIST_WORKER")
-        name = f"{build_name}-{worker}" if worker else build_name
-        return BUILD / self.suite / name
+        return BUILD / self.suite / build_name
 
     def runner(self, build_name):
-        if build_name not in self.runners:
-            runner = cocotb_runner.get_runner("verilator")
-            runner.build(
-                sources=self.sources,
-                includes=[REPO / "rtl"],
-                hdl_toplevel=self.toplevel,
-                parameters=self.builds[build_name],
-                build_args=BUILD_ARGS + ["--build-jobs", "2"],
-                build_dir=self.build_dir(build_name),
-                always=True,
-                log_file=self.build_dir(build_name) / "build.log",
-            )
-            self.runners[build_name] = runner
-        return self.runners[build_name]
+        runner = cocotb_runner.get_runner("verilator")
+        args = BUILD_ARGS + ["--build-jobs", "2"]
+        headers = sorted((REPO / "rtl").rglob("*.svh"))
+        digest = fingerprint(self.sources + headers, self.toplevel, self.builds[build_name],
+                             args)
+        folder = self.build_dir(build_name)
+        shared_build(folder, digest, lambda: runner.build(
+            sources=self.sources,
+            includes=self.includes,
+            hdl_toplevel=self.toplevel,
+            parameters=self.builds[build_name],
+            build_args=args,
+            build_dir=folder,
+            always=True,
+            log_file=folder / "build.log",
+        ))
+        return runner
 
-    def run(self, build_name, testcase, seed):
+    def run(self, build_name, testcase, listed_seed, extra_env=None):
         """Run one cocotb test on its build and fail unless it passed."""
-        build_dir = self.build_dir(build_name)
+        folder = self.build_dir(build_name)
+        run_seed = pick_seed(listed_seed)
+        run_name = f"{build_name}-{testcase}-s{run_seed}"
+        run_dir = folder / run_name
+        run_dir.mkdir(parents=True, exist_ok=True)
+        env = dict(self.env)
+        env.update(extra_env or {})
         results = self.runner(build_name).test(
             hdl_toplevel=self.toplevel,
+            hdl_toplevel_lang="verilog",
             test_module=self.test_module,
             testcase=testcase,
-            build_dir=build_dir,
-            seed=seed,
-            plusargs=PLUSARGS + [f"+verilator+seed+{seed}"],
-            results_xml=str(build_dir / f"{testcase}.xml"),
-            log_file=build_dir / f"{testcase}.log",
+            build_dir=folder,
+            test_dir=run_dir,
+            seed=run_seed,
+            plusargs=PLUSARGS + [f"+verilator+seed+{run_seed}"]
+            + coverage_plusargs(self.suite, run_name),
+            extra_env=env,
+            results_xml=str(run_dir / "results.xml"),
+            log_file=run_dir / "sim.log",
         )
         check_results(results)
+        check_coverage(self.suite, run_name)

@@ -1,7 +1,6 @@
 """Builds tcl_tb_top once per configuration and runs one cocotb test on it."""
 
 import fcntl
-import hashlib
 import os
 import resource
 from pathlib import Path
@@ -10,6 +9,8 @@ import cocotb_tools.runner as cocotb_runner
 from cocotb_tools.check_results import get_results
 
 from model import BuildConfig
+from tcl_runner import (COVERAGE_ARGS, check_coverage, coverage_plusargs, fingerprint,
+                        pick_seed)
 
 REPO = Path(__file__).resolve().parents[2]
 DV = REPO / "dv"
@@ -27,7 +28,15 @@ VERILATOR_ARGS = [
     "-Wno-style",
     "-Wno-MULTIDRIVEN",
     "-Wno-SYNCASYNCNET",
-]
+] + COVERAGE_ARGS
+
+# The large build spends most of its compile in gcc and runs one short smoke, so its C++ is
+# compiled without optimisation. The -O0 in CFLAGS follows the Makefile's -Os and wins.
+CHEAP_COMPILE_TAG_SLOTS = 8 * 1024
+CHEAP_COMPILE_ARGS = ["-CFLAGS", "-O0"]
+
+# Cover points bound into the units
+COVER_SOURCES = sorted((DV / "tb").glob("tcl_cover_*.sv"))
 
 # Keep the C++ compile inside the team's two-job share.
 cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
@@ -55,15 +64,17 @@ def _listed_files(path, seen=None):
     return files
 
 
+def _verilator_args(build):
+    args = list(VERILATOR_ARGS)
+    if build.ports * build.tags >= CHEAP_COMPILE_TAG_SLOTS:
+        args += CHEAP_COMPILE_ARGS
+    return args
+
+
 def _fingerprint(build):
-    digest = hashlib.sha256()
-    digest.update(repr(sorted(build.parameters().items())).encode())
-    digest.update(" ".join(VERILATOR_ARGS).encode())
     bench = [FILE_LIST, TB_TOP, ASSERT_GATE, REPO / "rtl" / "tcl_typedef.svh"]
-    for path in _listed_files(FILE_LIST) + bench:
-        digest.update(str(path).encode())
-        digest.update(path.read_bytes() if path.exists() else b"missing")
-    return digest.hexdigest()
+    return fingerprint(_listed_files(FILE_LIST) + bench + COVER_SOURCES,
+                       sorted(build.parameters().items()), _verilator_args(build))
 
 
 def build_dir(build):
@@ -95,11 +106,11 @@ def ensure_built(build):
 
 def _build(runner, build, directory):
     runner.build(
-        sources=[TB_TOP, ASSERT_GATE],
+        sources=[TB_TOP, ASSERT_GATE, *COVER_SOURCES],
         hdl_toplevel="tcl_tb_top",
         includes=[REPO / "rtl"],
         parameters=build.parameters(),
-        build_args=["-f", str(FILE_LIST)] + VERILATOR_ARGS,
+        build_args=["-f", str(FILE_LIST)] + _verilator_args(build),
         build_dir=directory,
         cwd=REPO,
         timescale=("1ns", "1ps"),
@@ -109,9 +120,11 @@ def _build(runner, build, directory):
 
 def run(module, testcase, build=None, seed=1, env=None):
     build = build or BuildConfig()
+    seed = pick_seed(seed)
     directory = ensure_built(build)
     runner = cocotb_runner.get_runner("verilator")
-    test_dir = directory / "runs" / testcase
+    run_name = f"{build.name}-{testcase}-s{seed}"
+    test_dir = directory / "runs" / f"{testcase}-s{seed}"
     test_dir.mkdir(parents=True, exist_ok=True)
     extra_env = {
         "TCL_PORTS": str(build.ports),
@@ -130,7 +143,8 @@ def run(module, testcase, build=None, seed=1, env=None):
         seed=seed,
         build_dir=directory,
         test_dir=test_dir,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+        + coverage_plusargs("top", run_name),
         extra_env=extra_env,
         results_xml=str(test_dir / "results.xml"),
         log_file=test_dir / "sim.log",
@@ -143,3 +157,4 @@ def run(module, testcase, build=None, seed=1, env=None):
                 print(line[line.index("TARGET "):])
     assert total >= 1, f"{testcase}: no cocotb test ran"
     assert failed == 0, f"{testcase}: failed, see {log.relative_to(REPO)}"
+    check_coverage("top", run_name)

@@ -38,7 +38,7 @@ TESTS = [
     ("tags256", "flush_walk", 411, (pytest.mark.slow,)),
 ]
 
-BENCH = tcl_runner.WorkerBuilds("unit_contain", "tb_contain", "contain_tests", SOURCES, BUILDS)
+BENCH = tcl_runner.SharedBuilds("unit_contain", "tb_contain", "contain_tests", SOURCES, BUILDS)
 
 
 @pytest.mark.parametrize(

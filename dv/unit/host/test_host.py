@@ -1,7 +1,5 @@
 """Build the host front end testbench with Verilator and run its cocotb tests."""
 
-import fcntl
-import hashlib
 import os
 from pathlib import Path
 
@@ -70,28 +68,21 @@ def simulator(request):
     name = request.param
     sources = [RTL / source for source in SOURCES] + [HERE / "tcl_host_tb.sv"]
     sources += tcl_runner.TB_SOURCES
-    digest = hashlib.sha256(repr((BUILDS[name], tcl_runner.BUILD_ARGS)).encode())
-    for source in sources + [RTL / "tcl_typedef.svh"]:
-        digest.update(source.read_bytes())
+    digest = tcl_runner.fingerprint(sources + [RTL / "tcl_typedef.svh"], BUILDS[name],
+                                    tcl_runner.BUILD_ARGS)
     directory = BUILD / name
-    directory.mkdir(parents=True, exist_ok=True)
-    stamp = directory / "fingerprint"
     sim = cocotb_runner.get_runner("verilator")
-    with open(BUILD / f"{name}.lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        if not stamp.exists() or stamp.read_text() != digest.hexdigest():
-            stamp.unlink(missing_ok=True)
-            sim.build(
-                sources=sources,
-                includes=[RTL],
-                hdl_toplevel="tcl_host_tb",
-                parameters=BUILDS[name],
-                build_args=tcl_runner.BUILD_ARGS,
-                build_dir=directory,
-                timescale=("1ns", "1ps"),
-                log_file=directory / "build.log",
-            )
-            stamp.write_text(digest.hexdigest())
+    tcl_runner.shared_build(directory, digest, lambda: sim.build(
+        sources=sources,
+        includes=[RTL],
+        hdl_toplevel="tcl_host_tb",
+        parameters=BUILDS[name],
+        build_args=tcl_runner.BUILD_ARGS + ["--build-jobs", "2"],
+        build_dir=directory,
+        always=True,
+        timescale=("1ns", "1ps"),
+        log_file=directory / "build.log",
+    ))
     return name, sim
 
 
@@ -99,6 +90,8 @@ def simulator(request):
 @pytest.mark.parametrize("test", TESTS)
 def test_host_frontend(simulator, test, seed):
     name, sim = simulator
+    # The second seed of each test stays one above the first under make regress
+    seed = tcl_runner.pick_seed(1) + seed - 1
     run_dir = BUILD / name / f"{test}_{seed}"
     results = sim.test(
         hdl_toplevel="tcl_host_tb",
@@ -106,7 +99,8 @@ def test_host_frontend(simulator, test, seed):
         test_module="test_host_frontend",
         testcase=test,
         seed=seed,
-        plusargs=tcl_runner.PLUSARGS + [f"+verilator+seed+{seed}"],
+        plusargs=tcl_runner.PLUSARGS + [f"+verilator+seed+{seed}"]
+        + tcl_runner.coverage_plusargs("unit_host", f"{name}-{test}-s{seed}"),
         extra_env={
             "TCL_SEED": str(seed),
             "TCL_TAGS": str(BUILDS[name]["Tags"]),
@@ -118,3 +112,4 @@ def test_host_frontend(simulator, test, seed):
         log_file=run_dir / "sim.log",
     )
     tcl_runner.check_results(results)
+    tcl_runner.check_coverage("unit_host", f"{name}-{test}-s{seed}")

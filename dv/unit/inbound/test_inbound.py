@@ -1,20 +1,16 @@
 """Builds the inbound path unit bench with Verilator and runs its cocotb tests."""
 
-import fcntl
-import hashlib
+import os
 import sys
 from pathlib import Path
 
 import pytest
-from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 sys.path.insert(0, str(ROOT / "dv"))
 
 import tcl_runner  # noqa: E402
-
-BUILD_ARGS = tcl_runner.BUILD_ARGS + ["--build-jobs", "2"]
 
 BUILDS = {
     "data512": {"DATA_BITS": 512},
@@ -59,52 +55,10 @@ def sources():
             HERE / "tb_inbound.sv"]
 
 
-def build_dir(build):
-    return ROOT / "build" / "unit_inbound" / build
-
-
-def build(build_name):
-    """Build once per source state, under a lock shared by the pytest-xdist workers."""
-    folder = build_dir(build_name)
-    folder.mkdir(parents=True, exist_ok=True)
-    digest = hashlib.sha256()
-    for source in sources() + [ROOT / "rtl" / "tcl_typedef.svh"]:
-        digest.update(source.read_bytes())
-    digest.update(repr((BUILDS[build_name], BUILD_ARGS)).encode())
-    stamp = folder / "build.stamp"
-    runner = get_runner("verilator")
-    with open(folder / "build.lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        if not stamp.is_file() or stamp.read_text() != digest.hexdigest():
-            stamp.unlink(missing_ok=True)
-            runner.build(
-                sources=sources(),
-                includes=[ROOT / "rtl"],
-                hdl_toplevel="tb_inbound",
-                parameters=BUILDS[build_name],
-                build_args=BUILD_ARGS,
-                build_dir=folder,
-                always=True,
-                log_file=folder / "build.log",
-            )
-            stamp.write_text(digest.hexdigest())
-    return runner
+BENCH = tcl_runner.SharedBuilds("unit_inbound", "tb_inbound", "inbound_tests", sources(), BUILDS,
+                                env={"PYTHONPATH": os.pathsep.join([str(HERE), str(ROOT / "dv")])})
 
 
 @pytest.mark.parametrize("build_name,testcase", TESTS, ids=[f"{b}-{t}" for b, t in TESTS])
 def test_inbound(build_name, testcase):
-    runner = build(build_name)
-    results = runner.test(
-        test_module="inbound_tests",
-        hdl_toplevel="tb_inbound",
-        testcase=testcase,
-        seed=1,
-        plusargs=tcl_runner.PLUSARGS + ["+verilator+seed+1"],
-        hdl_toplevel_lang="verilog",
-        build_dir=build_dir(build_name),
-        test_dir=build_dir(build_name) / testcase,
-        results_xml=str(build_dir(build_name) / testcase / "results.xml"),
-        log_file=build_dir(build_name) / testcase / "sim.log",
-        extra_env={"PYTHONPATH": str(HERE)},
-    )
-    tcl_runner.check_results(results)
+    BENCH.run(build_name, testcase, 1)

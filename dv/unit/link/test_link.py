@@ -1,6 +1,5 @@
 """Unit tests of the link-side port units: build with Verilator and run the cocotb modules."""
 
-import fcntl
 import os
 from pathlib import Path
 
@@ -44,33 +43,35 @@ MODULES = ["ob_read_tests", "fc_manager_tests", "tx_path_tests", "rx_parser_test
 def build():
     """One model holds every bench, so the Verilator runtime is compiled once for all modules."""
     runner = get_runner("verilator")
-
-    # pytest-xdist workers share the model; the first builds it while the others wait
-    BUILD.mkdir(parents=True, exist_ok=True)
-    with open(BUILD.parent / "unit_link.lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        runner.build(
-            sources=SOURCES,
-            includes=[ROOT / "rtl"],
-            hdl_toplevel="tb_link",
-            build_dir=BUILD,
-            build_args=tcl_runner.BUILD_ARGS,
-            always=False,
-        )
+    args = tcl_runner.BUILD_ARGS + ["--build-jobs", "2"]
+    digest = tcl_runner.fingerprint(SOURCES + sorted((ROOT / "rtl").rglob("*.svh")), args)
+    tcl_runner.shared_build(BUILD, digest, lambda: runner.build(
+        sources=SOURCES,
+        includes=[ROOT / "rtl"],
+        hdl_toplevel="tb_link",
+        build_dir=BUILD,
+        build_args=args,
+        always=True,
+        log_file=BUILD / "build.log",
+    ))
     return runner
 
 
 @pytest.mark.parametrize("module", MODULES)
 def test_unit(module):
     runner = build()
+    seed = tcl_runner.pick_seed(1)
+    run_name = f"{module}-s{seed}"
     results = runner.test(
         hdl_toplevel="tb_link",
         test_module=module,
         build_dir=BUILD,
-        test_dir=BUILD / module,
-        results_xml=str(BUILD / module / "results.xml"),
-        seed=1,
-        plusargs=tcl_runner.PLUSARGS + ["+verilator+seed+1"],
+        test_dir=BUILD / run_name,
+        results_xml=str(BUILD / run_name / "results.xml"),
+        seed=seed,
+        plusargs=tcl_runner.PLUSARGS + [f"+verilator+seed+{seed}"]
+        + tcl_runner.coverage_plusargs("unit_link", run_name),
         extra_env={"PYTHONPATH": str(HERE)},
     )
     tcl_runner.check_results(results)
+    tcl_runner.check_coverage("unit_link", run_name)

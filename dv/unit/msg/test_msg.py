@@ -36,7 +36,7 @@ TESTS = [
     ("ports8", "record_backpressure", 522),
 ]
 
-BENCH = tcl_runner.WorkerBuilds("unit_msg", "tb_msg", "msg_tests", SOURCES, BUILDS)
+BENCH = tcl_runner.SharedBuilds("unit_msg", "tb_msg", "msg_tests", SOURCES, BUILDS)
 
 
 @pytest.mark.parametrize(

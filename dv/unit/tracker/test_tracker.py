@@ -51,7 +51,7 @@ TESTS = [
     ("tags1024", "admission_random", 302, (SLOW,)),
 ]
 
-BENCH = tcl_runner.WorkerBuilds("unit_tracker", "tb_tracker", "tracker_tests", SOURCES, BUILDS)
+BENCH = tcl_runner.SharedBuilds("unit_tracker", "tb_tracker", "tracker_tests", SOURCES, BUILDS)
 
 
 @pytest.mark.parametrize(

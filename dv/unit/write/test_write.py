@@ -1,7 +1,5 @@
 """Builds the write engine unit testbench with Verilator and runs its cocotb tests."""
 
-import fcntl
-import os
 import sys
 from pathlib import Path
 
@@ -37,33 +35,37 @@ def sources():
 def build(data_bits):
     runner = get_runner("verilator")
     build_dir = ROOT / "build" / "unit_write" / f"data{data_bits}"
-    build_dir.mkdir(parents=True, exist_ok=True)
-    with open(build_dir.parent / f"data{data_bits}.lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        runner.build(
-            sources=sources(),
-            includes=[ROOT / "rtl"],
-            hdl_toplevel="tb_ob_write",
-            parameters={"DATA_BITS": data_bits},
-            build_dir=build_dir,
-            build_args=BUILD_ARGS,
-            always=False,
-        )
+    digest = tcl_runner.fingerprint(sources() + sorted((ROOT / "rtl").rglob("*.svh")),
+                                    data_bits, BUILD_ARGS)
+    tcl_runner.shared_build(build_dir, digest, lambda: runner.build(
+        sources=sources(),
+        includes=[ROOT / "rtl"],
+        hdl_toplevel="tb_ob_write",
+        parameters={"DATA_BITS": data_bits},
+        build_dir=build_dir,
+        build_args=BUILD_ARGS,
+        always=True,
+        log_file=build_dir / "build.log",
+    ))
     return runner, build_dir
 
 
 @pytest.mark.parametrize("data_bits,name", TESTS, ids=[f"data{d}-{n}" for d, n in TESTS])
 def test_write(data_bits, name):
     runner, build_dir = build(data_bits)
+    seed = tcl_runner.pick_seed(1)
+    run_name = f"data{data_bits}-{name}-s{seed}"
     results = runner.test(
         hdl_toplevel="tb_ob_write",
         test_module="write_tests",
         testcase=name,
         build_dir=build_dir,
-        test_dir=build_dir / name,
-        results_xml=str(build_dir / name / "results.xml"),
-        seed=1,
-        plusargs=tcl_runner.PLUSARGS + ["+verilator+seed+1"],
+        test_dir=build_dir / run_name,
+        results_xml=str(build_dir / run_name / "results.xml"),
+        seed=seed,
+        plusargs=tcl_runner.PLUSARGS + [f"+verilator+seed+{seed}"]
+        + tcl_runner.coverage_plusargs("unit_write", run_name),
         extra_env={"TCL_WRITE_DATA_BITS": str(data_bits)},
     )
     tcl_runner.check_results(results)
+    tcl_runner.check_coverage("unit_write", run_name)
