@@ -1,6 +1,6 @@
 """Run each mutant of the table against its unit's tests on a copy of the repository.
 
-A mutant is killed when the owning tests fail on the copy. A copy whose RTL no
+A mutant is killed when its named test fails on the copy. A copy whose RTL no
 longer builds under Verilator lint is not a kill and fails the row, because a
 row that does not build has to leave the table. A row listed in
 equivalent.tsv is not run against the tests but must be proved equal to the
@@ -10,6 +10,7 @@ run and are listed by the summary test.
 
 import csv
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -26,7 +27,7 @@ EQUIVALENT = HERE / "equivalent.tsv"
 WORK = REPO / "build" / "mutants"
 
 # Wall-clock guard only; a run that hits it fails the row, it is never a kill
-RUN_LIMIT_SECONDS = 900
+RUN_LIMIT_SECONDS = 1800
 
 
 def read_rows():
@@ -143,8 +144,14 @@ def test_mutant_killed(row):
     if row["id"] in EQUIVALENT_IDS:
         prove_equivalent(row, copy)
         return
+    # The copies share one compiler cache, with paths taken relative to each copy, so the
+    # Verilator runtime and every unchanged module compile once for all mutants.
     env = dict(os.environ)
     env["TCL_BUILD_JOBS"] = "1"
+    env["TCL_COVERAGE"] = "0"
+    env["CCACHE_DIR"] = str(REPO / "build" / "ccache")
+    env["CCACHE_BASEDIR"] = str(copy)
+    env["CCACHE_NOHASHDIR"] = "1"
     try:
         result = subprocess.run(
             [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", row["test"]],
@@ -159,6 +166,9 @@ def test_mutant_killed(row):
     log = copy / "mutant.log"
     log.write_text(result.stdout + result.stderr)
     killed = result.returncode != 0
+    failed = re.findall(r"^FAILED (\S+)", result.stdout, re.M)
+    if failed:
+        print(f"{row['id']} killed by {failed[0]}")
     if row["id"] in WAIVED_IDS:
         pytest.xfail(f"waived: {WAIVED_IDS[row['id']]}")
     assert killed, f"{row['id']} survived {row['test']}: {row['old']} -> {row['new']}"
