@@ -31,14 +31,18 @@ MACROS := $(notdir $(basename $(filter rtl/asap7/fake%,$(file <rtl/tcl_asap7_mod
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall -Wno-SYNCASYNCNET syn/lint_waivers.vlt
 SLANG_LINT := $(SLANG) -q -Werror
 
-.PHONY: help lint elab test mutants targets model format clean lint-common elab-common \
+.PHONY: help lint elab test regress coverage mutants targets model format clean lint-common \
+	elab-common \
 	$(addprefix target-,$(TARGETS)) \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
 	@echo "make lint   Verilator -Wall and slang on the common blocks and on each build ($(BUILDS))"
 	@echo "make elab   Yosys structural checks (latches, loops, drivers) on the same"
-	@echo "make test   pytest over $(TESTS) with $(JOBS) workers, tests marked slow left out"
+	@echo "make test   pytest over $(TESTS) with $(JOBS) workers, tests marked regress left out,"
+	@echo "            with line, branch and cover point data in $(COVERAGE_DATA)"
+	@echo "make coverage  merge the data of make test and check it against the limits"
+	@echo "make regress  every test, the regress set included, on seeds $(REGRESS_SEEDS) (outside CI)"
 	@echo "make mutants  one-line RTL faults of the enabled units against their own tests"
 	@echo "make targets  measured targets (target-r-busy, target-latency, target-timeout,"
 	@echo "            target-link-throughput, target-ur-flood, target-write-throughput,"
@@ -81,9 +85,37 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 
 # TESTS narrows the run, for example TESTS=dv/common
 TESTS ?= dv
+COVERAGE_DATA := $(BUILD)/coverage
+REGRESS_SEEDS := 1 7 11
+
+# Given together on one command line, the targets below run in this order even under -j:
+# lint and elab, test, coverage, formal, mutants.
+test: | $(filter lint elab,$(MAKECMDGOALS))
+coverage: | $(filter test,$(MAKECMDGOALS))
+mutants: | $(filter lint elab test coverage formal,$(MAKECMDGOALS))
+ifneq ($(wildcard dv/formal/formal.mk),)
+formal: | $(filter lint elab test coverage,$(MAKECMDGOALS))
+endif
 
 test:
-	$(PYTHON) -m pytest $(TESTS) -n $(JOBS) -m "not slow" --ignore=dv/mutants
+	rm -rf $(COVERAGE_DATA)
+	$(PYTHON) -m pytest $(TESTS) -n $(JOBS) -m "not regress" --ignore=dv/mutants
+
+coverage:
+	$(PYTHON) dv/coverage/check_coverage.py $(COVERAGE_DATA) $(BUILD)/coverage-report
+
+# Every test on each seed, with its coverage data apart from that of make test
+regress:
+	@mkdir -p $(BUILD)/regress
+	@status=0; for seed in $(REGRESS_SEEDS); do \
+	  echo "make regress: seed $$seed, log in $(BUILD)/regress/seed$$seed.log"; \
+	  rm -rf $(BUILD)/regress/coverage$$seed; \
+	  TCL_SEED=$$seed TCL_COVERAGE_DIR=$(abspath $(BUILD))/regress/coverage$$seed \
+	    $(PYTHON) -m pytest $(TESTS) -n $(JOBS) --ignore=dv/mutants -p no:cacheprovider \
+	    --junitxml=$(BUILD)/regress/seed$$seed.xml > $(BUILD)/regress/seed$$seed.log 2>&1 \
+	    || status=1; \
+	  tail -n 1 $(BUILD)/regress/seed$$seed.log; \
+	done; exit $$status
 
 # One-line faults of the units whose own tests pass, each on a copy of the tree
 mutants:

@@ -12,8 +12,8 @@ ONE_PORT = BuildConfig(ports=1, data_bits=512, tags=256, buffer_kib=64, axi_id_b
 LARGE = BuildConfig(ports=8, data_bits=512, tags=1024, buffer_kib=256, axi_id_bits=12)
 MIN = BuildConfig(ports=1, data_bits=256, tags=32, buffer_kib=8, axi_id_bits=4)
 
-slow = pytest.mark.slow
-
+# Left out of make test: target measurements, long soaks, repeats and extra builds
+regress = pytest.mark.regress
 
 
 def known(reason):
@@ -39,7 +39,7 @@ CASES = [
     ("cocotb_errors", "ur_flood_32_tags", SMALL, []),
     ("cocotb_errors", "stale_tag_reuse", SMALL, []),
     ("cocotb_errors", "early_fail_late_completion", DEFAULT, []),
-    ("cocotb_targets", "cpl_to_r_latency", DEFAULT, []),
+    ("cocotb_targets", "cpl_to_r_latency", DEFAULT, [regress]),
     ("cocotb_targets", "r_busy_many_ids_one_port", DEFAULT, []),
     ("cocotb_targets", "r_busy_many_ids_all_ports", DEFAULT, []),
     ("cocotb_targets", "r_busy_one_id_one_port", DEFAULT, []),
@@ -65,8 +65,8 @@ CASES = [
     ("cocotb_containment", "contain_queued_requests", DEFAULT, []),
     ("cocotb_containment", "contain_credit_stall", DEFAULT, []),
     ("cocotb_containment", "contain_link_down_traffic", DEFAULT, []),
-    ("cocotb_containment", "contain_r_busy_other_ports", DEFAULT, []),
-    ("cocotb_containment", "contain_repeat_random", DEFAULT, []),
+    ("cocotb_containment", "contain_r_busy_other_ports", DEFAULT, [regress]),
+    ("cocotb_containment", "contain_repeat_random", DEFAULT, [regress]),
     ("cocotb_containment", "contain_read_at_barrier", DEFAULT, []),
     ("cocotb_containment", "contain_read_at_barrier_b_held", DEFAULT, []),
     ("cocotb_containment", "contain_dma_release", DEFAULT, []),
@@ -95,14 +95,14 @@ CASES = [
     ("cocotb_inbound", "dma_window", DEFAULT, []),
     ("cocotb_inbound", "dma_completion_order", DEFAULT, []),
     ("cocotb_inbound", "dma_malformed_requests", DEFAULT, []),
-    ("cocotb_inbound", "dma_read_sizes", SMALL, []),
-    ("cocotb_inbound", "dma_write_sizes", SMALL, []),
-    ("cocotb_inbound", "dma_throughput", SMALL, []),
-    ("cocotb_inbound", "msix_records", SMALL, []),
+    ("cocotb_inbound", "dma_read_sizes", SMALL, [regress]),
+    ("cocotb_inbound", "dma_write_sizes", SMALL, [regress]),
+    ("cocotb_inbound", "dma_throughput", SMALL, [regress]),
+    ("cocotb_inbound", "msix_records", SMALL, [regress]),
     ("cocotb_smoke", "smoke", SMALL, []),
     ("cocotb_smoke", "smoke", ONE_PORT, []),
     ("cocotb_smoke", "smoke", LARGE, []),
-    ("cocotb_smoke", "smoke_ten_bit_tags", LARGE, [slow]),
+    ("cocotb_smoke", "smoke_ten_bit_tags", LARGE, [regress]),
     ("cocotb_smoke", "smoke", MIN, []),
     ("cocotb_writes", "write_bursts", DEFAULT, []),
     ("cocotb_writes", "write_strobes", DEFAULT, []),
@@ -114,9 +114,9 @@ CASES = [
     ("cocotb_writes", "write_sparse_then_read", DEFAULT, []),
     ("cocotb_writes", "read_before_write_data", DEFAULT, []),
     ("cocotb_writes", "cfg_crs_retry", DEFAULT, []),
-    ("cocotb_writes", "write_throughput_mps128", DEFAULT, []),
-    ("cocotb_writes", "write_throughput_mps256", DEFAULT, []),
-    ("cocotb_writes", "write_throughput_mps512", DEFAULT, []),
+    ("cocotb_writes", "write_throughput_mps128", DEFAULT, [regress]),
+    ("cocotb_writes", "write_throughput_mps256", DEFAULT, [regress]),
+    ("cocotb_writes", "write_throughput_mps512", DEFAULT, [regress]),
     ("cocotb_writes", "smoke_writes", MIN, []),
     ("cocotb_ordering", "posted_mixed_reads", DEFAULT, []),
     ("cocotb_ordering", "posted_not_blocked", DEFAULT, []),

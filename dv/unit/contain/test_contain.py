@@ -23,7 +23,7 @@ SOURCES = [
 ]
 
 # The 32-tag build keeps the walks short; the 256-tag build checks the answer-time bound at the
-# default tag count and is marked slow.
+# default tag count and runs in make regress.
 BUILDS = {
     "tags32": {"Tags": 32},
     "tags256": {"Tags": 256},
@@ -35,7 +35,7 @@ TESTS = [
     ("tags32", "flush_walk", 403, ()),
     ("tags32", "release_rules", 404, ()),
     ("tags32", "event_records", 405, ()),
-    ("tags256", "flush_walk", 411, (pytest.mark.slow,)),
+    ("tags256", "flush_walk", 411, (pytest.mark.regress,)),
 ]
 
 BENCH = tcl_runner.SharedBuilds("unit_contain", "tb_contain", "contain_tests", SOURCES, BUILDS)

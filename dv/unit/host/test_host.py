@@ -59,7 +59,8 @@ BUILDS = {
     "wide": {"Ports": 8, "DataBits": 256, "Tags": 1024, "IdBits": 12},
 }
 
-SEEDS = [1, 2]
+# The second seed runs in make regress only
+SEEDS = [1, pytest.param(2, marks=pytest.mark.regress)]
 
 
 @pytest.fixture(scope="module", params=list(BUILDS))

@@ -17,27 +17,30 @@ BUILDS = {
     "data256": {"DATA_BITS": 256},
 }
 
+# Throughput runs other than the 4 KB reads are target measurements and run in make regress
+REGRESS = (pytest.mark.regress,)
+
 TESTS = [
-    ("data512", "reads_every_size"),
-    ("data512", "writes_and_reads"),
-    ("data512", "messages_in_posted_order"),
-    ("data512", "unsupported_and_malformed"),
-    ("data512", "axi_errors"),
-    ("data512", "axi_decerr"),
-    ("data512", "containment_with_dma_in_flight"),
-    ("data512", "reset_in_traffic"),
-    ("data512", "throughput_64"),
-    ("data512", "throughput_512"),
-    ("data512", "throughput_4096"),
-    ("data512", "throughput_4096_mps128"),
-    ("data512", "write_throughput_128"),
-    ("data512", "write_throughput_512"),
-    ("data512", "dma_weights"),
-    ("data512", "posted_pass_blocked_reads"),
-    ("data256", "reads_every_size"),
-    ("data256", "writes_and_reads"),
-    ("data256", "axi_errors"),
-    ("data256", "throughput_4096"),
+    ("data512", "reads_every_size", ()),
+    ("data512", "writes_and_reads", ()),
+    ("data512", "messages_in_posted_order", ()),
+    ("data512", "unsupported_and_malformed", ()),
+    ("data512", "axi_errors", ()),
+    ("data512", "axi_decerr", ()),
+    ("data512", "containment_with_dma_in_flight", ()),
+    ("data512", "reset_in_traffic", ()),
+    ("data512", "throughput_64", REGRESS),
+    ("data512", "throughput_512", REGRESS),
+    ("data512", "throughput_4096", ()),
+    ("data512", "throughput_4096_mps128", REGRESS),
+    ("data512", "write_throughput_128", REGRESS),
+    ("data512", "write_throughput_512", REGRESS),
+    ("data512", "dma_weights", ()),
+    ("data512", "posted_pass_blocked_reads", ()),
+    ("data256", "reads_every_size", ()),
+    ("data256", "writes_and_reads", ()),
+    ("data256", "axi_errors", ()),
+    ("data256", "throughput_4096", ()),
 ]
 
 
@@ -59,6 +62,9 @@ BENCH = tcl_runner.SharedBuilds("unit_inbound", "tb_inbound", "inbound_tests", s
                                 env={"PYTHONPATH": os.pathsep.join([str(HERE), str(ROOT / "dv")])})
 
 
-@pytest.mark.parametrize("build_name,testcase", TESTS, ids=[f"{b}-{t}" for b, t in TESTS])
+@pytest.mark.parametrize(
+    "build_name,testcase",
+    [pytest.param(b, t, marks=m, id=f"{b}-{t}") for b, t, m in TESTS],
+)
 def test_inbound(build_name, testcase):
     BENCH.run(build_name, testcase, 1)

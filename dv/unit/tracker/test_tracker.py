@@ -24,7 +24,7 @@ SOURCES = [
 ]
 
 # One build with 10-bit tags carries the suite. The default build and the largest, whose 10-bit
-# free list holds 768 tags, are marked slow because each build adds up to half a minute. The seed
+# free list holds 768 tags, run in make regress because each build adds up to half a minute. The seed
 # sets both the random initial state and the stimulus.
 BUILDS = {
     "tags512": {"Tags": 512, "BufferKib": 64},
@@ -32,7 +32,7 @@ BUILDS = {
     "tags1024": {"Tags": 1024, "BufferKib": 8},
 }
 
-SLOW = pytest.mark.slow
+REGRESS = pytest.mark.regress
 
 TESTS = [
     ("tags512", "all_owners_every_cycle", 101, ()),
@@ -43,12 +43,12 @@ TESTS = [
     ("tags512", "admission_random", 106, ()),
     ("tags512", "revisit_when_queue_full", 107, ()),
     ("tags512", "crs_retry_event", 108, ()),
-    ("tags256", "all_owners_every_cycle", 201, (SLOW,)),
-    ("tags256", "mass_expiry_under_full_rate", 202, (SLOW,)),
-    ("tags256", "quarantine_and_reuse", 203, (SLOW,)),
-    ("tags256", "reset_in_traffic", 204, (SLOW,)),
-    ("tags1024", "limit_and_ten_bit_tags", 301, (SLOW,)),
-    ("tags1024", "admission_random", 302, (SLOW,)),
+    ("tags256", "all_owners_every_cycle", 201, (REGRESS,)),
+    ("tags256", "mass_expiry_under_full_rate", 202, (REGRESS,)),
+    ("tags256", "quarantine_and_reuse", 203, (REGRESS,)),
+    ("tags256", "reset_in_traffic", 204, (REGRESS,)),
+    ("tags1024", "limit_and_ten_bit_tags", 301, (REGRESS,)),
+    ("tags1024", "admission_random", 302, (REGRESS,)),
 ]
 
 BENCH = tcl_runner.SharedBuilds("unit_tracker", "tb_tracker", "tracker_tests", SOURCES, BUILDS)

@@ -22,6 +22,9 @@ TESTS_512 = ["directed_bursts", "sparse_strobes", "random_traffic", "early_b", "
 TESTS_256 = ["directed_bursts", "sparse_strobes", "random_traffic", "throughput"]
 TESTS = [(512, name) for name in TESTS_512] + [(256, name) for name in TESTS_256]
 
+# The throughput runs are target measurements and run in make regress
+REGRESS = {"throughput"}
+
 
 def sources():
     files = tcl_runner.read_file_list("rtl/tcl_asap7_models.f")
@@ -50,7 +53,11 @@ def build(data_bits):
     return runner, build_dir
 
 
-@pytest.mark.parametrize("data_bits,name", TESTS, ids=[f"data{d}-{n}" for d, n in TESTS])
+@pytest.mark.parametrize(
+    "data_bits,name",
+    [pytest.param(d, n, marks=[pytest.mark.regress] if n in REGRESS else [], id=f"data{d}-{n}")
+     for d, n in TESTS],
+)
 def test_write(data_bits, name):
     runner, build_dir = build(data_bits)
     seed = tcl_runner.pick_seed(1)
