@@ -6,7 +6,8 @@ module tcl_cover_ob_read (
     input logic [7:0] hdr_fmt_kind,
     input logic       cfg_waits,
     input logic       tags_out,
-    input logic       admission_held
+    input logic       admission_held,
+    input logic [9:0] tag
 );
 
   mrd32_header :
@@ -24,6 +25,9 @@ module tcl_cover_ob_read (
   admission_holds_read :
   cover property (@(posedge clk_i) disable iff (!rst_ni) admission_held);
 
+  ten_bit_tag :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fire && tag > 10'd255);
+
 endmodule
 
 bind tcl_ob_read tcl_cover_ob_read u_cover (
@@ -33,5 +37,6 @@ bind tcl_ob_read tcl_cover_ob_read u_cover (
     .hdr_fmt_kind  (hdr_q[31:24]),
     .cfg_waits     (issue_valid_q && issue_is_cfg && cfg_pending_q),
     .tags_out      (issue_valid_q && !free_valid_i),
-    .admission_held(issue_valid_q && free_valid_i && !reserve_grant_i)
+    .admission_held(issue_valid_q && free_valid_i && !reserve_grant_i),
+    .tag           (tag_wide)
 );

@@ -11,6 +11,10 @@ module tcl_cover_rmw #(
     input logic                 sop_slot,
     input logic                 checked,
     input logic                 unexpected,
+    input logic                 accept,
+    input logic                 final_completion,
+    input logic                 rcb_ok,
+    input logic                 rcb_128,
     input logic                 in_range,
     input logic                 waiting,
     input logic                 tc_ok,
@@ -81,6 +85,21 @@ module tcl_cover_rmw #(
   poisoned_mid_request :
   cover property (@(posedge clk_i) disable iff (!rst_ni) checked && poisoned && cells_held != '0);
 
+  // RCB boundaries
+  rcb64_nonfinal_on_boundary :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) accept && !final_completion && !rcb_128);
+
+  rcb128_nonfinal_on_boundary :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) accept && !final_completion && rcb_128);
+
+  rcb64_final_off_boundary :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      accept && final_completion && !rcb_ok && !rcb_128);
+
+  rcb128_final_off_boundary :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      accept && final_completion && !rcb_ok && rcb_128);
+
   // Late completions
   completion_after_timeout :
   cover property (@(posedge clk_i) disable iff (!rst_ni) sop_slot && quarantined);
@@ -107,6 +126,10 @@ bind tcl_reasm_rmw tcl_cover_rmw #(
     .sop_slot     (sop_slot),
     .checked      (checked),
     .unexpected   (unexpected),
+    .accept          (accept),
+    .final_completion(s2_final_q),
+    .rcb_ok          (s2_rcb_ok_q),
+    .rcb_128         (ctrl_i.rcb_128),
     .in_range     (s2_range_q),
     .waiting      (waiting),
     .tc_ok        (s2_tc_ok_q),

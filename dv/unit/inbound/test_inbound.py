@@ -17,9 +17,6 @@ BUILDS = {
     "data256": {"DATA_BITS": 256},
 }
 
-# Throughput runs other than the 4 KB reads are target measurements and run in make regress
-REGRESS = (pytest.mark.regress,)
-
 TESTS = [
     ("data512", "reads_every_size", ()),
     ("data512", "writes_and_reads", ()),
@@ -29,12 +26,12 @@ TESTS = [
     ("data512", "axi_decerr", ()),
     ("data512", "containment_with_dma_in_flight", ()),
     ("data512", "reset_in_traffic", ()),
-    ("data512", "throughput_64", REGRESS),
-    ("data512", "throughput_512", REGRESS),
+    ("data512", "throughput_64", ()),
+    ("data512", "throughput_512", ()),
     ("data512", "throughput_4096", ()),
-    ("data512", "throughput_4096_mps128", REGRESS),
-    ("data512", "write_throughput_128", REGRESS),
-    ("data512", "write_throughput_512", REGRESS),
+    ("data512", "throughput_4096_mps128", ()),
+    ("data512", "write_throughput_128", ()),
+    ("data512", "write_throughput_512", ()),
     ("data512", "dma_weights", ()),
     ("data512", "posted_pass_blocked_reads", ()),
     ("data256", "reads_every_size", ()),

@@ -87,15 +87,22 @@ the specification). Placement and routing have not been run.
 The test command is
 
 ```
-make lint elab test mutants
+make lint elab test coverage formal mutants
 ```
 
-which `.ci/run` calls after it installs the Python packages of `dv/requirements.txt` into
-`build/venv` (cocotb 2.1.0, cocotbext-axi 0.1.28 and cocotbext-pcie 0.2.16, which all work with
-cocotb 2.1 as pinned). Verilator 5.052, Yosys with `read_slang`, slang, eqy and Verible must be
-on the path. `make model` runs the Murphi models (Debian package rumur), `make targets` the
-measured targets, and `make help` lists the rest. The known issues are listed in the
-verification chapter of the specification.
+which `.ci/run` calls after it installs the Debian packages it needs and the Python packages
+of `dv/requirements.txt` into `build/venv` (cocotb 2.1.0, cocotbext-axi 0.1.28 and
+cocotbext-pcie 0.2.16, which all work with cocotb 2.1 as pinned). Verilator 5.052 with
+`verilator_coverage`, Yosys with `read_slang`, slang, eqy, SymbiYosys with Yices and Verible must
+be on the path, and `.ci/run` stops if one is missing. Given together, the targets run in the
+order shown even under `make -j`.
+
+`make test` runs the CI set, every test not marked `regress`, and writes line, branch and cover
+point data from the same simulations. `make coverage` merges that data and fails below 90% of
+the lines or branches of `rtl/` or when a cover point was never hit. `make regress` runs every
+test, the regress set included, on seeds 1, 7 and 11, and is not part of CI. `make model` runs
+the Murphi models (Debian package rumur), `make targets` the measured targets, and `make help`
+lists the rest. The known issues are listed in the verification chapter of the specification.
 
 ## Layout
 
