@@ -243,17 +243,17 @@ Top-level tests
 
 Top-level tests run on ``tcl_rc_top`` with the model, the adapter and the devices, one seed
 each. Directed tests come first, then random traffic, each with backpressure on R, on the TLP
-streams and on credits. Tests marked slow (``smoke_ten_bit_tags`` on the large build) are left
-out of ``make test``. The build column names the configuration (default is 4
+streams and on credits. Tests marked ``regress`` are left out of ``make test`` (see CI and
+regression). The build column names the configuration (default is 4
 ports, 512 bits, 256 tags, 64 KiB and 8 ID bits, small is 2 ports, 256 bits, 32 tags, 8 KiB and 4
 ID bits, min is the same with 1 port, one-port is the default with 1 port, and large is 8 ports,
 512 bits, 1024 tags, 256 KiB and 12 ID bits).
 
 The smallest and the largest builds each get one short ``smoke`` run in ``make test``. The
-large build took 8 minutes 10 seconds to compile with two jobs on the shared 8-core machine,
-and its smoke run 16 seconds, so it adds one long build to one worker of the CI run.
+large build took 8 minutes 10 seconds to compile with two jobs and full optimisation, so its C++
+is now compiled with ``-O0`` (see CI and regression).
 
-CI runs every top-level test on seed 1. On the default build, ``read_basic``, ``registers``,
+CI runs the top-level tests of the CI set on seed 1. On the default build, ``read_basic``, ``registers``,
 ``contain_trigger_basic``, ``dma_read_sizes``, ``msi_after_dma_write`` and ``write_bursts``
 were also run on seeds 7 and 11 and passed, as were ``device_read_after_own_write``,
 ``msix_records``, ``record_backpressure``, ``err_messages``, ``intx_overlap``,
@@ -835,29 +835,80 @@ default (4 ports, 512 bits, 256 tags, 64 KiB, 8 ID bits), min (1 port, 256 bits,
        undriven or multiply driven net
      - CI
    * - ``make test``
-     - pytest over ``dv``, every unit and top-level test not marked slow, on fixed seeds
+     - pytest over ``dv``, every unit and top-level test not marked ``regress``, on fixed
+       seeds, with line, branch and cover point data from the same runs
      - CI
-   * - ``pytest dv -m slow``
-     - ``smoke_ten_bit_tags`` on the large build
-     - By hand, not yet in a make target
+   * - ``make coverage``
+     - Merges the data of ``make test`` and checks it against the limits under Coverage
+     - CI
+   * - ``make formal``
+     - SymbiYosys proofs at small sizes
+     - CI
+   * - ``make mutants``
+     - The one-line faults of the mutant table, each against its named test
+     - CI
+   * - ``make regress``
+     - Every test, the regress set included, on seeds 1, 7 and 11
+     - Outside CI
    * - ``make model``
      - The Murphi models with rumur
      - Outside CI
-   * - ``make coverage``
-     - The test suite with line, branch and user coverage, against the limits below
-     - CI, once every unit runs at the top level
-   * - ``make formal``
-     - SymbiYosys proofs at small sizes
-     - CI, once every unit runs at the top level
-   * - ``make mutants``
-     - 30 one-line faults, each against the tests that should catch it
-     - CI, per unit as its tests pass
+   * - ``make targets``
+     - The measured targets, each printed beside its limit
+     - Outside CI
    * - ``make synth``, ``make pnr``
      - Synthesis and timing of the full design, and the OpenROAD flow on ASAP7 at 533 MHz
      - Release
 
-CI aims at ten minutes for lint, test and elab, and at half an hour once coverage, formal and
-mutants join. A target that cannot run fails.
+The test command, which ``.ci/run`` calls, is ``make lint elab test coverage formal mutants``.
+Given together these targets run in that order even under ``make -j``, because ``make
+coverage`` reads the data of ``make test``. CI aims at half an hour on 8 cores. A target that
+cannot run fails.
+
+
+CI and regression
+=================
+
+Every simulation of ``make test`` is built with ``--coverage-line --coverage-user``, so the runs
+that check the block also give the coverage data, one file per run under ``build/coverage``.
+There is no second coverage pass. Each bench is built once per configuration and source state,
+under a lock that the pytest-xdist workers share, and every test of that configuration runs on
+the one model. The large build's C++ is compiled with ``-O0`` (``-CFLAGS -O0`` after the
+``-Os`` of Verilator's makefile), because it runs one short smoke and its compile was most of
+its cost.
+
+The CI set keeps at least one test of every feature in the README's feature table, every test
+that a row of the design review names (the inbound bench's throughput runs among them, through
+DR-24), and every test that carries a Murphi counterexample or planted fault of the models
+chapter (MF-1 to MF-7 and M11). The other tests carry the pytest marker ``regress`` and run only
+in ``make regress``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Tests
+     - Why they are left out of CI
+   * - ``cpl_to_r_latency``, ``write_throughput_mps128``, ``write_throughput_mps256``,
+       ``write_throughput_mps512``, unit ``throughput`` of the write engine on both builds
+     - Target measurements that no design review row names. The write engine's own
+       tests and ``write_mps_cuts`` stay in CI
+   * - ``contain_repeat_random``, ``contain_r_busy_other_ports``
+     - Containment repeats and a long soak. Each trigger stays in CI through
+       ``contain_trigger_basic``, ``error_fatal_kinds``, ``error_fatal_message_stall``,
+       ``contain_credit_stall``, ``contain_link_down_traffic`` and ``contain_answer_time``
+   * - ``dma_read_sizes``, ``dma_write_sizes``, ``dma_throughput`` and ``msix_records`` on the
+       small build, ``smoke_ten_bit_tags`` on the large build
+     - Extra builds of tests that run in CI on the default build. The small and large builds
+       keep their ``smoke`` in CI
+   * - The second seed of every host front end test
+     - Extra seeds
+   * - The tracker's 256- and 1024-tag builds, ``flush_walk`` on 256 tags
+     - Extra builds, the 512-tag tracker build and the 32-tag containment build stay in CI
+
+``make regress`` runs the whole suite once per seed with ``TCL_SEED`` set to 1, 7 and 11, which
+replaces the seed that each test lists (the host bench's second seed stays one above it). Its
+coverage data goes to ``build/regress`` and is not checked. It is not part of CI.
 
 Coverage
 ========
