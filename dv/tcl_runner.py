@@ -182,6 +182,7 @@ def run(
     results = runner.test(
         test_module=test_path.stem,
         hdl_toplevel=toplevel,
+        hdl_toplevel_lang="verilog",
         testcase=testcase,
         seed=run_seed,
         plusargs=PLUSARGS + [f"+verilator+seed+{run_seed}"] + list(plusargs)

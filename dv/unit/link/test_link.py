@@ -64,6 +64,7 @@ def test_unit(module):
     run_name = f"{module}-s{seed}"
     results = runner.test(
         hdl_toplevel="tb_link",
+        hdl_toplevel_lang="verilog",
         test_module=module,
         build_dir=BUILD,
         test_dir=BUILD / run_name,

@@ -64,6 +64,7 @@ def test_write(data_bits, name):
     run_name = f"data{data_bits}-{name}-s{seed}"
     results = runner.test(
         hdl_toplevel="tb_ob_write",
+        hdl_toplevel_lang="verilog",
         test_module="write_tests",
         testcase=name,
         build_dir=build_dir,
