@@ -175,11 +175,22 @@ def test_mutant_killed(row):
 
 
 def test_mutant_table_complete():
-    """Every row names a unit and a test that exists, and the table holds rows."""
+    """Every row names a file and one test that exist, and the table holds rows."""
     assert ROWS, "the mutant table is empty"
     for row in ROWS:
-        assert (REPO / row["test"]).exists(), f"{row['id']}: {row['test']} is missing"
+        assert "::" in row["test"], f"{row['id']}: {row['test']} names no single test"
         assert (REPO / row["file"]).exists(), f"{row['id']}: {row['file']} is missing"
+    tests = sorted({row["test"] for row in ROWS})
+    collected = subprocess.run(
+        [sys.executable, "-m", "pytest", "--collect-only", "-q", "-p", "no:cacheprovider", *tests],
+        cwd=REPO,
+        capture_output=True,
+        text=True,
+    )
+    assert collected.returncode == 0, f"a named test is missing:\n{collected.stdout[-2000:]}"
+    found = {line.strip() for line in collected.stdout.splitlines() if "::" in line}
+    for test in tests:
+        assert test.split("/", 1)[1] in found or test in found, f"{test} was not collected"
     not_run = sorted({row["unit"] for row in ROWS} - ENABLED_UNITS)
     if not_run:
         print("units whose mutants are not run yet: " + ", ".join(not_run))
