@@ -913,10 +913,20 @@ coverage data goes to ``build/regress`` and is not checked. It is not part of CI
 Coverage
 ========
 
-``make coverage`` requires 90% of the RTL's lines and branches, with every exclusion listed
-beside its reason, and every cover point below hit at least once. Cover points are concurrent
-SVA cover properties in the RTL and in the testbench tops, and their counts are read from the
-Verilator coverage data file.
+``make coverage`` merges the data files of ``make test`` with ``verilator_coverage --write``,
+writes ``build/coverage-report/merged.info`` with ``--write-info`` and checks the result with
+``dv/coverage/check_coverage.py``, which prints a line per file. It counts the lines and
+branches of every file in ``rtl/`` except the macro simulation models in ``rtl/asap7/``, summed
+over every unit and top-level bench of the CI set, and fails below 90% of either, when a run of
+``make test`` left no data file, or when a cover point was never hit. Exclusions are listed in
+``dv/coverage/exclusions.tsv``, one row per line range with its reason, and the file holds no
+row today.
+
+Cover points are SVA cover properties in the RTL and in bind modules under ``dv/tb``
+(``tcl_cover_*.sv``), which look into the units and are compiled into the top-level bench. Their
+counts are read from the merged data file and summed over instances, because a covergroup's
+``get_coverage()`` returns 0 in Verilator. The list below is the test plan's, and the table after
+it names each point and the CI test that hit it.
 
 #. Each completion check failing (unexpected tag, TC, status, Byte Count, Lower Address,
    payload, RCB, EP)
@@ -979,13 +989,20 @@ and ``!=``, ``&&`` and ``||``, ``&`` and ``|``, ``+`` and ``-``, ``>`` and ``>=`
 ``'1``, flip ``1'b0`` and ``1'b1``, turn ``<`` into ``<=``, or drop a ``!`` or ``~``. Lines in
 reset branches and in the simulation-only assertion blocks are not drawn. The table
 ``dv/mutants/mutants.tsv`` holds each fault's unit, class, file, line, old text, new text and the
-tests that must catch it. It is committed before any run, a row leaves it only when it does not
+one test that must catch it, named by its pytest node. It is committed before any run, a row leaves it only when it does not
 build or its line is gone, and later draws only add rows. Each fault is applied to a copy of the
 RTL and run against its tests. When an edit moves a drawn line within its file,
 ``draw_mutants.py --follow`` moves the row to the line that now holds its old text, and a row
 whose text is gone from the file leaves the table. A survivor gets a new test or is shown equivalent with eqy or mcy,
 and at most two are waived, each with its reason. A unit's share joins CI when its own tests
 first pass.
+
+Each row runs on its own copy of ``rtl``, ``dv`` and ``syn``: Verilator lint of the mutated
+block first, so that a fault that does not build fails the row instead of counting as a kill,
+then the row's named test alone, which builds only that test's bench and configuration. The
+copies build without coverage and share one compiler cache, with paths taken relative to each
+copy, so the Verilator runtime and the unchanged modules compile once. ``make mutants`` runs the
+rows in parallel, one per pytest-xdist worker, within ``JOBS``.
 
 The first draw gave 31 rows across the read path's units. Two have left the table because
 their lines are gone (``m09`` from the rewritten NP queue and ``m12`` from the reworked front
