@@ -35,7 +35,7 @@ BUILD_ARGS = [
 ]
 
 # Line, branch and cover point counts come from the same runs as the tests.
-# TCL_COVERAGE=0 builds without them (mutant copies, regression runs).
+# The mutant copies build without them (TCL_COVERAGE=0).
 COVERAGE = os.environ.get("TCL_COVERAGE", "1") != "0"
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"] if COVERAGE else []
 COVERAGE_DIR = Path(os.environ.get("TCL_COVERAGE_DIR", BUILD / "coverage"))
@@ -46,9 +46,6 @@ PLUSARGS = ["+verilator+rand+reset+2"]
 
 # Testbench tops instantiate tcl_tb_assert_gate next to the design
 TB_SOURCES = [REPO / "dv" / "common" / "tcl_tb_assert_gate.sv"]
-
-# Cover points bound into the units, one file per unit
-COVER = REPO / "dv" / "tb"
 
 
 def pick_seed(listed):
