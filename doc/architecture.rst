@@ -49,8 +49,9 @@ Units
        and requests to contained ports locally, and merges R and B from the ports
    * - Outbound read engine (``tcl_ob_read``)
      - port
-     - Cuts reads into pieces at MRRS and 4 KB, builds MRd and CfgRd headers, issues a piece
-       when tag, cells and queue slot are all there
+     - Cuts reads into pieces at the cut size (MRRS or the build's piece limit, whichever is
+       smaller), builds MRd and CfgRd headers, issues a piece when tag, cells and queue slot
+       are all there
    * - Outbound write engine (``tcl_ob_write``)
      - port
      - Reserves posted buffer rows for each AW, packs W beats into rows, cuts them into MWr
@@ -378,10 +379,15 @@ the route FIFO is empty and its W beat is in the slice, so its strobes can be ch
 the port is offered the write.
 
 The outbound read engine cuts the read into pieces, spending a registered stage on the cut
-arithmetic because a stage at 533 MHz holds about one 32-bit add. The piece at the head issues
-in the one cycle when a free tag, a cell grant and a non-posted queue slot are all present. In
-that cycle the tracker pops the tag, admission adds the cells and the queue takes the header.
-Pieces of a port issue strictly in order, so the oldest always holds its reservation.
+arithmetic because a stage at 533 MHz holds about one 32-bit add. A piece ends at the next
+multiple of the cut size, which is MRRS or the build's piece limit, whichever is smaller. The
+limit is a build constant (512 bytes, or the buffer divided by the tag count where that is
+larger, at most 4096), so the cut size is the MRRS mask sampled with the request ANDed with a
+constant mask and costs no logic on the issue path. The piece at the head issues in the one
+cycle when a free tag, a cell grant and a non-posted queue slot are all present. In that cycle
+the tracker pops the tag, admission adds the cells and the queue takes the header. Pieces of a
+port issue strictly in order, so the oldest always holds its reservation, and admission always
+grants a piece its cells whole.
 
 The receive parser hands completions for this root port to the reassembly engine. The engine
 reads the tag entry, checks the completion and writes the entry back, one completion per cycle.
@@ -876,30 +882,51 @@ Budgets
    * - Reassembly buffer (default)
      - 64 KiB, 65.5 KB
    * - Hold time of a 4 KB piece at 2 us
-     - About 2.22 us, so 64 KiB keeps the link about 94% busy
-   * - Bytes in flight with 512-byte pieces at 2 us
-     - About 64 KB, which fits
+     - About 2.28 us with whole reservations, so 64 KiB would keep the link about 91% busy
+   * - Hold time of a 512-byte piece at 2 us
+     - About 2.06 us, 65 KB in flight, which fits
+   * - Piece limit (default build)
+     - 512 bytes, whatever MRRS allows
    * - MRRS at reset
      - 512 bytes
+   * - Tags in flight at 2 us, 512-byte pieces
+     - About 127 of 256
+   * - Link at MRRS 128 and 2 us, default build
+     - 256 tags of 128 bytes hold 32.8 KB against about 64 KB needed, about 51%
    * - R target at 800 cycles latency
      - 85% of 64 B per cycle needs about 46 KB and 180 tags of 256 bytes
    * - Event cost on the receive stream
      - One cycle per timeout, flush or retry, inside the 7.6% margin of 34.1 over 31.5 GB/s
 
-A read holds its cells from issue until each cell drains. With 2 us of device latency a 4 KB
-piece keeps its cells for the issue time, the latency, the 0.13 us its data takes on the link and
-on average half of the 0.12 us the sequencer takes to drain it, about 2.22 us. The link would
-then need 31.5 GB/s times 2.22 us, about 70 KB, in flight, and 64 KiB (65.5 KB) covers 94% of
-that. A 512-byte piece holds its cells for about 2.03 us, so it needs about 64 KB and fits with
-roughly 50 ns to spare. MRRS therefore resets to 512 bytes, and larger values remain available
-where the latency is shorter.
+A read holds its cells from issue until each cell drains. With 2 us of device latency (1066
+cycles) a piece keeps its cells for the issue time (about 16 cycles), the latency, the time its
+data takes on the link and the time until its cells drain. Admission reserves a piece's cells
+whole, and pieces issue in order, so when the buffer is full a new piece waits until the
+oldest has drained completely. A 4 KB piece then holds its cells for 16 + 1066 + 69 + 64, about
+1215 cycles or 2.28 us. The link would need 31.5 GB/s times 2.28 us, about 72 KB, in flight,
+and 64 KiB (65.5 KB) covers about 91% of that. A 512-byte piece holds its cells for 16 + 1066 +
+9 + 8, about 1099 cycles or 2.06 us, so it needs about 65 KB and fits.
 
-The half drain in that figure assumes that freed cells go back to work at once. Admission
-reserves a piece's cells whole, though, and 64 KiB holds exactly sixteen 4 KB pieces, so a new
-4 KB piece waits until the oldest has drained completely. Its hold is then about 1215 cycles
-instead of 1183, and the link is about 91% busy instead of 94%. Granting a piece against cells
-that a streaming tag has yet to free would close the gap, but a host that holds R could then
-leave a completion without a cell, so we keep whole reservations and MRRS 512.
+We therefore cut pieces at a size of our own, the piece limit, below MRRS. PCIe lets a
+requester issue reads smaller than MRRS, and smaller pieces cost nothing on the completion side,
+because a completer splits a read at its MPS (at most 512 bytes here) and often at RCB anyway.
+They cost tags and request headers. In the default build 128 pieces of 512 bytes fill the
+buffer, well within 256 tags, and at the link rate about one transmit cycle in nine carries an
+MRd, the same as with MRRS 512 before. A build with few tags and a large buffer could not fill
+its buffer with 512-byte pieces (32 tags of 512 bytes hold only 16 KiB), so its limit is the
+buffer divided by the tags, the smallest piece with which the tags can hold the whole buffer.
+
+Two other fixes were set aside. Cutting a waiting piece to the cells that are free would make
+the piece boundaries depend on when cells drain, so a verifier could not predict the MRds, and
+in steady state cells free about one per cycle, so the cut pieces would shrink toward one cell
+each and use up the tags. The cut would also put a subtract and a header update behind the
+grant compare in the issue cycle. Granting a piece against cells that a streaming tag has yet to
+free would close the gap too, but a host that holds R could then leave a completion without a
+cell.
+
+Small MRRS values are bound by tags rather than cells. At MRRS 128 the 256 tags of the default
+build hold 32.8 KB, about half of what 2 us needs, and no cut of ours can help because a piece
+may not exceed MRRS. At MRRS 256 the tags hold 65.5 KB, just the 64 KB needed.
 
 For the R target, 800 cycles are 1.5 us. At 85% of 64 B per cycle, 54.4 bytes leave R every
 cycle, and with the issue and return pipelines added about 850 cycles of data, 46 KB, must be

@@ -426,7 +426,39 @@ Read pieces
 
 The outbound request engine cuts every memory AR into pieces. Each piece is a contiguous byte
 range that becomes one MRd with one tag. A piece always starts and ends on beat boundaries of
-its burst.
+its burst, and it never crosses a multiple of the port's cut size S.
+
+S is the smaller of MRRS and the build's piece limit L. MRRS is ``128 << CTRL.MRRS`` bytes, read
+from the port's register when the AR is cut, and it resets to 512 bytes. L is the larger of 512
+bytes and the buffer size divided by the build's tag count, and at most 4096 bytes. A root
+complex may issue reads smaller than MRRS, and we use that to keep the link full when MRRS is
+large (see the architecture specification, Budgets). S is a power of two from 128 to 4096, so a
+cut at every multiple of S is also a cut at every 4 KB boundary and at every MRRS boundary.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Build (buffer, tags)
+     - L
+     - S at MRRS 512
+     - S at MRRS 4096
+   * - 64 KiB, 256 tags (default), 8 KiB and 32 tags, 256 KiB and 1024 tags
+     - 512
+     - 512
+     - 512
+   * - 256 KiB, 256 tags
+     - 1024
+     - 512
+     - 1024
+   * - 64 KiB, 32 tags
+     - 2048
+     - 512
+     - 2048
+   * - 256 KiB, 32 tags
+     - 4096
+     - 512
+     - 4096
 
 .. list-table::
    :header-rows: 1
@@ -435,13 +467,13 @@ its burst.
    * - Burst
      - Pieces
    * - INCR
-     - The byte range from the start address to the end of the last beat, cut at every
-       MRRS-aligned address and every 4 KB boundary.
+     - The byte range from the start address to the end of the last beat, cut at every multiple
+       of S.
    * - WRAP
-     - The wrapping range becomes one piece, or two when the start address is not at the
+     - The wrapping range becomes one segment, or two when the start address is not at the
        bottom of the wrap range. The first runs from the start address to the top of the wrap
-       range and the second from the bottom of the range up to the start address. MRRS cuts
-       apply to each piece as for INCR.
+       range and the second from the bottom of the range up to the start address. Each segment
+       is cut at every multiple of S as for INCR.
    * - FIXED
      - One piece per beat, each re-reading the same bytes.
    * - Flush
@@ -450,35 +482,62 @@ its burst.
 Beat addresses follow AXI. Beat 0 is at the start address, which may be unaligned, and each
 later beat is at the previous address aligned down to the beat size plus the beat size. A narrow
 beat (ARSIZE below the bus width) carries only its own bytes. The piece's byte range runs from
-the first byte of its first beat to the last byte of its last beat.
+the first byte of its first beat to the last byte of its last beat. Every piece after the first
+of a segment starts at a multiple of S, which is also a multiple of RCB, so its completions may
+be split exactly as those of a whole read.
 
-MRRS is ``128 << CTRL.MRRS`` bytes, read from the port's register when the AR is cut,
-and it resets to 512 bytes.
-
-Examples with MRRS 512 on a 512-bit build:
+Examples on a 512-bit build with L of 512 bytes:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 15 35 50
 
-   * - AR
+   * - MRRS
+     - AR
      - Pieces (byte ranges)
-   * - INCR, 0x1000_0F80, len 7, size 6
+   * - 512
+     - INCR, 0x1000_0F80, len 7, size 6
      - 0x0F80 to 0x0FFF (2 beats), 0x1000 to 0x117F (6 beats)
-   * - INCR, 0x2000_0040, len 15, size 6
+   * - 512
+     - INCR, 0x2000_0040, len 15, size 6
      - 0x0040 to 0x01FF (7 beats), 0x0200 to 0x03FF (8 beats), 0x0400 to 0x043F (1 beat)
-   * - INCR, 0x3000_0013, len 0, size 6
+   * - 512
+     - INCR, 0x3000_0013, len 0, size 6
      - 0x0013 to 0x003F (1 beat, 45 bytes)
-   * - WRAP, 0x4000_00C0, len 3, size 6
+   * - 512
+     - WRAP, 0x4000_00C0, len 3, size 6
      - 0x00C0 to 0x00FF (1 beat), 0x0000 to 0x00BF (3 beats)
-   * - FIXED, 0x5000_0100, len 3, size 3
+   * - 512
+     - FIXED, 0x5000_0100, len 3, size 3
      - 0x0100 to 0x0107, four times
-   * - INCR, 0x6000_0002, len 3, size 0
+   * - 512
+     - INCR, 0x6000_0002, len 3, size 0
      - 0x0002 to 0x0005 (4 narrow beats)
+   * - 128
+     - INCR, 0x2000_0040, len 3, size 6
+     - 0x0040 to 0x007F (1 beat), 0x0080 to 0x00FF (2 beats), 0x0100 to 0x013F (1 beat)
+   * - 4096
+     - INCR, 0x7000_0000, len 63, size 6
+     - Eight pieces of 512 bytes (8 beats each), 0x0000 to 0x01FF up to 0x0E00 to 0x0FFF
+   * - 4096
+     - INCR, 0x7000_0F40, len 15, size 6
+     - 0x0F40 to 0x0FFF (3 beats), 0x1000 to 0x11FF (8 beats), 0x1200 to 0x133F (5 beats)
+   * - 4096
+     - WRAP, 0x8000_0240, len 15, size 6
+     - 0x0240 to 0x03FF (7 beats), 0x0000 to 0x01FF (8 beats), 0x0200 to 0x023F (1 beat)
+
+On the link a verifier therefore sees one MRd per piece, with Length at most S/4 DWs, whose
+address range never crosses a multiple of S. Pieces of one port are sent in the order their
+reads reached the port, and the pieces of one burst in address order, except that the second
+segment of a WRAP burst follows its first. A 4 KB INCR read at MRRS 4096 in the default build is
+eight MRds with eight tags. Its R beats are the same 64 beats, in the same order and with
+RLAST only on the last, but pieces of other IDs or ports may fall between its pieces on R.
 
 A piece needs a free tag, a slot in the non-posted queue and a reservation of every 64-byte cell
 that its byte range touches. Pieces of one port leave in the order their reads reached the port, so
-the oldest piece always gets its reservation first and the buffer cannot deadlock.
+the oldest piece always gets its reservation first and the buffer cannot deadlock. Each piece
+keeps its own deadline and is answered on its own, so a timeout or a failed check of one piece
+turns only that piece's beats into error beats.
 
 Request header
 --------------
