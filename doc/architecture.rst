@@ -49,7 +49,7 @@ Units
        and requests to contained ports locally, and merges R and B from the ports
    * - Outbound read engine (``tcl_ob_read``)
      - port
-     - Cuts reads into pieces at the cut size (MRRS or the build's piece limit, whichever is
+     - Cuts reads into pieces at the cut size (MRRS or the port's piece limit, whichever is
        smaller), builds MRd and CfgRd headers, issues a piece when tag, cells and queue slot
        are all there
    * - Outbound write engine (``tcl_ob_write``)
@@ -380,10 +380,11 @@ the port is offered the write.
 
 The outbound read engine cuts the read into pieces, spending a registered stage on the cut
 arithmetic because a stage at 533 MHz holds about one 32-bit add. A piece ends at the next
-multiple of the cut size, which is MRRS or the build's piece limit, whichever is smaller. The
-limit is a build constant (512 bytes, or the buffer divided by the tag count where that is
-larger, at most 4096), so the cut size is the MRRS mask sampled with the request ANDed with a
-constant mask and costs no logic on the issue path. The piece at the head issues in the one
+multiple of the cut size, which is MRRS or the port's piece limit, whichever is smaller. The
+limit is the buffer divided by the usable tags rounded down to a power of two, between 512
+and 4096 bytes. It is formed in a register from ``TAG_LIMIT`` and ``TEN_BIT_TAGS`` (a priority
+encoder and a shift), and the cut size is that mask ANDed with the MRRS mask when the request
+is taken, so it costs no logic on the issue path. The piece at the head issues in the one
 cycle when a free tag, a cell grant and a non-posted queue slot are all present. In that cycle
 the tracker pops the tag, admission adds the cells and the queue takes the header. Pieces of a
 port issue strictly in order, so the oldest always holds its reservation, and admission always
@@ -885,7 +886,7 @@ Budgets
      - About 2.28 us with whole reservations, so 64 KiB would keep the link about 91% busy
    * - Hold time of a 512-byte piece at 2 us
      - About 2.06 us, 65 KB in flight, which fits
-   * - Piece limit (default build)
+   * - Piece limit (default build, all tags usable)
      - 512 bytes, whatever MRRS allows
    * - MRRS at reset
      - 512 bytes
@@ -912,9 +913,7 @@ requester issue reads smaller than MRRS, and smaller pieces cost nothing on the 
 because a completer splits a read at its MPS (at most 512 bytes here) and often at RCB anyway.
 They cost tags and request headers. In the default build 128 pieces of 512 bytes fill the
 buffer, well within 256 tags, and at the link rate about one transmit cycle in nine carries an
-MRd, the same as with MRRS 512 before. A build with few tags and a large buffer could not fill
-its buffer with 512-byte pieces (32 tags of 512 bytes hold only 16 KiB), so its limit is the
-buffer divided by the tags, the smallest piece with which the tags can hold the whole buffer.
+MRd, the same as with MRRS 512 before.
 
 Two other fixes were set aside. Cutting a waiting piece to the cells that are free would make
 the piece boundaries depend on when cells drain, so a verifier could not predict the MRds, and
@@ -923,6 +922,15 @@ each and use up the tags. The cut would also put a subtract and a header update 
 grant compare in the issue cycle. Granting a piece against cells that a streaming tag has yet to
 free would close the gap too, but a host that holds R could then leave a completion without a
 cell.
+
+The limit follows the tags that the port may use, because with few tags 512-byte pieces could
+not fill the buffer. With ``TAG_LIMIT`` at 32 in the default build they would hold only 16 KiB
+in flight, a quarter of the link, so the limit becomes 64 KiB / 32 = 2048 bytes, the smallest
+piece with which the tags can hold the whole buffer. The cut fills the link in the default build at every
+MRRS from 512 up. Where the tags are few it fills as much as they allow. In a build of 64 KiB
+and 32 tags at MRRS 4096, 2048-byte pieces hold their tags about 16 + 1066 + 35 + 32 = 1149
+cycles, so 32 of them carry about 96% of the link, against 91% for 4 KB pieces and 50% for
+1 KB pieces.
 
 Small MRRS values are bound by tags rather than cells. At MRRS 128 the 256 tags of the default
 build hold 32.8 KB, about half of what 2 us needs, and no cut of ours can help because a piece

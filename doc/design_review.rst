@@ -280,3 +280,40 @@ stands, and they are also in the known issues of the verification document.
        always has room for its R beats and R is never held for a port. The DMA master section
        says so.
      - ``dma_backpressure`` (R taken while the completion side is throttled)
+
+Review of the read piece size
+=============================
+
+Read pieces are cut at the smaller of MRRS and a piece limit of the port, so that a 4 KB MRRS
+no longer leaves the link waiting for whole 4 KB reservations. That change was reviewed before
+its RTL by a reviewer who had no part in it, with the specification of the change and the rest
+of the interface specification. The reviewer recomputed the piece limits, the examples and the
+hold times and found the two cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-28
+     - With the limit taken from the build's tag count, software sets ``TAG_LIMIT`` to 32 on the
+       default build and keeps MRRS 4096. Every 4 KB read becomes eight 512-byte pieces, 32 of
+       them hold 16 KiB, and the port carries 7.9 GB/s, a quarter of the link, where 4 KB pieces
+       gave about 91%.
+     - medium
+     - The limit is taken from the usable tags (``TAG_LIMIT``, and 256 while ``TEN_BIT_TAGS``
+       is clear) rounded down to a power of two, sampled with MRRS when the AR is cut. With 32
+       tags the limit is 2048 bytes.
+     - unit ``piece_limit_follows_tags`` of the read engine
+   * - DR-29
+     - The text said that the cut keeps the link full at large MRRS, but in a legal build of
+       64 KiB and 32 tags at MRRS 4096 the best piece, 2048 bytes, carries about 96.5% of the
+       link, and no cut does better.
+     - low
+     - The architecture's budget says that the cut fills the link in the default build and
+       gives the figure for a build with few tags.
+     - none, the budget arithmetic

@@ -428,33 +428,48 @@ The outbound request engine cuts every memory AR into pieces. Each piece is a co
 range that becomes one MRd with one tag. A piece always starts and ends on beat boundaries of
 its burst, and it never crosses a multiple of the port's cut size S.
 
-S is the smaller of MRRS and the build's piece limit L. MRRS is ``128 << CTRL.MRRS`` bytes, read
-from the port's register when the AR is cut, and it resets to 512 bytes. L is the larger of 512
-bytes and the buffer size divided by the build's tag count, and at most 4096 bytes. A root
-complex may issue reads smaller than MRRS, and we use that to keep the link full when MRRS is
-large (see the architecture specification, Budgets). S is a power of two from 128 to 4096, so a
-cut at every multiple of S is also a cut at every 4 KB boundary and at every MRRS boundary.
+S is the smaller of MRRS and the port's piece limit L. MRRS is ``128 << CTRL.MRRS`` bytes, and
+it resets to 512 bytes. L is the buffer size divided by the port's usable tag count rounded down
+to a power of two, but at least 512 and at most 4096 bytes. The usable tag count is the build's
+tag count, at most 256 while ``CTRL.TEN_BIT_TAGS`` is clear, and ``TAG_LIMIT`` where that is
+nonzero and smaller. MRRS and L are both taken from the port's registers when the AR is cut. A
+root complex may issue reads smaller than MRRS, and we use that so that large MRRS values do not
+cost link throughput (see the architecture specification, Budgets). S is a power of two from 128
+to 4096, so a cut at every multiple of S is also a cut at every 4 KB boundary and at every MRRS
+boundary.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 20 20 20
 
-   * - Build (buffer, tags)
+   * - Buffer, usable tags
      - L
      - S at MRRS 512
      - S at MRRS 4096
-   * - 64 KiB, 256 tags (default), 8 KiB and 32 tags, 256 KiB and 1024 tags
+   * - 64 KiB, 256 tags (default build at reset)
      - 512
      - 512
      - 512
-   * - 256 KiB, 256 tags
+   * - 64 KiB, ``TAG_LIMIT`` 100 (rounded down to 64)
      - 1024
      - 512
      - 1024
-   * - 64 KiB, 32 tags
+   * - 64 KiB, ``TAG_LIMIT`` 32, or a 32-tag build
      - 2048
      - 512
      - 2048
+   * - 8 KiB, 32 tags
+     - 512
+     - 512
+     - 512
+   * - 256 KiB, 1024 tags, ``TEN_BIT_TAGS`` set
+     - 512
+     - 512
+     - 512
+   * - 256 KiB, 1024 tags, ``TEN_BIT_TAGS`` clear (256 usable)
+     - 1024
+     - 512
+     - 1024
    * - 256 KiB, 32 tags
      - 4096
      - 512
@@ -1171,7 +1186,7 @@ result.
    * - A register write that changes a window, the ECAM base, MRRS, MPS or the requester ID
      - It applies to ARs accepted after the APB access completes. An AR accepted in the few
        cycles before may see either value, so a test changes such a setting only while the
-       port is idle.
+       port is idle. The piece limit follows ``TAG_LIMIT`` and ``TEN_BIT_TAGS`` in the same way.
    * - A register write that changes RCB, the timeout, the tag limit or 10-bit tags under
        traffic
      - RCB applies to every completion checked after the write. A deadline keeps the timeout
