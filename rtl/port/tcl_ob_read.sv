@@ -20,7 +20,7 @@ module tcl_ob_read
     input logic clk_i,
     input logic rst_ni,
 
-    // Only requester_id and max_read_request are used
+    // Only requester_id, max_read_request, tag_limit and ten_bit_tags are used
     /* verilator lint_off UNUSEDSIGNAL */
     input tcl_port_ctrl_t ctrl_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -146,6 +146,8 @@ module tcl_ob_read
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .max_read_request_i(ctrl_i.max_read_request),
+      .tag_limit_i       (ctrl_i.tag_limit),
+      .ten_bit_tags_i    (ctrl_i.ten_bit_tags),
       .rd_req_valid_i    (rd_req_valid_i),
       .rd_req_i          (rd_req_i),
       .rd_req_ready_o    (rd_req_ready_o),

@@ -3,7 +3,9 @@
 // Positions are byte offsets from the 4 KB page of the burst's start address, so every sum here
 // is 16 bits wide. A burst is turned into one or two segments (INCR one, WRAP two when it does
 // not start at the wrap base) or into one repeated range (FIXED, flush and configuration reads).
-// The cutter walks a segment and ends a piece at every MRRS boundary, one piece per cycle.
+// The cutter walks a segment and ends a piece at every multiple of the cut size, one piece per
+// cycle. The cut size is MRRS or the piece limit, the buffer divided by the usable tags, so that
+// a large MRRS does not leave reads waiting for whole 4 KB reservations.
 
 module tcl_ob_read_cut
   import tcl_pkg::*;
@@ -15,7 +17,9 @@ module tcl_ob_read_cut
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [2:0] max_read_request_i,
+    input logic [         2:0] max_read_request_i,
+    input logic [MaxTagBits:0] tag_limit_i,
+    input logic                ten_bit_tags_i,
 
     input  logic    rd_req_valid_i,
     input  rd_req_t rd_req_i,
@@ -28,6 +32,9 @@ module tcl_ob_read_cut
 
   localparam int unsigned PosBits = 16;
   localparam int unsigned PageBits = AddrBits - 12;
+  localparam int unsigned LimitBits = MaxTagBits + 1;
+  localparam int unsigned ShortTags = Cfg.tags < 256 ? Cfg.tags : 256;
+  localparam int unsigned BufferShift = $clog2(Cfg.buffer_kib) + 10;
 
   typedef logic [PosBits-1:0] pos_t;
   typedef logic [Cfg.axi_id_bits-1:0] id_t;
@@ -89,7 +96,37 @@ module tcl_ob_read_cut
     endcase
   end
 
-  // Stage 1: request register, MRRS sampled with the request
+  // Piece limit from the usable tags, rounded down to a power of two
+  logic [LimitBits-1:0] usable;
+  logic [          3:0] usable_log;
+  logic [          4:0] limit_shift;
+  logic [         11:0] limit_mask_d;
+  logic [         11:0] limit_mask_q;
+
+  always_comb begin
+    usable = ten_bit_tags_i ? LimitBits'(Cfg.tags) : LimitBits'(ShortTags);
+    if (tag_limit_i != '0 && tag_limit_i < usable) usable = tag_limit_i;
+
+    usable_log = '0;
+    for (int unsigned bit_index = 1; bit_index < LimitBits; bit_index++) begin
+      if (usable[bit_index]) usable_log = 4'(bit_index);
+    end
+
+    limit_shift = 5'(BufferShift) - 5'(usable_log);
+    if (32'(usable_log) + 9 >= BufferShift) limit_mask_d = 12'h1ff;
+    else if (limit_shift >= 5'd12) limit_mask_d = 12'hfff;
+    else limit_mask_d = 12'((13'd1 << limit_shift) - 1'b1);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limit_mask_q <= 12'h1ff;
+    end else begin
+      limit_mask_q <= limit_mask_d;
+    end
+  end
+
+  // Stage 1: request register, cut size sampled with the request
   assign rd_req_ready_o = !request_valid_q || request_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -103,7 +140,7 @@ module tcl_ob_read_cut
   always_ff @(posedge clk_i) begin
     if (rd_req_ready_o && rd_req_valid_i) begin
       request_q      <= rd_req_i;
-      request_mask_q <= mrrs_mask;
+      request_mask_q <= mrrs_mask & limit_mask_q;
     end
   end
 
@@ -266,6 +303,12 @@ module tcl_ob_read_cut
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cut_valid_q |-> piece_stop > position_q &&
       piece_stop - position_q <= PosBits'(mrrs_mask_q) + 1'b1);
+
+  cut_size_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      limit_mask_q inside {12'h1ff, 12'h3ff, 12'h7ff, 12'hfff} &&
+      (!request_valid_q || request_mask_q inside {12'h07f, 12'h0ff, 12'h1ff, 12'h3ff, 12'h7ff,
+                                                  12'hfff}));
 
   request_kind_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

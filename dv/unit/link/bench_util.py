@@ -7,7 +7,8 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 # Inputs of every bench in tb_link; all are held at zero unless a test drives them
 BENCH_INPUTS = {
-    "u_ob_read": ("max_read_request_i", "requester_id_i", "rd_req_valid_i", "rd_id_i",
+    "u_ob_read": ("max_read_request_i", "tag_limit_i", "ten_bit_tags_i", "requester_id_i",
+                  "rd_req_valid_i", "rd_id_i",
                   "rd_addr_i", "rd_len_i", "rd_size_i", "rd_burst_i", "rd_flush_i", "rd_kind_i",
                   "free_valid_i", "free_tag_i", "reserve_grant_i", "np_ready_i", "cfg_retire_i",
                   "cfg_wr_valid_i", "cfg_wr_id_i", "cfg_wr_addr_i", "cfg_wr_kind_i",

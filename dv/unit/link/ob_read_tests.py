@@ -12,10 +12,26 @@ from cocotbext.pcie.core.tlp import Tlp, TlpType
 from cocotbext.pcie.core.utils import PcieId
 
 from link_model import (BURST_FIXED, BURST_INCR, BURST_WRAP, REQ_CFG0, REQ_CFG1, REQ_MEM,
-                        hdr_to_int, piece_header, read_pieces)
+                        hdr_to_int, mrrs_bytes, piece_header, read_pieces)
 
 FIELDS = ("kind", "flush", "write", "vendor_id", "beats", "first_offset", "size", "last",
           "byte_count", "lower_addr", "tc", "attr", "cells")
+
+
+def piece_limit(tags, buffer_kib, tag_limit, ten_bit_tags):
+    """Piece limit of the interface specification: the buffer over the usable tags rounded
+    down to a power of two, from 512 to 4096 bytes."""
+    usable = tags if ten_bit_tags else min(tags, 256)
+    if tag_limit and tag_limit < usable:
+        usable = tag_limit
+    rounded = 1 << (usable.bit_length() - 1)
+    return max(512, min(4096, buffer_kib * 1024 // rounded))
+
+
+def cut_code(mrrs_code, limit):
+    """MRRS code of the cut size, the smaller of MRRS and the piece limit."""
+    size = min(mrrs_bytes(mrrs_code), limit)
+    return (size // 128).bit_length() - 1
 
 
 def vendor_id_read(piece):
@@ -81,10 +97,15 @@ def random_read(rng, max_size=6, id_bits=8, kinds=True):
 
 
 class ObReadBench:
-    def __init__(self, top, rng, name="u_ob_read", tag_bits=8, id_bits=8, max_size=6):
+    def __init__(self, top, rng, name="u_ob_read", tag_bits=8, id_bits=8, max_size=6, tags=256,
+                 buffer_kib=64):
         self.top = top
         self.dut = getattr(top, name)
         self.tag_bits = tag_bits
+        self.tags = tags
+        self.buffer_kib = buffer_kib
+        self.tag_limit = 0
+        self.ten_bit_tags = 0
         self.id_bits = id_bits
         self.max_size = max_size
         self.rng = rng
@@ -128,7 +149,12 @@ class ObReadBench:
         dut.cfg_wr_data_i.value = 0
         dut.crs_reissue_i.value = 0
         dut.max_read_request_i.value = 2
+        dut.tag_limit_i.value = self.tag_limit
+        dut.ten_bit_tags_i.value = self.ten_bit_tags
         dut.requester_id_i.value = self.requester_id
+
+    def limit(self):
+        return piece_limit(self.tags, self.buffer_kib, self.tag_limit, self.ten_bit_tags)
 
     async def reset(self, cycles=3):
         self.idle_inputs()
@@ -142,6 +168,8 @@ class ObReadBench:
 
     def drive(self):
         dut, rng = self.dut, self.rng
+        dut.tag_limit_i.value = self.tag_limit
+        dut.ten_bit_tags_i.value = self.ten_bit_tags
         if self.requests:
             request = self.requests[0]
             dut.rd_req_valid_i.value = 1
@@ -191,7 +219,7 @@ class ObReadBench:
             self.accepted += 1
             for piece in read_pieces(request["addr"], request["len"], request["size"],
                                      request["burst"], request["flush"], request["kind"],
-                                     request["mrrs"]):
+                                     cut_code(request["mrrs"], self.limit())):
                 piece["id"] = request["id"]
                 self.expected.append(piece)
 
@@ -314,7 +342,8 @@ async def random_reads(dut):
 @cocotb.test()
 async def random_reads_wide(dut):
     """The same on a 256-bit build with 1024 tags (T9 and T8 in the header) and 12-bit IDs."""
-    bench = await start(dut, 15, name="u_ob_read_wide", tag_bits=10, id_bits=12, max_size=5)
+    bench = await start(dut, 15, name="u_ob_read_wide", tag_bits=10, id_bits=12, max_size=5,
+                        tags=1024, buffer_kib=8)
     dut = bench.dut
     await bench.reset()
     for _ in range(300):
@@ -426,3 +455,60 @@ async def cfg_writes(dut):
     dut._log.info("%d pieces, %d writes, %d re-issues", bench.issued, bench.writes_issued,
                   bench.reissues)
     assert bench.writes_issued > 60 and bench.reissues > 20
+
+
+async def settle_limits(bench, tag_limit, ten_bit_tags):
+    """Change the tag settings while no read is offered, then let the limit register follow."""
+    bench.tag_limit = tag_limit
+    bench.ten_bit_tags = ten_bit_tags
+    for _ in range(3):
+        await bench.cycle()
+
+
+@cocotb.test()
+async def piece_limit_follows_tags(dut):
+    """The cut size is the smaller of MRRS and the buffer over the usable tags (TAG_LIMIT, and
+    256 while 10-bit tags are off), rounded down to a power of two, from 512 to 4096 bytes."""
+    cases = [
+        ("u_ob_read", dict(tags=256, buffer_kib=64), [
+            (0, 0, 512), (32, 0, 2048), (100, 0, 1024), (16, 0, 4096), (1, 0, 4096),
+            (300, 0, 512), (0, 1, 512), (128, 1, 512), (64, 1, 1024),
+        ]),
+        ("u_ob_read_wide", dict(tags=1024, buffer_kib=8, tag_bits=10, id_bits=12, max_size=5), [
+            (0, 1, 512), (0, 0, 512), (4, 0, 2048), (2, 1, 4096),
+        ]),
+    ]
+    await start_clock(dut)
+    for seed, (name, options, settings) in enumerate(cases):
+        bench = ObReadBench(dut, random.Random(30 + seed), name=name, **options)
+        await FallingEdge(dut.clk_i)
+        await bench.reset()
+        bench.stall = 0.2
+        id_bits = options.get("id_bits", 8)
+        max_size = options.get("max_size", 6)
+        bus_size = max_size
+        beats_4k = 4096 >> bus_size
+        for tag_limit, ten_bit_tags, limit in settings:
+            await settle_limits(bench, tag_limit, ten_bit_tags)
+            assert bench.limit() == limit, f"limit {bench.limit()} expected {limit}"
+
+            # One aligned 4 KB read at MRRS 4096 and one at MRRS 512, counted directly
+            issued = bench.issued
+            bench.requests.append(dict(id=1, addr=0x7000_0000, len=beats_4k - 1, size=bus_size,
+                                       burst=BURST_INCR, flush=0, kind=REQ_MEM, mrrs=5))
+            await bench.run(4000)
+            assert bench.issued - issued == 4096 // limit, \
+                f"TAG_LIMIT {tag_limit}: {bench.issued - issued} pieces for 4 KB at MRRS 4096"
+            issued = bench.issued
+            bench.requests.append(dict(id=1, addr=0x7000_1000, len=beats_4k - 1, size=bus_size,
+                                       burst=BURST_INCR, flush=0, kind=REQ_MEM, mrrs=2))
+            await bench.run(4000)
+            assert bench.issued - issued == 8, "MRRS 512 cut changed by the piece limit"
+
+            # Random reads at every MRRS against the model
+            for _ in range(40):
+                request = random_read(bench.rng, max_size=max_size, id_bits=id_bits)
+                request["mrrs"] = bench.rng.randrange(8)
+                bench.requests.append(request)
+            await bench.run(20000)
+        dut._log.info("%s: %d pieces", name, bench.issued)

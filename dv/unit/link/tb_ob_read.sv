@@ -11,8 +11,10 @@ module tb_ob_read
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [ 2:0] max_read_request_i,
-    input logic [15:0] requester_id_i,
+    input logic [         2:0] max_read_request_i,
+    input logic [MaxTagBits:0] tag_limit_i,
+    input logic                ten_bit_tags_i,
+    input logic [        15:0] requester_id_i,
 
     input  logic                rd_req_valid_i,
     input  logic [  IdBits-1:0] rd_id_i,
@@ -80,6 +82,8 @@ module tb_ob_read
   always_comb begin
     ctrl = '0;
     ctrl.max_read_request = max_read_request_i;
+    ctrl.tag_limit = tag_limit_i;
+    ctrl.ten_bit_tags = ten_bit_tags_i;
     ctrl.requester_id = requester_id_i;
     rd_req.id = rd_id_i;
     rd_req.addr = rd_addr_i;
