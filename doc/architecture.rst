@@ -250,14 +250,14 @@ owns, and the table is updated with it.
    * - Read engine to ordering queues
      - ``np`` (``np_hdr``, ``np_data``)
      - Non-posted header and, for a CfgWr, its data DW
-   * - Inbound engine to ordering queues
+   * - Completer to ordering queues
      - ``ib_cpl`` (``tlp_beat_t``), ``ib_cpl_reserve`` (valid, ``dws``, ``tlps``),
-       ``ib_cpl_grant``, ``ib_cpl_unused`` (pulse with ``dws`` and ``tlps``)
-     - Completions for device requests. A device read is sent to AXI only once its whole
-       completion size (payload DWs and completion count) is reserved in the outbound
-       completion buffer, and the reservation is held valid until granted. ``ib_cpl_unused``
-       returns the part of a reservation that an AXI error or containment leaves unsent, and
-       the buffer frees the rest as completions leave
+       ``ib_cpl_grant``
+     - Completions for device requests. Each completion reserves its payload DWs and one TLP
+       in the outbound completion buffer just before its first beat is sent, and the
+       reservation is held valid until granted or until containment drops the completion. The
+       buffer frees the space as the completion leaves. The host source's ``ib_cpl_unused``
+       input is tied off, because nothing is reserved that is not sent
    * - Router to ordering queues (per egress port)
      - ``peer_posted``, ``peer_np``, ``peer_cpl`` (``tlp_beat_t``), ``peer_cpl_reserve``
        (valid, ``dws``, ``tlps``), ``peer_cpl_grant``, ``peer_cpl_unused`` (pulse with ``dws``
@@ -308,10 +308,17 @@ owns, and the table is updated with it.
      - ``inbound_posted_seq``, ``inbound_visible_seq``
      - The inbound posted number taken last (from the parser) and the one retired last (from
        the engine), for the completion barrier
-   * - Inbound engine to DMA master
-     - ``dma_aw``, ``dma_w``, ``dma_b`` (valid-only), ``dma_ar``, ``dma_r``
-     - AXI requests of the port (address and length, the master adds ID, size and burst) and
-       their responses, routed back by the port number in the ID
+   * - Inbound engine and completer to DMA master
+     - ``dma_aw``, ``dma_w``, ``dma_b`` (valid-only) from and to the engine, ``dma_ar``,
+       ``dma_r`` from and to the completer
+     - AXI requests of the port (address, length and read slot, the master adds the port
+       number, size and burst) and their responses, routed back by the port number in the ID.
+       ``dma_r`` carries the slot from the low RID bits
+   * - Non-posted lane to completer
+     - ``read`` (``tcl_ib_read_t``)
+     - Every non-posted request that is answered, in arrival order, once its posted barrier
+       has passed (a UR answer does not wait for it). An AXI read carries its address and
+       ARLEN
    * - DMA master to containment
      - ``dma_busy`` (level, per port)
      - The port has an AXI transaction outstanding
@@ -588,11 +595,15 @@ they arrive, and a request's header follows once its last beat is in, so the eng
 whole requests. ``rx_ready_o`` is a flop set from the completion FIFO's count and the queues'
 room levels, and it promises room for the next beat.
 
-The engine has two lanes, one per class, so a read waiting for its barrier or its reservation
-never holds a write. The non-posted lane is its own module (``tcl_ib_np_lane``), and the window
-comparison and header field helpers are shared through ``tcl_ib_pkg``. Each lane has a decode
-register that compares the address with the DMA and MSI windows in two 32-bit halves, and an
-execute stage that combines the halves and acts on one request.
+The engine has two lanes, one per class, so a read waiting for its barrier, a read slot or
+read buffer room never holds a write. The non-posted lane is its own module
+(``tcl_ib_np_lane``), and the window comparison, the header field helpers and the burst length
+of a request are shared through ``tcl_ib_pkg``. Each lane has a decode register that compares
+the address with the DMA and MSI windows in two 32-bit halves, and an execute stage that
+combines the halves and acts on one request.
+
+Device writes
+-------------
 
 In the posted lane a write issues its AW and then streams its payload through a
 ``tcl_realign`` that moves the DWs to their address lanes, with strobes formed after the
@@ -603,31 +614,88 @@ without an idle cycle. Only a write may go early, and only behind a write, becau
 below its own must then be a write waiting for B or already retired. Its number is two above
 ``issued``. A record waits in the execute stage until its posted barrier has passed.
 
-In the non-posted lane the decode register is also the execute stage. A request leaves it in
-the cycle its reservation is granted and the next one moves up behind it, so the lane takes one
-read a cycle. The reservation looks only at flops (the credit release register, which frees in
-the cycle its credits are taken, and the ready of a register slice in front of AR), so the
-completion queue's grant never waits on the DMA master's arbiter.
-
 Inbound posted numbers need no table. The engine counts the posted requests it has finished
 (``issued``), and a FIFO holds the number of every write still waiting for B. Because a port's B
 responses return in order, the visible number is one below the oldest number in that FIFO, or
-``issued`` when it is empty.
+``issued`` when it is empty. The FIFO has 512 entries in a ``tcl_ram_1r1w``, so 512 writes of a
+port can wait for B. Writes of 128 bytes take two W cycles each, and 512 of them cover 1024
+cycles, which leaves room beyond a B round trip of 533 cycles (1 us) and the pipeline at every
+MPS. The DMA master's busy counters count up to 1023 transactions per port.
 
-Every read of a port carries one AXI ID, so R returns in request order and each completion can
-be built from a contiguous run of R beats. The completer plans one completion per cycle (start,
-Byte Count, Lower Address, Length and the R beats it covers), keeping the last byte of the read
-and of the current MPS block in flops so that each plan is one compare and one subtract, counts R beats into the plans,
-and hands a completion to the emitter once its last beat is in. The emitter moves the payload
-down to lane 0 with a second ``tcl_realign`` and puts the header beside the first beat. A
-completion that met an AXI error is sent as a header without data, and the rest of its read is
-skipped. Because MPS is at least 128 bytes, every cut is on a bus beat, so one R beat never
-feeds two completions.
+For the ordered-write mode the engine keeps the address of the first write sent while none was
+waiting, the ``GRANULE`` code it was sent with and a mixed flag. A later AW compares its first
+and last byte with that address under the granule mask. It joins the waiting writes only when
+both lie in that granule, the code is unchanged and the flag is clear. Otherwise, with the mode
+on, it waits for the FIFO to empty. With the mode off it goes anyway and sets the flag, so
+turning the mode on later is safe. A write that spans two granules sets the flag when it is
+sent. The flag clears when the FIFO is empty. The mask compare of 64 bits runs on the decode
+register's address, and both AW paths (the early one from the decode stage and the one from
+the execute stage) take the same join signal.
+
+Device reads
+------------
+
+In the non-posted lane the decode register is also the execute stage. A request leaves it in
+the cycle the completer takes its record, once its posted barrier has passed (a UR answer does
+not wait), and the next one moves up behind it, so the lane hands over one request a cycle.
+The lane's ready looks only at flops (the credit release register, which frees in the cycle its
+credits are taken, and the completer's record FIFO).
+
+The completer owns the read slots and the read buffer of 256 beats. Its record FIFO holds
+requests in arrival order. An AXI read at the head waits for a free slot and for room for its
+ARLEN + 1 beats, counted in a free-line counter. It then takes the slot, deducts the beats and
+goes to AR through a register slice with its slot, so reads leave toward AR in arrival order.
+The slot's state is loaded at the same time: the request fields, the current offset, the last
+byte of the read and of the current MPS block, the beats left in the current completion and in
+the read, and the response seen so far. A UR or zero-length request at the head goes to a small
+FIFO of answers without data and takes neither a slot nor lines. Slots and lines come from
+free FIFOs behind fill counters, so nothing is initialized after reset.
+
+R beats enter a register and are then handled one a cycle. A beat takes a line from the free
+line FIFO, is written into the read buffer RAM at that line, and the line is recorded in its
+slot's list for the current completion at the beat's position. The slot's counters step down,
+and when the beat is the last of its completion the completion is whole. Its descriptor (the
+header fields, Byte Count, Lower Address, Length, lanes, beat count, response and the list of
+its lines) is formed in the next stage and pushed into the whole-completion FIFO, and the slot
+moves to its next MPS block. The beat with RLAST frees the slot. Because every slot has its own
+ID, beats of other reads may come between two beats of one read, and each still lands in its
+own read's lines. Because MPS is at least 128 bytes, every cut is on a bus beat, so one R beat
+never feeds two completions. After a completion with SLVERR or DECERR the slot is marked failed,
+its later beats take no line and give their line back to the counter at once, and its later
+completions are not formed.
+
+The whole-completion FIFO has 256 entries in a ``tcl_ram_1r1w``, one per line, since every
+completion in it holds at least one line. Its head and the head of the answer FIFO take turns
+for the reservation register, which requests the completion's payload DWs and one TLP from the
+outbound completion buffer and holds the request until the grant. A granted completion goes to
+a two-entry FIFO in front of the emitter. The emitter reads the completion's lines from the RAM
+one a cycle through a two-entry read buffer, frees each line as it is read, and moves the
+payload down to lane 0 with a second ``tcl_realign`` that puts the header beside the first
+beat. A completion without data (UR, CA, or a zero-length read's one DW) leaves directly once
+the realigner is empty, so it never overtakes a completion inside it. A completion that failed
+on AXI first has its lines read and dropped. While the port is contained, a completion that
+has not been granted is not reserved, and its lines are read and dropped.
+
+We keep the completions of one read in order because its beats arrive in order and each
+completion enters the FIFO when whole. Completions of different reads leave in the order they
+became whole, which PCIe allows, so a read waiting for a slow slave holds only its own slot and
+lines. The read buffer sets how much read data can be on its way. A line is held from the read's
+issue until the emitter reads it, so with 4 KB reads 256 lines cover a memory latency of about
+150 cycles at full rate. A read waiting 2,000 cycles for a slow slave with a
+4 KB request holds 64 lines and one slot, which leaves 192 lines for the reads behind it.
+
+DMA master
+----------
 
 The DMA master arbitrates the ports' AW and AR requests with ``tcl_wrr_arb`` and keeps the
-order of AW grants in an eight-entry FIFO that steers W. R and B pass register slices and are
-routed by the port number in the top three ID bits. The master counts each port's bursts from
-grant to last response, which is the port's ``dma_busy``.
+order of AW grants in an eight-entry FIFO that steers W. It sends a read with ARID
+``{port, slot}`` and a write with AWID ``{port, 0}``. R and B pass register slices and are
+routed by the port number in the top three ID bits, and R carries the slot from the low bits.
+The master counts each port's bursts from grant to last response, which is the port's
+``dma_busy``.
+
+Throughput
+----------
 
 Measured with ``make test TESTS=dv/unit/inbound/test_inbound.py`` (host memory answering at full
 rate, completions taken every cycle), back-to-back device reads keep the completion stream busy
@@ -669,11 +737,9 @@ and 89.1%, one idle cycle per write.
 
 The link needs 31.5 of the 34.1 GB/s that one beat per cycle carries, which is the 92.4% in the
 last column. A 256-bit build carries 17.1 GB/s, so it fits links up to about 15.75 GB/s (Gen5
-x4 or Gen4 x8) and not the 31.5 GB/s link of the default build (DR-24). The host memory of
-these runs is one slave that answers in order, which the interface specification names as a
-condition of these figures (DR-22). The completion header travels beside the first beat and
-costs no cycle. Before the non-posted lane took one read a cycle, the 64-byte case measured
-50.1%.
+x4 or Gen4 x8) and not the 31.5 GB/s link of the default build (DR-24). The completion header
+travels beside the first beat and costs no cycle. Before the non-posted lane took one read a
+cycle, the 64-byte case measured 50.1%.
 
 Outbound ordering
 =================
@@ -813,10 +879,22 @@ macros are our own behavioural models (``tcl_asap7_sram_model`` and
      - 72 and 40 entries
      - FIFOs in ``tcl_ram_1r1w``, the 64 and 32 advertised header credits plus the pushes in
        flight
-   * - Device read data
-     - Four completions of the largest MPS (32 beats of 64 bytes)
-     - FIFO in a ``tcl_ram_1r1w`` in the completer, where R beats wait until their completion
-       is whole
+   * - Device read buffer
+     - 256 beats (16 KiB at 512 bits)
+     - ``tcl_ram_1r1w`` in the completer, written by R beats at their lines and read by the
+       emitter, beside a free line FIFO of 256 entries and a list of 8 lines (16 at 256 bits)
+       per read slot in flops
+   * - Whole completions
+     - 256 entries
+     - FIFO in a ``tcl_ram_1r1w`` in the completer, each entry a completion's header fields and
+       its list of lines
+   * - Read slots
+     - ``dma_slots`` entries
+     - Flops in the completer, read and written by the R stage in one cycle, and a free slot
+       FIFO
+   * - Writes waiting for B
+     - 512 posted numbers
+     - FIFO in a ``tcl_ram_1r1w`` in the inbound engine
 
 Each table has one writer, which is why the tag fields are split by who writes them. The done
 record carries the head and second cell, the cell count and how the tag ended, so the sequencer

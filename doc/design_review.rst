@@ -201,12 +201,14 @@ Second review of the plan
 Review of the DMA master's ID scheme
 ====================================
 
-The inbound path moved from one AXI ID per device read to one read ID and one write ID per
-port, so that host memory returns a port's R data and B responses in request order and the
-completer needs no reorder storage. That change was reviewed in the same way, by a reviewer who
-had only the requirements and the specification of the DMA master, the device requests and the
-inbound path. The findings are below. Rows marked "not built" are faults of the block as it
-stands, and they are also in the known issues of the verification document.
+The inbound path first moved from one AXI ID per device read to one read ID and one write ID
+per port, so that host memory returned a port's R data and B responses in request order and
+the completer needed no reorder storage. That change was reviewed in the same way, by a
+reviewer who had only the requirements and the specification of the DMA master, the device
+requests and the inbound path, and its findings are DR-21 to DR-27. Their fixes (one read ID
+per slot with a read buffer in the completer, 512 writes per port waiting for B, and the
+ordered-write mode) change the architecture again, so their specification goes to the same
+review before the RTL is written, and its findings follow DR-27.
 
 .. list-table::
    :header-rows: 1
@@ -224,32 +226,34 @@ stands, and they are also in the known issues of the verification document.
        second. The second controller is idle and the first is busy, so a CPU polling the entry
        sees it about 280 cycles before the data and reads stale data.
      - high
-     - The specification states an integration rule. The host memory must make a port's
-       same-ID writes visible in issue order (for example an interconnect that sends one ID to
-       one slave at a time and takes B from the final destination), as it must for the
-       original scheme too. A mode that holds a write to a new interleave granule until the
-       earlier B responses return is not built.
-     - not covered, the testbench's host memory is one in-order slave
+     - ``DMA_CTRL.WRITE_ORDER`` holds a write to another interleave granule (``GRANULE``)
+       until the B responses of the port's waiting writes have returned. With the mode off,
+       its reset value, the DMA master section states that host memory must make one ID's
+       writes visible in issue order.
+     - unit ``ordered_writes_two_slaves`` (planned), top-level polling test with two slaves
+       (planned), write throughput with the mode on and off in ``make target-dma-throughput``
+       (planned)
    * - DR-22
      - An interconnect that stalls a same-ID transaction to a different slave serializes a
        port's reads across two controllers. With 100 cycles of read latency, 4 KB reads that
        alternate controllers deliver 64 beats every 164 cycles (39%, 13.3 GB/s against the
        31.5 GB/s the link needs).
      - high
-     - One ARID per read slot, with each R beat written into the read's own reservation in the
-       completion queue at its offset and completions still sent in request order. Not built.
-       Until then the specification states that the read throughput figures hold only for
-       host memory that returns one ID's reads without serializing them across slaves.
-     - not covered, needs an interconnect model with two slaves
+     - One ARID per read slot. Each R beat is written into the read buffer lines of its own
+       read, a completion leaves once whole after reserving its outbound space, and
+       completions of different reads may pass each other.
+     - unit ``slot_reads_two_slaves`` (planned), device read throughput to two alternating
+       slaves at 100 cycles in ``make target-dma-throughput`` (planned)
    * - DR-23
      - With the same interconnect, port 0's read to a slow slave parks in the single AR slice
        behind its earlier reads to another slave, and port 1's reads wait behind it at about
        one AR every 250 cycles. Containing port 0 does not help, because an AR cannot be
        withdrawn.
      - high
-     - Removed for reads by the DR-22 fix (not built). For writes the specification states
-       that such an interconnect lets one port's slow write target delay the AW of every port.
-     - not covered
+     - Removed for reads by the DR-22 fix, because a port's later reads carry other ARIDs. For
+       writes the specification states that such an interconnect lets one port's slow write
+       target delay the AW of every port.
+     - top-level test with one slave 2,000 cycles slow (planned)
    * - DR-24
      - The completion-stream table of the architecture gives 92.4% as the need of a 256-bit
        build, but 32 bytes per cycle at 533 MHz carry 17.1 GB/s, 54% of a 31.5 GB/s link.
@@ -269,14 +273,15 @@ stands, and they are also in the known issues of the verification document.
        trip must stay under about 41 cycles for the port's writes to fill the link (76 cycles
        at MPS 256, 145 at MPS 512).
      - medium
-     - Stated as a limit in the DMA master section. Tracking writes by bytes (about 16 KiB per
-       port) is not built.
-     - not covered, the testbench's memory answers B at once
+     - The posted numbers of writes waiting for B sit in a FIFO of 512 entries in RAM, which
+       covers a B round trip of 533 cycles at MPS 128, 256 and 512.
+     - unit ``write_depth_slow_b`` (planned), write throughput with a B round trip of 533 cycles
+       in ``make target-dma-throughput`` (planned)
    * - DR-27
      - R is held while one port's completer has no room, and RREADY is shared, so a full port
        would stall R for every port.
      - medium
-     - A read is sent to AXI only once its completion space is reserved, so the completer
-       always has room for its R beats and R is never held for a port. The DMA master section
-       says so.
+     - A read is sent to AXI only once its slot and its read buffer lines are taken, so the
+       completer has room for every R beat and R is never held for a port. The DMA master
+       section says so.
      - ``dma_backpressure`` (R taken while the completion side is throttled)

@@ -128,12 +128,8 @@ DMA master (AXI4)
 The DMA master carries device reads and writes of host memory. It has the same widths as the
 host slave, no user bits, and an ID of ``3 + log2(dma_slots)`` bits (8 in the default build).
 The top three ID bits hold the port number, so the ID of a transaction never changes with the
-number of ports in the build, and the bits below are zero. Every read of a port carries the
-same ARID and every write the same AWID, so host memory returns a port's R data and B responses
-in request order, without interleaving the R beats of two reads of one port. Reads of
-different ports may interleave. A burst is always INCR with the full bus size and never crosses
-4 KB. Each port has at most ``dma_slots`` reads waiting for their completions and 16 writes
-waiting for B.
+number of ports in the build. A burst is always INCR with the full bus size and never crosses
+4 KB.
 
 .. list-table::
    :header-rows: 1
@@ -158,26 +154,55 @@ waiting for B.
      - in, out
      - Write response (id, resp)
 
+Each port has ``dma_slots`` read slots, and every read carries the ID of its slot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Transaction
+     - ID (port *p*, slot *s*)
+     - Outstanding per port
+   * - Read
+     - ``{p, s}``, with *s* from 0 to ``dma_slots - 1``
+     - At most ``dma_slots``, one per slot
+   * - Write
+     - ``{p, 0}``
+     - At most 512 waiting for B
+
+A slot is taken when its read is sent toward AR and is free again once the R beat with RLAST
+of that read has been taken, so no two reads of a port that are outstanding at the same time
+carry the same ARID. Which free slot a read gets is not specified. For example, port 2 of the
+default build reads with ARIDs 0x40 to 0x5F and writes with AWID 0x40. A port's reads are
+sent to AR in the order their requests arrived. Host memory may return R beats of different
+IDs interleaved at any beat, and R beats of one ID in order, as AXI allows. Because every
+write of a port carries one ID, B responses of a port return in the order of its AWs.
+
 The ports take turns at AW and at AR by weighted round-robin, one burst per grant, with each
 port's weight from its ``DMA_WEIGHT`` register. W beats follow AW order. Every channel passes a
-register slice at the block's ports. The master takes every B at once. A read is sent to AXI
-only once its completions have their space reserved, so the completer of every port always has
-room for its R beats and R is never held for one port (DR-27).
+register slice at the block's ports. RREADY and BREADY are high in every cycle from the second
+cycle after reset ends, because a read is sent only once its completer has room for every R
+beat it will return (DR-27). A read waiting for a slow slave holds only its own slot and its
+own room, so it delays no other read of its port and no read of another port (DR-22, DR-23).
 
-The one read ID and one write ID per port rest on what host memory does with them:
+What the block needs from host memory depends on the ordered-write mode (``DMA_CTRL.WRITE_ORDER``,
+see Device writes):
 
-* Host memory must make a port's writes visible in the order they were issued, as PCIe
-  requires for posted writes (DR-21). An interconnect that passes one ID to one slave at a time
-  and takes B from the final destination does this.
-* The device read throughput figures assume host memory that returns one ID's reads without
-  serializing them across slaves. An interconnect that stalls a same-ID read to a second slave
-  until the first has returned costs a port most of its read throughput (DR-22), and a
-  port's read parked in front of the AR slice delays the reads of every port (DR-23).
-* All ports share the one master, so together they get one beat per cycle in each direction
-  (34.1 GB/s at 512 bits and 533 MHz), about 8.5 GB/s each when four ports read at once with
-  equal weights (DR-25).
-* Sixteen writes per port may wait for B. To keep a link full, the B round trip must stay
-  below about 41 cycles at MPS 128, 76 at MPS 256 and 145 at MPS 512 (DR-26).
+* With the mode off, which is the reset value, host memory must make a port's writes (one
+  AWID) visible in the order they were issued, as PCIe requires for posted writes (DR-21). An
+  interconnect that sends one ID to one slave at a time and returns B from the final
+  destination does this. One that sends writes of one ID to two slaves at once and only puts
+  their B responses back in order does not, and then the mode must be on.
+* With the mode on, host memory need only make each write visible by the time its B returns,
+  and keep one ID's writes in order within one interleave granule.
+* Reads need no ordering from host memory. A read is sent only after every earlier posted
+  write of its port has returned B.
+
+All ports share the one master, so together they get one beat per cycle in each direction
+(34.1 GB/s at 512 bits and 533 MHz), about 8.5 GB/s each when four ports read at once with
+equal weights (DR-25). With 512 writes per port waiting for B, writes of MPS bytes fill the
+link at every MPS with a B round trip of up to 1 us (533 cycles), and longer at larger MPS
+(DR-26).
 
 Register port (APB4)
 --------------------
@@ -849,12 +874,47 @@ may leave while the write ahead of it still sends its payload, so W carries back
 without an idle cycle. SLVERR or DECERR on
 B raises ``DMA_AXI_ERROR``, and the write still counts as visible.
 
+A port keeps up to 512 writes waiting for B. Its posted number waits in a FIFO until the B
+returns, and a write waits to send its AW while 512 are waiting.
+
+Ordered writes
+~~~~~~~~~~~~~~
+
+Host memory built from several slaves, each owning interleave granules of the address space,
+can make a write to an idle slave visible before an earlier write to a busy one. A device
+that writes a buffer and then a flag in another granule could then have its flag seen before
+its data. With ``DMA_CTRL.WRITE_ORDER`` set, a device write goes to AXI only when it cannot be
+reordered that way: its AW is sent when no write of its port is waiting for B, or when its
+first and last byte lie in the granule of the writes that are waiting. Otherwise it waits until
+every earlier write of the port has returned B. The granule is ``256 << DMA_CTRL.GRANULE``
+bytes and is aligned to its size, so the reset value 4 gives 4 KiB granules.
+
+For example, with 4 KiB granules a 512-byte write to 0x1_0000 is followed by a 16-byte write to
+0x1_1000. The second write sends its AW only after the B of the first, so a reader that sees
+the flag at 0x1_1000 also sees the data at 0x1_0000. A third write to 0x1_0200 then waits for
+the B of the flag, and a fourth to 0x1_0240 goes straight behind the third.
+
+The rules a test can check, with the mode on, for the writes of one port:
+
+* When an AW is sent and writes are waiting for B, all of them and the new write lie in one
+  granule.
+* A write that covers two granules (possible with granules under 4 KiB) is sent only when no
+  write is waiting, and the next write waits for its B.
+* Writes of other ports are not affected, and reads and messages keep their posted barriers as
+  before.
+
+A change of ``WRITE_ORDER`` or ``GRANULE`` takes effect with the next AW. A write sent after
+``GRANULE`` has changed waits for every write sent before the change, so software may change
+either field at any time. The mode costs a B round trip each time a port's writes move to
+another granule, and nothing while they stay in one.
+
 Device reads
 ------------
 
-An MRd waits for its posted barrier, then reserves its completion space in the port's outbound
-completion queue (the payload DWs of all its completions and their number), and is then issued
-as one INCR burst at its DW address, covering every bus beat of its DWs. The data returns in
+An MRd waits for its posted barrier and is then issued as one INCR burst at its DW address,
+covering every bus beat of its DWs. Before its AR is sent it takes a free read slot of its
+port and room for all its R beats in the port's read buffer of 256 beats, so the R beats of a
+read always find their place. The data returns in
 completions that end at every address aligned to the port's MPS, so every completion but the
 last ends on an RCB boundary at either RCB and carries at most MPS bytes. The first completion
 carries the Lower Address of the first enabled byte and the Byte Count from there to the last
@@ -886,15 +946,22 @@ covers bytes 0x36 to 0x171 and is answered by three CplDs.
      - 114
      - 0x00
 
-A completion leaves only once all its R beats have arrived. When any of them carries SLVERR or
-DECERR, that completion becomes one Cpl without data with CA (for SLVERR) or UR (for DECERR), the
-Byte Count of the bytes left from its start and its Lower Address, and no later completion of
-the request is sent. The completions before it leave with their data, and ``DMA_AXI_ERROR`` is
-raised once. The completions of one port, UR and zero-length answers included, leave in the
-order their requests arrived.
+Each R beat is written into the read buffer beside the other beats of its own read, whatever
+beats of other reads arrive between them. A completion is whole once all its R beats have
+arrived, and whole completions leave one at a time, each after it has reserved its payload DWs
+and one TLP in the outbound completion queue. When any R beat of a completion carries SLVERR
+or DECERR, that completion becomes one Cpl without data with CA (for SLVERR) or UR (for
+DECERR), the Byte Count of the bytes left from its start and its Lower Address, and no later
+completion of the request is sent. The completions before it leave with their data, and
+``DMA_AXI_ERROR`` is raised once.
 
-The completer tells the completion queue how much of a reservation will not be used
-(``ib_cpl_unused``), after an AXI error and for results dropped by containment.
+Completion order follows PCIe. The completions of one request leave in address order and are
+never split by another TLP of the inbound engine. Completions of different requests leave in
+any order, in practice the order in which they became whole. A UR or zero-length answer is
+whole when its request reaches the completer, so it may pass the completions of an earlier
+read still waiting for R. For example, with MPS 128 a 256-byte read A to a slow slave and a
+64-byte read B to a fast slave, requested in that order, can leave as B, A0, A1, but never as
+A1 before A0, and never with B between the two beats of A0.
 
 Inbound ordering
 ----------------
@@ -1128,11 +1195,17 @@ result.
        round-robin.
    * - A device write, then an MSI write or a message on one port
      - The record is offered only after the write's B.
-   * - A device read waits for its completion reservation or its posted barrier
+   * - A device write, then a device write to another interleave granule on one port
+     - With ``WRITE_ORDER`` set the second AW waits for the first write's B. With it clear both
+       AWs may be outstanding, and host memory must keep them in order.
+   * - A device read waits for its posted barrier, a read slot or read buffer room
      - Later reads of the port wait behind it, and posted requests go on.
+   * - A device read to a slow slave, then reads to a fast slave on one port
+     - The later reads carry other ARIDs and are not held by the first. Their completions may
+       leave before its completions.
    * - Containment meets a device read on AXI
-     - A completion already on its way to the link is finished, the others are dropped and
-       their reservation returned, and the R beats are still taken.
+     - A completion that has reserved its space is still sent (the completion queue drops it),
+       the others are dropped, and the R beats are still taken.
    * - Two events of one port in one cycle
      - Each counter counts its own event. Two units reporting one kind count two, in the port
        counters and in ``ERR_COUNT``, and the log takes the unit that comes first in the order

@@ -131,6 +131,20 @@ Global block
      - RW
      - 0
      - ``MSI_ENABLE``, memory writes in the MSI window become ``IRQ_MSI`` records
+   * -
+     -
+     - 2
+     - RW
+     - 0
+     - ``WRITE_ORDER``, a device write waits for the B responses of its port's earlier writes
+       when they lie in another interleave granule (see Ordered writes)
+   * -
+     -
+     - 11:8
+     - RW
+     - 4
+     - ``GRANULE``, the interleave granule of host memory for ``WRITE_ORDER``, 256 bytes
+       shifted left by the field (4 KiB at reset, up to 8 MiB)
    * - 0x044
      - ``DMA_BASE_LO``
      - 31:12
