@@ -319,9 +319,11 @@ owns, and the table is updated with it.
      - Every non-posted request that is answered, in arrival order, once its posted barrier
        has passed (a UR answer does not wait for it). An AXI read carries its address and
        ARLEN
-   * - DMA master to containment
-     - ``dma_busy`` (level, per port)
-     - The port has an AXI transaction outstanding
+   * - DMA master and completer to containment
+     - ``dma_busy`` (level, per port), the OR of the master's count and the completer's
+       ``busy``
+     - The port has an AXI transaction outstanding, or its completer holds a slot, a line, a
+       request or a completion
    * - Inbound engine to message unit
      - ``msg_valid``, ``msg`` (``tcl_irq_record_t``), ``msg_ready``
      - MSI, INTx and error messages after their inbound posted barrier; the hand-over retires
@@ -673,8 +675,11 @@ one a cycle through a two-entry read buffer, frees each line as it is read, and 
 payload down to lane 0 with a second ``tcl_realign`` that puts the header beside the first
 beat. A completion without data (UR, CA, or a zero-length read's one DW) leaves directly once
 the realigner is empty, so it never overtakes a completion inside it. A completion that failed
-on AXI first has its lines read and dropped. While the port is contained, a completion that
-has not been granted is not reserved, and its lines are read and dropped.
+on AXI first has its lines read and dropped. While the port is contained, a request at the
+head of the record FIFO is dropped (an AXI read without taking a slot), and a completion or
+answer that has not been granted is not reserved, and its lines are read and dropped. The
+completer's ``busy`` stays high until it holds no slot, line, request or completion, and the
+release waits for it, so nothing from before the containment is sent after the release.
 
 We keep the completions of one read in order because its beats arrive in order and each
 completion enters the FIFO when whole. Completions of different reads leave in the order they

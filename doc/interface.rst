@@ -182,8 +182,16 @@ The ports take turns at AW and at AR by weighted round-robin, one burst per gran
 port's weight from its ``DMA_WEIGHT`` register. W beats follow AW order. Every channel passes a
 register slice at the block's ports. RREADY and BREADY are high in every cycle from the second
 cycle after reset ends, because a read is sent only once its completer has room for every R
-beat it will return (DR-27). A read waiting for a slow slave holds only its own slot and its
-own room, so it delays no other read of its port and no read of another port (DR-22, DR-23).
+beat it will return (DR-27).
+
+A read waiting for a slow slave holds only its own slot and its own lines of the read buffer.
+Later reads of its port pass it while slots and lines remain. A port's reads at a slow slave
+start to delay its later reads once they hold every slot, or more than about
+256 - (L + 42) lines for reads to a slave of L cycles latency (two slow 4 KB reads already
+leave the 100-cycle reads behind them below the link rate). Reads of other ports are not
+delayed (DR-22, DR-23), provided host memory accepts every AR it is offered, or at least the
+slots of every port. A slave that stops accepting ARs holds the one AR slice of the master,
+and with it the reads of every port.
 
 What the block needs from host memory depends on the ordered-write mode (``DMA_CTRL.WRITE_ORDER``,
 see Device writes):
@@ -202,7 +210,12 @@ All ports share the one master, so together they get one beat per cycle in each 
 (34.1 GB/s at 512 bits and 533 MHz), about 8.5 GB/s each when four ports read at once with
 equal weights (DR-25). With 512 writes per port waiting for B, writes of MPS bytes fill the
 link at every MPS with a B round trip of up to 1 us (533 cycles), and longer at larger MPS
-(DR-26).
+(DR-26), as long as the port's writes stay at one slave. Host memory interleaved across slaves
+holds a write to another slave for a B round trip, either in the interconnect (one ID at one
+slave at a time) or in the block (the ordered-write mode), so a stream that moves to another
+granule every *G* bytes carries *G* / (*G* / 59 + *T*) bytes per cycle for a round trip of *T*
+cycles. For example, 4 KiB granules and *T* = 533 give about 6.8 bytes per cycle, 12% of the
+link, and host memory that returns B from its point of ordering keeps *T* short.
 
 Register port (APB4)
 --------------------
@@ -1953,7 +1966,8 @@ hold in one cycle:
 
 * the port is contained and its last pass was clean, with no flush waiting for the engine,
 * the ordering queues are empty and the write engine has sent every burst it accepted,
-* no DMA transaction of the port is outstanding.
+* no DMA transaction of the port is outstanding, and the port's completer holds no read slot,
+  read buffer line, request or completion.
 
 A release that waits takes effect within 2·``tags`` + 16 cycles of the cycle in which the last
 of these conditions came true, because the walk must finish a whole clean pass. In the same way
