@@ -579,6 +579,8 @@ package tcl_pkg;
     logic                msi_enable;
     logic [AddrBits-1:0] msi_base;
     logic [AddrBits-1:0] msi_limit;
+    logic                write_order;
+    logic [3:0]          granule;
   } tcl_ib_ctrl_t;
 
   // Device read handed from the inbound engine to its completer. Offsets are within the 4 KiB

@@ -74,7 +74,7 @@ module tcl_dma_master
   localparam int unsigned PortBits = tcl_port_bits(Cfg);
   localparam int unsigned SlotBits = IdBits - MaxPortBits;
   localparam int unsigned OrderDepth = 8;
-  localparam int unsigned BusyBits = 8;
+  localparam int unsigned BusyBits = 10;
   localparam logic [2:0] BeatSize = 3'($clog2(DataBits / 8));
 
   typedef logic [PortBits-1:0] port_t;

@@ -7,7 +7,8 @@
 // arrival and retires it when it is visible, which for a write is its B. A write waiting behind
 // another write sends its AW early, so W carries back-to-back writes without a gap. Non-posted
 // requests run in their own lane (tcl_ib_np_lane), so a read waiting for its barrier never
-// holds a write.
+// holds a write. With the ordered-write mode on, a write to another interleave granule than the
+// writes waiting for B waits until their B responses have returned.
 
 module tcl_ib_engine
   import tcl_pkg::*;
@@ -88,7 +89,8 @@ module tcl_ib_engine
   localparam int unsigned PostedDepth = 72;
   localparam int unsigned PostedDataDepth = 8192 / (Cfg.data_bits / 8) + 72;
   localparam int unsigned RoomSlack = 4;
-  localparam int unsigned WriteSlots = 16;
+  localparam int unsigned WriteSlots = 512;
+  localparam int unsigned GranuleLow = 8;
   localparam int unsigned IntxLevelBit = 8;
   localparam int unsigned BeatCountBits = 11 - LaneBits + 1;
 
@@ -168,6 +170,7 @@ module tcl_ib_engine
   logic writes_empty;
   logic writes_push_ready;
   seq_t oldest_write;
+  logic oldest_valid;
   logic b_error;
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -181,7 +184,7 @@ module tcl_ib_engine
       .push_valid_i(aw_issue),
       .push_ready_o(writes_push_ready),
       .push_data_i (issued_seq_q + (pd_write_issue ? seq_t'(2) : seq_t'(1))),
-      .pop_valid_o (),
+      .pop_valid_o (oldest_valid),
       .pop_ready_i (b_valid_i),
       .pop_data_o  (oldest_write),
       .count_o     (),
@@ -196,7 +199,10 @@ module tcl_ib_engine
       visible_seq_q <= '0;
     end else begin
       if (posted_done) issued_seq_q <= issued_seq_q + 1'b1;
-      visible_seq_q <= writes_empty ? issued_seq_q : oldest_write - 1'b1;
+      // The RAM FIFO shows a new head two cycles after its push, and the held value stays
+      // below every number still waiting
+      if (writes_empty) visible_seq_q <= issued_seq_q;
+      else if (oldest_valid) visible_seq_q <= oldest_write - 1'b1;
     end
   end
 
@@ -232,6 +238,10 @@ module tcl_ib_engine
   tcl_window_flags_t        pd_msi_q;
   tcl_window_flags_t        pd_dma_q;
   logic                     pd_aw_done_q;
+  // Bits 5:0 never reach the granule compare
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic              [ 9:0] pd_last_dw_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                     pd_advance;
 
   logic                     pe_valid_q;
@@ -244,6 +254,9 @@ module tcl_ib_engine
   beat_count_t              pe_beats_q;
   logic                     pe_aw_done_q;
   logic                     pe_first_beat_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic              [ 9:0] pe_last_dw_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic              [31:0] pe_msi_data_q;
   logic                     pe_load;
 
@@ -270,6 +283,11 @@ module tcl_ib_engine
       pd_dma_q <= tcl_window_flags(
           tcl_request_addr(posted_head.hdr), ib_ctrl_i.dma_base, ib_ctrl_i.dma_limit
       );
+      pd_last_dw_q <= 10'({1'b0, tcl_request_addr(
+          posted_head.hdr
+      ) [11:2]} + tcl_request_dws(
+          posted_head.hdr
+      ) - 11'd1);
     end
   end
 
@@ -330,9 +348,13 @@ module tcl_ib_engine
   logic [AddrBits-1:0] pe_addr;
   logic [10:0] pe_dws;
   logic [LaneBits-1:0] pe_lane;
+  logic [AddrBits-1:0] pd_addr;
+  logic [10:0] pd_dws;
 
   assign pe_addr = tcl_request_addr(pe_q.hdr);
   assign pe_dws = tcl_request_dws(pe_q.hdr);
+  assign pd_addr = tcl_request_addr(pd_q.hdr);
+  assign pd_dws = tcl_request_dws(pd_q.hdr);
   assign pe_lane = pe_addr[2+:LaneBits];
 
   // Containment turns what has not reached AXI into a drop
@@ -371,10 +393,91 @@ module tcl_ib_engine
   assign pd_advance = pd_valid_q && (!pe_valid_q || posted_done);
   assign pe_load = pd_advance;
 
+  // Ordered writes
+  // The writes waiting for B lie in the granule of order_base_q unless order_mixed_q is set.
+  // A change of GRANULE shows as a new code, so writes sent before it count as another granule.
+  typedef logic [AddrBits-1:GranuleLow] granule_t;
+
+  granule_t granule_mask_q;
+  logic [3:0] granule_code_q;
+  granule_t order_base_q;
+  logic [3:0] order_code_q;
+  logic order_mixed_q;
+  logic pd_span;
+  logic pe_span;
+  logic pd_join;
+  logic pe_join;
+  logic pd_order_ok;
+  logic pe_order_ok;
+
+  function automatic logic granule_span(input logic [11:GranuleLow] first,
+                                        input logic [11:GranuleLow] last,
+                                        input logic [11:GranuleLow] mask);
+    return |((first ^ last) & mask);
+  endfunction
+
+  function automatic logic granule_join(input granule_t granule, input logic span,
+                                        input granule_t base, input granule_t mask,
+                                        input logic same_code, input logic mixed);
+    return !mixed && same_code && !span && ((granule ^ base) & mask) == '0;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      granule_mask_q <= '1;
+      granule_code_q <= '0;
+    end else begin
+      granule_mask_q <= '1 << ib_ctrl_i.granule;
+      granule_code_q <= ib_ctrl_i.granule;
+    end
+  end
+
+  assign pd_span = granule_span(
+      pd_addr[11:GranuleLow], pd_last_dw_q[9:GranuleLow-2], granule_mask_q[11:GranuleLow]
+  );
+  assign pe_span = granule_span(
+      pe_addr[11:GranuleLow], pe_last_dw_q[9:GranuleLow-2], granule_mask_q[11:GranuleLow]
+  );
+  assign pd_join = granule_join(
+      pd_addr[AddrBits-1:GranuleLow],
+      pd_span,
+      order_base_q,
+      granule_mask_q,
+      order_code_q == granule_code_q,
+      order_mixed_q
+  );
+  assign pe_join = granule_join(
+      pe_addr[AddrBits-1:GranuleLow],
+      pe_span,
+      order_base_q,
+      granule_mask_q,
+      order_code_q == granule_code_q,
+      order_mixed_q
+  );
+  assign pd_order_ok = !ib_ctrl_i.write_order || writes_empty || pd_join;
+  assign pe_order_ok = !ib_ctrl_i.write_order || writes_empty || pe_join;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_base_q  <= '0;
+      order_code_q  <= '0;
+      order_mixed_q <= 1'b0;
+    end else if (aw_issue) begin
+      if (writes_empty) begin
+        order_base_q  <= pd_write_issue ? pd_addr[AddrBits-1:GranuleLow] :
+            pe_addr[AddrBits-1:GranuleLow];
+        order_code_q <= granule_code_q;
+        order_mixed_q <= pd_write_issue ? pd_span : pe_span;
+      end else begin
+        order_mixed_q <= order_mixed_q || !(pd_write_issue ? pd_join : pe_join);
+      end
+    end
+  end
+
   // The first W beat may go in the cycle its AW does, so back-to-back writes leave no gap on W.
   // The DMA master passes W only once the AW is granted.
   assign write_issue = pe_valid_q && !pe_drop_now && pe_action_q == POSTED_WRITE &&
-      !pe_aw_done_q && writes_push_ready && aw_slice_ready;
+      !pe_aw_done_q && writes_push_ready && aw_slice_ready && pe_order_ok;
   assign pe_aw_started = pe_aw_done_q || write_issue;
 
   // A write in the decode stage sends its AW only behind a write whose AW has gone, so every
@@ -382,7 +485,7 @@ module tcl_ib_engine
   // above issued_seq_q, because the write ahead of it has not finished yet.
   assign pd_write_issue = pd_valid_q && !pd_aw_done_q && pd_action == POSTED_WRITE &&
       pe_valid_q && pe_action_q == POSTED_WRITE && pe_aw_done_q && writes_push_ready &&
-      aw_slice_ready;
+      aw_slice_ready && pd_order_ok;
   assign aw_issue = write_issue || pd_write_issue;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -412,26 +515,24 @@ module tcl_ib_engine
   end
 
   always_ff @(posedge clk_i) begin
-    if (pe_load) pe_q <= pd_q;
+    if (pe_load) begin
+      pe_q <= pd_q;
+      pe_last_dw_q <= pd_last_dw_q;
+    end
     if (pe_data_pop && pe_first_beat_q) pe_msi_data_q <= data_head[31:0];
   end
 
   // AW, from the execute stage or early from the decode stage
-  logic [AddrBits-1:0] pd_addr;
-  logic [10:0] pd_dws;
+  logic [AddrBits-1:0] aw_addr;
+  logic [10:0] aw_dws;
 
-  assign pd_addr = tcl_request_addr(pd_q.hdr);
-  assign pd_dws  = tcl_request_dws(pd_q.hdr);
+  assign aw_addr = pd_write_issue ? pd_addr : pe_addr;
+  assign aw_dws  = pd_write_issue ? pd_dws : pe_dws;
 
   always_comb begin
     aw_next = '0;
-    if (pd_write_issue) begin
-      aw_next.addr = pd_addr;
-      aw_next.len  = 8'((({1'b0, 10'(pd_addr[2+:LaneBits])} + pd_dws - 11'd1) >> LaneBits));
-    end else begin
-      aw_next.addr = pe_addr;
-      aw_next.len  = 8'((({1'b0, 10'(pe_lane)} + pe_dws - 11'd1) >> LaneBits));
-    end
+    aw_next.addr = aw_addr;
+    aw_next.len = tcl_burst_len(10'(aw_addr[2+:LaneBits]), aw_dws, LaneBits);
   end
 
   tcl_skid #(
@@ -651,6 +752,14 @@ module tcl_ib_engine
   early_aw_stays_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pe_load && (pd_aw_done_q || pd_write_issue) |=> pe_action_q == POSTED_WRITE && pe_aw_done_q);
+
+  b_has_number :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_i |-> oldest_valid);
+
+  ordered_write_joins_granule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aw_issue && ib_ctrl_i.write_order && !writes_empty |->
+      (pd_write_issue ? pd_join : pe_join));
 
   write_data_follows_aw :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_pop |-> pe_aw_started);

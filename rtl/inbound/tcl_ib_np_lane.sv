@@ -20,8 +20,9 @@ module tcl_ib_np_lane
     // Only the MPS code is used
     /* verilator lint_off UNUSEDSIGNAL */
     input tcl_port_ctrl_t ctrl_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    // Only the windows are used
     input tcl_ib_ctrl_t   ib_ctrl_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic           contained_i,
 
     // Queue filled by the receive parser; room must allow two more pushes
@@ -103,7 +104,7 @@ module tcl_ib_np_lane
   tcl_window_flags_t        nd_msi_q;
   tcl_window_flags_t        nd_dma_q;
   logic              [10:0] nd_dw_last_q;
-  logic              [10:0] nd_lane_sum_q;
+  logic              [ 7:0] nd_len_q;
   logic              [ 1:0] nd_first_offset_q;
   logic              [ 1:0] nd_last_offset_q;
   logic                     nd_advance;
@@ -143,7 +144,7 @@ module tcl_ib_np_lane
       nd_msi_q <= tcl_window_flags(np_head_addr, ib_ctrl_i.msi_base, ib_ctrl_i.msi_limit);
       nd_dma_q <= tcl_window_flags(np_head_addr, ib_ctrl_i.dma_base, ib_ctrl_i.dma_limit);
       nd_dw_last_q <= {1'b0, np_head_addr[11:2]} + np_head_dws - 11'd1;
-      nd_lane_sum_q <= 11'(np_head_addr[2+:LaneBits]) + np_head_dws - 11'd1;
+      nd_len_q <= tcl_burst_len(10'(np_head_addr[2+:LaneBits]), np_head_dws, LaneBits);
       nd_first_offset_q <= low_byte(np_head.hdr[35:32]);
       nd_last_offset_q <= high_byte(np_head_dws == 11'd1 ? np_head.hdr[35:32] : np_head.hdr[39:36]);
     end
@@ -240,7 +241,7 @@ module tcl_ib_np_lane
   always_comb begin
     ar_next = '0;
     ar_next.addr = nd_addr;
-    ar_next.len = 8'(nd_lane_sum_q >> LaneBits);
+    ar_next.len = nd_len_q;
   end
 
   tcl_skid #(

@@ -49,4 +49,10 @@ package tcl_ib_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // AXI length of a burst covering dws DWs from DW lane first_lane of a bus of 2^lane_bits DWs
+  function automatic logic [7:0] tcl_burst_len(input logic [9:0] first_lane, input logic [10:0] dws,
+                                               input int unsigned lane_bits);
+    return 8'(({1'b0, first_lane} + dws - 11'd1) >> lane_bits);
+  endfunction
+
 endpackage

@@ -71,9 +71,9 @@ module tcl_regs
       32'hFFFF_F000,  // DMA_LIMIT_LO
       32'hFFFF_FFFF,  // DMA_BASE_HI
       32'hFFFF_F000,  // DMA_BASE_LO
-      32'h0000_0003  // DMA_CTRL
+      32'h0000_0F07  // DMA_CTRL
   };
-  // The DMA window covers all of memory at reset, and the MSI window is off
+  // The DMA window covers all of memory at reset, the MSI window is off and the granule is 4 KiB
   localparam word_t [InboundWords-1:0] InboundReset = '{
       32'h0000_0000,
       32'h0000_0FFF,
@@ -83,7 +83,7 @@ module tcl_regs
       32'hFFFF_FFFF,
       32'h0000_0000,
       32'h0000_0000,
-      32'h0000_0001
+      32'h0000_0401
   };
   localparam word_t [InboundWords-1:0] InboundFixed = '{
       32'h0000_0000,
@@ -396,10 +396,12 @@ module tcl_regs
   always_comb begin
     ib_ctrl_o.dma_enable = inbound_q[WordDmaCtrl][0];
     ib_ctrl_o.msi_enable = inbound_q[WordDmaCtrl][1];
-    ib_ctrl_o.dma_base   = {inbound_q[2], inbound_q[1]};
-    ib_ctrl_o.dma_limit  = {inbound_q[4], inbound_q[3]};
-    ib_ctrl_o.msi_base   = {inbound_q[6], inbound_q[5]};
-    ib_ctrl_o.msi_limit  = {inbound_q[8], inbound_q[7]};
+    ib_ctrl_o.dma_base = {inbound_q[2], inbound_q[1]};
+    ib_ctrl_o.dma_limit = {inbound_q[4], inbound_q[3]};
+    ib_ctrl_o.msi_base = {inbound_q[6], inbound_q[5]};
+    ib_ctrl_o.msi_limit = {inbound_q[8], inbound_q[7]};
+    ib_ctrl_o.write_order = inbound_q[WordDmaCtrl][2];
+    ib_ctrl_o.granule = inbound_q[WordDmaCtrl][11:8];
   end
 
   // DMA master weights

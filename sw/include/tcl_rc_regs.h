@@ -32,6 +32,9 @@
 #define TCL_RC_DMA_CTRL                  0x0040u
 #define TCL_RC_DMA_CTRL_DMA_ENABLE       0x00000001u
 #define TCL_RC_DMA_CTRL_MSI_ENABLE       0x00000002u
+#define TCL_RC_DMA_CTRL_WRITE_ORDER      0x00000004u
+#define TCL_RC_DMA_CTRL_GRANULE_SHIFT    8u
+#define TCL_RC_DMA_CTRL_GRANULE_MASK     0x00000F00u
 #define TCL_RC_DMA_BASE_LO               0x0044u
 #define TCL_RC_DMA_BASE_HI               0x0048u
 #define TCL_RC_DMA_LIMIT_LO              0x004Cu

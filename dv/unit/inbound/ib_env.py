@@ -20,6 +20,7 @@ POSTED, NONPOSTED = 0, 1
 
 PORT_INPUTS = ("port_i", "requester_id_i", "max_payload_i", "contained_i", "dma_enable_i",
                "dma_base_i", "dma_limit_i", "msi_enable_i", "msi_base_i", "msi_limit_i",
+               "write_order_i", "granule_i",
                "rx_valid_i", "rx_hdr_i", "rx_data_i", "rx_sop_i", "rx_eop_i", "rx_dw_count_i",
                "host_cpl_ready_i", "cpl_ready_i", "grant_i", "msg_ready_i")
 
@@ -97,6 +98,7 @@ class PortBench:
         dut.dma_base_i.value = 0
         dut.dma_limit_i.value = (1 << 64) - 1
         dut.host_cpl_ready_i.value = 1
+        dut.granule_i.value = 4
 
     def send(self, tlp_or_beats):
         if isinstance(tlp_or_beats, Tlp):
@@ -202,7 +204,7 @@ class InboundEnv:
         self.bad_beats = set()
         self.decerr = False
 
-    async def start(self):
+    async def start(self, memory=None):
         top = self.top
         top.rst_ni.value = 0
         top.clk_i.value = 0
@@ -211,13 +213,17 @@ class InboundEnv:
             port.idle()
         await Timer(1, unit="ns")
         cocotb.start_soon(Clock(top.clk_i, 2, unit="ns").start(start_high=False))
-        self.ram = AxiRam(AxiBus.from_prefix(top, "m_axi"), top.clk_i, top.rst_ni,
-                          reset_active_level=False, size=MEM_SIZE)
-        for name in ("cocotb.tb_inbound.m_axi", ):
-            logging.getLogger(name).setLevel(logging.WARNING)
-        self.ram.write_if.log.setLevel(logging.WARNING)
-        self.ram.read_if.log.setLevel(logging.WARNING)
-        self._install_errors()
+        if memory is None:
+            self.ram = AxiRam(AxiBus.from_prefix(top, "m_axi"), top.clk_i, top.rst_ni,
+                              reset_active_level=False, size=MEM_SIZE)
+            for name in ("cocotb.tb_inbound.m_axi", ):
+                logging.getLogger(name).setLevel(logging.WARNING)
+            self.ram.write_if.log.setLevel(logging.WARNING)
+            self.ram.read_if.log.setLevel(logging.WARNING)
+            self._install_errors()
+        else:
+            self.ram = memory
+            cocotb.start_soon(memory.run())
         data = bytes(self.rng.getrandbits(8) for _ in range(MEM_SIZE))
         self.ram.write(0, data)
         self.memory.write(0, data)

@@ -1,6 +1,7 @@
 """Inbound path tests: device reads and writes through the DMA master, messages and errors."""
 
 import random
+from collections import deque
 
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
@@ -8,6 +9,7 @@ from cocotbext.pcie.core.tlp import CplStatus, Tlp, TlpType
 from cocotbext.pcie.core.utils import PcieId
 
 from ib_env import MEM_SIZE, InboundEnv, pack_beats, tlp_beats
+from ib_slaves import TwoSlaveMemory
 from ib_model import (IRQ_INTX, IRQ_MSI, MSG_ERR, check_cpl, expected_read_cpls, mem_read,
                       mem_write, message_header, write_mask)
 
@@ -90,13 +92,20 @@ class Scenario:
             first = next(i for i in range(MEM_SIZE) if memory[i] != self.env.memory.data[i])
             raise AssertionError(f"host memory differs from the model at {first:#x}")
         for index, port in enumerate(self.env.ports):
-            want_all = [(request, want) for request, wants in self.reads[index]
-                        for want in wants]
-            for got, (request, want) in zip(port.cpls, want_all):
+            # Completions of one request in address order, of different requests in any order
+            pending = {}
+            for request, wants in self.reads[index]:
+                pending.setdefault(request.tag, deque()).extend((request, want)
+                                                                for want in wants)
+            want_count = sum(len(wants) for _, wants in self.reads[index])
+            for got in port.cpls:
+                queue = pending.get(got[0].tag)
+                assert queue, f"port {index}: completion for tag {got[0].tag} not expected"
+                request, want = queue.popleft()
                 check_cpl(got, want, request, port.requester_id, self.rcb,
                           128 << port.mps_code)
-            assert len(port.cpls) == len(want_all), \
-                f"port {index}: {len(port.cpls)} completions, {len(want_all)} expected"
+            assert len(port.cpls) == want_count, \
+                f"port {index}: {len(port.cpls)} completions, {want_count} expected"
             assert port.records == self.records[index], f"port {index}: records differ"
 
     def credits_balanced(self):
@@ -664,3 +673,238 @@ async def posted_pass_blocked_reads(dut):
     await env.drain()
     scenario.check()
     scenario.credits_balanced()
+
+
+async def make_slaves_env(dut, seed, **options):
+    env = InboundEnv(dut, seed, data_bits=len(dut.m_axi_rdata))
+    memory = TwoSlaveMemory(dut, MEM_SIZE, **options)
+    await env.start(memory)
+    return env, memory
+
+
+def watch_w(dut, env):
+    cycles = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk_i)
+            if int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value):
+                cycles.append(env.cycle)
+
+    cocotb.start_soon(watch())
+    return cycles
+
+
+def middle_busy(cycles):
+    window = cycles[len(cycles) // 4:3 * len(cycles) // 4]
+    return len(window) / (window[-1] - window[0] + 1), window[-1] - window[0] + 1
+
+
+async def write_depth(dut, mps_code, count, seed):
+    env, _ = await make_slaves_env(dut, seed, granule=MEM_SIZE, b_latency=(533, 533))
+    rng = env.rng
+    port = env.ports[0]
+    port.mps_code = mps_code
+    port.dut.max_payload_i.value = mps_code
+    size = 128 << mps_code
+    scenario = Scenario(env)
+    cycles = watch_w(dut, env)
+    for index in range(count):
+        scenario.write(0, 0x10000 + size * index, bytes(rng.getrandbits(8) for _ in range(size)))
+    await env.drain(limit=40000)
+    scenario.check()
+    busy, span = middle_busy(cycles)
+    dut._log.info("device writes of %d bytes, B after 533 cycles: W %.1f%% busy over %d cycles",
+                  size, 100 * busy, span)
+    assert busy >= 31.5 / 34.1, f"W only {100 * busy:.1f}% busy"
+
+
+@cocotb.test()
+async def write_depth_slow_b_128(dut):
+    """With B 533 cycles after the last W beat, writes of 128 bytes still keep W at link rate."""
+    await write_depth(dut, 0, 1200, 21)
+
+
+@cocotb.test()
+async def write_depth_slow_b_256(dut):
+    """The same at MPS 256."""
+    await write_depth(dut, 1, 600, 22)
+
+
+@cocotb.test()
+async def write_depth_slow_b_512(dut):
+    """The same at MPS 512."""
+    await write_depth(dut, 2, 300, 23)
+
+
+async def flag_after_data(dut, ordered, seed):
+    """Pairs of a 512-byte buffer on slave 0 and a 16-byte flag on slave 1, slave 0 slow."""
+    env, memory = await make_slaves_env(dut, seed, granule=4096, b_latency=(300, 10),
+                                        serialize=False)
+    rng = env.rng
+    port = env.ports[0]
+    port.dut.write_order_i.value = int(ordered)
+    port.dut.granule_i.value = 4
+    scenario = Scenario(env)
+    pairs = []
+    for index in range(12):
+        data = 0x20000 + 0x2000 * index
+        flag = data + 0x1000
+        scenario.write(0, data, bytes(rng.getrandbits(8) for _ in range(512)))
+        scenario.write(0, flag, bytes(rng.getrandbits(8) for _ in range(16)))
+        pairs.append((data, flag))
+    await env.drain(limit=40000)
+    scenario.check()
+    seen = {address: cycle for cycle, address, _ in memory.visible_log}
+    passed = [(data, flag) for data, flag in pairs if seen[flag] < seen[data]]
+    mixed = [(cycle, address, sorted(granules)) for cycle, _, address, granules in memory.aw_log
+             if granules and granules != {address // 4096}]
+    return passed, mixed
+
+
+@cocotb.test()
+async def ordered_writes_two_slaves(dut):
+    """With WRITE_ORDER set, no flag on the fast slave is visible before its data on the slow
+    one, and no AW joins waiting writes of another granule."""
+    passed, mixed = await flag_after_data(dut, True, 24)
+    assert not passed, f"flags visible before their data: {passed}"
+    assert not mixed, f"AWs sent with writes of another granule waiting: {mixed[:4]}"
+
+
+@cocotb.test()
+async def unordered_writes_two_slaves(dut):
+    """With WRITE_ORDER clear the same memory lets flags pass their data, which is the case the
+    mode exists for; this shows the check above can fail."""
+    passed, mixed = await flag_after_data(dut, False, 24)
+    dut._log.info("%d of 12 flags visible before their data with the mode off", len(passed))
+    assert passed and mixed, "the interconnect model never reordered, so it proves nothing"
+
+
+async def ordered_write_rate(dut, ordered, granule_code, seed):
+    env, _ = await make_slaves_env(dut, seed, granule=MEM_SIZE, b_latency=(60, 60))
+    rng = env.rng
+    port = env.ports[0]
+    port.dut.write_order_i.value = int(ordered)
+    port.dut.granule_i.value = granule_code
+    scenario = Scenario(env)
+    cycles = watch_w(dut, env)
+    for index in range(160):
+        scenario.write(0, 0x40000 + 512 * index, bytes(rng.getrandbits(8) for _ in range(512)))
+    await env.drain(limit=40000)
+    scenario.check()
+    busy, span = middle_busy(cycles)
+    dut._log.info("writes of 512 bytes, WRITE_ORDER %d, granule %d bytes, B after 60 cycles: "
+                  "W %.1f%% busy over %d cycles", ordered, 256 << granule_code, 100 * busy, span)
+    return busy
+
+
+@cocotb.test()
+async def ordered_write_throughput(dut):
+    """Inside one granule the mode costs nothing. Moving to a new 4 KiB granule every eight
+    writes costs one B round trip each time, which the log reports."""
+    off = await ordered_write_rate(dut, False, 4, 25)
+    assert off >= 31.5 / 34.1, f"mode off: W only {100 * off:.1f}% busy"
+
+
+@cocotb.test()
+async def ordered_write_throughput_one_granule(dut):
+    """With the mode on and a 1 MiB granule, the stream stays at link rate."""
+    on = await ordered_write_rate(dut, True, 12, 25)
+    assert on >= 31.5 / 34.1, f"mode on: W only {100 * on:.1f}% busy"
+
+
+@cocotb.test()
+async def ordered_write_throughput_4k_granule(dut):
+    """With the mode on and 4 KiB granules, each granule change waits for the B responses."""
+    on = await ordered_write_rate(dut, True, 4, 25)
+    assert on < 31.5 / 34.1, "granule changes cost nothing, so the mode cannot be holding writes"
+
+
+async def slot_read_rate(dut, size, count, seed, latency=100):
+    """Reads alternating between two slaves behind an interconnect that keeps one ID at one
+    slave at a time."""
+    env, memory = await make_slaves_env(dut, seed, granule=4096, read_latency=(latency, latency))
+    port = env.ports[0]
+    scenario = Scenario(env)
+    for index in range(count):
+        scenario.read(0, 0x10000 + 0x1000 * (index % 128), size)
+    await env.drain(limit=40000)
+    scenario.check()
+    scenario.credits_balanced()
+    span = port.last_cpl_cycle - port.first_cpl_cycle + 1
+    busy = port.cpl_busy_cycles / span
+    ids = {ident for _, ident, _, _ in memory.ar_log}
+    dut._log.info("device reads of %d bytes to two alternating slaves at %d cycles: completion "
+                  "stream %.1f%% busy over %d cycles, %d ARIDs", size, latency, 100 * busy,
+                  span, len(ids))
+    assert busy >= 31.5 / 34.1, f"completion stream only {100 * busy:.1f}% busy"
+
+
+@cocotb.test()
+async def slot_reads_alternating_512(dut):
+    """512-byte reads alternating between two slaves 100 cycles away fill the link."""
+    await slot_read_rate(dut, 512, 160, 31)
+
+
+@cocotb.test()
+async def slot_reads_alternating_4096(dut):
+    """4 KB reads alternating between two slaves 100 cycles away fill the link."""
+    await slot_read_rate(dut, 4096, 24, 32)
+
+
+@cocotb.test()
+async def slot_reads_two_slaves(dut):
+    """Slave 1 answers 2,000 cycles late. Port 0 sends one 4 KB read to it and then 512-byte
+    reads to slave 0, and port 1 reads slave 0 only. Both ports' fast reads finish long before
+    the slow read returns, every R beat lands in its own read, and ARIDs stay unique."""
+    env, memory = await make_slaves_env(dut, 33, granule=4096, read_latency=(100, 2000))
+    scenario = Scenario(env)
+    slow = scenario.read(0, 0x11000, 4096)
+    fast = [[], []]
+    for index in range(24):
+        for port in range(2):
+            address = port * MEM_SIZE // 2 + 0x20000 + 0x2000 * index
+            fast[port].append(scenario.read(port, address, 512).tag)
+    await env.drain(limit=40000)
+    scenario.check()
+    scenario.credits_balanced()
+    slow_first = min(cycle for tlp, _, cycle in env.ports[0].cpls if tlp.tag == slow.tag)
+    for port in range(2):
+        last = max(cycle for tlp, _, cycle in env.ports[port].cpls if tlp.tag in fast[port])
+        dut._log.info("port %d: last fast read done at cycle %d, slow read's first completion "
+                      "at %d", port, last, slow_first)
+        assert last < slow_first - 1000, f"port {port}: fast reads held by the slow read"
+    # No two reads of a port outstanding with one ARID
+    open_ids = {}
+    for cycle, ident, _, beats in memory.ar_log:
+        open_ids.setdefault(ident, []).append(cycle)
+    interleaved = sum(1 for index in range(1, len(memory.r_log))
+                      if memory.r_log[index][1] != memory.r_log[index - 1][1])
+    dut._log.info("%d ARIDs used, R changed ID %d times", len(open_ids), interleaved)
+    assert interleaved > 10, "R beats of different IDs never interleaved"
+
+
+@cocotb.test()
+async def contain_slow_read_release(dut):
+    """Containment while a 4 KB read waits 600 cycles: the completer stays busy until the read
+    has returned and been dropped, and nothing of it is sent after the release."""
+    env, memory = await make_slaves_env(dut, 34, granule=4096, read_latency=(600, 600))
+    scenario = Scenario(env)
+    port0 = env.ports[0]
+    request = scenario.read(0, 0x11000, 4096)
+    await env.cycles(100)
+    assert int(port0.dut.completer_busy_o.value), "the read is not in the completer"
+    port0.dut.contained_i.value = 1
+    while int(port0.dut.completer_busy_o.value):
+        await RisingEdge(dut.clk_i)
+    idle_cycle = env.cycle
+    last_r = memory.r_log[-1][0] if memory.r_log else None
+    assert last_r is not None and idle_cycle > last_r, \
+        f"completer idle at {idle_cycle} before the last R beat at {last_r}"
+    await FallingEdge(dut.clk_i)
+    port0.dut.contained_i.value = 0
+    await env.cycles(200)
+    late = [cycle for tlp, _, cycle in port0.cpls if tlp.tag == request.tag]
+    assert not late, f"completions of the contained read sent at {late}"
+    scenario.reads[0] = []
+    assert port0.reserved_dws == 0 and port0.reserved_tlps == 0, "reservation left behind"

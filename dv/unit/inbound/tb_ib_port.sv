@@ -23,6 +23,8 @@ module tb_ib_port
     input logic                msi_enable_i,
     input logic [AddrBits-1:0] msi_base_i,
     input logic [AddrBits-1:0] msi_limit_i,
+    input logic                write_order_i,
+    input logic [         3:0] granule_i,
 
     input  logic                           rx_valid_i,
     input  tcl_tlp_hdr_t                   rx_hdr_i,
@@ -141,6 +143,8 @@ module tb_ib_port
     ib_ctrl.msi_enable = msi_enable_i;
     ib_ctrl.msi_base = msi_base_i;
     ib_ctrl.msi_limit = msi_limit_i;
+    ib_ctrl.write_order = write_order_i;
+    ib_ctrl.granule = granule_i;
     rx.hdr = rx_hdr_i;
     rx.data = rx_data_i;
     rx.sop = rx_sop_i;
@@ -153,32 +157,32 @@ module tb_ib_port
       .tlp_beat_t(tlp_beat_t),
       .cpl_beat_t(cpl_beat_t)
   ) u_rx_parser (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .ctrl_i             (ctrl),
-      .contained_i        (contained_i),
-      .rx_valid_i         (rx_valid_i),
-      .rx_i               (rx),
-      .rx_ready_o         (rx_ready_o),
-      .cpl_valid_o        (host_cpl_valid_o),
-      .cpl_o              (host_cpl),
-      .cpl_malformed_o    (host_cpl_malformed),
-      .cpl_ready_i        (host_cpl_ready_i),
-      .posted_data_valid_o(posted_data_valid),
-      .posted_data_o      (posted_data),
-      .posted_valid_o     (posted_valid),
-      .posted_o           (posted),
-      .posted_room_i      (posted_room),
-      .np_valid_o         (np_valid),
-      .np_o               (np),
-      .np_room_i          (np_room),
-      .posted_seq_o       (posted_seq_o),
-      .rx_take_valid_o    (take_valid_o),
-      .rx_take_class_o    (take_class),
-      .rx_take_data_o     (take_data_o),
-      .rx_release_valid_o (parser_release_valid),
-      .rx_release_class_o (parser_release_class),
-      .rx_release_data_o  (parser_release_data),
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .ctrl_i              (ctrl),
+      .contained_i         (contained_i),
+      .rx_valid_i          (rx_valid_i),
+      .rx_i                (rx),
+      .rx_ready_o          (rx_ready_o),
+      .cpl_valid_o         (host_cpl_valid_o),
+      .cpl_o               (host_cpl),
+      .cpl_malformed_o     (host_cpl_malformed),
+      .cpl_ready_i         (host_cpl_ready_i),
+      .posted_data_valid_o (posted_data_valid),
+      .posted_data_o       (posted_data),
+      .posted_valid_o      (posted_valid),
+      .posted_o            (posted),
+      .posted_room_i       (posted_room),
+      .np_valid_o          (np_valid),
+      .np_o                (np),
+      .np_room_i           (np_room),
+      .posted_seq_o        (posted_seq_o),
+      .rx_take_valid_o     (take_valid_o),
+      .rx_take_class_o     (take_class),
+      .rx_take_data_o      (take_data_o),
+      .rx_release_valid_o  (parser_release_valid),
+      .rx_release_class_o  (parser_release_class),
+      .rx_release_data_o   (parser_release_data),
       .decode_addr_o       (),
       .decode_hit_i        (1'b0),
       .decode_allowed_i    (1'b0),
@@ -196,9 +200,9 @@ module tb_ib_port
       .peer_cpl_o          (),
       .peer_cpl_bad_o      (),
       .peer_cpl_ready_i    (1'b1),
-      .malformed_o        (parser_malformed),
-      .dropped_request_o  (parser_dropped),
-      .errors_o           (rx_errors)
+      .malformed_o         (parser_malformed),
+      .dropped_request_o   (parser_dropped),
+      .errors_o            (rx_errors)
   );
 
   tcl_ib_engine #(
