@@ -208,7 +208,7 @@ reviewer who had only the requirements and the specification of the DMA master, 
 requests and the inbound path, and its findings are DR-21 to DR-27. Their fixes (one read ID
 per slot with a read buffer in the completer, 512 writes per port waiting for B, and the
 ordered-write mode) change the architecture again, so their specification went to the same
-review before the RTL was written. Its findings are DR-28 to DR-31.
+review before the RTL was written. Its findings are DR-30 to DR-33.
 
 .. list-table::
    :header-rows: 1
@@ -285,7 +285,7 @@ review before the RTL was written. Its findings are DR-28 to DR-31.
        completer has room for every R beat and R is never held for a port. The DMA master
        section says so.
      - ``dma_backpressure`` (R taken while the completion side is throttled)
-   * - DR-28
+   * - DR-30
      - Containment starts while a 4 KB device read waits 600 cycles for a slow slave, and
        software writes RELEASE at once. The master's busy count falls at RLAST, the release
        takes effect, and the last completion, whole two cycles later, finds the port running
@@ -296,7 +296,7 @@ review before the RTL was written. Its findings are DR-28 to DR-31.
        ``busy`` (any slot, line, request or completion held) joins ``dma_busy``, so the
        release waits until the completer is empty.
      - unit ``contain_slow_read_release`` (planned)
-   * - DR-29
+   * - DR-31
      - A port reads 4 KB alternately from a slave 100 cycles away and one 2,000 cycles away.
        Four slow reads hold all 256 lines, and the fast reads behind them wait in arrival
        order, so the port's fast reads fall to about 25% of the link.
@@ -306,7 +306,7 @@ review before the RTL was written. Its findings are DR-28 to DR-31.
        lines), and the throughput claim of DR-22 and DR-23 is for reads of other ports.
      - unit ``slot_reads_two_slaves`` (another port untouched, own fast reads with one slow
        read outstanding)
-   * - DR-30
+   * - DR-32
      - With two slaves interleaved at 4 KB and a B round trip of 533 cycles, a port streaming
        512-byte writes waits a round trip at every granule change, with the mode on or with an
        interconnect that keeps one ID at one slave, so W carries about 11% of the link.
@@ -315,7 +315,7 @@ review before the RTL was written. Its findings are DR-28 to DR-31.
        between slaves, and states that the 512 writes fill the link while a port's writes stay
        at one slave.
      - unit ``ordered_write_throughput_4k_granule`` (granule changes cost throughput)
-   * - DR-31
+   * - DR-33
      - The slow slave accepts 16 reads at most. Port 0 sends 17 reads to it, and the 17th AR
        holds the master's one AR slice for about 125 cycles per accepted AR, so port 1's reads
        wait behind it.
