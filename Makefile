@@ -45,6 +45,7 @@ help:
 	@echo "            target-containment and target-dma-throughput)"
 	@echo "make synth  OpenROAD flow synthesis and setup slack of one build (outside CI)"
 	@echo "make model  Murphi protocol models (dv/murphi/model.mk)"
+	@echo "make formal SymbiYosys proofs at small sizes (dv/formal/formal.mk)"
 	@echo "make format verible-verilog-format on every SystemVerilog file"
 
 lint: lint-common $(addprefix lint-,$(BUILDS))
@@ -111,6 +112,7 @@ $(addprefix target-,$(TARGETS)): target-%:
 	  { echo "target-$*: no TARGET line in $(BUILD)/targets/$*.log" >&2; exit 1; }
 
 include syn/orfs/orfs.mk
+include dv/formal/formal.mk
 
 ifneq ($(wildcard dv/murphi/model.mk),)
 include dv/murphi/model.mk

@@ -894,29 +894,196 @@ Verilator coverage data file.
 Formal
 ======
 
-``make formal`` proves, with SymbiYosys at small sizes (32 tags, 8 KiB of cells, two AXI IDs),
-the properties that simulation misses most easily. Every property is also written as
-concurrent SVA and runs in Verilator, and a bounded proof states its depth.
+``make formal`` runs SymbiYosys on one formal wrapper per unit under ``dv/formal``. Each wrapper
+instantiates its unit at a small size, constrains the unit's inputs with assumptions taken from
+the interface rules below, and keeps the ghost state a property needs, such as an owner bit per
+cell or the issue order of two tags. Where k-induction needs more than the property itself, the
+wrapper also states the invariant that makes it inductive, reading the unit's state through
+hierarchical names (for example, every free cell sits exactly once behind the fill counter or in
+its bank's free FIFO). Those invariants are proved with the rest. Yosys reads the sources
+through ``read_slang`` with ``SYNTHESIS`` and ``FORMAL`` defined, so the simulation-only
+assertion blocks of the RTL are left out, and the RAMs take the flop path of ``tcl_ram_1r1w``
+because every table is below 512 bits at these sizes. No macro model enters a proof.
+
+Every property is written again as concurrent SVA at the end of the module it covers, where
+Verilator checks it in every unit and top-level test. The SVA versions keep their own ghost
+state in the simulation-only block.
+
+Properties
+----------
+
+Run times are wall-clock seconds of one ``make formal`` run with eight jobs on the shared 8-core
+machine while other simulations loaded it (load average about 30). The run took 171 seconds of
+wall time, and the six tasks 494 seconds together. The smtbmc tasks run their base case and
+induction as two processes, so the run used at most about 13 core-minutes, well inside the CI
+budget of 10 minutes and 15 core-minutes. A full proof closes by
+k-induction (smtbmc with Yices or Bitwuzla) or by ABC's PDR. The one bounded check gives its
+depth and the reason it is not a full proof.
 
 .. list-table::
    :header-rows: 1
-   :widths: 35 65
+   :widths: 16 44 14 14 12
 
-   * - Property
-     - Statement
-   * - Cell ownership
-     - Every cell is in exactly one place, which is a free FIFO, the fill counter's unused
-       range or one tag's list
-   * - Tag ownership
-     - Every tag is in exactly one state, and a free tag is in exactly one free list once
-   * - Nothing lost or duplicated
-     - Every issued tag produces exactly one answer on R with its number of beats
-   * - Reservation
-     - Reserved cells never exceed the buffer and never go negative
-   * - Per-ID order
-     - Tags of one ID leave the sequencer in issue order
-   * - Progress
-     - A complete tag at the head of its ID reaches R within a stated bound while R is ready
+   * - Unit
+     - Property
+     - Engine
+     - Result
+     - Time
+   * - ``tcl_cell_alloc``
+     - ``cell_taken_once``: a cell handed out is not held by a tag or the drain.
+       ``cell_in_one_place``: every cell is held, unused behind its bank's fill counter, or once
+       in its bank's free FIFO. ``gauge_matches_owners``: the free cell gauge plus the held cells
+       is the buffer size. ``cell_found_without_read``: a wanted cell is found in some bank
+       whenever the sequencer reads none, so no cell is lost
+     - k-induction, Yices, depth 3
+     - full proof
+     - 88 s
+   * - ``tcl_tag_tracker`` with its free list and timer wheel
+     - ``issue_only_free``: a piece takes a FREE tag. ``quarantined_never_issued``: the offered
+       tag is never QUARANTINED. ``steps_legal``: every state change is one of the tag states
+       table. ``free_tags_listed_once``: a FREE tag sits exactly once in the free list and a busy
+       tag not at all. ``outstanding_counts_busy_tags`` and ``idle_settled``: the outstanding
+       count is the number of tags not FREE, so when it equals the quarantined tags every tag is
+       free or quarantined. ``free_tag_offered``: with a free tag and room under the limit, a tag
+       is offered within two cycles
+     - k-induction, Bitwuzla, depth 4
+     - full proof
+     - 162 s
+   * - ``tcl_order_queue``
+     - ``first_beat_waits_for_barrier``: the first beat of an entry leaves only once both
+       retired posted counts have reached the counts it recorded, compared modulo 2^32.
+       ``entries_leave_in_order``: entries leave in push order and unchanged.
+       ``nothing_leaves_while_contained``
+     - k-induction, Yices, depth 4
+     - full proof
+     - 18 s
+   * - ``tcl_reasm_order``
+     - ``id_leaves_in_issue_order``: a tag issued on an ID while an earlier tag of that ID has
+       not left the ready FIFO never leaves ahead of it. ``only_done_tags_leave``: a tag leaves
+       only after its issue and its commit
+     - ABC ``bmc3``
+     - bounded, depth 10
+     - REASM_18 s
+   * - ``tcl_r_sequencer``
+     - ``ready_tag_reaches_r``: a tag at the head of the ready FIFO while the sequencer is empty
+       shows its first R beat, or its write answer, in the fourth cycle after its pop while R is
+       ready. ``no_free_on_write``
+     - ABC PDR
+     - full proof
+     - 19 s
+   * - ``tcl_contain``
+     - ``waiting_tag_flushed_in_bound``: every tag waiting or in RETRY at the trigger has its
+       flush taken by the reassembly engine within 4·tags + 8 cycles of the trigger, or stops
+       waiting first. ``flush_ends_in_two_passes``: once every tag is free or quarantined, no
+       piece issues and the queues are empty, the port is contained within 2·tags cycles.
+       ``flush_only_waiting_tags``
+     - ABC PDR
+     - full proof
+     - 92 s
+
+``tcl_reasm_order`` is bounded because PDR found no invariant within five minutes at 4 or 8 tags
+(the chain flags, the tail, successor and ID tables and the ready FIFO together), and a counting
+form of the property was out of reach even for bounded checks past depth 9. At depth 10 the check
+covers two and three tags of one ID issued, linked, committed in either order and popped,
+because the shortest order fault needs six cycles after reset, but not a tag that is reused
+after its pick.
+
+Together the containment and sequencer properties give the progress of a flush with a silent
+device: every waiting tag is handed its flush within 4·tags + 8 cycles, and once the failed tags
+have streamed their error beats the flush ends within two passes. The time the reassembly engine
+takes from a taken flush to the tag's pick is not proved, so the whole flush has no proved bound
+yet, and ``make target-containment`` measures it instead.
+
+Three of the proofs were also run once against a planted fault on a copy of their unit. An order queue that
+let a first beat leave without its barrier failed ``first_beat_waits_for_barrier`` at step 3, a
+containment walk that stalled while a flush was pending failed ``flush_ends_in_two_passes`` at
+step 29, and a cell allocator that dropped half the freed cells of one bank left
+``cell_in_one_place`` undecided (its induction failed), which fails ``make formal``.
+
+Sizes
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Wrapper
+     - Size
+   * - ``cell_alloc``
+     - 16 cells (1 KiB), four banks of four
+   * - ``tag_tracker``
+     - 8 tags in one free list, two AXI IDs, every control field free
+   * - ``order_queue``
+     - Four entries of 4 bits, two posted sources with 32-bit counts
+   * - ``reasm_order``
+     - 8 tags, two AXI IDs
+   * - ``r_sequencer``
+     - 8 tags, 16 cells, 256-bit data, two AXI IDs
+   * - ``contain``
+     - 8 tags
+
+The build range of the block starts at 32 tags and 8 KiB, so these sizes exist only in the
+wrappers. Nothing in the proved logic depends on the tag or cell count beyond the widths of its
+indices.
+
+Assumptions
+-----------
+
+Every run starts in reset, and reset may be asserted again at any cycle. The other assumptions
+follow the rules of the interfaces between units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Wrapper
+     - Assumption
+     - Rule it follows
+   * - ``cell_alloc``
+     - A cell is wanted only while fewer than all cells are held
+     - Admission control: a read is issued only when its cells are reserved, so a completion
+       never needs a cell beyond the buffer
+   * - ``cell_alloc``
+     - The sequencer frees only a held cell, and a take comes only with a want
+     - The R sequencer walks and frees the cells of one tag's list. The row write announces its
+       cell in the cycle it is taken
+   * - ``tag_tracker``
+     - A piece takes a tag only while one is offered, and takes the offered one
+     - Tracker to outbound read: ``free_valid`` and ``free_tag`` are the head of the free list
+   * - ``tag_tracker``
+     - The read-modify-write stage, the pick and the retire write only out of their own states
+       (WAITING to COMPLETE, FAILED or RETRY, RETRY to WAITING or FAILED, COMPLETE or FAILED to
+       STREAMING, STREAMING to FREE or QUARANTINED), and a CRS wait comes with the RETRY write
+     - Tag states: each state is left only by its owner
+   * - ``order_queue``
+     - None beyond reset. Retired counts and barriers are free
+     - None needed
+   * - ``reasm_order``
+     - A tag is issued only after its pick, committed once, not before two cycles after its
+       issue, and popped only while the ready FIFO shows it
+     - Tag states: a tag is issued only from FREE, which it reaches after STREAMING. A commit
+       needs a completion, which needs a round trip on the link
+   * - ``r_sequencer``
+     - A record is written once per pick with a non-zero beat count, a cell count within its
+       reservation and a write as one beat without cells, the ready FIFO shows only tags with a
+       record and holds its head until popped
+     - The done record is written once when a tag is done, and the ready FIFO is a FIFO
+   * - ``contain``
+     - The reassembly engine takes a waiting flush at least every fourth cycle
+     - Containment flush: the engine takes an event at most every other cycle and alternates
+       between expiries and flushes
+   * - ``contain``
+     - Tag states, issues and queue levels are otherwise free
+     - None needed
+
+Not yet proved
+--------------
+
+Cell ownership across the whole reassembly engine (``tcl_cpl_reasm`` with ``tcl_reasm_rmw``
+and the sequencer's drain) is not proved. The allocator's properties hold for any tag lists
+that respect its interface, but no wrapper checks that the tag lists themselves never share a
+cell. The choice of barrier for RO and IDO entries in ``tcl_ob_order``, the host NP queue wrapper
+``tcl_np_queue`` and the free list of tags from 256 up are not covered by a proof either.
 
 Mutants
 =======
@@ -1019,8 +1186,12 @@ Known issues
    * - Inbound posted data FIFO size
      - 200 beats of 64 bytes (12.5 KiB) on a 512-bit build against 8 KiB in the RAM plan,
        because a short posted TLP still takes a whole beat
-   * - ``make coverage`` and ``make formal``
-     - Not yet set up as targets, they follow once every unit runs at the top level
+   * - ``make coverage``
+     - Not yet set up as a target, it follows once every unit runs at the top level
+   * - Per-ID order in the reassembly engine (``make formal``)
+     - A bounded check of depth 10, not a full proof, see Formal
+   * - Cell ownership across the whole reassembly engine, RO and IDO barrier choice
+     - No formal proof yet, see Formal
    * - ``make synth`` on the full four-port build
      - Missed. The run on two cores of a shared machine, on the RTL before the reassembly
        tables moved into RAMs, was stopped still in ABC mapping after 3 hours 32 minutes, and a

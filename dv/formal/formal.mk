@@ -1,0 +1,44 @@
+# SymbiYosys proofs at small sizes
+
+SBY ?= sby
+FORMAL_BUILD := $(BUILD)/formal
+
+# One run per .sby file, named by its folder and file (cell_alloc/cell_alloc)
+FORMAL_JOBS := $(patsubst dv/formal/%.sby,%,$(sort $(wildcard dv/formal/*/*.sby)))
+
+.PHONY: formal formal-check-tool $(addprefix formal-run-,$(FORMAL_JOBS))
+
+# Every task runs even when another fails, so the summary names them all. A task whose
+# status file is missing or says anything but PASS fails the target.
+formal: formal-check-tool
+	@rm -rf $(FORMAL_BUILD)
+	@mkdir -p $(FORMAL_BUILD)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix formal-run-,$(FORMAL_JOBS)) || true
+	@failed=0; \
+	for job in $(FORMAL_JOBS); do \
+	  tasks=$$(cat $(FORMAL_BUILD)/$$job.tasks 2>/dev/null) || tasks=""; \
+	  if [ ! -f $(FORMAL_BUILD)/$$job.tasks ]; then \
+	    echo "formal: $$job did not start" >&2; failed=1; continue; \
+	  fi; \
+	  for task in $${tasks:-.}; do \
+	    dir=$(FORMAL_BUILD)/$$job; [ "$$task" = . ] || dir=$${dir}_$$task; \
+	    status=$$(head -n 1 $$dir/status 2>/dev/null | cut -d ' ' -f 1) || status=""; \
+	    secs=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$dir/logfile.txt 2>/dev/null); \
+	    printf 'FORMAL %-40s %-8s %ss\n' "$$job$${task/#./}" "$${status:-UNREAD}" "$${secs:-?}"; \
+	    [ "$$status" = PASS ] || failed=1; \
+	  done; \
+	done; \
+	if [ $$failed -ne 0 ]; then echo "make formal: not every task passed, see $(FORMAL_BUILD)" >&2; exit 1; fi
+
+formal-check-tool:
+	@command -v $(SBY) > /dev/null || { echo "make formal: $(SBY) not found" >&2; exit 1; }
+
+# Tasks of one file run one after another; --dumptasks lists none for a file without tasks
+$(addprefix formal-run-,$(FORMAL_JOBS)): formal-run-%:
+	@mkdir -p $(dir $(FORMAL_BUILD)/$*)
+	@$(SBY) --dumptasks dv/formal/$*.sby > $(FORMAL_BUILD)/$*.tasks
+	@if [ -s $(FORMAL_BUILD)/$*.tasks ]; then \
+	  $(SBY) -f --prefix $(FORMAL_BUILD)/$* dv/formal/$*.sby > $(FORMAL_BUILD)/$*.log 2>&1; \
+	else \
+	  $(SBY) -f -d $(FORMAL_BUILD)/$* dv/formal/$*.sby > $(FORMAL_BUILD)/$*.log 2>&1; \
+	fi

@@ -1,0 +1,135 @@
+// Formal wrapper of the per-ID order of the reassembly engine
+
+module tcl_reasm_order_fv #(
+    parameter int unsigned Tags = 8,
+    parameter int unsigned IdBits = 1,
+    localparam tcl_pkg::tcl_cfg_t Cfg = tcl_pkg::tcl_cfg_make(1, 512, Tags, 1, IdBits),
+    localparam int unsigned TagBits = tcl_pkg::tcl_tag_bits(Cfg)
+) (
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic               issue_valid_i,
+    input logic [TagBits-1:0] issue_tag_i,
+    input logic [ IdBits-1:0] issue_id_i,
+    input logic               issue_write_i,
+    input logic               commit_valid_i,
+    input logic [TagBits-1:0] commit_tag_i,
+    input logic               ready_pop_i
+);
+
+  typedef logic [TagBits-1:0] tag_t;
+
+  logic ready_valid;
+  tag_t ready_tag;
+
+  tcl_reasm_order #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .issue_valid_i (issue_valid_i),
+      .issue_tag_i   (issue_tag_i),
+      .issue_id_i    (issue_id_i),
+      .issue_write_i (issue_write_i),
+      .commit_valid_i(commit_valid_i),
+      .commit_tag_i  (commit_tag_i),
+      .ready_valid_o (ready_valid),
+      .ready_tag_o   (ready_tag),
+      .ready_pop_i   (ready_pop_i)
+  );
+
+  // Reset in the first cycle
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+
+  always_comb if (!started_q) assume (!rst_ni);
+
+  // Ghost life of every tag: issued and not yet picked, and issued and not yet done
+  logic            pop;
+  logic            pick_q;
+  tag_t            pick_tag_q;
+  logic [Tags-1:0] live_q;
+  logic [Tags-1:0] open_q;
+  logic [Tags-1:0] young_q;
+
+  assign pop = ready_pop_i && ready_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_q <= 1'b0;
+      pick_tag_q <= '0;
+      live_q <= '0;
+      open_q <= '0;
+      young_q <= '0;
+    end else begin
+      pick_q <= pop;
+      pick_tag_q <= ready_tag;
+      young_q <= '0;
+      if (pick_q) live_q[pick_tag_q] <= 1'b0;
+      if (commit_valid_i) open_q[commit_tag_i] <= 1'b0;
+      if (issue_valid_i) begin
+        live_q[issue_tag_i]  <= 1'b1;
+        open_q[issue_tag_i]  <= 1'b1;
+        young_q[issue_tag_i] <= 1'b1;
+      end
+    end
+  end
+
+  // Two tracked tags, arbitrary constants held in registers that keep their start values. The
+  // second is marked as behind the first when it issues on the first's ID while the first has
+  // been issued and not yet popped, and must then not be popped ahead of it.
+  tag_t              first;
+  tag_t              second;
+  logic              first_waiting_q;
+  logic [IdBits-1:0] first_id_q;
+  logic              behind_q;
+
+  always_ff @(posedge clk_i) begin
+    first  <= first;
+    second <= second;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_waiting_q <= 1'b0;
+      first_id_q <= '0;
+      behind_q <= 1'b0;
+    end else begin
+      if (issue_valid_i && issue_tag_i == first) begin
+        first_waiting_q <= !issue_write_i;
+        first_id_q <= issue_id_i;
+      end else if (pop && ready_tag == first) begin
+        first_waiting_q <= 1'b0;
+      end
+      if (issue_valid_i && issue_tag_i == second) begin
+        behind_q <= first_waiting_q && !issue_write_i && issue_id_i == first_id_q &&
+            !(pop && ready_tag == first);
+      end else if (pop && (ready_tag == first || ready_tag == second)) begin
+        behind_q <= 1'b0;
+      end
+    end
+  end
+
+  // A tag is issued only once it is free again, which is after its pick. A tag is done once,
+  // and not in its issue cycle or the cycle after, because its completion needs a round trip
+  // on the link. The sequencer pops only a valid head.
+  always_comb begin
+    if (rst_ni) begin
+      assume (!issue_valid_i || !live_q[issue_tag_i] && !(pick_q && pick_tag_q == issue_tag_i));
+      assume (!commit_valid_i || open_q[commit_tag_i] && !young_q[commit_tag_i] &&
+              !(issue_valid_i && issue_tag_i == commit_tag_i));
+      assume (!ready_pop_i || ready_valid);
+    end
+  end
+
+  // Properties
+  id_leaves_in_issue_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(pop && ready_tag == second && behind_q));
+
+  only_done_tags_leave :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !pop || live_q[ready_tag] && !open_q[ready_tag]);
+
+endmodule
