@@ -94,9 +94,7 @@ REGRESS_SEEDS := 1 7 11
 test: | $(filter lint elab,$(MAKECMDGOALS))
 coverage: | $(filter test,$(MAKECMDGOALS))
 mutants: | $(filter lint elab test coverage formal,$(MAKECMDGOALS))
-ifneq ($(wildcard dv/formal/formal.mk),)
 formal: | $(filter lint elab test coverage,$(MAKECMDGOALS))
-endif
 
 test:
 	rm -rf $(COVERAGE_DATA)
