@@ -377,6 +377,13 @@ W beats leave a register slice and follow the records. An ECAM write stays at th
 the route FIFO is empty and its W beat is in the slice, so its strobes can be checked before
 the port is offered the write.
 
+A single head means that one port without posted space holds the writes of every port. We
+accept that because the credit-stall error bounds it. A device that stops returning posted
+credits leaves its port's posted head waiting, the error contains the port after
+``CREDIT_STALL`` cycles, and the contained port's queues drop its TLPs at one beat per cycle,
+so the write engine's rows come back within one cycle per row and per TLP. The bound is given
+in the interface specification, section Host writes.
+
 The outbound read engine cuts the read into pieces, spending a registered stage on the cut
 arithmetic because a stage at 533 MHz holds about one 32-bit add. The piece at the head issues
 in the one cycle when a free tag, a cell grant and a non-posted queue slot are all present. In
@@ -905,6 +912,14 @@ For the R target, 800 cycles are 1.5 us. At 85% of 64 B per cycle, 54.4 bytes le
 cycle, and with the issue and return pipelines added about 850 cycles of data, 46 KB, must be
 in flight. With 256-byte reads that is about 180 tags, within the 256 tags and 64 KiB of the
 default build.
+
+Peer reads are not sized for the link. A peer read keeps its table entry and its reservation
+in the requester port's 8 KiB peer completion buffer for the whole round trip, and the
+reservation counts one line per possible 64-byte completion as well as the payload. At 2 us the
+buffer therefore holds at most 4 KiB of read data in flight, about 6% of the link, and 8 table
+entries already match it for reads of 512 bytes. Filling the link would take about 128 entries
+and 128 KiB of buffer per port. The interface specification, section Peer throughput, gives the
+figures per read size.
 
 At 533 MHz a stage holds about one 32-bit add, so window decode, credit tests, byte count
 arithmetic and the realigners each get a registered stage. The cell list walk sustains one cell

@@ -1292,7 +1292,10 @@ Reset
 The block has one clock and one reset, so a reset is always of the whole block. ``rst_ni`` may
 fall at any time and clears every control register, every queue, every tag and every credit
 count at once. Outstanding reads are dropped without responses, so the host fabric and the
-data link layers must be reset with the block. Register fields return to their reset values.
+data link layers must be reset with the block. A TLP that the reset cuts on either stream is
+never finished, and the data link layer discards it, so a beat taken at the last clock edge
+before ``rst_ni`` fell still belongs to the TLP before the reset. Register fields return to
+their reset values.
 
 The reset passes a two-stage synchronizer, so the logic leaves reset at the second rising clock
 edge after ``rst_ni`` rises. Every ready and valid output of the block is low while ``rst_ni``
@@ -1364,12 +1367,25 @@ The AW queue is one queue, so a write that waits at the head holds every write b
 W with it. A write waits there for the per-ID rule, for a port without posted space, or, if it
 is an ECAM write, for its W beat. Writes to other targets cannot pass it, because W beats arrive
 in AW order, so passing would mean buffering the waiting burst's W (up to 16 KiB) in the front
-end. The wait ends when the port frees posted space or its containment starts, and the
-credit-stall error starts containment when a port stops draining.
+end. The wait ends when the port frees posted space or its containment starts.
+
+A port frees posted space only as its device returns posted credits. When a device stops
+returning them, the port's posted queue head waits for credits, the posted buffer fills, and
+the next write for the port stops at the head with the writes of every other port behind it.
+The credit-stall error bounds that wait. Once the head has waited ``CREDIT_STALL`` cycles the
+error starts containment, the ordering queues then drop the port's TLPs at one beat per cycle,
+and the rows come back as the write engine reads its TLPs out. The port takes the waiting
+write as soon as its rows are free and answers it (with SLVERR, because its B is loaded while
+the port is contained), and the writes behind it move on. With S the value of
+``CREDIT_STALL``, R the rows in the port's posted buffer and T the TLPs they hold, the AW
+channel takes the next write again at most S + R + T + 32 cycles after the eop of the last
+posted TLP that the port sent. For example, with S = 2000 and a buffer full of 4 KiB
+full-strobe bursts at MPS 512 on a 512-bit build (256 rows in 32 TLPs), writes to the other
+ports resume within 2320 cycles. No write is lost. Every write gets one B, and every write to
+another port sends its TLPs as usual. ``CREDIT_STALL`` resets to 2^20 cycles (about 2 ms), so a
+host that needs a shorter bound programs a smaller value.
 
 The port's part follows. Memory writes become MWr TLPs cut at MPS, at 4 KB
-and at strobe holes, and use the one-DW and QW-aligned two-DW byte-enable forms where they
-apply. Memory writes become MWr TLPs cut at MPS, at 4 KB
 and at strobe holes, and use the one-DW and QW-aligned two-DW byte-enable forms where they
 apply. B returns OKAY once the last W beat is in the posted buffer. The burst takes its posted
 number when its last W beat is in the posted buffer, and that number retires when the burst's
@@ -1750,6 +1766,67 @@ requester ID, tag, TC and attributes, the remaining bytes as Byte Count and the 
 Address, so the device sees a normal completion ending its request (DR-16). A quarantined entry
 drops every completion for its tag until the requester port's timeout has passed once more,
 and is then free. A timeout fires within one tick of the programmed value.
+
+Peer throughput
+~~~~~~~~~~~~~~~
+
+A peer write waits for nothing but space in the router and posted credits at the target port,
+so a stream of peer writes between two otherwise idle ports is limited by the links and by the
+share that the egress merges give it, never by the target's latency. Each write is buffered
+whole at its source before it is offered to the egress port, which adds about one TLP time of
+latency but costs no throughput while the next write arrives into the second buffer.
+
+A peer read holds its table entry and its reservation from the cycle it is forwarded until its
+last completion has left the requester port, which is the target's latency plus about 50
+cycles. Two limits of the requester port cap the reads it has outstanding: its 8 table entries,
+and the 8 KiB of its peer completion buffer, into which every read reserves its Length and one
+completion per 64-byte block. With L the target's latency in cycles and N the reads that fit,
+the requester port receives about N times the read size per L + 50 cycles. At 2 us (1066
+cycles) on a 512-bit build:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 22 20 20
+
+   * - Read (aligned)
+     - Lines reserved
+     - Reads the reservation holds
+     - Reads outstanding
+     - Bytes per cycle (share of the 59.1 the link carries)
+   * - 64 bytes
+     - 1 + 1 = 2
+     - 64
+     - 8 (table)
+     - 0.46 (0.8%)
+   * - 128 bytes
+     - 2 + 2 = 4
+     - 32
+     - 8 (table)
+     - 0.92 (1.6%)
+   * - 256 bytes
+     - 4 + 4 = 8
+     - 16
+     - 8 (table)
+     - 1.8 (3.1%)
+   * - 512 bytes
+     - 8 + 8 = 16
+     - 8
+     - 8 (both)
+     - 3.7 (6.2%)
+   * - 4 KiB
+     - 64 + 64 = 128
+     - 1
+     - 1 (reservation)
+     - 3.5 (5.9%), its 64 beats adding to the hold
+
+Peer reads therefore run far below the link at 2 us. The link needs about 63 KB in flight at
+that latency, which is 123 reads of 512 bytes. More table entries alone would not help reads of
+512 bytes or more, because the reservation holds no more than 4 KiB of payload at a time, half
+of its lines being kept for the worst-case count of completions. Reads near the link rate need
+both a table of about 128 entries and a peer completion buffer of about 128 KiB per requester
+port (twice the data in flight, for the same reason), which is not built.
+``make target-peer-throughput`` measures peer writes and the rows of 128 and 512 bytes, with a
+target that answers every read after 2 us.
 
 Containment, enables and numbering
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
