@@ -17,15 +17,13 @@ module tcl_ob_order
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic              [               15:0]                       port_id_i,
-    input  logic                                                          contained_i,
-    input  logic                                                          link_up_i,
-    input  logic              [   OrderSources-1:0][SourceWeightBits-1:0] weight_i,
-    input  logic              [CreditStallBits-1:0]                       credit_stall_cycles_i,
-    output logic                                                          credit_stall_o,
-    output logic                                                          queues_empty_o,
-    output tcl_posted_count_t                                             posted_seq_o,
-    output tcl_posted_count_t                                             posted_sent_seq_o,
+    input  logic [               15:0]                       port_id_i,
+    input  logic                                             contained_i,
+    input  logic                                             link_up_i,
+    input  logic [   OrderSources-1:0][SourceWeightBits-1:0] weight_i,
+    input  logic [CreditStallBits-1:0]                       credit_stall_cycles_i,
+    output logic                                             credit_stall_o,
+    output logic                                             queues_empty_o,
 
     // Host writes
     input  logic         posted_valid_i,
@@ -137,9 +135,6 @@ module tcl_ob_order
       .posted_sent_seq_o(posted_sent_seq),
       .all_retired_o    (all_retired)
   );
-
-  assign posted_seq_o = posted_seq;
-  assign posted_sent_seq_o = posted_sent_seq;
 
   // Posted class: host and peer merged, packets kept whole
   logic         [OrderSources-1:0] posted_request;

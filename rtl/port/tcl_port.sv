@@ -306,8 +306,6 @@ module tcl_port
   logic                                                           ib_cpl_grant;
   logic                                                           credit_stall;
   logic                                                           queues_empty;
-  tcl_posted_count_t                                              posted_seq;
-  tcl_posted_count_t                                              posted_sent_seq;
 
   assign order_weight[OrderHost] = ctrl_i.order_host_weight;
   assign order_weight[OrderPeer] = ctrl_i.order_peer_weight;
@@ -488,8 +486,6 @@ module tcl_port
       .credit_stall_cycles_i   (credit_stall_cycles),
       .credit_stall_o          (credit_stall),
       .queues_empty_o          (queues_empty),
-      .posted_seq_o            (posted_seq),
-      .posted_sent_seq_o       (posted_sent_seq),
       .posted_valid_i          (posted_valid),
       .posted_i                (posted),
       .posted_ready_o          (posted_ready),
@@ -882,7 +878,7 @@ module tcl_port
 
   // Outputs with no consumer yet
   logic unused_port;
-  assign unused_port = ^{posted_seq, posted_sent_seq, rx_errors.hdr, rx_errors.malformed_tlp};
+  assign unused_port = ^{rx_errors.hdr, rx_errors.malformed_tlp};
 
   if (OrderWeightBits != SourceWeightBits) begin : gen_weight_bits_check
     $error("ORDER_WEIGHT fields and the ordering queues' weights differ in width");

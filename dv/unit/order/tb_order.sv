@@ -116,8 +116,6 @@ module tb_order
   tcl_fc_advert_t advert;
   tcl_fc_release_t release_credits;
   logic rx_overflow;
-  tcl_posted_count_t posted_seq;
-  tcl_posted_count_t posted_sent_seq;
 
   always_comb begin
     update.valid = update_valid_i;
@@ -168,8 +166,6 @@ module tb_order
       .credit_stall_cycles_i   (credit_stall_cycles_i),
       .credit_stall_o          (credit_stall_o),
       .queues_empty_o          (queues_empty_o),
-      .posted_seq_o            (posted_seq),
-      .posted_sent_seq_o       (posted_sent_seq),
       .posted_valid_i          (posted_valid_i),
       .posted_i                (host_posted),
       .posted_ready_o          (posted_ready_o),
@@ -243,8 +239,8 @@ module tb_order
 
   assign need_valid_o = need_valid;
   assign consume_class_o = consume_class;
-  assign posted_seq_o = posted_seq;
-  assign posted_sent_seq_o = posted_sent_seq;
+  assign posted_seq_o = u_ob_order.posted_seq;
+  assign posted_sent_seq_o = u_ob_order.posted_sent_seq;
   assign tx_hdr_o = tx.hdr;
   assign tx_data_o = tx.data;
   assign tx_sop_o = tx.sop;
