@@ -75,6 +75,18 @@ The scoreboard checks these invariants in every top-level test:
 Each test also runs with the assertions inside the RTL enabled, and an assertion failure fails
 the test.
 
+The assertions at the end of ``tcl_rc_top`` watch every external interface in every top-level
+test. Valid must be held with a stable payload until ready on each channel of the host slave,
+the DMA master, the receive and transmit TLP streams and the interrupt record stream, and an
+APB setup phase must be followed by its access phase, held until ``apb_pready``. On transmit,
+every beat before eop is full, and outside containment (which may cut a TLP) and the cycle
+after it, a sop starts every TLP and the payload of the beats up to eop equals the header's
+Length (zero for a TLP without data). ``link_disable_o`` must be high
+exactly while the port's containment state is not running. A count of outstanding reads and
+writes per AXI ID, kept only in simulation, checks that no R or B leaves for an ID with
+nothing outstanding, so no host request is answered twice. That every request is answered at
+all is left to the scoreboard, because a test may end with requests still open.
+
 Host writes are checked TLP by TLP. The model splits each burst into address ranges, cuts
 them at MPS and groups the strobed bytes into runs exactly as the interface specification gives
 in section Write TLPs, so every MWr must have the expected address, Length and byte enables, the W data on its
@@ -1043,7 +1055,17 @@ Known issues
    * - A write that waits at the head of AW (per-ID rule, no posted space, an ECAM write
        waiting for its W)
      - It holds every write behind it, because W arrives in AW order and the front end does
-       not buffer a waiting burst's W. Reads are not held
+       not buffer a waiting burst's W. Reads are not held. For a port whose device stops
+       returning posted credits, the wait ends when the credit-stall error has contained the
+       port and its posted buffer has drained, ``CREDIT_STALL`` cycles (2^20 at reset) plus
+       one cycle per buffered row and TLP (interface specification, section Host writes)
+   * - Peer reads at 2 us of target latency
+     - Far below the link. A requester port keeps at most 8 peer reads outstanding, and its
+       8 KiB peer completion reservation holds at most 4 KiB of read data, so reads of 512
+       bytes reach about 6% of the link and smaller reads less (interface specification,
+       section Peer throughput). A larger table alone would not help reads of 512 bytes or
+       more. Reaching the link needs about 128 entries and 128 KiB of reservation per port,
+       an architecture change that has not been reviewed or built
    * - Held reads in the read queue
      - The oldest held read of each ID is checked once per rotation over all held IDs, so a
        held read can wait up to one cycle per held ID (at most 32) after its ID has drained

@@ -621,5 +621,215 @@ module tcl_rc_top
       .irq_ready_i  (irq_ready_i)
   );
 
+`ifndef SYNTHESIS
+  // Host slave channels
+  host_aw_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid && $stable(
+      {s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst}
+  ));
+
+  host_w_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      s_axi_wvalid && !s_axi_wready |=> s_axi_wvalid && $stable(
+      {s_axi_wdata, s_axi_wstrb, s_axi_wlast}
+  ));
+
+  host_b_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(
+      {s_axi_bid, s_axi_bresp}
+  ));
+
+  host_ar_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      s_axi_arvalid && !s_axi_arready |=> s_axi_arvalid && $stable(
+      {s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst, s_axi_aruser}
+  ));
+
+  host_r_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(
+      {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}
+  ));
+
+  // DMA master channels
+  dma_aw_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst}
+  ));
+
+  dma_w_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+  ));
+
+  dma_b_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      m_axi_bvalid && !m_axi_bready |=> m_axi_bvalid && $stable(
+      {m_axi_bid, m_axi_bresp}
+  ));
+
+  dma_ar_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst}
+  ));
+
+  dma_r_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      m_axi_rvalid && !m_axi_rready |=> m_axi_rvalid && $stable(
+      {m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast}
+  ));
+
+  // APB: a setup phase is followed by its access phase, held until pready
+  apb_setup_then_access :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      apb_psel && !apb_penable |=> apb_psel && apb_penable && $stable(
+      {apb_paddr, apb_pprot, apb_pwrite, apb_pwdata, apb_pstrb}
+  ));
+
+  apb_access_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      apb_psel && apb_penable && !apb_pready |=> apb_psel && apb_penable && $stable(
+      {apb_paddr, apb_pprot, apb_pwrite, apb_pwdata, apb_pstrb}
+  ));
+
+  // Interrupt records
+  irq_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      irq_valid_o && !irq_ready_i |=> irq_valid_o && $stable(
+      irq_record_o
+  ));
+
+  // TLP streams and link disable, per port
+  localparam int unsigned BeatDws = DataBits / 32;
+  localparam int unsigned LengthBits = 10;
+  localparam int unsigned HdrWithDataBit = 30;
+
+  for (genvar port = 0; port < Ports; port++) begin : gen_port_checks
+    logic                tx_take;
+    logic                tx_open_q;
+    logic [LengthBits:0] tx_dws_q;
+    logic [LengthBits:0] tx_dws;
+    logic [LengthBits:0] tx_length;
+    logic                tx_with_data;
+
+    assign tx_take = tx_valid_o[port] && tx_ready_i[port];
+    assign tx_with_data = tx_hdr_o[port][HdrWithDataBit];
+    assign tx_length = tx_hdr_o[port][LengthBits-1:0] == '0 ? (LengthBits + 1)'(1 << LengthBits) :
+        (LengthBits + 1)'(tx_hdr_o[port][LengthBits-1:0]);
+    assign tx_dws = (tx_sop_o[port] ? '0 : tx_dws_q) + (LengthBits + 1)'(tx_dw_count_o[port]);
+
+    // Packet state. Containment may cut the packet in the transmit register, so it is
+    // forgotten while the link is disabled.
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        tx_open_q <= 1'b0;
+        tx_dws_q  <= '0;
+      end else if (link_disable_o[port]) begin
+        tx_open_q <= 1'b0;
+        tx_dws_q  <= '0;
+      end else if (tx_take) begin
+        tx_open_q <= !tx_eop_o[port];
+        tx_dws_q  <= tx_dws;
+      end
+    end
+
+    tx_held :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+        tx_valid_o[port] && !tx_ready_i[port] |=> tx_valid_o[port] && $stable(
+        {tx_hdr_o[port], tx_data_o[port], tx_sop_o[port], tx_eop_o[port], tx_dw_count_o[port]}
+    ));
+
+    tx_sop_starts_packet :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+        tx_valid_o[port] && !link_disable_o[port] && !$past(
+        link_disable_o[port]
+    ) |-> tx_sop_o[port] == !tx_open_q);
+
+    tx_beats_full :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+        tx_valid_o[port] && !tx_eop_o[port] |-> 32'(tx_dw_count_o[port]) == BeatDws);
+
+    logic [LengthBits:0] tx_packet_length_q;
+
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        tx_packet_length_q <= '0;
+      end else if (tx_take && tx_sop_o[port]) begin
+        tx_packet_length_q <= tx_with_data ? tx_length : '0;
+      end
+    end
+
+    // One header per packet, and its Length in DWs is the payload of the beats up to eop
+    tx_payload_is_length :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+        tx_valid_o[port] && tx_eop_o[port] && !link_disable_o[port] && !$past(
+        link_disable_o[port]
+    ) |-> tx_dws == (tx_sop_o[port] ? (tx_with_data ? tx_length : '0) : tx_packet_length_q));
+
+    rx_held :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+        rx_valid_i[port] && !rx_ready_o[port] |=> rx_valid_i[port] && $stable(
+        {rx_hdr_i[port], rx_data_i[port], rx_sop_i[port], rx_eop_i[port], rx_dw_count_i[port]}
+    ));
+
+    link_disable_while_contained :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+        link_disable_o[port] == (gen_port[port].u_port.u_contain.state_q != CONTAIN_RUNNING));
+  end
+
+  // Every host request is answered exactly once. An outstanding count per ID goes up at AR or
+  // AW and down at RLAST or B, and no answer may come for an ID with nothing outstanding.
+  localparam int unsigned Ids = 1 << IdBits;
+  localparam int unsigned OpenBits = 16;
+
+  logic [OpenBits-1:0] reads_open_q [Ids];
+  logic [OpenBits-1:0] writes_open_q[Ids];
+  logic                ar_take;
+  logic                r_end;
+  logic                aw_take;
+  logic                b_take;
+
+  assign ar_take = s_axi_arvalid && s_axi_arready;
+  assign r_end   = s_axi_rvalid && s_axi_rready && s_axi_rlast;
+  assign aw_take = s_axi_awvalid && s_axi_awready;
+  assign b_take  = s_axi_bvalid && s_axi_bready;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned id = 0; id < Ids; id++) begin
+        reads_open_q[id]  <= '0;
+        writes_open_q[id] <= '0;
+      end
+    end else begin
+      if (ar_take) begin
+        reads_open_q[s_axi_arid] <= reads_open_q[s_axi_arid] + 1'b1 -
+            OpenBits'(r_end && s_axi_rid == s_axi_arid);
+      end
+      if (r_end && !(ar_take && s_axi_rid == s_axi_arid)) begin
+        reads_open_q[s_axi_rid] <= reads_open_q[s_axi_rid] - 1'b1;
+      end
+      if (aw_take) begin
+        writes_open_q[s_axi_awid] <= writes_open_q[s_axi_awid] + 1'b1 -
+            OpenBits'(b_take && s_axi_bid == s_axi_awid);
+      end
+      if (b_take && !(aw_take && s_axi_bid == s_axi_awid)) begin
+        writes_open_q[s_axi_bid] <= writes_open_q[s_axi_bid] - 1'b1;
+      end
+    end
+  end
+
+  r_answers_open_read :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      s_axi_rvalid |-> reads_open_q[s_axi_rid] != '0);
+
+  b_answers_open_write :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      s_axi_bvalid |-> writes_open_q[s_axi_bid] != '0);
+`endif
 
 endmodule
