@@ -43,7 +43,7 @@ help:
 	@echo "            with line, branch and cover point data in $(COVERAGE_DATA)"
 	@echo "make coverage  merge the data of make test and check it against the limits"
 	@echo "make regress  every test, the regress set included, on seeds $(REGRESS_SEEDS) (outside CI)"
-	@echo "make mutants  one-line RTL faults of the enabled units against their own tests"
+	@echo "make mutants  one-line RTL faults of the enabled units, each against its named test"
 	@echo "make targets  measured targets (target-r-busy, target-latency, target-timeout,"
 	@echo "            target-link-throughput, target-ur-flood, target-write-throughput,"
 	@echo "            target-containment and target-dma-throughput)"

@@ -993,13 +993,19 @@ in ``make regress``:
    * - Tests
      - Why they are left out of CI
    * - ``cpl_to_r_latency``, ``write_throughput_mps128``, ``write_throughput_mps256``,
-       ``write_throughput_mps512``, unit ``throughput`` of the write engine on both builds
+       ``write_throughput_mps512``, ``peer_throughput``, unit ``throughput`` of the write engine
+       on both builds
      - Target measurements that no design review row names. The write engine's own
        tests and ``write_mps_cuts`` stay in CI
    * - ``contain_repeat_random``, ``contain_r_busy_other_ports``
      - Containment repeats and a long soak. Each trigger stays in CI through
        ``contain_trigger_basic``, ``error_fatal_kinds``, ``error_fatal_message_stall``,
        ``contain_credit_stall``, ``contain_link_down_traffic`` and ``contain_answer_time``
+   * - ``dma_throughput_two_slaves``, ``dma_throughput_write_round_trip``,
+       ``dma_throughput_write_order``
+     - Throughput measurements against host memory with two slaves. The unit tests that the
+       design review names for the same cases (``ordered_writes_two_slaves``,
+       ``write_depth_slow_b_128`` to ``_512``) stay in CI
    * - ``dma_read_sizes``, ``dma_write_sizes``, ``dma_throughput`` and ``msix_records`` on the
        small build, ``smoke_ten_bit_tags`` on the large build
      - Extra builds of tests that run in CI on the default build. The small and large builds
