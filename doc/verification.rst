@@ -1060,6 +1060,21 @@ it names each point and the CI test that hit it.
 #. The per-ID target rule holding AR
 #. Write TLPs: a QW-aligned pair with a hole, a TLP across buffer rows, MWr64, a burst whose
    last rows have no strobes, a WRAP split at its wrap point, and an AW waiting for buffer rows
+#. A completion after its timeout, and one after its tag's reuse
+#. 128 expiries in one wheel tick
+#. Poisoned data in the middle of a request
+#. Containment from each trigger (a kind of fatal severity, ERR_FATAL, link down, credit stall
+   and software) with reads, writes, configuration writes and DMA outstanding
+#. A release with a read waiting in the front end's read queue
+#. An R beat of one ID passing an ID whose head is still waiting
+#. RO and IDO passing at each queue that looks up a posted barrier
+#. A posted TLP leaving while an NP head has no credits
+#. MPS cuts and 4 KB ends on the write path, MRRS cuts and 4 KB ends on the read path, and MPS
+   cuts of device read completions
+#. A zero-length read from the host and from a device
+#. Each error kind logged and masked, and a kind logged at each severity
+#. A refused peer read reservation
+#. A reset under host reads, host writes, DMA and link traffic
 
 Formal
 ======
@@ -1414,7 +1429,8 @@ Known issues
    * - The reassembly Murphi model's run time
      - 191 s on a quiet machine and 297 s on a loaded one, close to the five-minute limit
    * - Builds with 1024 tags and 12-bit IDs
-     - Only the short ``smoke`` runs them in CI, and ``smoke_ten_bit_tags`` runs outside it
+     - Only the short ``smoke`` runs them in CI, and ``smoke_ten_bit_tags`` runs in ``make
+       regress``
    * - CI time
      - Well above the ten-minute aim. On a clean clone with 8 cores and an otherwise idle
        machine, ``.ci/run`` took 35 minutes with 309 tests: about 2 minutes of lint and
