@@ -997,10 +997,15 @@ in ``make regress``:
        on both builds
      - Target measurements that no design review row names. The write engine's own
        tests and ``write_mps_cuts`` stay in CI
-   * - ``contain_repeat_random``, ``contain_r_busy_other_ports``
-     - Containment repeats and a long soak. Each trigger stays in CI through
+   * - ``timeout_window``
+     - A target measurement. Timeouts stay in CI through ``timeout_burst_under_load``,
+       ``stale_tag_reuse``, ``early_fail_late_completion`` and ``late_completion_after_reuse``
+   * - ``contain_repeat_random``, ``contain_r_busy_other_ports``, ``contain_link_down_traffic``,
+       ``posted_stream_fairness``
+     - Containment repeats and long soaks. Each trigger stays in CI through
        ``contain_trigger_basic``, ``error_fatal_kinds``, ``error_fatal_message_stall``,
-       ``contain_credit_stall``, ``contain_link_down_traffic`` and ``contain_answer_time``
+       ``contain_credit_stall`` and ``contain_answer_time``, and posted writes passing a
+       stalled NP class through ``posted_not_blocked`` and ``posted_mixed_reads``
    * - ``dma_throughput_two_slaves``, ``dma_throughput_write_round_trip``,
        ``dma_throughput_write_order``
      - Throughput measurements against host memory with two slaves. The unit tests that the
