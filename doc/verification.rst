@@ -1020,6 +1020,78 @@ in ``make regress``:
    * - The tracker's 256- and 1024-tag builds, ``flush_walk`` on 256 tags
      - Extra builds, the 512-tag tracker build and the 32-tag containment build stay in CI
 
+The split rests on the run times below, the slowest top-level tests, which are cocotb's
+wall-clock figures (simulation only, the build not included) from the results files of runs on
+the shared 8-core machine while its load average stood between 20 and 30. They are therefore
+two to three times what an idle machine gives, but their order is what the choice needs. A
+``pytest --durations=0`` run of the whole suite on four workers did not finish on that machine.
+Unit tests are all below 75 seconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Test (build)
+     - Run time (s)
+     - Where it runs
+   * - ``early_fail_late_completion``
+     - 440
+     - CI (MF-1)
+   * - ``contain_repeat_random``
+     - 364
+     - regress
+   * - ``contain_r_busy_other_ports``
+     - 337
+     - regress
+   * - ``timeout_window``
+     - 244
+     - regress
+   * - ``dma_throughput`` (small)
+     - 220
+     - regress
+   * - ``cpl_errors``
+     - 210
+     - CI
+   * - ``error_kinds``
+     - 205
+     - CI
+   * - ``contain_link_down_traffic``
+     - 199
+     - regress
+   * - ``peer_throughput``
+     - 195
+     - regress
+   * - ``contain_answer_time``
+     - 182
+     - CI (DR-10)
+   * - ``read_random``
+     - 176
+     - CI
+   * - ``dma_read_sizes`` (small)
+     - 157
+     - regress
+   * - ``write_throughput_mps256``
+     - 144
+     - regress
+   * - ``cfg_read_offsets``
+     - 144
+     - CI (DR-1)
+   * - ``r_busy_many_ids_all_ports``
+     - 130
+     - CI (DR-11)
+   * - ``late_completion_after_reuse``
+     - 123
+     - CI
+   * - ``timeout_burst_under_load``
+     - 118
+     - CI (DR-13)
+   * - ``posted_stream_fairness``
+     - 109
+     - regress
+
+Of the CI set's 97 top-level tests, the 75 with a recorded time add up to 57 minutes of such
+run time, and the regress set's top-level tests that have one add up to 41 minutes.
+
 ``make regress`` runs the whole suite once per seed with ``TCL_SEED`` set to 1, 7 and 11, which
 replaces the seed that each test lists (the host bench's second seed stays one above it). Its
 coverage data goes to ``build/regress`` and is not checked. It is not part of CI.
