@@ -1153,6 +1153,84 @@ it names each point and the CI test that hit it.
 #. A refused peer read reservation
 #. A reset under host reads, host writes, DMA and link traffic
 
+The points are grouped below by the unit they look into. A point's full name is its label in
+the file. The column for the CI test that hits each point stays empty until a whole ``make
+test`` run has finished (see Known issues).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - File (unit)
+     - Cover points
+     - Hit by
+   * - ``tcl_cover_rmw.sv`` (reassembly check stage)
+     - ``unexpected_tag``, ``unexpected_state``, ``unexpected_tc``, ``status_ur``,
+       ``status_ca``, ``byte_count_mismatch``, ``lower_address_mismatch``,
+       ``payload_mismatch``, ``nonfinal_ends_mid_rcb``, ``poisoned_completion``,
+       ``poisoned_mid_request``, ``rcb64_nonfinal_on_boundary``,
+       ``rcb128_nonfinal_on_boundary``, ``rcb64_final_off_boundary``,
+       ``rcb128_final_off_boundary``, ``completion_after_timeout``,
+       ``completion_after_reuse``, ``event_ahead_of_completion``
+     - not yet measured
+   * - ``tcl_cover_cpl_reasm.sv`` (reassembly order, cells, R)
+     - ``r_passes_blocked_id``, ``r_backpressure``, ``commit_meets_promotion``,
+       ``read_yields_to_write``, ``free_fifo_refill``
+     - not yet measured
+   * - ``tcl_cover_tag_tracker.sv`` (tag states)
+     - one point per transition of the tag states table, ``free_to_waiting`` to
+       ``quarantined_to_free``
+     - not yet measured
+   * - ``tcl_cover_timer.sv`` (timer wheel)
+     - ``expiries_128_in_one_tick``, ``expiry_waits_for_slot``
+     - not yet measured
+   * - ``tcl_cover_read_cut.sv``, ``tcl_cover_ob_read.sv`` (read engine)
+     - ``mrrs_cut``, ``piece_ends_at_page``, ``mrrs_128`` to ``mrrs_4096``,
+       ``zero_length_read``, ``wrap_two_pieces``, ``wrap_one_piece``, ``fixed_several_beats``,
+       ``narrow_beats``, ``unaligned_start``, ``config_type0``, ``config_type1``,
+       ``piece_backpressure``, ``mrd32_header``, ``mrd64_header``,
+       ``config_read_waits_behind_another``, ``tag_pool_empty``, ``admission_holds_read``,
+       ``ten_bit_tag``
+     - not yet measured
+   * - ``tcl_cover_write_pack.sv``, ``tcl_cover_write_seg.sv`` and the write engine's own
+       points
+     - ``mps_cut_128``, ``mps_cut_256``, ``mps_cut_512``, ``burst_ends_at_page``,
+       ``hole_at_row_end``, ``run_across_rows``, ``pair_with_hole``, ``dw_split``,
+       ``tlp_across_rows``, ``wide_address_tlp``, ``last_rows_empty``, ``wrap_split``,
+       ``aw_waits_for_rows``
+     - not yet measured
+   * - ``tcl_cover_ob_order.sv``, ``tcl_cover_tx_arb.sv`` (ordering queues, transmit)
+     - ``ido_passes_peer_np``, ``ro_passes_host_cpl``, ``ido_passes_host_cpl``,
+       ``ro_passes_peer_cpl``, ``ido_passes_peer_cpl``, ``posted_while_np_credits_out``,
+       ``posted_credits_out``, ``completion_credits_out``, ``transmit_backpressure``
+     - not yet measured
+   * - ``tcl_cover_port.sv`` (containment)
+     - ``<trigger>_with_<kind>`` for the triggers ``software``, ``link_down``,
+       ``credit_stall``, ``err_fatal`` and ``fatal_error`` and the kinds ``reads``,
+       ``writes``, ``cfg_writes`` and ``dma``, twenty points
+     - not yet measured
+   * - ``tcl_cover_err_log.sv`` (error block)
+     - ``<kind>_logged`` and ``<kind>_masked`` for each of the 17 kinds,
+       ``logged_correctable``, ``logged_nonfatal``, ``logged_fatal``
+     - not yet measured
+   * - ``tcl_cover_frontend.sv`` (front end)
+     - ``release_with_read_queued``, ``per_id_rule_holds_read``
+     - not yet measured
+   * - ``tcl_cover_completer.sv`` (device read completer)
+     - ``dma_mps_cut``, ``dma_zero_length_read``
+     - not yet measured
+   * - ``tcl_cover_p2p_reads.sv`` (router)
+     - ``peer_reservation_refused``
+     - not yet measured
+   * - ``tcl_cover_top.sv`` (block reset)
+     - ``reset_with_host_reads``, ``reset_with_host_writes``, ``reset_with_dma``,
+       ``reset_with_link_traffic``
+     - not yet measured
+   * - Reassembly engine's own points
+     - ``crs_shown``, ``crs_reissued``, ``crs_past_limit``, ``write_answered``,
+       ``held_while_other_passes``
+     - not yet measured
+
 Formal
 ======
 
@@ -1456,7 +1534,13 @@ Known issues
      - 200 beats of 64 bytes (12.5 KiB) on a 512-bit build against 8 KiB in the RAM plan,
        because a short posted TLP still takes a whole beat
    * - ``make coverage``
-     - Not yet set up as a target, it follows once every unit runs at the top level
+     - Set up and in the test command, but its figures have not been obtained, because no run
+       of the whole CI set finished on the loaded machine. It therefore has not shown the 90%
+       of lines and branches or every cover point hit. A partial run (one top-level smoke on
+       the min build and three unit tests) gave 84.3% of lines and 68.4% of branches, which
+       says nothing about the full set. The containment trigger and error kind cover points
+       are the ones most likely to stay unhit, because no test yet contains a port by each
+       trigger with every kind of request outstanding or masks every error kind
    * - Per-ID order in the reassembly engine (``make formal``)
      - A bounded check of depth 10, not a full proof, see Formal
    * - Cell ownership across the whole reassembly engine, RO and IDO barrier choice
