@@ -1155,7 +1155,12 @@ it names each point and the CI test that hit it.
 
 The points are grouped below by the unit they look into. A point's full name is its label in
 the file. The column for the CI test that hits each point stays empty until a whole ``make
-test`` run has finished (see Known issues).
+test`` run has finished (see Known issues). One ``smoke`` run on the min build, made before the
+latest changes to the inbound path and the read engine, hit ``r_passes_blocked_id``,
+``r_backpressure``, ``read_yields_to_write``, ``free_fifo_refill``, ``mrd32_header``,
+``mrd64_header``, ``tag_pool_empty``, ``mrrs_cut``, ``piece_ends_at_page``, ``mrrs_256``,
+``zero_length_read``, ``wrap_two_pieces``, ``narrow_beats``, ``config_type0``,
+``piece_backpressure`` and ``transmit_backpressure``.
 
 .. list-table::
    :header-rows: 1
