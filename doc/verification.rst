@@ -1598,13 +1598,15 @@ Known issues
      - Only the short ``smoke`` runs them in CI, and ``smoke_ten_bit_tags`` runs in ``make
        regress``
    * - CI time
-     - Well above the ten-minute aim. On a clean clone with 8 cores and an otherwise idle
-       machine, ``.ci/run`` took 35 minutes with 309 tests: about 2 minutes of lint and
-       elaboration, 20.5 minutes of ``make test`` (the large build's smoke compiling for about 8
-       minutes on one worker) and 11.7 minutes of ``make mutants``, where every mutant rebuilds
-       its unit bench. With the router and the new device-request, containment and peer tests,
-       ``make test`` ran 354 tests in 47 minutes on 8 workers while other simulations shared
-       the machine. It has not been timed on an idle machine
+     - Not shown to meet the half-hour aim. Before the split into CI and regress sets,
+       ``.ci/run`` took 50 minutes and 221 core-minutes on a clean clone with 8 cores (32.5
+       minutes of ``make test`` and 13.5 of ``make mutants``), which a 2-core machine could not
+       finish within 120 minutes. The split leaves 97 of the top-level tests in CI, the large
+       build compiles with ``-O0``, and each mutant now builds one bench and runs one test on a
+       shared compiler cache, against a budget of about 150 core-minutes with about 15 for
+       ``make formal``. The run of ``.ci/run`` on a clean clone made to measure this shared the
+       machine with several synthesis, routing and proof runs at a load average near 30 and had
+       not finished, so there is no wall time or core-minute figure for it yet
    * - ``mrrs_throughput_4096`` below the budget
      - Admission reserves a piece's cells whole, and 64 KiB holds exactly sixteen 4 KB pieces,
        so the next piece waits until the oldest has drained completely, where the budget counts
