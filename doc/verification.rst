@@ -1094,7 +1094,8 @@ run time, and the regress set's top-level tests that have one add up to 41 minut
 
 ``make regress`` runs the whole suite once per seed with ``TCL_SEED`` set to 1, 7 and 11, which
 replaces the seed that each test lists (the host bench's second seed stays one above it). Its
-coverage data goes to ``build/regress`` and is not checked. It is not part of CI.
+coverage data goes to ``build/regress`` and is not checked. It is not part of CI, and it has
+not been run yet, because the shared machine had no room for it.
 
 Coverage
 ========
