@@ -1480,8 +1480,8 @@ the message unit, the inbound path and the router once their own tests passed. T
      - none
    * - Host front end and registers
      - 5
-     - 5
-     - none
+     - 4
+     - ``m14``, waived (``dv/mutants/waived.tsv``)
    * - Common blocks
      - 4
      - 4
@@ -1522,10 +1522,15 @@ time instead of the tests, with the package read beside the mutated file.
 
 ``m40`` lets the message unit's record loop run one pass too far. That pass compares the grant
 index with two values the round-robin grant never reaches in the branch it sits in, so no
-record changes, but eqy's partitions leave the grant index free and cannot prove it. It is the
-one waived mutant. The router's file list is not part of the block yet, so the build check that
-precedes each mutant run does not read the router's mutated files, and a router mutant that
-broke its bench's build would count as killed. None of the three did.
+record changes, but eqy's partitions leave the grant index free and cannot prove it, so it is
+waived.
+
+``m14`` turns the register block's MPS clamp from ``>`` into ``>=``. The clamp then also fires
+for a code equal to ``MpsMax`` and writes back the value the field already holds, so no
+register changes. It was counted as killed while each row ran its whole unit folder, and run
+against its one named test it is not caught, as expected of an equivalent fault. eqy splits
+``tcl_regs`` into about 11,000 partitions and had proved about 1,600 of them after ten minutes,
+which puts the whole proof past the run limit, so ``m14`` is the second waived row.
 
 Known issues
 ============
@@ -1647,5 +1652,6 @@ Known issues
        ``dma_ordered_write_poll`` are expected to fail (38.8% of the link for reads over two
        slaves, 5.9% for writes of 128 bytes with a B round trip of 533 cycles, and the flag
        showing before its data)
-   * - Mutant ``m40``
-     - Waived, see Mutants
+   * - Mutants ``m40`` and ``m14``
+     - Waived, see Mutants. Both are equivalent faults whose eqy proofs do not finish, and two
+       is the limit
