@@ -68,7 +68,7 @@ def make_copy(row):
     copy = WORK / row["id"]
     if copy.exists():
         shutil.rmtree(copy)
-    for folder in ("rtl", "dv", "syn"):
+    for folder in ("rtl", "dv", "syn", "sw"):
         shutil.copytree(
             REPO / folder,
             copy / folder,
