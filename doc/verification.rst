@@ -1527,8 +1527,9 @@ waived.
 
 ``m14`` turns the register block's MPS clamp from ``>`` into ``>=``. The clamp then also fires
 for a code equal to ``MpsMax`` and writes back the value the field already holds, so no
-register changes. It was counted as killed while each row ran its whole unit folder, and run
-against its one named test it is not caught, as expected of an equivalent fault. eqy splits
+register changes. It used to count as killed only because the mutant copies lacked the register
+header that ``test_registers`` reads, so that test failed on every copy. With the header copied,
+its named test passes on the mutant, as an equivalent fault must. eqy splits
 ``tcl_regs`` into about 11,000 partitions and had proved about 1,600 of them after ten minutes,
 which puts the whole proof past the run limit, so ``m14`` is the second waived row.
 
