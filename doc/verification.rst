@@ -1449,7 +1449,7 @@ whose text is gone from the file leaves the table. A survivor gets a new test or
 and at most two are waived, each with its reason. A unit's share joins CI when its own tests
 first pass.
 
-Each row runs on its own copy of ``rtl``, ``dv`` and ``syn``: Verilator lint of the mutated
+Each row runs on its own copy of ``rtl``, ``dv``, ``syn`` and ``sw``: Verilator lint of the mutated
 block first, so that a fault that does not build fails the row instead of counting as a kill,
 then the row's named test alone, which builds only that test's bench and configuration. The
 copies build without coverage and share one compiler cache, with paths taken relative to each
