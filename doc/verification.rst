@@ -388,10 +388,11 @@ well as the traffic, so they are how a dependence on initial values shows up.
      - default
      - written
    * - ``mrrs_throughput_512``, ``mrrs_throughput_4096``
-     - Link throughput at 2 us device latency with MRRS 512 and 4096, the 4096 limit taken from
-       the budget's arithmetic (93.7% in the default build)
+     - Link throughput at 2 us device latency with MRRS 512 and 4096. At 4096 the default
+       build cuts reads into pieces of its 512-byte piece limit, so both must fill the link
+       (97% of the link rate over the middle half of the run)
      - default
-     - written, fails (see Known issues)
+     - written, passing (100.0% at both)
    * - ``write_bursts``
      - INCR of 1 to 256 beats at every size, aligned and unaligned, WRAP in one and two runs,
        FIXED of several beats, MWr32 and MWr64
@@ -558,13 +559,13 @@ The tests below cover device requests, messages, containment and error records.
    * - ``dma_throughput_write_round_trip``
      - DR-26, device writes of MPS bytes at MPS 128, 256 and 512 to one slave whose B comes 533
        cycles after the last W beat fill the link (``make target-dma-throughput``)
-     - written, fails until 512 writes per port wait for B (see Known issues)
+     - written, passing (100.0% at each MPS, up to 270 writes waiting for B)
    * - ``dma_ordered_write_poll``
      - DR-21 on host memory that sends one ID's writes to two slaves at once, the data slave
        2,000 cycles slow. A reader polls a flag written after 512 bytes of data in the next
        granule. With ``WRITE_ORDER`` clear the flag must show first, which shows that the
        memory reorders, and with it set the flag must never show before its data
-     - written, fails until ``WRITE_ORDER`` is built (see Known issues)
+     - written, passing
    * - ``dma_throughput_write_order``
      - 512-byte writes to consecutive addresses over two slaves interleaved at 4 KB with a B
        round trip of 533 cycles, with ``WRITE_ORDER`` clear and set, printed beside the link
@@ -1224,12 +1225,6 @@ Known issues
        its unit bench. With the router and the new device-request, containment and peer tests,
        ``make test`` ran 354 tests in 47 minutes on 8 workers while other simulations shared
        the machine. It has not been timed on an idle machine
-   * - ``mrrs_throughput_4096`` below the budget
-     - Admission reserves a piece's cells whole, and 64 KiB holds exactly sixteen 4 KB pieces,
-       so the next piece waits until the oldest has drained completely, where the budget counts
-       half the drain. The hold grows from about 1183 to about 1215 cycles, which leaves the
-       link about 91% busy against the budget's 93.7% (``make target-link-throughput``). MRRS
-       512, the reset value, fits the budget
    * - DMA AXI ID scheme
      - Every read of a port uses one AXI ID and every write one more. Its design review (DR-21
        to DR-27) found that an interconnect which serializes one ID across slaves costs a port
@@ -1237,10 +1232,10 @@ Known issues
        fix, one read ID per slot with R beats written into the read's completion reservation,
        is not built, so the specification states the host memory the figures hold for
    * - Device writes and host memory with several slaves
-     - Posted order across slaves rests on host memory making a port's same-ID writes visible
-       in issue order (DR-21), and sixteen writes per port in flight limit the B round trip at
-       which writes fill the link (DR-26). Neither is covered by a test, because the
-       testbench's host memory is one in-order slave
+     - With ``WRITE_ORDER`` clear, posted order across slaves rests on host memory making a
+       port's writes visible in issue order (DR-21). ``dma_ordered_write_poll`` shows the flag
+       passing its data on host memory that does not, and never with the mode set. A stream
+       that moves between slaves waits a B round trip at each move (DR-32)
    * - Device reads behind posted writes with RO or IDO
      - A device read waits for every earlier posted write of its port even when RO is set, or
        IDO with another requester ID, where PCIe would let it pass. This is stricter than needed
@@ -1257,11 +1252,10 @@ Known issues
    * - Timing of the peer decode
      - The router's window decode result reaches the inbound engine's inputs through logic in
        the receive parser that has not been timed, like the rest of the full build
-   * - One AXI read ID per DMA read slot, 512 device writes waiting for B and ``WRITE_ORDER``
-     - Specified but not built. Until they are, ``dma_slow_slave``,
-       ``dma_throughput_two_slaves``, ``dma_throughput_write_round_trip`` and
-       ``dma_ordered_write_poll`` are expected to fail (38.8% of the link for reads over two
-       slaves, 5.9% for writes of 128 bytes with a B round trip of 533 cycles, and the flag
-       showing before its data)
+   * - One AXI read ID per DMA read slot
+     - Specified but not built. Until it is, ``dma_slow_slave`` and
+       ``dma_throughput_two_slaves`` are expected to fail: 4 KB reads over two slaves carry
+       38.8% of the link, and with one read waiting at the slow slave the fast reads of its port
+       and of another port fall from about 46% to about 18% of the cycles
    * - Mutant ``m40``
      - Waived, see Mutants

@@ -108,7 +108,7 @@ class TclModel:
             self.port_models_counter(target)
         else:
             settings = self.ports[target.port]
-            pieces = cut(ar, target, _snapshot(settings), ar.serial)
+            pieces = cut(ar, target, _snapshot(settings), ar.serial, self.build)
             if not ranges_cover_burst(ar, pieces):
                 self.error(f"model: pieces of AR {ar} do not tile the burst")
             port = self.port_models[target.port]

@@ -62,6 +62,16 @@ class PortSettings:
     def mrrs(self):
         return 128 << self.max_read_request
 
+    def cut_size(self, build):
+        """Read pieces end at multiples of the smaller of MRRS and the piece limit, which is
+        the buffer over the usable tags rounded down to a power of two, from 512 to 4096
+        bytes."""
+        usable = build.tags if self.ten_bit_tags else min(build.tags, 256)
+        if self.tag_limit and self.tag_limit < usable:
+            usable = self.tag_limit
+        limit = max(512, min(4096, build.cells * CELL_BYTES >> (usable.bit_length() - 1)))
+        return min(self.mrrs, limit)
+
     @property
     def rcb(self):
         return 128 if self.rcb_128 else 64

@@ -79,7 +79,7 @@ def _memory_header(piece):
     piece.lower_addr = piece.first & 0x7F
 
 
-def cut(ar, target, settings, serial):
+def cut(ar, target, settings, serial, build=None):
     """Pieces of one decoded AR, in the order they leave the port."""
     beats = beat_addresses(ar)
     if target.kind in ("cfg0", "cfg1"):
@@ -104,7 +104,7 @@ def cut(ar, target, settings, serial):
         piece.lower_addr = ar.addr & 0x7C
         return [piece]
 
-    mrrs = settings.mrrs
+    mrrs = settings.cut_size(build) if build is not None else settings.mrrs
     groups = []
     if ar.burst == BURST_FIXED:
         groups = [[beat] for beat in beats]

@@ -27,8 +27,8 @@ GLOBAL_MSI_BASE_LO = 0x054
 GLOBAL_MSI_BASE_HI = 0x058
 GLOBAL_MSI_LIMIT_LO = 0x05C
 GLOBAL_MSI_LIMIT_HI = 0x060
-DMA_CTRL_RESET = 0x1
-DMA_CTRL_MASK = 0x3
+DMA_CTRL_RESET = 0x401
+DMA_CTRL_MASK = 0xF07
 
 # The two host windows of the inbound path: (base lo, base hi, limit lo, limit hi) at reset
 HOST_WINDOWS = {

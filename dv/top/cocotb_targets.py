@@ -3,6 +3,8 @@
 import cocotb
 from cocotb.triggers import ClockCycles
 
+from model.config import PortSettings
+
 from .common import address_in, new_testbench, settle_and_check, target_line
 
 LINK_SHARE = 31.5 / 34.1
@@ -90,8 +92,11 @@ LATENCY_CYCLES = 1066
 
 
 def budget_share(build, mrrs):
-    """Share of the link that the architecture's budget gives at 2 us device latency."""
-    piece_beats = min(mrrs, 4096) / build.beat_bytes
+    """Share of the link that the architecture's budget gives at 2 us device latency, for
+    pieces of the cut size at this MRRS."""
+    settings = PortSettings()
+    settings.max_read_request = (mrrs // 128).bit_length() - 1
+    piece_beats = settings.cut_size(build) / build.beat_bytes
     hold = ISSUE_CYCLES + LATENCY_CYCLES + piece_beats / LINK_SHARE + piece_beats / 2
     need = LINK_SHARE * build.beat_bytes * hold
     return min(1.0, build.cells * 64 / need)
@@ -131,7 +136,7 @@ async def _throughput(dut, mrrs, minimum):
     tb.log.info(f"peak cells held by issued pieces on port 0: "
                 f"{tb.model.port_models[0].peak_cells} of {tb.build.cells}")
     if minimum is None:
-        minimum = budget_share(tb.build, mrrs)
+        minimum = min(FULL_LINK, budget_share(tb.build, mrrs))
     target_line(tb, f"mrrs_throughput_{mrrs}", f"{100 * share:.1f}% of the link "
                 f"({rate:.3f} beats per cycle at 2 us latency)",
                 f">= {100 * minimum:.1f}%, budget {100 * budget_share(tb.build, mrrs):.1f}%")
@@ -141,9 +146,13 @@ async def _throughput(dut, mrrs, minimum):
     await settle_and_check(tb)
 
 
+# A full link is counted from 97%, because the steady-state window starts and ends mid-piece
+FULL_LINK = 0.97
+
+
 @cocotb.test()
 async def mrrs_throughput_512(dut):
-    await _throughput(dut, 512, 0.97)
+    await _throughput(dut, 512, FULL_LINK)
 
 
 @cocotb.test()

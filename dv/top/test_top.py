@@ -45,10 +45,7 @@ CASES = [
     ("cocotb_targets", "r_busy_one_id_one_port", DEFAULT, []),
     ("cocotb_targets", "r_busy_one_id_all_ports", DEFAULT, []),
     ("cocotb_targets", "mrrs_throughput_512", DEFAULT, []),
-    ("cocotb_targets", "mrrs_throughput_4096", DEFAULT,
-     [pytest.mark.xfail(strict=False, reason="whole-piece admission makes a 4 KB piece wait "
-                                             "for the full drain of the oldest, below the "
-                                             "architecture's budget")]),
+    ("cocotb_targets", "mrrs_throughput_4096", DEFAULT, []),
     ("cocotb_registers", "registers", DEFAULT, []),
     ("cocotb_error_records", "error_kinds", DEFAULT, []),
     ("cocotb_error_records", "error_kinds_inbound", DEFAULT, []),
@@ -103,11 +100,8 @@ CASES = [
     ("cocotb_inbound", "dma_throughput_two_slaves", DEFAULT,
      known("one ARID per port is serialized across two slaves, 38.8% of the link (DR-22)")
      + [regress]),
-    ("cocotb_inbound", "dma_throughput_write_round_trip", DEFAULT,
-     known("16 writes per port waiting for B carry 5.9% of the link at MPS 128 with a B round "
-           "trip of 533 cycles (DR-26)") + [regress]),
-    ("cocotb_inbound", "dma_ordered_write_poll", DEFAULT,
-     known("DMA_CTRL.WRITE_ORDER is not built, so the flag shows before its data (DR-21)")),
+    ("cocotb_inbound", "dma_throughput_write_round_trip", DEFAULT, [regress]),
+    ("cocotb_inbound", "dma_ordered_write_poll", DEFAULT, []),
     ("cocotb_inbound", "dma_throughput_write_order", DEFAULT, [regress]),
     ("cocotb_inbound", "dma_read_sizes", SMALL, [regress]),
     ("cocotb_inbound", "dma_write_sizes", SMALL, [regress]),
