@@ -913,10 +913,12 @@ Properties
 ----------
 
 Run times are wall-clock seconds of one ``make formal`` run with eight jobs on the shared 8-core
-machine while other simulations loaded it (load average about 30). The run took 171 seconds of
-wall time, and the six tasks 494 seconds together. The smtbmc tasks run their base case and
-induction as two processes, so the run used at most about 13 core-minutes, well inside the CI
-budget of 10 minutes and 15 core-minutes. A full proof closes by
+machine while other simulations loaded it (load average about 30). The run took 211 seconds of
+wall time, and ``/usr/bin/time`` counted 99 seconds of user and 3 of system time for it, which
+includes the solver processes as far as their parents wait for them. Even if every task had held
+a whole core for its wall time (two for the smtbmc tasks, which run base case and induction side
+by side), the run would have used about 15 core-minutes, and on an idle machine it needs far
+less. A full proof closes by
 k-induction (smtbmc with Yices or Bitwuzla) or by ABC's PDR. The one bounded check gives its
 depth and the reason it is not a full proof.
 
@@ -937,7 +939,7 @@ depth and the reason it is not a full proof.
        whenever the sequencer reads none, so no cell is lost
      - k-induction, Yices, depth 3
      - full proof
-     - 88 s
+     - 93 s
    * - ``tcl_tag_tracker`` with its free list and timer wheel
      - ``issue_only_free``: a piece takes a FREE tag. ``quarantined_never_issued``: the offered
        tag is never QUARANTINED. ``steps_legal``: every state change is one of the tag states
@@ -948,7 +950,7 @@ depth and the reason it is not a full proof.
        is offered within two cycles
      - k-induction, Bitwuzla, depth 4
      - full proof
-     - 162 s
+     - 203 s
    * - ``tcl_order_queue``
      - ``first_beat_waits_for_barrier``: the first beat of an entry leaves only once both
        retired posted counts have reached the counts it recorded, compared modulo 2^32.
@@ -956,21 +958,30 @@ depth and the reason it is not a full proof.
        ``nothing_leaves_while_contained``
      - k-induction, Yices, depth 4
      - full proof
-     - 18 s
+     - 22 s
+   * - ``tcl_ob_seq``
+     - ``ido_covers_own_peer_writes``: an IDO entry records a peer barrier no older than the last
+       posted TLP of its own requester ID, unless that TLP has left. ``ido_covers_host_writes``:
+       an IDO entry of the port's own ID waits for every host write. ``plain_waits_for_all``:
+       an entry without RO or IDO waits for every posted TLP taken. ``barrier_reachable``: no
+       barrier lies past the taken counts
+     - ABC ``bmc3``
+     - bounded, depth 6, known to fail deeper
+     - 30 s
    * - ``tcl_reasm_order``
      - ``id_leaves_in_issue_order``: a tag issued on an ID while an earlier tag of that ID has
        not left the ready FIFO never leaves ahead of it. ``only_done_tags_leave``: a tag leaves
        only after its issue and its commit
      - ABC ``bmc3``
      - bounded, depth 10
-     - REASM_18 s
+     - 133 s
    * - ``tcl_r_sequencer``
      - ``ready_tag_reaches_r``: a tag at the head of the ready FIFO while the sequencer is empty
        shows its first R beat, or its write answer, in the fourth cycle after its pop while R is
        ready. ``no_free_on_write``
      - ABC PDR
      - full proof
-     - 19 s
+     - 24 s
    * - ``tcl_contain``
      - ``waiting_tag_flushed_in_bound``: every tag waiting or in RETRY at the trigger has its
        flush taken by the reassembly engine within 4·tags + 8 cycles of the trigger, or stops
@@ -979,26 +990,41 @@ depth and the reason it is not a full proof.
        ``flush_only_waiting_tags``
      - ABC PDR
      - full proof
-     - 92 s
+     - 113 s
 
 ``tcl_reasm_order`` is bounded because PDR found no invariant within five minutes at 4 or 8 tags
-(the chain flags, the tail, successor and ID tables and the ready FIFO together), and a counting
-form of the property was out of reach even for bounded checks past depth 9. At depth 10 the check
-covers two and three tags of one ID issued, linked, committed in either order and popped,
+(the chain flags, the tail, successor and ID tables and the ready FIFO together), and the
+bounded check grows steeply with depth (its tenth step alone took about 50 seconds in one run).
+At depth 10 the check covers two and three tags of one ID issued, linked, committed in either order and popped,
 because the shortest order fault needs six cycles after reset, but not a tag that is reused
 after its pick.
+
+``tcl_ob_seq`` is bounded because ``ido_covers_own_peer_writes`` is false in the design. An entry
+of the table of recent peer IDs whose ID stops writing keeps its count while up to three other
+IDs write. After 2^31 more peer posted TLPs, which take about four seconds at one a cycle, that
+count looks newer than a live evicted count in the modulo 2^32 compare, so a miss that picks it
+as victim replaces the live count and marks it retired. An IDO entry of the ID whose count was
+lost then passes that ID's own posted write. A directed simulation of a copy with 4-bit counts
+showed the case (an IDO lookup returned the retired count 13 while the ID's write at count 14
+had not left). The property stays as it is, and the fix (a retired victim never replaces the
+evicted count) belongs to the ordering queues. A counterexample of the real design needs 2^31
+steps, out of reach of any bounded check, and the steps of the 32-bit arithmetic grow steeply
+(the seventh step alone took about 90 seconds in one run), so the check stops at depth 6.
 
 Together the containment and sequencer properties give the progress of a flush with a silent
 device: every waiting tag is handed its flush within 4·tags + 8 cycles, and once the failed tags
 have streamed their error beats the flush ends within two passes. The time the reassembly engine
 takes from a taken flush to the tag's pick is not proved, so the whole flush has no proved bound
-yet, and ``make target-containment`` measures it instead.
+yet, and ``make target-containment`` measures it instead. In the same way the sequencer's bound
+covers a read from the ready FIFO to R, while the stages from its final completion beat to the
+ready FIFO are measured by ``make target-latency`` and not proved.
 
-Three of the proofs were also run once against a planted fault on a copy of their unit. An order queue that
-let a first beat leave without its barrier failed ``first_beat_waits_for_barrier`` at step 3, a
-containment walk that stalled while a flush was pending failed ``flush_ends_in_two_passes`` at
-step 29, and a cell allocator that dropped half the freed cells of one bank left
-``cell_in_one_place`` undecided (its induction failed), which fails ``make formal``.
+Three of the proofs were also run once against a planted fault on a copy of their unit. An
+order queue that let a first beat leave without its barrier failed
+``first_beat_waits_for_barrier`` at step 3, a containment walk that stalled while a flush was
+pending failed ``flush_ends_in_two_passes`` at step 29, and a cell allocator that dropped the
+odd freed cells of one bank left ``cell_in_one_place`` undecided (its induction failed), which
+fails ``make formal``.
 
 Sizes
 -----
@@ -1015,6 +1041,8 @@ Sizes
      - 8 tags in one free list, two AXI IDs, every control field free
    * - ``order_queue``
      - Four entries of 4 bits, two posted sources with 32-bit counts
+   * - ``ob_seq``
+     - One lookup, eight requester IDs (twice the table), 32-bit counts
    * - ``reasm_order``
      - 8 tags, two AXI IDs
    * - ``r_sequencer``
@@ -1058,6 +1086,11 @@ follow the rules of the interfaces between units.
    * - ``order_queue``
      - None beyond reset. Retired counts and barriers are free
      - None needed
+   * - ``ob_seq``
+     - A source retires only numbers it has taken, fewer than 2^30 numbers are ever outstanding,
+       and the port's requester ID holds still
+     - Outbound ordering: a source retires a number when the TLP that ends it is sent, and the
+       credit-stall limit contains the port long before 2^31 posted TLPs wait
    * - ``reasm_order``
      - A tag is issued only after its pick, committed once, not before two cycles after its
        issue, and popped only while the ready FIFO shows it
@@ -1082,8 +1115,9 @@ Not yet proved
 Cell ownership across the whole reassembly engine (``tcl_cpl_reasm`` with ``tcl_reasm_rmw``
 and the sequencer's drain) is not proved. The allocator's properties hold for any tag lists
 that respect its interface, but no wrapper checks that the tag lists themselves never share a
-cell. The choice of barrier for RO and IDO entries in ``tcl_ob_order``, the host NP queue wrapper
-``tcl_np_queue`` and the free list of tags from 256 up are not covered by a proof either.
+cell. Which lookup an entry of ``tcl_ob_order`` makes (RO, IDO and requester ID taken from its header),
+the host NP queue wrapper ``tcl_np_queue`` and the free list of tags from 256 up are not covered
+by a proof either.
 
 Mutants
 =======
@@ -1190,8 +1224,12 @@ Known issues
      - Not yet set up as a target, it follows once every unit runs at the top level
    * - Per-ID order in the reassembly engine (``make formal``)
      - A bounded check of depth 10, not a full proof, see Formal
-   * - Cell ownership across the whole reassembly engine, RO and IDO barrier choice
+   * - Cell ownership across the whole reassembly engine, the lookup choice in ``tcl_ob_order``
      - No formal proof yet, see Formal
+   * - IDO barrier after 2^31 peer posted TLPs
+     - A table entry of an idle peer ID ages past the modulo 2^32 compare and can replace a live
+       evicted count, so an IDO request can pass its own ID's posted write (see Formal). Not yet
+       fixed, and ``make formal`` checks the property only to depth 6
    * - ``make synth`` on the full four-port build
      - Missed. The run on two cores of a shared machine, on the RTL before the reassembly
        tables moved into RAMs, was stopped still in ABC mapping after 3 hours 32 minutes, and a
