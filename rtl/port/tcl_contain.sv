@@ -180,6 +180,65 @@ module tcl_contain
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == CONTAIN_RUNNING && $past(
       state_q
   ) == CONTAIN_RUNNING |-> !flush_valid_o);
+
+  // Formal properties, as proved in dv/formal/contain. The flush bound holds only while the
+  // reassembly engine takes a flush at least every fourth cycle, so a slower taker seen since
+  // the trigger turns that check off until the next trigger.
+  localparam int unsigned FlushBound = 4 * Tags + 8;
+
+  logic [Tags-1:0] pending_q;
+  logic [    15:0] since_trigger_q;
+  logic [     1:0] stall_q;
+  logic            slow_taker_q;
+  logic [    15:0] quiet_q;
+  logic            quiet;
+  logic            pass_settled_all;
+
+  always_comb begin
+    pass_settled_all = 1'b1;
+    for (int unsigned tag = 0; tag < Tags; tag++) begin
+      if (!(tag_state_i[tag] inside {TAG_FREE, TAG_QUARANTINED})) pass_settled_all = 1'b0;
+    end
+  end
+
+  assign quiet = state_q == CONTAIN_FLUSHING && pass_settled_all && !issue_valid_i
+      && queues_empty_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+      since_trigger_q <= '0;
+      stall_q <= '0;
+      slow_taker_q <= 1'b0;
+      quiet_q <= '0;
+    end else begin
+      stall_q <= flush_valid_q && !flush_ready_i ? stall_q + 2'd1 : '0;
+      quiet_q <= quiet ? quiet_q + 16'd1 : '0;
+      if (enter) begin
+        since_trigger_q <= '0;
+        slow_taker_q <= 1'b0;
+        for (int unsigned tag = 0; tag < Tags; tag++) begin
+          pending_q[tag] <= tag_state_i[tag] inside {TAG_WAITING, TAG_RETRY};
+        end
+      end else begin
+        if (since_trigger_q != '1) since_trigger_q <= since_trigger_q + 16'd1;
+        if (flush_valid_q && !flush_ready_i && stall_q == 2'd3) slow_taker_q <= 1'b1;
+        for (int unsigned tag = 0; tag < Tags; tag++) begin
+          if (!(tag_state_i[tag] inside {TAG_WAITING, TAG_RETRY}) ||
+              flush_valid_q && flush_ready_i && flush_tag_q == tag_t'(tag)) begin
+            pending_q[tag] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  waiting_tag_flushed_in_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pending_q != '0 && !slow_taker_q |-> 32'(since_trigger_q) < FlushBound);
+
+  flush_ends_in_two_passes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(quiet_q) <= 2 * Tags);
 `endif
 
 endmodule

@@ -103,6 +103,14 @@ module tcl_order_queue
   barrier_not_ahead :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       head_valid_o && head_sop_o |-> barrier_met);
+
+  // Formal properties, as proved in dv/formal/order_queue
+  first_beat_waits_for_barrier :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pop && !contained_i && head.sop |-> barrier_met);
+
+  nothing_leaves_while_contained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) contained_i |-> !head_valid_o);
 `endif
 
 endmodule

@@ -313,6 +313,61 @@ module tcl_tag_tracker #(
   state_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(state_q));
 
+  // Formal properties, as proved in dv/formal/tag_tracker
+  logic [LimitBits-1:0] busy_tags;
+  logic [LimitBits-1:0] quarantined_tags;
+  logic [     Tags-1:0] settled;
+
+  always_comb begin
+    busy_tags = '0;
+    quarantined_tags = '0;
+    for (int unsigned tag = 0; tag < Tags; tag++) begin
+      busy_tags = busy_tags + LimitBits'(state_q[tag] != TAG_FREE);
+      quarantined_tags = quarantined_tags + LimitBits'(state_q[tag] == TAG_QUARANTINED);
+      settled[tag] = state_q[tag] == TAG_FREE || state_q[tag] == TAG_QUARANTINED;
+    end
+  end
+
+  outstanding_counts_busy_tags :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) outstanding_q == busy_tags);
+
+  quarantined_never_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      free_valid_o |-> state_q[free_tag_o] != TAG_QUARANTINED);
+
+  idle_settled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      outstanding_q == quarantined_tags |-> &settled);
+
+  for (genvar tag = 0; tag < Tags; tag++) begin : gen_step_checks
+    step_legal :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) state_q[tag] != $past(
+        state_q[tag]
+    ) |-> $past(
+        state_q[tag]
+    ) == TAG_FREE && state_q[tag] == TAG_WAITING || $past(
+        state_q[tag]
+    ) == TAG_WAITING && state_q[tag] inside {TAG_COMPLETE, TAG_FAILED, TAG_RETRY} || $past(
+        state_q[tag]
+    ) == TAG_RETRY && state_q[tag] inside {TAG_WAITING, TAG_FAILED} || $past(
+        state_q[tag]
+    ) inside {TAG_COMPLETE, TAG_FAILED} && state_q[tag] == TAG_STREAMING || $past(
+        state_q[tag]
+    ) == TAG_STREAMING && state_q[tag] inside {TAG_FREE, TAG_QUARANTINED} || $past(
+        state_q[tag]
+    ) == TAG_QUARANTINED && state_q[tag] == TAG_FREE);
+  end
+
+  // A tag returned to the short list reaches its head two cycles later, after the bank read
+  free_tag_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(busy_tags < LimitBits'(ShortTags) && outstanding_q < limit_q && !free_valid_o &&
+        $past(
+      busy_tags < LimitBits'(ShortTags) && outstanding_q < limit_q && !free_valid_o
+  ) && $past(
+      busy_tags < LimitBits'(ShortTags) && outstanding_q < limit_q && !free_valid_o, 2
+  )));
+
   initial begin
     assert (tcl_is_pow2(Tags) && Tags >= 32 && Tags <= 1024)
     else $error("tcl_tag_tracker: tags must be a power of two from 32 to 1024");
