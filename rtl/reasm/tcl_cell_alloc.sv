@@ -158,6 +158,16 @@ module tcl_cell_alloc #(
 
   free_cells_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) free_cells_q <= 13'(Cells));
+
+  // Formal properties, as proved in dv/formal/cell_alloc
+  gauge_matches_owners :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(free_cells_q) + $countones(
+      owned_q
+  ) == Cells);
+
+  cell_found_without_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      want_cell_i && !read_want_i && !want_fixed_i |-> !read_yield_o);
 `endif
 
 endmodule

@@ -438,6 +438,38 @@ module tcl_r_sequencer #(
 
   beats_nonzero :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> load_record.beats != '0);
+
+  // Formal properties, as proved in dv/formal/r_sequencer. A tag offered while the sequencer is
+  // empty shows its first beat or write answer in the fourth cycle after its pop, unless R
+  // stalls or a cell read yields on the way.
+  logic       seq_idle;
+  logic       first_beat_armed_q;
+  logic [2:0] first_beat_wait_q;
+
+  assign seq_idle = !fetch_q && !staged_valid_q && !stream_valid_q && !beat_valid_q
+      && out_count_q == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_beat_armed_q <= 1'b0;
+      first_beat_wait_q  <= '0;
+    end else if (!first_beat_armed_q) begin
+      first_beat_armed_q <= seq_idle && ready_valid_i;
+      first_beat_wait_q  <= '0;
+    end else if (rd_valid_o || cfg_wr_done_valid_o || !rd_ready_i || read_yield_i ||
+                 !cfg_wr_done_ready_i) begin
+      first_beat_armed_q <= 1'b0;
+    end else begin
+      first_beat_wait_q <= first_beat_wait_q + 3'd1;
+    end
+  end
+
+  ready_tag_reaches_r :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      first_beat_armed_q && first_beat_wait_q == 3'd3 |-> rd_valid_o || cfg_wr_done_valid_o);
+
+  no_free_on_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_wr_done_valid_o |-> !free_valid_o);
 `endif
 
 endmodule

@@ -262,6 +262,43 @@ module tcl_reasm_order #(
   issue_of_idle_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue_valid_i |-> !at_head_q[issue_tag_i]);
+
+  // Formal property, as proved in dv/formal/reasm_order. Every chained tag keeps its issue number
+  // within its ID, and each ID's tags must leave the ready FIFO in that order.
+  logic [     Tags-1:0] chained_q;
+  logic [   IdBits-1:0] chain_id_q    [Tags];
+  logic [CountBits-1:0] issue_number_q[Tags];
+  logic [CountBits-1:0] issued_q      [ Ids];
+  logic [CountBits-1:0] popped_q      [ Ids];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chained_q <= '0;
+      for (int unsigned tag = 0; tag < Tags; tag++) begin
+        chain_id_q[tag] <= '0;
+        issue_number_q[tag] <= '0;
+      end
+      for (int unsigned id = 0; id < Ids; id++) begin
+        issued_q[id] <= '0;
+        popped_q[id] <= '0;
+      end
+    end else begin
+      if (ready_pop_i && ready_valid_o && chained_q[ready_tag_o]) begin
+        popped_q[chain_id_q[ready_tag_o]] <= popped_q[chain_id_q[ready_tag_o]] + 1'b1;
+      end
+      if (issue_valid_i) begin
+        chained_q[issue_tag_i] <= !issue_write_i;
+        chain_id_q[issue_tag_i] <= issue_id_i;
+        issue_number_q[issue_tag_i] <= issued_q[issue_id_i];
+        if (!issue_write_i) issued_q[issue_id_i] <= issued_q[issue_id_i] + 1'b1;
+      end
+    end
+  end
+
+  id_leaves_in_issue_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ready_pop_i && ready_valid_o && chained_q[ready_tag_o] |->
+      issue_number_q[ready_tag_o] == popped_q[chain_id_q[ready_tag_o]]);
 `endif
 
 endmodule
