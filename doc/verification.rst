@@ -905,22 +905,30 @@ through ``read_slang`` with ``SYNTHESIS`` and ``FORMAL`` defined, so the simulat
 assertion blocks of the RTL are left out, and the RAMs take the flop path of ``tcl_ram_1r1w``
 because every table is below 512 bits at these sizes. No macro model enters a proof.
 
-Every property is written again as concurrent SVA at the end of the module it covers, where
-Verilator checks it in every unit and top-level test. The SVA versions keep their own ghost
-state in the simulation-only block.
+Every property of the table below is written again as concurrent SVA at the end of the module
+it covers, where Verilator checks it in every unit and top-level test, and the SVA versions keep
+their own ghost state in the simulation-only block. Some were there before under other names
+(``cell_not_owned`` for ``cell_taken_once``, ``issue_from_free`` for ``issue_only_free``,
+``flush_only_when_walking`` for ``flush_only_waiting_tags``). Two kinds stay in the wrappers
+only: the invariants that serve the induction (among them ``cell_in_one_place`` and
+``free_tags_listed_once``, whose counting forms ``gauge_matches_owners`` and ``tags_conserved``
+run in simulation), and the order of entries through a FIFO (``entries_leave_in_order``), which
+the FIFO's own test checks against a model queue.
 
 Properties
 ----------
 
 Run times are wall-clock seconds of one ``make formal`` run with eight jobs on the shared 8-core
-machine while other simulations loaded it (load average about 30). The run took 211 seconds of
-wall time, and ``/usr/bin/time`` counted 99 seconds of user and 3 of system time for it, which
+machine while other simulations loaded it (load average about 30). The run took 234 seconds of
+wall time, and ``/usr/bin/time`` counted 106 seconds of user and 3 of system time for it, which
 includes the solver processes as far as their parents wait for them. Even if every task had held
 a whole core for its wall time (two for the smtbmc tasks, which run base case and induction side
-by side), the run would have used about 15 core-minutes, and on an idle machine it needs far
-less. A full proof closes by
-k-induction (smtbmc with Yices or Bitwuzla) or by ABC's PDR. The one bounded check gives its
-depth and the reason it is not a full proof.
+by side), the run would have used about 21 core-minutes. That bound is far above the real use on
+a loaded machine, where each process got a fraction of a core, and the run has not been timed on
+an idle machine.
+
+A full proof closes by k-induction (smtbmc with Yices or Bitwuzla) or by ABC's PDR. A bounded
+check gives its depth and the reason it is not a full proof.
 
 .. list-table::
    :header-rows: 1
@@ -939,7 +947,7 @@ depth and the reason it is not a full proof.
        whenever the sequencer reads none, so no cell is lost
      - k-induction, Yices, depth 3
      - full proof
-     - 93 s
+     - 104 s
    * - ``tcl_tag_tracker`` with its free list and timer wheel
      - ``issue_only_free``: a piece takes a FREE tag. ``quarantined_never_issued``: the offered
        tag is never QUARANTINED. ``steps_legal``: every state change is one of the tag states
@@ -950,7 +958,7 @@ depth and the reason it is not a full proof.
        is offered within two cycles
      - k-induction, Bitwuzla, depth 4
      - full proof
-     - 203 s
+     - 224 s
    * - ``tcl_order_queue``
      - ``first_beat_waits_for_barrier``: the first beat of an entry leaves only once both
        retired posted counts have reached the counts it recorded, compared modulo 2^32.
@@ -958,7 +966,13 @@ depth and the reason it is not a full proof.
        ``nothing_leaves_while_contained``
      - k-induction, Yices, depth 4
      - full proof
-     - 22 s
+     - 23 s
+   * - ``tcl_np_queue`` (with its ``tcl_order_queue`` of 16 entries)
+     - ``request_waits_for_barrier``: a request leaves only once both retired posted counts
+       have reached the taken counts at its push
+     - k-induction, Yices, depth 4
+     - full proof
+     - 130 s
    * - ``tcl_ob_seq``
      - ``ido_covers_own_peer_writes``: an IDO entry records a peer barrier no older than the last
        posted TLP of its own requester ID, unless that TLP has left. ``ido_covers_host_writes``:
@@ -967,21 +981,21 @@ depth and the reason it is not a full proof.
        barrier lies past the taken counts
      - ABC ``bmc3``
      - bounded, depth 6, known to fail deeper
-     - 30 s
+     - 24 s
    * - ``tcl_reasm_order``
      - ``id_leaves_in_issue_order``: a tag issued on an ID while an earlier tag of that ID has
        not left the ready FIFO never leaves ahead of it. ``only_done_tags_leave``: a tag leaves
        only after its issue and its commit
      - ABC ``bmc3``
      - bounded, depth 10
-     - 133 s
+     - 132 s
    * - ``tcl_r_sequencer``
      - ``ready_tag_reaches_r``: a tag at the head of the ready FIFO while the sequencer is empty
        shows its first R beat, or its write answer, in the fourth cycle after its pop while R is
        ready. ``no_free_on_write``
      - ABC PDR
      - full proof
-     - 24 s
+     - 22 s
    * - ``tcl_contain``
      - ``waiting_tag_flushed_in_bound``: every tag waiting or in RETRY at the trigger has its
        flush taken by the reassembly engine within 4·tags + 8 cycles of the trigger, or stops
@@ -990,7 +1004,7 @@ depth and the reason it is not a full proof.
        ``flush_only_waiting_tags``
      - ABC PDR
      - full proof
-     - 113 s
+     - 92 s
 
 ``tcl_reasm_order`` is bounded because PDR found no invariant within five minutes at 4 or 8 tags
 (the chain flags, the tail, successor and ID tables and the ready FIFO together), and the
@@ -1041,6 +1055,8 @@ Sizes
      - 8 tags in one free list, two AXI IDs, every control field free
    * - ``order_queue``
      - Four entries of 4 bits, two posted sources with 32-bit counts
+   * - ``np_queue``
+     - The host queue as built (16 entries), 256-bit beats
    * - ``ob_seq``
      - One lookup, eight requester IDs (twice the table), 32-bit counts
    * - ``reasm_order``
@@ -1086,6 +1102,10 @@ follow the rules of the interfaces between units.
    * - ``order_queue``
      - None beyond reset. Retired counts and barriers are free
      - None needed
+   * - ``np_queue``
+     - The read engine pushes only while the queue is ready
+     - Outbound read to NP queue: valid/ready, and the read engine takes a queue slot in the
+       cycle it issues a piece
    * - ``ob_seq``
      - A source retires only numbers it has taken, fewer than 2^30 numbers are ever outstanding,
        and the port's requester ID holds still
@@ -1115,9 +1135,9 @@ Not yet proved
 Cell ownership across the whole reassembly engine (``tcl_cpl_reasm`` with ``tcl_reasm_rmw``
 and the sequencer's drain) is not proved. The allocator's properties hold for any tag lists
 that respect its interface, but no wrapper checks that the tag lists themselves never share a
-cell. Which lookup an entry of ``tcl_ob_order`` makes (RO, IDO and requester ID taken from its header),
-the host NP queue wrapper ``tcl_np_queue`` and the free list of tags from 256 up are not covered
-by a proof either.
+cell. Which lookup an entry of ``tcl_ob_order`` makes (RO, IDO and requester ID taken from its header)
+and the free list of tags from 256 up are not covered by a proof either. The host NP queue's
+property is checked in simulation by the SVA of the ``tcl_order_queue`` inside it.
 
 Mutants
 =======
