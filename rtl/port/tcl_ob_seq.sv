@@ -172,6 +172,63 @@ module tcl_ob_seq
 
   ids_unique :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(take_hit));
+
+  // Formal properties, as run in dv/formal/ob_seq. The last peer count of every requester ID
+  // seen since reset is kept in an associative array.
+  seq_t last_peer_count[logic [15:0]];
+
+  // An associative array takes no nonblocking write, and the assertions sample it before the
+  // edge, so the blocking write here reads as a register
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_peer_count.delete();
+    end else if (peer_take_i) begin
+      last_peer_count[peer_take_id_i] = taken_q[OrderPeer] + 1'b1;
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  for (genvar lookup = 0; lookup < Lookups; lookup++) begin : gen_lookup_checks
+    logic ido_lookup;
+    logic seen;
+    seq_t cover_distance;
+    seq_t gone_distance;
+
+    assign ido_lookup = lookup_ido_i[lookup] && !lookup_free_i[lookup];
+
+    always_comb begin
+      seen = last_peer_count.exists(lookup_id_i[lookup]);
+      cover_distance = '0;
+      gone_distance = '0;
+      if (seen) begin
+        cover_distance = lookup_barrier_o[lookup][OrderPeer] - last_peer_count[lookup_id_i[lookup]];
+        gone_distance = retired_q[OrderPeer] - last_peer_count[lookup_id_i[lookup]];
+      end
+    end
+
+    ido_covers_own_peer_writes :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ido_lookup && seen |-> !cover_distance[OrderSeqBits-1] || !gone_distance[OrderSeqBits-1]);
+
+    ido_covers_host_writes :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ido_lookup && lookup_id_i[lookup] == port_id_i |->
+        lookup_barrier_o[lookup][OrderHost] == taken_q[OrderHost]);
+
+    plain_waits_for_all :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !lookup_ido_i[lookup] && !lookup_free_i[lookup] |-> lookup_barrier_o[lookup] == taken_q);
+
+    for (genvar source = 0; source < OrderSources; source++) begin : gen_reach
+      seq_t ahead;
+
+      assign ahead = taken_q[source] - lookup_barrier_o[lookup][source];
+
+      barrier_reachable :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) !ahead[OrderSeqBits-1]);
+    end
+  end
 `endif
 
 endmodule

@@ -295,6 +295,10 @@ module tcl_reasm_order #(
     end
   end
 
+  only_done_tags_leave :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ready_pop_i && ready_valid_o |-> done_q[ready_tag_o]);
+
   id_leaves_in_issue_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ready_pop_i && ready_valid_o && chained_q[ready_tag_o] |->
