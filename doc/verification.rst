@@ -1023,10 +1023,11 @@ in ``make regress``:
 
 The split rests on the run times below, the slowest top-level tests, which are cocotb's
 wall-clock figures (simulation only, the build not included) from the results files of runs on
-the shared 8-core machine while its load average stood between 20 and 30. They are therefore
-two to three times what an idle machine gives, but their order is what the choice needs. A
-``pytest --durations=0`` run of the whole suite on four workers did not finish on that machine.
-Unit tests are all below 75 seconds.
+the shared 8-core machine while it carried synthesis, routing and proof jobs as well. They are
+longer than an idle machine would give, but their order is what the choice needs. A ``pytest
+--durations=0`` run of the whole suite on four workers was started on the same machine and
+stopped after 72 of its 364 tests, because the first top-level build alone had not finished
+after 30 minutes. Unit tests are all below 75 seconds in those results files.
 
 .. list-table::
    :header-rows: 1
