@@ -977,10 +977,10 @@ Every simulation of ``make test`` is built with ``--coverage-line --coverage-use
 that check the block also give the coverage data, one file per run under ``build/coverage``.
 There is no second coverage pass. Each bench is built once per configuration and source state,
 under a lock that the pytest-xdist workers share, and every test of that configuration runs on
-the one model. The large build's C++ is compiled with ``-O0`` (``-CFLAGS -O0`` after the
-``-Os`` of Verilator's makefile), because it runs one short smoke and its compile was most of
-its cost. While a top-level build compiles, every other test of that build waits on its lock,
-which in one clean-clone run held all eight workers for over 25 minutes. ``dv/conftest.py``
+the one model. The large build's C++ is compiled with ``-O0`` (``-CFLAGS -O0`` after the ``-Os``
+of Verilator's makefile), because it runs one short smoke and its compile was most of its cost.
+While a top-level build compiles, every other test of that build waits on its lock, which in one
+clean-clone run left the other seven workers waiting for over 25 minutes. ``dv/conftest.py``
 therefore puts the first test of each top-level build at the front of the suite, so that
 pytest-xdist hands them to different workers and the builds compile side by side, and the other
 top-level tests at the end, after the unit tests.
