@@ -904,6 +904,13 @@ the data path at the egress port, and peer reads at 3.77 bytes per cycle for 512
 and 0.95 bytes per cycle for 128-byte reads, against about 3.67 and 0.92 from 8 peer read
 entries each held for the target latency and about 50 cycles.
 
+On host memory of two slaves, ``make target-dma-throughput`` measured device writes of MPS
+bytes at 100.0% of the W cycles at MPS 128, 256 and 512 with a B round trip of 533 cycles, and
+512-byte writes that stream over both slaves at 100.0% with ``WRITE_ORDER`` clear and 10.6%
+with it set, which is the one B round trip per 4 KiB granule that the interface specification
+gives. 4 KB reads that alternate between the slaves carry 38.8% of the link, because every
+read of a port still carries one ARID (see Known issues).
+
 Make targets
 ============
 
