@@ -83,18 +83,23 @@ async def cpl_to_r_latency(dut):
 
 
 # Architecture, Budgets: a piece holds its cells for the issue time (about 0.03 us), the
-# device latency, the time its data takes on the link and half the time the sequencer takes to
-# drain it. The link stays full while the buffer covers that hold at the link rate.
+# device latency, the time its data takes on the link and the time until its cells drain. The
+# link stays full while both the buffer and the tags cover that hold at the link rate.
 ISSUE_CYCLES = 16
 LATENCY_CYCLES = 1066
+PIECE_LIMIT = 512
+FULL_LINK = 0.97
 
 
 def budget_share(build, mrrs):
-    """Share of the link that the architecture's budget gives at 2 us device latency."""
-    piece_beats = min(mrrs, 4096) / build.beat_bytes
-    hold = ISSUE_CYCLES + LATENCY_CYCLES + piece_beats / LINK_SHARE + piece_beats / 2
+    """Share of the link that the architecture's budget gives at 2 us device latency, with
+    pieces cut at the smaller of MRRS and the default piece limit."""
+    piece = min(mrrs, max(PIECE_LIMIT, build.cells * 64 // min(build.tags, 256)), 4096)
+    piece_beats = piece / build.beat_bytes
+    hold = ISSUE_CYCLES + LATENCY_CYCLES + piece_beats / LINK_SHARE + piece_beats
     need = LINK_SHARE * build.beat_bytes * hold
-    return min(1.0, build.cells * 64 / need)
+    held = min(build.cells * 64, min(build.tags, 256) * piece)
+    return min(1.0, held / need)
 
 
 async def _throughput(dut, mrrs, minimum):
@@ -130,8 +135,6 @@ async def _throughput(dut, mrrs, minimum):
     share = rate / LINK_SHARE
     tb.log.info(f"peak cells held by issued pieces on port 0: "
                 f"{tb.model.port_models[0].peak_cells} of {tb.build.cells}")
-    if minimum is None:
-        minimum = budget_share(tb.build, mrrs)
     target_line(tb, f"mrrs_throughput_{mrrs}", f"{100 * share:.1f}% of the link "
                 f"({rate:.3f} beats per cycle at 2 us latency)",
                 f">= {100 * minimum:.1f}%, budget {100 * budget_share(tb.build, mrrs):.1f}%")
@@ -142,10 +145,30 @@ async def _throughput(dut, mrrs, minimum):
 
 
 @cocotb.test()
+async def mrrs_throughput_128(dut):
+    await _throughput(dut, 128, FULL_LINK)
+
+
+@cocotb.test()
+async def mrrs_throughput_256(dut):
+    await _throughput(dut, 256, FULL_LINK)
+
+
+@cocotb.test()
 async def mrrs_throughput_512(dut):
-    await _throughput(dut, 512, 0.97)
+    await _throughput(dut, 512, FULL_LINK)
+
+
+@cocotb.test()
+async def mrrs_throughput_1024(dut):
+    await _throughput(dut, 1024, FULL_LINK)
+
+
+@cocotb.test()
+async def mrrs_throughput_2048(dut):
+    await _throughput(dut, 2048, FULL_LINK)
 
 
 @cocotb.test()
 async def mrrs_throughput_4096(dut):
-    await _throughput(dut, 4096, None)
+    await _throughput(dut, 4096, FULL_LINK)

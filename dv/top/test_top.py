@@ -44,11 +44,13 @@ CASES = [
     ("cocotb_targets", "r_busy_many_ids_all_ports", DEFAULT, []),
     ("cocotb_targets", "r_busy_one_id_one_port", DEFAULT, []),
     ("cocotb_targets", "r_busy_one_id_all_ports", DEFAULT, []),
+    ("cocotb_targets", "mrrs_throughput_128", DEFAULT,
+     known("256 tags of 128 bytes hold about half of what 2 us of latency needs")),
+    ("cocotb_targets", "mrrs_throughput_256", DEFAULT, []),
     ("cocotb_targets", "mrrs_throughput_512", DEFAULT, []),
-    ("cocotb_targets", "mrrs_throughput_4096", DEFAULT,
-     [pytest.mark.xfail(strict=False, reason="whole-piece admission makes a 4 KB piece wait "
-                                             "for the full drain of the oldest, below the "
-                                             "architecture's budget")]),
+    ("cocotb_targets", "mrrs_throughput_1024", DEFAULT, []),
+    ("cocotb_targets", "mrrs_throughput_2048", DEFAULT, []),
+    ("cocotb_targets", "mrrs_throughput_4096", DEFAULT, []),
     ("cocotb_registers", "registers", DEFAULT, []),
     ("cocotb_error_records", "error_kinds", DEFAULT, []),
     ("cocotb_error_records", "error_kinds_inbound", DEFAULT, []),
