@@ -941,6 +941,18 @@ cycle, and with the issue and return pipelines added about 850 cycles of data, 4
 in flight. With 256-byte reads that is about 180 tags, within the 256 tags and 64 KiB of the
 default build.
 
+With one AXI ID the figure is set by how the run starts, not by the sequencer. The host sends
+1600 reads of 256 bytes, and the first 256 take every tag and cell within 256 cycles. Their
+completions return in random tag order, so after the first read's R beats R waits until the
+reads at the head of the ID's chain are complete, while the receive stream runs full. From then
+on R is busy in every cycle, because a picked tag promotes its successor in the next cycle and
+the sequencer streams 4-beat tags of one ID back to back. We sampled R, the receive stream,
+issue, tags and cells in every cycle of the ``r_busy_one_id_one_port`` traffic. The first R
+beat came at cycle 951 and the last at 8242, and all 892 idle R cycles fell between cycles 951
+and 1966. Across seeds 1 to 5 the figure was 86.9% to 87.8%.
+Pieces of one beat of one ID stream at most one every other cycle, because the pick follows the
+pop by one cycle so that the successor can be read from its RAM.
+
 At 533 MHz a stage holds about one 32-bit add, so window decode, credit tests, byte count
 arithmetic and the realigners each get a registered stage. The cell list walk sustains one cell
 per cycle without a RAM read feeding its own address in the same cycle.

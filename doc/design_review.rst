@@ -127,7 +127,8 @@ Review of the architecture
        link only about 94% busy when MRRS is 1 KB or more.
      - medium
      - MRRS resets to 512 bytes, which fits, and the budget is stated in the architecture.
-     - ``mrrs_throughput_512``, ``mrrs_throughput_4096``
+       Reads are now also cut at a piece limit below MRRS (DR-28), so larger MRRS values fit too.
+     - ``mrrs_throughput_128`` to ``mrrs_throughput_4096``
 
 Second review of the plan
 =========================

@@ -126,7 +126,9 @@ tests live in ``dv/unit`` and ``dv/common``.
      - written
    * - Outbound read engine (``dv/unit/link``)
      - ``random_reads``, ``directed_reads``, ``throughput``, ``reset_in_traffic``,
-       ``cfg_writes``
+       ``cfg_writes``, ``piece_limit_follows_tags``. A copy of the cutter that ignored the
+       piece limit was run against the bench by hand, and ``piece_limit_follows_tags`` and the
+       random tests failed it
      - written
    * - Outbound write engine (``dv/unit/write``)
      - ``directed_bursts``, ``sparse_strobes``, ``random_traffic``, ``early_b``,
@@ -372,11 +374,11 @@ well as the traffic, so they are how a dependence on initial values shows up.
      - R-busy target with many IDs and with one ID
      - default
      - written
-   * - ``mrrs_throughput_512``, ``mrrs_throughput_4096``
-     - Link throughput at 2 us device latency with MRRS 512 and 4096, the 4096 limit taken from
-       the budget's arithmetic (93.7% in the default build)
+   * - ``mrrs_throughput_128``, ``mrrs_throughput_256``, ``mrrs_throughput_512``,
+       ``mrrs_throughput_1024``, ``mrrs_throughput_2048``, ``mrrs_throughput_4096``
+     - Link throughput at 2 us device latency for every MRRS, each against 97% of the link
      - default
-     - written, fails (see Known issues)
+     - written, ``mrrs_throughput_128`` fails (see Known issues)
    * - ``write_bursts``
      - INCR of 1 to 256 beats at every size, aligned and unaligned, WRAP in one and two runs,
        FIXED of several beats, MWr32 and MWr64
@@ -1065,12 +1067,17 @@ Known issues
        its unit bench. With the router and the new device-request, containment and peer tests,
        ``make test`` ran 354 tests in 47 minutes on 8 workers while other simulations shared
        the machine. It has not been timed on an idle machine
-   * - ``mrrs_throughput_4096`` below the budget
-     - Admission reserves a piece's cells whole, and 64 KiB holds exactly sixteen 4 KB pieces,
-       so the next piece waits until the oldest has drained completely, where the budget counts
-       half the drain. The hold grows from about 1183 to about 1215 cycles, which leaves the
-       link about 91% busy against the budget's 93.7% (``make target-link-throughput``). MRRS
-       512, the reset value, fits the budget
+   * - ``mrrs_throughput_128`` below the full link
+     - At MRRS 128 the 256 tags of the default build hold 32.8 KB, about half of the 64 KB
+       that 2 us of device latency needs, and a piece may not exceed MRRS. The test measures
+       51.0% of the link against 97% (``make target-link-throughput``), as the architecture's
+       budget predicts. MRRS 256 and above pass
+   * - Pieces of one beat of one ID
+     - The pick follows the pop by one cycle so that the successor can be read from its RAM,
+       so a tag promoted at the pick leaves the ready FIFO two cycles after its predecessor.
+       Reads of one ID whose pieces are one beat (64-byte reads, FIXED bursts) keep R at most
+       half busy. Pieces of two beats or more stream back to back. Found by reasoning over the
+       per-ID order, not measured
    * - DMA AXI ID scheme
      - Every read of a port uses one AXI ID and every write one more. Its design review (DR-21
        to DR-27) found that an interconnect which serializes one ID across slaves costs a port

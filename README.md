@@ -34,7 +34,7 @@ routing between the ports.
 
 | Feature | Status |
 | --- | --- |
-| Host reads: window and ECAM decode, INCR, WRAP, FIXED, narrow and unaligned bursts, MRRS and 4 KB cuts, MRd32 and MRd64, 10-bit tags | works, top-level tests pass |
+| Host reads: window and ECAM decode, INCR, WRAP, FIXED, narrow and unaligned bursts, MRRS, 4 KB and piece limit cuts, MRd32 and MRd64, 10-bit tags | works, top-level tests pass |
 | Completion checks against every request, shared 64-byte cell buffer, per-ID R order with other IDs passing | works, top-level tests pass |
 | Read queue in the front end, so a read held by the per-ID rule or by a full port does not hold reads of other IDs or ports | works, top-level tests pass |
 | Host writes: MWr32 and MWr64 cut at MPS, 4 KB and strobe holes, early B in per-ID order, posted numbering | works, top-level tests pass |
@@ -65,8 +65,8 @@ and an unthrottled TLP side.
 | AXI R busy, one ID per port, four ports | at least 85% | 100% | `make target-r-busy` |
 | Final completion beat to first R beat, ID at its head | at most 8 cycles | 8 cycles | `make target-latency` |
 | Timeout window, including 128 tags expiring in one tick under load | within one tick | within one tick | `make target-timeout` |
-| Link throughput at 2 us device latency, MRRS 512 | full link | 100% | `make target-link-throughput` |
-| Link throughput at 2 us device latency, MRRS 4096 | 93.7% (budget) | 91.7%, missed | `make target-link-throughput` |
+| Link throughput at 2 us device latency, MRRS 256, 512, 1024, 2048 and 4096 | full link (97% in the test) | 100% at each MRRS | `make target-link-throughput` |
+| Link throughput at 2 us device latency, MRRS 128 | full link (97% in the test) | 51.0%, missed, because 256 tags of 128 bytes hold half of what 2 us needs | `make target-link-throughput` |
 | UR reads beyond the tag count of a 32-tag build | answered without a timeout | 128 reads in 256 cycles | `make target-ur-flood` |
 | Host writes into the link, full strobes, MPS 128, 256 and 512 | the 31.5 GB/s link (92.4% of the data path) | 100% of the data path at each MPS | `make target-write-throughput` |
 | Device reads at full host memory rate, 512 bytes and 4 KB at MPS 512, 4 KB at MPS 128 | the link (92.4% of the data path) | 100% of the cycles carry a completion beat, default and small build | `make target-dma-throughput` |
