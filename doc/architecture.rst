@@ -740,6 +740,22 @@ in 100% of the cycles of the middle half of the stream (``write_throughput_128``
 ``write_throughput_512``). Before writes sent their AW early, the same streams measured 66.8%
 and 89.1%, one idle cycle per write.
 
+With host memory of two slaves interleaved at 4 KiB behind an interconnect that keeps one ID at
+one slave at a time, each 100 cycles from AR to first R beat, reads that alternate between the
+slaves keep the completion stream busy in every cycle (``slot_reads_alternating_512``, 160
+reads of 512 bytes, 1280 beats in 1280 cycles, and ``slot_reads_alternating_4096``, 24 reads
+of 4 KB, 1536 beats in 1536 cycles), with R beats of different reads interleaved at almost
+every beat. With one slave 2,000 cycles late, a 4 KB read to it does not hold the 512-byte
+reads behind it on its own port or the other port (``slot_reads_two_slaves``, both ports'
+fast reads done by cycle 512 and the slow read's first completion at cycle 2035).
+
+With B returned 533 cycles after the last W beat, back-to-back device writes of MPS bytes keep
+W busy in 100% of the cycles of the middle half of the stream at MPS 128, 256 and 512
+(``write_depth_slow_b_128``, ``_256`` and ``_512``). With ``WRITE_ORDER`` set, 512-byte writes
+inside one granule run at 100% (``ordered_write_throughput_one_granule``), and with 4 KiB
+granules and a 60-cycle B round trip, where every eighth write moves to a new granule, W is
+52.2% busy (``ordered_write_throughput_4k_granule``).
+
 The link needs 31.5 of the 34.1 GB/s that one beat per cycle carries, which is the 92.4% in the
 last column. A 256-bit build carries 17.1 GB/s, so it fits links up to about 15.75 GB/s (Gen5
 x4 or Gen4 x8) and not the 31.5 GB/s link of the default build (DR-24). The completion header

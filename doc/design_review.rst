@@ -230,9 +230,10 @@ review before the RTL was written. Its findings are DR-30 to DR-33.
        until the B responses of the port's waiting writes have returned. With the mode off,
        its reset value, the DMA master section states that host memory must make one ID's
        writes visible in issue order.
-     - unit ``ordered_writes_two_slaves`` (planned), top-level polling test with two slaves
-       (planned), write throughput with the mode on and off in ``make target-dma-throughput``
-       (planned)
+     - unit ``ordered_writes_two_slaves`` (the flag never passes its data with the mode on),
+       ``unordered_writes_two_slaves`` (it does with the mode off), ``ordered_write_throughput``
+       and its ``_one_granule`` and ``_4k_granule`` runs. The top-level polling test and the
+       mode's figures in ``make target-dma-throughput`` are not yet written
    * - DR-22
      - An interconnect that stalls a same-ID transaction to a different slave serializes a
        port's reads across two controllers. With 100 cycles of read latency, 4 KB reads that
@@ -242,8 +243,9 @@ review before the RTL was written. Its findings are DR-30 to DR-33.
      - One ARID per read slot. Each R beat is written into the read buffer lines of its own
        read, a completion leaves once whole after reserving its outbound space, and
        completions of different reads may pass each other.
-     - unit ``slot_reads_two_slaves`` (planned), device read throughput to two alternating
-       slaves at 100 cycles in ``make target-dma-throughput`` (planned)
+     - unit ``slot_reads_alternating_512`` and ``_4096`` (two slaves 100 cycles away behind
+       an interconnect that keeps one ID at one slave). The figure in
+       ``make target-dma-throughput`` is not yet written
    * - DR-23
      - With the same interconnect, port 0's read to a slow slave parks in the single AR slice
        behind its earlier reads to another slave, and port 1's reads wait behind it at about
@@ -253,7 +255,8 @@ review before the RTL was written. Its findings are DR-30 to DR-33.
      - Removed for reads by the DR-22 fix, because a port's later reads carry other ARIDs. For
        writes the specification states that such an interconnect lets one port's slow write
        target delay the AW of every port.
-     - top-level test with one slave 2,000 cycles slow (planned)
+     - unit ``slot_reads_two_slaves`` (one slave 2,000 cycles late, both ports' fast reads
+       finish first). The top-level test is not yet written
    * - DR-24
      - The completion-stream table of the architecture gives 92.4% as the need of a 256-bit
        build, but 32 bytes per cycle at 533 MHz carry 17.1 GB/s, 54% of a 31.5 GB/s link.
@@ -275,8 +278,8 @@ review before the RTL was written. Its findings are DR-30 to DR-33.
      - medium
      - The posted numbers of writes waiting for B sit in a FIFO of 512 entries in RAM, which
        covers a B round trip of 533 cycles at MPS 128, 256 and 512.
-     - unit ``write_depth_slow_b`` (planned), write throughput with a B round trip of 533 cycles
-       in ``make target-dma-throughput`` (planned)
+     - unit ``write_depth_slow_b_128``, ``_256`` and ``_512`` (W 100% busy with B 533 cycles
+       after the last W beat). The figure in ``make target-dma-throughput`` is not yet written
    * - DR-27
      - R is held while one port's completer has no room, and RREADY is shared, so a full port
        would stall R for every port.
@@ -295,7 +298,7 @@ review before the RTL was written. Its findings are DR-30 to DR-33.
      - The completer drops every request and completion while the port is contained, and its
        ``busy`` (any slot, line, request or completion held) joins ``dma_busy``, so the
        release waits until the completer is empty.
-     - unit ``contain_slow_read_release`` (planned)
+     - unit ``contain_slow_read_release``
    * - DR-31
      - A port reads 4 KB alternately from a slave 100 cycles away and one 2,000 cycles away.
        Four slow reads hold all 256 lines, and the fast reads behind them wait in arrival

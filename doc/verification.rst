@@ -145,11 +145,21 @@ tests live in ``dv/unit`` and ``dv/common``.
        ``axi_decerr``, ``containment_with_dma_in_flight``, ``reset_in_traffic``,
        ``throughput_64``, ``throughput_512``, ``throughput_4096``, ``throughput_4096_mps128``,
        ``write_throughput_128``, ``write_throughput_512``, ``dma_weights``,
-       ``posted_pass_blocked_reads`` on the 512-bit build, and
-       ``reads_every_size``, ``writes_and_reads``, ``axi_errors`` and ``throughput_4096`` on the
-       256-bit build. Two ports share the DMA master, host memory is cocotbext-axi's
-       ``AxiRam`` with random pauses on all five channels, and a model of the completion queue
-       grants reservations and checks that none is exceeded or left over
+       ``posted_pass_blocked_reads``, ``write_depth_slow_b_128``, ``_256`` and ``_512`` (B 533
+       cycles after the last W beat), ``ordered_writes_two_slaves`` and
+       ``unordered_writes_two_slaves`` (a flag on a fast slave against its data on a slow one,
+       with ``WRITE_ORDER`` set and clear), ``ordered_write_throughput``,
+       ``ordered_write_throughput_one_granule``, ``ordered_write_throughput_4k_granule``,
+       ``slot_reads_alternating_512``, ``slot_reads_alternating_4096`` (two slaves 100 cycles
+       away), ``slot_reads_two_slaves`` (one slave 2,000 cycles late) and
+       ``contain_slow_read_release`` on the 512-bit build, and ``reads_every_size``,
+       ``writes_and_reads``, ``axi_errors``, ``throughput_4096`` and ``slot_reads_two_slaves`` on
+       the 256-bit build. Two ports share the DMA master. Host memory is cocotbext-axi's
+       ``AxiRam`` with random pauses on all five channels, or for the tests with slaves in
+       their names a model of two slaves interleaved by granule behind an interconnect that
+       either keeps one ID at one slave at a time or sends one ID to both and only puts B back
+       in order. A model of the completion queue grants reservations and checks that none is
+       exceeded or left over
      - written
    * - Credit manager (``dv/unit/link``)
      - ``credits_wrap``, ``infinite_and_link_down``, ``receive_overflow``, ``reset_in_traffic``
@@ -1071,17 +1081,22 @@ Known issues
        half the drain. The hold grows from about 1183 to about 1215 cycles, which leaves the
        link about 91% busy against the budget's 93.7% (``make target-link-throughput``). MRRS
        512, the reset value, fits the budget
-   * - DMA AXI ID scheme
-     - Every read of a port uses one AXI ID and every write one more. Its design review (DR-21
-       to DR-27) found that an interconnect which serializes one ID across slaves costs a port
-       most of its read throughput and lets one port's slow read delay every port's reads. The
-       fix, one read ID per slot with R beats written into the read's completion reservation,
-       is not built, so the specification states the host memory the figures hold for
-   * - Device writes and host memory with several slaves
-     - Posted order across slaves rests on host memory making a port's same-ID writes visible
-       in issue order (DR-21), and sixteen writes per port in flight limit the B round trip at
-       which writes fill the link (DR-26). Neither is covered by a test, because the
-       testbench's host memory is one in-order slave
+   * - Device reads and writes with host memory of several slaves at the top level
+     - One read ID per slot, 512 writes per port waiting for B and the ordered-write mode are
+       tested in the inbound unit bench with a model of two slaves behind an interconnect
+       (``slot_reads_*``, ``write_depth_slow_b_*``, ``*ordered_write*``,
+       ``contain_slow_read_release``). The top-level tests with two slaves and their figures in
+       ``make target-dma-throughput`` are not yet written, so the README gives no top-level
+       figure for them
+   * - A port's own slow reads
+     - A port's reads to a slow slave delay its later reads once they hold every read slot or
+       most of the 256-beat read buffer (DR-31), and a slave that stops accepting ARs holds
+       the master's AR slice for every port (DR-33). Both are stated limits of the DMA master
+   * - Device writes that move between slaves
+     - Writes to another slave wait for a B round trip, in the block with ``WRITE_ORDER`` set or
+       in an interconnect that keeps one ID at one slave, so streaming writes across 4 KiB
+       granules do not fill the link when the round trip is long (DR-32,
+       ``ordered_write_throughput_4k_granule`` measures 52% at a 60-cycle B)
    * - Device reads behind posted writes with RO or IDO
      - A device read waits for every earlier posted write of its port even when RO is set, or
        IDO with another requester ID, where PCIe would let it pass. This is stricter than needed

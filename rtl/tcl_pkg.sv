@@ -584,7 +584,8 @@ package tcl_pkg;
   } tcl_ib_ctrl_t;
 
   // Device read handed from the inbound engine to its completer. Offsets are within the 4 KiB
-  // page of the request: start is the first byte and finish the byte after the last.
+  // page of the request: start is the first byte and finish the byte after the last. An AXI
+  // read also carries its burst address and length.
   typedef struct packed {
     logic [15:0]           requester_id;
     logic [MaxTagBits-1:0] tag;
@@ -595,9 +596,13 @@ package tcl_pkg;
     tcl_cpl_status_e       status;
     logic [12:0]           start;
     logic [12:0]           finish;
+    logic [AddrBits-1:0]   addr;
+    logic [7:0]            len;
   } tcl_ib_read_t;
 
   localparam int unsigned DmaWeightBits = 4;
+  // Read slot field of the DMA channels, wide enough for the largest dma_slots
+  localparam int unsigned MaxDmaSlotBits = 6;
   // Outbound ordering: posted numbers are counted per source (host writes, peer writes), and
   // every non-posted or completion entry keeps one count per source as its barrier
   localparam int unsigned OrderSources = 2;

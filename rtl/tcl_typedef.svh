@@ -196,19 +196,22 @@
     logic seq_last; \
   } name;
 
-// DMA address channel of one port; the master adds the ID, size and burst
+// DMA address channel of one port; the master adds the port number, size and burst, and a
+// read's slot becomes the low ID bits
 `define TCL_TYPEDEF_DMA_AX(name) \
   typedef struct packed { \
     logic [tcl_pkg::AddrBits-1:0] addr; \
     logic [7:0] len; \
+    logic [tcl_pkg::MaxDmaSlotBits-1:0] slot; \
   } name;
 
-// DMA read data of one port
+// DMA read data of one port, with the slot from the low ID bits
 `define TCL_TYPEDEF_DMA_R(name, data_t) \
   typedef struct packed { \
     data_t data; \
     logic [1:0] resp; \
     logic last; \
+    logic [tcl_pkg::MaxDmaSlotBits-1:0] slot; \
   } name;
 
 `endif

@@ -2,8 +2,9 @@
 //
 // The ports take turns at AW and at AR by weighted round-robin, one burst per grant. W follows
 // AW order through a small FIFO of granted ports, so a port's W beats go out only after its
-// AW. Every channel passes a register slice at the block's ports. R and B are routed back by
-// the port number in the top three ID bits, and each port counts what it has on AXI.
+// AW. Every channel passes a register slice at the block's ports. A read's ID is its port and
+// slot, and a write's its port. R and B are routed back by the port number in the top three
+// ID bits, R with its slot from the low bits, and each port counts what it has on AXI.
 
 module tcl_dma_master
   import tcl_pkg::*;
@@ -94,8 +95,8 @@ module tcl_dma_master
     dma_r_t            r;
   } r_in_t;
 
-  function automatic logic [IdBits-1:0] port_id(input port_t port);
-    return {MaxPortBits'(port), SlotBits'(0)};
+  function automatic logic [IdBits-1:0] port_id(input port_t port, input logic [SlotBits-1:0] slot);
+    return {MaxPortBits'(port), slot};
   endfunction
 
   // AW arbitration; a grant also books the port's place in W order
@@ -126,7 +127,7 @@ module tcl_dma_master
   assign aw_ready_o = aw_take ? aw_grant : '0;
 
   always_comb begin
-    aw_out.id = port_id(aw_index);
+    aw_out.id = port_id(aw_index, '0);
     aw_out.ax = aw_i[aw_index];
   end
 
@@ -230,7 +231,7 @@ module tcl_dma_master
   assign ar_ready_o = ar_take ? ar_grant : '0;
 
   always_comb begin
-    ar_out.id = port_id(ar_index);
+    ar_out.id = port_id(ar_index, ar_i[ar_index].slot[SlotBits-1:0]);
     ar_out.ax = ar_i[ar_index];
   end
 
@@ -311,6 +312,7 @@ module tcl_dma_master
     r_in.r.data = m_axi_rdata;
     r_in.r.resp = m_axi_rresp;
     r_in.r.last = m_axi_rlast;
+    r_in.r.slot = MaxDmaSlotBits'(m_axi_rid[SlotBits-1:0]);
   end
 
   tcl_skid #(
@@ -366,8 +368,8 @@ module tcl_dma_master
 `endif
   end
 
-  logic unused_slot_bits;
-  assign unused_slot_bits = ^{b_slice.id[SlotBits-1:0], r_slice.id[SlotBits-1:0]};
+  logic unused_id_bits;
+  assign unused_id_bits = ^{b_slice.id[SlotBits-1:0], r_slice.id[SlotBits-1:0], aw_i[aw_index].slot};
 
 `ifndef SYNTHESIS
   response_port_exists :

@@ -7,7 +7,7 @@
 // arrival and retires it when it is visible, which for a write is its B. A write waiting behind
 // another write sends its AW early, so W carries back-to-back writes without a gap. Non-posted
 // requests run in their own lane (tcl_ib_np_lane), so a read waiting for its barrier never
-// holds a write. With the ordered-write mode on, a write to another interleave granule than the
+// holds a write, and the completer sends the reads to AXI. With the ordered-write mode on, a write to another interleave granule than the
 // writes waiting for B waits until their B responses have returned.
 
 module tcl_ib_engine
@@ -22,13 +22,9 @@ module tcl_ib_engine
     input logic clk_i,
     input logic rst_ni,
 
-    // Only the MPS code is used
-    /* verilator lint_off UNUSEDSIGNAL */
-    input tcl_port_ctrl_t                   ctrl_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input tcl_ib_ctrl_t                     ib_ctrl_i,
-    input logic           [MaxPortBits-1:0] port_i,
-    input logic                             contained_i,
+    input tcl_ib_ctrl_t                   ib_ctrl_i,
+    input logic         [MaxPortBits-1:0] port_i,
+    input logic                           contained_i,
 
     // Queues filled by the receive parser
     input  logic           posted_data_valid_i,
@@ -56,19 +52,10 @@ module tcl_ib_engine
     input  logic          b_valid_i,
     input  logic    [1:0] b_resp_i,
 
-    // DMA reads and their completion records
-    output logic         ar_valid_o,
-    output dma_ax_t      ar_o,
-    input  logic         ar_ready_i,
+    // Device requests to answer, in arrival order
     output logic         read_valid_o,
     output tcl_ib_read_t read_o,
     input  logic         read_ready_i,
-
-    // Completion space in the outbound completion queue
-    output logic        cpl_reserve_valid_o,
-    output logic [10:0] cpl_reserve_dws_o,
-    output logic [ 5:0] cpl_reserve_tlps_o,
-    input  logic        cpl_grant_i,
 
     // Interrupt and message records
     output logic            msg_valid_o,
@@ -654,33 +641,24 @@ module tcl_ib_engine
   // Non-posted lane
 
   tcl_ib_np_lane #(
-      .Cfg     (Cfg),
-      .dma_ax_t(dma_ax_t)
+      .Cfg(Cfg)
   ) u_np_lane (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .ctrl_i             (ctrl_i),
-      .ib_ctrl_i          (ib_ctrl_i),
-      .contained_i        (contained_i),
-      .np_valid_i         (np_valid_i),
-      .np_i               (np_i),
-      .np_room_o          (np_room_o),
-      .visible_seq_i      (visible_seq_q),
-      .release_valid_o    (np_release),
-      .release_data_o     (np_release_data),
-      .release_taken_i    (np_release_taken),
-      .ar_valid_o         (ar_valid_o),
-      .ar_o               (ar_o),
-      .ar_ready_i         (ar_ready_i),
-      .read_valid_o       (read_valid_o),
-      .read_o             (read_o),
-      .read_ready_i       (read_ready_i),
-      .cpl_reserve_valid_o(cpl_reserve_valid_o),
-      .cpl_reserve_dws_o  (cpl_reserve_dws_o),
-      .cpl_reserve_tlps_o (cpl_reserve_tlps_o),
-      .cpl_grant_i        (cpl_grant_i),
-      .unsupported_o      (np_unsupported),
-      .unsupported_hdr_o  (np_unsupported_hdr)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ib_ctrl_i        (ib_ctrl_i),
+      .contained_i      (contained_i),
+      .np_valid_i       (np_valid_i),
+      .np_i             (np_i),
+      .np_room_o        (np_room_o),
+      .visible_seq_i    (visible_seq_q),
+      .release_valid_o  (np_release),
+      .release_data_o   (np_release_data),
+      .release_taken_i  (np_release_taken),
+      .read_valid_o     (read_valid_o),
+      .read_o           (read_o),
+      .read_ready_i     (read_ready_i),
+      .unsupported_o    (np_unsupported),
+      .unsupported_hdr_o(np_unsupported_hdr)
   );
 
   // Error pulses

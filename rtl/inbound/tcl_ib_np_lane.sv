@@ -1,29 +1,26 @@
 // Non-posted lane of the inbound engine
 //
 // Non-posted requests wait in a queue sized by the credits we advertise. A decode register
-// compares the address with the windows in two halves and works out the byte range, and the
-// request then waits in it for its posted barrier and its completion reservation. A memory read
-// goes to AXI as one burst through a register slice, and every request, answered or not, hands
-// a record to the completer in arrival order. A request can leave the decode register every
-// cycle, so single-beat reads keep the completion stream full.
+// compares the address with the windows in two halves and works out the byte range and the AXI
+// burst, and the request then waits in it for its posted barrier. Every request that is
+// answered hands a record to the completer in arrival order, which sends the reads to AXI. A
+// request can leave the decode register every cycle, so single-beat reads keep the completion
+// stream full.
 
 module tcl_ib_np_lane
   import tcl_pkg::*;
   import tcl_ib_pkg::*;
 #(
-    parameter tcl_cfg_t Cfg = TclCfgDefault,
-    parameter type dma_ax_t = logic
+    parameter tcl_cfg_t Cfg = TclCfgDefault
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    // Only the MPS code is used
-    /* verilator lint_off UNUSEDSIGNAL */
-    input tcl_port_ctrl_t ctrl_i,
     // Only the windows are used
-    input tcl_ib_ctrl_t   ib_ctrl_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input tcl_ib_ctrl_t ib_ctrl_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic           contained_i,
+    input logic         contained_i,
 
     // Queue filled by the receive parser; room must allow two more pushes
     input  logic       np_valid_i,
@@ -38,18 +35,9 @@ module tcl_ib_np_lane
     output logic [FcDataBits-1:0] release_data_o,
     input  logic                  release_taken_i,
 
-    output logic    ar_valid_o,
-    output dma_ax_t ar_o,
-    input  logic    ar_ready_i,
-
     output logic         read_valid_o,
     output tcl_ib_read_t read_o,
     input  logic         read_ready_i,
-
-    output logic        cpl_reserve_valid_o,
-    output logic [10:0] cpl_reserve_dws_o,
-    output logic [ 5:0] cpl_reserve_tlps_o,
-    input  logic        cpl_grant_i,
 
     // Read outside the DMA window, with its header
     output logic         unsupported_o,
@@ -165,13 +153,9 @@ module tcl_ib_np_lane
   logic       [        12:0] nd_start;
   logic       [        12:0] nd_finish;
   logic       [        12:0] nd_last_byte;
-  logic       [         5:0] nd_tlps;
-  logic                      nd_ready;
   logic                      nd_window_ur;
   logic                      nd_memory;
-  logic                      ar_slice_ready;
   logic                      release_free;
-  dma_ax_t                   ar_next;
   seq_t                      nd_passed;
 
   assign nd_addr = tcl_request_addr(nd_q.hdr);
@@ -199,31 +183,16 @@ module tcl_ib_np_lane
   assign nd_last_byte = {nd_dw_last_q[10:0], nd_zero ? 2'b00 : nd_last_offset_q};
   assign nd_finish = nd_last_byte + 13'd1;
 
-  // One completion per MPS-aligned block the range touches
-  always_comb begin
-    logic [12:0] first_block;
-    logic [12:0] last_block;
-    first_block = nd_start >> (7 + 32'(ctrl_i.max_payload));
-    last_block = nd_last_byte >> (7 + 32'(ctrl_i.max_payload));
-    nd_tlps = 6'(last_block - first_block + 13'd1);
-  end
-
-  // Every term only turns true while the reservation waits, so valid is held until granted.
-  // The release register frees in the cycle its credits are taken, and the AR slice's ready is
-  // a flop, so the reservation never waits on the DMA master's arbiter.
+  // Every term only turns true while the request waits, so valid is held until taken. The
+  // release register frees in the cycle its credits are taken.
   assign release_free = !np_release_q || release_taken_i;
-  assign nd_ready = release_free && read_ready_i && ar_slice_ready;
 
-  assign cpl_reserve_valid_o = nd_valid_q && nd_action != NP_DISCARD && nd_ready &&
+  assign read_valid_o = nd_valid_q && nd_action != NP_DISCARD && release_free &&
       (nd_action == NP_UR || nd_barrier);
-  assign cpl_reserve_dws_o = nd_action == NP_UR ? 11'd0 : nd_dws;
-  assign cpl_reserve_tlps_o = nd_action == NP_UR ? 6'd1 : nd_tlps;
 
   assign np_done = nd_valid_q && (nd_action == NP_DISCARD ?
-      release_free : cpl_reserve_valid_o && cpl_grant_i);
+      release_free : read_valid_o && read_ready_i);
   assign nd_advance = np_done;
-
-  assign read_valid_o = np_done && nd_action != NP_DISCARD;
 
   always_comb begin
     read_o.requester_id = nd_q.hdr[63:48];
@@ -235,27 +204,9 @@ module tcl_ib_np_lane
     read_o.status = nd_action == NP_UR ? CPL_UR : CPL_SC;
     read_o.start = nd_memory ? nd_start : 13'd0;
     read_o.finish = nd_memory ? nd_finish : 13'd4;
+    read_o.addr = nd_addr;
+    read_o.len = nd_len_q;
   end
-
-  // AR
-  always_comb begin
-    ar_next = '0;
-    ar_next.addr = nd_addr;
-    ar_next.len = nd_len_q;
-  end
-
-  tcl_skid #(
-      .T(dma_ax_t)
-  ) u_ar_slice (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (read_valid_o && read_o.axi),
-      .in_ready_o (ar_slice_ready),
-      .in_data_i  (ar_next),
-      .out_valid_o(ar_valid_o),
-      .out_ready_i(ar_ready_i),
-      .out_data_o (ar_o)
-  );
 
   // Credit release, one request a cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -281,17 +232,11 @@ module tcl_ib_np_lane
   np_never_overflows :
   assert property (@(posedge clk_i) disable iff (!rst_ni) np_valid_i |-> np_push_ready);
 
-  ar_held :
+  read_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(
-      ar_o
-  ));
-
-  reserve_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cpl_reserve_valid_o && !cpl_grant_i && !contained_i |=> cpl_reserve_valid_o && $stable(
-      cpl_reserve_dws_o
-  ));
+      read_valid_o && !read_ready_i && !contained_i |=> contained_i || (read_valid_o && $stable(
+      read_o
+  )));
 
   release_taken_only_when_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) release_taken_i |-> release_valid_o);

@@ -250,9 +250,7 @@ module tcl_port
   tcl_rx_errors_t                                                 rx_errors;
   tcl_ib_errors_t                                                 ib_errors;
   logic                                                           ib_read_axi_error;
-  logic                                                           ib_cpl_unused_valid;
-  logic               [               10:0]                       ib_cpl_unused_dws;
-  logic               [                5:0]                       ib_cpl_unused_tlps;
+  logic                                                           ib_completer_busy;
 
   // Host writes
   logic                                                           posted_valid;
@@ -505,9 +503,9 @@ module tcl_port
       .ib_cpl_reserve_dws_i    (ib_cpl_reserve_dws),
       .ib_cpl_reserve_tlps_i   (CplTlpBits'(ib_cpl_reserve_tlps)),
       .ib_cpl_grant_o          (ib_cpl_grant),
-      .ib_cpl_unused_valid_i   (ib_cpl_unused_valid),
-      .ib_cpl_unused_dws_i     (ib_cpl_unused_dws),
-      .ib_cpl_unused_tlps_i    (CplTlpBits'(ib_cpl_unused_tlps)),
+      .ib_cpl_unused_valid_i   (1'b0),
+      .ib_cpl_unused_dws_i     ('0),
+      .ib_cpl_unused_tlps_i    ('0),
       .peer_posted_valid_i     (peer_posted_valid_i),
       .peer_posted_i           (peer_posted_i),
       .peer_posted_ready_o     (peer_posted_ready_o),
@@ -630,7 +628,6 @@ module tcl_port
   ) u_ib_engine (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .ctrl_i             (ctrl_i),
       .ib_ctrl_i          (ib_ctrl_i),
       .port_i             (port_index_i),
       .contained_i        (contained_o),
@@ -654,16 +651,9 @@ module tcl_port
       .w_ready_i          (dma_w_ready_i),
       .b_valid_i          (dma_b_valid_i),
       .b_resp_i           (dma_b_resp_i),
-      .ar_valid_o         (dma_ar_valid_o),
-      .ar_o               (dma_ar_o),
-      .ar_ready_i         (dma_ar_ready_i),
       .read_valid_o       (ib_read_valid),
       .read_o             (ib_read),
       .read_ready_i       (ib_read_ready),
-      .cpl_reserve_valid_o(ib_cpl_reserve_valid),
-      .cpl_reserve_dws_o  (ib_cpl_reserve_dws),
-      .cpl_reserve_tlps_o (ib_cpl_reserve_tlps),
-      .cpl_grant_i        (ib_cpl_grant),
       .msg_valid_o        (msg_valid_o),
       .msg_o              (msg_o),
       .msg_ready_i        (msg_ready_i),
@@ -675,25 +665,31 @@ module tcl_port
   tcl_ib_completer #(
       .Cfg       (Cfg),
       .tlp_beat_t(tlp_beat_t),
+      .dma_ax_t  (dma_ax_t),
       .dma_r_t   (dma_r_t)
   ) u_ib_completer (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .ctrl_i        (ctrl_i),
-      .contained_i   (contained_o),
-      .read_valid_i  (ib_read_valid),
-      .read_i        (ib_read),
-      .read_ready_o  (ib_read_ready),
-      .r_valid_i     (dma_r_valid_i),
-      .r_i           (dma_r_i),
-      .r_ready_o     (dma_r_ready_o),
-      .cpl_valid_o   (ib_cpl_valid),
-      .cpl_o         (ib_cpl),
-      .cpl_ready_i   (ib_cpl_ready),
-      .unused_valid_o(ib_cpl_unused_valid),
-      .unused_dws_o  (ib_cpl_unused_dws),
-      .unused_tlps_o (ib_cpl_unused_tlps),
-      .axi_error_o   (ib_read_axi_error)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .ctrl_i             (ctrl_i),
+      .contained_i        (contained_o),
+      .read_valid_i       (ib_read_valid),
+      .read_i             (ib_read),
+      .read_ready_o       (ib_read_ready),
+      .ar_valid_o         (dma_ar_valid_o),
+      .ar_o               (dma_ar_o),
+      .ar_ready_i         (dma_ar_ready_i),
+      .r_valid_i          (dma_r_valid_i),
+      .r_i                (dma_r_i),
+      .r_ready_o          (dma_r_ready_o),
+      .cpl_reserve_valid_o(ib_cpl_reserve_valid),
+      .cpl_reserve_dws_o  (ib_cpl_reserve_dws),
+      .cpl_reserve_tlps_o (ib_cpl_reserve_tlps),
+      .cpl_grant_i        (ib_cpl_grant),
+      .cpl_valid_o        (ib_cpl_valid),
+      .cpl_o              (ib_cpl),
+      .cpl_ready_i        (ib_cpl_ready),
+      .busy_o             (ib_completer_busy),
+      .axi_error_o        (ib_read_axi_error)
   );
 
   // Events; the receive side and the router count beside the reassembly engine, so two pulses
@@ -838,7 +834,7 @@ module tcl_port
       .trigger_i        (contain_trigger),
       .release_request_i(release_request),
       .link_up_i        (link_up_i),
-      .dma_busy_i       (dma_busy_i),
+      .dma_busy_i       (dma_busy_i || ib_completer_busy),
       .queues_empty_i   (queues_empty),
       .write_idle_i     (write_idle),
       .issue_valid_i    (issue_valid),

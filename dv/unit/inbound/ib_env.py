@@ -139,10 +139,6 @@ class PortBench:
         if int(dut.reserve_valid_o.value) and int(dut.grant_i.value):
             self.reserved_dws += int(dut.reserve_dws_o.value)
             self.reserved_tlps += int(dut.reserve_tlps_o.value)
-        if int(dut.unused_valid_o.value):
-            self.reserved_dws -= int(dut.unused_dws_o.value)
-            self.reserved_tlps -= int(dut.unused_tlps_o.value)
-            assert self.reserved_dws >= 0 and self.reserved_tlps >= 0, "returned beyond reserved"
         if int(dut.cpl_valid_o.value) and int(dut.cpl_ready_i.value):
             self.cpl_busy_cycles += 1
             if self.first_cpl_cycle is None:
@@ -313,7 +309,8 @@ class InboundEnv:
         quiet = 0
         for _ in range(limit):
             await RisingEdge(self.top.clk_i)
-            busy = int(self.top.busy_o.value)
+            busy = int(self.top.busy_o.value) or any(
+                int(port.dut.completer_busy_o.value) for port in self.ports)
             if all(port.quiet() for port in self.ports) and not busy:
                 quiet += 1
                 if quiet >= settle:

@@ -56,6 +56,11 @@ class TwoSlaveMemory:
     def write(self, address, data):
         self.data[address:address + len(data)] = data
 
+    def mid_burst_switches(self):
+        """R beats that follow a beat of another ID whose burst had not ended."""
+        return sum(1 for previous, beat in zip(self.r_log, self.r_log[1:])
+                   if beat[1] != previous[1] and not previous[2])
+
     def _blocked(self, table, ident, slave):
         return self.serialize and any(other != slave and count
                                       for other, count in table.get(ident, {}).items())
@@ -135,7 +140,7 @@ class TwoSlaveMemory:
         if self.r_current is not None and int(sig("rready").value):
             slave, read = self.r_current
             self.r_current = None
-            self.r_log.append((self.cycle, read["id"]))
+            self.r_log.append((self.cycle, read["id"], int(read["sent"] + 1 == read["beats"])))
             read["sent"] += 1
             if read["sent"] == read["beats"]:
                 self.reads[slave].popleft()

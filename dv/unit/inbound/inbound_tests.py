@@ -834,10 +834,12 @@ async def slot_read_rate(dut, size, count, seed, latency=100):
     span = port.last_cpl_cycle - port.first_cpl_cycle + 1
     busy = port.cpl_busy_cycles / span
     ids = {ident for _, ident, _, _ in memory.ar_log}
+    switches = memory.mid_burst_switches()
     dut._log.info("device reads of %d bytes to two alternating slaves at %d cycles: completion "
-                  "stream %.1f%% busy over %d cycles, %d ARIDs", size, latency, 100 * busy,
-                  span, len(ids))
+                  "stream %.1f%% busy over %d cycles, %d ARIDs, %d R beats inside another "
+                  "burst", size, latency, 100 * busy, span, len(ids), switches)
     assert busy >= 31.5 / 34.1, f"completion stream only {100 * busy:.1f}% busy"
+    assert switches > count, "R beats of different reads hardly interleaved"
 
 
 @cocotb.test()
@@ -874,14 +876,19 @@ async def slot_reads_two_slaves(dut):
         dut._log.info("port %d: last fast read done at cycle %d, slow read's first completion "
                       "at %d", port, last, slow_first)
         assert last < slow_first - 1000, f"port {port}: fast reads held by the slow read"
-    # No two reads of a port outstanding with one ARID
-    open_ids = {}
-    for cycle, ident, _, beats in memory.ar_log:
-        open_ids.setdefault(ident, []).append(cycle)
-    interleaved = sum(1 for index in range(1, len(memory.r_log))
-                      if memory.r_log[index][1] != memory.r_log[index - 1][1])
-    dut._log.info("%d ARIDs used, R changed ID %d times", len(open_ids), interleaved)
-    assert interleaved > 10, "R beats of different IDs never interleaved"
+    # No ARID is reused while its read is outstanding
+    outstanding = {}
+    events = sorted([(cycle, 0, ident) for cycle, ident, _, _ in memory.ar_log] +
+                    [(cycle, 1, ident) for cycle, ident, last in memory.r_log if last])
+    for _, kind, ident in events:
+        if kind == 0:
+            assert not outstanding.get(ident), f"ARID {ident:#x} reused while outstanding"
+            outstanding[ident] = True
+        else:
+            outstanding[ident] = False
+    ports = {ident >> (len(dut.m_axi_arid) - 3) for _, ident, _, _ in memory.ar_log}
+    assert ports == {0, 1}, f"ARIDs carry ports {ports}"
+    dut._log.info("%d ARIDs used", len({ident for _, ident, _, _ in memory.ar_log}))
 
 
 @cocotb.test()
@@ -897,7 +904,7 @@ async def contain_slow_read_release(dut):
     port0.dut.contained_i.value = 1
     while int(port0.dut.completer_busy_o.value):
         await RisingEdge(dut.clk_i)
-    idle_cycle = env.cycle
+    idle_cycle = memory.cycle
     last_r = memory.r_log[-1][0] if memory.r_log else None
     assert last_r is not None and idle_cycle > last_r, \
         f"completer idle at {idle_cycle} before the last R beat at {last_r}"

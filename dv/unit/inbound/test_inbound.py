@@ -46,10 +46,15 @@ TESTS = [
     ("data512", "ordered_write_throughput"),
     ("data512", "ordered_write_throughput_one_granule"),
     ("data512", "ordered_write_throughput_4k_granule"),
+    ("data512", "slot_reads_alternating_512"),
+    ("data512", "slot_reads_alternating_4096"),
+    ("data512", "slot_reads_two_slaves"),
+    ("data512", "contain_slow_read_release"),
     ("data256", "reads_every_size"),
     ("data256", "writes_and_reads"),
     ("data256", "axi_errors"),
     ("data256", "throughput_4096"),
+    ("data256", "slot_reads_two_slaves"),
 ]
 
 

@@ -43,6 +43,7 @@ routing between the ports.
 | Completion timeouts on a timer wheel, quarantine of timed-out tags | works, top-level tests pass |
 | Error records per port (17 kinds, status, mask, severity, counts, first header), containment and release | works, top-level tests pass for the software, fatal-error, ERR_FATAL, link-down and credit-stall triggers, with containment and release repeated on random traffic |
 | Device DMA: receive sorting, MWr to AXI writes, MRd to AXI reads with completions split at RCB and MPS, UR, CA and malformed requests, inbound posted barrier | works, unit and top-level tests pass, one device read and one write beat a cycle |
+| Device DMA with host memory of several slaves: one ARID per read slot with R beats of different reads interleaved, 512 writes per port waiting for B, ordered-write mode (`DMA_CTRL.WRITE_ORDER`, `GRANULE`) | unit tests pass with a two-slave memory model; top-level tests not yet written |
 | MSI, INTx and ERR message records, event records | works, unit and top-level tests pass |
 | Peer-to-peer router: window decode in the receive parser, peer read tables with completion reservations, weighted egress, register block at 0x2000 | works, unit and top-level peer tests pass |
 | Registers and counters over APB4, traffic counters by class and direction, C header `sw/include/tcl_rc_regs.h` | works, top-level tests pass |
