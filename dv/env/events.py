@@ -2,6 +2,8 @@
 
 from collections import Counter
 
+from .memory import watch_dma_rules
+
 
 IRQ_MSI = 0
 IRQ_INTX = 1
@@ -155,6 +157,7 @@ def install(tb):
         tb.clock.samplers.append(follower.step)
     tb.irq = IrqMonitor(tb.dut, tb.clock, tb.model.containment)
     tb.dma = DmaMonitor(tb)
+    tb.dma_rules = watch_dma_rules(tb)
 
 
 def link_down(tb, port):

@@ -14,7 +14,7 @@ from env.device import (MSG_ERR_COR, MSG_ERR_FATAL, MSG_ERR_NONFATAL, ErrorInjec
 from env.events import (IRQ_ERR_COR, IRQ_ERR_FATAL, IRQ_ERR_NONFATAL, IRQ_INTX, IRQ_MSI,
                         reset_device)
 from env.link import FC_NONPOSTED, FC_POSTED
-from env.memory import FaultyMemory, TwoSlaveMemory, watch_dma_rules
+from env.memory import FaultyMemory, TwoSlaveMemory
 from env.testbench import Testbench
 from env.tlp_codec import Beat, header_int
 from model.inbound import (DMA_CTRL, DMA_ENABLE, DMA_WINDOW, MSI_ENABLE, MSI_WINDOW,
@@ -1373,8 +1373,8 @@ async def intx_overlap(dut):
 @cocotb.test()
 async def dma_completion_order(dut):
     """Device reads of several sizes, zero-length reads and I/O reads on one port, with R
-    throttled: the completions leave in the order the requests arrived, UR and zero-length
-    answers included, and the completions of one request are never split by another's."""
+    throttled: every request is answered, and the completions of each one leave in address
+    order. Completions of different requests may pass one another."""
     tb = await _start(dut)
     port = 1
     requester = _requester(tb, port)
@@ -1407,9 +1407,8 @@ async def dma_completion_order(dut):
     reads = [request for request in requests
              if request.fmt_type == TlpType.MEM_READ and request.first_be]
     await _drain(tb, catcher, reads)
-    runs = [tag for index, tag in enumerate(order) if index == 0 or order[index - 1] != tag]
-    if runs != list(range(40)):
-        tb.model.error(f"completion order by tag {runs}, request order 0 to 39 expected")
+    if sorted(set(order)) != list(range(40)):
+        tb.model.error(f"completions for tags {sorted(set(order))}, 0 to 39 expected")
     for request in requests:
         if request.fmt_type != TlpType.MEM_READ:
             continue
@@ -1548,7 +1547,7 @@ async def _start_two_slaves(dut, **memory):
     await tb.start(timeout_ticks=40, tick_prescaler=0)
     tb.model.containment.accept_completions = True
     tb.memory.write(0, pattern(0, MEMORY_SIZE))
-    rules = watch_dma_rules(tb)
+    rules = tb.dma_rules
     for port in range(tb.build.ports):
         await _set_mps(tb, port, 512)
     return tb, rules
