@@ -754,6 +754,22 @@ in 100% of the cycles of the middle half of the stream (``write_throughput_128``
 ``write_throughput_512``). Before writes sent their AW early, the same streams measured 66.8%
 and 89.1%, one idle cycle per write.
 
+With host memory of two slaves interleaved at 4 KiB behind an interconnect that keeps one ID at
+one slave at a time, each 100 cycles from AR to first R beat, reads that alternate between the
+slaves keep the completion stream busy in every cycle (``slot_reads_alternating_512``, 160
+reads of 512 bytes, 1280 beats in 1280 cycles, and ``slot_reads_alternating_4096``, 24 reads
+of 4 KB, 1536 beats in 1536 cycles), with R beats of different reads interleaved at almost
+every beat. With one slave 2,000 cycles late, a 4 KB read to it does not hold the 512-byte
+reads behind it on its own port or the other port (``slot_reads_two_slaves``, both ports'
+fast reads done by cycle 512 and the slow read's first completion at cycle 2035).
+
+With B returned 533 cycles after the last W beat, back-to-back device writes of MPS bytes keep
+W busy in 100% of the cycles of the middle half of the stream at MPS 128, 256 and 512
+(``write_depth_slow_b_128``, ``_256`` and ``_512``). With ``WRITE_ORDER`` set, 512-byte writes
+inside one granule run at 100% (``ordered_write_throughput_one_granule``), and with 4 KiB
+granules and a 60-cycle B round trip, where every eighth write moves to a new granule, W is
+52.2% busy (``ordered_write_throughput_4k_granule``).
+
 The link needs 31.5 of the 34.1 GB/s that one beat per cycle carries, which is the 92.4% in the
 last column. A 256-bit build carries 17.1 GB/s, so it fits links up to about 15.75 GB/s (Gen5
 x4 or Gen4 x8) and not the 31.5 GB/s link of the default build (DR-24). The completion header
@@ -1030,6 +1046,18 @@ For the R target, 800 cycles are 1.5 us. At 85% of 64 B per cycle, 54.4 bytes le
 cycle, and with the issue and return pipelines added about 850 cycles of data, 46 KB, must be
 in flight. With 256-byte reads that is about 180 tags, within the 256 tags and 64 KiB of the
 default build.
+
+With one AXI ID the figure is set by how the run starts, not by the sequencer. The host sends
+1600 reads of 256 bytes, and the first 256 take every tag and cell within 256 cycles. Their
+completions return in random tag order, so after the first read's R beats R waits until the
+reads at the head of the ID's chain are complete, while the receive stream runs full. From then
+on R is busy in every cycle, because a picked tag promotes its successor in the next cycle and
+the sequencer streams 4-beat tags of one ID back to back. We sampled R, the receive stream,
+issue, tags and cells in every cycle of the ``r_busy_one_id_one_port`` traffic. The first R
+beat came at cycle 951 and the last at 8242, and all 892 idle R cycles fell between cycles 951
+and 1966. Across seeds 1 to 5 the figure was 86.9% to 87.8%.
+Pieces of one beat of one ID stream at most one every other cycle, because the pick follows the
+pop by one cycle so that the successor can be read from its RAM.
 
 Peer reads are not sized for the link. A peer read keeps its table entry and its reservation
 in the requester port's 8 KiB peer completion buffer for the whole round trip, and the

@@ -153,7 +153,9 @@ tests live in ``dv/unit`` and ``dv/common``.
      - written
    * - Outbound read engine (``dv/unit/link``)
      - ``random_reads``, ``directed_reads``, ``throughput``, ``reset_in_traffic``,
-       ``cfg_writes``
+       ``cfg_writes``, ``piece_limit_follows_tags``. A copy of the cutter that ignored the
+       piece limit was run against the bench by hand, and ``piece_limit_follows_tags`` and the
+       random tests failed it
      - written
    * - Outbound write engine (``dv/unit/write``)
      - ``directed_bursts``, ``sparse_strobes``, ``random_traffic``, ``early_b``,
@@ -172,11 +174,21 @@ tests live in ``dv/unit`` and ``dv/common``.
        ``axi_decerr``, ``containment_with_dma_in_flight``, ``reset_in_traffic``,
        ``throughput_64``, ``throughput_512``, ``throughput_4096``, ``throughput_4096_mps128``,
        ``write_throughput_128``, ``write_throughput_512``, ``dma_weights``,
-       ``posted_pass_blocked_reads`` on the 512-bit build, and
-       ``reads_every_size``, ``writes_and_reads``, ``axi_errors`` and ``throughput_4096`` on the
-       256-bit build. Two ports share the DMA master, host memory is cocotbext-axi's
-       ``AxiRam`` with random pauses on all five channels, and a model of the completion queue
-       grants reservations and checks that none is exceeded or left over
+       ``posted_pass_blocked_reads``, ``write_depth_slow_b_128``, ``_256`` and ``_512`` (B 533
+       cycles after the last W beat), ``ordered_writes_two_slaves`` and
+       ``unordered_writes_two_slaves`` (a flag on a fast slave against its data on a slow one,
+       with ``WRITE_ORDER`` set and clear), ``ordered_write_throughput``,
+       ``ordered_write_throughput_one_granule``, ``ordered_write_throughput_4k_granule``,
+       ``slot_reads_alternating_512``, ``slot_reads_alternating_4096`` (two slaves 100 cycles
+       away), ``slot_reads_two_slaves`` (one slave 2,000 cycles late) and
+       ``contain_slow_read_release`` on the 512-bit build, and ``reads_every_size``,
+       ``writes_and_reads``, ``axi_errors``, ``throughput_4096`` and ``slot_reads_two_slaves`` on
+       the 256-bit build. Two ports share the DMA master. Host memory is cocotbext-axi's
+       ``AxiRam`` with random pauses on all five channels, or for the tests with slaves in
+       their names a model of two slaves interleaved by granule behind an interconnect that
+       either keeps one ID at one slave at a time or sends one ID to both and only puts B back
+       in order. A model of the completion queue grants reservations and checks that none is
+       exceeded or left over
      - written
    * - Credit manager (``dv/unit/link``)
      - ``credits_wrap``, ``infinite_and_link_down``, ``receive_overflow``, ``reset_in_traffic``
@@ -399,12 +411,11 @@ well as the traffic, so they are how a dependence on initial values shows up.
      - R-busy target with many IDs and with one ID
      - default
      - written
-   * - ``mrrs_throughput_512``, ``mrrs_throughput_4096``
-     - Link throughput at 2 us device latency with MRRS 512 and 4096. At 4096 the default
-       build cuts reads into pieces of its 512-byte piece limit, so both must fill the link
-       (97% of the link rate over the middle half of the run)
+   * - ``mrrs_throughput_128``, ``mrrs_throughput_256``, ``mrrs_throughput_512``,
+       ``mrrs_throughput_1024``, ``mrrs_throughput_2048``, ``mrrs_throughput_4096``
+     - Link throughput at 2 us device latency for every MRRS, each against 97% of the link
      - default
-     - written, passing (100.0% at both)
+     - written, ``mrrs_throughput_128`` fails (see Known issues)
    * - ``write_bursts``
      - INCR of 1 to 256 beats at every size, aligned and unaligned, WRAP in one and two runs,
        FIXED of several beats, MWr32 and MWr64
@@ -915,6 +926,13 @@ the design gives beside the specification's own figure. It measured peer writes 
 the data path at the egress port, and peer reads at 3.77 bytes per cycle for 512-byte reads
 and 0.95 bytes per cycle for 128-byte reads, against about 3.67 and 0.92 from 8 peer read
 entries each held for the target latency and about 50 cycles.
+
+On host memory of two slaves, ``make target-dma-throughput`` measured device writes of MPS
+bytes at 100.0% of the W cycles at MPS 128, 256 and 512 with a B round trip of 533 cycles, and
+512-byte writes that stream over both slaves at 100.0% with ``WRITE_ORDER`` clear and 10.6%
+with it set, which is the one B round trip per 4 KiB granule that the interface specification
+gives. 4 KB reads that alternate between the slaves carry 38.8% of the link, because every
+read of a port still carries one ARID (see Known issues).
 
 Make targets
 ============
@@ -1678,17 +1696,32 @@ Known issues
        ``make formal``. The run of ``.ci/run`` on a clean clone made to measure this shared the
        machine with several synthesis, routing and proof runs at a load average near 30 and had
        not finished, so there is no wall time or core-minute figure for it yet
-   * - DMA AXI ID scheme
-     - Every read of a port uses one AXI ID and every write one more. Its design review (DR-21
-       to DR-27) found that an interconnect which serializes one ID across slaves costs a port
-       most of its read throughput and lets one port's slow read delay every port's reads. The
-       fix, one read ID per slot with R beats written into the read's completion reservation,
-       is not built, so the specification states the host memory the figures hold for
+   * - ``mrrs_throughput_128`` below the full link
+     - At MRRS 128 the 256 tags of the default build hold 32.8 KB, about half of the 64 KB
+       that 2 us of device latency needs, and a piece may not exceed MRRS. The test measures
+       51.0% of the link against 97% (``make target-link-throughput``), as the architecture's
+       budget predicts. MRRS 256 and above pass
+   * - Pieces of one beat of one ID
+     - The pick follows the pop by one cycle so that the successor can be read from its RAM,
+       so a tag promoted at the pick leaves the ready FIFO two cycles after its predecessor.
+       Reads of one ID whose pieces are one beat (64-byte reads, FIXED bursts) keep R at most
+       half busy. Pieces of two beats or more stream back to back. Found by reasoning over the
+       per-ID order, not measured
    * - Device writes and host memory with several slaves
      - With ``WRITE_ORDER`` clear, posted order across slaves rests on host memory making a
        port's writes visible in issue order (DR-21). ``dma_ordered_write_poll`` shows the flag
-       passing its data on host memory that does not, and never with the mode set. A stream
-       that moves between slaves waits a B round trip at each move (DR-32)
+       passing its data on host memory that does not, and never with the mode set (``make
+       target-dma-throughput`` measures 10.6% of the link with the mode set for writes that
+       stream over two slaves with a B round trip of 533 cycles)
+   * - A port's own slow reads
+     - A port's reads to a slow slave delay its later reads once they hold every read slot or
+       most of the 256-beat read buffer (DR-31), and a slave that stops accepting ARs holds
+       the master's AR slice for every port (DR-33). Both are stated limits of the DMA master
+   * - Device writes that move between slaves
+     - Writes to another slave wait for a B round trip, in the block with ``WRITE_ORDER`` set or
+       in an interconnect that keeps one ID at one slave, so streaming writes across 4 KiB
+       granules do not fill the link when the round trip is long (DR-32,
+       ``ordered_write_throughput_4k_granule`` measures 52% at a 60-cycle B)
    * - Device reads behind posted writes with RO or IDO
      - A device read waits for every earlier posted write of its port even when RO is set, or
        IDO with another requester ID, where PCIe would let it pass. This is stricter than needed

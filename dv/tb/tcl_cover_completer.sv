@@ -2,23 +2,21 @@
 module tcl_cover_completer (
     input logic clk_i,
     input logic rst_ni,
-    input logic plan_push,
-    input logic plan_final,
-    input logic direct_zero
+    input logic chunk_end,
+    input logic zero_answer
 );
 
   dma_mps_cut :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) plan_push && !plan_final);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) chunk_end);
 
   dma_zero_length_read :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) direct_zero);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) zero_answer);
 
 endmodule
 
 bind tcl_ib_completer tcl_cover_completer u_cover (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .plan_push  (plan_push),
-    .plan_final (plan_final),
-    .direct_zero(start_direct && ready_chunk.zero)
+    .chunk_end  (beat_valid_q && beat_chunk_end && !beat_final),
+    .zero_answer(answer_push && record.zero)
 );
