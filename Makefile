@@ -98,7 +98,7 @@ formal: | $(filter lint elab test coverage,$(MAKECMDGOALS))
 
 test:
 	rm -rf $(COVERAGE_DATA)
-	$(PYTHON) -m pytest $(TESTS) -n $(JOBS) -m "not regress" --ignore=dv/mutants
+	$(PYTHON) -m pytest $(TESTS) -n $(JOBS) --maxschedchunk 2 -m "not regress" --ignore=dv/mutants
 
 coverage:
 	$(PYTHON) dv/coverage/check_coverage.py $(COVERAGE_DATA) $(BUILD)/coverage-report
@@ -110,7 +110,8 @@ regress:
 	  echo "make regress: seed $$seed, log in $(BUILD)/regress/seed$$seed.log"; \
 	  rm -rf $(BUILD)/regress/coverage$$seed; \
 	  TCL_SEED=$$seed TCL_COVERAGE_DIR=$(abspath $(BUILD))/regress/coverage$$seed \
-	    $(PYTHON) -m pytest $(TESTS) -n $(JOBS) --ignore=dv/mutants -p no:cacheprovider \
+	    $(PYTHON) -m pytest $(TESTS) -n $(JOBS) --maxschedchunk 2 --ignore=dv/mutants \
+	    -p no:cacheprovider \
 	    --junitxml=$(BUILD)/regress/seed$$seed.xml > $(BUILD)/regress/seed$$seed.log 2>&1 \
 	    || status=1; \
 	  tail -n 1 $(BUILD)/regress/seed$$seed.log; \

@@ -999,9 +999,10 @@ the one model. The large build's C++ is compiled with ``-O0`` (``-CFLAGS -O0`` a
 of Verilator's makefile), because it runs one short smoke and its compile was most of its cost.
 While a top-level build compiles, every other test of that build waits on its lock, which in one
 clean-clone run left the other seven workers waiting for over 25 minutes. ``dv/conftest.py``
-therefore puts the first test of each top-level build at the front of the suite, so that
-pytest-xdist hands them to different workers and the builds compile side by side, and the other
-top-level tests at the end, after the unit tests.
+therefore puts the first test of each top-level build at the front of the suite, each followed
+by one unit test, and ``make test`` hands tests to the pytest-xdist workers in chunks of two
+(``--maxschedchunk 2``), so the builds start on workers of their own and compile side by side.
+The other top-level tests go to the end, after the unit tests.
 
 The CI set keeps at least one test of every feature in the README's feature table, every test
 that a row of the design review names (the inbound bench's throughput runs among them, through
