@@ -566,7 +566,8 @@ The tests below cover device requests, messages, containment and error records.
      - written
    * - ``dma_completion_order``
      - Reads of several sizes, zero-length reads and I/O reads on one port with R throttled:
-       completions leave in request order, UR and zero-length answers included
+       every request is answered, the completions of each leave in address order, and those of
+       different requests may pass one another
      - written
    * - ``dma_slow_slave``
      - DR-22 and DR-23 on host memory of two slaves (``TwoSlaveMemory``), one answering reads
@@ -574,11 +575,11 @@ The tests below cover device requests, messages, containment and error records.
        slave, alone and then while port 0 has a 4 KB read and port 2 three at the slow one.
        Each port's rate must stay within 5% of its rate alone, and every completion is
        checked against memory
-     - written, fails until one read ID per slot is built (see Known issues)
+     - written, passing (45.5% and 45.2% alone, 45.3% and 50.1% with the slow reads)
    * - ``dma_throughput_two_slaves``
      - DR-22, 4 KB reads alternating between two slaves at 100 cycles of latency fill the link
        (``make target-dma-throughput``)
-     - written, fails until one read ID per slot is built (see Known issues)
+     - written, passing (100.0%)
    * - ``dma_throughput_write_round_trip``
      - DR-26, device writes of MPS bytes at MPS 128, 256 and 512 to one slave whose B comes 533
        cycles after the last W beat fill the link (``make target-dma-throughput``)
@@ -931,8 +932,9 @@ On host memory of two slaves, ``make target-dma-throughput`` measured device wri
 bytes at 100.0% of the W cycles at MPS 128, 256 and 512 with a B round trip of 533 cycles, and
 512-byte writes that stream over both slaves at 100.0% with ``WRITE_ORDER`` clear and 10.6%
 with it set, which is the one B round trip per 4 KiB granule that the interface specification
-gives. 4 KB reads that alternate between the slaves carry 38.8% of the link, because every
-read of a port still carries one ARID (see Known issues).
+gives. 4 KB reads that alternate between the slaves at 100 cycles of latency fill 100.0% of the
+cycles with completion beats, with up to 4 reads of the port on AXI under their own ARIDs. With
+one ARID per port, before reads took one ID per slot, the same run gave 38.8%.
 
 Make targets
 ============
@@ -1282,6 +1284,13 @@ Known issues
        passing its data on host memory that does not, and never with the mode set (``make
        target-dma-throughput`` measures 10.6% of the link with the mode set for writes that
        stream over two slaves with a B round trip of 533 cycles)
+   * - Cover points of the device read completer
+     - ``dv/tb/tcl_cover_completer.sv`` binds signals of the completer from before reads took
+       one ID per slot, so the top-level build stops with an unknown ``ready_chunk`` until the
+       bind follows the new completer. The DMA figures above for one ID per slot, and
+       ``dma_completion_order``, ``dma_read_sizes``, ``contain_dma_release``, ``registers`` and
+       the two containment tests of the read queue and the AW head, were run with that one
+       bind file left out of the build
    * - A port's own slow reads
      - A port's reads to a slow slave delay its later reads once they hold every read slot or
        most of the 256-beat read buffer (DR-31), and a slave that stops accepting ARs holds
@@ -1307,10 +1316,5 @@ Known issues
    * - Timing of the peer decode
      - The router's window decode result reaches the inbound engine's inputs through logic in
        the receive parser that has not been timed, like the rest of the full build
-   * - One AXI read ID per DMA read slot
-     - Specified but not built. Until it is, ``dma_slow_slave`` and
-       ``dma_throughput_two_slaves`` are expected to fail: 4 KB reads over two slaves carry
-       38.8% of the link, and with one read waiting at the slow slave the fast reads of its port
-       and of another port fall from about 46% to about 18% of the cycles
    * - Mutant ``m40``
      - Waived, see Mutants

@@ -99,12 +99,8 @@ CASES = [
     ("cocotb_inbound", "dma_window", DEFAULT, []),
     ("cocotb_inbound", "dma_completion_order", DEFAULT, []),
     ("cocotb_inbound", "dma_malformed_requests", DEFAULT, []),
-    ("cocotb_inbound", "dma_slow_slave", DEFAULT,
-     known("every read of a port carries one ARID, so an interconnect that keeps one ID at one "
-           "slave holds the port's fast reads behind its slow one (DR-22, DR-23)")),
-    ("cocotb_inbound", "dma_throughput_two_slaves", DEFAULT,
-     known("one ARID per port is serialized across two slaves, 38.8% of the link (DR-22)")
-     + [regress]),
+    ("cocotb_inbound", "dma_slow_slave", DEFAULT, []),
+    ("cocotb_inbound", "dma_throughput_two_slaves", DEFAULT, [regress]),
     ("cocotb_inbound", "dma_throughput_write_round_trip", DEFAULT, [regress]),
     ("cocotb_inbound", "dma_ordered_write_poll", DEFAULT, []),
     ("cocotb_inbound", "dma_throughput_write_order", DEFAULT, [regress]),
