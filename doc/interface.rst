@@ -968,13 +968,14 @@ DECERR), the Byte Count of the bytes left from its start and its Lower Address, 
 completion of the request is sent. The completions before it leave with their data, and
 ``DMA_AXI_ERROR`` is raised once.
 
-Completion order follows PCIe. The completions of one request leave in address order and are
-never split by another TLP of the inbound engine. Completions of different requests leave in
-any order, in practice the order in which they became whole. A UR or zero-length answer is
+Completion order follows PCIe. Each completion leaves whole, with no beat of another TLP of
+the inbound engine between its beats. The completions of one request leave in address order,
+and completions of other requests may come between them. Completions of different requests
+leave in any order, in practice the order in which they became whole. A UR or zero-length answer is
 whole when its request reaches the completer, so it may pass the completions of an earlier
 read still waiting for R. For example, with MPS 128 a 256-byte read A to a slow slave and a
-64-byte read B to a fast slave, requested in that order, can leave as B, A0, A1, but never as
-A1 before A0, and never with B between the two beats of A0.
+64-byte read B to a fast slave, requested in that order, can leave as B, A0, A1 or A0, B, A1,
+but never with A1 before A0, and never with B between the two beats of A0.
 
 Inbound ordering
 ----------------
