@@ -1088,6 +1088,12 @@ Known issues
        ``contain_slow_read_release``). The top-level tests with two slaves and their figures in
        ``make target-dma-throughput`` are not yet written, so the README gives no top-level
        figure for them
+   * - ``dma_completion_order`` checks the former completion order
+     - The top-level test still expects a port's completions in request order, UR and
+       zero-length answers included, and with R throttled it sees completions of other reads
+       between two completions of one read. The interface specification (Device reads) now
+       allows that, so the test's check is to be changed to address order within each request
+       and whole TLPs
    * - A port's own slow reads
      - A port's reads to a slow slave delay its later reads once they hold every read slot or
        most of the 256-beat read buffer (DR-31), and a slave that stops accepting ARs holds
