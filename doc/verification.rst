@@ -1716,13 +1716,6 @@ Known issues
        passing its data on host memory that does not, and never with the mode set (``make
        target-dma-throughput`` measures 10.6% of the link with the mode set for writes that
        stream over two slaves with a B round trip of 533 cycles)
-   * - Cover points of the device read completer
-     - ``dv/tb/tcl_cover_completer.sv`` binds signals of the completer from before reads took
-       one ID per slot, so the top-level build stops with an unknown ``ready_chunk`` until the
-       bind follows the new completer. The DMA figures above for one ID per slot, and
-       ``dma_completion_order``, ``dma_read_sizes``, ``contain_dma_release``, ``registers`` and
-       the two containment tests of the read queue and the AW head, were run with that one
-       bind file left out of the build
    * - A port's own slow reads
      - A port's reads to a slow slave delay its later reads once they hold every read slot or
        most of the 256-beat read buffer (DR-31), and a slave that stops accepting ARs holds
