@@ -366,6 +366,11 @@ Link state
 take the link down and is released when software releases the port. It is high exactly while
 the port is flushing or contained.
 
+A transmit beat that waits for ``tx_ready_i`` when the port is contained and ``link_up_i`` is
+low is withdrawn, and ``tx_valid_o`` falls without the beat being taken. This is the one
+exception to the valid/ready rule of Signal conventions. The rest of that TLP is never sent, so
+the data link layer discards a TLP it has started, as it must for any TLP that containment cuts.
+
 The data link layer offers whole TLPs on the receive stream. Once it has offered the sop beat of
 a TLP it offers the remaining beats up to eop, even if ``link_up_i`` falls in between, as a data
 link layer that checks LCRC before it forwards a TLP does anyway. The port relies on this,

@@ -77,7 +77,8 @@ the test.
 
 The assertions at the end of ``tcl_rc_top`` watch every external interface in every top-level
 test. Valid must be held with a stable payload until ready on each channel of the host slave,
-the DMA master, the receive and transmit TLP streams and the interrupt record stream, and an
+the DMA master, the receive and transmit TLP streams and the interrupt record stream (except a
+transmit beat that a contained port withdraws once its link is down), and an
 APB setup phase must be followed by its access phase, held until ``apb_pready``. On transmit,
 every beat before eop is full, and outside containment (which may cut a TLP) and the cycle
 after it, a sop starts every TLP and the payload of the beats up to eop equals the header's

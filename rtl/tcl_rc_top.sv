@@ -738,9 +738,11 @@ module tcl_rc_top
       end
     end
 
+    // A contained port withdraws the beat it holds once its link is down
     tx_held :
     assert property (@(posedge clk_i) disable iff (!rst_n)
-        tx_valid_o[port] && !tx_ready_i[port] |=> tx_valid_o[port] && $stable(
+        tx_valid_o[port] && !tx_ready_i[port] && !(link_disable_o[port] && !link_up_i[port])
+        |=> tx_valid_o[port] && $stable(
         {tx_hdr_o[port], tx_data_o[port], tx_sop_o[port], tx_eop_o[port], tx_dw_count_o[port]}
     ));
 
