@@ -715,7 +715,9 @@ before that.
 
 The table of recent peer IDs holds four IDs with the peer count after each one's last write,
 and a flag once that count has retired. A victim is chosen round-robin, and the newest count
-ever evicted is kept for IDs that miss. Host writes always carry the port's requester ID, so
+ever evicted is kept for IDs that miss. A victim whose count has retired never replaces an
+evicted count that has not, because after 2^31 more posted TLPs its stale count would look
+newer in the modulo compare. Host writes always carry the port's requester ID, so
 an IDO entry of another ID never waits for them.
 
 The credit manager answers each class head one cycle after it is shown. In the cycle a class

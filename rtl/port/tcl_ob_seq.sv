@@ -85,9 +85,9 @@ module tcl_ob_seq
   assign take_miss = take_hit == '0;
   assign evicted_age = entry_count_q[victim_q] - evicted_count_q;
 
-  // Keep the newer of the evicted counts; a retired one is always replaced
+  // Keep the newer live count, since a retired victim's stale count can look newer mod 2^32
   assign evict = peer_take_i && take_miss && entry_valid_q[victim_q] &&
-      (evicted_done_q || !evicted_age[OrderSeqBits-1]);
+      (evicted_done_q || (!entry_done_q[victim_q] && !evicted_age[OrderSeqBits-1]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
