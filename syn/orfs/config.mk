@@ -26,6 +26,15 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 
+# Hierarchical synthesis. The ports share one module and the units below stay
+# whole, so ABC maps each of them once and never the flat design.
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE ?= 5000
+export SYNTH_CANONICALIZE_TCL = $(TCL_ROOT)/syn/orfs/canonicalize.tcl
+export TCL_KEEP_UNITS = tcl_port tcl_cpl_reasm tcl_rx_parser tcl_ob_write tcl_ob_read \
+                        tcl_ib_engine tcl_ib_completer tcl_ob_order tcl_tag_tracker \
+                        tcl_host_frontend tcl_regs tcl_p2p_router tcl_dma_master tcl_msg_unit
+
 # Corners
 export CORNER = WC
 export CORNERS = WC BC
