@@ -53,17 +53,18 @@ synth:
 # make synth-size: cells, flops and macros of every instance after Yosys's
 # generic synthesis, one port of the build and the shared units
 SIZE_REPORT = $(BUILD)/size/$(ORFS_VARIANT).txt
+SIZE_MACRO_REPORT = $(BUILD)/size/$(ORFS_VARIANT)_macros.txt
 
 .PHONY: synth-size
 synth-size:
 	@mkdir -p $(BUILD)/size
 	SIZE_PARAMS="PORTS=$(TCL_PORTS) DATA_BITS=$(TCL_DATA_BITS) TAGS=$(TCL_TAGS) \
 	  BUFFER_KIB=$(TCL_BUFFER_KIB) AXI_ID_BITS=$(TCL_AXI_ID_BITS)" \
-	SIZE_MACROS="$(MACROS)" SIZE_REPORT=$(SIZE_REPORT) \
+	SIZE_MACROS="$(MACROS)" SIZE_REPORT=$(SIZE_REPORT) SIZE_MACRO_REPORT=$(SIZE_MACRO_REPORT) \
 	$(YOSYS) -q -l $(BUILD)/size/$(ORFS_VARIANT).log -c syn/orfs/size.tcl
 	@grep -q '^tcl_size tcl_rc_syn ' $(SIZE_REPORT) || \
 		{ echo "synth-size: no total in $(SIZE_REPORT)"; exit 1; }
-	@echo "synth-size: $(SIZE_REPORT)"
+	@echo "synth-size: $(SIZE_REPORT) and $(SIZE_MACRO_REPORT)"
 
 # make gate: the top-level smoke test on the synthesized netlist of the
 # smallest build, in Icarus Verilog from X. The netlist is made again when a

@@ -33,7 +33,7 @@ set groups {
   id_count_tables    {}                                {}                                {cells *u_id_target*count_q*}
   rx_ready           {}                                {}                                {ports rx_ready_o*}
   queue_head_barrier {cells {*u_ob_order/*u_queue*mem_q* *u_ob_order/*u_queue*u_buffer*}} {} {}
-  peer_decode        {cells *u_rx_parser*}             {cells u_rc.u_p2p_router/*}       {cells *u_ib_engine*}
+  peer_decode        {cells *u_rx_parser*}             {cells u_rc.u_p2p_router/*}       {}
 }
 
 foreach {name from through to} $groups {

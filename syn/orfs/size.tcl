@@ -18,6 +18,19 @@ set ::env(DESIGN_NAME) $top
 set ::env(TCL_KEEP_UNITS) {}
 source syn/orfs/canonicalize.tcl
 
+# Macro of every RAM tile, by the path of the module around it
+set report [open $::env(SIZE_MACRO_REPORT) w]
+foreach macro $::env(SIZE_MACROS) {
+  foreach cell [split [string trim [tee -q -s result.string select -list t:$macro]] "\n"] {
+    if {$cell eq ""} {
+      continue
+    }
+    set module [lindex [split $cell /] 0]
+    puts $report "tcl_macro [string range $module [expr {[string first \$ $module] + 1}] end] $macro"
+  }
+}
+close $report
+
 synth -top $top -noabc -run :check
 opt_clean -purge
 
