@@ -44,6 +44,8 @@ help:
 	@echo "            target-link-throughput, target-ur-flood, target-write-throughput,"
 	@echo "            target-containment and target-dma-throughput)"
 	@echo "make synth  OpenROAD flow synthesis and setup slack of one build (outside CI)"
+	@echo "make synth-size  cells, flops and macros per instance after generic synthesis"
+	@echo "make gate   smoke test on the min build's synthesized netlist in Icarus (outside CI)"
 	@echo "make model  Murphi protocol models (dv/murphi/model.mk)"
 	@echo "make format verible-verilog-format on every SystemVerilog file"
 

@@ -30,6 +30,14 @@ Targets
        the run.
    * - ``make model``
      - the Murphi models, through ``dv/murphi/model.mk``
+   * - ``make synth``
+     - the OpenROAD flow's synthesis of one build on ASAP7 and its setup timing at the slow
+       corner (see Synthesis below and the timing chapter). Outside CI.
+   * - ``make synth-size``
+     - cells, flops and macros of every instance after Yosys's generic synthesis. Outside CI.
+   * - ``make gate``
+     - the top-level ``smoke`` test on the synthesized netlist of the min build, in Icarus
+       Verilog. Outside CI.
    * - ``make format``
      - ``verible-verilog-format --inplace`` on every SystemVerilog file
 
@@ -69,6 +77,51 @@ builds the configuration struct with ``tcl_pkg::tcl_cfg_make``.
      - 1024
      - 256
      - 12
+
+Synthesis
+---------
+
+``make synth`` runs the OpenROAD flow scripts in ``$FLOW_HOME`` on ``syn/tcl_rc_syn.sv`` with
+the configuration in ``syn/orfs/config.mk`` and works in ``build/orfs``. With no arguments it
+synthesizes the default build. A build is picked with ``TCL_PORTS``, ``TCL_DATA_BITS``,
+``TCL_TAGS``, ``TCL_BUFFER_KIB`` and ``TCL_AXI_ID_BITS``, for example::
+
+    make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32 TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4
+
+``ORFS_CORES`` sets the flow's ``NUM_CORES`` and defaults to the machine's core count, at most
+eight. ``ORFS_BUILD`` moves the flow's work folder. The target prints the cell count, the macro
+count, the worst setup slack and the TNS at the slow corner, the slack of the paths that the
+timing chapter follows by name, and the run times of the two Yosys steps. It fails when the
+flow fails, and when the cell, macro or slack line is missing from the report or does not
+parse.
+
+The flow keeps the hierarchy in synthesis. ``syn/orfs/canonicalize.tcl`` runs in the flow's
+first Yosys step. slang gives every instance a module of its own, so the script points every
+root port at the module of port 0 once it has compared their bodies (generated names aside),
+and it marks the units in ``TCL_KEEP_UNITS`` to be kept whole. ABC then maps one port, not
+four, and never the whole design at once.
+
+``make synth-size`` reads the same sources into Yosys, shares the ports the same way and runs
+Yosys's generic synthesis without ABC (``synth -noabc``). It writes one line per instance to
+``build/size/<variant>.txt`` with the cells, flops and macros of the instance and everything
+below it, and then those of the instance alone. ``build/size/<variant>_macros.txt`` lists the
+macro of every RAM tile with the path of its wrapper.
+
+Gate-level check
+----------------
+
+``make gate`` runs the top-level ``smoke`` test (``dv/top/cocotb_smoke.py``) on the
+synthesized netlist of the min build, which it makes with ``make synth`` when the netlist is
+missing or older than a source. Icarus Verilog simulates the netlist (``1_2_yosys.v``, since
+this flow version writes no ``1_synth.v``) with the platform's RVT cell models and our own macro models from ``rtl/asap7``. Every flop
+and RAM starts at X. The bench top ``syn/gate/tcl_gate_top.sv`` has the ports of
+``dv/tb/tcl_tb_top.sv`` with plain integer sizes, because Icarus cannot read members of the
+configuration struct in constant expressions. It also copies each port's credit structs into
+plain struct variables, because Icarus reads a member of an element of a packed struct array
+as X. ``syn/gate/cocotb_gate.py`` runs the smoke test unchanged. Beside it, the same test checks at the first clock edge after reset ends, and
+again once that edge has settled, that every valid and ready, ``link_disable_o``,
+``apb_pready``, ``irq_valid_o`` and every field of ``fc_release_o`` are 0 or 1. The target
+fails on any failure of the test, on a missing netlist or cell model, and when no test ran.
 
 Lint waivers
 ------------

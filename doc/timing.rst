@@ -27,7 +27,9 @@ described by the platform's LEF and Liberty files.
      - Flow configuration. Build sizes are set with ``TCL_PORTS``,
        ``TCL_DATA_BITS``, ``TCL_TAGS``, ``TCL_BUFFER_KIB`` and
        ``TCL_AXI_ID_BITS``, and each build gets its own flow variant
-       (``p1_d512_t256_b64_i8`` for one port at default sizes).
+       (``p4_d512_t256_b64_i8`` for the default build).
+   * - ``syn/orfs/canonicalize.tcl``
+     - Shares one port module among the ports and marks the units kept whole in synthesis
    * - ``syn/orfs/constraint.sdc``
      - Clock and port delays
    * - ``syn/orfs/pre_floorplan.tcl``
@@ -35,8 +37,12 @@ described by the platform's LEF and Liberty files.
    * - ``syn/orfs/report_timing.tcl``
      - Cell and macro counts, WNS and TNS, the 400 worst endpoints and the
        20 worst paths at WC
+   * - ``syn/orfs/report_paths.tcl``
+     - The worst path of each named group below
+   * - ``syn/orfs/size.tcl``
+     - Cells, flops and macros per instance after generic synthesis (``make synth-size``)
    * - ``syn/orfs/orfs.mk``
-     - The ``synth`` target
+     - The ``synth``, ``synth-size`` and ``gate`` targets
 
 The configuration uses the slang frontend, ``SYNTH_ARGS = -noabc`` and an
 empty ``ADDER_MAP_FILE``. The flow still maps gates with ABC after the
@@ -45,6 +51,20 @@ the macros' Liberty files added to its cell libraries. The flow's slang
 frontend treats every cell named in ``ADDITIONAL_LIBS`` as a black box, so
 the macro names in ``tcl_sram_macro`` and ``tcl_regfile_macro`` bind to the
 Liberty views.
+
+Synthesis is hierarchical (``SYNTH_HIERARCHICAL = 1``). When the flow flattened the design,
+ABC mapped every port at once and ran for hours without a result. slang elaborates each
+instance into a module of its own, so the four ports arrive as four identical modules.
+``canonicalize.tcl`` runs in the flow's first Yosys step and points every port instance at
+the module of port 0, once it has found the dumps of each port's modules equal to those of
+port 0 with generated names left out. It then sets ``keep_hierarchy`` on the units named in
+``TCL_KEEP_UNITS``: the port, the reassembly engine, the receive parser, the write and read
+engines, the inbound engine and completer, the ordering queues, the tag tracker, the host front
+end, the registers, the peer router, the DMA master and the message unit. The flow also keeps
+modules above ``SYNTH_MINIMUM_KEEP_SIZE`` (set to 5,000 NAND2 equivalents), but in the runs
+below no further module reached it, and every other module was flattened into the unit around
+it. ABC then maps each kept module on its own, and one port only once.
+The ABC pass of this Yosys maps one module after another, so ``NUM_CORES`` does not shorten it.
 
 Every input except ``clk_i`` has an input delay of at most 562.8 ps (30% of
 the period) and at least 0, and every output has the same output delays.
@@ -61,120 +81,334 @@ buffered.
 Running it
 ----------
 
-``make synth`` synthesizes one build with the flow and prints its cell count,
-macro count, worst slack and TNS. It runs outside CI. The default is the
-default build (four ports), and a smaller build is picked on the command line,
-for example ``make synth TCL_PORTS=1``. It needs ``FLOW_HOME`` and works in
-``build/orfs``.
+``make synth`` synthesizes one build with the flow and prints its cell count, macro count,
+worst slack and TNS at WC, the slack of the named paths below and the run times of the two
+Yosys steps (see the build chapter). It runs outside CI and works in ``build/orfs``. With no
+arguments it synthesizes the default build, and a smaller build is picked on the command line,
+for example ``make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32 TCL_BUFFER_KIB=8
+TCL_AXI_ID_BITS=4`` for the min build (flow variant ``p1_d256_t32_b8_i4``).
 
-The results below were produced step by step, from the repository root::
-
-    make -C build/orfs -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/orfs/config.mk \
-        NUM_CORES=2 TCL_TAGS=256 TCL_BUFFER_KIB=64 TCL_AXI_ID_BITS=8 synth
-    make -C build/orfs -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/orfs/config.mk \
-        NUM_CORES=2 TCL_TAGS=256 TCL_BUFFER_KIB=64 TCL_AXI_ID_BITS=8 \
-        results/asap7/tcl_rc_syn/p1_d512_t256_b64_i8/2_1_floorplan.odb
-    make -C build/orfs -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/orfs/config.mk \
-        NUM_CORES=2 TCL_TAGS=256 TCL_BUFFER_KIB=64 TCL_AXI_ID_BITS=8 run \
-        RUN_SCRIPT=$PWD/syn/orfs/report_timing.tcl RUN_LOG_NAME_STEM=tcl_timing_floorplan \
-        TCL_ODB=2_1_floorplan.odb TCL_SDC=1_synth.sdc
-
-The small build uses the defaults of ``config.mk`` (one port, 512 bits,
-32 tags, 8 KiB, 4-bit IDs) and flow variant ``p1_d512_t32_b8_i4``.
+The SDC names the clock period through a Tcl variable, which the flow's period extraction for
+ABC does not read, so ABC mapped the runs below without a delay target (no ``-D`` in
+``1_2_yosys.log``). The slacks are those of OpenSTA on the mapped netlist and are not affected,
+but ABC may do better once it gets the period.
 
 Results
 -------
 
-Both builds in the table have one port and 512-bit data. They were taken on
-an earlier state of the RTL, before the tables indexed by tag and ID moved into
-RAMs (see below), so they must be taken again on the final RTL. The times were
-taken on a shared machine with two cores given to the flow.
-
-Two later runs have no figure yet. The four-port default build
-(``make synth``), on the RTL before the RAM changes and the router, was stopped
-still in ABC mapping 3 hours 32 minutes after it started, 3 hours 7 minutes of
-it in ABC, with about 1.5 GB of memory in ABC.
-The one-port build at the default sizes, with the deadline table, tag free
-lists, ID chain tails and successors, cell free FIFOs and poison flags in RAMs
-but the ready FIFO and chain owners still in flops, was run as::
-
-    make synth TCL_PORTS=1 ORFS_CORES=2 ORFS_BUILD=$PWD/build/orfs
-
-and was still in ABC mapping 1 hour 49 minutes after it started, 1 hour 32
-minutes of it in ABC. ABC got about half a core under the load of the machine.
+The runs below started from commit ``cea995d`` of ``main`` on a shared machine (8 cores, load
+average about 30 from other jobs), with ``ORFS_CORES=4`` for the default build and
+``ORFS_CORES=2`` for the min build.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 36 36
+   :widths: 40 30 30
 
    * - Result
-     - 32 tags, 8 KiB, 4-bit IDs
-     - 256 tags, 64 KiB, 8-bit IDs
-   * - Cells after synthesis, macros included
-     - 105,732
-     - 240,273
-   * - Cells after floorplan, tie cells added
-     - 109,734 and 32 macros
-     - 249,937 and 20 macros
+     - Default build (``make synth``)
+     - Min build (``make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32 TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4``)
+   * - Standard cells
+     - not finished
+     - 286,847
    * - Flops
-     - 18,098
-     - 37,820
+     - not finished
+     - 50,429
    * - Macros
-     - 32 fakeram7_128x64 (cell buffer)
-     - 8 fakeram7_256x256 (cell buffer), 12 fakeregfile_128x64 (cell links,
-       per-tag list table of ``tcl_reasm_rmw``, sequencer records, issue
-       table)
-   * - Synthesis time
-     - 6 min
-     - 63 min (47 min of CPU)
-   * - Floorplan time (``2_1_floorplan``)
-     - 14 min
-     - 14 min
-   * - Worst slack at WC after floorplan
-     - +210.7
-     - +269.9
-   * - WNS and TNS at WC after floorplan
+     - not finished
+     - 118
+   * - Worst setup slack at WC
+     - not finished
+     - +61.2 ps
+   * - WNS and TNS at WC
+     - not finished
      - 0 and 0
-     - 0 and 0
+   * - Yosys run time (canonicalize and synthesis)
+     - more than 2 h 25 min, stopped in ABC
+     - 17 s and 25 min 48 s, of which 16 min 33 s in ABC
+   * - Peak memory of Yosys
+     - 1.8 GB before ABC
+     - 0.7 GB
 
-No path misses 1876 ps in either build. The floorplan's timing repair found
-no setup violation and left the netlist unchanged apart from tie cells.
-These figures carry no wire delay, because nothing is placed yet, and ABC has
-already buffered the large fanouts. The slack that remains is what placement
-and routing can spend on wires.
+The default build has no figure yet. The first run, with the units above kept, shared
+the four ports and mapped the reassembly engine in about 5 minutes and the DMA master in about
+2, and then stayed in ABC on the host front end (``tcl_host_frontend``, 105,000 generic cells,
+most of them the per-ID tables of ``tcl_ar_queue`` and ``tcl_id_target``) for more than two
+hours, with about a third of a core. After 75 minutes we started a second run that also keeps
+the host front end's parts (``tcl_ar_queue``, ``tcl_id_target``, ``tcl_host_write``,
+``tcl_r_merge``, ``tcl_ar_decode``) and the larger parts of the router, the reassembly engine,
+the write engine and the ordering queues. It was in ABC on ``tcl_ar_queue`` when both runs were
+stopped. The remaining ABC work of the first run (every unit after the host front end) took
+about 10 minutes in the min build. The min build, with the same hierarchy, finished in 26
+minutes.
+
+The worst path of the min build starts at the port's containment state (``tcl_contain``
+``state_o``), which fans out through an inverter to 37 loads, enters the inbound engine, runs
+through the completion handshake of the ordering queues and back into the inbound engine's
+non-posted FIFO (``u_np_lane.u_np_fifo``, the read-bank flop of its RAM), 30 cells deep in all.
+It meets 1876 ps with 61.2 ps to spare and no wire delay, so it is the first path to watch
+after placement. Registering the containment state where each unit samples it would take
+most of it away.
+
+RAM macros
+----------
+
+Every RAM wrapper of the default build becomes the macros below. The list comes from the
+generic synthesis netlist of ``make synth-size`` (``build/size/<variant>_macros.txt``), which
+elaborates the same RAM wrappers as the flow. The flow's netlist of the min build has 118
+macros from the same wrappers at its smaller sizes (16 ``fakeram7_128x64`` for the cells). The
+counts are per port, except for the peer router, which exists once. They agree with the RAM
+table of the architecture chapter, except that the reassembly engine's ready FIFO, listed
+there in flops, now keeps all but its two oldest entries in two RAM banks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 30 20
+
+   * - RAM wrapper instance
+     - Macro
+     - Count
+   * - ``u_cpl_reasm.u_buffer.gen_bank[0..3].u_bank`` (cells)
+     - ``fakeram7_256x256``
+     - 2 each, 8
+   * - ``u_cpl_reasm.u_buffer.u_link`` (cell links)
+     - ``fakeregfile_128x64``
+     - 2
+   * - ``u_cpl_reasm.u_buffer.u_poison``
+     - ``fakeregfile_32x46``
+     - 1
+   * - ``u_cpl_reasm.u_alloc.gen_bank[0..3].u_free`` (cell free FIFOs)
+     - ``fakeregfile_32x46``
+     - 2 each, 8
+   * - ``u_cpl_reasm.u_rmw.u_dyn`` (tag progress)
+     - ``fakeregfile_128x64``
+     - 4
+   * - ``u_cpl_reasm.u_sequencer.u_records`` (done records)
+     - ``fakeregfile_128x64``
+     - 4
+   * - ``u_cpl_reasm.u_order.u_tails``, ``u_next`` and ``u_ids`` (ID chains)
+     - ``fakeregfile_32x46``
+     - 2 each, 6
+   * - ``u_cpl_reasm.u_order.u_ready.gen_bank[0..1].u_bank`` (ready FIFO)
+     - ``fakeregfile_32x46``
+     - 1 each, 2
+   * - ``u_cpl_reasm.u_barrier.u_held`` (barrier queue)
+     - ``fakeregfile_128x64``
+     - 1
+   * - ``u_tag_tracker.u_issue_table``
+     - ``fakeregfile_128x64``
+     - 4
+   * - ``u_tag_tracker.u_short_list.gen_bank[0..1].u_bank`` (tag free list)
+     - ``fakeregfile_32x46``
+     - 1 each, 2
+   * - ``u_tag_tracker.u_timer_wheel.u_deadline_table``
+     - ``fakeregfile_64x64``
+     - 1
+   * - ``u_ob_write.u_data`` (posted data rows)
+     - ``fakeregfile_128x64``
+     - 16
+   * - ``u_ob_write.u_rows`` (row strobes and addresses)
+     - ``fakeregfile_128x64``
+     - 4
+   * - ``u_ob_order.gen_cpl[0..1].u_queue.u_fifo`` (completion data)
+     - ``fakeregfile_128x64``
+     - 12 each, 24
+   * - ``u_ib_engine.u_posted_data_fifo``
+     - ``fakeregfile_128x64``
+     - 16
+   * - ``u_ib_engine.u_posted_fifo`` (posted headers)
+     - ``fakeregfile_32x46``
+     - 9
+   * - ``u_ib_engine.u_np_lane.u_np_fifo`` (non-posted headers)
+     - ``fakeregfile_32x46``
+     - 8
+   * - ``u_ib_completer.u_beat_fifo`` (device read data)
+     - ``fakeregfile_32x46``
+     - 12
+   * - One port
+     - 
+     - 132
+   * - ``u_p2p_router.gen_source[0..3].u_posted`` and ``u_cpl`` (peer buffers)
+     - ``fakeregfile_32x46``
+     - 15 each, 120
+
+The four ports and the router give 648 macros. A peer buffer of 16 beats of about 650 bits
+takes 15 macros of 32 words, half of each unused, because the register file macros are at
+most 64 bits wide.
 
 Size of the build
 -----------------
 
-The flow flattens the design before ABC maps it, so ABC sees every port at once and its run
-time grows with the whole block. Four ports at the default sizes are about four times the
-one-port build plus the host front end. Most of a port is data path (the 512-bit realigners,
-skid buffers and FIFO read buffers), but the largest single items were tables indexed by tag or
-by AXI ID that sat in flops, each with a write decoder and a 256-way read mux per read port.
-These tables are the ones worth moving, because a small register file macro replaces all
-three.
+``make synth-size`` counts the cells, flops and macros of every instance after Yosys's generic
+synthesis (gates before ABC, so the counts are larger than the mapped ones). The table gives
+the default build at commit ``cea995d`` of ``main``, one port and the units shared by all
+ports. The rows from the ordering queues to the credit manager are parts of the port. The block
+has four ports, so it holds about 999,000 generic cells, 259,000 flops and 648 macros.
 
-We moved the following into RAM wrappers. A ``tcl_ram_1r1w`` above 512 bits now goes to the
-register file macros, which takes the timer wheel's deadline table, the tag free list banks and
-the ID chain tails out of flops. The reassembly engine keeps its cell free FIFOs, its poison
-flags, and the successor and owning ID of each chained tag in RAMs. Its ready FIFO keeps the two
-oldest tags in a front register and the rest in two RAM banks, so a tag still leaves one cycle
-after its push, and ``make target-latency`` still measures 8 cycles. The per-tag ID compare of
-the chains became an open flag per AXI ID.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
 
-Two groups of flop tables remain. The host front end keeps a count and a target per 8-bit ID in
-``tcl_id_target`` (once for reads and once for writes) and a held count and chain tail per ID in
-``tcl_ar_queue``. Each table has up to four reads per cycle, which a 1R1W macro cannot serve,
-but they exist once per block and do not grow with the port count. The tag tracker keeps the
-three-bit state of every tag in flops, because five owners write it and the reassembly engine
-and timer wheel read any entry of it in any cycle.
+   * - Instance
+     - Cells
+     - Flops
+     - Macros
+   * - Root port (``tcl_port``), one of four
+     - 180,480
+     - 53,864
+     - 132
+   * - Ordering queues (``tcl_ob_order``)
+     - 37,459
+     - 14,458
+     - 24
+   * - Receive parser (``tcl_rx_parser``)
+     - 19,360
+     - 10,808
+     - 0
+   * - Write engine (``tcl_ob_write``)
+     - 26,271
+     - 7,947
+     - 20
+   * - Reassembly engine (``tcl_cpl_reasm``)
+     - 32,629
+     - 6,035
+     - 36
+   * - Inbound completer (``tcl_ib_completer``)
+     - 14,630
+     - 5,348
+     - 12
+   * - Inbound engine (``tcl_ib_engine``)
+     - 17,234
+     - 4,006
+     - 33
+   * - Error log (``tcl_err_log``)
+     - 10,623
+     - 2,283
+     - 0
+   * - Read engine (``tcl_ob_read``)
+     - 3,010
+     - 1,106
+     - 0
+   * - Tag tracker (``tcl_tag_tracker``)
+     - 13,588
+     - 1,010
+     - 7
+   * - Credit manager, admission, containment and the port's own logic
+     - 5,676
+     - 863
+     - 0
+   * - Peer router (``tcl_p2p_router``)
+     - 126,915
+     - 19,940
+     - 120
+   * - Host front end (``tcl_host_frontend``)
+     - 104,792
+     - 15,438
+     - 0
+   * - Registers (``tcl_regs``)
+     - 36,558
+     - 5,203
+     - 0
+   * - DMA master (``tcl_dma_master``)
+     - 7,022
+     - 2,655
+     - 0
+   * - Message unit (``tcl_msg_unit``)
+     - 1,806
+     - 273
+     - 0
+   * - One port and the shared units
+     - 457,575
+     - 97,375
+     - 252
 
-Paths with the least margin
----------------------------
+A 512-bit beat with its header is about 650 bits, and most of the flops are such beats held in
+pipeline stores. In one port, the ordering queues keep three ``tcl_skid`` buffers (1,300
+flops each), the read buffers of the two completion FIFOs (1,427 each), and two non-posted
+FIFOs in flops just under the 4,096-bit RAM limit (3,613 and 2,855). The receive parser keeps
+three 4-beat peer FIFOs (2,607 flops each) and a 3-beat completion FIFO (1,821). The write
+engine's TLP reader holds a 4-beat row FIFO (2,611) and a realigner (1,299), and the inbound
+completer another realigner (1,297) and its 32-entry read FIFO (2,032). Of the shared units,
+the peer router keeps a two-beat read buffer in front of each of its eight RAM beat FIFOs
+(1,303 flops each) and a two-entry non-posted FIFO per source (1,302 each). A peer beat is
+thus held in the receive parser, in the router's RAM and in its read buffer. The host front
+end's per-ID tables (``tcl_id_target`` twice and the held counts and chain tails of
+``tcl_ar_queue``) are 9,852 and 3,523 flops with wide read multiplexers, 62,636 and 22,322
+cells. They need up to four reads a cycle, which a 1R1W macro cannot give.
+
+No store in the synthesis scripts or in the common blocks could move into a RAM wrapper
+without a change in behaviour. A ``tcl_fifo`` in RAM takes two cycles more from push to head,
+its two-entry read buffer stays in flops, and several of the FIFOs above sit inside a credit
+loop sized to their depth (the row FIFO of the write engine's reader is one), so lowering the
+flop limit of ``tcl_fifo`` would cost throughput there. ``tcl_skid`` and ``tcl_read_buffer``
+need both of their entries for one transfer a cycle. The counts after this work are therefore
+those in the table. The stores above that could move are listed with their owners as known
+issues in the verification chapter.
+
+Paths followed by name
+----------------------
+
+The RTL behind the first rows of the table in the next section has changed since it was
+timed. ``syn/orfs/report_paths.tcl`` (run by ``make synth``) reports the worst path of each
+group below on the current RTL, as ``tcl_path`` lines in ``tcl_paths_synth.log``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 25 25
+
+   * - Path
+     - Group
+     - Min build
+     - Default build
+   * - APB decode into the counter clears (from ``apb_*`` to ``tcl_regs`` ``counter_q``)
+     - ``apb_to_counters``
+     - +377.3
+     - not run
+   * - Any path into the counters
+     - ``counter_clears``
+     - +73.1
+     - not run
+   * - Reassembly ready-FIFO pick (from ``tcl_reasm_order``)
+     - ``ready_fifo_pick``
+     - +1010.5
+     - not run
+   * - ``s_axi_rready`` into the per-ID counts of ``tcl_id_target``
+     - ``rready_to_id_counts``
+     - +895.4
+     - not run
+   * - Any path into the per-ID counts
+     - ``id_count_tables``
+     - +807.1
+     - not run
+   * - ``rx_ready_o``
+     - ``rx_ready``
+     - +1069.7
+     - not run
+   * - Barrier compare at a queue head (from the ordering queues' FIFO heads)
+     - ``queue_head_barrier``
+     - +597.9
+     - not run
+   * - Peer decode (from the receive parser through the peer router)
+     - ``peer_decode``
+     - +915.4
+     - not run
+
+Each group gives the worst path among all paths that match it, so the path named in the first
+column has at least that slack. In the min build the worst path from the queue heads ends in
+the completion reservation count of the ordering queues, and the worst path from the receive
+parser through the router runs from its peer FIFO into the router's beat FIFO, not through the
+window decode. ``rx_ready_o`` now comes straight from a flop (1069.7 ps is the output delay budget left after
+the clock-to-output of that flop). The APB address still reaches the counters, through the
+port's register decode and back into ``tcl_regs``, but with 377.3 ps to spare in the min build.
+The worst paths into the counters and into the per-ID counts start at the containment state of
+a port, like the worst path of the build.
+
+Paths found on the earlier RTL
+------------------------------
 
 The table groups the 20,000 worst endpoints of the default-size port by start
-and end module, in order of slack. They were taken from the synthesized
-netlist, which has the same slacks as the floorplan. The first two groups hold the 20 worst paths
+and end module, in order of slack, on the RTL before the tables indexed by tag and ID moved
+into RAMs. They were taken from the synthesized netlist of a one-port flat run at 512 bits,
+which has the same slacks as the floorplan. The first two groups hold the 20 worst paths
 of the build. The others are the worst paths between flops, which do not
 depend on the assumed port delays. Each row gives the RTL cause and the change
 we ask for. None of them fails today, but the first three have less than
@@ -284,10 +518,10 @@ need no RTL change.
 What was not run
 ----------------
 
-Placement, clock tree synthesis, global and detailed routing and the flow's
-repair steps after the floorplan were not run, so there is no wire delay, no
-clock skew and no hold repair in these figures. Macro placement, tap cells and
-the power grid (the later floorplan steps) were not run either. The four-port
-default build did not finish synthesis, and builds with 256-bit data or more
-than 256 tags were not synthesized. Nothing in the RTL was refused by the flow. slang read
-every file and Yosys reported no problem in its check.
+Placement, clock tree synthesis, routing and the flow's repair steps were not run on the
+builds above, so there is no wire delay, no clock skew and no hold repair in these figures,
+and hold was not reported for the min build. The four-port default build did not finish
+synthesis, so it has no cell count, no slack and no figure for the named paths, and its RAM
+list comes from the generic synthesis of ``make synth-size``. Builds with more than 256 tags
+were not synthesized. Nothing in the RTL was refused by the flow. slang read every file and
+Yosys reported no problem in its check of the min build.

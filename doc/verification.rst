@@ -1022,11 +1022,25 @@ Known issues
    * - ``make coverage`` and ``make formal``
      - Not yet set up as targets, they follow once every unit runs at the top level
    * - ``make synth`` on the full four-port build
-     - Missed. The run on two cores of a shared machine, on the RTL before the reassembly
-       tables moved into RAMs, was stopped still in ABC mapping after 3 hours 32 minutes, and a
-       one-port run at the default sizes was stopped in ABC after about two hours. There is no
-       cell count and no slack for it yet and 533 MHz is not shown for the full
-       design. Only one-port builds have figures (see the timing chapter)
+     - Missed. ``make synth`` with the hierarchy kept and the four ports sharing one module mapped
+       the reassembly engine and the DMA master and then stayed in ABC on the host front end for
+       more than two hours on a loaded machine. A second run that also keeps the host front end's
+       parts was in ABC on ``tcl_ar_queue`` when it was stopped. There is no cell count and no
+       slack for the default build, and 533 MHz is shown only for the min build (see the timing
+       chapter)
+   * - Setup margin of the containment state
+     - The worst path of the min build (``make synth`` of that build) runs from a port's
+       containment state through the inbound engine and the ordering queues' completion
+       handshake back into the inbound engine, and meets 1876 ps with 61.2 ps to spare before
+       any wire delay
+   * - Flop stores of whole beats
+     - After generic synthesis (``make synth-size``) one default port holds 53,864 flops and
+       the shared units 43,511, mostly 512-bit beats in skid buffers, FIFO read buffers, FIFOs
+       under the 4096-bit RAM limit and realigners (see the timing chapter). None could move
+       into a RAM without adding cycles, so none has moved
+   * - Gate-level check on larger builds
+     - ``make gate`` simulates the netlist of the min build only. The default build's netlist
+       has not been simulated
    * - ``make pnr``
      - Not set up and not run
    * - A TLP on the link when containment starts
@@ -1036,7 +1050,8 @@ Known issues
      - Every line keeps a header sideband and a barrier, though only first beats need them. A
        separate header FIFO would save about a fifth of the completion RAM
    * - The barrier test at a queue head
-     - A 32-bit compare behind the FIFO read mux, not yet timed on its own
+     - A 32-bit compare behind the FIFO read mux. In the min build its worst path has 597.9 ps
+       to spare (``make synth``).
    * - A port out of tags, cells or NP queue space
      - Reads for it wait in the front end's 32-entry read queue, and AR stalls for every port
        once all 32 entries wait
@@ -1096,7 +1111,8 @@ Known issues
        link state across the reset is at fault is open
    * - Timing of the peer decode
      - The router's window decode result reaches the inbound engine's inputs through logic in
-       the receive parser that has not been timed, like the rest of the full build
+       the receive parser. In the min build every path from the receive parser through the
+       router has at least 915.4 ps to spare (``make synth``). The default build has not been timed
    * - Release while a read waits in the read queue
      - The specification lets a release be taken while a read for the port still waits in the
        front end's read queue. The reference model cannot tell such a read from one the port

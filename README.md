@@ -73,14 +73,21 @@ and an unthrottled TLP side.
 | Device reads of one bus beat, device writes of MPS bytes at MPS 128, 256 and 512 | none stated, the link needs 92.4% | 100% of the cycles carry a completion or W beat, default and small build | `make target-dma-throughput` |
 | Answers after a fatal error | within the timeout plus 64 cycles | 1127 cycles worst against 4160 (timeout of 4096 cycles), over 536 outstanding reads and writes | `make target-containment` |
 
-Synthesis through the OpenROAD flow on ASAP7 (`make synth`, before placement) has not yet
-given a figure for the four-port default build. Its run on two cores of a shared machine, on
-the RTL before the tables below moved into RAMs, was stopped still in ABC mapping after 3 hours
-32 minutes. An earlier `make synth TCL_PORTS=1 TCL_TAGS=32 TCL_BUFFER_KIB=8
-TCL_AXI_ID_BITS=4`, without the inbound path, containment and the router, reported 139,988
-cells and a worst slack of +284 ps at 533 MHz. Tables indexed by tag or AXI ID have since moved
-from flops into register file macros to make the full build smaller (see the timing chapter of
-the specification). Placement and routing have not been run.
+Synthesis through the OpenROAD flow on ASAP7 at 533 MHz, before placement, on commit `cea995d`
+of `main`:
+
+| Build | Standard cells | Macros | Worst setup slack (WC) | TNS (WC) | Yosys time | Make target |
+| --- | --- | --- | --- | --- | --- | --- |
+| Default, four ports | not finished | 648 (`make synth-size`) | not finished | not finished | stopped in ABC after more than 2 h on 4 cores | `make synth` |
+| Min, one port, 256 bits, 32 tags, 8 KiB | 286,847 | 118 | +61.2 ps | 0 | 26 min on 2 cores | `make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32 TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4` |
+
+The synthesized netlist of the min build passes the top-level `smoke` test in Icarus Verilog,
+started from X in every flop and RAM, with every control output known at the first clock edge
+after reset (`make gate`, 17 minutes on the loaded machine).
+The default build's synthesis shares one module among the four ports and keeps the large units
+whole, but ABC did not finish the host front end's per-ID tables within the time the machine
+allowed. Its macro count comes from `make synth-size`, which also gives the size of every unit
+(see the timing chapter of the specification).
 
 ## Running
 
