@@ -47,6 +47,12 @@ def main():
         always=True,
         log_file=arguments.build / "build.log",
     )
+    # A size that does not match the netlist shows only as an Icarus port warning
+    log = (arguments.build / "build.log").read_text()
+    mismatches = [line for line in log.splitlines() if "expects" in line and " bit" in line]
+    if mismatches:
+        sys.exit("gate: port widths differ from the netlist:\n" + "\n".join(mismatches))
+
     # The runner hands its own sys.path to the simulator as PYTHONPATH
     sys.path[:0] = [str(REPO / "dv"), str(GATE)]
     environment = {f"TCL_{name}": value for name, value in parameters.items()}
