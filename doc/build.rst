@@ -121,7 +121,8 @@ plain struct variables, because Icarus reads a member of an element of a packed 
 as X. ``syn/gate/cocotb_gate.py`` runs the smoke test unchanged. Beside it, the same test checks at the first clock edge after reset ends, and
 again once that edge has settled, that every valid and ready, ``link_disable_o``,
 ``apb_pready``, ``irq_valid_o`` and every field of ``fc_release_o`` are 0 or 1. The target
-fails on any failure of the test, on a missing netlist or cell model, and when no test ran.
+fails on any failure of the test, on a missing netlist or cell model, on a port whose width
+differs from the netlist's, and when no test ran.
 
 Lint waivers
 ------------
