@@ -123,23 +123,25 @@ average about 30 from other jobs), with ``ORFS_CORES=4`` for the default build a
      - not finished
      - 0 and 0
    * - Yosys run time (canonicalize and synthesis)
-     - more than 2 h 25 min, stopped in ABC
+     - first run stopped in ABC after 1 h 46 min
      - 17 s and 25 min 48 s, of which 16 min 33 s in ABC
    * - Peak memory of Yosys
-     - 1.8 GB before ABC
+     - 1.8 GB (first run, until it was stopped)
      - 0.7 GB
 
-The default build has no figure yet. The first run, with the units above kept, shared
-the four ports and mapped the reassembly engine in about 5 minutes and the DMA master in about
-2, and then stayed in ABC on the host front end (``tcl_host_frontend``, 105,000 generic cells,
-most of them the per-ID tables of ``tcl_ar_queue`` and ``tcl_id_target``) for more than two
-hours, with about a third of a core. After 75 minutes we started a second run that also keeps
-the host front end's parts (``tcl_ar_queue``, ``tcl_id_target``, ``tcl_host_write``,
-``tcl_r_merge``, ``tcl_ar_decode``) and the larger parts of the router, the reassembly engine,
-the write engine and the ordering queues. It was in ABC on ``tcl_ar_queue`` when both runs were
-stopped. The remaining ABC work of the first run (every unit after the host front end) took
-about 10 minutes in the min build. The min build, with the same hierarchy, finished in 26
-minutes.
+The default build has no figure yet. The first run shared the four ports, mapped the
+reassembly engine in about 5 minutes and the DMA master in about 2, and then stayed in ABC on
+the host front end (``tcl_host_frontend``, 105,000 generic cells, most of them the per-ID tables
+of ``tcl_ar_queue`` and ``tcl_id_target``) with about a third of a core. It was stopped 1 hour
+46 minutes after it started, 1 hour 30 minutes of it on that module. After 75 minutes we started
+a second run that also keeps the host front end's parts (``tcl_ar_queue``, ``tcl_id_target``,
+``tcl_host_write``, ``tcl_r_merge``, ``tcl_ar_decode``) and the larger parts of the router, the
+reassembly engine, the write engine and the ordering queues, 42 kept modules in all. It spent
+about 25 minutes in ABC on ``tcl_ar_queue`` and had mapped 10 of its 43 modules after 1 hour
+18 minutes, when the figures on this page were taken. Its result is not recorded here. ABC's
+speed script runs five rounds of ``&syn2``, ``&if -g`` and ``&synch2`` on each module, and the
+wide read multiplexers of the per-ID tables are where it spends its time, but we have not
+measured which step. The area script (``ABC_AREA = 1``) was not tried.
 
 The worst path of the min build starts at the port's containment state (``tcl_contain``
 ``state_o``), which fans out through an inverter to 37 loads, enters the inbound engine, runs

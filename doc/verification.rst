@@ -1023,9 +1023,10 @@ Known issues
      - Not yet set up as targets, they follow once every unit runs at the top level
    * - ``make synth`` on the full four-port build
      - Missed. ``make synth`` with the hierarchy kept and the four ports sharing one module mapped
-       the reassembly engine and the DMA master and then stayed in ABC on the host front end for
-       more than two hours on a loaded machine. A second run that also keeps the host front end's
-       parts was in ABC on ``tcl_ar_queue`` when it was stopped. There is no cell count and no
+       the reassembly engine and the DMA master and then stayed in ABC on the host front end until
+       it was stopped after 1 hour 46 minutes on a loaded machine. A second run that also keeps
+       the host front end's parts got past ``tcl_ar_queue`` after about 25 minutes in ABC and had
+       mapped 10 of its 43 modules when the figures were taken. There is no cell count and no
        slack for the default build, and 533 MHz is shown only for the min build (see the timing
        chapter)
    * - Setup margin of the containment state

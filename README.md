@@ -78,7 +78,7 @@ of `main`:
 
 | Build | Standard cells | Macros | Worst setup slack (WC) | TNS (WC) | Yosys time | Make target |
 | --- | --- | --- | --- | --- | --- | --- |
-| Default, four ports | not finished | 648 (`make synth-size`) | not finished | not finished | stopped in ABC after more than 2 h on 4 cores | `make synth` |
+| Default, four ports | not finished | 648 (`make synth-size`) | not finished | not finished | stopped in ABC after 1 h 46 min on 4 cores | `make synth` |
 | Min, one port, 256 bits, 32 tags, 8 KiB | 286,847 | 118 | +61.2 ps | 0 | 26 min on 2 cores | `make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32 TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4` |
 
 The synthesized netlist of the min build passes the top-level `smoke` test in Icarus Verilog,
