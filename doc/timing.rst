@@ -435,8 +435,8 @@ several thousand bits that will spread across the block.
        flop. The small build has 210.7 ps here.
      - Drive ``rx_ready_o`` from flops only, with a ``tcl_skid`` on the
        receive stream or a ready that does not look at the header. Since done
-       (a ready flop set from the completion FIFO's count), and not yet
-       synthesized again.
+       (a ready flop set from the completion FIFO's count). Its slack on the
+       current RTL is under Paths followed by name.
    * - ``apb_paddr`` to ``tcl_regs`` ``counter_q``
      - +302.2
      - 815
@@ -461,7 +461,8 @@ several thousand bits that will spread across the block.
        tails in a RAM and reads ``promote_done`` from a per-tag flop. The
        successor now comes from a RAM read at the pop, and the ready FIFO
        writes two RAM banks behind a front register instead of a 256-entry
-       flop array. This path has not been timed again.
+       flop array. Its slack on the current RTL is under Paths followed by
+       name (``ready_fifo_pick``).
    * - ``rx_dw_count_i`` to ``tcl_rx_parser`` ``shape_bad_q``
      - +460.8
      - 607
