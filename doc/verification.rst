@@ -1535,6 +1535,13 @@ copies build without coverage and share one compiler cache, with paths taken rel
 copy, so the Verilator runtime and the unchanged modules compile once. ``make mutants`` runs the
 rows in parallel, one per pytest-xdist worker, within ``JOBS``.
 
+One ``make mutants`` run with named tests, on two workers of the shared machine and on the tree
+before the DMA read path moved to one AXI ID per read slot, took 62.5 minutes: 44 rows killed or
+proved equivalent, ``m40`` waived, and ``m14`` failed because its eqy proof was stopped after
+ten minutes, before it was waived. The kill of ``m15`` in that run came from the missing
+register header, and a repeat with the header in place was killed by ``test_registers`` itself.
+The inbound rows, ``m41`` to ``m44``, have not been run against the per-slot read path.
+
 The first draw gave 31 rows across the read path's units. Two have left the table because
 their lines are gone (``m09`` from the rewritten NP queue and ``m12`` from the reworked front
 end), and a second draw added 16 rows for the write engine, the ordering queues, containment,
