@@ -1116,8 +1116,9 @@ after 30 minutes. Unit tests are all below 75 seconds in those results files.
      - 109
      - regress
 
-Of the CI set's 97 top-level tests, the 75 with a recorded time add up to 57 minutes of such
-run time, and the regress set's top-level tests that have one add up to 41 minutes.
+When the split was made, the CI set held 97 top-level tests, and the 75 of them with a recorded
+time add up to 57 minutes of such run time. The regress set's top-level tests that have one add
+up to 41 minutes. The CI set now holds 101 top-level tests.
 
 ``make regress`` runs the whole suite once per seed with ``TCL_SEED`` set to 1, 7 and 11, which
 replaces the seed that each test lists (the host bench's second seed stays one above it). Its
@@ -1700,7 +1701,7 @@ Known issues
      - Not shown to meet the half-hour aim. Before the split into CI and regress sets,
        ``.ci/run`` took 50 minutes and 221 core-minutes on a clean clone with 8 cores (32.5
        minutes of ``make test`` and 13.5 of ``make mutants``), which a 2-core machine could not
-       finish within 120 minutes. The split leaves 97 of the top-level tests in CI, the large
+       finish within 120 minutes. The split leaves 101 of the top-level tests in CI, the large
        build compiles with ``-O0``, and each mutant now builds one bench and runs one test on a
        shared compiler cache, against a budget of about 150 core-minutes with about 15 for
        ``make formal``. The run of ``.ci/run`` on a clean clone made to measure this shared the
