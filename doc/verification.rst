@@ -1704,9 +1704,11 @@ Known issues
        finish within 120 minutes. The split leaves 101 of the top-level tests in CI, the large
        build compiles with ``-O0``, and each mutant now builds one bench and runs one test on a
        shared compiler cache, against a budget of about 150 core-minutes with about 15 for
-       ``make formal``. The run of ``.ci/run`` on a clean clone made to measure this shared the
-       machine with several synthesis, routing and proof runs at a load average near 30 and had
-       not finished, so there is no wall time or core-minute figure for it yet
+       ``make formal``. Runs of ``.ci/run`` on clean clones shared the machine with synthesis,
+       routing and proof runs at load averages between 15 and 30. In the last of them the tool
+       checks, packages, lint and elaboration took 5 minutes and ``make test`` started all five
+       top-level builds side by side, but it was stopped before ``make test`` finished, so there
+       is no wall time or core-minute figure for the whole command yet
    * - ``mrrs_throughput_128`` below the full link
      - At MRRS 128 the 256 tags of the default build hold 32.8 KB, about half of the 64 KB
        that 2 us of device latency needs, and a piece may not exceed MRRS. The test measures
