@@ -1707,8 +1707,9 @@ Known issues
        ``make formal``. Runs of ``.ci/run`` on clean clones shared the machine with synthesis,
        routing and proof runs at load averages between 15 and 30. In the last of them the tool
        checks, packages, lint and elaboration took 5 minutes and ``make test`` started all five
-       top-level builds side by side, but it was stopped before ``make test`` finished, so there
-       is no wall time or core-minute figure for the whole command yet
+       top-level builds side by side. It was stopped after 9 minutes of ``make test``, with 133
+       tests passed, none failed and the default and large builds still compiling, so there is
+       no wall time or core-minute figure for the whole command yet
    * - ``mrrs_throughput_128`` below the full link
      - At MRRS 128 the 256 tags of the default build hold 32.8 KB, about half of the 64 KB
        that 2 us of device latency needs, and a piece may not exceed MRRS. The test measures
