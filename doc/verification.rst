@@ -1117,8 +1117,9 @@ after 30 minutes. Unit tests are all below 75 seconds in those results files.
      - 109
      - regress
 
-Of the CI set's 97 top-level tests, the 75 with a recorded time add up to 57 minutes of such
-run time, and the regress set's top-level tests that have one add up to 41 minutes.
+When the split was made, the CI set held 97 top-level tests, and the 75 of them with a recorded
+time add up to 57 minutes of such run time. The regress set's top-level tests that have one add
+up to 41 minutes. The CI set now holds 101 top-level tests.
 
 ``make regress`` runs the whole suite once per seed with ``TCL_SEED`` set to 1, 7 and 11, which
 replaces the seed that each test lists (the host bench's second seed stays one above it). Its
@@ -1538,6 +1539,13 @@ copies build without coverage and share one compiler cache, with paths taken rel
 copy, so the Verilator runtime and the unchanged modules compile once. ``make mutants`` runs the
 rows in parallel, one per pytest-xdist worker, within ``JOBS``.
 
+One ``make mutants`` run with named tests, on two workers of the shared machine and on the tree
+before the DMA read path moved to one AXI ID per read slot, took 62.5 minutes: 44 rows killed or
+proved equivalent, ``m40`` waived, and ``m14`` failed because its eqy proof was stopped after
+ten minutes, before it was waived. The kill of ``m15`` in that run came from the missing
+register header, and a repeat with the header in place was killed by ``test_registers`` itself.
+The inbound rows, ``m41`` to ``m44``, have not been run against the per-slot read path.
+
 The first draw gave 31 rows across the read path's units. Two have left the table because
 their lines are gone (``m09`` from the rewritten NP queue and ``m12`` from the reworked front
 end), and a second draw added 16 rows for the write engine, the ordering queues, containment,
@@ -1710,12 +1718,15 @@ Known issues
      - Not shown to meet the half-hour aim. Before the split into CI and regress sets,
        ``.ci/run`` took 50 minutes and 221 core-minutes on a clean clone with 8 cores (32.5
        minutes of ``make test`` and 13.5 of ``make mutants``), which a 2-core machine could not
-       finish within 120 minutes. The split leaves 97 of the top-level tests in CI, the large
+       finish within 120 minutes. The split leaves 101 of the top-level tests in CI, the large
        build compiles with ``-O0``, and each mutant now builds one bench and runs one test on a
        shared compiler cache, against a budget of about 150 core-minutes with about 15 for
-       ``make formal``. The run of ``.ci/run`` on a clean clone made to measure this shared the
-       machine with several synthesis, routing and proof runs at a load average near 30 and had
-       not finished, so there is no wall time or core-minute figure for it yet
+       ``make formal``. Runs of ``.ci/run`` on clean clones shared the machine with synthesis,
+       routing and proof runs at load averages between 15 and 30. In the last of them the tool
+       checks, packages, lint and elaboration took 5 minutes and ``make test`` started all five
+       top-level builds side by side. It was stopped after 9 minutes of ``make test``, with 133
+       tests passed, none failed and the default and large builds still compiling, so there is
+       no wall time or core-minute figure for the whole command yet
    * - ``mrrs_throughput_128`` below the full link
      - At MRRS 128 the 256 tags of the default build hold 32.8 KB, about half of the 64 KB
        that 2 us of device latency needs, and a piece may not exceed MRRS. The test measures
