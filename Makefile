@@ -111,6 +111,7 @@ $(addprefix target-,$(TARGETS)): target-%:
 	  { echo "target-$*: no TARGET line in $(BUILD)/targets/$*.log" >&2; exit 1; }
 
 include syn/orfs/orfs.mk
+include syn/orfs/pnr.mk
 
 ifneq ($(wildcard dv/murphi/model.mk),)
 include dv/murphi/model.mk

@@ -46,3 +46,18 @@ export CORE_MARGIN = 2
 export MACRO_PLACE_HALO = 2 2
 export PLACE_DENSITY = 0.55
 export PRE_FLOORPLAN_TCL = $(TCL_ROOT)/syn/orfs/pre_floorplan.tcl
+
+# Layout of one unit: TCL_UNIT names the unit, whose top syn/units/<unit>_syn.sv
+# takes the same build sizes. Every unit is a variant of this design.
+ifneq ($(TCL_UNIT),)
+export DESIGN_NICKNAME = tcl_rc_syn
+export DESIGN_NAME = $(TCL_UNIT)_syn
+export FLOW_VARIANT = $(TCL_UNIT)_p$(TCL_PORTS)_d$(TCL_DATA_BITS)_t$(TCL_TAGS)_b$(TCL_BUFFER_KIB)_i$(TCL_AXI_ID_BITS)
+export VERILOG_FILES = $(addprefix $(TCL_ROOT)/,$(filter-out +incdir+% rtl/asap7/%,$(TCL_LIST))) \
+                       $(TCL_ROOT)/syn/units/tcl_unit_pkg.sv $(TCL_ROOT)/syn/units/$(TCL_UNIT)_syn.sv
+export POST_FINAL_REPORT_TCL = $(TCL_ROOT)/syn/orfs/pnr_signoff.tcl
+
+# A unit has a port bit for every two to twenty cells, so its die is sized for the pins
+# as much as for the cells
+export CORE_UTILIZATION = 30
+endif
