@@ -9,16 +9,16 @@ PNR_VARIANT_default := p4_d512_t256_b64_i8
 PNR_VARIANT_min := p1_d256_t32_b8_i4
 
 # Units, smallest first, and the sizes each is laid out at
-PNR_UNITS := msg_unit err_log regs ob_write rx_parser ib_engine ob_read dma_master cpl_reasm \
+PNR_UNITS := msg_unit err_log dma_master ob_read ib_engine regs cpl_reasm ob_write rx_parser \
 	ob_order host_frontend p2p_router
 PNR_SIZE_msg_unit := default
 PNR_SIZE_err_log := default
 PNR_SIZE_regs := default
 PNR_SIZE_ob_write := min
 PNR_SIZE_rx_parser := min
-PNR_SIZE_ib_engine := min
-PNR_SIZE_ob_read := min
-PNR_SIZE_dma_master := min
+PNR_SIZE_ib_engine := default
+PNR_SIZE_ob_read := default
+PNR_SIZE_dma_master := default
 PNR_SIZE_cpl_reasm := min
 PNR_SIZE_ob_order := min
 PNR_SIZE_host_frontend := min

@@ -27,9 +27,9 @@ def signoff(path):
             continue
         if fields[0] in ("tcl_cells", "tcl_macros", "tcl_unrouted") and len(fields) == 2:
             figures[fields[0][4:]] = int(fields[1])
-        elif fields[0] == "tcl_corner" and len(fields) == 8:
+        elif fields[0] == "tcl_corner" and len(fields) == 10:
             names = fields[2::2]
-            if names != ["setup_wns", "setup_tns", "hold_worst"]:
+            if names != ["setup_wns", "setup_tns", "setup_worst", "hold_worst"]:
                 raise ReportError(f"{path}: cannot parse '{line}'")
             figures[fields[1]] = [float(value) for value in fields[3::2]]
         else:
@@ -70,8 +70,8 @@ def main():
     if len(sys.argv) < 3:
         sys.exit("usage: pnr_report.py FLOW_WORK_DIR VARIANT...")
     work = Path(sys.argv[1])
-    header = ("variant", "cells", "macros", "unrouted", "DRC", "WC WNS", "WC TNS", "WC hold",
-              "BC WNS", "BC TNS", "BC hold", "time", "result")
+    header = ("variant", "cells", "macros", "unrouted", "DRC", "WC WNS", "WC TNS", "WC setup",
+              "WC hold", "BC WNS", "BC TNS", "BC setup", "BC hold", "time", "result")
     rows = []
     failed = False
     for variant in sys.argv[2:]:
@@ -84,12 +84,12 @@ def main():
             seconds = run_seconds(logs)
         except (ReportError, ValueError) as error:
             print(f"pnr_report: {variant}: {error}", file=sys.stderr)
-            rows.append((variant,) + ("-",) * 11 + ("no report",))
+            rows.append((variant,) + ("-",) * 13 + ("no report",))
             failed = True
             continue
         slacks = [value for corner in CORNERS for value in figures[corner]]
         passed = (figures["unrouted"] == 0 and drc == 0
-                  and min(figures[corner][index] for corner in CORNERS for index in (0, 2)) >= 0)
+                  and min(figures[corner][index] for corner in CORNERS for index in (2, 3)) >= 0)
         failed |= not passed
         rows.append((variant, figures["cells"], figures["macros"], figures["unrouted"], drc)
                     + tuple(f"{value:.1f}" for value in slacks)

@@ -32,9 +32,9 @@ puts $report "tcl_unrouted $unrouted"
 
 # Setup and hold at each corner
 foreach scene $::env(CORNERS) {
-  puts $report [format "tcl_corner %s setup_wns %.1f setup_tns %.1f hold_worst %.1f" $scene \
-    [expr {min([worst_slack -scene $scene -max], 0.0)}] \
-    [total_negative_slack -scene $scene -max] \
+  set setup [worst_slack -scene $scene -max]
+  puts $report [format "tcl_corner %s setup_wns %.1f setup_tns %.1f setup_worst %.1f hold_worst %.1f" \
+    $scene [expr {min($setup, 0.0)}] [total_negative_slack -scene $scene -max] $setup \
     [worst_slack -scene $scene -min]]
 }
 
