@@ -47,7 +47,9 @@ the macro names in ``tcl_sram_macro`` and ``tcl_regfile_macro`` bind to the
 Liberty views.
 
 Every input except ``clk_i`` has an input delay of at most 562.8 ps (30% of
-the period) and at least 0, and every output has the same output delays.
+the period) and at least 0, counted from the clock at one of the design's own flops (see
+Placement and routing for the reason), and every output has the same output delays,
+counted from the clock edge.
 ``rst_ni`` is timed as a data input. It feeds only ``tcl_reset_sync``, whose
 output resets the rest of the design.
 
@@ -291,3 +293,160 @@ the power grid (the later floorplan steps) were not run either. The four-port
 default build did not finish synthesis, and builds with 256-bit data or more
 than 256 tags were not synthesized. Nothing in the RTL was refused by the flow. slang read
 every file and Yosys reported no problem in its check.
+
+Placement and routing
+---------------------
+
+A port at the default sizes synthesizes to about 240,000 cells, far past the 40,000 that the
+flow places and routes in an hour or so, so ``make pnr`` lays the block out unit by unit. Each
+unit is a flow variant of the same ``syn/orfs/config.mk`` and ``syn/orfs/constraint.sdc``,
+picked with ``TCL_UNIT``. A unit is laid out at the default sizes when it synthesizes to
+fewer than about 40,000 cells, and otherwise at the smallest sizes of the specification's
+range (one port, 256-bit data, 32 tags, 8 KiB and 4-bit IDs).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 34 24 24
+
+   * - Unit (``UNIT=``)
+     - Modules
+     - Cells after synthesis at the default sizes, macros in parentheses
+     - Laid out at
+   * - ``msg_unit``
+     - ``tcl_msg_unit``
+     - 2,504
+     - default
+   * - ``err_log``
+     - ``tcl_err_log`` with ``tcl_contain``
+     - 12,394
+     - default
+   * - ``dma_master``
+     - ``tcl_dma_master``
+     - 15,965
+     - default
+   * - ``ob_read``
+     - ``tcl_ob_read`` with ``tcl_tag_tracker``
+     - 16,289 (7)
+     - default
+   * - ``ib_engine``
+     - ``tcl_ib_engine``
+     - 25,064 (33)
+     - default
+   * - ``regs``
+     - ``tcl_regs``
+     - 38,156
+     - default
+   * - ``cpl_reasm``
+     - ``tcl_cpl_reasm``
+     - 44,271 (36)
+     - smallest
+   * - ``ob_write``
+     - ``tcl_ob_write``
+     - 45,333 (20)
+     - smallest
+   * - ``rx_parser``
+     - ``tcl_rx_parser``
+     - 54,623
+     - smallest
+   * - ``ob_order``
+     - ``tcl_ob_order``, which contains ``tcl_tx_arb``
+     - 77,588 (24)
+     - smallest
+   * - ``host_frontend``
+     - ``tcl_host_frontend``
+     - not measured
+     - smallest
+   * - ``p2p_router``
+     - ``tcl_p2p_router``
+     - not measured
+     - smallest
+
+The cell counts come from the flow's synthesis report (``synth_stat.txt``) of each unit at the
+default sizes. The host front end's synthesis at the default sizes was stopped in ABC after
+35 minutes and the router's was not started, so both are set to the smallest sizes without a
+count. Each carries the 512-bit paths of all four ports, more than the ordering queues carry
+for one. The credit manager, admission control, the inbound completer and the reset
+synchronizer are small and belong to no unit, so they are not laid out.
+
+Layout tops
+~~~~~~~~~~~
+
+Each unit has a top ``syn/units/tcl_<unit>_syn.sv`` with the five integer sizes of
+``syn/tcl_rc_syn.sv``. It builds the configuration struct with ``tcl_cfg_make``, takes the
+struct types of that build from the class ``tcl_unit_types`` in ``syn/units/tcl_unit_pkg.sv``
+(the same ``tcl_typedef.svh`` macros that ``tcl_rc_top`` and ``tcl_port`` use) and connects
+the unit with ``.*``, so every port of the unit is a pin of the layout. The read engine is
+joined to its tag tracker by the free tag and the issue, and the error log to containment by
+the trigger, the release request and the containment state, entered and release-pending
+signals, as in ``tcl_port``. The other signals of both stay at the pins.
+
+The tops are read by slang in the flow and pass ``slang -Werror``. Verilator 5.052 does not
+accept a type parameter taken from a class (it reports dotted expressions in parameters), so
+the tops are not part of ``make lint``.
+
+Flow settings
+~~~~~~~~~~~~~
+
+The variants keep the settings of the whole block (``CORNERS = WC BC``, the macros' LEF and
+Liberty files, a macro halo of 2 um and a placement density of 0.55) with one change. A unit
+has many pins for its size (the error log has 2,320 for its 12,394 cells), so its core
+utilization is 30% rather than 40% to give the pins more edge. Timing repair runs with the flow's defaults, with no slack margins,
+and the final report times the routed layout with parasitics extracted by OpenRCX.
+
+Input delays count from the clock at one flop of the unit (``set_input_delay
+-reference_pin``), not from the ideal clock edge. After clock tree synthesis even the message
+unit's tree (281 sinks, two or three buffers deep) reaches its flops 120 to 134 ps after the
+edge at WC and 65 to 75 ps at BC, and a larger unit's tree is deeper. Counted
+from the ideal edge, every input bit that reaches a flop through a short path fails hold by
+about that much. The first runs showed it. With a minimum input delay of 0 from the edge, the
+message unit stopped in clock tree synthesis when hold repair reached the resizer's buffer
+limit after 729 buffers. With 100 ps, the message unit passed, but the error log stopped the
+same way after 3,516 buffers, with 1,450 endpoints failing hold by up to 115 ps and 54 ps
+still left on ``report_i`` into ``report_q``. In the whole block an input is driven by a flop
+of a neighbouring unit on the same balanced tree, so it changes one insertion delay and a
+clock-to-Q after the edge. Counting from one of our own flops takes that insertion delay off
+in hold (within the skew between the two flops) and adds it in setup, where the ideal edge had
+given it away. Outputs still count from the ideal edge, which is pessimistic for setup by the
+insertion delay and makes no difference to hold. There are no timing exceptions.
+
+Reading the results
+~~~~~~~~~~~~~~~~~~~
+
+After the final report, ``syn/orfs/pnr_signoff.tcl`` (the flow's ``POST_FINAL_REPORT_TCL``)
+writes ``6_tcl_signoff.rpt`` beside the flow's reports. It holds the cell count (without
+fillers and tap cells), the macro count, the number of signal nets with two or more pins and
+no wire, and the WNS, TNS, worst setup slack and worst hold slack at each corner.
+``syn/orfs/pnr_report.py`` reads that file, the last violation count in the detailed
+router's log ``5_2_route.log`` and the elapsed time in every step log, and prints one table.
+It fails on a missing file, a missing line or a line it cannot parse, and on a unit with an
+unrouted net, a router DRC violation, or a negative setup or hold slack at either corner.
+``make pnr`` then fails too, as it does when a unit's flow stops.
+
+``make pnr`` runs every unit, smallest first, and then the table. ``make pnr UNIT=msg_unit``
+runs one unit, and ``PNR_CORES`` (4 by default) sets the flow's threads. The flow works in
+``build/orfs`` and needs ``FLOW_HOME``.
+
+Results
+~~~~~~~
+
+Only the message unit has reached the end of the flow so far. Its run was made with the
+flow's ``finish`` target, before ``make pnr`` wrapped it, and its final report was made again
+by ``make pnr UNIT=msg_unit``. Two settings have since changed. It ran at a core
+utilization of 40% and with a minimum input delay of 100 ps from the ideal clock edge (its run
+with 0 had stopped in clock tree synthesis, as described above).
+``syn/orfs/pnr_report.py`` read its reports and printed:
+
+.. code-block:: text
+
+   variant                           cells  macros  unrouted  DRC  WC WNS  WC TNS  WC setup  WC hold  BC WNS  BC TNS  BC setup  BC hold    time  result
+   tcl_msg_unit_p4_d512_t256_b64_i8   3373       0         0    0     0.0     0.0     103.3      5.6     0.0     0.0     456.4     44.2  49 min    pass
+
+Slacks are in picoseconds. The time is the sum of the step logs' elapsed times, with
+``NUM_CORES=4`` on a shared machine whose load average was 18 to 26 when checked, so
+the router got about one core. The cell count leaves out fillers and tap cells.
+
+The runs with the settings in the repository were started at the end and had not finished.
+The message unit was in detailed routing (892 violations after its first pass) and the error
+log in clock tree synthesis. The error log's first run, with the 100 ps input delay, stopped in
+clock tree synthesis as described above. The other ten units were not run, and no unit has
+been synthesized at the smallest sizes.

@@ -1028,7 +1028,12 @@ Known issues
        cell count and no slack for it yet and 533 MHz is not shown for the full
        design. Only one-port builds have figures (see the timing chapter)
    * - ``make pnr``
-     - Not set up and not run
+     - Not run to the end. The message unit passed with earlier settings (see the timing
+       chapter). With the settings in the repository the message unit was still in detailed
+       routing and the error log in clock tree synthesis when the runs were stopped. The
+       error log's first run, with a 100 ps minimum input delay from the clock edge, stopped in
+       clock tree synthesis at the resizer's buffer limit (3,516 hold buffers, worst hold slack
+       -54.3 ps left). The other ten units were not run
    * - A TLP on the link when containment starts
      - It is cut after the beat in the transmit register, and the data link layer that
        containment disables must discard it

@@ -80,7 +80,23 @@ the RTL before the tables below moved into RAMs, was stopped still in ABC mappin
 TCL_AXI_ID_BITS=4`, without the inbound path, containment and the router, reported 139,988
 cells and a worst slack of +284 ps at 533 MHz. Tables indexed by tag or AXI ID have since moved
 from flops into register file macros to make the full build smaller (see the timing chapter of
-the specification). Placement and routing have not been run.
+the specification).
+
+Placement and routing (`make pnr`) take the block unit by unit through the same flow, each unit
+a variant of `syn/orfs/config.mk` and `syn/orfs/constraint.sdc`, at the default sizes where the
+unit synthesizes to fewer than about 40,000 cells and otherwise at the smallest sizes. The
+timing chapter of the specification lists the units and their sizes. A unit passes with every
+net routed, no router DRC violation and no negative setup or hold slack at WC and BC.
+
+Only the message unit has been routed so far, with settings that have since changed (core
+utilization 40% and a 100 ps minimum input delay from the clock edge):
+
+| Unit | Cells | Unrouted | DRC | WNS and TNS at WC | Worst setup at WC | Worst hold at WC and BC | Time, cores | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `msg_unit`, default sizes | 3,373 | 0 | 0 | 0 and 0 | +103.3 ps | +5.6 and +44.2 ps | 49 min, 4 | pass |
+
+The runs with the settings in the repository had not finished, and the other eleven units have
+not been routed (see the known issues in the verification chapter).
 
 ## Running
 
