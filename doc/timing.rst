@@ -446,7 +446,12 @@ Slacks are in picoseconds. The time is the sum of the step logs' elapsed times, 
 the router got about one core. The cell count leaves out fillers and tap cells.
 
 The runs with the settings in the repository were started at the end and had not finished.
-The message unit was in detailed routing (892 violations after its first pass) and the error
-log in clock tree synthesis. The error log's first run, with the 100 ps input delay, stopped in
+The message unit was in detailed routing (892 violations after its first pass). The error log
+had passed clock tree synthesis and was in global routing. Its tree has 2,302 sinks and is three
+or four buffers deep, and counted from the one flop, 1,305 endpoints still failed hold by up to
+42 ps at first (a zero delay from the other flop's clock leaves out its clock-to-Q and the skew
+between the two). The flow's hold repair fixed them with 2,568 buffers (8.7% of the area), and
+one output path (``reg_resp_o[7]``) was 0.1 ps short of setup at WC, left to the repair after
+global routing. The error log's first run, with the 100 ps input delay, stopped in
 clock tree synthesis as described above. The other ten units were not run, and no unit has
 been synthesized at the smallest sizes.
