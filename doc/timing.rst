@@ -445,9 +445,20 @@ Slacks are in picoseconds. The time is the sum of the step logs' elapsed times, 
 ``NUM_CORES=4`` on a shared machine whose load average was 18 to 26 when checked, so
 the router got about one core. The cell count leaves out fillers and tap cells.
 
-The runs with the settings in the repository were started at the end and had not finished.
-The message unit was in detailed routing (892 violations after its first pass). The error log
-had passed clock tree synthesis and was in global routing. Its tree has 2,302 sinks and is three
+With the settings in the repository, ``make pnr UNIT=msg_unit`` (run at the same time as the
+error log) routed the message unit with no DRC violation but missed hold by a few picoseconds
+at both corners:
+
+.. code-block:: text
+
+   variant                           cells  macros  unrouted  DRC  WC WNS  WC TNS  WC setup  WC hold  BC WNS  BC TNS  BC setup  BC hold    time  result
+   tcl_msg_unit_p4_d512_t256_b64_i8   3396       0         0    0     0.0     0.0      45.7     -2.0     0.0     0.0     419.1     -1.3  43 min    fail
+
+The hold repair after global routing found nothing to fix on its parasitic estimate, and the
+extracted parasitics of the final report differ by those few picoseconds. A hold slack margin
+(``HOLD_SLACK_MARGIN``) of about 10 ps is the next thing to try. It was not run. The error log
+had not finished when the runs were stopped. It had
+passed clock tree synthesis and was in detailed routing. Its tree has 2,302 sinks and is three
 or four buffers deep, and counted from the one flop, 1,305 endpoints still failed hold by up to
 42 ps at first (a zero delay from the other flop's clock leaves out its clock-to-Q and the skew
 between the two). The flow's hold repair fixed them with 2,568 buffers (8.7% of the area), and

@@ -1029,8 +1029,9 @@ Known issues
        design. Only one-port builds have figures (see the timing chapter)
    * - ``make pnr``
      - Not run to the end. The message unit passed with earlier settings (see the timing
-       chapter). With the settings in the repository the message unit was still in detailed
-       routing and the error log in global routing when the runs were stopped. The
+       chapter). With the settings in the repository the message unit routed with no DRC
+       violation and missed hold, worst -2.0 ps at WC and -1.3 ps at BC, and the error log was
+       still in detailed routing when the runs were stopped. The
        error log's first run, with a 100 ps minimum input delay from the clock edge, stopped in
        clock tree synthesis at the resizer's buffer limit (3,516 hold buffers, worst hold slack
        -54.3 ps left). The other ten units were not run

@@ -95,8 +95,9 @@ utilization 40% and a 100 ps minimum input delay from the clock edge):
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `msg_unit`, default sizes | 3,373 | 0 | 0 | 0 and 0 | +103.3 ps | +5.6 and +44.2 ps | 49 min, 4 | pass |
 
-The runs with the settings in the repository had not finished, and the other eleven units have
-not been routed (see the known issues in the verification chapter).
+With the settings in the repository, the message unit routed with no DRC violation and
+missed hold by 2.0 ps at WC and 1.3 ps at BC, the error log had not finished, and the other ten
+units have not been routed (see the known issues in the verification chapter).
 
 ## Running
 
