@@ -147,6 +147,7 @@ $(addprefix target-,$(TARGETS)): target-%:
 
 include syn/orfs/orfs.mk
 include dv/formal/formal.mk
+include syn/orfs/pnr.mk
 
 ifneq ($(wildcard dv/murphi/model.mk),)
 include dv/murphi/model.mk

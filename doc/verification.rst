@@ -1673,7 +1673,13 @@ Known issues
      - ``make gate`` simulates the netlist of the min build only. The default build's netlist
        has not been simulated
    * - ``make pnr``
-     - Not set up and not run
+     - Not run to the end. The message unit passed with earlier settings (see the timing
+       chapter). With the settings in the repository the message unit routed with no DRC
+       violation and missed hold, worst -2.0 ps at WC and -1.3 ps at BC, and the error log was
+       still in detailed routing when the runs were stopped. The
+       error log's first run, with a 100 ps minimum input delay from the clock edge, stopped in
+       clock tree synthesis at the resizer's buffer limit (3,516 hold buffers, worst hold slack
+       -54.3 ps left). The other ten units were not run
    * - A TLP on the link when containment starts
      - It is cut after the beat in the transmit register, and the data link layer that
        containment disables must discard it

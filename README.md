@@ -90,6 +90,23 @@ whole, but ABC did not finish the host front end's per-ID tables within the time
 allowed. Its macro count comes from `make synth-size`, which also gives the size of every unit
 (see the timing chapter of the specification).
 
+Placement and routing (`make pnr`) take the block unit by unit through the same flow, each unit
+a variant of `syn/orfs/config.mk` and `syn/orfs/constraint.sdc`, at the default sizes where the
+unit synthesizes to fewer than about 40,000 cells and otherwise at the smallest sizes. The
+timing chapter of the specification lists the units and their sizes. A unit passes with every
+net routed, no router DRC violation and no negative setup or hold slack at WC and BC.
+
+Only the message unit has been routed so far, with settings that have since changed (core
+utilization 40% and a 100 ps minimum input delay from the clock edge):
+
+| Unit | Cells | Unrouted | DRC | WNS and TNS at WC | Worst setup at WC | Worst hold at WC and BC | Time, cores | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `msg_unit`, default sizes | 3,373 | 0 | 0 | 0 and 0 | +103.3 ps | +5.6 and +44.2 ps | 49 min, 4 | pass |
+
+With the settings in the repository, the message unit routed with no DRC violation and
+missed hold by 2.0 ps at WC and 1.3 ps at BC, the error log had not finished, and the other ten
+units have not been routed (see the known issues in the verification chapter).
+
 ## Running
 
 The test command is
