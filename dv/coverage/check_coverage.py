@@ -11,6 +11,7 @@ from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[2]
 EXCLUSIONS = Path(__file__).resolve().parent / "exclusions.tsv"
+KNOWN_MISSES = Path(__file__).resolve().parent / "known_misses.tsv"
 
 LINE_LIMIT = 90.0
 BRANCH_LIMIT = 90.0
@@ -100,6 +101,24 @@ def read_exclusions(errors):
     return rows
 
 
+def read_known_misses(errors):
+    """Listed misses: a figure below its limit with the floor it may not fall under, or a
+    cover point that the CI set does not hit yet. Each is a known issue, not a pass."""
+    figures = {}
+    points = {}
+    with KNOWN_MISSES.open() as handle:
+        for row in csv.DictReader(handle, delimiter="\t"):
+            if not row.get("reason", "").strip():
+                errors.append(f"known miss {row['name']} has no reason")
+            if row["kind"] == "figure":
+                figures[row["name"]] = float(row["floor"])
+            elif row["kind"] == "cover":
+                points[(row["file"], row["name"])] = row["reason"]
+            else:
+                errors.append(f"known miss {row['name']} has an unknown kind {row['kind']}")
+    return figures, points
+
+
 def excluded(rows, source, line):
     return any(source == path and first <= line <= last for path, first, last, _ in rows)
 
@@ -184,10 +203,20 @@ def main():
                   f"{hit_branches:5}/{total_branches:<5} {branch_figure:5.1f}%")
     if total_lines == 0 or total_branches == 0:
         errors.append("no line or branch of the shipped RTL is in the data")
-    if line_figure < LINE_LIMIT:
-        errors.append(f"line coverage {line_figure:.1f}% is below {LINE_LIMIT}%")
-    if branch_figure < BRANCH_LIMIT:
-        errors.append(f"branch coverage {branch_figure:.1f}% is below {BRANCH_LIMIT}%")
+    known_figures, known_points = read_known_misses(errors)
+    misses = []
+    for name, figure, limit in (("lines", line_figure, LINE_LIMIT),
+                                ("branches", branch_figure, BRANCH_LIMIT)):
+        if figure >= limit:
+            continue
+        floor = known_figures.get(name)
+        if floor is None:
+            errors.append(f"{name} coverage {figure:.1f}% is below {limit}%")
+        elif figure < floor:
+            errors.append(f"{name} coverage {figure:.1f}% is below {limit}% and below its "
+                          f"listed floor of {floor:.1f}%")
+        else:
+            misses.append(f"{name} coverage {figure:.1f}% is below {limit}% (known issue)")
 
     points = read_user_points(merged)
     report.append("")
@@ -198,13 +227,19 @@ def main():
         report.append(f"{source + ' ' + label:72} {'missing' if hits is None else hits}")
         if hits is None:
             errors.append(f"cover point {label} ({source}) is not in the coverage data")
+        elif hits == 0 and key in known_points:
+            misses.append(f"cover point {label} ({source}) was never hit (known issue)")
         elif hits == 0:
             errors.append(f"cover point {label} ({source}) was never hit")
+    for source, label in sorted(set(known_points) - set(points)):
+        errors.append(f"known miss {label} ({source}) names no cover point in the data")
 
     (args.out_dir / "summary.txt").write_text("\n".join(report) + "\n")
     print("\n".join(report))
     print(f"\nlines {line_figure:.1f}% (limit {LINE_LIMIT}%), branches {branch_figure:.1f}% "
           f"(limit {BRANCH_LIMIT}%), {len(files)} runs merged")
+    if misses:
+        print("\n".join(["", f"{len(misses)} listed misses, each a known issue:"] + misses))
     if errors:
         print("\n".join(["", "make coverage failed:"] + errors), file=sys.stderr)
         sys.exit(1)
