@@ -2136,18 +2136,13 @@ Known issues
      - Only the short ``smoke`` runs them in CI, and ``smoke_ten_bit_tags`` runs in ``make
        regress``
    * - CI time
-     - Not shown to meet the half-hour aim. Before the split into CI and regress sets,
-       ``.ci/run`` took 50 minutes and 221 core-minutes on a clean clone with 8 cores (32.5
-       minutes of ``make test`` and 13.5 of ``make mutants``), which a 2-core machine could not
-       finish within 120 minutes. The split leaves 101 of the top-level tests in CI, the large
-       build compiles with ``-O0``, and each mutant now builds one bench and runs one test on a
-       shared compiler cache, against a budget of about 150 core-minutes with about 15 for
-       ``make formal``. Runs of ``.ci/run`` on clean clones shared the machine with synthesis,
-       routing and proof runs at load averages between 15 and 30. In the last of them the tool
-       checks, packages, lint and elaboration took 5 minutes and ``make test`` started all five
-       top-level builds side by side. It was stopped after 9 minutes of ``make test``, with 133
-       tests passed, none failed and the default and large builds still compiling, so there is
-       no wall time or core-minute figure for the whole command yet
+     - About 34 minutes on a clean clone with 8 cores and an otherwise idle machine, against
+       the half-hour aim: 23.5 minutes for the tool checks, packages, lint, elaboration, ``make
+       test`` (326 passed and one expected failure in 19.7 minutes) and ``make coverage``, half
+       a minute of ``make formal`` and 9.4 minutes of ``make mutants`` (44 passed, 2 waived).
+       Core-minutes were not measured. Eight workers over 19.7 minutes bound ``make test`` at
+       about 160 core-minutes, so a 2-core machine may need well over an hour for it, and the
+       whole command there has not been timed
    * - ``mrrs_throughput_128`` below the full link
      - At MRRS 128 the 256 tags of the default build hold 32.8 KB, about half of the 64 KB
        that 2 us of device latency needs, and a piece may not exceed MRRS. The test measures
