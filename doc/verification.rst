@@ -2136,13 +2136,12 @@ Known issues
      - Only the short ``smoke`` runs them in CI, and ``smoke_ten_bit_tags`` runs in ``make
        regress``
    * - CI time
-     - About 34 minutes on a clean clone with 8 cores and an otherwise idle machine, against
-       the half-hour aim: 23.5 minutes for the tool checks, packages, lint, elaboration, ``make
-       test`` (326 passed and one expected failure in 19.7 minutes) and ``make coverage``, half
-       a minute of ``make formal`` and 9.4 minutes of ``make mutants`` (44 passed, 2 waived).
-       Core-minutes were not measured. Eight workers over 19.7 minutes bound ``make test`` at
-       about 160 core-minutes, so a 2-core machine may need well over an hour for it, and the
-       whole command there has not been timed
+     - 29 minutes on a clean clone with 8 cores and an otherwise idle machine (``make`` part
+       28 min 53 s), against the half-hour aim: ``make test`` ran 326 tests and one expected
+       failure in 16.4 minutes, ``make formal`` took under a minute and ``make mutants`` 8.8
+       minutes (44 passed, 2 waived). Core-minutes were not measured. Eight workers over 16.4
+       minutes bound ``make test`` at about 130 core-minutes, so a 2-core machine may need over
+       an hour for it, and the whole command there has not been timed
    * - ``mrrs_throughput_128`` below the full link
      - At MRRS 128 the 256 tags of the default build hold 32.8 KB, about half of the 64 KB
        that 2 us of device latency needs, and a piece may not exceed MRRS. The test measures
