@@ -4,18 +4,24 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from env.device import MSG_ERR_COR, MSG_ERR_FATAL, MSG_ERR_NONFATAL, ErrorInjector
-from env.events import link_down
-from model.errors import (CONTAIN_CTRL, CONTAIN_FATAL_MSG, CONTAIN_NONFATAL_MSG, ERR_MASK,
-                          ERR_SEVERITY0, ERR_SEVERITY1, KIND, error_count_register,
-                          error_register, severity_reset)
+from env.events import link_down, link_up
+from env.link import FC_NONPOSTED, FC_POSTED
+from env.memory import FaultyMemory
+from model.errors import (CONTAIN_CTRL, CONTAIN_FATAL_MSG, CONTAIN_NONFATAL_MSG, CREDIT_STALL,
+                          ERR_MASK, ERR_SEVERITY0, ERR_SEVERITY1, KIND, KIND_MASK,
+                          SEVERITY_FATAL, error_count_register, error_register, severity_reset)
 from model.registers import COUNTERS, counter_register
 
 from .common import address_in, containment_testbench, settle_and_check
 from .contain_common import (check_error_block, check_records, clear_errors,
-                             credit_stall_trigger, enable_records, request_release,
+                             credit_stall_trigger, enable_records, hold, request_release, resume,
                              wait_contained, wait_events, wait_for, wait_released)
 
 TICKS = 12
+
+# Posted header credits the port advertises, and a short credit-stall limit
+POSTED_HEADERS = 64
+STALL_CYCLES = 1500
 
 
 async def _idle(tb):
@@ -206,7 +212,102 @@ async def error_mask_severity(dut):
     await ClockCycles(dut.clk, 100)
     await _checked(tb, port)
     await tb.write_register(error_register(port, ERR_SEVERITY0), severity_reset(0))
+
+    await _every_kind_masked(tb, port)
     await _finish(tb)
+
+
+async def _every_kind_masked(tb, port):
+    """Every kind masked at fatal severity, with both message enables and every record enabled.
+    Each occurrence is counted and does nothing else: no status bit, no log, no IRQ_EVENT
+    record and no containment. Error messages are still forwarded as records."""
+    dut = tb.dut
+    device = tb.devices[port]
+    link = tb.links[port]
+    injector = ErrorInjector(link, tb.model.ports[port].requester_id)
+    requester = device.bus << 8
+    tb.model.containment.accept_completions = True
+    await tb.write_register(error_register(port, ERR_MASK), KIND_MASK)
+    await tb.write_register(error_register(port, ERR_SEVERITY0), 0xAAAA_AAAA)
+    await tb.write_register(error_register(port, ERR_SEVERITY1), SEVERITY_FATAL)
+    await tb.write_register(error_register(port, CONTAIN_CTRL),
+                            CONTAIN_FATAL_MSG | CONTAIN_NONFATAL_MSG)
+
+    # Kinds of the receive parser and the inbound engine
+    injector.malformed_type()
+    injector.stray_completion()
+    injector.memory_write(0x7000, bytes(range(64)), poisoned=True, requester_id=requester)
+    injector.io_read(requester_id=requester, tag=11)
+    for code in (MSG_ERR_COR, MSG_ERR_NONFATAL, MSG_ERR_FATAL):
+        injector.message(code, requester_id=requester)
+    await ClockCycles(dut.clk, 200)
+    await _checked(tb, port)
+
+    # Kinds of the reassembly engine
+    device.latency = 80
+    for fault, options in (("poison", {"index": 1}), ("ur", {}), ("ca", {}), ("crs", {}),
+                           ("bc_off", {"index": 0}), ("drop", {})):
+        _one_fault(device, fault, **options)
+        event = tb.read(address_in(port, 0x9000 + 0x40 * len(device.requests)), 4, arid=5)
+        await wait_events(tb, [event])
+        await _idle(tb)
+    device.fault_plan = None
+    await _checked(tb, port)
+
+    # SLVERR on the B of a device write
+    memory = FaultyMemory(tb.memory, lambda address: 0xF0000 <= address < 0xF0040)
+    injector.memory_write(0xF0000, bytes(64), requester_id=requester)
+    await wait_for(tb, lambda: memory.write_errors, 2000, "SLVERR on the device write")
+    await ClockCycles(dut.clk, 100)
+    tb.model.containment.occur(port, "DMA_AXI_ERROR", tb.cycle)
+    await _checked(tb, port)
+
+    # Posted writes past the 64 advertised headers while host memory takes no AW
+    aw = tb.memory.write_if.aw_channel
+    hold(aw)
+    released = link.released[FC_POSTED][0]
+    overflowed = False
+    for index in range(2 * POSTED_HEADERS):
+        if not await wait_for(tb, lambda: not link.rx_beats and link.rx_current is None, 2000,
+                              f"device write {index - 1} taken"):
+            break
+        sent = injector.memory_write(0xE0000 + 0x40 * index, bytes(64), requester_id=requester)
+        if index - (link.released[FC_POSTED][0] - released) >= POSTED_HEADERS:
+            sent.kind = "overflow"
+            overflowed = True
+            break
+    if not overflowed:
+        tb.model.error("the port released posted credits with AW held, no overflow reached")
+    await ClockCycles(dut.clk, 200)
+    resume(aw)
+    await wait_for(tb, lambda: link.released[FC_POSTED][0] - released == index + 1, 20000,
+                   "posted credits of every device write released")
+    await _checked(tb, port)
+
+    # Link down while running, then up again with one non-posted header credit
+    link_down(tb, port)
+    await ClockCycles(dut.clk, 100)
+    link.grant[FC_NONPOSTED] = (1, 0)
+    link_up(tb, port)
+    await ClockCycles(dut.clk, 100)
+    await _checked(tb, port)
+
+    # A non-posted head waits past CREDIT_STALL. The first read takes the one credit and the
+    # second becomes the head, so the stall is counted once before the credits come back.
+    await tb.write_register(error_register(port, CREDIT_STALL), STALL_CYCLES)
+    device.return_np_credits = False
+    before = len([piece for piece in tb.model.pieces if piece.port == port])
+    events = [tb.read(address_in(port, 0xA000 + 0x1000 * index), 1, arid=6) for index in range(3)]
+    await wait_for(tb, lambda: len([piece for piece in tb.model.pieces if piece.port == port])
+                   >= before + 2, 2000, "reads accepted for the stalled port")
+    head = [piece for piece in tb.model.pieces if piece.port == port][before + 1]
+    due = head.ar.cycle + STALL_CYCLES
+    await ClockCycles(dut.clk, max(0, due - tb.cycle) + 200)
+    tb.model.containment.occur(port, "CREDIT_STALL", due)
+    device.return_np_credits = True
+    link.return_credits(FC_NONPOSTED, 8, 0)
+    await wait_events(tb, events)
+    await _checked(tb, port)
 
 
 @cocotb.test()
