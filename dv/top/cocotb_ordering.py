@@ -2,19 +2,29 @@
 
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotbext.pcie.core.tlp import Tlp, TlpType
+from cocotbext.pcie.core.utils import PcieId
 
-from env.link import FC_NONPOSTED, FC_POSTED
+from env.device import ErrorInjector
+from env.link import FC_COMPLETION, FC_NONPOSTED, FC_POSTED
 from env.testbench import Testbench, ecam_address, port_buses
 from model.frontend import BURST_INCR, BURST_WRAP
+from model.inbound import split_problems
+from model.ordering import ATTR_IDO, ATTR_RO
 
+from .cocotb_inbound import CompletionCatcher
 from .common import address_in, new_testbench, throttle, unthrottle
+from .contain_common import wait_for
 from .write_helpers import (posted_pending, random_strobes, set_mps, settle_writes_and_check,
-                            throttle_writes, unthrottle_writes, writes_done)
+                            throttle_writes, unthrottle_writes, wait_b, writes_done)
 
 # A read may wait for every write whose last W beat came before its AR, and for one more 4 KB
 # write whose number was taken while the read was in the pipeline. With the link ready 70% of
 # cycles that is about 92 cycles, plus one MPS TLP and the pipeline.
 READ_WAIT_LIMIT = 200
+
+# Host memory behind the DMA master, for device reads
+DMA_IMAGE = bytes((index * 7 ^ index >> 8) & 0xFF for index in range(1 << 16))
 
 
 @cocotb.test()
@@ -82,6 +92,91 @@ async def posted_not_blocked(dut):
         tb.model.error(f"{answered} reads answered with 4 NP credits granted")
     device.return_np_credits = True
     tb.links[0].return_credits(FC_NONPOSTED, 32, 0)
+    await tb.wait_idle()
+    await settle_writes_and_check(tb)
+
+
+@cocotb.test()
+async def completion_credits_ro(dut):
+    """Device reads answered while the link partner holds back completion credits: the
+    completions wait and a host write still leaves. Then a host write waits for posted
+    credits, a completion with RO passes it, and completions without RO, or with IDO from the
+    host writes' own ID, stay behind it."""
+    tb = Testbench(dut)
+    port = 0
+    link = tb.links[port]
+    link.grant[FC_COMPLETION] = (1, 0)
+    link.grant[FC_POSTED] = (2, 64)
+    await tb.start(timeout_ticks=40, tick_prescaler=0)
+    tb.model.containment.accept_completions = True
+    tb.memory.write(0, DMA_IMAGE)
+    device = tb.devices[port]
+    catcher = CompletionCatcher(port)
+    link.listeners.append(catcher)
+    injector = ErrorInjector(link, tb.model.ports[port].requester_id)
+    requester = device.bus << 8
+
+    def device_read(address, tag, attr=0):
+        read = Tlp()
+        read.fmt_type = TlpType.MEM_READ
+        read.requester_id = PcieId.from_int(requester)
+        read.tag = tag
+        read.attr = attr
+        read.set_addr_be(address, 256)
+        injector._send_tlp("dma", read, f"MRd tag {tag} attr {attr}")
+        return read
+
+    def sent(tags):
+        return sum(len(catcher.by_tag.get(tag, [])) for tag in tags)
+
+    # One completion header granted: the first completion leaves and the rest wait
+    reads = [device_read(0x1000 * tag, tag) for tag in range(4)]
+    await ClockCycles(dut.clk, 1500)
+    if sent(range(4)) != 1:
+        tb.model.error(f"{sent(range(4))} completions left with one completion credit granted")
+    write = tb.writer.write(address_in(port, 0x100), 1, awid=1)
+    await wait_for(tb, lambda: len(device.posted) >= 1, 2000,
+                   "host write while completions wait for credits")
+    if sent(range(4)) != 1:
+        tb.model.error("completions left before the partner returned completion credits")
+    link.return_credits(FC_COMPLETION, 100, 0)
+    await wait_for(tb, lambda: sent(range(4)) == 8, 4000, "completions after UpdateFC")
+    await wait_b(tb, write)
+
+    # The partner keeps its posted credits: two writes use the two headers and the third waits
+    device.return_posted_credits = False
+    writes = [tb.writer.write(address_in(port, 0x1000 * (index + 1)), 1, awid=2)
+              for index in range(3)]
+    for handle in writes:
+        await wait_b(tb, handle)
+    await ClockCycles(dut.clk, 400)
+    if len(device.posted) != 3:
+        tb.model.error(f"{len(device.posted)} MWr sent, the third host write should wait for "
+                       f"posted credits")
+    posted_before = len(device.posted)
+
+    # RO passes the waiting write. Without RO, or with IDO and the writes' own requester ID
+    # as Completer ID, the completions wait for it.
+    reads.append(device_read(0x8000, 10, ATTR_RO))
+    await wait_for(tb, lambda: sent([10]) == 2, 4000, "RO completions past the waiting write")
+    reads.append(device_read(0x9000, 11))
+    reads.append(device_read(0xA000, 12, ATTR_IDO))
+    await ClockCycles(dut.clk, 1500)
+    if sent([11, 12]) or len(device.posted) != posted_before:
+        tb.model.error(f"{sent([11, 12])} completions without RO left while a posted write "
+                       f"waited for credits")
+    device.return_posted_credits = True
+    link.return_credits(FC_POSTED, 8, 256)
+    await wait_for(tb, lambda: sent([11, 12]) == 4, 4000, "completions after the write")
+    mwr_cycle = device.posted[posted_before][0]
+    for tag in (11, 12):
+        if catcher.cycles[tag][0] <= mwr_cycle:
+            tb.model.error(f"completion of tag {tag} at cycle {catcher.cycles[tag][0]}, before "
+                           f"the posted write it must follow at {mwr_cycle}")
+    for read in reads:
+        for problem in split_problems(read, catcher.by_tag.get(read.tag, []), 64, 128,
+                                      lambda byte: DMA_IMAGE[byte]):
+            tb.model.error(problem)
     await tb.wait_idle()
     await settle_writes_and_check(tb)
 

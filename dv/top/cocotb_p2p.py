@@ -10,10 +10,13 @@ from env.device import ErrorInjector, memory_bytes
 from env.link import FC_NONPOSTED, FC_POSTED
 from env.testbench import Testbench, port_low_window, port_window
 from model.config import Window
+from model.inbound import split_problems
+from model.ordering import ATTR_IDO, ATTR_RO
 from model.registers import (CTRL, CTRL_MPS_SHIFT, GLOBAL_DMA_LIMIT_HI, GLOBAL_DMA_LIMIT_LO,
                              counter_register, peer_enable_register, peer_weight_register,
                              port_register)
 
+from .cocotb_inbound import CompletionCatcher
 from .common import address_in, settle_and_check, target_line
 from .contain_common import (check_error_block, request_release, trigger, wait_contained,
                              wait_events, wait_for, wait_released)
@@ -370,6 +373,84 @@ async def peer_write_then_host_read(dut):
     # Without a waiting write ahead of it the host read is not held
     event = tb.read(address_in(0, 0x2000), 2, arid=7)
     await wait_events(tb, [event], limit=2000)
+    await finish(tb)
+
+
+def _read_with(tb, source, address, length, tag, attr):
+    read = Tlp()
+    read.fmt_type = TlpType.MEM_READ_64 if address >> 32 else TlpType.MEM_READ
+    read.requester_id = PcieId.from_int(requester(tb, source))
+    read.tag = tag
+    read.attr = attr
+    read.set_addr_be(address, length)
+    injector(tb, source)._send_tlp("peer" if address >> 32 else "dma", read,
+                                   f"MRd tag {tag} attr {attr}")
+    return read
+
+
+def _tags_out(tb, port, kind, tags):
+    return {tlp.tag for _, tlp, _ in delivered(tb, port, kind)} & set(tags)
+
+
+@cocotb.test()
+async def peer_ro_ido(dut):
+    """Posted writes that wait for credits on ports 1, 2 and 3. Peer reads with IDO pass the
+    host write waiting on port 2, and their completions pass the one waiting on port 1 with IDO
+    or RO, as does a device read's completion with IDO past a peer write waiting on port 3. A
+    plain peer read and its completion wait behind both writes."""
+    tb = await peer_testbench(dut, grants={1: (1, 64), 2: (1, 64), 3: (1, 64)},
+                              timeout_ticks=40)
+    tb.model.containment.accept_completions = True
+    for port in (1, 2):
+        tb.writer.write(address_in(port, 0x100), 1, awid=port)
+        await wait_for(tb, lambda: tb.links[port].tx_tlp_count >= 1, 4000,
+                       f"first host write on port {port}")
+        tb.writer.write(address_in(port, 0x200), 1, awid=port)
+    await tb.writer.wait()
+    credits = Credits(tb, 0)
+    await write(tb, credits, 0, peer_address(3, 0x1000), bytes(range(64)))
+    await wait_for(tb, lambda: delivered(tb, 3, "posted"), 4000, "first peer write on port 3")
+    await write(tb, credits, 0, peer_address(3, 0x2000), bytes(range(256)) * 2)
+    await ClockCycles(dut.clk, 400)
+    posted = {port: len(tb.devices[port].posted) for port in (1, 2, 3)}
+
+    # IDO, and RO with IDO, from port 1 to port 2, then a plain read
+    for tag, attr in ((1, ATTR_IDO), (2, ATTR_RO | ATTR_IDO)):
+        _read_with(tb, 1, peer_address(2, 0x1000 * tag), 256, tag, attr)
+    await wait_for(tb, lambda: _tags_out(tb, 2, "nonposted", (1, 2)) == {1, 2}, 4000,
+                   "IDO peer reads past the host write waiting on port 2")
+    await wait_for(tb, lambda: _tags_out(tb, 1, "completion", (1, 2)) == {1, 2}, 4000,
+                   "IDO and RO completions past the host write waiting on port 1")
+    _read_with(tb, 1, peer_address(2, 0x4000), 256, 3, 0)
+
+    # A device read of port 3 with IDO: its Completer ID has no write waiting on port 3
+    catcher = CompletionCatcher(3)
+    tb.links[3].listeners.append(catcher)
+    host_read = _read_with(tb, 3, 0x3000, 256, 9, ATTR_IDO)
+    await wait_for(tb, lambda: 9 in catcher.by_tag, 4000,
+                   "IDO completion past the peer write waiting on port 3")
+    await ClockCycles(dut.clk, 1000)
+    for port in (1, 2, 3):
+        if len(tb.devices[port].posted) != posted[port]:
+            tb.model.error(f"port {port} sent a posted TLP without posted credits")
+    if _tags_out(tb, 2, "nonposted", (3,)):
+        tb.model.error("a peer read without IDO passed the host write waiting on port 2")
+
+    # Port 2 first, so the plain read's completion reaches port 1 while its write still waits
+    return_posted(tb, 2)
+    await wait_for(tb, lambda: _tags_out(tb, 2, "nonposted", (3,)), 4000,
+                   "plain peer read on port 2 after its write")
+    await ClockCycles(dut.clk, 1000)
+    if _tags_out(tb, 1, "completion", (3,)):
+        tb.model.error("a peer completion without RO or IDO passed the host write waiting on "
+                       "port 1")
+    return_posted(tb, 1)
+    return_posted(tb, 3)
+    await wait_for(tb, lambda: _tags_out(tb, 1, "completion", (3,)), 4000,
+                   "plain peer completion after the write on port 1")
+    for problem in split_problems(host_read, catcher.by_tag.get(9, []), 64, 512,
+                                  lambda byte: host_pattern(byte, 1)[0]):
+        tb.model.error(problem)
     await finish(tb)
 
 
