@@ -269,7 +269,8 @@ class TclModel:
                        f"{other.ar.id:#x} (AR {other.ar.serial}) after "
                        f"{other.beats_sent} of {len(other.beats)} beats")
         index = piece.beats_sent
-        if piece.kind != "local" and piece.state == "waiting":
+        # A configuration request in its CRS delay keeps the deadline of its first issue
+        if piece.kind != "local" and piece.state in ("waiting", "crs_wait"):
             port = self.port_models[piece.port]
             window = port.tracker.window(piece)
             if window is not None and cycle >= window[0]:

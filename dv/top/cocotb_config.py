@@ -1,6 +1,7 @@
 """Configuration reads through the ECAM window."""
 
 import cocotb
+from cocotb.triggers import ClockCycles
 from cocotbext.pcie.core.utils import PcieId
 
 from env.device import PcieEndpointDevice
@@ -73,6 +74,21 @@ async def cfg_read_ur_crs(dut):
     kinds += ["ca", "crs"]
     tb.read(ecam_address(secondary, 0, 0, 0x20), 1, size=2, arid=2)
     tb.read(ecam_address(secondary, 0, 0, 0x08), 1, size=2, arid=2)
+    await tb.wait_idle()
+
+    # A re-issue delay past the timeout: the read times out in its delay, is answered with
+    # error beats and never re-issued, and the next read is served
+    await tb.configure(timeout_ticks=3)
+    await set_crs_retry(tb, delay=8, limit=8, ports=[0])
+    sent = len(device.requests)
+    device.fault_plan = lambda request, serial: {"kind": "crs"} if serial == sent else None
+    tb.read(ecam_address(secondary, 0, 0, 0x0C), 1, size=2, arid=2)
+    await tb.wait_idle()
+    await ClockCycles(dut.clk, 10 * tb.model.ports[0].tick_period(tb.build))
+    if len(device.requests) != sent + 1:
+        tb.model.error(f"a configuration read that timed out in its CRS delay was sent "
+                       f"{len(device.requests) - sent} times, once expected")
+    tb.read(ecam_address(secondary, 0, 0, 0x2C), 1, size=2, arid=2)
     await settle_and_check(tb)
 
 
