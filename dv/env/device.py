@@ -49,8 +49,8 @@ class DeviceModel:
     """Memory and configuration completer with programmable latency, splitting and faults.
 
     fault_plan(request, serial) returns None or a dict with "kind" and options. Kinds:
-    mid_rcb, bc_off, la_off, poison, ur, ca, crs, stop, drop, late, stale, cfg_bus0. Any kind
-    can add "tail_delay" to hold every completion after the first back by that many cycles
+    mid_rcb, bc_off, la_off, poison, long, ur, ca, crs, stop, drop, late, stale, cfg_bus0. Any
+    kind can add "tail_delay" to hold every completion after the first back by that many cycles
     from the request.
     """
 
@@ -237,10 +237,13 @@ class DeviceModel:
             extra = Tlp(tlps[0])
             extra.tc = 1
             tlps.insert(0, extra)
-        if kind in ("bc_off", "la_off", "poison"):
+        if kind in ("bc_off", "la_off", "poison", "long"):
             index = fault.get("index", len(tlps) // 2)
             index = min(index, len(tlps) - 1)
-            if kind == "bc_off":
+            if kind == "long":
+                # Byte Count and Lower Address stay right, only Length grows
+                tlps[index].set_data(bytes(tlps[index].data) + bytes(4 * fault.get("extra", 1)))
+            elif kind == "bc_off":
                 tlps[index].byte_count = (tlps[index].byte_count + fault.get("delta", 1)) & 0xFFF
             elif kind == "la_off":
                 tlps[index].lower_address = (tlps[index].lower_address

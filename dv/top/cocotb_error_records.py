@@ -65,7 +65,8 @@ async def error_kinds(dut):
     # Completion kinds from the device model's faults
     for fault, options in (("poison", {"index": 1}), ("ur", {}), ("ca", {}), ("crs", {}),
                            ("bc_off", {"index": 0}), ("la_off", {"index": 1}),
-                           ("mid_rcb", {}), ("drop", {}), ("tc_extra", {})):
+                           ("long", {"index": 3}), ("mid_rcb", {}), ("drop", {}),
+                           ("tc_extra", {})):
         _one_fault(device, fault, **options)
         event = tb.read(address_in(port, 0x4000 + 0x40 * len(device.requests)), 4, arid=1)
         await wait_events(tb, [event])
@@ -75,9 +76,19 @@ async def error_kinds(dut):
         await _checked(tb, port)
     device.fault_plan = None
 
-    # Unexpected completion
+    # Unexpected completions: one for a free tag, and one whose T9 and T8 name a tag the build
+    # does not have while the tag of its low eight bits waits for its own completions
     injector.stray_completion()
     await ClockCycles(dut.clk, 64)
+    await _checked(tb, port)
+    device.latency = 600
+    sent = len(device.requests)
+    event = tb.read(address_in(port, 0x6000), 4, arid=1)
+    await wait_for(tb, lambda: len(device.requests) > sent, 2000, "MRd of the waiting read")
+    tag = device.requests[sent][1].tag
+    injector.stray_completion(tag=tag | 0x300)
+    await wait_events(tb, [event])
+    await _idle(tb)
     await _checked(tb, port)
     await _finish(tb)
 
