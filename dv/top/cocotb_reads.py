@@ -29,9 +29,12 @@ async def read_pieces(dut):
     tb = await new_testbench(dut)
     largest = tb.build.beat_bytes.bit_length() - 1
     beat = 1 << largest
-    for phase, (mrrs, rcb) in enumerate(((128, 64), (256, 128), (512, 64), (1024, 128),
-                                         (2048, 64), (4096, 128))):
-        await tb.configure(mrrs=mrrs, rcb=rcb)
+    # The piece limit caps the cut at 512 bytes with every tag usable, so the last three
+    # phases lower TAG_LIMIT until the cut follows MRRS (64 KiB over 64, 32 and 16 tags)
+    for phase, (mrrs, rcb, tag_limit) in enumerate(((128, 64, 0), (256, 128, 0), (512, 64, 0),
+                                                    (1024, 128, 0), (1024, 64, 64),
+                                                    (2048, 128, 32), (4096, 64, 16))):
+        await tb.configure(mrrs=mrrs, rcb=rcb, tag_limit=tag_limit)
         tb.devices[0].split = "random" if phase % 2 else "rcb"
         base = address_in(0, 0x100000 * (phase + 1))
         arid = 0
