@@ -311,7 +311,8 @@ well as the traffic, so they are how a dependence on initial values shows up.
      - Build
      - Status
    * - ``smoke``
-     - A few reads end to end
+     - A few reads end to end, and on the large build 280 reads outstanding on one port with
+       ``TEN_BIT_TAGS`` set, so that some must use tags above 255
      - small, one-port, min, large
      - written
    * - ``smoke_ten_bit_tags``
@@ -324,7 +325,8 @@ well as the traffic, so they are how a dependence on initial values shows up.
      - written
    * - ``read_pieces``
      - MRRS 128 to 4096, 4 KB crossings, WRAP in one and two pieces, FIXED, narrow and
-       unaligned beats
+       unaligned beats. At MRRS 1024, 2048 and 4096 ``TAG_LIMIT`` is lowered to 64, 32 and 16,
+       so the piece limit lets the cut follow MRRS
      - default
      - written
    * - ``read_random``
@@ -360,7 +362,9 @@ well as the traffic, so they are how a dependence on initial values shows up.
      - default
      - written
    * - ``cfg_read_ur_crs``
-     - UR returns all-ones with OKAY, CA, and CRS with software visibility on and off
+     - UR returns all-ones with OKAY, CA, and CRS with software visibility on and off. A read
+       whose re-issue delay outlasts its timeout fails in the delay with error beats and is
+       never sent again
      - default
      - written
    * - ``cfg_endpoint``
@@ -479,6 +483,13 @@ well as the traffic, so they are how a dependence on initial values shows up.
      - A steady stream of 4 KB writes while reads of other IDs are issued, each read leaving
        within 200 cycles of the writes whose last W beat came before its AR, with the link
        ready 70% of cycles
+     - default
+     - written
+   * - ``completion_credits_ro``
+     - Device reads answered while the link partner holds back completion credits, with a host
+       write leaving meanwhile. Then a host write waits for posted credits, and the completion
+       of a device read with RO passes it while completions without RO, or with IDO and the
+       host writes' own ID, leave only after it
      - default
      - written
    * - ``reset_write_traffic``
@@ -654,6 +665,12 @@ The tests below cover device requests, messages, containment and error records.
        device cannot enter port 2's posted merge, which a 512-byte peer write of port 1 holds
        while port 2 has no posted credits, and returns once the credits come
      - written
+   * - ``peer_ro_ido``
+     - Posted writes waiting for credits on three ports. Peer reads with IDO pass the host write
+       on the target port, their completions with IDO or RO pass the host write on the
+       requester port, and a device read's completion with IDO passes a waiting peer write. A
+       plain peer read and its completion leave only after the writes
+     - written
    * - ``peer_disabled_ur``
      - A pair disabled in ``PEER_ENABLE``: the read gets UR from its own port, the write is
        dropped, both count in ``DECODE_ERROR``, nothing reaches the target or the DMA master
@@ -749,7 +766,9 @@ The tests below cover device requests, messages, containment and error records.
      - written
    * - ``error_kinds``
      - Each completion error kind injected alone, with its status bit, count, header log, port
-       counter and ``IRQ_EVENT`` record
+       counter and ``IRQ_EVENT`` record. The payload check fails on a completion one DW longer
+       than the bytes still to come, and a completion whose T9 and T8 name a tag beyond the
+       build is unexpected while the tag of its low eight bits waits
      - written
    * - ``error_kinds_inbound``
      - The same for unsupported and poisoned requests and for ERR_COR and ERR_NONFATAL, with
@@ -763,7 +782,10 @@ The tests below cover device requests, messages, containment and error records.
      - The same for ERR_FATAL and for a credit stall
      - written
    * - ``error_mask_severity``
-     - Masked kinds only counted, severity and the message enables deciding containment
+     - Masked kinds only counted, severity and the message enables deciding containment. Then
+       every kind is raised once with its mask bit set at fatal severity, with both message
+       enables and every record enabled: each is counted, and none sets a status bit, logs,
+       sends an ``IRQ_EVENT`` record or contains the port
      - written
    * - ``error_count_same_cycle``
      - Parser and reassembly unexpected completions back to back, each counted
@@ -1119,7 +1141,7 @@ after 30 minutes. Unit tests are all below 75 seconds in those results files.
 
 When the split was made, the CI set held 97 top-level tests, and the 75 of them with a recorded
 time add up to 57 minutes of such run time. The regress set's top-level tests that have one add
-up to 41 minutes. The CI set now holds 101 top-level tests.
+up to 41 minutes. The CI set now holds 103 top-level tests.
 
 ``make regress`` runs the whole suite once per seed with ``TCL_SEED`` set to 1, 7 and 11, which
 replaces the seed that each test lists (the host bench's second seed stays one above it). Its
@@ -1160,9 +1182,9 @@ written beside it, a listed point must still exist, and every miss that is not l
      - 90%
      - missed, listed
    * - Cover points
-     - 108 of 152 hit
+     - 108 of 152 hit, 136 with the tests added or extended since
      - every point
-     - missed, 44 listed
+     - missed, 16 listed
 
 Cover points are SVA cover properties in the RTL and in bind modules under ``dv/tb``
 (``tcl_cover_*.sv``), which look into the units and are compiled into the top-level bench. Their
@@ -1211,9 +1233,15 @@ it names each point and the CI test that hit it.
 
 The table gives every point with one test of the CI set that hit it and the number of CI runs
 that did, taken from the per-run coverage data of one ``make test`` on 8 cores (326 tests passed,
-one expected failure). A point that no CI run hit is listed in ``dv/coverage/known_misses.tsv``
-with its reason and in the known issues, and ``make coverage`` fails on any other point that
-stays at zero.
+one expected failure). The 28 points closed since that run were read from the runs of the tests
+that close them, because the other runs have not changed and hit none of them. A point that no CI
+run hit is listed in ``dv/coverage/known_misses.tsv`` with its reason and in the known issues, and
+``make coverage`` fails on any other point that stays at zero.
+
+A completion whose payload is longer than the bytes still to come, or whose T9 and T8 bits name
+a tag beyond the build, passes the receive parser, because the parser checks only the shape of
+the TLP against its own Length (interface specification, section Completion checks). Both
+therefore reach the reassembly engine's checks, and ``error_kinds`` sends one of each.
 
 .. list-table::
    :header-rows: 1
@@ -1260,91 +1288,91 @@ stays at zero.
      - ``cpl_errors`` (default) (3)
    * - ``dv/tb/tcl_cover_err_log.sv``
      - ``poisoned_cpl_masked``
-     - not hit, known issue
+     - ``error_mask_severity`` (default) (1)
    * - ``dv/tb/tcl_cover_err_log.sv``
      - ``poisoned_req_logged``
      - ``dma_poisoned_write`` (default) (2)
    * - ``dv/tb/tcl_cover_err_log.sv``
      - ``poisoned_req_masked``
-     - not hit, known issue
+     - ``error_mask_severity`` (default) (1)
    * - ``dv/tb/tcl_cover_err_log.sv``
      - ``ur_cpl_logged``
      - ``ur_flood_32_tags`` (small) (8)
    * - ``dv/tb/tcl_cover_err_log.sv``
      - ``ur_cpl_masked``
-     - not hit, known issue
+     - ``error_mask_severity`` (default) (1)
    * - ``dv/tb/tcl_cover_err_log.sv``
      - ``ca_cpl_logged``
      - ``cfg_read_ur_crs`` (default) (4)
    * - ``dv/tb/tcl_cover_err_log.sv``
      - ``ca_cpl_masked``
-     - not hit, known issue
+     - ``error_mask_severity`` (default) (1)
    * - ``dv/tb/tcl_cover_err_log.sv``
      - ``crs_cpl_logged``
      - ``error_kinds`` (default) (1)
    * - ``dv/tb/tcl_cover_err_log.sv``
      - ``crs_cpl_masked``
-     - not hit, known issue
+     - ``error_mask_severity`` (default) (1)
    * - ``dv/tb/tcl_cover_err_log.sv``
      - ``timeout_logged``
      - ``stale_tag_reuse`` (small) (6)
    * - ``dv/tb/tcl_cover_err_log.sv``
      - ``timeout_masked``
-     - not hit, known issue
+     - ``error_mask_severity`` (default) (1)
    * - ``dv/tb/tcl_cover_err_log.sv``
      - ``cpl_mismatch_logged``
      - ``stale_tag_reuse`` (small) (5)
    * - ``dv/tb/tcl_cover_err_log.sv``
      - ``cpl_mismatch_masked``
-     - not hit, known issue
+     - ``error_mask_severity`` (default) (1)
    * - ``dv/tb/tcl_cover_err_log.sv``
      - ``rx_overflow_logged``
      - ``dma_rx_overflow`` (default) (1)
    * - ``dv/tb/tcl_cover_err_log.sv``
      - ``rx_overflow_masked``
-     - not hit, known issue
+     - ``error_mask_severity`` (default) (1)
    * - ``dv/tb/tcl_cover_err_log.sv``
      - ``credit_stall_logged``
      - ``contain_aw_head_credit_stall`` (default) (3)
    * - ``dv/tb/tcl_cover_err_log.sv``
      - ``credit_stall_masked``
-     - not hit, known issue
+     - ``error_mask_severity`` (default) (1)
    * - ``dv/tb/tcl_cover_err_log.sv``
      - ``dma_axi_error_logged``
      - ``dma_axi_error`` (default) (1)
    * - ``dv/tb/tcl_cover_err_log.sv``
      - ``dma_axi_error_masked``
-     - not hit, known issue
+     - ``error_mask_severity`` (default) (1)
    * - ``dv/tb/tcl_cover_err_log.sv``
      - ``link_down_logged``
      - ``error_fatal_kinds`` (default) (1)
    * - ``dv/tb/tcl_cover_err_log.sv``
      - ``link_down_masked``
-     - not hit, known issue
+     - ``error_mask_severity`` (default) (1)
    * - ``dv/tb/tcl_cover_err_log.sv``
      - ``unsupported_req_logged``
      - ``dma_completion_order`` (default) (7)
    * - ``dv/tb/tcl_cover_err_log.sv``
      - ``unsupported_req_masked``
-     - not hit, known issue
+     - ``error_mask_severity`` (default) (1)
    * - ``dv/tb/tcl_cover_err_log.sv``
      - ``msg_err_cor_logged``
      - ``err_messages`` (default) (3)
    * - ``dv/tb/tcl_cover_err_log.sv``
      - ``msg_err_cor_masked``
-     - not hit, known issue
+     - ``error_mask_severity`` (default) (1)
    * - ``dv/tb/tcl_cover_err_log.sv``
      - ``msg_err_nonfatal_logged``
      - ``err_messages`` (default) (3)
    * - ``dv/tb/tcl_cover_err_log.sv``
      - ``msg_err_nonfatal_masked``
-     - not hit, known issue
+     - ``error_mask_severity`` (default) (1)
    * - ``dv/tb/tcl_cover_err_log.sv``
      - ``msg_err_fatal_logged``
      - ``err_messages`` (default) (3)
    * - ``dv/tb/tcl_cover_err_log.sv``
      - ``msg_err_fatal_masked``
-     - not hit, known issue
+     - ``error_mask_severity`` (default) (1)
    * - ``dv/tb/tcl_cover_err_log.sv``
      - ``logged_correctable``
      - ``err_messages`` (default) (2)
@@ -1362,19 +1390,19 @@ stays at zero.
      - ``smoke`` (small) (9)
    * - ``dv/tb/tcl_cover_ob_order.sv``
      - ``ido_passes_peer_np``
-     - not hit, known issue
+     - ``peer_ro_ido`` (default) (1)
    * - ``dv/tb/tcl_cover_ob_order.sv``
      - ``ro_passes_host_cpl``
-     - not hit, known issue
+     - ``completion_credits_ro`` (default) (1)
    * - ``dv/tb/tcl_cover_ob_order.sv``
      - ``ido_passes_host_cpl``
-     - not hit, known issue
+     - ``peer_ro_ido`` (default) (1)
    * - ``dv/tb/tcl_cover_ob_order.sv``
      - ``ro_passes_peer_cpl``
-     - not hit, known issue
+     - ``peer_ro_ido`` (default) (1)
    * - ``dv/tb/tcl_cover_ob_order.sv``
      - ``ido_passes_peer_cpl``
-     - not hit, known issue
+     - ``peer_ro_ido`` (default) (1)
    * - ``dv/tb/tcl_cover_ob_read.sv``
      - ``mrd32_header``
      - ``smoke`` (min) (9)
@@ -1392,7 +1420,7 @@ stays at zero.
      - ``contain_answer_time`` (default) (6)
    * - ``dv/tb/tcl_cover_ob_read.sv``
      - ``ten_bit_tag``
-     - not hit, known issue
+     - ``smoke`` (large) (1)
    * - ``dv/tb/tcl_cover_p2p_reads.sv``
      - ``peer_reservation_refused``
      - ``peer_read_basic`` (default) (2)
@@ -1473,13 +1501,13 @@ stays at zero.
      - ``contain_answer_time`` (default) (13)
    * - ``dv/tb/tcl_cover_read_cut.sv``
      - ``mrrs_1024``
-     - not hit, known issue
+     - ``read_pieces`` (default) (1)
    * - ``dv/tb/tcl_cover_read_cut.sv``
      - ``mrrs_2048``
-     - not hit, known issue
+     - ``read_pieces`` (default) (1)
    * - ``dv/tb/tcl_cover_read_cut.sv``
      - ``mrrs_4096``
-     - not hit, known issue
+     - ``read_pieces`` (default) (1)
    * - ``dv/tb/tcl_cover_read_cut.sv``
      - ``zero_length_read``
      - ``smoke`` (min) (5)
@@ -1509,7 +1537,7 @@ stays at zero.
      - ``smoke`` (min) (20)
    * - ``dv/tb/tcl_cover_rmw.sv``
      - ``unexpected_tag``
-     - not hit, known issue
+     - ``error_kinds`` (default) (1)
    * - ``dv/tb/tcl_cover_rmw.sv``
      - ``unexpected_state``
      - ``stale_tag_reuse`` (small) (10)
@@ -1530,7 +1558,7 @@ stays at zero.
      - ``cpl_errors`` (default) (2)
    * - ``dv/tb/tcl_cover_rmw.sv``
      - ``payload_mismatch``
-     - not hit, known issue
+     - ``error_kinds`` (default) (1)
    * - ``dv/tb/tcl_cover_rmw.sv``
      - ``nonfinal_ends_mid_rcb``
      - ``cpl_errors`` (default) (1)
@@ -1578,7 +1606,7 @@ stays at zero.
      - ``cfg_crs_retry`` (default) (3)
    * - ``dv/tb/tcl_cover_tag_tracker.sv``
      - ``retry_to_failed``
-     - not hit, known issue
+     - ``cfg_read_ur_crs`` (default) (1)
    * - ``dv/tb/tcl_cover_tag_tracker.sv``
      - ``complete_to_streaming``
      - ``smoke`` (min) (59)
@@ -1620,7 +1648,7 @@ stays at zero.
      - ``contain_aw_head_credit_stall`` (default) (3)
    * - ``dv/tb/tcl_cover_tx_arb.sv``
      - ``completion_credits_out``
-     - not hit, known issue
+     - ``completion_credits_ro`` (default) (1)
    * - ``dv/tb/tcl_cover_tx_arb.sv``
      - ``transmit_backpressure``
      - ``smoke`` (min) (11)
@@ -2050,12 +2078,15 @@ Known issues
      - 200 beats of 64 bytes (12.5 KiB) on a 512-bit build against 8 KiB in the RAM plan,
        because a short posted TLP still takes a whole beat
    * - ``make coverage``
-     - Branch coverage of the CI set is 86.6% against the 90% limit, and 44 of the 152 cover
-       points are not hit by any CI test: masked error kinds, containment by each trigger with
-       each kind of request outstanding, RO and IDO passing at the completion queues, ten-bit
-       tags, MRRS above 512 bytes at the cut, and eight single cases. Each is listed with its
-       reason in ``dv/coverage/known_misses.tsv``, and the holes are to be closed with tests.
-       Lines are at 97.0%, above the limit
+     - Branch coverage of the CI set is 86.6% against the 90% limit, and 16 of the 152 cover
+       points are not hit by any CI test: containment by each trigger with each kind of request
+       outstanding, a release with a read queued, 128 expiries in one tick and a reset under
+       DMA traffic. Each is listed with its reason in ``dv/coverage/known_misses.tsv``, and the
+       holes are to be closed with tests. Lines are at 97.0%, above the limit. The line and
+       branch figures are from the run before the tests for masked kinds, RO and IDO passing,
+       completion credits, a CRS delay that times out, the payload and tag checks, MRRS cuts
+       above 512 bytes and ten-bit tags were added, and ``make coverage`` has not been run on
+       the whole suite since
    * - Per-ID order in the reassembly engine (``make formal``)
      - A bounded check of depth 10, not a full proof, see Formal
    * - Cell ownership across the whole reassembly engine, the lookup choice in ``tcl_ob_order``
@@ -2133,8 +2164,8 @@ Known issues
    * - The reassembly Murphi model's run time
      - 191 s on a quiet machine and 297 s on a loaded one, close to the five-minute limit
    * - Builds with 1024 tags and 12-bit IDs
-     - Only the short ``smoke`` runs them in CI, and ``smoke_ten_bit_tags`` runs in ``make
-       regress``
+     - Only the short ``smoke`` runs them in CI, with 280 reads outstanding on one port so that
+       tags above 255 are used, and ``smoke_ten_bit_tags`` runs in ``make regress````
    * - CI time
      - 29 minutes on a clean clone with 8 cores and an otherwise idle machine (``make`` part
        28 min 53 s), against the half-hour aim: ``make test`` ran 326 tests and one expected

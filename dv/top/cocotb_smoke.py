@@ -6,6 +6,8 @@ from env.testbench import ecam_address, port_buses
 
 from .common import address_in, new_testbench, settle_and_check, throttle, unthrottle
 
+TEN_BIT_READS = 280
+
 
 @cocotb.test()
 async def smoke(dut):
@@ -25,8 +27,18 @@ async def smoke(dut):
         port = rng.randrange(tb.build.ports)
         tb.read(address_in(port, rng.randrange(0, 0x10000) & ~0x3F), rng.choice([1, 2, 8]),
                 arid=rng.randrange(ids))
+
+    # More reads outstanding on one port than tags 0 to 255 can hold
+    if tb.build.tags > 256:
+        tb.devices[0].latency = 500
+        for index in range(TEN_BIT_READS):
+            tb.read(address_in(0, 0x20000 + 0x40 * index), 1, arid=index % ids)
     await tb.wait_idle()
     unthrottle(tb)
+    high = sum(1 for piece in tb.model.pieces if piece.tag > 255)
+    if tb.build.tags > 256 and high == 0:
+        tb.model.error(f"no tag above 255 was used for {TEN_BIT_READS} reads outstanding with "
+                       f"ten_bit_tags set")
     await settle_and_check(tb)
 
 
