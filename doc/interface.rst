@@ -11,7 +11,10 @@ and error messages leave as records on a separate stream. The block runs on one 
 Build parameters
 ================
 
-One configuration struct (``tcl_cfg_t``) sets the build. Each legal value below is tested.
+One configuration struct (``tcl_pkg::tcl_cfg_t``) sets the build. The top level checks it
+at elaboration and stops with an error when a field is outside the legal values below.
+``tcl_cfg_make`` takes the first five fields and gives the last three their defaults, and
+``TclCfgDefault`` is the default build.
 
 .. list-table::
    :header-rows: 1
@@ -49,6 +52,10 @@ The reassembly buffer is made of 64-byte cells, so the default build has 1024 ce
 RCB (64 or 128 bytes), MPS (128 to 512 bytes), MRRS (128 to 4096 bytes), the completion
 timeout and the tag limit are run-time register fields of each port.
 
+The tests run the default build and builds at both ends of the first five ranges (see the
+verification chapter, section Top-level tests). Every build that ``tcl_cfg_make`` makes has 32
+DMA slots, so the other slot counts are legal but have not been run.
+
 Signal conventions
 ==================
 
@@ -64,58 +71,117 @@ Clock and reset
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 10 70
+   :widths: 20 10 10 60
 
    * - Signal
      - Dir
+     - Width
      - Meaning
    * - ``clk_i``
      - in
+     - 1
      - The only clock, 533 MHz in the reference flow
    * - ``rst_ni``
      - in
+     - 1
      - Active-low reset, may be asserted and released at any time, synchronized inside
 
 Host slave (AXI4)
 -----------------
 
 The host slave takes reads and writes from the cores and hub agents. Data is
-``data_bits`` wide and addresses are 64 bits. The signals not listed (lock, cache, prot, QoS,
-region) are absent, and the block behaves as if they were at their AXI defaults. AR carries one
-user bit that turns the read into a flush read.
+``data_bits`` wide, addresses are 64 bits and IDs are ``axi_id_bits`` wide. The signals not
+listed (lock, cache, prot, QoS, region) are absent, and the block behaves as if they were at
+their AXI defaults. AR carries one user bit that turns the read into a flush read.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 10 60
+   :widths: 34 8 16 42
 
    * - Signal
      - Dir
+     - Width
      - Meaning
-   * - ``s_axi_arid``, ``s_axi_araddr``, ``s_axi_arlen``, ``s_axi_arsize``, ``s_axi_arburst``
+   * - ``s_axi_arid``
      - in
-     - Read address channel, AXI4 meaning
-   * - ``s_axi_aruser[0]``
+     - ``axi_id_bits``
+     - Read address ID
+   * - ``s_axi_araddr``
      - in
+     - 64
+     - Read address
+   * - ``s_axi_arlen``, ``s_axi_arsize``, ``s_axi_arburst``
+     - in
+     - 8, 3, 2
+     - Burst length, beat size and burst type, AXI4 meaning
+   * - ``s_axi_aruser``
+     - in
+     - 1
      - Flush read (see Flush reads)
    * - ``s_axi_arvalid``, ``s_axi_arready``
      - in, out
+     - 1, 1
      - Read address handshake
-   * - ``s_axi_rid``, ``s_axi_rdata``, ``s_axi_rresp``, ``s_axi_rlast``
+   * - ``s_axi_rid``
      - out
-     - Read data channel
+     - ``axi_id_bits``
+     - Read data ID
+   * - ``s_axi_rdata``
+     - out
+     - ``data_bits``
+     - Read data
+   * - ``s_axi_rresp``, ``s_axi_rlast``
+     - out
+     - 2, 1
+     - Read response and last beat
    * - ``s_axi_rvalid``, ``s_axi_rready``
      - out, in
+     - 1, 1
      - Read data handshake
-   * - ``s_axi_awid``, ``s_axi_awaddr``, ``s_axi_awlen``, ``s_axi_awsize``, ``s_axi_awburst``,
-       ``s_axi_awvalid``, ``s_axi_awready``
+   * - ``s_axi_awid``
+     - in
+     - ``axi_id_bits``
+     - Write address ID
+   * - ``s_axi_awaddr``
+     - in
+     - 64
+     - Write address
+   * - ``s_axi_awlen``, ``s_axi_awsize``, ``s_axi_awburst``
+     - in
+     - 8, 3, 2
+     - Burst length, beat size and burst type
+   * - ``s_axi_awvalid``, ``s_axi_awready``
      - in, out
-     - Write address channel
-   * - ``s_axi_wdata``, ``s_axi_wstrb``, ``s_axi_wlast``, ``s_axi_wvalid``, ``s_axi_wready``
+     - 1, 1
+     - Write address handshake
+   * - ``s_axi_wdata``
+     - in
+     - ``data_bits``
+     - Write data
+   * - ``s_axi_wstrb``
+     - in
+     - ``data_bits/8``
+     - Write byte strobes
+   * - ``s_axi_wlast``
+     - in
+     - 1
+     - Last beat of the burst
+   * - ``s_axi_wvalid``, ``s_axi_wready``
      - in, out
-     - Write data channel
-   * - ``s_axi_bid``, ``s_axi_bresp``, ``s_axi_bvalid``, ``s_axi_bready``
+     - 1, 1
+     - Write data handshake
+   * - ``s_axi_bid``
+     - out
+     - ``axi_id_bits``
+     - Write response ID
+   * - ``s_axi_bresp``
+     - out
+     - 2
+     - Write response
+   * - ``s_axi_bvalid``, ``s_axi_bready``
      - out, in
-     - Write response channel
+     - 1, 1
+     - Write response handshake
 
 The host must keep to AXI4. ARSIZE is never larger than the bus, the reserved burst type is
 never used, a WRAP burst has 2, 4, 8 or 16 beats and an address aligned to its beat size, and a
@@ -125,34 +191,72 @@ every burst. Assertions in the RTL check these rules in simulation.
 DMA master (AXI4)
 -----------------
 
-The DMA master carries device reads and writes of host memory. It has the same widths as the
-host slave, no user bits, and an ID of ``3 + log2(dma_slots)`` bits (8 in the default build).
-The top three ID bits hold the port number, so the ID of a transaction never changes with the
-number of ports in the build. A burst is always INCR with the full bus size and never crosses
-4 KB.
+The DMA master carries device reads and writes of host memory. Its data is ``data_bits`` wide
+and its addresses are 64 bits, as on the host slave. It has no user bits, and its IDs are
+``3 + log2(dma_slots)`` bits wide (8 in the default build). The top three ID bits hold the port
+number, so the ID of a transaction never changes with the number of ports in the build. A burst
+is always INCR with the full bus size and never crosses 4 KB.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 10 60
+   :widths: 34 8 20 38
 
    * - Signal
      - Dir
+     - Width
      - Meaning
-   * - ``m_axi_ar*``, ``m_axi_arvalid``, ``m_axi_arready``
+   * - ``m_axi_arid``, ``m_axi_araddr``
+     - out
+     - ``3 + log2(dma_slots)``, 64
+     - Read address ID and address
+   * - ``m_axi_arlen``, ``m_axi_arsize``, ``m_axi_arburst``
+     - out
+     - 8, 3, 2
+     - Burst length, beat size and burst type
+   * - ``m_axi_arvalid``, ``m_axi_arready``
      - out, in
-     - Read address (id, addr, len, size, burst)
-   * - ``m_axi_r*``, ``m_axi_rvalid``, ``m_axi_rready``
+     - 1, 1
+     - Read address handshake
+   * - ``m_axi_rid``, ``m_axi_rdata``
+     - in
+     - ``3 + log2(dma_slots)``, ``data_bits``
+     - Read data ID and data
+   * - ``m_axi_rresp``, ``m_axi_rlast``
+     - in
+     - 2, 1
+     - Read response and last beat
+   * - ``m_axi_rvalid``, ``m_axi_rready``
      - in, out
-     - Read data (id, data, resp, last)
-   * - ``m_axi_aw*``, ``m_axi_awvalid``, ``m_axi_awready``
+     - 1, 1
+     - Read data handshake
+   * - ``m_axi_awid``, ``m_axi_awaddr``
+     - out
+     - ``3 + log2(dma_slots)``, 64
+     - Write address ID and address
+   * - ``m_axi_awlen``, ``m_axi_awsize``, ``m_axi_awburst``
+     - out
+     - 8, 3, 2
+     - Burst length, beat size and burst type
+   * - ``m_axi_awvalid``, ``m_axi_awready``
      - out, in
-     - Write address (id, addr, len, size, burst)
-   * - ``m_axi_w*``, ``m_axi_wvalid``, ``m_axi_wready``
+     - 1, 1
+     - Write address handshake
+   * - ``m_axi_wdata``, ``m_axi_wstrb``, ``m_axi_wlast``
+     - out
+     - ``data_bits``, ``data_bits/8``, 1
+     - Write data, byte strobes and last beat
+   * - ``m_axi_wvalid``, ``m_axi_wready``
      - out, in
-     - Write data (data, strb, last)
-   * - ``m_axi_b*``, ``m_axi_bvalid``, ``m_axi_bready``
+     - 1, 1
+     - Write data handshake
+   * - ``m_axi_bid``, ``m_axi_bresp``
+     - in
+     - ``3 + log2(dma_slots)``, 2
+     - Write response ID and response
+   * - ``m_axi_bvalid``, ``m_axi_bready``
      - in, out
-     - Write response (id, resp)
+     - 1, 1
+     - Write response handshake
 
 Each port has ``dma_slots`` read slots, and every read carries the ID of its slot.
 
@@ -222,22 +326,31 @@ Register port (APB4)
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 10 60
+   :widths: 34 8 16 42
 
    * - Signal
      - Dir
+     - Width
      - Meaning
-   * - ``apb_paddr[15:0]``
+   * - ``apb_paddr``
      - in
+     - 16
      - Byte address of a 32-bit register
-   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_pprot``
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
      - in
+     - 1, 1, 1
      - APB4 control
-   * - ``apb_pwdata[31:0]``, ``apb_pstrb[3:0]``
+   * - ``apb_pprot``
      - in
+     - 3
+     - Protection type, ignored
+   * - ``apb_pwdata``, ``apb_pstrb``
+     - in
+     - 32, 4
      - Write data and byte strobes
-   * - ``apb_pready``, ``apb_prdata[31:0]``, ``apb_pslverr``
+   * - ``apb_pready``, ``apb_prdata``, ``apb_pslverr``
      - out
+     - 1, 32, 1
      - Completion, read data and error
 
 The register map, the access rules and the meaning of every field are given in the section
@@ -246,33 +359,48 @@ Register map.
 Interrupt records
 -----------------
 
-Interrupts, error messages and block events leave as one record per valid/ready transfer on
-``irq_valid_o``, ``irq_ready_i`` and ``irq_record_o`` (``tcl_irq_record_t``).
+Interrupts, error messages and block events leave as one record per valid/ready transfer.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 15 65
+   :widths: 34 8 16 42
 
-   * - Field
+   * - Signal
+     - Dir
      - Width
      - Meaning
+   * - ``irq_valid_o``, ``irq_ready_i``
+     - out, in
+     - 1, 1
+     - Record handshake
+   * - ``irq_record_o``
+     - out
+     - 119
+     - The record (``tcl_irq_record_t``), fields below
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Field
+     - Bits
+     - Meaning
    * - ``kind``
-     - 4
-     - ``IRQ_MSI``, ``IRQ_INTX``, ``IRQ_ERR_COR``, ``IRQ_ERR_NONFATAL``, ``IRQ_ERR_FATAL`` or
-       ``IRQ_EVENT``
+     - 118:115
+     - ``IRQ_MSI`` (0), ``IRQ_INTX`` (1), ``IRQ_ERR_COR`` (2), ``IRQ_ERR_NONFATAL`` (3),
+       ``IRQ_ERR_FATAL`` (4) or ``IRQ_EVENT`` (5)
    * - ``port``
-     - 3
+     - 114:112
      - Root port that the record comes from
    * - ``requester_id``
-     - 16
+     - 111:96
      - Requester ID of the MSI write or message
    * - ``address``
-     - 64
-     - MSI address, zero for other kinds
+     - 95:32
+     - MSI address
    * - ``data``
-     - 32
-     - MSI data, or for ``IRQ_INTX`` the pin in bits 1:0 (0 for INTA to 3 for INTD) and bit 8
-       set for Assert_INTx and clear for Deassert_INTx, or the event code
+     - 31:0
+     - MSI data, the INTx pin and level, or the event code
 
 .. list-table:: Record fields by kind
    :header-rows: 1
@@ -283,60 +411,79 @@ Interrupts, error messages and block events leave as one record per valid/ready 
    * - ``IRQ_MSI``
      - ``port``, the requester ID, address and data of the MSI write
    * - ``IRQ_INTX``
-     - ``data[1:0]`` the pin (0 for INTA to 3 for INTD) and ``data[8]`` its new level. ``port``,
-       ``requester_id`` and ``address`` are zero, because the level is the OR across ports
+     - ``data[1:0]`` the pin (0 for INTA to 3 for INTD) and ``data[8]`` its new level, 1 for
+       asserted. ``port``, ``requester_id`` and ``address`` are zero, because the level is the
+       OR across ports
    * - ``IRQ_ERR_COR``, ``IRQ_ERR_NONFATAL``, ``IRQ_ERR_FATAL``
      - ``port`` and the requester ID of the message, address and data zero
    * - ``IRQ_EVENT``
-     - ``port`` and the event code in ``data``, given with the port error block
+     - ``port`` and the event code in ``data`` (see Port error and containment block),
+       ``requester_id`` and ``address`` zero
 
 
 Link ports
 ----------
 
-Every signal below is a vector with one element per root port. The transmit stream carries
-TLPs from the block to the data link layer and the receive stream carries them the other way.
+Every signal below is a packed array with one element per root port, and element *p*
+belongs to port *p*. The width given is that of one element, so for example ``tx_data_o`` of
+port 2 is bits ``3*data_bits-1`` to ``2*data_bits``. The transmit stream carries TLPs from the
+block to the data link layer and the receive stream carries them the other way.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 10 60
+   :widths: 30 8 14 48
 
    * - Signal
      - Dir
+     - Width
      - Meaning
    * - ``tx_valid_o``, ``tx_ready_i``
      - out, in
+     - 1, 1
      - Transmit handshake
    * - ``tx_hdr_o``
      - out
-     - 128-bit header, valid on the sop beat
+     - 128
+     - Header, valid on the sop beat
    * - ``tx_data_o``
      - out
-     - Payload beat, ``data_bits`` wide
+     - ``data_bits``
+     - Payload beat
    * - ``tx_sop_o``, ``tx_eop_o``
      - out
+     - 1, 1
      - First and last beat of a TLP
    * - ``tx_dw_count_o``
      - out
+     - 5
      - Valid payload DWs in the beat
-   * - ``rx_valid_i``, ``rx_ready_o``, ``rx_hdr_i``, ``rx_data_i``, ``rx_sop_i``, ``rx_eop_i``,
-       ``rx_dw_count_i``
+   * - ``rx_valid_i``, ``rx_ready_o``
      - in, out
-     - Receive stream, same format
+     - 1, 1
+     - Receive handshake
+   * - ``rx_hdr_i``, ``rx_data_i``, ``rx_sop_i``, ``rx_eop_i``, ``rx_dw_count_i``
+     - in
+     - 128, ``data_bits``, 1, 1, 5
+     - Receive stream, same format as transmit
    * - ``fc_update_i``
      - in
+     - 24
      - Partner's InitFC and UpdateFC (``tcl_fc_update_t``)
    * - ``fc_release_o``
      - out
+     - 42
      - Receive credits freed this cycle (``tcl_fc_release_t``)
    * - ``fc_advert_o``
      - out
+     - 60
      - Our initial credit advertisement (``tcl_fc_advert_t``)
    * - ``link_up_i``
      - in
+     - 1
      - Data link layer is up
    * - ``link_disable_o``
      - out
+     - 1
      - Request to take the link down
 
 TLP beat format
@@ -360,6 +507,63 @@ accept that.
 
 Credit exchange
 ~~~~~~~~~~~~~~~
+
+The three credit structs are packed in the order of the tables below, first field in the top
+bits. ``fc_class`` is 0 for posted, 1 for non-posted and 2 for completion.
+
+.. list-table:: ``tcl_fc_update_t``, 24 bits
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``valid``
+     - 23
+     - An update is present this cycle
+   * - ``init``
+     - 22
+     - InitFC when set, UpdateFC when clear
+   * - ``fc_class``
+     - 21:20
+     - Class of the update
+   * - ``hdr``
+     - 19:12
+     - Header credits
+   * - ``data``
+     - 11:0
+     - Data credits
+
+.. list-table:: ``tcl_fc_release_t``, 42 bits
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``posted_valid``, ``posted_hdr``, ``posted_data``
+     - 41, 40:33, 32:21
+     - Posted credits freed this cycle
+   * - ``nonposted_valid``, ``nonposted_hdr``, ``nonposted_data``
+     - 20, 19:12, 11:0
+     - Non-posted credits freed this cycle
+
+.. list-table:: ``tcl_fc_advert_t``, 60 bits
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``posted_hdr``, ``posted_data``
+     - 59:52, 51:40
+     - Posted header and data credits
+   * - ``nonposted_hdr``, ``nonposted_data``
+     - 39:32, 31:20
+     - Non-posted header and data credits
+   * - ``completion_hdr``, ``completion_data``
+     - 19:12, 11:0
+     - Completion header and data credits
 
 ``fc_update_i`` carries one flow-control update per cycle while its ``valid`` bit is set. With
 ``init`` set it is the partner's InitFC for the class in ``fc_class``, and a header or data value
@@ -389,8 +593,8 @@ credits, because every read is issued only with its buffer space reserved.
      - 0 (infinite)
 
 ``fc_release_o`` reports each received posted or non-posted TLP whose buffer has drained, as one
-header credit and its data credits, at most one TLP per cycle. The data link layer adds
-them up for its UpdateFC. A received TLP beyond the advertised credits is a receive overflow, a
+header credit and its data credits, at most one TLP per cycle, so at most one of its two valid
+bits is set. The data link layer adds them up for its UpdateFC. A received TLP beyond the advertised credits is a receive overflow, a
 fatal error of the port.
 
 When ``link_up_i`` falls, every credit limit and count of the port is cleared. The port sends
@@ -873,6 +1077,239 @@ deadline plus one timeout period. A completion later than that can meet a piece 
 the tag, and it is then checked against that piece and fails it unless its Byte Count and Lower
 Address happen to match.
 
+Host writes
+===========
+
+The front end decodes an AW by its start address in the same order and with the same windows as
+an AR. Decoded writes go to their targets one at a time, in the order their AWs were accepted.
+The write at the head goes once the per-ID target rule allows it and its target takes it. A
+port takes an AW only with posted buffer space for the whole burst reserved, so it then takes
+every W beat of the burst without waiting on its link.
+
+W beats follow the accepted AWs in order, each burst to the target of its AW. W may arrive
+before its AW, and then waits. Up to 8 writes can be handed to their targets ahead of their W.
+
+For B the per-ID target rule counts a write from its hand-over until its B is accepted by the
+host. The targets are each port's memory windows, each port's ECAM range and the local
+responder, so an ID that has a configuration write open on a port holds its posted writes to
+the same port until that write's B has returned. Because every ID has writes open at one
+target at a time, and every target answers in order, B keeps AXI per-ID order. B from the ports
+and from the local answers is merged round-robin.
+
+An ECAM write waits at the head until its one W beat has arrived, and the front end checks it
+before the port sees the write. The write must be one beat of at most four bytes (AWLEN 0 and
+AWSIZE 2 or less), and its strobes must lie inside the DW that its address names. Any strobe
+pattern inside that DW, none included, is handed to the port, which sends it as the First BE.
+For example, a write to offset 0x44 on a 512-bit build may set only strobes 7:4.
+
+The front end answers a write itself, after taking all its W beats, in these cases:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Write
+     - B
+     - Counted in ``DECODE_ERRORS``
+   * - Address decodes to no window, or to an ECAM bus that no port claims
+     - DECERR
+     - yes
+   * - ECAM write of more than one beat, of more than four bytes, or with strobes outside the
+       addressed DW
+     - SLVERR
+     - yes
+   * - To a port whose containment is active when the write reaches the head
+     - SLVERR
+     - no
+
+A write already offered to a port when the port's containment starts is still handed to it,
+and the port takes it and answers it.
+
+The AW queue is one queue, so a write that waits at the head holds every write behind it, and
+W with it. A write waits there for the per-ID rule, for a port without posted space, or, if it
+is an ECAM write, for its W beat. Writes to other targets cannot pass it, because W beats arrive
+in AW order, so passing would mean buffering the waiting burst's W (up to 16 KiB) in the front
+end. The wait ends when the port frees posted space or its containment starts.
+
+A port frees posted space only as its device returns posted credits. When a device stops
+returning them, the port's posted queue head waits for credits, the posted buffer fills, and
+the next write for the port stops at the head with the writes of every other port behind it.
+The credit-stall error bounds that wait. Once the head has waited ``CREDIT_STALL`` cycles the
+error starts containment, the ordering queues then drop the port's TLPs at one beat per cycle,
+and the rows come back as the write engine reads its TLPs out. The port takes the waiting
+write as soon as its rows are free and answers it (with SLVERR, because its B is loaded while
+the port is contained), and the writes behind it move on. With S the value of
+``CREDIT_STALL``, R the rows in the port's posted buffer and T the TLPs they hold, the AW
+channel takes the next write again at most S + R + T + 32 cycles after the eop of the last
+posted TLP that the port sent. For example, with S = 2000 and a buffer full of 4 KiB
+full-strobe bursts at MPS 512 on a 512-bit build (256 rows in 32 TLPs), writes to the other
+ports resume within 2320 cycles. No write is lost. Every write gets one B, and every write to
+another port sends its TLPs as usual. ``CREDIT_STALL`` resets to 2^20 cycles (about 2 ms), so a
+host that needs a shorter bound programs a smaller value.
+
+The port's part follows. Memory writes become MWr TLPs cut at MPS, at 4 KB
+and at strobe holes, and use the one-DW and QW-aligned two-DW byte-enable forms where they
+apply. B returns OKAY once the last W beat is in the posted buffer. The burst takes its posted
+number when its last W beat is in the posted buffer, and that number retires when the burst's
+last TLP leaves, so a read issued after B waits for every TLP of the write while a read issued
+before it does not wait for W.
+
+Posted buffer
+-------------
+
+Each port buffers write data in 256 rows of ``data_bits``. A memory burst reserves ``len+1``
+rows when its AW is accepted, so every legal AXI4 burst fits, including a FIXED burst of 256
+full-width beats. Beats of an INCR or WRAP burst that follow one another in the same
+``data_bits``-aligned row share that row, except that a WRAP burst starts a new row at its wrap
+point. The rows a burst does not use return when its last beat arrives. The other rows return as the burst's TLPs leave. A port also holds at most 8
+memory-write B responses and 2 configuration writes that it has not answered, and an AW waits
+while none is free. The W beats of accepted bursts are always taken at once.
+
+Write TLPs
+----------
+
+A beat carries the bytes from its address to the end of its size-aligned slot, as AXI defines
+it, and strobes outside those bytes are ignored. A burst is first split into address ranges:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Burst
+     - Ranges
+   * - INCR
+     - One range, from the start address to the last byte of the last beat.
+   * - WRAP
+     - The range from the start address to the top of the wrap range, then the range from its
+       bottom up to the start address (only the first when the start is the bottom), as for
+       read pieces.
+   * - FIXED
+     - One range per beat.
+
+Each range is cut at every address that is a multiple of MPS (``128 << CTRL.MPS`` bytes, read
+when the AW is accepted). Because 4 KB is a multiple of MPS, no TLP crosses 4 KB. Inside each
+cut, the bytes whose strobe is set form runs of consecutive addresses, and the runs are sent
+from the lowest address up:
+
+#. A run is one MWr, from the DW holding its first byte to the DW holding its last. Its First
+   BE and Last BE enable the run's bytes in those DWs, and every DW between them is full.
+#. When a run ends inside the QW (aligned 8 bytes) where it starts, the MWr also takes every
+   later run that ends inside that QW. Such an MWr is one DW, or two DWs at a QW-aligned
+   address, and PCIe allows any non-zero byte enables in both forms.
+
+So a burst never sends more MWr than it has runs, and a hole inside a DW can split that DW
+between two MWr, each enabling its own bytes. A beat or a cut with no strobe set sends
+nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Value
+   * - Fmt and Type
+     - MWr32 (0x40) when address bits 63:32 of the TLP are zero, otherwise MWr64 (0x60)
+   * - TC, Attr
+     - TC0, RO, NS and IDO clear
+   * - Length
+     - DWs from the first DW to the last (at most MPS/4)
+   * - Requester ID
+     - The port's ``REQUESTER_ID`` register
+   * - Tag
+     - Zero, with T9 and T8 clear
+   * - First BE, Last BE
+     - The MWr's bytes in its first and in its last DW, Last BE 0000 for a one-DW TLP
+   * - Address
+     - Address of the first DW
+
+Payload bytes that the MWr's byte enables leave out are sent as zero. A burst's TLPs leave in the order of its
+ranges and in address order inside a range, and the bursts of a port leave in AW order. A
+burst with no strobe set sends no TLP.
+
+Examples with MPS 128 on a 512-bit build, full strobes unless given:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Burst and strobes
+     - MWr TLPs (address, Length, First BE, Last BE)
+   * - INCR, 0x1000_0040, len 3, size 6
+     - 0x1000_0040, 16, 1111, 1111; 0x1000_0080, 32, 1111, 1111; 0x1000_0100, 16, 1111, 1111
+   * - INCR, 0x2000_0002, len 0, size 6
+     - 0x2000_0000, 16, 1100, 1111
+   * - INCR, 0x3000_0000, len 0, size 6, strobes on bytes 0, 1, 6 and 7
+     - 0x3000_0000, 2, 0011, 1100 (QW-aligned pair)
+   * - INCR, 0x3000_0000, len 0, size 6, strobes on bytes 4, 5, 8 and 9
+     - 0x3000_0004, 1, 0011, 0000; 0x3000_0008, 1, 0011, 0000
+   * - INCR, 0x3000_0000, len 0, size 6, strobes on bytes 0 to 5 and 8 to 63
+     - 0x3000_0000, 2, 1111, 0011; 0x3000_0008, 14, 1111, 1111
+   * - INCR, 0x3000_0000, len 0, size 6, strobes on bytes 0, 2 and 4 to 11
+     - 0x3000_0000, 1, 0101, 0000; 0x3000_0004, 2, 1111, 1111
+   * - INCR, 0x3000_0000, len 0, size 6, strobes on bytes 1 to 20 and 22 to 63
+     - 0x3000_0000, 6, 1110, 0001; 0x3000_0014, 11, 1100, 1111
+   * - WRAP, 0x4000_0028, len 15, size 3
+     - 0x4000_0028, 22, 1111, 1111; 0x4000_0000, 10, 1111, 1111
+   * - FIXED, 0x5000_0102, len 3, size 1
+     - 0x5000_0100, 1, 1100, 0000, four times
+
+In the third example the runs (bytes 0 and 1, bytes 6 and 7) both lie in the first QW, so they
+share one two-DW MWr. In the sixth, bytes 0 and 2 share a one-DW MWr, while the run of bytes 4
+to 11 leaves the QW and is sent on its own. In the seventh, the hole at byte 21 splits DW
+0x14 between the two MWr.
+
+B responses and posted numbers
+------------------------------
+
+When the last W beat of a memory burst is in the buffer, the burst takes the port's next
+outbound posted number, unless it sends no TLP, and its B (OKAY, ``ecam`` clear) is queued.
+Memory-write B responses of a port leave in AW order, and with no B waiting ahead of it a B is
+offered in the third cycle after the handshake of its burst's last W beat, whatever the link
+does. The TLPs of a burst can leave before its
+last beat has arrived, but the TLP that retires the burst's number (the one with ``seq_last``)
+never leaves before the number is taken. The B register is loaded the cycle before B is
+offered, and a B loaded while the port's ``contained`` is asserted carries SLVERR instead of
+its response. A B already offered keeps its response. A burst accepted before containment
+still takes all its W beats and still sends its TLPs, which the ordering queues discard.
+
+Configuration writes
+--------------------
+
+An ECAM write must be one beat with its strobes inside one DW, and anything else gets SLVERR
+without a TLP. It becomes a CfgWr0 or CfgWr1 chosen as for reads, with Length 1, First BE from
+the strobes, Last BE 0000 and the DW as payload. It takes a tag and follows the configuration
+request rules of reads: one configuration request outstanding per port, in order with the
+port's pieces, and the Byte Count 4 and Lower Address 0 expected of its completion. B returns
+from the completion, which must be a Cpl without data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Outcome
+     - B response
+   * - SC
+     - OKAY
+   * - UR or CA, or CRS once its re-issues are used up
+     - OKAY when ``CTRL.ERROR_ALL_ONES`` is set, SLVERR otherwise
+   * - A failed check (status not allowed, Byte Count, Lower Address, a completion with data)
+     - SLVERR
+   * - Timeout, containment flush, or pending while the port is contained
+     - SLVERR
+
+CRS follows the rule of section CRS retry. Like a read's answer, B for SC, UR or CRS past its
+limit waits for the inbound posted barrier of its completion (see Host read completions), and B
+for the other outcomes does not wait.
+
+The write engine takes the beat and hands the read engine a record (``cfg_wr``) with the AXI ID,
+the address, the kind, the DW of the beat that holds the address and a First BE made of that
+DW's strobes. Strobes outside the beat's bytes are ignored, as for memory writes. Records leave
+in AW order. The B of a configuration write has ``ecam`` set and carries the response that the
+reassembly engine returns with ``cfg_wr_done``, or SLVERR when it is loaded while the port is
+contained. When a configuration answer and a memory-write B are both waiting, the configuration
+answer goes first. They never belong to one ID, because the front end's per-ID rule keeps a
+port's ECAM range and its memory windows apart.
+
 Device requests
 ===============
 
@@ -1064,10 +1501,9 @@ takes the next inbound posted number when its last beat is received. A number re
 request is visible: a write when its B returns, a record when the message unit takes it, and a
 dropped or zero-length write when it leaves the posted queue. Numbers retire in order, because
 writes of a port return B in order and a record is offered only once every number before it has
-retired. The reassembly engine holds a completion for a host read until the number current at
-its arrival has retired. A device read waits until every posted number taken before it arrived
-has retired, so it never passes an earlier posted write of its port. RO and IDO do not relax
-this wait.
+retired. A device read waits until every posted number taken before it arrived has retired,
+so it never passes an earlier posted write of its port, whatever its RO and IDO bits. A
+completion for a host read waits at the same numbering (see Host read completions).
 
 While the port is contained, received TLPs are dropped and counted in ``LATE_DROPPED``, and
 their credits are released. Queued requests are discarded at one header or payload beat a
@@ -1076,254 +1512,26 @@ and retires on its B. Reads on AXI finish, and their completions are dropped. A 
 taken is withdrawn and discarded. A port's ``dma_busy`` stays high until its last R or B has
 returned.
 
-.. include:: registers.rst
+Host read completions
+---------------------
 
-Error responses
-===============
+A completion for a host read carries the inbound posted number current at its arrival, and
+the read's data is not returned until that number has retired. For a read split into several
+completions, every completion without RO moves the tag's barrier to the number current at its
+arrival, and a completion with RO leaves it as it was. IDO does not relax the wait. The
+reassembly engine sees no posted number per requester ID, so it treats a completion with IDO
+and without RO like one without IDO, which never lets it pass a posted request it should wait
+for.
 
-Every error is counted in the register block. The table gives what the host sees and the
-counter that counts it (a port counter unless marked global).
+A read that is complete but waits at its barrier is held apart from the per-ID order, so reads
+of other IDs, and reads whose barrier has passed, go ahead of it. Held reads leave in the order
+they completed, so one whose barrier has passed can wait behind an earlier one for as long as
+that one waits. Error answers (other than all-ones for UR and CRS on a configuration read)
+never wait. While the port is contained, every held read is released at once and answered with
+an error.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 42 30 28
-
-   * - Cause
-     - Host sees
-     - Counter
-   * - AR decodes to no port, or to an ECAM bus that no port claims
-     - DECERR on ``len+1`` beats
-     - ``DECODE_ERRORS`` (global)
-   * - ECAM read not one beat of at most 4 bytes, or a flush read to ECAM
-     - SLVERR on ``len+1`` beats
-     - ``DECODE_ERRORS`` (global)
-   * - AW decodes to no port, or to an ECAM bus that no port claims
-     - DECERR on B, after every W beat
-     - ``DECODE_ERRORS`` (global)
-   * - ECAM write not one beat of at most 4 bytes, or with strobes outside its DW
-     - SLVERR on B, after every W beat
-     - ``DECODE_ERRORS`` (global)
-   * - Read or write to a port whose containment is active
-     - Error beats on R, or SLVERR on B after every W beat
-     - None
-   * - Completion timeout
-     - Error beats
-     - ``TIMEOUT``
-   * - Byte Count, Lower Address, RCB or payload mismatch
-     - Error beats
-     - ``BYTE_COUNT_ERROR``, ``LOWER_ADDR_ERROR``, ``RCB_ERROR``, ``PAYLOAD_ERROR``
-   * - Status that the request does not allow
-     - Error beats
-     - ``MALFORMED_CPL``
-   * - UR completion, memory read
-     - Error beats
-     - ``UR_CPL``
-   * - UR completion, configuration read
-     - OKAY, all-ones
-     - ``UR_CPL``
-   * - CA completion
-     - Error beats
-     - ``CA_CPL``
-   * - CRS completion, configuration request
-     - See CRS retry
-     - ``CRS_CPL``
-   * - Poisoned completion
-     - Error on the beats from its cells
-     - ``POISONED_CPL``
-   * - Completion without a waiting tag, with a wrong TC or for another requester ID
-     - Nothing
-     - ``UNEXPECTED_CPL``
-   * - TLP that the parser drops as malformed
-     - Nothing
-     - ``MALFORMED_CPL``
-   * - Completion whose Length is found broken at its last beat
-     - Error beats for the piece it was checked against
-     - ``MALFORMED_CPL``
-   * - Received request that the block does not support, or outside the DMA window
-     - Nothing (a UR completion to the device for a non-posted request)
-     - ``DECODE_ERROR``
-   * - Received request that breaks a header, length, 4 KB, MPS or byte-enable rule
-     - Nothing
-     - ``MALFORMED_CPL``
-   * - Received TLP beyond the advertised credits
-     - Nothing (fatal error of the port)
-     - ``RX_OVERFLOW``
-
-Error beats carry all-ones data with SLVERR, or with OKAY where the port's
-``CTRL.ERROR_ALL_ONES`` is set. APB accesses to an address with no register return PSLVERR.
-
-Requests that meet
-==================
-
-The table lists every place where two requests, or a request and an event, meet on one
-address, tag, AXI ID, queue or buffer. Where the order is free, a test must accept either
-result.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Case
-     - Outcome
-   * - Same AXI ID, reads to one port
-     - R returns in AR order. The second read's TLP can leave before the first read's data
-       returns.
-   * - Same AXI ID, reads to two ports (or to a port and the local responder)
-     - The second read, and every later read of the ID, waits in the read queue until every
-       read of the ID at the first target has returned RLAST. Reads of other IDs pass it.
-   * - Different AXI IDs, any targets
-     - Order is free. Pieces of one burst may be interleaved with pieces of the other. A read
-       held by the per-ID rule reaches its port after reads of other IDs accepted behind it.
-   * - Different AXI IDs that share their low eight bits (ID width above 8)
-     - The target rule treats them as one ID, so a read to a second target waits as above. R
-       order between them is still free.
-   * - Two reads of the same address from different IDs
-     - Order is free. Each gets the data the device returned for its own request.
-   * - Same AXI ID, writes to two targets (two ports, a port's memory window and its ECAM
-       range, or a port and the local responder)
-     - The second write waits at the head of AW until the host has accepted the B of every
-       earlier write of the ID. Every write behind it waits too.
-   * - A write to a port that has no posted buffer space for the burst
-     - It waits at the head of AW, and every write behind it waits, until the port takes it or
-       its containment starts. Reads are not held.
-   * - A read and a write answered by the front end for a decode error in the same cycle
-     - ``DECODE_ERRORS`` counts both, the second one or two cycles later.
-   * - A request to a port whose containment is active
-     - A read accepted on AR, or a write that reaches the head of AW, while the containment
-       is active is answered by the front end, even when the read reaches the read queue after
-       the release. A request accepted or offered to the port earlier goes to the port. Which of
-       the two a request meets in the cycles around the rise or the fall of ``contained`` is
-       free, and a test changes it only while no request for the port is on its way.
-   * - A read and a write of the same address
-     - With the write path, a read accepted after the write's B on the same port reaches the
-       device after every TLP of the write. A read accepted before that B is free to see old or
-       new data.
-   * - Two write bursts to one port, any IDs
-     - Their TLPs leave in AW order, and their B responses leave in AW order.
-   * - A write burst whose strobes are all zero
-     - It sends no TLP, takes no posted number and gets B OKAY in its turn.
-   * - The posted buffer of a port has no room for a burst, or its B slots are in use
-     - The AW waits until earlier TLPs of the port have left or earlier B responses have been
-       taken. W beats of bursts already accepted are still taken.
-   * - Two ports' windows or bus ranges overlap
-     - The lowest-numbered port wins. An ECAM address wins over every memory window.
-   * - The tag pool is empty, or ``TAG_LIMIT`` tags are outstanding
-     - The piece waits and the pieces behind it on the port wait. Once the port takes no more
-       reads, later reads for it wait in the front end's read queue while reads to other
-       targets pass. AR stalls only when 32 reads wait in the queue.
-   * - The reassembly buffer cannot hold the piece's cells
-     - The piece waits until enough cells have drained, with the same backpressure.
-   * - The port has no NP header credit, or its link is down
-     - The MRd waits in the non-posted queue (16 entries) while its tag's timer runs, and issue
-       stops when the queue is full. A piece that times out there is answered with an error,
-       and its MRd is still sent once credits return. A head waits at most ``CREDIT_STALL``
-       cycles before containment discards the queue, so an MRd waits at most 16 times that.
-       At the reset values (2 ms against a 50 ms timeout) it is gone long before its tag
-       leaves quarantine, and software that raises ``CREDIT_STALL`` must keep 16 times it below
-       twice the timeout
-   * - A configuration read or write while one is outstanding on the port
-     - It waits for the first to be answered. Later pieces of the port wait behind a waiting
-       read. A waiting write goes ahead of the head piece once the first is answered.
-   * - A configuration request in its CRS delay meets a completion, a timeout or a flush
-     - The completion is dropped as unexpected. A timeout or flush fails the request.
-   * - A CRS re-issue and the next piece want the non-posted queue in one cycle
-     - The re-issue goes first.
-   * - A read complete but held at its inbound posted barrier, and a complete read of another
-       ID
-     - The other read is answered first whenever its own barrier has passed.
-   * - A read or a completion queued behind a posted write of the port
-     - It leaves after the write, with the RO and IDO exceptions of Outbound ordering
-   * - Posted, non-posted and completion TLPs all ready on one port
-     - Round-robin by TLP among the classes with credits
-   * - Host and peer TLPs of one class on one port
-     - Weighted round-robin by TLP. Order holds within each source, and order between the two
-       sources is free
-   * - A completion and the timeout of its tag in the same cycle
-     - The timeout is applied first and the completion is dropped as unexpected.
-   * - A completion and the timeout of its tag in different cycles
-     - Whichever reaches the tag first decides. If the final completion came first the read
-       returns its data and the timeout is ignored.
-   * - A late completion for a quarantined tag
-     - Dropped as unexpected.
-   * - Tag reuse after quarantine
-     - A tag leaves quarantine only after its deadline plus one more timeout period, then a new
-       piece can take it. A completion that arrives after that is taken as the new piece's and
-       is checked against it.
-   * - Several completions of one tag on consecutive cycles
-     - Each is checked against the state that the one before left.
-   * - Completions of different tags
-     - Order is free. Each tag is checked on its own.
-   * - A piece completes in the same cycle that its ID's previous read is picked for R
-     - It is queued for R exactly once and follows the previous read with no gap.
-   * - Two ports have a piece ready for R
-     - Round-robin by piece. A flushing port goes first.
-   * - R is held by the host (``s_axi_rready`` low)
-     - Cells stay held, new pieces stop at admission once the buffer is full, and no data is
-       lost.
-   * - A containment flush meets a tag that is waiting
-     - The tag fails and is answered with an error.
-   * - A containment flush meets a tag that is complete or being picked
-     - The pick answers with an error because the port is contained. The read is answered
-       exactly once.
-   * - A containment flush meets a streaming tag
-     - The tag finishes streaming with its own data and responses.
-   * - A completion and a containment flush of its tag in the same cycle
-     - The flush is applied first and the completion is dropped.
-   * - A register write that changes a window, the ECAM base, MRRS, MPS or the requester ID
-     - It applies to ARs accepted after the APB access completes. An AR accepted in the few
-       cycles before may see either value, so a test changes such a setting only while the
-       port is idle. The piece limit follows ``TAG_LIMIT`` and ``TEN_BIT_TAGS`` in the same way.
-   * - A register write that changes RCB, the timeout, the tag limit or 10-bit tags under
-       traffic
-     - RCB applies to every completion checked after the write. A deadline keeps the timeout
-       it was issued with, while quarantine release uses the current value. Outstanding tags,
-       including tags from 256 up, finish normally, and new tags follow the new limit.
-   * - A device write, then a device read of the same bytes on one port
-     - The read waits for the write's B and returns the new data.
-   * - A device read, then a device write of the same bytes on one port
-     - Order is free. The write may pass the read, as PCIe lets posted requests pass, so the
-       read returns old or new data, byte by byte.
-   * - Device requests of two ports to the same bytes
-     - Order is free between the ports. The DMA master takes the ports' bursts by weighted
-       round-robin.
-   * - A device write, then an MSI write or a message on one port
-     - The record is offered only after the write's B.
-   * - A device write, then a device write to another interleave granule on one port
-     - With ``WRITE_ORDER`` set the second AW waits for the first write's B. With it clear both
-       AWs may be outstanding, and host memory must keep them in order.
-   * - A device read waits for its posted barrier, a read slot or read buffer room
-     - Later reads of the port wait behind it, and posted requests go on.
-   * - A device read to a slow slave, then reads to a fast slave on one port
-     - The later reads carry other ARIDs and are not held by the first. Their completions may
-       leave before its completions.
-   * - Containment meets a device read on AXI
-     - A completion that has reserved its space is still sent (the completion queue drops it),
-       the others are dropped, and the R beats are still taken.
-   * - Two events of one port in one cycle
-     - Each counter counts its own event. Two units reporting one kind count two, in the port
-       counters and in ``ERR_COUNT``, and the log takes the unit that comes first in the order
-       of the port error block.
-   * - An error occurrence and a W1C or RC write of its status bit, ``ERR_FIRST.VALID`` or
-       counter in one cycle
-     - The write is applied first and the occurrence is kept.
-   * - A trigger while the port is flushing or contained
-     - No effect. ``CONTAIN_COUNT`` does not change.
-   * - ``RELEASE`` written while the port is running
-     - Ignored, and ``RELEASE`` reads 0.
-   * - ``RELEASE`` written before the flush has finished, or while a DMA transaction of the
-       port is outstanding
-     - The release waits and takes effect once the port is idle (see Release).
-   * - A piece takes a tag while the port is flushing or contained
-     - The walk flushes it on its next visit, and the flush cannot end in the pass in which the
-       piece took its tag.
-   * - ``link_up_i`` falls while the port is flushing or contained
-     - Not an error. It is the expected result of ``link_disable_o``.
-   * - An INTx message and the containment or link down of its port in one cycle
-     - The level stays zero.
-   * - A pin's level changes while the record stream is held
-     - Changes merge, and the record carries the level when it leaves.
-   * - A counter write and an event of that counter in one cycle
-     - The event is counted after the clear (access type RC).
+Peer-bound posted requests join the source port's inbound numbering and retire when they enter
+the egress posted merge with their outbound number, or are dropped.
 
 Outbound ordering
 =================
@@ -1431,7 +1639,9 @@ Credit-stall pulse
 A class head that has passed its barrier counts the cycles it waits without credits. When the
 count reaches ``CREDIT_STALL`` the port raises ``credit_stall`` for one cycle, on the next
 cycle, once per wait. The count restarts when the head gets its credits, and it does not run
-while the port is contained. ``CREDIT_STALL`` 0 turns the check off.
+while the port is contained. ``CREDIT_STALL`` 0 turns the check off. The pulse is the port's
+``CREDIT_STALL`` error, fatal at reset, so a device that stops returning credits cannot hold
+the host slave for longer than the limit.
 
 Containment of the queues
 -------------------------
@@ -1452,292 +1662,8 @@ once.
 number has retired and no completion source is in the middle of a TLP. Reservations of
 completions that have not arrived yet do not count.
 
-Reset
-=====
-
-The block has one clock and one reset, so a reset is always of the whole block. ``rst_ni`` may
-fall at any time and clears every control register, every queue, every tag and every credit
-count at once. Outstanding reads are dropped without responses, so the host fabric and the
-data link layers must be reset with the block. A TLP that the reset cuts on either stream is
-never finished, and the data link layer discards it, so a beat taken at the last clock edge
-before ``rst_ni`` fell still belongs to the TLP before the reset. Register fields return to
-their reset values.
-
-The reset passes a two-stage synchronizer, so the logic leaves reset at the second rising clock
-edge after ``rst_ni`` rises. Every ready and valid output of the block is low while ``rst_ni``
-is low, while the logic is still in reset, and in the first cycle after that, so no port
-accepts or offers a transfer while the logic behind it is in reset. From then on every port
-accepts transfers, or holds ready low until it can. APB completes no access in that time,
-because ``apb_pready`` is low as well. The RAMs need no initialization after reset, because the free lists start empty and
-hand out never-used entries from a counter.
-
-A root port has no reset of its own. Link down or containment takes a port out of service, and
-release puts it back.
-
-Writes, ordering, messages, peer-to-peer and containment
-=========================================================
-
-The sections below specify the host write path, the ordering rules, messages, the peer-to-peer
-router and containment. The router is built and tested on its own but is not connected inside
-the block in this release.
-
-Host writes
------------
-
-The front end decodes an AW by its start address in the same order and with the same windows as
-an AR. Decoded writes go to their targets one at a time, in the order their AWs were accepted.
-The write at the head goes once the per-ID target rule allows it and its target takes it. A
-port takes an AW only with posted buffer space for the whole burst reserved, so it then takes
-every W beat of the burst without waiting on its link.
-
-W beats follow the accepted AWs in order, each burst to the target of its AW. W may arrive
-before its AW, and then waits. Up to 8 writes can be handed to their targets ahead of their W.
-
-For B the per-ID target rule counts a write from its hand-over until its B is accepted by the
-host. The targets are each port's memory windows, each port's ECAM range and the local
-responder, so an ID that has a configuration write open on a port holds its posted writes to
-the same port until that write's B has returned. Because every ID has writes open at one
-target at a time, and every target answers in order, B keeps AXI per-ID order. B from the ports
-and from the local answers is merged round-robin.
-
-An ECAM write waits at the head until its one W beat has arrived, and the front end checks it
-before the port sees the write. The write must be one beat of at most four bytes (AWLEN 0 and
-AWSIZE 2 or less), and its strobes must lie inside the DW that its address names. Any strobe
-pattern inside that DW, none included, is handed to the port, which sends it as the First BE.
-For example, a write to offset 0x44 on a 512-bit build may set only strobes 7:4.
-
-The front end answers a write itself, after taking all its W beats, in these cases:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 60 20 20
-
-   * - Write
-     - B
-     - Counted in ``DECODE_ERRORS``
-   * - Address decodes to no window, or to an ECAM bus that no port claims
-     - DECERR
-     - yes
-   * - ECAM write of more than one beat, of more than four bytes, or with strobes outside the
-       addressed DW
-     - SLVERR
-     - yes
-   * - To a port whose containment is active when the write reaches the head
-     - SLVERR
-     - no
-
-A write already offered to a port when the port's containment starts is still handed to it,
-and the port takes it and answers it.
-
-The AW queue is one queue, so a write that waits at the head holds every write behind it, and
-W with it. A write waits there for the per-ID rule, for a port without posted space, or, if it
-is an ECAM write, for its W beat. Writes to other targets cannot pass it, because W beats arrive
-in AW order, so passing would mean buffering the waiting burst's W (up to 16 KiB) in the front
-end. The wait ends when the port frees posted space or its containment starts.
-
-A port frees posted space only as its device returns posted credits. When a device stops
-returning them, the port's posted queue head waits for credits, the posted buffer fills, and
-the next write for the port stops at the head with the writes of every other port behind it.
-The credit-stall error bounds that wait. Once the head has waited ``CREDIT_STALL`` cycles the
-error starts containment, the ordering queues then drop the port's TLPs at one beat per cycle,
-and the rows come back as the write engine reads its TLPs out. The port takes the waiting
-write as soon as its rows are free and answers it (with SLVERR, because its B is loaded while
-the port is contained), and the writes behind it move on. With S the value of
-``CREDIT_STALL``, R the rows in the port's posted buffer and T the TLPs they hold, the AW
-channel takes the next write again at most S + R + T + 32 cycles after the eop of the last
-posted TLP that the port sent. For example, with S = 2000 and a buffer full of 4 KiB
-full-strobe bursts at MPS 512 on a 512-bit build (256 rows in 32 TLPs), writes to the other
-ports resume within 2320 cycles. No write is lost. Every write gets one B, and every write to
-another port sends its TLPs as usual. ``CREDIT_STALL`` resets to 2^20 cycles (about 2 ms), so a
-host that needs a shorter bound programs a smaller value.
-
-The port's part follows. Memory writes become MWr TLPs cut at MPS, at 4 KB
-and at strobe holes, and use the one-DW and QW-aligned two-DW byte-enable forms where they
-apply. B returns OKAY once the last W beat is in the posted buffer. The burst takes its posted
-number when its last W beat is in the posted buffer, and that number retires when the burst's
-last TLP leaves, so a read issued after B waits for every TLP of the write while a read issued
-before it does not wait for W.
-
-Posted buffer
-~~~~~~~~~~~~~
-
-Each port buffers write data in 256 rows of ``data_bits``. A memory burst reserves ``len+1``
-rows when its AW is accepted, so every legal AXI4 burst fits, including a FIXED burst of 256
-full-width beats. Beats of an INCR or WRAP burst that follow one another in the same
-``data_bits``-aligned row share that row, except that a WRAP burst starts a new row at its wrap
-point. The rows a burst does not use return when its last beat arrives. The other rows return as the burst's TLPs leave. A port also holds at most 8
-memory-write B responses and 2 configuration writes that it has not answered, and an AW waits
-while none is free. The W beats of accepted bursts are always taken at once.
-
-Write TLPs
-~~~~~~~~~~
-
-A beat carries the bytes from its address to the end of its size-aligned slot, as AXI defines
-it, and strobes outside those bytes are ignored. A burst is first split into address ranges:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 15 85
-
-   * - Burst
-     - Ranges
-   * - INCR
-     - One range, from the start address to the last byte of the last beat.
-   * - WRAP
-     - The range from the start address to the top of the wrap range, then the range from its
-       bottom up to the start address (only the first when the start is the bottom), as for
-       read pieces.
-   * - FIXED
-     - One range per beat.
-
-Each range is cut at every address that is a multiple of MPS (``128 << CTRL.MPS`` bytes, read
-when the AW is accepted). Because 4 KB is a multiple of MPS, no TLP crosses 4 KB. Inside each
-cut, the bytes whose strobe is set form runs of consecutive addresses, and the runs are sent
-from the lowest address up:
-
-#. A run is one MWr, from the DW holding its first byte to the DW holding its last. Its First
-   BE and Last BE enable the run's bytes in those DWs, and every DW between them is full.
-#. When a run ends inside the QW (aligned 8 bytes) where it starts, the MWr also takes every
-   later run that ends inside that QW. Such an MWr is one DW, or two DWs at a QW-aligned
-   address, and PCIe allows any non-zero byte enables in both forms.
-
-So a burst never sends more MWr than it has runs, and a hole inside a DW can split that DW
-between two MWr, each enabling its own bytes. A beat or a cut with no strobe set sends
-nothing.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Field
-     - Value
-   * - Fmt and Type
-     - MWr32 (0x40) when address bits 63:32 of the TLP are zero, otherwise MWr64 (0x60)
-   * - TC, Attr
-     - TC0, RO, NS and IDO clear
-   * - Length
-     - DWs from the first DW to the last (at most MPS/4)
-   * - Requester ID
-     - The port's ``REQUESTER_ID`` register
-   * - Tag
-     - Zero, with T9 and T8 clear
-   * - First BE, Last BE
-     - The MWr's bytes in its first and in its last DW, Last BE 0000 for a one-DW TLP
-   * - Address
-     - Address of the first DW
-
-Payload bytes that the MWr's byte enables leave out are sent as zero. A burst's TLPs leave in the order of its
-ranges and in address order inside a range, and the bursts of a port leave in AW order. A
-burst with no strobe set sends no TLP.
-
-Examples with MPS 128 on a 512-bit build, full strobes unless given:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 45 55
-
-   * - Burst and strobes
-     - MWr TLPs (address, Length, First BE, Last BE)
-   * - INCR, 0x1000_0040, len 3, size 6
-     - 0x1000_0040, 16, 1111, 1111; 0x1000_0080, 32, 1111, 1111; 0x1000_0100, 16, 1111, 1111
-   * - INCR, 0x2000_0002, len 0, size 6
-     - 0x2000_0000, 16, 1100, 1111
-   * - INCR, 0x3000_0000, len 0, size 6, strobes on bytes 0, 1, 6 and 7
-     - 0x3000_0000, 2, 0011, 1100 (QW-aligned pair)
-   * - INCR, 0x3000_0000, len 0, size 6, strobes on bytes 4, 5, 8 and 9
-     - 0x3000_0004, 1, 0011, 0000; 0x3000_0008, 1, 0011, 0000
-   * - INCR, 0x3000_0000, len 0, size 6, strobes on bytes 0 to 5 and 8 to 63
-     - 0x3000_0000, 2, 1111, 0011; 0x3000_0008, 14, 1111, 1111
-   * - INCR, 0x3000_0000, len 0, size 6, strobes on bytes 0, 2 and 4 to 11
-     - 0x3000_0000, 1, 0101, 0000; 0x3000_0004, 2, 1111, 1111
-   * - INCR, 0x3000_0000, len 0, size 6, strobes on bytes 1 to 20 and 22 to 63
-     - 0x3000_0000, 6, 1110, 0001; 0x3000_0014, 11, 1100, 1111
-   * - WRAP, 0x4000_0028, len 15, size 3
-     - 0x4000_0028, 22, 1111, 1111; 0x4000_0000, 10, 1111, 1111
-   * - FIXED, 0x5000_0102, len 3, size 1
-     - 0x5000_0100, 1, 1100, 0000, four times
-
-In the third example the runs (bytes 0 and 1, bytes 6 and 7) both lie in the first QW, so they
-share one two-DW MWr. In the sixth, bytes 0 and 2 share a one-DW MWr, while the run of bytes 4
-to 11 leaves the QW and is sent on its own. In the seventh, the hole at byte 21 splits DW
-0x14 between the two MWr.
-
-B responses and posted numbers
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-When the last W beat of a memory burst is in the buffer, the burst takes the port's next
-outbound posted number, unless it sends no TLP, and its B (OKAY, ``ecam`` clear) is queued.
-Memory-write B responses of a port leave in AW order, and with no B waiting ahead of it a B is
-offered in the third cycle after the handshake of its burst's last W beat, whatever the link
-does. The TLPs of a burst can leave before its
-last beat has arrived, but the TLP that retires the burst's number (the one with ``seq_last``)
-never leaves before the number is taken. The B register is loaded the cycle before B is
-offered, and a B loaded while the port's ``contained`` is asserted carries SLVERR instead of
-its response. A B already offered keeps its response. A burst accepted before containment
-still takes all its W beats and still sends its TLPs, which the ordering queues discard.
-
-Configuration writes
---------------------
-
-An ECAM write must be one beat with its strobes inside one DW, and anything else gets SLVERR
-without a TLP. It becomes a CfgWr0 or CfgWr1 chosen as for reads, with Length 1, First BE from
-the strobes, Last BE 0000 and the DW as payload. It takes a tag and follows the configuration
-request rules of reads: one configuration request outstanding per port, in order with the
-port's pieces, and the Byte Count 4 and Lower Address 0 expected of its completion. B returns
-from the completion, which must be a Cpl without data.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 50
-
-   * - Outcome
-     - B response
-   * - SC
-     - OKAY
-   * - UR or CA, or CRS once its re-issues are used up
-     - OKAY when ``CTRL.ERROR_ALL_ONES`` is set, SLVERR otherwise
-   * - A failed check (status not allowed, Byte Count, Lower Address, a completion with data)
-     - SLVERR
-   * - Timeout, containment flush, or pending while the port is contained
-     - SLVERR
-
-CRS follows the rule of section CRS retry. Like a read's answer, B for SC, UR or CRS past its
-limit waits for the inbound posted barrier of its completion (section Ordering queues), and B
-for the other outcomes does not wait.
-
-The write engine takes the beat and hands the read engine a record (``cfg_wr``) with the AXI ID,
-the address, the kind, the DW of the beat that holds the address and a First BE made of that
-DW's strobes. Strobes outside the beat's bytes are ignored, as for memory writes. Records leave
-in AW order. The B of a configuration write has ``ecam`` set and carries the response that the
-reassembly engine returns with ``cfg_wr_done``, or SLVERR when it is loaded while the port is
-contained. When a configuration answer and a memory-write B are both waiting, the configuration
-answer goes first. They never belong to one ID, because the front end's per-ID rule keeps a
-port's ECAM range and its memory windows apart.
-
-Ordering queues
----------------
-
-Each port has posted, non-posted and completion queues toward the link. Posted TLPs never wait
-for the other two. Every non-posted and completion entry records the outbound posted number at
-enqueue and leaves only when every posted TLP up to that number has left. A completion with RO
-set waits for nothing, and an entry with IDO set waits only for the last posted TLP of its own
-requester ID (a miss in the table of recent IDs waits as Outbound ordering states). On the inbound
-side every host-bound posted request (DMA write, MSI, INTx and error message) takes a number
-that retires in order as it becomes visible. A completion for a host read carries the number
-current at its arrival and is not returned until that number has retired, with the same RO and
-IDO exceptions. For a read split into several completions, every completion without RO moves
-the tag's barrier to the number current at its arrival, and a completion with RO leaves it
-as it was.
-
-The completion side of this barrier is built in the reassembly engine. A read that is complete
-but waits at its barrier is held apart from the per-ID order, so reads of other IDs, and reads
-whose barrier has passed, go ahead of it. Held reads leave in the order they completed, so one
-whose barrier has passed can wait behind an earlier one for as long as that one waits. The
-engine sees no posted number per requester ID, so it treats a completion with IDO and without
-RO like one without IDO, which never lets it pass a posted request it should wait for. While the
-port is contained, every held read is released at once and answered with an error. Error
-answers (other than all-ones for UR and CRS on a configuration read) never wait. Peer-bound posted requests join the source port's inbound numbering and retire
-when they enter the egress posted queue with their outbound number, or are dropped.
+Messages, peer-to-peer and containment
+======================================
 
 Messages and interrupts
 -----------------------
@@ -1798,7 +1724,7 @@ Only memory reads and writes are peer requests. A peer read is one beat (header 
 refused read is answered as a memory read that misses every inbound window, so its UR
 completion carries the Byte Count and Lower Address of its first completion. A refused request
 is counted by the inbound engine as an unsupported request, in
-``DECODE_ERRORS`` of the port and as ``UNSUPPORTED_REQ`` in its error block. A peer-bound write
+``DECODE_ERROR`` of the port and as ``UNSUPPORTED_REQ`` in its error block. A peer-bound write
 still takes an inbound posted number (see Containment, enables and numbering) and holds an entry
 of the inbound posted queue without its payload, so its header and data credits are released
 when its number retires. A peer read leaves the inbound path at the parser, which releases its
@@ -2179,12 +2105,277 @@ each place where ports share something and why it cannot wait.
        zero.
    * - Registers
      - Accesses to the contained port's blocks complete with zero wait states.
-   * - Peer-to-peer router (not connected in this release)
+   * - Peer-to-peer router
      - A request to a contained port is dropped if posted and answered with UR if not, and peer
        read entries of either port release their reservation and are quarantined.
 
-Credit stall
-------------
+Reset
+=====
 
-A queue head that cannot get credits for longer than a programmable limit raises a fatal
-credit-stall error, so that a dead device cannot hold the host slave.
+The block has one clock and one reset, so a reset is always of the whole block. ``rst_ni`` may
+fall at any time and clears every control register, every queue, every tag and every credit
+count at once. Outstanding reads are dropped without responses, so the host fabric and the
+data link layers must be reset with the block. A TLP that the reset cuts on either stream is
+never finished, and the data link layer discards it, so a beat taken at the last clock edge
+before ``rst_ni`` fell still belongs to the TLP before the reset. Register fields return to
+their reset values.
+
+The reset passes a two-stage synchronizer, so the logic leaves reset at the second rising clock
+edge after ``rst_ni`` rises. Every ready and valid output of the block is low while ``rst_ni``
+is low, while the logic is still in reset, and in the first cycle after that, so no port
+accepts or offers a transfer while the logic behind it is in reset. From then on every port
+accepts transfers, or holds ready low until it can. APB completes no access in that time,
+because ``apb_pready`` is low as well. The RAMs need no initialization after reset, because the free lists start empty and
+hand out never-used entries from a counter.
+
+A root port has no reset of its own. Link down or containment takes a port out of service, and
+release puts it back.
+
+.. include:: registers.rst
+
+Error responses
+===============
+
+Every error is counted in the register block. The table gives what the host sees and the
+counter that counts it (a port counter unless marked global).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 30 28
+
+   * - Cause
+     - Host sees
+     - Counter
+   * - AR decodes to no port, or to an ECAM bus that no port claims
+     - DECERR on ``len+1`` beats
+     - ``DECODE_ERRORS`` (global)
+   * - ECAM read not one beat of at most 4 bytes, or a flush read to ECAM
+     - SLVERR on ``len+1`` beats
+     - ``DECODE_ERRORS`` (global)
+   * - AW decodes to no port, or to an ECAM bus that no port claims
+     - DECERR on B, after every W beat
+     - ``DECODE_ERRORS`` (global)
+   * - ECAM write not one beat of at most 4 bytes, or with strobes outside its DW
+     - SLVERR on B, after every W beat
+     - ``DECODE_ERRORS`` (global)
+   * - Read or write to a port whose containment is active
+     - Error beats on R, or SLVERR on B after every W beat
+     - None
+   * - Completion timeout
+     - Error beats
+     - ``TIMEOUT``
+   * - Byte Count, Lower Address, RCB or payload mismatch
+     - Error beats
+     - ``BYTE_COUNT_ERROR``, ``LOWER_ADDR_ERROR``, ``RCB_ERROR``, ``PAYLOAD_ERROR``
+   * - Status that the request does not allow
+     - Error beats
+     - ``MALFORMED_CPL``
+   * - UR completion, memory read
+     - Error beats
+     - ``UR_CPL``
+   * - UR completion, configuration read
+     - OKAY, all-ones
+     - ``UR_CPL``
+   * - CA completion
+     - Error beats
+     - ``CA_CPL``
+   * - CRS completion, configuration request
+     - See CRS retry
+     - ``CRS_CPL``
+   * - Poisoned completion
+     - Error on the beats from its cells
+     - ``POISONED_CPL``
+   * - Completion without a waiting tag, with a wrong TC or for another requester ID
+     - Nothing
+     - ``UNEXPECTED_CPL``
+   * - TLP that the parser drops as malformed
+     - Nothing
+     - ``MALFORMED_CPL``
+   * - Completion whose Length is found broken at its last beat
+     - Error beats for the piece it was checked against
+     - ``MALFORMED_CPL``
+   * - Received request that the block does not support, or outside the DMA window
+     - Nothing (a UR completion to the device for a non-posted request)
+     - ``DECODE_ERROR``
+   * - Received request that breaks a header, length, 4 KB, MPS or byte-enable rule
+     - Nothing
+     - ``MALFORMED_CPL``
+   * - Received TLP beyond the advertised credits
+     - Nothing (fatal error of the port)
+     - ``RX_OVERFLOW``
+
+Error beats carry all-ones data with SLVERR, or with OKAY where the port's
+``CTRL.ERROR_ALL_ONES`` is set. APB accesses to an address with no register return PSLVERR.
+
+Requests that meet
+==================
+
+The table lists every place where two requests, or a request and an event, meet on one
+address, tag, AXI ID, queue or buffer. Where the order is free, a test must accept either
+result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - Same AXI ID, reads to one port
+     - R returns in AR order. The second read's TLP can leave before the first read's data
+       returns.
+   * - Same AXI ID, reads to two ports (or to a port and the local responder)
+     - The second read, and every later read of the ID, waits in the read queue until every
+       read of the ID at the first target has returned RLAST. Reads of other IDs pass it.
+   * - Different AXI IDs, any targets
+     - Order is free. Pieces of one burst may be interleaved with pieces of the other. A read
+       held by the per-ID rule reaches its port after reads of other IDs accepted behind it.
+   * - Different AXI IDs that share their low eight bits (ID width above 8)
+     - The target rule treats them as one ID, so a read to a second target waits as above. R
+       order between them is still free.
+   * - Two reads of the same address from different IDs
+     - Order is free. Each gets the data the device returned for its own request.
+   * - Same AXI ID, writes to two targets (two ports, a port's memory window and its ECAM
+       range, or a port and the local responder)
+     - The second write waits at the head of AW until the host has accepted the B of every
+       earlier write of the ID. Every write behind it waits too.
+   * - A write to a port that has no posted buffer space for the burst
+     - It waits at the head of AW, and every write behind it waits, until the port takes it or
+       its containment starts. Reads are not held.
+   * - A read and a write answered by the front end for a decode error in the same cycle
+     - ``DECODE_ERRORS`` counts both, the second one or two cycles later.
+   * - A request to a port whose containment is active
+     - A read accepted on AR, or a write that reaches the head of AW, while the containment
+       is active is answered by the front end, even when the read reaches the read queue after
+       the release. A request accepted or offered to the port earlier goes to the port. Which of
+       the two a request meets in the cycles around the rise or the fall of ``contained`` is
+       free, and a test changes it only while no request for the port is on its way.
+   * - A read and a write of the same address
+     - With the write path, a read accepted after the write's B on the same port reaches the
+       device after every TLP of the write. A read accepted before that B is free to see old or
+       new data.
+   * - Two write bursts to one port, any IDs
+     - Their TLPs leave in AW order, and their B responses leave in AW order.
+   * - A write burst whose strobes are all zero
+     - It sends no TLP, takes no posted number and gets B OKAY in its turn.
+   * - The posted buffer of a port has no room for a burst, or its B slots are in use
+     - The AW waits until earlier TLPs of the port have left or earlier B responses have been
+       taken. W beats of bursts already accepted are still taken.
+   * - Two ports' windows or bus ranges overlap
+     - The lowest-numbered port wins. An ECAM address wins over every memory window.
+   * - The tag pool is empty, or ``TAG_LIMIT`` tags are outstanding
+     - The piece waits and the pieces behind it on the port wait. Once the port takes no more
+       reads, later reads for it wait in the front end's read queue while reads to other
+       targets pass. AR stalls only when 32 reads wait in the queue.
+   * - The reassembly buffer cannot hold the piece's cells
+     - The piece waits until enough cells have drained, with the same backpressure.
+   * - The port has no NP header credit, or its link is down
+     - The MRd waits in the non-posted queue (16 entries) while its tag's timer runs, and issue
+       stops when the queue is full. A piece that times out there is answered with an error,
+       and its MRd is still sent once credits return. A head waits at most ``CREDIT_STALL``
+       cycles before containment discards the queue, so an MRd waits at most 16 times that.
+       At the reset values (2 ms against a 50 ms timeout) it is gone long before its tag
+       leaves quarantine, and software that raises ``CREDIT_STALL`` must keep 16 times it below
+       twice the timeout
+   * - A configuration read or write while one is outstanding on the port
+     - It waits for the first to be answered. Later pieces of the port wait behind a waiting
+       read. A waiting write goes ahead of the head piece once the first is answered.
+   * - A configuration request in its CRS delay meets a completion, a timeout or a flush
+     - The completion is dropped as unexpected. A timeout or flush fails the request.
+   * - A CRS re-issue and the next piece want the non-posted queue in one cycle
+     - The re-issue goes first.
+   * - A read complete but held at its inbound posted barrier, and a complete read of another
+       ID
+     - The other read is answered first whenever its own barrier has passed.
+   * - A read or a completion queued behind a posted write of the port
+     - It leaves after the write, with the RO and IDO exceptions of Outbound ordering
+   * - Posted, non-posted and completion TLPs all ready on one port
+     - Round-robin by TLP among the classes with credits
+   * - Host and peer TLPs of one class on one port
+     - Weighted round-robin by TLP. Order holds within each source, and order between the two
+       sources is free
+   * - A completion and the timeout of its tag in the same cycle
+     - The timeout is applied first and the completion is dropped as unexpected.
+   * - A completion and the timeout of its tag in different cycles
+     - Whichever reaches the tag first decides. If the final completion came first the read
+       returns its data and the timeout is ignored.
+   * - A late completion for a quarantined tag
+     - Dropped as unexpected.
+   * - Tag reuse after quarantine
+     - A tag leaves quarantine only after its deadline plus one more timeout period, then a new
+       piece can take it. A completion that arrives after that is taken as the new piece's and
+       is checked against it.
+   * - Several completions of one tag on consecutive cycles
+     - Each is checked against the state that the one before left.
+   * - Completions of different tags
+     - Order is free. Each tag is checked on its own.
+   * - A piece completes in the same cycle that its ID's previous read is picked for R
+     - It is queued for R exactly once and follows the previous read with no gap.
+   * - Two ports have a piece ready for R
+     - Round-robin by piece. A flushing port goes first.
+   * - R is held by the host (``s_axi_rready`` low)
+     - Cells stay held, new pieces stop at admission once the buffer is full, and no data is
+       lost.
+   * - A containment flush meets a tag that is waiting
+     - The tag fails and is answered with an error.
+   * - A containment flush meets a tag that is complete or being picked
+     - The pick answers with an error because the port is contained. The read is answered
+       exactly once.
+   * - A containment flush meets a streaming tag
+     - The tag finishes streaming with its own data and responses.
+   * - A completion and a containment flush of its tag in the same cycle
+     - The flush is applied first and the completion is dropped.
+   * - A register write that changes a window, the ECAM base, MRRS, MPS or the requester ID
+     - It applies to ARs accepted after the APB access completes. An AR accepted in the few
+       cycles before may see either value, so a test changes such a setting only while the
+       port is idle. The piece limit follows ``TAG_LIMIT`` and ``TEN_BIT_TAGS`` in the same way.
+   * - A register write that changes RCB, the timeout, the tag limit or 10-bit tags under
+       traffic
+     - RCB applies to every completion checked after the write. A deadline keeps the timeout
+       it was issued with, while quarantine release uses the current value. Outstanding tags,
+       including tags from 256 up, finish normally, and new tags follow the new limit.
+   * - A device write, then a device read of the same bytes on one port
+     - The read waits for the write's B and returns the new data.
+   * - A device read, then a device write of the same bytes on one port
+     - Order is free. The write may pass the read, as PCIe lets posted requests pass, so the
+       read returns old or new data, byte by byte.
+   * - Device requests of two ports to the same bytes
+     - Order is free between the ports. The DMA master takes the ports' bursts by weighted
+       round-robin.
+   * - A device write, then an MSI write or a message on one port
+     - The record is offered only after the write's B.
+   * - A device write, then a device write to another interleave granule on one port
+     - With ``WRITE_ORDER`` set the second AW waits for the first write's B. With it clear both
+       AWs may be outstanding, and host memory must keep them in order.
+   * - A device read waits for its posted barrier, a read slot or read buffer room
+     - Later reads of the port wait behind it, and posted requests go on.
+   * - A device read to a slow slave, then reads to a fast slave on one port
+     - The later reads carry other ARIDs and are not held by the first. Their completions may
+       leave before its completions.
+   * - Containment meets a device read on AXI
+     - A completion that has reserved its space is still sent (the completion queue drops it),
+       the others are dropped, and the R beats are still taken.
+   * - Two events of one port in one cycle
+     - Each counter counts its own event. Two units reporting one kind count two, in the port
+       counters and in ``ERR_COUNT``, and the log takes the unit that comes first in the order
+       of the port error block.
+   * - An error occurrence and a W1C or RC write of its status bit, ``ERR_FIRST.VALID`` or
+       counter in one cycle
+     - The write is applied first and the occurrence is kept.
+   * - A trigger while the port is flushing or contained
+     - No effect. ``CONTAIN_COUNT`` does not change.
+   * - ``RELEASE`` written while the port is running
+     - Ignored, and ``RELEASE`` reads 0.
+   * - ``RELEASE`` written before the flush has finished, or while a DMA transaction of the
+       port is outstanding
+     - The release waits and takes effect once the port is idle (see Release).
+   * - A piece takes a tag while the port is flushing or contained
+     - The walk flushes it on its next visit, and the flush cannot end in the pass in which the
+       piece took its tag.
+   * - ``link_up_i`` falls while the port is flushing or contained
+     - Not an error. It is the expected result of ``link_disable_o``.
+   * - An INTx message and the containment or link down of its port in one cycle
+     - The level stays zero.
+   * - A pin's level changes while the record stream is held
+     - Changes merge, and the record carries the level when it leaves.
+   * - A counter write and an event of that counter in one cycle
+     - The event is counted after the clear (access type RC).

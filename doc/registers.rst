@@ -3,11 +3,11 @@ Register map
 
 Software reaches the registers through the APB4 port. Every register is 32 bits wide at a
 word-aligned byte address. A global block at 0x0000 holds identification, build readback, the
-ECAM window and the count of reads answered locally. Each root port ``p`` has a block at
-``0x1000 + 0x100 * p`` with its settings, gauges, event counters and traffic counters, the
-peer-to-peer router has a block at ``0x2000`` and each port an error and containment block at
-``0x3000 + 0x100 * p``. The C
-header ``sw/include/tcl_rc_regs.h`` gives the same offsets, shifts and masks.
+ECAM window, the count of host requests answered for a decode error, and the DMA and MSI windows
+of device requests. Each root port ``p`` has a block at ``0x1000 + 0x100 * p`` with its settings,
+gauges, event counters and traffic counters, the peer-to-peer router has a block at ``0x2000``
+and each port an error and containment block at ``0x3000 + 0x100 * p``. The C header
+``sw/include/tcl_rc_regs.h`` gives the same offsets, shifts, masks and non-zero reset values.
 
 An access completes with zero wait states, because PREADY is high in the access phase. The
 exception is an access that starts while the block is in reset or just after it, which waits
@@ -173,8 +173,8 @@ Global block
      - ``MSI_BASE_LO`` to ``MSI_LIMIT_HI``
      -
      - RW
-     - 0, limit 0xFFF
-     - MSI window, laid out as the DMA window
+     - 0
+     - MSI window, laid out as the DMA window. ``MSI_LIMIT_LO`` bits 11:0 read as 0xFFF
 
 At reset the DMA window covers all of memory and the MSI window is off.
 
@@ -665,7 +665,7 @@ reported in their ``IRQ_EVENT`` records, because messages start containment thro
      - 0
      - W1S
      - 0
-     - ``TRIGGER``, writing 1 starts containment
+     - ``TRIGGER``, writing 1 starts containment. Reads 0
    * -
      -
      - 1
@@ -854,15 +854,15 @@ is 0 claims no bus, because bus 0 is the root bus, so at reset no port claims an
 The wheel tick is ``max(PRESCALER, 2 * tags)`` cycles. At reset a tick is 5330 cycles (10 us
 at 533 MHz) and the timeout is 5000 ticks (50 ms).
 
-``MPS`` is read by a port's write engine when it accepts an AW.
+``MPS`` is read by a port's write engine when it accepts an AW. It also sets the largest device
+write a port accepts and the size of its completions to device reads. Software changes it and
+the DMA and MSI windows only while no device request is in flight, because a request already
+queued may see either value.
 
 ``ORDER_WEIGHT`` sets the weighted round-robin between the host and the peer source within each
-class of the port's ordering queues (Interface, Arbitration). A source of weight w sends up to w
-TLPs of a class per round, and a weight of 0 acts as 1. A changed weight applies from the next
-round of the merge.
-``MPS`` also sets the largest device write a port accepts and the size of its completions to
-device reads. Software changes it and the DMA and MSI windows only while no device request is in
-flight, because a request already queued may see either value.
+class of the port's ordering queues (see Arbitration under Outbound ordering). A source of
+weight w sends up to w TLPs of a class per round, and a weight of 0 acts as 1. A changed weight
+applies from the next round of the merge.
 
 A settings write takes effect in the cycle after the APB access completes. Software changes a
 window, the bus range, the ECAM window or ``REQUESTER_ID`` only while no read is in flight to

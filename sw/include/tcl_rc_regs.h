@@ -35,6 +35,7 @@
 #define TCL_RC_DMA_CTRL_WRITE_ORDER      0x00000004u
 #define TCL_RC_DMA_CTRL_GRANULE_SHIFT    8u
 #define TCL_RC_DMA_CTRL_GRANULE_MASK     0x00000F00u
+#define TCL_RC_DMA_CTRL_RESET            0x00000401u
 #define TCL_RC_DMA_BASE_LO               0x0044u
 #define TCL_RC_DMA_BASE_HI               0x0048u
 #define TCL_RC_DMA_LIMIT_LO              0x004Cu
@@ -76,6 +77,7 @@
 
 #define TCL_RC_REQUESTER_ID              0x24u
 #define TCL_RC_REQUESTER_ID_MASK         0x0000FFFFu
+#define TCL_RC_REQUESTER_ID_RESET(port)  ((port) << 3)
 
 #define TCL_RC_BUS                       0x28u
 #define TCL_RC_BUS_SECONDARY_SHIFT       0u
@@ -99,6 +101,7 @@
 #define TCL_RC_CRS_RETRY_DELAY_MASK      0x0000FFFFu
 #define TCL_RC_CRS_RETRY_LIMIT_SHIFT     16u
 #define TCL_RC_CRS_RETRY_LIMIT_MASK      0x00FF0000u
+#define TCL_RC_CRS_RETRY_RESET           0x00080064u
 
 /* Gauges */
 #define TCL_RC_STATUS                    0x40u
@@ -123,6 +126,7 @@
 /* DMA master weight of the port */
 #define TCL_RC_DMA_WEIGHT                0x60u
 #define TCL_RC_DMA_WEIGHT_MASK           0x0000000Fu
+#define TCL_RC_DMA_WEIGHT_RESET          1u
 
 /* Event counters; any write clears one */
 #define TCL_RC_CNT_TIMEOUT               0x80u
@@ -161,6 +165,7 @@
 #define TCL_RC_PEER_WEIGHT(egress)       (TCL_RC_PEER_BASE + 0x20u + 4u * (egress))
 #define TCL_RC_PEER_WEIGHT_SHIFT(source) (4u * (source))
 #define TCL_RC_PEER_WEIGHT_MASK(source)  (0xFu << TCL_RC_PEER_WEIGHT_SHIFT(source))
+#define TCL_RC_PEER_WEIGHT_FIELD_RESET   1u
 
 /* Port error and containment blocks */
 #define TCL_RC_ERR_BASE                  0x3000u
@@ -186,12 +191,16 @@
 #define TCL_RC_KIND_MSG_ERR_NONFATAL     15u
 #define TCL_RC_KIND_MSG_ERR_FATAL        16u
 #define TCL_RC_KINDS                     17u
+#define TCL_RC_KINDS_MASK                0x0001FFFFu
 
 #define TCL_RC_ERR_STATUS                0x00u
 #define TCL_RC_ERR_MASK                  0x04u
 #define TCL_RC_ERR_SEVERITY0             0x08u
 #define TCL_RC_ERR_SEVERITY1             0x0Cu
 #define TCL_RC_ERR_SEVERITY_SHIFT(kind)  (2u * ((kind) % 16u))
+#define TCL_RC_ERR_SEVERITY_MASK(kind)   (3u << TCL_RC_ERR_SEVERITY_SHIFT(kind))
+#define TCL_RC_ERR_SEVERITY0_RESET       0x46695555u
+#define TCL_RC_ERR_SEVERITY1_RESET       0x00000002u
 #define TCL_RC_ERR_SEVERITY_CORRECTABLE  0u
 #define TCL_RC_ERR_SEVERITY_NONFATAL     1u
 #define TCL_RC_ERR_SEVERITY_FATAL        2u
@@ -206,6 +215,7 @@
 #define TCL_RC_CONTAIN_CTRL_FATAL_MSG    0x00000004u
 #define TCL_RC_CONTAIN_CTRL_NONFATAL_MSG 0x00000008u
 #define TCL_RC_CONTAIN_CTRL_STATE_IRQ    0x00000010u
+#define TCL_RC_CONTAIN_CTRL_RESET        0x00000004u
 #define TCL_RC_CONTAIN_STATUS            0x34u
 #define TCL_RC_CONTAIN_STATE_MASK        0x00000003u
 #define TCL_RC_CONTAIN_RUNNING           0u
@@ -213,6 +223,7 @@
 #define TCL_RC_CONTAIN_CONTAINED         2u
 #define TCL_RC_CREDIT_STALL              0x38u
 #define TCL_RC_CREDIT_STALL_MASK         0x00FFFFFFu
+#define TCL_RC_CREDIT_STALL_RESET        0x00100000u
 #define TCL_RC_CONTAIN_COUNT             0x3Cu
 #define TCL_RC_LATE_DROPPED              0x40u
 #define TCL_RC_ERR_COUNT(kind)           (0x80u + 4u * (kind))
