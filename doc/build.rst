@@ -3,8 +3,9 @@ Build and test flow
 
 Every check runs from the ``Makefile`` at the top of the repository, and the
 continuous integration script ``.ci/run`` calls the same targets. The tools
-are Verilator, slang, Yosys with its built-in ``read_slang`` front end, and
-Verible, together with the Python packages pinned in ``dv/requirements.txt``.
+are Verilator, slang, Yosys with its built-in ``read_slang`` front end,
+SymbiYosys with Yices, eqy and Verible, together with the Python packages
+pinned in ``dv/requirements.txt``.
 
 Targets
 -------
@@ -26,10 +27,24 @@ Targets
        undriven or multiply driven net
    * - ``make test``
      - ``pytest`` over ``dv/`` with ``JOBS`` workers (the core count, at most
-       eight), leaving out tests marked ``slow``. ``TESTS=dv/common`` narrows
-       the run.
+       eight), leaving out tests marked ``regress``, with line, branch and cover
+       point data written as it runs. ``TESTS=dv/common`` narrows the run.
+   * - ``make coverage``
+     - merges the data of ``make test`` and fails below the limits of the
+       verification chapter, section Coverage
+   * - ``make formal``
+     - the SymbiYosys proofs, through ``dv/formal/formal.mk``
+   * - ``make mutants``
+     - every row of the mutant table, each on a copy of the tree against its
+       named test
+   * - ``make regress``
+     - every test, the ``regress`` set included, on seeds 1, 7 and 11. Outside
+       CI.
+   * - ``make targets``
+     - the measured targets, one ``make target-*`` each, printing a ``TARGET``
+       line with the figure and its limit. Outside CI.
    * - ``make model``
-     - the Murphi models, through ``dv/murphi/model.mk``
+     - the Murphi models, through ``dv/murphi/model.mk``. Outside CI.
    * - ``make synth``
      - the OpenROAD flow's synthesis of one build on ASAP7 and its setup timing at the slow
        corner (see Synthesis below and the timing chapter). Outside CI.
@@ -38,11 +53,15 @@ Targets
    * - ``make gate``
      - the top-level ``smoke`` test on the synthesized netlist of the min build, in Icarus
        Verilog. Outside CI.
+   * - ``make pnr``
+     - placement and routing unit by unit through the OpenROAD flow
+       (``syn/orfs/pnr.mk``, see the timing chapter). Outside CI.
    * - ``make format``
      - ``verible-verilog-format --inplace`` on every SystemVerilog file
 
 ``make -j`` runs the lint and elab steps of the builds in parallel. CI runs
-``make lint elab`` and then ``make test``.
+``make lint elab test coverage formal mutants``, and given together on one
+command line these targets run in that order even under ``make -j``.
 
 Builds
 ------
@@ -195,6 +214,6 @@ of the top-level inputs, before the testbench has driven reset. Testbench
 tops therefore instantiate ``tcl_tb_assert_gate`` (``dv/common``), which keeps
 concurrent assertions off until the first clock edge in reset.
 
-Runs longer than CI can afford are marked ``@pytest.mark.slow`` and run
-with ``pytest dv -m slow``. A test that fails and stays in the suite is marked
-``xfail`` with ``strict=False`` and a reason.
+Runs longer than CI can afford are marked ``@pytest.mark.regress``, which
+``make test`` leaves out and ``make regress`` runs. A test that fails and stays
+in the suite is marked ``xfail`` with ``strict=False`` and a reason.

@@ -258,7 +258,7 @@ the rule as it was first written, the failing run is named by its entry in ``fau
      - F2: a complete read waits at its barrier for a DMA write already on AXI, the memory holds
        that B, and the flush never finishes, so the read is not answered within its timeout
        plus 64 cycles.
-     - ``contain_read_at_barrier_b_held`` (expected to fail until containment is built)
+     - ``contain_read_at_barrier_b_held``
    * - MF-3
      - The sequencer tests the containment flag at pick and answers every tag picked while the
        port is flushing or contained with an error. Injected flushes change only waiting tags.
@@ -308,7 +308,7 @@ the rule as it was first written, the failing run is named by its entry in ``fau
      - A completion without RO sets the tag's barrier to the posted number current at its
        arrival, and a completion with RO leaves the barrier as it was.
      - none run, the rule follows from the ordering table
-     - new ``split_read_ro_second_half``
+     - unit ``barrier_passing``
    * - MF-10
      - A completion that arrives while a configuration read waits out its CRS delay is dropped
        as unexpected. The model has no device that sends one, so this rule is not exercised.
