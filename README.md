@@ -49,8 +49,8 @@ routing between the ports.
 | Registers and counters over APB4, traffic counters by class and direction, C header `sw/include/tcl_rc_regs.h` | works, top-level tests pass |
 
 Build sizes are set by one configuration struct, `tcl_pkg::tcl_cfg_t`: 1 to 8 ports, 256 or
-512 bits, 32 to 1024 tags and 8 to 256 KiB of cells per port. The default is 4 ports, 512 bits,
-256 tags and 64 KiB.
+512 bits, 32 to 1024 tags and 8 to 256 KiB of cells per port, tags and KiB in powers of two. The
+default is 4 ports, 512 bits, 256 tags and 64 KiB.
 
 ## Results
 
