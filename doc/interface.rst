@@ -863,7 +863,7 @@ returns OKAY with the DW 0xFFFF_0001 on its address lanes, so the Vendor ID read
 Device ID reads all ones.
 
 Every other CRS to a configuration read or write has the request re-issued, with the same
-header and tag, after ``CRS_RETRY.DELAY`` wheel ticks. With P the tick period and D the delay,
+header and tag, after ``CRS_RETRY.DELAY`` wheel ticks (see Timeouts). With P the tick period and D the delay,
 the re-issue enters the non-posted queue no earlier than (D-1)·P and no later than D·P + 256
 cycles after the CRS completion, and ahead of any piece that has not issued yet. The 256 cycles
 cover the retry event's wait for its slot in the read-modify-write stage, behind the rest of a
@@ -1262,7 +1262,8 @@ B responses and posted numbers
 ------------------------------
 
 When the last W beat of a memory burst is in the buffer, the burst takes the port's next
-outbound posted number, unless it sends no TLP, and its B (OKAY, ``ecam`` clear) is queued.
+outbound posted number (see Outbound ordering), unless it sends no TLP, and its B (OKAY,
+``ecam`` clear) is queued.
 Memory-write B responses of a port leave in AW order, and with no B waiting ahead of it a B is
 offered in the third cycle after the handshake of its burst's last W beat, whatever the link
 does. The TLPs of a burst can leave before its
@@ -1547,8 +1548,9 @@ Ordering
 
 A posted write is earlier than a non-posted or completion entry when its posted number was
 taken in an earlier cycle than the one in which the entry was queued. A host write burst takes
-its number at its ``posted_take`` pulse and a peer write at the cycle its first beat enters the
-queue, so a number taken in the same cycle as an entry is queued does not bind that entry.
+its number when its last W beat is in the posted buffer (its ``posted_take`` pulse) and a peer
+write in the cycle its first beat enters the queue, so a number taken in the same cycle as an
+entry is queued does not bind that entry.
 
 .. list-table::
    :header-rows: 1
@@ -1573,7 +1575,7 @@ an ID that has left the table. For example, once four other peers have written s
 0x0200 last did, 0x0200 has left the table, and an IDO read from 0x0200 waits for every peer
 write up to the last one of 0x0200, whatever their IDs.
 
-A host write burst keeps one number, which retires once the TLP marked ``seq_last`` has
+A host write burst keeps one number, which retires once its last TLP (marked ``seq_last``) has
 entered the transmit register, because every later TLP follows it on the link. A peer write
 retires its own number in the same way.
 
