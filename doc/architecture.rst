@@ -203,8 +203,8 @@ wrapper (``tcl_port``) wires them.
 Interfaces of the write, ordering, inbound and containment paths
 ----------------------------------------------------------------
 
-The units that complete the first release connect to the read path and to each other through
-the bundles below. Payload structs come from the ``TCL_TYPEDEF_*`` macros, and every bundle is
+The write, ordering, inbound and containment units connect to the read path and to each other
+through the bundles below. Payload structs come from the ``TCL_TYPEDEF_*`` macros, and every bundle is
 valid/ready unless it is marked as a pulse or a level. A unit may add a signal to a bundle it
 owns, and the table is updated with it.
 
@@ -538,9 +538,11 @@ the bus width. With full strobes a port moves one beat per cycle at every MPS, a
 does not start in lane 0 costs the reader one extra cycle because the realigner absorbs its
 first row.
 
-Synthesis of a one-port 512-bit build before placement (``make synth TCL_PORTS=1 TCL_TAGS=32
-TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4``) gave 139,988 cells and a worst setup slack of 284.5 ps at
-the slow corner, and no path of the write engine was among the 400 worst endpoints.
+When the write engine was finished, synthesis of a one-port 512-bit build before placement
+(``make synth TCL_PORTS=1 TCL_TAGS=32 TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4``) gave 139,988 cells
+and a worst setup slack of 284.5 ps at the slow corner, and no path of the write engine was
+among the 400 worst endpoints. The write engine has not changed since, but the rest of the
+design has, so the cell count and slack no longer hold (see the timing chapter).
 
 Tag states
 ==========
