@@ -179,9 +179,9 @@ Second review of the plan
      - high
      - A containment flag is set before discarded numbers retire, and the sequencer answers
        every pick with an error while it is set. Injected flushes change only waiting tags.
-       Built in the reassembly engine, tested once containment exists.
-     - unit ``contained_and_flush``, ``contain_read_at_barrier`` (expected to fail until
-       containment is built)
+       Built in the reassembly engine.
+     - unit ``contained_and_flush``, ``contain_read_at_barrier`` and
+       ``contain_read_at_barrier_b_held``
    * - DR-19
      - One unanswered read on a bad port stops host reads to every port, through the per-ID
        target rule and the single AR channel.
@@ -233,8 +233,8 @@ review before the RTL was written. Its findings are DR-30 to DR-33.
        writes visible in issue order.
      - unit ``ordered_writes_two_slaves`` (the flag never passes its data with the mode on),
        ``unordered_writes_two_slaves`` (it does with the mode off), ``ordered_write_throughput``
-       and its ``_one_granule`` and ``_4k_granule`` runs. The top-level polling test and the
-       mode's figures in ``make target-dma-throughput`` are not yet written
+       and its ``_one_granule`` and ``_4k_granule`` runs, ``dma_ordered_write_poll`` at the
+       top level, and ``dma_throughput_write_order`` in ``make target-dma-throughput``
    * - DR-22
      - An interconnect that stalls a same-ID transaction to a different slave serializes a
        port's reads across two controllers. With 100 cycles of read latency, 4 KB reads that
@@ -245,8 +245,8 @@ review before the RTL was written. Its findings are DR-30 to DR-33.
        read, a completion leaves once whole after reserving its outbound space, and
        completions of different reads may pass each other.
      - unit ``slot_reads_alternating_512`` and ``_4096`` (two slaves 100 cycles away behind
-       an interconnect that keeps one ID at one slave). The figure in
-       ``make target-dma-throughput`` is not yet written
+       an interconnect that keeps one ID at one slave), ``dma_throughput_two_slaves`` in
+       ``make target-dma-throughput``
    * - DR-23
      - With the same interconnect, port 0's read to a slow slave parks in the single AR slice
        behind its earlier reads to another slave, and port 1's reads wait behind it at about
@@ -257,7 +257,7 @@ review before the RTL was written. Its findings are DR-30 to DR-33.
        writes the specification states that such an interconnect lets one port's slow write
        target delay the AW of every port.
      - unit ``slot_reads_two_slaves`` (one slave 2,000 cycles late, both ports' fast reads
-       finish first). The top-level test is not yet written
+       finish first), ``dma_slow_slave`` at the top level
    * - DR-24
      - The completion-stream table of the architecture gives 92.4% as the need of a 256-bit
        build, but 32 bytes per cycle at 533 MHz carry 17.1 GB/s, 54% of a 31.5 GB/s link.
@@ -280,7 +280,8 @@ review before the RTL was written. Its findings are DR-30 to DR-33.
      - The posted numbers of writes waiting for B sit in a FIFO of 512 entries in RAM, which
        covers a B round trip of 533 cycles at MPS 128, 256 and 512.
      - unit ``write_depth_slow_b_128``, ``_256`` and ``_512`` (W 100% busy with B 533 cycles
-       after the last W beat). The figure in ``make target-dma-throughput`` is not yet written
+       after the last W beat), ``dma_throughput_write_round_trip`` in
+       ``make target-dma-throughput``
    * - DR-27
      - R is held while one port's completer has no room, and RREADY is shared, so a full port
        would stall R for every port.

@@ -205,7 +205,7 @@ tests live in ``dv/unit`` and ``dv/common``.
      - written
    * - Port error log and containment (``dv/unit/contain``)
      - ``error_records``, ``contain_triggers``, ``flush_walk``, ``release_rules``,
-       ``event_records`` on a 32-tag build, and ``flush_walk`` also on a 256-tag build (slow)
+       ``event_records`` on a 32-tag build, and ``flush_walk`` also on a 256-tag build (``regress``)
      - written
    * - Peer-to-peer router (``dv/unit/p2p``)
      - ``decode_windows``, ``forward_every_pair``, ``congested_egress_weights``,
