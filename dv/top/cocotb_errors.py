@@ -9,6 +9,7 @@ from env.tlp_codec import Beat, Malformed
 from model.registers import counter_register
 
 from .common import address_in, new_testbench, settle_and_check, target_line
+from .contain_common import wait_for
 
 FAULTS = ("mid_rcb", "bc_off", "la_off", "poison", "ur", "ca", "stop", "tc_extra")
 TICKS = 6
@@ -101,12 +102,31 @@ def _report_window(tb, name, samples, ticks):
                            f"{period}, T {ticks}")
 
 
+# The doomed reads of timeout_burst_under_load must share one deadline. A lone read that is
+# never answered times out at a tick, and its error answer follows that tick within one sweep
+# of the hand and a few pipeline stages, so it places the ticks to within BURST_SWEEP cycles.
+# The burst starts just after the latest place a tick can have, and the tick is twice the
+# shortest one, so the whole burst fits before the next tick.
+BURST_TICKS = 2
+BURST_TICK_TAGS = 4
+BURST_COUNT = 128
+BURST_PIPELINE = 64
+
+# Background reads in flight hold half the cells and a quarter of the tags, which leaves room
+# for the doomed burst and still keeps the receive stream busy at 50 cycles of latency.
+BURST_FEEDERS = 8
+BURST_BATCH = 4
+BURST_BEATS = 16
+
+
 @cocotb.test()
 async def timeout_burst_under_load(dut):
     """128 tags expiring in one tick while completions arrive at full rate."""
-    ticks = 4
+    ticks = BURST_TICKS
     tb = await new_testbench(dut, timeout_ticks=ticks, tick_prescaler=0)
+    await tb.configure(timeout_ticks=ticks, tick_prescaler=BURST_TICK_TAGS * tb.build.tags)
     period = tb.model.ports[0].tick_period(tb.build)
+    sweep = tb.build.tags + BURST_PIPELINE
     device = tb.devices[0]
     device.latency = 50
     device.split = "rcb"
@@ -118,44 +138,70 @@ async def timeout_burst_under_load(dut):
         return None
 
     device.fault_plan = plan
-    # Background traffic keeps the receive stream of the same port full until every doomed
+
+    # Tick phase from a lone read on the quiet port
+    doomed.add(len(device.requests))
+    probe_event = tb.read(address_in(0, 0x7F000), 1, arid=7)
+    await wait_for(tb, probe_event.is_set, (ticks + 2) * period, "the probe read's timeout")
+    probe = next(piece for piece in tb.model.pieces if piece.ar.addr == address_in(0, 0x7F000))
+    tick_latest = probe.first_r_cycle
+
+    # Background traffic keeps the receive stream of the same port busy until every doomed
     # read has been answered
     done = []
 
-    async def background():
+    async def background(lane):
         index = 0
         while not done:
-            events = [tb.read(address_in(0, 0x100000 + 0x400 * (index + k)), 16,
-                              arid=1 + (index + k) % 4) for k in range(8)]
-            index += 8
+            events = [tb.read(address_in(0, 0x100000 * (lane + 1) + 0x400 * (index + k)),
+                              BURST_BEATS, arid=1 + lane) for k in range(BURST_BATCH)]
+            index += BURST_BATCH
             for event in events:
                 await event.wait()
 
-    feeders = [cocotb.start_soon(background()) for _ in range(8)]
+    feeders = [cocotb.start_soon(background(lane)) for lane in range(BURST_FEEDERS)]
     await ClockCycles(dut.clk, 300)
-    start = len(device.requests)
-    for index in range(128):
-        doomed.add(start + index)
-    for index in range(128):
+    start = tick_latest + period * ((tb.cycle - tick_latest) // period + 1) + 16
+    await ClockCycles(dut.clk, start - tb.cycle)
+    first = len(device.requests)
+    for index in range(BURST_COUNT):
+        doomed.add(first + index)
+    beats_before = tb.links[0].rx_beat_count
+    for index in range(BURST_COUNT):
         tb.read(address_in(0, 0x40 * index), 1, arid=8 + index % 8)
-    await ClockCycles(dut.clk, (ticks + 2) * period)
-    while sum(1 for piece in tb.model.pieces if piece.fail_reason == "timeout"
-              and piece.first_r_cycle >= 0) < 128 and tb.cycle < start + 20 * period:
+
+    def burst():
+        return [piece for piece in tb.model.pieces if piece.fail_reason == "timeout"
+                and piece is not probe]
+
+    await ClockCycles(dut.clk, (ticks + 1) * period)
+    while sum(1 for piece in burst() if piece.first_r_cycle >= 0) < BURST_COUNT \
+            and tb.cycle < start + 4 * ticks * period:
         await ClockCycles(dut.clk, 64)
-    busy = tb.links[0].rx_beat_count
+    last_answer = max((piece.first_r_cycle for piece in burst()), default=tb.cycle)
+    busy = tb.links[0].rx_beat_count - beats_before
+    window = max(1, last_answer - start)
     done.append(True)
     for feeder in feeders:
         await feeder
-    tb.log.info(f"{busy} completion beats taken on port 0 by cycle {tb.cycle}")
     await tb.wait_idle(limit=20 * period + 50000)
-    samples = [(piece.first_r_cycle - piece.tx_cycle, period) for piece in tb.model.pieces
-               if piece.fail_reason == "timeout"]
-    if len(samples) != 128:
-        tb.model.error(f"{len(samples)} timeouts seen, 128 expected")
-    issued = sorted(piece.tx_cycle for piece in tb.model.pieces if piece.fail_reason == "timeout")
-    if issued and issued[-1] - issued[0] >= period:
-        tb.log.info(f"doomed pieces issued over {issued[-1] - issued[0]} cycles, tick {period}")
-    _report_window(tb, "timeout_burst_under_load", samples, ticks)
+    tb.log.info(f"completion beats on port 0 in {100 * busy / window:.1f}% of the {window} "
+                f"cycles from the burst to its last timeout answer")
+
+    # The burst left after the latest tick the probe allows and before the next earliest one
+    samples = [(piece.first_r_cycle - piece.tx_cycle, period) for piece in burst()]
+    if len(samples) != BURST_COUNT:
+        tb.model.error(f"{len(samples)} timeouts seen, {BURST_COUNT} expected")
+    issued = sorted(piece.tx_cycle for piece in burst())
+    if issued:
+        tb.log.info(f"probe answered at {tick_latest}, doomed pieces issued from "
+                    f"{issued[0] - start} to {issued[-1] - start} cycles after the burst "
+                    f"started at {start}, tick {period}")
+        if issued[-1] >= start + period - sweep - 16:
+            tb.model.error(f"the doomed pieces were issued until {issued[-1]}, so some may "
+                           f"have met the tick after the one at or before {start}")
+    _report_window(tb, "timeout_burst_under_load", samples + [(probe.first_r_cycle
+                                                               - probe.tx_cycle, period)], ticks)
     await ClockCycles(dut.clk, 3 * ticks * period)
     await settle_and_check(tb)
 
