@@ -116,6 +116,10 @@ class DmaMonitor:
         self.errors = []
         tb.clock.samplers.append(self.step)
 
+    def reset(self):
+        self.reads.clear()
+        self.writes.clear()
+
     def port_of(self, identifier):
         return identifier >> self.slot_bits
 

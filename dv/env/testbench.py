@@ -125,6 +125,9 @@ class Testbench:
         await ClockCycles(self.dut.clk, cycles)
         self.model.reset()
         self.writer.reset_state()
+        if getattr(self, "dma", None) is not None:
+            self.dma.reset()
+            self.dma_rules.reset()
         self.dut.rst_n.value = 1
         # The reset rules let a port hold ready low for a few cycles after reset, so APB wait
         # states are not flagged there; the read data still has to be right.

@@ -33,6 +33,12 @@ class DmaRules:
         self.peak_writes = defaultdict(int)
         self.ordered_checked = 0
 
+    def reset(self):
+        """A block reset ends every transaction, answered or not."""
+        self.reads.clear()
+        self.writes.clear()
+        self.granule_code.clear()
+
     def split(self, identifier):
         return identifier >> self.slot_bits, identifier & ((1 << self.slot_bits) - 1)
 

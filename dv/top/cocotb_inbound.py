@@ -832,6 +832,11 @@ async def dma_reset_traffic(dut):
     """Reset while devices read and write on every port and the host reads, then a host read
     and a device write in the first cycle after reset."""
     tb = await _start(dut)
+
+    # Host memory holds AR, so the DMA master still has reads open when the reset comes. B is
+    # left free, because a device read waits for the B of every earlier device write.
+    ar_channel = tb.memory.read_if.ar_channel
+    hold(ar_channel)
     for port in range(tb.build.ports):
         injector = ErrorInjector(tb.links[port], tb.model.ports[port].requester_id)
         for index in range(8):
@@ -839,13 +844,19 @@ async def dma_reset_traffic(dut):
                                   requester_id=_requester(tb, port))
             injector.memory_read(0x30000 * (port + 1) + 0x100 * index, 128,
                                  requester_id=_requester(tb, port), tag=index)
+    await wait_for(tb, lambda: int(dut.m_axi_arvalid.value), 2000,
+                   "a device read waiting on AR")
+    for port in range(tb.build.ports):
         tb.read(address_in(port, 0x1000), 4, arid=port)
-    await ClockCycles(dut.clk, 150)
+    await ClockCycles(dut.clk, 8)
+    if not int(dut.m_axi_arvalid.value):
+        tb.model.error("the DMA master withdrew its AR before the reset")
     tb.scoreboard.enabled = False
     tb.monitor.enabled = False
     for device in tb.devices:
         reset_device(device)
     await tb.reset()
+    resume(ar_channel)
     tb.scoreboard.enabled = True
     tb.monitor.enabled = True
     tb.model.containment.accept_completions = True
