@@ -49,9 +49,10 @@ class DeviceModel:
     """Memory and configuration completer with programmable latency, splitting and faults.
 
     fault_plan(request, serial) returns None or a dict with "kind" and options. Kinds:
-    mid_rcb, bc_off, la_off, poison, ur, ca, crs, stop, drop, late, stale, cfg_bus0. Any kind
-    can add "tail_delay" to hold every completion after the first back by that many cycles
-    from the request.
+    mid_rcb, bc_off, la_off, poison, ur, ca, crs, stop, drop, late, stale, cfg_bus0, and
+    hold_tail, which changes only the timing below. Any kind can add "tail_delay" to hold
+    every completion after the first back by that many cycles from the request, and "latency"
+    to send the first one after that many cycles instead of the device's latency.
     """
 
     def __init__(self, port, link, seed=0, bus=1):
@@ -96,6 +97,8 @@ class DeviceModel:
         tlps = self.complete(tlp, fault)
         self.apply_writes(tlp, tlps)
         delay = self.latency + (self.random.randint(0, self.jitter) if self.jitter else 0)
+        if fault and "latency" in fault:
+            delay = fault["latency"]
         if fault:
             self.faults_applied.append((serial, tlp.tag, fault["kind"]))
             kind = fault["kind"]

@@ -186,14 +186,35 @@ class ContainmentModel:
 
     def flush_done(self, port, cycle):
         """Every read the port held at the trigger or took while contained is answered. A
-        read handed over within the grace window may still be in flight to the port."""
+        read handed over within the grace window may still be in flight to the port. While
+        every tag is quarantined the port can take no read, so a read that never got a tag
+        still waits in the front end's queue, and the release does not wait for it."""
         episode = self.current(port)
         if episode is None:
             return True
         handed = [piece for piece in episode.handed
                   if piece.ar.hold_end < cycle - GRACE]
-        return all(piece.beats_sent >= len(piece.beats) and piece.answered_cycle <= cycle
-                   for piece in episode.affected + handed)
+        pending = [piece for piece in episode.affected + handed
+                   if piece.beats_sent < len(piece.beats) or piece.answered_cycle > cycle]
+        if not pending:
+            return True
+        if any(piece.tx_cycle >= 0 for piece in pending):
+            return False
+        return self.tags_quarantined(port, episode.trigger, cycle)
+
+    def tags_quarantined(self, port, since, until):
+        """True when every tag the port may hand out was quarantined before `since` and stays
+        quarantined past `until`, by the earliest end the tracker allows."""
+        tracker = self.model.port_models[port].tracker
+        settings = self.model.ports[port]
+        usable = self.build.tags if settings.ten_bit_tags else min(self.build.tags, 256)
+        for tag in range(usable):
+            owner = tracker.owner.get(tag)
+            reuse = tracker.reuse_after.get(tag)
+            answered = getattr(owner, "answered_cycle", -1)
+            if reuse is None or answered < 0 or answered > since or reuse <= until:
+                return False
+        return True
 
     def on_hold_end(self, ar, cycle):
         """A read leaves the front end's queue. While its port is flushing or contained the

@@ -290,3 +290,31 @@ def test_read_held_in_the_front_end_at_release():
     assert not queued.held and queued.hold_end == 150
     assert queued_piece in episode.handed
     assert not containment.release_allowed(1, 150 + GRACE + 1)
+
+
+def test_release_leaves_a_read_waiting_for_a_tag():
+    model, clock = _model()
+    containment = model.containment
+    port = 2
+    base = model.ports[port].windows[0].base
+    model.ports[port].timeout_ticks = 10
+    tracker = model.port_models[port].tracker
+
+    # Every tag timed out and quarantined before the trigger
+    for tag in range(256):
+        _, pieces = model.on_ar(ArRecord(tag % 8, base + 0x40 * tag, 0, 6, 1, False, cycle=10))
+        piece = pieces[0]
+        request = _request(model, port, piece)
+        request.tag = tag
+        model.on_request(port, request, 20 + tag)
+        piece.beats_sent = len(piece.beats)
+        piece.answered_cycle = 6000
+        tracker.retire(piece, 6000, True)
+    _, waiting = model.on_ar(ArRecord(9, base + 0x10000, 0, 6, 1, False, cycle=30))
+    containment.trigger(port, 7000, "software")
+    assert waiting[0] in containment.current(port).affected
+    assert containment.flush_done(port, 7500)
+
+    # A tag whose quarantine may have ended lets the port take the read
+    tracker.reuse_after[17] = 7400
+    assert not containment.flush_done(port, 7500)

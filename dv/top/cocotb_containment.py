@@ -5,9 +5,12 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from env.device import ErrorInjector
+from cocotbext.pcie.core.tlp import Tlp, TlpType
+from cocotbext.pcie.core.utils import PcieId
+
+from env.device import CONFIG_WRITES, MSG_ERR_FATAL, ErrorInjector
 from env.events import link_down
-from env.link import FC_POSTED
+from env.link import FC_NONPOSTED, FC_POSTED
 from env.testbench import Testbench
 from env.testbench import ecam_address, port_buses
 from model.containment import ANSWER_MARGIN
@@ -19,9 +22,9 @@ from model.registers import STATUS, TAGS_OUT, port_register
 from .common import (address_in, containment_testbench, pause_pattern, settle_and_check,
                      target_line)
 from .contain_common import (Traffic, answer_report, check_error_block, check_records,
-                             credit_stall_trigger, grace, read_state, request_release, resume,
-                             trigger, wait_contained, wait_events, wait_for, wait_released,
-                             wait_tasks)
+                             credit_stall_trigger, grace, hold, read_state, request_release,
+                             resume, trigger, wait_contained, wait_events, wait_for,
+                             wait_released, wait_tasks)
 from .write_helpers import set_mps, writes_done
 
 TICKS = 40
@@ -165,17 +168,54 @@ ANSWER_TICKS = 8
 # Reads of every size, as (beats, AXI size), with None for the full bus width
 ANSWER_READ_SHAPES = ((1, 2), (1, None), (2, None), (4, None), (16, None), (64, None))
 
+# The configuration write must still wait for its completion when the credit stall fires, so
+# the limit stays below the device latency.
+ANSWER_CREDIT_STALL = 1000
+
+# PCIe reserves completion status 3, so no request allows it and the completion is malformed
+RESERVED_STATUS = 3
+
+# Model names of the episode causes, by the trigger a test asks for
+ANSWER_CAUSES = {"software": "software", "fatal_error": "MALFORMED_TLP",
+                 "err_fatal": "MSG_ERR_FATAL", "link_down": "LINK_DOWN",
+                 "credit_stall": "CREDIT_STALL"}
+
 
 def _issued(tb, pieces):
     return sum(1 for piece in pieces if piece.tag >= 0 or piece.answered_cycle >= 0)
 
 
-async def _load_port_for_trigger(tb, port, rounds=6):
-    """Outstanding work on one port at its trigger: a configuration write waiting for its
-    completion, memory writes whose W is held, and reads of every size, most of them issued.
-    Returns the held writes, whose W is sent once the trigger is in."""
+async def _load_port_for_trigger(tb, port, rounds=6, issued=48, split_read=False):
+    """Outstanding work on one port at its trigger: a device read on the DMA master with its R
+    held, a configuration write waiting for its completion, memory writes whose W is held,
+    and reads of every size, most of them issued. With split_read, one read has taken its
+    first completion and waits for the rest. Returns the held writes, whose W is sent once
+    the trigger is in."""
+    device = tb.devices[port]
+    if split_read:
+        address = address_in(port, 0x7F0000)
+        device.fault_plan = lambda request, serial: (
+            {"kind": "hold_tail", "latency": 40, "tail_delay": 1 << 30}
+            if request.address == address else None)
+        tb.read(address, 4, arid=0x7F)
+        await wait_for(tb, lambda: any(piece.ar.addr == address and 0 < piece.remaining
+                                       < piece.byte_count for piece in tb.model.pieces),
+                       2000, f"the first completion of the split read on port {port}")
+        device.fault_plan = None
+
+    hold(tb.memory.read_if.r_channel)
+    injector = ErrorInjector(tb.links[port], tb.model.ports[port].requester_id)
+    injector.memory_read(0x10000 + 0x1000 * port, 512, requester_id=device.bus << 8, tag=port)
+    await wait_for(tb, lambda: tb.dma.reads[port] > 0, 4000,
+                   f"a device read of port {port} on the DMA master")
+
+    # The configuration write leaves first, so a port with one NP credit stalls on a read
     secondary = port_buses(port)[0]
+    sent = len(device.requests)
     tb.writer.write(ecam_address(secondary, 0, 0, 0x10), 1, awid=0xE0 + port, size=2)
+    await wait_for(tb, lambda: any(tlp.fmt_type in CONFIG_WRITES
+                                   for _, tlp in device.requests[sent:]), 4000,
+                   f"the configuration write of port {port}")
     held = [tb.writer.write(address_in(port, 0x800000 + 0x1000 * index), 4,
                             awid=0xD0 + port, hold_w=True) for index in range(2)]
     first_ar = tb.model.ar_count
@@ -190,53 +230,229 @@ async def _load_port_for_trigger(tb, port, rounds=6):
                    f"{index} reads accepted for port {port}")
     pieces = [piece for piece in tb.model.pieces if piece.ar.serial > first_ar
               and piece.port == port]
-    wanted = min(len(pieces), 48)
+    wanted = min(len(pieces), issued)
     await wait_for(tb, lambda: _issued(tb, pieces) >= wanted, 20000,
                    f"{wanted} pieces issued on port {port}")
     return held
 
 
-@cocotb.test()
-async def contain_answer_time(dut):
-    """DR-10: every port loaded with 4 KB reads, and each port in turn contained with reads of
-    every size, a configuration write and writes waiting for W outstanding. Each must be
-    answered within its timeout plus 64 cycles of the trigger."""
-    tb = await containment_testbench(dut, timeout_ticks=ANSWER_TICKS, tick_prescaler=0)
+def _bad_status_completion(tb, port):
+    """A completion with a reserved status for a waiting piece, one that has taken part of its
+    completions where there is one."""
+    waiting = [piece for piece in tb.model.port_models[port].open
+               if piece.state == "waiting" and piece.tag >= 0]
+    if not waiting:
+        return None, None
+    started = [piece for piece in waiting if piece.remaining < piece.byte_count]
+    piece = (started or waiting)[0]
+    tlp = Tlp()
+    tlp.fmt_type = TlpType.CPL_DATA
+    tlp.requester_id = PcieId.from_int(tb.model.ports[port].requester_id)
+    tlp.completer_id = PcieId(tb.devices[port].bus, 0, 0)
+    tlp.tag = piece.tag
+    tlp.status = RESERVED_STATUS
+    tlp.byte_count = piece.remaining & 0xFFF
+    tlp.lower_address = piece.expected_la
+    tlp.set_data(bytes(64 - (piece.expected_la & 0x3C)))
+    return piece, tlp
+
+
+async def _fire(tb, port, cause):
+    """Start containment of the port by the given trigger and wait until the model has it."""
+    if cause == "software":
+        await trigger(tb, port)
+    elif cause == "fatal_error":
+        piece, tlp = _bad_status_completion(tb, port)
+        if tlp is None:
+            tb.model.error(f"port {port}: no waiting piece for the malformed completion")
+            return
+        tb.log.info(f"port {port}: status {RESERVED_STATUS} completion for tag {piece.tag}, "
+                    f"{piece.remaining} of {piece.byte_count} bytes still to come")
+        tb.links[port].send(tlp)
+    elif cause == "err_fatal":
+        ErrorInjector(tb.links[port], tb.model.ports[port].requester_id).message(
+            MSG_ERR_FATAL, requester_id=tb.devices[port].bus << 8)
+    elif cause == "link_down":
+        link_down(tb, port)
+    elif cause == "credit_stall":
+        head = next(piece for piece in tb.model.pieces if piece.port == port
+                    and piece.answered_cycle < 0)
+        due = head.ar.cycle + ANSWER_CREDIT_STALL
+        if tb.cycle >= due:
+            tb.model.error(f"port {port}: loaded only at {tb.cycle}, after the credit stall "
+                           f"was due at {due}")
+        else:
+            await ClockCycles(tb.dut.clk, due - tb.cycle)
+        tb.model.containment.occur(port, "CREDIT_STALL", tb.cycle)
+    await wait_for(tb, lambda: tb.model.containment.current(port) is not None, 4000,
+                   f"containment of port {port} by {cause}")
+
+
+def _other_ports_untouched(tb, port, episode, writes):
+    """Reads of the other ports in flight while the port was contained returned their data,
+    their links stayed up and their writes got OKAY."""
+    end = episode.release if episode.release >= 0 else tb.cycle
+    for other in range(tb.build.ports):
+        if other == port:
+            continue
+        rises = [cycle for cycle in tb.followers[other].rises if episode.trigger <= cycle <= end]
+        if rises:
+            tb.model.error(f"port {other}: link_disable_o rose at {rises[0]} while port {port} "
+                           f"was contained")
+        in_flight = [piece for piece in tb.model.pieces if piece.port == other
+                     and piece.ar.cycle <= end and piece.answered_cycle >= episode.trigger
+                     and getattr(piece, "contain_episode", None) is None]
+        if not in_flight:
+            tb.model.error(f"port {other}: no read in flight while port {port} was contained")
+        failed = [piece for piece in in_flight if piece.outcome != "data"]
+        if failed:
+            tb.model.error(f"port {other}: {len(failed)} reads in flight while port {port} was "
+                           f"contained answered {failed[0].outcome}")
+    for handle in writes:
+        if handle.resp != 0:
+            tb.model.error(f"write to {handle.address:#x} answered {handle.resp} while port "
+                           f"{port} was contained")
+
+
+async def _answer_time(dut, cause, victims=None):
+    """DR-10: every port loaded with 4 KB reads, and each victim port in turn contained by the
+    given trigger with reads of every size, a configuration write, writes waiting for W and a
+    device read outstanding. Each must be answered within its timeout plus 64 cycles of the
+    trigger, and the other ports go on untouched."""
+    tb = Testbench(dut)
+    tb.model.containment.built = True
+    tb.model.containment.accept_completions = True
+    victims = list(range(tb.build.ports)) if victims is None else victims
+    np_grant = tb.links[0].grant[FC_NONPOSTED]
+    if cause == "credit_stall":
+        for port in victims:
+            tb.links[port].grant[FC_NONPOSTED] = (1, 0)
+    await tb.start(timeout_ticks=ANSWER_TICKS, tick_prescaler=0)
     for port in range(tb.build.ports):
         _slow_device(tb, port, 1500)
-    traffic = Traffic(tb, range(tb.build.ports), beats=64, batch=4, stride=0x1000).start()
+
+    # The head of a stalled port must be the first of the loaded reads
+    loaded = [port for port in range(tb.build.ports)
+              if cause != "credit_stall" or port not in victims]
+    traffic = Traffic(tb, loaded, beats=64, batch=4, stride=0x1000).start()
     await ClockCycles(dut.clk, 3000)
-    for port in range(tb.build.ports):
-        held = await _load_port_for_trigger(tb, port)
-        cycle = await trigger(tb, port)
-        tb.log.info(f"port {port} triggered at {cycle}")
+    checks = []
+    for port in victims:
+        other = (port + 1) % tb.build.ports
+        block = tb.model.containment.blocks[port]
+        severity = block.severity[0]
+        if cause == "fatal_error":
+            await tb.write_register(error_register(port, ERR_SEVERITY0), severity & ~3 | 2)
+        elif cause == "credit_stall":
+            tb.devices[port].return_np_credits = False
+            await tb.write_register(error_register(port, CREDIT_STALL), ANSWER_CREDIT_STALL)
+        writes = [tb.writer.write(address_in(other, 0x900000 + 0x1000 * index), 4,
+                                  awid=0xC0 + other) for index in range(2)]
+        if cause == "credit_stall":
+            held = await _load_port_for_trigger(tb, port, rounds=2, issued=0)
+        else:
+            held = await _load_port_for_trigger(tb, port, split_read=cause == "fatal_error")
+        await _fire(tb, port, cause)
+        episode = tb.model.containment.current(port)
+        tb.log.info(f"port {port} contained by {cause} at "
+                    f"{episode.trigger if episode else None}")
         for handle in held:
             tb.writer.send_w(handle)
+        writes += [tb.writer.write(address_in(other, 0xA00000 + 0x1000 * index), 4,
+                                   awid=0xC0 + other) for index in range(2)]
+        await ClockCycles(dut.clk, 200)
+        resume(tb.memory.read_if.r_channel)
         await wait_contained(tb, port)
         await ClockCycles(dut.clk, 200)
+        if cause == "credit_stall":
+            tb.devices[port].return_np_credits = True
+            tb.links[port].grant[FC_NONPOSTED] = np_grant
         await request_release(tb, port)
         await wait_released(tb, port)
+        if cause == "fatal_error":
+            await tb.write_register(error_register(port, ERR_SEVERITY0), severity)
         await ClockCycles(dut.clk, 500)
+        if episode is not None:
+            checks.append((port, episode, writes))
     await wait_tasks(tb, [cocotb.start_soon(traffic.finish())])
     await tb.writer.wait()
-    worst, margin, count = answer_report(tb)
+    for port, episode, writes in checks:
+        _other_ports_untouched(tb, port, episode, writes)
+    _report_answer_time(tb, cause, victims)
+    await _finish(tb)
+
+
+def _report_answer_time(tb, cause, victims):
+    name = ANSWER_CAUSES[cause]
+    answers = [answer for port in victims for episode in tb.model.containment.episodes[port]
+               if episode.cause == name for answer in episode.answers]
+    episodes = sum(1 for port in victims for episode in tb.model.containment.episodes[port]
+                   if episode.cause == name)
+    if episodes != len(victims):
+        tb.model.error(f"{episodes} episodes by {cause} on ports {victims}, "
+                       f"{len(victims)} expected")
     period = tb.model.ports[0].tick_period(tb.build)
     limit = ANSWER_TICKS * period + ANSWER_MARGIN
-    if worst is None:
-        tb.model.error("no outstanding request was answered after a trigger")
+    test = "contain_answer_time" if cause == "software" else f"contain_answer_time_{cause}"
+    if not answers:
+        tb.model.error(f"no outstanding request was answered after a trigger by {cause}")
         value = "no answers"
     else:
-        request, elapsed, _ = worst
-        writes = sum(1 for item in tb.model.containment.answer_times()
-                     if hasattr(item[0], "w_beats"))
-        value = (f"{elapsed} cycles worst over {count} outstanding requests ({count - writes} "
-                 f"reads, {writes} writes) on {tb.build.ports} loaded ports")
+        request, elapsed, _ = max(answers, key=lambda item: item[1])
+        writes = sum(1 for item in answers if hasattr(item[0], "w_beats"))
+        value = (f"{elapsed} cycles worst by {cause} over {len(answers)} outstanding requests "
+                 f"({len(answers) - writes} reads, {writes} writes) on "
+                 f"{len(victims)} of {tb.build.ports} loaded ports")
         if elapsed > limit:
             tb.model.error(f"{'AW' if hasattr(request, 'w_beats') else 'AR'} "
-                           f"{request.ar.serial} answered {elapsed} cycles after its trigger, "
-                           f"limit {limit}")
-    target_line(tb, "contain_answer_time", value, f"<= timeout plus 64 = {limit} cycles")
-    await _finish(tb)
+                           f"{request.ar.serial} answered {elapsed} cycles after its trigger "
+                           f"by {cause}, limit {limit}")
+    target_line(tb, test, value, f"<= timeout plus 64 = {limit} cycles")
+
+
+@cocotb.test()
+async def contain_answer_time(dut):
+    """Software trigger on every port in turn."""
+    await _answer_time(dut, "software")
+
+
+@cocotb.test()
+async def contain_answer_time_fatal_error(dut):
+    """A completion with a reserved status in the middle of a read, made fatal, on port 1."""
+    await _answer_time(dut, "fatal_error", [1])
+
+
+@cocotb.test()
+async def contain_answer_time_err_fatal(dut):
+    """ERR_FATAL from the device below port 2."""
+    await _answer_time(dut, "err_fatal", [2])
+
+
+@cocotb.test()
+async def contain_answer_time_link_down(dut):
+    """Link down on port 3."""
+    await _answer_time(dut, "link_down", [3])
+
+
+@cocotb.test()
+async def contain_answer_time_credit_stall(dut):
+    """NP credit stall on port 0."""
+    await _answer_time(dut, "credit_stall", [0])
+
+
+@cocotb.test()
+async def contain_answer_time_fatal_error_all_ports(dut):
+    await _answer_time(dut, "fatal_error")
+
+
+@cocotb.test()
+async def contain_answer_time_err_fatal_all_ports(dut):
+    await _answer_time(dut, "err_fatal")
+
+
+@cocotb.test()
+async def contain_answer_time_link_down_all_ports(dut):
+    await _answer_time(dut, "link_down")
 
 
 @cocotb.test()
@@ -853,7 +1069,59 @@ async def contain_release_queued_read(dut):
     tb.devices[port].latency = 100
     event = tb.read(address_in(port, 0x70000), 4, arid=0x17)
     await wait_events(tb, [event])
+
+    # In the port's own list when the release comes, because every tag is quarantined
+    await _release_out_of_tags(tb, port)
     await _finish(tb)
+
+
+# Timeout of the out-of-tags case. The quarantine lasts as long again, which leaves time for a
+# whole episode between the last timeout and the first tag coming back.
+QUEUED_TICKS = 10
+
+# Enough reads to fill what the port takes in ahead of its tags, so the rest stay in the
+# front end's list, yet fewer than the 32 entries of the read queue
+QUEUED_READS = 24
+
+
+async def _release_out_of_tags(tb, port):
+    """Every tag of the port times out and is quarantined, so later reads wait in the front
+    end's list for the port. They are still there when the port is contained and released,
+    and reach the running port once the quarantine ends."""
+    await tb.configure(timeout_ticks=QUEUED_TICKS, tick_prescaler=0, ports=[port])
+    device = tb.devices[port]
+    device.latency = 100
+    first = len(device.requests)
+    last = first + tb.build.tags
+    device.fault_plan = lambda request, serial: {"kind": "drop"} if serial < last else None
+    doomed = [tb.read(address_in(port, 0xA0000 + 0x40 * index), 1, arid=0x20 + index % 8)
+              for index in range(tb.build.tags)]
+    await wait_for(tb, lambda: len(device.requests) >= last, 20000,
+                   f"{len(doomed)} reads issued on port {port}")
+    serial = tb.model.ar_count
+    queued = [tb.read(address_in(port, 0xB0000 + 0x100 * index), 2, arid=0x28 + index % 8)
+              for index in range(QUEUED_READS)]
+    await wait_for(tb, lambda: tb.model.ar_count >= serial + len(queued), 2000,
+                   f"{len(queued)} reads accepted for port {port}")
+    pieces = [piece for piece in tb.model.pieces if piece.ar.serial > serial]
+    await wait_events(tb, doomed)
+
+    await trigger(tb, port)
+    await wait_contained(tb, port)
+    await request_release(tb, port)
+    await wait_released(tb, port)
+    release = tb.followers[port].falls[-1]
+    sent = [piece for piece in pieces if 0 <= piece.tx_cycle < release]
+    if sent:
+        tb.model.error(f"AR {sent[0].ar.serial} left as an MRd at {sent[0].tx_cycle}, before "
+                       f"the release at {release}, while every tag was quarantined")
+    await wait_events(tb, queued)
+    device.fault_plan = None
+    for piece in pieces:
+        if piece.tx_cycle < release or piece.outcome != "data":
+            tb.model.error(f"AR {piece.ar.serial} queued through the release was sent at "
+                           f"{piece.tx_cycle} and answered {piece.outcome}, an MRd after the "
+                           f"release at {release} and data expected")
 
 
 # Posted credits granted to the stalled port's partner, header and data
