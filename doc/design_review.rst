@@ -364,3 +364,51 @@ hold times and found the two cases below.
      - The architecture's budget says that the cut fills the link in the default build and
        gives the figure for a build with few tags.
      - none, the budget arithmetic
+
+Review of the timer and containment tests
+=========================================
+
+The per-run cover point data of the CI set showed three tests that pass without making the
+case they are written for, and the containment target had been measured with the software
+trigger alone. The two findings below were traced against the interface specification, and
+in both the design was right and the tests were changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-34
+     - ``timeout_burst_under_load`` counted 128 timeouts, but its background reads held every
+       cell of the port, so the 128 doomed reads were issued one by one as cells came free,
+       over more than one tick, and their expiries fell into several ticks
+       (``expiries_128_in_one_tick`` stayed at zero). ``contain_release_queued_read`` released
+       its port while the waiting read sat in the held set of the per-ID rule, which is not the
+       port's list, and ``dma_reset_traffic`` reset the block 150 cycles after its device
+       requests, when the DMA master had nothing open.
+     - medium
+     - The background leaves room for the burst, a probe read that times out places the ticks,
+       and the burst starts just after the latest tick it allows. The release test adds an
+       episode in which every tag is quarantined, so reads wait in the port's own list through
+       the release, and the model excuses them from the flush. Host memory holds AR until the
+       reset.
+     - ``timeout_burst_under_load``, ``contain_release_queued_read``, ``dma_reset_traffic``,
+       with ``expiries_128_in_one_tick``, ``release_with_read_queued`` and ``reset_with_dma``
+       hit in their runs
+   * - DR-35
+     - The answers after a fatal error were measured only after a ``TRIGGER`` write, with no
+       device read outstanding. A fatal error that the block finds itself, an ERR_FATAL
+       message and a link down reach the flush through other paths (the error log, the message
+       unit, the link state), and none of them was measured, nor were their cover points with
+       reads, writes, configuration writes and DMA outstanding hit in CI.
+     - medium
+     - Each trigger is measured with reads of every size, two writes waiting for W, a
+       configuration write and a device read on the DMA master outstanding, while the other
+       ports carry reads and writes that must not be touched. No design change was needed.
+     - ``contain_answer_time_fatal_error``, ``contain_answer_time_err_fatal``,
+       ``contain_answer_time_link_down``, ``contain_answer_time_credit_stall``, the
+       ``_all_ports`` variants (``make target-containment``)

@@ -377,7 +377,9 @@ well as the traffic, so they are how a dependence on initial values shows up.
      - default
      - written
    * - ``timeout_burst_under_load``
-     - 128 tags expiring in one tick under full-rate completion traffic
+     - 128 tags expiring in one tick under full-rate completion traffic. A lone read that
+       times out first places the ticks, and the 128 reads are issued right after the latest
+       tick it allows, with a tick of four times the tag count, so they share one deadline
      - default
      - written
    * - ``ur_flood_32_tags``
@@ -546,8 +548,9 @@ The tests below cover device requests, messages, containment and error records.
        ``DMA_AXI_ERROR`` once
      - written
    * - ``dma_reset_traffic``
-     - Reset while devices read and write on every port and the host reads, then a host read
-       and a device write
+     - Reset while devices read and write on every port and the host reads, with host memory
+       holding AR so that device reads wait on the DMA master, then a host read and a device
+       write
      - written
    * - ``dma_rx_overflow``
      - Posted writes beyond the advertised credits with AW held are a fatal RX_OVERFLOW
@@ -689,10 +692,24 @@ The tests below cover device requests, messages, containment and error records.
        written while running does nothing
      - written
    * - ``contain_answer_time``
-     - DR-10, every port loaded with 4 KB reads and each one contained in turn, with reads of
-       1 to 64 beats and one narrow read, a configuration write waiting for its completion and
-       two writes waiting for W outstanding at the trigger
-     - written
+     - DR-10, every port loaded with 4 KB reads and each one contained in turn by software,
+       with reads of 1 to 64 beats and one narrow read, a configuration write waiting for its
+       completion, two writes waiting for W and a device read on the DMA master outstanding at
+       the trigger. Reads of the other ports in flight meanwhile must return their data and
+       their writes OKAY
+     - written, passing
+   * - ``contain_answer_time_fatal_error``, ``contain_answer_time_err_fatal``,
+       ``contain_answer_time_link_down``
+     - DR-35, the same on one port with the trigger its name gives, which is a completion with
+       the reserved status 3 for a read that has taken its first completion (with
+       ``MALFORMED_TLP`` made fatal), an ERR_FATAL message from the device, or the link going
+       down. The ``_all_ports`` variants contain every port in turn (regress)
+     - written, passing
+   * - ``contain_answer_time_credit_stall``
+     - The same with a credit stall. The port has one NP credit, which the configuration
+       write takes, so the first read waits at the head of the NP queue until
+       ``CREDIT_STALL`` (1000 cycles) contains the port
+     - written, passing
    * - ``contain_queued_requests``
      - Reads queued without NP credits fail at once when the port is contained (the message
        model's fault M11)
@@ -736,7 +753,10 @@ The tests below cover device requests, messages, containment and error records.
      - A read held in the front end's read queue by the per-ID target rule while its port is
        contained. Released before its hold ends, it reaches the running port and gets its MRd
        and data, while the read the port held at the trigger gets error beats. Handed to the
-       contained port when its hold ends, it gets error beats and the release waits for it
+       contained port when its hold ends, it gets error beats and the release waits for it.
+       Then every tag of the port times out, 24 reads wait in the port's list of the read
+       queue through an episode and its release, and each leaves as an MRd after the release
+       and returns its data once the quarantine ends (DR-34)
      - written
    * - ``contain_aw_head_credit_stall``
      - One port's device stops returning posted credits, its posted buffer fills and its next
@@ -797,7 +817,10 @@ allows must take effect, and a finished flush must show in ``CONTAIN_STATUS``, w
 2 * tags + 24 cycles, which is one clean pass of the tag walk and some slack. The count starts
 at the last of the release write, the last answer of the flush and the last DMA response of the
 port. The flush has finished once every host read the port held at the trigger has had its last
-R beat.
+R beat. A read that never got a tag, while every tag of the port was quarantined from before the
+trigger until the cycle in question (by the earliest quarantine end the tracker allows), cannot
+have been taken by the port. It still waits in the front end's queue, so neither the flush nor
+the release waits for it, and it must leave as an MRd after the release.
 
 The model tracks the per-ID target rule, so it knows which reads still wait in the front end's
 read queue. A read whose ID has an earlier read open at another target, or an earlier read that
@@ -879,10 +902,11 @@ beside its target.
      - ``timeout_window``, ``timeout_burst_under_load``
    * - Containment answer time
      - Trigger to the last R beat of each read and to the B of each write outstanding at the
-       trigger, worst case over every port in turn with every port loaded, against the
-       request's timeout plus 64 cycles (``make target-containment``). The unit test measures trigger to
+       trigger, against the request's timeout plus 64 cycles, worst case for each trigger
+       (software, a fatal malformed completion, ERR_FATAL, link down and a credit stall) with
+       every port loaded (``make target-containment``). The unit test measures trigger to
        the last waiting tag leaving WAITING against 4·``tags`` + 16 cycles
-     - ``contain_answer_time``, unit ``flush_walk``
+     - ``contain_answer_time`` and its variants by trigger, unit ``flush_walk``
    * - Host write throughput
      - MWr payload bytes per cycle on the link, over the middle half of the bytes of 160
        full-strobe 4 KB writes, at MPS 128, 256 and 512
@@ -913,8 +937,46 @@ build. The header travels beside the data, so an MPS of 128 bytes costs no beat 
 
 The containment answer time is checked with ``TIMEOUT.TICKS`` at 8 and a 512-cycle wheel tick,
 so the limit is 4160 cycles. The timeout stays above the device latency of 1500 to 1875 cycles,
-so no read times out before its trigger. ``make target-containment`` measured 1127 cycles worst
-over 536 requests (524 reads and 12 writes) outstanding at the four triggers.
+so no read times out before its trigger. Every port carries 4 KB reads, and a port is
+contained while it has reads of every size, two writes waiting for W, a configuration write
+waiting for its completion and a device read on the DMA master outstanding. Host memory holds
+that read's R until 200 cycles after the trigger, so the release also waits for the DMA
+master. The fatal error that the block finds itself is a completion with the reserved status 3
+for a read that has taken its first completion, with ``MALFORMED_TLP`` set to fatal. The credit
+stall needs a port whose device returns no NP credits, so that run contains one port, which
+carries no 4 KB reads, and its loaded reads never leave. ``make target-containment`` measured:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 20 20
+
+   * - Trigger
+     - Test
+     - Requests outstanding (read pieces and writes)
+     - Worst answer (cycles)
+   * - ``TRIGGER`` write
+     - ``contain_answer_time``, every port in turn
+     - 530 (518 and 12)
+     - 1123
+   * - Malformed completion
+     - ``contain_answer_time_fatal_error_all_ports``
+     - 562 (550 and 12)
+     - 1131
+   * - ERR_FATAL
+     - ``contain_answer_time_err_fatal_all_ports``
+     - 531 (519 and 12)
+     - 1133
+   * - Link down
+     - ``contain_answer_time_link_down_all_ports``
+     - 530 (518 and 12)
+     - 1127
+   * - Credit stall
+     - ``contain_answer_time_credit_stall``, port 0
+     - 34 (31 and 3)
+     - 203
+
+The one-port runs of the CI set gave 747 cycles for the malformed completion on port 1, 781 for
+ERR_FATAL on port 2 and 751 for link down on port 3.
 
 The same share applies to the completions of device reads, because a device that reads host
 memory must be able to fill its link. ``make target-dma-throughput`` measured 100.0% of the
@@ -1031,8 +1093,13 @@ in ``make regress``:
        ``posted_stream_fairness``
      - Containment repeats and long soaks. Each trigger stays in CI through
        ``contain_trigger_basic``, ``error_fatal_kinds``, ``error_fatal_message_stall``,
-       ``contain_credit_stall`` and ``contain_answer_time``, and posted writes passing a
-       stalled NP class through ``posted_not_blocked`` and ``posted_mixed_reads``
+       ``contain_credit_stall``, ``contain_answer_time`` and its one-port variants by trigger,
+       and posted writes passing a stalled NP class through ``posted_not_blocked`` and
+       ``posted_mixed_reads``
+   * - ``contain_answer_time_fatal_error_all_ports``, ``contain_answer_time_err_fatal_all_ports``,
+       ``contain_answer_time_link_down_all_ports``
+     - Target measurements on every port in turn. Each trigger's answer time stays in CI
+       through its one-port variant
    * - ``dma_throughput_two_slaves``, ``dma_throughput_write_round_trip``,
        ``dma_throughput_write_order``
      - Throughput measurements against host memory with two slaves. The unit tests that the
@@ -1117,6 +1184,10 @@ after 30 minutes. Unit tests are all below 75 seconds in those results files.
      - 109
      - regress
 
+In the runs for DR-34 and DR-35, on the same machine with two jobs, ``contain_answer_time``
+took 67 seconds, its one-port variants 23 to 41 seconds, the ``_all_ports`` variants 41 to 67
+seconds, ``timeout_burst_under_load`` 25 seconds and ``contain_release_queued_read`` 52 seconds.
+
 When the split was made, the CI set held 97 top-level tests, and the 75 of them with a recorded
 time add up to 57 minutes of such run time. The regress set's top-level tests that have one add
 up to 41 minutes. The CI set now holds 101 top-level tests.
@@ -1160,9 +1231,10 @@ written beside it, a listed point must still exist, and every miss that is not l
      - 90%
      - missed, listed
    * - Cover points
-     - 108 of 152 hit
+     - 108 of 152 hit, and 16 more in the runs of the changed timer and containment tests
+       (DR-34, DR-35), not yet in a whole ``make test``
      - every point
-     - missed, 44 listed
+     - missed, 28 listed
 
 Cover points are SVA cover properties in the RTL and in bind modules under ``dv/tb``
 (``tcl_cover_*.sv``), which look into the units and are compiled into the top-level bench. Their
@@ -1211,9 +1283,10 @@ it names each point and the CI test that hit it.
 
 The table gives every point with one test of the CI set that hit it and the number of CI runs
 that did, taken from the per-run coverage data of one ``make test`` on 8 cores (326 tests passed,
-one expected failure). A point that no CI run hit is listed in ``dv/coverage/known_misses.tsv``
-with its reason and in the known issues, and ``make coverage`` fails on any other point that
-stays at zero.
+one expected failure). The points that the timer and containment tests of DR-34 and DR-35 hit
+were counted from the runs of those tests alone, added to that data. A point that no CI run hit
+is listed in ``dv/coverage/known_misses.tsv`` with its reason and in the known issues, and
+``make coverage`` fails on any other point that stays at zero.
 
 .. list-table::
    :header-rows: 1
@@ -1356,7 +1429,7 @@ stays at zero.
      - ``contain_aw_head_credit_stall`` (default) (7)
    * - ``dv/tb/tcl_cover_frontend.sv``
      - ``release_with_read_queued``
-     - not hit, known issue
+     - ``contain_release_queued_read`` (default) (1)
    * - ``dv/tb/tcl_cover_frontend.sv``
      - ``per_id_rule_holds_read``
      - ``smoke`` (small) (9)
@@ -1407,55 +1480,55 @@ stays at zero.
      - ``contain_answer_time`` (default) (1)
    * - ``dv/tb/tcl_cover_port.sv``
      - ``software_with_dma``
-     - ``contain_dma_release`` (default) (3)
+     - ``contain_dma_release`` (default) (4)
    * - ``dv/tb/tcl_cover_port.sv``
      - ``link_down_with_reads``
-     - not hit, known issue
+     - ``contain_answer_time_link_down`` (default) (1)
    * - ``dv/tb/tcl_cover_port.sv``
      - ``link_down_with_writes``
-     - not hit, known issue
+     - ``contain_answer_time_link_down`` (default) (1)
    * - ``dv/tb/tcl_cover_port.sv``
      - ``link_down_with_cfg_writes``
-     - not hit, known issue
+     - ``contain_answer_time_link_down`` (default) (1)
    * - ``dv/tb/tcl_cover_port.sv``
      - ``link_down_with_dma``
-     - not hit, known issue
+     - ``contain_answer_time_link_down`` (default) (1)
    * - ``dv/tb/tcl_cover_port.sv``
      - ``credit_stall_with_reads``
-     - ``contain_credit_stall`` (default) (2)
+     - ``contain_credit_stall`` (default) (3)
    * - ``dv/tb/tcl_cover_port.sv``
      - ``credit_stall_with_writes``
-     - ``contain_aw_head_credit_stall`` (default) (1)
+     - ``contain_aw_head_credit_stall`` (default) (2)
    * - ``dv/tb/tcl_cover_port.sv``
      - ``credit_stall_with_cfg_writes``
-     - not hit, known issue
+     - ``contain_answer_time_credit_stall`` (default) (1)
    * - ``dv/tb/tcl_cover_port.sv``
      - ``credit_stall_with_dma``
-     - not hit, known issue
+     - ``contain_answer_time_credit_stall`` (default) (1)
    * - ``dv/tb/tcl_cover_port.sv``
      - ``err_fatal_with_reads``
-     - not hit, known issue
+     - ``contain_answer_time_err_fatal`` (default) (1)
    * - ``dv/tb/tcl_cover_port.sv``
      - ``err_fatal_with_writes``
-     - not hit, known issue
+     - ``contain_answer_time_err_fatal`` (default) (1)
    * - ``dv/tb/tcl_cover_port.sv``
      - ``err_fatal_with_cfg_writes``
-     - not hit, known issue
+     - ``contain_answer_time_err_fatal`` (default) (1)
    * - ``dv/tb/tcl_cover_port.sv``
      - ``err_fatal_with_dma``
-     - not hit, known issue
+     - ``contain_answer_time_err_fatal`` (default) (1)
    * - ``dv/tb/tcl_cover_port.sv``
      - ``fatal_error_with_reads``
-     - not hit, known issue
+     - ``contain_answer_time_fatal_error`` (default) (1)
    * - ``dv/tb/tcl_cover_port.sv``
      - ``fatal_error_with_writes``
-     - not hit, known issue
+     - ``contain_answer_time_fatal_error`` (default) (1)
    * - ``dv/tb/tcl_cover_port.sv``
      - ``fatal_error_with_cfg_writes``
-     - not hit, known issue
+     - ``contain_answer_time_fatal_error`` (default) (1)
    * - ``dv/tb/tcl_cover_port.sv``
      - ``fatal_error_with_dma``
-     - ``dma_rx_overflow`` (default) (1)
+     - ``dma_rx_overflow`` (default) (2)
    * - ``dv/tb/tcl_cover_read_cut.sv``
      - ``mrrs_cut``
      - ``smoke`` (min) (21)
@@ -1596,7 +1669,7 @@ stays at zero.
      - ``stale_tag_reuse`` (small) (6)
    * - ``dv/tb/tcl_cover_timer.sv``
      - ``expiries_128_in_one_tick``
-     - not hit, known issue
+     - ``timeout_burst_under_load`` (default) (1)
    * - ``dv/tb/tcl_cover_timer.sv``
      - ``expiry_waits_for_slot``
      - ``timeout_burst_under_load`` (default) (1)
@@ -1608,7 +1681,7 @@ stays at zero.
      - ``reset_write_traffic`` (default) (1)
    * - ``dv/tb/tcl_cover_top.sv``
      - ``reset_with_dma``
-     - not hit, known issue
+     - ``dma_reset_traffic`` (default) (1)
    * - ``dv/tb/tcl_cover_top.sv``
      - ``reset_with_link_traffic``
      - ``reset_write_traffic`` (default) (1)
@@ -2050,12 +2123,17 @@ Known issues
      - 200 beats of 64 bytes (12.5 KiB) on a 512-bit build against 8 KiB in the RAM plan,
        because a short posted TLP still takes a whole beat
    * - ``make coverage``
-     - Branch coverage of the CI set is 86.6% against the 90% limit, and 44 of the 152 cover
-       points are not hit by any CI test: masked error kinds, containment by each trigger with
-       each kind of request outstanding, RO and IDO passing at the completion queues, ten-bit
-       tags, MRRS above 512 bytes at the cut, and eight single cases. Each is listed with its
-       reason in ``dv/coverage/known_misses.tsv``, and the holes are to be closed with tests.
-       Lines are at 97.0%, above the limit
+     - Branch coverage of the CI set is 86.6% against the 90% limit, and 28 of the 152 cover
+       points are not hit by any CI test: masked error kinds, RO and IDO passing at the
+       completion queues, ten-bit tags, MRRS above 512 bytes at the cut, and five single cases.
+       Each is listed with its reason in ``dv/coverage/known_misses.tsv``, and the holes are to
+       be closed with tests. Lines are at 97.0%, above the limit
+   * - 128 expiries in one tick of the shortest length
+     - ``timeout_burst_under_load`` makes the case with a tick of 1024 cycles, twice the
+       shortest. Its 128 reads take about 130 cycles to issue, and its probe read places the
+       ticks only to within about 320 cycles, so at a tick of 512 cycles the burst could meet
+       a tick and expire over two. The unit test ``mass_expiry_under_full_rate`` covers the
+       shortest tick
    * - Per-ID order in the reassembly engine (``make formal``)
      - A bounded check of depth 10, not a full proof, see Formal
    * - Cell ownership across the whole reassembly engine, the lookup choice in ``tcl_ob_order``

@@ -314,7 +314,7 @@ def _other_ports_untouched(tb, port, episode, writes):
                            f"{port} was contained")
 
 
-async def _answer_time(dut, cause, victims=None):
+async def _answer_time(dut, name, cause, victims=None):
     """DR-10: every port loaded with 4 KB reads, and each victim port in turn contained by the
     given trigger with reads of every size, a configuration write, writes waiting for W and a
     device read outstanding. Each must be answered within its timeout plus 64 cycles of the
@@ -378,22 +378,21 @@ async def _answer_time(dut, cause, victims=None):
     await tb.writer.wait()
     for port, episode, writes in checks:
         _other_ports_untouched(tb, port, episode, writes)
-    _report_answer_time(tb, cause, victims)
+    _report_answer_time(tb, name, cause, victims)
     await _finish(tb)
 
 
-def _report_answer_time(tb, cause, victims):
-    name = ANSWER_CAUSES[cause]
+def _report_answer_time(tb, name, cause, victims):
+    model_cause = ANSWER_CAUSES[cause]
     answers = [answer for port in victims for episode in tb.model.containment.episodes[port]
-               if episode.cause == name for answer in episode.answers]
+               if episode.cause == model_cause for answer in episode.answers]
     episodes = sum(1 for port in victims for episode in tb.model.containment.episodes[port]
-                   if episode.cause == name)
+                   if episode.cause == model_cause)
     if episodes != len(victims):
         tb.model.error(f"{episodes} episodes by {cause} on ports {victims}, "
                        f"{len(victims)} expected")
     period = tb.model.ports[0].tick_period(tb.build)
     limit = ANSWER_TICKS * period + ANSWER_MARGIN
-    test = "contain_answer_time" if cause == "software" else f"contain_answer_time_{cause}"
     if not answers:
         tb.model.error(f"no outstanding request was answered after a trigger by {cause}")
         value = "no answers"
@@ -401,58 +400,61 @@ def _report_answer_time(tb, cause, victims):
         request, elapsed, _ = max(answers, key=lambda item: item[1])
         writes = sum(1 for item in answers if hasattr(item[0], "w_beats"))
         value = (f"{elapsed} cycles worst by {cause} over {len(answers)} outstanding requests "
-                 f"({len(answers) - writes} reads, {writes} writes) on "
-                 f"{len(victims)} of {tb.build.ports} loaded ports")
+                 f"({len(answers) - writes} read pieces, {writes} writes) on {len(victims)} of "
+                 f"{tb.build.ports} ports contained in turn")
         if elapsed > limit:
             tb.model.error(f"{'AW' if hasattr(request, 'w_beats') else 'AR'} "
                            f"{request.ar.serial} answered {elapsed} cycles after its trigger "
                            f"by {cause}, limit {limit}")
-    target_line(tb, test, value, f"<= timeout plus 64 = {limit} cycles")
+    target_line(tb, name, value, f"<= timeout plus 64 = {limit} cycles")
 
 
 @cocotb.test()
 async def contain_answer_time(dut):
     """Software trigger on every port in turn."""
-    await _answer_time(dut, "software")
+    await _answer_time(dut, "contain_answer_time", "software")
 
 
 @cocotb.test()
 async def contain_answer_time_fatal_error(dut):
     """A completion with a reserved status in the middle of a read, made fatal, on port 1."""
-    await _answer_time(dut, "fatal_error", [1])
+    await _answer_time(dut, "contain_answer_time_fatal_error", "fatal_error", [1])
 
 
 @cocotb.test()
 async def contain_answer_time_err_fatal(dut):
     """ERR_FATAL from the device below port 2."""
-    await _answer_time(dut, "err_fatal", [2])
+    await _answer_time(dut, "contain_answer_time_err_fatal", "err_fatal", [2])
 
 
 @cocotb.test()
 async def contain_answer_time_link_down(dut):
     """Link down on port 3."""
-    await _answer_time(dut, "link_down", [3])
+    await _answer_time(dut, "contain_answer_time_link_down", "link_down", [3])
 
 
 @cocotb.test()
 async def contain_answer_time_credit_stall(dut):
     """NP credit stall on port 0."""
-    await _answer_time(dut, "credit_stall", [0])
+    await _answer_time(dut, "contain_answer_time_credit_stall", "credit_stall", [0])
 
 
 @cocotb.test()
 async def contain_answer_time_fatal_error_all_ports(dut):
-    await _answer_time(dut, "fatal_error")
+    """The malformed completion on every port in turn."""
+    await _answer_time(dut, "contain_answer_time_fatal_error_all_ports", "fatal_error")
 
 
 @cocotb.test()
 async def contain_answer_time_err_fatal_all_ports(dut):
-    await _answer_time(dut, "err_fatal")
+    """ERR_FATAL on every port in turn."""
+    await _answer_time(dut, "contain_answer_time_err_fatal_all_ports", "err_fatal")
 
 
 @cocotb.test()
 async def contain_answer_time_link_down_all_ports(dut):
-    await _answer_time(dut, "link_down")
+    """Link down on every port in turn."""
+    await _answer_time(dut, "contain_answer_time_link_down_all_ports", "link_down")
 
 
 @cocotb.test()

@@ -65,14 +65,14 @@ and an unthrottled TLP side.
 | AXI R busy, one ID, one port | at least 85% | 87.8% | `make target-r-busy` |
 | AXI R busy, one ID per port, four ports | at least 85% | 100% | `make target-r-busy` |
 | Final completion beat to first R beat, ID at its head | at most 8 cycles | 8 cycles | `make target-latency` |
-| Timeout window, including 128 tags expiring in one tick under load | within one tick | within one tick | `make target-timeout` |
+| Timeout window, including 128 tags expiring in one tick of 1024 cycles under load | within one tick | within one tick | `make target-timeout` |
 | Link throughput at 2 us device latency, MRRS 256, 512, 1024, 2048 and 4096 | full link (97% in the test) | 100% at each MRRS | `make target-link-throughput` |
 | Link throughput at 2 us device latency, MRRS 128 | full link (97% in the test) | 51.0%, missed, because 256 tags of 128 bytes hold half of what 2 us needs | `make target-link-throughput` |
 | UR reads beyond the tag count of a 32-tag build | answered without a timeout | 128 reads in 256 cycles | `make target-ur-flood` |
 | Host writes into the link, full strobes, MPS 128, 256 and 512 | the 31.5 GB/s link (92.4% of the data path) | 100% of the data path at each MPS | `make target-write-throughput` |
 | Device reads at full host memory rate, 512 bytes and 4 KB at MPS 512, 4 KB at MPS 128 | the link (92.4% of the data path) | 100% of the cycles carry a completion beat, default and small build | `make target-dma-throughput` |
 | Device reads of one bus beat, device writes of MPS bytes at MPS 128, 256 and 512 | none stated, the link needs 92.4% | 100% of the cycles carry a completion or W beat, default and small build | `make target-dma-throughput` |
-| Answers after a fatal error | within the timeout plus 64 cycles | 1127 cycles worst against 4160 (timeout of 4096 cycles), over 536 outstanding reads and writes | `make target-containment` |
+| Answers after a fatal error, worst per trigger, each port contained in turn with reads of every size, writes waiting for W, a configuration write and a device read outstanding | within the timeout plus 64 cycles (4160 cycles at a timeout of 4096) | ERR_FATAL 1133, malformed completion made fatal 1131, link down 1127, software 1123, credit stall 203 (one port) | `make target-containment` |
 | Device reads of 4 KB alternating between two slaves of 100 cycles behind an interconnect that serializes one ID across slaves | the link (92.4% of the data path) | 100% of the cycles carry a completion beat | `make target-dma-throughput` |
 | Device writes of MPS bytes at MPS 128, 256 and 512 with a B round trip of 533 cycles | the link (92.4% of the data path) | 100% of the cycles carry a W beat, at most 270 writes waiting for B | `make target-dma-throughput` |
 | Device writes of 512 bytes streaming over two slaves with a B round trip of 533 cycles, ordered-write mode off and on | none stated | 100% off, 10.6% on (one round trip per 4 KiB granule) | `make target-dma-throughput` |
@@ -132,7 +132,8 @@ point data from the same simulations. `make coverage` merges that data and fails
 the lines or branches of `rtl/` or when a cover point was never hit, unless the miss is listed
 with its reason in `dv/coverage/known_misses.tsv`. On the last full run it measured 97.0% of the
 lines and 86.6% of the branches, with 108 of 152 cover points hit, so the branch figure and 44
-points are listed as known issues. `make formal` runs eight SymbiYosys tasks, six of them full
+points were listed as known issues. The timer and containment tests changed since then hit 16
+more points in their own runs, which leaves 28 listed. `make formal` runs eight SymbiYosys tasks, six of them full
 proofs and two bounded checks. `make regress` runs every test, the regress set included, on seeds 1, 7 and 11, and is not part of CI. `make model` runs
 the Murphi models (Debian package rumur), `make targets` the measured targets, and `make help`
 lists the rest. The known issues are listed in the verification chapter of the specification.
