@@ -1231,8 +1231,8 @@ written beside it, a listed point must still exist, and every miss that is not l
      - 90%
      - missed, listed
    * - Cover points
-     - 108 of 152 hit, and 16 more in the runs of the changed timer and containment tests
-       (DR-34, DR-35), not yet in a whole ``make test``
+     - 108 of 152 hit, and 124 with the runs of the changed timer and containment tests
+       (DR-34, DR-35) in place of their old runs, not yet in a whole ``make test``
      - every point
      - missed, 28 listed
 
@@ -1283,10 +1283,12 @@ it names each point and the CI test that hit it.
 
 The table gives every point with one test of the CI set that hit it and the number of CI runs
 that did, taken from the per-run coverage data of one ``make test`` on 8 cores (326 tests passed,
-one expected failure). The points that the timer and containment tests of DR-34 and DR-35 hit
-were counted from the runs of those tests alone, added to that data. A point that no CI run hit
-is listed in ``dv/coverage/known_misses.tsv`` with its reason and in the known issues, and
-``make coverage`` fails on any other point that stays at zero.
+one expected failure). The rows of the timer, reset and containment points that the tests of
+DR-34 and DR-35 hit count the CI runs of that data with the runs of those tests replaced by
+runs of their changed and new versions, which hit 124 of the 152 points together. The other
+rows are as that run gave them. A point that no CI run hit is listed in
+``dv/coverage/known_misses.tsv`` with its reason and in the known issues, and ``make coverage``
+fails on any other point that stays at zero.
 
 .. list-table::
    :header-rows: 1
@@ -1669,10 +1671,10 @@ is listed in ``dv/coverage/known_misses.tsv`` with its reason and in the known i
      - ``stale_tag_reuse`` (small) (6)
    * - ``dv/tb/tcl_cover_timer.sv``
      - ``expiries_128_in_one_tick``
-     - ``timeout_burst_under_load`` (default) (1)
+     - ``timeout_burst_under_load`` (default) (2)
    * - ``dv/tb/tcl_cover_timer.sv``
      - ``expiry_waits_for_slot``
-     - ``timeout_burst_under_load`` (default) (1)
+     - ``timeout_burst_under_load`` (default) (2)
    * - ``dv/tb/tcl_cover_top.sv``
      - ``reset_with_host_reads``
      - ``reset_traffic`` (default) (1)
