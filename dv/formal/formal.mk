@@ -9,7 +9,8 @@ FORMAL_JOBS := $(patsubst dv/formal/%.sby,%,$(sort $(wildcard dv/formal/*/*.sby)
 .PHONY: formal formal-check-tool $(addprefix formal-run-,$(FORMAL_JOBS))
 
 # Every task runs even when another fails, so the summary names them all. A task whose
-# status file is missing or says anything but PASS fails the target.
+# status file is missing or differs from its expected status (PASS unless the task says
+# otherwise) fails the target.
 formal: formal-check-tool
 	@rm -rf $(FORMAL_BUILD)
 	@mkdir -p $(FORMAL_BUILD)
@@ -24,11 +25,29 @@ formal: formal-check-tool
 	    dir=$(FORMAL_BUILD)/$$job; [ "$$task" = . ] || dir=$${dir}_$$task; \
 	    status=$$(head -n 1 $$dir/status 2>/dev/null | cut -d ' ' -f 1) || status=""; \
 	    secs=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$dir/logfile.txt 2>/dev/null); \
-	    printf 'FORMAL %-40s %-8s %ss\n' "$$job$${task/#./}" "$${status:-UNREAD}" "$${secs:-?}"; \
-	    [ "$$status" = PASS ] || failed=1; \
+	    expect=$$($(SBY) --dumpcfg dv/formal/$$job.sby $${task/#./} | sed -n 's/^expect *//p' | tr a-z A-Z); \
+	    expect=$${expect:-PASS}; \
+	    printf 'FORMAL %-40s %-8s %-16s %ss\n' "$$job$${task/#./}" "$${status:-UNREAD}" "(expected $$expect)" "$${secs:-?}"; \
+	    [ -n "$$status" ] && [ "$$status" = "$$expect" ] || failed=1; \
 	  done; \
 	done; \
 	if [ $$failed -ne 0 ]; then echo "make formal: not every task passed, see $(FORMAL_BUILD)" >&2; exit 1; fi
+
+# Copies of a unit with a known fault, for tasks that must fail on them. The copies are found
+# through FORMAL_COPIES, and a copy that comes out unchanged stops the run.
+FORMAL_COPIES := $(FORMAL_BUILD)/copies
+export FORMAL_COPIES
+
+# Eviction as it was before a retired victim was kept from replacing a live evicted count
+OB_SEQ_FIXED := (evicted_done_q || (!entry_done_q[victim_q] \&\& !evicted_age[CountBits-1]))
+OB_SEQ_OLD := (evicted_done_q || !evicted_age[CountBits-1])
+
+$(FORMAL_COPIES)/old_eviction/tcl_ob_seq.sv: rtl/port/tcl_ob_seq.sv
+	@mkdir -p $(dir $@)
+	@sed 's/$(subst [,\[,$(subst ],\],$(OB_SEQ_FIXED)))/$(OB_SEQ_OLD)/' $< > $@
+	@! cmp -s $< $@ || { echo "make formal: old eviction not found in $<" >&2; rm -f $@; exit 1; }
+
+formal-run-ob_seq/ob_seq: $(FORMAL_COPIES)/old_eviction/tcl_ob_seq.sv
 
 formal-check-tool:
 	@command -v $(SBY) > /dev/null || { echo "make formal: $(SBY) not found" >&2; exit 1; }

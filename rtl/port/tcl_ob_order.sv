@@ -117,7 +117,8 @@ module tcl_ob_order
   logic                                  all_retired;
 
   tcl_ob_seq #(
-      .Lookups(Lookups)
+      .Lookups  (Lookups),
+      .CountBits(OrderSeqBits)
   ) u_seq (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),

@@ -11,7 +11,9 @@
 module tcl_ob_seq
   import tcl_pkg::*;
 #(
-    parameter int unsigned Lookups = 4
+    parameter int unsigned Lookups = 4,
+    parameter int unsigned CountBits = OrderSeqBits,
+    localparam type count_t = logic [OrderSources-1:0][CountBits-1:0]
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -25,24 +27,24 @@ module tcl_ob_seq
     input logic [15:0] peer_take_id_i,
     input logic [ 1:0] peer_retire_i,
 
-    input  logic              [Lookups-1:0]       lookup_ido_i,
-    input  logic              [Lookups-1:0]       lookup_free_i,
-    input  logic              [Lookups-1:0][15:0] lookup_id_i,
-    output tcl_posted_count_t [Lookups-1:0]       lookup_barrier_o,
+    input  logic   [Lookups-1:0]       lookup_ido_i,
+    input  logic   [Lookups-1:0]       lookup_free_i,
+    input  logic   [Lookups-1:0][15:0] lookup_id_i,
+    output count_t [Lookups-1:0]       lookup_barrier_o,
 
-    output tcl_posted_count_t posted_seq_o,
-    output tcl_posted_count_t posted_sent_seq_o,
-    output logic              all_retired_o
+    output count_t posted_seq_o,
+    output count_t posted_sent_seq_o,
+    output logic   all_retired_o
 );
 
   localparam int unsigned Entries = 4;
   localparam int unsigned EntryBits = $clog2(Entries);
 
-  typedef logic [OrderSeqBits-1:0] seq_t;
+  typedef logic [CountBits-1:0] seq_t;
 
   // Taken and retired counts
-  tcl_posted_count_t taken_q;
-  tcl_posted_count_t retired_q;
+  count_t taken_q;
+  count_t retired_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -85,9 +87,9 @@ module tcl_ob_seq
   assign take_miss = take_hit == '0;
   assign evicted_age = entry_count_q[victim_q] - evicted_count_q;
 
-  // Keep the newer live count, since a retired victim's stale count can look newer mod 2^32
+  // Keep the newer live count, because a retired victim's stale count can look newer after a wrap
   assign evict = peer_take_i && take_miss && entry_valid_q[victim_q] &&
-      (evicted_done_q || (!entry_done_q[victim_q] && !evicted_age[OrderSeqBits-1]));
+      (evicted_done_q || (!entry_done_q[victim_q] && !evicted_age[CountBits-1]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -102,7 +104,7 @@ module tcl_ob_seq
       begin
         seq_t distance;
         distance = retired_q[OrderPeer] - evicted_count_q;
-        if (!distance[OrderSeqBits-1]) evicted_done_q <= 1'b1;
+        if (!distance[CountBits-1]) evicted_done_q <= 1'b1;
       end
       if (evict) begin
         evicted_count_q <= entry_count_q[victim_q];
@@ -111,7 +113,7 @@ module tcl_ob_seq
       for (int unsigned entry = 0; entry < Entries; entry++) begin
         seq_t distance;
         distance = retired_q[OrderPeer] - entry_count_q[entry];
-        if (!distance[OrderSeqBits-1]) entry_done_q[entry] <= 1'b1;
+        if (!distance[CountBits-1]) entry_done_q[entry] <= 1'b1;
       end
       if (peer_take_i) begin
         entry_valid_q[take_slot] <= 1'b1;
@@ -167,7 +169,7 @@ module tcl_ob_seq
     assign outstanding = taken_q[source] - retired_q[source];
 
     retired_never_ahead :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !outstanding[OrderSeqBits-1]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !outstanding[CountBits-1]);
   end
 
   ids_unique :
@@ -209,7 +211,7 @@ module tcl_ob_seq
 
     ido_covers_own_peer_writes :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        ido_lookup && seen |-> !cover_distance[OrderSeqBits-1] || !gone_distance[OrderSeqBits-1]);
+        ido_lookup && seen |-> !cover_distance[CountBits-1] || !gone_distance[CountBits-1]);
 
     ido_covers_host_writes :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -226,7 +228,7 @@ module tcl_ob_seq
       assign ahead = taken_q[source] - lookup_barrier_o[lookup][source];
 
       barrier_reachable :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) !ahead[OrderSeqBits-1]);
+      assert property (@(posedge clk_i) disable iff (!rst_ni) !ahead[CountBits-1]);
     end
   end
 `endif
