@@ -27,7 +27,7 @@ formal: formal-check-tool
 	    secs=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$dir/logfile.txt 2>/dev/null); \
 	    expect=$$($(SBY) --dumpcfg dv/formal/$$job.sby $${task/#./} | sed -n 's/^expect *//p' | tr a-z A-Z); \
 	    expect=$${expect:-PASS}; \
-	    printf 'FORMAL %-40s %-8s %-16s %ss\n' "$$job$${task/#./}" "$${status:-UNREAD}" "(expected $$expect)" "$${secs:-?}"; \
+	    printf 'FORMAL %-40s %-8s %-16s %ss\n' "$${dir#$(FORMAL_BUILD)/}" "$${status:-UNREAD}" "(expected $$expect)" "$${secs:-?}"; \
 	    [ -n "$$status" ] && [ "$$status" = "$$expect" ] || failed=1; \
 	  done; \
 	done; \
@@ -48,6 +48,17 @@ $(FORMAL_COPIES)/old_eviction/tcl_ob_seq.sv: rtl/port/tcl_ob_seq.sv
 	@! cmp -s $< $@ || { echo "make formal: old eviction not found in $<" >&2; rm -f $@; exit 1; }
 
 formal-run-ob_seq/ob_seq: $(FORMAL_COPIES)/old_eviction/tcl_ob_seq.sv
+
+# Sequencer that frees a cell on every finished cell, even with no cell left in the list
+SEQ_FREE_GUARDED := assign free = go \&\& cell_done \&\& cells_left_q != '0;
+SEQ_FREE_UNGUARDED := assign free = go \&\& cell_done;
+
+$(FORMAL_COPIES)/free_unguarded/tcl_r_sequencer.sv: rtl/reasm/tcl_r_sequencer.sv
+	@mkdir -p $(dir $@)
+	@sed "s/$(SEQ_FREE_GUARDED)/$(SEQ_FREE_UNGUARDED)/" $< > $@
+	@! cmp -s $< $@ || { echo "make formal: guarded free not found in $<" >&2; rm -f $@; exit 1; }
+
+formal-run-cpl_reasm/cpl_reasm: $(FORMAL_COPIES)/free_unguarded/tcl_r_sequencer.sv
 
 formal-check-tool:
 	@command -v $(SBY) > /dev/null || { echo "make formal: $(SBY) not found" >&2; exit 1; }

@@ -295,6 +295,33 @@ module tcl_cpl_reasm #(
   release_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(release_cells_o) <= 2 ** tcl_pkg::PieceCellBits);
+
+  // Cell ownership across the row write, the allocator and the sequencer, as run in
+  // dv/formal/cpl_reasm. A cell is held from its take until the sequencer frees it.
+  localparam int unsigned Cells = tcl_pkg::tcl_cells(Cfg);
+
+  logic [Cells-1:0] cell_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cell_held_q <= '0;
+    end else begin
+      if (free_valid) cell_held_q[free_cell] <= 1'b0;
+      if (row_take_cell) cell_held_q[alloc_cell] <= 1'b1;
+    end
+  end
+
+  take_with_want :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) row_take_cell |-> row_want_cell);
+
+  free_only_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_valid |-> cell_held_q[free_cell])
+  else $error("tcl_cpl_reasm: cell %0d freed while not held", free_cell);
+
+  cell_taken_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      row_take_cell |-> !cell_held_q[alloc_cell])
+  else $error("tcl_cpl_reasm: cell %0d taken while held", alloc_cell);
 `endif
 
 endmodule
