@@ -364,3 +364,40 @@ hold times and found the two cases below.
      - The architecture's budget says that the cut fills the link in the default build and
        gives the figure for a build with few tags.
      - none, the budget arithmetic
+
+Faults found by the formal proofs
+=================================
+
+Writing the formal proofs found the two cases below. The first needs 2^31 peer writes in the
+full build and nine with 4-bit counts, which is why the count width of the unit became a
+parameter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-34
+     - Peer ID A writes and is evicted from the table of recent peer IDs while its write waits,
+       so the evicted count is A's. Another ID's entry has retired, and after 2^31 more peer
+       writes its stale count looks newer than A's in the modulo 2^32 compare. A miss that picks
+       it as victim replaces A's count and marks it retired, and an IDO entry with A's ID then
+       passes A's own write.
+     - high
+     - A victim whose count has retired never replaces an evicted count that has not.
+     - ``make formal``, ``ob_seq`` (k-induction at 4 and 6 bits, and the old eviction failing at
+       step 18)
+   * - DR-35
+     - A completion with more beats than its Length reaches the reassembly engine without the
+       malformed flag. Its tag commits at eop but its record is never written, because the
+       extra row that would write it is not taken for a beat past the Length, and the sequencer
+       frees the cells of the tag's stale record, which another tag may hold.
+     - low
+     - No change to the design. The receive parser drops a sop beat of the wrong shape and flags
+       a wrong beat count at eop, so the case cannot reach the engine. The formal wrapper of the
+       engine assumes that rule.
+     - ``make formal``, ``cpl_reasm`` (``free_only_held`` to depth 12)

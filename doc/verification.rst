@@ -1690,29 +1690,31 @@ wrapper also states the invariant that makes it inductive, reading the unit's st
 hierarchical names (for example, every free cell sits exactly once behind the fill counter or in
 its bank's free FIFO). Those invariants are proved with the rest. Yosys reads the sources
 through ``read_slang`` with ``SYNTHESIS`` and ``FORMAL`` defined, so the simulation-only
-assertion blocks of the RTL are left out, and the RAMs take the flop path of ``tcl_ram_1r1w``
-because every table is below 512 bits at these sizes. No macro model enters a proof.
+assertion blocks of the RTL are left out. The RAMs take their flop paths, because at these sizes
+every table of ``tcl_ram_1r1w`` is below 512 bits and every bank of ``tcl_ram_sp`` below 4096
+bits (the cell buffer's banks hold 2048). No macro model enters a proof, and the wrappers read
+no file of ``rtl/asap7`` that a proof needs.
 
 Every property of the table below is written again as concurrent SVA at the end of the module
 it covers, where Verilator checks it in every unit and top-level test, and the SVA versions keep
 their own ghost state in the simulation-only block. Some were there before under other names
 (``cell_not_owned`` for ``cell_taken_once``, ``issue_from_free`` for ``issue_only_free``,
-``flush_only_when_walking`` for ``flush_only_waiting_tags``). Two kinds stay in the wrappers
+``flush_only_when_walking`` for ``flush_only_waiting_tags``). Three kinds stay in the wrappers
 only: the invariants that serve the induction (among them ``cell_in_one_place`` and
 ``free_tags_listed_once``, whose counting forms ``gauge_matches_owners`` and ``tags_conserved``
-run in simulation), and the order of entries through a FIFO (``entries_leave_in_order``), which
-the FIFO's own test checks against a model queue.
+run in simulation), the order of entries through a FIFO (``entries_leave_in_order``), which
+the FIFO's own test checks against a model queue, and the cover points that show what a bounded
+check reaches.
 
 Properties
 ----------
 
-Run times are wall-clock seconds of one ``make formal`` run with eight jobs on the shared 8-core
-machine while other simulations loaded it (load average about 30). The run took 234 seconds of
-wall time, and ``/usr/bin/time`` counted 106 seconds of user and 3 of system time for it, which
-includes the solver processes as far as their parents wait for them. Even if every task had held
-a whole core for its wall time (two for the smtbmc tasks, which run base case and induction side
-by side), the run would have used about 21 core-minutes. That bound is far above the real use on
-a loaded machine, where each process got a fraction of a core, and the run has not been timed on
+Run times are wall-clock seconds of one ``make formal JOBS=2`` run on the shared 8-core machine
+while other simulations loaded it (load average about 20). The run took 124 seconds of wall time,
+and ``time`` counted 158 seconds of user and 5 of system time for it, which includes the solver
+processes as far as their parents wait for them. The task times add up to 318 seconds. An
+earlier run with eight jobs under a load average of about 30 took 234 seconds, with some tasks
+ten times slower than below, so the figures mostly show the load. The run has not been timed on
 an idle machine.
 
 A full proof closes by k-induction (smtbmc with Yices or Bitwuzla) or by ABC's PDR. A bounded
@@ -1735,7 +1737,7 @@ check gives its depth and the reason it is not a full proof.
        whenever the sequencer reads none, so no cell is lost
      - k-induction, Yices, depth 3
      - full proof
-     - 104 s
+     - 11 s
    * - ``tcl_tag_tracker`` with its free list and timer wheel
      - ``issue_only_free``: a piece takes a FREE tag. ``quarantined_never_issued``: the offered
        tag is never QUARANTINED. ``steps_legal``: every state change is one of the tag states
@@ -1746,7 +1748,7 @@ check gives its depth and the reason it is not a full proof.
        is offered within two cycles
      - k-induction, Bitwuzla, depth 4
      - full proof
-     - 224 s
+     - 33 s
    * - ``tcl_order_queue``
      - ``first_beat_waits_for_barrier``: the first beat of an entry leaves only once both
        retired posted counts have reached the counts it recorded, compared modulo 2^32.
@@ -1754,36 +1756,56 @@ check gives its depth and the reason it is not a full proof.
        ``nothing_leaves_while_contained``
      - k-induction, Yices, depth 4
      - full proof
-     - 23 s
+     - 1 s
    * - ``tcl_np_queue`` (with its ``tcl_order_queue`` of 16 entries)
      - ``request_waits_for_barrier``: a request leaves only once both retired posted counts
        have reached the taken counts at its push
      - k-induction, Yices, depth 4
      - full proof
-     - 130 s
+     - 14 s
    * - ``tcl_ob_seq``
      - ``ido_covers_own_peer_writes``: an IDO entry records a peer barrier no older than the last
        posted TLP of its own requester ID, unless that TLP has left. ``ido_covers_host_writes``:
        an IDO entry of the port's own ID waits for every host write. ``plain_waits_for_all``:
        an entry without RO or IDO waits for every posted TLP taken. ``barrier_reachable``: no
        barrier lies past the taken counts
-     - ABC ``bmc3``
-     - bounded, depth 6, known to fail deeper
-     - 24 s
+     - k-induction, Bitwuzla, depth 2, with 4-bit and with 6-bit counts
+     - full proof
+     - 4 s and 11 s
+   * - ``tcl_ob_seq``, copy with the eviction before the fix
+     - ``ido_covers_own_peer_writes`` must fail, with 4-bit counts
+     - smtbmc, Bitwuzla, step 18 alone
+     - fails at step 18, as expected
+     - 16 s
+   * - ``tcl_cpl_reasm`` (row write, allocator, cell buffer, barrier, per-ID order and
+       sequencer)
+     - ``take_with_want``: a cell is taken only with a want. ``free_only_held``: the sequencer
+       frees only a cell that the row write took and nobody has freed since.
+       ``cell_taken_once``: a cell handed out is not held
+     - k-induction, Bitwuzla, depth 1 (``take_with_want``), smtbmc, Bitwuzla (the others)
+     - full proof of ``take_with_want``, the others bounded, depth 12
+     - 10 s and 43 s
+   * - ``tcl_cpl_reasm``, reach and planted fault
+     - ``cell_freed`` and ``second_tag_freed`` are covered within depth 12. A copy whose
+       sequencer frees a cell on every finished cell, even with none left in the list, must fail
+       ``free_only_held``
+     - smtbmc, Bitwuzla
+     - covered at steps 8 and 9, the copy fails at step 8 as expected
+     - 87 s and 64 s
    * - ``tcl_reasm_order``
      - ``id_leaves_in_issue_order``: a tag issued on an ID while an earlier tag of that ID has
        not left the ready FIFO never leaves ahead of it. ``only_done_tags_leave``: a tag leaves
        only after its issue and its commit
      - ABC ``bmc3``
      - bounded, depth 10
-     - 132 s
+     - 14 s
    * - ``tcl_r_sequencer``
      - ``ready_tag_reaches_r``: a tag at the head of the ready FIFO while the sequencer is empty
        shows its first R beat, or its write answer, in the fourth cycle after its pop while R is
        ready. ``no_free_on_write``
      - ABC PDR
      - full proof
-     - 22 s
+     - 2 s
    * - ``tcl_contain``
      - ``waiting_tag_flushed_in_bound``: every tag waiting or in RETRY at the trigger has its
        flush taken by the reassembly engine within 4·tags + 8 cycles of the trigger, or stops
@@ -1792,7 +1814,7 @@ check gives its depth and the reason it is not a full proof.
        ``flush_only_waiting_tags``
      - ABC PDR
      - full proof
-     - 92 s
+     - 8 s
 
 ``tcl_reasm_order`` is bounded because PDR found no invariant within five minutes at 4 or 8 tags
 (the chain flags, the tail, successor and ID tables and the ready FIFO together), and the
@@ -1801,18 +1823,50 @@ At depth 10 the check covers two and three tags of one ID issued, linked, commit
 because the shortest order fault needs six cycles after reset, but not a tag that is reused
 after its pick.
 
-``tcl_ob_seq`` is a bounded check. Writing ``ido_covers_own_peer_writes`` found a fault in the
-table of recent peer IDs. An entry whose ID stopped writing kept its count while up to three
-other IDs wrote. After 2^31 more peer posted TLPs, which take about four seconds at one a cycle,
-that count looked newer than a live evicted count in the modulo 2^32 compare, so a miss that
-picked it as victim replaced the live count and marked it retired. An IDO entry of the ID whose
-count was lost then passed that ID's own posted write. A directed simulation of a copy with
-4-bit counts showed the case (an IDO lookup returned the retired count 13 while the ID's write
-at count 14 had not left). The eviction now compares only counts that are both outstanding, so
-a retired victim never replaces the evicted count. A counterexample of the real design needs
-2^31 steps, out of reach of any bounded check, and the steps of the 32-bit arithmetic grow
-steeply (the seventh step alone took about 90 seconds in one run), so the check stops at depth 6
-and does not prove the fix.
+Writing ``ido_covers_own_peer_writes`` found a fault in the table of recent peer IDs. An entry
+whose ID stopped writing kept its count while up to three other IDs wrote. After 2^31 more peer
+posted TLPs, which take about four seconds at one a cycle, that count looked newer than a live
+evicted count in the modulo 2^32 compare, so a miss that picked it as victim replaced the live
+count and marked it retired. An IDO entry of the ID whose count was lost then passed that ID's
+own posted write. The eviction now compares only counts that are both outstanding. The count
+width of ``tcl_ob_seq`` is a parameter (32 in the block), so the wrapper proves the property
+with 4-bit and 6-bit counts, where the same wrap takes 8 or 32 peer writes. ``make formal`` also
+builds a copy of the unit with the eviction as it was before the fix and expects
+``ido_covers_own_peer_writes`` to fail on it with 4-bit counts. It fails at step 18. An ID's
+count is evicted live, nine peer writes later a retired entry of another ID looks newer, replaces
+it, and a lookup for the first ID returns the retired count while its write waits.
+
+The proof rests on the rule that fewer than half the count range is outstanding, which is what
+every modulo compare of the block relies on. The wrapper counts the outstanding TLPs from the
+retired count of two cycles before. The table marks a count retired one cycle after the retired
+count passes it, and an evicted copy one cycle later. With the plain bound, PDR found
+``barrier_reachable`` failing on an evicted count that had retired but was not yet marked, whose
+barrier lay eight behind the taken count of 4-bit counts. That barrier had been passed already,
+so the case is harmless, but the proof needs the margin. With 32-bit counts the margin is six
+numbers of 2^31. The induction needs four invariants, which the wrapper proves with the properties: a
+live count lies between the retired count the table last saw and the taken count, the table
+holds an ID at most once, the retired counts of the last two cycles are ordered, and the tracked
+ID's last count, while it has not left, sits in its entry or is covered by the evicted count. The
+wrapper marks that count as left once the retired count reaches it, so that a count that left
+long ago cannot look outstanding again after a wrap.
+
+The reassembly engine's wrapper checks across units the two interface rules that the allocator
+proof assumes. It models the tag tracker (tag states, the issue table and its registered read)
+and takes issues, completions, expiries and flushes from free inputs under the rules of the
+assumptions table. ``take_with_want`` holds by construction in the row write stage, so it closes
+by induction at depth 1. ``free_only_held`` has no inductive form yet. It would need every tag's
+list (head, second cell, tail and the link table, which points two cells ahead) to hold only
+held cells and no cell of another list, and the same of the records, the ready FIFO and the
+sequencer's walk. The check is therefore bounded. Its depth of 12 reaches the first free at
+step 8 and frees of a second tag from step 9, so it covers a few tags with one or two cells each
+through the whole path. Every free within that depth is the first of its cell, because a freed
+cell needs several more cycles to be taken, committed and freed again, so the reuse of a cell is
+not covered. The twelfth step alone took about 35 seconds in one run, and the thirteenth about
+100. While the
+wrapper was written, the check found that a completion with beats past its Length that is not
+flagged malformed at eop commits its tag without writing the tag's record, so the sequencer
+frees the cells of a stale record. The receive parser flags every such completion at eop, and
+the wrapper now states that rule as an assumption.
 
 Together the containment and sequencer properties give the progress of a flush with a silent
 device: every waiting tag is handed its flush within 4·tags + 8 cycles, and once the failed tags
@@ -1822,7 +1876,9 @@ yet, and ``make target-containment`` measures it instead. In the same way the se
 covers a read from the ready FIFO to R, while the stages from its final completion beat to the
 ready FIFO are measured by ``make target-latency`` and not proved.
 
-Three of the proofs were also run once against a planted fault on a copy of their unit. An
+Two planted faults run in every ``make formal`` (the old eviction and the unguarded free above),
+and ``make formal`` fails if either passes. Three of the proofs were also run once against a
+planted fault on a copy of their unit. An
 order queue that let a first beat leave without its barrier failed
 ``first_beat_waits_for_barrier`` at step 3, a containment walk that stalled while a flush was
 pending failed ``flush_ends_in_two_passes`` at step 29, and a cell allocator that dropped the
@@ -1847,7 +1903,10 @@ Sizes
    * - ``np_queue``
      - The host queue as built (16 entries), 256-bit beats
    * - ``ob_seq``
-     - One lookup, eight requester IDs (twice the table), 32-bit counts
+     - One lookup, eight requester IDs (twice the table), 4-bit and 6-bit counts (32 in the block)
+   * - ``cpl_reasm``
+     - 8 tags, 16 cells (1 KiB) in four banks, 256-bit data, two AXI IDs, completion payload
+       tied to zero because no property reads it
    * - ``reasm_order``
      - 8 tags, two AXI IDs
    * - ``r_sequencer``
@@ -1857,7 +1916,8 @@ Sizes
 
 The build range of the block starts at 32 tags and 8 KiB, so these sizes exist only in the
 wrappers. Nothing in the proved logic depends on the tag or cell count beyond the widths of its
-indices.
+indices. The same holds for the posted count width of ``tcl_ob_seq``, whose compares all take
+the top bit of a difference.
 
 Assumptions
 -----------
@@ -1879,7 +1939,7 @@ follow the rules of the interfaces between units.
    * - ``cell_alloc``
      - The sequencer frees only a held cell, and a take comes only with a want
      - The R sequencer walks and frees the cells of one tag's list. The row write announces its
-       cell in the cycle it is taken
+       cell in the cycle it is taken. Both are checked in ``cpl_reasm``, the first to depth 12
    * - ``tag_tracker``
      - A piece takes a tag only while one is offered, and takes the offered one
      - Tracker to outbound read: ``free_valid`` and ``free_tag`` are the head of the free list
@@ -1896,8 +1956,8 @@ follow the rules of the interfaces between units.
      - Outbound read to NP queue: valid/ready, and the read engine takes a queue slot in the
        cycle it issues a piece
    * - ``ob_seq``
-     - A source retires only numbers it has taken, fewer than 2^30 numbers are ever outstanding,
-       and the port's requester ID holds still
+     - A source retires only numbers it has taken, fewer than half the count range are taken
+       since the retired count of two cycles before, and the port's requester ID holds still
      - Outbound ordering: a source retires a number when the TLP that ends it is sent, and the
        credit-stall limit contains the port long before 2^31 posted TLPs wait
    * - ``reasm_order``
@@ -1910,6 +1970,25 @@ follow the rules of the interfaces between units.
        reservation and a write as one beat without cells, the ready FIFO shows only tags with a
        record and holds its head until popped
      - The done record is written once when a tag is done, and the ready FIFO is a FIFO
+   * - ``cpl_reasm``
+     - An issue takes a FREE tag, reserves its cells within the buffer and carries the record
+       the read engine builds (a memory read of 1 to 4096 bytes with the cells its bytes span,
+       a flush read, a configuration read, or a configuration write without cells)
+     - Outbound read to tracker and admission control: a read is issued only when its cells are
+       reserved, and the sequencer gives them back
+   * - ``cpl_reasm``
+     - The tracker's states follow the issue and the three state writes, its issue table is
+       read one cycle after the tag is named, and a QUARANTINED tag may become FREE at any time
+     - Tag states, and the tracker's timer that ends a quarantine
+   * - ``cpl_reasm``
+     - A completion beat, an expiry and a flush are held until taken. A packet starts with sop
+       and ends with eop on the beat its Length gives, unless it is flagged malformed at eop
+     - Receive parser: a sop beat of the wrong shape is dropped, and a wrong beat count is
+       flagged at eop. Expiries come from the timer wheel and flushes from containment
+   * - ``cpl_reasm``
+     - Port controls hold still. Containment, the inbound posted numbers, R and the write
+       answers are otherwise free
+     - None needed
    * - ``contain``
      - The reassembly engine takes a waiting flush at least every fourth cycle
      - Containment flush: the engine takes an event at most every other cycle and alternates
@@ -1921,12 +2000,11 @@ follow the rules of the interfaces between units.
 Not yet proved
 --------------
 
-Cell ownership across the whole reassembly engine (``tcl_cpl_reasm`` with ``tcl_reasm_rmw``
-and the sequencer's drain) is not proved. The allocator's properties hold for any tag lists
-that respect its interface, but no wrapper checks that the tag lists themselves never share a
-cell. Which lookup an entry of ``tcl_ob_order`` makes (RO, IDO and requester ID taken from its header)
-and the free list of tags from 256 up are not covered by a proof either. The host NP queue's
-property is checked in simulation by the SVA of the ``tcl_order_queue`` inside it.
+Cell ownership across the whole reassembly engine is checked only to depth 12, so a cell that is
+freed, taken again and freed a second time is not covered. Which lookup an entry of
+``tcl_ob_order`` makes (RO, IDO and requester ID taken from its header) and the free list of tags
+from 256 up are not covered by a proof either. The host NP queue's property is checked in
+simulation by the SVA of the ``tcl_order_queue`` inside it.
 
 Mutants
 =======
@@ -2058,14 +2136,10 @@ Known issues
        Lines are at 97.0%, above the limit
    * - Per-ID order in the reassembly engine (``make formal``)
      - A bounded check of depth 10, not a full proof, see Formal
-   * - Cell ownership across the whole reassembly engine, the lookup choice in ``tcl_ob_order``
+   * - Cell ownership across the whole reassembly engine (``make formal``)
+     - A bounded check of depth 12 that frees only held cells, not a full proof, see Formal
+   * - Lookup choice in ``tcl_ob_order``
      - No formal proof yet, see Formal
-   * - IDO barrier after 2^31 peer posted TLPs
-     - A table entry of an idle peer ID aged past the modulo 2^32 compare and could replace a
-       live evicted count, so an IDO request could pass its own ID's posted write (see Formal).
-       The eviction now compares only counts that are both outstanding. The case needs 2^31
-       peer writes, so no simulation reaches it, and ``make formal`` checks the property only
-       to depth 6
    * - ``make synth`` on the full four-port build
      - Missed. ``make synth`` with the hierarchy kept and the four ports sharing one module mapped
        the reassembly engine and the DMA master and then stayed in ABC on the host front end until
