@@ -606,6 +606,49 @@ module tcl_ob_order
 
   nothing_sent_while_contained :
   assert property (@(posedge clk_i) disable iff (!rst_ni) contained_i |-> !tx_consume_valid_o);
+
+  // Lookup of each entry from its header, as run in dv/formal/ob_order. A peer request passes
+  // posted TLPs only with IDO, by its Requester ID. A completion passes them with RO, or with
+  // IDO by its Completer ID.
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the attributes and the ID are compared.
+  tcl_hdr_dw0_t                    peer_np_dw0;
+  tcl_req_dw1_t                    peer_np_dw1;
+  tcl_hdr_dw0_t [OrderSources-1:0] cpl_dw0;
+  tcl_cpl_dw1_t [OrderSources-1:0] cpl_dw1;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign peer_np_dw0 = peer_np_i.hdr[31:0];
+  assign peer_np_dw1 = peer_np_i.hdr[63:32];
+
+  peer_np_lookup_from_header :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lookup_ido[LookupPeerNp] == peer_np_dw0.ido && !lookup_free[LookupPeerNp] &&
+      lookup_id[LookupPeerNp] == peer_np_dw1.requester_id);
+
+  peer_np_plain_waits_for_all :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !peer_np_dw0.ido |-> lookup_barrier[LookupPeerNp] == posted_seq);
+
+  for (genvar source = 0; source < OrderSources; source++) begin : gen_cpl_checks
+    localparam int unsigned Lookup = source == OrderHost ? LookupIbCpl : LookupPeerCpl;
+
+    assign cpl_dw0[source] = cpl_push[source].hdr[31:0];
+    assign cpl_dw1[source] = cpl_push[source].hdr[63:32];
+
+    cpl_lookup_from_header :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lookup_ido[Lookup] == cpl_dw0[source].ido && lookup_free[Lookup] == cpl_dw0[source].ro &&
+        lookup_id[Lookup] == cpl_dw1[source].completer_id);
+
+    cpl_relaxed_takes_retired :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cpl_dw0[source].ro |-> lookup_barrier[Lookup] == posted_sent_seq);
+
+    cpl_plain_waits_for_all :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !cpl_dw0[source].ro && !cpl_dw0[source].ido |-> lookup_barrier[Lookup] == posted_seq);
+  end
 `endif
 
 endmodule

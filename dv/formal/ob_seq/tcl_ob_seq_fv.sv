@@ -166,7 +166,6 @@ module tcl_ob_seq_fv #(
   seq_t [Entries-1:0]       entry_count;
   logic [Entries-1:0]       entry_done;
   seq_t                     peer_taken;
-  seq_t                     peer_retired;
   seq_t                     peer_retired_d1;
   seq_t                     peer_retired_d2;
 
@@ -175,7 +174,6 @@ module tcl_ob_seq_fv #(
   assign entry_count = dut.entry_count_q;
   assign entry_done = dut.entry_done_q;
   assign peer_taken = taken[OrderPeer];
-  assign peer_retired = retired[OrderPeer];
   assign peer_retired_d1 = retired_d1_q[OrderPeer];
   assign peer_retired_d2 = retired_d2_q[OrderPeer];
 
