@@ -1692,8 +1692,11 @@ its bank's free FIFO). Those invariants are proved with the rest. Yosys reads th
 through ``read_slang`` with ``SYNTHESIS`` and ``FORMAL`` defined, so the simulation-only
 assertion blocks of the RTL are left out. The RAMs take their flop paths, because at these sizes
 every table of ``tcl_ram_1r1w`` is below 512 bits and every bank of ``tcl_ram_sp`` below 4096
-bits (the cell buffer's banks hold 2048). No macro model enters a proof, and the wrappers read
-no file of ``rtl/asap7`` that a proof needs.
+bits (the cell buffer's banks hold 2048). The one exception is the beat storage of the
+completion queues in ``ob_order``, which takes the register file macros. Their wrappers in
+``rtl/asap7`` are read as they are, but the behavioural core they share is replaced by a formal
+stand-in (``dv/formal/common``), because Yosys does not read the checks for unknown values of the
+simulation model. The stand-in gives a free value wherever the model gives X.
 
 Every property of the table below is written again as concurrent SVA at the end of the module
 it covers, where Verilator checks it in every unit and top-level test, and the SVA versions keep
@@ -1710,12 +1713,12 @@ Properties
 ----------
 
 Run times are wall-clock seconds of one ``make formal JOBS=2`` run on the shared 8-core machine
-while other simulations loaded it (load average about 20). The run took 124 seconds of wall time,
-and ``time`` counted 158 seconds of user and 5 of system time for it, which includes the solver
-processes as far as their parents wait for them. The task times add up to 318 seconds. An
-earlier run with eight jobs under a load average of about 30 took 234 seconds, with some tasks
-ten times slower than below, so the figures mostly show the load. The run has not been timed on
-an idle machine.
+while other simulations loaded it (load average about 12). Two files run at a time, and the
+tasks of one file run one after another. The run took 109 seconds of wall time, and ``time``
+counted 147 seconds of user and 6 of system time for it, which includes the solver processes as
+far as their parents wait for them. The task times add up to 161 seconds. An earlier run with
+eight jobs under a load average of about 30 took 234 seconds, with some tasks ten times slower
+than below, so the figures mostly show the load. The run has not been timed on an idle machine.
 
 A full proof closes by k-induction (smtbmc with Yices or Bitwuzla) or by ABC's PDR. A bounded
 check gives its depth and the reason it is not a full proof.
@@ -1737,7 +1740,7 @@ check gives its depth and the reason it is not a full proof.
        whenever the sequencer reads none, so no cell is lost
      - k-induction, Yices, depth 3
      - full proof
-     - 11 s
+     - 7 s
    * - ``tcl_tag_tracker`` with its free list and timer wheel
      - ``issue_only_free``: a piece takes a FREE tag. ``quarantined_never_issued``: the offered
        tag is never QUARANTINED. ``steps_legal``: every state change is one of the tag states
@@ -1748,7 +1751,7 @@ check gives its depth and the reason it is not a full proof.
        is offered within two cycles
      - k-induction, Bitwuzla, depth 4
      - full proof
-     - 33 s
+     - 24 s
    * - ``tcl_order_queue``
      - ``first_beat_waits_for_barrier``: the first beat of an entry leaves only once both
        retired posted counts have reached the counts it recorded, compared modulo 2^32.
@@ -1762,7 +1765,7 @@ check gives its depth and the reason it is not a full proof.
        have reached the taken counts at its push
      - k-induction, Yices, depth 4
      - full proof
-     - 14 s
+     - 9 s
    * - ``tcl_ob_seq``
      - ``ido_covers_own_peer_writes``: an IDO entry records a peer barrier no older than the last
        posted TLP of its own requester ID, unless that TLP has left. ``ido_covers_host_writes``:
@@ -1771,12 +1774,12 @@ check gives its depth and the reason it is not a full proof.
        barrier lies past the taken counts
      - k-induction, Bitwuzla, depth 2, with 4-bit and with 6-bit counts
      - full proof
-     - 4 s and 11 s
+     - 2 s and 5 s
    * - ``tcl_ob_seq``, copy with the eviction before the fix
      - ``ido_covers_own_peer_writes`` must fail, with 4-bit counts
      - smtbmc, Bitwuzla, step 18 alone
      - fails at step 18, as expected
-     - 16 s
+     - 5 s
    * - ``tcl_cpl_reasm`` (row write, allocator, cell buffer, barrier, per-ID order and
        sequencer)
      - ``take_with_want``: a cell is taken only with a want. ``free_only_held``: the sequencer
@@ -1784,28 +1787,44 @@ check gives its depth and the reason it is not a full proof.
        ``cell_taken_once``: a cell handed out is not held
      - k-induction, Bitwuzla, depth 1 (``take_with_want``), smtbmc, Bitwuzla (the others)
      - full proof of ``take_with_want``, the others bounded, depth 12
-     - 10 s and 43 s
+     - 2 s and 25 s
    * - ``tcl_cpl_reasm``, reach and planted fault
      - ``cell_freed`` and ``second_tag_freed`` are covered within depth 12. A copy whose
        sequencer frees a cell on every finished cell, even with none left in the list, must fail
        ``free_only_held``
      - smtbmc, Bitwuzla
      - covered at steps 8 and 9, the copy fails at step 8 as expected
-     - 87 s and 64 s
+     - 37 s and 16 s
+   * - ``tcl_ob_order``
+     - ``peer_np_lookup_from_header``: a peer request looks up the table of recent peer IDs
+       with the IDO attribute of its header and its Requester ID, and never takes the retired
+       counts. ``cpl_lookup_from_header``: a completion of either source looks up with its RO
+       and IDO attributes and its Completer ID. ``peer_np_plain_waits_for_all``,
+       ``cpl_relaxed_takes_retired`` and ``cpl_plain_waits_for_all``: the barrier pushed with
+       an entry is the taken counts without either attribute, and the retired counts for a
+       completion with RO
+     - k-induction, Bitwuzla, depth 1
+     - full proof
+     - 5 s
+   * - ``tcl_ob_order``, copy that reads RO from the No Snoop bit
+     - ``cpl_lookup_from_header`` must fail
+     - smtbmc, Bitwuzla, depth 3
+     - fails at step 2, as expected
+     - 6 s
    * - ``tcl_reasm_order``
      - ``id_leaves_in_issue_order``: a tag issued on an ID while an earlier tag of that ID has
        not left the ready FIFO never leaves ahead of it. ``only_done_tags_leave``: a tag leaves
        only after its issue and its commit
      - ABC ``bmc3``
      - bounded, depth 10
-     - 14 s
+     - 10 s
    * - ``tcl_r_sequencer``
      - ``ready_tag_reaches_r``: a tag at the head of the ready FIFO while the sequencer is empty
        shows its first R beat, or its write answer, in the fourth cycle after its pop while R is
        ready. ``no_free_on_write``
      - ABC PDR
      - full proof
-     - 2 s
+     - 1 s
    * - ``tcl_contain``
      - ``waiting_tag_flushed_in_bound``: every tag waiting or in RETRY at the trigger has its
        flush taken by the reassembly engine within 4·tags + 8 cycles of the trigger, or stops
@@ -1814,7 +1833,7 @@ check gives its depth and the reason it is not a full proof.
        ``flush_only_waiting_tags``
      - ABC PDR
      - full proof
-     - 8 s
+     - 6 s
 
 ``tcl_reasm_order`` is bounded because PDR found no invariant within five minutes at 4 or 8 tags
 (the chain flags, the tail, successor and ID tables and the ready FIFO together), and the
@@ -1876,14 +1895,18 @@ yet, and ``make target-containment`` measures it instead. In the same way the se
 covers a read from the ready FIFO to R, while the stages from its final completion beat to the
 ready FIFO are measured by ``make target-latency`` and not proved.
 
-Two planted faults run in every ``make formal`` (the old eviction and the unguarded free above),
-and ``make formal`` fails if either passes. Three of the proofs were also run once against a
-planted fault on a copy of their unit. An
-order queue that let a first beat leave without its barrier failed
-``first_beat_waits_for_barrier`` at step 3, a containment walk that stalled while a flush was
-pending failed ``flush_ends_in_two_passes`` at step 29, and a cell allocator that dropped the
-odd freed cells of one bank left ``cell_in_one_place`` undecided (its induction failed), which
-fails ``make formal``.
+Three planted faults run in every ``make formal`` (the old eviction, the unguarded free and the
+RO bit above), and ``make formal`` fails if any of them passes. The attributes in the
+``tcl_ob_order`` properties are read through the header structs of the package, not through the
+bit positions the unit uses. Together with the ``tcl_ob_seq`` and ``tcl_order_queue`` proofs they
+show that every peer request and completion entry waits for the posted TLPs that the RO, IDO and
+ID of its header call for.
+
+Three of the proofs were also run once against a planted fault on a copy of their unit. An order
+queue that let a first beat leave without its barrier failed ``first_beat_waits_for_barrier`` at
+step 3, a containment walk that stalled while a flush was pending failed
+``flush_ends_in_two_passes`` at step 29, and a cell allocator that dropped the odd freed cells of
+one bank left ``cell_in_one_place`` undecided (its induction failed), which fails ``make formal``.
 
 Sizes
 -----
@@ -1907,6 +1930,9 @@ Sizes
    * - ``cpl_reasm``
      - 8 tags, 16 cells (1 KiB) in four banks, 256-bit data, two AXI IDs, completion payload
        tied to zero because no property reads it
+   * - ``ob_order``
+     - One port of the min build (256-bit beats, 32 tags, 8 KiB), every stream free, payloads
+       tied to zero
    * - ``reasm_order``
      - 8 tags, two AXI IDs
    * - ``r_sequencer``
@@ -1989,6 +2015,9 @@ follow the rules of the interfaces between units.
      - Port controls hold still. Containment, the inbound posted numbers, R and the write
        answers are otherwise free
      - None needed
+   * - ``ob_order``
+     - None beyond reset. Headers, streams, credits and containment are free
+     - None needed
    * - ``contain``
      - The reassembly engine takes a waiting flush at least every fourth cycle
      - Containment flush: the engine takes an event at most every other cycle and alternates
@@ -2001,10 +2030,10 @@ Not yet proved
 --------------
 
 Cell ownership across the whole reassembly engine is checked only to depth 12, so a cell that is
-freed, taken again and freed a second time is not covered. Which lookup an entry of
-``tcl_ob_order`` makes (RO, IDO and requester ID taken from its header) and the free list of tags
-from 256 up are not covered by a proof either. The host NP queue's property is checked in
-simulation by the SVA of the ``tcl_order_queue`` inside it.
+freed, taken again and freed a second time is not covered. The free list of tags from 256 up is
+not covered by a proof either. The host NP queue's property is checked in simulation by the SVA
+of the ``tcl_order_queue`` inside it. No proof bounds the time from a read's final completion
+beat to the ready FIFO (see above).
 
 Mutants
 =======
@@ -2138,8 +2167,6 @@ Known issues
      - A bounded check of depth 10, not a full proof, see Formal
    * - Cell ownership across the whole reassembly engine (``make formal``)
      - A bounded check of depth 12 that frees only held cells, not a full proof, see Formal
-   * - Lookup choice in ``tcl_ob_order``
-     - No formal proof yet, see Formal
    * - ``make synth`` on the full four-port build
      - Missed. ``make synth`` with the hierarchy kept and the four ports sharing one module mapped
        the reassembly engine and the DMA master and then stayed in ABC on the host front end until

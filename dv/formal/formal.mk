@@ -60,6 +60,14 @@ $(FORMAL_COPIES)/free_unguarded/tcl_r_sequencer.sv: rtl/reasm/tcl_r_sequencer.sv
 
 formal-run-cpl_reasm/cpl_reasm: $(FORMAL_COPIES)/free_unguarded/tcl_r_sequencer.sv
 
+# Ordering queues that read RO from the No Snoop bit of the header
+$(FORMAL_COPIES)/wrong_ro_bit/tcl_ob_order.sv: rtl/port/tcl_ob_order.sv
+	@mkdir -p $(dir $@)
+	@sed 's/localparam int unsigned HdrRoBit = 13;/localparam int unsigned HdrRoBit = 12;/' $< > $@
+	@! cmp -s $< $@ || { echo "make formal: RO bit not found in $<" >&2; rm -f $@; exit 1; }
+
+formal-run-ob_order/ob_order: $(FORMAL_COPIES)/wrong_ro_bit/tcl_ob_order.sv
+
 formal-check-tool:
 	@command -v $(SBY) > /dev/null || { echo "make formal: $(SBY) not found" >&2; exit 1; }
 
@@ -68,7 +76,7 @@ $(addprefix formal-run-,$(FORMAL_JOBS)): formal-run-%:
 	@mkdir -p $(dir $(FORMAL_BUILD)/$*)
 	@$(SBY) --dumptasks dv/formal/$*.sby > $(FORMAL_BUILD)/$*.tasks
 	@if [ -s $(FORMAL_BUILD)/$*.tasks ]; then \
-	  $(SBY) -f --prefix $(FORMAL_BUILD)/$* dv/formal/$*.sby > $(FORMAL_BUILD)/$*.log 2>&1; \
+	  $(SBY) -f --sequential --prefix $(FORMAL_BUILD)/$* dv/formal/$*.sby > $(FORMAL_BUILD)/$*.log 2>&1; \
 	else \
 	  $(SBY) -f -d $(FORMAL_BUILD)/$* dv/formal/$*.sby > $(FORMAL_BUILD)/$*.log 2>&1; \
 	fi
