@@ -1842,50 +1842,51 @@ At depth 10 the check covers two and three tags of one ID issued, linked, commit
 because the shortest order fault needs six cycles after reset, but not a tag that is reused
 after its pick.
 
-Writing ``ido_covers_own_peer_writes`` found a fault in the table of recent peer IDs. An entry
-whose ID stopped writing kept its count while up to three other IDs wrote. After 2^31 more peer
-posted TLPs, which take about four seconds at one a cycle, that count looked newer than a live
-evicted count in the modulo 2^32 compare, so a miss that picked it as victim replaced the live
-count and marked it retired. An IDO entry of the ID whose count was lost then passed that ID's
-own posted write. The eviction now compares only counts that are both outstanding. The count
-width of ``tcl_ob_seq`` is a parameter (32 in the block), so the wrapper proves the property
-with 4-bit and 6-bit counts, where the same wrap takes 8 or 32 peer writes. ``make formal`` also
-builds a copy of the unit with the eviction as it was before the fix and expects
-``ido_covers_own_peer_writes`` to fail on it with 4-bit counts. It fails at step 18. An ID's
-count is evicted live, nine peer writes later a retired entry of another ID looks newer, replaces
-it, and a lookup for the first ID returns the retired count while its write waits.
+Writing ``ido_covers_own_peer_writes`` found a fault in the table of recent peer IDs. An entry whose
+ID stopped writing kept its count while up to three other IDs wrote. After 2^31 more peer posted
+TLPs, which take about four seconds at one a cycle, that count looked newer than a live evicted
+count in the modulo 2^32 compare, so a miss that picked it as victim replaced the live count and
+marked it retired. An IDO entry of the ID whose count was lost then passed that ID's own posted
+write. The eviction now compares only counts that are both outstanding. The count width of
+``tcl_ob_seq`` is a parameter (32 in the block), so the wrapper proves the property with 4-bit and
+6-bit counts, where the same wrap takes 8 or 32 peer writes. ``make formal`` also builds a copy of
+the unit with the eviction as it was before the fix and expects ``ido_covers_own_peer_writes`` to
+fail on it with 4-bit counts. It fails at step 18. In that trace the evicted count covers a waiting
+write of the tracked ID, and a later miss picks an entry whose retired count is ten peer writes
+older. The stale count looks newer in the 4-bit compare and replaces the evicted count, and the next
+lookup for the tracked ID returns the retired count while its write waits.
 
-The proof rests on the rule that fewer than half the count range is outstanding, which is what
-every modulo compare of the block relies on. The wrapper counts the outstanding TLPs from the
-retired count of two cycles before. The table marks a count retired one cycle after the retired
-count passes it, and an evicted copy one cycle later. With the plain bound, PDR found
-``barrier_reachable`` failing on an evicted count that had retired but was not yet marked, whose
-barrier lay eight behind the taken count of 4-bit counts. That barrier had been passed already,
-so the case is harmless, but the proof needs the margin. With 32-bit counts the margin is six
-numbers of 2^31. The induction needs four invariants, which the wrapper proves with the properties: a
-live count lies between the retired count the table last saw and the taken count, the table
-holds an ID at most once, the retired counts of the last two cycles are ordered, and the tracked
-ID's last count, while it has not left, sits in its entry or is covered by the evicted count. The
-wrapper marks that count as left once the retired count reaches it, so that a count that left
-long ago cannot look outstanding again after a wrap.
+The proof rests on the rule that fewer than half the count range is outstanding, which is what every
+modulo compare of the block relies on. The wrapper counts the outstanding TLPs from the retired
+count of two cycles before. The table marks a count retired one cycle after the retired count passes
+it, and an evicted copy one cycle later. With the plain bound, PDR found ``barrier_reachable``
+failing on an evicted count that had retired but was not yet marked, whose barrier lay eight behind
+the taken count of 4-bit counts. That barrier had been passed already, so the case is harmless, but
+the proof needs the margin. With 32-bit counts the margin is six numbers of 2^31. The induction
+needs four invariants, which the wrapper proves with the properties: a live count lies between the
+retired count the table last saw and the taken count, the table holds an ID at most once, the
+retired counts of the last two cycles are ordered, and the tracked ID's last count, while it has not
+left, sits in its entry or is covered by the evicted count. The wrapper marks that count as left
+once the retired count reaches it, so that a count that left long ago cannot look outstanding again
+after a wrap.
 
-The reassembly engine's wrapper checks across units the two interface rules that the allocator
-proof assumes. It models the tag tracker (tag states, the issue table and its registered read)
-and takes issues, completions, expiries and flushes from free inputs under the rules of the
-assumptions table. ``take_with_want`` holds by construction in the row write stage, so it closes
-by induction at depth 1. ``free_only_held`` has no inductive form yet. It would need every tag's
-list (head, second cell, tail and the link table, which points two cells ahead) to hold only
-held cells and no cell of another list, and the same of the records, the ready FIFO and the
-sequencer's walk. The check is therefore bounded. Its depth of 12 reaches the first free at
-step 8 and frees of a second tag from step 9, so it covers a few tags with one or two cells each
-through the whole path. Every free within that depth is the first of its cell, because a freed
-cell needs several more cycles to be taken, committed and freed again, so the reuse of a cell is
-not covered. The twelfth step alone took about 35 seconds in one run, and the thirteenth about
-100. While the
-wrapper was written, the check found that a completion with beats past its Length that is not
-flagged malformed at eop commits its tag without writing the tag's record, so the sequencer
-frees the cells of a stale record. The receive parser flags every such completion at eop, and
-the wrapper now states that rule as an assumption.
+The reassembly engine's wrapper checks across units the two interface rules that the allocator proof
+assumes. It models the tag tracker (tag states, the issue table and its registered read) and takes
+issues, completions, expiries and flushes from free inputs under the rules of the assumptions table.
+``take_with_want`` holds by construction in the row write stage, so it closes by induction at depth
+1. ``free_only_held`` has no inductive form yet. It would need every tag's list (head, second cell,
+tail and the link table, which points two cells ahead) to hold only held cells and no cell of
+another list, and the same of the records, the ready FIFO and the sequencer's walk. The check is
+therefore bounded. Its depth of 12 reaches the first free at step 8 and frees of a second tag from
+step 9, so it covers a few tags with one or two cells each through the whole path. Every free within
+that depth is the first of its cell, because a freed cell needs several more cycles to be taken,
+committed and freed again, so the reuse of a cell is not covered. The twelfth step alone took about
+35 seconds in one run, and the thirteenth about 100.
+
+While the wrapper was written, the check found that a completion with beats past its Length that is
+not flagged malformed at eop commits its tag without writing the tag's record, so the sequencer
+frees the cells of a stale record. The receive parser flags every such completion at eop, and the
+wrapper now states that rule as an assumption.
 
 Together the containment and sequencer properties give the progress of a flush with a silent
 device: every waiting tag is handed its flush within 4·tags + 8 cycles, and once the failed tags
