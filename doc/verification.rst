@@ -1772,7 +1772,8 @@ check gives its depth and the reason it is not a full proof.
        an IDO entry of the port's own ID waits for every host write. ``plain_waits_for_all``:
        an entry without RO or IDO waits for every posted TLP taken. ``barrier_reachable``: no
        barrier lies past the taken counts
-     - k-induction, Bitwuzla, depth 2, with 4-bit and with 6-bit counts
+     - k-induction, Bitwuzla, depth 2, with 4-bit and with 6-bit counts, fewer than half the
+       count range outstanding
      - full proof
      - 2 s and 5 s
    * - ``tcl_ob_seq``, copy with the eviction before the fix
