@@ -9,7 +9,8 @@ FORMAL_JOBS := $(patsubst dv/formal/%.sby,%,$(sort $(wildcard dv/formal/*/*.sby)
 .PHONY: formal formal-check-tool $(addprefix formal-run-,$(FORMAL_JOBS))
 
 # Every task runs even when another fails, so the summary names them all. A task whose
-# status file is missing or says anything but PASS fails the target.
+# status file is missing or differs from its expected status (PASS unless the task says
+# otherwise) fails the target.
 formal: formal-check-tool
 	@rm -rf $(FORMAL_BUILD)
 	@mkdir -p $(FORMAL_BUILD)
@@ -24,11 +25,48 @@ formal: formal-check-tool
 	    dir=$(FORMAL_BUILD)/$$job; [ "$$task" = . ] || dir=$${dir}_$$task; \
 	    status=$$(head -n 1 $$dir/status 2>/dev/null | cut -d ' ' -f 1) || status=""; \
 	    secs=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$dir/logfile.txt 2>/dev/null); \
-	    printf 'FORMAL %-40s %-8s %ss\n' "$$job$${task/#./}" "$${status:-UNREAD}" "$${secs:-?}"; \
-	    [ "$$status" = PASS ] || failed=1; \
+	    expect=$$($(SBY) --dumpcfg dv/formal/$$job.sby $${task/#./} | sed -n 's/^expect *//p' | tr a-z A-Z); \
+	    expect=$${expect:-PASS}; \
+	    printf 'FORMAL %-40s %-8s %-16s %ss\n' "$${dir#$(FORMAL_BUILD)/}" "$${status:-UNREAD}" "(expected $$expect)" "$${secs:-?}"; \
+	    [ -n "$$status" ] && [ "$$status" = "$$expect" ] || failed=1; \
 	  done; \
 	done; \
 	if [ $$failed -ne 0 ]; then echo "make formal: not every task passed, see $(FORMAL_BUILD)" >&2; exit 1; fi
+
+# Copies of a unit with a known fault, for tasks that must fail on them. The copies are found
+# through FORMAL_COPIES, and a copy that comes out unchanged stops the run.
+FORMAL_COPIES := $(FORMAL_BUILD)/copies
+export FORMAL_COPIES
+
+# Eviction as it was before a retired victim was kept from replacing a live evicted count
+OB_SEQ_FIXED := (evicted_done_q || (!entry_done_q[victim_q] \&\& !evicted_age[CountBits-1]))
+OB_SEQ_OLD := (evicted_done_q || !evicted_age[CountBits-1])
+
+$(FORMAL_COPIES)/old_eviction/tcl_ob_seq.sv: rtl/port/tcl_ob_seq.sv
+	@mkdir -p $(dir $@)
+	@sed 's/$(subst [,\[,$(subst ],\],$(OB_SEQ_FIXED)))/$(OB_SEQ_OLD)/' $< > $@
+	@! cmp -s $< $@ || { echo "make formal: old eviction not found in $<" >&2; rm -f $@; exit 1; }
+
+formal-run-ob_seq/ob_seq: $(FORMAL_COPIES)/old_eviction/tcl_ob_seq.sv
+
+# Sequencer that frees a cell on every finished cell, even with no cell left in the list
+SEQ_FREE_GUARDED := assign free = go \&\& cell_done \&\& cells_left_q != '0;
+SEQ_FREE_UNGUARDED := assign free = go \&\& cell_done;
+
+$(FORMAL_COPIES)/free_unguarded/tcl_r_sequencer.sv: rtl/reasm/tcl_r_sequencer.sv
+	@mkdir -p $(dir $@)
+	@sed "s/$(SEQ_FREE_GUARDED)/$(SEQ_FREE_UNGUARDED)/" $< > $@
+	@! cmp -s $< $@ || { echo "make formal: guarded free not found in $<" >&2; rm -f $@; exit 1; }
+
+formal-run-cpl_reasm/cpl_reasm: $(FORMAL_COPIES)/free_unguarded/tcl_r_sequencer.sv
+
+# Ordering queues that read RO from the No Snoop bit of the header
+$(FORMAL_COPIES)/wrong_ro_bit/tcl_ob_order.sv: rtl/port/tcl_ob_order.sv
+	@mkdir -p $(dir $@)
+	@sed 's/localparam int unsigned HdrRoBit = 13;/localparam int unsigned HdrRoBit = 12;/' $< > $@
+	@! cmp -s $< $@ || { echo "make formal: RO bit not found in $<" >&2; rm -f $@; exit 1; }
+
+formal-run-ob_order/ob_order: $(FORMAL_COPIES)/wrong_ro_bit/tcl_ob_order.sv
 
 formal-check-tool:
 	@command -v $(SBY) > /dev/null || { echo "make formal: $(SBY) not found" >&2; exit 1; }
@@ -38,7 +76,7 @@ $(addprefix formal-run-,$(FORMAL_JOBS)): formal-run-%:
 	@mkdir -p $(dir $(FORMAL_BUILD)/$*)
 	@$(SBY) --dumptasks dv/formal/$*.sby > $(FORMAL_BUILD)/$*.tasks
 	@if [ -s $(FORMAL_BUILD)/$*.tasks ]; then \
-	  $(SBY) -f --prefix $(FORMAL_BUILD)/$* dv/formal/$*.sby > $(FORMAL_BUILD)/$*.log 2>&1; \
+	  $(SBY) -f --sequential --prefix $(FORMAL_BUILD)/$* dv/formal/$*.sby > $(FORMAL_BUILD)/$*.log 2>&1; \
 	else \
 	  $(SBY) -f -d $(FORMAL_BUILD)/$* dv/formal/$*.sby > $(FORMAL_BUILD)/$*.log 2>&1; \
 	fi
