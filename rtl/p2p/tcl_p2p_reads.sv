@@ -4,16 +4,18 @@
 // holding its requester ID, tag, remaining bytes, expected Lower Address, the completion space
 // it still holds and its deadline. The read's worst case (its payload DWs and one completion
 // per 64-byte block) is reserved at the port's outbound completion buffer before it is
-// forwarded, and an entry that ends returns what its completions did not use. A hand visits one
-// entry per cycle for timeouts, containment and quarantine release, and a failed entry answers
-// the requester with a completion without data before it is quarantined.
+// forwarded, and an entry that ends returns what its completions did not use. Completion heads
+// look their entry up here, and the router registers the result and checks the completion in the
+// next cycle. A hand visits one entry per cycle for timeouts, containment and quarantine release,
+// and a failed entry answers the requester with a completion without data before it is
+// quarantined.
 
 module tcl_p2p_reads
   import tcl_pkg::*;
 #(
     parameter tcl_cfg_t Cfg = TclCfgDefault,
     parameter type tlp_beat_t = logic,
-    parameter int unsigned Entries = 8,
+    parameter int unsigned Entries = 32,
     localparam int unsigned Ports = Cfg.ports,
     localparam int unsigned PortBits = Ports > 1 ? $clog2(Ports) : 1,
     localparam int unsigned EntryBits = Entries > 1 ? $clog2(Entries) : 1
@@ -52,23 +54,25 @@ module tcl_p2p_reads
     output logic [CplTlpBits-1:0] unused_tlps_o,
 
     // Lookups by the completion heads of every port
-    input  logic [Ports-1:0]                    lookup_valid_i,
-    input  logic [Ports-1:0][             15:0] lookup_requester_id_i,
-    input  logic [Ports-1:0][   MaxTagBits-1:0] lookup_tag_i,
-    output logic [Ports-1:0]                    lookup_hit_o,
-    output logic [Ports-1:0][    EntryBits-1:0] lookup_index_o,
-    output logic [Ports-1:0][ByteCountBits-1:0] lookup_remaining_o,
-    output logic [Ports-1:0][              6:0] lookup_lower_addr_o,
-    output logic [Ports-1:0][    CplDwBits-1:0] lookup_dws_o,
-    output logic [Ports-1:0][   CplTlpBits-1:0] lookup_tlps_o,
+    input  logic [  Ports-1:0]                    lookup_valid_i,
+    input  logic [  Ports-1:0][             15:0] lookup_requester_id_i,
+    input  logic [  Ports-1:0][   MaxTagBits-1:0] lookup_tag_i,
+    output logic [  Ports-1:0]                    lookup_hit_o,
+    output logic [  Ports-1:0][    EntryBits-1:0] lookup_index_o,
+    output logic [  Ports-1:0][ByteCountBits-1:0] lookup_remaining_o,
+    output logic [  Ports-1:0][              6:0] lookup_lower_addr_o,
+    output logic [  Ports-1:0][    CplDwBits-1:0] lookup_dws_o,
+    output logic [  Ports-1:0][   CplTlpBits-1:0] lookup_tlps_o,
+    output logic [Entries-1:0]                    waiting_o,
 
-    // A forwarded completion, at its first beat
+    // A forwarded completion, at its first beat, with what the entry holds after it
     input logic                     update_valid_i,
     input logic [    EntryBits-1:0] update_index_i,
     input logic                     update_done_i,
     input logic [ByteCountBits-1:0] update_remaining_i,
     input logic [              6:0] update_lower_addr_i,
     input logic [    CplDwBits-1:0] update_dws_i,
+    input logic [   CplTlpBits-1:0] update_tlps_i,
 
     // Completion without data for a failed entry
     output logic      answer_valid_o,
@@ -182,19 +186,33 @@ module tcl_p2p_reads
     end
   end
 
-  // Lookups: only a waiting entry of the completing port matches
+  // Lookups
+  // Only a waiting entry of the completing port matches. A quarantined entry of the same key
+  // catches the completion, so a read that reused the tag cannot take a late completion of the
+  // read that timed out.
+  logic [Entries-1:0] quiet;
+
+  always_comb begin
+    for (int unsigned index = 0; index < Entries; index++) begin
+      waiting_o[index] = state_q[index] == EntryWait;
+      quiet[index] = state_q[index] == EntryQuiet;
+    end
+  end
+
   for (genvar source = 0; source < Ports; source++) begin : gen_lookup
+    logic [  Entries-1:0] key_match;
     logic [  Entries-1:0] match;
     logic [EntryBits-1:0] match_index;
     logic                 no_match;
 
     always_comb begin
       for (int unsigned index = 0; index < Entries; index++) begin
-        match[index] = lookup_valid_i[source] && state_q[index] == EntryWait &&
+        key_match[index] = lookup_valid_i[source] &&
             32'(entry_q[index].target) == source &&
             entry_q[index].requester_id == lookup_requester_id_i[source] &&
             entry_q[index].tag == lookup_tag_i[source];
       end
+      match = key_match & waiting_o;
     end
 
     tcl_lzc #(
@@ -206,7 +224,7 @@ module tcl_p2p_reads
         .empty_o(no_match)
     );
 
-    assign lookup_hit_o[source] = !no_match;
+    assign lookup_hit_o[source] = !no_match && !(|(key_match & quiet));
     assign lookup_index_o[source] = match_index;
     assign lookup_remaining_o[source] = entry_q[match_index].remaining;
     assign lookup_lower_addr_o[source] = entry_q[match_index].lower_addr;
@@ -318,7 +336,11 @@ module tcl_p2p_reads
 
   // Space given back
   // An ended entry, a held grant and the hand can all give back in one cycle, so the sum is
-  // owed and sent in pieces of at most one reservation's width.
+  // owed and sent in pieces of at most one reservation's width. What an ended entry leaves is
+  // registered first to keep the egress arbiter out of the adders.
+  logic                   update_end_q;
+  logic [  CplDwBits-1:0] update_left_dws_q;
+  logic [ CplTlpBits-1:0] update_left_tlps_q;
   logic [ OwedDwBits-1:0] owed_dws_q;
   logic [OwedTlpBits-1:0] owed_tlps_q;
   logic [ OwedDwBits-1:0] give_dws;
@@ -329,12 +351,24 @@ module tcl_p2p_reads
 
   assign update_end = update_valid_i && update_done_i;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_end_q <= 1'b0;
+      update_left_dws_q <= '0;
+      update_left_tlps_q <= '0;
+    end else begin
+      update_end_q <= update_end;
+      update_left_dws_q <= update_dws_i;
+      update_left_tlps_q <= update_tlps_i;
+    end
+  end
+
   always_comb begin
     give_dws  = '0;
     give_tlps = '0;
-    if (update_end) begin
-      give_dws  = give_dws + OwedDwBits'(entry_q[update_index_i].dws - update_dws_i);
-      give_tlps = give_tlps + OwedTlpBits'(entry_q[update_index_i].tlps - 1'b1);
+    if (update_end_q) begin
+      give_dws  = give_dws + OwedDwBits'(update_left_dws_q);
+      give_tlps = give_tlps + OwedTlpBits'(update_left_tlps_q);
     end
     if (answer_take) begin
       give_dws  = give_dws + OwedDwBits'(answer_entry.dws);
@@ -404,8 +438,8 @@ module tcl_p2p_reads
     if (update_valid_i) begin
       entry_q[update_index_i].remaining <= update_remaining_i;
       entry_q[update_index_i].lower_addr <= update_lower_addr_i;
-      entry_q[update_index_i].dws <= entry_q[update_index_i].dws - update_dws_i;
-      entry_q[update_index_i].tlps <= entry_q[update_index_i].tlps - 1'b1;
+      entry_q[update_index_i].dws <= update_dws_i;
+      entry_q[update_index_i].tlps <= update_tlps_i;
     end
 
     if (answer_take) begin
@@ -442,7 +476,7 @@ module tcl_p2p_reads
   update_within_reservation :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       update_valid_i |-> update_dws_i <= entry_q[update_index_i].dws &&
-      entry_q[update_index_i].tlps != '0);
+      entry_q[update_index_i].tlps != '0 && update_tlps_i == entry_q[update_index_i].tlps - 1'b1);
 
   answer_reserved :
   assert property (@(posedge clk_i) disable iff (!rst_ni) answer_take |-> answer_entry.tlps != '0);
@@ -451,8 +485,15 @@ module tcl_p2p_reads
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !owed_dws_q[OwedDwBits-1] && !owed_tlps_q[OwedTlpBits-1]);
 
-  lookup_one_hit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gen_lookup[0].match));
+  for (genvar source = 0; source < Ports; source++) begin : gen_lookup_assert
+    lookup_one_hit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gen_lookup[source].match));
+  end
 `endif
+
+  // The hand must pass every entry within one wheel tick, which is at least twice the tags
+  if (Entries > 2 * Cfg.tags) begin : gen_bad_entries
+    $error("tcl_p2p_reads: more entries than the hand visits in one wheel tick");
+  end
 
 endmodule

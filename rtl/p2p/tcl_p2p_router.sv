@@ -4,9 +4,10 @@
 // parser, and completions for requester IDs below another port come in from the completing
 // port. Posted requests and completions are buffered whole, then every egress port picks among
 // the other ports by weighted round-robin for each class. A peer read takes an entry and a
-// reservation of its worst-case completions at the requester port before it is forwarded, its
-// completions are checked against that entry, and a read that times out or loses its target is
-// answered from the entry with a completion without data.
+// reservation of its worst-case completions at the requester port before it is forwarded. A
+// completion at the head of its buffer looks its entry up in one cycle and is checked against
+// the registered entry in the next, and a read that times out or loses its target is answered
+// from the entry with a completion without data.
 
 module tcl_p2p_router
   import tcl_pkg::*;
@@ -15,6 +16,7 @@ module tcl_p2p_router
     parameter type tlp_beat_t = logic,
     parameter type reg_req_t = tcl_reg_req_t,
     parameter type reg_resp_t = tcl_reg_resp_t,
+    parameter int unsigned ReadEntries = 32,
     localparam int unsigned Ports = Cfg.ports,
     localparam int unsigned PortBits = Ports > 1 ? $clog2(Ports) : 1
 ) (
@@ -73,8 +75,7 @@ module tcl_p2p_router
     output logic         [Ports-1:0] timeout_o
 );
 
-  localparam int unsigned Entries = 8;
-  localparam int unsigned EntryBits = $clog2(Entries);
+  localparam int unsigned EntryBits = ReadEntries > 1 ? $clog2(ReadEntries) : 1;
   localparam int unsigned TlpBeats = Cfg.max_payload_bytes * 8 / Cfg.data_bits;
   localparam int unsigned IngressDepth = 2 * TlpBeats;
   localparam int unsigned CplSources = Ports + 1;
@@ -202,6 +203,7 @@ module tcl_p2p_router
   logic      [Ports-1:0][        Ports-1:0][              6:0] lookup_lower_addr;
   logic      [Ports-1:0][        Ports-1:0][    CplDwBits-1:0] lookup_dws;
   logic      [Ports-1:0][        Ports-1:0][   CplTlpBits-1:0] lookup_tlps;
+  logic      [Ports-1:0][  ReadEntries-1:0]                    waiting;
   logic      [Ports-1:0][             15:0]                    lookup_requester_id;
   logic      [Ports-1:0][   MaxTagBits-1:0]                    lookup_tag;
   logic      [Ports-1:0]                                       update_valid;
@@ -210,6 +212,7 @@ module tcl_p2p_router
   logic      [Ports-1:0][ByteCountBits-1:0]                    update_remaining;
   logic      [Ports-1:0][              6:0]                    update_lower_addr;
   logic      [Ports-1:0][    CplDwBits-1:0]                    update_dws;
+  logic      [Ports-1:0][   CplTlpBits-1:0]                    update_tlps;
   logic      [Ports-1:0]                                       answer_valid;
   tlp_beat_t [Ports-1:0]                                       answer;
   logic      [Ports-1:0]                                       answer_ready;
@@ -226,7 +229,7 @@ module tcl_p2p_router
     tcl_p2p_reads #(
         .Cfg       (Cfg),
         .tlp_beat_t(tlp_beat_t),
-        .Entries   (Entries)
+        .Entries   (ReadEntries)
     ) u_reads (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
@@ -266,12 +269,14 @@ module tcl_p2p_router
         .lookup_lower_addr_o(lookup_lower_addr[port]),
         .lookup_dws_o(lookup_dws[port]),
         .lookup_tlps_o(lookup_tlps[port]),
+        .waiting_o(waiting[port]),
         .update_valid_i(update_valid[port]),
         .update_index_i(update_index[port]),
         .update_done_i(update_done[port]),
         .update_remaining_i(update_remaining[port]),
         .update_lower_addr_i(update_lower_addr[port]),
         .update_dws_i(update_dws[port]),
+        .update_tlps_i(update_tlps[port]),
         .answer_valid_o(answer_valid[port]),
         .answer_o(answer[port]),
         .answer_ready_i(answer_ready[port]),
@@ -308,6 +313,8 @@ module tcl_p2p_router
   logic    [Ports-1:0][ByteCountBits-1:0] source_remaining;
   logic    [Ports-1:0][              6:0] source_lower_addr;
   logic    [Ports-1:0][    CplDwBits-1:0] source_dws;
+  logic    [Ports-1:0][   CplTlpBits-1:0] source_tlps;
+  logic    [Ports-1:0][    EntryBits-1:0] source_index;
 
   for (genvar source = 0; source < Ports; source++) begin : gen_source
     routed_t posted_in;
@@ -424,12 +431,11 @@ module tcl_p2p_router
 
     assign np_pop[source] = np_drop[source] || alloc_take[source];
 
-    // Completions: routed by requester bus and checked against the requester's entry
+    // Completions: routed by requester bus and looked up in the requester's table
     tcl_tlp_hdr_t                     cpl_hdr;
     logic         [        Ports-1:0] below;
     logic                             no_route;
     logic         [ByteCountBits-1:0] byte_count;
-    logic         [ByteCountBits-1:0] remaining;
     logic         [ByteCountBits-1:0] payload;
     logic         [              6:0] lower_addr;
     length_t                          dws;
@@ -437,8 +443,7 @@ module tcl_p2p_router
     logic                             success;
     logic                             final_cpl;
     logic         [    CplDwBits-1:0] used_dws;
-    logic         [    CplDwBits-1:0] held_dws;
-    logic         [   CplTlpBits-1:0] held_tlps;
+    logic                             cpl_decided;
 
     assign cpl_hdr = cpl_head[source].beat.hdr;
 
@@ -469,37 +474,78 @@ module tcl_p2p_router
       end
     end
 
+    // Registered lookup
+    // The result is used while the same first beat is still at the head. Only a completion of
+    // this source can update the entry, and the hand can only move it out of waiting, so the
+    // registered fields are current when the entry still waits.
+    logic                     looked_q;
+    logic                     look_hit_q;
+    logic                     route_hit_q;
+    logic [    EntryBits-1:0] look_index_q;
+    logic [ByteCountBits-1:0] look_remaining_q;
+    logic [              6:0] look_lower_addr_q;
+    logic [    CplDwBits-1:0] look_dws_q;
+    logic [   CplTlpBits-1:0] look_tlps_q;
+    logic                     still_waiting;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        looked_q <= 1'b0;
+        look_hit_q <= 1'b0;
+        route_hit_q <= 1'b0;
+        look_index_q <= '0;
+        look_remaining_q <= '0;
+        look_lower_addr_q <= '0;
+        look_dws_q <= '0;
+        look_tlps_q <= '0;
+      end else begin
+        looked_q <= cpl_head_valid[source] && cpl_head[source].beat.sop && !cpl_pop[source];
+        look_hit_q <= cpl_route_hit[source] && lookup_hit[cpl_route[source]][source];
+        route_hit_q <= cpl_route_hit[source];
+        look_index_q <= lookup_index[cpl_route[source]][source];
+        look_remaining_q <= lookup_remaining[cpl_route[source]][source];
+        look_lower_addr_q <= lookup_lower_addr[cpl_route[source]][source];
+        look_dws_q <= lookup_dws[cpl_route[source]][source];
+        look_tlps_q <= lookup_tlps[cpl_route[source]][source];
+      end
+    end
+
+    assign still_waiting = waiting[cpl_route_q[source]][look_index_q];
+
+    // Checks against the registered entry
     assign byte_count = {cpl_hdr[43:32] == '0, cpl_hdr[43:32]};
     assign lower_addr = cpl_hdr[70:64];
     assign dws = header_dws(cpl_hdr);
     assign with_data = cpl_hdr[30];
     assign success = cpl_hdr[47:45] == CPL_SC;
-    assign remaining = lookup_remaining[cpl_route[source]][source];
     assign payload = ByteCountBits'({dws, 2'b00}) - ByteCountBits'(lower_addr[1:0]);
-    assign final_cpl = !success || payload >= remaining;
+    assign final_cpl = !success || payload >= look_remaining_q;
     assign used_dws = with_data ? CplDwBits'(dws) : '0;
-    assign held_dws = lookup_dws[cpl_route[source]][source];
-    assign held_tlps = lookup_tlps[cpl_route[source]][source];
 
-    assign cpl_check_ok[source] = cpl_route_hit[source] &&
-        lookup_hit[cpl_route[source]][source] && byte_count == remaining &&
-        (!success || lower_addr == lookup_lower_addr[cpl_route[source]][source]) &&
-        with_data == success &&
-        (!success || !final_cpl || payload - remaining < ByteCountBits'(4)) &&
-        used_dws <= held_dws && held_tlps >= (final_cpl ? CplTlpBits'(1) : CplTlpBits'(2));
+    assign cpl_check_ok[source] = looked_q && route_hit_q && look_hit_q && still_waiting &&
+        byte_count == look_remaining_q &&
+        (!success || lower_addr == look_lower_addr_q) && with_data == success &&
+        (!success || !final_cpl || payload - look_remaining_q < ByteCountBits'(4)) &&
+        used_dws <= look_dws_q &&
+        look_tlps_q >= (final_cpl ? CplTlpBits'(1) : CplTlpBits'(2));
 
     assign source_done[source] = final_cpl;
-    assign source_remaining[source] = final_cpl ? '0 : remaining - payload;
+    assign source_remaining[source] = final_cpl ? '0 : look_remaining_q - payload;
     assign source_lower_addr[source] = lower_addr + payload[6:0];
-    assign source_dws[source] = used_dws;
+    assign source_dws[source] = look_dws_q - used_dws;
+    assign source_tlps[source] = look_tlps_q - 1'b1;
+    assign source_index[source] = look_index_q;
 
+    // A first beat waits at the head for its lookup, unless it is dropped anyway
+    assign cpl_decided = !cpl_head[source].beat.sop || looked_q || cpl_head_bad[source] ||
+        contained_i[source];
     assign cpl_drop[source] = cpl_head[source].beat.sop ?
         (cpl_head_bad[source] || contained_i[source] || !cpl_check_ok[source] ||
-         contained_i[cpl_route[source]]) : cpl_drop_q[source];
-    assign cpl_forward[source] = cpl_head_valid[source] && !cpl_drop[source];
+         contained_i[cpl_route_q[source]]) : cpl_drop_q[source];
+    assign cpl_forward[source] = cpl_head_valid[source] && cpl_decided && !cpl_drop[source];
 
     always_comb begin
-      cpl_pop[source] = cpl_head_valid[source] && cpl_drop[source];
+      cpl_pop[source] = cpl_head_valid[source] && cpl_decided && cpl_drop[source];
       for (int unsigned egress = 0; egress < Ports; egress++) begin
         cpl_pop[source] = cpl_pop[source] || cpl_accept[egress][source];
       end
@@ -508,17 +554,34 @@ module tcl_p2p_router
     assign unexpected_hdr_o[source] = cpl_hdr;
     assign unexpected_cpl_o[source] = cpl_pop[source] && cpl_head[source].beat.sop &&
         cpl_drop[source] && !cpl_head_bad[source] && !contained_i[source] &&
-        !(cpl_route_hit[source] && contained_i[cpl_route[source]]);
+        !(route_hit_q && contained_i[cpl_route_q[source]]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         cpl_drop_q[source]  <= 1'b0;
         cpl_route_q[source] <= '0;
-      end else if (cpl_pop[source] && cpl_head[source].beat.sop) begin
-        cpl_drop_q[source]  <= cpl_drop[source];
-        cpl_route_q[source] <= cpl_route[source];
+      end else begin
+        if (cpl_pop[source] && cpl_head[source].beat.sop) begin
+          cpl_drop_q[source] <= cpl_drop[source];
+        end
+        if (cpl_head_valid[source] && cpl_head[source].beat.sop) begin
+          cpl_route_q[source] <= cpl_route[source];
+        end
       end
     end
+
+`ifndef SYNTHESIS
+    tcl_tlp_hdr_t looked_hdr_q;
+
+    always_ff @(posedge clk_i) begin
+      looked_hdr_q <= cpl_hdr;
+    end
+
+    lookup_of_head :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        looked_q |-> cpl_head_valid[source] && cpl_head[source].beat.sop &&
+        cpl_hdr == looked_hdr_q);
+`endif
   end
 
   // Egress ports: weighted round-robin over the other ports, per class
@@ -542,8 +605,7 @@ module tcl_p2p_router
             32'(posted_head[source].target) == egress;
         np_request[source] = np_head_valid[source] && np_forward[source] &&
             32'(np_head[source].target) == egress;
-        cpl_request[source] = cpl_forward[source] &&
-            32'(cpl_head[source].beat.sop ? cpl_route[source] : cpl_route_q[source]) == egress;
+        cpl_request[source] = cpl_forward[source] && 32'(cpl_route_q[source]) == egress;
         cpl_weight[source] = weight[egress][source];
       end
       cpl_request[Ports] = answer_valid[egress];
@@ -617,11 +679,12 @@ module tcl_p2p_router
     assign cpl_source = PortBits'(cpl_index);
     assign update_valid[egress] = peer_cpl_valid_o[egress] && peer_cpl_ready_i[egress] &&
         !cpl_from_answer && peer_cpl_o[egress].sop;
-    assign update_index[egress] = lookup_index[egress][cpl_source];
+    assign update_index[egress] = source_index[cpl_source];
     assign update_done[egress] = source_done[cpl_source];
     assign update_remaining[egress] = source_remaining[cpl_source];
     assign update_lower_addr[egress] = source_lower_addr[cpl_source];
     assign update_dws[egress] = source_dws[cpl_source];
+    assign update_tlps[egress] = source_tlps[cpl_source];
   end
 
 `ifndef SYNTHESIS

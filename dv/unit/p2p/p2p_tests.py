@@ -22,6 +22,8 @@ PORT_BITS = 2
 WEIGHT_BITS = 4
 RCB = 64
 MPS = 256
+# Peer read entries of a requester port
+ENTRIES = 32
 
 
 def port_id(port):
@@ -668,7 +670,8 @@ async def requester_contained(dut):
     assert bench.reserve_asks[0] == [worst_case(request.address, request.length)]
     assert (bench.reserved_dws[0], bench.reserved_tlps[0]) == (64, 4)
     bench.model.contained[0] = True
-    await bench.run(30)
+    # The hand reaches the entry within ENTRIES cycles
+    await bench.run(ENTRIES + 8)
     assert (bench.reserved_dws[0], bench.reserved_tlps[0]) == (0, 0), "reservation kept"
     bench.model.contained[0] = False
     await bench.run(5)
@@ -680,6 +683,145 @@ async def requester_contained(dut):
     await bench.drain()
     assert bench.unexpected[1] == len(late)
     assert bench.timeouts == [0] * PORTS
+
+
+@cocotb.test()
+async def table_full(dut):
+    """Every entry of a requester port holds a read, the next reads wait for an entry, and
+    completions for every entry come back at once."""
+    bench = await make_bench(dut, 14)
+    requests = []
+    for index in range(ENTRIES + 2):
+        target = 1 + index % 3
+        request = bench.read_request(0, target, size=64, tag=index,
+                                     address=window(target)[0] + 0x40 * index)
+        bench.send("np", 0, request, target)
+        bench.expect("np", target, 0, request)
+        requests.append((request, target))
+    await bench.run(400)
+    forwarded = sum(len(bench.received["np"][target]) for target in (1, 2, 3))
+    assert forwarded == ENTRIES, f"{forwarded} reads forwarded with {ENTRIES} entries"
+    assert len(bench.reserve_asks[0]) == ENTRIES, "a reservation asked for with no entry free"
+
+    # One completion ends one entry, and exactly one waiting read takes it
+    first, first_target = requests[0]
+    for cpl in bench.completions(first, first_target, whole=True):
+        bench.send("cpl", first_target, cpl)
+        bench.expect("cpl", 0, first_target, cpl)
+    await bench.run(200)
+    forwarded = sum(len(bench.received["np"][target]) for target in (1, 2, 3))
+    assert forwarded == ENTRIES + 1, f"{forwarded} reads forwarded after one entry ended"
+
+    # Completions for every other entry, from three ports in the same cycles
+    for request, target in requests[1:ENTRIES + 1]:
+        for cpl in bench.completions(request, target):
+            bench.send("cpl", target, cpl)
+            bench.expect("cpl", 0, target, cpl)
+    await bench.drain()
+    last, last_target = requests[-1]
+    for cpl in bench.completions(last, last_target):
+        bench.send("cpl", last_target, cpl)
+        bench.expect("cpl", 0, last_target, cpl)
+    await bench.drain()
+    assert bench.unexpected == [0] * PORTS and bench.timeouts == [0] * PORTS
+    assert (bench.reserved_dws[0], bench.reserved_tlps[0]) == (0, 0), "reservation kept"
+
+
+@cocotb.test()
+async def table_target_dies(dut):
+    """Every entry of a requester port waits for one target, which is contained: the hand
+    answers all of them with UR, and the entries are free again after their quarantine."""
+    bench = await make_bench(dut, 16)
+    requests = []
+    for index in range(ENTRIES):
+        request = bench.read_request(0, 2, size=64, tag=index,
+                                     address=window(2)[0] + 0x40 * index)
+        bench.send("np", 0, request, 2)
+        bench.expect("np", 2, 0, request)
+        requests.append(request)
+    await bench.drain()
+    # The answers may leave in any order
+    for index, request in enumerate(requests):
+        cpl = Tlp.create_completion_for_tlp(request, PcieId.from_int(port_id(2)), False,
+                                            CplStatus.UR)
+        cpl.byte_count = 64
+        cpl.lower_address = lower_address(request)
+        bench.expect("cpl", 0, ("answer", index), cpl)
+    bench.model.contained[2] = True
+    # The hand passes every entry in ENTRIES cycles and the answers leave one a cycle
+    limit = 2 * ENTRIES + 16
+    for _ in range(limit):
+        await bench.cycle()
+        if len(answer_of(bench, 0)) == ENTRIES:
+            break
+    assert len(answer_of(bench, 0)) == ENTRIES, \
+        f"{len(answer_of(bench, 0))} of {ENTRIES} answers within {limit} cycles"
+    await bench.drain()
+    assert (bench.reserved_dws[0], bench.reserved_tlps[0]) == (0, 0), "reservation kept"
+    bench.model.contained[2] = False
+
+    # Quarantined entries hold the table until the timeout has passed once more
+    late = bench.read_request(0, 3, size=64, tag=100, address=window(3)[0])
+    bench.send("np", 0, late, 3)
+    bench.expect("np", 3, 0, late)
+    await bench.run(200)
+    assert not bench.received["np"][3], "a read took a quarantined entry"
+    await bench.tick([0], bench.timeout[0] + 1)
+    await bench.drain()
+    for cpl in bench.completions(late, 3):
+        bench.send("cpl", 3, cpl)
+        bench.expect("cpl", 0, 3, cpl)
+    await bench.drain()
+    assert bench.unexpected == [0] * PORTS and bench.timeouts == [0] * PORTS
+
+
+@cocotb.test()
+async def tag_reuse_after_timeout(dut):
+    """A tag reused while its timed-out read is quarantined: the late completion of the old
+    read and the completions of the new one are dropped, and after the quarantine the tag
+    works again."""
+    bench = await make_bench(dut, 15)
+    bench.timeout[0] = 4
+    base = window(1)[0]
+    old = bench.read_request(0, 1, size=128, tag=20, address=base + 0x40)
+    bench.send("np", 0, old, 1)
+    bench.expect("np", 1, 0, old)
+    await bench.drain()
+    expect_answer(bench, 0, old, 1, CplStatus.CA, 128, lower_address(old))
+    await bench.tick([0], bench.timeout[0] + 1)
+    await bench.drain()
+    assert bench.timeouts[0] == 1
+
+    # Same requester, tag, target, size and Lower Address, so every completion check passes
+    new = bench.read_request(0, 1, size=128, tag=20, address=base + 0x1040)
+    bench.send("np", 0, new, 1)
+    bench.expect("np", 1, 0, new)
+    await bench.drain()
+    late = bench.completions(old, 1, whole=True)
+    own = bench.completions(new, 1, whole=True)
+    for cpl in late + own:
+        bench.send("cpl", 1, cpl)
+    await bench.drain()
+    assert not bench.received["cpl"][0][1:], "a completion passed the quarantined entry"
+    assert bench.unexpected[1] == len(late) + len(own)
+
+    # The new read times out too, and once both quarantines are over the tag works again
+    expect_answer(bench, 0, new, 1, CplStatus.CA, 128, lower_address(new))
+    await bench.tick([0], bench.timeout[0] + 1)
+    await bench.drain()
+    assert bench.timeouts[0] == 2
+    await bench.tick([0], bench.timeout[0] + 1)
+    await bench.run(100)
+    again = bench.read_request(0, 1, size=128, tag=20, address=base + 0x2040)
+    bench.send("np", 0, again, 1)
+    bench.expect("np", 1, 0, again)
+    await bench.drain()
+    for cpl in bench.completions(again, 1):
+        bench.send("cpl", 1, cpl)
+        bench.expect("cpl", 0, 1, cpl)
+    await bench.drain()
+    assert bench.unexpected[1] == len(late) + len(own)
+    assert (bench.reserved_dws[0], bench.reserved_tlps[0]) == (0, 0), "reservation kept"
 
 
 @cocotb.test()
