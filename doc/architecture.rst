@@ -902,8 +902,10 @@ macros are our own behavioural models (``tcl_asap7_sram_model`` and
      - ``tcl_fifo`` with RAM storage, one per source and class, beside a FIFO of one verdict
        bit per TLP
    * - Peer read tables (once per block)
-     - 8 entries per requester port
-     - Flops, with one key compare per entry for every completing port
+     - 32 entries per requester port (``ReadEntries`` of the router), about 94 bits each
+     - Flops, with one key compare per entry for every completing port and a registered
+       lookup. A cycle reads the table once per completing port and once each for the hand
+       and the answer, more than a 1R1W macro gives
    * - Outbound posted data
      - 256 rows of ``data_bits`` (16 KiB at 512 bits)
      - 1R1W, written by the packer and read by the TLP reader (16 ``fakeregfile_128x64`` at
@@ -1064,10 +1066,14 @@ pop by one cycle so that the successor can be read from its RAM.
 Peer reads are not sized for the link. A peer read keeps its table entry and its reservation
 in the requester port's 8 KiB peer completion buffer for the whole round trip, and the
 reservation counts one line per possible 64-byte completion as well as the payload. At 2 us the
-buffer therefore holds at most 4 KiB of read data in flight, about 6% of the link, and 8 table
-entries already match it for reads of 512 bytes. Filling the link would take about 128 entries
-and 128 KiB of buffer per port. The interface specification, section Peer throughput, gives the
-figures per read size.
+buffer therefore holds at most 4 KiB of read data in flight, about 6% of the link. The 32 table
+entries match it for reads of 128 bytes, so the buffer and not the table limits every read of
+128 bytes or more. Filling the link would take about 128 KiB of buffer per port, which is not
+built (interface specification, section Peer throughput, with the figures per read size).
+The four tables hold about 12,000 flops, against about 3,000 with 8 entries. A completion
+compares its key with the 32 entries of its requester port and registers the entry it found,
+and the checks and the egress arbitration take the next cycle (DR-35), so a completion waits
+one cycle at the head of its source buffer.
 
 At 533 MHz a stage holds about one 32-bit add, so window decode, credit tests, byte count
 arithmetic and the realigners each get a registered stage. The cell list walk sustains one cell

@@ -364,3 +364,80 @@ hold times and found the two cases below.
      - The architecture's budget says that the cut fills the link in the default build and
        gives the figure for a build with few tags.
      - none, the budget arithmetic
+
+Review of the peer read table size
+==================================
+
+The peer read table grew from 8 to 32 entries per requester port, so that the 8 KiB peer
+completion reservation and not the table limits peer reads of 128 and 256 bytes. The change was
+reviewed before its RTL in the same way. The cases worked through were a full table whose
+entries all get completions at once, a target that dies with every entry outstanding,
+containment of the requester or the target port in the middle of a read, a reset, a refused
+reservation, and a tag or an entry used again right after a timeout. The budgets recomputed
+were the reservation per read size, the owed counts, the hand period against the wheel tick and
+the answer time. A reset clears every entry, the registered lookups and the owed counts, and a
+refused reservation is asked for only while an entry is free, so neither showed a fault. The
+owed counts are bounded by the buffer (2048 DWs and 256 completions), not by the entry count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-34
+     - A device below port 0 reads 128 bytes at offset 0x40 with tag 20 from port 1. The read
+       times out and gets CA, and the device uses tag 20 again for 128 bytes at 0x1040 on
+       port 1, which takes a new entry. Port 1's late completion of the first read (Byte Count
+       128, Lower Address 0x40) matches the new waiting entry and passes every check, so the
+       device takes the old data as the new read's. The quarantined entry did not stop it,
+       because only waiting entries were compared.
+     - high
+     - A quarantined entry catches every completion of its requester ID and tag from its
+       target, even when a newer entry with the same key waits, as the interface specification
+       states. The new read gets none of its completions and times out in turn.
+     - unit ``tag_reuse_after_timeout``
+   * - DR-35
+     - A completion head is compared with the 32 entries of its requester port, priority
+       encoded, its entry's fields selected, checked and arbitrated at the egress port, and the
+       entry updated, all in one cycle. By a count of logic levels (not synthesized) the
+       compare, priority encoder and field multiplexer of 32 entries alone take about 17 of the
+       roughly 30 cell levels that fit in 1876 ps at the slow corner (the min build's worst
+       path is 30 cells deep), ahead of the checks, the egress arbiter and the entry update.
+     - high
+     - The lookup ends in a register, and the completion is checked in the next cycle against
+       the registered entry. Only completions of the same completing port change an entry's
+       fields, and the hand can only move it out of waiting, which a one-bit check of the entry
+       state catches. What an ended entry gives back is registered before the owed adders.
+     - unit ``table_full``, ``random_traffic`` and the assertions ``update_within_reservation``
+       and ``lookup_of_head``. Timing not run, as for the rest of the default build
+   * - DR-36
+     - With the registered lookup, a first beat waits one cycle at the head of its source. A
+       port returning 64-byte completions on a 512-bit build forwards at most one every two
+       cycles, 32 bytes per cycle, which limits peer reads from one target when its latency is
+       below about 80 cycles for one requester port, or about 330 cycles for three.
+     - low
+     - No change. At 2 us the reservations keep every requester port near 3.7 bytes per cycle,
+       far below it. The interface specification states the rate.
+     - ``peer_throughput`` (reads at 2 us reach the reservation's figure)
+   * - DR-37
+     - The hand visits one entry per cycle, so with 32 entries a deadline is seen up to 31
+       cycles after its tick. The tick is at least twice the tags, 64 cycles in a 32-tag build,
+       so a timeout still fires within one tick, but a table of more than 64 entries in that
+       build would not.
+     - low
+     - The table refuses at elaboration more entries than twice the build's tags.
+     - ``peer_read_target_dies`` (answer inside its window), elaboration of the min build
+   * - DR-38
+     - A target port is contained while all 32 entries of port 0 wait for it. The hand finds
+       them within 32 cycles and their UR answers leave one per cycle, so the last answer is
+       on port 0's queue about 70 cycles after the containment, where 8 entries took about 20.
+       Other completions to port 0 can come between the answers, but only within port 0's
+       reservations.
+     - low
+     - No change. The answer time stays under the 256 cycles that the top-level test allows a
+       single answer.
+     - unit ``table_target_dies``

@@ -1868,7 +1868,7 @@ writes of its source to other ports, as a switch ingress queue does.
 Peer reads
 ~~~~~~~~~~
 
-Each requester port has a table of 8 peer read entries, so 8 peer reads may be outstanding per
+Each requester port has a table of 32 peer read entries, so 32 peer reads may be outstanding per
 requester port. An entry holds the requester ID, tag, remaining bytes, the next expected Lower
 Address, the payload DWs and completions it still holds reserved, the deadline, the target
 port and the TC and attributes of the read.
@@ -1909,6 +1909,14 @@ forwarded, whatever its Lower Address, because completers differ in what they pu
 other completion is dropped whole and counted in ``unexpected_cpl`` at the completing port, and
 the entry keeps waiting.
 
+The first beat of a completion waits one cycle at the head of its source buffer while its entry
+is looked up, and is checked and offered to the egress port in the next cycle. The checks use
+the entry as it was looked up, which stays current because only completions of the same
+completing port change it. An entry that the hand ends in that cycle no longer waits, so the
+completion is dropped. One completing port therefore forwards at most one completion every two
+cycles when its completions are one beat long (64-byte completions on a 512-bit build), and a
+completion of n beats takes n + 1 cycles.
+
 A hand visits one entry per cycle and ends an entry in one of three ways:
 
 .. list-table::
@@ -1930,8 +1938,16 @@ A hand visits one entry per cycle and ends an entry in one of three ways:
 An answer carries the target root port's ``REQUESTER_ID`` as Completer ID, the entry's
 requester ID, tag, TC and attributes, the remaining bytes as Byte Count and the expected Lower
 Address, so the device sees a normal completion ending its request (DR-16). A quarantined entry
-drops every completion for its tag until the requester port's timeout has passed once more,
-and is then free. A timeout fires within one tick of the programmed value.
+drops every completion for its requester ID and tag from its target port until the requester
+port's timeout has passed once more, and is then free. This holds even when the device has
+reused the tag for a new read that waits in another entry (DR-34). For example, after a 128-byte
+read with tag 20 to port 1 times out, a new read with tag 20 to port 1 gets no completion until
+the quarantine ends, and times out in turn, because a late completion of the first read would
+pass every check of the second. The hand visits every entry within 32 cycles, and the wheel tick
+is at least 64 cycles, so a timeout fires within one tick of the programmed value. When a target
+port is contained, every entry waiting for it is answered within those 32 cycles, and the
+answers leave one per cycle while nothing else waits for the requester's egress port, so a full
+table's last answer leaves within about 80 cycles.
 
 Peer throughput
 ~~~~~~~~~~~~~~~
@@ -1944,7 +1960,7 @@ latency but costs no throughput while the next write arrives into the second buf
 
 A peer read holds its table entry and its reservation from the cycle it is forwarded until its
 last completion has left the requester port, which is the target's latency plus about 50
-cycles. Two limits of the requester port cap the reads it has outstanding: its 8 table entries,
+cycles. Two limits of the requester port cap the reads it has outstanding: its 32 table entries,
 and the 8 KiB of its peer completion buffer, into which every read reserves its Length and one
 completion per 64-byte block. With L the target's latency in cycles and N the reads that fit,
 the requester port receives about N times the read size per L + 50 cycles. At 2 us (1066
@@ -1962,22 +1978,22 @@ cycles) on a 512-bit build:
    * - 64 bytes
      - 1 + 1 = 2
      - 64
-     - 8 (table)
-     - 0.46 (0.8%)
+     - 32 (table)
+     - 1.8 (3.1%)
    * - 128 bytes
      - 2 + 2 = 4
      - 32
-     - 8 (table)
-     - 0.92 (1.6%)
+     - 32 (both)
+     - 3.7 (6.2%)
    * - 256 bytes
      - 4 + 4 = 8
      - 16
-     - 8 (table)
-     - 1.8 (3.1%)
+     - 16 (reservation)
+     - 3.7 (6.2%)
    * - 512 bytes
      - 8 + 8 = 16
      - 8
-     - 8 (both)
+     - 8 (reservation)
      - 3.7 (6.2%)
    * - 4 KiB
      - 64 + 64 = 128
@@ -1985,14 +2001,18 @@ cycles) on a 512-bit build:
      - 1 (reservation)
      - 3.5 (5.9%), its 64 beats adding to the hold
 
-Peer reads therefore run far below the link at 2 us. The link needs about 63 KB in flight at
-that latency, which is 123 reads of 512 bytes. More table entries alone would not help reads of
-512 bytes or more, because the reservation holds no more than 4 KiB of payload at a time, half
-of its lines being kept for the worst-case count of completions. Reads near the link rate need
-both a table of about 128 entries and a peer completion buffer of about 128 KiB per requester
-port (twice the data in flight, for the same reason), which is not built.
-``make target-peer-throughput`` measures peer writes and the rows of 128 and 512 bytes, with a
-target that answers every read after 2 us.
+From 128 bytes up the reservation is the limit, so more table entries would not raise peer
+reads of any size but 64 bytes. The reservation holds no more than 4 KiB of payload at a time,
+because half of its lines are kept for the worst-case count of completions. The link needs
+about 63 KB in flight at 2 us, which is 123 reads of 512 bytes. Reads near the link rate would
+therefore need a peer completion buffer of about 128 KiB per requester port (twice the data in
+flight, for the same reason) and a table of about 128 entries.
+
+That buffer is not built. It would add to every port a second completion buffer, twice the
+size of the port's 64 KiB reassembly buffer, for a path that the requirements give no
+throughput target, so peer reads stay at about 6% of the link at 2 us. Peer writes, which do
+not wait for the target, fill the link. ``make target-peer-throughput`` measures peer writes and
+reads of 512, 256 and 128 bytes, with a target that answers every read after 2 us.
 
 Containment, enables and numbering
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -210,6 +210,7 @@ tests live in ``dv/unit`` and ``dv/common``.
    * - Peer-to-peer router (``dv/unit/p2p``)
      - ``decode_windows``, ``forward_every_pair``, ``congested_egress_weights``,
        ``peer_read_reserve``, ``peer_read_target_dies``, ``requester_contained``,
+       ``table_full``, ``tag_reuse_after_timeout``,
        ``bad_last_beat``, ``completer_error_status``, ``disabled_pairs``,
        ``containment_source_and_target``, ``reset_in_traffic``, ``register_block``,
        ``random_traffic`` on four-port builds of 512 and 256 bits
@@ -637,7 +638,8 @@ The tests below cover device requests, messages, containment and error records.
      - written
    * - ``peer_read_basic``
      - MRd of 4 to 4096 bytes to three ports, forwarded unchanged, and their completions back
-       unchanged to the port whose bus range holds the requester, two requester IDs with one tag
+       unchanged to the port whose bus range holds the requester, two requester IDs with one tag,
+       and 36 slow reads of which at most the 32 of the table are outstanding at once
      - written
    * - ``peer_read_reserve``
      - DR-2, four 4 KiB peer reads from port 1 to port 2 while port 1's posted head has no
@@ -673,9 +675,10 @@ The tests below cover device requests, messages, containment and error records.
        they missed then completes
      - written
    * - ``peer_throughput``
-     - Peer writes of 512 bytes from port 0 to port 1, and peer reads of 512 and of 128 bytes
+     - Peer writes of 512 bytes from port 0 to port 1, and peer reads of 512, 256 and 128 bytes
        that port 1's device answers after 1066 cycles (2 us), against the link for writes and
-       the figure of the 8 peer read entries for reads (``make target-peer-throughput``)
+       the figure of the peer read entries and the completion reservation for reads (``make
+       target-peer-throughput``)
      - written
    * - ``contain_trigger_basic``
      - Software trigger with reads outstanding, local answers while contained, a completion
@@ -899,9 +902,10 @@ beside its target.
    * - Peer throughput (no stated target)
      - Payload bytes per cycle at the egress port over the middle half of 600 peer writes of
        512 bytes, against the link, and completion payload bytes per cycle at the requester
-       port for 160 peer reads of 512 and of 128 bytes at 1066 cycles of target latency,
-       against the figure of the 8 peer read entries (8 reads per 1066 + 50 cycles), which a
-       run must reach within 10%
+       port for 160 peer reads each of 512 and 256 bytes and 320 of 128 bytes (whole rounds of
+       the reads held) at 1066 cycles of target latency, against the interface
+       specification's figure (N reads per 1066 + 50 cycles, with N the smaller of the 32
+       entries and the reads the 8 KiB reservation holds), which a run must reach within 10%
      - ``peer_throughput`` (``make target-peer-throughput``)
 
 The write throughput target is the link rate, because a steady write load must be able to fill
@@ -925,9 +929,10 @@ both builds too.
 
 The requirements give no peer-to-peer figure, so ``make target-peer-throughput`` prints what
 the design gives beside the specification's own figure. It measured peer writes at 100.0% of
-the data path at the egress port, and peer reads at 3.77 bytes per cycle for 512-byte reads
-and 0.95 bytes per cycle for 128-byte reads, against about 3.67 and 0.92 from 8 peer read
-entries each held for the target latency and about 50 cycles.
+the data path at the egress port, and peer reads at 3.74, 3.77 and 3.79 bytes per cycle for
+reads of 512, 256 and 128 bytes, against about 3.67 for each from the 8, 16 and 32 reads that
+the 8 KiB reservation holds, each for the target latency and about 50 cycles. With 8 entries
+the test had measured 3.77 and 0.95 bytes per cycle for reads of 512 and 128 bytes.
 
 On host memory of two slaves, ``make target-dma-throughput`` measured device writes of MPS
 bytes at 100.0% of the W cycles at MPS 128, 256 and 512 with a B round trip of 533 cycles, and
@@ -2115,12 +2120,11 @@ Known issues
        port and its posted buffer has drained, ``CREDIT_STALL`` cycles (2^20 at reset) plus
        one cycle per buffered row and TLP (interface specification, section Host writes)
    * - Peer reads at 2 us of target latency
-     - Far below the link. A requester port keeps at most 8 peer reads outstanding, and its
-       8 KiB peer completion reservation holds at most 4 KiB of read data, so reads of 512
-       bytes reach about 6% of the link and smaller reads less (interface specification,
-       section Peer throughput). A larger table alone would not help reads of 512 bytes or
-       more. Reaching the link needs about 128 entries and 128 KiB of reservation per port,
-       an architecture change that has not been reviewed or built
+     - Far below the link. A requester port's 8 KiB peer completion reservation holds at most
+       4 KiB of read data, so reads of 128 bytes or more reach about 6% of the link, and its 32
+       peer read entries keep 64-byte reads near 3% (interface specification, section Peer
+       throughput). The link would need a peer completion buffer of about 128 KiB per
+       requester port, which the specification decides not to build
    * - Held reads in the read queue
      - The oldest held read of each ID is checked once per rotation over all held IDs, so a
        held read can wait up to one cycle per held ID (at most 32) after its ID has drained

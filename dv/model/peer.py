@@ -9,7 +9,9 @@ from .containment import GRACE
 # register block.
 PEER_CONNECTED = True
 
-PEER_ENTRIES = 8
+# Peer read entries of a requester port, and its peer completion buffer in bytes
+PEER_ENTRIES = 32
+PEER_CPL_BUFFER = 8192
 
 # Decode, the source buffer and the egress merge lie between the receive handshake and the
 # forwarding, so timeout bounds run from the receive cycle (earliest) and the transmit cycle

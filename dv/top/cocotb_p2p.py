@@ -10,6 +10,7 @@ from env.device import ErrorInjector, memory_bytes
 from env.link import FC_NONPOSTED, FC_POSTED
 from env.testbench import Testbench, port_low_window, port_window
 from model.config import Window
+from model.peer import PEER_CPL_BUFFER, PEER_ENTRIES
 from model.registers import (CTRL, CTRL_MPS_SHIFT, GLOBAL_DMA_LIMIT_HI, GLOBAL_DMA_LIMIT_LO,
                              counter_register, peer_enable_register, peer_weight_register,
                              port_register)
@@ -214,15 +215,18 @@ async def peer_read_basic(dut):
     if total < len(reads) + 2:
         tb.model.error(f"only {total} peer completions reached port 0")
 
-    # Twelve slow reads: at most eight are forwarded at once, and the rest wait, not fail
+    # Four slow reads more than the entries: at most PEER_ENTRIES are forwarded at once, and
+    # the rest wait, not fail
     tb.devices[2].latency = 1500
-    for tag in range(16, 28):
+    slow = PEER_ENTRIES + 4
+    for tag in range(16, 16 + slow):
         await read(tb, credits, 0, peer_address(2, 0x10000 + 0x100 * tag), 64, tag)
     await wait_peer_idle(tb)
-    forwarded = sorted(cycle for _, _, cycle in delivered(tb, 2, "nonposted"))[-12:]
-    if forwarded[8] - forwarded[0] < 1000:
-        tb.model.error(f"the ninth slow peer read left port 2 {forwarded[8] - forwarded[0]} "
-                       f"cycles after the first, before any entry was free")
+    forwarded = sorted(cycle for _, _, cycle in delivered(tb, 2, "nonposted"))[-slow:]
+    first_waiting = forwarded[PEER_ENTRIES] - forwarded[0]
+    if first_waiting < 1000:
+        tb.model.error(f"slow peer read {PEER_ENTRIES + 1} left port 2 {first_waiting} cycles "
+                       f"after the first, before any entry was free")
     await finish(tb)
 
 
@@ -570,12 +574,12 @@ async def peer_unexpected_cpl(dut):
     await finish(tb)
 
 
-# Peer throughput at 2 us of target latency. Writes are bound by the links. Reads are bound by
-# the 8 peer read entries of the requester port, each held for the target latency and about 50
-# cycles of forwarding, so 8 reads of b bytes move 8 * b bytes per PEER_LATENCY + 50 cycles.
+# Peer throughput at 2 us of target latency. Writes are bound by the links. A read holds its
+# entry and its reservation in the requester port's peer completion buffer for the target
+# latency and about 50 cycles of forwarding, so n reads of b bytes move n * b bytes per
+# PEER_LATENCY + 50 cycles, with n the smaller of the entries and the reads the buffer holds.
 PEER_LATENCY = 1066
 PEER_READ_OVERHEAD = 50
-PEER_ENTRIES = 8
 LINK_SHARE = 31.5 / 34.1
 
 # The read figure is an estimate of the design, so a measurement within this share of it passes
@@ -623,18 +627,36 @@ async def _peer_read_stream(tb, source, target, count, size, window):
                    tag=index & 0xFF)
 
 
-async def _peer_read_share(tb, source, target, size, count=160):
+def _reads_fit(build, size):
+    """Aligned reads of `size` bytes that the reservation rule of the peer completion buffer
+    holds at once (payload DWs by beat, plus one line per 64-byte block)."""
+    lines = PEER_CPL_BUFFER // build.beat_bytes
+    dws = size // 4
+    blocks = -(-size // 64)
+    fit = 0
+    while (fit + 1) * dws // (build.beat_bytes // 4) + (fit + 1) * blocks <= lines:
+        fit += 1
+    return fit
+
+
+async def _peer_read_share(tb, source, target, size):
+    # Completions come in rounds of the reads held, so the middle half spans a whole number of
+    # rounds, five or more
+    fit = _reads_fit(tb.build, size)
+    held = min(fit, PEER_ENTRIES)
+    count = max(160, 10 * held)
     first = len(delivered(tb, source, "completion"))
     await _peer_read_stream(tb, source, target, count, size, 2 * PEER_ENTRIES)
     await wait_peer_idle(tb)
     completions = [(cycle, tlp.length * 4)
                    for _, tlp, cycle in delivered(tb, source, "completion")[first:]]
     rate = _middle_rate(completions)
-    figure = PEER_ENTRIES * size / (PEER_LATENCY + PEER_READ_OVERHEAD)
+    limit = {PEER_ENTRIES: "both"}.get(fit, "table" if fit > PEER_ENTRIES else "reservation")
+    figure = held * size / (PEER_LATENCY + PEER_READ_OVERHEAD)
     target_line(tb, f"peer_read_throughput_{size}", f"{rate:.2f} bytes per cycle "
                 f"({100 * rate / tb.build.beat_bytes:.1f}% of the data path, {count} reads of "
                 f"{size} bytes at {PEER_LATENCY} cycles of target latency)",
-                f"specification about {figure:.2f} bytes per cycle, 8 entries")
+                f"specification about {figure:.2f} bytes per cycle, {held} reads ({limit})")
     if rate < PEER_READ_TOLERANCE * figure:
         tb.model.error(f"peer reads of {size} bytes: {rate:.2f} bytes per cycle against about "
                        f"{figure:.2f}")
@@ -662,6 +684,6 @@ async def peer_throughput(dut):
     if share < LINK_SHARE:
         tb.model.error(f"peer writes: {100 * share:.1f}% of the data path")
 
-    for size in (512, 128):
+    for size in (512, 256, 128):
         await _peer_read_share(tb, source, target, size)
     await finish(tb)
