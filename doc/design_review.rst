@@ -369,8 +369,8 @@ Review of the peer read table size
 ==================================
 
 The peer read table grew from 8 to 32 entries per requester port, so that the 8 KiB peer
-completion reservation and not the table limits peer reads of 128 and 256 bytes. The change was
-reviewed before its RTL in the same way. The cases worked through were a full table whose
+completion reservation and not the table limits peer reads of 128 and 256 bytes. Before its RTL
+was written, concrete cases were worked through the sized design: a full table whose
 entries all get completions at once, a target that dies with every entry outstanding,
 containment of the requester or the target port in the middle of a read, a reset, a refused
 reservation, and a tag or an entry used again right after a timeout. The budgets recomputed
@@ -394,7 +394,7 @@ owed counts are bounded by the buffer (2048 DWs and 256 completions), not by the
        port 1, which takes a new entry. Port 1's late completion of the first read (Byte Count
        128, Lower Address 0x40) matches the new waiting entry and passes every check, so the
        device takes the old data as the new read's. The quarantined entry did not stop it,
-       because only waiting entries were compared.
+       because only waiting entries were compared. The fault was already in the table of 8.
      - high
      - A quarantined entry catches every completion of its requester ID and tag from its
        target, even when a newer entry with the same key waits, as the interface specification
@@ -433,11 +433,10 @@ owed counts are bounded by the buffer (2048 DWs and 256 completions), not by the
      - ``peer_read_target_dies`` (answer inside its window), elaboration of the min build
    * - DR-38
      - A target port is contained while all 32 entries of port 0 wait for it. The hand finds
-       them within 32 cycles and their UR answers leave one per cycle, so the last answer is
-       on port 0's queue about 70 cycles after the containment, where 8 entries took about 20.
-       Other completions to port 0 can come between the answers, but only within port 0's
+       them within 32 cycles and each UR answer leaves the cycle after, so the last answer
+       leaves the router 33 cycles after the containment in the unit test. Other completions to port 0 can come between the answers, but only within port 0's
        reservations.
      - low
-     - No change. The answer time stays under the 256 cycles that the top-level test allows a
-       single answer.
+     - No change. The answer time stays far under the 256 cycles that the top-level test
+       allows a single answer.
      - unit ``table_target_dies``

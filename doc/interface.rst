@@ -1945,9 +1945,9 @@ read with tag 20 to port 1 times out, a new read with tag 20 to port 1 gets no c
 the quarantine ends, and times out in turn, because a late completion of the first read would
 pass every check of the second. The hand visits every entry within 32 cycles, and the wheel tick
 is at least 64 cycles, so a timeout fires within one tick of the programmed value. When a target
-port is contained, every entry waiting for it is answered within those 32 cycles, and the
-answers leave one per cycle while nothing else waits for the requester's egress port, so a full
-table's last answer leaves within about 80 cycles.
+port is contained, the hand fails every entry waiting for it within those 32 cycles, and each
+answer leaves one cycle after its entry failed while nothing else waits for the requester's
+egress port, so a full table's last answer leaves within about 35 cycles.
 
 Peer throughput
 ~~~~~~~~~~~~~~~

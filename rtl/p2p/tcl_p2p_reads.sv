@@ -1,14 +1,13 @@
 // Peer read table of one requester port
 //
-// Every peer read that a device below this port sends through the router takes an entry here,
-// holding its requester ID, tag, remaining bytes, expected Lower Address, the completion space
-// it still holds and its deadline. The read's worst case (its payload DWs and one completion
-// per 64-byte block) is reserved at the port's outbound completion buffer before it is
-// forwarded, and an entry that ends returns what its completions did not use. Completion heads
-// look their entry up here, and the router registers the result and checks the completion in the
-// next cycle. A hand visits one entry per cycle for timeouts, containment and quarantine release,
-// and a failed entry answers the requester with a completion without data before it is
-// quarantined.
+// Every peer read of a device below this port takes an entry here with its requester ID, tag,
+// remaining bytes, expected Lower Address, the completion space it holds and its deadline. Its
+// worst case (payload DWs and one completion per 64-byte block) is reserved at the port's
+// outbound completion buffer before it is forwarded, and an ended entry returns what its
+// completions did not use. Completion heads look their entry up here, and the router checks them
+// a cycle later against the registered result. A hand visits one entry per cycle for timeouts,
+// containment and quarantine release, and a failed entry answers the requester with a completion
+// without data before it is quarantined.
 
 module tcl_p2p_reads
   import tcl_pkg::*;

@@ -1,13 +1,12 @@
 // Peer-to-peer router
 //
 // Device requests that hit another port's memory window come in from the source port's receive
-// parser, and completions for requester IDs below another port come in from the completing
-// port. Posted requests and completions are buffered whole, then every egress port picks among
-// the other ports by weighted round-robin for each class. A peer read takes an entry and a
-// reservation of its worst-case completions at the requester port before it is forwarded. A
-// completion at the head of its buffer looks its entry up in one cycle and is checked against
-// the registered entry in the next, and a read that times out or loses its target is answered
-// from the entry with a completion without data.
+// parser, and completions for requester IDs below another port from the completing port. Posted
+// requests and completions are buffered whole, then every egress port picks among the other
+// ports by weighted round-robin for each class. A peer read takes an entry and a reservation of
+// its worst-case completions at the requester port before it is forwarded, and its completions
+// are looked up in one cycle and checked against the registered entry in the next. A read that
+// times out or loses its target is answered from the entry with a completion without data.
 
 module tcl_p2p_router
   import tcl_pkg::*;

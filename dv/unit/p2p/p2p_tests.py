@@ -748,14 +748,15 @@ async def table_target_dies(dut):
         cpl.lower_address = lower_address(request)
         bench.expect("cpl", 0, ("answer", index), cpl)
     bench.model.contained[2] = True
-    # The hand passes every entry in ENTRIES cycles and the answers leave one a cycle
-    limit = 2 * ENTRIES + 16
-    for _ in range(limit):
+    # The hand passes every entry in ENTRIES cycles, and each answer follows its entry
+    limit = ENTRIES + 16
+    for cycles in range(1, limit + 1):
         await bench.cycle()
         if len(answer_of(bench, 0)) == ENTRIES:
             break
     assert len(answer_of(bench, 0)) == ENTRIES, \
         f"{len(answer_of(bench, 0))} of {ENTRIES} answers within {limit} cycles"
+    cocotb.log.info(f"{ENTRIES} answers within {cycles} cycles of the containment")
     await bench.drain()
     assert (bench.reserved_dws[0], bench.reserved_tlps[0]) == (0, 0), "reservation kept"
     bench.model.contained[2] = False
