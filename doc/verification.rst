@@ -210,7 +210,7 @@ tests live in ``dv/unit`` and ``dv/common``.
    * - Peer-to-peer router (``dv/unit/p2p``)
      - ``decode_windows``, ``forward_every_pair``, ``congested_egress_weights``,
        ``peer_read_reserve``, ``peer_read_target_dies``, ``requester_contained``,
-       ``table_full``, ``tag_reuse_after_timeout``,
+       ``table_full``, ``table_target_dies``, ``tag_reuse_after_timeout``,
        ``bad_last_beat``, ``completer_error_status``, ``disabled_pairs``,
        ``containment_source_and_target``, ``reset_in_traffic``, ``register_block``,
        ``random_traffic`` on four-port builds of 512 and 256 bits
