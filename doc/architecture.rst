@@ -1070,7 +1070,9 @@ buffer therefore holds at most 4 KiB of read data in flight, about 6% of the lin
 entries match it for reads of 128 bytes, so the buffer and not the table limits every read of
 128 bytes or more. Filling the link would take about 128 KiB of buffer per port, which is not
 built (interface specification, section Peer throughput, with the figures per read size).
-The four tables hold about 12,000 flops, against about 3,000 with 8 entries. A completion
+After generic synthesis (``make synth-size``) a table of 32 entries is 31,908 cells and 3,113
+flops, against 9,088 and 836 with 8 entries. The router grows from 126,915 to 219,251 cells,
+which adds about 8% to the block's 1.1 million generic cells with four ports. A completion
 compares its key with the 32 entries of its requester port and registers the entry it found,
 and the checks and the egress arbitration take the next cycle (DR-35), so a completion waits
 one cycle at the head of its source buffer.
