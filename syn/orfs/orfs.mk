@@ -12,8 +12,13 @@ TCL_BUFFER_KIB ?= 64
 TCL_AXI_ID_BITS ?= 8
 
 ORFS_VARIANT = p$(TCL_PORTS)_d$(TCL_DATA_BITS)_t$(TCL_TAGS)_b$(TCL_BUFFER_KIB)_i$(TCL_AXI_ID_BITS)
+# ABC maps with the flow's area script. Its speed script had not mapped the host front end of
+# the default build after an hour on the machine, and the setup repair of placement works on
+# the mapped netlist either way.
+SYNTH_ABC_AREA ?= 1
+
 ORFS_MAKE = $(MAKE) --no-print-directory -C $(ORFS_BUILD) -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(ORFS_ROOT)/syn/orfs/config.mk NUM_CORES=$(ORFS_CORES) \
+	DESIGN_CONFIG=$(ORFS_ROOT)/syn/orfs/config.mk NUM_CORES=$(ORFS_CORES) ABC_AREA=$(SYNTH_ABC_AREA) \
 	TCL_PORTS=$(TCL_PORTS) TCL_DATA_BITS=$(TCL_DATA_BITS) TCL_TAGS=$(TCL_TAGS) \
 	TCL_BUFFER_KIB=$(TCL_BUFFER_KIB) TCL_AXI_ID_BITS=$(TCL_AXI_ID_BITS)
 ORFS_LOGS = $(ORFS_BUILD)/logs/asap7/tcl_rc_syn/$(ORFS_VARIANT)
@@ -26,8 +31,9 @@ ORFS_PATHS_LOG = $(ORFS_LOGS)/tcl_paths_synth.log
 SYNTH_SUMMARY_CHECK = \
 	/^tcl_cells / { if ($$0 ~ /^tcl_cells [0-9]+$$/) cells++; else bad++ } \
 	/^tcl_macros / { if ($$0 ~ /^tcl_macros [0-9]+$$/) macros++; else bad++ } \
+	/^tcl_flops / { if ($$0 ~ /^tcl_flops [0-9]+$$/) flops++; else bad++ } \
 	/^tcl_slack / { if ($$0 ~ /^tcl_slack wns -?[0-9]+\.[0-9] tns -?[0-9]+\.[0-9] worst -?[0-9]+\.[0-9]$$/) slack++; else bad++ } \
-	END { exit !(cells == 1 && macros == 1 && slack == 1 && bad == 0) }
+	END { exit !(cells == 1 && flops == 1 && macros == 1 && slack == 1 && bad == 0) }
 
 .PHONY: synth
 synth:
@@ -44,7 +50,7 @@ synth:
 	rm -f $(ORFS_PATHS_LOG)
 	$(ORFS_MAKE) run RUN_SCRIPT=$(ORFS_ROOT)/syn/orfs/report_paths.tcl \
 		RUN_LOG_NAME_STEM=tcl_paths_synth TCL_ODB=1_synth.odb TCL_SDC=1_synth.sdc > /dev/null
-	@grep -E '^tcl_(cells|macros|slack) ' $(ORFS_TIMING_LOG)
+	@grep -E '^tcl_(cells|flops|macros|slack) ' $(ORFS_TIMING_LOG)
 	@grep '^tcl_path ' $(ORFS_PATHS_LOG) || { echo "synth: no named paths in $(ORFS_PATHS_LOG)"; exit 1; }
 	@grep -h '^Elapsed time' $(ORFS_LOGS)/1_1_yosys_canonicalize.log $(ORFS_LOGS)/1_2_yosys.log \
 		| sed 's/^/synth: /' || { echo "synth: no run time in $(ORFS_LOGS)"; exit 1; }

@@ -10,6 +10,7 @@ set ::sta_recovery_removal_checks_enabled 0
 # Cells and macros
 set block [ord::get_db_block]
 set cells 0
+set flops 0
 set macros {}
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
@@ -17,9 +18,13 @@ foreach inst [$block getInsts] {
     lappend macros "[$inst getName] [$master getName]"
   } elseif {![$master isFiller]} {
     incr cells
+    if {[$master isSequential]} {
+      incr flops
+    }
   }
 }
 puts "tcl_cells $cells"
+puts "tcl_flops $flops"
 puts "tcl_macros [llength $macros]"
 foreach macro [lsort $macros] {
   puts "tcl_macro $macro"
