@@ -83,24 +83,26 @@ buffered.
 Running it
 ----------
 
-``make synth`` synthesizes one build with the flow and prints its cell count, macro count,
+``make synth`` synthesizes one build with the flow and prints its cell, flop and macro counts,
 worst slack and TNS at WC, the slack of the named paths below and the run times of the two
 Yosys steps (see the build chapter). It runs outside CI and works in ``build/orfs``. With no
 arguments it synthesizes the default build, and a smaller build is picked on the command line,
 for example ``make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32 TCL_BUFFER_KIB=8
 TCL_AXI_ID_BITS=4`` for the min build (flow variant ``p1_d256_t32_b8_i4``).
 
-The SDC names the clock period through a Tcl variable, which the flow's period extraction for
-ABC does not read, so ABC mapped the runs below without a delay target (no ``-D`` in
-``1_2_yosys.log``). The slacks are those of OpenSTA on the mapped netlist and are not affected,
-but ABC may do better once it gets the period.
+The flow reads the period from ``set clk_period`` in the SDC and passes it to ABC as ``-D
+1876``, which ``1_2_yosys.log`` shows on its ``abc`` command line. ``make synth`` maps with the
+flow's area script (``ABC_AREA=1``, set by ``SYNTH_ABC_AREA`` in ``syn/orfs/orfs.mk``). With the
+speed script, ABC spent 55 minutes on the host front end of the default build alone, where the
+area script mapped all 15 kept modules in about 30 minutes. The slacks below are those of
+OpenSTA on the mapped netlist, before placement and its timing repair.
 
 Results
 -------
 
-The runs below started from commit ``cea995d`` of ``main`` on a shared machine (8 cores, load
-average about 30 from other jobs), with ``ORFS_CORES=4`` for the default build and
-``ORFS_CORES=2`` for the min build.
+The default build was synthesized with ``make synth`` from commit ``da829cd`` of ``main``, with
+the area script, on a machine shared with simulations (load average 12 to 25, 8 cores). The min
+build's figures are older: they come from commit ``cea995d`` with the speed script.
 
 .. list-table::
    :header-rows: 1
@@ -110,48 +112,105 @@ average about 30 from other jobs), with ``ORFS_CORES=4`` for the default build a
      - Default build (``make synth``)
      - Min build (``make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32 TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4``)
    * - Standard cells
-     - not finished
+     - 1,700,912
      - 286,847
    * - Flops
-     - not finished
+     - not counted by that run's report
      - 50,429
    * - Macros
-     - not finished
+     - 692
      - 118
    * - Worst setup slack at WC
-     - not finished
+     - -1098.9 ps
      - +61.2 ps
    * - WNS and TNS at WC
-     - not finished
+     - -1098.9 and -4,574,083 ps
      - 0 and 0
+   * - Endpoints below 0 and below 188 ps
+     - 17,930 and 26,920
+     - not counted
    * - Yosys run time (canonicalize and synthesis)
-     - first run stopped in ABC after 1 h 46 min
+     - 22 s and 1 h 9 min 24 s
      - 17 s and 25 min 48 s, of which 16 min 33 s in ABC
    * - Peak memory of Yosys
-     - 1.8 GB (first run, until it was stopped)
+     - 2.2 GB
      - 0.7 GB
 
-The default build has no figure yet. The first run shared the four ports, mapped the
-reassembly engine in about 5 minutes and the DMA master in about 2, and then stayed in ABC on
-the host front end (``tcl_host_frontend``, 105,000 generic cells, most of them the per-ID tables
-of ``tcl_ar_queue`` and ``tcl_id_target``) with about a third of a core. It was stopped 1 hour
-46 minutes after it started, 1 hour 30 minutes of it on that module. After 75 minutes we started
-a second run that also keeps the host front end's parts (``tcl_ar_queue``, ``tcl_id_target``,
-``tcl_host_write``, ``tcl_r_merge``, ``tcl_ar_decode``) and the larger parts of the router, the
-reassembly engine, the write engine and the ordering queues, 42 kept modules in all. It spent
-about 25 minutes in ABC on ``tcl_ar_queue`` and had mapped 10 of its 43 modules after 1 hour
-18 minutes, when the figures on this page were taken. Its result is not recorded here. ABC's
-speed script runs five rounds of ``&syn2``, ``&if -g`` and ``&synch2`` on each module, and the
-wide read multiplexers of the per-ID tables are where it spends its time, but we have not
-measured which step. The area script (``ABC_AREA = 1``) was not tried.
+The default build misses 533 MHz before placement. The failing endpoints fall into the groups
+below, by the kept modules of their start and end points, worst first. The router groups come
+from its read table as it was before the table grew to 32 entries and its completion lookup
+was registered, so they must be timed again on the current RTL.
 
-The worst path of the min build starts at the port's containment state (``tcl_contain``
-``state_o``), which fans out through an inverter to 37 loads, enters the inbound engine, runs
-through the completion handshake of the ordering queues and back into the inbound engine's
-non-posted FIFO (``u_np_lane.u_np_fifo``, the read-bank flop of its RAM), 30 cells deep in all.
-It meets 1876 ps with 61.2 ps to spare and no wire delay, so it is the first path to watch
-after placement. Registering the containment state where each unit samples it would take
-most of it away.
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 38 38
+
+   * - Worst slack
+     - Endpoints failing
+     - From
+     - To
+   * - -1098.9
+     - 1,996
+     - ``u_regs`` ``ctrl_o`` (port settings)
+     - router read tables (``gen_reads.u_reads``)
+   * - -953.1
+     - 5,348
+     - ``u_regs`` ``ctrl_o``
+     - router completion sources (``gen_source.u_cpl``)
+   * - -895.1
+     - 3,080
+     - ``u_regs`` ``ctrl_o``
+     - a port's ordering queues (``u_ob_order``)
+   * - -891.5
+     - 128
+     - ``u_regs`` ``ctrl_o``
+     - the event counters (``u_regs`` ``counter_q``)
+   * - -683.3
+     - 4,572
+     - a port's containment state (``u_contain`` ``state_o``)
+     - router posted sources (``gen_source.u_posted``)
+   * - -536.5
+     - 148
+     - the reassembly engine
+     - the reassembly engine
+   * - -469.5
+     - 1,024
+     - router non-posted sources (``gen_source.u_np``)
+     - a port's ordering queues
+   * - -413.7
+     - 97
+     - ``u_regs`` ``ctrl_o``
+     - router completion egress arbiters
+   * - -364.2
+     - 516
+     - ``u_regs`` ``ctrl_o``
+     - a port's error log (``report_q``)
+   * - -276.7 and -247.2
+     - 12
+     - ``u_regs`` ``ctrl_o``
+     - router ``cpl_route_q`` and ``cpl_drop_q``
+   * - -260.9
+     - 939
+     - a port's containment state
+     - a port's ordering queues
+   * - -151.2
+     - 44
+     - a port's containment state
+     - a port's inbound engine
+   * - -36.1
+     - 24
+     - a port's write engine
+     - the reassembly engine
+   * - -5.2
+     - 2
+     - a port's containment state
+     - a port's write engine
+
+The worst path starts at the secondary bus number of a port's settings, which the router
+compares with the requester ID of every peer completion to find its requester port, and runs
+about 90 cells through the completion lookup of the peer read table into the owed counts. Most
+groups start at a quasi-static setting or at the containment state, which the units use
+unregistered deep inside their logic.
 
 RAM macros
 ----------
@@ -366,35 +425,35 @@ group below on the current RTL, as ``tcl_path`` lines in ``tcl_paths_synth.log``
    * - APB decode into the counter clears (from ``apb_*`` to ``tcl_regs`` ``counter_q``)
      - ``apb_to_counters``
      - +377.3
-     - not run
+     - +337.2
    * - Any path into the counters
      - ``counter_clears``
      - +73.1
-     - not run
+     - -891.5
    * - Reassembly ready-FIFO pick (from ``tcl_reasm_order``)
      - ``ready_fifo_pick``
      - +1010.5
-     - not run
+     - +441.5
    * - ``s_axi_rready`` into the per-ID counts of ``tcl_id_target``
      - ``rready_to_id_counts``
      - +895.4
-     - not run
+     - +668.0
    * - Any path into the per-ID counts
      - ``id_count_tables``
      - +807.1
-     - not run
+     - +414.3
    * - ``rx_ready_o``
      - ``rx_ready``
      - +1069.7
-     - not run
+     - +1048.1
    * - Barrier compare at a queue head (from the ordering queues' FIFO heads)
      - ``queue_head_barrier``
      - +597.9
-     - not run
+     - +410.6
    * - Peer decode (from the receive parser through the peer router)
      - ``peer_decode``
      - +915.4
-     - not run
+     - +394.0
 
 Each group gives the worst path among all paths that match it, so the path named in the first
 column has at least that slack. In the min build the worst path from the queue heads ends in
@@ -525,10 +584,10 @@ What was not run
 
 Placement, clock tree synthesis, routing and the flow's repair steps were not run on the
 builds above, so there is no wire delay, no clock skew and no hold repair in these figures,
-and hold was not reported for the min build. The four-port default build did not finish
-synthesis, so it has no cell count, no slack and no figure for the named paths, and its RAM
-list comes from the generic synthesis of ``make synth-size``. Builds with more than 256 tags
-were not synthesized. Nothing in the RTL was refused by the flow. slang read every file and
+and hold was not reported for either build. The RAM list above comes from the generic
+synthesis of ``make synth-size``, and the flow's netlist of the default build has 692 macros
+against the 648 of that list, because its router had grown since. Builds with more than 256
+tags were not synthesized. Nothing in the RTL was refused by the flow. slang read every file and
 Yosys reported no problem in its check of the min build.
 
 Placement and routing

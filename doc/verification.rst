@@ -2279,19 +2279,13 @@ Known issues
      - A bounded check of depth 10, not a full proof, see Formal
    * - Cell ownership across the whole reassembly engine (``make formal``)
      - A bounded check of depth 12 that frees only held cells, not a full proof, see Formal
-   * - ``make synth`` on the full four-port build
-     - Missed. ``make synth`` with the hierarchy kept and the four ports sharing one module mapped
-       the reassembly engine and the DMA master and then stayed in ABC on the host front end until
-       it was stopped after 1 hour 46 minutes on a loaded machine. A second run that also keeps
-       the host front end's parts got past ``tcl_ar_queue`` after about 25 minutes in ABC and had
-       mapped 10 of its 43 modules when the figures were taken. There is no cell count and no
-       slack for the default build, and 533 MHz is shown only for the min build (see the timing
-       chapter)
-   * - Setup margin of the containment state
-     - The worst path of the min build (``make synth`` of that build) runs from a port's
-       containment state through the inbound engine and the ordering queues' completion
-       handshake back into the inbound engine, and meets 1876 ps with 61.2 ps to spare before
-       any wire delay
+   * - 533 MHz on the default build (``make synth``)
+     - Missed before placement. The default build synthesizes to 1,700,912 cells and 692
+       macros with a worst setup slack of -1098.9 ps and a TNS of -4,574,083 ps at WC (commit
+       ``da829cd``, area script), with 17,930 endpoints failing. The worst groups start at the
+       port settings of the register block and at a port's containment state and end in the
+       peer router, the ordering queues, the event counters and the error log (see the timing
+       chapter). The min build meets 1876 ps with 61.2 ps to spare (older RTL, speed script)
    * - Flop stores of whole beats
      - After generic synthesis (``make synth-size``) one default port holds 53,864 flops and
        the shared units 43,511, mostly 512-bit beats in skid buffers, FIFO read buffers, FIFOs

@@ -79,21 +79,20 @@ and an unthrottled TLP side.
 | Peer writes of 512 bytes between two ports | the link (92.4% of the data path) | 100% of the data path | `make target-peer-throughput` |
 | Peer reads at 2 us of target latency, 512, 256 and 128 bytes | the link | 3.74, 3.77 and 3.79 bytes per cycle (6.3%, 6.4% and 6.4% of the link), missed, bound by the 8 KiB peer completion reservation, whose 128 KiB link-rate size is not built | `make target-peer-throughput` |
 
-Synthesis through the OpenROAD flow on ASAP7 at 533 MHz, before placement, on commit `cea995d`
-of `main`:
+Synthesis through the OpenROAD flow on ASAP7 at 533 MHz, before placement. The default build
+misses the clock, and the paths that fail are listed in the timing chapter of the
+specification.
 
-| Build | Standard cells | Macros | Worst setup slack (WC) | TNS (WC) | Yosys time | Make target |
-| --- | --- | --- | --- | --- | --- | --- |
-| Default, four ports | not finished | 648 (`make synth-size`) | not finished | not finished | stopped in ABC after 1 h 46 min on 4 cores | `make synth` |
-| Min, one port, 256 bits, 32 tags, 8 KiB | 286,847 | 118 | +61.2 ps | 0 | 26 min on 2 cores | `make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32 TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4` |
+| Build | Commit, ABC script | Standard cells | Macros | Worst setup slack (WC) | TNS (WC) | Yosys time | Make target |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| Default, four ports | `da829cd`, area | 1,700,912 | 692 | -1098.9 ps | -4,574,083 ps | 1 h 10 min | `make synth` |
+| Min, one port, 256 bits, 32 tags, 8 KiB | `cea995d`, speed | 286,847 | 118 | +61.2 ps | 0 | 26 min on 2 cores | `make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32 TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4` |
 
 The synthesized netlist of the min build passes the top-level `smoke` test in Icarus Verilog,
 started from X in every flop and RAM, with every control output known at the first clock edge
-after reset (`make gate`, 17 minutes on the loaded machine).
-The default build's synthesis shares one module among the four ports and keeps the large units
-whole, but ABC did not finish the host front end's per-ID tables within the time the machine
-allowed. Its macro count comes from `make synth-size`, which also gives the size of every unit
-(see the timing chapter of the specification).
+after reset (`make gate`, 17 minutes on the loaded machine, on the older RTL of that build's
+figures). The default build's synthesis shares one module among the four ports and keeps the
+large units whole, so ABC maps one port once.
 
 Placement and routing (`make pnr`) take the block unit by unit through the same flow, each unit
 a variant of `syn/orfs/config.mk` and `syn/orfs/constraint.sdc`, at the default sizes where the
