@@ -42,13 +42,14 @@ Environment
        ready and valid throttling
    * - Host memory models (``dv/env/memory.py``)
      - ``FaultyMemory`` makes chosen addresses of the AXI RAM answer SLVERR, or DECERR, on R
-       and B, for the top-level and the inbound unit benches. ``TwoSlaveMemory`` is host memory
-       of two slaves behind an interconnect, with a latency per slave for reads and for writes.
-       By default the interconnect keeps one ID at one slave, so a burst whose ID has responses
-       outstanding at the other slave waits at the head of its channel with every burst behind
-       it. It can also send one ID's writes to both slaves at once and put only their B
-       responses back in order, so a write to a fast slave becomes visible before an earlier
-       one to a slow slave
+       and B. ``TwoSlaveMemory`` is host memory of two slaves interleaved by granule behind an
+       interconnect, with a latency per slave for reads and for writes. The interconnect keeps
+       one ID at one slave, so a burst whose ID has responses outstanding at the other slave
+       waits at the head of its channel with every burst behind it. It can also send one ID's
+       writes to both slaves at once and put only their B responses back in order, so a write
+       to a fast slave becomes visible before an earlier one to a slow slave. When both slaves
+       have R beats ready they take turns, so reads at different slaves interleave. Both models
+       serve the top-level and the inbound unit benches
    * - DMA master rules (``dv/model/dma.py``)
      - Every AR, R, AW and B handshake of the DMA master against the interface specification:
        INCR bursts of the full bus width inside 4 KB, one ARID per read slot that is never
@@ -591,7 +592,7 @@ The tests below cover device requests, messages, containment and error records.
        slave, alone and then while port 0 has a 4 KB read and port 2 three at the slow one.
        Each port's rate must stay within 5% of its rate alone, and every completion is
        checked against memory
-     - written, passing (45.5% and 45.2% alone, 45.3% and 50.1% with the slow reads)
+     - written, passing (45.6% and 45.3% alone, 45.3% and 50.2% with the slow reads)
    * - ``dma_throughput_two_slaves``
      - DR-22, 4 KB reads alternating between two slaves at 100 cycles of latency fill the link
        (``make target-dma-throughput``)

@@ -1,12 +1,10 @@
 """Host memory behind the DMA master: failing addresses, and two slaves behind an interconnect."""
 
-from collections import defaultdict, deque
+from collections import deque
 
 import cocotb
-from cocotb.triggers import RisingEdge
-from cocotbext.axi import AxiBus, AxiResp
-from cocotbext.axi.axi_channels import AxiARSink, AxiAWSink, AxiBSource, AxiRSource, AxiWSink
-from cocotbext.axi.memory import Memory
+from cocotb.triggers import FallingEdge, ReadOnly
+from cocotbext.axi import AxiResp
 
 from model.dma import PORT_BITS, DmaRules
 
@@ -58,183 +56,240 @@ class FaultyMemory:
         write_if.b_channel.send = send_b_with
 
 
-class Burst:
-    __slots__ = ("id", "address", "beats", "slave", "ready", "ops", "done")
+class TwoSlaveMemory:
+    """Host memory as two AXI slaves behind an interconnect, driven on an AXI master's bus.
 
-    def __init__(self, ident, address, beats, slave, ready):
-        self.id = ident
-        self.address = address
-        self.beats = beats
-        self.slave = slave
-        self.ready = ready
-        self.ops = []
-        self.done = -1
+    Slave 0 owns the even granules and slave 1 the odd ones. Like many real interconnects it
+    keeps one ID at one slave at a time: an AR whose ID still has reads open at the other slave
+    waits, and holds its channel. AW does the same while serialize_writes is set. With it clear,
+    writes of one ID go to both slaves at once and only their B responses are put back in AW
+    order, as in the failing case of DR-21.
 
-
-class TwoSlaveMemory(Memory):
-    """Host memory as two AXI slaves behind an interconnect, on the DMA master's bus.
-
-    The interconnect sends a burst to the slave that `select(address)` names. Like many real
-    interconnects it keeps one ID at one slave at a time: a burst whose ID still has responses
-    outstanding at the other slave waits at the head of its address channel, and every later
-    burst waits behind it. With serialize_writes clear, writes of one ID go to both slaves at
-    once and only their B responses are put back in AW order, as in the failing case of DR-21.
-
-    A slave answers a read `read_latency[slave]` cycles after its AR, and makes a write visible
-    and answers it `write_latency[slave]` cycles after its last W beat, in order and pipelined.
-    The R channel carries one beat a cycle with no interleaving inside a burst.
+    A slave makes a write visible and answers it write_latency[slave] cycles after its last W
+    beat, one write a cycle in its own order. A read's first beat leaves read_latency[slave]
+    cycles after its AR, and each slave sends one beat a cycle. When both slaves have a beat
+    ready they take turns, so R beats of reads at different slaves interleave.
     """
 
-    def __init__(self, tb, size=1 << 20, select=None, read_latency=(0, 0), write_latency=(0, 0),
-                 serialize_writes=True):
-        super().__init__(size)
-        dut = tb.dut
-        self.tb = tb
-        self.beat_bytes = tb.build.beat_bytes
-        self.select = select if select is not None else (lambda address: (address >> 12) & 1)
+    def __init__(self, dut, size, clock, reset, granule=4096, read_latency=(0, 0),
+                 write_latency=(0, 0), serialize_writes=True, prefix="m_axi", error=None):
+        self.dut = dut
+        self.size = size
+        self.clock = clock
+        self.reset = reset
+        self.granule = granule
         self.read_latency = list(read_latency)
         self.write_latency = list(write_latency)
         self.serialize_writes = serialize_writes
-        bus = AxiBus.from_prefix(dut, "m_axi")
-        clock, reset = dut.clk, dut.rst_n
-        self.ar = AxiARSink(bus.read.ar, clock, reset, False)
-        self.r = AxiRSource(bus.read.r, clock, reset, False)
-        self.aw = AxiAWSink(bus.write.aw, clock, reset, False)
-        self.w = AxiWSink(bus.write.w, clock, reset, False)
-        self.b = AxiBSource(bus.write.b, clock, reset, False)
-        for channel in (self.ar, self.r, self.aw, self.w, self.b):
-            channel.queue_occupancy_limit = 2
-        self.reads = [deque(), deque()]
-        self.writes = [deque(), deque()]
-        self.b_order = defaultdict(deque)
-        self.read_open = {}
-        self.write_open = {}
-        self.waits = []
-        self.visible = []
-        tb.clock.samplers.append(self._step)
-        cocotb.start_soon(self._take_ar())
-        cocotb.start_soon(self._take_aw())
-        cocotb.start_soon(self._send_r())
-        cocotb.start_soon(self._send_b())
+        self.prefix = prefix
+        self.error = error
+        self.data = bytearray(size)
+        self.beat_bytes = len(self._signal("rdata")) // 8
+        self.cycle = 0
+        self.visible_log = []
+        self.ar_log = []
+        self.aw_log = []
+        self.r_log = []
+        self._clear()
+        cocotb.start_soon(self._run())
 
-    # One ID at one slave at a time
+    def _clear(self):
+        self.writes = deque()
+        self.w_beats = deque()
+        self.open_writes = {}
+        self.slave_write_free = [0, 0]
+        self.b_pending = []
+        self.b_current = None
+        self.reads = [deque(), deque()]
+        self.slave_read_free = [0, 0]
+        self.open_reads = {}
+        self.r_current = None
+        self.r_turn = 0
+
+    def _signal(self, name):
+        return getattr(self.dut, f"{self.prefix}_{name}")
+
+    def _report(self, problem):
+        if self.error is None:
+            raise AssertionError(problem)
+        self.error(problem)
+
+    def slave(self, address):
+        return (address // self.granule) & 1
+
+    def read(self, address, length):
+        return bytes(self.data[address:address + length])
+
+    def write(self, address, data):
+        self.data[address:address + len(data)] = data
+
+    def mid_burst_switches(self):
+        """R beats that follow a beat of another ID whose burst had not ended."""
+        return sum(1 for previous, beat in zip(self.r_log, self.r_log[1:])
+                   if beat[1] != previous[1] and not previous[2])
+
     @staticmethod
     def _blocked(table, ident, slave):
-        entry = table.get(ident)
-        return entry is not None and entry[0] != slave and entry[1] > 0
+        return any(other != slave and count for other, count in table.get(ident, {}).items())
 
-    @staticmethod
-    def _open(table, ident, slave):
-        entry = table.get(ident)
-        count = entry[1] if entry is not None and entry[0] == slave else 0
-        table[ident] = (slave, count + 1)
+    def _idle_outputs(self):
+        for name in ("awready", "wready", "bvalid", "arready", "rvalid"):
+            self._signal(name).value = 0
 
-    @staticmethod
-    def _close(table, ident):
-        slave, count = table[ident]
-        table[ident] = (slave, count - 1)
-
-    async def _wait_turn(self, table, ident, slave, channel):
-        start = self.tb.cycle
-        edge = RisingEdge(self.tb.dut.clk)
-        while self._blocked(table, ident, slave):
-            await edge
-        if self.tb.cycle > start:
-            self.waits.append((channel, ident, slave, start, self.tb.cycle))
-
-    async def _take_ar(self):
+    async def _run(self):
+        sig = self._signal
+        self._idle_outputs()
         while True:
-            ar = await self.ar.recv()
-            ident = int(ar.arid)
-            address = int(ar.araddr)
-            slave = self.select(address)
-            await self._wait_turn(self.read_open, ident, slave, "AR")
-            self._open(self.read_open, ident, slave)
-            self.reads[slave].append(Burst(ident, address, int(ar.arlen) + 1, slave,
-                                           self.tb.cycle + self.read_latency[slave]))
+            await FallingEdge(self.clock)
+            self.cycle += 1
 
-    async def _take_aw(self):
-        while True:
-            aw = await self.aw.recv()
-            ident = int(aw.awid)
-            address = int(aw.awaddr)
-            slave = self.select(address)
-            if self.serialize_writes:
-                await self._wait_turn(self.write_open, ident, slave, "AW")
-                self._open(self.write_open, ident, slave)
-            burst = Burst(ident, address, int(aw.awlen) + 1, slave, 0)
-            self.b_order[ident].append(burst)
-
-            # W beats follow AW order. The bytes become visible when the slave answers.
-            aligned = address - address % self.beat_bytes
-            for index in range(burst.beats):
-                w = await self.w.recv()
-                strobe = int(w.wstrb)
-                data = int(w.wdata).to_bytes(self.beat_bytes, "little")
-                base = aligned + index * self.beat_bytes
-                burst.ops += [((base + lane) % self.size, data[lane])
-                              for lane in range(self.beat_bytes) if strobe >> lane & 1]
-                if bool(int(w.wlast)) != (index == burst.beats - 1):
-                    self.tb.model.error(f"DMA W beat {index} of the burst at {address:#x}: "
-                                        f"WLAST {int(w.wlast)}")
-            burst.ready = self.tb.cycle + self.write_latency[slave]
-            self.writes[slave].append(burst)
-
-    def _oldest_ready(self, queues):
-        now = self.tb.cycle
-        ready = [queue[0] for queue in queues if queue and queue[0].ready <= now]
-        return min(ready, key=lambda burst: burst.ready) if ready else None
-
-    async def _send_r(self):
-        edge = RisingEdge(self.tb.dut.clk)
-        while True:
-            burst = self._oldest_ready(self.reads)
-            if burst is None:
-                await edge
+            # Everything in flight is dropped in reset, and the contents stay
+            if not int(self.reset.value):
+                self._clear()
+                self._idle_outputs()
                 continue
-            aligned = burst.address - burst.address % self.beat_bytes
-            for index in range(burst.beats):
-                beat = self.r._transaction_obj()
-                beat.rid = burst.id
-                beat.rdata = int.from_bytes(self.read(aligned + index * self.beat_bytes,
-                                                      self.beat_bytes), "little")
-                beat.rresp = AxiResp.OKAY
-                beat.rlast = int(index == burst.beats - 1)
-                await self.r.send(beat)
-            self.reads[burst.slave].popleft()
 
-    async def _send_b(self):
-        edge = RisingEdge(self.tb.dut.clk)
-        while True:
-            heads = [queue[0] for queue in self.b_order.values() if queue and queue[0].done >= 0]
-            if not heads:
-                await edge
+            aw_ready = 0
+            if int(sig("awvalid").value):
+                address = int(sig("awaddr").value) % self.size
+                aw_ready = int(not (self.serialize_writes and self._blocked(
+                    self.open_writes, int(sig("awid").value), self.slave(address))))
+            sig("awready").value = aw_ready
+            sig("wready").value = 1
+            ar_ready = 0
+            if int(sig("arvalid").value):
+                address = int(sig("araddr").value) % self.size
+                ar_ready = int(not self._blocked(self.open_reads, int(sig("arid").value),
+                                                 self.slave(address)))
+            sig("arready").value = ar_ready
+            self._drive_b()
+            self._drive_r()
+            await ReadOnly()
+            self._sample(aw_ready, ar_ready)
+
+    def _sample(self, aw_ready, ar_ready):
+        sig = self._signal
+
+        # AW, with the granules of the same ID's writes still waiting for B
+        if aw_ready and int(sig("awvalid").value):
+            ident = int(sig("awid").value)
+            address = int(sig("awaddr").value) % self.size
+            slave = self.slave(address)
+            waiting = [write for write in list(self.writes) + self.b_pending
+                       if write["id"] == ident] + (
+                [self.b_current] if self.b_current and self.b_current["id"] == ident else [])
+            self.aw_log.append((self.cycle, ident, address,
+                                {write["address"] // self.granule for write in waiting}))
+            self.writes.append(dict(id=ident, address=address, beats=int(sig("awlen").value) + 1,
+                                    slave=slave, data=[]))
+            self.open_writes.setdefault(ident, {}).setdefault(slave, 0)
+            self.open_writes[ident][slave] += 1
+
+        # W beats follow AW order and may come ahead of their AW
+        if int(sig("wvalid").value):
+            self.w_beats.append((int(sig("wdata").value), int(sig("wstrb").value),
+                                 int(sig("wlast").value)))
+        while self.writes and self.w_beats:
+            write = self.writes[0]
+            beat = self.w_beats.popleft()
+            write["data"].append(beat)
+            last = len(write["data"]) == write["beats"]
+            if beat[2] != last:
+                self._report(f"DMA W beat {len(write['data']) - 1} of the burst at "
+                             f"{write['address']:#x}: WLAST {beat[2]}")
+            if last:
+                self.writes.popleft()
+                slave = write["slave"]
+                visible = max(self.cycle + self.write_latency[slave],
+                              self.slave_write_free[slave] + 1)
+                self.slave_write_free[slave] = visible
+                write["visible"] = visible
+                self.b_pending.append(write)
+
+        if self.b_current is not None and int(sig("bready").value):
+            write = self.b_current
+            self.b_current = None
+            self.open_writes[write["id"]][write["slave"]] -= 1
+
+        if ar_ready and int(sig("arvalid").value):
+            ident = int(sig("arid").value)
+            address = int(sig("araddr").value) % self.size
+            slave = self.slave(address)
+            beats = int(sig("arlen").value) + 1
+            start = max(self.cycle + self.read_latency[slave], self.slave_read_free[slave])
+            self.slave_read_free[slave] = start + beats
+            self.reads[slave].append(dict(id=ident, address=address, beats=beats, sent=0,
+                                          start=start))
+            self.open_reads.setdefault(ident, {}).setdefault(slave, 0)
+            self.open_reads[ident][slave] += 1
+            self.ar_log.append((self.cycle, ident, address, beats))
+
+        if self.r_current is not None and int(sig("rready").value):
+            slave, read = self.r_current
+            self.r_current = None
+            self.r_log.append((self.cycle, read["id"], int(read["sent"] + 1 == read["beats"])))
+            read["sent"] += 1
+            if read["sent"] == read["beats"]:
+                self.reads[slave].popleft()
+                self.open_reads[read["id"]][slave] -= 1
+        self._perform()
+
+    def _perform(self):
+        """Writes reach memory at their visible cycle, in each slave's order."""
+        for write in self.b_pending:
+            if write.get("done") or write["visible"] > self.cycle:
                 continue
-            burst = min(heads, key=lambda head: head.done)
-            response = self.b._transaction_obj()
-            response.bid = burst.id
-            response.bresp = AxiResp.OKAY
-            self.b_order[burst.id].popleft()
-            await self.b.send(response)
+            write["done"] = True
+            for index, (data, strobe, _) in enumerate(write["data"]):
+                base = write["address"] - write["address"] % self.beat_bytes
+                base += index * self.beat_bytes
+                for lane in range(self.beat_bytes):
+                    if strobe >> lane & 1:
+                        self.data[(base + lane) % self.size] = (data >> (8 * lane)) & 0xFF
+            self.visible_log.append((self.cycle, write["address"], write["id"]))
 
-    def _step(self, cycle):
-        # Each slave finishes its writes in order, and a finished write is visible at once
-        for queue in self.writes:
-            while queue and queue[0].ready <= cycle:
-                burst = queue.popleft()
-                for address, value in burst.ops:
-                    self.mem[address] = value
-                burst.done = cycle
-                self.visible.append((cycle, burst.address, burst.beats))
+    def _drive_b(self):
+        sig = self._signal
+        if self.b_current is None:
+            # B responses of one ID leave in AW order, whatever order the slaves finish in
+            seen = set()
+            for write in self.b_pending:
+                if write["id"] in seen:
+                    continue
+                seen.add(write["id"])
+                if write.get("done"):
+                    self.b_current = write
+                    self.b_pending.remove(write)
+                    break
+        if self.b_current is not None:
+            sig("bvalid").value = 1
+            sig("bid").value = self.b_current["id"]
+            sig("bresp").value = 0
+        else:
+            sig("bvalid").value = 0
 
-        # An ID's responses are back when the master takes RLAST or B
-        dut = self.tb.dut
-        if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value) \
-                and int(dut.m_axi_rlast.value):
-            self._close(self.read_open, int(dut.m_axi_rid.value))
-        if self.serialize_writes and int(dut.m_axi_bvalid.value) \
-                and int(dut.m_axi_bready.value):
-            self._close(self.write_open, int(dut.m_axi_bid.value))
+    def _drive_r(self):
+        sig = self._signal
+        if self.r_current is None:
+            for turn in range(2):
+                slave = (self.r_turn + turn) % 2
+                queue = self.reads[slave]
+                if queue and queue[0]["start"] + queue[0]["sent"] <= self.cycle:
+                    self.r_current = (slave, queue[0])
+                    self.r_turn = 1 - slave
+                    break
+        if self.r_current is None:
+            sig("rvalid").value = 0
+            return
+        _, read = self.r_current
+        base = read["address"] - read["address"] % self.beat_bytes
+        base += read["sent"] * self.beat_bytes
+        value = int.from_bytes(self.read(base % self.size, self.beat_bytes), "little")
+        sig("rvalid").value = 1
+        sig("rid").value = read["id"]
+        sig("rdata").value = value
+        sig("rresp").value = 0
+        sig("rlast").value = int(read["sent"] + 1 == read["beats"])
 
 
 def watch_dma_rules(tb):

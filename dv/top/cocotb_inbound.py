@@ -1552,8 +1552,8 @@ def _page(slave, index):
 
 
 async def _start_two_slaves(dut, **memory):
-    tb = Testbench(dut, host_memory=lambda bench: TwoSlaveMemory(bench, size=MEMORY_SIZE,
-                                                                 **memory))
+    tb = Testbench(dut, host_memory=lambda bench: TwoSlaveMemory(
+        dut, MEMORY_SIZE, dut.clk, dut.rst_n, error=bench.model.error, **memory))
     tb.model.containment.built = True
     await tb.start(timeout_ticks=40, tick_prescaler=0)
     tb.model.containment.accept_completions = True
@@ -1687,7 +1687,7 @@ async def dma_throughput_two_slaves(dut):
 async def dma_throughput_write_round_trip(dut):
     """DR-26: device writes of MPS bytes at MPS 128, 256 and 512 fill the link when every B
     comes back 533 cycles (1 us) after the last W beat of its write."""
-    tb, rules = await _start_two_slaves(dut, select=lambda address: 0,
+    tb, rules = await _start_two_slaves(dut, granule=MEMORY_SIZE,
                                         write_latency=(B_ROUND_TRIP, B_ROUND_TRIP))
     port = 0
     w = BeatCycles(tb, dut.m_axi_wvalid, dut.m_axi_wready)

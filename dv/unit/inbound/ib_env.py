@@ -8,9 +8,10 @@ from collections import deque
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
-from cocotbext.axi import AxiBus, AxiRam, AxiResp
+from cocotbext.axi import AxiBus, AxiRam
 from cocotbext.pcie.core.tlp import Tlp
 
+from env.memory import FaultyMemory
 from ib_model import HostMemory, hdr_bytes
 
 MEM_SIZE = 1 << 20
@@ -198,7 +199,7 @@ class InboundEnv:
         self.memory = HostMemory(MEM_SIZE)
         self.beat_bytes = data_bits // 8
         self.bad_beats = set()
-        self.decerr = False
+        self.faults = None
 
     async def start(self, memory=None):
         top = self.top
@@ -216,53 +217,15 @@ class InboundEnv:
                 logging.getLogger(name).setLevel(logging.WARNING)
             self.ram.write_if.log.setLevel(logging.WARNING)
             self.ram.read_if.log.setLevel(logging.WARNING)
-            self._install_errors()
+            self.faults = FaultyMemory(
+                self.ram, lambda address: (address % MEM_SIZE) // self.beat_bytes in self.bad_beats)
         else:
             self.ram = memory
-            cocotb.start_soon(memory.run())
         data = bytes(self.rng.getrandbits(8) for _ in range(MEM_SIZE))
         self.ram.write(0, data)
         self.memory.write(0, data)
         await self.reset()
         cocotb.start_soon(self.run())
-
-    def _install_errors(self):
-        """Beats in bad_beats answer SLVERR, on reads and on writes."""
-        env = self
-        read_if = self.ram.read_if
-        write_if = self.ram.write_if
-        original_read = read_if._read
-        original_write = write_if._write
-
-        async def read(address, length):
-            if (address % MEM_SIZE) // env.beat_bytes in env.bad_beats:
-                raise ValueError("bad beat")
-            return await original_read(address, length)
-
-        async def write(address, data):
-            if (address % MEM_SIZE) // env.beat_bytes in env.bad_beats:
-                raise ValueError("bad beat")
-            return await original_write(address, data)
-
-        read_if._read = read
-        write_if._write = write
-
-        # With decerr set, the failing beats answer DECERR instead
-        r_send = read_if.r_channel.send
-        b_send = write_if.b_channel.send
-
-        async def send_r(r):
-            if env.decerr and int(r.rresp) == AxiResp.SLVERR:
-                r.rresp = AxiResp.DECERR
-            await r_send(r)
-
-        async def send_b(b):
-            if env.decerr and int(b.bresp) == AxiResp.SLVERR:
-                b.bresp = AxiResp.DECERR
-            await b_send(b)
-
-        read_if.r_channel.send = send_r
-        write_if.b_channel.send = send_b
 
     async def reset(self, cycles=4):
         top = self.top

@@ -8,8 +8,8 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from cocotbext.pcie.core.tlp import CplStatus, Tlp, TlpType
 from cocotbext.pcie.core.utils import PcieId
 
+from env.memory import TwoSlaveMemory
 from ib_env import MEM_SIZE, InboundEnv, pack_beats, tlp_beats
-from ib_slaves import TwoSlaveMemory
 from ib_model import (IRQ_INTX, IRQ_MSI, MSG_ERR, check_cpl, expected_read_cpls, mem_read,
                       mem_write, message_header, write_mask)
 
@@ -64,7 +64,8 @@ class Scenario:
         env.ports[port].send(tlp)
         self.log.append(("read", port, address, length))
         mps = 128 << env.ports[port].mps_code
-        error = CplStatus.UR if env.decerr else CplStatus.CA
+        decode_error = env.faults is not None and env.faults.decode_error
+        error = CplStatus.UR if decode_error else CplStatus.CA
         want = expected_read_cpls(tlp, env.memory, mps, env.bad_beats, env.beat_bytes, error)
         for item in want:
             item["alternatives"] = []
@@ -368,7 +369,7 @@ async def unsupported_and_malformed(dut):
 
 async def run_axi_errors(dut, seed, decerr):
     env = await make_env(dut, seed)
-    env.decerr = decerr
+    env.faults.decode_error = decerr
     rng = env.rng
     scenario = Scenario(env)
     env.set_pause(0.2)
@@ -677,7 +678,7 @@ async def posted_pass_blocked_reads(dut):
 
 async def make_slaves_env(dut, seed, **options):
     env = InboundEnv(dut, seed, data_bits=len(dut.m_axi_rdata))
-    memory = TwoSlaveMemory(dut, MEM_SIZE, **options)
+    memory = TwoSlaveMemory(dut, MEM_SIZE, dut.clk_i, dut.rst_ni, **options)
     await env.start(memory)
     return env, memory
 
@@ -701,7 +702,7 @@ def middle_busy(cycles):
 
 
 async def write_depth(dut, mps_code, count, seed):
-    env, _ = await make_slaves_env(dut, seed, granule=MEM_SIZE, b_latency=(533, 533))
+    env, _ = await make_slaves_env(dut, seed, granule=MEM_SIZE, write_latency=(533, 533))
     rng = env.rng
     port = env.ports[0]
     port.mps_code = mps_code
@@ -739,8 +740,8 @@ async def write_depth_slow_b_512(dut):
 
 async def flag_after_data(dut, ordered, seed):
     """Pairs of a 512-byte buffer on slave 0 and a 16-byte flag on slave 1, slave 0 slow."""
-    env, memory = await make_slaves_env(dut, seed, granule=4096, b_latency=(300, 10),
-                                        serialize=False)
+    env, memory = await make_slaves_env(dut, seed, granule=4096, write_latency=(300, 10),
+                                        serialize_writes=False)
     rng = env.rng
     port = env.ports[0]
     port.dut.write_order_i.value = int(ordered)
@@ -781,7 +782,7 @@ async def unordered_writes_two_slaves(dut):
 
 
 async def ordered_write_rate(dut, ordered, granule_code, seed):
-    env, _ = await make_slaves_env(dut, seed, granule=MEM_SIZE, b_latency=(60, 60))
+    env, _ = await make_slaves_env(dut, seed, granule=MEM_SIZE, write_latency=(60, 60))
     rng = env.rng
     port = env.ports[0]
     port.dut.write_order_i.value = int(ordered)
