@@ -167,12 +167,16 @@ tests live in ``dv/unit`` and ``dv/common``.
      - written
    * - Receive parser (``dv/unit/link``)
      - ``random_tlps``, ``random_tlps_wide``, ``back_to_back``, ``reset_in_traffic``, with
-       completions, requests, messages, poisoned and malformed TLPs sorted into their paths
+       completions, requests, messages, poisoned and malformed TLPs sorted into their paths, and
+       ``late_faults`` and ``late_faults_wide``, with requests whose payload ends early or late
+       or whose middle beat is short, so the fault shows only after sop
      - written
    * - Inbound engine, completer and DMA master (``dv/unit/inbound``)
      - ``reads_every_size`` (every size class and alignment, MPS 128 to 512, checked for RCB 64
        and 128), ``writes_and_reads`` (byte enables, zero-length reads and writes, reads after
-       writes), ``messages_in_posted_order``, ``unsupported_and_malformed``, ``axi_errors``,
+       writes), ``read_byte_enables`` (every single-DW enable pattern, sparse and zero-length
+       ones included, and every first and last enable pair of longer reads),
+       ``messages_in_posted_order``, ``unsupported_and_malformed``, ``axi_errors``,
        ``axi_decerr``, ``containment_with_dma_in_flight``, ``reset_in_traffic``,
        ``throughput_64``, ``throughput_512``, ``throughput_4096``, ``throughput_4096_mps128``,
        ``write_throughput_128``, ``write_throughput_512``, ``dma_weights``,
@@ -210,8 +214,10 @@ tests live in ``dv/unit`` and ``dv/common``.
      - written
    * - Peer-to-peer router (``dv/unit/p2p``)
      - ``decode_windows``, ``forward_every_pair``, ``congested_egress_weights``,
-       ``peer_read_reserve``, ``peer_read_target_dies``, ``requester_contained``,
-       ``table_full``, ``table_target_dies``, ``tag_reuse_after_timeout``,
+       ``peer_read_reserve``, ``peer_read_target_dies``, ``timeout_byte_enables`` (the CA
+       answer of a timed-out read carries the Byte Count of its enables, sparse and zero-length
+       ones included), ``requester_contained``, ``table_full``, ``table_target_dies``,
+       ``tag_reuse_after_timeout``,
        ``bad_last_beat``, ``completer_error_status``, ``disabled_pairs``,
        ``containment_source_and_target``, ``reset_in_traffic``, ``register_block``,
        ``random_traffic`` on four-port builds of 512 and 256 bits
@@ -231,7 +237,8 @@ tests live in ``dv/unit`` and ``dv/common``.
      - written
    * - Common blocks (``dv/common``)
      - FIFO, skid buffer, RAM wrappers, realigner, arbiters, counters and reset synchronizer, as
-       the common blocks document lists
+       the common blocks document lists. ``fifo_wrap`` runs each FIFO build without clears until
+       both pointers have wrapped twice
      - written
    * - Error and containment model (``dv/model``)
      - ``test_containment_model.py`` (severity reset, mask, messages, flush answers, local

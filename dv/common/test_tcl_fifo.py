@@ -105,6 +105,14 @@ async def fifo_full_rate(dut):
         assert pops >= 400 // 2 - 2, f"{pops} pops in 400 cycles"
 
 
+@cocotb.test()
+async def fifo_wrap(dut):
+    """Without clears, both pointers wrap at least twice, so the deep FIFO reads from its last
+    word as well."""
+    depth = int(dut.Depth.value)
+    pushes, pops = await drive(dut, 2 * depth + 200, 95, 95, 0, 14)
+    assert pops >= 2 * depth, f"{pops} pops, two wraps need {2 * depth}"
+
 CONFIGS = {
     "flop_d4": dict(Width=16, Depth=4, FallThrough=0, UseRam=0),
     "flop_d1": dict(Width=8, Depth=1, FallThrough=0, UseRam=0),

@@ -58,9 +58,11 @@ class Scenario:
                             env.memory.read(dw_start, len(want["data"])))
         return tlp
 
-    def read(self, port, address, length, tc=0, attr=0):
+    def read(self, port, address, length, tc=0, attr=0, enables=None):
         env = self.env
         tlp = mem_read(DEVICE_ID + port, address, length, self.next_tag(port), tc, attr)
+        if enables is not None:
+            tlp.first_be, tlp.last_be = enables
         env.ports[port].send(tlp)
         self.log.append(("read", port, address, length))
         mps = 128 << env.ports[port].mps_code
@@ -193,6 +195,29 @@ async def writes_and_reads(dut):
     scenario.credits_balanced()
 
 
+
+@cocotb.test()
+async def read_byte_enables(dut):
+    """Reads with every single-DW byte enable pattern, sparse ones included, and multi-DW reads
+    with every legal first and last enable pair, answered with the bytes the enables span."""
+    env = await make_env(dut, 16)
+    rng = env.rng
+    scenario = Scenario(env)
+    for port in env.ports:
+        port.gap = 0.1
+    ends = (0b1000, 0b1100, 0b1110, 0b1111)
+    for first_be in range(16):
+        port = first_be % 2
+        scenario.read(port, random_address(rng, 4, port) & ~3, 4, enables=(first_be, 0))
+    for first_be in ends:
+        for last_be in (0b0001, 0b0011, 0b0111, 0b1111):
+            port = rng.randrange(2)
+            length = 4 * rng.choice((2, 3, 17, 40))
+            address = random_address(rng, length, port) & ~3
+            scenario.read(port, address, length, enables=(first_be, last_be))
+    await env.drain()
+    scenario.check()
+    scenario.credits_balanced()
 
 def set_msi_window(env, base, limit):
     for port in env.ports:

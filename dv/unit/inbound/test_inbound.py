@@ -20,6 +20,7 @@ BUILDS = {
 TESTS = [
     ("data512", "reads_every_size", ()),
     ("data512", "writes_and_reads", ()),
+    ("data512", "read_byte_enables", ()),
     ("data512", "messages_in_posted_order", ()),
     ("data512", "unsupported_and_malformed", ()),
     ("data512", "axi_errors", ()),

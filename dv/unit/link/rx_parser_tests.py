@@ -174,6 +174,31 @@ def build_case(rng, beat_dws):
     return judge_request(hdr, dws, pack_beats(hdr, dws, beat_dws), beat_dws)
 
 
+def faulty_request(rng, beat_dws):
+    """A request with data whose payload ends early or late, or whose middle beat is short, so
+    the parser only finds the fault after sop."""
+    tlp = Tlp()
+    tlp.fmt_type = rng.choice((TlpType.FETCH_ADD, TlpType.CAS, TlpType.MEM_WRITE_64))
+    tlp.requester_id = PcieId.from_int(rng.randrange(65536))
+    tlp.tag = rng.randrange(256)
+    fault = rng.choice(("short", "long", "middle"))
+    if fault == "middle":
+        length = rng.randrange(2 * beat_dws + 1, 3 * beat_dws)
+    else:
+        length = rng.randrange(beat_dws + 2, 3 * beat_dws)
+    address = (rng.randrange(1 << 20) << 12) | 1 << 36
+    tlp.set_addr_be_data(address, bytes(rng.getrandbits(8) for _ in range(4 * length)))
+    hdr = hdr_to_int(tlp.pack_header())
+    dws = payload_dws(tlp)
+    split = None
+    if fault == "short":
+        dws = dws[:-rng.randrange(1, length - beat_dws)]
+    elif fault == "long":
+        dws += [rng.getrandbits(32) for _ in range(rng.randrange(1, 20))]
+    else:
+        split = 1
+    return judge_request(hdr, dws, pack_beats(hdr, dws, beat_dws, split), beat_dws)
+
 MPS_CODE = 2
 MAIN_COUNTS = ("forwarded", "malformed", "peer", "dropped", "posted", "np")
 IB_MEM_WRITE, IB_MEM_READ, IB_MSG_INTX, IB_MSG_ERR, IB_UNSUPPORTED = 0, 1, 2, 3, 4
@@ -489,6 +514,31 @@ async def random_tlps_wide(dut):
         bench.add(build_case(bench.rng, bench.beat_dws))
     await bench.run(40000)
     assert min(bench.counts[key] for key in MAIN_COUNTS) > 10
+
+
+async def late_faults_on(dut, seed, **options):
+    bench = await make_bench(dut, seed, **options)
+    for _ in range(160):
+        if bench.rng.random() < 0.5:
+            bench.add(faulty_request(bench.rng, bench.beat_dws))
+        else:
+            bench.add(build_case(bench.rng, bench.beat_dws))
+    await bench.run(20000)
+    dut._log.info("%s", bench.counts)
+    assert bench.counts["malformed"] > 40
+
+
+@cocotb.test()
+async def late_faults(dut):
+    """Requests whose payload faults show only after sop, between ordinary TLPs. A non-posted
+    one gives its credits back at eop."""
+    await late_faults_on(dut, 45)
+
+
+@cocotb.test()
+async def late_faults_wide(dut):
+    """The same on the 256-bit build."""
+    await late_faults_on(dut, 46, name="u_rx_parser_wide", beat_dws=8)
 
 
 @cocotb.test()

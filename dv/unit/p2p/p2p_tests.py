@@ -10,6 +10,8 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.pcie.core.tlp import CplStatus, Tlp, TlpType
 from cocotbext.pcie.core.utils import PcieId
 
+from model.peer import request_bytes
+
 PORTS = 4
 DATA_BITS = int(cocotb.plusargs.get("data_bits", 512))
 BEAT_BYTES = DATA_BITS // 8
@@ -657,6 +659,31 @@ async def peer_read_target_dies(dut):
         assert (bench.reserved_dws[port], bench.reserved_tlps[port]) == (0, 0), \
             f"port {port} still holds {bench.reserved_dws[port]} DWs, " \
             f"{bench.reserved_tlps[port]} completions"
+
+
+@cocotb.test()
+async def timeout_byte_enables(dut):
+    """A read that times out is answered with CA for exactly the bytes its enables ask for,
+    including sparse enables in one DW and a zero-length read."""
+    bench = await make_bench(dut, 14)
+    shapes = [(1, 0b0000, 0), (1, 0b1000, 0), (1, 0b0100, 0), (1, 0b0010, 0), (1, 0b1001, 0),
+              (1, 0b0110, 0), (1, 0b0011, 0), (2, 0b1000, 0b0001), (2, 0b1100, 0b0011),
+              (3, 0b1110, 0b0111), (5, 0b1111, 0b1111)]
+    for tag, (dws, first_be, last_be) in enumerate(shapes):
+        request = bench.read_request(0, 1, size=4, tag=20 + tag,
+                                     address=window(1)[0] + 0x200 + 0x44 * tag)
+        request.length = dws
+        request.first_be = first_be
+        request.last_be = last_be
+        bench.send("np", 0, request, 1)
+        bench.expect("np", 1, 0, request)
+        await bench.drain()
+        first, count = request_bytes(request)
+        expect_answer(bench, 0, request, 1, CplStatus.CA, count, first & 0x7F)
+        await bench.tick([0], bench.timeout[0] + 1)
+        await bench.drain()
+    assert bench.timeouts[0] == len(shapes)
+    assert (bench.reserved_dws[0], bench.reserved_tlps[0]) == (0, 0), "reservation kept"
 
 
 @cocotb.test()
