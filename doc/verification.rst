@@ -1240,9 +1240,21 @@ writes ``build/coverage-report/merged.info`` with ``--write-info`` and checks th
 ``dv/coverage/check_coverage.py``, which prints a line per file. It counts the lines and
 branches of every file in ``rtl/`` except the macro simulation models in ``rtl/asap7/``, summed
 over every unit and top-level bench of the CI set, and fails below 90% of either, when a run of
-``make test`` left no data file, or when a cover point was never hit. Exclusions are listed in
-``dv/coverage/exclusions.tsv``, one row per line range with its reason, and the file holds no
-row today.
+``make test`` left no data file, or when a cover point was never hit.
+
+Exclusions are listed in ``dv/coverage/exclusions.tsv``, one row per line range with its reason.
+A row applies to every instance of its file, so a range is excluded only where no instance can
+take or count the branch. The rows are of four kinds:
+
+* the clear arms of ``tcl_fifo`` and ``tcl_read_buffer``, because every instance in the shipped
+  RTL ties ``clear_i`` low (the FIFO's own testbench still drives it),
+* selects whose condition is fixed at elaboration, such as ``Pack > 1`` in ``tcl_ram_1r1w``,
+  where each instance takes one arm and never the other,
+* the macro sizing functions of ``tcl_common_pkg``, which only parameter expressions call,
+* ``if`` arms in functions that end in a ``return``, which Verilator 5.052 never counts. In a
+  small test such an arm counted zero although it ran every other cycle. The byte enable
+  functions among them are checked through their results by ``read_byte_enables`` and
+  ``timeout_byte_enables``.
 
 A figure below its limit, or a point that the CI set does not hit yet, can be listed in
 ``dv/coverage/known_misses.tsv`` with its reason. Such a miss is a known issue and does not fail
@@ -1258,18 +1270,25 @@ written beside it, a listed point must still exist, and every miss that is not l
      - Limit
      - Result
    * - Lines of the shipped RTL
-     - 97.0% (3,950 of 4,072)
+     - 99.1% (3,914 of 3,949)
      - 90%
      - met
    * - Branches of the shipped RTL
-     - 86.6% (15,816 of 18,263)
+     - 91.0% (15,108 of 16,602)
      - 90%
-     - missed, listed
+     - met
    * - Cover points
      - 108 of 152 hit in that run, and every point with the runs of the tests added or
        extended since in place of their old runs, not yet in a whole ``make test``
      - every point
      - met on those runs
+
+The line and branch figures come from the data of one ``make test`` on 8 cores, with the runs
+of the unit, common-block and DMA tests changed since then replaced by new runs, and with the
+exclusions above. The top-level tests added since for the cover points are not in that data.
+Without the exclusions the same data gives 97.1% of the lines and 86.7% of the branches (15,825
+of 18,263). Most branches still missed sit in the instances of the top-level builds, which only
+top-level tests reach.
 
 Cover points are SVA cover properties in the RTL and in bind modules under ``dv/tb``
 (``tcl_cover_*.sv``), which look into the units and are compiled into the top-level bench. Their
@@ -2273,10 +2292,9 @@ Known issues
      - 200 beats of 64 bytes (12.5 KiB) on a 512-bit build against 8 KiB in the RAM plan,
        because a short posted TLP still takes a whole beat
    * - ``make coverage``
-     - Branch coverage of the CI set is 86.6% against the 90% limit, listed with its floor in
-       ``dv/coverage/known_misses.tsv``, and the holes are to be closed with tests. Lines are
-       at 97.0%, above the limit. Both figures are from the run before the tests for the cover
-       points below were added or extended
+     - The line and branch figures of Coverage meet the limits on the data of one ``make test``
+       with the runs of some changed tests replaced by new ones. A whole ``make test`` and
+       ``make coverage`` of this tree have not been run yet
    * - 128 expiries in one tick of the shortest length
      - ``timeout_burst_under_load`` makes the case with a tick of 1024 cycles, twice the
        shortest. Its 128 reads take about 130 cycles to issue, and its probe read places the
