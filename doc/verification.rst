@@ -1243,8 +1243,9 @@ over every unit and top-level bench of the CI set, and fails below 90% of either
 ``make test`` left no data file, or when a cover point was never hit.
 
 Exclusions are listed in ``dv/coverage/exclusions.tsv``, one row per line range with its reason.
-A row applies to every instance of its file, so a range is excluded only where no instance can
-take or count the branch. The rows are of four kinds:
+A row applies to every instance of its file, so a range is excluded only where each arm on it
+is, in every instance, either taken whenever its line runs or never taken or counted at all. The
+rows are of four kinds:
 
 * the clear arms of ``tcl_fifo`` and ``tcl_read_buffer``, because every instance in the shipped
   RTL ties ``clear_i`` low (the FIFO's own testbench still drives it),
