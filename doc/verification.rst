@@ -42,13 +42,14 @@ Environment
        ready and valid throttling
    * - Host memory models (``dv/env/memory.py``)
      - ``FaultyMemory`` makes chosen addresses of the AXI RAM answer SLVERR, or DECERR, on R
-       and B, for the top-level and the inbound unit benches. ``TwoSlaveMemory`` is host memory
-       of two slaves behind an interconnect, with a latency per slave for reads and for writes.
-       By default the interconnect keeps one ID at one slave, so a burst whose ID has responses
-       outstanding at the other slave waits at the head of its channel with every burst behind
-       it. It can also send one ID's writes to both slaves at once and put only their B
-       responses back in order, so a write to a fast slave becomes visible before an earlier
-       one to a slow slave
+       and B. ``TwoSlaveMemory`` is host memory of two slaves interleaved by granule behind an
+       interconnect, with a latency per slave for reads and for writes. The interconnect keeps
+       one ID at one slave, so a burst whose ID has responses outstanding at the other slave
+       waits at the head of its channel with every burst behind it. It can also send one ID's
+       writes to both slaves at once and put only their B responses back in order, so a write
+       to a fast slave becomes visible before an earlier one to a slow slave. When both slaves
+       have R beats ready they take turns, so reads at different slaves interleave. Both models
+       serve the top-level and the inbound unit benches
    * - DMA master rules (``dv/model/dma.py``)
      - Every AR, R, AW and B handshake of the DMA master against the interface specification:
        INCR bursts of the full bus width inside 4 KB, one ARID per read slot that is never
@@ -166,12 +167,16 @@ tests live in ``dv/unit`` and ``dv/common``.
      - written
    * - Receive parser (``dv/unit/link``)
      - ``random_tlps``, ``random_tlps_wide``, ``back_to_back``, ``reset_in_traffic``, with
-       completions, requests, messages, poisoned and malformed TLPs sorted into their paths
+       completions, requests, messages, poisoned and malformed TLPs sorted into their paths, and
+       ``late_faults`` and ``late_faults_wide``, with requests whose payload ends early or late
+       or whose middle beat is short, so the fault shows only after sop
      - written
    * - Inbound engine, completer and DMA master (``dv/unit/inbound``)
      - ``reads_every_size`` (every size class and alignment, MPS 128 to 512, checked for RCB 64
        and 128), ``writes_and_reads`` (byte enables, zero-length reads and writes, reads after
-       writes), ``messages_in_posted_order``, ``unsupported_and_malformed``, ``axi_errors``,
+       writes), ``read_byte_enables`` (every single-DW enable pattern, sparse and zero-length
+       ones included, and every first and last enable pair of longer reads),
+       ``messages_in_posted_order``, ``unsupported_and_malformed``, ``axi_errors``,
        ``axi_decerr``, ``containment_with_dma_in_flight``, ``reset_in_traffic``,
        ``throughput_64``, ``throughput_512``, ``throughput_4096``, ``throughput_4096_mps128``,
        ``write_throughput_128``, ``write_throughput_512``, ``dma_weights``,
@@ -209,8 +214,10 @@ tests live in ``dv/unit`` and ``dv/common``.
      - written
    * - Peer-to-peer router (``dv/unit/p2p``)
      - ``decode_windows``, ``forward_every_pair``, ``congested_egress_weights``,
-       ``peer_read_reserve``, ``peer_read_target_dies``, ``requester_contained``,
-       ``table_full``, ``table_target_dies``, ``tag_reuse_after_timeout``,
+       ``peer_read_reserve``, ``peer_read_target_dies``, ``timeout_byte_enables`` (the CA
+       answer of a timed-out read carries the Byte Count of its enables, sparse and zero-length
+       ones included), ``requester_contained``, ``table_full``, ``table_target_dies``,
+       ``tag_reuse_after_timeout``,
        ``bad_last_beat``, ``completer_error_status``, ``disabled_pairs``,
        ``containment_source_and_target``, ``reset_in_traffic``, ``register_block``,
        ``random_traffic`` on four-port builds of 512 and 256 bits
@@ -230,7 +237,8 @@ tests live in ``dv/unit`` and ``dv/common``.
      - written
    * - Common blocks (``dv/common``)
      - FIFO, skid buffer, RAM wrappers, realigner, arbiters, counters and reset synchronizer, as
-       the common blocks document lists
+       the common blocks document lists. ``fifo_wrap`` runs each FIFO build without clears until
+       both pointers have wrapped twice
      - written
    * - Error and containment model (``dv/model``)
      - ``test_containment_model.py`` (severity reset, mask, messages, flush answers, local
@@ -591,7 +599,7 @@ The tests below cover device requests, messages, containment and error records.
        slave, alone and then while port 0 has a 4 KB read and port 2 three at the slow one.
        Each port's rate must stay within 5% of its rate alone, and every completion is
        checked against memory
-     - written, passing (45.5% and 45.2% alone, 45.3% and 50.1% with the slow reads)
+     - written, passing (45.6% and 45.3% alone, 45.3% and 50.2% with the slow reads)
    * - ``dma_throughput_two_slaves``
      - DR-22, 4 KB reads alternating between two slaves at 100 cycles of latency fill the link
        (``make target-dma-throughput``)
@@ -1232,9 +1240,22 @@ writes ``build/coverage-report/merged.info`` with ``--write-info`` and checks th
 ``dv/coverage/check_coverage.py``, which prints a line per file. It counts the lines and
 branches of every file in ``rtl/`` except the macro simulation models in ``rtl/asap7/``, summed
 over every unit and top-level bench of the CI set, and fails below 90% of either, when a run of
-``make test`` left no data file, or when a cover point was never hit. Exclusions are listed in
-``dv/coverage/exclusions.tsv``, one row per line range with its reason, and the file holds no
-row today.
+``make test`` left no data file, or when a cover point was never hit.
+
+Exclusions are listed in ``dv/coverage/exclusions.tsv``, one row per line range with its reason.
+A row applies to every instance of its file, so a range is excluded only where each arm on it
+is, in every instance, either taken whenever its line runs or never taken or counted at all. The
+rows are of four kinds:
+
+* the clear arms of ``tcl_fifo`` and ``tcl_read_buffer``, because every instance in the shipped
+  RTL ties ``clear_i`` low (the FIFO's own testbench still drives it),
+* selects whose condition is fixed at elaboration, such as ``Pack > 1`` in ``tcl_ram_1r1w``,
+  where each instance takes one arm and never the other,
+* the macro sizing functions of ``tcl_common_pkg``, which only parameter expressions call,
+* ``if`` arms in functions that end in a ``return``, which Verilator 5.052 never counts. In a
+  small test such an arm counted zero although it ran every other cycle. The byte enable
+  functions among them are checked through their results by ``read_byte_enables`` and
+  ``timeout_byte_enables``.
 
 A figure below its limit, or a point that the CI set does not hit yet, can be listed in
 ``dv/coverage/known_misses.tsv`` with its reason. Such a miss is a known issue and does not fail
@@ -1250,18 +1271,25 @@ written beside it, a listed point must still exist, and every miss that is not l
      - Limit
      - Result
    * - Lines of the shipped RTL
-     - 97.0% (3,950 of 4,072)
+     - 99.1% (3,914 of 3,949)
      - 90%
      - met
    * - Branches of the shipped RTL
-     - 86.6% (15,816 of 18,263)
+     - 91.0% (15,108 of 16,602)
      - 90%
-     - missed, listed
+     - met
    * - Cover points
      - 108 of 152 hit in that run, and every point with the runs of the tests added or
        extended since in place of their old runs, not yet in a whole ``make test``
      - every point
      - met on those runs
+
+The line and branch figures come from the data of one ``make test`` on 8 cores, with the runs
+of the unit, common-block and DMA tests changed since then replaced by new runs, and with the
+exclusions above. The top-level tests added since for the cover points are not in that data.
+Without the exclusions the same data gives 97.1% of the lines and 86.7% of the branches (15,825
+of 18,263). Most branches still missed sit in the instances of the top-level builds, which only
+top-level tests reach.
 
 Cover points are SVA cover properties in the RTL and in bind modules under ``dv/tb``
 (``tcl_cover_*.sv``), which look into the units and are compiled into the top-level bench. Their
@@ -2265,10 +2293,9 @@ Known issues
      - 200 beats of 64 bytes (12.5 KiB) on a 512-bit build against 8 KiB in the RAM plan,
        because a short posted TLP still takes a whole beat
    * - ``make coverage``
-     - Branch coverage of the CI set is 86.6% against the 90% limit, listed with its floor in
-       ``dv/coverage/known_misses.tsv``, and the holes are to be closed with tests. Lines are
-       at 97.0%, above the limit. Both figures are from the run before the tests for the cover
-       points below were added or extended
+     - The line and branch figures of Coverage meet the limits on the data of one ``make test``
+       with the runs of some changed tests replaced by new ones. A whole ``make test`` and
+       ``make coverage`` of this tree have not been run yet
    * - 128 expiries in one tick of the shortest length
      - ``timeout_burst_under_load`` makes the case with a tick of 1024 cycles, twice the
        shortest. Its 128 reads take about 130 cycles to issue, and its probe read places the

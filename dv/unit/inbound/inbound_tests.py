@@ -8,8 +8,8 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from cocotbext.pcie.core.tlp import CplStatus, Tlp, TlpType
 from cocotbext.pcie.core.utils import PcieId
 
+from env.memory import TwoSlaveMemory
 from ib_env import MEM_SIZE, InboundEnv, pack_beats, tlp_beats
-from ib_slaves import TwoSlaveMemory
 from ib_model import (IRQ_INTX, IRQ_MSI, MSG_ERR, check_cpl, expected_read_cpls, mem_read,
                       mem_write, message_header, write_mask)
 
@@ -58,13 +58,16 @@ class Scenario:
                             env.memory.read(dw_start, len(want["data"])))
         return tlp
 
-    def read(self, port, address, length, tc=0, attr=0):
+    def read(self, port, address, length, tc=0, attr=0, enables=None):
         env = self.env
         tlp = mem_read(DEVICE_ID + port, address, length, self.next_tag(port), tc, attr)
+        if enables is not None:
+            tlp.first_be, tlp.last_be = enables
         env.ports[port].send(tlp)
         self.log.append(("read", port, address, length))
         mps = 128 << env.ports[port].mps_code
-        error = CplStatus.UR if env.decerr else CplStatus.CA
+        decode_error = env.faults is not None and env.faults.decode_error
+        error = CplStatus.UR if decode_error else CplStatus.CA
         want = expected_read_cpls(tlp, env.memory, mps, env.bad_beats, env.beat_bytes, error)
         for item in want:
             item["alternatives"] = []
@@ -192,6 +195,29 @@ async def writes_and_reads(dut):
     scenario.credits_balanced()
 
 
+
+@cocotb.test()
+async def read_byte_enables(dut):
+    """Reads with every single-DW byte enable pattern, sparse ones included, and multi-DW reads
+    with every legal first and last enable pair, answered with the bytes the enables span."""
+    env = await make_env(dut, 16)
+    rng = env.rng
+    scenario = Scenario(env)
+    for port in env.ports:
+        port.gap = 0.1
+    ends = (0b1000, 0b1100, 0b1110, 0b1111)
+    for first_be in range(16):
+        port = first_be % 2
+        scenario.read(port, random_address(rng, 4, port) & ~3, 4, enables=(first_be, 0))
+    for first_be in ends:
+        for last_be in (0b0001, 0b0011, 0b0111, 0b1111):
+            port = rng.randrange(2)
+            length = 4 * rng.choice((2, 3, 17, 40))
+            address = random_address(rng, length, port) & ~3
+            scenario.read(port, address, length, enables=(first_be, last_be))
+    await env.drain()
+    scenario.check()
+    scenario.credits_balanced()
 
 def set_msi_window(env, base, limit):
     for port in env.ports:
@@ -368,7 +394,7 @@ async def unsupported_and_malformed(dut):
 
 async def run_axi_errors(dut, seed, decerr):
     env = await make_env(dut, seed)
-    env.decerr = decerr
+    env.faults.decode_error = decerr
     rng = env.rng
     scenario = Scenario(env)
     env.set_pause(0.2)
@@ -677,7 +703,7 @@ async def posted_pass_blocked_reads(dut):
 
 async def make_slaves_env(dut, seed, **options):
     env = InboundEnv(dut, seed, data_bits=len(dut.m_axi_rdata))
-    memory = TwoSlaveMemory(dut, MEM_SIZE, **options)
+    memory = TwoSlaveMemory(dut, MEM_SIZE, dut.clk_i, dut.rst_ni, **options)
     await env.start(memory)
     return env, memory
 
@@ -701,7 +727,7 @@ def middle_busy(cycles):
 
 
 async def write_depth(dut, mps_code, count, seed):
-    env, _ = await make_slaves_env(dut, seed, granule=MEM_SIZE, b_latency=(533, 533))
+    env, _ = await make_slaves_env(dut, seed, granule=MEM_SIZE, write_latency=(533, 533))
     rng = env.rng
     port = env.ports[0]
     port.mps_code = mps_code
@@ -739,8 +765,8 @@ async def write_depth_slow_b_512(dut):
 
 async def flag_after_data(dut, ordered, seed):
     """Pairs of a 512-byte buffer on slave 0 and a 16-byte flag on slave 1, slave 0 slow."""
-    env, memory = await make_slaves_env(dut, seed, granule=4096, b_latency=(300, 10),
-                                        serialize=False)
+    env, memory = await make_slaves_env(dut, seed, granule=4096, write_latency=(300, 10),
+                                        serialize_writes=False)
     rng = env.rng
     port = env.ports[0]
     port.dut.write_order_i.value = int(ordered)
@@ -781,7 +807,7 @@ async def unordered_writes_two_slaves(dut):
 
 
 async def ordered_write_rate(dut, ordered, granule_code, seed):
-    env, _ = await make_slaves_env(dut, seed, granule=MEM_SIZE, b_latency=(60, 60))
+    env, _ = await make_slaves_env(dut, seed, granule=MEM_SIZE, write_latency=(60, 60))
     rng = env.rng
     port = env.ports[0]
     port.dut.write_order_i.value = int(ordered)
