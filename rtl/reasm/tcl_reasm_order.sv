@@ -1,13 +1,14 @@
 // Per-ID order of the reassembly engine. Tags of one AXI ID form a chain in
 // issue order, and only the head of a chain may enter the ready FIFO, once it
-// is done. The next tag is promoted in the cycle after the head is picked, and
-// a tag that commits in the very cycle it is promoted is caught by a direct
-// compare, so it enters the FIFO exactly once. The tail of every ID sits in a
-// RAM, so a new tag is linked in the cycle after it issues, and a pick of the
-// tail in that cycle is compared directly. An open flag per ID says whether
-// that tail is still unpicked. The successor and the ID of every tag sit in
-// RAMs as well, read at the pop so that they are ready for the pick. A
-// configuration write joins no chain and enters the FIFO on its own once done.
+// is done. The pop of a head picks it and promotes the next tag in the same
+// cycle, so a done successor leaves in the cycle after. A tag that commits in
+// the very cycle it is promoted is caught by a direct compare, so it enters
+// the FIFO exactly once. The tail of every ID sits in a RAM, so a new tag is
+// linked in the cycle after it issues, and a pick of the tail in that cycle is
+// compared directly. An open flag per ID says whether that tail is still
+// unpicked. The successor and the ID of every tag sit in RAMs as well, read in
+// the cycle before the tag reaches the FIFO output. A configuration write
+// joins no chain and enters the FIFO on its own once done.
 module tcl_reasm_order #(
     parameter tcl_pkg::tcl_cfg_t Cfg = tcl_pkg::TclCfgDefault,
     localparam int unsigned Tags = Cfg.tags,
@@ -42,45 +43,48 @@ module tcl_reasm_order #(
   logic [TagBits-1:0] link_tail;
   logic               link_write;
   logic [TagBits-1:0] next_tag;
+  logic [TagBits-1:0] next_rdata;
   logic [ IdBits-1:0] pick_id;
   logic               tail_pick;
+  logic               upcoming_valid;
+  logic [TagBits-1:0] upcoming_tag;
+  logic               link_write_q;
+  logic [TagBits-1:0] link_waddr_q;
+  logic [TagBits-1:0] link_wdata_q;
 
-  logic               pick_q;
-  logic [TagBits-1:0] pick_tag_q;
   logic               pick;
   logic [TagBits-1:0] pick_tag;
   logic               pick_is_tail;
+  logic               successor;
   logic               promote;
   logic [TagBits-1:0] promote_tag;
   logic               promote_done;
   logic               chain_live;
   logic               push_commit;
   logic               push_promote;
+  logic               commit_at_head;
+  logic               commit_promoted;
+  logic [        1:0] push_stay;
+  logic [        1:0] push_popped;
 
-  // Pick and promotion, one cycle after the pop to keep the sequencer's pop
-  // decision off the chain lookups. The promoted tag's state then already
-  // shows a commit made in the pop cycle.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pick_q <= 1'b0;
-      pick_tag_q <= '0;
-    end else begin
-      pick_q <= ready_pop_i && ready_valid_o;
-      if (ready_pop_i) pick_tag_q <= ready_tag_o;
-    end
-  end
-
-  assign pick = pick_q;
-  assign pick_tag = pick_tag_q;
+  // Pick and promotion at the pop. The successor of the output tag was read in the cycle
+  // before, and the pushes are formed for both outcomes, so the sequencer's late pop decision
+  // only selects.
+  assign pick = ready_pop_i && ready_valid_o;
+  assign pick_tag = ready_tag_o;
   assign pick_is_tail = solo_q[pick_tag] || !has_next_q[pick_tag];
-  assign promote = pick && !pick_is_tail;
+  assign successor = ready_valid_o && !pick_is_tail;
+  assign promote = pick && successor;
   assign promote_tag = next_tag;
   assign promote_done = done_q[promote_tag];
 
   // A commit and a promotion of one tag in one cycle push once, on the commit side
-  assign push_commit = commit_valid_i &&
-      (at_head_q[commit_tag_i] || (promote && promote_tag == commit_tag_i));
-  assign push_promote = promote && promote_done;
+  assign commit_at_head = commit_valid_i && at_head_q[commit_tag_i];
+  assign commit_promoted = commit_valid_i && successor && promote_tag == commit_tag_i;
+  assign push_stay = {1'b0, commit_at_head};
+  assign push_popped = {successor && promote_done, commit_at_head || commit_promoted};
+  assign push_commit = ready_pop_i ? push_popped[0] : push_stay[0];
+  assign push_promote = ready_pop_i && push_popped[1];
 
   // Tail of the issuing ID, read in the issue cycle and used in the link cycle. The old tail
   // still leads a live chain only while its ID is open, and a chain whose tail is picked in the
@@ -156,8 +160,8 @@ module tcl_reasm_order #(
     end
   end
 
-  // ID of every chained tag, read with the popped tag. The popped tag is done, so it is never
-  // the one being issued.
+  // ID of every chained tag, read for the tag that reaches the FIFO output. That tag is done,
+  // so it is never the one being issued.
   tcl_ram_1r1w #(
       .Words          (Tags),
       .Bits           (IdBits),
@@ -168,42 +172,62 @@ module tcl_reasm_order #(
       .we_i   (chain_issue),
       .waddr_i(issue_tag_i),
       .wdata_i(issue_id_i),
-      .re_i   (ready_pop_i),
-      .raddr_i(ready_tag_o),
+      .re_i   (upcoming_valid),
+      .raddr_i(upcoming_tag),
       .rdata_o(pick_id)
   );
 
-  // Successor of every tag, read with the popped tag for the pick in the next cycle. A link
-  // to the popped tag made in the pop cycle is read through, while a link to the picked tag
-  // is never made in the pick cycle.
+  // Successor of every tag, read for the tag that reaches the FIFO output. A link to that tag
+  // made in the read cycle is forwarded from a register next to the RAM instead of through the
+  // wrapper's bypass, to keep its compare off the read address. A link made while the tag sits
+  // at the output is caught by the next read, and a link to the picked tag in the pick cycle
+  // goes to the new head instead.
   assign link_write = link_valid_q && chain_live;
 
   tcl_ram_1r1w #(
       .Words          (Tags),
       .Bits           (TagBits),
-      .ReadDuringWrite(tcl_common_pkg::RdwNewData)
+      .ReadDuringWrite(tcl_common_pkg::RdwUndefined)
   ) u_next (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .we_i   (link_write),
       .waddr_i(link_tail),
       .wdata_i(link_tag_q),
-      .re_i   (ready_pop_i),
-      .raddr_i(ready_tag_o),
-      .rdata_o(next_tag)
+      .re_i   (upcoming_valid),
+      .raddr_i(upcoming_tag),
+      .rdata_o(next_rdata)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_write_q <= 1'b0;
+      link_waddr_q <= '0;
+      link_wdata_q <= '0;
+    end else begin
+      link_write_q <= link_write;
+      if (link_write) begin
+        link_waddr_q <= link_tail;
+        link_wdata_q <= link_tag_q;
+      end
+    end
+  end
+
+  assign next_tag = link_write_q && link_waddr_q == ready_tag_o ? link_wdata_q : next_rdata;
 
   // Ready FIFO, two pushes per cycle
   tcl_reasm_ready #(
       .Cfg(Cfg)
   ) u_ready (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .push_valid_i ({push_promote, push_commit}),
-      .push_tag_i   ({promote_tag, commit_tag_i}),
-      .ready_valid_o(ready_valid_o),
-      .ready_tag_o  (ready_tag_o),
-      .ready_pop_i  (ready_pop_i)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .push_valid_i    ({push_popped, push_stay}),
+      .push_tag_i      ({promote_tag, commit_tag_i}),
+      .ready_valid_o   (ready_valid_o),
+      .ready_tag_o     (ready_tag_o),
+      .ready_pop_i     (ready_pop_i),
+      .upcoming_valid_o(upcoming_valid),
+      .upcoming_tag_o  (upcoming_tag)
   );
 
 `ifndef SYNTHESIS
@@ -262,6 +286,32 @@ module tcl_reasm_order #(
   issue_of_idle_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue_valid_i |-> !at_head_q[issue_tag_i]);
+
+  // The tag at the output had its successor and ID read in the cycle before, and a promotion
+  // takes the successor last linked to the picked tag
+  logic               lookup_q;
+  logic [TagBits-1:0] lookup_tag_q;
+  logic [TagBits-1:0] successor_q  [Tags];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_q <= 1'b0;
+      lookup_tag_q <= '0;
+      for (int unsigned tag = 0; tag < Tags; tag++) successor_q[tag] <= '0;
+    end else begin
+      lookup_q <= upcoming_valid;
+      lookup_tag_q <= upcoming_tag;
+      if (link_write) successor_q[link_tail] <= link_tag_q;
+    end
+  end
+
+  output_looked_up :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ready_valid_o |-> lookup_q && lookup_tag_q == ready_tag_o);
+
+  promote_takes_successor :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      promote |-> promote_tag == successor_q[pick_tag]);
 
   // Formal property, as proved in dv/formal/reasm_order. Every chained tag keeps its issue number
   // within its ID, and each ID's tags must leave the ready FIFO in that order.

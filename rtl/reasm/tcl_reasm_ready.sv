@@ -3,7 +3,8 @@
 // rest wait in two RAM banks taken in turn. A tag goes straight to the front
 // while the banks are empty, so it leaves one cycle after its push as from a
 // flop FIFO. Otherwise the front is refilled one tag per cycle, read early
-// enough that the front and the read in flight always hold two tags.
+// enough that the front and the read in flight always hold two tags. The pushes
+// may depend on the pop, so they come for both outcomes and the pop selects.
 module tcl_reasm_ready #(
     parameter tcl_pkg::tcl_cfg_t Cfg = tcl_pkg::TclCfgDefault,
     localparam int unsigned Tags = Cfg.tags,
@@ -11,12 +12,15 @@ module tcl_reasm_ready #(
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
-    // Pushes in order, either or both
-    input  logic [        1:0]              push_valid_i,
+    // Pushes in order, either or both, for a cycle without and with a pop
+    input  logic [        1:0][        1:0] push_valid_i,
     input  logic [        1:0][TagBits-1:0] push_tag_i,
     output logic                            ready_valid_o,
     output logic [TagBits-1:0]              ready_tag_o,
-    input  logic                            ready_pop_i
+    input  logic                            ready_pop_i,
+    // Output of the next cycle
+    output logic                            upcoming_valid_o,
+    output logic [TagBits-1:0]              upcoming_tag_o
 );
 
   localparam int unsigned Slots = 2;
@@ -28,70 +32,83 @@ module tcl_reasm_ready #(
   typedef logic [CountBits-1:0] count_t;
 
   // Front register
-  tag_t   [Slots-1:0] front_q;
-  logic   [      1:0] front_count_q;
-  tag_t   [Slots-1:0] front_d;
-  logic   [      1:0] front_count_d;
+  tag_t   [Slots-1:0]            front_q;
+  logic   [      1:0]            front_count_q;
+  tag_t   [Slots-1:0]            front_d;
+  logic   [      1:0]            front_count_d;
 
   // Banks
-  tag_t               write_slot_q;
-  tag_t               read_slot_q;
-  count_t             stored_q;
-  logic               in_flight_q;
-  logic               read_bank_q;
-  logic               read;
-  tag_t   [      1:0] bank_rdata;
-  tag_t               arriving;
+  tag_t                          write_slot_q;
+  tag_t                          read_slot_q;
+  count_t                        stored_q;
+  logic                          in_flight_q;
+  logic                          read_bank_q;
+  logic                          read;
+  tag_t   [      1:0]            bank_rdata;
+  tag_t                          arriving;
 
   // Pushes that go to the banks, in order
-  logic   [      1:0] direct;
-  logic   [      1:0] spill_valid;
-  tag_t   [      1:0] spill_tag;
-  logic   [      1:0] spills;
+  logic   [      1:0]            spill_valid;
+  tag_t   [      1:0]            spill_tag;
+  logic   [      1:0]            spills;
+
+  // Next state for a cycle without and with a pop
+  tag_t   [      1:0][Slots-1:0] outcome_front;
+  logic   [      1:0][      1:0] outcome_count;
+  logic   [      1:0][      1:0] outcome_spill_valid;
+  tag_t   [      1:0][      1:0] outcome_spill_tag;
 
   assign arriving = bank_rdata[read_bank_q];
 
   // Front after the pop, then the tag arriving from a bank, then direct pushes while the banks
   // are empty. A tag in flight is older than any push, and the banks are empty only when every
   // stored tag has left them.
-  always_comb begin
-    logic [1:0] fill;
-    front_d = front_q;
-    if (ready_pop_i) front_d[0] = front_q[1];
-    fill   = front_count_q - 2'(ready_pop_i);
-    direct = '0;
-    if (in_flight_q) begin
-      front_d[fill[0]] = arriving;
-      fill = fill + 1'b1;
-    end
-    for (int unsigned push = 0; push < 2; push++) begin
-      if (push_valid_i[push] && stored_q == '0 && fill < 2'(Slots)) begin
-        front_d[fill[0]] = push_tag_i[push];
+  for (genvar outcome = 0; outcome < 2; outcome++) begin : gen_outcome
+    logic [1:0] direct;
+
+    always_comb begin
+      logic [1:0] fill;
+      outcome_front[outcome] = front_q;
+      if (outcome == 1) outcome_front[outcome][0] = front_q[1];
+      fill   = front_count_q - 2'(outcome);
+      direct = '0;
+      if (in_flight_q) begin
+        outcome_front[outcome][fill[0]] = arriving;
         fill = fill + 1'b1;
-        direct[push] = 1'b1;
+      end
+      for (int unsigned push = 0; push < 2; push++) begin
+        if (push_valid_i[outcome][push] && stored_q == '0 && fill < 2'(Slots)) begin
+          outcome_front[outcome][fill[0]] = push_tag_i[push];
+          fill = fill + 1'b1;
+          direct[push] = 1'b1;
+        end
+      end
+      outcome_count[outcome] = fill;
+    end
+
+    always_comb begin
+      logic count;
+      outcome_spill_valid[outcome] = '0;
+      outcome_spill_tag[outcome]   = push_tag_i;
+      count                        = 1'b0;
+      for (int unsigned push = 0; push < 2; push++) begin
+        if (push_valid_i[outcome][push] && !direct[push]) begin
+          outcome_spill_valid[outcome][count] = 1'b1;
+          outcome_spill_tag[outcome][count]   = push_tag_i[push];
+          count                               = 1'b1;
+        end
       end
     end
-    front_count_d = fill;
   end
 
-  always_comb begin
-    logic count;
-    spill_valid = '0;
-    spill_tag   = push_tag_i;
-    count       = 1'b0;
-    for (int unsigned push = 0; push < 2; push++) begin
-      if (push_valid_i[push] && !direct[push]) begin
-        spill_valid[count] = 1'b1;
-        spill_tag[count]   = push_tag_i[push];
-        count              = 1'b1;
-      end
-    end
-  end
-
+  assign front_d = outcome_front[ready_pop_i];
+  assign front_count_d = outcome_count[ready_pop_i];
+  assign spill_valid = outcome_spill_valid[ready_pop_i];
+  assign spill_tag = outcome_spill_tag[ready_pop_i];
   assign spills = 2'(spill_valid[0]) + 2'(spill_valid[1]);
 
   // One bank read per cycle while the front and the read in flight hold fewer than two tags
-  assign read   = stored_q != '0 && front_count_d < 2'(Slots);
+  assign read = stored_q != '0 && front_count_d < 2'(Slots);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -157,7 +174,9 @@ module tcl_reasm_ready #(
   end
 
   assign ready_valid_o = front_count_q != '0;
-  assign ready_tag_o   = front_q[0];
+  assign ready_tag_o = front_q[0];
+  assign upcoming_valid_o = front_count_d != '0;
+  assign upcoming_tag_o = front_d[0];
 
 `ifndef SYNTHESIS
   front_bounded :

@@ -123,7 +123,22 @@ module tcl_reasm_order_fv #(
     end
   end
 
+  // Successor last linked behind every tag, which a promotion at the pop must take
+  tag_t successor_q[Tags];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned tag = 0; tag < Tags; tag++) successor_q[tag] <= '0;
+    end else if (dut.link_write) begin
+      successor_q[dut.link_tail] <= dut.link_tag_q;
+    end
+  end
+
   // Properties
+  promote_takes_successor :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !dut.promote || dut.promote_tag == successor_q[dut.pick_tag]);
+
   id_leaves_in_issue_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(pop && ready_tag == second && behind_q));

@@ -293,6 +293,36 @@ async def posted_barrier(dut):
 
 
 @cocotb.test()
+async def one_id_one_beat_stream(dut):
+    """Pieces of one beat on one ID, all done behind a late head, leave R at one per cycle."""
+    env = Env(dut, SEED + 12, latency=None)
+    await env.start()
+    count = 32
+    pieces = []
+    for _ in range(count):
+        piece = m.Piece(id=5, kind=m.MEM, addr=env.rng.randrange(0, 1 << 20, 64),
+                        size=6 if env.data_bytes == 64 else 5, beats=1)
+        env.add_piece(piece)
+        pieces.append(piece)
+    await env.run(400, until=lambda e: all(p.issued for p in pieces))
+    start = env.cycle + 2
+    for index, piece in enumerate(pieces[1:] + pieces[:1]):
+        env.inject.append((start + index, piece.completions[0]))
+    beats = []
+
+    def watch(env_):
+        if env_.get("rd_valid_o") and env_.rd_ready:
+            beats.append(env_.cycle)
+        return len(beats) == count
+
+    await env.run(2000, until=watch)
+    await env.drain()
+    span = beats[-1] - beats[0] + 1
+    dut._log.info("%d one-beat pieces of one ID left R in %d cycles", count, span)
+    assert span == count, f"{count} beats took {span} cycles"
+
+
+@cocotb.test()
 async def issue_meets_pick(dut):
     """A tag of one ID issues in the cycles around the pick of the only other tag of that ID,
     so the new tag is sometimes linked in the very cycle the old head is picked, and then

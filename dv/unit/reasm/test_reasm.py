@@ -31,6 +31,7 @@ TESTS = [
     ("data512", "contained_and_flush"),
     ("data512", "posted_barrier"),
     ("data512", "issue_meets_pick"),
+    ("data512", "one_id_one_beat_stream"),
     ("data512", "malformed_after_sop"),
     ("data512", "malformed_after_sop_all_ones"),
     ("data512", "expiry_before_first_completion"),
