@@ -9,21 +9,22 @@ LINK_SHARE = 31.5 / 34.1
 READ_BYTES = 256
 
 
-async def _r_busy(dut, name, ports, one_id):
+async def _r_busy(dut, name, ports, one_id, read_bytes=READ_BYTES):
     """With one_id, each port is read by a single ID of its own, because one ID spread over
-    several ports is serialized by the per-ID target rule."""
+    several ports is serialized by the per-ID target rule. Every run moves the same number of
+    beats."""
     tb = await new_testbench(dut)
     for device in tb.devices:
         device.latency = 800
         device.split = "rcb"
         device.rcb = 64
         device.order = "random"
-    beats = READ_BYTES // tb.build.beat_bytes
-    reads = 1600
+    beats = max(1, read_bytes // tb.build.beat_bytes)
+    reads = 1600 * READ_BYTES // read_bytes
     used = min(ports, tb.build.ports)
     for index in range(reads):
         port = index % used
-        tb.read(address_in(port, READ_BYTES * index), beats, arid=port if one_id else index % 256)
+        tb.read(address_in(port, read_bytes * index), beats, arid=port if one_id else index % 256)
     await tb.wait_idle(limit=200000)
     monitor = tb.monitor
     span = monitor.r_last - monitor.r_first + 1
@@ -53,6 +54,11 @@ async def r_busy_one_id_one_port(dut):
 @cocotb.test()
 async def r_busy_one_id_all_ports(dut):
     await _r_busy(dut, "r_busy_one_id_all_ports", 4, True)
+
+
+@cocotb.test()
+async def r_busy_one_id_one_port_64_bytes(dut):
+    await _r_busy(dut, "r_busy_one_id_one_port_64_bytes", 1, True, read_bytes=64)
 
 
 @cocotb.test()

@@ -44,6 +44,8 @@ CASES = [
     ("cocotb_targets", "r_busy_many_ids_all_ports", DEFAULT, []),
     ("cocotb_targets", "r_busy_one_id_one_port", DEFAULT, []),
     ("cocotb_targets", "r_busy_one_id_all_ports", DEFAULT, []),
+    ("cocotb_targets", "r_busy_one_id_one_port_64_bytes", DEFAULT,
+     known("256 tags of 64 bytes hold about a third of what 800 cycles of latency need")),
     ("cocotb_targets", "mrrs_throughput_128", DEFAULT,
      known("256 tags of 128 bytes hold about half of what 2 us of latency needs")),
     ("cocotb_targets", "mrrs_throughput_256", DEFAULT, []),
