@@ -39,15 +39,17 @@ script ``dv/murphi/plant_faults.py`` does the work and writes its table to
      - 4,286,041
      - 83 to 117 s
    * - ``tcl_reassembly``
-     - 895,840
-     - 2,214,586
-     - 191 to 297 s
+     - 902,568
+     - 2,230,402
+     - 158 s
 
 Most of the time goes into the liveness pass, which rumur runs after the state space has been
-explored. The times were taken in two runs while other builds shared the machine. The pipeline
-model came within a few seconds of the 300-second limit on the busier run, so on a loaded
-machine it must be cut down further (one fault kind per run, for example) or given a longer
-limit.
+explored. The message model's times were taken in two runs while other builds shared the
+machine. The pipeline model took 191 to 297 s in the same two runs, with the promotion one
+cycle after the pick, and came within a few seconds of the 300-second limit on the busier run.
+With the promotion in the pick cycle it was run once more, alone on a loaded machine, in 158 s.
+On a busier machine it may still need to be cut down further (one fault kind per run, for
+example) or given a longer limit.
 
 Message model
 =============
@@ -165,7 +167,7 @@ that frees a quarantined tag uses the same input, because the hand visits one ta
      - Input register, tag read and check-and-commit, with the last write forwarded
    * - Sequencer
      - Ready FIFO of tag, head cell and cell count, pick, promotion of the next tag of the ID
-       one cycle after the pick, RAM read, RAM output and R register
+       in the pick cycle, RAM read, RAM output and R register
    * - Device
      - For each tag, the cells still to send, so that late completions of a timed-out tag keep
        arriving while it is failed or quarantined
@@ -219,8 +221,7 @@ Properties of the pipeline model
      - A tag enters the ready FIFO at most once per life, is picked only after it entered once,
        and a complete or failed tag at the head of its ID is always in the ready FIFO.
    * - One head per ID
-     - Every ID with tags outstanding has exactly one head, except in the cycle between a pick
-       and its promotion.
+     - Every ID with tags outstanding has exactly one head.
    * - Exactly one response
      - Every life of a tag is answered once, with its beats in order.
    * - Progress
@@ -272,10 +273,9 @@ the rule as it was first written, the failing run is named by its entry in ``fau
        read times out.
      - ``cfg_read_completer_id``
    * - MF-5
-     - An issue to an ID in the cycle in which the ID's picked tail is promoted past (the pick
-       one cycle earlier found no next tag) makes the new tag the head. The issue and the
-       promotion are compared directly, like a commit and a promotion. The specification must
-       state this next to the commit compare.
+     - An issue to an ID in the cycle in which the ID's tail is picked (the pick finds no next
+       tag) makes the new tag the head. The issue and the promotion are compared directly, like
+       a commit and a promotion. The specification must state this next to the commit compare.
      - F5: the new tag is linked behind the picked tag, no tag of the ID is ever head again,
        and the ID hangs.
      - unit ``issue_meets_pick``

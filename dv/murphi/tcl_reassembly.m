@@ -140,8 +140,6 @@ var
   -- ready FIFO and R sequencer
   ready: array [tag_t] of ready_t;
   ready_count: 0..TAGS;
-  pick_pending: boolean;
-  pick_pending_tag: tag_t;
   sequencer: sequencer_t;
   ram_read: read_t;
   r_beat: beat_t;
@@ -184,7 +182,7 @@ end;
 
 function idle(): boolean;
 begin
-  if issues != ISSUES | ready_count != 0 | pick_pending | sequencer.active | ram_read.valid
+  if issues != ISSUES | ready_count != 0 | sequencer.active | ram_read.valid
      | r_beat.valid then
     return false;
   endif;
@@ -351,8 +349,6 @@ begin
 
   undefine ready;
   ready_count := 0;
-  pick_pending := false;
-  undefine pick_pending_tag;
   undefine sequencer;
   sequencer.active := false;
   undefine ram_read;
@@ -476,21 +472,19 @@ begin
   if reading then read_bank := bank_of(sequencer.current); endif;
   yield_read := false;
 
-  -- sequencer pick, and promotion of the next tag of the ID one cycle later
+  -- sequencer pick, and promotion of the next tag of the ID in the same cycle
   picked := !sequencer.active & ready_count > 0;
+  promoted := false;
+  empties := false;
   if picked then
     pick_tag := ready[0].tag;
     assert pushes[pick_tag] = 1 "picked tag entered the ready FIFO other than once";
     assert old_head[pick_tag] "picked tag is not at the head of its ID";
-  endif;
-  promoted := false;
-  empties := false;
-  if pick_pending then
-    id := request_id[pick_pending_tag];
-    empties := tail_valid[id] & tail[id] = pick_pending_tag;
+    id := request_id[pick_tag];
+    empties := tail_valid[id] & tail[id] = pick_tag;
     if !empties then
       promoted := true;
-      promote_tag := next[pick_pending_tag];
+      promote_tag := next[pick_tag];
     endif;
   endif;
 
@@ -648,12 +642,6 @@ begin
     if old_state[promote_tag] = COMPLETE | old_state[promote_tag] = FAILED then
       push_ready(promote_tag, dynamic[promote_tag]);
     endif;
-  endif;
-  pick_pending := picked;
-  if picked then
-    pick_pending_tag := pick_tag;
-  else
-    undefine pick_pending_tag;
   endif;
 
   undefine ram_read;
@@ -919,8 +907,7 @@ invariant "cell list in address order"
 invariant "one head per ID chain"
   forall i: id_t do
     heads_of(i) <= 1
-    & ((pending_of(i) > 0 & !(pick_pending & request_id[pick_pending_tag] = i))
-       -> heads_of(i) = 1)
+    & (pending_of(i) > 0 -> heads_of(i) = 1)
   end;
 
 invariant "settled head tag is in the ready FIFO"
