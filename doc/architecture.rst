@@ -426,16 +426,29 @@ RO) with the visible number. A tag whose number is visible goes on to the chains
 cycle, so the latency budget below is unchanged. Otherwise the tag and its number wait in the
 barrier queue, which releases its head once the number is visible, or at once while the port
 is contained, in a cycle with no direct commit. A held tag therefore holds back only tags of
-its own ID and later held tags, never a ready tag of another ID. The next tag of the ID is promoted in the cycle after the head is picked, not when the
-head ends, so tags of one ID stream back to back. A commit and a promotion of one tag in the
-same cycle are compared directly, so the tag enters the ready FIFO exactly once. The tail of
-every ID sits in a RAM, which is read in the cycle a tag issues, and the new tag is linked
+its own ID and later held tags, never a ready tag of another ID.
+
+The head of a chain is picked when the sequencer pops it from the ready FIFO, and the next tag
+of its ID is promoted in that same cycle, not when the head ends. A promoted tag that is
+already done enters the ready FIFO in the pop cycle and can be popped in the next one, so tags
+of one ID stream back to back, one-beat tags included. A commit and a promotion of one tag in
+the same cycle are compared directly, so the tag enters the ready FIFO exactly once. The tail
+of every ID sits in a RAM, which is read in the cycle a tag issues, and the new tag is linked
 behind it in the next cycle. The old tail still leads a live chain only while its ID is open.
 An ID opens when a tag is linked to it and closes when its tail is picked. A pick of the old
 tail in the link cycle is compared directly, and the new tag becomes the head of the chain.
-Each tag keeps a successor bit, so a pick tells from one flop whether it was the tail. The
-successor and the ID of a tag are read from their RAMs in the cycle it is popped from the ready
-FIFO, so they are ready at its pick. A link to the popped tag in that cycle is read through.
+Each tag keeps a successor bit, so a pick tells from one flop whether it was the tail.
+
+The successor and the ID of a tag are read from their RAMs in the cycle before the tag
+reaches the output of the ready FIFO. The FIFO tells us which tag its output will hold in the
+next cycle, and both RAMs are read at that address every cycle, so the successor of the output
+tag is settled before the sequencer decides to pop it. A link to that tag made in the read
+cycle is forwarded from a register beside the RAM. The pop itself comes late in the cycle,
+because it depends on the cell allocator's yield, so the FIFO forms its next state once for a
+cycle without a pop and once for a cycle with one (which includes the promoted tag), and the
+pop only selects between the two. For example, with tags 3, 8 and 12 of one ID all done and 3
+at the FIFO output, the successor RAM already shows 8 when 3 is popped. Tag 8 is pushed in that
+cycle, the RAMs are read at 8, and 8 is popped in the next cycle with 12 already shown.
 
 Failed tags go through the same sequencer, which emits the right number of beats with an error
 response and frees whatever cells the tag collected. The R merge takes whole tags from the ports
@@ -881,8 +894,8 @@ macros are our own behavioural models (``tcl_asap7_sram_model`` and
      - 1R1W, read at issue and written in the same cycle (old data on the read)
    * - ID chain successors and owners
      - One next tag and one AXI ID per tag
-     - Two 1R1W tables, written when a tag is linked or issued and read with the tag popped
-       from the ready FIFO
+     - Two 1R1W tables, written when a tag is linked or issued and read every cycle for the
+       tag that reaches the output of the ready FIFO
    * - ID chain flags and ready FIFO
      - Successor, head and done flag per tag, an open flag per AXI ID, 256 ready entries
      - Flops
@@ -1053,13 +1066,21 @@ With one AXI ID the figure is set by how the run starts, not by the sequencer. T
 1600 reads of 256 bytes, and the first 256 take every tag and cell within 256 cycles. Their
 completions return in random tag order, so after the first read's R beats R waits until the
 reads at the head of the ID's chain are complete, while the receive stream runs full. From then
-on R is busy in every cycle, because a picked tag promotes its successor in the next cycle and
-the sequencer streams 4-beat tags of one ID back to back. We sampled R, the receive stream,
+on R is busy in every cycle, because a popped tag promotes its successor in the same cycle and
+the sequencer streams tags of one ID back to back. We sampled R, the receive stream,
 issue, tags and cells in every cycle of the ``r_busy_one_id_one_port`` traffic. The first R
 beat came at cycle 951 and the last at 8242, and all 892 idle R cycles fell between cycles 951
-and 1966. Across seeds 1 to 5 the figure was 86.9% to 87.8%.
-Pieces of one beat of one ID stream at most one every other cycle, because the pick follows the
-pop by one cycle so that the successor can be read from its RAM.
+and 1966. Across seeds 1 to 5 the figure was 86.9% to 87.8%. With the promotion at the pop it
+is still 87.8% on seed 1, over the same 7292 cycles, because 4-beat tags streamed back to back
+with the promotion one cycle later too. The cycles are lost to the order in which the device
+returns the first 256 reads, and once R has caught up it cannot run ahead of the receive
+stream, which carries one beat per cycle as R does.
+
+Pieces of one beat of one ID (64-byte reads, FIXED bursts) leave the ready FIFO one per cycle
+too. They cannot keep R 85% busy at 800 cycles of latency, though, because each
+64-byte read holds a tag for the whole round trip. 85% would need about 720 tags in flight, and
+the 256 tags of the default build carry about a third of R
+(``r_busy_one_id_one_port_64_bytes`` measures 32.4%).
 
 Peer reads are not sized for the link. A peer read keeps its table entry and its reservation
 in the requester port's 8 KiB peer completion buffer for the whole round trip, and the
@@ -1071,4 +1092,9 @@ figures per read size.
 
 At 533 MHz a stage holds about one 32-bit add, so window decode, credit tests, byte count
 arithmetic and the realigners each get a registered stage. The cell list walk sustains one cell
-per cycle without a RAM read feeding its own address in the same cycle.
+per cycle without a RAM read feeding its own address in the same cycle. The per-ID chain walk
+does feed its own address. The successor read for the ready FIFO's output goes through the
+256-way mux of the done flags into the FIFO's next state, and that state's output tag is the
+next read address of the successor and ID RAMs. The path is the one that already ended in the
+front register, plus the RAM's address setup. If it misses timing, a second link table that
+skips one tag, as the cell links do, would let the walk read one tag ahead.

@@ -364,3 +364,32 @@ hold times and found the two cases below.
      - The architecture's budget says that the cut fills the link in the default build and
        gives the figure for a build with few tags.
      - none, the budget arithmetic
+
+Pick of one ID's tags
+=====================
+
+The fault below was found after the RTL was written, by reasoning over the per-ID order, and
+was first listed among the known issues. Its fix changes when the chains promote a tag, and it
+has not yet been reviewed by a reviewer who had no part in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-34
+     - One ID reads 64-byte lines (one-beat pieces, as from a core's cache line reads or a
+       FIXED burst). The successor of a popped tag was read from its RAM at the pop and promoted
+       one cycle later, so it reached the ready FIFO output two cycles after its predecessor. A
+       run of done tags of one ID left R at most every other cycle (32 one-beat pieces took 63
+       cycles).
+     - medium
+     - The successor and the ID of the tag that reaches the ready FIFO output are read in the
+       cycle before, so the pop picks the head and promotes its successor in the same cycle.
+       The FIFO forms its next state with and without the pop, and the pop only selects.
+     - unit ``one_id_one_beat_stream`` (32 pieces in 32 cycles),
+       ``r_busy_one_id_one_port_64_bytes``, ``make formal`` (``promote_takes_successor``)

@@ -461,10 +461,11 @@ several thousand bits that will spread across the block.
        state for one more stage, and extend the direct compare with a commit
        to that extra cycle. The RTL now has the successor bit, keeps the
        tails in a RAM and reads ``promote_done`` from a per-tag flop. The
-       successor now comes from a RAM read at the pop, and the ready FIFO
-       writes two RAM banks behind a front register instead of a 256-entry
-       flop array. Its slack on the current RTL is under Paths followed by
-       name (``ready_fifo_pick``).
+       successor now comes from a RAM read in the cycle before its tag
+       reaches the ready FIFO output, and the ready FIFO writes two RAM banks
+       behind a front register instead of a 256-entry flop array. Its slack
+       on the current RTL is under Paths followed by name
+       (``ready_fifo_pick``).
    * - ``rx_dw_count_i`` to ``tcl_rx_parser`` ``shape_bad_q``
      - +460.8
      - 607

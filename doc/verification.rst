@@ -137,8 +137,8 @@ tests live in ``dv/unit`` and ``dv/common``.
      - ``random_many_ids``, ``random_one_id``, ``same_cycle_commit_and_promotion``,
        ``back_to_back_one_tag``, ``expiry_every_cycle``, ``check_failures``,
        ``check_failures_all_ones``, ``latency``, ``reset_in_traffic``, ``contained_and_flush``,
-       ``posted_barrier``, ``issue_meets_pick``, ``malformed_after_sop``,
-       ``malformed_after_sop_all_ones``, ``expiry_before_first_completion``,
+       ``posted_barrier``, ``issue_meets_pick``, ``one_id_one_beat_stream``,
+       ``malformed_after_sop``, ``malformed_after_sop_all_ones``, ``expiry_before_first_completion``,
        ``free_fifo_refill``, ``cfg_writes``, ``cfg_writes_all_ones``, ``crs_retry``,
        ``barrier_passing``, on the 512-bit build, and ``random_many_ids``, ``latency``,
        ``expiry_every_cycle``, ``malformed_after_sop`` and ``crs_retry`` also on the 256-bit
@@ -412,6 +412,11 @@ well as the traffic, so they are how a dependence on initial values shows up.
      - R-busy target with many IDs and with one ID
      - default
      - written
+   * - ``r_busy_one_id_one_port_64_bytes``
+     - R busy with 64-byte reads of one ID on one port (one-beat pieces) under the target's
+       other conditions, against the same 85%
+     - default
+     - written, fails (see Known issues)
    * - ``mrrs_throughput_128``, ``mrrs_throughput_256``, ``mrrs_throughput_512``,
        ``mrrs_throughput_1024``, ``mrrs_throughput_2048``, ``mrrs_throughput_4096``
      - Link throughput at 2 us device latency for every MRRS, each against 97% of the link
@@ -866,7 +871,7 @@ beside its target.
    * - R busy
      - Busy R cycles over the cycles from the first to the last R beat
      - ``r_busy_many_ids_one_port``, ``r_busy_many_ids_all_ports``, ``r_busy_one_id_one_port``,
-       ``r_busy_one_id_all_ports``
+       ``r_busy_one_id_all_ports``, ``r_busy_one_id_one_port_64_bytes``
    * - R busy of the other ports while one is contained
      - Cycles with an R beat of another port over 6000 cycles of containment, against the same
        figure with the port idle and running (``make target-r-busy``)
@@ -1773,10 +1778,11 @@ check gives its depth and the reason it is not a full proof.
    * - ``tcl_reasm_order``
      - ``id_leaves_in_issue_order``: a tag issued on an ID while an earlier tag of that ID has
        not left the ready FIFO never leaves ahead of it. ``only_done_tags_leave``: a tag leaves
-       only after its issue and its commit
+       only after its issue and its commit. ``promote_takes_successor``: the tag promoted at a
+       pop is the one last linked behind the popped tag
      - ABC ``bmc3``
      - bounded, depth 10
-     - 132 s
+     - 147 s (task run alone)
    * - ``tcl_r_sequencer``
      - ``ready_tag_reaches_r``: a tag at the head of the ready FIFO while the sequencer is empty
        shows its first R beat, or its write answer, in the fourth cycle after its pop while R is
@@ -1796,10 +1802,15 @@ check gives its depth and the reason it is not a full proof.
 
 ``tcl_reasm_order`` is bounded because PDR found no invariant within five minutes at 4 or 8 tags
 (the chain flags, the tail, successor and ID tables and the ready FIFO together), and the
-bounded check grows steeply with depth (its tenth step alone took about 50 seconds in one run).
-At depth 10 the check covers two and three tags of one ID issued, linked, committed in either order and popped,
-because the shortest order fault needs six cycles after reset, but not a tag that is reused
-after its pick.
+bounded check grows steeply with depth (its tenth step alone took about 130 seconds in the run
+of the table). With the pick at the pop, PDR again found no invariant within ten minutes at
+8 tags and two IDs (``abc pdr``, stopped by its time-out).
+At depth 10 the check covers two and three tags of one ID issued, linked, committed in either
+order and popped, because the shortest order fault needs six cycles after reset, but not a tag
+that is reused after its pick. Since the pick moved to the pop, a done successor can be popped
+in the cycle after its predecessor. Counting cycles from reset (no cover run was made), depth 10
+then also reaches two tags of one ID popped in consecutive cycles, a commit that meets the
+promotion of its tag, and a link made in the cycle its tail is popped.
 
 ``tcl_ob_seq`` is a bounded check. Writing ``ido_covers_own_peer_writes`` found a fault in the
 table of recent peer IDs. An entry whose ID stopped writing kept its count while up to three
@@ -2131,7 +2142,8 @@ Known issues
      - Tracked by their low 8 bits, which can hold a read longer than needed but never lets
        one pass wrongly
    * - The reassembly Murphi model's run time
-     - 191 s on a quiet machine and 297 s on a loaded one, close to the five-minute limit
+     - 191 s on a quiet machine and 297 s on a loaded one, close to the five-minute limit. With
+       the promotion in the pick cycle it took 158 s in one run on a loaded machine
    * - Builds with 1024 tags and 12-bit IDs
      - Only the short ``smoke`` runs them in CI, and ``smoke_ten_bit_tags`` runs in ``make
        regress``
@@ -2147,12 +2159,12 @@ Known issues
        that 2 us of device latency needs, and a piece may not exceed MRRS. The test measures
        51.0% of the link against 97% (``make target-link-throughput``), as the architecture's
        budget predicts. MRRS 256 and above pass
-   * - Pieces of one beat of one ID
-     - The pick follows the pop by one cycle so that the successor can be read from its RAM,
-       so a tag promoted at the pick leaves the ready FIFO two cycles after its predecessor.
-       Reads of one ID whose pieces are one beat (64-byte reads, FIXED bursts) keep R at most
-       half busy. Pieces of two beats or more stream back to back. Found by reasoning over the
-       per-ID order, not measured
+   * - ``r_busy_one_id_one_port_64_bytes`` below 85%
+     - A 64-byte read holds one tag for the whole round trip, so the 256 tags of the default
+       build keep at most about 256 reads in 800 cycles in flight, about a third of R. The test
+       measures 32.4% (``make target-r-busy``), and 32.0% with the promotion one cycle after
+       the pick. The reassembly engine itself streams such pieces at one per cycle (unit
+       ``one_id_one_beat_stream``), and reaching 85% would take about 720 tags
    * - Device writes and host memory with several slaves
      - With ``WRITE_ORDER`` clear, posted order across slaves rests on host memory making a
        port's writes visible in issue order (DR-21). ``dma_ordered_write_poll`` shows the flag

@@ -55,14 +55,15 @@ Build sizes are set by one configuration struct, `tcl_pkg::tcl_cfg_t`: 1 to 8 po
 ## Results
 
 Measured on the default build by the make targets named in the table. The R figures use
-256-byte reads, completions split at 64 bytes in random tag order, 800 cycles of device latency
-and an unthrottled TLP side.
+256-byte reads unless the row says otherwise, completions split at 64 bytes in random tag order,
+800 cycles of device latency and an unthrottled TLP side.
 
 | Target | Required | Measured | Make target |
 | --- | --- | --- | --- |
 | AXI R busy, many IDs, one port | at least 85% | 94.8% | `make target-r-busy` |
 | AXI R busy, many IDs, four ports | at least 85% | 100% | `make target-r-busy` |
 | AXI R busy, one ID, one port | at least 85% | 87.8% | `make target-r-busy` |
+| AXI R busy, one ID, one port, 64-byte reads | at least 85% | 32.4%, missed, because 256 tags of 64 bytes hold about a third of what 800 cycles need | `make target-r-busy` |
 | AXI R busy, one ID per port, four ports | at least 85% | 100% | `make target-r-busy` |
 | Final completion beat to first R beat, ID at its head | at most 8 cycles | 8 cycles | `make target-latency` |
 | Timeout window, including 128 tags expiring in one tick under load | within one tick | within one tick | `make target-timeout` |
