@@ -2163,8 +2163,9 @@ Known issues
      - A 64-byte read holds one tag for the whole round trip, so the 256 tags of the default
        build keep at most about 256 reads in 800 cycles in flight, about a third of R. The test
        measures 32.4% (``make target-r-busy``), and 32.0% with the promotion one cycle after
-       the pick. The reassembly engine itself streams such pieces at one per cycle (unit
-       ``one_id_one_beat_stream``), and reaching 85% would take about 720 tags
+       the pick. R sits idle in 24 gaps of about 557 cycles, one per round trip of the tags,
+       and between them streams each round's pieces one per cycle, as the unit test
+       ``one_id_one_beat_stream`` also shows. Reaching 85% would take about 720 tags
    * - Device writes and host memory with several slaves
      - With ``WRITE_ORDER`` clear, posted order across slaves rests on host memory making a
        port's writes visible in issue order (DR-21). ``dma_ordered_write_poll`` shows the flag

@@ -9,6 +9,16 @@ LINK_SHARE = 31.5 / 34.1
 READ_BYTES = 256
 
 
+class BeatCycles:
+    """Cycle of every R beat, to tell where R sat idle."""
+
+    def __init__(self):
+        self.cycles = []
+
+    def on_r(self, rid, data, resp, last, cycle):
+        self.cycles.append(cycle)
+
+
 async def _r_busy(dut, name, ports, one_id, read_bytes=READ_BYTES):
     """With one_id, each port is read by a single ID of its own, because one ID spread over
     several ports is serialized by the per-ID target rule. Every run moves the same number of
@@ -19,6 +29,8 @@ async def _r_busy(dut, name, ports, one_id, read_bytes=READ_BYTES):
         device.split = "rcb"
         device.rcb = 64
         device.order = "random"
+    beat_cycles = BeatCycles()
+    tb.monitor.r_listeners.append(beat_cycles)
     beats = max(1, read_bytes // tb.build.beat_bytes)
     reads = 1600 * READ_BYTES // read_bytes
     used = min(ports, tb.build.ports)
@@ -29,6 +41,12 @@ async def _r_busy(dut, name, ports, one_id, read_bytes=READ_BYTES):
     monitor = tb.monitor
     span = monitor.r_last - monitor.r_first + 1
     busy = monitor.r_beats / span
+    gaps = [(before, after) for before, after in zip(beat_cycles.cycles, beat_cycles.cycles[1:])
+            if after - before > 1]
+    idle = sum(after - before - 1 for before, after in gaps)
+    if gaps:
+        tb.log.info(f"{name}: {idle} idle R cycles in {len(gaps)} gaps, the last one ending at "
+                    f"cycle {gaps[-1][1]}, R from cycle {monitor.r_first} to {monitor.r_last}")
     target_line(tb, name, f"{100 * busy:.1f}% R busy over {span} cycles "
                 f"({monitor.r_beats} beats)", ">= 85%")
     if busy < 0.85:
