@@ -1782,7 +1782,7 @@ check gives its depth and the reason it is not a full proof.
        pop is the one last linked behind the popped tag
      - ABC ``bmc3``
      - bounded, depth 10
-     - 147 s (task run alone)
+     - 51 s, and 1 s for the cover task (both run alone)
    * - ``tcl_r_sequencer``
      - ``ready_tag_reaches_r``: a tag at the head of the ready FIFO while the sequencer is empty
        shows its first R beat, or its write answer, in the fourth cycle after its pop while R is
@@ -1802,15 +1802,16 @@ check gives its depth and the reason it is not a full proof.
 
 ``tcl_reasm_order`` is bounded because PDR found no invariant within five minutes at 4 or 8 tags
 (the chain flags, the tail, successor and ID tables and the ready FIFO together), and the
-bounded check grows steeply with depth (its tenth step alone took about 130 seconds in the run
-of the table). With the pick at the pop, PDR again found no invariant within ten minutes at
+bounded check grows steeply with depth (its tenth step alone took about 47 seconds in the run
+of the table, and 132 seconds in a run on a busier machine). With the pick at the pop, PDR again found no invariant within ten minutes at
 8 tags and two IDs (``abc pdr``, stopped by its time-out).
 At depth 10 the check covers two and three tags of one ID issued, linked, committed in either
 order and popped, because the shortest order fault needs six cycles after reset, but not a tag
 that is reused after its pick. Since the pick moved to the pop, a done successor can be popped
-in the cycle after its predecessor. Counting cycles from reset (no cover run was made), depth 10
-then also reaches two tags of one ID popped in consecutive cycles, a commit that meets the
-promotion of its tag, and a link made in the cycle its tail is popped.
+in the cycle after its predecessor. A cover task in the same file (``smtbmc`` with Yices, depth
+10) shows that the check reaches a promoted tag popped in the cycle after its predecessor (step
+6), a commit that meets the promotion of its tag (step 4) and a link made in the cycle its tail
+is popped (step 4), and it fails if any of the three is not reached.
 
 ``tcl_ob_seq`` is a bounded check. Writing ``ido_covers_own_peer_writes`` found a fault in the
 table of recent peer IDs. An entry whose ID stopped writing kept its count while up to three

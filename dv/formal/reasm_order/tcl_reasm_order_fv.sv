@@ -147,4 +147,23 @@ module tcl_reasm_order_fv #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !pop || live_q[ready_tag] && !open_q[ready_tag]);
 
+  // Cases the bounded check must reach: a promoted tag popped in the next cycle, a commit that
+  // meets the promotion of its tag, and a link in the cycle its tail is popped
+  logic pushed_promote_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) pushed_promote_q <= 1'b0;
+    else pushed_promote_q <= dut.push_promote;
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      successor_popped_next : cover (pushed_promote_q && pop);
+      commit_meets_promotion :
+      cover (dut.promote && dut.commit_valid_i && dut.promote_tag == dut.commit_tag_i);
+      link_meets_tail_pick :
+      cover (dut.pick && dut.pick_is_tail && dut.link_valid_q && dut.pick_tag == dut.link_tail);
+    end
+  end
+
 endmodule
