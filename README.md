@@ -133,8 +133,8 @@ point data from the same simulations. `make coverage` merges that data and fails
 the lines or branches of `rtl/` or when a cover point was never hit, unless the miss is listed
 with its reason in `dv/coverage/known_misses.tsv`. On the last full run it measured 97.0% of the
 lines and 86.6% of the branches, with 108 of 152 cover points hit, so the branch figure and 44
-points are listed as known issues. `make formal` runs eight SymbiYosys tasks, six of them full
-proofs and two bounded checks. `make regress` runs every test, the regress set included, on seeds 1, 7 and 11, and is not part of CI. `make model` runs
+points are listed as known issues. `make formal` runs nine SymbiYosys tasks, six of them full
+proofs, two bounded checks and a cover task for the depth of the per-ID order check. `make regress` runs every test, the regress set included, on seeds 1, 7 and 11, and is not part of CI. `make model` runs
 the Murphi models (Debian package rumur), `make targets` the measured targets, and `make help`
 lists the rest. The known issues are listed in the verification chapter of the specification.
 
