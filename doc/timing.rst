@@ -373,7 +373,7 @@ group below on the current RTL, as ``tcl_path`` lines in ``tcl_paths_synth.log``
      - not run
    * - Reassembly ready-FIFO pick (from ``tcl_reasm_order``)
      - ``ready_fifo_pick``
-     - +1010.5
+     - +528.7 (see below)
      - not run
    * - ``s_axi_rready`` into the per-ID counts of ``tcl_id_target``
      - ``rready_to_id_counts``
@@ -405,6 +405,47 @@ the clock-to-output of that flop). The APB address still reaches the counters, t
 port's register decode and back into ``tcl_regs``, but with 377.3 ps to spare in the min build.
 The worst paths into the counters and into the per-ID counts start at the containment state of
 a port, like the worst path of the build.
+
+The per-ID chains now pick at the pop and read the successor and ID RAMs at the tag that the
+ready FIFO will show next, so the FIFO's next output is also a RAM read address. We ran ``make
+synth`` of the min build on this RTL and on the RTL before the change, one after the other on
+a loaded machine, and compared the worst paths at WC with a query beside the named groups.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Paths, min build
+     - Before
+     - After
+     - Change
+   * - From the chains' own flops (``ready_fifo_pick``)
+     - +1009.0
+     - +528.7
+     - -480.3
+   * - Any path into the chains and the ready FIFO
+     - +516.7
+     - +353.7
+     - -163.0
+   * - From the sequencer into the chains
+     - +708.8
+     - +718.3
+     - +9.5
+   * - Worst path of the build
+     - +9.2
+     - +130.4
+     - elsewhere
+
+After the change the worst path into the chains starts at the commit tag of the
+read-modify-write stage, compares it with the successor (the commit meets its promotion), runs
+through the FIFO's next state for a cycle with a pop, reaches the read address at about 1211 ps,
+and ends after the 32-way read multiplexer of the ID RAM, which is flops at this size. In the
+default build both RAMs are register-file macros with 50 ps of address setup, while the head
+and done lookups become 256-way, so we expect that path to keep a few hundred picoseconds, but
+the default build has not been timed. The pop itself passes only the final select of the FIFO's
+next state, and its paths did not get longer. The worst path of both builds runs from a port's
+containment state into the counters, through none of the changed logic, so its difference comes
+from synthesis.
 
 Paths found on the earlier RTL
 ------------------------------
