@@ -135,26 +135,29 @@ def run(module, testcase, build=None, seed=1, env=None):
         "PYTHONPATH": os.pathsep.join([str(DV), os.environ.get("PYTHONPATH", "")]),
     }
     extra_env.update(env or {})
-    results = runner.test(
-        test_module=f"top.{module}",
-        hdl_toplevel="tcl_tb_top",
-        hdl_toplevel_lang="verilog",
-        testcase=testcase,
-        seed=seed,
-        build_dir=directory,
-        test_dir=test_dir,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
-        + coverage_plusargs("top", run_name),
-        extra_env=extra_env,
-        results_xml=str(test_dir / "results.xml"),
-        log_file=test_dir / "sim.log",
-    )
+    # cocotb's runner exits when a test fails, so the figures are printed on the way out too
+    try:
+        results = runner.test(
+            test_module=f"top.{module}",
+            hdl_toplevel="tcl_tb_top",
+            hdl_toplevel_lang="verilog",
+            testcase=testcase,
+            seed=seed,
+            build_dir=directory,
+            test_dir=test_dir,
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+            + coverage_plusargs("top", run_name),
+            extra_env=extra_env,
+            results_xml=str(test_dir / "results.xml"),
+            log_file=test_dir / "sim.log",
+        )
+    finally:
+        log = test_dir / "sim.log"
+        if log.exists():
+            for line in log.read_text().splitlines():
+                if line.startswith("TARGET ") or " TARGET " in line:
+                    print(line[line.index("TARGET "):])
     total, failed = get_results(results)
-    log = test_dir / "sim.log"
-    if log.exists():
-        for line in log.read_text().splitlines():
-            if line.startswith("TARGET ") or " TARGET " in line:
-                print(line[line.index("TARGET "):])
     assert total >= 1, f"{testcase}: no cocotb test ran"
     assert failed == 0, f"{testcase}: failed, see {log.relative_to(REPO)}"
     check_coverage("top", run_name)
