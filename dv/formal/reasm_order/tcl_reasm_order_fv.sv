@@ -123,7 +123,22 @@ module tcl_reasm_order_fv #(
     end
   end
 
+  // Successor last linked behind every tag, which a promotion at the pop must take
+  tag_t successor_q[Tags];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned tag = 0; tag < Tags; tag++) successor_q[tag] <= '0;
+    end else if (dut.link_write) begin
+      successor_q[dut.link_tail] <= dut.link_tag_q;
+    end
+  end
+
   // Properties
+  promote_takes_successor :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !dut.promote || dut.promote_tag == successor_q[dut.pick_tag]);
+
   id_leaves_in_issue_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(pop && ready_tag == second && behind_q));
@@ -131,5 +146,24 @@ module tcl_reasm_order_fv #(
   only_done_tags_leave :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !pop || live_q[ready_tag] && !open_q[ready_tag]);
+
+  // Cases the bounded check must reach: a promoted tag popped in the next cycle, a commit that
+  // meets the promotion of its tag, and a link in the cycle its tail is popped
+  logic pushed_promote_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) pushed_promote_q <= 1'b0;
+    else pushed_promote_q <= dut.push_promote;
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      successor_popped_next : cover (pushed_promote_q && pop);
+      commit_meets_promotion :
+      cover (dut.promote && dut.commit_valid_i && dut.promote_tag == dut.commit_tag_i);
+      link_meets_tail_pick :
+      cover (dut.pick && dut.pick_is_tail && dut.link_valid_q && dut.pick_tag == dut.link_tail);
+    end
+  end
 
 endmodule

@@ -55,14 +55,15 @@ default is 4 ports, 512 bits, 256 tags and 64 KiB.
 ## Results
 
 Measured on the default build by the make targets named in the table. The R figures use
-256-byte reads, completions split at 64 bytes in random tag order, 800 cycles of device latency
-and an unthrottled TLP side.
+256-byte reads unless the row says otherwise, completions split at 64 bytes in random tag order,
+800 cycles of device latency and an unthrottled TLP side.
 
 | Target | Required | Measured | Make target |
 | --- | --- | --- | --- |
 | AXI R busy, many IDs, one port | at least 85% | 94.8% | `make target-r-busy` |
 | AXI R busy, many IDs, four ports | at least 85% | 100% | `make target-r-busy` |
 | AXI R busy, one ID, one port | at least 85% | 87.8% | `make target-r-busy` |
+| AXI R busy, one ID, one port, 64-byte reads | at least 85% | 32.4%, missed, because 256 tags of 64 bytes hold about a third of what 800 cycles need | `make target-r-busy` |
 | AXI R busy, one ID per port, four ports | at least 85% | 100% | `make target-r-busy` |
 | Final completion beat to first R beat, ID at its head | at most 8 cycles | 8 cycles | `make target-latency` |
 | Timeout window, including 128 tags expiring in one tick of 1024 cycles under load | within one tick | within one tick | `make target-timeout` |
@@ -134,10 +135,9 @@ lines and 86.6% of the branches, with 108 of 152 cover points hit. The tests add
 every listed cover point in their own runs. With the new unit tests' runs in place of the old
 ones and the branches that no instance can take or Verilator cannot count excluded
 (`dv/coverage/exclusions.tsv`), the data of that run gives 99.1% of the lines and 91.0% of the
-branches. `make formal` runs 16 SymbiYosys tasks:
-ten full proofs, two bounded checks, one cover check and three planted faults that must fail.
-`make regress` runs every test, the regress set included, on seeds 1, 7 and 11, and is not part
-of CI. `make model` runs
+branches. `make formal` runs 17 SymbiYosys tasks: ten full proofs, two bounded checks, two
+cover checks and three planted faults that must fail. `make regress` runs every test, the
+regress set included, on seeds 1, 7 and 11, and is not part of CI. `make model` runs
 the Murphi models (Debian package rumur), `make targets` the measured targets, and `make help`
 lists the rest. The known issues are listed in the verification chapter of the specification.
 
