@@ -333,8 +333,11 @@ owns, and the table is updated with it.
      - ``flush`` (``tag_event_t``), ``contained``
      - A flush for one waiting tag, and the flag that makes every pick an error
    * - Containment to message unit
-     - ``event`` (``tcl_irq_record_t``)
-     - Block events where enabled
+     - ``event_valid``, ``event`` (``tcl_irq_record_t``), ``event_ready``
+     - Block events where enabled. The error log holds the record's kind while it waits, but
+       its ``STATE`` or severity bits follow the registers, and the message unit takes it only
+       in the cycle it moves it to the output register, so ``event_ready`` follows
+       ``irq_ready_i`` in that cycle
    * - Units to containment
      - ``tcl_err_report_t``, one report per unit and cycle
      - A bit per error kind and the header of the TLP at fault. The error log counts them, logs
@@ -714,6 +717,25 @@ order of AW grants in an eight-entry FIFO that steers W. It sends a read with AR
 routed by the port number in the top three ID bits, and R carries the slot from the low bits.
 The master counts each port's bursts from grant to last response, which is the port's
 ``dma_busy``.
+
+Record stream
+-------------
+
+The message unit picks among the ports' message records, their event records and the INTx pins
+with one round-robin arbiter, and its output register drives ``irq_valid_o`` and
+``irq_record_o``. Behind the output register sits one waiting entry, as in a skid buffer, so the
+arbiter and the ports' ``msg_ready`` see a registered ready. An MSI or error message record is
+copied into the waiting entry at its grant. An INTx or event grant that meets a held output
+waits there only as a token (the requester's index), and its record is built when it moves to
+the output register. An INTx token then takes the lowest pin that still differs from the level
+sent last, and it is dropped, leaving the output empty for a cycle, when no pin does. An event
+token takes the error log's record in that cycle, which is also the cycle the error log sees
+``event_ready``. A record on offer is never rebuilt, so a change that arrives after it merges
+into the next record.
+
+Note that ``event_ready`` follows ``irq_ready_i`` through a few gates, so that input reaches the
+error log's pending and arbiter flops in the same cycle. The path is short, but it has not been
+timed since the change.
 
 Throughput
 ----------

@@ -364,3 +364,56 @@ hold times and found the two cases below.
      - The architecture's budget says that the cut fills the link in the default build and
        gives the figure for a build with few tags.
      - none, the budget arithmetic
+
+Reading of the record stream
+============================
+
+After the message unit and the error log had passed their tests, their record stream was read
+against the interface specification, and the two cases DR-34 and DR-35 were found. Working
+them through showed that the rule as written could not hold for a record that is already on
+offer, which is DR-36.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-34
+     - With ``irq_ready_i`` low and an MSI record on offer, Assert_INTA and then Deassert_INTA
+       reach the message unit. The INTx record was built, and the level sent last updated, when
+       it entered the unit's two-entry output skid, so after the stream frees it carries 1 and
+       then 0, where the specification asks for no record.
+     - medium
+     - An INTx grant that meets a held output waits as a token and is built from the pin levels
+       of the cycle it moves to the output register. It is dropped when no pin differs from the
+       level sent last any more.
+     - ``intx_held_stream``, unit ``intx_held_stream`` of the message unit
+   * - DR-35
+     - With ``STATE_IRQ`` set and an INTx record held on the stream, a port is triggered and
+       reaches contained before ``irq_ready_i`` rises. The error log took ``STATE``, and an
+       error record its severity bits, when it loaded its event register, and the record then
+       waited in the message unit's skid, so the stream carries state 1 and then 2, and a
+       severity rewritten meanwhile is lost.
+     - medium
+     - The error log keeps only the kind of the record it offers and reads ``STATE`` and the
+       severity bits from its registers until the message unit takes the record, which it does
+       in the cycle it moves the record to its output register. A change of ``STATE`` in that
+       cycle is in the record and makes no second one.
+     - ``event_records_held_stream``, unit ``event_fields_at_offer`` of the message unit
+   * - DR-36
+     - With ``irq_ready_i`` low and nothing on offer, Assert_INTA is offered at once, because a
+       source never waits for ready, and the valid/ready rule then holds the record unchanged
+       until it is taken. A Deassert_INTA that follows cannot merge into it, so the rule that a
+       record carries the level at the time it leaves cannot hold for a record on offer. The
+       same applies to ``STATE`` after a trigger with the stream free.
+     - low
+     - The specification now says that a record leaves when it is offered and carries the
+       level, ``STATE`` or severity of that moment. A change after that leaves in the next
+       record, so this case sends 1 and then 0, and the trigger sends states 1 and 2.
+     - ``intx_held_stream`` (its third step), unit ``intx_held_stream``, and unit
+       ``event_records`` of the error log (states 1, 2 and 0 with the stream free)
+

@@ -1679,9 +1679,22 @@ a change of containment state, emit ``IRQ_EVENT`` records where enabled.
 
 The unit sends an ``IRQ_INTX`` record whenever a pin's level differs from the level it sent last
 for that pin, so the records of one pin alternate between 1 and 0, starting with 1 after reset.
-While the record stream is held, changes of one pin merge. The record carries the level at the
-time it leaves, and a pin that has returned to the level sent last sends nothing. With the
-stream free, a change of a pin leaves as a record two cycles after the message that caused it.
+With the stream free, a change of a pin leaves as a record two cycles after the message that
+caused it.
+
+A record leaves when it is offered, that is, in the first cycle in which ``irq_valid_o`` is high
+with it. An ``IRQ_INTX`` record carries its pin's level as set by the messages
+that reached the unit up to two cycles before it is offered, and a pin whose level then equals
+the level it sent last is not offered. Once offered, the record stays on the stream unchanged
+until it is taken, as Signal conventions require. While the stream is held, changes of a pin
+therefore merge into the pin's next record, and a pin that is back at the level it sent last
+by the time the stream can offer it sends nothing. In a cycle with no record on the stream,
+every pin's level, taken the same way, equals the level it sent last.
+
+For example, with ``irq_ready_i`` low and an MSI record on offer, an Assert_INTA followed by a
+Deassert_INTA sends no record. With ``irq_ready_i`` low and nothing on offer, the Assert_INTA
+record is offered at once, because a source never waits for ready, so the same pair sends 1 and
+then 0.
 
 The message records of every port, the event records of every port and the INTx pins take turns
 at the record stream round-robin. A full stream holds the sources back and never drops a record,

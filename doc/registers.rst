@@ -779,8 +779,15 @@ first, so the occurrence is kept. ``LINK_DOWN`` occurs when ``link_up_i`` falls 
 An unmasked occurrence of a kind whose ``ERR_IRQ_ENABLE`` bit is set makes one ``IRQ_EVENT``
 record of that kind pending. Further occurrences of the kind while its record waits for the
 record stream share that record, so no occurrence is lost and none is queued twice. With
-``STATE_IRQ`` set, a change of ``STATE`` makes one containment record pending, which carries the
-state at the time it leaves. Pending records of the port leave round-robin.
+``STATE_IRQ`` set, a change of ``STATE`` makes one containment record pending, and further
+changes while it waits share it. Pending records of the port leave round-robin.
+
+A record leaves when it is offered on the record stream (see Messages and interrupts in the
+interface specification). It carries ``STATE``, or its kind's severity bits, as they are in the
+cycle before it is offered, and then stays unchanged until it is taken. For example, a port
+that is triggered while another record holds the stream and reaches contained before the
+stream frees sends one containment record, with state 2. Triggered with the stream free, it
+sends two, with states 1 and 2, because the first is offered at once.
 
 .. list-table:: Data of an ``IRQ_EVENT`` record
    :header-rows: 1

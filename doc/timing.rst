@@ -666,7 +666,9 @@ runs one unit, and ``PNR_CORES`` (4 by default) sets the flow's threads. The flo
 Results
 ~~~~~~~
 
-Only the message unit has reached the end of the flow so far. Its run was made with the
+Only the message unit has reached the end of the flow so far, and both of its runs below
+predate its current output stage (see Record stream in the architecture), which adds a path
+from ``irq_ready_i`` to ``event_ready_o``. Its run was made with the
 flow's ``finish`` target, before ``make pnr`` wrapped it, and its final report was made again
 by ``make pnr UNIT=msg_unit``. Two settings have since changed. It ran at a core
 utilization of 40% and with a minimum input delay of 100 ps from the ideal clock edge (its run

@@ -215,8 +215,12 @@ tests live in ``dv/unit`` and ``dv/common``.
        ``random_traffic`` on four-port builds of 512 and 256 bits
      - written, passing
    * - Message and interrupt unit (``dv/unit/msg``)
-     - ``intx_aggregation``, ``record_backpressure`` on one-, four- and eight-port builds
-     - written
+     - ``intx_aggregation``, ``record_backpressure``, ``intx_held_stream``,
+       ``event_fields_at_offer`` on one-, four- and eight-port builds. The last two check every
+       offered record against the offer rule of Messages and interrupts: an INTx record's level
+       two cycles back, an event handed over in the cycle before its offer, and no pin left
+       differing while nothing is offered
+     - written, passing
    * - Host front end and registers (``dv/unit/host``)
      - ``test_decode``, ``test_local_beats``, ``test_per_id_rule``, ``test_merge_round_robin``,
        ``test_merge_urgent``, ``test_random_traffic``, ``test_registers``, ``test_statistics``,
@@ -615,6 +619,15 @@ The tests below cover device requests, messages, containment and error records.
      - INTA to INTD from every port in random overlap, with the record stream free and then
        throttled: records alternate from assert and follow the OR of the port levels
      - written
+   * - ``intx_held_stream``
+     - DR-34 and DR-36. INTx changes behind a held INTx record, behind a pin's own held record
+       and with nothing on offer, each pin's records as the INTx record model decides
+     - written, passing
+   * - ``event_records_held_stream``
+     - DR-35 and DR-36. With ``STATE_IRQ`` set and an INTx record held, a port reaches contained
+       and sends one containment record with the state the model gives, and an ERR_COR event
+       record carries the severity written while it waited
+     - written, passing
    * - ``host_read_after_inbound_write``
      - A host read completion waits for an earlier device write's B, also with IDO, and a
        completion with RO passes it
@@ -1991,8 +2004,9 @@ The inbound rows, ``m41`` to ``m44``, have not been run against the per-slot rea
 The first draw gave 31 rows across the read path's units. Two have left the table because
 their lines are gone (``m09`` from the rewritten NP queue and ``m12`` from the reworked front
 end), and a second draw added 16 rows for the write engine, the ordering queues, containment,
-the message unit, the inbound path and the router once their own tests passed. The table holds
-45 rows, 24 of them in control logic, and every unit's share runs in CI.
+the message unit, the inbound path and the router once their own tests passed. Of those,
+``m39`` has left with the message unit's old output skid, whose event ready line is gone. The
+table holds 44 rows, 23 of them in control logic, and every unit's share runs in CI.
 
 .. list-table::
    :header-rows: 1
@@ -2035,8 +2049,8 @@ the message unit, the inbound path and the router once their own tests passed. T
      - 2
      - none
    * - Message unit
-     - 2
      - 1
+     - 0
      - ``m40``, waived (``dv/mutants/waived.tsv``)
    * - Inbound path and DMA master
      - 4
@@ -2052,10 +2066,10 @@ the ordering queues' table of recent peer IDs. The extra pass writes an element 
 exist, so the write is dropped and no output changes. ``make mutants`` runs eqy on them every
 time instead of the tests, with the package read beside the mutated file.
 
-``m40`` lets the message unit's record loop run one pass too far. That pass compares the grant
-index with two values the round-robin grant never reaches in the branch it sits in, so no
-record changes, but eqy's partitions leave the grant index free and cannot prove it, so it is
-waived.
+``m40`` lets the message unit's loop that picks the winner's message record run one pass too
+far. That pass matches only the INTx requester's grant index, whose record is built from the pin
+levels instead, so no offered record changes, but eqy's partitions leave the grant index free
+and cannot prove it, so it is waived.
 
 ``m14`` turns the register block's MPS clamp from ``>`` into ``>=``. The clamp then also fires
 for a code equal to ``MpsMax`` and writes back the value the field already holds, so no

@@ -86,7 +86,8 @@ class ContainmentModel:
     def __init__(self, model):
         self.model = model
         self.build = model.build
-        self.blocks = [PortErrorBlock(port) for port in range(self.build.ports)]
+        self.blocks = [PortErrorBlock(port, lambda: self.now())
+                       for port in range(self.build.ports)]
         self.episodes = [[] for _ in range(self.build.ports)]
         self.dma_outstanding = [0] * self.build.ports
         self.dma_idle_since = [0] * self.build.ports
@@ -640,7 +641,9 @@ class ContainmentModel:
     def check_event_records(self, seen):
         """IRQ_EVENT records: one may be pending per port and kind, so occurrences while it
         waits share it. Each kind with enabled occurrences has between one record and one per
-        occurrence, and a record no earlier than its last occurrence less the log skew."""
+        occurrence, and a record no earlier than its last occurrence less the log skew. A record
+        carries the severity of its kind when it left, which software may have rewritten since
+        the occurrence."""
         problems = []
         events = [record for record in seen if record[1] == IRQ_EVENT_KIND]
         for port, block in enumerate(self.blocks):
@@ -662,7 +665,8 @@ class ContainmentModel:
                 if timing_known and max(record[0] for record in records) < last - FIRST_LOG_SKEW:
                     problems.append(f"port {port}: no IRQ_EVENT record of kind {code} after its "
                                     f"last occurrence at cycle {last}")
-                severities = {item[3] for item in expected}
+                severities = {item[3] for item in expected} | block.severity_codes_between(
+                    code, min(item[0] for item in expected), max(record[0] for record in records))
                 for record in records:
                     if (record[5] >> 8) & 3 not in severities or record[5] & ~0x31F \
                             or record[3] or record[4]:

@@ -134,8 +134,9 @@ class PortErrorBlock:
               ERR_HEADER0 + 4, ERR_HEADER0 + 8, ERR_HEADER0 + 12, ERR_IRQ_ENABLE, CONTAIN_CTRL,
               CONTAIN_STATUS, CREDIT_STALL, CONTAIN_COUNT, LATE_DROPPED)
 
-    def __init__(self, port):
+    def __init__(self, port, now=lambda: 0):
         self.port = port
+        self.now = now
         self.reset()
 
     def reset(self):
@@ -161,6 +162,7 @@ class PortErrorBlock:
         self.irq_expected = []
         self.state = STATE_RUNNING
         self.state_uncertain = False
+        self.severity_writes = []
 
     # Severity of a kind as programmed now
     def severity_of(self, kind):
@@ -172,6 +174,15 @@ class PortErrorBlock:
     def severity_code(self, kind):
         word = self.severity[kind.code // 16]
         return (word >> (2 * (kind.code % 16))) & 3
+
+    # Codes a kind's record may carry if it left between two cycles, because it carries the
+    # severity of the moment it leaves
+    def severity_codes_between(self, code, start, end):
+        codes = set()
+        for cycle, words in self.severity_writes:
+            if start <= cycle <= end:
+                codes.add((words[code // 16] >> (2 * (code % 16))) & 3)
+        return codes
 
     def occur(self, name, cycle, header=0, uncertain=False):
         """Record one occurrence. Returns True when it starts containment."""
@@ -279,6 +290,8 @@ class PortErrorBlock:
             self.severity[0] = ((self.severity[0] & ~mask) | value) & MASK32
         elif offset == ERR_SEVERITY1:
             self.severity[1] = ((self.severity[1] & ~mask) | value) & 3
+        if offset in (ERR_SEVERITY0, ERR_SEVERITY1):
+            self.severity_writes.append((self.now(), list(self.severity)))
         elif offset == ERR_FIRST:
             if value & ERR_FIRST_VALID:
                 self.log_valid = False

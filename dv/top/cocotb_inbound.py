@@ -21,6 +21,9 @@ from model.inbound import (DMA_CTRL, DMA_ENABLE, DMA_WINDOW, MSI_ENABLE, MSI_WIN
                            InboundRecords, ReferenceCompleter, mps_cut_lengths, split_problems,
                            window_reads, window_writes)
 from model.errors import CONTAIN_CTRL, CONTAIN_FATAL_MSG, KIND, error_register
+from model.errors import CONTAIN_STATE_IRQ, ERR_SEVERITY0
+from model.interrupts import IntxRecords
+from env.events import IRQ_EVENT
 from model.dma import GRANULE_RESET, GRANULE_SHIFT, WRITE_ORDER
 from model.registers import CTRL, GLOBAL_DMA_CTRL, port_register
 
@@ -1792,4 +1795,118 @@ async def dma_throughput_write_order(dut):
         await ClockCycles(dut.clk, 2 * B_ROUND_TRIP)
     tb.log.info(f"{rules.ordered_checked} AWs checked against the ordered-write rule")
     await tb.write_register(GLOBAL_DMA_CTRL, DMA_CTRL_ENABLE | (GRANULE_RESET << GRANULE_SHIFT))
+    await _finish(tb)
+
+
+@cocotb.test()
+async def intx_held_stream(dut):
+    """INTx changes while the record stream is held. A record takes its pin's level when it is
+    offered, changes behind a held record merge, and a pin back at the level it sent last sends
+    nothing. The model decides the records of every pin."""
+    tb = await _start(dut)
+    ports = tb.build.ports
+    model = IntxRecords(ports)
+    injectors = [ErrorInjector(tb.links[port], tb.model.ports[port].requester_id)
+                 for port in range(ports)]
+
+    async def send(port, pin, level):
+        port %= ports
+        injectors[port].intx(pin, level, requester_id=_requester(tb, port))
+        await ClockCycles(dut.clk, 200)
+        model.message(port, pin, level)
+
+    async def set_ready(ready):
+        dut.irq_ready.value = int(ready)
+        model.set_ready(ready)
+        await ClockCycles(dut.clk, 50)
+
+    # INTB on offer while INTA of another port rises and falls behind it
+    await set_ready(False)
+    await send(0, 1, True)
+    await send(1, 0, True)
+    await send(1, 0, False)
+    await set_ready(True)
+
+    # INTB falls and is offered, then rises and falls on another port behind its own record
+    await set_ready(False)
+    await send(0, 1, False)
+    await send(2, 1, True)
+    await send(2, 1, False)
+    await set_ready(True)
+
+    # The stream is empty when INTC rises, so its record is offered at once and the fall follows
+    await set_ready(False)
+    await send(3, 2, True)
+    await send(3, 2, False)
+    await set_ready(True)
+
+    for pin in range(4):
+        seen = [record[5] >> 8 & 1 for record in tb.irq.of_kind(IRQ_INTX)
+                if record[5] & 3 == pin]
+        if seen != model.of_pin(pin):
+            tb.model.error(f"pin {pin} records {seen}, the model expects {model.of_pin(pin)}")
+    await _finish(tb)
+
+
+@cocotb.test()
+async def event_records_held_stream(dut):
+    """IRQ_EVENT records take STATE and the severity bits when they are offered. With an INTx
+    record held on the stream, port 1 goes through flushing to contained and sends one
+    containment record, and an ERR_COR record of port 2 whose severity is rewritten while it
+    waits carries the new severity."""
+    tb = await _start(dut)
+    containment = tb.model.containment
+    port = 1
+    other = 2 % tb.build.ports
+    cor = KIND["MSG_ERR_COR"]
+    intx = ErrorInjector(tb.links[0], tb.model.ports[0].requester_id)
+    await tb.write_register(error_register(port, CONTAIN_CTRL),
+                            message_bits(tb, port) | CONTAIN_STATE_IRQ)
+
+    async def settled_state():
+        await wait_for(tb, lambda: len(containment.state(port, tb.cycle)) == 1, 5000,
+                       f"the model's state of port {port}")
+        return min(containment.state(port, tb.cycle))
+
+    # Containment behind a held INTA record, then release with the stream free
+    dut.irq_ready.value = 0
+    intx.intx(0, True, requester_id=_requester(tb, 0))
+    await ClockCycles(dut.clk, 200)
+    await trigger(tb, port)
+    await wait_contained(tb, port)
+    await ClockCycles(dut.clk, 100)
+    expected = [await settled_state()]
+    dut.irq_ready.value = 1
+    await ClockCycles(dut.clk, 50)
+    await request_release(tb, port)
+    await wait_released(tb, port)
+    await ClockCycles(dut.clk, 50)
+    expected.append(await settled_state())
+    states = [record[5] & 3 for record in tb.irq.of_kind(IRQ_EVENT)
+              if record[2] == port and record[5] >> 16 & 1]
+    if states != expected:
+        tb.model.error(f"containment records of port {port} show states {states}, the model "
+                       f"expects {expected}")
+
+    # ERR_COR behind a held INTA record while its kind is made non-fatal
+    await enable_records(tb, other, 1 << cor.code)
+    dut.irq_ready.value = 0
+    intx.intx(0, False, requester_id=_requester(tb, 0))
+    await ClockCycles(dut.clk, 200)
+    ErrorInjector(tb.links[other], tb.model.ports[other].requester_id).message(
+        MSG_ERR_COR, requester_id=_requester(tb, other))
+    await ClockCycles(dut.clk, 200)
+    block = containment.blocks[other]
+    word = block.severity[0] & ~(3 << 2 * cor.code) | 1 << 2 * cor.code
+    await tb.write_register(error_register(other, ERR_SEVERITY0), word)
+    severity = block.severity_code(cor)
+    await ClockCycles(dut.clk, 50)
+    dut.irq_ready.value = 1
+    await ClockCycles(dut.clk, 100)
+    records = [record for record in tb.irq.of_kind(IRQ_EVENT)
+               if record[2] == other and not record[5] >> 16 & 1]
+    if [record[5] >> 8 & 3 for record in records] != [severity]:
+        tb.model.error(f"ERR_COR event records of port {other} {records}, one with severity "
+                       f"{severity} expected")
+    await clear_errors(tb, other)
     await _finish(tb)

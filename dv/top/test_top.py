@@ -96,6 +96,8 @@ CASES = [
     ("cocotb_inbound", "record_backpressure", DEFAULT, []),
     ("cocotb_inbound", "err_messages", DEFAULT, []),
     ("cocotb_inbound", "intx_overlap", DEFAULT, []),
+    ("cocotb_inbound", "intx_held_stream", DEFAULT, []),
+    ("cocotb_inbound", "event_records_held_stream", DEFAULT, []),
     ("cocotb_inbound", "dma_window", DEFAULT, []),
     ("cocotb_inbound", "dma_completion_order", DEFAULT, []),
     ("cocotb_inbound", "dma_malformed_requests", DEFAULT, []),

@@ -4,7 +4,9 @@
 // inbound posted barrier) and its block events. MSI, error and event records go out as they are,
 // with the port filled in. INTx messages only set a level per port and pin, and the unit sends a
 // record whenever a pin's level, the OR across ports, differs from the level it sent last. The
-// ports, their events and the INTx pins take turns round-robin at one output register.
+// ports, their events and the INTx pins take turns round-robin at one output register. An INTx
+// or event grant that meets a held output waits as a token and is built only when it moves to
+// the output, so its level, state and severity are those of the moment it is offered.
 module tcl_msg_unit
   import tcl_pkg::*;
 #(
@@ -56,6 +58,20 @@ module tcl_msg_unit
   logic                         out_ready;
   logic                         take;
   irq_record_t                  record;
+
+  // Output register and the entry waiting behind it
+  logic                         out_valid_q;
+  irq_record_t                  out_q;
+  logic                         wait_valid_q;
+  logic        [ IndexBits-1:0] wait_index_q;
+  irq_record_t                  wait_record_q;
+  logic                         advance;
+  logic                         source_valid;
+  logic        [ IndexBits-1:0] source_index;
+  irq_record_t                  source_record;
+  logic                         source_intx;
+  logic                         offer_valid;
+  irq_record_t                  offer;
 
   // INTx levels; a port's levels are held at zero while its link is down or it is contained
   for (genvar port = 0; port < Ports; port++) begin : gen_level
@@ -113,49 +129,83 @@ module tcl_msg_unit
       .index_o(index)
   );
 
+  // The arbiter sees a registered ready, as behind a skid buffer
+  assign out_ready = !wait_valid_q;
   assign take = pick && out_ready;
+  assign advance = !out_valid_q || irq_ready_i;
 
-  for (genvar port = 0; port < Ports; port++) begin : gen_ready
-    assign msg_ready_o[port]   = intx_message[port] || (grant[2*port] && out_ready);
-    assign event_ready_o[port] = grant[2*port+1] && out_ready;
-  end
-
-  // Record of the winner
+  // Message record of the winner
   always_comb begin
     record = '0;
-    if (32'(index) == IntxRequester) begin
-      record.kind = IRQ_INTX;
-      record.data[PinBits-1:0] = intx_pin;
-      record.data[IrqIntxLevel] = pin_level[intx_pin];
+    for (int unsigned port = 0; port < Ports; port++) begin
+      if (32'(index) == 2 * port) record = msg_i[port];
+    end
+  end
+
+  // The waiting entry goes first, else the winner of this cycle
+  assign source_valid  = wait_valid_q || pick;
+  assign source_index  = wait_valid_q ? wait_index_q : index;
+  assign source_record = wait_valid_q ? wait_record_q : record;
+  assign source_intx   = wait_valid_q ? 32'(wait_index_q) == IntxRequester : grant[IntxRequester];
+
+  // Record on offer. An INTx token whose pins have all returned to the levels sent is dropped.
+  always_comb begin
+    offer = '0;
+    offer_valid = source_valid;
+    if (source_intx) begin
+      offer.kind = IRQ_INTX;
+      offer.data[PinBits-1:0] = intx_pin;
+      offer.data[IrqIntxLevel] = pin_level[intx_pin];
+      offer_valid = source_valid && pin_pending != '0;
     end else begin
       for (int unsigned port = 0; port < Ports; port++) begin
-        if (32'(index) == 2 * port) record = msg_i[port];
-        if (32'(index) == 2 * port + 1) record = event_i[port];
+        if (32'(source_index) == 2 * port) offer = source_record;
+        if (32'(source_index) == 2 * port + 1) offer = event_i[port];
       end
-      record.port = MaxPortBits'(index >> 1);
+      offer.port = MaxPortBits'(source_index >> 1);
     end
+  end
+
+  // An event is handed over when its record moves to the output, so its fields are read then
+  for (genvar port = 0; port < Ports; port++) begin : gen_ready
+    assign msg_ready_o[port] = intx_message[port] || (grant[2*port] && out_ready);
+    assign event_ready_o[port] = advance
+        && (wait_valid_q ? 32'(wait_index_q) == 2 * port + 1 : grant[2*port+1]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reported_q <= '0;
-    end else if (take && grant[IntxRequester]) begin
+    end else if (advance && source_intx && offer_valid) begin
       reported_q[intx_pin] <= pin_level[intx_pin];
     end
   end
 
-  tcl_skid #(
-      .T(irq_record_t)
-  ) u_out (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (pick),
-      .in_ready_o (out_ready),
-      .in_data_i  (record),
-      .out_valid_o(irq_valid_o),
-      .out_ready_i(irq_ready_i),
-      .out_data_o (irq_record_o)
-  );
+  // Output register and waiting entry
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q  <= 1'b0;
+      wait_valid_q <= 1'b0;
+      wait_index_q <= '0;
+    end else if (advance) begin
+      out_valid_q  <= offer_valid;
+      wait_valid_q <= 1'b0;
+    end else if (take) begin
+      wait_valid_q <= 1'b1;
+      wait_index_q <= index;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      out_q <= offer;
+    end else if (take) begin
+      wait_record_q <= record;
+    end
+  end
+
+  assign irq_valid_o  = out_valid_q;
+  assign irq_record_o = out_q;
 
 `ifndef SYNTHESIS
   for (genvar port = 0; port < Ports; port++) begin : gen_checks
@@ -167,11 +217,19 @@ module tcl_msg_unit
         msg_i[port]
     ));
 
+    // STATE of a containment record and the severity of an error record may change
     event_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         event_valid_i[port] && !event_ready_o[port] |=> event_valid_i[port] && $stable(
-        event_i[port]
-    ));
+        {event_i[port].kind, event_i[port].port, event_i[port].requester_id,
+         event_i[port].address, event_i[port].data[31:10], event_i[port].data[7:2]}
+    ) && (event_i[port].data[IrqEventContain] || $stable(
+        event_i[port].data[1:0]
+    )));
+
+    event_waits_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        wait_valid_q && 32'(wait_index_q) == 2 * port + 1 |-> event_valid_i[port]);
 
     msg_kind_known :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -181,7 +239,16 @@ module tcl_msg_unit
 
   intx_record_changes_pin :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      take && grant[IntxRequester] |-> pin_level[intx_pin] != reported_q[intx_pin]);
+      advance && source_intx && offer_valid |-> pin_level[intx_pin] != reported_q[intx_pin]);
+
+  irq_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      irq_valid_o && !irq_ready_i |=> irq_valid_o && $stable(
+      irq_record_o
+  ));
+
+  wait_only_when_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_valid_q |-> out_valid_q);
 `endif
 
 endmodule

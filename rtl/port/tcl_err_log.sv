@@ -49,6 +49,7 @@ module tcl_err_log
   localparam int unsigned SeverityBits = 2;
   localparam int unsigned EventSources = ErrKinds + 1;
   localparam int unsigned EventIndexBits = $clog2(EventSources);
+  localparam logic [EventSources-1:0] ContainEvent = {1'b1, {ErrKinds{1'b0}}};
 
   // Register offsets
   localparam logic [7:0] OffsetStatus = 8'h00;
@@ -309,15 +310,18 @@ module tcl_err_log
 
   // IRQ_EVENT records
   // One record is pending per kind, so occurrences of a kind while its record waits share it.
-  // The containment state record carries the state at the time it leaves.
+  // The record on offer keeps its kind, but its severity and STATE are read from the registers
+  // until the message unit takes it, so it carries them as they are when it leaves.
   logic               [  EventSources-1:0] pending_q;
   logic               [  EventSources-1:0] pending_set;
+  logic               [  EventSources-1:0] offered_q;
+  logic               [  EventSources-1:0] taken;
   logic               [  EventSources-1:0] event_grant;
   logic               [EventIndexBits-1:0] event_index;
   logic                                    event_pick;
   logic                                    event_load;
   logic                                    event_valid_q;
-  irq_record_t                             event_q;
+  logic               [EventIndexBits-1:0] event_index_q;
   tcl_contain_state_e                      state_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -326,14 +330,16 @@ module tcl_err_log
   end
 
   assign pending_set = {state_irq_q && contain_state_i != state_q, unmasked & irq_enable_q};
-  assign event_load  = !event_valid_q || event_ready_i;
+  assign event_load = !event_valid_q || event_ready_i;
+
+  assign taken = event_ready_i ? offered_q : '0;
 
   tcl_rr_arb #(
       .Requesters(EventSources)
   ) u_event_arb (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .req_i  (pending_q),
+      .req_i  (pending_q & ~offered_q),
       .lock_i (1'b0),
       .ready_i(event_load),
       .valid_o(event_pick),
@@ -341,31 +347,37 @@ module tcl_err_log
       .index_o(event_index)
   );
 
+  // A change of STATE in the cycle its record is taken is already in that record
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= '0;
       event_valid_q <= 1'b0;
-      event_q <= '0;
+      event_index_q <= '0;
+      offered_q <= '0;
     end else begin
-      pending_q <= (pending_q & ~(event_load ? event_grant : '0)) | pending_set;
+      pending_q <= (pending_q & ~taken) | (pending_set & ~(taken & ContainEvent));
       if (event_load) begin
         event_valid_q <= event_pick;
-        event_q <= '0;
-        event_q.kind <= IRQ_EVENT;
-        if (32'(event_index) == ErrKinds) begin
-          event_q.data[IrqEventContain] <= 1'b1;
-          event_q.data[1:0] <= contain_state_i;
-        end else begin
-          event_q.data[KindBits-1:0] <= KindBits'(event_index);
-          event_q.data[IrqEventSeverityLow+:SeverityBits] <=
-              severity_q[SeverityBits*event_index+:SeverityBits];
-        end
+        event_index_q <= event_index;
+        offered_q <= event_grant;
       end
     end
   end
 
+  always_comb begin
+    event_o = '0;
+    event_o.kind = IRQ_EVENT;
+    if (32'(event_index_q) == ErrKinds) begin
+      event_o.data[IrqEventContain] = 1'b1;
+      event_o.data[1:0] = contain_state_i;
+    end else begin
+      event_o.data[KindBits-1:0] = KindBits'(event_index_q);
+      event_o.data[IrqEventSeverityLow+:SeverityBits] =
+          severity_q[SeverityBits*event_index_q+:SeverityBits];
+    end
+  end
+
   assign event_valid_o = event_valid_q;
-  assign event_o = event_q;
 
   // Read word, straight from the flops
   always_comb begin
@@ -404,8 +416,12 @@ module tcl_err_log
   event_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       event_valid_o && !event_ready_i |=> event_valid_o && $stable(
-      event_o
+      event_index_q
   ));
+
+  event_offered_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      event_valid_o |-> pending_q[event_index_q] && offered_q == EventSources'(1) << event_index_q);
 
   first_kind_reported :
   assert property (@(posedge clk_i) disable iff (!rst_ni) log_now |-> unmasked[log_kind]);

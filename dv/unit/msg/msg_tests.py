@@ -38,6 +38,13 @@ class Bench:
         self.expected = {}
         self.waited = {}
         self.problems = []
+        # Offer rule: pin levels after each cycle's hand-overs, the level each pin sent last,
+        # the record on offer and the last event hand-over of each port
+        self.check_offers = False
+        self.history = {}
+        self.sent = [0] * PINS
+        self.on_offer = None
+        self.event_handed = [None] * self.ports
 
     async def start(self):
         dut = self.dut
@@ -87,10 +94,16 @@ class Bench:
         await ReadOnly()
         msg_ready = int(dut.msg_ready_o.value)
         event_ready = int(dut.event_ready_o.value)
-        if int(dut.irq_valid_o.value) and ready:
+        valid = int(dut.irq_valid_o.value)
+        record = None
+        if valid:
             record = (int(dut.irq_kind_o.value), int(dut.irq_port_o.value),
                       int(dut.irq_requester_o.value), int(dut.irq_address_o.value),
                       int(dut.irq_data_o.value))
+        if self.check_offers:
+            self.check_offer(record)
+        self.on_offer = record if valid and not ready else None
+        if valid and ready:
             self.records.append((self.cycle, record))
 
         # Hand-overs at this edge, and the levels they set
@@ -108,17 +121,57 @@ class Bench:
                 self.waited[("msg", port)] = self.waited.get(("msg", port), 0) + 1
             if events[port] is not None and event_ready >> port & 1:
                 self.event_queues[port].popleft()
+                self.event_handed[port] = (self.cycle, events[port])
                 self.waited.pop(("event", port), None)
             elif events[port] is not None:
                 self.waited[("event", port)] = self.waited.get(("event", port), 0) + 1
             if not self.link_up[port] or self.contained[port]:
                 self.level[port] = [0] * PINS
+        self.history[self.cycle] = [self.pin_level(pin) for pin in range(PINS)]
+        self.history.pop(self.cycle - 4, None)
         await RisingEdge(dut.clk_i)
         self.cycle += 1
 
     async def idle(self, cycles):
         for _ in range(cycles):
             await self.tick()
+
+    def check_offer(self, record):
+        """A record is offered in the cycle after its predecessor was taken or the stream was
+        empty. An INTx record then carries its pin's level as set by the hand-overs up to two
+        cycles before, and only where that level differs from the one the pin sent last. With
+        nothing offered, no pin differs. An event record is handed over in the cycle before it
+        is offered and carries the source's fields of that cycle."""
+        if self.on_offer is not None:
+            if record != self.on_offer:
+                self.error(f"record {self.on_offer} changed to {record} while held")
+            return
+        levels = self.history.get(self.cycle - 2, [0] * PINS)
+        if record is None:
+            waiting = [pin for pin in range(PINS) if levels[pin] != self.sent[pin]]
+            if waiting:
+                self.error(f"no record offered while pins {waiting} differ from the level "
+                           f"they sent last")
+            return
+        kind, port, _, _, data = record
+        if kind == IRQ_INTX:
+            pin = data & 3
+            level = int(bool(data & LEVEL_BIT))
+            if level != levels[pin] or level == self.sent[pin]:
+                self.error(f"INTx record {record} offered with pin {pin} at level "
+                           f"{levels[pin]}, sent last {self.sent[pin]}")
+            self.sent[pin] = level
+        elif kind == IRQ_EVENT:
+            if self.event_handed[port] != (self.cycle - 1, data):
+                self.error(f"event record {record} offered, last hand-over of port {port} "
+                           f"{self.event_handed[port]}")
+
+    def records_of(self, kind):
+        return [record for _, record in self.records if record[0] == kind]
+
+    def pin_records(self, pin):
+        return [int(bool(record[4] & LEVEL_BIT)) for record in self.records_of(IRQ_INTX)
+                if record[4] & 3 == pin]
 
     def intx(self, port, pin, level):
         self.msg_queues[port].append((IRQ_INTX, self.rng.getrandbits(16), 0,
@@ -269,4 +322,139 @@ async def record_backpressure(dut):
         if len(set(window)) != limit:
             bench.error(f"records {start} to {start + limit} are not one round: {window}")
             break
+    bench.finish()
+
+
+@cocotb.test()
+async def intx_held_stream(dut):
+    """INTx records take their level when they are offered. Changes behind a held record
+    merge, and a pin that is back at the level it sent last sends nothing."""
+    bench = Bench(dut, cocotb.RANDOM_SEED)
+    await bench.start()
+    rng = bench.rng
+    bench.check_offers = True
+    other = 1 % bench.ports
+
+    # INTB on offer, INTA rises and falls behind it
+    bench.ready_rate = 0.0
+    bench.intx(0, 1, True)
+    await bench.idle(4)
+    bench.intx(other, 0, True)
+    await bench.idle(3)
+    bench.intx(other, 0, False)
+    await bench.idle(6)
+    bench.ready_rate = 1.0
+    await bench.idle(6)
+    if bench.pin_records(0) or bench.pin_records(1) != [1]:
+        bench.error(f"INTA {bench.pin_records(0)} and INTB {bench.pin_records(1)}, "
+                    f"expected none and [1]")
+
+    # INTB falls and is offered, then rises and falls again behind its own record
+    bench.ready_rate = 0.0
+    bench.intx(0, 1, False)
+    await bench.idle(4)
+    bench.intx(0, 1, True)
+    await bench.idle(3)
+    bench.intx(0, 1, False)
+    await bench.idle(6)
+    bench.ready_rate = 1.0
+    await bench.idle(6)
+    if bench.pin_records(1) != [1, 0]:
+        bench.error(f"INTB {bench.pin_records(1)}, expected [1, 0]")
+
+    # Stream empty when INTA rises: its record is offered at once, so the fall follows it
+    bench.ready_rate = 0.0
+    bench.intx(other, 0, True)
+    await bench.idle(4)
+    bench.intx(other, 0, False)
+    await bench.idle(6)
+    bench.ready_rate = 1.0
+    await bench.idle(6)
+    if bench.pin_records(0) != [1, 0]:
+        bench.error(f"INTA {bench.pin_records(0)}, expected [1, 0]")
+
+    # An MSI record on offer, INTC rises and falls behind it
+    bench.ready_rate = 0.0
+    bench.msg_queues[0].append((IRQ_MSI, 0x0100, 0xFEE0_0000, 0x42))
+    await bench.idle(4)
+    bench.intx(other, 2, True)
+    await bench.idle(2)
+    bench.intx(other, 2, False)
+    await bench.idle(6)
+    bench.ready_rate = 1.0
+    await bench.idle(6)
+    if bench.pin_records(2) or len(bench.records_of(IRQ_MSI)) != 1:
+        bench.error(f"INTC {bench.pin_records(2)} and {len(bench.records_of(IRQ_MSI))} MSI "
+                    f"records, expected none and 1")
+
+    # Random levels and MSI records with the stream held back
+    bench.ready_rate = 0.3
+    for _ in range(2000):
+        if rng.random() < 0.3:
+            bench.intx(rng.randrange(bench.ports), rng.randrange(PINS), rng.random() < 0.5)
+        if rng.random() < 0.05:
+            bench.msg_queues[rng.randrange(bench.ports)].append(
+                (IRQ_MSI, rng.getrandbits(16), rng.getrandbits(64), rng.getrandbits(32)))
+        if rng.random() < 0.01:
+            port = rng.randrange(bench.ports)
+            bench.contained[port] = not bench.contained[port]
+        await bench.tick()
+    bench.ready_rate = 1.0
+    await bench.idle(40)
+    bench.check_intx_sequence()
+    dut._log.info(f"{len(bench.records_of(IRQ_INTX))} INTx records")
+    bench.finish()
+
+
+@cocotb.test()
+async def event_fields_at_offer(dut):
+    """An event record is handed over in the cycle before it is offered and carries the event
+    source's fields of that cycle, so a state that changes while the record waits behind a
+    held one leaves once, with the new state."""
+    bench = Bench(dut, cocotb.RANDOM_SEED)
+    await bench.start()
+    rng = bench.rng
+    bench.check_offers = True
+    port = 1 % bench.ports
+    flushing = 1 << 16 | 1
+    contained = 1 << 16 | 2
+
+    # An MSI record on offer, then a containment record whose state moves on while it waits
+    bench.ready_rate = 0.0
+    bench.msg_queues[0].append((IRQ_MSI, 0x0100, 0xFEE0_0000, 0x42))
+    await bench.idle(4)
+    bench.event_queues[port].append(flushing)
+    await bench.idle(6)
+    if bench.event_queues[port]:
+        bench.event_queues[port][0] = contained
+    await bench.idle(6)
+    bench.ready_rate = 1.0
+    await bench.idle(6)
+    events = bench.records_of(IRQ_EVENT)
+    if events != [(IRQ_EVENT, port, 0, 0, contained)]:
+        bench.error(f"event records {events}, expected one from port {port} with data "
+                    f"{contained:#x}")
+    bench.finish()
+
+    # Random events whose low bits change while they wait
+    bench.ready_rate = 0.3
+    for _ in range(1500):
+        for source in range(bench.ports):
+            queue = bench.event_queues[source]
+            if rng.random() < 0.1:
+                queue.append(rng.getrandbits(17))
+            if queue and rng.random() < 0.2:
+                live = 0x3 if queue[0] >> 16 & 1 else 0x300
+                queue[0] = (queue[0] & ~live) | (rng.getrandbits(10) & live)
+            if rng.random() < 0.05:
+                bench.msg_queues[source].append((IRQ_ERR_COR, rng.getrandbits(16), 0, 0))
+        await bench.tick()
+    bench.ready_rate = 1.0
+    for _ in range(4000):
+        if not any(bench.event_queues) and not any(bench.msg_queues):
+            break
+        await bench.tick()
+    await bench.idle(4)
+    if any(bench.event_queues) or any(bench.msg_queues):
+        bench.error("records left waiting")
     bench.finish()

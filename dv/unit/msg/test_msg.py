@@ -34,6 +34,12 @@ TESTS = [
     ("ports1", "record_backpressure", 512),
     ("ports8", "intx_aggregation", 521),
     ("ports8", "record_backpressure", 522),
+    ("ports4", "intx_held_stream", 503),
+    ("ports4", "event_fields_at_offer", 504),
+    ("ports1", "intx_held_stream", 513),
+    ("ports1", "event_fields_at_offer", 514),
+    ("ports8", "intx_held_stream", 523),
+    ("ports8", "event_fields_at_offer", 524),
 ]
 
 BENCH = tcl_runner.SharedBuilds("unit_msg", "tb_msg", "msg_tests", SOURCES, BUILDS)
