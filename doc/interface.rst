@@ -2391,6 +2391,11 @@ result.
    * - An INTx message and the containment or link down of its port in one cycle
      - The level stays zero.
    * - A pin's level changes while the record stream is held
-     - Changes merge, and the record carries the level when it leaves.
+     - Changes merge into the pin's next record, which carries the level when it is offered. A
+       record already on offer does not change (see Messages and interrupts).
+   * - ``STATE`` or a kind's severity changes while its ``IRQ_EVENT`` record waits
+     - The record carries the value of the cycle before it is offered. A change of ``STATE``
+       in that cycle is in the record and makes no second one, and a later change makes a new
+       containment record.
    * - A counter write and an event of that counter in one cycle
      - The event is counted after the clear (access type RC).
