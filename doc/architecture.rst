@@ -438,9 +438,52 @@ of one ID stream back to back, one-beat tags included. A commit and a promotion 
 the same cycle are compared directly, so the tag enters the ready FIFO exactly once. The tail
 of every ID sits in a RAM, which is read in the cycle a tag issues, and the new tag is linked
 behind it in the next cycle. The old tail still leads a live chain only while its ID is open.
-An ID opens when a tag is linked to it and closes when its tail is picked. A pick of the old
-tail in the link cycle is compared directly, and the new tag becomes the head of the chain.
-Each tag keeps a successor bit, so a pick tells from one flop whether it was the tail.
+An ID opens when a tag is linked to it and closes when its tail is picked. Each tag keeps a
+successor bit, so a pick tells from one flop whether it was the tail.
+
+Each tag also keeps a head flag and a done flag. The issue of a tag clears its successor bit
+and its done flag. The head flag is cleared when the tag is picked, and a tag is issued again
+only after its pick, so the flag is already clear at the issue. A read sets its head flag at
+its link if it heads its chain, a configuration write sets it at its issue, and a promotion
+sets it for the successor. The done flag is set at the commit and stays set until the next
+issue of the tag. A promotion therefore never sees a done flag or a successor left over from
+the tag's previous life.
+
+The link reads the open flag of its ID in the link cycle, not at the issue, and decides as
+follows:
+
+* If the ID is closed, the new tag becomes the head. This includes an ID whose tail was picked
+  in the issue cycle.
+* If the ID is open and its old tail is picked in the link cycle, the new tag also becomes the
+  head. No successor is written into the RAM and the old tail's successor bit stays clear.
+* Otherwise the new tag is written into the successor RAM behind the old tail, and the old
+  tail's successor bit is set.
+
+The direct compare with the picked tag counts only while the ID is open. When the ID is closed,
+the old tail read from the tail RAM can be a stale tag that has since been issued on another ID,
+and its pick there must not change the link. A pick of a tag without a successor closes the ID
+that tag was issued on, as read from the ID RAM, and the link opens its own ID in the same
+cycle. When both name one ID, the link wins and the ID stays open, because the new tag is then
+the unpicked tail.
+
+For example, tag 3 is the only tag of ID 5 and is popped in cycle 10, and tag 9 was issued on
+ID 5 in cycle 9. Tag 9 is linked in cycle 10, becomes the head of ID 5, no successor is
+written for tag 3, and ID 5 stays open. If tag 9 were issued in cycle 10 instead, the pick of
+tag 3 would close ID 5, tag 9 would find it closed at its link in cycle 11, and it would again
+become the head. If tag 3 is later issued on ID 6, it starts there without a successor and
+without its done flag, and its pick as the tail of ID 6 closes ID 6 and leaves ID 5 alone.
+
+The ready FIFO holds one entry per tag. Its two oldest entries sit in a front register that
+drives the output, and the rest wait in two RAM banks, written in turn so that the two pushes
+of one cycle go to different banks. While the banks are empty and the front has room, a pushed
+tag goes straight into the front register and is at the output in the next cycle, as in a flop
+FIFO. Otherwise it is written to the banks, behind every tag already there. The front is
+refilled by one bank read per cycle, made whenever tags wait in the banks and the front of the
+next cycle, counting this cycle's pop and the read that lands now, would hold fewer than two
+tags. A read lands in the front in the cycle after it is made. While tags wait in the banks,
+the front and the read in flight therefore always hold two tags, so the tag that the output
+will hold in the next cycle is a front entry, the landing read or a push of this cycle, and it
+is known within the cycle.
 
 The successor and the ID of a tag are read from their RAMs in the cycle before the tag
 reaches the output of the ready FIFO. The FIFO tells us which tag its output will hold in the
@@ -478,13 +521,14 @@ the final completion beat to the first R beat when the ID is at its head.
      - Tag entry and state read
    * - 3
      - Check and commit
-     - Checks, cell write, entry write-back, tag becomes complete
+     - Checks, cell write, entry write-back, tag becomes complete and, at the head of its
+       chain with its inbound posted barrier passed, is pushed into the ready FIFO
    * - 4
-     - Ready FIFO
-     - Complete head tag pushed, when its inbound posted barrier has passed
-   * - 5
      - Sequencer pick
-     - Tag popped, its done record (head cell and cell count) read
+     - Tag at the ready FIFO output and popped, its done record read
+   * - 5
+     - Record out
+     - Head cell and cell count out of the record RAM, the first row chosen
    * - 6
      - RAM read
      - Cell row address presented to its bank
@@ -497,7 +541,9 @@ the final completion beat to the first R beat when the ID is at its head.
 
 The parser's output register is the input register of this budget, and the R merge adds no
 register, so the sequencer's output register drives R. The count measured at the block's ports
-(``cpl_to_r_latency``) is therefore this table's 8 cycles.
+(``cpl_to_r_latency``) is therefore this table's 8 cycles. A tag pushed into an empty ready FIFO
+is at its output in the next cycle, and from the pop in cycle 4 the first R beat is on R in the
+fourth cycle after, which is what the sequencer's proof checks.
 
 Completion checks
 -----------------
@@ -920,9 +966,13 @@ macros are our own behavioural models (``tcl_asap7_sram_model`` and
      - One next tag and one AXI ID per tag
      - Two 1R1W tables, written when a tag is linked or issued and read every cycle for the
        tag that reaches the output of the ready FIFO
-   * - ID chain flags and ready FIFO
-     - Successor, head and done flag per tag, an open flag per AXI ID, 256 ready entries
+   * - ID chain flags
+     - Successor, head and done flag per tag, an open flag per AXI ID
      - Flops
+   * - Ready FIFO
+     - 256 tags
+     - The two oldest in a front register of flops, the rest in two 1R1W banks of 128 entries
+       written in turn
    * - Barrier queue
      - 256 entries of tag and posted number
      - 1R1W behind ``tcl_fifo``

@@ -529,9 +529,12 @@ owed counts are bounded by the buffer (2048 DWs and 256 completions), not by the
 Pick of one ID's tags
 =====================
 
-The fault below was found after the RTL was written, by reasoning over the per-ID order, and
-was first listed among the known issues. Its fix changes when the chains promote a tag, and it
-has not yet been reviewed by a reviewer who had no part in it.
+The fault DR-43 was found after the RTL was written, by reasoning over the per-ID order, and
+was first listed among the known issues. Its fix changes when the chains promote a tag. The fix
+was then reviewed by reviewers who had no part in it, working cases through the specification,
+and DR-44 to DR-50 are what they found. In DR-44 to DR-47 the RTL already followed the safe
+rule and only the specification left it open, so the fix is the rule now written in the
+architecture specification, section Host read path.
 
 .. list-table::
    :header-rows: 1
@@ -553,7 +556,83 @@ has not yet been reviewed by a reviewer who had no part in it.
        cycle before, so the pop picks the head and promotes its successor in the same cycle.
        The FIFO forms its next state with and without the pop, and the pop only selects.
      - unit ``one_id_one_beat_stream`` (32 pieces in 32 cycles),
-       ``r_busy_one_id_one_port_64_bytes``, ``make formal`` (``promote_takes_successor``)
+       ``r_busy_one_id_one_port_64_bytes``, ``cpl_to_r_latency`` (still 8 cycles),
+       ``make formal`` (``promote_takes_successor``)
+   * - DR-44
+     - A tag is linked to its ID in the cycle that ID's only tag is picked. If the link still
+       wrote the successor RAM and set the old tail's successor bit, the old tail, issued again
+       on another ID and popped there, would promote that stale successor: a second answer, an
+       order break, or a later read of its new ID linked behind a picked tag and never
+       promoted. A done flag kept from a tag's previous life would likewise push the reused
+       tag at its promotion, before its completion.
+     - high
+     - The issue of a tag clears its successor bit and done flag, the head flag is cleared at
+       the pick, and a link whose old tail is picked in that cycle writes neither the
+       successor RAM nor the bit.
+     - unit ``tail_pick_link_then_reuse``, ``make formal`` (``enter_once_commit``,
+       ``enter_once_promote``, cover ``met_tail_enters_again``)
+   * - DR-45
+     - The pick of an ID's tail closes the ID in the cycle a new tag of that ID is linked and
+       opens it. If the close won, the new head would sit in a closed ID, and the next tag of
+       the ID would become a second head and could leave ahead of it.
+     - high
+     - The link's open wins, so the ID stays open with the new tag as its unpicked tail.
+     - unit ``tail_pick_link_keeps_id_open``
+   * - DR-46
+     - An ID's last tag is picked, which closes the ID, and is issued again on a second ID. A
+       new tag of the first ID reads it as its old tail, and is linked in the cycle that tag is
+       picked on the second ID. If that pick were taken as the end of the first ID's chain, or
+       closed the link's ID instead of its own, the second ID would stay open behind a picked
+       tag and its next read would never be promoted.
+     - high
+     - The compare with the picked tag counts only while the link's ID is open, and a link to a
+       closed ID makes the new tag the head. The pick closes the ID read for the picked tag from
+       the ID RAM, and the link opens its own ID in the same cycle.
+     - unit ``stale_tail_pick_meets_link``
+   * - DR-47
+     - A tag issues on an ID in the cycle the ID's tail is picked. With the open flag sampled
+       at the issue, the link in the next cycle would find the ID open and put the new tag
+       behind the picked tail, where it is never promoted, and the ID would hang.
+     - high
+     - The open flag is read in the link cycle, after the pick has closed the ID, so the new tag
+       becomes the head.
+     - unit ``tail_pick_meets_issue``, ``issue_meets_pick``
+   * - DR-48
+     - No proof checked that a tag enters the ready FIFO once per life with the pick at the pop.
+       The Murphi pipeline model checks that rule, but it has no successor bit, no open flags,
+       no read-ahead of the successor and ID RAMs, no forward register and no split of issue
+       and link, so it does not see the cases of DR-44 to DR-47.
+     - medium
+     - ``make formal`` checks ``enter_once_commit``, ``enter_once_promote`` and
+       ``one_push_per_tag`` on ``tcl_reasm_order``, bounded at depth 10, and the same
+       assertions run in every simulation. The models document says what the pipeline model
+       leaves out, and the verification document lists it as a known issue. The model is not
+       rebuilt.
+     - ``make formal`` (``reasm_order``, depth 10, with a tail picked at a link and pushed again
+       in its next life reached at step 8)
+   * - DR-49
+     - The RAM table of the architecture listed 256 ready FIFO entries in flops, but the build
+       keeps all but the two oldest in two RAM banks, and the text did not say how a pushed tag
+       reaches the output when the output of the next cycle must be known a cycle ahead to read
+       the successor and ID RAMs.
+     - low
+     - The RAM table lists the front register and the two banks. The architecture states that a
+       push goes straight to the front while the banks are empty, and that one bank read per
+       cycle otherwise keeps two tags in the front and in flight.
+     - assertions ``front_primed`` and ``in_flight_has_room`` in every test, unit
+       ``one_id_one_beat_stream``
+   * - DR-50
+     - The completion-to-R budget had the pop in cycle 5 and the R beat in cycle 8, but the
+       sequencer's proof allows four cycles from the pop to the first R beat, which would make
+       9. The interface specification said that reads whose barrier has passed go ahead of a
+       held read, which would include later reads of its own ID.
+     - low
+     - The budget now has the push with the commit in cycle 3 and the pop in cycle 4, four
+       cycles ahead of the R beat. The interface specification says that reads of other IDs
+       whose barrier has passed go ahead of a held read and later reads of its ID stay behind
+       it, as the RTL does.
+     - ``cpl_to_r_latency``, unit ``latency``, ``make formal`` (``ready_tag_reaches_r``), unit
+       ``barrier_passing``
 
 Reading of the record stream
 ============================

@@ -220,8 +220,7 @@ generic synthesis netlist of ``make synth-size`` (``build/size/<variant>_macros.
 elaborates the same RAM wrappers as the flow. The flow's netlist of the min build has 118
 macros from the same wrappers at its smaller sizes (16 ``fakeram7_128x64`` for the cells). The
 counts are per port, except for the peer router, which exists once. They agree with the RAM
-table of the architecture chapter, except that the reassembly engine's ready FIFO, listed
-there in flops, now keeps all but its two oldest entries in two RAM banks.
+table of the architecture chapter.
 
 .. list-table::
    :header-rows: 1

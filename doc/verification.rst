@@ -141,7 +141,8 @@ tests live in ``dv/unit`` and ``dv/common``.
        ``posted_barrier``, ``issue_meets_pick``, ``one_id_one_beat_stream``,
        ``malformed_after_sop``, ``malformed_after_sop_all_ones``, ``expiry_before_first_completion``,
        ``free_fifo_refill``, ``cfg_writes``, ``cfg_writes_all_ones``, ``crs_retry``,
-       ``barrier_passing``, on the 512-bit build, and ``random_many_ids``, ``latency``,
+       ``barrier_passing``, ``tail_pick_link_then_reuse``, ``tail_pick_link_keeps_id_open``,
+       ``stale_tail_pick_meets_link``, ``tail_pick_meets_issue``, on the 512-bit build, and ``random_many_ids``, ``latency``,
        ``expiry_every_cycle``, ``malformed_after_sop`` and ``crs_retry`` also on the 256-bit
        build
      - written
@@ -1968,14 +1969,19 @@ check gives its depth and the reason it is not a full proof.
      - ``id_leaves_in_issue_order``: a tag issued on an ID while an earlier tag of that ID has
        not left the ready FIFO never leaves ahead of it. ``only_done_tags_leave``: a tag leaves
        only after its issue and its commit. ``promote_takes_successor``: the tag promoted at a
-       pop is the one last linked behind the popped tag
+       pop is the one last linked behind the popped tag. ``enter_once_commit``,
+       ``enter_once_promote`` and ``one_push_per_tag``: from its issue to its next issue, so
+       in particular before its pop, a tag enters the ready FIFO at most once, whether it is
+       pushed by its commit or by its promotion
      - ABC ``bmc3``
      - bounded, depth 10
      - 51 s, and 1 s for the cover task (both run alone)
    * - ``tcl_r_sequencer``
      - ``ready_tag_reaches_r``: a tag at the head of the ready FIFO while the sequencer is empty
-       shows its first R beat, or its write answer, in the fourth cycle after its pop while R is
-       ready. ``no_free_on_write``
+       is popped in that cycle and shows its first R beat, or its write answer, no later than
+       the fourth cycle after the pop, as long as R is ready and no cell read yields. With the
+       pop in cycle 4 of the completion-to-R budget, that is the R beat in cycle 8.
+       ``no_free_on_write``
      - ABC PDR
      - full proof
      - 1 s
@@ -1995,12 +2001,15 @@ bounded check grows steeply with depth (its tenth step alone took about 47 secon
 of the table, and 132 seconds in a run on a busier machine). With the pick at the pop, PDR again found no invariant within ten minutes at
 8 tags and two IDs (``abc pdr``, stopped by its time-out).
 At depth 10 the check covers two and three tags of one ID issued, linked, committed in either
-order and popped, because the shortest order fault needs six cycles after reset, but not a tag
-that is reused after its pick. Since the pick moved to the pop, a done successor can be popped
-in the cycle after its predecessor. A cover task in the same file (``smtbmc`` with Yices, depth
-10) shows that the check reaches a promoted tag popped in the cycle after its predecessor (step
-6), a commit that meets the promotion of its tag (step 4) and a link made in the cycle its tail
-is popped (step 4), and it fails if any of the three is not reached.
+order and popped, because the shortest order fault needs six cycles after reset. Since the pick
+moved to the pop, a done successor can be popped in the cycle after its predecessor. A cover
+task in the same file (``smtbmc`` with Yices, depth 10) shows that the check reaches a promoted
+tag popped in the cycle after its predecessor (step 6), a commit that meets the promotion of its
+tag (step 4), a link made in the cycle its tail is popped (step 4), and that same tail issued
+again and pushed by its commit in its next life (step 8), and it fails if any of these is not
+reached. The reuse is reached only just inside the depth, so its pop can fall at the last step
+and nothing after it is checked. A later tag of the ID the reused tag now belongs to is outside
+the depth, and the unit tests cover it.
 
 Writing ``ido_covers_own_peer_writes`` found a fault in the table of recent peer IDs. An entry whose
 ID stopped writing kept its count while up to three other IDs wrote. After 2^31 more peer posted
@@ -2389,6 +2398,11 @@ Known issues
    * - IDs wider than 8 bits in the per-ID target rule
      - Tracked by their low 8 bits, which can hold a read longer than needed but never lets
        one pass wrongly
+   * - Per-ID chains in the reassembly Murphi model
+     - The pipeline model has no successor bit, no open flag per ID, no read-ahead of the
+       successor and ID RAMs, no forward register and no split of issue and link, so it does not
+       check the chains as built (see the models document, section Left out of the pipeline
+       model). ``make formal`` and the reassembly unit tests cover them instead
    * - The reassembly Murphi model's run time
      - 191 s on a quiet machine and 297 s on a loaded one, close to the five-minute limit. With
        the promotion in the pick cycle it took 158 s in one run on a loaded machine

@@ -134,7 +134,32 @@ module tcl_reasm_order_fv #(
     end
   end
 
+  // Pushes into the ready FIFO since each tag's issue
+  logic [Tags-1:0] entered_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entered_q <= '0;
+    end else begin
+      if (issue_valid_i) entered_q[issue_tag_i] <= 1'b0;
+      if (dut.push_commit) entered_q[commit_tag_i] <= 1'b1;
+      if (dut.push_promote) entered_q[dut.promote_tag] <= 1'b1;
+    end
+  end
+
   // Properties
+  enter_once_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !dut.push_commit || !entered_q[commit_tag_i]);
+
+  enter_once_promote :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !dut.push_promote || !entered_q[dut.promote_tag]);
+
+  one_push_per_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(dut.push_commit && dut.push_promote && commit_tag_i == dut.promote_tag));
+
   promote_takes_successor :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !dut.promote || dut.promote_tag == successor_q[dut.pick_tag]);
@@ -148,12 +173,23 @@ module tcl_reasm_order_fv #(
       !pop || live_q[ready_tag] && !open_q[ready_tag]);
 
   // Cases the bounded check must reach: a promoted tag popped in the next cycle, a commit that
-  // meets the promotion of its tag, and a link in the cycle its tail is popped
+  // meets the promotion of its tag, a link in the cycle its tail is popped, and that tail
+  // issued again and pushed in its next life
   logic pushed_promote_q;
+  logic link_at_tail_pick;
+  logic [Tags-1:0] met_link_q;
+
+  assign link_at_tail_pick = dut.pick && dut.pick_is_tail && dut.link_valid_q &&
+      dut.pick_tag == dut.link_tail;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) pushed_promote_q <= 1'b0;
-    else pushed_promote_q <= dut.push_promote;
+    if (!rst_ni) begin
+      pushed_promote_q <= 1'b0;
+      met_link_q <= '0;
+    end else begin
+      pushed_promote_q <= dut.push_promote;
+      if (link_at_tail_pick) met_link_q[dut.pick_tag] <= 1'b1;
+    end
   end
 
   always_comb begin
@@ -161,8 +197,8 @@ module tcl_reasm_order_fv #(
       successor_popped_next : cover (pushed_promote_q && pop);
       commit_meets_promotion :
       cover (dut.promote && dut.commit_valid_i && dut.promote_tag == dut.commit_tag_i);
-      link_meets_tail_pick :
-      cover (dut.pick && dut.pick_is_tail && dut.link_valid_q && dut.pick_tag == dut.link_tail);
+      link_meets_tail_pick : cover (link_at_tail_pick);
+      met_tail_enters_again : cover (dut.push_commit && met_link_q[commit_tag_i]);
     end
   end
 

@@ -743,3 +743,191 @@ async def barrier_passing(dut):
     env.contained = True
     await env.drain()
     assert held.answered
+
+
+class TailPickWatch:
+    """Records the picks of a chain's tail that meet a link or an issue: a tag linked to its
+    ID's old tail as that tail is picked on the same ID (``link_same``) or, being stale, on
+    another ID (``link_stale``), and a tag issued on the ID whose tail is picked
+    (``issue``)."""
+
+    def __init__(self, dut):
+        self.seen = []
+        cocotb.start_soon(self.watch(dut))
+
+    async def watch(self, dut):
+        order = dut.u_reasm.u_order
+        while True:
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            if not int(dut.rst_ni.value) or not int(order.pick.value):
+                continue
+            tag = int(order.pick_tag.value)
+            pick_id = int(order.pick_id.value)
+            if int(order.link_valid_q.value) and int(order.link_tail.value) == tag:
+                same = int(order.link_id_q.value) == pick_id
+                self.seen.append(("link_same" if same else "link_stale", tag))
+            if int(order.tail_pick.value) and int(order.chain_issue.value) and \
+                    int(order.issue_id_i.value) == pick_id:
+                self.seen.append(("issue", tag))
+
+    def count(self, kind, tag):
+        return self.seen.count((kind, tag))
+
+
+def line_piece(env, ident):
+    return m.Piece(id=ident, kind=m.MEM, addr=env.rng.randrange(0, 1 << 20, 64),
+                   size=6 if env.data_bytes == 64 else 5,
+                   beats=1 if env.data_bytes == 64 else 2)
+
+
+async def issue_line(env, ident, tag=None):
+    """Issue one line on the ID, on the given tag once the tracker has freed it."""
+    if tag is not None:
+        await env.run(200, until=lambda e: tag in e.pool)
+        env.pool.remove(tag)
+        env.pool.appendleft(tag)
+    piece = line_piece(env, ident)
+    env.add_piece(piece)
+    await env.run(100, until=lambda e: piece.issued)
+    assert tag is None or piece.tag == tag
+    return piece
+
+
+def answer(env, piece):
+    env.inject.append((env.cycle + 1, piece.completions[0]))
+
+
+async def answered(env, piece):
+    await env.run(200, until=lambda e: piece.answered)
+
+
+async def meet_pick(env, head, ident, delay):
+    """Answer the head and issue a tag on the ID some cycles later. Over delays of 0 to 11 the
+    issue and the link of the new tag sweep across the pick of the head."""
+    answer(env, head)
+    await env.run(delay)
+    return await issue_line(env, ident)
+
+
+@cocotb.test()
+async def tail_pick_link_then_reuse(dut):
+    """A tag is linked in the cycle its ID's only tag is picked, and the picked tag is then
+    issued again behind a head of another ID. Its old life must leave it no successor and no
+    done flag, so it is answered once, only after its own completion, and a later read of
+    its new ID still becomes that ID's head."""
+    env = Env(dut, SEED + 20, latency=None)
+    await env.start()
+    watch = TailPickWatch(dut)
+    met = 0
+    for delay in range(12):
+        first_id, other_id = env.rng.sample(range(8), 2)
+        old = await issue_line(env, first_id)
+        await env.run(3)
+        before = watch.count("link_same", old.tag)
+        new = await meet_pick(env, old, first_id, delay)
+        await answered(env, old)
+        met += watch.count("link_same", old.tag) > before
+        answer(env, new)
+        await answered(env, new)
+
+        head = await issue_line(env, other_id)
+        reused = await issue_line(env, other_id, tag=old.tag)
+        answer(env, head)
+        await answered(env, head)
+        await env.run(20)
+        assert not reused.answered, f"tag {reused.tag} answered before its completion"
+        answer(env, reused)
+        await answered(env, reused)
+        later = await issue_line(env, other_id)
+        answer(env, later)
+        await answered(env, later)
+        await env.drain()
+    dut._log.info("links that met the pick of their old tail: %d of 12", met)
+    assert met > 0, "no link met the pick of its old tail"
+
+
+@cocotb.test()
+async def tail_pick_link_keeps_id_open(dut):
+    """The pick of an ID's tail closes the ID in the cycle a new tag of that ID is linked and
+    opens it. The ID must stay open, so a third tag of the ID, answered first, waits behind
+    the new head."""
+    env = Env(dut, SEED + 21, latency=None)
+    await env.start()
+    watch = TailPickWatch(dut)
+    met = 0
+    for delay in range(12):
+        ident = env.rng.randrange(8)
+        old = await issue_line(env, ident)
+        await env.run(3)
+        before = watch.count("link_same", old.tag)
+        new = await meet_pick(env, old, ident, delay)
+        await answered(env, old)
+        met += watch.count("link_same", old.tag) > before
+        third = await issue_line(env, ident)
+        answer(env, third)
+        await env.run(30)
+        assert not third.answered, f"tag {third.tag} passed the head of ID {ident}"
+        answer(env, new)
+        await env.drain()
+    dut._log.info("links that met the pick of their old tail: %d of 12", met)
+    assert met > 0, "no link met the pick of its old tail"
+
+
+@cocotb.test()
+async def stale_tail_pick_meets_link(dut):
+    """An ID's last tag is picked and issued again on a second ID, and a tag of the first ID
+    is linked in the cycle that stale tail is picked on the second ID. The new tag must head
+    the first ID, and the pick must close the second ID only."""
+    env = Env(dut, SEED + 22, latency=None)
+    await env.start()
+    watch = TailPickWatch(dut)
+    met = 0
+    for delay in range(12):
+        first_id, other_id = env.rng.sample(range(8), 2)
+        old = await issue_line(env, first_id)
+        answer(env, old)
+        await answered(env, old)
+        reused = await issue_line(env, other_id, tag=old.tag)
+        await env.run(3)
+        before = watch.count("link_stale", old.tag)
+        new = await meet_pick(env, reused, first_id, delay)
+        await answered(env, reused)
+        met += watch.count("link_stale", old.tag) > before
+
+        third = await issue_line(env, first_id)
+        fourth = await issue_line(env, other_id)
+        answer(env, fourth)
+        await answered(env, fourth)
+        answer(env, third)
+        await env.run(30)
+        assert not third.answered, f"tag {third.tag} passed the head of ID {first_id}"
+        answer(env, new)
+        await env.drain()
+    dut._log.info("links that met the pick of a stale tail: %d of 12", met)
+    assert met > 0, "no link met the pick of a stale tail"
+
+
+@cocotb.test()
+async def tail_pick_meets_issue(dut):
+    """A tag issues on an ID in the cycle that ID's tail is picked, so the ID is closed by
+    the time the tag is linked. The tag must become the head and be answered."""
+    env = Env(dut, SEED + 23, latency=None)
+    await env.start()
+    watch = TailPickWatch(dut)
+    met = 0
+    for delay in range(12):
+        ident = env.rng.randrange(8)
+        old = await issue_line(env, ident)
+        await env.run(3)
+        before = watch.count("issue", old.tag)
+        new = await meet_pick(env, old, ident, delay)
+        await answered(env, old)
+        met += watch.count("issue", old.tag) > before
+        answer(env, new)
+        await answered(env, new)
+        later = await issue_line(env, ident)
+        answer(env, later)
+        await env.drain()
+    dut._log.info("issues that met the pick of their ID's tail: %d of 12", met)
+    assert met > 0, "no issue met the pick of its ID's tail"
