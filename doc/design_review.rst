@@ -569,8 +569,9 @@ architecture specification, section Host read path.
      - The issue of a tag clears its successor bit and done flag, the head flag is cleared at
        the pick, and a link whose old tail is picked in that cycle writes neither the
        successor RAM nor the bit.
-     - unit ``tail_pick_link_then_reuse``, ``make formal`` (``enter_once_commit``,
-       ``enter_once_promote``, cover ``met_tail_enters_again``)
+     - unit ``tail_pick_link_then_reuse``, ``make formal`` (``enter_once_promote``, which a
+       copy whose issue keeps the successor bit fails at step 9, and cover
+       ``met_tail_enters_again``)
    * - DR-45
      - The pick of an ID's tail closes the ID in the cycle a new tag of that ID is linked and
        opens it. If the close won, the new head would sit in a closed ID, and the next tag of
@@ -604,12 +605,12 @@ architecture specification, section Host read path.
        and link, so it does not see the cases of DR-44 to DR-47.
      - medium
      - ``make formal`` checks ``enter_once_commit``, ``enter_once_promote`` and
-       ``one_push_per_tag`` on ``tcl_reasm_order``, bounded at depth 10, and the same
-       assertions run in every simulation. The models document says what the pipeline model
+       ``one_push_per_tag`` on ``tcl_reasm_order`` at 4 tags, bounded at depth 10, and the
+       same assertions run in every simulation. The models document says what the pipeline model
        leaves out, and the verification document lists it as a known issue. The model is not
        rebuilt.
      - ``make formal`` (``reasm_order``, depth 10, with a tail picked at a link and pushed again
-       in its next life reached at step 8)
+       in its next life reached at step 8, and the planted fault of DR-44)
    * - DR-49
      - The RAM table of the architecture listed 256 ready FIFO entries in flops, but the build
        keeps all but the two oldest in two RAM banks, and the text did not say how a pushed tag

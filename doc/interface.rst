@@ -1525,10 +1525,10 @@ and without RO like one without IDO, which never lets it pass a posted request i
 for.
 
 A read that is complete but waits at its barrier is held apart from the per-ID order, so reads
-of other IDs whose barrier has passed go ahead of it. Later reads of its own ID stay behind it in AXI
-order. Held reads leave in the order they completed, so one whose barrier has passed can wait
-behind an earlier one for as long as that one waits. Error answers (other than all-ones for UR and CRS on a configuration read)
-never wait. While the port is contained, every held read is released at once and answered with
+of other IDs whose barrier has passed go ahead of it. Later reads of its own ID stay behind it
+in AXI order. Held reads leave in the order they completed, so one whose barrier has passed can
+wait behind an earlier one for as long as that one waits. Error answers (other than all-ones
+for UR and CRS on a configuration read) never wait. While the port is contained, every held read is released at once and answered with
 an error.
 
 Peer-bound posted requests join the source port's inbound numbering and retire when they enter

@@ -195,10 +195,10 @@ Left out of the pipeline model
 * A completion that reaches a tag after its quarantine has ended. The hand frees a tag only
   when no completion for it is in the receive pipeline.
 * The per-ID chains as built since the pick moved to the pop. The model has no successor bit
-  and no open flag per ID, it links a tag in its issue cycle instead of the cycle after, and it
-  reads the successor at the pick, so neither the read-ahead of the successor and ID RAMs at
-  the tag the ready FIFO will show next nor the forward register beside the successor RAM is
-  in it. A link or an issue that meets the pick of its ID's tail, and a picked tag issued again
+  (a pick compares the ID's tail with the picked tag) and no open flag apart from a valid bit
+  beside each tail, it links a tag in its issue cycle instead of the cycle after, and it reads
+  the successor at the pick, so neither the read-ahead of the successor and ID RAMs at the tag
+  the ready FIFO will show next nor the forward register beside the successor RAM is in it. A link or an issue that meets the pick of its ID's tail, and a picked tag issued again
   on another ID, are therefore checked by ``make formal`` and by the reassembly unit tests, not
   by the model. The model has not been rebuilt for these parts.
 

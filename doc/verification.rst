@@ -1872,6 +1872,8 @@ counted 147 seconds of user and 6 of system time for it, which includes the solv
 far as their parents wait for them. The task times add up to 161 seconds. An earlier run with
 eight jobs under a load average of about 30 took 234 seconds, with some tasks ten times slower
 than below, so the figures mostly show the load. The run has not been timed on an idle machine.
+The rows of ``tcl_reasm_order`` come from a later run of the whole target, with its four tasks,
+at a load average of about 17, which took 138 seconds of wall time.
 
 A full proof closes by k-induction (smtbmc with Yices or Bitwuzla) or by ABC's PDR. A bounded
 check gives its depth and the reason it is not a full proof.
@@ -1969,13 +1971,22 @@ check gives its depth and the reason it is not a full proof.
      - ``id_leaves_in_issue_order``: a tag issued on an ID while an earlier tag of that ID has
        not left the ready FIFO never leaves ahead of it. ``only_done_tags_leave``: a tag leaves
        only after its issue and its commit. ``promote_takes_successor``: the tag promoted at a
-       pop is the one last linked behind the popped tag. ``enter_once_commit``,
-       ``enter_once_promote`` and ``one_push_per_tag``: from its issue to its next issue, so
-       in particular before its pop, a tag enters the ready FIFO at most once, whether it is
-       pushed by its commit or by its promotion
+       pop is the one last linked behind the popped tag
      - ABC ``bmc3``
      - bounded, depth 10
-     - 51 s, and 1 s for the cover task (both run alone)
+     - 40 s, and 1 s for the cover task
+   * - ``tcl_reasm_order`` at 4 tags
+     - ``enter_once_commit``, ``enter_once_promote`` and ``one_push_per_tag``: from its issue
+       to its next issue, and so in particular before its pop, a tag enters the ready FIFO at
+       most once, whether it is pushed by its commit or by its promotion
+     - ABC ``bmc3``
+     - bounded, depth 10
+     - 15 s
+   * - ``tcl_reasm_order`` at 4 tags, copy whose issue keeps the successor bit
+     - ``enter_once_promote`` must fail
+     - ABC ``bmc3``, depth 10
+     - fails at step 9, as expected
+     - 5 s
    * - ``tcl_r_sequencer``
      - ``ready_tag_reaches_r``: a tag at the head of the ready FIFO while the sequencer is empty
        is popped in that cycle and shows its first R beat, or its write answer, no later than
@@ -2007,9 +2018,20 @@ task in the same file (``smtbmc`` with Yices, depth 10) shows that the check rea
 tag popped in the cycle after its predecessor (step 6), a commit that meets the promotion of its
 tag (step 4), a link made in the cycle its tail is popped (step 4), and that same tail issued
 again and pushed by its commit in its next life (step 8), and it fails if any of these is not
-reached. The reuse is reached only just inside the depth, so its pop can fall at the last step
-and nothing after it is checked. A later tag of the ID the reused tag now belongs to is outside
-the depth, and the unit tests cover it.
+reached.
+
+The three properties that a tag enters the ready FIFO once per life run as a task of their own
+at 4 tags and two IDs, with the other properties removed, because together with the order
+properties at 8 tags the tenth step had not finished after about three minutes, when it was
+stopped. They are immediate
+assertions in the wrapper, so they are checked in the cycle of the push, including the last
+step, where the pop of a reused tag falls. The wrapper's other properties are concurrent and
+are decided one cycle later, so at depth 10 they cover the first nine cycles. The copy whose
+issue keeps the successor bit of the tag's previous life fails ``enter_once_promote`` at step
+9. In its trace a tag gets a successor, is picked, is issued again as the head of the other ID
+and is popped again, and that pop promotes the old successor, which is already done, a second
+time. A later tag of the ID the reused tag now belongs to lies beyond the depth, and the unit
+tests of the reassembly engine cover it.
 
 Writing ``ido_covers_own_peer_writes`` found a fault in the table of recent peer IDs. An entry whose
 ID stopped writing kept its count while up to three other IDs wrote. After 2^31 more peer posted
@@ -2065,8 +2087,9 @@ yet, and ``make target-containment`` measures it instead. In the same way the se
 covers a read from the ready FIFO to R, while the stages from its final completion beat to the
 ready FIFO are measured by ``make target-latency`` and not proved.
 
-Three planted faults run in every ``make formal`` (the old eviction, the unguarded free and the
-RO bit above), and ``make formal`` fails if any of them passes. The attributes in the
+Four planted faults run in every ``make formal`` (the old eviction, the unguarded free, the
+RO bit and the successor bit kept at issue above), and ``make formal`` fails if any of them
+passes. The attributes in the
 ``tcl_ob_order`` properties are read through the header structs of the package, not through the
 bit positions the unit uses. Together with the ``tcl_ob_seq`` and ``tcl_order_queue`` proofs they
 show that every peer request and completion entry waits for the posted TLPs that the RO, IDO and
@@ -2104,7 +2127,7 @@ Sizes
      - One port of the min build (256-bit beats, 32 tags, 8 KiB), every stream free, payloads
        tied to zero
    * - ``reasm_order``
-     - 8 tags, two AXI IDs
+     - 8 tags, two AXI IDs, and 4 tags for the properties of entering the ready FIFO once
    * - ``r_sequencer``
      - 8 tags, 16 cells, 256-bit data, two AXI IDs
    * - ``contain``
@@ -2338,7 +2361,8 @@ Known issues
        a tick and expire over two. The unit test ``mass_expiry_under_full_rate`` covers the
        shortest tick
    * - Per-ID order in the reassembly engine (``make formal``)
-     - A bounded check of depth 10, not a full proof, see Formal
+     - A bounded check of depth 10, not a full proof, and the rule that a tag enters the ready
+       FIFO once per life only at 4 tags, see Formal
    * - Cell ownership across the whole reassembly engine (``make formal``)
      - A bounded check of depth 12 that frees only held cells, not a full proof, see Formal
    * - 533 MHz on the default build (``make synth``)

@@ -68,6 +68,16 @@ $(FORMAL_COPIES)/wrong_ro_bit/tcl_ob_order.sv: rtl/port/tcl_ob_order.sv
 
 formal-run-ob_order/ob_order: $(FORMAL_COPIES)/wrong_ro_bit/tcl_ob_order.sv
 
+# Per-ID chains whose issue keeps the successor bit of the tag's previous life
+ORDER_NEXT_CLEARED := has_next_q\[issue_tag_i\] <= 1'b0;
+
+$(FORMAL_COPIES)/next_kept/tcl_reasm_order.sv: rtl/reasm/tcl_reasm_order.sv
+	@mkdir -p $(dir $@)
+	@sed "/$(ORDER_NEXT_CLEARED)/d" $< > $@
+	@! cmp -s $< $@ || { echo "make formal: successor clear not found in $<" >&2; rm -f $@; exit 1; }
+
+formal-run-reasm_order/reasm_order: $(FORMAL_COPIES)/next_kept/tcl_reasm_order.sv
+
 formal-check-tool:
 	@command -v $(SBY) > /dev/null || { echo "make formal: $(SBY) not found" >&2; exit 1; }
 

@@ -147,18 +147,16 @@ module tcl_reasm_order_fv #(
     end
   end
 
-  // Properties
-  enter_once_commit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !dut.push_commit || !entered_q[commit_tag_i]);
-
-  enter_once_promote :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !dut.push_promote || !entered_q[dut.promote_tag]);
-
-  one_push_per_tag :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(dut.push_commit && dut.push_promote && commit_tag_i == dut.promote_tag));
+  // Properties. Each push is checked in its own cycle, so that the last step of the bounded
+  // check counts. At depth 10 the second pop of a reused tag falls there.
+  always_comb begin
+    if (rst_ni) begin
+      enter_once_commit : assert (!dut.push_commit || !entered_q[commit_tag_i]);
+      enter_once_promote : assert (!dut.push_promote || !entered_q[dut.promote_tag]);
+      one_push_per_tag :
+      assert (!(dut.push_commit && dut.push_promote && commit_tag_i == dut.promote_tag));
+    end
+  end
 
   promote_takes_successor :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
