@@ -450,6 +450,7 @@ parameter.
        a wrong beat count at eop, so the case cannot reach the engine. The formal wrapper of the
        engine assumes that rule.
      - ``make formal``, ``cpl_reasm`` (``free_only_held`` to depth 12)
+
 Review of the peer read table size
 ==================================
 
@@ -620,13 +621,14 @@ architecture specification, section Host read path.
      - The RAM table lists the front register and the two banks. The architecture states that a
        push goes straight to the front while the banks are empty, and that one bank read per
        cycle otherwise keeps two tags in the front and in flight.
-     - assertions ``front_primed`` and ``in_flight_has_room`` in every test, unit
-       ``one_id_one_beat_stream``
+     - unit ``ready_fifo_banks_stream`` (34 tags in the banks, then 48 one-beat pieces in 48
+       cycles), assertions ``front_primed`` and ``in_flight_has_room`` in every test
    * - DR-50
      - The completion-to-R budget had the pop in cycle 5 and the R beat in cycle 8, but the
-       sequencer's proof allows four cycles from the pop to the first R beat, which would make
-       9. The interface specification said that reads whose barrier has passed go ahead of a
-       held read, which would include later reads of its own ID.
+       sequencer takes four cycles from the pop to the first R beat, as its proof checks, so a
+       pop in cycle 5 would give 9 cycles where ``cpl_to_r_latency`` measures 8. The interface
+       specification said that reads whose barrier has passed go ahead of a held read, which
+       would include later reads of its own ID.
      - low
      - The budget now has the push with the commit in cycle 3 and the pop in cycle 4, four
        cycles ahead of the R beat. The interface specification says that reads of other IDs

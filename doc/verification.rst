@@ -142,7 +142,8 @@ tests live in ``dv/unit`` and ``dv/common``.
        ``malformed_after_sop``, ``malformed_after_sop_all_ones``, ``expiry_before_first_completion``,
        ``free_fifo_refill``, ``cfg_writes``, ``cfg_writes_all_ones``, ``crs_retry``,
        ``barrier_passing``, ``tail_pick_link_then_reuse``, ``tail_pick_link_keeps_id_open``,
-       ``stale_tail_pick_meets_link``, ``tail_pick_meets_issue``, on the 512-bit build, and ``random_many_ids``, ``latency``,
+       ``stale_tail_pick_meets_link``, ``tail_pick_meets_issue``, ``ready_fifo_banks_stream``,
+       on the 512-bit build, and ``random_many_ids``, ``latency``,
        ``expiry_every_cycle``, ``malformed_after_sop`` and ``crs_retry`` also on the 256-bit
        build
      - written

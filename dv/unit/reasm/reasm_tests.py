@@ -931,3 +931,53 @@ async def tail_pick_meets_issue(dut):
         await env.drain()
     dut._log.info("issues that met the pick of their ID's tail: %d of 12", met)
     assert met > 0, "no issue met the pick of its ID's tail"
+
+
+@cocotb.test()
+async def ready_fifo_banks_stream(dut):
+    """Done tags pile up in the ready FIFO while R is held, so most of them wait in its RAM
+    banks, and tags of one ID are promoted behind them. Once R is free again every tag leaves
+    in per-ID order and one a cycle, because the front is refilled a cycle ahead."""
+    env = Env(dut, SEED + 24, latency=None)
+    await env.start()
+    deepest = {"stored": 0}
+
+    async def watch():
+        ready = dut.u_reasm.u_order.u_ready
+        while True:
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            if int(dut.rst_ni.value):
+                deepest["stored"] = max(deepest["stored"], int(ready.stored_q.value))
+
+    cocotb.start_soon(watch())
+    chain_id = 200
+    pieces = []
+    for index in range(48):
+        ident = chain_id if index % 6 == 5 else index
+        piece = line_piece(env, ident)
+        env.add_piece(piece)
+        pieces.append(piece)
+    await env.run(400, until=lambda e: all(p.issued for p in pieces))
+
+    env.ready_prob = 0.0
+    for index, piece in enumerate(pieces):
+        env.inject.append((env.cycle + 2 + index, piece.completions[0]))
+    await env.run(400, until=lambda e: all(p.done for p in pieces))
+    await env.run(20)
+    assert deepest["stored"] >= 16, f"only {deepest['stored']} tags waited in the banks"
+
+    env.ready_prob = 1.0
+    beats = []
+
+    def watch_r(env_):
+        if env_.get("rd_valid_o") and env_.rd_ready:
+            beats.append(env_.cycle)
+        return len(beats) == len(pieces)
+
+    await env.run(400, until=watch_r)
+    await env.drain()
+    span = beats[-1] - beats[0] + 1
+    dut._log.info("%d tags waited in the banks at most, %d one-beat pieces left R in %d cycles",
+                  deepest["stored"], len(pieces), span)
+    assert span == len(pieces), f"{len(pieces)} beats took {span} cycles"

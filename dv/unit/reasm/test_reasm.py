@@ -44,6 +44,7 @@ TESTS = [
     ("data512", "tail_pick_link_keeps_id_open"),
     ("data512", "stale_tail_pick_meets_link"),
     ("data512", "tail_pick_meets_issue"),
+    ("data512", "ready_fifo_banks_stream"),
     ("min256", "random_many_ids"),
     ("min256", "latency"),
     ("min256", "expiry_every_cycle"),
