@@ -533,7 +533,8 @@ Pick of one ID's tags
 The fault DR-43 was found after the RTL was written, by reasoning over the per-ID order, and
 was first listed among the known issues. Its fix changes when the chains promote a tag. The fix
 was then reviewed by reviewers who had no part in it, working cases through the specification,
-and DR-44 to DR-50 are what they found. In DR-44 to DR-47 the RTL already followed the safe
+and DR-47 to DR-53 are what they found (DR-44 to DR-46 had by then been given to the record
+stream, below). In DR-47 to DR-50 the RTL already followed the safe
 rule and only the specification left it open, so the fix is the rule now written in the
 architecture specification, section Host read path.
 
@@ -559,7 +560,7 @@ architecture specification, section Host read path.
      - unit ``one_id_one_beat_stream`` (32 pieces in 32 cycles),
        ``r_busy_one_id_one_port_64_bytes``, ``cpl_to_r_latency`` (still 8 cycles),
        ``make formal`` (``promote_takes_successor``)
-   * - DR-44
+   * - DR-47
      - A tag is linked to its ID in the cycle that ID's only tag is picked. If the link still
        wrote the successor RAM and set the old tail's successor bit, the old tail, issued again
        on another ID and popped there, would promote that stale successor: a second answer, an
@@ -573,14 +574,14 @@ architecture specification, section Host read path.
      - unit ``tail_pick_link_then_reuse``, ``make formal`` (``enter_once_promote``, which a
        copy whose issue keeps the successor bit fails at step 9, and cover
        ``met_tail_enters_again``)
-   * - DR-45
+   * - DR-48
      - The pick of an ID's tail closes the ID in the cycle a new tag of that ID is linked and
        opens it. If the close won, the new head would sit in a closed ID, and the next tag of
        the ID would become a second head and could leave ahead of it.
      - high
      - The link's open wins, so the ID stays open with the new tag as its unpicked tail.
      - unit ``tail_pick_link_keeps_id_open``
-   * - DR-46
+   * - DR-49
      - An ID's last tag is picked, which closes the ID, and is issued again on a second ID. A
        new tag of the first ID reads it as its old tail, and is linked in the cycle that tag is
        picked on the second ID. If that pick were taken as the end of the first ID's chain, or
@@ -591,7 +592,7 @@ architecture specification, section Host read path.
        closed ID makes the new tag the head. The pick closes the ID read for the picked tag from
        the ID RAM, and the link opens its own ID in the same cycle.
      - unit ``stale_tail_pick_meets_link``
-   * - DR-47
+   * - DR-50
      - A tag issues on an ID in the cycle the ID's tail is picked. With the open flag sampled
        at the issue, the link in the next cycle would find the ID open and put the new tag
        behind the picked tail, where it is never promoted, and the ID would hang.
@@ -599,11 +600,11 @@ architecture specification, section Host read path.
      - The open flag is read in the link cycle, after the pick has closed the ID, so the new tag
        becomes the head.
      - unit ``tail_pick_meets_issue``, ``issue_meets_pick``
-   * - DR-48
+   * - DR-51
      - No proof checked that a tag enters the ready FIFO once per life with the pick at the pop.
        The Murphi pipeline model checks that rule, but it has no successor bit, no open flags,
        no read-ahead of the successor and ID RAMs, no forward register and no split of issue
-       and link, so it does not see the cases of DR-44 to DR-47.
+       and link, so it does not see the cases of DR-47 to DR-50.
      - medium
      - ``make formal`` checks ``enter_once_commit``, ``enter_once_promote`` and
        ``one_push_per_tag`` on ``tcl_reasm_order`` at 4 tags, bounded at depth 10, and the
@@ -611,8 +612,8 @@ architecture specification, section Host read path.
        leaves out, and the verification document lists it as a known issue. The model is not
        rebuilt.
      - ``make formal`` (``reasm_order``, depth 10, with a tail picked at a link and pushed again
-       in its next life reached at step 8, and the planted fault of DR-44)
-   * - DR-49
+       in its next life reached at step 8, and the planted fault of DR-47)
+   * - DR-52
      - The RAM table of the architecture listed 256 ready FIFO entries in flops, but the build
        keeps all but the two oldest in two RAM banks, and the text did not say how a pushed tag
        reaches the output when the output of the next cycle must be known a cycle ahead to read
@@ -623,7 +624,7 @@ architecture specification, section Host read path.
        cycle otherwise keeps two tags in the front and in flight.
      - unit ``ready_fifo_banks_stream`` (34 tags in the banks, then 48 one-beat pieces in 48
        cycles), assertions ``front_primed`` and ``in_flight_has_room`` in every test
-   * - DR-50
+   * - DR-53
      - The completion-to-R budget had the pop in cycle 5 and the R beat in cycle 8, but the
        sequencer takes four cycles from the pop to the first R beat, as its proof checks, so a
        pop in cycle 5 would give 9 cycles where ``cpl_to_r_latency`` measures 8. The interface
