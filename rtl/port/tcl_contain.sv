@@ -45,6 +45,8 @@ module tcl_contain
   typedef logic [TagBits-1:0] tag_t;
 
   tcl_contain_state_e state_q;
+  tcl_contain_state_e state_d;
+  logic               contained_q;
   logic               link_up_q;
   logic               release_pending_q;
   tag_t               walk_tag_q;
@@ -123,17 +125,26 @@ module tcl_contain
   end
 
   // States
+  always_comb begin
+    state_d = state_q;
+    case (state_q)
+      CONTAIN_RUNNING: if (trigger_i) state_d = CONTAIN_FLUSHING;
+      CONTAIN_FLUSHING: if (pass_end && pass_clean) state_d = CONTAIN_CONTAINED;
+      CONTAIN_CONTAINED: if (release_now) state_d = CONTAIN_RUNNING;
+      default: state_d = CONTAIN_RUNNING;
+    endcase
+  end
+
+  // The containment flag has a flop of its own, loaded from the next state, so that its wide
+  // fan-out across the block starts at a flop rather than behind the state decode.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= CONTAIN_RUNNING;
+      contained_q <= 1'b0;
       release_pending_q <= 1'b0;
     end else begin
-      case (state_q)
-        CONTAIN_RUNNING: if (trigger_i) state_q <= CONTAIN_FLUSHING;
-        CONTAIN_FLUSHING: if (pass_end && pass_clean) state_q <= CONTAIN_CONTAINED;
-        CONTAIN_CONTAINED: if (release_now) state_q <= CONTAIN_RUNNING;
-        default: state_q <= CONTAIN_RUNNING;
-      endcase
+      state_q <= state_d;
+      contained_q <= state_d != CONTAIN_RUNNING;
       if (release_now) release_pending_q <= 1'b0;
       else if (release_request_i && walking) release_pending_q <= 1'b1;
     end
@@ -153,8 +164,8 @@ module tcl_contain
   end
 
   assign state_o = state_q;
-  assign contained_o = walking;
-  assign link_disable_o = walking;
+  assign contained_o = contained_q;
+  assign link_disable_o = contained_q;
   assign release_pending_o = release_pending_q;
 
 `ifndef SYNTHESIS
@@ -166,6 +177,9 @@ module tcl_contain
 
   flush_only_when_walking :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_flush |-> walking && visit_waiting);
+
+  contained_flag_of_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) contained_q == walking);
 
   state_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
