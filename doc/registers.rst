@@ -507,6 +507,12 @@ An event is counted once per unit and cycle in which it occurs. Where the receiv
 reassembly engine report the same kind of event in one cycle (an unexpected or a malformed
 completion), the counter goes up by two.
 
+The register block registers the event pulses of the ports before it counts them, because some
+of them arrive late in the cycle from the peer router. An event therefore shows in its counter
+two cycles after its pulse reaches the block, and the RC rule applies to the cycle after the
+pulse. A clearing write in the cycle after the pulse leaves the counter at 1, and a write in the
+cycle of the pulse is followed by the count, so it also reads 1.
+
 Port error and containment block
 --------------------------------
 

@@ -435,10 +435,12 @@ module tcl_regs
   // Port settings
   // A MRRS or MPS code above the largest legal size is stored as the largest.
   for (genvar index = 0; index < Ports; index++) begin : gen_port
-    word_t [SettingWords-1:0]                setting_d;
-    logic  [    Counters-1:0]                clear;
-    logic  [    Counters-1:0][          1:0] count;
-    logic  [    Counters-1:0][ApbDataBits:0] sum;
+    word_t            [SettingWords-1:0]                setting_d;
+    logic             [    Counters-1:0]                clear;
+    logic             [    Counters-1:0][          1:0] count;
+    logic             [    Counters-1:0][ApbDataBits:0] sum;
+    tcl_port_events_t                                   events_q;
+    tcl_port_events_t                                   rx_events_q;
 
     always_comb begin
       setting_d = setting_q[index];
@@ -466,13 +468,23 @@ module tcl_regs
 
     // Event counters
     // A write clears a counter, and an event in the same cycle is counted after the clear. The
-    // receive side and the reassembly engine may both report one kind in a cycle.
+    // receive side and the reassembly engine may both report one kind in a cycle. The pulses
+    // are registered first, because those of the peer router arrive late in the cycle.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        events_q    <= '0;
+        rx_events_q <= '0;
+      end else begin
+        events_q    <= events_i[index];
+        rx_events_q <= rx_events_i[index];
+      end
+    end
+
     always_comb begin
       for (int unsigned counter = 0; counter < Counters; counter++) begin
         clear[counter] = access_write && port_hit && counter_hit && port == MaxPortBits'(index)
             && counter_index == 4'(counter);
-        count[counter] = 2'(events_i[index][Counters-1-counter])
-            + 2'(rx_events_i[index][Counters-1-counter]);
+        count[counter] = 2'(events_q[Counters-1-counter]) + 2'(rx_events_q[Counters-1-counter]);
         sum[counter] = {1'b0, counter_q[index][counter]} + (ApbDataBits + 1)'(count[counter]);
       end
     end
