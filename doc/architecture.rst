@@ -798,8 +798,18 @@ registered heads, and a head changes only when it is taken.
    ib cpl       --> ib cpl queue    --+                                 |   (round-robin,
    peer cpl     --> peer cpl queue  --+--> merge ----> cpl skid -------+    credits)
 
+The router's three TLP outputs first pass an input slice each, a three-entry FIFO in flops
+whose ready comes from its count, so that the router's decisions end at flops of the port. A
+slice is ready while it holds at most one beat, and with the port contained while it holds at
+most two, so a contained port takes a beat in every cycle as its slice drains. A free entry
+takes the input data in every cycle, which keeps the router's valid off the data flops' enables.
+The slice adds one cycle to every peer TLP and costs no throughput.
+
 Posted numbers are counted per source rather than in one sequence. The host counts a number
-at every ``posted_take`` pulse and a peer write at its first beat, and each source retires its
+at every ``posted_take`` pulse and a peer write when its first beat enters its input slice,
+which the numbering sees one cycle later. A request that the write's retire pulse at the
+source releases needs at least three cycles to reach a lookup of the egress port, so its
+barrier still covers the write. Each source retires its
 numbers in its own order when the TLP that ends the number enters the transmit register. With
 one sequence, a host burst taken early but sent late would hold back the retirement of peer
 writes behind it, and the retired point could not be tracked with a counter. An entry records

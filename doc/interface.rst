@@ -1752,7 +1752,7 @@ Interfaces
        last beat marked bad when the parser found the Length broken
    * - ``posted_retire``
      - out
-     - Pulse per peer-bound write that entered the egress posted merge or was dropped, in
+     - Pulse per peer-bound write that entered the egress ordering queues or was dropped, in
        arrival order, for the source port's inbound numbering
    * - ``np``, ``np_target``
      - in
@@ -1955,10 +1955,12 @@ removed at one beat per cycle and a contained port's ordering queues take every 
 to them.
 
 A peer-bound write retires its source port's inbound number when its first beat enters the
-egress posted merge, which is where it takes its outbound number, or when it is dropped
-(DR-17). A beat enters the merge when the merge picks it and the skid register behind the merge
-takes it, before the class has credits for it, so a write held by a full skid register has not
-entered. The pulses of one port come in the order the writes arrived.
+egress port's ordering queues, which is where it takes its outbound number, or when it is
+dropped (DR-17). Each of the router's three TLP outputs ends in an input slice of the ordering
+queues, and a beat enters when its slice takes it, before the merge picks it and before the class
+has credits for it. A slice takes a beat while it holds at most one, or at most two while the
+egress port is contained, so a write held behind a full slice has not entered. The pulses of one
+port come in the order the writes arrived.
 
 After reset every pair is disabled and every weight is 1, the tables are empty and the router
 holds no reservation. The router's input readies follow its buffer space during reset, so its sources

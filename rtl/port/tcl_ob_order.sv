@@ -3,9 +3,11 @@
 // Each class has a host and a peer source, merged by weighted round-robin into a skid register
 // ahead of the transmit arbiter. Posted TLPs never wait, while non-posted and completion entries
 // record the posted counts at enqueue and leave their queue only once those have retired, which
-// happens when a number's last TLP enters the transmit register. While the port is contained
-// every source is taken at full rate and dropped, dropped posted numbers retire as they pass,
-// and a TLP cut by the start of containment is dropped to its eop even if containment ends.
+// happens when a number's last TLP enters the transmit register. The router's three inputs
+// pass a register slice first, and a peer write takes its number as it enters that slice. While
+// the port is contained every source is taken at full rate and dropped, dropped posted numbers
+// retire as they pass, and a TLP cut by the start of containment is dropped to its eop even if
+// containment ends.
 
 module tcl_ob_order
   import tcl_pkg::*;
@@ -108,6 +110,8 @@ module tcl_ob_order
   logic              [        1:0]       host_retire;
   logic              [        1:0]       peer_retire;
   logic                                  peer_take;
+  logic                                  peer_take_q;
+  logic              [       15:0]       peer_take_id_q;
   logic              [Lookups-1:0]       lookup_ido;
   logic              [Lookups-1:0]       lookup_free;
   logic              [Lookups-1:0][15:0] lookup_id;
@@ -125,8 +129,8 @@ module tcl_ob_order
       .port_id_i        (port_id_i),
       .host_take_i      (posted_take_i),
       .host_retire_i    (host_retire),
-      .peer_take_i      (peer_take),
-      .peer_take_id_i   (peer_posted_i.hdr[HdrIdLow+:16]),
+      .peer_take_i      (peer_take_q),
+      .peer_take_id_i   (peer_take_id_q),
       .peer_retire_i    (peer_retire),
       .lookup_ido_i     (lookup_ido),
       .lookup_free_i    (lookup_free),
@@ -136,6 +140,94 @@ module tcl_ob_order
       .posted_sent_seq_o(posted_sent_seq),
       .all_retired_o    (all_retired)
   );
+
+  // Peer input slices
+  // The router's outputs end at these flops, and their readies come from flops. A slice keeps
+  // one entry spare while the port runs, so that it can take a beat in every cycle while the
+  // port is contained, as it drains at full rate then. A peer write takes its posted number as
+  // it enters its slice, which is where the router retires the source port's inbound number.
+  localparam int unsigned SliceDepth = 3;
+  localparam int unsigned SliceCountBits = $clog2(SliceDepth + 1);
+  localparam int unsigned SlicePosted = 0;
+  localparam int unsigned SliceNp = 1;
+  localparam int unsigned SliceCpl = 2;
+  localparam int unsigned Slices = 3;
+
+  logic      [Slices-1:0] slice_in_valid;
+  tlp_beat_t [Slices-1:0] slice_in;
+  logic      [Slices-1:0] slice_in_ready;
+  logic      [Slices-1:0] slice_out_valid;
+  tlp_beat_t [Slices-1:0] slice_out;
+  logic      [Slices-1:0] slice_out_ready;
+
+  logic                   peer_posted_valid;
+  tlp_beat_t              peer_posted;
+  logic                   peer_posted_ready;
+  logic                   peer_np_in_valid;
+  tlp_beat_t              peer_np_in;
+  logic                   peer_np_in_ready;
+  logic                   peer_cpl_in_valid;
+  tlp_beat_t              peer_cpl_in;
+  logic                   peer_cpl_in_ready;
+
+  assign slice_in_valid = {peer_cpl_valid_i, peer_np_valid_i, peer_posted_valid_i};
+  assign slice_in = {peer_cpl_i, peer_np_i, peer_posted_i};
+  assign peer_posted_ready_o = slice_in_ready[SlicePosted];
+  assign peer_np_ready_o = slice_in_ready[SliceNp];
+  assign peer_cpl_ready_o = slice_in_ready[SliceCpl];
+
+  assign peer_posted_valid = slice_out_valid[SlicePosted];
+  assign peer_posted = slice_out[SlicePosted];
+  assign peer_np_in_valid = slice_out_valid[SliceNp];
+  assign peer_np_in = slice_out[SliceNp];
+  assign peer_cpl_in_valid = slice_out_valid[SliceCpl];
+  assign peer_cpl_in = slice_out[SliceCpl];
+  assign slice_out_ready = {peer_cpl_in_ready, peer_np_in_ready, peer_posted_ready};
+
+  // A free entry takes the input data in every cycle, valid or not, so that the router's valid
+  // reaches only the pointer and count flops and not the enables of 2,000 data flops
+  for (genvar slice = 0; slice < Slices; slice++) begin : gen_slice
+    tlp_beat_t                      entry_q     [SliceDepth];
+    logic      [SliceCountBits-1:0] count_q;
+    logic      [               1:0] write_ptr_q;
+    logic      [               1:0] read_ptr_q;
+    logic                           push;
+    logic                           pop;
+
+    assign slice_in_ready[slice] = count_q < SliceCountBits'(SliceDepth - 1) ||
+        (contained_i && count_q < SliceCountBits'(SliceDepth));
+    assign push = slice_in_valid[slice] && slice_in_ready[slice];
+    assign pop = slice_out_valid[slice] && slice_out_ready[slice];
+    assign slice_out_valid[slice] = count_q != '0;
+    assign slice_out[slice] = entry_q[read_ptr_q];
+
+    always_ff @(posedge clk_i) begin
+      if (count_q != SliceCountBits'(SliceDepth)) entry_q[write_ptr_q] <= slice_in[slice];
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_q     <= '0;
+        write_ptr_q <= '0;
+        read_ptr_q  <= '0;
+      end else begin
+        count_q <= count_q + SliceCountBits'(push) - SliceCountBits'(pop);
+        if (push) write_ptr_q <= write_ptr_q == 2'(SliceDepth - 1) ? '0 : write_ptr_q + 1'b1;
+        if (pop) read_ptr_q <= read_ptr_q == 2'(SliceDepth - 1) ? '0 : read_ptr_q + 1'b1;
+      end
+    end
+
+`ifndef SYNTHESIS
+    slice_no_overflow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> 32'(count_q) < SliceDepth);
+
+    slice_head_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        slice_out_valid[slice] && !slice_out_ready[slice] |=> $stable(
+        slice_out[slice]
+    ));
+`endif
+  end
 
   // Posted class: host and peer merged, packets kept whole
   logic         [OrderSources-1:0] posted_request;
@@ -164,7 +256,7 @@ module tcl_ob_order
   assign host_dropping = contained_i || host_drop_q;
   assign peer_dropping = contained_i || peer_drop_q;
   assign host_open = posted_valid_i && posted_ready_o ? !posted_i.tlp.eop : host_open_q;
-  assign peer_open = peer_posted_valid_i && peer_posted_ready_o ? !peer_posted_i.eop : peer_open_q;
+  assign peer_open = peer_posted_valid && peer_posted_ready ? !peer_posted.eop : peer_open_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -183,7 +275,7 @@ module tcl_ob_order
   // While contained both requests are held high with the lock off, so that a packet lock left
   // by a cut TLP is released; nothing merged then reaches the skid
   assign posted_request[OrderHost] = contained_i || (posted_valid_i && !host_dropping);
-  assign posted_request[OrderPeer] = contained_i || (peer_posted_valid_i && !peer_dropping);
+  assign posted_request[OrderPeer] = contained_i || (peer_posted_valid && !peer_dropping);
 
   always_comb begin
     posted_merge.host = posted_merge_index == 1'(OrderHost);
@@ -191,7 +283,7 @@ module tcl_ob_order
       posted_merge.beat   = posted_i.tlp;
       posted_merge.retire = posted_i.seq_last;
     end else begin
-      posted_merge.beat   = peer_posted_i;
+      posted_merge.beat   = peer_posted;
       posted_merge.retire = 1'b1;
     end
   end
@@ -212,7 +304,7 @@ module tcl_ob_order
   );
 
   assign posted_ready_o = host_dropping || (posted_grant[OrderHost] && posted_skid_ready);
-  assign peer_posted_ready_o = peer_dropping || (posted_grant[OrderPeer] && posted_skid_ready);
+  assign peer_posted_ready = peer_dropping || (posted_grant[OrderPeer] && posted_skid_ready);
   assign posted_skid_push = posted_merge_valid && !contained_i;
 
   tcl_skid #(
@@ -240,7 +332,7 @@ module tcl_ob_order
   assign peer_pass_retire = posted_skid_take && posted_skid.beat.eop && !posted_skid.host;
   assign host_drop_retire = host_dropping && posted_valid_i && posted_i.tlp.eop &&
       posted_i.seq_last;
-  assign peer_drop_retire = peer_dropping && peer_posted_valid_i && peer_posted_i.eop;
+  assign peer_drop_retire = peer_dropping && peer_posted_valid && peer_posted.eop;
   // Retirements are counted a cycle late, which only holds entries a cycle longer, to keep
   // tx_ready_i out of the 32-bit count adders
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -253,6 +345,20 @@ module tcl_ob_order
     end
   end
   assign peer_take = peer_posted_valid_i && peer_posted_ready_o && peer_posted_i.sop;
+
+  // The numbering sees a take a cycle after the first beat enters the slice, to keep the
+  // router's outputs out of the ID table. A request that the source's retire pulse for the write
+  // releases reaches a lookup here at least three cycles after the pulse, so its barrier still
+  // covers the write.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peer_take_q    <= 1'b0;
+      peer_take_id_q <= '0;
+    end else begin
+      peer_take_q    <= peer_take;
+      peer_take_id_q <= peer_posted_i.hdr[HdrIdLow+:16];
+    end
+  end
 
   // Non-posted class: host queue and peer queue
   logic      host_np_valid;
@@ -283,9 +389,9 @@ module tcl_ob_order
       .empty_o          (host_np_empty)
   );
 
-  assign lookup_ido[LookupPeerNp]  = peer_np_i.hdr[HdrIdoBit];
+  assign lookup_ido[LookupPeerNp]  = peer_np_in.hdr[HdrIdoBit];
   assign lookup_free[LookupPeerNp] = 1'b0;
-  assign lookup_id[LookupPeerNp]   = peer_np_i.hdr[HdrIdLow+:16];
+  assign lookup_id[LookupPeerNp]   = peer_np_in.hdr[HdrIdLow+:16];
 
   logic peer_np_sop;
   logic peer_np_pop;
@@ -298,11 +404,11 @@ module tcl_ob_order
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .contained_i   (contained_i),
-      .push_valid_i  (peer_np_valid_i),
-      .push_entry_i  (peer_np_i),
+      .push_valid_i  (peer_np_in_valid),
+      .push_entry_i  (peer_np_in),
       .push_sop_i    (1'b1),
       .push_barrier_i(lookup_barrier[LookupPeerNp]),
-      .push_ready_o  (peer_np_ready_o),
+      .push_ready_o  (peer_np_in_ready),
       .retired_i     (posted_sent_seq),
       .head_valid_o  (peer_np_valid),
       .head_entry_o  (peer_np),
@@ -390,9 +496,9 @@ module tcl_ob_order
   assign unused_tlps[OrderHost] = ib_cpl_unused_tlps_i;
   assign ib_cpl_grant_o = reserve_grant[OrderHost];
 
-  assign cpl_in_valid[OrderPeer] = peer_cpl_valid_i;
-  assign cpl_push[OrderPeer] = peer_cpl_i;
-  assign peer_cpl_ready_o = cpl_in_ready[OrderPeer];
+  assign cpl_in_valid[OrderPeer] = peer_cpl_in_valid;
+  assign cpl_push[OrderPeer] = peer_cpl_in;
+  assign peer_cpl_in_ready = cpl_in_ready[OrderPeer];
   assign reserve_valid[OrderPeer] = peer_cpl_reserve_valid_i;
   assign reserve_dws[OrderPeer] = peer_cpl_reserve_dws_i;
   assign reserve_tlps[OrderPeer] = peer_cpl_reserve_tlps_i;
@@ -592,7 +698,8 @@ module tcl_ob_order
       queues_empty_o <= 1'b0;
     end else begin
       queues_empty_o <= host_np_empty && peer_np_empty && &cpl_empty && !posted_skid_valid &&
-          !np_skid_valid && !cpl_skid_valid && !tx_valid_o && all_retired && cpl_open == '0;
+          !np_skid_valid && !cpl_skid_valid && !tx_valid_o && all_retired && cpl_open == '0 &&
+          !peer_posted_valid && !peer_np_in_valid && !peer_cpl_in_valid;
     end
   end
 
@@ -603,6 +710,9 @@ module tcl_ob_order
   peer_np_one_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       peer_np_valid_i |-> peer_np_i.sop && peer_np_i.eop);
+
+  peer_inputs_taken_while_contained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) contained_i |-> slice_in_ready == '1);
 
   nothing_sent_while_contained :
   assert property (@(posedge clk_i) disable iff (!rst_ni) contained_i |-> !tx_consume_valid_o);
@@ -618,8 +728,8 @@ module tcl_ob_order
   tcl_cpl_dw1_t [OrderSources-1:0] cpl_dw1;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign peer_np_dw0 = peer_np_i.hdr[31:0];
-  assign peer_np_dw1 = peer_np_i.hdr[63:32];
+  assign peer_np_dw0 = peer_np_in.hdr[31:0];
+  assign peer_np_dw1 = peer_np_in.hdr[63:32];
 
   peer_np_lookup_from_header :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

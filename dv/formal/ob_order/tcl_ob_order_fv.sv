@@ -154,7 +154,11 @@ module tcl_ob_order_fv
       dw0[stream] = hdr_i[stream][31:0];
       cpl_dw1[stream] = hdr_i[stream][63:32];
     end
-    np_dw1 = hdr_i[PeerNp][63:32];
+    // The peer streams are looked up behind their input slices
+    dw0[PeerNp] = dut.peer_np_in.hdr[31:0];
+    dw0[PeerCpl] = dut.peer_cpl_in.hdr[31:0];
+    cpl_dw1[PeerCpl] = dut.peer_cpl_in.hdr[63:32];
+    np_dw1 = dut.peer_np_in.hdr[63:32];
   end
 
   // Barriers as recorded at push
