@@ -525,3 +525,61 @@ owed counts are bounded by the buffer (2048 DWs and 256 completions), not by the
      - No change. The answer time stays far under the 256 cycles that the top-level test
        allows a single answer.
      - unit ``table_target_dies``
+
+Review of the timing of the default build
+=========================================
+
+The first synthesis of the default build that finished showed paths that miss 533 MHz at WC
+before placement. The cases below are the ones in the ordering queues, the register block and
+the containment flag. Each was worked through the interface specification's rules on
+containment and on requests that meet before the RTL changed, to see whether a registered copy
+would change an answer, a discard or a release in its first cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-43
+     - The router's completion, read and write outputs ran straight into the ordering queues'
+       barrier lookups, the peer take and the posted merge (-895.1, -469.5, -260.9 and -5.2 ps),
+       and ``peer_posted_ready`` followed the merge grant of the same valid, so one path ran
+       from the router through the port and back into the router's pop.
+     - high
+     - Each peer input passes a three-entry slice whose ready comes from its count. One entry
+       is kept spare while the port runs, so a contained port still takes a beat every cycle.
+       A peer write takes its number as it enters the slice, and the numbering sees it one
+       cycle later, which no request released by that write's retire pulse can reach in time
+       to notice.
+     - unit ``containment_discard`` and ``random_traffic`` of the ordering queues, the formal
+       lookups of the ordering queues, ``peer_write_then_host_read``, ``peer_ro_ido``, the
+       ordering tests, unit run of ``tcl_ob_order``
+   * - DR-44
+     - The unexpected-completion pulse of the router, late in its cycle, went through the
+       register block's event sum and saturating add into ``counter_q`` (-891.5 ps).
+     - medium
+     - The register block registers the event pulses before counting them. The one-cycle
+       delay is stated in the register chapter.
+     - ``registers``, ``error_kinds``, ``peer_unexpected_cpl``, unit run of ``tcl_regs``
+   * - DR-45
+     - The containment flag was decoded from the state register and fanned out from one
+       inverter, 270 ps before it left the port, at the start of every path from containment.
+     - low
+     - A flop of its own, loaded from the next state, so every unit still sees the flag in the
+       same cycle.
+     - unit tests of containment, the ``contain_`` tests, assertion ``contained_flag_of_state``
+   * - DR-46
+     - In the router a contained source or target decides the drop of a buffered write, the
+       egress request, the grant and the pop in one cycle, and the pop drives 1,300 read-buffer
+       enables (-683.3 ps, and by our estimate about -270 ps once the two fixes above remove their
+       part).
+     - medium
+     - Not fixed in this change. A registered flag would let a write of a source contained in
+       that cycle leave, which the specification forbids, so the fix belongs in the router's
+       request and pop logic. It is a known issue.
+     - ``make synth`` of the default build
+

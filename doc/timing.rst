@@ -406,6 +406,165 @@ port's register decode and back into ``tcl_regs``, but with 377.3 ps to spare in
 The worst paths into the counters and into the per-ID counts start at the containment state of
 a port, like the worst path of the build.
 
+First run of the default build
+------------------------------
+
+The first ``make synth`` of the default build that finished (commit ``da829cd`` of ``main``, the
+flow's ABC area script) gave 1,700,912 cells and 692 macros, a worst setup slack of -1098.9 ps
+and a TNS of -4,574,083 ps at WC, with 17,930 endpoints below 0 and 26,920 below 188 ps (10%
+of the period). We read the worst paths of each group on that netlist with OpenSTA, loaded
+through the flow's ``run`` target as ``make synth`` loads it for ``report_timing.tcl``, with one
+``report_checks -from -to -format full -fields {fanout net}`` per group. The table lists the
+groups that end in the ordering queues, the register block, the error log, the inbound engine
+and the write engine, and the containment state's fan-out into the router's posted buffers.
+Slacks are before placement, so a net has no wire and no buffer tree yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 9 9 32 30
+
+   * - From and to
+     - Slack
+     - Failing / below 188 ps
+     - RTL cause
+     - Fix
+   * - ``tcl_regs`` ``ctrl_o`` to ``tcl_ob_order``
+     - -895.1
+     - 3,080 / 3,088
+     - The router compared each completion's requester bus with every port's bus range
+       (``SECONDARY``, ``SUBORDINATE``), looked it up in the requester's read table, checked it
+       and arbitrated it, all in one cycle, and its ``peer_cpl`` output reached the ordering
+       queues at 2047 ps. There the header looked up the posted numbering (674 ps more to the
+       completion FIFO's RAM).
+     - The router has since registered its lookup. The ordering queues now take ``peer_cpl``,
+       ``peer_np`` and ``peer_posted`` into input slices, so every path from the router ends at
+       a flop of the port after 187 ps (input to slice count).
+   * - ``ctrl_o`` to ``tcl_regs`` ``counter_q``
+     - -891.5
+     - 128 / 128
+     - The same router path, to the unexpected-completion pulse of the completing port, then
+       659 ps in the register block (two event pulses added and a saturating 32-bit add).
+     - The register block registers the event pulses before it counts them. An event shows
+       in its counter one cycle later, as the register chapter states.
+   * - ``ctrl_o`` to ``tcl_err_log`` ``report_q``
+     - -364.2
+     - 516 / 516
+     - The same router path. ``report_q`` is already the error log's input register, and the
+       path spends 83 ps in the port.
+     - None in the error log. The router's registered lookup takes ``ctrl_o`` off the path, and
+       its accept now reads the ordering queues' registered ready.
+   * - ``tcl_contain`` ``state_o`` to the router's ``gen_source.u_posted``
+     - -683.3
+     - 4,572 / 5,362
+     - The containment flag was a decode of the state (157 ps and a fan-out of 30 before it left
+       the port). In the router it decides the drop of a buffered write, and with it the egress
+       request and grant (1136 ps), then the ordering queues' ``peer_posted_ready`` followed the
+       merge grant of the same valid (313 ps) back into the router's pop, and the pop drives the
+       enables of the beat buffer's 1,300 read flops through one unbuffered inverter (1076 ps).
+     - The flag now has a flop of its own, and the ordering queues' ready comes from the slice.
+       The drop and pop logic of the router is not changed, so this group is not fixed (see
+       below).
+   * - ``gen_source.u_np`` to ``tcl_ob_order``
+     - -469.5
+     - 1,024 / 3,268
+     - The router's read forwarding (1494 ps from its non-posted FIFO to ``peer_np``), then the
+       peer non-posted queue's push with its barrier lookup (708 ps).
+     - The input slice. The lookup is made at the slice's output.
+   * - ``state_o`` to ``tcl_ob_order``
+     - -260.9
+     - 939 / 998
+     - Another port's containment through the router's posted drop to ``peer_posted`` (1510
+       ps), then the peer take of the ordering queues compared the write's requester ID with
+       the four IDs of ``tcl_ob_seq`` and wrote the table in the same cycle.
+     - The take is registered and reaches the numbering one cycle later (see the
+       architecture chapter for why no barrier changes).
+   * - ``state_o`` to ``tcl_ib_engine``
+     - -151.2
+     - 44 / 64
+     - The router's posted retire pulse, which follows the same pop as above, into the
+       inbound engine's retire counter (``peer_retired_q``). Traced from the endpoint list, as
+       the full path was not reported (see below).
+     - The ready from the slice takes the ordering queues out of the pop. Nothing changed in
+       the inbound engine, so no credit is returned later.
+   * - ``state_o`` to ``tcl_ob_write``
+     - -5.2
+     - 2 / 5,210
+     - The peer write's valid decided the posted merge's grant, and with it the host's
+       ``posted_ready_o`` into the write engine's reader. Traced from the endpoint list in the
+       same way.
+     - The peer request of the merge now comes from the slice.
+
+The first three groups run through the router's completion path, the four from the
+containment state through its posted drop, and the non-posted group through its read
+forwarding. The OpenSTA run that reported the paths was stopped by the machine's memory
+limit before it reached the inbound engine and write engine groups, so for those two the table
+gives the slack and count from the endpoint list and the cause from the other paths of the
+same start. The after figures below come from each changed unit synthesized alone with the
+flow at the default sizes (``TCL_UNIT``), where an input has the SDC's 562.8 ps input delay. A
+unit run cannot show a path that starts in another unit, so these groups are closed only when
+``make synth`` of the whole build is timed again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Path in the unit run
+     - Before
+     - After
+     - Command
+   * - ``peer_posted_valid_i`` to its first flop in ``tcl_ob_order``
+     - +650.2 (``tcl_ob_seq``)
+     - +1126.1 (slice count)
+     - ``TCL_UNIT=tcl_ob_order``
+   * - ``peer_np_i`` to its first flop
+     - +540.3 (peer non-posted queue)
+     - +1156.9 (slice count, from ``peer_np_valid_i``)
+     - ``TCL_UNIT=tcl_ob_order``
+   * - ``peer_cpl_valid_i`` to its first flop
+     - +377.4 (completion FIFO)
+     - +1157.4 (slice count)
+     - ``TCL_UNIT=tcl_ob_order``
+   * - ``peer_cpl_i`` to its first flop or RAM
+     - +577.0 (completion FIFO RAM)
+     - +1222.8 (slice entry)
+     - ``TCL_UNIT=tcl_ob_order``
+   * - Slice to the completion FIFO (``gen_slice`` to ``gen_cpl``)
+     - none
+     - +833.6
+     - ``TCL_UNIT=tcl_ob_order``
+   * - Registered take to the ID table of ``tcl_ob_seq``
+     - none
+     - +1063.9
+     - ``TCL_UNIT=tcl_ob_order``
+   * - Worst register-to-register path of ``tcl_ob_order`` (``tcl_ob_seq`` retired count to the
+       completion FIFO)
+     - +444.3
+     - +440.9
+     - ``TCL_UNIT=tcl_ob_order``
+   * - ``events_i`` to its first flop in ``tcl_regs``
+     - +562.8 (``counter_q``, 750 ps behind the input)
+     - +1283.2 (``events_q``)
+     - ``TCL_UNIT=tcl_regs``
+   * - Registered events to ``counter_q``
+     - none
+     - +897.2
+     - ``TCL_UNIT=tcl_regs``
+
+Each unit run is ``make -C build/orfs -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/orfs/config.mk
+TCL_UNIT=<unit> TCL_PORTS=4 TCL_DATA_BITS=512 TCL_TAGS=256 TCL_BUFFER_KIB=64 TCL_AXI_ID_BITS=8
+ABC_AREA=1 synth``, then the flow's ``run`` target with a script that loads ``1_synth.odb`` and
+``1_synth.sdc`` and calls ``report_checks -from -to`` on the cells and ports named in the
+table. The before runs used the same commands on commit ``56b3b29`` of ``main``. The
+containment flag's own flop shortens only paths that leave the port, so no unit run shows it.
+Behind the 562.8 ps input delay, the peer inputs now pass at most 187 ps of logic before a flop
+instead of up to 936 ps, so a router output that arrives by 1501 ps keeps 188 ps. On the first
+run's router the non-posted output arrived at 1637 ps and the completion output at 2047 ps, so
+both groups still depend on the router's own timing. The router's posted drop path, the last
+group we could not close here, needs a change in the router. Its drop decision must stay direct
+for a contained source, because the specification drops every TLP of that source whose first
+beat has not left, so the fix is to take the containment flags out of the egress request and
+mask only the grant with them, and to buffer the pop's fan-out into the beat buffer.
+
 Paths found on the earlier RTL
 ------------------------------
 

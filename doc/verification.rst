@@ -2397,6 +2397,12 @@ Known issues
      - The router's window decode result reaches the inbound engine's inputs through logic in
        the receive parser. In the min build every path from the receive parser through the
        router has at least 915.4 ps to spare (``make synth``). The default build has not been timed
+   * - Timing of the router's posted drop in the default build
+     - A port's containment flag decides the router's drop of a buffered peer write, its egress
+       request, grant and pop in one cycle, and the pop enables 1,300 read-buffer flops. The
+       first ``make synth`` of the default build had -683.3 ps on that path, and by our estimate
+       the fixes in the ordering queues and the containment flag take about 400 ps of it away.
+       The rest needs a change in the router (see DR-46 in the Design review)
    * - Mutants ``m40`` and ``m14``
      - Waived, see Mutants. Both are equivalent faults whose eqy proofs do not finish, and two
        is the limit
