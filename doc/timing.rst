@@ -556,6 +556,9 @@ ABC_AREA=1 synth``, then the flow's ``run`` target with a script that loads ``1_
 ``1_synth.sdc`` and calls ``report_checks -from -to`` on the cells and ports named in the
 table. The before runs used the same commands on commit ``56b3b29`` of ``main``. The
 containment flag's own flop shortens only paths that leave the port, so no unit run shows it.
+The slices cost area. In the unit runs the ordering queues grew from 77,369 cells and 14,433
+flops to 99,101 cells and 20,291 flops per port, and the register block from 38,238 to 38,443
+cells.
 Behind the 562.8 ps input delay, the peer inputs now pass at most 187 ps of logic before a flop
 instead of up to 936 ps, so a router output that arrives by 1501 ps keeps 188 ps. On the first
 run's router the non-posted output arrived at 1637 ps and the completion output at 2047 ps, so
