@@ -481,25 +481,21 @@ Slacks are before placement, so a net has no wire and no buffer tree yet.
    * - ``state_o`` to ``tcl_ib_engine``
      - -151.2
      - 44 / 64
-     - The router's posted retire pulse, which follows the same pop as above, into the
-       inbound engine's retire counter (``peer_retired_q``). Traced from the endpoint list, as
-       the full path was not reported (see below).
+     - The router's posted retire pulse, which follows the same pop as above (through the
+       ordering queues from 1136 to 1449 ps), into the inbound engine's retire counter
+       (``peer_retired_q``, 305 ps from 1688 ps).
      - The ready from the slice takes the ordering queues out of the pop. Nothing changed in
        the inbound engine, so no credit is returned later.
    * - ``state_o`` to ``tcl_ob_write``
      - -5.2
      - 2 / 5,210
-     - The peer write's valid decided the posted merge's grant, and with it the host's
-       ``posted_ready_o`` into the write engine's reader. Traced from the endpoint list in the
-       same way.
+     - The peer write's valid (1136 ps) decided the posted merge's grant, and with it the
+       host's ``posted_ready_o`` into the write engine's reader (1472 ps).
      - The peer request of the merge now comes from the slice.
 
 The first three groups run through the router's completion path, the four from the
 containment state through its posted drop, and the non-posted group through its read
-forwarding. The OpenSTA run that reported the paths was stopped by the machine's memory
-limit before it reached the inbound engine and write engine groups, so for those two the table
-gives the slack and count from the endpoint list and the cause from the other paths of the
-same start. The after figures below come from each changed unit synthesized alone with the
+forwarding. The after figures below come from each changed unit synthesized alone with the
 flow at the default sizes (``TCL_UNIT``), where an input has the SDC's 562.8 ps input delay. A
 unit run cannot show a path that starts in another unit, so these groups are closed only when
 ``make synth`` of the whole build is timed again.
