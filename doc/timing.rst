@@ -100,46 +100,55 @@ OpenSTA on the mapped netlist, before placement and its timing repair.
 Results
 -------
 
-The default build was synthesized with ``make synth`` from commit ``da829cd`` of ``main``, with
-the area script, on a machine shared with simulations (load average 12 to 25, 8 cores). The min
-build's figures are older: they come from commit ``cea995d`` with the speed script.
+The default build was synthesized twice with ``make synth`` and the area script, on a machine
+shared with simulations (load average 12 to 25, 8 cores): first from commit ``da829cd`` of
+``main``, and then from commit ``56b3b29``, which adds the peer read table of 32 entries with its
+registered completion lookup and nothing else that changes timing. The min build's figures are
+older: they come from commit ``cea995d`` with the speed script.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 34 22 22 22
 
    * - Result
-     - Default build (``make synth``)
+     - Default build, ``56b3b29`` (``make synth``)
+     - Default build, ``da829cd`` (``make synth``)
      - Min build (``make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32 TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4``)
    * - Standard cells
+     - 1,800,015
      - 1,700,912
      - 286,847
    * - Flops
+     - 294,725
      - not counted by that run's report
      - 50,429
    * - Macros
      - 692
+     - 692
      - 118
    * - Worst setup slack at WC
+     - -732.2 ps
      - -1098.9 ps
      - +61.2 ps
    * - WNS and TNS at WC
+     - -732.2 and -1,162,594 ps
      - -1098.9 and -4,574,083 ps
      - 0 and 0
    * - Endpoints below 0 and below 188 ps
+     - not counted
      - 17,930 and 26,920
      - not counted
    * - Yosys run time (canonicalize and synthesis)
-     - 22 s and 1 h 9 min 24 s
+     - 4 min and 36 min
+     - 22 s and 1 h 9 min
      - 17 s and 25 min 48 s, of which 16 min 33 s in ABC
    * - Peak memory of Yosys
+     - 4.7 GB
      - 2.2 GB
      - 0.7 GB
 
-The default build misses 533 MHz before placement. The failing endpoints fall into the groups
-below, by the kept modules of their start and end points, worst first. The router groups come
-from its read table as it was before the table grew to 32 entries and its completion lookup
-was registered, so they must be timed again on the current RTL.
+The default build misses 533 MHz before placement. On the first run the failing endpoints fall
+into the groups below, by the kept modules of their start and end points, worst first.
 
 .. list-table::
    :header-rows: 1
@@ -206,11 +215,56 @@ was registered, so they must be timed again on the current RTL.
      - a port's containment state
      - a port's write engine
 
-The worst path starts at the secondary bus number of a port's settings, which the router
-compares with the requester ID of every peer completion to find its requester port, and runs
-about 90 cells through the completion lookup of the peer read table into the owed counts. Most
-groups start at a quasi-static setting or at the containment state, which the units use
-unregistered deep inside their logic.
+On the first run the worst path starts at the secondary bus number of a port's settings, which
+the router compares with the requester ID of every peer completion to find its requester port,
+and runs about 90 cells through the completion lookup of the peer read table into the owed
+counts. The registered lookup of the second run removes every group that starts at the port
+settings. The 400 worst endpoints of the second run fall into the groups below, and its named
+paths are in the table of the next section.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 38 38
+
+   * - Worst slack
+     - Of the 400 worst endpoints
+     - From
+     - To
+   * - -732.2
+     - 70
+     - a port's containment state
+     - router posted sources
+   * - -536.5
+     - 100
+     - the reassembly engine
+     - the reassembly engine
+   * - -491.6
+     - 124
+     - a port's containment state
+     - a port's ordering queues
+   * - -462.6
+     - 32
+     - router completion sources
+     - a port's ordering queues
+   * - -449.4
+     - 8
+     - a port's containment state
+     - the event counters
+   * - -445.1
+     - 6
+     - a port's containment state
+     - router completion sources
+   * - -349.4
+     - 60
+     - router non-posted sources
+     - a port's ordering queues
+
+The RTL that followed ``56b3b29`` changes several of these paths and has not been synthesized as
+a whole. The containment flag now comes from a flop of its own, the counters take registered
+event pulses, and the ordering queues take the router's three outputs through input slices
+(see First run of the default build below). The reassembly engine's chains now pick at the pop. The
+message unit's record stream was rebuilt, and its ready now reaches the error log's flops from
+``irq_ready_i`` through a few gates.
 
 RAM macros
 ----------
@@ -420,15 +474,15 @@ group below on the current RTL, as ``tcl_path`` lines in ``tcl_paths_synth.log``
    * - Path
      - Group
      - Min build
-     - Default build
+     - Default build (``56b3b29``)
    * - APB decode into the counter clears (from ``apb_*`` to ``tcl_regs`` ``counter_q``)
      - ``apb_to_counters``
      - +377.3
-     - +337.2
+     - +324.6
    * - Any path into the counters
      - ``counter_clears``
      - +73.1
-     - -891.5
+     - -449.4
    * - Reassembly ready-FIFO pick (from ``tcl_reasm_order``)
      - ``ready_fifo_pick``
      - +528.7 (see below)
@@ -436,11 +490,11 @@ group below on the current RTL, as ``tcl_path`` lines in ``tcl_paths_synth.log``
    * - ``s_axi_rready`` into the per-ID counts of ``tcl_id_target``
      - ``rready_to_id_counts``
      - +895.4
-     - +668.0
+     - +753.2
    * - Any path into the per-ID counts
      - ``id_count_tables``
      - +807.1
-     - +414.3
+     - +374.8
    * - ``rx_ready_o``
      - ``rx_ready``
      - +1069.7
@@ -448,11 +502,11 @@ group below on the current RTL, as ``tcl_path`` lines in ``tcl_paths_synth.log``
    * - Barrier compare at a queue head (from the ordering queues' FIFO heads)
      - ``queue_head_barrier``
      - +597.9
-     - +410.6
+     - +419.1
    * - Peer decode (from the receive parser through the peer router)
      - ``peer_decode``
      - +915.4
-     - +394.0
+     - +452.0
 
 Each group gives the worst path among all paths that match it, so the path named in the first
 column has at least that slack. In the min build the worst path from the queue heads ends in

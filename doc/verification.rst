@@ -2367,12 +2367,15 @@ Known issues
    * - Cell ownership across the whole reassembly engine (``make formal``)
      - A bounded check of depth 12 that frees only held cells, not a full proof, see Formal
    * - 533 MHz on the default build (``make synth``)
-     - Missed before placement. The default build synthesizes to 1,700,912 cells and 692
-       macros with a worst setup slack of -1098.9 ps and a TNS of -4,574,083 ps at WC (commit
-       ``da829cd``, area script), with 17,930 endpoints failing. The worst groups start at the
-       port settings of the register block and at a port's containment state and end in the
-       peer router, the ordering queues, the event counters and the error log (see the timing
-       chapter). The min build meets 1876 ps with 61.2 ps to spare (older RTL, speed script)
+     - Missed before placement. The default build synthesizes to 1,800,015 cells, 294,725 flops
+       and 692 macros with a worst setup slack of -732.2 ps and a TNS of -1,162,594 ps at WC
+       (commit ``56b3b29``, area script), and the first run, before the peer lookup was
+       registered, gave -1098.9 ps. The worst groups start at a port's containment state and
+       end in the router's posted sources, the ordering queues and the counters, and one runs
+       inside the reassembly engine (see the timing chapter). The fixes made since in the
+       containment flag, the counters and the ordering queues' inputs were timed unit by unit
+       only, and the router's posted drop path is not fixed. The min build meets 1876 ps with
+       61.2 ps to spare (older RTL, speed script)
    * - Flop stores of whole beats
      - After generic synthesis (``make synth-size``) one default port holds 53,864 flops and
        the shared units 43,511, mostly 512-bit beats in skid buffers, FIFO read buffers, FIFOs
