@@ -2399,8 +2399,8 @@ Known issues
      - Every line keeps a header sideband and a barrier, though only first beats need them. A
        separate header FIFO would save about a fifth of the completion RAM
    * - The barrier test at a queue head
-     - A 32-bit compare behind the FIFO read mux. In the min build its worst path has 597.9 ps
-       to spare (``make synth``).
+     - A 32-bit compare behind the FIFO read mux. Its worst path has 597.9 ps to spare in the
+       min build and 419.1 ps in the default build (``make synth``, commit ``56b3b29``)
    * - A port out of tags, cells or NP queue space
      - Reads for it wait in the front end's 32-entry read queue, and AR stalls for every port
        once all 32 entries wait
@@ -2487,7 +2487,8 @@ Known issues
    * - Timing of the peer decode
      - The router's window decode result reaches the inbound engine's inputs through logic in
        the receive parser. In the min build every path from the receive parser through the
-       router has at least 915.4 ps to spare (``make synth``). The default build has not been timed
+       router has at least 915.4 ps to spare, and in the default build at least 452.0 ps
+       (``make synth``, commit ``56b3b29``)
    * - Timing of the router's posted drop in the default build
      - A port's containment flag decides the router's drop of a buffered peer write, its egress
        request, grant and pop in one cycle, and the pop enables 1,300 read-buffer flops. The
