@@ -56,6 +56,13 @@ export MACRO_PLACE_HALO = 2 2
 export PLACE_DENSITY = 0.55
 export PRE_FLOORPLAN_TCL = $(TCL_ROOT)/syn/orfs/pre_floorplan.tcl
 
+# Timing repair aims 10 ps past zero. The repair after global routing works on estimated
+# parasitics, and the extracted ones of the final report differ by a few picoseconds.
+export HOLD_SLACK_MARGIN = 10
+export SETUP_SLACK_MARGIN = 10
+export PRE_CTS_TCL = $(TCL_ROOT)/syn/orfs/repair_budget.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(TCL_ROOT)/syn/orfs/repair_budget.tcl
+
 # Layout of one unit: TCL_UNIT names the unit, whose top syn/units/<unit>_syn.sv
 # takes the same build sizes. Every unit is a variant of this design.
 ifneq ($(TCL_UNIT),)
