@@ -625,10 +625,29 @@ Flow settings
 ~~~~~~~~~~~~~
 
 The variants keep the settings of the whole block (``CORNERS = WC BC``, the macros' LEF and
-Liberty files, a macro halo of 2 um and a placement density of 0.55) with one change. A unit
+Liberty files, a macro halo of 2 um and a placement density of 0.55) except for the core
+utilization. A unit
 has many pins for its size (the error log has 2,320 for its 12,394 cells), so its core
-utilization is 30% rather than 40% to give the pins more edge. Timing repair runs with the flow's defaults, with no slack margins,
-and the final report times the routed layout with parasitics extracted by OpenRCX.
+utilization is 30% rather than 40% to give the pins more edge. The DMA master has 4,803 pins
+for about 16,000 cells, and at 30% the pin placer found room for only 3,656 of them at its
+spacing of two tracks on M4 and M5. Its core utilization is therefore 15%
+(``TCL_UTILIZATION_tcl_dma_master`` in ``syn/orfs/config.mk``), which gives an edge of about
+500 um against the 461 um it asked for.
+
+Timing repair aims 10 ps past zero (``SETUP_SLACK_MARGIN`` and ``HOLD_SLACK_MARGIN``). The
+repair after global routing times the layout on estimated parasitics, while the final report
+uses parasitics extracted by OpenRCX from the routed layout. With no margin the message unit
+came out of the repair with no hold violation on the estimate and then missed hold by 2.0 ps at
+WC and 1.3 ps at BC on the extraction. The margins are flow settings and change no constraint.
+The clock stays at 1876 ps.
+
+The margin costs hold buffers. The resizer stops with an error once its buffers reach 20% of
+the instances, and the error log's hold repair in clock tree synthesis reached that limit at
+3,457 buffers, with the worst hold slack at +5.4 ps against its target of +10 ps. The flow has no setting for the
+limit, so ``syn/orfs/repair_budget.tcl``, sourced before clock tree synthesis and global
+routing (``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL``), wraps ``repair_timing`` and passes
+``-max_buffer_percent 40``. The error log then finished clock tree synthesis with 3,867 hold
+buffers.
 
 Input delays count from the clock at one flop of the unit (``set_input_delay
 -reference_pin``), not from the ideal clock edge. After clock tree synthesis even the message
@@ -666,40 +685,63 @@ runs one unit, and ``PNR_CORES`` (4 by default) sets the flow's threads. The flo
 Results
 ~~~~~~~
 
-Only the message unit has reached the end of the flow so far. Its run was made with the
-flow's ``finish`` target, before ``make pnr`` wrapped it, and its final report was made again
-by ``make pnr UNIT=msg_unit``. Two settings have since changed. It ran at a core
-utilization of 40% and with a minimum input delay of 100 ps from the ideal clock edge (its run
-with 0 had stopped in clock tree synthesis, as described above).
-``syn/orfs/pnr_report.py`` read its reports and printed:
+The figures below were measured with the settings in the repository, each unit with
+``make pnr UNIT=<unit> PNR_CORES=2``, two units at a time on a shared machine (8 cores and
+24 GB, load average 15 to 25 from other jobs). ``syn/orfs/pnr_report.py`` read the reports of
+the two units that reached the end and printed:
 
 .. code-block:: text
 
    variant                           cells  macros  unrouted  DRC  WC WNS  WC TNS  WC setup  WC hold  BC WNS  BC TNS  BC setup  BC hold    time  result
-   tcl_msg_unit_p4_d512_t256_b64_i8   3373       0         0    0     0.0     0.0     103.3      5.6     0.0     0.0     456.4     44.2  49 min    pass
+   tcl_msg_unit_p4_d512_t256_b64_i8   3374       0         0    0     0.0     0.0      49.1     42.0     0.0     0.0     423.2     18.3  14 min    pass
+   tcl_err_log_p4_d512_t256_b64_i8   20141       0         0    0     0.0     0.0      25.1      7.3     0.0     0.0     374.6      7.5  78 min    pass
 
-Slacks are in picoseconds. The time is the sum of the step logs' elapsed times, with
-``NUM_CORES=4`` on a shared machine whose load average was 18 to 26 when checked, so
-the router got about one core. The cell count leaves out fillers and tap cells.
+Slacks are in picoseconds. The time is the sum of the step logs' elapsed times with two
+threads, and the cell count leaves out fillers and tap cells.
 
-With the settings in the repository, ``make pnr UNIT=msg_unit`` (run at the same time as the
-error log) routed the message unit with no DRC violation but missed hold by a few picoseconds
-at both corners:
+The message unit was laid out twice with the margins. The first run (28 minutes) passed clock
+tree synthesis and global routing before the buffer limit was raised, with one hold buffer in
+each. The second started from clean results with every setting in the repository and gave the
+same figures in 14 minutes. Hold now has 42.0 ps to spare at WC and 18.3 ps at BC, where the
+run without margins had missed by 2.0 and 1.3 ps.
 
-.. code-block:: text
+The error log took three calls of ``make pnr UNIT=err_log``, each taking up where the one
+before had stopped. The first stopped in clock tree synthesis at the resizer's buffer limit,
+as described under Flow settings. In the second, hold repair started from 1,350 failing
+endpoints (worst -46.5 ps at WC, every one of them a bit of ``report_i`` going straight into
+``report_q``) and added 3,867 buffers, which makes up most of the difference between its
+20,141 cells and the 12,394 of synthesis. Global routing left setup at +7.7 ps on the estimate
+(on ``reg_resp_o``) and added two hold buffers. Its detailed router was then stopped by the
+kernel when the machine ran out of memory, at 6.5 GB after 42 minutes. The third call routed
+the unit in 51 minutes with a peak of 6.4 GB, from 4,828 violations after the first iteration
+to none after the fifth. The 78 minutes of the table count the steps of the finished layout.
 
-   variant                           cells  macros  unrouted  DRC  WC WNS  WC TNS  WC setup  WC hold  BC WNS  BC TNS  BC setup  BC hold    time  result
-   tcl_msg_unit_p4_d512_t256_b64_i8   3396       0         0    0     0.0     0.0      45.7     -2.0     0.0     0.0     419.1     -1.3  43 min    fail
+The detailed router of these units takes 6 to 9 GB, so on this machine only one unit at a
+time can route. The DMA master stopped twice before routing finished:
 
-The hold repair after global routing found nothing to fix on its parasitic estimate, and the
-extracted parasitics of the final report differ by those few picoseconds. A hold slack margin
-(``HOLD_SLACK_MARGIN``) of about 10 ps is the next thing to try. It was not run. The error log
-had not finished when the runs were stopped. It had
-passed clock tree synthesis and was in detailed routing. Its tree has 2,302 sinks and is three
-or four buffers deep, and counted from the one flop, 1,305 endpoints still failed hold by up to
-42 ps at first (a zero delay from the other flop's clock leaves out its clock-to-Q and the skew
-between the two). The flow's hold repair fixed them with 2,568 buffers (8.7% of the area), and
-one output path (``reg_resp_o[7]``) was 0.1 ps short of setup at WC, left to the repair after
-global routing. The error log's first run, with the 100 ps input delay, stopped in
-clock tree synthesis as described above. The other ten units were not run, and no unit has
-been synthesized at the smallest sizes.
+* Its first run stopped at pin placement. Its 4,803 pins did not fit a 30% die, which is why
+  it now has its own utilization (see Flow settings).
+* Its second run placed the pins at 15%, repaired hold after clock tree synthesis with 627
+  buffers, found no setup violation after global routing and added 27 hold buffers there.
+  The kernel stopped its detailed router for lack of memory at 9.0 GB, in its first
+  iteration and 23 minutes after the step started.
+
+What was not run
+~~~~~~~~~~~~~~~~
+
+A third run of the DMA master, ``make pnr UNIT=dma_master PNR_CORES=2``, had restarted the
+detailed router from its global routing when these figures were taken. The read engine with
+its tag tracker (``ob_read``) has been taken through global routing by the flow's own
+``grt`` target with the same configuration and sizes. It waits for
+``make pnr UNIT=ob_read PNR_CORES=2`` to route it after the DMA master. After its clock tree
+synthesis, 88 of its outputs (``issue_o``) missed setup by up to 21.8 ps at WC on placement
+parasitics. The path starts at the tag tracker's outstanding count, compares it with the
+limit (``outstanding_q < limit_q`` in ``free_valid_o`` of ``tcl_tag_tracker``) through a
+chain of majority cells, and runs through the read engine's issue decision to the pins, behind
+a clock tree 314 ps deep. Computing the compare a cycle early from the next value of the count,
+into a flop, would take it off this path. The repair after global routing
+found no setup violation on it. The final report will tell whether the path needs a register.
+
+The inbound engine, the registers and the six units at the smallest sizes (``cpl_reasm``,
+``ob_write``, ``rx_parser``, ``ob_order``, ``host_frontend`` and ``p2p_router``) were not run.
+Routing the larger ones will need more memory than this machine had free.

@@ -2088,13 +2088,15 @@ Known issues
      - ``make gate`` simulates the netlist of the min build only. The default build's netlist
        has not been simulated
    * - ``make pnr``
-     - Not run to the end. The message unit passed with earlier settings (see the timing
-       chapter). With the settings in the repository the message unit routed with no DRC
-       violation and missed hold, worst -2.0 ps at WC and -1.3 ps at BC, and the error log was
-       still in detailed routing when the runs were stopped. The
-       error log's first run, with a 100 ps minimum input delay from the clock edge, stopped in
-       clock tree synthesis at the resizer's buffer limit (3,516 hold buffers, worst hold slack
-       -54.3 ps left). The other ten units were not run
+     - Not run to the end. The message unit and the error log pass (``make pnr UNIT=msg_unit``
+       and ``make pnr UNIT=err_log``, worst hold +18.3 ps and +7.3 ps). The DMA master
+       stopped first at pin placement and then in detailed routing, where the kernel stopped
+       the router for lack of memory at 9.0 GB, and its third run was still routing when the
+       figures were taken. The read engine has been taken through global
+       routing and waits to be routed after it, and 88 of its ``issue_o`` outputs missed setup
+       by up to 21.8 ps after clock tree synthesis before the repair after global routing
+       cleared them. The inbound engine, the registers and the six units at the smallest sizes
+       were not run (see the timing chapter)
    * - A TLP on the link when containment starts
      - It is cut after the beat in the transmit register, and the data link layer that
        containment disables must discard it

@@ -74,6 +74,8 @@ export VERILOG_FILES = $(addprefix $(TCL_ROOT)/,$(filter-out +incdir+% rtl/asap7
 export POST_FINAL_REPORT_TCL = $(TCL_ROOT)/syn/orfs/pnr_signoff.tcl
 
 # A unit has a port bit for every two to twenty cells, so its die is sized for the pins
-# as much as for the cells
-export CORE_UTILIZATION = 30
+# as much as for the cells. The units named below need a longer edge than 30% gives, at
+# two tracks between pins on M4 and M5.
+TCL_UTILIZATION_tcl_dma_master = 15
+export CORE_UTILIZATION = $(or $(TCL_UTILIZATION_$(TCL_UNIT)),30)
 endif

@@ -101,16 +101,18 @@ unit synthesizes to fewer than about 40,000 cells and otherwise at the smallest 
 timing chapter of the specification lists the units and their sizes. A unit passes with every
 net routed, no router DRC violation and no negative setup or hold slack at WC and BC.
 
-Only the message unit has been routed so far, with settings that have since changed (core
-utilization 40% and a 100 ps minimum input delay from the clock edge):
+Two units have been laid out with the settings in the repository, each with
+`make pnr UNIT=<unit> PNR_CORES=2` at the default sizes:
 
-| Unit | Cells | Unrouted | DRC | WNS and TNS at WC | Worst setup at WC | Worst hold at WC and BC | Time, cores | Result |
+| Unit | Cells | Unrouted | DRC | WNS and TNS at WC and BC | Worst setup at WC | Worst hold at WC and BC | Time, cores | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `msg_unit`, default sizes | 3,373 | 0 | 0 | 0 and 0 | +103.3 ps | +5.6 and +44.2 ps | 49 min, 4 | pass |
+| `msg_unit` | 3,374 | 0 | 0 | 0 and 0 at both | +49.1 ps | +42.0 and +18.3 ps | 14 min, 2 | pass |
+| `err_log` | 20,141 | 0 | 0 | 0 and 0 at both | +25.1 ps | +7.3 and +7.5 ps | 78 min, 2 | pass |
 
-With the settings in the repository, the message unit routed with no DRC violation and
-missed hold by 2.0 ps at WC and 1.3 ps at BC, the error log had not finished, and the other ten
-units have not been routed (see the known issues in the verification chapter).
+The DMA master was still in detailed routing and the read engine was waiting for it when these
+figures were taken, and the other eight units have not been laid out. The detailed router of a
+unit takes 6 to 9 GB, so only one unit at a time could route on the shared machine (see the
+timing chapter and the known issues in the verification chapter).
 
 ## Running
 
