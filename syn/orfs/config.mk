@@ -56,6 +56,13 @@ export MACRO_PLACE_HALO = 2 2
 export PLACE_DENSITY = 0.55
 export PRE_FLOORPLAN_TCL = $(TCL_ROOT)/syn/orfs/pre_floorplan.tcl
 
+# Timing repair aims 10 ps past zero. The repair after global routing works on estimated
+# parasitics, and the extracted ones of the final report differ by a few picoseconds.
+export HOLD_SLACK_MARGIN = 10
+export SETUP_SLACK_MARGIN = 10
+export PRE_CTS_TCL = $(TCL_ROOT)/syn/orfs/repair_budget.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(TCL_ROOT)/syn/orfs/repair_budget.tcl
+
 # Layout of one unit: TCL_UNIT names the unit, whose top syn/units/<unit>_syn.sv
 # takes the same build sizes. Every unit is a variant of this design.
 ifneq ($(TCL_UNIT),)
@@ -67,6 +74,8 @@ export VERILOG_FILES = $(addprefix $(TCL_ROOT)/,$(filter-out +incdir+% rtl/asap7
 export POST_FINAL_REPORT_TCL = $(TCL_ROOT)/syn/orfs/pnr_signoff.tcl
 
 # A unit has a port bit for every two to twenty cells, so its die is sized for the pins
-# as much as for the cells
-export CORE_UTILIZATION = 30
+# as much as for the cells. The units named below need a longer edge than 30% gives, at
+# two tracks between pins on M4 and M5.
+TCL_UTILIZATION_tcl_dma_master = 15
+export CORE_UTILIZATION = $(or $(TCL_UTILIZATION_$(TCL_UNIT)),30)
 endif
