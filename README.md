@@ -104,7 +104,9 @@ timing chapter of the specification lists the units and their sizes. A unit pass
 net routed, no router DRC violation and no negative setup or hold slack at WC and BC.
 
 Two units have been laid out with the settings in the repository, each with
-`make pnr UNIT=<unit> PNR_CORES=2` at the default sizes:
+`make pnr UNIT=<unit> PNR_CORES=2` at the default sizes, from the RTL of commit `da829cd`. Both
+units have changed since (the message unit's output stage and the containment flag), so these
+layouts must be run again:
 
 | Unit | Cells | Unrouted | DRC | WNS and TNS at WC and BC | Worst setup at WC | Worst hold at WC and BC | Time, cores | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
