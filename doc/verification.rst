@@ -1286,23 +1286,22 @@ written beside it, a listed point must still exist, and every miss that is not l
    :header-rows: 1
    :widths: 40 20 20 20
 
-   * - ``make coverage`` after one ``make test`` on 8 cores
+   * - ``make coverage`` after the ``make test`` of ``.ci/run`` on 8 cores
      - Measured
      - Limit
      - Result
    * - Lines of the shipped RTL
-     - 99.1% (3,914 of 3,949)
+     - 99.2% (4,033 of 4,067)
      - 90%
      - met
    * - Branches of the shipped RTL
-     - 91.0% (15,108 of 16,602)
+     - 91.2% (15,237 of 16,709)
      - 90%
      - met
    * - Cover points
-     - 108 of 152 hit in that run, and every point with the runs of the tests added or
-       extended since in place of their old runs, not yet in a whole ``make test``
+     - 152 of 152 hit
      - every point
-     - met on those runs
+     - met
 
 The line and branch figures come from the data of one ``make test`` on 8 cores, with the runs
 of the unit, common-block and DMA tests changed since then replaced by new runs, and with the
@@ -1358,11 +1357,12 @@ it names each point and the CI test that hit it.
 
 The table gives every point with one test of the CI set that hit it and the number of CI runs
 that did, taken from the per-run coverage data of one ``make test`` on 8 cores (326 tests passed,
-one expected failure). The 44 points closed since that run were read from the runs of the tests
-that close them (the tests of DR-34 and DR-35 among them), because the other runs have not
-changed and hit none of them. A point that no CI run hit is listed in
-``dv/coverage/known_misses.tsv`` with its reason and in the known issues, and ``make coverage``
-fails on any other point that stays at zero.
+one expected failure). The 44 points closed after that run were read from the runs of the tests
+that close them (the tests of DR-34 and DR-35 among them). The last whole ``make test`` of the
+CI set (348 tests passed, 2 expected failures, in ``.ci/run``) hit all 152 points, so
+``dv/coverage/known_misses.tsv`` lists nothing. A point that no CI run hits must be listed there
+with its reason and in the known issues, and ``make coverage`` fails on any other point that
+stays at zero.
 
 A completion whose payload is longer than the bytes still to come, or whose T9 and T8 bits name
 a tag beyond the build, passes the receive parser, because the parser checks only the shape of
@@ -2351,10 +2351,6 @@ Known issues
    * - Inbound posted data FIFO size
      - 200 beats of 64 bytes (12.5 KiB) on a 512-bit build against 8 KiB in the RAM plan,
        because a short posted TLP still takes a whole beat
-   * - ``make coverage``
-     - The line and branch figures of Coverage meet the limits on the data of one ``make test``
-       with the runs of some changed tests replaced by new ones. A whole ``make test`` and
-       ``make coverage`` of this tree have not been run yet
    * - 128 expiries in one tick of the shortest length
      - ``timeout_burst_under_load`` makes the case with a tick of 1024 cycles, twice the
        shortest. Its 128 reads take about 130 cycles to issue, and its probe read places the
@@ -2440,12 +2436,11 @@ Known issues
      - Only the short ``smoke`` runs them in CI, with 280 reads outstanding on one port so that
        tags above 255 are used, and ``smoke_ten_bit_tags`` runs in ``make regress````
    * - CI time
-     - 29 minutes on a clean clone with 8 cores and an otherwise idle machine (``make`` part
-       28 min 53 s), against the half-hour aim: ``make test`` ran 326 tests and one expected
-       failure in 16.4 minutes, ``make formal`` took under a minute and ``make mutants`` 8.8
-       minutes (44 passed, 2 waived). Core-minutes were not measured. Eight workers over 16.4
-       minutes bound ``make test`` at about 130 core-minutes, so a 2-core machine may need over
-       an hour for it, and the whole command there has not been timed
+     - 26 minutes on a clean clone with 8 cores (``make`` part 25 min 47 s) while a layout and
+       a synthesis run shared the machine: ``make test`` ran 348 tests and 2 expected failures
+       in 14.2 minutes and ``make mutants`` took 6.8 minutes (43 passed, 2 waived). The whole of
+       ``.ci/run`` used 144 core-minutes (user and system time), so a 2-core machine needs at
+       least 72 minutes for it. That has not been timed on such a machine
    * - ``mrrs_throughput_128`` below the full link
      - At MRRS 128 the 256 tags of the default build hold 32.8 KB, about half of the 64 KB
        that 2 us of device latency needs, and a piece may not exceed MRRS. The test measures

@@ -136,15 +136,14 @@ order shown even under `make -j`.
 `make test` runs the CI set, every test not marked `regress`, and writes line, branch and cover
 point data from the same simulations. `make coverage` merges that data and fails below 90% of
 the lines or branches of `rtl/` or when a cover point was never hit, unless the miss is listed
-with its reason in `dv/coverage/known_misses.tsv`. On the last full run it measured 97.0% of the
-lines and 86.6% of the branches, with 108 of 152 cover points hit. The tests added since close
-every listed cover point in their own runs. With the new unit tests' runs in place of the old
-ones and the branches that no instance can take or Verilator cannot count excluded
-(`dv/coverage/exclusions.tsv`), the data of that run gives 99.1% of the lines and 91.0% of the
-branches. `make formal` runs 17 SymbiYosys tasks: ten full proofs, two bounded checks, two
-cover checks and three planted faults that must fail. `make regress` runs every test, the
-regress set included, on seeds 1, 7 and 11, and is not part of CI. `make model` runs
-the Murphi models (Debian package rumur), `make targets` the measured targets, and `make help`
+with its reason in `dv/coverage/known_misses.tsv`. On the last run of `.ci/run` it measured
+99.2% of the lines and 91.2% of the branches of the shipped RTL, with all 152 cover points hit,
+after excluding the branches that no instance can take or Verilator cannot count
+(`dv/coverage/exclusions.tsv`, each with its reason). That run took 26 minutes on 8 cores and
+144 core-minutes in all. `make formal` runs 19 SymbiYosys tasks: ten full proofs, three
+bounded checks, two cover checks and four planted faults that must fail. `make regress` runs
+every test, the regress set included, on seeds 1, 7 and 11, and is not part of CI, and it has
+not yet been run. `make model` runs the Murphi models (Debian package rumur), `make targets` the measured targets, and `make help`
 lists the rest. The known issues are listed in the verification chapter of the specification.
 
 ## Layout
