@@ -103,7 +103,10 @@ Results
 The default build was synthesized twice with ``make synth`` and the area script, on a machine
 shared with simulations (load average 12 to 25, 8 cores): first from commit ``da829cd`` of
 ``main``, and then from commit ``56b3b29``, which adds the peer read table of 32 entries with its
-registered completion lookup and nothing else that changes timing. The min build's figures are
+registered completion lookup and nothing else that changes timing. A third run from ``da829cd``
+with the speed script finished Yosys after 2 hours 11 minutes (of which about 55 minutes on the
+host front end alone) with 1,779,495 cells, but the kernel stopped its timing report for lack of
+memory, so there is no slack from the speed script to compare. The min build's figures are
 older: they come from commit ``cea995d`` with the speed script.
 
 .. list-table::
