@@ -1249,8 +1249,31 @@ up to 41 minutes. The CI set now holds 103 top-level tests.
 
 ``make regress`` runs the whole suite once per seed with ``TCL_SEED`` set to 1, 7 and 11, which
 replaces the seed that each test lists (the host bench's second seed stays one above it). Its
-coverage data goes to ``build/regress`` and is not checked. It is not part of CI, and it has
-not been run yet, because the shared machine had no room for it.
+coverage data goes to ``build/regress`` and is not checked. It is not part of CI. It has not
+been run as one command yet. Its three seeds were run as the same pytest commands that it
+issues (``TCL_SEED`` set, every test, six or seven workers) on a clean clone of commit
+``902b843``, the RTL and tests of the current tree:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 60
+
+   * - Seed
+     - Result
+     - Failures
+   * - 1
+     - 348 passed and 2 expected failures in the CI set (``.ci/run``), 74 passed in the
+       regress set
+     - none
+   * - 7
+     - 419 passed, 3 failed, 2 expected failures, 12 minutes
+     - ``test_tcl_misc`` on both builds (``reset_sync``) and ``posted_mixed_reads``, see the
+       known issues
+   * - 11
+     - 421 passed, 1 failed, 2 expected failures, 11.5 minutes
+     - ``contain_repeat_random``, see the known issues
+
+The expected failures are ``mrrs_throughput_128`` and ``r_busy_one_id_one_port_64_bytes``.
 
 Coverage
 ========
@@ -2472,6 +2495,21 @@ Known issues
      - A device read waits for every earlier posted write of its port even when RO is set, or
        IDO with another requester ID, where PCIe would let it pass. This is stricter than needed
        and costs latency, but it never reorders wrongly
+   * - ``posted_mixed_reads`` on seed 7
+     - Port 1 sends the MRd of AR 29 (ID 0x6) later than the model expects, at cycle 697, and
+       every read request after it on that port then disagrees with the model's order. Not
+       traced, so it is not known whether the model's order of reads leaving the front end's
+       read queue or the RTL is wrong. Passes on seeds 1 and 11
+   * - ``contain_repeat_random`` on seed 11
+     - On port 0 at cycle 20453 a host read leaves ahead of the posted write of AW 174 (ID 0x70),
+       whose early B came before the read entered and none of whose MWr TLPs had been sent, and
+       the check repeats every cycle after. Not traced, so it is not known whether the write
+       was one that containment discards, which a read need not wait for, or a read passed a
+       live write. Passes on seeds 1 and 7
+   * - ``test_tcl_misc`` (``reset_sync``) on seed 7
+     - ``follows_assertion`` of ``tcl_reset_sync`` fails at 3131 ns on both builds (two and
+       three stages). The test's stimulus has a fixed seed, so only Verilator's random initial
+       state differs from seeds 1 and 11, where it passes. Not traced
    * - Top-level tests on other seeds
      - The tests run on seed 1 in CI, and the wider runs on seeds 7 and 11 are listed under
        Top-level tests. ``link_disable_o`` high before the first clock edge and an assertion on
