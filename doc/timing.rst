@@ -1003,13 +1003,14 @@ Results
 The figures below were measured with the settings in the repository, each unit with
 ``make pnr UNIT=<unit> PNR_CORES=2``, two units at a time on a shared machine (8 cores and
 24 GB, load average 15 to 25 from other jobs). ``syn/orfs/pnr_report.py`` read the reports of
-the two units that reached the end and printed:
+the three units that reached the end and printed:
 
 .. code-block:: text
 
    variant                           cells  macros  unrouted  DRC  WC WNS  WC TNS  WC setup  WC hold  BC WNS  BC TNS  BC setup  BC hold    time  result
    tcl_msg_unit_p4_d512_t256_b64_i8   3374       0         0    0     0.0     0.0      49.1     42.0     0.0     0.0     423.2     18.3  14 min    pass
    tcl_err_log_p4_d512_t256_b64_i8   20141       0         0    0     0.0     0.0      25.1      7.3     0.0     0.0     374.6      7.5  78 min    pass
+   tcl_dma_master_p4_d512_t256_b64_i8  20284       0         0    0     0.0     0.0      87.8     26.9     0.0     0.0     404.9      6.9  57 min    pass
 
 Slacks are in picoseconds. The time is the sum of the step logs' elapsed times with two
 threads, and the cell count leaves out fillers and tap cells.
@@ -1049,8 +1050,11 @@ time can route. The DMA master stopped twice before routing finished:
 What was not run
 ~~~~~~~~~~~~~~~~
 
-A third run of the DMA master, ``make pnr UNIT=dma_master PNR_CORES=2``, had restarted the
-detailed router from its global routing when these figures were taken. The read engine with
+A third call, ``make pnr UNIT=dma_master PNR_CORES=6`` on a machine that had room for it, took
+the DMA master's detailed routing from its global routing to none of 269 violations left and
+gave the third row of the table (the time counts the steps of the finished layout, most of them
+with two threads). The DMA master's RTL has not changed since ``da829cd``, so its layout stands
+for the current RTL. The read engine with
 its tag tracker (``ob_read``) has been taken through global routing by the flow's own
 ``grt`` target with the same configuration and sizes. It waits for
 ``make pnr UNIT=ob_read PNR_CORES=2`` to route it after the DMA master. After its clock tree
