@@ -503,9 +503,10 @@ before its eop beat is not counted. A TLP, a burst or a response shows in its co
 cycles after its handshake. At the full link rate a byte counter saturates after about 136 ms
 (4 GiB at 31.5 GB/s), so software that keeps totals reads and clears them more often.
 
-An event is counted once per unit and cycle in which it occurs. Where the receive parser and the
-reassembly engine report the same kind of event in one cycle (an unexpected or a malformed
-completion), the counter goes up by two.
+An event is counted once per unit and cycle in which it occurs. Where the receive side (the
+parser, or the peer router for completions of other requester IDs and for peer read timeouts)
+and the reassembly engine report the same kind of event in one cycle (a malformed or an
+unexpected completion, or a timeout), the counter goes up by two.
 
 The register block registers the event pulses of the ports before it counts them, because some
 of them arrive late in the cycle from the peer router. An event therefore shows in its counter
@@ -746,7 +747,7 @@ unit's occurrences the lowest kind.
      - Header logged
    * - 0
      - Receive parser
-     - 0, 1, 3, 13
+     - 0, 3, 13
      - The received header
    * - 1
      - Reassembly engine
@@ -763,7 +764,7 @@ unit's occurrences the lowest kind.
      - Zero
    * - 4
      - Inbound engine
-     - 3, 13, 14, 15, 16
+     - 13, 14, 15, 16
      - The received header
    * - 5, 6
      - Inbound engine, for the write and the read responses of the DMA master
@@ -773,6 +774,10 @@ unit's occurrences the lowest kind.
      - Containment
      - 12
      - Zero
+   * - 8
+     - Peer-to-peer router
+     - 1, 7
+     - The received header of an unexpected completion. Zero for the timeout of a peer read
 
 The reassembly engine reports a completion whose status the request does not allow as
 ``CRS_CPL`` when the status is CRS, and as ``MALFORMED_TLP`` otherwise. A Byte Count, Lower

@@ -45,6 +45,9 @@
 #define TCL_RC_MSI_LIMIT_LO              0x005Cu
 #define TCL_RC_MSI_LIMIT_HI              0x0060u
 #define TCL_RC_WINDOW_LO_MASK            0xFFFFF000u
+#define TCL_RC_DMA_LIMIT_LO_RESET        0xFFFFFFFFu
+#define TCL_RC_DMA_LIMIT_HI_RESET        0xFFFFFFFFu
+#define TCL_RC_MSI_LIMIT_LO_RESET        0x00000FFFu
 
 /* Port blocks */
 #define TCL_RC_PORT_BASE                 0x1000u
@@ -61,6 +64,7 @@
 #define TCL_RC_WIN1_LIMIT_LO             0x18u
 #define TCL_RC_WIN1_LIMIT_HI             0x1Cu
 #define TCL_RC_WIN_LO_MASK               0xFFFFF000u
+#define TCL_RC_WIN_LIMIT_LO_RESET        0x00000FFFu
 
 #define TCL_RC_CTRL                      0x20u
 #define TCL_RC_CTRL_WIN0_EN              0x00000001u
