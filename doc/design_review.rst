@@ -5,11 +5,10 @@ Design review
 The architecture was reviewed before any RTL was written, by reviewers who had only the
 requirements and the plan. Each finding below comes with the case that breaks the plan, and the
 architecture and interface specifications already contain its fix. A second reading of the
-plan against the requirements found six more cases, DR-15 to DR-20. Where a rule applies to a
-unit that is not built yet, the rule is recorded and the unit must follow it.
+plan against the requirements found six more cases, DR-15 to DR-20.
 
 The last column names the test that covers the case, from the test plan in the verification
-document. Unit tests are marked as such, and tests not written yet are marked planned.
+document. Unit tests are marked as such.
 
 Review of the architecture
 ==========================
@@ -82,10 +81,10 @@ Review of the architecture
        data reaches a new device read.
      - high
      - DMA slots and posted numbering survive containment, and release waits until the port has
-       no DMA transaction outstanding. All reads of a port share one AXI ID and are matched to
-       their results in order, so a result that returns after containment meets its own read
-       and is dropped.
-     - unit ``containment_with_dma_in_flight``, planned ``contain_dma_release``
+       no DMA transaction outstanding. Every read carries the ID of its read slot, and the slot
+       is free again only after the read's RLAST, so a result that returns after containment
+       meets its own read and is dropped (DR-22, DR-30).
+     - unit ``containment_with_dma_in_flight``, ``contain_dma_release``
    * - DR-9
      - UR completions quarantine their tags for a whole timeout, so 32 UR reads empty a 32-tag
        port and stall the shared AR channel.
@@ -157,8 +156,9 @@ Second review of the plan
      - Each forwarded peer read keeps an entry (requester ID, tag, remaining bytes, deadline)
        that its completions are checked against. On a timeout the requester gets a CA
        completion for the remaining bytes and on containment of the target a UR completion,
-       and the entry's unused lines go back to the router's pool. On containment of the
-       requester no completion is sent. The entry is then quarantined for one more timeout.
+       and what the entry has not used of its reservation goes back to the requester port's
+       completion buffer. On containment of the requester no completion is sent. The entry is
+       then quarantined for one more timeout.
      - ``peer_read_target_dies``, unit ``peer_read_target_dies`` and ``completer_error_status``
        of the router
    * - DR-17
@@ -264,7 +264,8 @@ review before the RTL was written. Its findings are DR-30 to DR-33.
      - medium
      - The table and the DMA master section now say that a 256-bit build fits links up to
        about 15.75 GB/s (Gen5 x4 or Gen4 x8).
-     - unit throughput runs of the inbound bench, figures in GB/s
+     - unit ``throughput_4096`` of the inbound bench on the 256-bit build (completion stream at
+       least 92.4% busy, about 15.8 GB/s at 32 bytes per cycle)
    * - DR-25
      - Four ports reading host memory at once share one 512-bit master, so each gets about
        8.5 GB/s with equal weights.
@@ -499,7 +500,8 @@ owed counts are bounded by the buffer (2048 DWs and 256 completions), not by the
        fields, and the hand can only move it out of waiting, which a one-bit check of the entry
        state catches. What an ended entry gives back is registered before the owed adders.
      - unit ``table_full``, ``random_traffic`` and the assertions ``update_within_reservation``
-       and ``lookup_of_head``. Timing not run, as for the rest of the default build
+       and ``lookup_of_head``. In ``make synth`` of the default build with the registered
+       lookup (commit ``56b3b29``) none of the 400 worst endpoints starts at the port settings
    * - DR-40
      - With the registered lookup, a first beat waits one cycle at the head of its source. A
        port returning 64-byte completions on a 512-bit build forwards at most one every two
@@ -721,14 +723,14 @@ would change an answer, a discard or a release in its first cycle.
        to notice.
      - unit ``containment_discard`` and ``random_traffic`` of the ordering queues, the formal
        lookups of the ordering queues, ``peer_write_then_host_read``, ``peer_ro_ido``, the
-       ordering tests, unit run of ``tcl_ob_order``
+       ordering tests, ``make synth TCL_UNIT=tcl_ob_order``
    * - DR-55
      - The unexpected-completion pulse of the router, late in its cycle, went through the
        register block's event sum and saturating add into ``counter_q`` (-891.5 ps).
      - medium
      - The register block registers the event pulses before counting them. The one-cycle
        delay is stated in the register chapter.
-     - ``registers``, ``error_kinds``, ``peer_unexpected_cpl``, unit run of ``tcl_regs``
+     - ``registers``, ``error_kinds``, ``peer_unexpected_cpl``, ``make synth TCL_UNIT=tcl_regs``
    * - DR-56
      - The containment flag was decoded from the state register and fanned out from one
        inverter, 270 ps before it left the port, at the start of every path from containment.
