@@ -1029,7 +1029,7 @@ carries no 4 KB reads, and its loaded reads never leave. ``make target-containme
      - 34 (31 and 3)
      - 203
 
-The one-port runs of the CI set gave 747 cycles for the malformed completion on port 1, 781 for
+The one-port runs of the CI set (``make test``) gave 747 cycles for the malformed completion on port 1, 781 for
 ERR_FATAL on port 2 and 751 for link down on port 3.
 
 The same share applies to the completions of device reads, because a device that reads host
@@ -1125,9 +1125,9 @@ by one unit test, and ``make test`` hands tests to the pytest-xdist workers in c
 The other top-level tests go to the end, after the unit tests.
 
 The CI set keeps at least one test of every feature in the README's feature table, every test
-that a row of the design review names (the inbound bench's throughput runs among them, through
-DR-24), and every test that carries a Murphi counterexample or planted fault of the models
-chapter (MF-1 to MF-7 and M11). The other tests carry the pytest marker ``regress`` and run only
+that a row of the design review names except the target measurements in the table below (the
+inbound bench's throughput runs stay, through DR-24), and every test that carries a Murphi
+counterexample or planted fault of the models chapter (MF-1 to MF-7 and M11). The other tests carry the pytest marker ``regress`` and run only
 in ``make regress``:
 
 .. list-table::
@@ -1139,8 +1139,9 @@ in ``make regress``:
    * - ``cpl_to_r_latency``, ``write_throughput_mps128``, ``write_throughput_mps256``,
        ``write_throughput_mps512``, ``peer_throughput``, unit ``throughput`` of the write engine
        on both builds
-     - Target measurements that no design review row names. The write engine's own
-       tests and ``write_mps_cuts`` stay in CI
+     - Target measurements, the top-level ones also run by ``make targets``. DR-43 and DR-53 name
+       ``cpl_to_r_latency`` beside unit tests that stay in CI, and DR-40 names only
+       ``peer_throughput``. The write engine's own tests and ``write_mps_cuts`` stay in CI
    * - ``timeout_window``
      - A target measurement. Timeouts stay in CI through ``timeout_burst_under_load``,
        ``stale_tag_reuse``, ``early_fail_late_completion`` and ``late_completion_after_reuse``
@@ -2453,11 +2454,12 @@ Known issues
        check the chains as built (see the models document, section Left out of the pipeline
        model). ``make formal`` and the reassembly unit tests cover them instead
    * - The reassembly Murphi model's run time
-     - 191 s on a quiet machine and 297 s on a loaded one, close to the five-minute limit. With
-       the promotion in the pick cycle it took 158 s in one run on a loaded machine
+     - 191 and 297 s in two ``make model`` runs on the shared machine, close to the
+       five-minute limit. With the promotion in the pick cycle it took 158 s in one run on a
+       loaded machine
    * - Builds with 1024 tags and 12-bit IDs
      - Only the short ``smoke`` runs them in CI, with 280 reads outstanding on one port so that
-       tags above 255 are used, and ``smoke_ten_bit_tags`` runs in ``make regress````
+       tags above 255 are used, and ``smoke_ten_bit_tags`` runs in ``make regress``
    * - CI time
      - 26 minutes on a clean clone with 8 cores (``make`` part 25 min 47 s) while a layout and
        a synthesis run shared the machine: ``make test`` ran 348 tests and 2 expected failures
@@ -2490,7 +2492,7 @@ Known issues
      - Writes to another slave wait for a B round trip, in the block with ``WRITE_ORDER`` set or
        in an interconnect that keeps one ID at one slave, so streaming writes across 4 KiB
        granules do not fill the link when the round trip is long (DR-32,
-       ``ordered_write_throughput_4k_granule`` measures 52% at a 60-cycle B)
+       ``ordered_write_throughput_4k_granule`` measures 52% at a 60-cycle B in ``make test``)
    * - Device reads behind posted writes with RO or IDO
      - A device read waits for every earlier posted write of its port even when RO is set, or
        IDO with another requester ID, where PCIe would let it pass. This is stricter than needed
