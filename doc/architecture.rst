@@ -123,7 +123,7 @@ them. The reassembly engine is split into the read-modify-write
 stage (``tcl_reasm_rmw``), the payload realigner (``tcl_cpl_align``), the cell allocator
 (``tcl_cell_alloc``), the cell buffer with its link table (``tcl_cell_buffer``), the inbound
 posted barrier queue (``tcl_reasm_barrier``), the per-ID chains and ready FIFO
-(``tcl_reasm_order``) and the R sequencer (``tcl_r_sequencer``). The top
+(``tcl_reasm_order``, with the FIFO in ``tcl_reasm_ready``) and the R sequencer (``tcl_r_sequencer``). The top
 level (``tcl_rc_top``) holds the reset synchronizer, the front end, the registers, one
 ``tcl_port`` per root port and the peer router. The router consists of one window decode per source
 (``tcl_p2p_decode``), a store-and-forward buffer per source and class (``tcl_p2p_ingress``),
