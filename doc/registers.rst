@@ -427,7 +427,8 @@ host front end directly.
      - Completions with CA status
    * - 0xA8
      - ``CRS_CPL``
-     - Completions with CRS status
+     - Completions with CRS status to a configuration request (a CRS to a memory read counts
+       in ``MALFORMED_CPL``)
    * - 0xAC
      - ``RX_OVERFLOW``
      - Received TLPs beyond the advertised credits
