@@ -1154,7 +1154,8 @@ completions return in random tag order, so after the first read's R beats R wait
 reads at the head of the ID's chain are complete, while the receive stream runs full. From then
 on R is busy in every cycle, because a popped tag promotes its successor in the same cycle and
 the sequencer streams tags of one ID back to back. We sampled R, the receive stream,
-issue, tags and cells in every cycle of the ``r_busy_one_id_one_port`` traffic. The first R
+issue, tags and cells in every cycle of the ``r_busy_one_id_one_port`` traffic (a test of
+``make target-r-busy``). The first R
 beat came at cycle 951 and the last at 8242, and all 892 idle R cycles fell between cycles 951
 and 1966 (the test logs its idle cycles and gaps). Across seeds 1 to 5 the figure was 86.9% to 87.8%. With the promotion at the pop it
 is still 87.8% on seed 1, over the same 7292 cycles, because 4-beat tags streamed back to back
@@ -1166,7 +1167,7 @@ Pieces of one beat of one ID (64-byte reads, FIXED bursts) leave the ready FIFO 
 too. They cannot keep R 85% busy at 800 cycles of latency, though, because each
 64-byte read holds a tag for the whole round trip. 85% would need about 720 tags in flight, and
 the 256 tags of the default build carry about a third of R
-(``r_busy_one_id_one_port_64_bytes`` measures 32.4%). In that test R streams the pieces of each
+(``r_busy_one_id_one_port_64_bytes`` measures 32.4% in ``make target-r-busy``). In that test R streams the pieces of each
 round trip of the tags back to back and then waits, 24 times, about 557 cycles for the next.
 
 Peer reads are not sized for the link. A peer read keeps its table entry and its reservation
