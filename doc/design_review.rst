@@ -166,7 +166,8 @@ Second review of the plan
        device.
      - high
      - Peer-bound posted requests join the source port's inbound numbering. They retire when
-       they enter the egress posted queue with their outbound number, or when they are dropped.
+       their first beat enters the egress port's ordering queues, where they take their
+       outbound number, or when they are dropped.
        Peer writes are numbered apart from host writes at the egress, and the router gives one
        retire pulse per write and source port, which retires the write's entry in the source
        port's inbound posted queue.
