@@ -1579,6 +1579,10 @@ A host write burst keeps one number, which retires once its last TLP (marked ``s
 entered the transmit register, because every later TLP follows it on the link. A peer write
 retires its own number in the same way.
 
+The table orders the TLPs that are sent. A posted write that containment discards, at the head
+of AW or in the ordering queues, never reaches the link, so it holds back no later request or
+completion (see Containment).
+
 Arbitration
 -----------
 
@@ -2102,6 +2106,15 @@ containment by itself once it is idle.
 Release does not wait for the front end's read queue. A read accepted on AR before the trigger
 that the port takes only after the release, for example one held all that time by the per-ID
 target rule, reaches a running port and is answered normally, with an MRd and its data.
+
+Every write whose B has left by the release is finished by then. A write that the front end
+answered because the port was contained sends no TLP at all, and one that the port took has
+sent or dropped all its TLPs, because the release waits for the write engine and the ordering
+queues. A write answered SLVERR because of containment therefore sends no TLP after the
+release, whenever its B leaves, and a later read does not wait for it. For example, a write
+that reaches the head of AW 10 cycles before a release that finds the port idle gets SLVERR
+from the front end, and a read issued after that B leaves after the release with no MWr of the
+write ahead of it or behind it.
 
 Isolation
 ~~~~~~~~~

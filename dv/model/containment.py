@@ -569,14 +569,31 @@ class ContainmentModel:
 
     def _drop_discarded_writes(self, port, episode):
         """Memory writes the port took before the release have sent their TLPs or had them
-        discarded by then, so the write model stops waiting for the rest."""
+        discarded by then, so the write model stops waiting for the rest. A write whose B came
+        before the release was answered before it, either by the front end with no TLP or by
+        the port, whose release waited for the write engine and the queues to empty. The AW
+        of such a write can fall inside the grace window, for example one answered SLVERR at
+        the head of AW a few cycles before a release that finds the port already idle."""
         writes = self.model.writes
         queue = writes.posted[port]
-        for burst in [burst for burst in queue if burst.aw.cycle < episode.release - GRACE]:
-            queue.remove(burst)
-            burst.discarded = True
-            if burst.done_cycle < 0:
-                burst.done_cycle = episode.release
+        for burst in [burst for burst in queue if burst.aw.cycle < episode.release - GRACE
+                      or 0 <= burst.b_cycle <= episode.release]:
+            self._discard_write(queue, burst, episode.release)
+
+    @staticmethod
+    def _discard_write(queue, burst, cycle):
+        queue.remove(burst)
+        burst.discarded = True
+        if burst.done_cycle < 0:
+            burst.done_cycle = cycle
+
+    def write_refused(self, burst, cycle):
+        """A memory write answered SLVERR met containment, so its TLPs that had not left were
+        dropped, or the front end answered it and it has none. When its B comes only after
+        the release, no TLP of it can follow, so the write model stops waiting for them."""
+        queue = self.model.writes.posted[burst.port]
+        if burst in queue and self.current(burst.port) is None:
+            self._discard_write(queue, burst, cycle)
 
     # Checks at the end of a test
     def answer_times(self):

@@ -8,8 +8,9 @@ from model.containment import ANSWER_MARGIN, GRACE
 from model.errors import (CONTAIN_CTRL, CONTAIN_STATUS, ERR_COUNT_BASE, ERR_FIRST, ERR_HEADER0,
                           ERR_MASK, ERR_SEVERITY0, ERR_STATUS, KIND, PortErrorBlock,
                           error_register, severity_reset)
-from model.frontend import ArRecord
+from model.frontend import BURST_INCR, RESP_SLVERR, ArRecord
 from model.registers import port_register, STATUS
+from model.writes import AwRecord
 
 
 ONES = (1 << 512) - 1
@@ -258,6 +259,81 @@ def test_write_responses_around_an_episode():
     containment.episodes[0][-1].release = 400
     assert containment.write_responses(Burst(500, 510), 520) is None
     assert containment.write_responses(Burst(300, 390), 405) == {2}
+
+
+def _mwr(model, port, address):
+    tlp = Tlp()
+    tlp.fmt_type = TlpType.MEM_WRITE_64
+    tlp.requester_id = PcieId.from_int(model.ports[port].requester_id)
+    tlp.address = address
+    tlp.set_data(bytes(128))
+    return tlp
+
+
+def _write(model, awid, address, cycle):
+    writes = model.writes
+    burst = writes.on_aw(AwRecord(awid, address, 3, 6, BURST_INCR, cycle))
+    for beat in range(4):
+        writes.on_w(0, (1 << 64) - 1, beat == 3, cycle + 1 + beat)
+    return burst
+
+
+def test_write_refused_just_before_the_release():
+    """The seed-11 case of contain_repeat_random: a write answered SLVERR at the head of AW
+    while the port is contained, 15 cycles before a release that finds the port idle. It sends
+    no TLP, so a read issued after its B goes out after the release without waiting for it,
+    and a TLP of it after the release is an error."""
+    model, clock = _model()
+    containment = model.containment
+    port = 0
+    base = model.ports[port].windows[0].base
+    containment.trigger(port, 100, "software")
+    containment.observe_disable(port, 1, 102)
+    refused = _write(model, 0x70, base + 0x1000, 400)
+    model.writes.on_b(0x70, RESP_SLVERR, 409)
+    containment.request_release(port, 411)
+    containment.observe_disable(port, 0, 415)
+    assert refused.aw.cycle >= 415 - GRACE
+    assert refused.discarded and refused not in model.writes.posted[port]
+    assert not model.errors
+
+    ar = ArRecord(0x60, base + 0x8000, 0, 6, 1, False, cycle=427)
+    _, pieces = model.on_ar(ar)
+    request = _request(model, port, pieces[0])
+    model.on_request(port, request, 453)
+    model.ordering.on_tx(port, request, 453, ar.cycle)
+    assert not model.errors
+
+    model.writes.claim_tx(port, _mwr(model, port, base + 0x1000), 460)
+    assert any("no write outstanding" in text for text in model.errors)
+
+
+def test_write_refused_with_its_b_after_the_release():
+    """A write answered SLVERR at the head of AW just before the release whose B comes after
+    it sends no TLP either, while a write accepted after the release must still send its own."""
+    model, clock = _model()
+    containment = model.containment
+    port = 1
+    base = model.ports[port].windows[0].base
+    containment.trigger(port, 100, "software")
+    containment.observe_disable(port, 1, 102)
+    containment.request_release(port, 300)
+    refused = _write(model, 0x71, base + 0x1000, 410)
+    containment.observe_disable(port, 0, 415)
+    assert refused in model.writes.posted[port]
+    model.writes.on_b(0x71, RESP_SLVERR, 421)
+    assert refused.discarded and refused not in model.writes.posted[port]
+    assert not model.errors
+
+    live = _write(model, 0x72, base + 0x2000, 500)
+    model.writes.on_b(0x72, 0, 508)
+    ar = ArRecord(0x60, base + 0x8000, 0, 6, 1, False, cycle=510)
+    _, pieces = model.on_ar(ar)
+    request = _request(model, port, pieces[0])
+    model.on_request(port, request, 530)
+    model.ordering.on_tx(port, request, 530, ar.cycle)
+    assert live in model.writes.posted[port]
+    assert any("passed the posted write" in text for text in model.errors)
 
 
 def test_not_built_predicts_no_episode():

@@ -561,6 +561,8 @@ class HostWrites:
             if resp not in contained:
                 problems.append(f"BRESP {resp} expected one of {sorted(contained)} for a write "
                                 f"that met containment")
+            elif resp == RESP_SLVERR and burst.kind == "mem":
+                self.model.containment.write_refused(burst, cycle)
         elif resp != burst.resp:
             problems.append(f"BRESP {resp} expected {burst.resp}")
         if burst.kind == "mem":
