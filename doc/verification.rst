@@ -249,8 +249,9 @@ tests live in ``dv/unit`` and ``dv/common``.
    * - Error and containment model (``dv/model``)
      - ``test_containment_model.py`` (severity reset, mask, messages, flush answers, local
        answers, release rule, reads accepted as the release falls and reads the port takes
-       after it) and ``test_inbound_model.py`` (the completer splitting checks),
-       in Python without a simulator
+       after it, writes answered SLVERR just before the release) and
+       ``test_inbound_model.py`` (the completer splitting checks), in Python without a
+       simulator
      - written, passing
    * - Peer-to-peer model (``dv/model``)
      - ``test_peer_model.py`` (register masks, decode priority and own windows, forwarding
@@ -784,6 +785,12 @@ The tests below cover device requests, messages, containment and error records.
        request is answered once, that every read returns its own bytes or error beats, and
        that no TLP leaves a port from 16 cycles after its trigger until its release
      - written, passing
+   * - ``contain_write_refused_at_release``
+     - A write that the front end answers SLVERR at the head of AW while the port is
+       contained, fewer than 16 cycles before a release that finds the port idle, as on seed 11
+       of ``contain_repeat_random``. Reads issued after its B leave after the release with no
+       MWr of the write, and a later write and a read behind it leave in order
+     - written
    * - ``contain_read_at_barrier``, ``contain_read_at_barrier_b_held``
      - DR-7, DR-18 and the findings MF-3 and MF-2: a complete read at its posted barrier when
        the port is contained, with the device write discarded or with its B held
@@ -1245,7 +1252,7 @@ seconds, ``timeout_burst_under_load`` 25 seconds and ``contain_release_queued_re
 
 When the split was made, the CI set held 97 top-level tests, and the 75 of them with a recorded
 time add up to 57 minutes of such run time. The regress set's top-level tests that have one add
-up to 41 minutes. The CI set now holds 103 top-level tests.
+up to 41 minutes. The CI set now holds 111 top-level tests.
 
 ``make regress`` runs the whole suite once per seed with ``TCL_SEED`` set to 1, 7 and 11, which
 replaces the seed that each test lists (the host bench's second seed stays one above it). Its
@@ -2500,12 +2507,6 @@ Known issues
        every read request after it on that port then disagrees with the model's order. Not
        traced, so it is not known whether the model's order of reads leaving the front end's
        read queue or the RTL is wrong. Passes on seeds 1 and 11
-   * - ``contain_repeat_random`` on seed 11
-     - On port 0 at cycle 20453 a host read leaves ahead of the posted write of AW 174 (ID 0x70),
-       whose early B came before the read entered and none of whose MWr TLPs had been sent, and
-       the check repeats every cycle after. Not traced, so it is not known whether the write
-       was one that containment discards, which a read need not wait for, or a read passed a
-       live write. Passes on seeds 1 and 7
    * - ``test_tcl_misc`` (``reset_sync``) on seed 7
      - ``follows_assertion`` of ``tcl_reset_sync`` fails at 3131 ns on both builds (two and
        three stages). The test's stimulus has a fixed seed, so only Verilator's random initial

@@ -17,6 +17,7 @@ from model.containment import ANSWER_MARGIN
 from model.errors import (CONTAIN_CTRL, CONTAIN_COUNT, CONTAIN_STATUS, CREDIT_STALL,
                           ERR_SEVERITY0, LATE_DROPPED, STATE_FLUSHING,
                           error_register)
+from model.frontend import RESP_SLVERR
 from model.registers import STATUS, TAGS_OUT, port_register
 
 from .common import (address_in, containment_testbench, pause_pattern, settle_and_check,
@@ -838,6 +839,41 @@ async def contain_repeat_random(dut):
         tb.model.error(f"{episodes} containment episodes, 16 expected")
     tb.log.info(f"{episodes} episodes, {count} outstanding requests answered after triggers, "
                 f"worst {worst and worst[1]} cycles, {margin} cycles to spare")
+    await _finish(tb)
+
+
+@cocotb.test()
+async def contain_write_refused_at_release(dut):
+    """A write that meets the contained port at the head of AW is answered SLVERR by the front
+    end and sends no TLP. Its AW is taken fewer than 16 cycles before a release that finds the
+    port idle, as on seed 11 of contain_repeat_random, and reads issued after its B go out
+    after the release without waiting for it. A write after the release and a read behind it
+    are then sent in order."""
+    tb = await containment_testbench(dut, timeout_ticks=TICKS, tick_prescaler=0)
+    port = 0
+    await trigger(tb, port)
+    await wait_contained(tb, port)
+
+    refused = tb.writer.write(address_in(port, 0x5000000), 1, awid=0x70)
+    await refused.done.wait()
+    burst = tb.model.writes.bursts[-1]
+    await request_release(tb, port)
+    await wait_released(tb, port)
+    episode = tb.model.containment.episodes[port][-1]
+    if refused.resp != RESP_SLVERR:
+        tb.model.error(f"write to the contained port answered {refused.resp}, SLVERR expected")
+    if not 0 <= episode.release - burst.aw.cycle < grace():
+        tb.model.error(f"AW at {burst.aw.cycle} and release at {episode.release}: the write "
+                       f"is not inside the {grace()} cycles before the release")
+
+    events = [tb.read(address_in(port, 0x2000000 + 0x1000 * index), 2, arid=0x60)
+              for index in range(4)]
+    await wait_events(tb, events)
+    live = tb.writer.write(address_in(port, 0x5001000), 4, awid=0x70)
+    await live.done.wait()
+    await wait_events(tb, [tb.read(address_in(port, 0x5001000), 4, arid=0x60)])
+    if live.resp != 0:
+        tb.model.error(f"write after the release answered {live.resp}")
     await _finish(tb)
 
 

@@ -78,6 +78,7 @@ CASES = [
     ("cocotb_containment", "contain_link_down_traffic", DEFAULT, [regress]),
     ("cocotb_containment", "contain_r_busy_other_ports", DEFAULT, [regress]),
     ("cocotb_containment", "contain_repeat_random", DEFAULT, [regress]),
+    ("cocotb_containment", "contain_write_refused_at_release", DEFAULT, []),
     ("cocotb_containment", "contain_read_at_barrier", DEFAULT, []),
     ("cocotb_containment", "contain_read_at_barrier_b_held", DEFAULT, []),
     ("cocotb_containment", "contain_dma_release", DEFAULT, []),
