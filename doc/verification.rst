@@ -1278,9 +1278,19 @@ issues (``TCL_SEED`` set, every test, six or seven workers) on a clean clone of 
        known issues
    * - 11
      - 421 passed, 1 failed, 2 expected failures, 11.5 minutes
-     - ``contain_repeat_random``, see the known issues
+     - ``contain_repeat_random``, a fault of the write model that was fixed later
 
 The expected failures are ``mrrs_throughput_128`` and ``r_busy_one_id_one_port_64_bytes``.
+
+The failure of ``contain_repeat_random`` on seed 11 came from the write model. A write reached
+the head of AW while port 0 was contained and was answered SLVERR by the front end, as the
+specification requires, 15 cycles before a release that found the port idle. The model dropped
+only writes whose AW came at least 16 cycles before the release, so it kept waiting for MWr
+TLPs of this write, and every read on the port after it was reported as passing it. The model
+now treats every write whose B left by the release as finished, and
+``contain_write_refused_at_release`` makes the case on seed 1. After the fix
+``contain_repeat_random`` passed on seeds 1, 7 and 11, each run alone, and the whole
+regression has not been run again.
 
 Coverage
 ========
