@@ -329,7 +329,8 @@ review before the RTL was written. Its findings are DR-30 to DR-33.
      - low
      - No change to the design. The DMA master section states that host memory must accept
        every AR it is offered, or at least the slots of every port.
-     - not covered, a stated requirement on host memory
+     - unit ``ar_refused_holds_ports`` (port 0's 17th AR held until the slow slave returns a
+       read, and port 1's reads get no AR and no completion before it is taken)
 
 Review of the read piece size
 =============================

@@ -188,8 +188,10 @@ tests live in ``dv/unit`` and ``dv/common``.
        with ``WRITE_ORDER`` set and clear), ``ordered_write_throughput``,
        ``ordered_write_throughput_one_granule``, ``ordered_write_throughput_4k_granule``,
        ``slot_reads_alternating_512``, ``slot_reads_alternating_4096`` (two slaves 100 cycles
-       away), ``slot_reads_two_slaves`` (one slave 2,000 cycles late) and
-       ``contain_slow_read_release`` on the 512-bit build, and ``reads_every_size``,
+       away), ``slot_reads_two_slaves`` (one slave 2,000 cycles late),
+       ``ar_refused_holds_ports`` (a slave that holds 16 reads refuses port 0's 17th AR, and
+       port 1's reads wait behind it) and ``contain_slow_read_release`` on the 512-bit build,
+       and ``reads_every_size``,
        ``writes_and_reads``, ``axi_errors``, ``throughput_4096`` and ``slot_reads_two_slaves`` on
        the 256-bit build. Two ports share the DMA master. Host memory is cocotbext-axi's
        ``AxiRam`` with random pauses on all five channels, or for the tests with slaves in
@@ -2487,7 +2489,8 @@ Known issues
    * - A port's own slow reads
      - A port's reads to a slow slave delay its later reads once they hold every read slot or
        most of the 256-beat read buffer (DR-31), and a slave that stops accepting ARs holds
-       the master's AR slice for every port (DR-33). Both are stated limits of the DMA master
+       the master's AR slice for every port (DR-33, shown by the unit test
+       ``ar_refused_holds_ports``). Both are stated limits of the DMA master
    * - Device writes that move between slaves
      - Writes to another slave wait for a B round trip, in the block with ``WRITE_ORDER`` set or
        in an interconnect that keeps one ID at one slave, so streaming writes across 4 KiB

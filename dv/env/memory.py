@@ -68,17 +68,21 @@ class TwoSlaveMemory:
     A slave makes a write visible and answers it write_latency[slave] cycles after its last W
     beat, one write a cycle in its own order. A read's first beat leaves read_latency[slave]
     cycles after its AR, and each slave sends one beat a cycle. When both slaves have a beat
-    ready they take turns, so R beats of reads at different slaves interleave.
+    ready they take turns, so R beats of reads at different slaves interleave. A slave with a
+    read_depth holds at most that many reads, and refuses an AR beyond them until its oldest
+    read has sent its last beat.
     """
 
     def __init__(self, dut, size, clock, reset, granule=4096, read_latency=(0, 0),
-                 write_latency=(0, 0), serialize_writes=True, prefix="m_axi", error=None):
+                 write_latency=(0, 0), serialize_writes=True, prefix="m_axi", error=None,
+                 read_depth=(None, None)):
         self.dut = dut
         self.size = size
         self.clock = clock
         self.reset = reset
         self.granule = granule
         self.read_latency = list(read_latency)
+        self.read_depth = list(read_depth)
         self.write_latency = list(write_latency)
         self.serialize_writes = serialize_writes
         self.prefix = prefix
@@ -159,8 +163,11 @@ class TwoSlaveMemory:
             ar_ready = 0
             if int(sig("arvalid").value):
                 address = int(sig("araddr").value) % self.size
-                ar_ready = int(not self._blocked(self.open_reads, int(sig("arid").value),
-                                                 self.slave(address)))
+                slave = self.slave(address)
+                depth = self.read_depth[slave]
+                full = depth is not None and len(self.reads[slave]) >= depth
+                ar_ready = int(not full and not self._blocked(
+                    self.open_reads, int(sig("arid").value), slave))
             sig("arready").value = ar_ready
             self._drive_b()
             self._drive_r()

@@ -918,6 +918,57 @@ async def slot_reads_two_slaves(dut):
 
 
 @cocotb.test()
+async def ar_refused_holds_ports(dut):
+    """DR-33: slave 1 holds at most 16 reads and answers 2,000 cycles late. Port 0 sends 17
+    one-beat reads to it, so the 17th AR is refused and stays in the master's AR slice until
+    slave 1 returns its first read. Port 1's reads to slave 0, sent meanwhile, get no AR and
+    no completion until then, and every read completes afterwards."""
+    env, memory = await make_slaves_env(dut, 35, granule=4096, read_latency=(100, 2000),
+                                        read_depth=(None, 16))
+    scenario = Scenario(env)
+    port_shift = len(dut.m_axi_arid) - 3
+    refused = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk_i)
+            if int(dut.m_axi_arvalid.value) and not int(dut.m_axi_arready.value):
+                refused.append((memory.cycle, int(dut.m_axi_arid.value) >> port_shift))
+
+    cocotb.start_soon(watch())
+    for index in range(17):
+        scenario.read(0, 0x11000 + 0x2000 * index, 64)
+    await env.cycles(300)
+    sent = memory.cycle
+    offset = env.cycle - memory.cycle
+    fast = [scenario.read(1, MEM_SIZE // 2 + 0x20000 + 0x2000 * index, 512).tag
+            for index in range(8)]
+    await env.drain(limit=20000)
+    scenario.check()
+    scenario.credits_balanced()
+
+    # The 17th AR of port 0 and the first AR of port 1
+    slow_ars = [cycle for cycle, ident, _, _ in memory.ar_log if ident >> port_shift == 0]
+    fast_ars = [cycle for cycle, ident, _, _ in memory.ar_log if ident >> port_shift == 1]
+    assert len(slow_ars) == 17 and len(fast_ars) == 8, \
+        f"{len(slow_ars)} ARs of port 0 and {len(fast_ars)} of port 1 reached host memory"
+    held = slow_ars[16]
+    first_return = min(cycle for cycle, ident, last in memory.r_log
+                       if last and ident >> port_shift == 0)
+    dut._log.info("17th AR of port 0 refused for %d cycles and taken at %d, slave 1's first "
+                  "read done at %d, port 1's reads sent at %d and their first AR at %d",
+                  len(refused), held, first_return, sent, fast_ars[0])
+    assert held >= first_return, "slave 1 took a 17th read while holding 16"
+    assert len(refused) >= 1000 and {port for _, port in refused} == {0}, \
+        "the AR slice was not held by port 0's refused read"
+    assert fast_ars[0] > held, \
+        f"port 1's AR at {fast_ars[0]} passed port 0's AR refused until {held}"
+    fast_first = min(cycle for tlp, _, cycle in env.ports[1].cpls if tlp.tag in fast)
+    assert fast_first - offset > held, \
+        f"a completion of port 1 left at {fast_first - offset}, before the AR slice was freed"
+
+
+@cocotb.test()
 async def contain_slow_read_release(dut):
     """Containment while a 4 KB read waits 600 cycles: the completer stays busy until the read
     has returned and been dropped, and nothing of it is sent after the release."""

@@ -47,6 +47,7 @@ TESTS = [
     ("data512", "slot_reads_alternating_4096", ()),
     ("data512", "slot_reads_two_slaves", ()),
     ("data512", "contain_slow_read_release", ()),
+    ("data512", "ar_refused_holds_ports", ()),
     ("data256", "reads_every_size", ()),
     ("data256", "writes_and_reads", ()),
     ("data256", "axi_errors", ()),
