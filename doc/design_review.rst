@@ -520,7 +520,9 @@ owed counts are bounded by the buffer (2048 DWs and 256 completions), not by the
        build would not.
      - low
      - The table refuses at elaboration more entries than twice the build's tags.
-     - ``peer_read_target_dies`` (answer inside its window), elaboration of the min build
+     - ``peer_read_target_dies`` (answer inside its window), unit ``test_read_table_guard``
+       (Verilator and slang refuse 65 entries in a 32-tag build with the guard's message and
+       take 64)
    * - DR-42
      - A target port is contained while all 32 entries of port 0 wait for it. The hand finds
        them within 32 cycles and each UR answer leaves the cycle after, so the last answer
