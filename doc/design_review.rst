@@ -741,7 +741,10 @@ would change an answer, a discard or a release in its first cycle.
      - low
      - A flop of its own, loaded from the next state, so every unit still sees the flag in the
        same cycle.
-     - unit tests of containment, the ``contain_`` tests, assertion ``contained_flag_of_state``
+     - unit ``contain_triggers``, ``flush_walk`` and ``release_rules`` (the flag against the
+       state in every cycle, each with at least one rise and one fall),
+       ``contain_trigger_basic``, ``contain_release_first_cycle`` (an AR and an APB read in the
+       first cycle after ``link_disable_o`` falls), assertion ``contained_flag_of_state``
    * - DR-57
      - In the router a contained source or target decides the drop of a buffered write, the
        egress request, the grant and the pop in one cycle, and the pop drives 1,300 read-buffer

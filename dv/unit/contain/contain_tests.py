@@ -229,6 +229,13 @@ class Bench:
     def random_header(self):
         return self.rng.getrandbits(128)
 
+    def require_flag_edges(self):
+        """The contained flag was compared with the state on its way up and down."""
+        rises = sum(1 for _, old, _ in self.state_changes if old == RUNNING)
+        falls = sum(1 for _, _, new in self.state_changes if new == RUNNING)
+        if not rises or not falls:
+            self.error(f"contained flag rose {rises} and fell {falls} times")
+
     def finish(self):
         assert not self.problems, "\n".join(self.problems[:20])
 
@@ -445,6 +452,7 @@ async def contain_triggers(dut):
 
     await bench.write(CONTAIN_COUNT, 0)
     await bench.check_registers()
+    bench.require_flag_edges()
     bench.finish()
 
 
@@ -531,6 +539,7 @@ async def flush_walk(dut):
     stale = bench.port.stale_flushes
     dut._log.info(f"{counted[0]} tags waiting at the triggers, {counted[1]} issued behind "
                   f"the walk, {len(bench.flushes)} flushes, {stale} found the tag gone")
+    bench.require_flag_edges()
     bench.finish()
 
 
@@ -599,6 +608,7 @@ async def release_rules(dut):
         bench.error("second release did not take effect")
     bench.model.contain_count = 2
     await bench.check_registers()
+    bench.require_flag_edges()
     bench.finish()
 
 
