@@ -755,3 +755,32 @@ would change an answer, a discard or a release in its first cycle.
        that cycle leave, which the specification forbids, so the fix belongs in the router's
        request and pop logic. It is a known issue.
      - ``make synth`` of the default build
+
+Reading of the port event counters
+==================================
+
+The path of the port's event pulses into the register block was read against the counting
+rules of the register chapter and of Requests that meet, and the case below was found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-XX
+     - A device sends an MRd outside the DMA window and then an IORd. The inbound engine
+       reports the MRd as unsupported in the same cycle as the parser drops the IORd. The port
+       ORed both into one ``decode_error`` pulse, so ``DECODE_ERROR`` went up by 1 while
+       ``ERR_COUNT`` of ``UNSUPPORTED_REQ`` went up by 2, where each unit must count once per
+       cycle.
+     - low
+     - The inbound engine's pulse goes on the port's event vector beside the reassembly
+       engine's, which never sets ``decode_error`` (an assertion checks it), and the parser's
+       stays on the receive vector, so the register block adds both. Both vectors pass the same
+       register, so an event still shows two cycles after its pulse.
+     - ``decode_error_same_cycle`` (pairs 0 to 15 cycles apart, each adding 2 to both
+       counters), assertion ``reasm_no_decode_error``

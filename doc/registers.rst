@@ -507,7 +507,9 @@ cycles after its handshake. At the full link rate a byte counter saturates after
 An event is counted once per unit and cycle in which it occurs. Where the receive side (the
 parser, or the peer router for completions of other requester IDs and for peer read timeouts)
 and the reassembly engine report the same kind of event in one cycle (a malformed or an
-unexpected completion, or a timeout), the counter goes up by two.
+unexpected completion, or a timeout), the counter goes up by two. In the same way a request
+that the parser drops and an unsupported request of the inbound engine in one cycle add two to
+``DECODE_ERROR``.
 
 The register block registers the event pulses of the ports before it counts them, because some
 of them arrive late in the cycle from the peer router. An event therefore shows in its counter

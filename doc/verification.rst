@@ -570,6 +570,12 @@ The tests below cover device requests, messages, containment and error records.
        Byte Count 4 and Lower Address 0, an unknown message counted and a vendor-defined Type 1
        message dropped silently
      - written
+   * - ``decode_error_same_cycle``
+     - An MRd outside the DMA window and an IORd sent 0 to 15 cycles apart, so that at some
+       spacing the inbound engine and the parser report in one cycle. Every pair must add
+       exactly 2 to ``DECODE_ERROR`` and to the ``UNSUPPORTED_REQ`` count, and the run fails
+       if no spacing made the two reports meet
+     - written, passing
    * - ``dma_poisoned_write``
      - A write with EP dropped and logged, a read of its bytes returns the old data
      - written
@@ -1250,7 +1256,7 @@ seconds, ``timeout_burst_under_load`` 25 seconds and ``contain_release_queued_re
 
 When the split was made, the CI set held 97 top-level tests, and the 75 of them with a recorded
 time add up to 57 minutes of such run time. The regress set's top-level tests that have one add
-up to 41 minutes. The CI set now holds 103 top-level tests.
+up to 41 minutes. The CI set now holds 111 top-level tests.
 
 ``make regress`` runs the whole suite once per seed with ``TCL_SEED`` set to 1, 7 and 11, which
 replaces the seed that each test lists (the host bench's second seed stays one above it). Its

@@ -20,12 +20,13 @@ from env.tlp_codec import Beat, header_int
 from model.inbound import (DMA_CTRL, DMA_ENABLE, DMA_WINDOW, MSI_ENABLE, MSI_WINDOW,
                            InboundRecords, ReferenceCompleter, mps_cut_lengths, split_problems,
                            window_reads, window_writes)
-from model.errors import CONTAIN_CTRL, CONTAIN_FATAL_MSG, KIND, error_register
+from model.errors import (CONTAIN_CTRL, CONTAIN_FATAL_MSG, KIND, error_count_register,
+                          error_register)
 from model.errors import CONTAIN_STATE_IRQ, ERR_SEVERITY0
 from model.interrupts import IntxRecords
 from env.events import IRQ_EVENT
 from model.dma import GRANULE_RESET, GRANULE_SHIFT, WRITE_ORDER
-from model.registers import CTRL, GLOBAL_DMA_CTRL, port_register
+from model.registers import CTRL, GLOBAL_DMA_CTRL, counter_register, port_register
 
 from .common import (address_in, containment_testbench, pause_pattern, settle_and_check,
                      target_line)
@@ -374,6 +375,73 @@ async def dma_unsupported(dut):
     injector.message(0x7F, requester_id=_requester(tb, port))
     await ClockCycles(dut.clk, 64)
     await check_error_block(tb, [port])
+    await _finish(tb)
+
+
+class PulseMeet:
+    """Cycles in which the parser drops an unsupported request and the inbound engine reports
+    one of its own. The two pulses are read inside the port only to show that the stimulus
+    reached the case, and the counts are checked against the model."""
+
+    def __init__(self, tb, port):
+        unit = tb.dut.u_dut.gen_port[port].u_port
+        self.parser = unit.u_rx_parser.dropped_request_o
+        self.engine = unit.u_ib_engine.unsupported_req_q
+        self.cycles = []
+        tb.clock.samplers.append(self.step)
+
+    def step(self, cycle):
+        if int(self.parser.value) and int(self.engine.value):
+            self.cycles.append(cycle)
+
+
+@cocotb.test()
+async def decode_error_same_cycle(dut):
+    """An MRd outside the DMA window, which the inbound engine answers with UR, and an IORd,
+    which the parser drops, sent 0 to 15 cycles apart, so that at some spacing both report in
+    one cycle. Every pair adds exactly 2 to DECODE_ERROR and to the UNSUPPORTED_REQ count."""
+    tb = await _start(dut)
+    tb.model.containment.accept_completions = False
+    port = 1
+    requester = _requester(tb, port)
+    catcher = CompletionCatcher(port)
+    tb.links[port].listeners.append(catcher)
+    injector = ErrorInjector(tb.links[port], tb.model.ports[port].requester_id)
+    for address, value in window_writes(DMA_WINDOW, 0x40000, 0x7F000):
+        if await tb.write_register(address, value):
+            tb.model.error(f"APB write {address:#05x}: PSLVERR")
+    meet = PulseMeet(tb, port)
+    counters = (counter_register(port, "decode_error"),
+                error_count_register(port, "UNSUPPORTED_REQ"))
+
+    met = []
+    for gap in range(16):
+        for address in counters:
+            await tb.write_register(address, 0)
+        before = len(meet.cycles)
+        outside, io_read = 2 * gap, 2 * gap + 1
+        injector.memory_read(0x80000 + 0x40 * gap, 16, requester_id=requester, tag=outside,
+                             kind="request")
+        if gap:
+            await ClockCycles(dut.clk, gap)
+        injector._send_tlp("request", _unsupported_request(TlpType.IO_READ, requester, io_read),
+                           "IORd")
+        await wait_for(tb, lambda: outside in catcher.by_tag and io_read in catcher.by_tag, 2000,
+                       f"UR completions of the pair {gap} cycles apart")
+        await ClockCycles(dut.clk, 16)
+        if len(meet.cycles) > before:
+            met.append(gap)
+        for address, name in zip(counters, ("DECODE_ERROR", "UNSUPPORTED_REQ count")):
+            counted = await tb.read_register(address)
+            if counted != 2:
+                tb.model.error(f"pair {gap} cycles apart: {name} {counted}, expected 2")
+
+    tb.log.info(f"parser and inbound engine reported in one cycle for the pairs {met} cycles "
+                f"apart")
+    if not met:
+        tb.model.error("no spacing made the parser and the inbound engine report in one cycle")
+    for address, value in window_writes(DMA_WINDOW, 0, 0xFFFF_FFFF_FFFF_F000):
+        await tb.write_register(address, value)
     await _finish(tb)
 
 

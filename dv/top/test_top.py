@@ -88,6 +88,7 @@ CASES = [
     ("cocotb_inbound", "dma_zero_length", DEFAULT, []),
     ("cocotb_inbound", "dma_write_sizes", DEFAULT, []),
     ("cocotb_inbound", "dma_unsupported", DEFAULT, []),
+    ("cocotb_inbound", "decode_error_same_cycle", DEFAULT, []),
     ("cocotb_inbound", "dma_endpoint_master", DEFAULT, []),
     ("cocotb_inbound", "dma_rx_overflow", DEFAULT, []),
     ("cocotb_inbound", "intx_after_dma_write", DEFAULT, []),

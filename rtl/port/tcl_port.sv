@@ -688,9 +688,14 @@ module tcl_port
       .axi_error_o        (ib_read_axi_error)
   );
 
-  // Events; the receive side and the router count beside the reassembly engine, so two pulses
-  // count two
-  assign events_o = reasm_events;
+  // Events
+  // The receive side and the router count beside the reassembly engine, so two pulses count
+  // two. The inbound engine's unsupported requests ride on the reassembly engine's vector,
+  // which never sets decode_error, so a parser drop in the same cycle counts on its own.
+  always_comb begin
+    events_o = reasm_events;
+    events_o.decode_error = ib_errors.unsupported_req;
+  end
 
   always_comb begin
     rx_events_o = '0;
@@ -698,7 +703,7 @@ module tcl_port
     rx_events_o.unexpected_cpl = peer_unexpected_i;
     rx_events_o.timeout = peer_timeout_i;
     rx_events_o.rx_overflow = rx_overflow;
-    rx_events_o.decode_error = rx_dropped_request || ib_errors.unsupported_req;
+    rx_events_o.decode_error = rx_dropped_request;
   end
 
   // Traffic statistics
@@ -888,6 +893,9 @@ module tcl_port
       || reasm_events.ur_cpl || reasm_events.ca_cpl || reasm_events.byte_count_error
       || reasm_events.lower_addr_error || reasm_events.rcb_error || reasm_events.payload_error
       |-> cpl_sop_q[ReasmStages-1]);
+
+  reasm_no_decode_error :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !reasm_events.decode_error);
 
   stats_class_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
