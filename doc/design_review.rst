@@ -273,7 +273,8 @@ review before the RTL was written. Its findings are DR-30 to DR-33.
      - medium
      - Stated in the DMA master section. One master at 533 MHz carries 34.1 GB/s in each
        direction for all ports together.
-     - ``dma_throughput`` measures one port at a time
+     - ``dma_throughput_four_ports`` (four ports read 4 KB at once, the master at least 95%
+       busy and each port within 10% of 8.5 GB/s, ``make target-dma-throughput``)
    * - DR-26
      - Sixteen writes per port waiting for B keep 2 KB in flight at MPS 128, so the B round
        trip must stay under about 41 cycles for the port's writes to fill the link (76 cycles

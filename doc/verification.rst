@@ -604,6 +604,11 @@ The tests below cover device requests, messages, containment and error records.
      - Completion stream busy for 512-byte and 4 KB device reads, W busy for device writes of
        MPS bytes, then reads and writes on every port at once. Also run on the small build
      - written
+   * - ``dma_throughput_four_ports``
+     - DR-25, four ports stream 48 reads of 4 KB each at once with equal DMA weights. Over the
+       middle half of the R beats the master must carry at least 95% of 34.1 GB/s, and each
+       port 8.5 GB/s within 10% (``make target-dma-throughput``)
+     - written, passing (34.1 GB/s on the master and 8.53 GB/s on each port, ``regress``)
    * - ``device_read_after_own_write``
      - A device read behind its own write waits for the write's B, also with RO and with IDO
        from another function, and returns the new bytes while another port is served. A
@@ -983,6 +988,11 @@ beside its target.
        beside it
      - ``dma_throughput_two_slaves``, ``dma_throughput_write_round_trip``,
        ``dma_throughput_write_order`` (``make target-dma-throughput``)
+   * - DMA master shared by four ports
+     - R beats per cycle on the master, and each port's R beats per cycle by the port field of
+       RID, over the middle half of the R beats of four ports reading 4 KB at once, against
+       34.1 GB/s for the master and 8.5 GB/s for each port
+     - ``dma_throughput_four_ports`` (``make target-dma-throughput``)
    * - Peer throughput (no stated target)
      - Payload bytes per cycle at the egress port over the middle half of 600 peer writes of
        512 bytes, against the link, and completion payload bytes per cycle at the requester
@@ -1171,6 +1181,9 @@ in ``make regress``:
      - Throughput measurements against host memory with two slaves. The unit tests that the
        design review names for the same cases (``ordered_writes_two_slaves``,
        ``write_depth_slow_b_128`` to ``_512``) stay in CI
+   * - ``dma_throughput_four_ports``
+     - A target measurement (DR-25) that took 161 seconds of simulation on seed 1. The master's
+       weighted arbitration stays in CI through the unit test ``dma_weights``
    * - ``dma_read_sizes``, ``dma_write_sizes``, ``dma_throughput`` and ``msix_records`` on the
        small build, ``smoke_ten_bit_tags`` on the large build
      - Extra builds of tests that run in CI on the default build. The small and large builds

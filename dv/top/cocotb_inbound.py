@@ -25,7 +25,7 @@ from model.errors import (CONTAIN_CTRL, CONTAIN_FATAL_MSG, KIND, error_count_reg
 from model.errors import CONTAIN_STATE_IRQ, ERR_SEVERITY0
 from model.interrupts import IntxRecords
 from env.events import IRQ_EVENT
-from model.dma import GRANULE_RESET, GRANULE_SHIFT, WRITE_ORDER
+from model.dma import GRANULE_RESET, GRANULE_SHIFT, PORT_BITS, WRITE_ORDER
 from model.registers import CTRL, GLOBAL_DMA_CTRL, counter_register, port_register
 
 from .common import (address_in, containment_testbench, pause_pattern, settle_and_check,
@@ -810,6 +810,67 @@ async def dma_throughput(dut):
             tb.model.error(f"every port at once: {moved} {name} beats moved, {beats} expected")
     for problem in missed:
         tb.model.error(problem)
+    await _finish(tb)
+
+
+# One 512-bit master at 533 MHz carries 34.1 GB/s for all ports together, about 8.5 GB/s for
+# each of four ports reading at once with equal weights. The checks allow 5% below the master's
+# figure and 10% either side of a port's.
+MASTER_GBPS = 34.1
+MASTER_FLOOR = 0.95
+PORT_SPREAD = 0.10
+
+
+class RBeats:
+    """Cycle and port (the port field of RID) of every R handshake on the DMA master."""
+
+    def __init__(self, tb):
+        self.dut = tb.dut
+        self.shift = len(tb.dut.m_axi_rid) - PORT_BITS
+        self.beats = []
+        tb.clock.samplers.append(self.step)
+
+    def step(self, cycle):
+        if int(self.dut.m_axi_rvalid.value) and int(self.dut.m_axi_rready.value):
+            self.beats.append((cycle, int(self.dut.m_axi_rid.value) >> self.shift))
+
+
+@cocotb.test()
+async def dma_throughput_four_ports(dut):
+    """DR-25: four ports stream 4 KB device reads at once with equal DMA weights. Over the
+    middle half of the R beats the master carries one beat in nearly every cycle, and each port
+    gets a quarter of it."""
+    tb = await _start(dut)
+    ports = tb.build.ports
+    for port in range(ports):
+        await _set_mps(tb, port, 512)
+    r = RBeats(tb)
+    count = 48
+    tasks = [cocotb.start_soon(_read_stream(tb, port, 4096, count, first_tag=32))
+             for port in range(ports)]
+    beats = ports * count * 4096 // tb.build.beat_bytes
+    if not await wait_for(tb, lambda: all(task.done() for task in tasks)
+                          and len(r.beats) >= beats, 4 * beats, "R beats of every port"):
+        raise AssertionError(tb.model.errors[-1])
+
+    window = r.beats[beats // 4:3 * beats // 4]
+    span = window[-1][0] - window[0][0] + 1
+    gbps = MASTER_GBPS * tb.build.data_bits / 512
+    total = len(window) / span
+    target_line(tb, "dma_read_four_ports", f"{gbps * total:.1f} GB/s on the master, "
+                f"{100 * total:.1f}% of the cycles carry an R beat over {span} cycles "
+                f"({ports} ports, {count} reads of 4 KB each)",
+                f">= {MASTER_FLOOR * gbps:.1f} GB/s")
+    if total < MASTER_FLOOR:
+        tb.model.error(f"four ports at once: the master carries {gbps * total:.1f} GB/s")
+    share = gbps / ports
+    for port in range(ports):
+        rate = gbps * sum(1 for _, owner in window if owner == port) / span
+        target_line(tb, f"dma_read_four_ports_port{port}", f"{rate:.2f} GB/s",
+                    f"{share * (1 - PORT_SPREAD):.2f} to {share * (1 + PORT_SPREAD):.2f} GB/s")
+        if abs(rate - share) > PORT_SPREAD * share:
+            tb.model.error(f"four ports at once: port {port} gets {rate:.2f} GB/s, "
+                           f"{share:.2f} expected")
     await _finish(tb)
 
 

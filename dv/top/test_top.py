@@ -96,6 +96,7 @@ CASES = [
     ("cocotb_inbound", "host_read_after_inbound_write", DEFAULT, []),
     ("cocotb_inbound", "dma_backpressure", DEFAULT, []),
     ("cocotb_inbound", "dma_throughput", DEFAULT, []),
+    ("cocotb_inbound", "dma_throughput_four_ports", DEFAULT, [regress]),
     ("cocotb_inbound", "dma_axi_error", DEFAULT, []),
     ("cocotb_inbound", "dma_reset_traffic", DEFAULT, []),
     ("cocotb_inbound", "dma_write_above_mps", DEFAULT, []),
