@@ -226,7 +226,9 @@ tests live in ``dv/unit`` and ``dv/common``.
        ``containment_source_and_target``, ``reset_in_traffic``, ``register_block``,
        ``random_traffic`` on four-port builds of 512 and 256 bits. The pytest
        ``test_read_table_guard`` elaborates the peer read table of a 32-tag build with Verilator
-       and slang and expects 64 entries to pass and 65 to be refused with the guard's message
+       and slang and expects 64 entries to pass and 65 to be refused with the guard's message.
+       Verilator reports the guard as a ``USERERROR`` warning, which the ``-Wno-fatal`` of the
+       simulation builds lets through, so the refusal rests on ``make lint`` and slang
      - written, passing
    * - Message and interrupt unit (``dv/unit/msg``)
      - ``intx_aggregation``, ``record_backpressure``, ``intx_held_stream``,
