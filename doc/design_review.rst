@@ -273,7 +273,8 @@ review before the RTL was written. Its findings are DR-30 to DR-33.
      - medium
      - Stated in the DMA master section. One master at 533 MHz carries 34.1 GB/s in each
        direction for all ports together.
-     - ``dma_throughput`` measures one port at a time
+     - ``dma_throughput_four_ports`` (four ports read 4 KB at once, the master at least 95%
+       busy and each port within 10% of 8.5 GB/s, ``make target-dma-throughput``)
    * - DR-26
      - Sixteen writes per port waiting for B keep 2 KB in flight at MPS 128, so the B round
        trip must stay under about 41 cycles for the port's writes to fill the link (76 cycles
@@ -329,7 +330,8 @@ review before the RTL was written. Its findings are DR-30 to DR-33.
      - low
      - No change to the design. The DMA master section states that host memory must accept
        every AR it is offered, or at least the slots of every port.
-     - not covered, a stated requirement on host memory
+     - unit ``ar_refused_holds_ports`` (port 0's 17th AR held until the slow slave returns a
+       read, and port 1's reads get no AR and no completion before it is taken)
 
 Review of the read piece size
 =============================
@@ -519,7 +521,9 @@ owed counts are bounded by the buffer (2048 DWs and 256 completions), not by the
        build would not.
      - low
      - The table refuses at elaboration more entries than twice the build's tags.
-     - ``peer_read_target_dies`` (answer inside its window), elaboration of the min build
+     - ``peer_read_target_dies`` (answer inside its window), unit ``test_read_table_guard``
+       (Verilator and slang refuse 65 entries in a 32-tag build with the guard's message and
+       take 64)
    * - DR-42
      - A target port is contained while all 32 entries of port 0 wait for it. The hand finds
        them within 32 cycles and each UR answer leaves the cycle after, so the last answer
@@ -738,7 +742,10 @@ would change an answer, a discard or a release in its first cycle.
      - low
      - A flop of its own, loaded from the next state, so every unit still sees the flag in the
        same cycle.
-     - unit tests of containment, the ``contain_`` tests, assertion ``contained_flag_of_state``
+     - unit ``contain_triggers``, ``flush_walk`` and ``release_rules`` (the flag against the
+       state in every cycle, each with at least one rise and one fall),
+       ``contain_trigger_basic``, ``contain_release_first_cycle`` (an AR and an APB read in the
+       first cycle after ``link_disable_o`` falls), assertion ``contained_flag_of_state``
    * - DR-57
      - In the router a contained source or target decides the drop of a buffered write, the
        egress request, the grant and the pop in one cycle, and the pop drives 1,300 read-buffer
@@ -749,3 +756,32 @@ would change an answer, a discard or a release in its first cycle.
        that cycle leave, which the specification forbids, so the fix belongs in the router's
        request and pop logic. It is a known issue.
      - ``make synth`` of the default build
+
+Reading of the port event counters
+==================================
+
+The path of the port's event pulses into the register block was read against the counting
+rules of the register chapter and of Requests that meet, and the case below was found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-XX
+     - A device sends an MRd outside the DMA window and then an IORd. The inbound engine
+       reports the MRd as unsupported in the same cycle as the parser drops the IORd. The port
+       ORed both into one ``decode_error`` pulse, so ``DECODE_ERROR`` went up by 1 while
+       ``ERR_COUNT`` of ``UNSUPPORTED_REQ`` went up by 2, where each unit must count once per
+       cycle.
+     - low
+     - The inbound engine's pulse goes on the port's event vector beside the reassembly
+       engine's, which never sets ``decode_error`` (an assertion checks it), and the parser's
+       stays on the receive vector, so the register block adds both. Both vectors pass the same
+       register, so an event still shows two cycles after its pulse.
+     - ``decode_error_same_cycle`` (pairs 0 to 15 cycles apart, each adding 2 to both
+       counters), assertion ``reasm_no_decode_error``

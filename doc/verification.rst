@@ -188,8 +188,10 @@ tests live in ``dv/unit`` and ``dv/common``.
        with ``WRITE_ORDER`` set and clear), ``ordered_write_throughput``,
        ``ordered_write_throughput_one_granule``, ``ordered_write_throughput_4k_granule``,
        ``slot_reads_alternating_512``, ``slot_reads_alternating_4096`` (two slaves 100 cycles
-       away), ``slot_reads_two_slaves`` (one slave 2,000 cycles late) and
-       ``contain_slow_read_release`` on the 512-bit build, and ``reads_every_size``,
+       away), ``slot_reads_two_slaves`` (one slave 2,000 cycles late),
+       ``ar_refused_holds_ports`` (a slave that holds 16 reads refuses port 0's 17th AR, and
+       port 1's reads wait behind it) and ``contain_slow_read_release`` on the 512-bit build,
+       and ``reads_every_size``,
        ``writes_and_reads``, ``axi_errors``, ``throughput_4096`` and ``slot_reads_two_slaves`` on
        the 256-bit build. Two ports share the DMA master. Host memory is cocotbext-axi's
        ``AxiRam`` with random pauses on all five channels, or for the tests with slaves in
@@ -222,7 +224,11 @@ tests live in ``dv/unit`` and ``dv/common``.
        ``tag_reuse_after_timeout``,
        ``bad_last_beat``, ``completer_error_status``, ``disabled_pairs``,
        ``containment_source_and_target``, ``reset_in_traffic``, ``register_block``,
-       ``random_traffic`` on four-port builds of 512 and 256 bits
+       ``random_traffic`` on four-port builds of 512 and 256 bits. The pytest
+       ``test_read_table_guard`` elaborates the peer read table of a 32-tag build with Verilator
+       and slang and expects 64 entries to pass and 65 to be refused with the guard's message.
+       Verilator reports the guard as a ``USERERROR`` warning, which the ``-Wno-fatal`` of the
+       simulation builds lets through, so the refusal rests on ``make lint`` and slang
      - written, passing
    * - Message and interrupt unit (``dv/unit/msg``)
      - ``intx_aggregation``, ``record_backpressure``, ``intx_held_stream``,
@@ -567,6 +573,12 @@ The tests below cover device requests, messages, containment and error records.
        Byte Count 4 and Lower Address 0, an unknown message counted and a vendor-defined Type 1
        message dropped silently
      - written
+   * - ``decode_error_same_cycle``
+     - An MRd outside the DMA window and an IORd sent 0 to 15 cycles apart, so that at some
+       spacing the inbound engine and the parser report in one cycle. Every pair must add
+       exactly 2 to ``DECODE_ERROR`` and to the ``UNSUPPORTED_REQ`` count, and the run fails
+       if no spacing made the two reports meet
+     - written, passing
    * - ``dma_poisoned_write``
      - A write with EP dropped and logged, a read of its bytes returns the old data
      - written
@@ -595,6 +607,11 @@ The tests below cover device requests, messages, containment and error records.
      - Completion stream busy for 512-byte and 4 KB device reads, W busy for device writes of
        MPS bytes, then reads and writes on every port at once. Also run on the small build
      - written
+   * - ``dma_throughput_four_ports``
+     - DR-25, four ports stream 48 reads of 4 KB each at once with equal DMA weights. Over the
+       middle half of the R beats the master must carry at least 95% of 34.1 GB/s, and each
+       port 8.5 GB/s within 10% (``make target-dma-throughput``)
+     - written, passing (34.1 GB/s on the master and 8.53 GB/s on each port, ``regress``)
    * - ``device_read_after_own_write``
      - A device read behind its own write waits for the write's B, also with RO and with IDO
        from another function, and returns the new bytes while another port is served. A
@@ -980,6 +997,11 @@ beside its target.
        beside it
      - ``dma_throughput_two_slaves``, ``dma_throughput_write_round_trip``,
        ``dma_throughput_write_order`` (``make target-dma-throughput``)
+   * - DMA master shared by four ports
+     - R beats per cycle on the master, and each port's R beats per cycle by the port field of
+       RID, over the middle half of the R beats of four ports reading 4 KB at once, against
+       34.1 GB/s for the master and 8.5 GB/s for each port
+     - ``dma_throughput_four_ports`` (``make target-dma-throughput``)
    * - Peer throughput (no stated target)
      - Payload bytes per cycle at the egress port over the middle half of 600 peer writes of
        512 bytes, against the link, and completion payload bytes per cycle at the requester
@@ -1168,6 +1190,9 @@ in ``make regress``:
      - Throughput measurements against host memory with two slaves. The unit tests that the
        design review names for the same cases (``ordered_writes_two_slaves``,
        ``write_depth_slow_b_128`` to ``_512``) stay in CI
+   * - ``dma_throughput_four_ports``
+     - A target measurement (DR-25) that took 161 seconds of simulation on seed 1. The master's
+       weighted arbitration stays in CI through the unit test ``dma_weights``
    * - ``dma_read_sizes``, ``dma_write_sizes``, ``dma_throughput`` and ``msix_records`` on the
        small build, ``smoke_ten_bit_tags`` on the large build
      - Extra builds of tests that run in CI on the default build. The small and large builds
@@ -2504,7 +2529,8 @@ Known issues
    * - A port's own slow reads
      - A port's reads to a slow slave delay its later reads once they hold every read slot or
        most of the 256-beat read buffer (DR-31), and a slave that stops accepting ARs holds
-       the master's AR slice for every port (DR-33). Both are stated limits of the DMA master
+       the master's AR slice for every port (DR-33, shown by the unit test
+       ``ar_refused_holds_ports``). Both are stated limits of the DMA master
    * - Device writes that move between slaves
      - Writes to another slave wait for a B round trip, in the block with ``WRITE_ORDER`` set or
        in an interconnect that keeps one ID at one slave, so streaming writes across 4 KiB

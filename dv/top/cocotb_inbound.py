@@ -20,12 +20,13 @@ from env.tlp_codec import Beat, header_int
 from model.inbound import (DMA_CTRL, DMA_ENABLE, DMA_WINDOW, MSI_ENABLE, MSI_WINDOW,
                            InboundRecords, ReferenceCompleter, mps_cut_lengths, split_problems,
                            window_reads, window_writes)
-from model.errors import CONTAIN_CTRL, CONTAIN_FATAL_MSG, KIND, error_register
+from model.errors import (CONTAIN_CTRL, CONTAIN_FATAL_MSG, KIND, error_count_register,
+                          error_register)
 from model.errors import CONTAIN_STATE_IRQ, ERR_SEVERITY0
 from model.interrupts import IntxRecords
 from env.events import IRQ_EVENT
-from model.dma import GRANULE_RESET, GRANULE_SHIFT, WRITE_ORDER
-from model.registers import CTRL, GLOBAL_DMA_CTRL, port_register
+from model.dma import GRANULE_RESET, GRANULE_SHIFT, PORT_BITS, WRITE_ORDER
+from model.registers import CTRL, GLOBAL_DMA_CTRL, counter_register, port_register
 
 from .common import (address_in, containment_testbench, pause_pattern, settle_and_check,
                      target_line)
@@ -374,6 +375,73 @@ async def dma_unsupported(dut):
     injector.message(0x7F, requester_id=_requester(tb, port))
     await ClockCycles(dut.clk, 64)
     await check_error_block(tb, [port])
+    await _finish(tb)
+
+
+class PulseMeet:
+    """Cycles in which the parser drops an unsupported request and the inbound engine reports
+    one of its own. The two pulses are read inside the port only to show that the stimulus
+    reached the case, and the counts are checked against the model."""
+
+    def __init__(self, tb, port):
+        unit = tb.dut.u_dut.gen_port[port].u_port
+        self.parser = unit.u_rx_parser.dropped_request_o
+        self.engine = unit.u_ib_engine.unsupported_req_q
+        self.cycles = []
+        tb.clock.samplers.append(self.step)
+
+    def step(self, cycle):
+        if int(self.parser.value) and int(self.engine.value):
+            self.cycles.append(cycle)
+
+
+@cocotb.test()
+async def decode_error_same_cycle(dut):
+    """An MRd outside the DMA window, which the inbound engine answers with UR, and an IORd,
+    which the parser drops, sent 0 to 15 cycles apart, so that at some spacing both report in
+    one cycle. Every pair adds exactly 2 to DECODE_ERROR and to the UNSUPPORTED_REQ count."""
+    tb = await _start(dut)
+    tb.model.containment.accept_completions = False
+    port = 1
+    requester = _requester(tb, port)
+    catcher = CompletionCatcher(port)
+    tb.links[port].listeners.append(catcher)
+    injector = ErrorInjector(tb.links[port], tb.model.ports[port].requester_id)
+    for address, value in window_writes(DMA_WINDOW, 0x40000, 0x7F000):
+        if await tb.write_register(address, value):
+            tb.model.error(f"APB write {address:#05x}: PSLVERR")
+    meet = PulseMeet(tb, port)
+    counters = (counter_register(port, "decode_error"),
+                error_count_register(port, "UNSUPPORTED_REQ"))
+
+    met = []
+    for gap in range(16):
+        for address in counters:
+            await tb.write_register(address, 0)
+        before = len(meet.cycles)
+        outside, io_read = 2 * gap, 2 * gap + 1
+        injector.memory_read(0x80000 + 0x40 * gap, 16, requester_id=requester, tag=outside,
+                             kind="request")
+        if gap:
+            await ClockCycles(dut.clk, gap)
+        injector._send_tlp("request", _unsupported_request(TlpType.IO_READ, requester, io_read),
+                           "IORd")
+        await wait_for(tb, lambda: outside in catcher.by_tag and io_read in catcher.by_tag, 2000,
+                       f"UR completions of the pair {gap} cycles apart")
+        await ClockCycles(dut.clk, 16)
+        if len(meet.cycles) > before:
+            met.append(gap)
+        for address, name in zip(counters, ("DECODE_ERROR", "UNSUPPORTED_REQ count")):
+            counted = await tb.read_register(address)
+            if counted != 2:
+                tb.model.error(f"pair {gap} cycles apart: {name} {counted}, expected 2")
+
+    tb.log.info(f"parser and inbound engine reported in one cycle for the pairs {met} cycles "
+                f"apart")
+    if not met:
+        tb.model.error("no spacing made the parser and the inbound engine report in one cycle")
+    for address, value in window_writes(DMA_WINDOW, 0, 0xFFFF_FFFF_FFFF_F000):
+        await tb.write_register(address, value)
     await _finish(tb)
 
 
@@ -742,6 +810,67 @@ async def dma_throughput(dut):
             tb.model.error(f"every port at once: {moved} {name} beats moved, {beats} expected")
     for problem in missed:
         tb.model.error(problem)
+    await _finish(tb)
+
+
+# One 512-bit master at 533 MHz carries 34.1 GB/s for all ports together, about 8.5 GB/s for
+# each of four ports reading at once with equal weights. The checks allow 5% below the master's
+# figure and 10% either side of a port's.
+MASTER_GBPS = 34.1
+MASTER_FLOOR = 0.95
+PORT_SPREAD = 0.10
+
+
+class RBeats:
+    """Cycle and port (the port field of RID) of every R handshake on the DMA master."""
+
+    def __init__(self, tb):
+        self.dut = tb.dut
+        self.shift = len(tb.dut.m_axi_rid) - PORT_BITS
+        self.beats = []
+        tb.clock.samplers.append(self.step)
+
+    def step(self, cycle):
+        if int(self.dut.m_axi_rvalid.value) and int(self.dut.m_axi_rready.value):
+            self.beats.append((cycle, int(self.dut.m_axi_rid.value) >> self.shift))
+
+
+@cocotb.test()
+async def dma_throughput_four_ports(dut):
+    """DR-25: four ports stream 4 KB device reads at once with equal DMA weights. Over the
+    middle half of the R beats the master carries one beat in nearly every cycle, and each port
+    gets a quarter of it."""
+    tb = await _start(dut)
+    ports = tb.build.ports
+    for port in range(ports):
+        await _set_mps(tb, port, 512)
+    r = RBeats(tb)
+    count = 48
+    tasks = [cocotb.start_soon(_read_stream(tb, port, 4096, count, first_tag=32))
+             for port in range(ports)]
+    beats = ports * count * 4096 // tb.build.beat_bytes
+    if not await wait_for(tb, lambda: all(task.done() for task in tasks)
+                          and len(r.beats) >= beats, 4 * beats, "R beats of every port"):
+        raise AssertionError(tb.model.errors[-1])
+
+    window = r.beats[beats // 4:3 * beats // 4]
+    span = window[-1][0] - window[0][0] + 1
+    gbps = MASTER_GBPS * tb.build.data_bits / 512
+    total = len(window) / span
+    target_line(tb, "dma_read_four_ports", f"{gbps * total:.1f} GB/s on the master, "
+                f"{100 * total:.1f}% of the cycles carry an R beat over {span} cycles "
+                f"({ports} ports, {count} reads of 4 KB each)",
+                f">= {MASTER_FLOOR * gbps:.1f} GB/s")
+    if total < MASTER_FLOOR:
+        tb.model.error(f"four ports at once: the master carries {gbps * total:.1f} GB/s")
+    share = gbps / ports
+    for port in range(ports):
+        rate = gbps * sum(1 for _, owner in window if owner == port) / span
+        target_line(tb, f"dma_read_four_ports_port{port}", f"{rate:.2f} GB/s",
+                    f"{share * (1 - PORT_SPREAD):.2f} to {share * (1 + PORT_SPREAD):.2f} GB/s")
+        if abs(rate - share) > PORT_SPREAD * share:
+            tb.model.error(f"four ports at once: port {port} gets {rate:.2f} GB/s, "
+                           f"{share:.2f} expected")
     await _finish(tb)
 
 
