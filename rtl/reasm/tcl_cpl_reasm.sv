@@ -322,6 +322,96 @@ module tcl_cpl_reasm #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       row_take_cell |-> !cell_held_q[alloc_cell])
   else $error("tcl_cpl_reasm: cell %0d taken while held", alloc_cell);
+
+  // A tag whose final completion beat is taken reaches the per-ID order by the second cycle
+  // after, unless the posted barrier holds its commit or its configuration request goes back
+  // for a CRS re-issue. With done_enters_ready of the per-ID order, this is the property of
+  // dv/formal/reasm_latency. A final completion is one whose sop header ends the request.
+  localparam int unsigned Bound = 2;
+
+  logic                              final_hdr_ends;
+  logic [tcl_pkg::ByteCountBits-1:0] final_hdr_avail;
+  logic                              final_hdr_waiting;
+  logic [                       2:0] issue_tc_q        [Tags];
+  logic                              packet_waiting_q;
+  logic                              packet_ends_q;
+  logic [               TagBits-1:0] packet_tag_q;
+  logic [               TagBits-1:0] final_tag;
+  logic                              final_taken;
+  logic [                  Tags-1:0] final_open;
+  logic [                  Tags-1:0] final_late;
+  logic [                  Tags-1:0] final_excused;
+  logic [                  Tags-1:0] final_open_q;
+  logic [                  Tags-1:0] barrier_held_q;
+  logic [                       1:0] final_age_q       [Tags];
+
+  assign final_hdr_avail = tcl_pkg::ByteCountBits'({
+    cpl_i.hdr.length == '0 ? 11'd1024 : {1'b0, cpl_i.hdr.length}, 2'b00
+  }) - tcl_pkg::ByteCountBits'(cpl_i.hdr.lower_addr[1:0]);
+  assign final_hdr_ends = cpl_i.hdr.status != tcl_pkg::CPL_SC || !cpl_i.hdr.with_data ||
+      final_hdr_avail >= cpl_i.hdr.byte_count;
+  assign final_hdr_waiting = 32'(cpl_i.hdr.tag) < Tags &&
+      tag_state_i[TagBits'(cpl_i.hdr.tag)] == tcl_pkg::TAG_WAITING &&
+      cpl_i.hdr.tc == issue_tc_q[TagBits'(cpl_i.hdr.tag)];
+  assign final_tag = cpl_i.sop ? TagBits'(cpl_i.hdr.tag) : packet_tag_q;
+  assign final_taken = cpl_valid_i && cpl_ready_o && cpl_i.eop &&
+      tag_state_i[final_tag] == tcl_pkg::TAG_WAITING &&
+      (cpl_i.sop ? final_hdr_waiting && final_hdr_ends : packet_waiting_q && packet_ends_q);
+
+  always_comb begin
+    final_open = final_open_q;
+    if (final_taken) final_open[final_tag] = 1'b1;
+    final_excused = barrier_held_q;
+    if (commit_valid && commit_hold) final_excused[commit_tag] = 1'b1;
+    if (barrier_done_valid) final_excused[barrier_done_tag] = 1'b1;
+    if (crs_wait_valid_o) final_excused[crs_wait_tag_o] = 1'b1;
+    for (int unsigned tag = 0; tag < Tags; tag++) begin
+      final_late[tag] = final_open_q[tag] && 32'(final_age_q[tag]) >= Bound;
+      if (tag_state_i[tag] == tcl_pkg::TAG_RETRY) final_excused[tag] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      packet_waiting_q <= 1'b0;
+      packet_ends_q <= 1'b0;
+      packet_tag_q <= '0;
+      final_open_q <= '0;
+      barrier_held_q <= '0;
+      for (int unsigned tag = 0; tag < Tags; tag++) begin
+        issue_tc_q[tag]  <= '0;
+        final_age_q[tag] <= '0;
+      end
+    end else begin
+      if (cpl_valid_i && cpl_ready_o && cpl_i.sop) begin
+        packet_waiting_q <= final_hdr_waiting;
+        packet_ends_q <= final_hdr_ends;
+        packet_tag_q <= TagBits'(cpl_i.hdr.tag);
+      end else if (issue_valid_i && issue_i.tag == packet_tag_q) begin
+        packet_waiting_q <= 1'b0;
+      end
+      for (int unsigned tag = 0; tag < Tags; tag++) begin
+        final_age_q[tag] <= final_open[tag] ? final_age_q[tag] + 2'(final_age_q[tag] != 2'd3) : '0;
+      end
+      final_open_q <= final_open;
+      if (barrier_done_valid) begin
+        final_open_q[barrier_done_tag]   <= 1'b0;
+        barrier_held_q[barrier_done_tag] <= 1'b0;
+      end
+      if (commit_valid && commit_hold) barrier_held_q[commit_tag] <= 1'b1;
+      if (crs_wait_valid_o) final_open_q[crs_wait_tag_o] <= 1'b0;
+      if (issue_valid_i) begin
+        issue_tc_q[issue_i.tag] <= issue_i.tc;
+        final_open_q[issue_i.tag] <= 1'b0;
+        barrier_held_q[issue_i.tag] <= 1'b0;
+      end
+    end
+  end
+
+  final_reaches_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (final_late & ~final_excused) == '0)
+  else
+    $error("tcl_cpl_reasm: tags %h held after their final completion", final_late & ~final_excused);
 `endif
 
 endmodule

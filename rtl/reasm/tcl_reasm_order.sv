@@ -353,6 +353,33 @@ module tcl_reasm_order #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ready_pop_i && ready_valid_o && chained_q[ready_tag_o] |->
       issue_number_q[ready_tag_o] == popped_q[chain_id_q[ready_tag_o]]);
+
+  // A done tag enters the ready FIFO in the cycle it is done, or in the pop cycle of the last
+  // earlier read of its ID. With the row write's bound in the engine, this is the property of
+  // dv/formal/reasm_latency.
+  logic [Tags-1:0] done_waiting;
+  logic [Tags-1:0] pushed_now;
+  logic [Tags-1:0] behind_earlier;
+
+  always_comb begin
+    pushed_now = '0;
+    if (push_commit) pushed_now[commit_tag_i] = 1'b1;
+    if (push_promote) pushed_now[promote_tag] = 1'b1;
+    done_waiting = done_q & ~queued_q;
+    if (commit_valid_i) done_waiting[commit_tag_i] = !queued_q[commit_tag_i];
+    for (int unsigned tag = 0; tag < Tags; tag++) begin
+      behind_earlier[tag] = chained_q[tag] && issue_number_q[tag] != popped_q[chain_id_q[tag]];
+    end
+  end
+
+  done_enters_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (done_waiting & ~pushed_now & ~behind_earlier) == '0)
+  else
+    $error(
+        "tcl_reasm_order: done tags %h wait outside the ready FIFO",
+        done_waiting & ~pushed_now & ~behind_earlier
+    );
 `endif
 
 endmodule
