@@ -1898,6 +1898,13 @@ eight jobs under a load average of about 30 took 234 seconds, with some tasks te
 than below, so the figures mostly show the load. The run has not been timed on an idle machine.
 The rows of ``tcl_reasm_order`` come from a later run of the whole target, with its four tasks,
 at a load average of about 17, which took 138 seconds of wall time.
+The rows of the path to the ready FIFO come from a later ``make formal JOBS=2`` run at a load
+average of about 26, which took 1157 seconds of wall time and 488 seconds of user time. That run
+failed, because the reach task and the planted fault of ``cpl_reasm`` ran into their time-out of
+300 seconds. The RTL changed for that run only in its simulation-only blocks, which the proofs
+do not read, so the time-outs come from the load. Run alone just after, at a load average of about
+22, those two took 245 and 95 seconds and gave their expected results. Alone at a load average
+of about 20, the three tasks of the path took 19, 11 and 11 seconds.
 
 A full proof closes by k-induction (smtbmc with Yices or Bitwuzla) or by ABC's PDR. A bounded
 check gives its depth and the reason it is not a full proof.
@@ -2011,6 +2018,22 @@ check gives its depth and the reason it is not a full proof.
      - ABC ``bmc3``, depth 10
      - fails at step 9, as expected
      - 5 s
+   * - ``tcl_reasm_rmw``, ``tcl_reasm_barrier`` and ``tcl_reasm_order`` at 4 tags
+     - ``enters_ready_in_bound``: a tag whose final completion beat is taken enters the ready
+       FIFO no later than the second cycle after, and in every later cycle until it enters it is
+       held by a named condition (an earlier read of its ID not yet popped from the ready FIFO,
+       its commit waiting in the inbound posted barrier queue, or a CRS re-issue)
+     - smtbmc, Bitwuzla
+     - bounded, depth 9
+     - 73 s
+   * - The same path, reach and planted fault
+     - ``pushed_in_bound``, ``pushed_at_predecessor_pop``, ``pushed_at_barrier_release`` and
+       ``pushed_as_commit_meets_promotion`` are covered within depth 9. A copy of the per-ID
+       order whose pop marks a successor as head only when it is already done must fail
+       ``enters_ready_in_bound``
+     - smtbmc, Bitwuzla
+     - covered at steps 4 and 5, the copy fails at step 6 as expected
+     - 32 s and 37 s
    * - ``tcl_r_sequencer``
      - ``ready_tag_reaches_r``: a tag at the head of the ready FIFO while the sequencer is empty
        is popped in that cycle and shows its first R beat, or its write answer, no later than
@@ -2108,12 +2131,68 @@ device: every waiting tag is handed its flush within 4·tags + 8 cycles, and onc
 have streamed their error beats the flush ends within two passes. The time the reassembly engine
 takes from a taken flush to the tag's pick is not proved, so the whole flush has no proved bound
 yet, and ``make target-containment`` measures it instead. In the same way the sequencer's bound
-covers a read from the ready FIFO to R, while the stages from its final completion beat to the
-ready FIFO are measured by ``make target-latency`` and not proved.
+covers a read from the ready FIFO to R, and the check below covers the stages before it, from
+the final completion beat to the ready FIFO, to a bounded depth.
 
-Four planted faults run in every ``make formal`` (the old eviction, the unguarded free, the
-RO bit and the successor bit kept at issue above), and ``make formal`` fails if any of them
-passes. The attributes in the
+The path to the ready FIFO has a wrapper of its own (``reasm_latency``). It instantiates the row
+write stage, the barrier and the per-ID order, wired as in the engine, with the tag tracker
+modelled as in ``cpl_reasm``. The cells and the sequencer are left out, because the row write
+takes its cell without waiting and the sequencer only pops, so the pops and the retire writes
+come from free inputs. One tag is watched, an arbitrary constant. Its final completion beat is
+the eop beat of a completion taken while the tag is WAITING, with the request's TC, whose sop
+header ends the request: an error status, no data, or data that covers the Byte Count. A
+completion that then fails its checks also ends the tag, so it counts as well.
+
+The bound comes from the completion-to-R budget of the architecture chapter. The beat is taken
+in cycle 1, and the tag commits in cycle 3, where it is pushed into the ready FIFO if it heads
+its chain and its barrier has passed. So the bound is two cycles after the beat is taken. A
+counter in the wrapper counts the cycles since then, and from the second on, the tag must be
+pushed in that cycle or held by one of three conditions:
+
+* An earlier read of its ID has not yet been popped from the ready FIFO. At the watched tag's
+  issue the wrapper records which reads of its ID are issued and not yet popped, and it drops
+  each one at its pop. A predecessor need only be popped, not finished on R, because its pop
+  promotes the next tag.
+* Its commit waits in the inbound posted barrier queue, from the commit that the barrier holds
+  to the cycle that releases it. The queue releases in completion order and only in a cycle
+  without a direct commit, so this wait has no bound of its own (interface specification,
+  section Host read completions).
+* Its completion carries CRS for a configuration request that goes back for a re-issue. That
+  ends the wait, and the completion of the re-issued request starts a new one.
+
+The push must come in the very cycle a condition ends, which is what the design gives. A done
+tag is promoted and pushed in the pop cycle of its predecessor, and a released tag that heads
+its chain is pushed in the cycle of its release. A full ready FIFO is not a condition, because
+the FIFO holds one entry per tag.
+
+The check is bounded. k-induction fails on states where the wrapper and the row write disagree
+about the packet in flight, and the per-ID order has no invariant that PDR finds (see above).
+ABC's PDR ran for 15 minutes on this wrapper at 4 tags without a result. Alone on a loaded
+machine, depth 9 took about 20 seconds, the tenth step alone about 40 seconds and the eleventh
+almost four minutes, so ``make formal`` stops at depth 9. Within it the check reaches a push in
+the bound cycle (step 4), a push at the pop of an earlier read of the ID, with the watched tag's
+commit in that same cycle (step 5), and a push at a release from the barrier (step 5). A tag's
+second life starts at step 7 at the earliest, so a reused tag's push, and a link behind a stale
+tail, lie beyond the depth. The unit tests ``tail_pick_link_then_reuse`` and
+``stale_tail_pick_meets_link`` cover those cases. A run at depth 12 outside ``make formal``, where
+a reused tag can be pushed from step 10 on, passed in 29 minutes on a loaded machine (6.4
+minutes of process time).
+
+The copy whose pop marks a successor as head only when it is already done fails at step 6. In
+its trace tags 1 and 0 are issued on ID 0 in cycles 1 and 2. Tag 1 commits in cycle 4, the cycle
+in which tag 0's final beat is taken, and it is popped in cycle 5. That pop promotes tag 0
+before it is done, the copy drops its head flag, and the commit of tag 0 in cycle 6 pushes
+nothing.
+
+In simulation the property is split in two. ``final_reaches_order`` at the end of
+``tcl_cpl_reasm`` asks that a tag whose final beat was taken reaches the per-ID order by the
+second cycle after, unless the barrier holds it or CRS sends it back, and ``done_enters_ready``
+at the end of ``tcl_reasm_order`` asks that a tag is pushed in the cycle it reaches the order,
+or in the pop cycle of the last earlier read of its ID. Both check every tag.
+
+Five planted faults run in every ``make formal`` (the old eviction, the unguarded free, the
+RO bit, the successor bit kept at issue and the promotion dropped above), and ``make formal``
+fails if any of them passes. The attributes in the
 ``tcl_ob_order`` properties are read through the header structs of the package, not through the
 bit positions the unit uses. Together with the ``tcl_ob_seq`` and ``tcl_order_queue`` proofs they
 show that every peer request and completion entry waits for the posted TLPs that the RO, IDO and
@@ -2152,6 +2231,8 @@ Sizes
        tied to zero
    * - ``reasm_order``
      - 8 tags, two AXI IDs, and 4 tags for the properties of entering the ready FIFO once
+   * - ``reasm_latency``
+     - 4 tags, two AXI IDs, 256-bit beats with the payload tied to zero, 16 cells
    * - ``r_sequencer``
      - 8 tags, 16 cells, 256-bit data, two AXI IDs
    * - ``contain``
@@ -2232,6 +2313,16 @@ follow the rules of the interfaces between units.
      - Port controls hold still. Containment, the inbound posted numbers, R and the write
        answers are otherwise free
      - None needed
+   * - ``reasm_latency``
+     - The issue, completion, expiry, flush and port control rules of ``cpl_reasm``, without
+       the cell reservation
+     - As for ``cpl_reasm``. The row write takes the allocator's cell without a handshake, so
+       the cell number is a free input
+   * - ``reasm_latency``
+     - The sequencer pops only while the ready FIFO shows a tag, and each pop moves the tag to
+       STREAMING. A retire write comes only for a STREAMING tag
+     - R sequencer: ``ready_pop`` needs ``ready_valid``, the pick write is made at the pop and
+       the retire write when the tag's last beat leaves
    * - ``ob_order``
      - None beyond reset. Headers, streams, credits and containment are free
      - None needed
@@ -2249,8 +2340,10 @@ Not yet proved
 Cell ownership across the whole reassembly engine is checked only to depth 12, so a cell that is
 freed, taken again and freed a second time is not covered. The free list of tags from 256 up is
 not covered by a proof either. The host NP queue's property is checked in simulation by the SVA
-of the ``tcl_order_queue`` inside it. No proof bounds the time from a read's final completion
-beat to the ready FIFO (see above).
+of the ``tcl_order_queue`` inside it. The bound from a read's final completion beat to the ready
+FIFO is checked in ``make formal`` only to depth 9 at 4 tags, which reaches no second life of a
+tag (one run at depth 12 outside it passed), and the wait at the inbound posted barrier has no
+bound (see above).
 
 Mutants
 =======
@@ -2385,6 +2478,16 @@ Known issues
        FIFO once per life only at 4 tags, see Formal
    * - Cell ownership across the whole reassembly engine (``make formal``)
      - A bounded check of depth 12 that frees only held cells, not a full proof, see Formal
+   * - ``make formal`` on a loaded machine
+     - At a load average of about 26 on 8 cores, the reach task and the planted fault of
+       ``cpl_reasm`` ran past their 300-second time-out with two jobs, and with eight jobs the reach
+       task and the bounded tasks of ``cpl_reasm`` and ``reasm_order`` did, so the target failed
+       both times.
+       Each of them gave its expected result in the other run or alone, the reach task in 245
+       seconds at a load average of about 22. A 2-core machine has not been timed
+   * - Final completion beat to the ready FIFO (``make formal``)
+     - A bounded check of depth 9 at 4 tags, not a full proof, and no push of a reused tag lies
+       within it (one run at depth 12 outside ``make formal`` passed), see Formal
    * - 533 MHz on the default build (``make synth``)
      - Missed before placement. The default build synthesizes to 1,800,015 cells, 294,725 flops
        and 692 macros with a worst setup slack of -732.2 ps and a TNS of -1,162,594 ps at WC

@@ -78,6 +78,16 @@ $(FORMAL_COPIES)/next_kept/tcl_reasm_order.sv: rtl/reasm/tcl_reasm_order.sv
 
 formal-run-reasm_order/reasm_order: $(FORMAL_COPIES)/next_kept/tcl_reasm_order.sv
 
+# Per-ID chains whose pop promotes a successor only when it is already done
+ORDER_PROMOTE_HEAD := if (promote) at_head_q\[promote_tag\] <= 1'b1;
+
+$(FORMAL_COPIES)/promotion_dropped/tcl_reasm_order.sv: rtl/reasm/tcl_reasm_order.sv
+	@mkdir -p $(dir $@)
+	@sed "/$(ORDER_PROMOTE_HEAD)/d" $< > $@
+	@! cmp -s $< $@ || { echo "make formal: promotion not found in $<" >&2; rm -f $@; exit 1; }
+
+formal-run-reasm_latency/reasm_latency: $(FORMAL_COPIES)/promotion_dropped/tcl_reasm_order.sv
+
 formal-check-tool:
 	@command -v $(SBY) > /dev/null || { echo "make formal: $(SBY) not found" >&2; exit 1; }
 

@@ -1,0 +1,37 @@
+[tasks]
+bounded
+reach
+promotion_dropped
+
+[options]
+bounded: mode bmc
+bounded: depth 9
+reach: mode cover
+reach: depth 9
+promotion_dropped: mode bmc
+promotion_dropped: depth 9
+promotion_dropped: expect fail
+timeout 300
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D SYNTHESIS -D FORMAL -I rtl -I rtl/reasm -G Tags=4 --top tcl_reasm_latency_fv tcl_pkg.sv tcl_common_pkg.sv tcl_ram_1r1w.sv tcl_ram_sp.sv tcl_fifo.sv tcl_cpl_align.sv tcl_reasm_rmw.sv tcl_reasm_barrier.sv tcl_reasm_ready.sv tcl_reasm_order.sv tcl_reasm_latency_fv.sv
+prep -top tcl_reasm_latency_fv
+
+[files]
+rtl/tcl_pkg.sv
+rtl/tcl_typedef.svh
+rtl/reasm/tcl_reasm_typedef.svh
+rtl/common/tcl_common_pkg.sv
+rtl/common/tcl_ram_1r1w.sv
+rtl/common/tcl_ram_sp.sv
+rtl/common/tcl_fifo.sv
+rtl/reasm/tcl_cpl_align.sv
+rtl/reasm/tcl_reasm_rmw.sv
+rtl/reasm/tcl_reasm_barrier.sv
+rtl/reasm/tcl_reasm_ready.sv
+~promotion_dropped: rtl/reasm/tcl_reasm_order.sv
+promotion_dropped: $FORMAL_COPIES/promotion_dropped/tcl_reasm_order.sv
+dv/formal/reasm_latency/tcl_reasm_latency_fv.sv

@@ -1,0 +1,503 @@
+`include "tcl_typedef.svh"
+`include "tcl_reasm_typedef.svh"
+
+// Formal wrapper of the reassembly engine's path from a completion beat to the ready FIFO
+
+module tcl_reasm_latency_fv #(
+    parameter int unsigned Tags = 8,
+    localparam tcl_pkg::tcl_cfg_t Cfg = tcl_pkg::tcl_cfg_make(1, 256, Tags, 1, 1),
+    localparam int unsigned TagBits = tcl_pkg::tcl_tag_bits(Cfg),
+    localparam int unsigned CellBits = tcl_pkg::tcl_cell_bits(Cfg),
+    localparam int unsigned DataBits = Cfg.data_bits,
+    localparam int unsigned IdBits = Cfg.axi_id_bits,
+    localparam int unsigned Ids = 2 ** IdBits,
+    localparam int unsigned SeqBits = tcl_pkg::PostedSeqBits
+) (
+    input logic                                                 clk_i,
+    input logic                                                 rst_ni,
+    input tcl_pkg::tcl_port_ctrl_t                              ctrl_i,
+    input logic                                                 cpl_valid_i,
+    input logic                    [                       1:0] cpl_beat_i,
+    input tcl_pkg::tcl_cpl_hdr_t                                cpl_hdr_i,
+    input logic                    [  tcl_pkg::DwCountBits-1:0] cpl_dw_count_i,
+    input logic                                                 cpl_malformed_i,
+    input logic                                                 issue_valid_i,
+    input logic                    [               TagBits-1:0] issue_tag_i,
+    input logic                    [                IdBits-1:0] issue_id_i,
+    input logic                    [                       2:0] issue_shape_i,
+    input logic                    [                       8:0] issue_beats_i,
+    input logic                    [tcl_pkg::ByteCountBits-1:0] issue_byte_count_i,
+    input logic                    [                       6:0] issue_lower_addr_i,
+    input logic                                                 retire_valid_i,
+    input logic                                                 retire_quarantine_i,
+    input logic                    [               TagBits-1:0] retire_tag_i,
+    input logic                                                 unquarantine_i,
+    input logic                    [               TagBits-1:0] unquarantine_tag_i,
+    input logic                                                 expire_valid_i,
+    input logic                                                 expire_retry_i,
+    input logic                    [               TagBits-1:0] expire_tag_i,
+    input logic                                                 flush_valid_i,
+    input logic                    [               TagBits-1:0] flush_tag_i,
+    input logic                                                 contained_i,
+    input logic                    [               SeqBits-1:0] inbound_posted_seq_i,
+    input logic                    [               SeqBits-1:0] inbound_visible_seq_i,
+    input logic                    [              CellBits-1:0] alloc_cell_i,
+    input logic                                                 ready_pop_i
+);
+
+  import tcl_pkg::*;
+
+  typedef logic [IdBits-1:0] id_t;
+  typedef logic [TagBits-1:0] tag_t;
+  typedef logic [DataBits-1:0] data_t;
+  typedef logic [ByteCountBits-1:0] bytes_t;
+  `TCL_TYPEDEF_TAG_ISSUE(tag_issue_t, tag_t, id_t)
+  `TCL_TYPEDEF_CPL_BEAT(cpl_beat_t, data_t)
+  `TCL_TYPEDEF_TAG_EVENT(tag_event_t, tag_t)
+  `TCL_TYPEDEF_TAG_WRITE(tag_write_t, tag_t)
+  `TCL_TYPEDEF_REASM_DONE(done_t, IdBits, CellBits)
+
+  // Completion beats carry no data, since nothing on this path reads it
+  cpl_beat_t cpl;
+
+  always_comb begin
+    cpl = '0;
+    cpl.hdr = cpl_hdr_i;
+    cpl.sop = cpl_beat_i[0];
+    cpl.eop = cpl_beat_i[1];
+    cpl.dw_count = cpl_dw_count_i;
+  end
+
+  // Issue records as the outbound read engine writes them
+  localparam logic [2:0] ShapeFlush = 3'd1;
+  localparam logic [2:0] ShapeCfgRead = 3'd2;
+  localparam logic [2:0] ShapeCfgWrite = 3'd3;
+
+  tag_issue_t issue;
+  logic [ByteCountBits:0] issue_span;
+
+  assign issue_span = (ByteCountBits + 1)'(issue_lower_addr_i[5:0]) +
+      (ByteCountBits + 1)'(issue_byte_count_i) - 1'b1;
+
+  always_comb begin
+    issue = '0;
+    issue.tag = issue_tag_i;
+    issue.id = issue_id_i;
+    issue.kind = REQ_MEM;
+    issue.beats = issue_beats_i;
+    issue.size = 3'd5;
+    issue.last = 1'b1;
+    issue.byte_count = issue_byte_count_i;
+    issue.lower_addr = issue_lower_addr_i;
+    issue.cells = PieceCellBits'(issue_span >> 6) + 1'b1;
+    unique case (issue_shape_i)
+      ShapeFlush: begin
+        issue.flush = 1'b1;
+        issue.byte_count = ByteCountBits'(1);
+        issue.lower_addr = {issue_lower_addr_i[6:2], 2'b00};
+        issue.cells = PieceCellBits'(1);
+      end
+      ShapeCfgRead: begin
+        issue.kind = REQ_CFG0;
+        issue.byte_count = ByteCountBits'(4);
+        issue.lower_addr = '0;
+        issue.cells = PieceCellBits'(1);
+      end
+      ShapeCfgWrite: begin
+        issue.kind = REQ_CFG1;
+        issue.write = 1'b1;
+        issue.beats = 9'd1;
+        issue.size = 3'd2;
+        issue.byte_count = ByteCountBits'(4);
+        issue.lower_addr = '0;
+        issue.cells = '0;
+      end
+      default: ;
+    endcase
+  end
+
+  tag_event_t expire;
+  tag_event_t flush;
+
+  assign expire.kind = expire_retry_i ? EVENT_CRS_RETRY : EVENT_EXPIRE;
+  assign expire.tag  = expire_tag_i;
+  assign flush.kind  = EVENT_FLUSH;
+  assign flush.tag   = flush_tag_i;
+
+  // Tag tracker: tag states, the issue table and its registered read. The pick write is the
+  // sequencer's, made at every pop, and the retire write comes later at any time.
+  tcl_tag_state_e [Tags-1:0] state_q;
+  tag_issue_t     [Tags-1:0] table_q;
+  tag_t                      read_tag_q;
+  tag_t                      entry_read_tag;
+  tag_write_t                rmw_write;
+  logic                      ready_valid;
+  tag_t                      ready_tag;
+  logic                      pop;
+
+  assign pop = ready_pop_i && ready_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q    <= {Tags{TAG_FREE}};
+      table_q    <= '0;
+      read_tag_q <= '0;
+    end else begin
+      read_tag_q <= entry_read_tag;
+      if (issue_valid_i) begin
+        state_q[issue.tag] <= TAG_WAITING;
+        table_q[issue.tag] <= issue;
+      end
+      if (unquarantine_i) state_q[unquarantine_tag_i] <= TAG_FREE;
+      if (rmw_write.valid) state_q[rmw_write.tag] <= rmw_write.state;
+      if (pop) state_q[ready_tag] <= TAG_STREAMING;
+      if (retire_valid_i) begin
+        state_q[retire_tag_i] <= retire_quarantine_i ? TAG_QUARANTINED : TAG_FREE;
+      end
+    end
+  end
+
+  // Read-modify-write stage, barrier and per-ID order, wired as in the engine
+  logic               cpl_ready;
+  logic               expire_ready;
+  logic               flush_ready;
+  logic               crs_wait_valid;
+  tag_t               crs_wait_tag;
+  logic               commit_valid;
+  tag_t               commit_tag;
+  logic               commit_hold;
+  logic [SeqBits-1:0] commit_stamp;
+  logic               barrier_done_valid;
+  tag_t               barrier_done_tag;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  tcl_reasm_rmw #(
+      .Cfg        (Cfg),
+      .cpl_beat_t (cpl_beat_t),
+      .tag_issue_t(tag_issue_t),
+      .tag_event_t(tag_event_t),
+      .tag_write_t(tag_write_t),
+      .done_t     (done_t)
+  ) u_rmw (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .ctrl_i               (ctrl_i),
+      .cpl_valid_i          (cpl_valid_i),
+      .cpl_i                (cpl),
+      .cpl_malformed_i      (cpl_malformed_i),
+      .cpl_ready_o          (cpl_ready),
+      .issue_valid_i        (issue_valid_i),
+      .issue_i              (issue),
+      .entry_read_tag_o     (entry_read_tag),
+      .entry_read_i         (table_q[read_tag_q]),
+      .tag_state_i          (state_q),
+      .rmw_write_o          (rmw_write),
+      .expire_valid_i       (expire_valid_i),
+      .expire_i             (expire),
+      .expire_ready_o       (expire_ready),
+      .flush_valid_i        (flush_valid_i),
+      .flush_i              (flush),
+      .flush_ready_o        (flush_ready),
+      .inbound_posted_seq_i (inbound_posted_seq_i),
+      .inbound_visible_seq_i(inbound_visible_seq_i),
+      .crs_wait_valid_o     (crs_wait_valid),
+      .crs_wait_tag_o       (crs_wait_tag),
+      .crs_reissue_o        (),
+      .row_want_cell_o      (),
+      .row_want_fixed_o     (),
+      .row_fixed_bank_o     (),
+      .row_take_cell_o      (),
+      .alloc_cell_i         (alloc_cell_i),
+      .row_valid_o          (),
+      .row_cell_o           (),
+      .row_select_o         (),
+      .row_data_o           (),
+      .row_poison_o         (),
+      .link_write_o         (),
+      .link_waddr_o         (),
+      .link_wdata_o         (),
+      .commit_valid_o       (commit_valid),
+      .commit_tag_o         (commit_tag),
+      .commit_hold_o        (commit_hold),
+      .commit_stamp_o       (commit_stamp),
+      .done_write_o         (),
+      .done_tag_o           (),
+      .done_o               (),
+      .events_o             ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  tcl_reasm_barrier #(
+      .Cfg(Cfg)
+  ) u_barrier (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .contained_i          (contained_i),
+      .inbound_visible_seq_i(inbound_visible_seq_i),
+      .commit_valid_i       (commit_valid),
+      .commit_tag_i         (commit_tag),
+      .commit_hold_i        (commit_hold),
+      .commit_stamp_i       (commit_stamp),
+      .done_valid_o         (barrier_done_valid),
+      .done_tag_o           (barrier_done_tag)
+  );
+
+  tcl_reasm_order #(
+      .Cfg(Cfg)
+  ) u_order (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .issue_valid_i (issue_valid_i),
+      .issue_tag_i   (issue.tag),
+      .issue_id_i    (issue.id),
+      .issue_write_i (issue.write),
+      .commit_valid_i(barrier_done_valid),
+      .commit_tag_i  (barrier_done_tag),
+      .ready_valid_o (ready_valid),
+      .ready_tag_o   (ready_tag),
+      .ready_pop_i   (ready_pop_i)
+  );
+
+  // Reset in the first cycle
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+
+  always_comb if (!started_q) assume (!rst_ni);
+
+  // Completion packets start with sop and end with eop on the beat their Length gives, unless
+  // the parser flags them malformed there. The parser holds a beat, an expiry and a flush until
+  // each is taken.
+  localparam int unsigned LaneBits = $clog2(DataBits / 32);
+
+  logic           [         10:0] sop_length;
+  logic           [10-LaneBits:0] sop_beats_left;
+  logic           [10-LaneBits:0] beats_left_q;
+  logic                           in_packet_q;
+  logic                           cpl_held_q;
+  logic           [          1:0] cpl_beat_q;
+  tcl_cpl_hdr_t                   cpl_hdr_q;
+  logic                           cpl_malformed_q;
+  logic                           expire_held_q;
+  tag_event_t                     expire_q;
+  logic                           flush_held_q;
+  tag_event_t                     flush_q;
+  tcl_port_ctrl_t                 ctrl_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_packet_q     <= 1'b0;
+      beats_left_q    <= '0;
+      cpl_held_q      <= 1'b0;
+      cpl_beat_q      <= '0;
+      cpl_hdr_q       <= '0;
+      cpl_malformed_q <= 1'b0;
+      expire_held_q   <= 1'b0;
+      expire_q        <= '0;
+      flush_held_q    <= 1'b0;
+      flush_q         <= '0;
+    end else begin
+      if (cpl_valid_i && cpl_ready) begin
+        in_packet_q <= !cpl_beat_i[1];
+        if (cpl_beat_i[0]) beats_left_q <= sop_beats_left;
+        else if (beats_left_q != '0) beats_left_q <= beats_left_q - 1'b1;
+      end
+      cpl_held_q      <= cpl_valid_i && !cpl_ready;
+      cpl_beat_q      <= cpl_beat_i;
+      cpl_hdr_q       <= cpl_hdr_i;
+      cpl_malformed_q <= cpl_malformed_i;
+      expire_held_q   <= expire_valid_i && !expire_ready;
+      expire_q        <= expire;
+      flush_held_q    <= flush_valid_i && !flush_ready;
+      flush_q         <= flush;
+    end
+  end
+
+  // Port controls are register settings, held still here
+  always_ff @(posedge clk_i) ctrl_q <= ctrl_i;
+
+  assign sop_length = cpl_hdr_i.length == '0 ? 11'd1024 : {1'b0, cpl_hdr_i.length};
+  assign sop_beats_left = cpl_hdr_i.with_data ? (11 - LaneBits)'((sop_length - 1'b1) >> LaneBits) :
+      '0;
+
+  always_comb begin
+    if (rst_ni) begin
+      assume (!started_q || ctrl_i == ctrl_q);
+
+      // Outbound read to tracker
+      assume (!issue_valid_i || state_q[issue_tag_i] == TAG_FREE);
+      assume (!issue_valid_i || issue_shape_i <= ShapeCfgWrite);
+      assume (!issue_valid_i || issue_beats_i != '0);
+      assume (!issue_valid_i || issue_shape_i != 3'd0 ||
+              issue_byte_count_i != '0 && issue_byte_count_i <= ByteCountBits'(4096));
+      assume (!unquarantine_i || state_q[unquarantine_tag_i] == TAG_QUARANTINED);
+      assume (!(unquarantine_i && issue_valid_i && unquarantine_tag_i == issue_tag_i));
+
+      // Sequencer: it pops only a shown tag, and retires only a tag it streams
+      assume (!ready_pop_i || ready_valid);
+      assume (!retire_valid_i || state_q[retire_tag_i] == TAG_STREAMING);
+
+      // Receive parser
+      assume (!cpl_valid_i || cpl_beat_i[0] == !in_packet_q);
+      assume (!cpl_valid_i || !cpl_malformed_i || cpl_beat_i[1]);
+      assume (!(cpl_valid_i && cpl_beat_i[1]) || cpl_malformed_i ||
+              (cpl_beat_i[0] ? sop_beats_left == '0 : beats_left_q == 1'b1));
+      assume (!cpl_held_q || cpl_valid_i && cpl_beat_i == cpl_beat_q && cpl_hdr_i == cpl_hdr_q &&
+              cpl_malformed_i == cpl_malformed_q);
+
+      // Timer wheel and containment
+      assume (!expire_held_q || expire_valid_i && expire == expire_q);
+      assume (!flush_held_q || flush_valid_i && flush == flush_q);
+    end
+  end
+
+  // Ghost per-ID order: the ID of every tag, and whether it is a read issued and not yet
+  // popped from the ready FIFO
+  id_t  [Tags-1:0] ghost_id_q;
+  logic [Tags-1:0] unpopped_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ghost_id_q <= '0;
+      unpopped_q <= '0;
+    end else begin
+      if (pop) unpopped_q[ready_tag] <= 1'b0;
+      if (issue_valid_i) begin
+        ghost_id_q[issue_tag_i] <= issue_id_i;
+        unpopped_q[issue_tag_i] <= !issue.write;
+      end
+    end
+  end
+
+  // One watched tag, an arbitrary constant held in a register that keeps its start value
+  tag_t watched;
+
+  always_ff @(posedge clk_i) watched <= watched;
+
+  // Its final completion beat: the eop of a completion taken while the tag waits, with the
+  // request's TC, whose sop header ends the request. That is an error status or no data, or
+  // data that covers the Byte Count. A packet whose tag is issued again before its eop was
+  // meant for the tag's previous life.
+  logic   sop_take;
+  logic   eop_take;
+  logic   hdr_watched;
+  logic   hdr_final;
+  bytes_t hdr_avail;
+  logic   packet_watched_q;
+  logic   packet_final_q;
+  logic   final_beat;
+
+  assign sop_take = cpl_valid_i && cpl_ready && cpl_beat_i[0];
+  assign eop_take = cpl_valid_i && cpl_ready && cpl_beat_i[1];
+  assign hdr_watched = cpl_hdr_i.tag == MaxTagBits'(watched) &&
+      state_q[watched] == TAG_WAITING && cpl_hdr_i.tc == table_q[watched].tc;
+  assign hdr_avail = bytes_t'({sop_length, 2'b00}) - bytes_t'(cpl_hdr_i.lower_addr[1:0]);
+  assign hdr_final = cpl_hdr_i.status != CPL_SC || !cpl_hdr_i.with_data ||
+      hdr_avail >= cpl_hdr_i.byte_count;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      packet_watched_q <= 1'b0;
+      packet_final_q   <= 1'b0;
+    end else if (sop_take) begin
+      packet_watched_q <= hdr_watched;
+      packet_final_q   <= hdr_final;
+    end else if (issue_valid_i && issue_tag_i == watched) begin
+      packet_watched_q <= 1'b0;
+    end
+  end
+
+  assign final_beat = eop_take && state_q[watched] == TAG_WAITING &&
+      (cpl_beat_i[0] ? hdr_watched && hdr_final : packet_watched_q && packet_final_q);
+
+  // Named conditions that hold the watched tag back: an earlier read of its ID has not yet been
+  // popped from the ready FIFO, its commit waits in the inbound posted barrier, or its
+  // configuration request met CRS and waits for its re-issue
+  logic [Tags-1:0] ahead_q;
+  logic [Tags-1:0] same_id;
+  logic            barrier_held_q;
+  logic            order_hold;
+  logic            barrier_hold;
+  logic            retry_hold;
+  logic            held;
+  logic            watched_issue;
+  logic            watched_crs;
+
+  assign watched_issue = issue_valid_i && issue_tag_i == watched;
+  assign watched_crs   = crs_wait_valid && crs_wait_tag == watched;
+
+  for (genvar tag = 0; tag < Tags; tag++) begin : gen_same_id
+    assign same_id[tag] = ghost_id_q[tag] == issue_id_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_q        <= '0;
+      barrier_held_q <= 1'b0;
+    end else begin
+      if (watched_issue) ahead_q <= issue.write ? '0 : unpopped_q & same_id;
+      if (pop) ahead_q[ready_tag] <= 1'b0;
+      if (watched_issue) begin
+        barrier_held_q <= 1'b0;
+      end else if (commit_valid && commit_hold && commit_tag == watched) begin
+        barrier_held_q <= 1'b1;
+      end else if (barrier_done_valid && barrier_done_tag == watched) begin
+        barrier_held_q <= 1'b0;
+      end
+    end
+  end
+
+  assign order_hold = ahead_q != '0;
+  assign barrier_hold = barrier_held_q || commit_valid && commit_hold && commit_tag == watched;
+  assign retry_hold = watched_crs || state_q[watched] == TAG_RETRY;
+  assign held = order_hold || barrier_hold || retry_hold;
+
+  // Pushes of the watched tag into the ready FIFO
+  logic push;
+
+  assign push = u_order.push_commit && barrier_done_tag == watched ||
+      u_order.push_promote && u_order.promote_tag == watched;
+
+  // Cycles since the final beat was taken, while the tag has not entered the ready FIFO. A CRS
+  // re-issue or a new issue ends the wait.
+  localparam int unsigned Bound = 2;
+
+  logic       pending_q;
+  logic [1:0] age_q;
+  logic       pending;
+  logic [1:0] age;
+
+  assign pending = final_beat || pending_q;
+  assign age = pending_q ? age_q : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= 1'b0;
+      age_q     <= '0;
+    end else begin
+      pending_q <= pending && !push && !watched_crs && !watched_issue;
+      age_q     <= age == 2'd3 ? age : age + 1'b1;
+    end
+  end
+
+  // Property, checked in the cycle itself so that the last step of the bounded check counts
+  always_comb begin
+    if (rst_ni) begin
+      enters_ready_in_bound : assert (!(pending && 32'(age) >= Bound && !push && !held));
+    end
+  end
+
+  // Cases the check must reach: the push in the bound cycle, a push at the pop of an earlier
+  // read of the ID, a push at the release from the barrier, and a commit that meets the
+  // promotion of its tag
+  always_comb begin
+    if (rst_ni) begin
+      pushed_in_bound : cover (pending && 32'(age) == Bound && push && !held);
+      pushed_at_predecessor_pop : cover (pending && push && order_hold);
+      pushed_at_barrier_release : cover (pending && push && barrier_held_q);
+      pushed_as_commit_meets_promotion :
+      cover (pending && push && u_order.commit_promoted && barrier_done_tag == watched);
+    end
+  end
+
+endmodule

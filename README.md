@@ -141,8 +141,8 @@ with its reason in `dv/coverage/known_misses.tsv`. On the last run of `.ci/run` 
 99.2% of the lines and 91.2% of the branches of the shipped RTL, with all 152 cover points hit,
 after excluding the branches that no instance can take or Verilator cannot count
 (`dv/coverage/exclusions.tsv`, each with its reason). That run took 26 minutes on 8 cores and
-144 core-minutes in all. `make formal` runs 19 SymbiYosys tasks: ten full proofs, three
-bounded checks, two cover checks and four planted faults that must fail. `make regress` runs
+144 core-minutes in all. `make formal` runs 22 SymbiYosys tasks: ten full proofs, four
+bounded checks, three cover checks and five planted faults that must fail. `make regress` runs
 every test, the regress set included, on seeds 1, 7 and 11, and is not part of CI. Its seeds
 were each run once, with one failing test on seed 11 and three on seed 7, which are listed as
 known issues. `make model` runs the Murphi models (Debian package rumur), `make targets` the measured targets, and `make help`
