@@ -2188,7 +2188,10 @@ In simulation the property is split in two. ``final_reaches_order`` at the end o
 ``tcl_cpl_reasm`` asks that a tag whose final beat was taken reaches the per-ID order by the
 second cycle after, unless the barrier holds it or CRS sends it back, and ``done_enters_ready``
 at the end of ``tcl_reasm_order`` asks that a tag is pushed in the cycle it reaches the order,
-or in the pop cycle of the last earlier read of its ID. Both check every tag.
+or in the pop cycle of the last earlier read of its ID. Both check every tag. Each was run once
+in the unit test ``random_one_id`` against a copy with a planted fault, and each fired, the
+second on the promotion dropped as above and the first on a barrier that queues every commit
+and so hands it on a cycle late.
 
 Five planted faults run in every ``make formal`` (the old eviction, the unguarded free, the
 RO bit, the successor bit kept at issue and the promotion dropped above), and ``make formal``
