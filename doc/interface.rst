@@ -656,9 +656,12 @@ have returned RLAST (see R data and order). Reads therefore reach a port in the 
 were accepted, except that a held read reaches it only once released, after any reads of other
 IDs accepted behind it. Reads of one ID always reach a port in AR order. For example, if ID 1
 has a read open at port 0, then ID 1 reads from port 1 and ID 2 reads from port 1, the ID 2 read
-reaches port 1 first and its MRd leaves first. While fewer than 32 reads wait, AR keeps accepting
-reads for every target. With 32 waiting (for example after the host has sent 32 reads to a port
-that takes none), AR stalls until one of them leaves.
+reaches port 1 first and its MRd leaves first. The same holds when both reads ask for the same
+bytes. Reads are never merged, so port 1 then sends two identical MRds (a request TLP carries no
+AXI ID), the one of ID 2 first and the one of ID 1 after the port 0 read has returned RLAST.
+While fewer than 32 reads wait, AR keeps accepting reads for every target. With 32 waiting (for
+example after the host has sent 32 reads to a port that takes none), AR stalls until one of them
+leaves.
 
 A read for a port, or for its ECAM bus range, that is accepted on AR while the port's
 containment is active is answered by the local responder instead, with ``len+1`` error beats

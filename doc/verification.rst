@@ -112,6 +112,14 @@ the model holds them until that beat is known and then compares. The specificati
 examples are checked against this cut in ``dv/model/test_write_model.py``, which also plants
 faults (TLPs swapped, split, merged across MPS, a wrong byte) and expects each to be reported.
 
+Host read requests are checked TLP by TLP as well. Each MRd or CfgRd must be the next piece of
+one ID on its port, so reads of one ID keep AR order, and a read that the per-ID target rule
+holds has no piece on offer until the RLAST that ends its hold. A request TLP carries no AXI ID,
+so reads of two IDs that ask for the same bytes send identical MRds. The model then gives the
+TLP to the read that reached the port first, at its AR or at the end of its hold, and
+``posted_mixed_reads`` logs how often that happened. The model does not check that reads of
+different IDs that were never held reach a port in AR order.
+
 B must come after the last W beat of its burst, and after the completion for a configuration
 write, in AW order for each ID, and the memory-write B responses of one port in AW order. The ordering table is checked on every transmitted TLP: a
 non-posted request must not leave while a posted write whose B was seen before the request
@@ -257,6 +265,11 @@ tests live in ``dv/unit`` and ``dv/common``.
        unchanged and in order, a disabled pair, completion checks, the timeout window, answers
        for a contained target and drops for a contained source), in Python without a simulator
      - written, passing
+   * - Read request order of the model (``dv/model``)
+     - ``test_read_order_model.py`` (a read of another ID passing a held read with an identical
+       MRd, a held read sent before its hold ends, reads of one ID out of AR order, identical
+       MRds given to the read that reached the port first), in Python without a simulator
+     - written, passing
 
 The router's testbench plays the receive parsers of four ports, a device below each port that
 answers every forwarded read with completions cut at random RCB boundaries, and each port's
@@ -366,6 +379,12 @@ well as the traffic, so they are how a dependence on initial values shows up.
      - written
    * - ``hol_blocked_port``
      - One port never answers while reads of other IDs go to other ports
+     - default
+     - written
+   * - ``held_read_same_bytes``
+     - A read held by the per-ID target rule and a later read of another ID ask one port for the
+       same bytes. The later read's MRds leave first and the held read's identical MRd only
+       after the RLAST that ends its hold
      - default
      - written
    * - ``cfg_read_offsets``
@@ -1245,7 +1264,7 @@ seconds, ``timeout_burst_under_load`` 25 seconds and ``contain_release_queued_re
 
 When the split was made, the CI set held 97 top-level tests, and the 75 of them with a recorded
 time add up to 57 minutes of such run time. The regress set's top-level tests that have one add
-up to 41 minutes. The CI set now holds 103 top-level tests.
+up to 41 minutes. The CI set now holds 111 top-level tests.
 
 ``make regress`` runs the whole suite once per seed with ``TCL_SEED`` set to 1, 7 and 11, which
 replaces the seed that each test lists (the host bench's second seed stays one above it). Its
@@ -1267,13 +1286,19 @@ issues (``TCL_SEED`` set, every test, six or seven workers) on a clean clone of 
      - none
    * - 7
      - 419 passed, 3 failed, 2 expected failures, 12 minutes
-     - ``test_tcl_misc`` on both builds (``reset_sync``) and ``posted_mixed_reads``, see the
-       known issues
+     - ``test_tcl_misc`` on both builds (``reset_sync``), see the known issues, and
+       ``posted_mixed_reads``, a model fault fixed since
    * - 11
      - 421 passed, 1 failed, 2 expected failures, 11.5 minutes
      - ``contain_repeat_random``, see the known issues
 
 The expected failures are ``mrrs_throughput_128`` and ``r_busy_one_id_one_port_64_bytes``.
+
+``posted_mixed_reads`` failed on seed 7 because the model gave an MRd to a read of another ID
+that asked for the same bytes but was still held by the per-ID target rule. The RTL sent the
+reads in the order that the interface specification gives. With the model fixed, the test
+passes on seeds 1, 7 and 11, each run on its own, and ``held_read_same_bytes`` repeats the case
+on seed 1.
 
 Coverage
 ========
@@ -2495,11 +2520,6 @@ Known issues
      - A device read waits for every earlier posted write of its port even when RO is set, or
        IDO with another requester ID, where PCIe would let it pass. This is stricter than needed
        and costs latency, but it never reorders wrongly
-   * - ``posted_mixed_reads`` on seed 7
-     - Port 1 sends the MRd of AR 29 (ID 0x6) later than the model expects, at cycle 697, and
-       every read request after it on that port then disagrees with the model's order. Not
-       traced, so it is not known whether the model's order of reads leaving the front end's
-       read queue or the RTL is wrong. Passes on seeds 1 and 11
    * - ``contain_repeat_random`` on seed 11
      - On port 0 at cycle 20453 a host read leaves ahead of the posted write of AW 174 (ID 0x70),
        whose early B came before the read entered and none of whose MWr TLPs had been sent, and

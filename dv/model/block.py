@@ -61,6 +61,7 @@ class TclModel:
         self.by_id = defaultdict(deque)
         self.open_bursts = defaultdict(list)
         self.ar_count = 0
+        self.shared_headers = 0
         self.bursts_done = 0
         self.streaming = None
         self.last_answered = {}
@@ -160,8 +161,14 @@ class TclModel:
         if not port.expected:
             self.error(f"port {port_index} cycle {cycle}: unexpected request TLP {tlp!r}")
             return None
-        piece = _take_expected(port.expected, tlp, self.build.axi_id_bits)
+        on_hold = _held_match(port.expected, tlp, self.build.axi_id_bits)
+        piece, matched, shared = _take_expected(port.expected, tlp, self.build.axi_id_bits)
+        if shared:
+            self.shared_headers += 1
         mismatches = []
+        if on_hold is not None and not matched:
+            mismatches.append(f"matches AR {on_hold.ar.serial} (id {on_hold.ar.id:#x}), "
+                              f"which the per-ID target rule still holds")
         fmt_type = (tlp.fmt << 5) | tlp.type
         if fmt_type != piece.fmt_type:
             mismatches.append(f"fmt/type {fmt_type:#04x} expected {piece.fmt_type:#04x}")
@@ -370,21 +377,48 @@ def _matches(piece, tlp):
     return tlp.address == piece.address
 
 
-def _take_expected(expected, tlp, id_bits):
-    """The piece a request TLP belongs to. Reads of one ID reach a port in AR order, but a read
-    held aside by the per-ID target rule lets reads of other IDs pass it, so the TLP is matched
-    against the oldest waiting piece of each ID (low eight bits), oldest AR first. A TLP that
-    matches none is checked against the oldest piece and reported."""
+def _arrival(ar):
+    """When a read reached its port's list as far as the model can tell: at its AR, or at the
+    end of its hold."""
+    return (ar.hold_end if ar.hold_end >= 0 else ar.cycle, ar.serial)
+
+
+def _heads(expected, id_bits):
+    """The oldest waiting piece of each ID (low eight bits), with its place in the list."""
     seen = set()
+    heads = []
     for index, piece in enumerate(expected):
         key = piece.ar.id & ((1 << min(id_bits, ID_LOW_BITS)) - 1)
         if key in seen:
             continue
         seen.add(key)
-        if _matches(piece, tlp):
-            del expected[index]
-            return piece
-    return expected.popleft()
+        heads.append((index, piece))
+    return heads
+
+
+def _take_expected(expected, tlp, id_bits):
+    """The piece a request TLP belongs to, whether it matched, and whether pieces of other IDs
+    matched it too.
+
+    Reads of one ID reach a port in AR order, so only the oldest waiting piece of each ID can
+    be sent. A read that the per-ID target rule holds reaches the port only once released, so
+    its ID has no candidate until then, and reads of other IDs accepted behind it pass it. A
+    request TLP carries no AXI ID, so two reads of different IDs can ask for the same bytes
+    with identical headers. Such a TLP goes to the read that reached the port first. A TLP
+    that matches no candidate is checked against the oldest piece and reported."""
+    ready = [(index, piece) for index, piece in _heads(expected, id_bits)
+             if not piece.ar.held and _matches(piece, tlp)]
+    if not ready:
+        return expected.popleft(), False, False
+    index, piece = min(ready, key=lambda item: _arrival(item[1].ar))
+    del expected[index]
+    return piece, True, len(ready) > 1
+
+
+def _held_match(expected, tlp, id_bits):
+    """A read still held by the per-ID target rule whose next piece matches the TLP."""
+    return next((piece for _, piece in _heads(expected, id_bits)
+                 if piece.ar.held and _matches(piece, tlp)), None)
 
 
 def _beats(ar):

@@ -371,11 +371,14 @@ class ContainmentModel:
                        f"contained: {tlp!r}")
             return True
         # Reads of one ID reach the port in AR order, so the pieces of the TLP's own ID ahead
-        # of the one it matches were never sent. Pieces of other IDs may still come later.
+        # of the one it matches were never sent. Pieces of other IDs may still come later, and
+        # a read that the per-ID target rule still holds has not reached the port.
         expected = self.model.port_models[port].expected
         fmt_type = (tlp.fmt << 5) | tlp.type
-        match = next((piece for piece in expected if piece.fmt_type == fmt_type and (
-            piece.kind in ("cfg0", "cfg1") or tlp.address == piece.address)), None)
+        match = next((piece for piece in expected if not piece.ar.held
+                      and piece.fmt_type == fmt_type and (
+                          piece.kind in ("cfg0", "cfg1") or tlp.address == piece.address)),
+                     None)
         if match is None:
             return False
         mask = (1 << min(self.build.axi_id_bits, 8)) - 1

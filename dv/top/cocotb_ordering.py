@@ -68,7 +68,8 @@ async def posted_mixed_reads(dut):
     await tb.wait_idle()
     unthrottle(tb)
     unthrottle_writes(tb)
-    tb.log.info(f"ordering checked on {tb.model.ordering.checked} TLPs")
+    tb.log.info(f"ordering checked on {tb.model.ordering.checked} TLPs, "
+                f"{tb.model.shared_headers} MRds matched reads of two IDs")
     await settle_writes_and_check(tb)
 
 

@@ -233,6 +233,36 @@ def _fake_request(tb):
 
 
 @cocotb.test()
+async def held_read_same_bytes(dut):
+    """ID 8 has a read open at port 0 when it reads from port 1, so that read is held. ID 7 then
+    reads the same bytes and one more beat from port 1. Its MRds leave first, and the held
+    read's identical MRd leaves only after the port 0 read has returned RLAST."""
+    tb = await new_testbench(dut)
+    if tb.build.ports < 2:
+        return
+    tb.devices[0].latency = 600
+    tb.devices[1].latency = 40
+    tb.read(address_in(0, 0x0), 1, arid=8)
+    await ClockCycles(dut.clk, 20)
+    tb.read(address_in(1, 0x33C0), 1, arid=8)
+    await ClockCycles(dut.clk, 20)
+    tb.read(address_in(1, 0x33C0), 2, arid=7)
+    await settle_and_check(tb)
+
+    pieces = tb.model.pieces
+    blocking = next(piece for piece in pieces if piece.ar.id == 8 and piece.port == 0)
+    held = next(piece for piece in pieces if piece.ar.id == 8 and piece.port == 1)
+    passing = [piece for piece in pieces if piece.ar.id == 7]
+    sent = [tlp.address for _, tlp in tb.devices[1].requests]
+    base = address_in(1, 0)
+    assert sent == [base + 0x33C0, base + 0x3400, base + 0x33C0], (
+        f"MRds on port 1 at {[hex(address - base) for address in sent]}")
+    assert all(piece.tx_cycle < blocking.answered_cycle for piece in passing), (
+        "ID 7 waited for the held read of ID 8")
+    assert held.tx_cycle > blocking.answered_cycle, "the held read left before its hold ended"
+
+
+@cocotb.test()
 async def hol_blocked_port(dut):
     """One port never answers; reads of other IDs to other ports must still complete."""
     tb = await new_testbench(dut, timeout_ticks=16000)

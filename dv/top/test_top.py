@@ -29,6 +29,7 @@ CASES = [
     ("cocotb_reads", "flush_read", DEFAULT, []),
     ("cocotb_reads", "reset_traffic", DEFAULT, []),
     ("cocotb_reads", "hol_blocked_port", DEFAULT, []),
+    ("cocotb_reads", "held_read_same_bytes", DEFAULT, []),
     ("cocotb_config", "cfg_read_offsets", DEFAULT, []),
     ("cocotb_config", "cfg_read_completer_id", DEFAULT, []),
     ("cocotb_config", "cfg_read_ur_crs", DEFAULT, []),
