@@ -144,8 +144,9 @@ after excluding the branches that no instance can take or Verilator cannot count
 144 core-minutes in all. `make formal` runs 19 SymbiYosys tasks: ten full proofs, three
 bounded checks, two cover checks and four planted faults that must fail. `make regress` runs
 every test, the regress set included, on seeds 1, 7 and 11, and is not part of CI. Its seeds
-were each run once, with one failing test on seed 11 and three on seed 7, which are listed as
-known issues. `make model` runs the Murphi models (Debian package rumur), `make targets` the measured targets, and `make help`
+were each run once, with one failing test on seed 11 and three on seed 7. One of the seed 7
+failures, `posted_mixed_reads`, was a model fault and is fixed. The others are listed as known
+issues. `make model` runs the Murphi models (Debian package rumur), `make targets` the measured targets, and `make help`
 lists the rest. The known issues are listed in the verification chapter of the specification.
 
 ## Layout
