@@ -112,6 +112,14 @@ the model holds them until that beat is known and then compares. The specificati
 examples are checked against this cut in ``dv/model/test_write_model.py``, which also plants
 faults (TLPs swapped, split, merged across MPS, a wrong byte) and expects each to be reported.
 
+Host read requests are checked TLP by TLP as well. Each MRd or CfgRd must be the next piece of
+one ID on its port, so reads of one ID keep AR order, and a read that the per-ID target rule
+holds has no piece on offer until the RLAST that ends its hold. A request TLP carries no AXI ID,
+so reads of two IDs that ask for the same bytes send identical MRds. The model then gives the
+TLP to the read that reached the port first, at its AR or at the end of its hold, and
+``posted_mixed_reads`` logs how often that happened. The model does not check that reads of
+different IDs that were never held reach a port in AR order.
+
 B must come after the last W beat of its burst, and after the completion for a configuration
 write, in AW order for each ID, and the memory-write B responses of one port in AW order. The ordering table is checked on every transmitted TLP: a
 non-posted request must not leave while a posted write whose B was seen before the request
@@ -264,6 +272,11 @@ tests live in ``dv/unit`` and ``dv/common``.
        unchanged and in order, a disabled pair, completion checks, the timeout window, answers
        for a contained target and drops for a contained source), in Python without a simulator
      - written, passing
+   * - Read request order of the model (``dv/model``)
+     - ``test_read_order_model.py`` (a read of another ID passing a held read with an identical
+       MRd, a held read sent before its hold ends, reads of one ID out of AR order, identical
+       MRds given to the read that reached the port first), in Python without a simulator
+     - written, passing
 
 The router's testbench plays the receive parsers of four ports, a device below each port that
 answers every forwarded read with completions cut at random RCB boundaries, and each port's
@@ -373,6 +386,12 @@ well as the traffic, so they are how a dependence on initial values shows up.
      - written
    * - ``hol_blocked_port``
      - One port never answers while reads of other IDs go to other ports
+     - default
+     - written
+   * - ``held_read_same_bytes``
+     - A read held by the per-ID target rule and a later read of another ID ask one port for the
+       same bytes. The later read's MRds leave first and the held read's identical MRd only
+       after the RLAST that ends its hold
      - default
      - written
    * - ``cfg_read_offsets``
@@ -1300,8 +1319,8 @@ issues (``TCL_SEED`` set, every test, six or seven workers) on a clean clone of 
      - none
    * - 7
      - 419 passed, 3 failed, 2 expected failures, 12 minutes
-     - ``test_tcl_misc`` on both builds (``reset_sync``) and ``posted_mixed_reads``, see the
-       known issues
+     - ``test_tcl_misc`` on both builds (``reset_sync``), see the known issues, and
+       ``posted_mixed_reads``, a model fault fixed since
    * - 11
      - 421 passed, 1 failed, 2 expected failures, 11.5 minutes
      - ``contain_repeat_random``, a fault of the write model that was fixed later
@@ -1317,6 +1336,12 @@ now treats every write whose B left by the release as finished, and
 ``contain_write_refused_at_release`` makes the case on seed 1. After the fix
 ``contain_repeat_random`` passed on seeds 1, 7 and 11, each run alone, and the whole
 regression has not been run again.
+
+``posted_mixed_reads`` failed on seed 7 because the model gave an MRd to a read of another ID
+that asked for the same bytes but was still held by the per-ID target rule. The RTL sent the
+reads in the order that the interface specification gives. With the model fixed, the test
+passes on seeds 1, 7 and 11, each run on its own, and ``held_read_same_bytes`` repeats the case
+on seed 1.
 
 Coverage
 ========
@@ -2646,11 +2671,11 @@ Known issues
      - A device read waits for every earlier posted write of its port even when RO is set, or
        IDO with another requester ID, where PCIe would let it pass. This is stricter than needed
        and costs latency, but it never reorders wrongly
-   * - ``posted_mixed_reads`` on seed 7
-     - Port 1 sends the MRd of AR 29 (ID 0x6) later than the model expects, at cycle 697, and
-       every read request after it on that port then disagrees with the model's order. Not
-       traced, so it is not known whether the model's order of reads leaving the front end's
-       read queue or the RTL is wrong. Passes on seeds 1 and 11
+   * - Read requests in the reference model
+     - The model does not check that reads of different IDs that were never held reach a port in
+       AR order, and the ordering table times a held read from its AR rather than from the end of
+       its hold. Where two reads of different IDs send identical MRds within a few cycles of a
+       hold's end, the model can pair them wrongly and report a failure that is not real
    * - ``test_tcl_misc`` (``reset_sync``) on seed 7
      - ``follows_assertion`` of ``tcl_reset_sync`` fails at 3131 ns on both builds (two and
        three stages). The test's stimulus has a fixed seed, so only Verilator's random initial
