@@ -85,6 +85,17 @@ module tcl_p2p_router
     logic [PortBits-1:0] target;
   } routed_t;
 
+  // Buffered beats without sop and eop, apart from the fields decided on
+  typedef struct packed {
+    logic [Cfg.data_bits-1:0] data;
+    logic [DwCountBits-1:0]   dw_count;
+  } payload_t;
+
+  typedef struct packed {
+    tcl_tlp_hdr_t hdr;
+    payload_t     payload;
+  } posted_body_t;
+
   typedef logic [LengthBits-1:0] length_t;
 
   // Header fields, each function reading only its own bits
@@ -284,86 +295,120 @@ module tcl_p2p_router
   end
 
   // Sources: posted and completion TLPs buffered whole, non-posted in a small queue
-  logic    [Ports-1:0]                    posted_head_valid;
-  routed_t [Ports-1:0]                    posted_head;
-  logic    [Ports-1:0]                    posted_head_bad;
-  logic    [Ports-1:0]                    posted_pop;
-  logic    [Ports-1:0]                    posted_drop;
-  logic    [Ports-1:0]                    posted_drop_q;
-  logic    [Ports-1:0]                    np_head_valid;
-  logic    [Ports-1:0]                    np_pop;
-  logic    [Ports-1:0]                    np_drop;
-  logic    [Ports-1:0]                    np_forward;
-  logic    [Ports-1:0]                    cpl_head_valid;
-  routed_t [Ports-1:0]                    cpl_head;
-  logic    [Ports-1:0]                    cpl_head_bad;
-  logic    [Ports-1:0]                    cpl_pop;
-  logic    [Ports-1:0]                    cpl_forward;
-  logic    [Ports-1:0]                    cpl_drop;
-  logic    [Ports-1:0]                    cpl_drop_q;
-  logic    [Ports-1:0][     PortBits-1:0] cpl_route;
-  logic    [Ports-1:0][     PortBits-1:0] cpl_route_q;
-  logic    [Ports-1:0]                    cpl_route_hit;
-  logic    [Ports-1:0]                    cpl_check_ok;
-  logic    [Ports-1:0][        Ports-1:0] posted_accept;
-  logic    [Ports-1:0][        Ports-1:0] np_accept;
-  logic    [Ports-1:0][        Ports-1:0] cpl_accept;
-  logic    [Ports-1:0]                    source_done;
-  logic    [Ports-1:0][ByteCountBits-1:0] source_remaining;
-  logic    [Ports-1:0][              6:0] source_lower_addr;
-  logic    [Ports-1:0][    CplDwBits-1:0] source_dws;
-  logic    [Ports-1:0][   CplTlpBits-1:0] source_tlps;
-  logic    [Ports-1:0][    EntryBits-1:0] source_index;
+  logic         [Ports-1:0]                    posted_head_valid;
+  logic         [Ports-1:0]                    posted_sop;
+  logic         [Ports-1:0]                    posted_eop;
+  logic         [Ports-1:0][     PortBits-1:0] posted_head_target;
+  posted_body_t [Ports-1:0]                    posted_body;
+  tlp_beat_t    [Ports-1:0]                    posted_beat;
+  logic         [Ports-1:0]                    posted_head_bad;
+  logic         [Ports-1:0]                    posted_pop;
+  logic         [Ports-1:0]                    posted_refused;
+  logic         [Ports-1:0]                    posted_fenced;
+  logic         [Ports-1:0]                    posted_drop;
+  logic         [Ports-1:0]                    posted_drop_q;
+  logic         [Ports-1:0]                    np_head_valid;
+  logic         [Ports-1:0]                    np_pop;
+  logic         [Ports-1:0]                    np_drop;
+  logic         [Ports-1:0]                    np_forward;
+  logic         [Ports-1:0]                    cpl_head_valid;
+  logic         [Ports-1:0]                    cpl_sop;
+  logic         [Ports-1:0]                    cpl_eop;
+  tcl_tlp_hdr_t [Ports-1:0]                    cpl_head_hdr;
+  payload_t     [Ports-1:0]                    cpl_body;
+  tlp_beat_t    [Ports-1:0]                    cpl_beat;
+  logic         [Ports-1:0]                    cpl_head_bad;
+  logic         [Ports-1:0]                    cpl_pop;
+  logic         [Ports-1:0]                    cpl_refused;
+  logic         [Ports-1:0]                    cpl_fenced;
+  logic         [Ports-1:0]                    cpl_drop;
+  logic         [Ports-1:0]                    cpl_drop_q;
+  logic         [Ports-1:0][     PortBits-1:0] cpl_route;
+  logic         [Ports-1:0][     PortBits-1:0] cpl_route_q;
+  logic         [Ports-1:0]                    cpl_route_hit;
+  logic         [Ports-1:0]                    cpl_check_ok;
+  logic         [Ports-1:0][        Ports-1:0] posted_accept;
+  logic         [Ports-1:0][        Ports-1:0] np_accept;
+  logic         [Ports-1:0][        Ports-1:0] cpl_accept;
+  logic         [Ports-1:0]                    source_done;
+  logic         [Ports-1:0][ByteCountBits-1:0] source_remaining;
+  logic         [Ports-1:0][              6:0] source_lower_addr;
+  logic         [Ports-1:0][    CplDwBits-1:0] source_dws;
+  logic         [Ports-1:0][   CplTlpBits-1:0] source_tlps;
+  logic         [Ports-1:0][    EntryBits-1:0] source_index;
 
   for (genvar source = 0; source < Ports; source++) begin : gen_source
-    routed_t posted_in;
-    routed_t cpl_in;
-    routed_t np_in;
+    posted_body_t posted_in;
+    payload_t     cpl_in;
+    routed_t      np_in;
 
-    assign posted_in.beat = posted_i[source];
-    assign posted_in.target = posted_target_i[source];
-    assign cpl_in.beat = cpl_i[source];
-    assign cpl_in.target = '0;
+    assign posted_in.hdr = posted_i[source].hdr;
+    assign posted_in.payload.data = posted_i[source].data;
+    assign posted_in.payload.dw_count = posted_i[source].dw_count;
+    assign cpl_in.data = cpl_i[source].data;
+    assign cpl_in.dw_count = cpl_i[source].dw_count;
     assign np_in.beat = np_i[source];
     assign np_in.target = np_target_i[source];
 
     tcl_p2p_ingress #(
-        .T    (routed_t),
-        .Depth(IngressDepth)
+        .head_t(logic [PortBits-1:0]),
+        .body_t(posted_body_t),
+        .Depth (IngressDepth)
     ) u_posted (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .contained_i (contained_i[source]),
         .in_valid_i  (posted_valid_i[source]),
-        .in_i        (posted_in),
+        .in_head_i   (posted_target_i[source]),
+        .in_body_i   (posted_in),
         .in_bad_i    (posted_bad_i[source]),
         .in_sop_i    (posted_i[source].sop),
         .in_eop_i    (posted_i[source].eop),
         .in_ready_o  (posted_ready_o[source]),
         .head_valid_o(posted_head_valid[source]),
-        .head_o      (posted_head[source]),
+        .head_sop_o  (posted_sop[source]),
+        .head_eop_o  (posted_eop[source]),
+        .head_o      (posted_head_target[source]),
+        .body_o      (posted_body[source]),
         .head_bad_o  (posted_head_bad[source]),
         .head_ready_i(posted_pop[source])
     );
 
     tcl_p2p_ingress #(
-        .T    (routed_t),
-        .Depth(IngressDepth)
+        .head_t(tcl_tlp_hdr_t),
+        .body_t(payload_t),
+        .Depth (IngressDepth)
     ) u_cpl (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .contained_i (contained_i[source]),
         .in_valid_i  (cpl_valid_i[source]),
-        .in_i        (cpl_in),
+        .in_head_i   (cpl_i[source].hdr),
+        .in_body_i   (cpl_in),
         .in_bad_i    (cpl_bad_i[source]),
         .in_sop_i    (cpl_i[source].sop),
         .in_eop_i    (cpl_i[source].eop),
         .in_ready_o  (cpl_ready_o[source]),
         .head_valid_o(cpl_head_valid[source]),
-        .head_o      (cpl_head[source]),
+        .head_sop_o  (cpl_sop[source]),
+        .head_eop_o  (cpl_eop[source]),
+        .head_o      (cpl_head_hdr[source]),
+        .body_o      (cpl_body[source]),
         .head_bad_o  (cpl_head_bad[source]),
         .head_ready_i(cpl_pop[source])
     );
+
+    // Beats as they leave
+    assign posted_beat[source].hdr = posted_body[source].hdr;
+    assign posted_beat[source].data = posted_body[source].payload.data;
+    assign posted_beat[source].sop = posted_sop[source];
+    assign posted_beat[source].eop = posted_eop[source];
+    assign posted_beat[source].dw_count = posted_body[source].payload.dw_count;
+    assign cpl_beat[source].hdr = cpl_head_hdr[source];
+    assign cpl_beat[source].data = cpl_body[source].data;
+    assign cpl_beat[source].sop = cpl_sop[source];
+    assign cpl_beat[source].eop = cpl_eop[source];
+    assign cpl_beat[source].dw_count = cpl_body[source].dw_count;
 
     /* verilator lint_off PINCONNECTEMPTY */
     tcl_fifo #(
@@ -385,14 +430,18 @@ module tcl_p2p_router
     );
     /* verilator lint_on PINCONNECTEMPTY */
 
-    // Posted: a TLP is dropped whole when bad, disabled or bound for a contained port
+    // Posted: a TLP is dropped whole when bad, disabled or fenced at its first beat
+    // Containment fences a first beat without taking back its egress request. It masks only the
+    // grant, which keeps the flag off the arbiters, and the source drops the beat in that cycle.
     logic [PortBits-1:0] posted_target;
 
-    assign posted_target = posted_head[source].target;
-    assign posted_drop[source] = posted_head[source].beat.sop ?
-        (posted_head_bad[source] || contained_i[source] || contained_i[posted_target] ||
-         !enable[source][posted_target] || 32'(posted_target) == source) :
-        posted_drop_q[source];
+    assign posted_target = posted_head_target[source];
+    assign posted_refused[source] = posted_sop[source] ?
+        (posted_head_bad[source] || !enable[source][posted_target] ||
+         32'(posted_target) == source) : posted_drop_q[source];
+    assign posted_fenced[source] = posted_sop[source] &&
+        (contained_i[source] || contained_i[posted_target]);
+    assign posted_drop[source] = posted_refused[source] || posted_fenced[source];
 
     always_comb begin
       posted_pop[source] = posted_head_valid[source] && posted_drop[source];
@@ -401,12 +450,12 @@ module tcl_p2p_router
       end
     end
 
-    assign posted_retire_o[source] = posted_pop[source] && posted_head[source].beat.sop;
+    assign posted_retire_o[source] = posted_pop[source] && posted_sop[source];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         posted_drop_q[source] <= 1'b0;
-      end else if (posted_pop[source] && posted_head[source].beat.sop) begin
+      end else if (posted_pop[source] && posted_sop[source]) begin
         posted_drop_q[source] <= posted_drop[source];
       end
     end
@@ -444,7 +493,7 @@ module tcl_p2p_router
     logic         [    CplDwBits-1:0] used_dws;
     logic                             cpl_decided;
 
-    assign cpl_hdr = cpl_head[source].beat.hdr;
+    assign cpl_hdr = cpl_head_hdr[source];
 
     always_comb begin
       for (int unsigned port = 0; port < Ports; port++) begin
@@ -468,7 +517,7 @@ module tcl_p2p_router
 
     always_comb begin
       for (int unsigned port = 0; port < Ports; port++) begin
-        lookup_valid[port][source] = cpl_head_valid[source] && cpl_head[source].beat.sop &&
+        lookup_valid[port][source] = cpl_head_valid[source] && cpl_sop[source] &&
             cpl_route_hit[source] && 32'(cpl_route[source]) == port;
       end
     end
@@ -498,7 +547,7 @@ module tcl_p2p_router
         look_dws_q <= '0;
         look_tlps_q <= '0;
       end else begin
-        looked_q <= cpl_head_valid[source] && cpl_head[source].beat.sop && !cpl_pop[source];
+        looked_q <= cpl_head_valid[source] && cpl_sop[source] && !cpl_pop[source];
         look_hit_q <= cpl_route_hit[source] && lookup_hit[cpl_route[source]][source];
         route_hit_q <= cpl_route_hit[source];
         look_index_q <= lookup_index[cpl_route[source]][source];
@@ -535,13 +584,15 @@ module tcl_p2p_router
     assign source_tlps[source] = look_tlps_q - 1'b1;
     assign source_index[source] = look_index_q;
 
-    // A first beat waits at the head for its lookup, unless it is dropped anyway
-    assign cpl_decided = !cpl_head[source].beat.sop || looked_q || cpl_head_bad[source] ||
+    // A first beat waits at the head for its lookup, unless it is dropped anyway. Containment
+    // fences it as it fences a posted write.
+    assign cpl_decided = !cpl_sop[source] || looked_q || cpl_head_bad[source] ||
         contained_i[source];
-    assign cpl_drop[source] = cpl_head[source].beat.sop ?
-        (cpl_head_bad[source] || contained_i[source] || !cpl_check_ok[source] ||
-         contained_i[cpl_route_q[source]]) : cpl_drop_q[source];
-    assign cpl_forward[source] = cpl_head_valid[source] && cpl_decided && !cpl_drop[source];
+    assign cpl_refused[source] = cpl_sop[source] ?
+        (cpl_head_bad[source] || !cpl_check_ok[source]) : cpl_drop_q[source];
+    assign cpl_fenced[source] = cpl_sop[source] &&
+        (contained_i[source] || contained_i[cpl_route_q[source]]);
+    assign cpl_drop[source] = cpl_refused[source] || cpl_fenced[source];
 
     always_comb begin
       cpl_pop[source] = cpl_head_valid[source] && cpl_decided && cpl_drop[source];
@@ -551,7 +602,7 @@ module tcl_p2p_router
     end
 
     assign unexpected_hdr_o[source] = cpl_hdr;
-    assign unexpected_cpl_o[source] = cpl_pop[source] && cpl_head[source].beat.sop &&
+    assign unexpected_cpl_o[source] = cpl_pop[source] && cpl_sop[source] &&
         cpl_drop[source] && !cpl_head_bad[source] && !contained_i[source] &&
         !(route_hit_q && contained_i[cpl_route_q[source]]);
 
@@ -560,10 +611,10 @@ module tcl_p2p_router
         cpl_drop_q[source]  <= 1'b0;
         cpl_route_q[source] <= '0;
       end else begin
-        if (cpl_pop[source] && cpl_head[source].beat.sop) begin
+        if (cpl_pop[source] && cpl_sop[source]) begin
           cpl_drop_q[source] <= cpl_drop[source];
         end
-        if (cpl_head_valid[source] && cpl_head[source].beat.sop) begin
+        if (cpl_head_valid[source] && cpl_sop[source]) begin
           cpl_route_q[source] <= cpl_route[source];
         end
       end
@@ -578,7 +629,7 @@ module tcl_p2p_router
 
     lookup_of_head :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        looked_q |-> cpl_head_valid[source] && cpl_head[source].beat.sop &&
+        looked_q |-> cpl_head_valid[source] && cpl_sop[source] &&
         cpl_hdr == looked_hdr_q);
 `endif
   end
@@ -597,20 +648,26 @@ module tcl_p2p_router
     logic [        CplSources-1:0][SourceWeightBits-1:0] cpl_weight;
     logic                                                cpl_from_answer;
     logic                                                cpl_lock;
+    logic                                                posted_valid;
+    logic                                                posted_fence;
+    logic                                                cpl_valid;
+    logic                                                cpl_fence;
 
     always_comb begin
       for (int unsigned source = 0; source < Ports; source++) begin
-        posted_request[source] = posted_head_valid[source] && !posted_drop[source] &&
-            32'(posted_head[source].target) == egress;
+        posted_request[source] = posted_head_valid[source] && !posted_refused[source] &&
+            32'(posted_head_target[source]) == egress;
         np_request[source] = np_head_valid[source] && np_forward[source] &&
             32'(np_head[source].target) == egress;
-        cpl_request[source] = cpl_forward[source] && 32'(cpl_route_q[source]) == egress;
+        cpl_request[source] = cpl_head_valid[source] && !cpl_refused[source] &&
+            32'(cpl_route_q[source]) == egress;
         cpl_weight[source] = weight[egress][source];
       end
       cpl_request[Ports] = answer_valid[egress];
       cpl_weight[Ports]  = SourceWeightBits'(1);
     end
 
+    // A fenced winner is neither offered nor taken, and its source drops it
     tcl_wrr_arb #(
         .Requesters(Ports),
         .WeightBits(SourceWeightBits)
@@ -619,14 +676,16 @@ module tcl_p2p_router
         .rst_ni  (rst_ni),
         .req_i   (posted_request),
         .weight_i(weight[egress]),
-        .lock_i  (!peer_posted_o[egress].eop),
-        .ready_i (peer_posted_ready_i[egress]),
-        .valid_o (peer_posted_valid_o[egress]),
+        .lock_i  (!posted_eop[posted_index]),
+        .ready_i (peer_posted_ready_i[egress] && !posted_fence),
+        .valid_o (posted_valid),
         .grant_o (posted_grant),
         .index_o (posted_index)
     );
 
-    assign peer_posted_o[egress] = posted_head[posted_index].beat;
+    assign posted_fence = posted_fenced[posted_index];
+    assign peer_posted_valid_o[egress] = posted_valid && !posted_fence;
+    assign peer_posted_o[egress] = posted_beat[posted_index];
 
     tcl_wrr_arb #(
         .Requesters(Ports),
@@ -654,22 +713,25 @@ module tcl_p2p_router
         .req_i   (cpl_request),
         .weight_i(cpl_weight),
         .lock_i  (cpl_lock),
-        .ready_i (peer_cpl_ready_i[egress]),
-        .valid_o (peer_cpl_valid_o[egress]),
+        .ready_i (peer_cpl_ready_i[egress] && !cpl_fence),
+        .valid_o (cpl_valid),
         .grant_o (cpl_grant),
         .index_o (cpl_index)
     );
 
     assign cpl_from_answer = 32'(cpl_index) == Ports;
-    assign peer_cpl_o[egress] = cpl_from_answer ? answer[egress] :
-        cpl_head[PortBits'(cpl_index)].beat;
-    assign cpl_lock = !peer_cpl_o[egress].eop;
+    assign cpl_fence = !cpl_from_answer && cpl_fenced[PortBits'(cpl_index)];
+    assign peer_cpl_valid_o[egress] = cpl_valid && !cpl_fence;
+    assign peer_cpl_o[egress] = cpl_from_answer ? answer[egress] : cpl_beat[PortBits'(cpl_index)];
+    assign cpl_lock = cpl_from_answer ? !answer[egress].eop : !cpl_eop[PortBits'(cpl_index)];
     assign answer_ready[egress] = cpl_grant[Ports] && peer_cpl_ready_i[egress];
 
     for (genvar source = 0; source < Ports; source++) begin : gen_accept
-      assign posted_accept[egress][source] = posted_grant[source] && peer_posted_ready_i[egress];
+      assign posted_accept[egress][source] = posted_grant[source] &&
+          peer_posted_ready_i[egress] && !posted_fenced[source];
       assign np_accept[egress][source] = np_grant[source] && peer_np_ready_i[egress];
-      assign cpl_accept[egress][source] = cpl_grant[source] && peer_cpl_ready_i[egress];
+      assign cpl_accept[egress][source] = cpl_grant[source] && peer_cpl_ready_i[egress] &&
+          !cpl_fenced[source];
     end
 
     // A forwarded completion updates its entry at its first beat
@@ -698,11 +760,21 @@ module tcl_p2p_router
 
     retire_at_first_beat :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        posted_retire_o[port] |-> posted_pop[port] && posted_head[port].beat.sop);
+        posted_retire_o[port] |-> posted_pop[port] && posted_sop[port]);
 
     answer_taken_whole :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         answer_ready[port] |-> answer[port].sop && answer[port].eop);
+
+    no_posted_start_when_contained :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        peer_posted_valid_o[port] && peer_posted_o[port].sop |->
+        !contained_i[port] && !contained_i[gen_egress[port].posted_index]);
+
+    no_cpl_start_when_contained :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        peer_cpl_valid_o[port] && peer_cpl_o[port].sop && !gen_egress[port].cpl_from_answer |->
+        !contained_i[port] && !contained_i[PortBits'(gen_egress[port].cpl_index)]);
 
   end
 `endif

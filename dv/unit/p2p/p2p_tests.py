@@ -163,6 +163,7 @@ class Bench:
         self.timeouts = [0] * PORTS
         self.cycle_count = 0
         self.ticks = [False] * PORTS
+        self.leaks = []
 
     # Stimulus
 
@@ -298,6 +299,8 @@ class Bench:
             for port in range(PORTS):
                 if out_valid >> port & 1 and out_ready >> port & 1:
                     beat = field(out, port, BEAT_BITS)
+                    if name != "np" and beat_fields(beat)[2]:
+                        self.check_fence(name, port, beat)
                     self.assembling[name][port].append(beat)
                     if name == "cpl":
                         self.reserved_dws[port] -= beat_fields(beat)[4]
@@ -332,6 +335,18 @@ class Bench:
             self.retired[port] += retire >> port & 1
             self.unexpected[port] += unexpected >> port & 1
             self.timeouts[port] += timeouts >> port & 1
+
+    def check_fence(self, name, egress, beat):
+        """A first beat taken in this cycle: neither its source nor its egress port is contained."""
+        hdr = Tlp.unpack_header(int_to_hdr(beat_fields(beat)[0]))
+        sender = hdr.requester_id if name == "posted" else hdr.completer_id
+        bus = int(sender) >> 8
+        if bus == 0:
+            # The router's own answer
+            return
+        source = bus // 0x10 - 1
+        if self.model.contained[source] or self.model.contained[egress]:
+            self.leaks.append((self.cycle_count, name, source, egress))
 
     def on_tlp(self, name, egress, beats):
         """A whole TLP left at the egress: it must be the oldest expected of one source."""
@@ -950,6 +965,70 @@ async def containment_source_and_target(dut):
     for beats_out in bench.received["posted"][2]:
         rid = Tlp.unpack_header(int_to_hdr(beat_fields(beats_out[0])[0])).requester_id
         assert int(rid) in (device_id(1), device_id(3))
+
+
+@cocotb.test()
+async def containment_fence_cycles(dut):
+    """Ports are contained and released at random under writes, reads and completions. In no
+    cycle does a first beat of a contained source or to a contained target leave, every write
+    retires, and what leaves is the sent TLPs of each pair in order."""
+    bench = await make_bench(dut, 15)
+    rng = bench.rng
+    bench.strict = False
+    sent = {}
+    completed = [0] * PORTS
+    tags = [0] * PORTS
+    changes = 0
+    for _ in range(4000):
+        for name in ("posted", "np", "cpl"):
+            bench.ready_rate[name] = [rng.choice((0.5, 1.0)) for _ in range(PORTS)]
+        if rng.random() < 0.2:
+            source = rng.randrange(PORTS)
+            target = rng.choice([p for p in range(PORTS) if p != source])
+            tlp = bench.posted_write(source, target, size=rng.choice((4, 64, 128)), expect=False)
+            sent.setdefault((source, target), []).append(tlp_beats(tlp))
+        if rng.random() < 0.05:
+            source = rng.randrange(PORTS)
+            target = rng.choice([p for p in range(PORTS) if p != source])
+            request = bench.read_request(source, target, tag=tags[source] % 256,
+                                         size=rng.choice((4, 64, 256)))
+            tags[source] += 1
+            bench.send("np", source, request, target)
+        # Completions for every read that reached its target, one or more per read
+        for egress in range(PORTS):
+            while completed[egress] < len(bench.received["np"][egress]):
+                beats = bench.received["np"][egress][completed[egress]]
+                request = Tlp.unpack_header(int_to_hdr(beat_fields(beats[0])[0]))
+                for cpl in bench.completions(request, egress):
+                    bench.send("cpl", egress, cpl)
+                completed[egress] += 1
+        if rng.random() < 0.08:
+            port = rng.randrange(PORTS)
+            bench.model.contained[port] = not bench.model.contained[port]
+            changes += 1
+        await bench.cycle()
+    bench.model.contained = [False] * PORTS
+    for _ in range(5000):
+        await bench.cycle()
+        if not any(any(q) for q in bench.inputs.values()) and \
+                not any(any(c is not None for c in v) for v in bench.current.values()):
+            break
+    await bench.run(200)
+    assert changes > 100
+    assert not bench.leaks, f"first beats left across containment: {bench.leaks[:8]}"
+    assert bench.retired == bench.numbered, f"retired {bench.retired} of {bench.numbered}"
+    delivered = 0
+    for egress in range(PORTS):
+        for source in range(PORTS):
+            got = [beats for beats in bench.received["posted"][egress]
+                   if Tlp.unpack_header(int_to_hdr(beat_fields(beats[0])[0])).requester_id
+                   == PcieId.from_int(device_id(source))]
+            want = iter(sent.get((source, egress), []))
+            assert all(any(beats == candidate for candidate in want) for beats in got), \
+                f"writes from {source} to {egress} out of order or changed"
+            delivered += len(got)
+    total = sum(len(tlps) for tlps in sent.values())
+    assert 0 < delivered < total, f"{delivered} of {total} writes delivered"
 
 
 @cocotb.test()
