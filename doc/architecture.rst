@@ -1070,6 +1070,14 @@ they are combined, and the per-kind counts are registered again ahead of the 32-
 adders, so each stage holds one add. The walk's tag multiplexer reads 3 bits from up to 1024
 flops, about ten levels of 2-to-1 multiplexers.
 
+The peer router drops every write and completion of a contained source, or for a contained
+port, whose first beat has not left, and a flag that rises stops such a first beat in that same
+cycle. To keep the flags off the egress arbiters, a first beat requests its egress port whatever
+the flags say. In a cycle where its source or its egress port is contained, its grant is masked,
+nothing is offered, and its source drops the TLP whole. A running egress port loses that cycle,
+at most once for each TLP that a contained source had buffered when containment started, because
+later TLPs of the source are marked bad as they enter and never request.
+
 Budgets
 =======
 

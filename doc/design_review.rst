@@ -742,7 +742,15 @@ would change an answer, a discard or a release in its first cycle.
        enables (-683.3 ps, and by our estimate about -270 ps once the two fixes above remove their
        part).
      - medium
-     - Not fixed in this change. A registered flag would let a write of a source contained in
-       that cycle leave, which the specification forbids, so the fix belongs in the router's
-       request and pop logic. It is a known issue.
-     - ``make synth`` of the default build
+     - A registered flag would let a write of a source contained in that cycle leave, which the
+       specification forbids, so the flag stays direct and leaves the request instead. The
+       first beat of a write or completion whose source or egress port is contained still
+       requests, but it is fenced. It is not offered, the arbiter does not count it as taken,
+       and its source drops it in the same cycle. Each peer buffer now passes only sop, eop and
+       the fields the router decides on through its read buffer, and the wide rest of a beat
+       lands in two registers used in turn, so the pop enables no wide register.
+     - unit ``containment_fence_cycles`` (containment changed at random under traffic, every
+       first beat that leaves checked against the flags of its cycle), assertions
+       ``no_posted_start_when_contained`` and ``no_cpl_start_when_contained``,
+       ``containment_source_and_target``, ``peer_contained_source``. Not yet timed (see
+       Known issues)

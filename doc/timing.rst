@@ -618,8 +618,8 @@ Slacks are before placement, so a net has no wire and no buffer tree yet.
        merge grant of the same valid (313 ps) back into the router's pop, and the pop drives the
        enables of the beat buffer's 1,300 read flops through one unbuffered inverter (1076 ps).
      - The flag now has a flop of its own, and the ordering queues' ready comes from the slice.
-       The drop and pop logic of the router is not changed, so this group is not fixed (see
-       below).
+       In the router the flag no longer enters the egress request, and the pop no longer
+       enables the wide registers of the beat buffer (see Router posted drop below).
    * - ``gen_source.u_np`` to ``tcl_ob_order``
      - -469.5
      - 1,024 / 3,268
@@ -714,11 +714,75 @@ cells.
 Behind the 562.8 ps input delay, the peer inputs now pass at most 187 ps of logic before a flop
 instead of up to 936 ps, so a router output that arrives by 1501 ps keeps 188 ps. On the first
 run's router the non-posted output arrived at 1637 ps and the completion output at 2047 ps, so
-both groups still depend on the router's own timing. The router's posted drop path, the last
-group we could not close here, needs a change in the router. Its drop decision must stay direct
-for a contained source, because the specification drops every TLP of that source whose first
-beat has not left, so the fix is to take the containment flags out of the egress request and
-mask only the grant with them, and to buffer the pop's fan-out into the beat buffer.
+both groups still depend on the router's own timing.
+
+Router posted drop
+~~~~~~~~~~~~~~~~~~
+
+The drop decision must see the containment flag of the same cycle, because the specification
+drops every TLP of a contained source whose first beat has not left, and a registered flag
+would let one leave in the first cycle of containment. The router therefore keeps the flag
+direct but moves it off the long path (DR-57). A first beat at the head of a source buffer
+requests its egress port from flops alone (valid, sop, target, verdict and the pair enable), and
+the flags of the source and the target only mask the winner's valid and accept and add to the
+source's drop. The second half of the old path was the pop's fan-out into the 1,300 flops of the
+buffer's two-entry read buffer. Each peer buffer now passes only sop, eop and the fields that the
+router decides on (the target of a write, the header of a completion) through that read
+buffer, and the wide rest of every beat lands in two registers used in turn, whose enables come
+from flops. The pop then reaches a few pointers, the narrow read buffer and the RAM's read
+enable. The completion sources got the same change, because their drop had the same form.
+
+Across units the flag now starts at the flop in ``tcl_contain``, passes a few gates in the
+router (a 4-to-1 select by the head's target and the winner's index, then the accept and the
+pop) and ends at the pointers of the source buffer, the arbiters' credits, the router's
+``posted_retire`` into the inbound engine's retire counter and ``peer_posted_valid`` into the
+ordering queues' slice count. The path through the ordering queues, from the flag to the
+slice's ready and back into the router's accept, adds the slice's count compare before the same
+few gates.
+
+The router alone at the default sizes was put through the flow's synthesis, before the change
+(commit ``759eed9``) and after it, each in a folder of its own with ``make -C <folder> -f
+$FLOW_HOME/Makefile DESIGN_CONFIG=syn/orfs/config.mk TCL_UNIT=tcl_p2p_router TCL_PORTS=4
+TCL_DATA_BITS=512 TCL_TAGS=256 TCL_BUFFER_KIB=64 TCL_AXI_ID_BITS=8 ABC_AREA=1 NUM_CORES=4
+synth``, then the flow's ``run`` target with ``report_timing.tcl`` and a script that calls
+``find_timing_paths -from -to`` on the ports and buffers named below. The machine had a load
+average of 12 to 30, and Yosys took 1 h 35 min on the first run. In the unit run every input,
+``contained_i`` among them, arrives 562.8 ps into the cycle, where the flag's own flop in
+``tcl_contain`` makes it arrive far earlier in the whole block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Unit run of ``tcl_p2p_router``
+     - Before
+     - After
+   * - Cells, flops and macros
+     - 250,174, 29,161 and 120
+     - not finished
+   * - Worst setup slack and TNS at WC
+     - -649.3 and -2,834,331.6 ps
+     - not finished
+   * - Worst path
+     - ``contained_i[1]`` to ``gen_source[1].u_cpl`` ``read_ptr_q`` (the completion buffer's
+       RAM read pointer, about 40 gates after the input)
+     - not finished
+   * - ``contained_i`` to a posted buffer (``gen_source[1].u_posted`` ``read_ptr_q``)
+     - -529.3
+     - not finished
+   * - ``contained_i`` to ``peer_cpl_o``, ``peer_posted_o`` and ``posted_retire_o``
+     - -517.8, -357.0 and -268.5
+     - not finished
+   * - ``contained_i`` to ``peer_posted_valid_o`` and ``peer_cpl_valid_o``
+     - -21.1 and +22.4
+     - not finished
+   * - ``peer_posted_ready_i`` and ``peer_cpl_ready_i`` to their first flop
+     - +199.4 and +33.8
+     - not finished
+
+Of the 400 worst endpoints before the change, every one starts at ``contained_i``, and 388 of
+them are bits of ``peer_cpl_o``. The run after the change had not finished ABC's mapping when
+this was written, so the fix is not yet timed, and the group stays a known issue until it is.
 
 Paths found on the earlier RTL
 ------------------------------
@@ -910,14 +974,14 @@ range (one port, 256-bit data, 32 tags, 8 KiB and 4-bit IDs).
      - smallest
    * - ``p2p_router``
      - ``tcl_p2p_router``
-     - not measured
+     - 250,174 (120), commit ``759eed9``
      - smallest
 
 The cell counts come from the flow's synthesis report (``synth_stat.txt``) of each unit at the
 default sizes. The host front end's synthesis at the default sizes was stopped in ABC after
-35 minutes and the router's was not started, so both are set to the smallest sizes without a
-count. Each carries the 512-bit paths of all four ports, more than the ordering queues carry
-for one. The credit manager, admission control, the inbound completer and the reset
+35 minutes, so it is set to the smallest sizes without a count. The router's count comes from
+the cell count of ``report_timing.tcl`` after its unit synthesis (see Router posted drop). Both
+carry the 512-bit paths of all four ports, more than the ordering queues carry for one. The credit manager, admission control, the inbound completer and the reset
 synchronizer are small and belong to no unit, so they are not laid out.
 
 Layout tops

@@ -221,8 +221,8 @@ tests live in ``dv/unit`` and ``dv/common``.
        ones included), ``requester_contained``, ``table_full``, ``table_target_dies``,
        ``tag_reuse_after_timeout``,
        ``bad_last_beat``, ``completer_error_status``, ``disabled_pairs``,
-       ``containment_source_and_target``, ``reset_in_traffic``, ``register_block``,
-       ``random_traffic`` on four-port builds of 512 and 256 bits
+       ``containment_source_and_target``, ``containment_fence_cycles``, ``reset_in_traffic``,
+       ``register_block``, ``random_traffic`` on four-port builds of 512 and 256 bits
      - written, passing
    * - Message and interrupt unit (``dv/unit/msg``)
      - ``intx_aggregation``, ``record_backpressure``, ``intx_held_stream``,
@@ -263,7 +263,10 @@ answers every forwarded read with completions cut at random RCB boundaries, and 
 ordering queues, including the completion line reservation. Its model decodes the windows,
 expects every TLP unchanged and in order per source and egress pair, computes the worst-case
 lines of each read, and builds the answers for failed reads with cocotbext-pcie's ``Tlp``
-class. A completion beat sent without a reserved line fails the test. In
+class. A completion beat sent without a reserved line fails the test, and so does a first beat
+of a write or a forwarded completion that leaves in a cycle in which its source or its egress
+port is contained. ``containment_fence_cycles`` contains and releases ports at random under
+writes, reads and completions for 4,000 cycles to reach that rule in every cycle. In
 ``congested_egress_weights`` two sources send 32-byte writes to a port that takes a beat in
 half of the cycles, and over 600 cycles the second source got 150 of 301 TLPs with weights 1:1
 and 262 of 300 with weights 1:7, against shares of 0.5 and 0.875 from the weights (the test
@@ -2392,8 +2395,8 @@ Known issues
        registered, gave -1098.9 ps. The worst groups start at a port's containment state and
        end in the router's posted sources, the ordering queues and the counters, and one runs
        inside the reassembly engine (see the timing chapter). The fixes made since in the
-       containment flag, the counters and the ordering queues' inputs were timed unit by unit
-       only, and the router's posted drop path is not fixed. The min build meets 1876 ps with
+       containment flag, the counters, the ordering queues' inputs and the router's posted drop
+       (DR-57) were timed unit by unit only. The min build meets 1876 ps with
        61.2 ps to spare (older RTL, speed script)
    * - Flop stores of whole beats
      - After generic synthesis (``make synth-size``) one default port holds 53,864 flops and
@@ -2525,11 +2528,13 @@ Known issues
        router has at least 915.4 ps to spare, and in the default build at least 452.0 ps
        (``make synth``, commit ``56b3b29``)
    * - Timing of the router's posted drop in the default build
-     - A port's containment flag decides the router's drop of a buffered peer write, its egress
-       request, grant and pop in one cycle, and the pop enables 1,300 read-buffer flops. The
-       first ``make synth`` of the default build had -683.3 ps on that path, and by our estimate
-       the fixes in the ordering queues and the containment flag take about 400 ps of it away.
-       The rest needs a change in the router (see DR-57 in the Design review)
+     - The first ``make synth`` of the default build had -683.3 ps from a port's containment flag
+       into the router's posted buffers, and ``56b3b29`` had -732.2 ps. The router now keeps the
+       flag out of its egress requests and its pop out of the wide buffer registers (DR-57 in the
+       Design review). That change has not been timed yet. The router's unit synthesis
+       (``TCL_UNIT=tcl_p2p_router``, see the timing chapter) gave -649.3 ps before it, from
+       ``contained_i`` into a completion buffer's read pointer, but the run after it had not
+       finished, and ``make synth`` of the default build has not been run on it
    * - Mutants ``m40`` and ``m14``
      - Waived, see Mutants. Both are equivalent faults whose eqy proofs do not finish, and two
        is the limit
