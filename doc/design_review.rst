@@ -752,5 +752,6 @@ would change an answer, a discard or a release in its first cycle.
      - unit ``containment_fence_cycles`` (containment changed at random under traffic, every
        first beat that leaves checked against the flags of its cycle), assertions
        ``no_posted_start_when_contained`` and ``no_cpl_start_when_contained``,
-       ``containment_source_and_target``, ``peer_contained_source``. Not yet timed (see
-       Known issues)
+       ``containment_source_and_target``, ``peer_contained_source``, unit run of
+       ``tcl_p2p_router`` (the flag's worst path from -649.3 to -223.2 ps, the router's own
+       worst path -499.0 ps and listed in Known issues)

@@ -759,30 +759,43 @@ average of 12 to 30, and Yosys took 1 h 35 min on the first run. In the unit run
      - After
    * - Cells, flops and macros
      - 250,174, 29,161 and 120
-     - not finished
+     - 258,694, 29,161 and 120
    * - Worst setup slack and TNS at WC
      - -649.3 and -2,834,331.6 ps
-     - not finished
+     - -499.0 and -1,210,599.5 ps
    * - Worst path
      - ``contained_i[1]`` to ``gen_source[1].u_cpl`` ``read_ptr_q`` (the completion buffer's
        RAM read pointer, about 40 gates after the input)
-     - not finished
-   * - ``contained_i`` to a posted buffer (``gen_source[1].u_posted`` ``read_ptr_q``)
-     - -529.3
-     - not finished
-   * - ``contained_i`` to ``peer_cpl_o``, ``peer_posted_o`` and ``posted_retire_o``
-     - -517.8, -357.0 and -268.5
-     - not finished
-   * - ``contained_i`` to ``peer_posted_valid_o`` and ``peer_cpl_valid_o``
+     - ``gen_source[3].u_posted`` ``u_verdicts`` ``read_ptr_q`` to the same buffer's
+       ``stored_q`` (register to register, the head's verdict through request, arbitration
+       and pop into the RAM fetch)
+   * - Worst path from ``contained_i``
+     - -649.3 (into a completion buffer), -529.3 into a posted buffer
+     - -223.2 (into ``gen_source[1].u_posted`` ``stored_q``)
+   * - Worst path to ``peer_cpl_o``, ``peer_posted_o`` and ``posted_retire_o``
+     - -517.8, -357.0 and -268.5, each from ``contained_i``
+     - -298.0, +70.4 and +101.9, each from a buffer's flops
+   * - Worst path to ``peer_posted_valid_o`` and ``peer_cpl_valid_o``
      - -21.1 and +22.4
-     - not finished
+     - +226.0 and +48.0
    * - ``peer_posted_ready_i`` and ``peer_cpl_ready_i`` to their first flop
      - +199.4 and +33.8
-     - not finished
+     - -82.2 and +69.8
 
 Of the 400 worst endpoints before the change, every one starts at ``contained_i``, and 388 of
-them are bits of ``peer_cpl_o``. The run after the change had not finished ABC's mapping when
-this was written, so the fix is not yet timed, and the group stays a known issue until it is.
+them are bits of ``peer_cpl_o``. After the change the flag's worst path has 426 ps more, and it
+is no longer among the worst. In the whole block the flag starts at its flop in ``tcl_contain``
+rather than 562.8 ps into the cycle, so by our estimate that path keeps a few hundred
+picoseconds there, before wires.
+
+The router still misses the period on its own. Its worst path now runs between the flops of a
+posted buffer, from the verdict FIFO's read pointer through the head's verdict, the egress
+request and its arbitration, the accept and the pop, into the read buffer's fetch and the count
+of words left in the RAM (-499.0 ps). ``peer_posted_ready_i`` reaches the same fetch through the
+accept (-82.2 ps behind its 562.8 ps input delay). Taking the pop out of the fetch, with a third
+output register so that reads still run at one per cycle, and holding the head's verdict in a
+flop would, by our reading of the path, shorten both. That is not done, so the group stays a
+known issue.
 
 Paths found on the earlier RTL
 ------------------------------

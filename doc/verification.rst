@@ -2531,10 +2531,11 @@ Known issues
      - The first ``make synth`` of the default build had -683.3 ps from a port's containment flag
        into the router's posted buffers, and ``56b3b29`` had -732.2 ps. The router now keeps the
        flag out of its egress requests and its pop out of the wide buffer registers (DR-57 in the
-       Design review). That change has not been timed yet. The router's unit synthesis
-       (``TCL_UNIT=tcl_p2p_router``, see the timing chapter) gave -649.3 ps before it, from
-       ``contained_i`` into a completion buffer's read pointer, but the run after it had not
-       finished, and ``make synth`` of the default build has not been run on it
+       Design review). In the router's unit synthesis (``TCL_UNIT=tcl_p2p_router``, see the
+       timing chapter) the worst path from ``contained_i`` went from -649.3 to -223.2 ps behind
+       the unit's 562.8 ps input delay, but the router's worst path is now -499.0 ps, from a
+       posted buffer's verdict through arbitration and pop into the RAM fetch, with no
+       containment on it. ``make synth`` of the default build has not been run on the change
    * - Mutants ``m40`` and ``m14``
      - Waived, see Mutants. Both are equivalent faults whose eqy proofs do not finish, and two
        is the limit
