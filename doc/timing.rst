@@ -769,6 +769,9 @@ average of 12 to 30, and Yosys took 1 h 35 min on the first run. In the unit run
      - ``gen_source[3].u_posted`` ``u_verdicts`` ``read_ptr_q`` to the same buffer's
        ``stored_q`` (register to register, the head's verdict through request, arbitration
        and pop into the RAM fetch)
+   * - Worst register-to-register path
+     - -438.1 (``gen_source[1].u_cpl`` head register to its ``read_ptr_q``)
+     - -499.0 (the worst path above)
    * - Worst path from ``contained_i``
      - -649.3 (into a completion buffer), -529.3 into a posted buffer
      - -223.2 (into ``gen_source[1].u_posted`` ``stored_q``)
@@ -788,7 +791,8 @@ is no longer among the worst. In the whole block the flag starts at its flop in 
 rather than 562.8 ps into the cycle, so by our estimate that path keeps a few hundred
 picoseconds there, before wires.
 
-The router still misses the period on its own. Its worst path now runs between the flops of a
+The router still misses the period on its own, and its worst path between flops is 61 ps worse
+than before the change, which we have not traced. That path now runs between the flops of a
 posted buffer, from the verdict FIFO's read pointer through the head's verdict, the egress
 request and its arbitration, the accept and the pop, into the read buffer's fetch and the count
 of words left in the RAM (-499.0 ps). ``peer_posted_ready_i`` reaches the same fetch through the

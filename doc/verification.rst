@@ -2535,7 +2535,7 @@ Known issues
        timing chapter) the worst path from ``contained_i`` went from -649.3 to -223.2 ps behind
        the unit's 562.8 ps input delay, but the router's worst path is now -499.0 ps, from a
        posted buffer's verdict through arbitration and pop into the RAM fetch, with no
-       containment on it. ``make synth`` of the default build has not been run on the change
+       containment on it, where its worst path between flops had been -438.1 ps before. ``make synth`` of the default build has not been run on the change
    * - Mutants ``m40`` and ``m14``
      - Waived, see Mutants. Both are equivalent faults whose eqy proofs do not finish, and two
        is the limit
