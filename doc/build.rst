@@ -212,7 +212,14 @@ with its tests in it, and nothing else needs to be registered.
 Verilator can show a clock edge at time zero, from the random start values
 of the top-level inputs, before the testbench has driven reset. Testbench
 tops therefore instantiate ``tcl_tb_assert_gate`` (``dv/common``), which keeps
-concurrent assertions off until the first clock edge in reset.
+concurrent assertions off until just after the first clock edge in reset
+that comes after time zero. Edges at time zero do not count, because
+Verilator gives each module's copy of a port its own random start value, so
+one process can see such an edge while another does not. A reset that is low
+from time zero has no fall, so the asynchronously reset flops keep their
+random start value up to that first clock edge, and the checks of the edge
+itself would still sample it. A bench that releases reset before any clock
+edge in reset stops with an error, because its assertions would never be on.
 
 Runs longer than CI can afford are marked ``@pytest.mark.regress``, which
 ``make test`` leaves out and ``make regress`` runs. A test that fails and stays

@@ -264,7 +264,10 @@ throughput.
 
 ``tcl_reset_sync`` asserts its output at once when ``rst_ni`` falls and
 releases it ``Stages`` clock edges after ``rst_ni`` rises. It is the only
-place where an asynchronous input meets the clock.
+place where an asynchronous input meets the clock. A reset that is low from
+power-up has no fall. The flops are held clear by the reset level in silicon,
+but a simulation shows their random start value on the output until the first
+clock edge in reset.
 
 ``tcl_lzc`` counts leading zeros, or trailing zeros with ``Trailing`` set
 (the index of the lowest set bit, as a priority encoder). ``empty_o`` flags

@@ -21,9 +21,10 @@ Environment
    * - Simulator
      - Verilator 5.052 with assertions on, ``--x-assign unique``, ``--x-initial unique`` and
        random initial state from the seed (``+verilator+rand+reset+2``). Every bench holds
-       concurrent assertions off until the first clock edge with reset low
-       (``tcl_tb_assert_gate``), because the random start values of the inputs can make a
-       clock edge at time 0 while the state is still random
+       concurrent assertions off until just after the first clock edge with reset low
+       after time 0 (``tcl_tb_assert_gate``), because the random start values of the inputs
+       can make a clock edge at time 0 while the state is still random, and a reset that
+       is low from time 0 reaches the flops only at that edge
    * - Test framework
      - cocotb 2.1 under pytest, one Verilator build per configuration and fixed seeds, with the
        package versions pinned in ``dv/requirements.txt``
@@ -1267,8 +1268,8 @@ issues (``TCL_SEED`` set, every test, six or seven workers) on a clean clone of 
      - none
    * - 7
      - 419 passed, 3 failed, 2 expected failures, 12 minutes
-     - ``test_tcl_misc`` on both builds (``reset_sync``) and ``posted_mixed_reads``, see the
-       known issues
+     - ``test_tcl_misc`` on both builds (``reset_sync``), a testbench fault fixed since, and
+       ``posted_mixed_reads``, see the known issues
    * - 11
      - 421 passed, 1 failed, 2 expected failures, 11.5 minutes
      - ``contain_repeat_random``, see the known issues
@@ -2506,10 +2507,6 @@ Known issues
        the check repeats every cycle after. Not traced, so it is not known whether the write
        was one that containment discards, which a read need not wait for, or a read passed a
        live write. Passes on seeds 1 and 7
-   * - ``test_tcl_misc`` (``reset_sync``) on seed 7
-     - ``follows_assertion`` of ``tcl_reset_sync`` fails at 3131 ns on both builds (two and
-       three stages). The test's stimulus has a fixed seed, so only Verilator's random initial
-       state differs from seeds 1 and 11, where it passes. Not traced
    * - Top-level tests on other seeds
      - The tests run on seed 1 in CI, and the wider runs on seeds 7 and 11 are listed under
        Top-level tests. ``link_disable_o`` high before the first clock edge and an assertion on

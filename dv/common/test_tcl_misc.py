@@ -42,6 +42,74 @@ def interesting_values(rng):
         yield value
 
 
+async def clock_edge(dut):
+    """One rising edge in the middle of a 2 ns cycle, then the output once it has settled."""
+    await Timer(500, unit="ps")
+    dut.clk_i.value = 1
+    await ReadOnly()
+    output = int(dut.rst_no.value)
+    await Timer(1, unit="ns")
+    dut.clk_i.value = 0
+    await Timer(500, unit="ps")
+    return output
+
+
+async def fall(dut):
+    """Drop rst_ni between edges and return the output 1 ps later."""
+    dut.rst_ni.value = 0
+    await Timer(1, unit="ps")
+    await ReadOnly()
+    output = int(dut.rst_no.value)
+    await Timer(1, unit="ps")
+    return output
+
+
+@cocotb.test()
+async def reset_sync(dut):
+    """A fall of rst_ni clears the output at once, a rise takes Stages edges."""
+    stages = int(dut.Stages.value)
+    rng = random.Random(72)
+
+    # Power-up with rst_ni low. The flops may see no fall, and then they keep
+    # their random start value until the first clock edge clears them.
+    dut.bits_i.value = 0
+    dut.clk_i.value = 0
+    dut.rst_ni.value = 0
+    await Timer(1, unit="ns")
+    await ReadOnly()
+    dut._log.info("output %s before the first clock edge", dut.rst_no.value)
+    await Timer(1, unit="ns")
+    for _ in range(3):
+        assert await clock_edge(dut) == 0, "output high in reset after a clock edge"
+
+    # A fall clears every state of the chain, the unreachable ones included
+    for state in range(1 << stages):
+        dut.rst_ni.value = 1
+        for _ in range(stages):
+            await clock_edge(dut)
+        dut.u_reset_sync.sync_q.value = state
+        await Timer(1, unit="ns")
+        assert await fall(dut) == 0, f"fall from state {state:#x} waited for a clock"
+        assert await clock_edge(dut) == 0, "output high in reset"
+
+    # Each round asserts after a different number of release edges, so the
+    # fall also meets every state the chain passes through
+    for round_number in range(20):
+        if round_number < 2 * (stages + 3):
+            hold = round_number % (stages + 3)
+        else:
+            hold = rng.randrange(stages + 3)
+        dut.rst_ni.value = 1
+        for edges in range(1, hold + 1):
+            released = await clock_edge(dut)
+            assert released == (edges >= stages), \
+                f"output {released} after {edges} release edges of {stages} stages"
+        await Timer(rng.choice([300, 500, 700]), unit="ps")
+        assert await fall(dut) == 0, f"fall after {hold} release edges waited for a clock"
+        for _ in range(rng.randrange(1, 3)):
+            assert await clock_edge(dut) == 0, "output high in reset"
+
+
 @cocotb.test()
 async def counts(dut):
     rng = random.Random(71)
@@ -64,42 +132,6 @@ async def counts(dut):
             assert trailing == trailing_zeros(part, bits), f"trailing {bits} of {part:#x}"
             empty = int(dut.empty_o.value) >> (4 + index) & 1
             assert empty == (part == 0), f"trailing empty {bits} of {part:#x}"
-
-
-@cocotb.test()
-async def reset_sync(dut):
-    """Assertion reaches the output without a clock, release takes Stages edges."""
-    stages = int(dut.Stages.value)
-    rng = random.Random(72)
-    dut.bits_i.value = 0
-    dut.rst_ni.value = 0
-    await Timer(1, unit="ns")
-    cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
-    for _ in range(3):
-        await RisingEdge(dut.clk_i)
-    for _ in range(20):
-        # Release away from the clock edge, count the edges until the output rises
-        await FallingEdge(dut.clk_i)
-        dut.rst_ni.value = 1
-        edges = 0
-        while True:
-            await RisingEdge(dut.clk_i)
-            edges += 1
-            await ReadOnly()
-            if int(dut.rst_no.value):
-                break
-            assert edges <= stages, "output not released"
-        assert edges == stages, f"released after {edges} edges"
-        # Assert between edges; the output must drop at once
-        for _ in range(rng.randrange(1, 5)):
-            await RisingEdge(dut.clk_i)
-        await Timer(rng.choice([300, 500, 700]), unit="ps")
-        dut.rst_ni.value = 0
-        await Timer(1, unit="ps")
-        await ReadOnly()
-        assert int(dut.rst_no.value) == 0, "assertion waited for a clock"
-        for _ in range(rng.randrange(0, 3)):
-            await RisingEdge(dut.clk_i)
 
 
 @pytest.mark.parametrize("stages", [2, 3])
