@@ -141,7 +141,8 @@ as X. ``syn/gate/cocotb_gate.py`` runs the smoke test unchanged. Beside it, the 
 again once that edge has settled, that every valid and ready, ``link_disable_o``,
 ``apb_pready``, ``irq_valid_o`` and every field of ``fc_release_o`` are 0 or 1. The target
 fails on any failure of the test, on a missing netlist or cell model, on a port whose width
-differs from the netlist's, and when no test ran.
+differs from the netlist's, and when no test ran. The timing chapter gives its last result and
+run time.
 
 Lint waivers
 ------------

@@ -106,8 +106,10 @@ shared with simulations (load average 12 to 25, 8 cores): first from commit ``da
 registered completion lookup and nothing else that changes timing. A third run from ``da829cd``
 with the speed script finished Yosys after 2 hours 11 minutes (of which about 55 minutes on the
 host front end alone) with 1,779,495 cells, but the kernel stopped its timing report for lack of
-memory, so there is no slack from the speed script to compare. The min build's figures are
-older: they come from commit ``cea995d`` with the speed script.
+memory, so there is no slack from the speed script to compare. The min build was synthesized
+with ``make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32 TCL_BUFFER_KIB=8
+TCL_AXI_ID_BITS=4`` and the area script from commit ``759eed9``, on the same shared machine
+(load average about 20), as the first step of ``make gate``.
 
 .. list-table::
    :header-rows: 1
@@ -116,23 +118,23 @@ older: they come from commit ``cea995d`` with the speed script.
    * - Result
      - Default build, ``56b3b29`` (``make synth``)
      - Default build, ``da829cd`` (``make synth``)
-     - Min build (``make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32 TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4``)
+     - Min build, ``759eed9`` (``make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32 TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4``)
    * - Standard cells
      - 1,800,015
      - 1,700,912
-     - 286,847
+     - 353,193
    * - Flops
      - 294,725
      - not counted by that run's report
-     - 50,429
+     - 65,932
    * - Macros
      - 692
      - 692
-     - 118
+     - 131
    * - Worst setup slack at WC
      - -732.2 ps
      - -1098.9 ps
-     - +61.2 ps
+     - +252.9 ps
    * - WNS and TNS at WC
      - -732.2 and -1,162,594 ps
      - -1098.9 and -4,574,083 ps
@@ -140,15 +142,15 @@ older: they come from commit ``cea995d`` with the speed script.
    * - Endpoints below 0 and below 188 ps
      - not counted
      - 17,930 and 26,920
-     - not counted
+     - 0 and 0
    * - Yosys run time (canonicalize and synthesis)
      - 4 min and 36 min
      - 22 s and 1 h 9 min
-     - 17 s and 25 min 48 s, of which 16 min 33 s in ABC
+     - 9 s and 29 min 6 s, of which 7 min 39 s in ABC
    * - Peak memory of Yosys
      - 4.7 GB
      - 2.2 GB
-     - 0.7 GB
+     - 1.0 GB
 
 The default build misses 533 MHz before placement. On the first run the failing endpoints fall
 into the groups below, by the kept modules of their start and end points, worst first.
@@ -274,8 +276,9 @@ RAM macros
 
 Every RAM wrapper of the default build becomes the macros below. The list comes from the
 generic synthesis netlist of ``make synth-size`` (``build/size/<variant>_macros.txt``), which
-elaborates the same RAM wrappers as the flow. The flow's netlist of the min build has 118
-macros from the same wrappers at its smaller sizes (16 ``fakeram7_128x64`` for the cells). The
+elaborates the same RAM wrappers as the flow. The flow's netlist of the min build (commit
+``759eed9``) has 131 macros from the same wrappers at its smaller sizes (16 ``fakeram7_128x64``
+for the cells, 73 ``fakeregfile_128x64`` and 42 ``fakeregfile_32x46``). The
 counts are per port, except for the peer router, which exists once. They agree with the RAM
 table of the architecture chapter.
 
@@ -476,50 +479,52 @@ group below on the current RTL, as ``tcl_path`` lines in ``tcl_paths_synth.log``
 
    * - Path
      - Group
-     - Min build
+     - Min build (``759eed9``)
      - Default build (``56b3b29``)
    * - APB decode into the counter clears (from ``apb_*`` to ``tcl_regs`` ``counter_q``)
      - ``apb_to_counters``
-     - +377.3
+     - +457.5
      - +324.6
    * - Any path into the counters
      - ``counter_clears``
-     - +73.1
+     - +457.5
      - -449.4
    * - Reassembly ready-FIFO pick (from ``tcl_reasm_order``)
      - ``ready_fifo_pick``
-     - +528.7 (see below)
+     - +659.2
      - +441.5 on the RTL before the change
    * - ``s_axi_rready`` into the per-ID counts of ``tcl_id_target``
      - ``rready_to_id_counts``
-     - +895.4
+     - +873.8
      - +753.2
    * - Any path into the per-ID counts
      - ``id_count_tables``
-     - +807.1
+     - +837.2
      - +374.8
    * - ``rx_ready_o``
      - ``rx_ready``
-     - +1069.7
+     - +1060.1
      - +1048.1
    * - Barrier compare at a queue head (from the ordering queues' FIFO heads)
      - ``queue_head_barrier``
-     - +597.9
+     - +698.4
      - +419.1
    * - Peer decode (from the receive parser through the peer router)
      - ``peer_decode``
-     - +915.4
+     - +737.2
      - +452.0
 
 Each group gives the worst path among all paths that match it, so the path named in the first
-column has at least that slack. In the min build the worst path from the queue heads ends in
-the completion reservation count of the ordering queues, and the worst path from the receive
-parser through the router runs from its peer FIFO into the router's beat FIFO, not through the
-window decode. ``rx_ready_o`` now comes straight from a flop (1069.7 ps is the output delay budget left after
-the clock-to-output of that flop). The APB address still reaches the counters, through the
-port's register decode and back into ``tcl_regs``, but with 377.3 ps to spare in the min build.
-The worst paths into the counters and into the per-ID counts start at the containment state of
-a port, like the worst path of the build.
+column has at least that slack. In the min build the worst path from the queue heads runs from
+the output buffer of a completion queue's FIFO into the bank select of the same FIFO's RAM
+read, and the worst path from the receive parser through the router runs from its peer FIFO
+into the router's verdict count, not through the window decode. ``rx_ready_o`` comes straight
+from a flop (1060.1 ps is the output delay budget left after the clock-to-output of that flop).
+The APB address still reaches the counters, through the port's register decode and back into
+``tcl_regs``, with 457.5 ps to spare in the min build, and this is also the worst path into the
+counters. The worst path into the per-ID counts starts at the read output of the reassembly
+sequencer. The worst path of the whole min build (+252.9 ps) runs inside the peer read table,
+from an entry's state into its owed counts.
 
 The per-ID chains now pick at the pop and read the successor and ID RAMs at the tag that the
 ready FIFO will show next, so the FIFO's next output is also a RAM read address. We ran ``make
@@ -560,7 +565,8 @@ and done lookups become 256-way, so we expect that path to keep a few hundred pi
 the default build has not been timed. The pop itself passes only the final select of the FIFO's
 next state, and its paths did not get longer. The worst path of both builds runs from a port's
 containment state into the counters, through none of the changed logic, so its difference comes
-from synthesis.
+from synthesis. These two runs are older than commit ``759eed9``, whose figures are in the
+tables above.
 
 First run of the default build
 ------------------------------
@@ -834,6 +840,34 @@ Hold on the synthesized netlist shows two paths from ports with a minimum input 
 0, ``link_up_i`` into ``tcl_fc_manager`` (-18.9 ps) and ``tx_ready_i`` into
 ``tcl_tx_arb`` (-7.5 ps). The flow's hold repair buffers such paths, and they
 need no RTL change.
+
+Gate-level check
+----------------
+
+``make gate`` takes the min build's netlist from ``make synth`` and runs the top-level
+``smoke`` test on it in Icarus Verilog, with every flop and RAM starting at X (the build chapter
+describes the bench). Beside the test's own checks, it samples every valid and ready,
+``link_disable_o``, ``apb_pready``, ``irq_valid_o`` and every field of ``fc_release_o`` at the
+first clock edge after reset ends, and again once that edge has settled, and fails on any bit
+that is not 0 or 1. The simulation has no delays, because Icarus does not support the edge paths
+in the specify blocks of the flip-flop models, so it checks function and start from X, not
+timing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Result
+     - Min build, ``759eed9`` (``make gate``)
+   * - Netlist
+     - The one in the synthesis results above (353,193 cells, 131 macros)
+   * - ``smoke``
+     - Passed, 1,417 ns of simulated time
+   * - Control outputs after reset
+     - All 0 or 1 at the first clock edge and after it settled
+   * - Run time on the loaded machine
+     - 1 h 13 min in all: 43 min of synthesis and timing reports, 6 min of Icarus compile and
+       24 min of simulation
 
 What was not run
 ----------------

@@ -2395,15 +2395,15 @@ Known issues
        inside the reassembly engine (see the timing chapter). The fixes made since in the
        containment flag, the counters and the ordering queues' inputs were timed unit by unit
        only, and the router's posted drop path is not fixed. The min build meets 1876 ps with
-       61.2 ps to spare (older RTL, speed script)
+       252.9 ps to spare before placement (``make synth``, commit ``759eed9``, area script)
    * - Flop stores of whole beats
      - After generic synthesis (``make synth-size``) one default port holds 53,864 flops and
        the shared units 43,511, mostly 512-bit beats in skid buffers, FIFO read buffers, FIFOs
        under the 4096-bit RAM limit and realigners (see the timing chapter). None could move
        into a RAM without adding cycles, so none has moved
    * - Gate-level check on larger builds
-     - ``make gate`` simulates the netlist of the min build only. The default build's netlist
-       has not been simulated
+     - ``make gate`` simulates the netlist of the min build only, which passes (commit
+       ``759eed9``). The default build's netlist has not been simulated
    * - ``make pnr``
      - Not run to the end. The message unit, the error log and the DMA master pass (``make pnr
        UNIT=msg_unit``, ``err_log`` and ``dma_master``, worst hold +18.3, +7.3 and +6.9 ps), on
@@ -2519,8 +2519,8 @@ Known issues
    * - Timing of the peer decode
      - The router's window decode result reaches the inbound engine's inputs through logic in
        the receive parser. In the min build every path from the receive parser through the
-       router has at least 915.4 ps to spare, and in the default build at least 452.0 ps
-       (``make synth``, commit ``56b3b29``)
+       router has at least 737.2 ps to spare (``make synth``, commit ``759eed9``), and in the
+       default build at least 452.0 ps (``make synth``, commit ``56b3b29``)
    * - Timing of the router's posted drop in the default build
      - A port's containment flag decides the router's drop of a buffered peer write, its egress
        request, grant and pop in one cycle, and the pop enables 1,300 read-buffer flops. The

@@ -82,19 +82,18 @@ Measured on the default build by the make targets named in the table. The R figu
 
 Synthesis through the OpenROAD flow on ASAP7 at 533 MHz, before placement. The default build
 misses the clock, and the paths that fail are listed in the timing chapter of the
-specification. The RTL after `56b3b29` changes several of them and has not been synthesized
-as a whole.
+specification. The RTL after `56b3b29` changes several of them, and the default build has not
+been synthesized again since.
 
 | Build | Commit, ABC script | Standard cells | Macros | Worst setup slack (WC) | TNS (WC) | Yosys time | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | Default, four ports | `56b3b29`, area | 1,800,015 | 692 | -732.2 ps | -1,162,594 ps | 40 min | `make synth` |
 | Default, four ports | `da829cd`, area | 1,700,912 | 692 | -1098.9 ps | -4,574,083 ps | 1 h 10 min | `make synth` |
-| Min, one port, 256 bits, 32 tags, 8 KiB | `cea995d`, speed | 286,847 | 118 | +61.2 ps | 0 | 26 min on 2 cores | `make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32 TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4` |
+| Min, one port, 256 bits, 32 tags, 8 KiB | `759eed9`, area | 353,193 | 131 | +252.9 ps | 0 | 29 min | `make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32 TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4` |
 
 The synthesized netlist of the min build passes the top-level `smoke` test in Icarus Verilog,
 started from X in every flop and RAM, with every control output known at the first clock edge
-after reset (`make gate`, 17 minutes on the loaded machine, on the older RTL of that build's
-figures). The default build's synthesis shares one module among the four ports and keeps the
+after reset (`make gate` on `759eed9`, 1 h 13 min on the loaded machine, synthesis included). The default build's synthesis shares one module among the four ports and keeps the
 large units whole, so ABC maps one port once.
 
 Placement and routing (`make pnr`) take the block unit by unit through the same flow, each unit
