@@ -21,9 +21,10 @@ Environment
    * - Simulator
      - Verilator 5.052 with assertions on, ``--x-assign unique``, ``--x-initial unique`` and
        random initial state from the seed (``+verilator+rand+reset+2``). Every bench holds
-       concurrent assertions off until the first clock edge with reset low
-       (``tcl_tb_assert_gate``), because the random start values of the inputs can make a
-       clock edge at time 0 while the state is still random
+       concurrent assertions off until just after the first clock edge with reset low
+       after time 0 (``tcl_tb_assert_gate``), because the random start values of the inputs
+       can make a clock edge at time 0 while the state is still random, and a reset that
+       is low from time 0 reaches the flops only at that edge
    * - Test framework
      - cocotb 2.1 under pytest, one Verilator build per configuration and fixed seeds, with the
        package versions pinned in ``dv/requirements.txt``
@@ -1322,7 +1323,7 @@ issues (``TCL_SEED`` set, every test, six or seven workers) on a clean clone of 
      - none
    * - 7
      - 419 passed, 3 failed, 2 expected failures, 12 minutes
-     - ``test_tcl_misc`` on both builds (``reset_sync``), see the known issues, and
+     - ``test_tcl_misc`` on both builds (``reset_sync``), a testbench fault fixed since, and
        ``posted_mixed_reads``, a model fault fixed since
    * - 11
      - 421 passed, 1 failed, 2 expected failures, 11.5 minutes
@@ -2570,16 +2571,16 @@ Known issues
        end in the router's posted sources, the ordering queues and the counters, and one runs
        inside the reassembly engine (see the timing chapter). The fixes made since in the
        containment flag, the counters, the ordering queues' inputs and the router's posted drop
-       (DR-57) were timed unit by unit only. The min build meets 1876 ps with
-       61.2 ps to spare (older RTL, speed script)
+       (DR-57) were timed unit by unit only. The min build meets 1876 ps with 252.9 ps to spare
+       before placement (``make synth``, commit ``759eed9``, area script)
    * - Flop stores of whole beats
      - After generic synthesis (``make synth-size``) one default port holds 53,864 flops and
        the shared units 43,511, mostly 512-bit beats in skid buffers, FIFO read buffers, FIFOs
        under the 4096-bit RAM limit and realigners (see the timing chapter). None could move
        into a RAM without adding cycles, so none has moved
    * - Gate-level check on larger builds
-     - ``make gate`` simulates the netlist of the min build only. The default build's netlist
-       has not been simulated
+     - ``make gate`` simulates the netlist of the min build only, which passes (commit
+       ``759eed9``). The default build's netlist has not been simulated
    * - ``make pnr``
      - Not run to the end. The message unit, the error log and the DMA master pass (``make pnr
        UNIT=msg_unit``, ``err_log`` and ``dma_master``, worst hold +18.3, +7.3 and +6.9 ps), on
@@ -2679,10 +2680,6 @@ Known issues
        AR order, and the ordering table times a held read from its AR rather than from the end of
        its hold. Where two reads of different IDs send identical MRds within a few cycles of a
        hold's end, the model can pair them wrongly and report a failure that is not real
-   * - ``test_tcl_misc`` (``reset_sync``) on seed 7
-     - ``follows_assertion`` of ``tcl_reset_sync`` fails at 3131 ns on both builds (two and
-       three stages). The test's stimulus has a fixed seed, so only Verilator's random initial
-       state differs from seeds 1 and 11, where it passes. Not traced
    * - Top-level tests on other seeds
      - The tests run on seed 1 in CI, and the wider runs on seeds 7 and 11 are listed under
        Top-level tests. ``link_disable_o`` high before the first clock edge and an assertion on
@@ -2695,8 +2692,8 @@ Known issues
    * - Timing of the peer decode
      - The router's window decode result reaches the inbound engine's inputs through logic in
        the receive parser. In the min build every path from the receive parser through the
-       router has at least 915.4 ps to spare, and in the default build at least 452.0 ps
-       (``make synth``, commit ``56b3b29``)
+       router has at least 737.2 ps to spare (``make synth``, commit ``759eed9``), and in the
+       default build at least 452.0 ps (``make synth``, commit ``56b3b29``)
    * - Timing of the router's posted drop in the default build
      - The first ``make synth`` of the default build had -683.3 ps from a port's containment flag
        into the router's posted buffers, and ``56b3b29`` had -732.2 ps. The router now keeps the
