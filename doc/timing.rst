@@ -100,132 +100,72 @@ OpenSTA on the mapped netlist, before placement and its timing repair.
 Results
 -------
 
-The default build was synthesized twice with ``make synth`` and the area script, on a machine
-shared with simulations (load average 12 to 25, 8 cores): first from commit ``da829cd`` of
-``main``, and then from commit ``56b3b29``, which adds the peer read table of 32 entries with its
-registered completion lookup and nothing else that changes timing. A third run from ``da829cd``
-with the speed script finished Yosys after 2 hours 11 minutes (of which about 55 minutes on the
-host front end alone) with 1,779,495 cells, but the kernel stopped its timing report for lack of
-memory, so there is no slack from the speed script to compare. The min build was synthesized
-with ``make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32 TCL_BUFFER_KIB=8
-TCL_AXI_ID_BITS=4`` and the area script from commit ``759eed9``, on the same shared machine
-(load average about 20), as the first step of ``make gate``.
+The default build has been synthesized three times with ``make synth`` and the area script, on
+a machine shared with simulations and layouts (load average 12 to 30, 8 cores). The latest run
+is from commit ``759eed9`` of ``main``. The two before it, from ``da829cd`` and ``56b3b29``, are
+kept in the table because the fixes in the sections below were measured against them. A run
+from ``da829cd`` with the speed script finished Yosys after 2 hours 11 minutes (of which about
+55 minutes on the host front end alone) with 1,779,495 cells, but the kernel stopped its timing
+report for lack of memory, so there is no slack from the speed script to compare. The min build
+was synthesized with ``make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32 TCL_BUFFER_KIB=8
+TCL_AXI_ID_BITS=4`` and the area script from commit ``759eed9``, as the first step of ``make
+gate``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 28 18 18 18 18
 
    * - Result
+     - Default build, ``759eed9`` (``make synth``)
      - Default build, ``56b3b29`` (``make synth``)
      - Default build, ``da829cd`` (``make synth``)
      - Min build, ``759eed9`` (``make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32 TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4``)
    * - Standard cells
+     - 1,904,526
      - 1,800,015
      - 1,700,912
      - 353,193
    * - Flops
+     - 318,362
      - 294,725
      - not counted by that run's report
      - 65,932
    * - Macros
      - 692
      - 692
+     - 692
      - 131
    * - Worst setup slack at WC
+     - -720.9 ps
      - -732.2 ps
      - -1098.9 ps
      - +252.9 ps
    * - WNS and TNS at WC
+     - -720.9 and -100,933 ps
      - -732.2 and -1,162,594 ps
      - -1098.9 and -4,574,083 ps
      - 0 and 0
    * - Endpoints below 0 and below 188 ps
      - not counted
+     - not counted
      - 17,930 and 26,920
      - 0 and 0
    * - Yosys run time (canonicalize and synthesis)
+     - 48 s and 1 h 4 min
      - 4 min and 36 min
      - 22 s and 1 h 9 min
      - 9 s and 29 min 6 s, of which 7 min 39 s in ABC
    * - Peak memory of Yosys
      - 4.7 GB
+     - 4.7 GB
      - 2.2 GB
      - 1.0 GB
 
-The default build misses 533 MHz before placement. On the first run the failing endpoints fall
-into the groups below, by the kept modules of their start and end points, worst first.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 12 12 38 38
-
-   * - Worst slack
-     - Endpoints failing
-     - From
-     - To
-   * - -1098.9
-     - 1,996
-     - ``u_regs`` ``ctrl_o`` (port settings)
-     - router read tables (``gen_reads.u_reads``)
-   * - -953.1
-     - 5,348
-     - ``u_regs`` ``ctrl_o``
-     - router completion sources (``gen_source.u_cpl``)
-   * - -895.1
-     - 3,080
-     - ``u_regs`` ``ctrl_o``
-     - a port's ordering queues (``u_ob_order``)
-   * - -891.5
-     - 128
-     - ``u_regs`` ``ctrl_o``
-     - the event counters (``u_regs`` ``counter_q``)
-   * - -683.3
-     - 4,572
-     - a port's containment state (``u_contain`` ``state_o``)
-     - router posted sources (``gen_source.u_posted``)
-   * - -536.5
-     - 148
-     - the reassembly engine
-     - the reassembly engine
-   * - -469.5
-     - 1,024
-     - router non-posted sources (``gen_source.u_np``)
-     - a port's ordering queues
-   * - -413.7
-     - 97
-     - ``u_regs`` ``ctrl_o``
-     - router completion egress arbiters
-   * - -364.2
-     - 516
-     - ``u_regs`` ``ctrl_o``
-     - a port's error log (``report_q``)
-   * - -276.7 and -247.2
-     - 12
-     - ``u_regs`` ``ctrl_o``
-     - router ``cpl_route_q`` and ``cpl_drop_q``
-   * - -260.9
-     - 939
-     - a port's containment state
-     - a port's ordering queues
-   * - -151.2
-     - 44
-     - a port's containment state
-     - a port's inbound engine
-   * - -36.1
-     - 24
-     - a port's write engine
-     - the reassembly engine
-   * - -5.2
-     - 2
-     - a port's containment state
-     - a port's write engine
-
-On the first run the worst path starts at the secondary bus number of a port's settings, which
-the router compares with the requester ID of every peer completion to find its requester port,
-and runs about 90 cells through the completion lookup of the peer read table into the owed
-counts. The registered lookup of the second run removes every group that starts at the port
-settings. The 400 worst endpoints of the second run fall into the groups below, and its named
-paths are in the table of the next section.
+The default build still misses 533 MHz before placement, but the TNS of the latest run is a
+tenth of the run before it. The flops grew by 23,637 with the input slices of the ordering
+queues and the registered event pulses. The 400 worst endpoints of the latest run fall into the
+groups below, by the kept modules of their start and end points, worst first. Each group has an
+endpoint in every port, or in every source of the router.
 
 .. list-table::
    :header-rows: 1
@@ -235,41 +175,44 @@ paths are in the table of the next section.
      - Of the 400 worst endpoints
      - From
      - To
-   * - -732.2
-     - 70
-     - a port's containment state
-     - router posted sources
-   * - -536.5
-     - 100
-     - the reassembly engine
-     - the reassembly engine
-   * - -491.6
-     - 124
-     - a port's containment state
-     - a port's ordering queues
-   * - -462.6
-     - 32
-     - router completion sources
-     - a port's ordering queues
-   * - -449.4
-     - 8
-     - a port's containment state
-     - the event counters
-   * - -445.1
-     - 6
-     - a port's containment state
-     - router completion sources
-   * - -349.4
-     - 60
-     - router non-posted sources
-     - a port's ordering queues
+   * - -720.9
+     - 128
+     - the write pointer of the reassembly engine's posted barrier queue (``u_barrier.u_held``)
+     - the same pointer and the write mask of its register-file macro
+   * - -490.3
+     - 72
+     - the head beat of a router completion source (``gen_source.u_cpl``)
+     - another completion source's buffer (pointers, count, read enable of its macro)
+   * - -181.1
+     - 55
+     - the head beat of a router completion source
+     - the owed counts of the peer read table (``gen_reads.u_reads``)
+   * - -311.5
+     - 28
+     - a port's containment flag (``u_contain``)
+     - router posted sources (``gen_source.u_posted``)
+   * - -165.2
+     - 117
+     - the read-modify-write stage of the reassembly engine (``u_rmw``)
+     - its ready FIFO (``u_order.u_ready``, the write slot and the macro's write mask)
 
-The RTL that followed ``56b3b29`` changes several of these paths and has not been synthesized as
-a whole. The containment flag now comes from a flop of its own, the counters take registered
-event pulses, and the ordering queues take the router's three outputs through input slices
-(see First run of the default build below). The reassembly engine's chains now pick at the pop. The
-message unit's record stream was rebuilt, and its ready now reaches the error log's flops from
-``irq_ready_i`` through a few gates.
+The worst group is not a logic path. Bit 0 of the barrier queue's write pointer drives 26
+write-mask pins of the 128x64 register-file macro (121 fF) from an x1 flop and an x1 inverter,
+and the two unbuffered nets take 2177 ps of the 2562 ps path, so the resizer's buffering at
+placement removes it. The router's completion group is logic: the head beat of one source
+decides, through the peer read table's lookup and the completion egress arbiter, the pop of
+another source in the same cycle (about 1.5 ns of gates, then an unbuffered inverter with a
+fan-out of 17). The reassembly group runs about 1.6 ns of logic from a pending extra beat
+through the commit and the per-ID order into the ready FIFO's write slot, with two unbuffered
+nets worth about 450 ps. The groups that started at the containment state and ended in the
+ordering queues, the counters and the router's completion sources are gone, as are those from
+the router's non-posted sources. The containment flag still reached the router's posted
+sources at -311.5 ps in this run, and the change after it (see Router posted drop below) was
+timed as a unit only.
+
+The named paths of the latest run are in the table of the next section. The RTL after
+``759eed9`` changes the router's posted drop (see Router posted drop) and the port's event
+vectors, and it has not been synthesized as a whole.
 
 RAM macros
 ----------
@@ -469,8 +412,7 @@ issues in the verification chapter.
 Paths followed by name
 ----------------------
 
-The RTL behind the first rows of the table in the next section has changed since it was
-timed. ``syn/orfs/report_paths.tcl`` (run by ``make synth``) reports the worst path of each
+``syn/orfs/report_paths.tcl`` (run by ``make synth``) reports the worst path of each
 group below on the current RTL, as ``tcl_path`` lines in ``tcl_paths_synth.log``.
 
 .. list-table::
@@ -480,27 +422,27 @@ group below on the current RTL, as ``tcl_path`` lines in ``tcl_paths_synth.log``
    * - Path
      - Group
      - Min build (``759eed9``)
-     - Default build (``56b3b29``)
+     - Default build (``759eed9``)
    * - APB decode into the counter clears (from ``apb_*`` to ``tcl_regs`` ``counter_q``)
      - ``apb_to_counters``
      - +457.5
-     - +324.6
+     - +308.1
    * - Any path into the counters
      - ``counter_clears``
      - +457.5
-     - -449.4
+     - +308.1
    * - Reassembly ready-FIFO pick (from ``tcl_reasm_order``)
      - ``ready_fifo_pick``
      - +659.2
-     - +441.5 on the RTL before the change
+     - +372.9
    * - ``s_axi_rready`` into the per-ID counts of ``tcl_id_target``
      - ``rready_to_id_counts``
      - +873.8
-     - +753.2
+     - +773.6
    * - Any path into the per-ID counts
      - ``id_count_tables``
      - +837.2
-     - +374.8
+     - +393.9
    * - ``rx_ready_o``
      - ``rx_ready``
      - +1060.1
@@ -508,11 +450,11 @@ group below on the current RTL, as ``tcl_path`` lines in ``tcl_paths_synth.log``
    * - Barrier compare at a queue head (from the ordering queues' FIFO heads)
      - ``queue_head_barrier``
      - +698.4
-     - +419.1
+     - +438.6
    * - Peer decode (from the receive parser through the peer router)
      - ``peer_decode``
      - +737.2
-     - +452.0
+     - +468.5
 
 Each group gives the worst path among all paths that match it, so the path named in the first
 column has at least that slack. In the min build the worst path from the queue heads runs from
@@ -524,7 +466,9 @@ The APB address still reaches the counters, through the port's register decode a
 ``tcl_regs``, with 457.5 ps to spare in the min build, and this is also the worst path into the
 counters. The worst path into the per-ID counts starts at the read output of the reassembly
 sequencer. The worst path of the whole min build (+252.9 ps) runs inside the peer read table,
-from an entry's state into its owed counts.
+from an entry's state into its owed counts. In the default build every named group has at
+least 308 ps to spare, and the worst path into the counters, which started at a port's
+containment state on ``56b3b29`` (-449.4 ps), now starts at the APB address.
 
 The per-ID chains now pick at the pop and read the successor and ID RAMs at the tag that the
 ready FIFO will show next, so the FIFO's next output is also a RAM read address. We ran ``make

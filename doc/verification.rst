@@ -2564,15 +2564,16 @@ Known issues
      - A bounded check of depth 9 at 4 tags, not a full proof, and no push of a reused tag lies
        within it (one run at depth 12 outside ``make formal`` passed), see Formal
    * - 533 MHz on the default build (``make synth``)
-     - Missed before placement. The default build synthesizes to 1,800,015 cells, 294,725 flops
-       and 692 macros with a worst setup slack of -732.2 ps and a TNS of -1,162,594 ps at WC
-       (commit ``56b3b29``, area script), and the first run, before the peer lookup was
-       registered, gave -1098.9 ps. The worst groups start at a port's containment state and
-       end in the router's posted sources, the ordering queues and the counters, and one runs
-       inside the reassembly engine (see the timing chapter). The fixes made since in the
-       containment flag, the counters, the ordering queues' inputs and the router's posted drop
-       (DR-57) were timed unit by unit only. The min build meets 1876 ps with 252.9 ps to spare
-       before placement (``make synth``, commit ``759eed9``, area script)
+     - Missed before placement. The latest run of the default build synthesizes to 1,904,526
+       cells, 318,362 flops and 692 macros with a worst setup slack of -720.9 ps and a TNS of
+       -100,933 ps at WC (commit ``759eed9``, area script), after -732.2 ps on ``56b3b29`` and
+       -1098.9 ps on ``da829cd``. The worst group is the unbuffered write-mask net of the
+       reassembly engine's barrier queue, which placement buffers, and the logic paths that
+       remain run from a router completion source's head into another source's pop (-490.3 ps)
+       and from the reassembly engine's read-modify-write stage into its ready FIFO (-165.2 ps),
+       see the timing chapter. The router's posted drop (DR-57) and the port's event vectors
+       changed after that run and were timed as units only. The min build meets 1876 ps with
+       252.9 ps to spare before placement (``make synth``, commit ``759eed9``, area script)
    * - Flop stores of whole beats
      - After generic synthesis (``make synth-size``) one default port holds 53,864 flops and
        the shared units 43,511, mostly 512-bit beats in skid buffers, FIFO read buffers, FIFOs
@@ -2599,7 +2600,7 @@ Known issues
        separate header FIFO would save about a fifth of the completion RAM
    * - The barrier test at a queue head
      - A 32-bit compare behind the FIFO read mux. Its worst path has 597.9 ps to spare in the
-       min build and 419.1 ps in the default build (``make synth``, commit ``56b3b29``)
+       min build and 438.6 ps in the default build (``make synth``, commit ``759eed9``)
    * - A port out of tags, cells or NP queue space
      - Reads for it wait in the front end's 32-entry read queue, and AR stalls for every port
        once all 32 entries wait
@@ -2693,10 +2694,10 @@ Known issues
      - The router's window decode result reaches the inbound engine's inputs through logic in
        the receive parser. In the min build every path from the receive parser through the
        router has at least 737.2 ps to spare (``make synth``, commit ``759eed9``), and in the
-       default build at least 452.0 ps (``make synth``, commit ``56b3b29``)
+       default build at least 468.5 ps (``make synth``, commit ``759eed9``)
    * - Timing of the router's posted drop in the default build
      - The first ``make synth`` of the default build had -683.3 ps from a port's containment flag
-       into the router's posted buffers, and ``56b3b29`` had -732.2 ps. The router now keeps the
+       into the router's posted buffers, ``56b3b29`` had -732.2 ps and ``759eed9`` -311.5 ps. The router now keeps the
        flag out of its egress requests and its pop out of the wide buffer registers (DR-57 in the
        Design review). In the router's unit synthesis (``TCL_UNIT=tcl_p2p_router``, see the
        timing chapter) the worst path from ``contained_i`` went from -649.3 to -223.2 ps behind

@@ -82,11 +82,13 @@ Measured on the default build by the make targets named in the table. The R figu
 
 Synthesis through the OpenROAD flow on ASAP7 at 533 MHz, before placement. The default build
 misses the clock, and the paths that fail are listed in the timing chapter of the
-specification. The RTL after `56b3b29` changes several of them, and the default build has not
-been synthesized again since.
+specification. The worst group is an unbuffered net that placement buffers, and the logic
+paths that remain run through the peer router's completion sources and the reassembly engine's
+ready FIFO. The router's posted drop changed after `759eed9` and has been timed as a unit only.
 
 | Build | Commit, ABC script | Standard cells | Macros | Worst setup slack (WC) | TNS (WC) | Yosys time | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
+| Default, four ports | `759eed9`, area | 1,904,526 | 692 | -720.9 ps | -100,933 ps | 1 h 5 min | `make synth` |
 | Default, four ports | `56b3b29`, area | 1,800,015 | 692 | -732.2 ps | -1,162,594 ps | 40 min | `make synth` |
 | Default, four ports | `da829cd`, area | 1,700,912 | 692 | -1098.9 ps | -4,574,083 ps | 1 h 10 min | `make synth` |
 | Min, one port, 256 bits, 32 tags, 8 KiB | `759eed9`, area | 353,193 | 131 | +252.9 ps | 0 | 29 min | `make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32 TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4` |
