@@ -781,7 +781,7 @@ rules of the register chapter and of Requests that meet, and the case below was 
      - Severity
      - Fix
      - Test or run
-   * - DR-XX
+   * - DR-58
      - A device sends an MRd outside the DMA window and then an IORd. The inbound engine
        reports the MRd as unsupported in the same cycle as the parser drops the IORd. The port
        ORed both into one ``decode_error`` pulse, so ``DECODE_ERROR`` went up by 1 while
