@@ -428,8 +428,17 @@ stage compares the tag's posted number (taken at the arrival of its last complet
 RO) with the visible number. A tag whose number is visible goes on to the chains in the same
 cycle, so the latency budget below is unchanged. Otherwise the tag and its number wait in the
 barrier queue, which releases its head once the number is visible, or at once while the port
-is contained, in a cycle with no direct commit. A held tag therefore holds back only tags of
-its own ID and later held tags, never a ready tag of another ID.
+is contained. A held tag therefore holds back only tags of its own ID and later held tags,
+never a ready tag of another ID.
+
+The queue has one output toward the chains, shared with the direct commits. A releasable head
+always takes it, in the first cycle its number is visible. A direct commit that arrives in that
+cycle joins the queue behind the head, marked as passed, and leaves as soon as it reaches the
+head without looking at its number. For example, one-beat reads of other IDs that commit in
+every cycle can no longer keep a held read waiting, and the read leaves the queue in the cycle
+its posted writes become visible. The queued commit loses at least a cycle. This is harmless to
+per-ID order, because the chains order tags by issue and never by commit. Each tag is committed
+once per issue, so the queue still holds a tag at most once and never fills.
 
 The head of a chain is picked when the sequencer pops it from the ready FIFO, and the next tag
 of its ID is promoted in that same cycle, not when the head ends. A promoted tag that is
@@ -984,7 +993,7 @@ macros are our own behavioural models (``tcl_asap7_sram_model`` and
      - The two oldest in a front register of flops, the rest in two 1R1W banks of 128 entries
        written in turn
    * - Barrier queue
-     - 256 entries of tag and posted number
+     - 256 entries of tag, posted number and a passed flag
      - 1R1W behind ``tcl_fifo``
    * - Front end read queue (once per block)
      - 32 decoded reads with their list links, and a held count and chain tail per 8-bit ID

@@ -785,3 +785,34 @@ rules of the register chapter and of Requests that meet, and the case below was 
        register, so an event still shows two cycles after its pulse.
      - ``decode_error_same_cycle`` (pairs 0 to 15 cycles apart, each adding 2 to both
        counters), assertion ``reasm_no_decode_error``
+
+Fairness of the posted barrier
+==============================
+
+The barrier queue of the reassembly engine was read against the ordering rules of the
+interface specification, for a read held at its barrier while reads of other IDs pass it, and
+the case below was found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-XX
+     - A read waits in the barrier queue, and one-beat reads of other IDs commit past the
+       barrier in every cycle. The queue released its head only in a cycle without a direct
+       commit, so once the read's posted writes were visible it still waited for the stream to
+       pause, with no bound. On the unit bench a stream of 80 such reads kept the read 62
+       cycles past the cycle its barrier opened.
+     - medium
+     - A releasable head always takes the queue's output. A direct commit in that cycle joins
+       the queue behind it, marked as passed, and leaves when it reaches the head. The chains
+       order by issue, so per-ID order is kept, and the queue still holds each tag at most once.
+       The bounds of ``final_reaches_order`` and of the ``reasm_latency`` proof now excuse a
+       commit that waits in the queue for either reason.
+     - unit ``held_read_beside_direct_stream`` (released in the cycle its barrier opens),
+       assertion ``released_at_once``, ``make formal`` (``reasm_latency``)

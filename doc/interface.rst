@@ -1527,7 +1527,9 @@ for.
 A read that is complete but waits at its barrier is held apart from the per-ID order, so reads
 of other IDs whose barrier has passed go ahead of it. Later reads of its own ID stay behind it
 in AXI order. Held reads leave in the order they completed, so one whose barrier has passed can
-wait behind an earlier one for as long as that one waits. Error answers (other than all-ones
+wait behind an earlier one for as long as that one waits. A held read at the front goes on in
+the cycle its barrier passes, however many other reads complete around it, and a read that
+completes in that cycle follows it through the queue. Error answers (other than all-ones
 for UR and CRS on a configuration read) never wait. While the port is contained, every held read is released at once and answered with
 an error.
 

@@ -141,7 +141,8 @@ tests live in ``dv/unit`` and ``dv/common``.
        ``posted_barrier``, ``issue_meets_pick``, ``one_id_one_beat_stream``,
        ``malformed_after_sop``, ``malformed_after_sop_all_ones``, ``expiry_before_first_completion``,
        ``free_fifo_refill``, ``cfg_writes``, ``cfg_writes_all_ones``, ``crs_retry``,
-       ``barrier_passing``, ``tail_pick_link_then_reuse``, ``tail_pick_link_keeps_id_open``,
+       ``barrier_passing``, ``held_read_beside_direct_stream``, ``tail_pick_link_then_reuse``,
+       ``tail_pick_link_keeps_id_open``,
        ``stale_tail_pick_meets_link``, ``tail_pick_meets_issue``, ``ready_fifo_banks_stream``,
        on the 512-bit build, and ``random_many_ids``, ``latency``,
        ``expiry_every_cycle``, ``malformed_after_sop`` and ``crs_retry`` also on the 256-bit
@@ -1889,6 +1890,9 @@ therefore reach the reassembly engine's checks, and ``error_kinds`` sends one of
    * - ``rtl/reasm/tcl_reasm_barrier.sv``
      - ``held_while_other_passes``
      - ``barrier_passing`` (reasm bench) (1)
+   * - ``rtl/reasm/tcl_reasm_barrier.sv``
+     - ``direct_queued_behind_head``
+     - ``held_read_beside_direct_stream`` (reasm bench) (21)
    * - ``rtl/reasm/tcl_reasm_rmw.sv``
      - ``crs_shown``
      - ``cfg_crs_retry`` (default) (4)
@@ -2534,6 +2538,15 @@ Known issues
    * - Final completion beat to the ready FIFO (``make formal``)
      - A bounded check of depth 9 at 4 tags, not a full proof, and no push of a reused tag lies
        within it (one run at depth 12 outside ``make formal`` passed), see Formal
+   * - Commits behind a barrier release
+     - When a held read is released while other reads commit past the barrier in every cycle,
+       the commit of that cycle and every one after it, until a cycle without a commit, pass
+       through the barrier queue and reach the chains 3 cycles later. The unit test
+       ``held_read_beside_direct_stream`` shows 21 such commits. A read among them that heads
+       its ID can therefore take 3 cycles more than the 8 of the latency target from its final
+       beat to its first R beat. ``make target-latency`` uses no barrier and does not reach
+       this case. A flop beside the queue for the displaced commit would cut the cost to one
+       cycle
    * - 533 MHz on the default build (``make synth``)
      - Missed before placement. The default build synthesizes to 1,800,015 cells, 294,725 flops
        and 692 macros with a worst setup slack of -732.2 ps and a TNS of -1,162,594 ps at WC

@@ -324,9 +324,9 @@ module tcl_cpl_reasm #(
   else $error("tcl_cpl_reasm: cell %0d taken while held", alloc_cell);
 
   // A tag whose final completion beat is taken reaches the per-ID order by the second cycle
-  // after, unless the posted barrier holds its commit or its configuration request goes back
-  // for a CRS re-issue. With done_enters_ready of the per-ID order, this is the property of
-  // dv/formal/reasm_latency. A final completion is one whose sop header ends the request.
+  // after, unless its commit waits in the posted barrier queue (held, or queued behind a head
+  // released in that cycle) or its configuration request goes back for a CRS re-issue. With
+  // done_enters_ready of the per-ID order, this is the property of dv/formal/reasm_latency. A final completion is one whose sop header ends the request.
   localparam int unsigned Bound = 2;
 
   logic                              final_hdr_ends;
@@ -343,6 +343,7 @@ module tcl_cpl_reasm #(
   logic [                  Tags-1:0] final_excused;
   logic [                  Tags-1:0] final_open_q;
   logic [                  Tags-1:0] barrier_held_q;
+  logic                              commit_queued;
   logic [                       1:0] final_age_q       [Tags];
 
   assign final_hdr_avail = tcl_pkg::ByteCountBits'({
@@ -358,11 +359,13 @@ module tcl_cpl_reasm #(
       tag_state_i[final_tag] == tcl_pkg::TAG_WAITING &&
       (cpl_i.sop ? final_hdr_waiting && final_hdr_ends : packet_waiting_q && packet_ends_q);
 
+  assign commit_queued = commit_valid && !(barrier_done_valid && barrier_done_tag == commit_tag);
+
   always_comb begin
     final_open = final_open_q;
     if (final_taken) final_open[final_tag] = 1'b1;
     final_excused = barrier_held_q;
-    if (commit_valid && commit_hold) final_excused[commit_tag] = 1'b1;
+    if (commit_queued) final_excused[commit_tag] = 1'b1;
     if (barrier_done_valid) final_excused[barrier_done_tag] = 1'b1;
     if (crs_wait_valid_o) final_excused[crs_wait_tag_o] = 1'b1;
     for (int unsigned tag = 0; tag < Tags; tag++) begin
@@ -398,7 +401,7 @@ module tcl_cpl_reasm #(
         final_open_q[barrier_done_tag]   <= 1'b0;
         barrier_held_q[barrier_done_tag] <= 1'b0;
       end
-      if (commit_valid && commit_hold) barrier_held_q[commit_tag] <= 1'b1;
+      if (commit_queued) barrier_held_q[commit_tag] <= 1'b1;
       if (crs_wait_valid_o) final_open_q[crs_wait_tag_o] <= 1'b0;
       if (issue_valid_i) begin
         issue_tc_q[issue_i.tag] <= issue_i.tc;

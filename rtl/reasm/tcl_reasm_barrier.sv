@@ -1,8 +1,9 @@
 // Inbound posted barrier of the reassembly engine. A commit whose posted number is already
 // visible goes straight to the per-ID order, and one that must wait is queued here with its
 // stamp. The queue releases its head once that number is visible, or at once while the port is
-// contained, in a cycle with no direct commit. Tags waiting here hold nothing else back, so
-// other IDs and completions that pass the barrier go ahead.
+// contained. A releasable head always takes the output, and a direct commit in that cycle joins
+// the queue behind it, so a stream of direct commits can never starve a held read. Tags waiting
+// here hold nothing else back, so other IDs and completions that pass the barrier go ahead.
 module tcl_reasm_barrier #(
     parameter tcl_pkg::tcl_cfg_t Cfg = tcl_pkg::TclCfgDefault,
     localparam int unsigned TagBits = tcl_pkg::tcl_tag_bits(Cfg),
@@ -23,6 +24,7 @@ module tcl_reasm_barrier #(
   typedef struct packed {
     logic [TagBits-1:0] tag;
     logic [SeqBits-1:0] stamp;
+    logic               passed;
   } held_t;
 
   logic                direct;
@@ -34,12 +36,15 @@ module tcl_reasm_barrier #(
   logic  [SeqBits-1:0] head_gap;
   logic                release_head;
 
-  assign direct = commit_valid_i && !commit_hold_i;
-  assign push = commit_valid_i && commit_hold_i;
-  assign push_entry = '{tag: commit_tag_i, stamp: commit_stamp_i};
-
+  // A commit queued behind a releasable head is marked as passed, because its stamp may be
+  // stale or unused, and it leaves as soon as it reaches the head. The per-ID order sorts by
+  // issue, so the later commit does no harm.
   assign head_gap = inbound_visible_seq_i - head.stamp;
-  assign release_head = head_valid && !direct && (contained_i || !head_gap[SeqBits-1]);
+  assign release_head = head_valid && (contained_i || head.passed || !head_gap[SeqBits-1]);
+
+  assign direct = commit_valid_i && !commit_hold_i && !release_head;
+  assign push = commit_valid_i && (commit_hold_i || release_head);
+  assign push_entry = '{tag: commit_tag_i, stamp: commit_stamp_i, passed: !commit_hold_i};
 
   // Every tag is held at most once, so the queue never fills
   /* verilator lint_off PINCONNECTEMPTY */
@@ -63,14 +68,25 @@ module tcl_reasm_barrier #(
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign done_valid_o = direct || release_head;
-  assign done_tag_o   = direct ? commit_tag_i : head.tag;
+  assign done_tag_o   = release_head ? head.tag : commit_tag_i;
 
 `ifndef SYNTHESIS
   never_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> push_ready);
 
+  // A passed head, one whose stamp is visible, or any head while contained leaves at once
+  released_at_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_valid && (contained_i || head.passed || !head_gap[SeqBits-1]) |->
+      done_valid_o && done_tag_o == head.tag)
+  else $error("tcl_reasm_barrier: releasable tag %0d held back", head.tag);
+
   held_while_other_passes :
   cover property (@(posedge clk_i) disable iff (!rst_ni) head_valid && direct);
+
+  direct_queued_behind_head :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      release_head && commit_valid_i && !commit_hold_i);
 `endif
 
 endmodule

@@ -411,20 +411,24 @@ module tcl_reasm_latency_fv #(
       (cpl_beat_i[0] ? hdr_watched && hdr_final : packet_watched_q && packet_final_q);
 
   // Named conditions that hold the watched tag back: an earlier read of its ID has not yet been
-  // popped from the ready FIFO, its commit waits in the inbound posted barrier, or its
-  // configuration request met CRS and waits for its re-issue
+  // popped from the ready FIFO, its commit waits in the inbound posted barrier queue (held, or
+  // queued behind a head released in the commit cycle), or its configuration request met CRS
+  // and waits for its re-issue
   logic [Tags-1:0] ahead_q;
   logic [Tags-1:0] same_id;
   logic            barrier_held_q;
   logic            order_hold;
   logic            barrier_hold;
+  logic            watched_queued;
   logic            retry_hold;
   logic            held;
   logic            watched_issue;
   logic            watched_crs;
 
   assign watched_issue = issue_valid_i && issue_tag_i == watched;
-  assign watched_crs   = crs_wait_valid && crs_wait_tag == watched;
+  assign watched_crs = crs_wait_valid && crs_wait_tag == watched;
+  assign watched_queued = commit_valid && commit_tag == watched &&
+      !(barrier_done_valid && barrier_done_tag == watched);
 
   for (genvar tag = 0; tag < Tags; tag++) begin : gen_same_id
     assign same_id[tag] = ghost_id_q[tag] == issue_id_i;
@@ -439,7 +443,7 @@ module tcl_reasm_latency_fv #(
       if (pop) ahead_q[ready_tag] <= 1'b0;
       if (watched_issue) begin
         barrier_held_q <= 1'b0;
-      end else if (commit_valid && commit_hold && commit_tag == watched) begin
+      end else if (watched_queued) begin
         barrier_held_q <= 1'b1;
       end else if (barrier_done_valid && barrier_done_tag == watched) begin
         barrier_held_q <= 1'b0;
@@ -448,7 +452,7 @@ module tcl_reasm_latency_fv #(
   end
 
   assign order_hold = ahead_q != '0;
-  assign barrier_hold = barrier_held_q || commit_valid && commit_hold && commit_tag == watched;
+  assign barrier_hold = barrier_held_q || watched_queued;
   assign retry_hold = watched_crs || state_q[watched] == TAG_RETRY;
   assign held = order_hold || barrier_hold || retry_hold;
 

@@ -745,6 +745,81 @@ async def barrier_passing(dut):
     assert held.answered
 
 
+@cocotb.test()
+async def held_read_beside_direct_stream(dut):
+    """A read waits at its inbound posted barrier while one-beat reads of other IDs commit past
+    it in every cycle. Once its posted writes are visible, the barrier must release it at once
+    even though direct commits keep arriving, and its data must leave R within a few cycles."""
+    env = Env(dut, SEED + 20, barrier="manual", latency=None)
+    await env.start()
+    env.posted = env.visible = 0x10
+    release_bound = 0
+    answer_bound = 16
+
+    held = line_piece(env, 1)
+    env.add_piece(held)
+    stream = [line_piece(env, 2 + index % 14) for index in range(80)]
+    for piece in stream:
+        env.add_piece(piece)
+    await env.run(600, until=lambda e: held.issued and all(p.issued for p in stream))
+
+    env.posted += 1
+    answer(env, held)
+    await env.run(100, until=lambda e: held.done)
+    await env.run(10)
+    assert not held.answered, "the read passed its barrier"
+
+    # One completion per cycle, with RO so that it passes the barrier, and the posted writes
+    # turn visible in the middle of the stream
+    start = env.cycle + 2
+    visible_at = start + 20
+    for index, piece in enumerate(stream):
+        piece.completions[0].ro = True
+        env.inject.append((start + index, piece.completions[0]))
+    release = []
+    commits = []
+    committed = {}
+    passed = {}
+    answer_cycle = []
+
+    def open_barrier(env_):
+        if env_.cycle == visible_at:
+            env_.visible = env_.posted
+
+    def watch(env_):
+        tag = env_.get("u_reasm.u_barrier.commit_tag_i")
+        if env_.get("u_reasm.u_barrier.commit_valid_i") and \
+                not env_.get("u_reasm.u_barrier.commit_hold_i"):
+            commits.append(env_.cycle)
+            committed[tag] = env_.cycle
+        if env_.get("u_reasm.u_barrier.done_valid_o"):
+            tag = env_.get("u_reasm.u_barrier.done_tag_o")
+            passed[tag] = env_.cycle
+            if tag == held.tag:
+                release.append(env_.cycle)
+        if held.answered and not answer_cycle:
+            answer_cycle.append(env_.cycle)
+        return held.answered and all(p.answered for p in stream)
+
+    await env.run(600, until=watch, hook=open_barrier)
+    await env.drain()
+
+    around = [c for c in commits if visible_at - 4 <= c <= visible_at + 4]
+    queued = [passed[p.tag] - committed[p.tag] for p in stream
+              if passed[p.tag] != committed[p.tag]]
+    dut._log.info("%d stream commits went through the barrier queue, %s cycles each",
+                  len(queued), sorted(set(queued)))
+    answered_at = answer_cycle[0]
+    dut._log.info("held read released %s cycles and answered %d cycles after its barrier "
+                  "opened, %d direct commits in the 9 cycles around",
+                  [c - visible_at for c in release], answered_at - visible_at, len(around))
+    assert len(around) == 9, "the direct commits did not run through the release"
+    assert release and release[0] - visible_at <= release_bound, \
+        f"held read released {release[0] - visible_at if release else None} cycles late"
+    assert answered_at - visible_at <= answer_bound, \
+        f"held read answered {answered_at - visible_at} cycles after its barrier opened"
+
+
 class TailPickWatch:
     """Records the picks of a chain's tail that meet a link or an issue: a tag linked to its
     ID's old tail as that tail is picked on the same ID (``link_same``) or, being stale, on

@@ -40,6 +40,7 @@ TESTS = [
     ("data512", "cfg_writes_all_ones"),
     ("data512", "crs_retry"),
     ("data512", "barrier_passing"),
+    ("data512", "held_read_beside_direct_stream"),
     ("data512", "tail_pick_link_then_reuse"),
     ("data512", "tail_pick_link_keeps_id_open"),
     ("data512", "stale_tail_pick_meets_link"),
