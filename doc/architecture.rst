@@ -440,6 +440,12 @@ its posted writes become visible. The queued commit loses at least a cycle. This
 per-ID order, because the chains order tags by issue and never by commit. Each tag is committed
 once per issue, so the queue still holds a tag at most once and never fills.
 
+The barrier check of the commit stage starts from registers. The tag's stamp for the next
+commit is picked in the stage before, with the stamp of the completion just ahead forwarded
+there, and the gaps from the visible number to the posted number and to the stamp are both
+formed before the commit decision selects one. This keeps the list forwarding of the write
+stage and the stamp subtraction off the path from the commit into the ready FIFO.
+
 The head of a chain is picked when the sequencer pops it from the ready FIFO, and the next tag
 of its ID is promoted in that same cycle, not when the head ends. A promoted tag that is
 already done enters the ready FIFO in the pop cycle and can be popped in the next one, so tags

@@ -720,6 +720,84 @@ for a contained source, because the specification drops every TLP of that source
 beat has not left, so the fix is to take the containment flags out of the egress request and
 mask only the grant with them, and to buffer the pop's fan-out into the beat buffer.
 
+Commit into the ready FIFO
+--------------------------
+
+``make synth`` of the default build (1,904,526 cells, worst slack -720.9 ps) had a logic path
+in every port's reassembly engine from the read-modify-write stage's ``extra_pending_q`` into
+the ready FIFO's ``write_slot_q`` at -165.2 ps, with 17 endpoints at the FIFO's register-file
+banks near -106 ps. About 450 ps of it was two unbuffered nets that placement will buffer. The
+rest was logic in one cycle, in this order:
+
+#. ``extra_pending_q`` selects the slot's tag, which is compared with the forwarding context
+   (``ctx_hit``).
+#. The hit selects the stamp of the tag, and the visible number is subtracted from it for the
+   barrier check (``commit_hold_o``).
+#. The hold decides between a direct commit and a push into the barrier queue, which sets the
+   per-ID order's commit, its head lookup and the two pushes of the ready FIFO.
+#. The pushes that go to the banks (the spill count) advance ``write_slot_q`` through an adder
+   and select the bank write row and data.
+
+The barrier check may only act in a cycle with a completion in S2, and such a cycle never has
+an extra row pending, so the tag of S2 is the only one it can need. The stamp is therefore
+picked in S1 with the stamp of the completion just ahead forwarded there, and S2 starts from a
+register. Both gaps (visible number minus posted number, and visible number minus stored stamp)
+are formed from registers and inputs, and the commit only selects one. The ready FIFO forms the
+write slot plus one and plus two in advance, so the late spill count only selects. No stage was
+added, so the latency from the final completion beat to the first R beat is unchanged. Its
+test ``cpl_to_r_latency``, which ``make target-latency`` runs, measured 8 cycles on this RTL,
+the requirement's limit.
+
+We timed the engine alone at the default sizes, with ``TCL_UNIT=tcl_cpl_reasm`` and the
+commands of the unit runs above, then loaded ``1_synth.odb`` and asked for the worst path
+between the named points. In a unit run every input has the SDC's 562.8 ps input delay, so the
+paths that start at a flop are the ones that carry over to the whole build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Path in the unit run
+     - Before
+     - After
+     - End
+   * - ``extra_pending_q`` to ``write_slot_q``
+     - +69.5
+     - +954.2
+     - ``write_slot_q[3]``, after ``[7]``
+   * - ``extra_pending_q`` to the ready FIFO banks
+     - -101.0
+     - +717.6
+     - ``wmask_in[16]`` of bank 1
+   * - Any flop to ``write_slot_q``
+     - +69.5 (``extra_pending_q``)
+     - +598.0 (``commit_tag_o``)
+     - ``write_slot_q[3]``, after ``[7]``
+   * - Any flop to the ready FIFO banks
+     - -101.0 (``extra_pending_q``)
+     - +361.5 (``commit_tag_o``)
+     - ``wmask_in[16]`` of bank 1
+   * - ``tag_state_i`` to the ready FIFO banks
+     - -311.8
+     - +9.2
+     - ``wmask_in[16]`` of bank 1
+   * - ``inbound_visible_seq_i`` to the ready FIFO banks
+     - -46.3
+     - -20.3
+     - ``wmask_in[16]`` of bank 1
+   * - Worst path of the unit (barrier queue write pointer, see below)
+     - -535.2
+     - -457.1
+     - ``u_barrier.u_held`` write mask
+
+The unit grew from 44,372 to 45,421 cells and from 6,026 to 6,028 flops. The before run used
+the same commands on the RTL before the change. The path from ``inbound_visible_seq_i`` still
+fails in the unit run only because of the input delay, and in the whole build that number comes
+from a flop of the inbound engine. The worst path of the unit, and of the whole build at -720.9
+ps, is the barrier queue's ``write_ptr_q[0]``, which drives 26 write-mask pins of its
+register-file macro from an x1 flop through one unbuffered net. Placement buffers it, so the
+queue was not restructured. ``make synth`` of the whole build has not been run on this RTL.
+
 Paths found on the earlier RTL
 ------------------------------
 

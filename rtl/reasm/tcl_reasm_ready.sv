@@ -39,6 +39,7 @@ module tcl_reasm_ready #(
 
   // Banks
   tag_t                          write_slot_q;
+  tag_t                          write_slot_d;
   tag_t                          read_slot_q;
   count_t                        stored_q;
   logic                          in_flight_q;
@@ -107,6 +108,13 @@ module tcl_reasm_ready #(
   assign spill_tag = outcome_spill_tag[ready_pop_i];
   assign spills = 2'(spill_valid[0]) + 2'(spill_valid[1]);
 
+  // The spill count arrives late, so it only selects among slots added up in advance
+  always_comb begin
+    write_slot_d = write_slot_q;
+    if (spill_valid[1]) write_slot_d = write_slot_q + TagBits'(2);
+    else if (spill_valid[0]) write_slot_d = write_slot_q + TagBits'(1);
+  end
+
   // One bank read per cycle while the front and the read in flight hold fewer than two tags
   assign read = stored_q != '0 && front_count_d < 2'(Slots);
 
@@ -120,7 +128,7 @@ module tcl_reasm_ready #(
       read_bank_q <= 1'b0;
     end else begin
       front_count_q <= front_count_d;
-      write_slot_q <= write_slot_q + TagBits'(spills);
+      write_slot_q <= write_slot_d;
       stored_q <= stored_q + count_t'(spills) - count_t'(read);
       in_flight_q <= read;
       if (read) begin

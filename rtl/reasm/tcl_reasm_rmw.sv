@@ -331,7 +331,10 @@ module tcl_reasm_rmw #(
   logic                     [             SeqBits-1:0] stamp_base;
   logic                                                stamp_after_valid;
   logic                     [             SeqBits-1:0] stamp_after;
-  logic                     [             SeqBits-1:0] barrier_gap;
+  logic                                                stamp_renew;
+  logic                     [             SeqBits-1:0] posted_gap;
+  logic                     [             SeqBits-1:0] base_gap;
+  logic                                                barrier_closed;
   logic                                                needs_barrier;
   logic                                                malformed;
   logic                                                bc_error;
@@ -392,6 +395,7 @@ module tcl_reasm_rmw #(
   logic                                                s1_ctx_hit;
   dyn_t                                                s1_base;
   logic                                                s1_xhyp;
+  logic                                                s1_stamp_forward;
   logic                                                s1_final;
   logic                                                s1_over;
   logic                                                s1_rcb_ok;
@@ -467,6 +471,10 @@ module tcl_reasm_rmw #(
     end
   end
 
+  // The stamp of the slot ahead is forwarded here, so the barrier check in S2
+  // starts from a register and not from the context compare.
+  assign s1_stamp_forward = ctx_write && slot_tag == s1_tag_q;
+
   // The completion just ahead may update this tag in the cycle we read it, so
   // both outcomes are compared here and S2 picks one.
   assign s1_xhyp = s2_valid_q && !s2_event_q && s2_sop_q && s2_tag_q == s1_tag_q;
@@ -533,8 +541,8 @@ module tcl_reasm_rmw #(
         s2_ep_q <= s1_hdr_q.ep;
         // IDO alone passes nothing, because no per-requester posted number reaches us
         s2_ro_q <= s1_hdr_q.attr[tcl_pkg::AttrRo];
-        s2_stamp_valid_q <= s1_base.stamp_valid;
-        s2_stamp_q <= s1_base.stamp;
+        s2_stamp_valid_q <= s1_stamp_forward ? ctx_d.stamp_valid : s1_base.stamp_valid;
+        s2_stamp_q <= s1_stamp_forward ? ctx_d.stamp : s1_base.stamp;
         s2_tc_ok_q <= s1_hdr_q.tc == entry_read_i.tc;
         s2_cfg_q <= s1_cfg;
         s2_final_q <= s1_final || entry_read_i.write;
@@ -636,15 +644,20 @@ module tcl_reasm_rmw #(
 
   // Inbound posted barrier. Every completion without RO moves the tag's stamp to the
   // posted number now, and a commit that still needs data or OKAY holds until that
-  // number is visible.
-  assign stamp_base_valid = ctx_hit ? ctx_q.stamp_valid : s2_stamp_valid_q;
-  assign stamp_base = ctx_hit ? ctx_q.stamp : s2_stamp_q;
-  assign stamp_after_valid = (sop_slot && !s2_ro_q) || stamp_base_valid;
-  assign stamp_after = (sop_slot && !s2_ro_q) ? inbound_posted_seq_i : stamp_base;
-  assign barrier_gap = inbound_visible_seq_i - stamp_after;
+  // number is visible. Both gaps are formed from registers and inputs before the late
+  // commit decision selects one.
+  assign stamp_base_valid = s2_stamp_valid_q;
+  assign stamp_base = s2_stamp_q;
+  assign stamp_renew = sop_slot && !s2_ro_q;
+  assign stamp_after_valid = stamp_renew || stamp_base_valid;
+  assign stamp_after = stamp_renew ? inbound_posted_seq_i : stamp_base;
+  assign posted_gap = inbound_visible_seq_i - inbound_posted_seq_i;
+  assign base_gap = inbound_visible_seq_i - stamp_base;
+  assign barrier_closed = stamp_renew ? posted_gap[SeqBits-1] :
+      stamp_base_valid && base_gap[SeqBits-1];
   assign needs_barrier = final_commit || crs_show || (s2_cfg_q && (fail_ur || fail_crs));
 
-  assign commit_hold_o = needs_barrier && stamp_after_valid && barrier_gap[SeqBits-1];
+  assign commit_hold_o = needs_barrier && barrier_closed;
   assign commit_stamp_o = stamp_after;
 
   // Row write into a new cell, or into the second row of the tail cell
