@@ -2200,10 +2200,11 @@ pushed in that cycle or held by one of three conditions:
   issue the wrapper records which reads of its ID are issued and not yet popped, and it drops
   each one at its pop. A predecessor need only be popped, not finished on R, because its pop
   promotes the next tag.
-* Its commit waits in the inbound posted barrier queue, from the commit that the barrier holds
-  to the cycle that releases it. The queue releases in completion order and only in a cycle
-  without a direct commit, so this wait has no bound of its own (interface specification,
-  section Host read completions).
+* Its commit waits in the inbound posted barrier queue, from the commit that the barrier holds,
+  or from a commit that passes the barrier in a cycle in which the queue releases another tag
+  and so joins the queue, to the cycle that releases it. The queue releases in completion
+  order, so this wait has no bound of its own (interface specification, section Host read
+  completions).
 * Its completion carries CRS for a configuration request that goes back for a re-issue. That
   ends the wait, and the completion of the re-issued request starts a new one.
 
@@ -2233,7 +2234,8 @@ nothing.
 
 In simulation the property is split in two. ``final_reaches_order`` at the end of
 ``tcl_cpl_reasm`` asks that a tag whose final beat was taken reaches the per-ID order by the
-second cycle after, unless the barrier holds it or CRS sends it back, and ``done_enters_ready``
+second cycle after, unless the barrier queue holds it (under the same two conditions as above)
+or CRS sends it back, and ``done_enters_ready``
 at the end of ``tcl_reasm_order`` asks that a tag is pushed in the cycle it reaches the order,
 or in the pop cycle of the last earlier read of its ID. Both check every tag. Each was run once
 in the unit test ``random_one_id`` against a copy with a planted fault, and each fired, the

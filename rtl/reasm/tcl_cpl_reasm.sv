@@ -359,7 +359,9 @@ module tcl_cpl_reasm #(
       tag_state_i[final_tag] == tcl_pkg::TAG_WAITING &&
       (cpl_i.sop ? final_hdr_waiting && final_hdr_ends : packet_waiting_q && packet_ends_q);
 
-  assign commit_queued = commit_valid && !(barrier_done_valid && barrier_done_tag == commit_tag);
+  // A commit that passes the barrier is queued only behind a head released in its cycle
+  assign commit_queued = commit_valid &&
+      (commit_hold || (barrier_done_valid && barrier_done_tag != commit_tag));
 
   always_comb begin
     final_open = final_open_q;

@@ -428,7 +428,7 @@ module tcl_reasm_latency_fv #(
   assign watched_issue = issue_valid_i && issue_tag_i == watched;
   assign watched_crs = crs_wait_valid && crs_wait_tag == watched;
   assign watched_queued = commit_valid && commit_tag == watched &&
-      !(barrier_done_valid && barrier_done_tag == watched);
+      (commit_hold || barrier_done_valid && barrier_done_tag != watched);
 
   for (genvar tag = 0; tag < Tags; tag++) begin : gen_same_id
     assign same_id[tag] = ghost_id_q[tag] == issue_id_i;
