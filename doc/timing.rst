@@ -731,7 +731,7 @@ rest was logic in one cycle, in this order:
 
 #. ``extra_pending_q`` selects the slot's tag, which is compared with the forwarding context
    (``ctx_hit``).
-#. The hit selects the stamp of the tag, and the visible number is subtracted from it for the
+#. The hit selects the stamp of the tag, which is subtracted from the visible number for the
    barrier check (``commit_hold_o``).
 #. The hold decides between a direct commit and a push into the barrier queue, which sets the
    per-ID order's commit, its head lookup and the two pushes of the ready FIFO.
@@ -749,8 +749,10 @@ test ``cpl_to_r_latency``, which ``make target-latency`` runs, measured 8 cycles
 the requirement's limit.
 
 We timed the engine alone at the default sizes, with ``TCL_UNIT=tcl_cpl_reasm`` and the
-commands of the unit runs above, then loaded ``1_synth.odb`` and asked for the worst path
-between the named points. In a unit run every input has the SDC's 562.8 ps input delay, so the
+commands of the unit runs above and ``report_timing.tcl`` for the worst path of the unit, then
+loaded ``1_synth.odb`` and asked for the worst path between the named points. The after run
+also contains the barrier queue's release rule of the design review (Fairness of the posted
+barrier). In a unit run every input has the SDC's 562.8 ps input delay, so the
 paths that start at a flop are the ones that carry over to the whole build.
 
 .. list-table::

@@ -2556,8 +2556,8 @@ Known issues
        registered, gave -1098.9 ps. The worst groups start at a port's containment state and
        end in the router's posted sources, the ordering queues and the counters, and one runs
        inside the reassembly engine (see the timing chapter). The fixes made since in the
-       containment flag, the counters and the ordering queues' inputs were timed unit by unit
-       only, and the router's posted drop path is not fixed. The min build meets 1876 ps with
+       containment flag, the counters, the ordering queues' inputs and the reassembly engine's
+       commit path were timed unit by unit only, and the router's posted drop path is not fixed. The min build meets 1876 ps with
        61.2 ps to spare (older RTL, speed script)
    * - Flop stores of whole beats
      - After generic synthesis (``make synth-size``) one default port holds 53,864 flops and
