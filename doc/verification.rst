@@ -150,7 +150,8 @@ tests live in ``dv/unit`` and ``dv/common``.
        ``posted_barrier``, ``issue_meets_pick``, ``one_id_one_beat_stream``,
        ``malformed_after_sop``, ``malformed_after_sop_all_ones``, ``expiry_before_first_completion``,
        ``free_fifo_refill``, ``cfg_writes``, ``cfg_writes_all_ones``, ``crs_retry``,
-       ``barrier_passing``, ``tail_pick_link_then_reuse``, ``tail_pick_link_keeps_id_open``,
+       ``barrier_passing``, ``held_read_beside_direct_stream``, ``tail_pick_link_then_reuse``,
+       ``tail_pick_link_keeps_id_open``,
        ``stale_tail_pick_meets_link``, ``tail_pick_meets_issue``, ``ready_fifo_banks_stream``,
        on the 512-bit build, and ``random_many_ids``, ``latency``,
        ``expiry_every_cycle``, ``malformed_after_sop`` and ``crs_retry`` also on the 256-bit
@@ -1918,6 +1919,9 @@ therefore reach the reassembly engine's checks, and ``error_kinds`` sends one of
    * - ``rtl/reasm/tcl_reasm_barrier.sv``
      - ``held_while_other_passes``
      - ``barrier_passing`` (reasm bench) (1)
+   * - ``rtl/reasm/tcl_reasm_barrier.sv``
+     - ``direct_queued_behind_head``
+     - ``held_read_beside_direct_stream`` (reasm bench) (21)
    * - ``rtl/reasm/tcl_reasm_rmw.sv``
      - ``crs_shown``
      - ``cfg_crs_retry`` (default) (4)
@@ -2225,10 +2229,11 @@ pushed in that cycle or held by one of three conditions:
   issue the wrapper records which reads of its ID are issued and not yet popped, and it drops
   each one at its pop. A predecessor need only be popped, not finished on R, because its pop
   promotes the next tag.
-* Its commit waits in the inbound posted barrier queue, from the commit that the barrier holds
-  to the cycle that releases it. The queue releases in completion order and only in a cycle
-  without a direct commit, so this wait has no bound of its own (interface specification,
-  section Host read completions).
+* Its commit waits in the inbound posted barrier queue, from the commit that the barrier holds,
+  or from a commit that passes the barrier in a cycle in which the queue releases another tag
+  and so joins the queue, to the cycle that releases it. The queue releases in completion
+  order, so this wait has no bound of its own (interface specification, section Host read
+  completions).
 * Its completion carries CRS for a configuration request that goes back for a re-issue. That
   ends the wait, and the completion of the re-issued request starts a new one.
 
@@ -2258,7 +2263,8 @@ nothing.
 
 In simulation the property is split in two. ``final_reaches_order`` at the end of
 ``tcl_cpl_reasm`` asks that a tag whose final beat was taken reaches the per-ID order by the
-second cycle after, unless the barrier holds it or CRS sends it back, and ``done_enters_ready``
+second cycle after, unless the barrier queue holds it (under the same two conditions as above)
+or CRS sends it back, and ``done_enters_ready``
 at the end of ``tcl_reasm_order`` asks that a tag is pushed in the cycle it reaches the order,
 or in the pop cycle of the last earlier read of its ID. Both check every tag. Each was run once
 in the unit test ``random_one_id`` against a copy with a planted fault, and each fired, the
@@ -2563,6 +2569,15 @@ Known issues
    * - Final completion beat to the ready FIFO (``make formal``)
      - A bounded check of depth 9 at 4 tags, not a full proof, and no push of a reused tag lies
        within it (one run at depth 12 outside ``make formal`` passed), see Formal
+   * - Commits behind a barrier release
+     - When a held read is released while other reads commit past the barrier in every cycle,
+       the commit of that cycle and every one after it, until a cycle without a commit, pass
+       through the barrier queue and reach the chains 3 cycles later. The unit test
+       ``held_read_beside_direct_stream`` shows 21 such commits. A read among them that heads
+       its ID can therefore take 3 cycles more than the 8 of the latency target from its final
+       beat to its first R beat. ``make target-latency`` uses no barrier and does not reach
+       this case. A flop beside the queue for the displaced commit would cut the cost to one
+       cycle
    * - 533 MHz on the default build (``make synth``)
      - Missed before placement. The latest run of the default build synthesizes to 1,904,526
        cells, 318,362 flops and 692 macros with a worst setup slack of -720.9 ps and a TNS of
@@ -2571,8 +2586,10 @@ Known issues
        reassembly engine's barrier queue, which placement buffers, and the logic paths that
        remain run from a router completion source's head into another source's pop (-490.3 ps)
        and from the reassembly engine's read-modify-write stage into its ready FIFO (-165.2 ps),
-       see the timing chapter. The router's posted drop (DR-57) and the port's event vectors
-       changed after that run and were timed as units only. The min build meets 1876 ps with
+       see the timing chapter. The router's posted drop (DR-57), the port's event vectors and
+       the reassembly engine's commit path changed after that run, and the two fixes were
+       timed as units only (the commit path from -101.0 to +717.6 ps into the ready FIFO in
+       the engine's own synthesis). The min build meets 1876 ps with
        252.9 ps to spare before placement (``make synth``, commit ``759eed9``, area script)
    * - Flop stores of whole beats
      - After generic synthesis (``make synth-size``) one default port holds 53,864 flops and
