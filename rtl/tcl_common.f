@@ -6,6 +6,7 @@ rtl/common/tcl_regfile_macro.sv
 rtl/common/tcl_ram_sp.sv
 rtl/common/tcl_ram_1r1w.sv
 rtl/common/tcl_read_buffer.sv
+rtl/common/tcl_prefetch_buffer.sv
 rtl/common/tcl_fifo.sv
 rtl/common/tcl_skid.sv
 rtl/common/tcl_realign.sv

@@ -6,8 +6,9 @@
 // beats or its source marks its last beat bad. When containment cuts a TLP, a filler beat ends it
 // at once, and beats that arrive without an open TLP are the tail of a cut TLP and are dropped.
 // Beats sit in a RAM. Sop, eop and the narrow fields that the router decides on (head_t) leave
-// it through a two-entry read buffer, and the wide body lands in two registers used in turn, so
-// the pop never enables a wide register.
+// it through a three-entry prefetch buffer whose read start comes from flops, and the wide body
+// lands in three registers used in turn, so the pop reaches neither the RAM nor a wide register.
+// The head's verdict is held in a flop.
 
 module tcl_p2p_ingress #(
     parameter type head_t = logic,
@@ -64,6 +65,9 @@ module tcl_p2p_ingress #(
   logic                   verdict_valid;
   logic                   verdict_head;
   logic                   verdict_ready;
+  logic                   verdict_load;
+  logic                   verdict_held_q;
+  logic                   verdict_q;
   logic                   pop;
   logic   [CountBits-1:0] beat_count;
   logic   [CountBits-1:0] verdict_count;
@@ -103,9 +107,10 @@ module tcl_p2p_ingress #(
     logic  [  PtrBits-1:0] read_ptr_q;
     slot_t                 ram_slot;
     logic  [          1:0] buffered;
-    logic                  fill_q;
-    logic                  take_q;
-    body_t                 body_q      [2];
+    logic  [          1:0] held;
+    logic  [          1:0] fill_q;
+    logic  [          1:0] take_q;
+    body_t                 body_q      [3];
 
     assign push = push_valid && push_ready;
     assign push_ready = count_q != CountBits'(Depth);
@@ -143,12 +148,11 @@ module tcl_p2p_ingress #(
     );
 
     // Front fields in order
-    tcl_read_buffer #(
+    tcl_prefetch_buffer #(
         .T(front_t)
     ) u_front (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .clear_i    (1'b0),
         .available_i(stored_q != '0),
         .fetch_o    (fetch),
         .rdata_i    (ram_slot.front),
@@ -162,12 +166,12 @@ module tcl_p2p_ingress #(
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         pending_q <= 1'b0;
-        fill_q    <= 1'b0;
-        take_q    <= 1'b0;
+        fill_q    <= '0;
+        take_q    <= '0;
       end else begin
         pending_q <= fetch;
-        if (pending_q) fill_q <= !fill_q;
-        if (pop) take_q <= !take_q;
+        if (pending_q) fill_q <= fill_q == 2'd2 ? '0 : fill_q + 1'b1;
+        if (pop) take_q <= take_q == 2'd2 ? '0 : take_q + 1'b1;
       end
     end
 
@@ -176,11 +180,15 @@ module tcl_p2p_ingress #(
     end
 
     assign body_o = body_q[take_q];
+    assign held = buffered - 2'(pending_q);
 
 `ifndef SYNTHESIS
     body_follows_front :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        fill_q == (take_q ^ buffered[0] ^ pending_q));
+        32'(fill_q) == (32'(take_q) + 32'(held)) % 3);
+
+    body_index_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) fill_q != 2'd3 && take_q != 2'd3);
 
     stored_within_count :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -213,11 +221,12 @@ module tcl_p2p_ingress #(
     assign body_o = head_slot.body;
   end
 
-  // Verdicts
+  // Verdicts, the head's one in a flop
   /* verilator lint_off PINCONNECTEMPTY */
   tcl_fifo #(
-      .T    (logic),
-      .Depth(Depth)
+      .T          (logic),
+      .Depth      (Depth),
+      .FallThrough(1'b1)
   ) u_verdicts (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -226,7 +235,7 @@ module tcl_p2p_ingress #(
       .push_ready_o(verdict_ready),
       .push_data_i (verdict_bad),
       .pop_valid_o (verdict_valid),
-      .pop_ready_i (pop && head_front.eop),
+      .pop_ready_i (verdict_load),
       .pop_data_o  (verdict_head),
       .count_o     (verdict_count),
       .full_o      (),
@@ -234,12 +243,24 @@ module tcl_p2p_ingress #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  assign verdict_load = !verdict_held_q || (pop && head_front.eop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      verdict_held_q <= 1'b0;
+      verdict_q      <= 1'b0;
+    end else if (verdict_load) begin
+      verdict_held_q <= verdict_valid;
+      verdict_q      <= verdict_head;
+    end
+  end
+
   // Head side: a TLP leaves only with its verdict known
-  assign head_valid_o = beat_valid && verdict_valid;
+  assign head_valid_o = beat_valid && verdict_held_q;
   assign head_sop_o = head_front.sop;
   assign head_eop_o = head_front.eop;
   assign head_o = head_front.head;
-  assign head_bad_o = verdict_head;
+  assign head_bad_o = verdict_q;
   assign pop = head_valid_o && head_ready_i;
 
 `ifndef SYNTHESIS
@@ -250,7 +271,8 @@ module tcl_p2p_ingress #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i && in_bad_i |-> in_eop_i);
 
   verdicts_within_beats :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) verdict_count <= beat_count);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(verdict_count) + 32'(verdict_held_q) <= 32'(beat_count));
 
   head_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

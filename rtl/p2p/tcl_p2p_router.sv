@@ -98,6 +98,12 @@ module tcl_p2p_router
 
   typedef logic [LengthBits-1:0] length_t;
 
+  // Completion fields decided on, with the payload bytes worked out before the buffer
+  typedef struct packed {
+    tcl_tlp_hdr_t             hdr;
+    logic [ByteCountBits-1:0] payload;
+  } cpl_head_t;
+
   // Header fields, each function reading only its own bits
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic length_t header_dws(input tcl_tlp_hdr_t hdr);
@@ -129,6 +135,11 @@ module tcl_p2p_router
     if (enables[2]) return 2'd2;
     if (enables[1]) return 2'd1;
     return 2'd0;
+  endfunction
+
+  // Payload bytes of a completion from its Length and the low bits of its Lower Address
+  function automatic logic [ByteCountBits-1:0] completion_payload(input tcl_tlp_hdr_t hdr);
+    return ByteCountBits'({header_dws(hdr), 2'b00}) - ByteCountBits'(hdr[65:64]);
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
@@ -314,7 +325,7 @@ module tcl_p2p_router
   logic         [Ports-1:0]                    cpl_head_valid;
   logic         [Ports-1:0]                    cpl_sop;
   logic         [Ports-1:0]                    cpl_eop;
-  tcl_tlp_hdr_t [Ports-1:0]                    cpl_head_hdr;
+  cpl_head_t    [Ports-1:0]                    cpl_head;
   payload_t     [Ports-1:0]                    cpl_body;
   tlp_beat_t    [Ports-1:0]                    cpl_beat;
   logic         [Ports-1:0]                    cpl_head_bad;
@@ -340,6 +351,7 @@ module tcl_p2p_router
   for (genvar source = 0; source < Ports; source++) begin : gen_source
     posted_body_t posted_in;
     payload_t     cpl_in;
+    cpl_head_t    cpl_in_head;
     routed_t      np_in;
 
     assign posted_in.hdr = posted_i[source].hdr;
@@ -347,6 +359,8 @@ module tcl_p2p_router
     assign posted_in.payload.dw_count = posted_i[source].dw_count;
     assign cpl_in.data = cpl_i[source].data;
     assign cpl_in.dw_count = cpl_i[source].dw_count;
+    assign cpl_in_head.hdr = cpl_i[source].hdr;
+    assign cpl_in_head.payload = completion_payload(cpl_i[source].hdr);
     assign np_in.beat = np_i[source];
     assign np_in.target = np_target_i[source];
 
@@ -375,7 +389,7 @@ module tcl_p2p_router
     );
 
     tcl_p2p_ingress #(
-        .head_t(tcl_tlp_hdr_t),
+        .head_t(cpl_head_t),
         .body_t(payload_t),
         .Depth (IngressDepth)
     ) u_cpl (
@@ -383,7 +397,7 @@ module tcl_p2p_router
         .rst_ni      (rst_ni),
         .contained_i (contained_i[source]),
         .in_valid_i  (cpl_valid_i[source]),
-        .in_head_i   (cpl_i[source].hdr),
+        .in_head_i   (cpl_in_head),
         .in_body_i   (cpl_in),
         .in_bad_i    (cpl_bad_i[source]),
         .in_sop_i    (cpl_i[source].sop),
@@ -392,7 +406,7 @@ module tcl_p2p_router
         .head_valid_o(cpl_head_valid[source]),
         .head_sop_o  (cpl_sop[source]),
         .head_eop_o  (cpl_eop[source]),
-        .head_o      (cpl_head_hdr[source]),
+        .head_o      (cpl_head[source]),
         .body_o      (cpl_body[source]),
         .head_bad_o  (cpl_head_bad[source]),
         .head_ready_i(cpl_pop[source])
@@ -404,7 +418,7 @@ module tcl_p2p_router
     assign posted_beat[source].sop = posted_sop[source];
     assign posted_beat[source].eop = posted_eop[source];
     assign posted_beat[source].dw_count = posted_body[source].payload.dw_count;
-    assign cpl_beat[source].hdr = cpl_head_hdr[source];
+    assign cpl_beat[source].hdr = cpl_head[source].hdr;
     assign cpl_beat[source].data = cpl_body[source].data;
     assign cpl_beat[source].sop = cpl_sop[source];
     assign cpl_beat[source].eop = cpl_eop[source];
@@ -493,7 +507,7 @@ module tcl_p2p_router
     logic         [    CplDwBits-1:0] used_dws;
     logic                             cpl_decided;
 
-    assign cpl_hdr = cpl_head_hdr[source];
+    assign cpl_hdr = cpl_head[source].hdr;
 
     always_comb begin
       for (int unsigned port = 0; port < Ports; port++) begin
@@ -566,7 +580,7 @@ module tcl_p2p_router
     assign dws = header_dws(cpl_hdr);
     assign with_data = cpl_hdr[30];
     assign success = cpl_hdr[47:45] == CPL_SC;
-    assign payload = ByteCountBits'({dws, 2'b00}) - ByteCountBits'(lower_addr[1:0]);
+    assign payload = cpl_head[source].payload;
     assign final_cpl = !success || payload >= look_remaining_q;
     assign used_dws = with_data ? CplDwBits'(dws) : '0;
 
