@@ -29,6 +29,10 @@ Modules
      - ``type T = logic``
      - ``clear_i``, ``available_i``, ``fetch_o``, ``rdata_i`` (T), ``valid_o``,
        ``data_o`` (T), ``pop_i``, ``buffered_o`` [2]
+   * - ``tcl_prefetch_buffer``
+     - ``type T = logic``
+     - ``available_i``, ``fetch_o``, ``rdata_i`` (T), ``valid_o``, ``data_o`` (T), ``pop_i``,
+       ``buffered_o`` [2]
    * - ``tcl_skid``
      - ``type T = logic``
      - ``in_valid_i``, ``in_ready_o``, ``in_data_i`` (T), ``out_valid_o``,
@@ -98,6 +102,14 @@ word and fewer than two words are buffered or on their way, or two are and one i
 that cycle. ``rdata_i`` is taken in the cycle after ``fetch_o``. ``buffered_o`` counts the
 words held and the one on its way, so the owner's count of entries is the words left in the RAM
 plus ``buffered_o``. ``pop_i`` must only be raised with ``valid_o``.
+
+``tcl_prefetch_buffer`` is the same buffer with three registers, for owners whose pop arrives
+late in the cycle (the peer router's buffers). It raises ``fetch_o`` whenever the RAM holds a
+word and fewer than three words are held or on their way, so the read enable, the RAM's read
+pointer and the owner's count of words left in the RAM depend on flops only, and a pop moves
+nothing but the held words. The third register is what keeps pops at one per cycle under that
+rule. A word read into an empty buffer is at the output two cycles after ``fetch_o``, as in
+``tcl_read_buffer``.
 
 RAM wrappers
 ------------

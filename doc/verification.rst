@@ -256,9 +256,10 @@ tests live in ``dv/unit`` and ``dv/common``.
        default build and on 8 ports, 256 bits and 12-bit IDs
      - written
    * - Common blocks (``dv/common``)
-     - FIFO, skid buffer, RAM wrappers, realigner, arbiters, counters and reset synchronizer, as
-       the common blocks document lists. ``fifo_wrap`` runs each FIFO build without clears until
-       both pointers have wrapped twice
+     - FIFO, skid buffer, prefetch buffer, RAM wrappers, realigner, arbiters, counters and reset
+       synchronizer, as the common blocks document lists. ``fifo_wrap`` runs each FIFO build
+       without clears until both pointers have wrapped twice. The prefetch buffer's tests check
+       every cycle that its read starts from the words held and on their way alone
      - written
    * - Error and containment model (``dv/model``)
      - ``test_containment_model.py`` (severity reset, mask, messages, flush answers, local

@@ -65,12 +65,10 @@ module tcl_prefetch_buffer #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> valid_o);
 
   never_four :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      3'(held_q) + 3'(pending_q) <= 3'(Slots));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 3'(held_q) + 3'(pending_q) <= 3'(Slots));
 
   head_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_o && !pop_i |=> valid_o && $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o && !pop_i |=> valid_o && $stable(
       data_o
   ));
 `endif

@@ -180,7 +180,7 @@ module tcl_p2p_ingress #(
     end
 
     assign body_o = body_q[take_q];
-    assign held = buffered - 2'(pending_q);
+    assign held   = buffered - 2'(pending_q);
 
 `ifndef SYNTHESIS
     body_follows_front :
