@@ -449,7 +449,9 @@ engine's TLP reader holds a 4-beat row FIFO (2,611) and a realigner (1,299), and
 completer another realigner (1,297) and its 32-entry read FIFO (2,032). Of the shared units,
 the peer router keeps a two-beat read buffer in front of each of its eight RAM beat FIFOs
 (1,303 flops each) and a two-entry non-posted FIFO per source (1,302 each). A peer beat is
-thus held in the receive parser, in the router's RAM and in its read buffer. The host front
+thus held in the receive parser, in the router's RAM and in its read buffer. The router's buffers
+have changed since, and each now holds three words and three body registers behind its RAM (see
+Router worst paths). The host front
 end's per-ID tables (``tcl_id_target`` twice and the held counts and chain tails of
 ``tcl_ar_queue``) are 9,852 and 3,523 flops with wide read multiplexers, 62,636 and 22,322
 cells. They need up to four reads a cycle, which a 1R1W macro cannot give.
@@ -796,10 +798,92 @@ than before the change, which we have not traced. That path now runs between the
 posted buffer, from the verdict FIFO's read pointer through the head's verdict, the egress
 request and its arbitration, the accept and the pop, into the read buffer's fetch and the count
 of words left in the RAM (-499.0 ps). ``peer_posted_ready_i`` reaches the same fetch through the
-accept (-82.2 ps behind its 562.8 ps input delay). Taking the pop out of the fetch, with a third
-output register so that reads still run at one per cycle, and holding the head's verdict in a
-flop would, by our reading of the path, shorten both. That is not done, so the group stays a
-known issue.
+accept (-82.2 ps behind its 562.8 ps input delay). Both are taken off in the next section.
+
+Router worst paths
+~~~~~~~~~~~~~~~~~~
+
+With the containment flag off the long path, the router's worst paths had one shape. The head
+of one source's buffer decides, through its egress request and arbitration, the pop of its own
+buffer or of another source's, and the pop started the next RAM read in the same cycle. In the
+unit run after the fence change the worst path is the posted one above. In the whole build (the
+``make synth`` run before the fence change) the router's worst group had the same form on the
+completion side. From the head beat of one source's completion buffer it ran about 45 gates
+through the checks against the registered entry, the request and the completion arbiter of
+the egress port into another source's count of words left in the RAM (-425 to -490 ps), and
+into its read pointer, the RAM macro and the read table's owed counts (-175 to -181 ps).
+
+Three changes take the pop and the slow head fields off these paths. The router does the same
+at its ports, in the same cycles.
+
+* The beats of each peer buffer leave the RAM through a ``tcl_prefetch_buffer`` (see the common
+  blocks document). It holds three words and starts a read whenever fewer than three are held
+  or on their way, so the read enable, the RAM's read pointer and the count of words in the RAM
+  come from flops. The pop moves only the held words, the occupancy count and the body select.
+  The wide body of each beat lands in three registers used in turn, with enables from flops.
+* The verdict FIFO feeds a register that holds the head's verdict. The FIFO passes a verdict
+  into the empty register in the cycle it is written, so the verdict is known in the first
+  cycle in which its first beat can reach the head, as before.
+* A completion's payload bytes (its Length in bytes less the low bits of its Lower Address)
+  are worked out as the beat enters its buffer and stored with the header. The RAM word grows
+  by 13 bits and still fits the 15 register file macros of each buffer. The checks at the head
+  start from the stored value instead of a subtract.
+
+The unit run was repeated on the change with the same command as above, but ``NUM_CORES=2``,
+followed by the flow's ``run`` target with ``report_timing.tcl`` and a script that calls
+``find_timing_paths`` on the groups below. Yosys took 29 min 12 s and peaked at 4.8 GB, at a
+load average of 12 to 20.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Unit run of ``tcl_p2p_router``
+     - Before (RTL of commit ``fd7e41d``)
+     - After
+   * - Cells, flops and macros
+     - 258,694, 29,161 and 120
+     - 278,067, 34,533 and 120
+   * - Worst setup slack and TNS at WC
+     - -499.0 and -1,210,599.5 ps
+     - -276.5 and -669,330.6 ps
+   * - Worst path
+     - ``gen_source[3].u_posted`` ``u_verdicts`` ``read_ptr_q`` to the same buffer's
+       ``stored_q``
+     - ``gen_source[1].u_np`` ``read_ptr_q`` to ``peer_np_o`` (the non-posted head through the
+       read forwarding and the non-posted egress arbiter, at 1589.7 ps against the output's
+       562.8 ps external delay)
+   * - Worst register-to-register path
+     - -499.0 (the worst path above)
+     - -36.5 (``gen_reads[2].u_reads`` ``state_q`` to its ``owed_dws_q``, inside the read table)
+   * - Worst path into a peer buffer
+     - -499.0 (the worst path above)
+     - +83.9 (``contained_i[0]`` to the verdict count of ``gen_source[0].u_cpl``), and +251.0
+       from one source's registered lookup into another completion buffer's front entries
+   * - Worst path from ``contained_i``
+     - -223.2
+     - -163.5 (to ``peer_np_o``)
+   * - Worst path to ``peer_cpl_o``, ``peer_posted_o`` and ``posted_retire_o``
+     - -298.0, +70.4 and +101.9
+     - -148.7 (from ``look_remaining_q``), +154.2 and +246.0
+   * - Worst path to ``peer_posted_valid_o`` and ``peer_cpl_valid_o``
+     - +226.0 and +48.0
+     - +323.4 and +160.7
+   * - ``peer_posted_ready_i`` and ``peer_cpl_ready_i`` to their first flop
+     - -82.2 and +69.8
+     - at least +552.9 (its worst path, to ``posted_retire_o``) and +286.3 (to ``owed_dws_q``)
+
+The flops added are the third body register and front entry of each of the eight buffers
+(about 4,650 and 600 bits) and the stored payload bytes. No path into a peer buffer fails any
+more. The 400 worst endpoints all end at ``peer_np_o``, whose RTL did not change and whose slack
+the run before did not record. The worst path to ``peer_cpl_o`` runs from the registered lookup
+through the checks and the completion arbiter's select. In the whole block these outputs enter the ordering queues' input slices, which take
+them into a flop within 187 ps (see First run of the default build), so by our estimate the
+worst of them keeps about 70 ps there before wires, where the unit run charges the SDC's
+562.8 ps. The worst register-to-register path is inside the read table, from an entry's state
+through the sum of what ended entries give back into the owed counts (-36.5 ps). ``make synth``
+of the whole build has not been run on the change, so its completion group is judged from the
+unit run alone.
 
 Paths found on the earlier RTL
 ------------------------------

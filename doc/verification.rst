@@ -2570,8 +2570,8 @@ Known issues
        registered, gave -1098.9 ps. The worst groups start at a port's containment state and
        end in the router's posted sources, the ordering queues and the counters, and one runs
        inside the reassembly engine (see the timing chapter). The fixes made since in the
-       containment flag, the counters, the ordering queues' inputs and the router's posted drop
-       (DR-57) were timed unit by unit only. The min build meets 1876 ps with
+       containment flag, the counters, the ordering queues' inputs, the router's posted drop
+       (DR-57) and the router's buffer reads were timed unit by unit only. The min build meets 1876 ps with
        61.2 ps to spare (older RTL, speed script)
    * - Flop stores of whole beats
      - After generic synthesis (``make synth-size``) one default port holds 53,864 flops and
@@ -2698,15 +2698,20 @@ Known issues
        the receive parser. In the min build every path from the receive parser through the
        router has at least 915.4 ps to spare, and in the default build at least 452.0 ps
        (``make synth``, commit ``56b3b29``)
-   * - Timing of the router's posted drop in the default build
+   * - Timing of the router in the default build
      - The first ``make synth`` of the default build had -683.3 ps from a port's containment flag
        into the router's posted buffers, and ``56b3b29`` had -732.2 ps. The router now keeps the
        flag out of its egress requests and its pop out of the wide buffer registers (DR-57 in the
        Design review). In the router's unit synthesis (``TCL_UNIT=tcl_p2p_router``, see the
        timing chapter) the worst path from ``contained_i`` went from -649.3 to -223.2 ps behind
-       the unit's 562.8 ps input delay, but the router's worst path is now -499.0 ps, from a
-       posted buffer's verdict through arbitration and pop into the RAM fetch, with no
-       containment on it, where its worst path between flops had been -438.1 ps before. ``make synth`` of the default build has not been run on the change
+       the unit's 562.8 ps input delay. The router's own worst path, from a posted buffer's
+       verdict through arbitration and pop into the RAM read (-499.0 ps), went away when the
+       peer buffers took their reads from flops and held the head's verdict in a flop. The unit
+       run now gives a worst slack of -276.5 ps and a TNS of -669,330.6 ps (from -1,210,599.5).
+       Its 400 worst endpoints are bits of ``peer_np_o``, an output that the ordering queues
+       register within 187 ps, every path into a peer buffer has at least 83.9 ps to spare, and
+       the worst path between flops is in the read table's owed counts (-36.5 ps). ``make
+       synth`` of the default build has not been run on either change
    * - Mutants ``m40`` and ``m14``
      - Waived, see Mutants. Both are equivalent faults whose eqy proofs do not finish, and two
        is the limit
