@@ -855,7 +855,8 @@ load average of 12 to 20.
        562.8 ps external delay)
    * - Worst register-to-register path
      - -499.0 (the worst path above)
-     - -36.5 (``gen_reads[2].u_reads`` ``state_q`` to its ``owed_dws_q``, inside the read table)
+     - -36.5 (``gen_reads[2].u_reads`` ``state_q`` to its ``owed_dws_q``, inside the read
+       table), with 27 endpoints between flops below zero
    * - Worst path into a peer buffer
      - -499.0 (the worst path above)
      - +83.9 (``contained_i[0]`` to the verdict count of ``gen_source[0].u_cpl``), and +251.0
@@ -881,7 +882,9 @@ through the checks and the completion arbiter's select. In the whole block these
 them into a flop within 187 ps (see First run of the default build), so by our estimate the
 worst of them keeps about 70 ps there before wires, where the unit run charges the SDC's
 562.8 ps. The worst register-to-register path is inside the read table, from an entry's state
-through the sum of what ended entries give back into the owed counts (-36.5 ps). ``make synth``
+through the hand's select of that entry and the sum of what ended entries give back into the
+owed counts (-36.5 ps). Registering the hand's share before the adders, as the share of a
+forwarded completion already is, would take it off, which is not done. ``make synth``
 of the whole build has not been run on the change, so its completion group is judged from the
 unit run alone.
 
