@@ -884,7 +884,7 @@ worst of them keeps about 70 ps there before wires, where the unit run charges t
 562.8 ps. The worst register-to-register path is inside the read table, from an entry's state
 through the hand's select of that entry and the sum of what ended entries give back into the
 owed counts (-36.5 ps). Registering the hand's share before the adders, as the share of a
-forwarded completion already is, would take it off, which is not done. ``make synth``
+forwarded completion already is, would by our reading take it off. That is not done. ``make synth``
 of the whole build has not been run on the change, so its completion group is judged from the
 unit run alone.
 
