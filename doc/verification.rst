@@ -258,9 +258,10 @@ tests live in ``dv/unit`` and ``dv/common``.
        default build and on 8 ports, 256 bits and 12-bit IDs
      - written
    * - Common blocks (``dv/common``)
-     - FIFO, skid buffer, RAM wrappers, realigner, arbiters, counters and reset synchronizer, as
-       the common blocks document lists. ``fifo_wrap`` runs each FIFO build without clears until
-       both pointers have wrapped twice
+     - FIFO, skid buffer, prefetch buffer, RAM wrappers, realigner, arbiters, counters and reset
+       synchronizer, as the common blocks document lists. ``fifo_wrap`` runs each FIFO build
+       without clears until both pointers have wrapped twice. The prefetch buffer's tests check
+       every cycle that its read starts from the words held and on their way alone
      - written
    * - Error and containment model (``dv/model``)
      - ``test_containment_model.py`` (severity reset, mask, messages, flush answers, local
@@ -2586,10 +2587,11 @@ Known issues
        reassembly engine's barrier queue, which placement buffers, and the logic paths that
        remain run from a router completion source's head into another source's pop (-490.3 ps)
        and from the reassembly engine's read-modify-write stage into its ready FIFO (-165.2 ps),
-       see the timing chapter. The router's posted drop (DR-57), the port's event vectors and
-       the reassembly engine's commit path changed after that run, and the two fixes were
-       timed as units only (the commit path from -101.0 to +717.6 ps into the ready FIFO in
-       the engine's own synthesis). The min build meets 1876 ps with
+       see the timing chapter. The router's posted drop (DR-57), its buffer reads, the port's
+       event vectors and the reassembly engine's commit path changed after that run, and these
+       fixes were timed as units only (the commit path from -101.0 to +717.6 ps into the ready
+       FIFO in the engine's own synthesis, and the router's worst path from -499.0 to -276.5
+       ps in its own). The min build meets 1876 ps with
        252.9 ps to spare before placement (``make synth``, commit ``759eed9``, area script)
    * - Flop stores of whole beats
      - After generic synthesis (``make synth-size``) one default port holds 53,864 flops and
@@ -2712,15 +2714,20 @@ Known issues
        the receive parser. In the min build every path from the receive parser through the
        router has at least 737.2 ps to spare (``make synth``, commit ``759eed9``), and in the
        default build at least 468.5 ps (``make synth``, commit ``759eed9``)
-   * - Timing of the router's posted drop in the default build
+   * - Timing of the router in the default build
      - The first ``make synth`` of the default build had -683.3 ps from a port's containment flag
        into the router's posted buffers, ``56b3b29`` had -732.2 ps and ``759eed9`` -311.5 ps. The router now keeps the
        flag out of its egress requests and its pop out of the wide buffer registers (DR-57 in the
        Design review). In the router's unit synthesis (``TCL_UNIT=tcl_p2p_router``, see the
        timing chapter) the worst path from ``contained_i`` went from -649.3 to -223.2 ps behind
-       the unit's 562.8 ps input delay, but the router's worst path is now -499.0 ps, from a
-       posted buffer's verdict through arbitration and pop into the RAM fetch, with no
-       containment on it, where its worst path between flops had been -438.1 ps before. ``make synth`` of the default build has not been run on the change
+       the unit's 562.8 ps input delay. The router's own worst path, from a posted buffer's
+       verdict through arbitration and pop into the RAM read (-499.0 ps), went away when the
+       peer buffers took their reads from flops and held the head's verdict in a flop. The unit
+       run now gives a worst slack of -276.5 ps and a TNS of -669,330.6 ps (from -1,210,599.5).
+       Its 400 worst endpoints are bits of ``peer_np_o``, an output that the ordering queues
+       register within 187 ps, every path into a peer buffer has at least 83.9 ps to spare, and
+       the worst path between flops is in the read table's owed counts (-36.5 ps). ``make
+       synth`` of the default build has not been run on either change
    * - Mutants ``m40`` and ``m14``
      - Waived, see Mutants. Both are equivalent faults whose eqy proofs do not finish, and two
        is the limit
