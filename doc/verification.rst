@@ -2700,15 +2700,13 @@ Known issues
        AR order, and the ordering table times a held read from its AR rather than from the end of
        its hold. Where two reads of different IDs send identical MRds within a few cycles of a
        hold's end, the model can pair them wrongly and report a failure that is not real
-   * - Top-level tests on other seeds
-     - The tests run on seed 1 in CI, and the wider runs on seeds 7 and 11 are listed under
-       Top-level tests. ``link_disable_o`` high before the first clock edge and an assertion on
-       the random start state at time 0 were testbench faults and are fixed. The transmit beat
-       without start of packet that ``reset_write_traffic`` met on seed 7 was a testbench fault
-       too. The reset fell in the cycle the eop of a two-beat MWr was taken, and the testbench
-       forgot the sop before it saw the eop. Its data link layer now discards a TLP cut by a
-       reset or a link down up to the next start of packet, as the interface specification
-       asks of it
+   * - ``make regress`` after the fixes
+     - Each seed of the regression was run once, as the pytest command that ``make regress``
+       issues, on the RTL before the changes of the reassembly barrier, the peer router's buffers
+       and the port's event vectors. The four failures of seeds 7 and 11 were traced to two
+       faults of the reference model and one of the testbench's assertion gate, each fixed with a
+       test that makes the case on seed 1. The whole regression has not been run again on the
+       current RTL, so it is not known to pass
    * - Timing of the peer decode
      - The router's window decode result reaches the inbound engine's inputs through logic in
        the receive parser. In the min build every path from the receive parser through the

@@ -145,10 +145,10 @@ after excluding the branches that no instance can take or Verilator cannot count
 144 core-minutes in all. `make formal` runs 22 SymbiYosys tasks: ten full proofs, four
 bounded checks, three cover checks and five planted faults that must fail. `make regress` runs
 every test, the regress set included, on seeds 1, 7 and 11, and is not part of CI. Its seeds
-were each run once, with one failing test on seed 11 and three on seed 7. The failure on seed
-11 and `posted_mixed_reads` on seed 7 came from the reference model, which has been fixed, and
-the two on seed 7 that remain are listed as known
-issues. `make model` runs the Murphi models (Debian package rumur), `make targets` the measured targets, and `make help`
+were each run once on earlier RTL, with one failing test on seed 11 and three on seed 7. Two
+came from the reference model and two from the testbench's assertion gate, and all are fixed
+with tests that make each case on seed 1, but the whole regression has not been run again on
+the current RTL. `make model` runs the Murphi models (Debian package rumur), `make targets` the measured targets, and `make help`
 lists the rest. The known issues are listed in the verification chapter of the specification.
 
 ## Layout
