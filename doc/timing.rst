@@ -1000,72 +1000,95 @@ runs one unit, and ``PNR_CORES`` (4 by default) sets the flow's threads. The flo
 Results
 ~~~~~~~
 
-The figures below were measured with the settings in the repository, each unit with
-``make pnr UNIT=<unit> PNR_CORES=2``, two units at a time on a shared machine (8 cores and
-24 GB, load average 15 to 25 from other jobs). ``syn/orfs/pnr_report.py`` read the reports of
-the three units that reached the end and printed:
+The table gives the units laid out on the current RTL. Each row comes from ``make pnr
+UNIT=<unit>`` with the settings in the repository and four threads (the default
+``PNR_CORES``), one unit at a time on a machine of 8 cores and 24 GB that was shared with a
+synthesis of the whole block and other jobs (load average 15 to 20). The RTL is that of commit
+``759eed9`` of ``main``. The DMA master's row comes from commit ``da829cd`` and stands, because
+the DMA master's RTL has not changed since. ``syn/orfs/pnr_report.py`` printed every figure
+except the peak memory, which is the largest figure of the step logs (the detailed router's in
+every run). Slacks are in picoseconds, and the cell count leaves out fillers and tap cells.
 
-.. code-block:: text
+.. list-table::
+   :header-rows: 1
+   :widths: 13 8 7 7 5 13 9 12 8 9 9
 
-   variant                           cells  macros  unrouted  DRC  WC WNS  WC TNS  WC setup  WC hold  BC WNS  BC TNS  BC setup  BC hold    time  result
-   tcl_msg_unit_p4_d512_t256_b64_i8   3374       0         0    0     0.0     0.0      49.1     42.0     0.0     0.0     423.2     18.3  14 min    pass
-   tcl_err_log_p4_d512_t256_b64_i8   20141       0         0    0     0.0     0.0      25.1      7.3     0.0     0.0     374.6      7.5  78 min    pass
-   tcl_dma_master_p4_d512_t256_b64_i8  20284       0         0    0     0.0     0.0      87.8     26.9     0.0     0.0     404.9      6.9  57 min    pass
+   * - Unit (``make pnr UNIT=``)
+     - RTL
+     - Cells
+     - Unrouted nets
+     - DRC
+     - WNS and TNS at WC and BC
+     - Worst setup at WC
+     - Worst hold at WC and BC
+     - Time
+     - Peak memory
+     - Result
+   * - ``msg_unit``
+     - ``759eed9``
+     - 3,027
+     - 0
+     - 0
+     - 0 and 0 at both
+     - +31.8
+     - +23.2 and +9.3
+     - 41 min
+     - 2.2 GB
+     - pass
+   * - ``dma_master``
+     - ``da829cd``
+     - 20,284
+     - 0
+     - 0
+     - 0 and 0 at both
+     - +87.8
+     - +26.9 and +6.9
+     - 57 min
+     - not recorded
+     - pass
 
-Slacks are in picoseconds. The time is the sum of the step logs' elapsed times with two
-threads, and the cell count leaves out fillers and tap cells.
+The time is the sum of the step logs' elapsed times, so it counts the finished layout only.
 
-Both units were laid out from the RTL of commit ``da829cd``. The message unit's output stage
-has since been rebuilt (see Record stream in the architecture), which adds a path from
-``irq_ready_i`` to ``event_ready_o`` and into the error log, and the containment flag now
-comes from a flop of its own, so both layouts must be run again on the current RTL.
+The message unit's worst setup path runs from the message input (``msg_i``) to
+``event_ready_o`` through eleven cells of the rebuilt record stage, with no flop on the way. It
+gets what the two port delays leave of the period, about 620 ps behind a clock tree of 127 ps,
+and uses 592 ps of it. In the whole block this is a path from a port's flops through the
+message unit into the unit that offers the events. The repair after global routing left it at
++6.5 ps on estimated parasitics, short of its 10 ps margin, and the extracted layout gave
++31.8 ps. The detailed router went from 988 violations after its first iteration to none after
+its fifth.
 
-The message unit was laid out twice with the margins. The first run (28 minutes) passed clock
-tree synthesis and global routing before the buffer limit was raised, with one hold buffer in
-each. The second started from clean results with every setting in the repository and gave the
-same figures in 14 minutes. Hold now has 42.0 ps to spare at WC and 18.3 ps at BC, where the
-run without margins had missed by 2.0 and 1.3 ps.
+Earlier layouts
+~~~~~~~~~~~~~~~
 
-The error log took three calls of ``make pnr UNIT=err_log``, each taking up where the one
-before had stopped. The first stopped in clock tree synthesis at the resizer's buffer limit,
-as described under Flow settings. In the second, hold repair started from 1,350 failing
-endpoints (worst -46.5 ps at WC, every one of them a bit of ``report_i`` going straight into
-``report_q``) and added 3,867 buffers, which makes up most of the difference between its
-20,141 cells and the 12,394 of synthesis. Global routing left setup at +7.7 ps on the estimate
-(on ``reg_resp_o``) and added two hold buffers. Its detailed router was then stopped by the
-kernel when the machine ran out of memory, at 6.5 GB after 42 minutes. The third call routed
-the unit in 51 minutes with a peak of 6.4 GB, from 4,828 violations after the first iteration
-to none after the fifth. The 78 minutes of the table count the steps of the finished layout.
+The message unit and the error log were first laid out from the RTL of commit ``da829cd``, and
+both passed. Those rows no longer stand, because the message unit's output stage has been
+rebuilt (see Record stream in the architecture) and the containment flag now comes from a flop
+of its own. The message unit then had +49.1 ps of setup and +18.3 ps of hold at BC with 3,374
+cells. The error log had +25.1 ps of setup and +7.3 and +7.5 ps of hold with 20,141 cells, in
+78 minutes with two threads. Its hold repair started from 1,350 failing endpoints (worst
+-46.5 ps at WC, every one of them a bit of ``report_i`` going straight into ``report_q``) and
+added 3,867 buffers, and its detailed router peaked at 6.4 GB. The kernel stopped that router
+once for lack of memory, and a further call finished the layout from where it had stopped.
 
-The detailed router of these units takes 6 to 9 GB, so on this machine only one unit at a
-time can route. The DMA master stopped twice before routing finished:
-
-* Its first run stopped at pin placement. Its 4,803 pins did not fit a 30% die, which is why
-  it now has its own utilization (see Flow settings).
-* Its second run placed the pins at 15%, repaired hold after clock tree synthesis with 627
-  buffers, found no setup violation after global routing and added 27 hold buffers there.
-  The kernel stopped its detailed router for lack of memory at 9.0 GB, in its first
-  iteration and 23 minutes after the step started.
+The DMA master needed three calls. The first stopped at pin placement, because its 4,803 pins
+did not fit a 30% die, which is why it has its own utilization (see Flow settings). In the
+second the kernel stopped the detailed router for lack of memory at 9.0 GB, in its first
+iteration. A third call, ``make pnr UNIT=dma_master PNR_CORES=6``, routed it from its global
+routing to none of 269 violations. Most steps of its row ran with two threads.
 
 What was not run
 ~~~~~~~~~~~~~~~~
 
-A third call, ``make pnr UNIT=dma_master PNR_CORES=6`` on a machine that had room for it, took
-the DMA master's detailed routing from its global routing to none of 269 violations left and
-gave the third row of the table (the time counts the steps of the finished layout, most of them
-with two threads). The DMA master's RTL has not changed since ``da829cd``, so its layout stands
-for the current RTL. The read engine with
-its tag tracker (``ob_read``) has been taken through global routing by the flow's own
-``grt`` target with the same configuration and sizes. It waits for
-``make pnr UNIT=ob_read PNR_CORES=2`` to route it after the DMA master. After its clock tree
-synthesis, 88 of its outputs (``issue_o``) missed setup by up to 21.8 ps at WC on placement
-parasitics. The path starts at the tag tracker's outstanding count, compares it with the
-limit (``outstanding_q < limit_q`` in ``free_valid_o`` of ``tcl_tag_tracker``) through a
-chain of majority cells, and runs through the read engine's issue decision to the pins, behind
-a clock tree 314 ps deep. Computing the compare a cycle early from the next value of the count,
-into a flop, would take it off this path. The repair after global routing
-found no setup violation on it. The final report will tell whether the path needs a register.
+The receive parser, the write engine, the reassembly engine, the registers, the inbound engine
+and the read engine with its tag tracker (``ob_read``) have not been laid out on the current
+RTL. The read engine was earlier taken through global routing by the flow's own ``grt``
+target. After its clock tree synthesis, 88 of its outputs (``issue_o``) missed setup by up to
+21.8 ps at WC on placement parasitics. The path starts at the tag tracker's outstanding count,
+compares it with the limit (``outstanding_q < limit_q`` in ``free_valid_o`` of
+``tcl_tag_tracker``) through a chain of majority cells, and runs through the read engine's
+issue decision to the pins, behind a clock tree 314 ps deep. The repair after global routing
+found no setup violation on it.
 
-The inbound engine, the registers and the six units at the smallest sizes (``cpl_reasm``,
-``ob_write``, ``rx_parser``, ``ob_order``, ``host_frontend`` and ``p2p_router``) were not run.
-Routing the larger ones will need more memory than this machine had free.
+The error log, the ordering queues, the host front end and the peer router were not laid out
+on this RTL, because changes to them are under way.

@@ -2404,15 +2404,14 @@ Known issues
      - ``make gate`` simulates the netlist of the min build only. The default build's netlist
        has not been simulated
    * - ``make pnr``
-     - Not run to the end. The message unit, the error log and the DMA master pass (``make pnr
-       UNIT=msg_unit``, ``err_log`` and ``dma_master``, worst hold +18.3, +7.3 and +6.9 ps), on
-       the RTL of ``da829cd``, and the first two have changed since. The DMA master needed two
-       more runs, one for a die with room for its pins and one because the kernel stopped its
-       router for lack of memory at 9.0 GB. The read engine has been taken through global
-       routing only, and 88 of its ``issue_o`` outputs missed setup by up to 21.8 ps after
-       clock tree synthesis before the repair after global routing cleared them. The inbound
-       engine, the registers and the six units at the smallest sizes were not run (see the
-       timing chapter)
+     - Not run to the end. On the RTL of ``759eed9`` the message unit passes (``make pnr
+       UNIT=msg_unit``, worst setup +31.8 ps at WC, worst hold +9.3 ps at BC). The DMA master
+       passes on the RTL of ``da829cd``, which has not changed for it (``make pnr
+       UNIT=dma_master``, worst hold +6.9 ps at BC). The receive parser, the write engine, the
+       reassembly engine, the registers, the inbound engine and the read engine have not been
+       laid out on the current RTL. The error log, the ordering queues, the host front end and
+       the peer router were not run, because changes to them are under way (see the timing
+       chapter)
    * - A TLP on the link when containment starts
      - It is cut after the beat in the transmit register, and the data link layer that
        containment disables must discard it

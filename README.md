@@ -103,21 +103,18 @@ unit synthesizes to fewer than about 40,000 cells and otherwise at the smallest 
 timing chapter of the specification lists the units and their sizes. A unit passes with every
 net routed, no router DRC violation and no negative setup or hold slack at WC and BC.
 
-Three units have been laid out with the settings in the repository, each with
-`make pnr UNIT=<unit>` at the default sizes, from the RTL of commit `da829cd`. The message unit
-and the error log have changed since (the message unit's output stage and the containment
-flag), so their layouts must be run again. The DMA master has not changed:
+The units below have been laid out with the settings in the repository, each with
+`make pnr UNIT=<unit>` at the sizes that the timing chapter gives, one at a time on the shared
+machine. The RTL is that of commit `759eed9`, except for the DMA master, whose RTL has not
+changed since its layout from commit `da829cd`:
 
-| Unit | Cells | Unrouted | DRC | WNS and TNS at WC and BC | Worst setup at WC | Worst hold at WC and BC | Time, cores | Result |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `msg_unit` | 3,374 | 0 | 0 | 0 and 0 at both | +49.1 ps | +42.0 and +18.3 ps | 14 min, 2 | pass |
-| `err_log` | 20,141 | 0 | 0 | 0 and 0 at both | +25.1 ps | +7.3 and +7.5 ps | 78 min, 2 | pass |
-| `dma_master` | 20,284 | 0 | 0 | 0 and 0 at both | +87.8 ps | +26.9 and +6.9 ps | 57 min, 2 and 6 | pass |
+| Unit | RTL | Cells | Unrouted | DRC | WNS and TNS at WC and BC | Worst setup at WC | Worst hold at WC and BC | Time | Peak memory | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `msg_unit` | `759eed9` | 3,027 | 0 | 0 | 0 and 0 at both | +31.8 ps | +23.2 and +9.3 ps | 41 min | 2.2 GB | pass |
+| `dma_master` | `da829cd` | 20,284 | 0 | 0 | 0 and 0 at both | +87.8 ps | +26.9 and +6.9 ps | 57 min | not recorded | pass |
 
-The read engine has been taken through global routing only, and the other eight units have not
-been laid out. The detailed router of a
-unit takes 6 to 9 GB, so only one unit at a time could route on the shared machine (see the
-timing chapter and the known issues in the verification chapter).
+The other units have not been laid out on the current RTL (see the timing chapter and the
+known issues in the verification chapter).
 
 ## Running
 
