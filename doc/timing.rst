@@ -1077,18 +1077,45 @@ second the kernel stopped the detailed router for lack of memory at 9.0 GB, in i
 iteration. A third call, ``make pnr UNIT=dma_master PNR_CORES=6``, routed it from its global
 routing to none of 269 violations. Most steps of its row ran with two threads.
 
+Units not finished
+~~~~~~~~~~~~~~~~~~
+
+The receive parser (``make pnr UNIT=rx_parser``, 34,225 cells after synthesis at the smallest
+sizes) passed clock tree synthesis with 45 hold buffers and +4.5 ps of setup at WC on
+``decode_addr_o``, and the repair after global routing found neither a setup nor a hold
+violation. Its detailed router was then stopped by the kernel for lack of memory (signal 9),
+54 minutes into the step and 70% through its first iteration, with a peak of 11.0 GB and 2,898
+violations counted so far. The write engine was in global routing at the same time (1.3 GB),
+and other jobs held the rest of the machine. The router was started again from global routing
+with no other layout beside it.
+
+The write engine (``make pnr UNIT=ob_write``, 27,944 cells and 12 macros at the smallest sizes)
+misses setup at WC on one output, ``wr_req_ready_o``, by 126.8 ps after clock tree synthesis
+and by 77.6 ps on the estimate after global routing, which is the best figure so far. The path
+starts at the request input (``wr_req_i``, the burst length and kind) and ends at the ready
+output without a flop. In ``tcl_ob_write`` the ready is ``burst_push_ready && fits``, where
+``fits`` compares the free rows with the burst length plus one for a memory write, or tests the
+response and configuration slots. The logic takes 439 ps through seven gates and four buffers.
+The input delay counts from the clock at a flop of the unit, which the clock tree reaches 438 ps
+after the edge (70 ps of it on the wire from ``clk_i`` to the root buffer), while the output
+delay counts from the ideal edge, so a path from input to output gets the period less both port
+delays and the insertion delay, 312 ps here. The miss is smaller than the insertion delay,
+which Flow settings above calls pessimistic for outputs, but the constraint stays as it is. A
+ready that does not look at the request (a registered ``fits`` for the largest burst, or a skid
+buffer on the request) would take the path off the pins. The write engine was stopped before
+its detailed router, so that the receive parser could route alone.
+
 What was not run
 ~~~~~~~~~~~~~~~~
 
-The receive parser, the write engine, the reassembly engine, the registers, the inbound engine
-and the read engine with its tag tracker (``ob_read``) have not been laid out on the current
-RTL. The read engine was earlier taken through global routing by the flow's own ``grt``
-target. After its clock tree synthesis, 88 of its outputs (``issue_o``) missed setup by up to
-21.8 ps at WC on placement parasitics. The path starts at the tag tracker's outstanding count,
-compares it with the limit (``outstanding_q < limit_q`` in ``free_valid_o`` of
-``tcl_tag_tracker``) through a chain of majority cells, and runs through the read engine's
-issue decision to the pins, behind a clock tree 314 ps deep. The repair after global routing
-found no setup violation on it.
+The reassembly engine, the registers, the inbound engine and the read engine with its tag
+tracker (``ob_read``) have not been laid out on the current RTL. The read engine was earlier
+taken through global routing by the flow's own ``grt`` target. After its clock tree synthesis,
+88 of its outputs (``issue_o``) missed setup by up to 21.8 ps at WC on placement parasitics.
+The path starts at the tag tracker's outstanding count, compares it with the limit
+(``outstanding_q < limit_q`` in ``free_valid_o`` of ``tcl_tag_tracker``) through a chain of
+majority cells, and runs through the read engine's issue decision to the pins, behind a clock
+tree 314 ps deep. The repair after global routing found no setup violation on it.
 
 The error log, the ordering queues, the host front end and the peer router were not laid out
 on this RTL, because changes to them are under way.

@@ -2407,11 +2407,14 @@ Known issues
      - Not run to the end. On the RTL of ``759eed9`` the message unit passes (``make pnr
        UNIT=msg_unit``, worst setup +31.8 ps at WC, worst hold +9.3 ps at BC). The DMA master
        passes on the RTL of ``da829cd``, which has not changed for it (``make pnr
-       UNIT=dma_master``, worst hold +6.9 ps at BC). The receive parser, the write engine, the
-       reassembly engine, the registers, the inbound engine and the read engine have not been
-       laid out on the current RTL. The error log, the ordering queues, the host front end and
-       the peer router were not run, because changes to them are under way (see the timing
-       chapter)
+       UNIT=dma_master``, worst hold +6.9 ps at BC). The write engine misses setup at WC on
+       ``wr_req_ready_o``, which the RTL decodes from ``wr_req_i`` without a flop (``make pnr
+       UNIT=ob_write``, -77.6 ps after global routing, not yet routed). The kernel stopped the
+       receive parser's detailed router for lack of memory at 11.0 GB, after global routing
+       had found no violation. The reassembly engine, the registers, the inbound engine and
+       the read engine have not been laid out on the current RTL. The error log, the ordering
+       queues, the host front end and the peer router were not run, because changes to them
+       are under way (see the timing chapter)
    * - A TLP on the link when containment starts
      - It is cut after the beat in the transmit register, and the data link layer that
        containment disables must discard it
