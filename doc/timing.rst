@@ -1049,10 +1049,10 @@ every run). Slacks are in picoseconds, and the cell count leaves out fillers and
 
 The time is the sum of the step logs' elapsed times, so it counts the finished layout only.
 
-The message unit's worst setup path runs from the message input (``msg_i``) to
-``event_ready_o`` through eleven cells of the rebuilt record stage, with no flop on the way. It
-gets what the two port delays leave of the period, about 620 ps behind a clock tree of 127 ps,
-and uses 592 ps of it. In the whole block this is a path from a port's flops through the
+The message unit's worst setup path runs from the kind of an offered message (``msg_i``)
+through the INTx decode, the arbiter's request and its grant to ``event_ready_o``, with no flop
+on the way (ten gates and three buffers). It gets what the two port delays leave of the period,
+about 620 ps behind a clock tree of 127 ps, and uses 592 ps of it. In the whole block this is a path from a port's flops through the
 message unit into the unit that offers the events. The repair after global routing left it at
 +6.5 ps on estimated parasitics, short of its 10 ps margin, and the extracted layout gave
 +31.8 ps. The detailed router went from 988 violations after its first iteration to none after
