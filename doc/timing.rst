@@ -1087,7 +1087,9 @@ violation. Its detailed router was then stopped by the kernel for lack of memory
 54 minutes into the step and 70% through its first iteration, with a peak of 11.0 GB and 2,898
 violations counted so far. The write engine was in global routing at the same time (1.3 GB),
 and other jobs held the rest of the machine. The router was started again from global routing
-with no other layout beside it.
+with no other layout beside it. That run left 7,054 violations after its first iteration, 35
+minutes into the step, and had grown to 12.4 GB. It had not finished when these results were
+recorded, so the receive parser has no final report yet.
 
 The write engine (``make pnr UNIT=ob_write``, 27,944 cells and 12 macros at the smallest sizes)
 misses setup at WC on one output, ``wr_req_ready_o``, by 126.8 ps after clock tree synthesis
@@ -1109,7 +1111,8 @@ What was not run
 ~~~~~~~~~~~~~~~~
 
 The reassembly engine, the registers, the inbound engine and the read engine with its tag
-tracker (``ob_read``) have not been laid out on the current RTL. The read engine was earlier
+tracker (``ob_read``) have not been laid out on the current RTL, because the machine had
+memory for one detailed router at a time and the receive parser's took its place. The read engine was earlier
 taken through global routing by the flow's own ``grt`` target. After its clock tree synthesis,
 88 of its outputs (``issue_o``) missed setup by up to 21.8 ps at WC on placement parasitics.
 The path starts at the tag tracker's outstanding count, compares it with the limit

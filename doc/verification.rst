@@ -2411,7 +2411,7 @@ Known issues
        ``wr_req_ready_o``, which the RTL decodes from ``wr_req_i`` without a flop (``make pnr
        UNIT=ob_write``, -77.6 ps after global routing, not yet routed). The kernel stopped the
        receive parser's detailed router for lack of memory at 11.0 GB, after global routing
-       had found no violation. The reassembly engine, the registers, the inbound engine and
+       had found no violation, and a second run alone had not finished routing. The reassembly engine, the registers, the inbound engine and
        the read engine have not been laid out on the current RTL. The error log, the ordering
        queues, the host front end and the peer router were not run, because changes to them
        are under way (see the timing chapter)

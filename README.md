@@ -115,8 +115,9 @@ changed since its layout from commit `da829cd`:
 
 The write engine (`ob_write`, smallest sizes) misses setup at WC by 77.6 ps after global
 routing on `wr_req_ready_o`, which depends on the request input without a flop. The receive
-parser's detailed router was stopped by the kernel for lack of memory at 11.0 GB. The other
-units have not been laid out on the current RTL (see the timing chapter and the known issues
+parser's detailed router was stopped by the kernel for lack of memory at 11.0 GB, and a second
+run alone, at 12.4 GB, had not finished when these results were recorded. The other units have
+not been laid out on the current RTL (see the timing chapter and the known issues
 in the verification chapter).
 
 ## Running
