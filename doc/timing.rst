@@ -1314,8 +1314,8 @@ violation. Its detailed router was then stopped by the kernel for lack of memory
 violations counted so far. The write engine was in global routing at the same time (1.3 GB),
 and other jobs held the rest of the machine. The router was started again from global routing
 with no other layout beside it. That run left 7,054 violations after its first iteration, 35
-minutes into the step, and had grown to 12.4 GB. It had not finished when these results were
-recorded, so the receive parser has no final report yet.
+minutes into the step, and had grown to 12.4 GB. It was stopped in its second iteration,
+before the end of the working day's runs, so the receive parser has no final report.
 
 The write engine (``make pnr UNIT=ob_write``, 27,944 cells and 12 macros at the smallest sizes)
 misses setup at WC on one output, ``wr_req_ready_o``, by 126.8 ps after clock tree synthesis
@@ -1346,5 +1346,6 @@ The path starts at the tag tracker's outstanding count, compares it with the lim
 majority cells, and runs through the read engine's issue decision to the pins, behind a clock
 tree 314 ps deep. The repair after global routing found no setup violation on it.
 
-The error log, the ordering queues, the host front end and the peer router were not laid out
-on this RTL, because changes to them are under way.
+The error log, the ordering queues, the host front end and the peer router have not been laid
+out on the current RTL either. The peer router and the reassembly engine changed after
+``759eed9``, so their layouts must start from the newer RTL.

@@ -2609,10 +2609,10 @@ Known issues
        ``wr_req_ready_o``, which the RTL decodes from ``wr_req_i`` without a flop (``make pnr
        UNIT=ob_write``, -77.6 ps after global routing, not yet routed). The kernel stopped the
        receive parser's detailed router for lack of memory at 11.0 GB, after global routing
-       had found no violation, and a second run alone had not finished routing. The reassembly engine, the registers, the inbound engine and
-       the read engine have not been laid out on the current RTL. The error log, the ordering
-       queues, the host front end and the peer router were not run, because changes to them
-       are under way (see the timing chapter)
+       had found no violation, and a second run alone was stopped in its second routing
+       iteration at 12.4 GB. The reassembly engine, the registers, the inbound engine, the read
+       engine, the error log, the ordering queues, the host front end and the peer router have
+       not been laid out on the current RTL (see the timing chapter)
    * - A TLP on the link when containment starts
      - It is cut after the beat in the transmit register, and the data link layer that
        containment disables must discard it
@@ -2620,7 +2620,7 @@ Known issues
      - Every line keeps a header sideband and a barrier, though only first beats need them. A
        separate header FIFO would save about a fifth of the completion RAM
    * - The barrier test at a queue head
-     - A 32-bit compare behind the FIFO read mux. Its worst path has 597.9 ps to spare in the
+     - A 32-bit compare behind the FIFO read mux. Its worst path has 698.4 ps to spare in the
        min build and 438.6 ps in the default build (``make synth``, commit ``759eed9``)
    * - A port out of tags, cells or NP queue space
      - Reads for it wait in the front end's 32-entry read queue, and AR stalls for every port
