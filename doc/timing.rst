@@ -1314,8 +1314,8 @@ violation. Its detailed router was then stopped by the kernel for lack of memory
 violations counted so far. The write engine was in global routing at the same time (1.3 GB),
 and other jobs held the rest of the machine. The router was started again from global routing
 with no other layout beside it. That run left 7,054 violations after its first iteration, 35
-minutes into the step, and had grown to 12.4 GB. It was stopped in its second iteration,
-before the end of the working day's runs, so the receive parser has no final report.
+minutes into the step, and had grown to 12.4 GB. It was stopped in its second iteration, so
+the receive parser has no final report.
 
 The write engine (``make pnr UNIT=ob_write``, 27,944 cells and 12 macros at the smallest sizes)
 misses setup at WC on one output, ``wr_req_ready_o``, by 126.8 ps after clock tree synthesis
