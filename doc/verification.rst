@@ -1388,15 +1388,15 @@ written beside it, a listed point must still exist, and every miss that is not l
      - Limit
      - Result
    * - Lines of the shipped RTL
-     - 99.2% (4,033 of 4,067)
+     - 99.1%
      - 90%
      - met
    * - Branches of the shipped RTL
-     - 91.2% (15,237 of 16,709)
+     - 90.6%
      - 90%
      - met
    * - Cover points
-     - 152 of 152 hit
+     - 153 of 153 hit
      - every point
      - met
 
@@ -1456,7 +1456,7 @@ The table gives every point with one test of the CI set that hit it and the numb
 that did, taken from the per-run coverage data of one ``make test`` on 8 cores (326 tests passed,
 one expected failure). The 44 points closed after that run were read from the runs of the tests
 that close them (the tests of DR-34 and DR-35 among them). The last whole ``make test`` of the
-CI set (348 tests passed, 2 expected failures, in ``.ci/run``) hit all 152 points, so
+CI set (363 tests passed, 2 expected failures, in ``.ci/run``) hit all 153 points, so
 ``dv/coverage/known_misses.tsv`` lists nothing. A point that no CI run hits must be listed there
 with its reason and in the known issues, and ``make coverage`` fails on any other point that
 stays at zero.
@@ -2660,11 +2660,12 @@ Known issues
      - Only the short ``smoke`` runs them in CI, with 280 reads outstanding on one port so that
        tags above 255 are used, and ``smoke_ten_bit_tags`` runs in ``make regress``
    * - CI time
-     - 26 minutes on a clean clone with 8 cores (``make`` part 25 min 47 s) while a layout and
-       a synthesis run shared the machine: ``make test`` ran 348 tests and 2 expected failures
-       in 14.2 minutes and ``make mutants`` took 6.8 minutes (43 passed, 2 waived). The whole of
-       ``.ci/run`` used 144 core-minutes (user and system time), so a 2-core machine needs at
-       least 72 minutes for it. That has not been timed on such a machine
+     - 37 minutes on a clean clone with 8 cores (``make`` part 37 min 13 s) while layouts,
+       syntheses and simulations shared the machine for its first half: ``make test`` ran 363
+       tests and 2 expected failures in 22.5 minutes and ``make mutants`` took 8.0 minutes (43
+       passed, 2 waived). The run before it, on a less loaded machine, used 144 core-minutes
+       (user and system time), so a 2-core machine needs at least 72 minutes. That has not been
+       timed on such a machine
    * - ``mrrs_throughput_128`` below the full link
      - At MRRS 128 the 256 tags of the default build hold 32.8 KB, about half of the 64 KB
        that 2 us of device latency needs, and a piece may not exceed MRRS. The test measures

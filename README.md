@@ -140,10 +140,10 @@ order shown even under `make -j`.
 point data from the same simulations. `make coverage` merges that data and fails below 90% of
 the lines or branches of `rtl/` or when a cover point was never hit, unless the miss is listed
 with its reason in `dv/coverage/known_misses.tsv`. On the last run of `.ci/run` it measured
-99.2% of the lines and 91.2% of the branches of the shipped RTL, with all 152 cover points hit,
+99.1% of the lines and 90.6% of the branches of the shipped RTL, with all 153 cover points hit,
 after excluding the branches that no instance can take or Verilator cannot count
-(`dv/coverage/exclusions.tsv`, each with its reason). That run took 26 minutes on 8 cores and
-144 core-minutes in all. `make formal` runs 22 SymbiYosys tasks: ten full proofs, four
+(`dv/coverage/exclusions.tsv`, each with its reason). That run took 37 minutes on 8 cores of a
+machine shared with other jobs. `make formal` runs 22 SymbiYosys tasks: ten full proofs, four
 bounded checks, three cover checks and five planted faults that must fail. `make regress` runs
 every test, the regress set included, on seeds 1, 7 and 11, and is not part of CI. Its seeds
 were each run once on earlier RTL, with one failing test on seed 11 and three on seed 7. Two
