@@ -1307,10 +1307,9 @@ up to 41 minutes. The CI set now holds 111 top-level tests.
 
 ``make regress`` runs the whole suite once per seed with ``TCL_SEED`` set to 1, 7 and 11, which
 replaces the seed that each test lists (the host bench's second seed stays one above it). Its
-coverage data goes to ``build/regress`` and is not checked. It is not part of CI. It has not
-been run as one command yet. Its three seeds were run as the same pytest commands that it
-issues (``TCL_SEED`` set, every test, six or seven workers) on a clean clone of commit
-``902b843``, the RTL and tests of the current tree:
+coverage data goes to ``build/regress`` and is not checked. It is not part of CI. It was run as
+one command, ``make regress JOBS=8``, on a clean clone of commit ``3251bc8``, the RTL and tests
+of the current tree, on a machine with no other large job:
 
 .. list-table::
    :header-rows: 1
@@ -1320,16 +1319,19 @@ issues (``TCL_SEED`` set, every test, six or seven workers) on a clean clone of 
      - Result
      - Failures
    * - 1
-     - 348 passed and 2 expected failures in the CI set (``.ci/run``), 74 passed in the
-       regress set
+     - 438 passed, 2 expected failures, 12 min 11 s
      - none
    * - 7
-     - 419 passed, 3 failed, 2 expected failures, 12 minutes
-     - ``test_tcl_misc`` on both builds (``reset_sync``), a testbench fault fixed since, and
-       ``posted_mixed_reads``, a model fault fixed since
+     - 438 passed, 2 expected failures, 11 min 32 s
+     - none
    * - 11
-     - 421 passed, 1 failed, 2 expected failures, 11.5 minutes
-     - ``contain_repeat_random``, a fault of the write model that was fixed later
+     - 438 passed, 2 expected failures, 11 min 10 s
+     - none
+
+An earlier run of the three seeds as separate pytest commands, on commit ``902b843``, failed
+``test_tcl_misc`` on both builds (``reset_sync``) and ``posted_mixed_reads`` on seed 7 and
+``contain_repeat_random`` on seed 11. The causes were in the testbench and the reference model,
+as the paragraphs below explain, and each now has a test that makes its case on seed 1.
 
 The expected failures are ``mrrs_throughput_128`` and ``r_busy_one_id_one_port_64_bytes``.
 
@@ -1339,15 +1341,17 @@ specification requires, 15 cycles before a release that found the port idle. The
 only writes whose AW came at least 16 cycles before the release, so it kept waiting for MWr
 TLPs of this write, and every read on the port after it was reported as passing it. The model
 now treats every write whose B left by the release as finished, and
-``contain_write_refused_at_release`` makes the case on seed 1. After the fix
-``contain_repeat_random`` passed on seeds 1, 7 and 11, each run alone, and the whole
-regression has not been run again.
+``contain_write_refused_at_release`` makes the case on seed 1.
 
 ``posted_mixed_reads`` failed on seed 7 because the model gave an MRd to a read of another ID
 that asked for the same bytes but was still held by the per-ID target rule. The RTL sent the
-reads in the order that the interface specification gives. With the model fixed, the test
-passes on seeds 1, 7 and 11, each run on its own, and ``held_read_same_bytes`` repeats the case
-on seed 1.
+reads in the order that the interface specification gives. ``held_read_same_bytes`` repeats
+the case on seed 1.
+
+``test_tcl_misc`` failed on seed 7 because the testbench's assertion gate armed at the first
+clock edge in reset and so checked the random start state of the synchronizer, where reset was
+already low at time 0 and no fall had cleared it. The gate now arms just after that edge, and
+the test checks the synchronizer from every start state.
 
 Coverage
 ========
@@ -2703,13 +2707,6 @@ Known issues
        AR order, and the ordering table times a held read from its AR rather than from the end of
        its hold. Where two reads of different IDs send identical MRds within a few cycles of a
        hold's end, the model can pair them wrongly and report a failure that is not real
-   * - ``make regress`` after the fixes
-     - Each seed of the regression was run once, as the pytest command that ``make regress``
-       issues, on the RTL before the changes of the reassembly barrier, the peer router's buffers
-       and the port's event vectors. The four failures of seeds 7 and 11 were traced to two
-       faults of the reference model and one of the testbench's assertion gate, each fixed with a
-       test that makes the case on seed 1. The whole regression has not been run again on the
-       current RTL, so it is not known to pass
    * - Timing of the peer decode
      - The router's window decode result reaches the inbound engine's inputs through logic in
        the receive parser. In the min build every path from the receive parser through the

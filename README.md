@@ -146,10 +146,8 @@ after excluding the branches that no instance can take or Verilator cannot count
 machine shared with other jobs. `make formal` runs 22 SymbiYosys tasks: ten full proofs, four
 bounded checks, three cover checks and five planted faults that must fail. `make regress` runs
 every test, the regress set included, on seeds 1, 7 and 11, and is not part of CI. Its seeds
-were each run once on earlier RTL, with one failing test on seed 11 and three on seed 7. Two
-came from the reference model and two from the testbench's assertion gate, and all are fixed
-with tests that make each case on seed 1, but the whole regression has not been run again on
-the current RTL. `make model` runs the Murphi models (Debian package rumur), `make targets` the measured targets, and `make help`
+passed on the current RTL (commit `3251bc8`): 438 tests and 2 expected failures on each seed,
+about 12 minutes a seed on 8 cores. `make model` runs the Murphi models (Debian package rumur), `make targets` the measured targets, and `make help`
 lists the rest. The known issues are listed in the verification chapter of the specification.
 
 ## Layout
