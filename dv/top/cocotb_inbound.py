@@ -395,14 +395,10 @@ class PulseMeet:
             self.cycles.append(cycle)
 
 
-@cocotb.test()
-async def decode_error_same_cycle(dut):
-    """An MRd outside the DMA window, which the inbound engine answers with UR, and an IORd,
-    which the parser drops, sent 0 to 15 cycles apart, so that at some spacing both report in
-    one cycle. Every pair adds exactly 2 to DECODE_ERROR and to the UNSUPPORTED_REQ count."""
-    tb = await _start(dut)
+async def _narrow_dma_window(tb, port):
+    """Catch the port's completions, with the model not yet expecting any, and set the DMA
+    window to 0x40000 to 0x7FFFF. Gives the port's requester ID, the catcher and an injector."""
     tb.model.containment.accept_completions = False
-    port = 1
     requester = _requester(tb, port)
     catcher = CompletionCatcher(port)
     tb.links[port].listeners.append(catcher)
@@ -410,6 +406,17 @@ async def decode_error_same_cycle(dut):
     for address, value in window_writes(DMA_WINDOW, 0x40000, 0x7F000):
         if await tb.write_register(address, value):
             tb.model.error(f"APB write {address:#05x}: PSLVERR")
+    return requester, catcher, injector
+
+
+@cocotb.test()
+async def decode_error_same_cycle(dut):
+    """An MRd outside the DMA window, which the inbound engine answers with UR, and an IORd,
+    which the parser drops, sent 0 to 15 cycles apart, so that at some spacing both report in
+    one cycle. Every pair adds exactly 2 to DECODE_ERROR and to the UNSUPPORTED_REQ count."""
+    tb = await _start(dut)
+    port = 1
+    requester, catcher, injector = await _narrow_dma_window(tb, port)
     meet = PulseMeet(tb, port)
     counters = (counter_register(port, "decode_error"),
                 error_count_register(port, "UNSUPPORTED_REQ"))
@@ -1126,15 +1133,8 @@ async def dma_window(dut):
     memory, those outside are dropped or answered with UR and count UNSUPPORTED_REQ, and with
     DMA_ENABLE clear every device memory request is unsupported."""
     tb = await _start(dut)
-    tb.model.containment.accept_completions = False
     port = 2
-    requester = _requester(tb, port)
-    catcher = CompletionCatcher(port)
-    tb.links[port].listeners.append(catcher)
-    injector = ErrorInjector(tb.links[port], tb.model.ports[port].requester_id)
-    for address, value in window_writes(DMA_WINDOW, 0x40000, 0x7F000):
-        if await tb.write_register(address, value):
-            tb.model.error(f"APB write {address:#05x}: PSLVERR")
+    requester, catcher, injector = await _narrow_dma_window(tb, port)
     for address, value in window_reads(DMA_WINDOW, 0x40000, 0x7F000):
         seen = await tb.read_register(address)
         if seen != value:
