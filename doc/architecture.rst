@@ -27,10 +27,13 @@ or mirrors it for the other traffic classes.
                                  R sequencer
                    +--------------------------------------------------------------------+
 
-Every module takes one value parameter, ``Cfg`` of type ``tcl_pkg::tcl_cfg_t``, and the
-request and response structs it handles as type parameters. The per-port structs are declared
-once in the port wrapper with the ``TCL_TYPEDEF_*`` macros of ``rtl/tcl_typedef.svh``, so their
-widths follow the build.
+Every unit takes the build as one value parameter, ``Cfg`` of type ``tcl_pkg::tcl_cfg_t``, and
+the request and response structs it handles as type parameters. A few sub-blocks also take a
+size or an index of their own from the unit that holds them (for example ``Entries`` of
+``tcl_p2p_reads`` and ``Base`` and ``Count`` of ``tcl_tag_free_list``), and the common blocks
+take widths and depths instead of ``Cfg``. The structs are declared with the ``TCL_TYPEDEF_*``
+macros of ``rtl/tcl_typedef.svh``, those that cross the top level in ``tcl_rc_top`` and those
+that stay inside a port in the port wrapper, so their widths follow the build.
 
 Units
 =====
@@ -92,9 +95,11 @@ Units
      - 1
      - Weighted round-robin of the ports onto one AXI4 master, W in AW order, R and B routed
        back by port
-   * - Inbound posted barrier
+   * - Inbound posted barrier (``tcl_reasm_barrier``, in the reassembly engine)
      - port
-     - Inbound posted numbering for completions to host reads, fed by the inbound engine
+     - Holds a complete host read until the inbound posted number taken at its last completion
+       without RO has retired, with the numbers taken from the receive parser and the retired
+       ones from the inbound engine
    * - Message and interrupt unit (``tcl_msg_unit``)
      - 1
      - INTx levels and records, and the round-robin record stream of message and event records
@@ -128,9 +133,9 @@ level (``tcl_rc_top``) holds the reset synchronizer, the front end, the register
 ``tcl_port`` per root port and the peer router. The router consists of one window decode per source
 (``tcl_p2p_decode``), a store-and-forward buffer per source and class (``tcl_p2p_ingress``),
 one peer read table per requester port (``tcl_p2p_reads``) and its register block
-(``tcl_p2p_regs``). The common blocks (FIFO, skid buffer, single-port and
-1R1W RAM wrappers, DW realigner, round-robin and weighted arbiters, reset synchronizer) are
-described in the common blocks document.
+(``tcl_p2p_regs``). The common blocks (FIFO, read and prefetch buffers, skid buffer,
+single-port and 1R1W RAM wrappers, DW realigner, round-robin and weighted arbiters, reset
+synchronizer, leading-zero and population counts) are described in the common blocks document.
 
 What passes between units
 =========================
@@ -436,9 +441,12 @@ always takes it, in the first cycle its number is visible. A direct commit that 
 cycle joins the queue behind the head, marked as passed, and leaves as soon as it reaches the
 head without looking at its number. For example, one-beat reads of other IDs that commit in
 every cycle can no longer keep a held read waiting, and the read leaves the queue in the cycle
-its posted writes become visible. The queued commit loses at least a cycle. This is harmless to
-per-ID order, because the chains order tags by issue and never by commit. Each tag is committed
-once per issue, so the queue still holds a tag at most once and never fills.
+its posted writes become visible. The queued commit loses at least a cycle, and while passed
+entries drain, the commit of every cycle joins the queue behind them in the same way, until a
+cycle without a commit lets the queue empty (the verification document lists the cost among its
+known issues). This is harmless to per-ID order, because the chains order tags by issue and
+never by commit. Each tag is committed once per issue, so the queue still holds a tag at most
+once and never fills.
 
 The barrier check of the commit stage starts from registers. The tag's stamp for the next
 commit is picked in the stage before, with the stamp of the completion just ahead forwarded
@@ -808,8 +816,10 @@ token takes the error log's record in that cycle, which is also the cycle the er
 into the next record.
 
 Note that ``event_ready`` follows ``irq_ready_i`` through a few gates, so that input reaches the
-error log's pending and arbiter flops in the same cycle. The path is short, but it has not been
-timed since the change.
+error log's pending and arbiter flops in the same cycle. The path is short. The message unit's
+layout on commit ``759eed9`` meets setup on every path through the unit, its worst one ending at
+``event_ready``, and the whole path is not among the 400 worst endpoints of ``make synth`` of the
+default build on the same commit (see the timing chapter). Neither unit has changed since.
 
 Throughput
 ----------

@@ -1532,9 +1532,11 @@ of other IDs whose barrier has passed go ahead of it. Later reads of its own ID 
 in AXI order. Held reads leave in the order they completed, so one whose barrier has passed can
 wait behind an earlier one for as long as that one waits. A held read at the front goes on in
 the cycle its barrier passes, however many other reads complete around it, and a read that
-completes in that cycle follows it through the queue. Error answers (other than all-ones
-for UR and CRS on a configuration read) never wait. While the port is contained, every held read is released at once and answered with
-an error.
+completes in that cycle follows it through the queue. So does a read that completes in any
+later cycle before the first cycle in which no read completes, which can take such a read past
+the latency target of R data and order. Error answers (other than all-ones for UR and CRS on a
+configuration read) never wait. While the port is contained, every held read is released at
+once and answered with an error.
 
 Peer-bound posted requests join the source port's inbound numbering and retire when they enter
 the egress posted merge with their outbound number, or are dropped.
