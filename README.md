@@ -49,8 +49,10 @@ routing between the ports.
 | Registers and counters over APB4, traffic counters by class and direction, C header `sw/include/tcl_rc_regs.h` | works, top-level tests pass |
 
 Build sizes are set by one configuration struct, `tcl_pkg::tcl_cfg_t`: 1 to 8 ports, 256 or
-512 bits, 32 to 1024 tags and 8 to 256 KiB of cells per port, tags and KiB in powers of two. The
-default is 4 ports, 512 bits, 256 tags and 64 KiB.
+512 bits, 32 to 1024 tags and 8 to 256 KiB of cells per port, tags and KiB in powers of two, and
+host AXI IDs of 4 to 12 bits. The default is 4 ports, 512 bits, 256 tags, 64 KiB and 8 ID bits.
+RCB (64 or 128 bytes), MPS (128 to 512 bytes) and MRRS (128 to 4096 bytes) are register fields
+of each port.
 
 ## Results
 
@@ -84,7 +86,9 @@ Synthesis through the OpenROAD flow on ASAP7 at 533 MHz, before placement. The d
 misses the clock, and the paths that fail are listed in the timing chapter of the
 specification. The worst group is an unbuffered net that placement buffers, and the logic
 paths that remain run through the peer router's completion sources and the reassembly engine's
-ready FIFO. The router's posted drop changed after `759eed9` and has been timed as a unit only.
+ready FIFO. The router's posted drop and buffer reads, the port's event vectors and the
+reassembly engine's commit into its ready FIFO changed after `759eed9`. These changes have been
+timed as units only, and the whole build has not been synthesized again.
 
 | Build | Commit, ABC script | Standard cells | Macros | Worst setup slack (WC) | TNS (WC) | Yosys time | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
