@@ -728,14 +728,16 @@ would change an answer, a discard or a release in its first cycle.
        to notice.
      - unit ``containment_discard`` and ``random_traffic`` of the ordering queues, the formal
        lookups of the ordering queues, ``peer_write_then_host_read``, ``peer_ro_ido``, the
-       ordering tests, ``make synth TCL_UNIT=tcl_ob_order``
+       ordering tests, the flow's synthesis of ``tcl_ob_order`` alone (``TCL_UNIT``, timing
+       chapter)
    * - DR-55
      - The unexpected-completion pulse of the router, late in its cycle, went through the
        register block's event sum and saturating add into ``counter_q`` (-891.5 ps).
      - medium
      - The register block registers the event pulses before counting them. The one-cycle
        delay is stated in the register chapter.
-     - ``registers``, ``error_kinds``, ``peer_unexpected_cpl``, ``make synth TCL_UNIT=tcl_regs``
+     - ``registers``, ``error_kinds``, ``peer_unexpected_cpl``, the flow's synthesis of
+       ``tcl_regs`` alone (``TCL_UNIT``, timing chapter)
    * - DR-56
      - The containment flag was decoded from the state register and fanned out from one
        inverter, 270 ps before it left the port, at the start of every path from containment.
