@@ -368,7 +368,8 @@ hold times and found the two cases below.
      - low
      - The architecture's budget says that the cut fills the link in the default build and
        gives the figure for a build with few tags.
-     - none, the budget arithmetic
+     - ``make target-link-throughput`` for the default build (MRRS 256 to 4096). The
+       figure for 32 tags is arithmetic, and no test runs that build at MRRS 4096
 
 Review of the timer and containment tests
 =========================================
