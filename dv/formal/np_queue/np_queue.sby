@@ -7,7 +7,7 @@ timeout 240
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -I rtl --top tcl_np_queue_fv tcl_pkg.sv tcl_common_pkg.sv tcl_ram_1r1w.sv tcl_ram_sp.sv tcl_sram_macro.sv tcl_regfile_macro.sv tcl_asap7_sram_model.sv tcl_asap7_regfile_model.sv tcl_read_buffer.sv tcl_fifo.sv tcl_order_queue.sv tcl_np_queue.sv tcl_np_queue_fv.sv
+read_slang -D SYNTHESIS -D FORMAL -I rtl --top tcl_np_queue_fv tcl_pkg.sv tcl_common_pkg.sv tcl_ram_1r1w.sv tcl_ram_sp.sv tcl_sram_macro.sv tcl_regfile_macro.sv tcl_asap7_sram_model.sv tcl_asap7_regfile_model.sv tcl_read_buffer.sv tcl_fifo.sv tcl_order_queue.sv tcl_np_queue.sv tcl_fv_pkg.sv tcl_fv_tracked_entry.sv tcl_np_queue_fv.sv
 prep -top tcl_np_queue_fv
 
 [files]
@@ -24,4 +24,6 @@ rtl/common/tcl_read_buffer.sv
 rtl/common/tcl_fifo.sv
 rtl/port/tcl_order_queue.sv
 rtl/port/tcl_np_queue.sv
+dv/formal/common/tcl_fv_pkg.sv
+dv/formal/common/tcl_fv_tracked_entry.sv
 dv/formal/np_queue/tcl_np_queue_fv.sv

@@ -14,6 +14,7 @@ module tcl_np_queue_fv (
 );
 
   import tcl_pkg::*;
+  import tcl_fv_pkg::*;
 
   localparam int unsigned Depth = 16;
 
@@ -53,53 +54,39 @@ module tcl_np_queue_fv (
   // The read engine pushes only into a free slot
   always_comb if (rst_ni) assume (!np_valid_i || np_ready);
 
-  // One tracked request, the one pushed when the push count equals an arbitrary constant held
-  // in a register that keeps its start value. Counts wrap at four times the depth.
-  logic [5:0] track;
-
-  always_ff @(posedge clk_i) track <= track;
-
+  // One tracked request. Counts wrap at four times the depth.
   logic                    stored_push;
   logic                    leave;
-  logic              [5:0] push_count_q;
-  logic              [5:0] pop_count_q;
-  logic                    tracked_q;
-  tcl_posted_count_t       tracked_barrier_q;
+  logic              [5:0] track;
+  logic              [5:0] push_count;
+  logic              [5:0] pop_count;
+  logic                    tracked;
+  tcl_posted_count_t       tracked_barrier;
   logic                    tracked_leave;
 
   assign stored_push = np_valid_i && np_ready && !contained_i;
   assign leave = dut.u_queue.pop;
-  assign tracked_leave = leave && tracked_q && pop_count_q == track;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      push_count_q <= '0;
-      pop_count_q <= '0;
-      tracked_q <= 1'b0;
-      tracked_barrier_q <= '0;
-    end else begin
-      if (stored_push) push_count_q <= push_count_q + 6'd1;
-      if (leave) pop_count_q <= pop_count_q + 6'd1;
-      if (stored_push && push_count_q == track) begin
-        tracked_q <= 1'b1;
-        tracked_barrier_q <= posted_seq_i;
-      end else if (tracked_leave) begin
-        tracked_q <= 1'b0;
-      end
-    end
-  end
+  tcl_fv_tracked_entry #(
+      .CountBits(6),
+      .entry_t  (tcl_posted_count_t)
+  ) u_tracked (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_i       (stored_push),
+      .entry_i      (posted_seq_i),
+      .pop_i        (leave),
+      .track_o      (track),
+      .push_count_o (push_count),
+      .pop_count_o  (pop_count),
+      .tracked_o    (tracked),
+      .entry_o      (tracked_barrier),
+      .tracked_pop_o(tracked_leave)
+  );
 
-  // Barrier of the tracked request, per source and modulo 2^32
   logic barrier_met;
 
-  always_comb begin
-    barrier_met = 1'b1;
-    for (int unsigned source = 0; source < OrderSources; source++) begin
-      logic [OrderSeqBits-1:0] distance;
-      distance = posted_sent_seq_i[source] - tracked_barrier_q[source];
-      if (distance[OrderSeqBits-1]) barrier_met = 1'b0;
-    end
-  end
+  assign barrier_met = tcl_fv_barrier_met(posted_sent_seq_i, tracked_barrier);
 
   // Properties
   request_waits_for_barrier :
@@ -125,20 +112,20 @@ module tcl_np_queue_fv (
   end
 
   assign count = dut.u_queue.u_fifo.count_q;
-  assign ahead = track - pop_count_q;
+  assign ahead = track - pop_count;
   assign tracked_slot = dut.u_queue.u_fifo.read_ptr_q + ahead[3:0];
 
   fifo_holds_tracked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !tracked_q || 32'(ahead) < 32'(count) &&
+      !tracked || 32'(ahead) < 32'(count) &&
       slots[tracked_slot][$bits(
       tcl_posted_count_t
-  ):0] == {1'b1, tracked_barrier_q});
+  ):0] == {1'b1, tracked_barrier});
 
   fifo_shape :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(count) <= Depth && 6'(count) == push_count_q - pop_count_q &&
+      32'(count) <= Depth && 6'(count) == push_count - pop_count &&
       dut.u_queue.u_fifo.write_ptr_q == dut.u_queue.u_fifo.read_ptr_q + 4'(count) &&
-      tracked_q == (6'(push_count_q - track - 6'd1) < 6'(count)));
+      tracked == (6'(push_count - track - 6'd1) < 6'(count)));
 
 endmodule

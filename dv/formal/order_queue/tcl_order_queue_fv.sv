@@ -13,6 +13,7 @@ module tcl_order_queue_fv (
 );
 
   import tcl_pkg::*;
+  import tcl_fv_pkg::*;
 
   localparam int unsigned Depth = 4;
 
@@ -55,68 +56,55 @@ module tcl_order_queue_fv (
 
   always_comb if (!started_q) assume (!rst_ni);
 
-  // One tracked entry, the one pushed when the push count equals an arbitrary constant. Counts
-  // wrap at four times the depth, so the tracked push and its pop always pair up. The constant
-  // is a register that keeps its unknown start value, because read_slang leaves an anyconst
-  // attribute on a wire without effect.
-  logic [3:0] track;
+  // One tracked entry. Counts wrap at four times the depth, so the tracked push and its pop
+  // always pair up.
+  typedef struct packed {
+    entry_t            entry;
+    logic              sop;
+    tcl_posted_count_t barrier;
+  } tracked_t;
 
-  always_ff @(posedge clk_i) track <= track;
-
-  logic                    stored_push;
-  logic              [3:0] push_count_q;
-  logic              [3:0] pop_count_q;
-  logic                    tracked_q;
-  entry_t                  tracked_entry_q;
-  logic                    tracked_sop_q;
-  tcl_posted_count_t       tracked_barrier_q;
-  logic                    tracked_pop;
+  logic           stored_push;
+  tracked_t       pushed;
+  logic     [3:0] track;
+  logic     [3:0] push_count;
+  logic     [3:0] pop_count;
+  logic           tracked;
+  tracked_t       tracked_entry;
+  logic           tracked_pop;
 
   assign stored_push = push_valid_i && push_ready && !contained_i;
-  assign tracked_pop = pop && tracked_q && pop_count_q == track;
+  assign pushed = '{entry: push_entry_i, sop: push_sop_i, barrier: push_barrier_i};
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      push_count_q <= '0;
-      pop_count_q <= '0;
-      tracked_q <= 1'b0;
-      tracked_entry_q <= '0;
-      tracked_sop_q <= 1'b0;
-      tracked_barrier_q <= '0;
-    end else begin
-      if (stored_push) push_count_q <= push_count_q + 4'd1;
-      if (pop) pop_count_q <= pop_count_q + 4'd1;
-      if (stored_push && push_count_q == track) begin
-        tracked_q <= 1'b1;
-        tracked_entry_q <= push_entry_i;
-        tracked_sop_q <= push_sop_i;
-        tracked_barrier_q <= push_barrier_i;
-      end else if (tracked_pop) begin
-        tracked_q <= 1'b0;
-      end
-    end
-  end
+  tcl_fv_tracked_entry #(
+      .CountBits(4),
+      .entry_t  (tracked_t)
+  ) u_tracked (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_i       (stored_push),
+      .entry_i      (pushed),
+      .pop_i        (pop),
+      .track_o      (track),
+      .push_count_o (push_count),
+      .pop_count_o  (pop_count),
+      .tracked_o    (tracked),
+      .entry_o      (tracked_entry),
+      .tracked_pop_o(tracked_pop)
+  );
 
-  // Barrier of the tracked entry, per source and modulo 2^32
   logic barrier_met;
 
-  always_comb begin
-    barrier_met = 1'b1;
-    for (int unsigned source = 0; source < OrderSources; source++) begin
-      logic [OrderSeqBits-1:0] distance;
-      distance = retired_i[source] - tracked_barrier_q[source];
-      if (distance[OrderSeqBits-1]) barrier_met = 1'b0;
-    end
-  end
+  assign barrier_met = tcl_fv_barrier_met(retired_i, tracked_entry.barrier);
 
   // Properties
   first_beat_waits_for_barrier :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(tracked_pop && !contained_i && tracked_sop_q) || barrier_met);
+      !(tracked_pop && !contained_i && tracked_entry.sop) || barrier_met);
 
   entries_leave_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !tracked_pop || head_entry == tracked_entry_q && head_sop == tracked_sop_q);
+      !tracked_pop || head_entry == tracked_entry.entry && head_sop == tracked_entry.sop);
 
   nothing_leaves_while_contained :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !contained_i || !head_valid);
@@ -131,18 +119,18 @@ module tcl_order_queue_fv (
     assign slots[slot] = dut.u_fifo.gen_flops.mem_q[slot];
   end
 
-  assign ahead = track - pop_count_q;
+  assign ahead = track - pop_count;
   assign tracked_slot = dut.u_fifo.read_ptr_q + ahead[1:0];
 
   fifo_holds_tracked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !tracked_q || 32'(ahead) < 32'(count) &&
-      slots[tracked_slot] == {tracked_entry_q, tracked_sop_q, tracked_barrier_q});
+      !tracked || 32'(ahead) < 32'(count) &&
+      slots[tracked_slot] == tracked_entry);
 
   fifo_shape :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(count) <= Depth && 4'(count) == push_count_q - pop_count_q &&
+      32'(count) <= Depth && 4'(count) == push_count - pop_count &&
       dut.u_fifo.write_ptr_q == dut.u_fifo.read_ptr_q + 2'(count) &&
-      tracked_q == (4'(push_count_q - track - 4'd1) < 4'(count)));
+      tracked == (4'(push_count - track - 4'd1) < 4'(count)));
 
 endmodule
