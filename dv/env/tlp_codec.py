@@ -3,6 +3,7 @@
 import struct
 
 from cocotbext.pcie.core.tlp import Tlp, TlpType
+from cocotbext.pcie.core.utils import PcieId
 
 HEADER_BITS = 128
 MASK32 = 0xFFFFFFFF
@@ -29,6 +30,32 @@ class Beat:
         self.sop = sop
         self.eop = eop
         self.dw_count = dw_count
+
+
+def new_tlp(fmt_type, requester_id, tag=0):
+    """A TLP of one type with its Requester ID and tag set."""
+    tlp = Tlp()
+    tlp.fmt_type = fmt_type
+    tlp.requester_id = PcieId.from_int(requester_id)
+    tlp.tag = tag
+    return tlp
+
+
+def memory_write_tlp(requester_id, address, data, tag=0, poisoned=False):
+    """An MWr of data at address, with a 4 DW header above 4 GB."""
+    kind = TlpType.MEM_WRITE_64 if address >> 32 else TlpType.MEM_WRITE
+    tlp = new_tlp(kind, requester_id, tag)
+    tlp.set_addr_be_data(address, data)
+    tlp.ep = poisoned
+    return tlp
+
+
+def memory_read_tlp(requester_id, address, length, tag=0):
+    """An MRd of length bytes at address. Length 0 gives one DW with no byte enabled."""
+    kind = TlpType.MEM_READ_64 if address >> 32 else TlpType.MEM_READ
+    tlp = new_tlp(kind, requester_id, tag)
+    tlp.set_addr_be(address, length)
+    return tlp
 
 
 def header_bytes(hdr):

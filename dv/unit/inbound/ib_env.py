@@ -12,7 +12,8 @@ from cocotbext.axi import AxiBus, AxiRam
 from cocotbext.pcie.core.tlp import Tlp
 
 from env.memory import FaultyMemory
-from ib_model import HostMemory, hdr_bytes
+from env.tlp_codec import header_bytes, header_int
+from ib_model import HostMemory
 
 MEM_SIZE = 1 << 20
 RESERVE_DWS = 2048
@@ -27,14 +28,6 @@ PORT_INPUTS = ("port_i", "requester_id_i", "max_payload_i", "contained_i", "dma_
 
 PULSES = ("malformed_o", "unsupported_o", "poisoned_o", "late_o", "engine_unsupported_o",
           "axi_error_o", "write_error_o", "msg_err_cor_o", "msg_err_nonfatal_o", "msg_err_fatal_o")
-
-
-def hdr_to_int(pkt):
-    value = 0
-    for index in range(len(pkt) // 4):
-        (dw,) = struct.unpack_from(">L", pkt, 4 * index)
-        value |= dw << (32 * index)
-    return value
 
 
 def pack_beats(hdr, dws, beat_dws):
@@ -53,7 +46,7 @@ def pack_beats(hdr, dws, beat_dws):
 
 
 def tlp_beats(tlp, beat_dws):
-    hdr = hdr_to_int(tlp.pack_header())
+    hdr = header_int(tlp.pack_header())
     data = bytes(tlp.data) if tlp.has_data() else b""
     dws = [int.from_bytes(data[4 * i:4 * i + 4], "little") for i in range(len(data) // 4)]
     return pack_beats(hdr, dws, beat_dws)
@@ -100,6 +93,15 @@ class PortBench:
         dut.dma_limit_i.value = (1 << 64) - 1
         dut.host_cpl_ready_i.value = 1
         dut.granule_i.value = 4
+
+    def set_mps(self, code):
+        self.mps_code = code
+        self.dut.max_payload_i.value = code
+
+    def busy_share(self):
+        """Share of the cycles from the first to the last completion beat that carried one."""
+        span = self.last_cpl_cycle - self.first_cpl_cycle + 1
+        return self.cpl_busy_cycles / span, span
 
     def send(self, tlp_or_beats):
         if isinstance(tlp_or_beats, Tlp):
@@ -157,7 +159,7 @@ class PortBench:
             self.reserved_dws -= count
             assert self.reserved_dws >= 0, "completion data beyond its reservation"
             if int(dut.cpl_eop_o.value):
-                tlp = Tlp.unpack_header(hdr_bytes(self.cpl_hdr))
+                tlp = Tlp.unpack_header(header_bytes(self.cpl_hdr))
                 payload = b"".join(struct.pack("<L", dw) for dw in self.cpl_beats)
                 self.cpls.append((tlp, payload, cycle))
                 self.cpl_beats = []

@@ -1,16 +1,11 @@
 """Reference model of the inbound path, written from the interface specification."""
 
-import struct
+from cocotbext.pcie.core.tlp import CplStatus, TlpType
 
-from cocotbext.pcie.core.tlp import CplStatus, Tlp, TlpType
-from cocotbext.pcie.core.utils import PcieId
+from env.tlp_codec import memory_read_tlp, memory_write_tlp
 
 IRQ_MSI, IRQ_INTX, IRQ_ERR_COR, IRQ_ERR_NONFATAL, IRQ_ERR_FATAL = 0, 1, 2, 3, 4
 MSG_ERR = {0x30: IRQ_ERR_COR, 0x31: IRQ_ERR_NONFATAL, 0x33: IRQ_ERR_FATAL}
-
-
-def hdr_bytes(value):
-    return b"".join(struct.pack(">L", (value >> (32 * i)) & 0xFFFFFFFF) for i in range(4))
 
 
 class HostMemory:
@@ -30,29 +25,13 @@ class HostMemory:
 
 
 def mem_write(requester_id, address, data, tag=0, ep=False):
-    tlp = Tlp()
-    tlp.fmt_type = TlpType.MEM_WRITE_64 if address >> 32 else TlpType.MEM_WRITE
-    tlp.requester_id = PcieId.from_int(requester_id)
-    tlp.tag = tag
-    tlp.set_addr_be_data(address, data)
-    tlp.ep = ep
-    return tlp
+    return memory_write_tlp(requester_id, address, data, tag, poisoned=ep)
 
 
 def mem_read(requester_id, address, length, tag, tc=0, attr=0):
-    tlp = Tlp()
-    tlp.fmt_type = TlpType.MEM_READ_64 if address >> 32 else TlpType.MEM_READ
-    tlp.requester_id = PcieId.from_int(requester_id)
-    tlp.tag = tag
+    tlp = memory_read_tlp(requester_id, address, length, tag)
     tlp.tc = tc
     tlp.attr = attr
-    if length == 0:
-        tlp.address = address & ~3
-        tlp.length = 1
-        tlp.first_be = 0
-        tlp.last_be = 0
-    else:
-        tlp.set_addr_be(address, length)
     return tlp
 
 

@@ -9,6 +9,7 @@ from cocotbext.pcie.core.tlp import CplStatus, Tlp, TlpType
 from cocotbext.pcie.core.utils import PcieId
 
 from env.memory import TwoSlaveMemory
+from env.tlp_codec import new_tlp
 from ib_env import MEM_SIZE, InboundEnv, pack_beats, tlp_beats
 from ib_model import (IRQ_INTX, IRQ_MSI, MSG_ERR, check_cpl, expected_read_cpls, mem_read,
                       mem_write, message_header, write_mask)
@@ -147,8 +148,7 @@ async def reads_every_size(dut):
         port.cpl_ready_rate = 0.8
     for mps_code in (0, 1, 2):
         for port in env.ports:
-            port.mps_code = mps_code
-            port.dut.max_payload_i.value = mps_code
+            port.set_mps(mps_code)
         for _ in range(150):
             port = rng.randrange(2)
             length = rng.choice((1, 2, 3, 4, 5, 63, 64, 65, 127, 128, 129, 256, 511, 512,
@@ -296,10 +296,7 @@ async def messages_in_posted_order(dut):
 
 def raw_request(requester, fmt_type, address, length, first_be, last_be, tag=0, data=None):
     """A request header built field by field, for requests the Tlp helpers refuse to build."""
-    tlp = Tlp()
-    tlp.fmt_type = fmt_type
-    tlp.requester_id = PcieId.from_int(requester)
-    tlp.tag = tag
+    tlp = new_tlp(fmt_type, requester, tag)
     tlp.address = address
     tlp.length = length % 1024
     tlp.first_be = first_be
@@ -553,17 +550,16 @@ async def reset_in_traffic(dut):
 async def read_throughput(dut, size, count, seed, mps_code=2):
     env = await make_env(dut, seed)
     port = env.ports[0]
-    port.mps_code = mps_code
-    port.dut.max_payload_i.value = mps_code
+    port.set_mps(mps_code)
     scenario = Scenario(env)
     base = 0x10000
     for index in range(count):
         scenario.read(0, base + (index * size) % 0x40000, size)
     await env.drain()
     scenario.check()
-    busy = port.cpl_busy_cycles / (port.last_cpl_cycle - port.first_cpl_cycle + 1)
+    busy, span = port.busy_share()
     dut._log.info("device reads of %d bytes at MPS %d: completion stream %.1f%% busy over %d "
-                  "cycles", size, 128 << mps_code, 100 * busy, port.last_cpl_cycle - port.first_cpl_cycle + 1)
+                  "cycles", size, 128 << mps_code, 100 * busy, span)
     # The link needs 31.5 of the 34.1 GB/s the data path carries
     assert busy >= 31.5 / 34.1, f"completion stream only {100 * busy:.1f}% busy"
 
@@ -592,14 +588,7 @@ async def throughput_4096_mps128(dut):
     await read_throughput(dut, 4096, 24, 10, mps_code=0)
 
 
-async def write_throughput(dut, mps_code, count, seed):
-    env = await make_env(dut, seed)
-    rng = env.rng
-    port = env.ports[0]
-    port.mps_code = mps_code
-    port.dut.max_payload_i.value = mps_code
-    size = 128 << mps_code
-    scenario = Scenario(env)
+def watch_w(dut, env):
     cycles = []
 
     async def watch():
@@ -609,15 +598,34 @@ async def write_throughput(dut, mps_code, count, seed):
                 cycles.append(env.cycle)
 
     cocotb.start_soon(watch())
-    for index in range(count):
-        scenario.write(0, 0x10000 + size * index, bytes(rng.getrandbits(8) for _ in range(size)))
-    await env.drain()
-    scenario.check()
-    # The middle half leaves out the pipeline fill and the last bursts
+    return cycles
+
+
+def middle_busy(cycles):
+    """The middle half leaves out the pipeline fill and the last bursts."""
     window = cycles[len(cycles) // 4:3 * len(cycles) // 4]
-    busy = len(window) / (window[-1] - window[0] + 1)
-    dut._log.info("device writes of %d bytes: W %.1f%% busy over %d cycles", size, 100 * busy,
-                  window[-1] - window[0] + 1)
+    return len(window) / (window[-1] - window[0] + 1), window[-1] - window[0] + 1
+
+
+async def write_stream(env, mps_code, count, base=0x10000, limit=20000):
+    """Back-to-back writes of MPS bytes from port 0, and how busy W was in their middle half."""
+    rng = env.rng
+    env.ports[0].set_mps(mps_code)
+    size = 128 << mps_code
+    scenario = Scenario(env)
+    cycles = watch_w(env.top, env)
+    for index in range(count):
+        scenario.write(0, base + size * index, bytes(rng.getrandbits(8) for _ in range(size)))
+    await env.drain(limit=limit)
+    scenario.check()
+    return middle_busy(cycles)
+
+
+async def write_throughput(dut, mps_code, count, seed):
+    env = await make_env(dut, seed)
+    busy, span = await write_stream(env, mps_code, count)
+    dut._log.info("device writes of %d bytes: W %.1f%% busy over %d cycles", 128 << mps_code,
+                  100 * busy, span)
     assert busy >= 31.5 / 34.1, f"W only {100 * busy:.1f}% busy"
 
 
@@ -708,40 +716,11 @@ async def make_slaves_env(dut, seed, **options):
     return env, memory
 
 
-def watch_w(dut, env):
-    cycles = []
-
-    async def watch():
-        while True:
-            await RisingEdge(dut.clk_i)
-            if int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value):
-                cycles.append(env.cycle)
-
-    cocotb.start_soon(watch())
-    return cycles
-
-
-def middle_busy(cycles):
-    window = cycles[len(cycles) // 4:3 * len(cycles) // 4]
-    return len(window) / (window[-1] - window[0] + 1), window[-1] - window[0] + 1
-
-
 async def write_depth(dut, mps_code, count, seed):
     env, _ = await make_slaves_env(dut, seed, granule=MEM_SIZE, write_latency=(533, 533))
-    rng = env.rng
-    port = env.ports[0]
-    port.mps_code = mps_code
-    port.dut.max_payload_i.value = mps_code
-    size = 128 << mps_code
-    scenario = Scenario(env)
-    cycles = watch_w(dut, env)
-    for index in range(count):
-        scenario.write(0, 0x10000 + size * index, bytes(rng.getrandbits(8) for _ in range(size)))
-    await env.drain(limit=40000)
-    scenario.check()
-    busy, span = middle_busy(cycles)
+    busy, span = await write_stream(env, mps_code, count, limit=40000)
     dut._log.info("device writes of %d bytes, B after 533 cycles: W %.1f%% busy over %d cycles",
-                  size, 100 * busy, span)
+                  128 << mps_code, 100 * busy, span)
     assert busy >= 31.5 / 34.1, f"W only {100 * busy:.1f}% busy"
 
 
@@ -808,17 +787,10 @@ async def unordered_writes_two_slaves(dut):
 
 async def ordered_write_rate(dut, ordered, granule_code, seed):
     env, _ = await make_slaves_env(dut, seed, granule=MEM_SIZE, write_latency=(60, 60))
-    rng = env.rng
     port = env.ports[0]
     port.dut.write_order_i.value = int(ordered)
     port.dut.granule_i.value = granule_code
-    scenario = Scenario(env)
-    cycles = watch_w(dut, env)
-    for index in range(160):
-        scenario.write(0, 0x40000 + 512 * index, bytes(rng.getrandbits(8) for _ in range(512)))
-    await env.drain(limit=40000)
-    scenario.check()
-    busy, span = middle_busy(cycles)
+    busy, span = await write_stream(env, 2, 160, base=0x40000, limit=40000)
     dut._log.info("writes of 512 bytes, WRITE_ORDER %d, granule %d bytes, B after 60 cycles: "
                   "W %.1f%% busy over %d cycles", ordered, 256 << granule_code, 100 * busy, span)
     return busy
@@ -857,8 +829,7 @@ async def slot_read_rate(dut, size, count, seed, latency=100):
     await env.drain(limit=40000)
     scenario.check()
     scenario.credits_balanced()
-    span = port.last_cpl_cycle - port.first_cpl_cycle + 1
-    busy = port.cpl_busy_cycles / span
+    busy, span = port.busy_share()
     ids = {ident for _, ident, _, _ in memory.ar_log}
     switches = memory.mid_burst_switches()
     dut._log.info("device reads of %d bytes to two alternating slaves at %d cycles: completion "
