@@ -1,10 +1,13 @@
-"""Clock, reset and sampling helpers shared by the common block testbenches."""
+"""Clock, reset, sampling and build helpers shared by the common block testbenches."""
 
 import random
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
+
+import tcl_runner
 
 CLOCK_NS = 2
 
@@ -27,3 +30,17 @@ async def settle():
 
 def chance(rng: random.Random, percent: int) -> bool:
     return rng.randrange(100) < percent
+
+
+def run_bench(test_file, block, name, parameters=None, macros=False):
+    """Build the testbench top tb_<block> beside test_file and run the cocotb tests in it.
+    With macros set, the ASAP7 macro models are built in as well."""
+    file_lists = ["rtl/tcl_common.f"] + (["rtl/tcl_asap7_models.f"] if macros else [])
+    tcl_runner.run(
+        test_file,
+        toplevel=f"tb_{block}",
+        name=name,
+        file_lists=file_lists,
+        sources=[Path(test_file).parent / f"tb_{block}.sv"],
+        parameters=parameters,
+    )

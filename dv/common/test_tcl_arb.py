@@ -1,14 +1,12 @@
 """tcl_rr_arb and tcl_wrr_arb against a cycle model written from their description."""
 
 import random
-from pathlib import Path
 
 import cocotb
 import pytest
 from cocotb.triggers import RisingEdge
 
-import tcl_runner
-from common_tb import chance, settle, start
+from common_tb import chance, run_bench, settle, start
 
 
 class ArbiterModel:
@@ -166,11 +164,4 @@ CONFIGS = {
 
 @pytest.mark.parametrize("config", list(CONFIGS))
 def test_tcl_arb(config):
-    tcl_runner.run(
-        __file__,
-        toplevel="tb_tcl_arb",
-        name=f"arb_{config}",
-        file_lists=["rtl/tcl_common.f"],
-        sources=[Path(__file__).parent / "tb_tcl_arb.sv"],
-        parameters=CONFIGS[config],
-    )
+    run_bench(__file__, "tcl_arb", f"arb_{config}", CONFIGS[config])

@@ -1,14 +1,12 @@
 """tcl_fifo against a queue model, with random backpressure and clears."""
 
 import random
-from pathlib import Path
 
 import cocotb
 import pytest
 from cocotb.triggers import RisingEdge
 
-import tcl_runner
-from common_tb import chance, settle, start
+from common_tb import chance, run_bench, settle, start
 
 
 async def drive(dut, cycles, push_percent, pop_percent, clear_percent, seed):
@@ -126,11 +124,4 @@ CONFIGS = {
 
 @pytest.mark.parametrize("config", list(CONFIGS))
 def test_tcl_fifo(config):
-    tcl_runner.run(
-        __file__,
-        toplevel="tb_tcl_fifo",
-        name=f"fifo_{config}",
-        file_lists=["rtl/tcl_common.f", "rtl/tcl_asap7_models.f"],
-        sources=[Path(__file__).parent / "tb_tcl_fifo.sv"],
-        parameters=CONFIGS[config],
-    )
+    run_bench(__file__, "tcl_fifo", f"fifo_{config}", CONFIGS[config], macros=True)

@@ -1,14 +1,13 @@
 """tcl_reset_sync timing, and tcl_lzc and tcl_popcount against Python."""
 
 import random
-from pathlib import Path
 
 import cocotb
 import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
-import tcl_runner
+from common_tb import run_bench
 
 WIDTHS = [1, 5, 33, 64]
 TRAILING_WIDTHS = [2, 5, 33, 64]
@@ -136,11 +135,4 @@ async def counts(dut):
 
 @pytest.mark.parametrize("stages", [2, 3])
 def test_tcl_misc(stages):
-    tcl_runner.run(
-        __file__,
-        toplevel="tb_tcl_misc",
-        name=f"misc_stages{stages}",
-        file_lists=["rtl/tcl_common.f"],
-        sources=[Path(__file__).parent / "tb_tcl_misc.sv"],
-        parameters=dict(Stages=stages),
-    )
+    run_bench(__file__, "tcl_misc", f"misc_stages{stages}", dict(Stages=stages))

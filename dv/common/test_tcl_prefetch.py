@@ -1,13 +1,11 @@
 """tcl_prefetch_buffer: order, hold, read start from flops, one pop per cycle."""
 
 import random
-from pathlib import Path
 
 import cocotb
 from cocotb.triggers import RisingEdge
 
-import tcl_runner
-from common_tb import chance, settle, start
+from common_tb import chance, run_bench, settle, start
 
 
 async def drive(dut, cycles, fill_percent, pop_percent, seed):
@@ -68,10 +66,4 @@ async def prefetch_full_rate(dut):
 
 
 def test_tcl_prefetch():
-    tcl_runner.run(
-        __file__,
-        toplevel="tb_tcl_prefetch",
-        name="prefetch",
-        file_lists=["rtl/tcl_common.f"],
-        sources=[Path(__file__).parent / "tb_tcl_prefetch.sv"],
-    )
+    run_bench(__file__, "tcl_prefetch", "prefetch")

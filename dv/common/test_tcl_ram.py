@@ -1,14 +1,12 @@
 """tcl_ram_sp and tcl_ram_1r1w against a dictionary model, for every implementation."""
 
 import random
-from pathlib import Path
 
 import cocotb
 import pytest
 from cocotb.triggers import RisingEdge
 
-import tcl_runner
-from common_tb import chance, settle, start
+from common_tb import chance, run_bench, settle, start
 
 RDW_OLD, RDW_NEW, RDW_UNDEFINED = 0, 1, 2
 
@@ -147,11 +145,4 @@ CONFIGS = {
 
 @pytest.mark.parametrize("config", list(CONFIGS))
 def test_tcl_ram(config):
-    tcl_runner.run(
-        __file__,
-        toplevel="tb_tcl_ram",
-        name=f"ram_{config}",
-        file_lists=["rtl/tcl_common.f", "rtl/tcl_asap7_models.f"],
-        sources=[Path(__file__).parent / "tb_tcl_ram.sv"],
-        parameters=CONFIGS[config],
-    )
+    run_bench(__file__, "tcl_ram", f"ram_{config}", CONFIGS[config], macros=True)

@@ -1,14 +1,12 @@
 """tcl_realign: random packets, lane offsets and backpressure against a DW model."""
 
 import random
-from pathlib import Path
 
 import cocotb
 import pytest
 from cocotb.triggers import RisingEdge
 
-import tcl_runner
-from common_tb import chance, settle, start
+from common_tb import chance, run_bench, settle, start
 
 DW_BITS = 32
 DW_MASK = (1 << DW_BITS) - 1
@@ -159,11 +157,4 @@ async def realign_full_rate(dut):
 
 @pytest.mark.parametrize("data_bits", [512, 256])
 def test_tcl_realign(data_bits):
-    tcl_runner.run(
-        __file__,
-        toplevel="tb_tcl_realign",
-        name=f"realign_{data_bits}",
-        file_lists=["rtl/tcl_common.f"],
-        sources=[Path(__file__).parent / "tb_tcl_realign.sv"],
-        parameters=dict(DataBits=data_bits),
-    )
+    run_bench(__file__, "tcl_realign", f"realign_{data_bits}", dict(DataBits=data_bits))

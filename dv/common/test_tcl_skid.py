@@ -1,13 +1,11 @@
 """tcl_skid: order, hold under backpressure, registered ready, full rate."""
 
 import random
-from pathlib import Path
 
 import cocotb
 from cocotb.triggers import RisingEdge
 
-import tcl_runner
-from common_tb import chance, settle, start
+from common_tb import chance, run_bench, settle, start
 
 
 async def drive(dut, cycles, in_percent, out_percent, seed):
@@ -79,10 +77,4 @@ async def skid_ready_registered(dut):
 
 
 def test_tcl_skid():
-    tcl_runner.run(
-        __file__,
-        toplevel="tb_tcl_skid",
-        name="skid",
-        file_lists=["rtl/tcl_common.f"],
-        sources=[Path(__file__).parent / "tb_tcl_skid.sv"],
-    )
+    run_bench(__file__, "tcl_skid", "skid")
