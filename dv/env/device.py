@@ -12,7 +12,8 @@ from cocotbext.pcie.core.tlp import CplStatus, Tlp, TlpType
 from cocotbext.pcie.core.utils import PcieId
 
 from .link import FC_NONPOSTED, FC_POSTED
-from .tlp_codec import Beat, header_int, tlp_to_beats
+from .tlp_codec import (Beat, header_int, memory_read_tlp, memory_write_tlp, new_tlp,
+                        tlp_to_beats)
 
 MEMORY_READS = {TlpType.MEM_READ, TlpType.MEM_READ_64}
 CONFIG_READS = {TlpType.CFG_READ_0, TlpType.CFG_READ_1}
@@ -413,50 +414,35 @@ class ErrorInjector:
         return self._send_raw(InjectedTlp("malformed", header, detail="short CplD"),
                               [0x1111_1111, 0x2222_2222])
 
-    def locked_completion(self, tag=0x21):
-        tlp = Tlp()
-        tlp.fmt_type = TlpType.CPL_LOCKED_DATA
-        tlp.requester_id = PcieId.from_int(self.requester_id)
-        tlp.tag = tag
+    def _completion(self, fmt_type, tag, data):
+        """A 4-byte completion that no request of the port asked for."""
+        tlp = new_tlp(fmt_type, self.requester_id, tag)
         tlp.byte_count = 4
-        tlp.set_data(b"\x01\x02\x03\x04")
+        tlp.set_data(data)
+        return tlp
+
+    def locked_completion(self, tag=0x21):
+        tlp = self._completion(TlpType.CPL_LOCKED_DATA, tag, b"\x01\x02\x03\x04")
         return self._send_tlp("malformed", tlp, "locked completion")
 
     # UNEXPECTED_CPL
     def stray_completion(self, tag=0x7E):
-        tlp = Tlp()
-        tlp.fmt_type = TlpType.CPL_DATA
-        tlp.requester_id = PcieId.from_int(self.requester_id)
-        tlp.tag = tag
-        tlp.byte_count = 4
-        tlp.set_data(b"\x11\x22\x33\x44")
+        tlp = self._completion(TlpType.CPL_DATA, tag, b"\x11\x22\x33\x44")
         return self._send_tlp("unexpected", tlp, "completion for a free tag")
 
     # POISONED_REQ and UNSUPPORTED_REQ
     def memory_write(self, address, data, poisoned=False, requester_id=0x0100, tag=0,
                      kind="dma"):
-        tlp = Tlp()
-        tlp.fmt_type = TlpType.MEM_WRITE_64 if address >> 32 else TlpType.MEM_WRITE
-        tlp.requester_id = PcieId.from_int(requester_id)
-        tlp.tag = tag
-        tlp.set_addr_be_data(address, data)
-        tlp.ep = poisoned
+        tlp = memory_write_tlp(requester_id, address, data, tag, poisoned)
         kind = "poisoned_request" if poisoned else kind
         return self._send_tlp(kind, tlp, f"MWr {address:#x} {len(data)} bytes")
 
     def memory_read(self, address, length, requester_id=0x0100, tag=0, kind="dma"):
-        tlp = Tlp()
-        tlp.fmt_type = TlpType.MEM_READ_64 if address >> 32 else TlpType.MEM_READ
-        tlp.requester_id = PcieId.from_int(requester_id)
-        tlp.tag = tag
-        tlp.set_addr_be(address, length)
+        tlp = memory_read_tlp(requester_id, address, length, tag)
         return self._send_tlp(kind, tlp, f"MRd {address:#x} {length} bytes")
 
     def io_read(self, address=0x100, requester_id=0x0100, tag=1):
-        tlp = Tlp()
-        tlp.fmt_type = TlpType.IO_READ
-        tlp.requester_id = PcieId.from_int(requester_id)
-        tlp.tag = tag
+        tlp = new_tlp(TlpType.IO_READ, requester_id, tag)
         tlp.set_addr_be(address, 4)
         return self._send_tlp("request", tlp, "IO read")
 
