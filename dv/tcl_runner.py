@@ -3,6 +3,7 @@
 import fcntl
 import hashlib
 import os
+import re
 import shutil
 import sys
 from pathlib import Path
@@ -131,6 +132,14 @@ def check_results(results_xml):
         raise AssertionError(f"{failed} of {tests} cocotb tests failed")
 
 
+def exact_filter(testcase):
+    """Match exactly the named test. The runner's own testcase filter also takes any name
+    that ends in it, so throughput_512 would run write_throughput_512 as well."""
+    if testcase is None:
+        return None
+    return rf"\.{re.escape(testcase)}$"
+
+
 def run(
     test_file,
     toplevel,
@@ -180,7 +189,7 @@ def run(
         test_module=test_path.stem,
         hdl_toplevel=toplevel,
         hdl_toplevel_lang="verilog",
-        testcase=testcase,
+        test_filter=exact_filter(testcase),
         seed=run_seed,
         plusargs=PLUSARGS + [f"+verilator+seed+{run_seed}"] + list(plusargs)
         + coverage_plusargs(str(suite).replace("/", "_"), run_name),
@@ -245,7 +254,7 @@ class SharedBuilds:
             hdl_toplevel=self.toplevel,
             hdl_toplevel_lang="verilog",
             test_module=self.test_module,
-            testcase=testcase,
+            test_filter=exact_filter(testcase),
             build_dir=folder,
             test_dir=run_dir,
             seed=run_seed,

@@ -9,8 +9,8 @@ import cocotb_tools.runner as cocotb_runner
 from cocotb_tools.check_results import get_results
 
 from model import BuildConfig
-from tcl_runner import (COVERAGE_ARGS, check_coverage, coverage_plusargs, fingerprint,
-                        pick_seed)
+from tcl_runner import (COVERAGE_ARGS, check_coverage, coverage_plusargs, exact_filter,
+                        fingerprint, pick_seed)
 
 REPO = Path(__file__).resolve().parents[2]
 DV = REPO / "dv"
@@ -141,7 +141,7 @@ def run(module, testcase, build=None, seed=1, env=None):
             test_module=f"top.{module}",
             hdl_toplevel="tcl_tb_top",
             hdl_toplevel_lang="verilog",
-            testcase=testcase,
+            test_filter=exact_filter(testcase),
             seed=seed,
             build_dir=directory,
             test_dir=test_dir,
