@@ -431,14 +431,14 @@ barrier queue, which releases its head once the number is visible, or at once wh
 is contained. A held tag therefore holds back only tags of its own ID and later held tags,
 never a ready tag of another ID.
 
-The queue has one output toward the chains, shared with the direct commits. A releasable head
-always takes it, in the first cycle its number is visible. A direct commit that arrives in that
-cycle joins the queue behind the head, marked as passed, and leaves as soon as it reaches the
-head without looking at its number. For example, one-beat reads of other IDs that commit in
-every cycle can no longer keep a held read waiting, and the read leaves the queue in the cycle
-its posted writes become visible. The queued commit loses at least a cycle. This is harmless to
-per-ID order, because the chains order tags by issue and never by commit. Each tag is committed
-once per issue, so the queue still holds a tag at most once and never fills.
+The queue has an output of its own toward the chains, beside the direct commits, and the
+chains take a release and a direct commit in the same cycle. The head leaves in the first cycle
+its number is visible, and a direct commit never waits for it. For example, while one-beat reads
+of other IDs commit in every cycle, a held read still leaves the queue in the cycle its posted
+writes become visible, and the read that commits in that cycle goes on to the chains in that
+cycle as well. Where both head their chains, the ready FIFO takes both in that cycle, as
+described below. Only held commits enter the queue. Each tag is committed once per issue, so
+the queue holds a tag at most once and never fills.
 
 The barrier check of the commit stage starts from registers. The tag's stamp for the next
 commit is picked in the stage before, with the stamp of the completion just ahead forwarded
@@ -489,8 +489,8 @@ become the head. If tag 3 is later issued on ID 6, it starts there without a suc
 without its done flag, and its pick as the tail of ID 6 closes ID 6 and leaves ID 5 alone.
 
 The ready FIFO holds one entry per tag. Its two oldest entries sit in a front register that
-drives the output, and the rest wait in two RAM banks, written in turn so that the two pushes
-of one cycle go to different banks. While the banks are empty and the front has room, a pushed
+drives the output, and the rest wait in four RAM banks, written in turn so that the pushes of
+one cycle go to different banks. While the banks are empty and the front has room, a pushed
 tag goes straight into the front register and is at the output in the next cycle, as in a flop
 FIFO. Otherwise it is written to the banks, behind every tag already there. The front is
 refilled by one bank read per cycle, made whenever tags wait in the banks and the front of the
@@ -499,6 +499,12 @@ tags. A read lands in the front in the cycle after it is made. While tags wait i
 the front and the read in flight therefore always hold two tags, so the tag that the output
 will hold in the next cycle is a front entry, the landing read or a push of this cycle, and it
 is known within the cycle.
+
+Up to three tags enter the FIFO in one cycle, in this order: a direct commit, the promotion at a
+pop, and a release from the barrier queue. All three meet when a pop promotes a done successor
+in the cycle that a held read heading its chain is released and another read heading its chain
+commits. Each of them heads a different chain, so their order does not matter to per-ID order,
+and the direct commit goes first so that it keeps the latency budget below.
 
 The successor and the ID of a tag are read from their RAMs in the cycle before the tag
 reaches the output of the ready FIFO. The FIFO tells us which tag its output will hold in the
@@ -996,10 +1002,10 @@ macros are our own behavioural models (``tcl_asap7_sram_model`` and
      - Flops
    * - Ready FIFO
      - 256 tags
-     - The two oldest in a front register of flops, the rest in two 1R1W banks of 128 entries
-       written in turn
+     - The two oldest in a front register of flops, the rest in four 1R1W banks of 64 entries
+       written in turn (flops at this size)
    * - Barrier queue
-     - 256 entries of tag, posted number and a passed flag
+     - 256 entries of tag and posted number
      - 1R1W behind ``tcl_fifo``
    * - Front end read queue (once per block)
      - 32 decoded reads with their list links, and a held count and chain tail per 8-bit ID

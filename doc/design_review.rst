@@ -825,3 +825,41 @@ the case below was found.
        commit that waits in the queue for either reason.
      - unit ``held_read_beside_direct_stream`` (released in the cycle its barrier opens),
        assertion ``released_at_once``, ``make formal`` (``reasm_latency``)
+
+Latency beside a barrier release
+================================
+
+The fix of DR-59 left a known issue, commits that pass the barrier while the queue releases a
+held read. It was worked through cycle by cycle against the completion-to-R budget of the
+architecture, and the case below was found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-60
+     - A held read is released while one-beat reads of other IDs commit past the barrier in
+       every cycle. The commit of the release cycle joined the queue behind the head and
+       reached the chains 3 cycles later. There it was a releasable head in turn, so the
+       commit of that cycle was queued as well, and so on until the stream paused. On the unit
+       bench 21 of the 60 commits after the release went through the queue, and a read among
+       them that heads its ID reached R 3 cycles after the 8 of the latency target.
+     - medium
+     - The queue's release has an input of its own at the per-ID chains, beside the direct
+       commit, and only held commits enter the queue. The ready FIFO takes three pushes per
+       cycle (direct commit, promotion, release, in that order) into four banks. A flop beside
+       the queue for the displaced commit was worked through on paper and not taken. Every
+       later commit of the stream would then lose a cycle until a pause, and with a
+       configuration write or a read behind an earlier one of its ID in the stream, R is free
+       in that lost cycle. The checks ``final_reaches_order`` and ``reasm_latency`` no longer
+       excuse a commit that passes the barrier, and ``released_at_once`` is gone, because the
+       release now drives its output directly.
+     - unit ``held_read_beside_direct_stream`` (every commit on in its own cycle, every first R
+       beat within the budget), ``release_meets_direct_commit``,
+       ``releases_beside_commits_and_promotions``, ``make formal`` (``reasm_latency``,
+       ``reasm_order``), ``cpl_to_r_latency``

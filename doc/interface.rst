@@ -1532,7 +1532,8 @@ of other IDs whose barrier has passed go ahead of it. Later reads of its own ID 
 in AXI order. Held reads leave in the order they completed, so one whose barrier has passed can
 wait behind an earlier one for as long as that one waits. A held read at the front goes on in
 the cycle its barrier passes, however many other reads complete around it, and a read that
-completes in that cycle follows it through the queue. Error answers (other than all-ones
+completes in that cycle and does not wait for a barrier goes on in that cycle too, ahead of
+the held read. Error answers (other than all-ones
 for UR and CRS on a configuration read) never wait. While the port is contained, every held read is released at once and answered with
 an error.
 

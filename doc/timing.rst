@@ -223,7 +223,8 @@ elaborates the same RAM wrappers as the flow. The flow's netlist of the min buil
 ``759eed9``) has 131 macros from the same wrappers at its smaller sizes (16 ``fakeram7_128x64``
 for the cells, 73 ``fakeregfile_128x64`` and 42 ``fakeregfile_32x46``). The
 counts are per port, except for the peer router, which exists once. They agree with the RAM
-table of the architecture chapter.
+table of the architecture chapter. The ready FIFO's two banks (one ``fakeregfile_32x46`` each)
+became four banks of flops with DR-60, and ``make synth-size`` has not been run again since.
 
 .. list-table::
    :header-rows: 1
@@ -253,9 +254,6 @@ table of the architecture chapter.
    * - ``u_cpl_reasm.u_order.u_tails``, ``u_next`` and ``u_ids`` (ID chains)
      - ``fakeregfile_32x46``
      - 2 each, 6
-   * - ``u_cpl_reasm.u_order.u_ready.gen_bank[0..1].u_bank`` (ready FIFO)
-     - ``fakeregfile_32x46``
-     - 1 each, 2
    * - ``u_cpl_reasm.u_barrier.u_held`` (barrier queue)
      - ``fakeregfile_128x64``
      - 1
@@ -852,7 +850,7 @@ rest was logic in one cycle, in this order:
 #. The hit selects the stamp of the tag, which is subtracted from the visible number for the
    barrier check (``commit_hold_o``).
 #. The hold decides between a direct commit and a push into the barrier queue, which sets the
-   per-ID order's commit, its head lookup and the two pushes of the ready FIFO.
+   per-ID order's commit, its head lookup and the pushes of the ready FIFO.
 #. The pushes that go to the banks (the spill count) advance ``write_slot_q`` through an adder
    and select the bank write row and data.
 
@@ -974,7 +972,7 @@ several thousand bits that will spread across the block.
        to that extra cycle. The RTL now has the successor bit, keeps the
        tails in a RAM and reads ``promote_done`` from a per-tag flop. The
        successor now comes from a RAM read in the cycle before its tag
-       reaches the ready FIFO output, and the ready FIFO writes two RAM banks
+       reaches the ready FIFO output, and the ready FIFO writes banks
        behind a front register instead of a 256-entry flop array. Its slack
        on the current RTL is under Paths followed by name
        (``ready_fifo_pick``).

@@ -150,12 +150,13 @@ tests live in ``dv/unit`` and ``dv/common``.
        ``posted_barrier``, ``issue_meets_pick``, ``one_id_one_beat_stream``,
        ``malformed_after_sop``, ``malformed_after_sop_all_ones``, ``expiry_before_first_completion``,
        ``free_fifo_refill``, ``cfg_writes``, ``cfg_writes_all_ones``, ``crs_retry``,
-       ``barrier_passing``, ``held_read_beside_direct_stream``, ``tail_pick_link_then_reuse``,
+       ``barrier_passing``, ``held_read_beside_direct_stream``, ``release_meets_direct_commit``,
+       ``releases_beside_commits_and_promotions``, ``tail_pick_link_then_reuse``,
        ``tail_pick_link_keeps_id_open``,
        ``stale_tail_pick_meets_link``, ``tail_pick_meets_issue``, ``ready_fifo_banks_stream``,
        on the 512-bit build, and ``random_many_ids``, ``latency``,
-       ``expiry_every_cycle``, ``malformed_after_sop`` and ``crs_retry`` also on the 256-bit
-       build
+       ``expiry_every_cycle``, ``malformed_after_sop``, ``crs_retry`` and
+       ``release_meets_direct_commit`` also on the 256-bit build
      - written
    * - Tag tracker and admission (``dv/unit/tracker``)
      - ``all_owners_every_cycle``, ``mass_expiry_under_full_rate``, ``quarantine_and_reuse``,
@@ -1459,7 +1460,9 @@ it names each point and the CI test that hit it.
 The table gives every point with one test of the CI set that hit it and the number of CI runs
 that did, taken from the per-run coverage data of one ``make test`` on 8 cores (326 tests passed,
 one expected failure). The 44 points closed after that run were read from the runs of the tests
-that close them (the tests of DR-34 and DR-35 among them). The last whole ``make test`` of the
+that close them (the tests of DR-34 and DR-35 among them). The three points of DR-60 replace
+``direct_queued_behind_head``, whose path is gone, and were read from one run of the
+reassembly bench's CI tests, without ``make coverage``. The last whole ``make test`` of the
 CI set (363 tests passed, 2 expected failures, in ``.ci/run``) hit all 153 points, so
 ``dv/coverage/known_misses.tsv`` lists nothing. A point that no CI run hits must be listed there
 with its reason and in the known issues, and ``make coverage`` fails on any other point that
@@ -1925,8 +1928,14 @@ therefore reach the reassembly engine's checks, and ``error_kinds`` sends one of
      - ``held_while_other_passes``
      - ``barrier_passing`` (reasm bench) (1)
    * - ``rtl/reasm/tcl_reasm_barrier.sv``
-     - ``direct_queued_behind_head``
-     - ``held_read_beside_direct_stream`` (reasm bench) (21)
+     - ``release_beside_pass``
+     - ``held_read_beside_direct_stream`` (reasm bench) (4)
+   * - ``rtl/reasm/tcl_reasm_order.sv``
+     - ``commit_release_and_promotion``
+     - ``releases_beside_commits_and_promotions`` (reasm bench) (1)
+   * - ``rtl/reasm/tcl_reasm_ready.sv``
+     - ``three_spills``
+     - ``releases_beside_commits_and_promotions`` (reasm bench) (1)
    * - ``rtl/reasm/tcl_reasm_rmw.sv``
      - ``crs_shown``
      - ``cfg_crs_retry`` (default) (4)
@@ -1985,7 +1994,13 @@ failed, because the reach task and the planted fault of ``cpl_reasm`` ran into t
 300 seconds. The RTL changed for that run only in its simulation-only blocks, which the proofs
 do not read, so the time-outs come from the load. Run alone just after, at a load average of about
 22, those two took 245 and 95 seconds and gave their expected results. Alone at a load average
-of about 20, the three tasks of the path took 19, 11 and 11 seconds.
+of about 20, the three tasks of the path took 19, 11 and 11 seconds. The rows of
+``tcl_reasm_order`` and of the path to the ready FIFO were taken again after the release from
+the barrier got its own input at the per-ID order (DR-60), from runs of those two files with at
+most two jobs at a time at a load average of about 10 to 13. The second input makes every
+``tcl_reasm_order`` task slower. On commit ``88dc718``, just before it and at a load average of
+about 10, the bounded check, the task at 4 tags, the cover task and the planted fault took 81,
+22, 3 and 11 seconds, against 126, 83, 9 and 44 seconds with it.
 
 A full proof closes by k-induction (smtbmc with Yices or Bitwuzla) or by ABC's PDR. A bounded
 check gives its depth and the reason it is not a full proof.
@@ -2082,39 +2097,43 @@ check gives its depth and the reason it is not a full proof.
    * - ``tcl_reasm_order``
      - ``id_leaves_in_issue_order``: a tag issued on an ID while an earlier tag of that ID has
        not left the ready FIFO never leaves ahead of it. ``only_done_tags_leave``: a tag leaves
-       only after its issue and its commit. ``promote_takes_successor``: the tag promoted at a
-       pop is the one last linked behind the popped tag
+       only after its issue and its commit or its release from the barrier.
+       ``promote_takes_successor``: the tag promoted at a pop is the one last linked behind the
+       popped tag. The cover task reaches a release that meets the promotion of its tag (step 4)
+       and three pushes in one cycle (step 6)
      - ABC ``bmc3``
      - bounded, depth 10
-     - 40 s, and 1 s for the cover task
+     - 126 s, and 9 s for the cover task
    * - ``tcl_reasm_order`` at 4 tags
-     - ``enter_once_commit``, ``enter_once_promote`` and ``one_push_per_tag``: from its issue
-       to its next issue, and so in particular before its pop, a tag enters the ready FIFO at
-       most once, whether it is pushed by its commit or by its promotion
+     - ``enter_once_commit``, ``enter_once_promote``, ``enter_once_release`` and
+       ``one_push_per_tag``: from its issue to its next issue, and so in particular before its
+       pop, a tag enters the ready FIFO at most once, whether it is pushed by its commit, its
+       promotion or its release from the barrier
      - ABC ``bmc3``
      - bounded, depth 10
-     - 15 s
+     - 83 s
    * - ``tcl_reasm_order`` at 4 tags, copy whose issue keeps the successor bit
      - ``enter_once_promote`` must fail
      - ABC ``bmc3``, depth 10
      - fails at step 9, as expected
-     - 5 s
+     - 44 s
    * - ``tcl_reasm_rmw``, ``tcl_reasm_barrier`` and ``tcl_reasm_order`` at 4 tags
      - ``enters_ready_in_bound``: a tag whose final completion beat is taken enters the ready
        FIFO no later than the second cycle after, and in every later cycle until it enters it is
        held by a named condition (an earlier read of its ID not yet popped from the ready FIFO,
-       its commit waiting in the inbound posted barrier queue, or a CRS re-issue)
+       its commit held in the inbound posted barrier queue, or a CRS re-issue)
      - smtbmc, Bitwuzla
      - bounded, depth 9
-     - 73 s
-   * - The same path, reach and planted fault
-     - ``pushed_in_bound``, ``pushed_at_predecessor_pop``, ``pushed_at_barrier_release`` and
-       ``pushed_as_commit_meets_promotion`` are covered within depth 9. A copy of the per-ID
-       order whose pop marks a successor as head only when it is already done must fail
-       ``enters_ready_in_bound``
+     - 33 s
+   * - The same path, reach and planted faults
+     - ``pushed_in_bound``, ``pushed_at_predecessor_pop``, ``pushed_at_barrier_release``,
+       ``pushed_as_commit_meets_promotion`` and ``pushed_beside_release`` are covered within
+       depth 9. A copy of the per-ID order whose pop marks a successor as head only when it is
+       already done, and a copy of the barrier whose release sends a commit that passes in its
+       cycle into the queue, must each fail ``enters_ready_in_bound``
      - smtbmc, Bitwuzla
-     - covered at steps 4 and 5, the copy fails at step 6 as expected
-     - 32 s and 37 s
+     - covered at steps 4 and 5, the copies fail at steps 6 and 5 as expected
+     - 30 s, 18 s and 13 s
    * - ``tcl_r_sequencer``
      - ``ready_tag_reaches_r``: a tag at the head of the ready FIFO while the sequencer is empty
        is popped in that cycle and shows its first R beat, or its write answer, no later than
@@ -2148,7 +2167,7 @@ tag (step 4), a link made in the cycle its tail is popped (step 4), and that sam
 again and pushed by its commit in its next life (step 8), and it fails if any of these is not
 reached.
 
-The three properties that a tag enters the ready FIFO once per life run as a task of their own
+The four properties that a tag enters the ready FIFO once per life run as a task of their own
 at 4 tags and two IDs, with the other properties removed, because together with the order
 properties at 8 tags the tenth step had not finished after about three minutes, when it was
 stopped. They are immediate
@@ -2234,11 +2253,10 @@ pushed in that cycle or held by one of three conditions:
   issue the wrapper records which reads of its ID are issued and not yet popped, and it drops
   each one at its pop. A predecessor need only be popped, not finished on R, because its pop
   promotes the next tag.
-* Its commit waits in the inbound posted barrier queue, from the commit that the barrier holds,
-  or from a commit that passes the barrier in a cycle in which the queue releases another tag
-  and so joins the queue, to the cycle that releases it. The queue releases in completion
-  order, so this wait has no bound of its own (interface specification, section Host read
-  completions).
+* Its commit is held in the inbound posted barrier queue, from the commit that the barrier
+  holds to the cycle that releases it. The queue releases in completion order, so this wait has
+  no bound of its own (interface specification, section Host read completions). A commit that
+  passes the barrier is never excused, even in a cycle in which the queue releases another tag.
 * Its completion carries CRS for a configuration request that goes back for a re-issue. That
   ends the wait, and the completion of the re-issued request starts a new one.
 
@@ -2266,18 +2284,29 @@ in which tag 0's final beat is taken, and it is popped in cycle 5. That pop prom
 before it is done, the copy drops its head flag, and the commit of tag 0 in cycle 6 pushes
 nothing.
 
+The copy of the barrier whose release sends the passing commit of its cycle into the queue
+behind it, as the queue did before DR-60, fails at step 5. In its trace tag 0 is held at its
+barrier in cycle 4. The port is contained in cycle 5, so the queue releases tag 0, and the
+watched tag 2, whose final beat was taken in cycle 3, commits past the barrier in that cycle
+and is queued instead of going on to the chains. At 4 tags the queue is a flop FIFO, so the
+queued tag would follow a cycle later, but the check already fails in cycle 5.
+
 In simulation the property is split in two. ``final_reaches_order`` at the end of
 ``tcl_cpl_reasm`` asks that a tag whose final beat was taken reaches the per-ID order by the
-second cycle after, unless the barrier queue holds it (under the same two conditions as above)
-or CRS sends it back, and ``done_enters_ready``
-at the end of ``tcl_reasm_order`` asks that a tag is pushed in the cycle it reaches the order,
-or in the pop cycle of the last earlier read of its ID. Both check every tag. Each was run once
+second cycle after, unless the barrier queue holds it or CRS sends it back, and
+``done_enters_ready`` at the end of ``tcl_reasm_order`` asks that a tag is pushed in the cycle
+it reaches the order, on either of its two inputs, or in the pop cycle of the last earlier read
+of its ID. Both check every tag. Each was run once
 in the unit test ``random_one_id`` against a copy with a planted fault, and each fired, the
 second on the promotion dropped as above and the first on a barrier that queues every commit
-and so hands it on a cycle late.
+and so hands it on a cycle late. After DR-60 ``final_reaches_order`` was run again against two
+copies of the barrier, and it fired on both: in ``random_one_id`` on a barrier that queues every
+commit, and in ``held_read_beside_direct_stream`` on a barrier whose release sends the passing
+commit of its cycle into the queue.
 
-Five planted faults run in every ``make formal`` (the old eviction, the unguarded free, the
-RO bit, the successor bit kept at issue and the promotion dropped above), and ``make formal``
+Six planted faults run in every ``make formal`` (the old eviction, the unguarded free, the
+RO bit, the successor bit kept at issue, the promotion dropped and the commit queued beside a
+release above), and ``make formal``
 fails if any of them passes. The attributes in the
 ``tcl_ob_order`` properties are read through the header structs of the package, not through the
 bit positions the unit uses. Together with the ``tcl_ob_seq`` and ``tcl_order_queue`` proofs they
@@ -2570,19 +2599,13 @@ Known issues
        task and the bounded tasks of ``cpl_reasm`` and ``reasm_order`` did, so the target failed
        both times.
        Each of them gave its expected result in the other run or alone, the reach task in 245
-       seconds at a load average of about 22. A 2-core machine has not been timed
+       seconds at a load average of about 22. The second commit input of the per-ID order
+       (DR-60) made the bounded check of ``reasm_order`` take 126 seconds instead of 81 at a
+       load average of about 10 to 12, so it is now nearer its limit as well. A 2-core machine
+       has not been timed
    * - Final completion beat to the ready FIFO (``make formal``)
      - A bounded check of depth 9 at 4 tags, not a full proof, and no push of a reused tag lies
        within it (one run at depth 12 outside ``make formal`` passed), see Formal
-   * - Commits behind a barrier release
-     - When a held read is released while other reads commit past the barrier in every cycle,
-       the commit of that cycle and every one after it, until a cycle without a commit, pass
-       through the barrier queue and reach the chains 3 cycles later. The unit test
-       ``held_read_beside_direct_stream`` shows 21 such commits. A read among them that heads
-       its ID can therefore take 3 cycles more than the 8 of the latency target from its final
-       beat to its first R beat. ``make target-latency`` uses no barrier and does not reach
-       this case. A flop beside the queue for the displaced commit would cut the cost to one
-       cycle
    * - 533 MHz on the default build (``make synth``)
      - Missed before placement. The latest run of the default build synthesizes to 1,904,526
        cells, 318,362 flops and 692 macros with a worst setup slack of -720.9 ps and a TNS of
@@ -2594,8 +2617,8 @@ Known issues
        see the timing chapter. The router's posted drop (DR-57), its buffer reads, the port's
        event vectors and the reassembly engine's commit path changed after that run, and these
        fixes were timed as units only (the commit path from -101.0 to +717.6 ps into the ready
-       FIFO in the engine's own synthesis, and the router's worst path from -499.0 to -276.5
-       ps in its own). The min build meets 1876 ps with
+       FIFO in the engine's own synthesis, and the router's worst path
+       from -499.0 to -276.5 ps in its own). The min build meets 1876 ps with
        252.9 ps to spare before placement (``make synth``, commit ``759eed9``, area script)
    * - Flop stores of whole beats
      - After generic synthesis (``make synth-size``) one default port holds 53,864 flops and

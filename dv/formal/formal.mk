@@ -88,6 +88,20 @@ $(FORMAL_COPIES)/promotion_dropped/tcl_reasm_order.sv: rtl/reasm/tcl_reasm_order
 
 formal-run-reasm_latency/reasm_latency: $(FORMAL_COPIES)/promotion_dropped/tcl_reasm_order.sv
 
+# Barrier whose release sends a commit that passes in its cycle into the queue behind it
+BARRIER_PUSH := assign push = commit_valid_i \&\& commit_hold_i;
+BARRIER_PUSH_BESIDE := assign push = commit_valid_i \&\& (commit_hold_i || release_head);
+BARRIER_PASS := assign pass_valid_o = commit_valid_i \&\& !commit_hold_i;
+BARRIER_PASS_BESIDE := assign pass_valid_o = commit_valid_i \&\& !commit_hold_i \&\& !release_head;
+
+$(FORMAL_COPIES)/queued_beside_release/tcl_reasm_barrier.sv: rtl/reasm/tcl_reasm_barrier.sv
+	@mkdir -p $(dir $@)
+	@sed -e "s/$(BARRIER_PUSH)/$(BARRIER_PUSH_BESIDE)/" -e "s/$(BARRIER_PASS)/$(BARRIER_PASS_BESIDE)/" $< > $@
+	@[ "$$(diff $< $@ | grep -c '^>')" = 2 ] || \
+	  { echo "make formal: barrier push and pass not found in $<" >&2; rm -f $@; exit 1; }
+
+formal-run-reasm_latency/reasm_latency: $(FORMAL_COPIES)/queued_beside_release/tcl_reasm_barrier.sv
+
 formal-check-tool:
 	@command -v $(SBY) > /dev/null || { echo "make formal: $(SBY) not found" >&2; exit 1; }
 

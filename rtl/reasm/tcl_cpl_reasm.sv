@@ -80,8 +80,10 @@ module tcl_cpl_reasm #(
   logic  [ TagBits-1:0] commit_tag;
   logic                 commit_hold;
   logic  [ SeqBits-1:0] commit_stamp;
-  logic                 barrier_done_valid;
-  logic  [ TagBits-1:0] barrier_done_tag;
+  logic                 pass_valid;
+  logic  [ TagBits-1:0] pass_tag;
+  logic                 release_valid;
+  logic  [ TagBits-1:0] release_tag;
   logic                 done_write;
   logic  [ TagBits-1:0] done_tag;
   done_t                done;
@@ -209,24 +211,28 @@ module tcl_cpl_reasm #(
       .commit_tag_i         (commit_tag),
       .commit_hold_i        (commit_hold),
       .commit_stamp_i       (commit_stamp),
-      .done_valid_o         (barrier_done_valid),
-      .done_tag_o           (barrier_done_tag)
+      .pass_valid_o         (pass_valid),
+      .pass_tag_o           (pass_tag),
+      .release_valid_o      (release_valid),
+      .release_tag_o        (release_tag)
   );
 
   tcl_reasm_order #(
       .Cfg(Cfg)
   ) u_order (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .issue_valid_i (issue_valid_i),
-      .issue_tag_i   (issue_i.tag),
-      .issue_id_i    (issue_i.id),
-      .issue_write_i (issue_i.write),
-      .commit_valid_i(barrier_done_valid),
-      .commit_tag_i  (barrier_done_tag),
-      .ready_valid_o (ready_valid),
-      .ready_tag_o   (ready_tag),
-      .ready_pop_i   (ready_pop)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .issue_valid_i  (issue_valid_i),
+      .issue_tag_i    (issue_i.tag),
+      .issue_id_i     (issue_i.id),
+      .issue_write_i  (issue_i.write),
+      .commit_valid_i (pass_valid),
+      .commit_tag_i   (pass_tag),
+      .release_valid_i(release_valid),
+      .release_tag_i  (release_tag),
+      .ready_valid_o  (ready_valid),
+      .ready_tag_o    (ready_tag),
+      .ready_pop_i    (ready_pop)
   );
 
   tcl_r_sequencer #(
@@ -324,9 +330,9 @@ module tcl_cpl_reasm #(
   else $error("tcl_cpl_reasm: cell %0d taken while held", alloc_cell);
 
   // A tag whose final completion beat is taken reaches the per-ID order by the second cycle
-  // after, unless its commit waits in the posted barrier queue (held, or queued behind a head
-  // released in that cycle) or its configuration request goes back for a CRS re-issue. With
-  // done_enters_ready of the per-ID order, this is the property of dv/formal/reasm_latency. A final completion is one whose sop header ends the request.
+  // after, unless it is held in the posted barrier queue or its configuration request goes back
+  // for a CRS re-issue. With done_enters_ready of the per-ID order, this is the property of
+  // dv/formal/reasm_latency. A final completion is one whose sop header ends the request.
   localparam int unsigned Bound = 2;
 
   logic                              final_hdr_ends;
@@ -343,7 +349,7 @@ module tcl_cpl_reasm #(
   logic [                  Tags-1:0] final_excused;
   logic [                  Tags-1:0] final_open_q;
   logic [                  Tags-1:0] barrier_held_q;
-  logic                              commit_queued;
+  logic                              commit_held;
   logic [                       1:0] final_age_q       [Tags];
 
   assign final_hdr_avail = tcl_pkg::ByteCountBits'({
@@ -359,16 +365,15 @@ module tcl_cpl_reasm #(
       tag_state_i[final_tag] == tcl_pkg::TAG_WAITING &&
       (cpl_i.sop ? final_hdr_waiting && final_hdr_ends : packet_waiting_q && packet_ends_q);
 
-  // A commit that passes the barrier is queued only behind a head released in its cycle
-  assign commit_queued = commit_valid &&
-      (commit_hold || (barrier_done_valid && barrier_done_tag != commit_tag));
+  assign commit_held = commit_valid && commit_hold;
 
   always_comb begin
     final_open = final_open_q;
     if (final_taken) final_open[final_tag] = 1'b1;
     final_excused = barrier_held_q;
-    if (commit_queued) final_excused[commit_tag] = 1'b1;
-    if (barrier_done_valid) final_excused[barrier_done_tag] = 1'b1;
+    if (commit_held) final_excused[commit_tag] = 1'b1;
+    if (pass_valid) final_excused[pass_tag] = 1'b1;
+    if (release_valid) final_excused[release_tag] = 1'b1;
     if (crs_wait_valid_o) final_excused[crs_wait_tag_o] = 1'b1;
     for (int unsigned tag = 0; tag < Tags; tag++) begin
       final_late[tag] = final_open_q[tag] && 32'(final_age_q[tag]) >= Bound;
@@ -399,11 +404,12 @@ module tcl_cpl_reasm #(
         final_age_q[tag] <= final_open[tag] ? final_age_q[tag] + 2'(final_age_q[tag] != 2'd3) : '0;
       end
       final_open_q <= final_open;
-      if (barrier_done_valid) begin
-        final_open_q[barrier_done_tag]   <= 1'b0;
-        barrier_held_q[barrier_done_tag] <= 1'b0;
+      if (pass_valid) final_open_q[pass_tag] <= 1'b0;
+      if (release_valid) begin
+        final_open_q[release_tag]   <= 1'b0;
+        barrier_held_q[release_tag] <= 1'b0;
       end
-      if (commit_queued) barrier_held_q[commit_tag] <= 1'b1;
+      if (commit_held) barrier_held_q[commit_tag] <= 1'b1;
       if (crs_wait_valid_o) final_open_q[crs_wait_tag_o] <= 1'b0;
       if (issue_valid_i) begin
         issue_tc_q[issue_i.tag] <= issue_i.tc;

@@ -1,9 +1,9 @@
 // Inbound posted barrier of the reassembly engine. A commit whose posted number is already
-// visible goes straight to the per-ID order, and one that must wait is queued here with its
-// stamp. The queue releases its head once that number is visible, or at once while the port is
-// contained. A releasable head always takes the output, and a direct commit in that cycle joins
-// the queue behind it, so a stream of direct commits can never starve a held read. Tags waiting
-// here hold nothing else back, so other IDs and completions that pass the barrier go ahead.
+// visible passes straight on to the per-ID order, and one that must wait is queued here with
+// its stamp. The queue releases its head once that number is visible, or at once while the port
+// is contained. The release has an output of its own beside the passing commit, so neither ever
+// waits for the other. Tags waiting here hold nothing else back, so other IDs and completions
+// that pass the barrier go ahead.
 module tcl_reasm_barrier #(
     parameter tcl_pkg::tcl_cfg_t Cfg = tcl_pkg::TclCfgDefault,
     localparam int unsigned TagBits = tcl_pkg::tcl_tag_bits(Cfg),
@@ -17,17 +17,17 @@ module tcl_reasm_barrier #(
     input  logic [TagBits-1:0] commit_tag_i,
     input  logic               commit_hold_i,
     input  logic [SeqBits-1:0] commit_stamp_i,
-    output logic               done_valid_o,
-    output logic [TagBits-1:0] done_tag_o
+    output logic               pass_valid_o,
+    output logic [TagBits-1:0] pass_tag_o,
+    output logic               release_valid_o,
+    output logic [TagBits-1:0] release_tag_o
 );
 
   typedef struct packed {
     logic [TagBits-1:0] tag;
     logic [SeqBits-1:0] stamp;
-    logic               passed;
   } held_t;
 
-  logic                direct;
   logic                push;
   logic                push_ready;
   held_t               push_entry;
@@ -36,15 +36,11 @@ module tcl_reasm_barrier #(
   logic  [SeqBits-1:0] head_gap;
   logic                release_head;
 
-  // A commit queued behind a releasable head is marked as passed, because its stamp may be
-  // stale or unused, and it leaves as soon as it reaches the head. The per-ID order sorts by
-  // issue, so the later commit does no harm.
-  assign head_gap = inbound_visible_seq_i - head.stamp;
-  assign release_head = head_valid && (contained_i || head.passed || !head_gap[SeqBits-1]);
+  assign push = commit_valid_i && commit_hold_i;
+  assign push_entry = '{tag: commit_tag_i, stamp: commit_stamp_i};
 
-  assign direct = commit_valid_i && !commit_hold_i && !release_head;
-  assign push = commit_valid_i && (commit_hold_i || release_head);
-  assign push_entry = '{tag: commit_tag_i, stamp: commit_stamp_i, passed: !commit_hold_i};
+  assign head_gap = inbound_visible_seq_i - head.stamp;
+  assign release_head = head_valid && (contained_i || !head_gap[SeqBits-1]);
 
   // Every tag is held at most once, so the queue never fills
   /* verilator lint_off PINCONNECTEMPTY */
@@ -67,26 +63,25 @@ module tcl_reasm_barrier #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign done_valid_o = direct || release_head;
-  assign done_tag_o   = release_head ? head.tag : commit_tag_i;
+  assign pass_valid_o = commit_valid_i && !commit_hold_i;
+  assign pass_tag_o = commit_tag_i;
+  assign release_valid_o = release_head;
+  assign release_tag_o = head.tag;
 
 `ifndef SYNTHESIS
   never_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> push_ready);
 
-  // A passed head, one whose stamp is visible, or any head while contained leaves at once
-  released_at_once :
+  // A tag is either queued or passes, so the two outputs never name one tag
+  pass_apart_from_release :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      head_valid && (contained_i || head.passed || !head_gap[SeqBits-1]) |->
-      done_valid_o && done_tag_o == head.tag)
-  else $error("tcl_reasm_barrier: releasable tag %0d held back", head.tag);
+      pass_valid_o && release_valid_o |-> pass_tag_o != release_tag_o);
 
   held_while_other_passes :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) head_valid && direct);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) head_valid && pass_valid_o);
 
-  direct_queued_behind_head :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-      release_head && commit_valid_i && !commit_hold_i);
+  release_beside_pass :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) release_valid_o && pass_valid_o);
 `endif
 
 endmodule

@@ -8,7 +8,9 @@
 // compared directly. An open flag per ID says whether that tail is still
 // unpicked. The successor and the ID of every tag sit in RAMs as well, read in
 // the cycle before the tag reaches the FIFO output. A configuration write
-// joins no chain and enters the FIFO on its own once done.
+// joins no chain and enters the FIFO on its own once done. A tag released from
+// the posted barrier commits on an input of its own, beside a commit that passes
+// the barrier, so up to three tags enter the FIFO in one cycle.
 module tcl_reasm_order #(
     parameter tcl_pkg::tcl_cfg_t Cfg = tcl_pkg::TclCfgDefault,
     localparam int unsigned Tags = Cfg.tags,
@@ -24,12 +26,15 @@ module tcl_reasm_order #(
     input  logic               issue_write_i,
     input  logic               commit_valid_i,
     input  logic [TagBits-1:0] commit_tag_i,
+    input  logic               release_valid_i,
+    input  logic [TagBits-1:0] release_tag_i,
     output logic               ready_valid_o,
     output logic [TagBits-1:0] ready_tag_o,
     input  logic               ready_pop_i
 );
 
   localparam int unsigned CountBits = TagBits + 1;
+  localparam int unsigned Pushes = 3;
 
   logic [   Tags-1:0] has_next_q;
   logic [   Tags-1:0] at_head_q;
@@ -62,10 +67,13 @@ module tcl_reasm_order #(
   logic               chain_live;
   logic               push_commit;
   logic               push_promote;
+  logic               push_release;
   logic               commit_at_head;
   logic               commit_promoted;
-  logic [        1:0] push_stay;
-  logic [        1:0] push_popped;
+  logic               release_at_head;
+  logic               release_promoted;
+  logic [ Pushes-1:0] push_stay;
+  logic [ Pushes-1:0] push_popped;
 
   // Pick and promotion at the pop. The successor of the output tag was read in the cycle
   // before, and the pushes are formed for both outcomes, so the sequencer's late pop decision
@@ -78,13 +86,21 @@ module tcl_reasm_order #(
   assign promote_tag = next_tag;
   assign promote_done = done_q[promote_tag];
 
-  // A commit and a promotion of one tag in one cycle push once, on the commit side
+  // A commit or a release that meets the promotion of its tag pushes once, on its own side. In
+  // the FIFO the commit goes first, then the promotion, then the release.
   assign commit_at_head = commit_valid_i && at_head_q[commit_tag_i];
   assign commit_promoted = commit_valid_i && successor && promote_tag == commit_tag_i;
-  assign push_stay = {1'b0, commit_at_head};
-  assign push_popped = {successor && promote_done, commit_at_head || commit_promoted};
+  assign release_at_head = release_valid_i && at_head_q[release_tag_i];
+  assign release_promoted = release_valid_i && successor && promote_tag == release_tag_i;
+  assign push_stay = {release_at_head, 1'b0, commit_at_head};
+  assign push_popped = {
+    release_at_head || release_promoted,
+    successor && promote_done,
+    commit_at_head || commit_promoted
+  };
   assign push_commit = ready_pop_i ? push_popped[0] : push_stay[0];
   assign push_promote = ready_pop_i && push_popped[1];
+  assign push_release = ready_pop_i ? push_popped[2] : push_stay[2];
 
   // Tail of the issuing ID, read in the issue cycle and used in the link cycle. The old tail
   // still leads a live chain only while its ID is open, and a chain whose tail is picked in the
@@ -147,6 +163,7 @@ module tcl_reasm_order #(
       if (pick) at_head_q[pick_tag] <= 1'b0;
       if (promote) at_head_q[promote_tag] <= 1'b1;
       if (commit_valid_i) done_q[commit_tag_i] <= 1'b1;
+      if (release_valid_i) done_q[release_tag_i] <= 1'b1;
       if (issue_valid_i) begin
         done_q[issue_tag_i] <= 1'b0;
         solo_q[issue_tag_i] <= issue_write_i;
@@ -215,14 +232,14 @@ module tcl_reasm_order #(
 
   assign next_tag = link_write_q && link_waddr_q == ready_tag_o ? link_wdata_q : next_rdata;
 
-  // Ready FIFO, two pushes per cycle
+  // Ready FIFO, three pushes per cycle
   tcl_reasm_ready #(
       .Cfg(Cfg)
   ) u_ready (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .push_valid_i    ({push_popped, push_stay}),
-      .push_tag_i      ({promote_tag, commit_tag_i}),
+      .push_tag_i      ({release_tag_i, promote_tag, commit_tag_i}),
       .ready_valid_o   (ready_valid_o),
       .ready_tag_o     (ready_tag_o),
       .ready_pop_i     (ready_pop_i),
@@ -235,7 +252,7 @@ module tcl_reasm_order #(
   logic [CountBits-1:0] count_q;
   logic [CountBits-1:0] pushes;
 
-  assign pushes = CountBits'(push_commit) + CountBits'(push_promote);
+  assign pushes = CountBits'(push_commit) + CountBits'(push_promote) + CountBits'(push_release);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -252,6 +269,7 @@ module tcl_reasm_order #(
       if (issue_valid_i) queued_q[issue_tag_i] <= 1'b0;
       if (push_commit) queued_q[commit_tag_i] <= 1'b1;
       if (push_promote) queued_q[promote_tag] <= 1'b1;
+      if (push_release) queued_q[release_tag_i] <= 1'b1;
     end
   end
 
@@ -263,9 +281,15 @@ module tcl_reasm_order #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_promote |-> !queued_q[promote_tag])
   else $error("tcl_reasm_order: tag %0d entered the ready FIFO twice", promote_tag);
 
+  enter_once_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_release |-> !queued_q[release_tag_i])
+  else $error("tcl_reasm_order: tag %0d entered the ready FIFO twice", release_tag_i);
+
   one_push_per_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      push_commit && push_promote |-> commit_tag_i != promote_tag);
+      !(push_commit && push_promote && commit_tag_i == promote_tag) &&
+      !(push_commit && push_release && commit_tag_i == release_tag_i) &&
+      !(push_promote && push_release && promote_tag == release_tag_i));
 
   fifo_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q + pushes <= CountBits'(Tags));
@@ -273,15 +297,27 @@ module tcl_reasm_order #(
   fifo_no_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ready_pop_i |-> ready_valid_o);
 
+  commit_release_and_promotion :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) push_commit && push_promote && push_release);
+
   picked_at_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pick |-> at_head_q[pick_tag]);
 
   commit_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_valid_i |-> !done_q[commit_tag_i]);
 
+  release_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_valid_i |-> !done_q[release_tag_i] &&
+      !(commit_valid_i && commit_tag_i == release_tag_i));
+
   linked_before_commit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       commit_valid_i |-> !(link_valid_q && link_tag_q == commit_tag_i));
+
+  linked_before_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_valid_i |-> !(link_valid_q && link_tag_q == release_tag_i));
 
   issue_of_idle_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -354,9 +390,9 @@ module tcl_reasm_order #(
       ready_pop_i && ready_valid_o && chained_q[ready_tag_o] |->
       issue_number_q[ready_tag_o] == popped_q[chain_id_q[ready_tag_o]]);
 
-  // A done tag enters the ready FIFO in the cycle it is done, or in the pop cycle of the last
-  // earlier read of its ID. With the row write's bound in the engine, this is the property of
-  // dv/formal/reasm_latency.
+  // A done tag enters the ready FIFO in the cycle it is done, whether it passed the barrier or
+  // was released from it, or in the pop cycle of the last earlier read of its ID. With the row
+  // write's bound in the engine, this is the property of dv/formal/reasm_latency.
   logic [Tags-1:0] done_waiting;
   logic [Tags-1:0] pushed_now;
   logic [Tags-1:0] behind_earlier;
@@ -365,8 +401,10 @@ module tcl_reasm_order #(
     pushed_now = '0;
     if (push_commit) pushed_now[commit_tag_i] = 1'b1;
     if (push_promote) pushed_now[promote_tag] = 1'b1;
+    if (push_release) pushed_now[release_tag_i] = 1'b1;
     done_waiting = done_q & ~queued_q;
     if (commit_valid_i) done_waiting[commit_tag_i] = !queued_q[commit_tag_i];
+    if (release_valid_i) done_waiting[release_tag_i] = !queued_q[release_tag_i];
     for (int unsigned tag = 0; tag < Tags; tag++) begin
       behind_earlier[tag] = chained_q[tag] && issue_number_q[tag] != popped_q[chain_id_q[tag]];
     end

@@ -1,6 +1,6 @@
-// Ready FIFO of the reassembly engine: up to two tags in per cycle, one out.
+// Ready FIFO of the reassembly engine: up to three tags in per cycle, one out.
 // The two oldest tags sit in a front register that drives the output, and the
-// rest wait in two RAM banks taken in turn. A tag goes straight to the front
+// rest wait in four RAM banks taken in turn. A tag goes straight to the front
 // while the banks are empty, so it leaves one cycle after its push as from a
 // flop FIFO. Otherwise the front is refilled one tag per cycle, read early
 // enough that the front and the read in flight always hold two tags. The pushes
@@ -8,13 +8,14 @@
 module tcl_reasm_ready #(
     parameter tcl_pkg::tcl_cfg_t Cfg = tcl_pkg::TclCfgDefault,
     localparam int unsigned Tags = Cfg.tags,
-    localparam int unsigned TagBits = tcl_pkg::tcl_tag_bits(Cfg)
+    localparam int unsigned TagBits = tcl_pkg::tcl_tag_bits(Cfg),
+    localparam int unsigned Pushes = 3
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
-    // Pushes in order, either or both, for a cycle without and with a pop
-    input  logic [        1:0][        1:0] push_valid_i,
-    input  logic [        1:0][TagBits-1:0] push_tag_i,
+    // Pushes in order, any of them, for a cycle without and with a pop
+    input  logic [        1:0][ Pushes-1:0] push_valid_i,
+    input  logic [ Pushes-1:0][TagBits-1:0] push_tag_i,
     output logic                            ready_valid_o,
     output logic [TagBits-1:0]              ready_tag_o,
     input  logic                            ready_pop_i,
@@ -24,40 +25,43 @@ module tcl_reasm_ready #(
 );
 
   localparam int unsigned Slots = 2;
-  localparam int unsigned BankWords = Tags / 2;
-  localparam int unsigned RowBits = TagBits - 1;
+  localparam int unsigned Banks = 4;
+  localparam int unsigned BankSelBits = $clog2(Banks);
+  localparam int unsigned BankWords = Tags / Banks;
+  localparam int unsigned RowBits = TagBits > BankSelBits ? TagBits - BankSelBits : 1;
   localparam int unsigned CountBits = TagBits + 1;
 
   typedef logic [TagBits-1:0] tag_t;
   typedef logic [CountBits-1:0] count_t;
+  typedef logic [1:0] spill_count_t;
 
   // Front register
-  tag_t   [Slots-1:0]            front_q;
-  logic   [      1:0]            front_count_q;
-  tag_t   [Slots-1:0]            front_d;
-  logic   [      1:0]            front_count_d;
+  tag_t         [      Slots-1:0]             front_q;
+  logic         [            1:0]             front_count_q;
+  tag_t         [      Slots-1:0]             front_d;
+  logic         [            1:0]             front_count_d;
 
   // Banks
-  tag_t                          write_slot_q;
-  tag_t                          write_slot_d;
-  tag_t                          read_slot_q;
-  count_t                        stored_q;
-  logic                          in_flight_q;
-  logic                          read_bank_q;
-  logic                          read;
-  tag_t   [      1:0]            bank_rdata;
-  tag_t                          arriving;
+  tag_t                                       write_slot_q;
+  tag_t                                       write_slot_d;
+  tag_t                                       read_slot_q;
+  count_t                                     stored_q;
+  logic                                       in_flight_q;
+  logic         [BankSelBits-1:0]             read_bank_q;
+  logic                                       read;
+  tag_t         [      Banks-1:0]             bank_rdata;
+  tag_t                                       arriving;
 
   // Pushes that go to the banks, in order
-  logic   [      1:0]            spill_valid;
-  tag_t   [      1:0]            spill_tag;
-  logic   [      1:0]            spills;
+  logic         [     Pushes-1:0]             spill_valid;
+  tag_t         [     Pushes-1:0]             spill_tag;
+  spill_count_t                               spills;
 
   // Next state for a cycle without and with a pop
-  tag_t   [      1:0][Slots-1:0] outcome_front;
-  logic   [      1:0][      1:0] outcome_count;
-  logic   [      1:0][      1:0] outcome_spill_valid;
-  tag_t   [      1:0][      1:0] outcome_spill_tag;
+  tag_t         [            1:0][ Slots-1:0] outcome_front;
+  logic         [            1:0][       1:0] outcome_count;
+  logic         [            1:0][Pushes-1:0] outcome_spill_valid;
+  tag_t         [            1:0][Pushes-1:0] outcome_spill_tag;
 
   assign arriving = bank_rdata[read_bank_q];
 
@@ -65,7 +69,7 @@ module tcl_reasm_ready #(
   // are empty. A tag in flight is older than any push, and the banks are empty only when every
   // stored tag has left them.
   for (genvar outcome = 0; outcome < 2; outcome++) begin : gen_outcome
-    logic [1:0] direct;
+    logic [Pushes-1:0] direct;
 
     always_comb begin
       logic [1:0] fill;
@@ -77,7 +81,7 @@ module tcl_reasm_ready #(
         outcome_front[outcome][fill[0]] = arriving;
         fill = fill + 1'b1;
       end
-      for (int unsigned push = 0; push < 2; push++) begin
+      for (int unsigned push = 0; push < Pushes; push++) begin
         if (push_valid_i[outcome][push] && stored_q == '0 && fill < 2'(Slots)) begin
           outcome_front[outcome][fill[0]] = push_tag_i[push];
           fill = fill + 1'b1;
@@ -88,15 +92,15 @@ module tcl_reasm_ready #(
     end
 
     always_comb begin
-      logic count;
+      spill_count_t count;
       outcome_spill_valid[outcome] = '0;
       outcome_spill_tag[outcome]   = push_tag_i;
-      count                        = 1'b0;
-      for (int unsigned push = 0; push < 2; push++) begin
+      count                        = '0;
+      for (int unsigned push = 0; push < Pushes; push++) begin
         if (push_valid_i[outcome][push] && !direct[push]) begin
           outcome_spill_valid[outcome][count] = 1'b1;
           outcome_spill_tag[outcome][count]   = push_tag_i[push];
-          count                               = 1'b1;
+          count                               = count + 1'b1;
         end
       end
     end
@@ -106,12 +110,15 @@ module tcl_reasm_ready #(
   assign front_count_d = outcome_count[ready_pop_i];
   assign spill_valid = outcome_spill_valid[ready_pop_i];
   assign spill_tag = outcome_spill_tag[ready_pop_i];
-  assign spills = 2'(spill_valid[0]) + 2'(spill_valid[1]);
+  assign spills = spill_count_t'(spill_valid[0]) + spill_count_t'(spill_valid[1]) +
+      spill_count_t'(spill_valid[2]);
 
-  // The spill count arrives late, so it only selects among slots added up in advance
+  // The spills fill slots from the first, and their count arrives late, so it only selects
+  // among slots added up in advance
   always_comb begin
     write_slot_d = write_slot_q;
-    if (spill_valid[1]) write_slot_d = write_slot_q + TagBits'(2);
+    if (spill_valid[2]) write_slot_d = write_slot_q + TagBits'(3);
+    else if (spill_valid[1]) write_slot_d = write_slot_q + TagBits'(2);
     else if (spill_valid[0]) write_slot_d = write_slot_q + TagBits'(1);
   end
 
@@ -125,7 +132,7 @@ module tcl_reasm_ready #(
       read_slot_q <= '0;
       stored_q <= '0;
       in_flight_q <= 1'b0;
-      read_bank_q <= 1'b0;
+      read_bank_q <= '0;
     end else begin
       front_count_q <= front_count_d;
       write_slot_q <= write_slot_d;
@@ -133,7 +140,7 @@ module tcl_reasm_ready #(
       in_flight_q <= read;
       if (read) begin
         read_slot_q <= read_slot_q + 1'b1;
-        read_bank_q <= read_slot_q[0];
+        read_bank_q <= read_slot_q[BankSelBits-1:0];
       end
     end
   end
@@ -142,10 +149,10 @@ module tcl_reasm_ready #(
     front_q <= front_d;
   end
 
-  // Slot i of the ring sits in bank i mod 2, so the two spills of one cycle go to both banks.
-  // A bank row is never read and written in one cycle, because the ring holds fewer tags than
-  // it has slots.
-  for (genvar bank = 0; bank < 2; bank++) begin : gen_bank
+  // Slot i of the ring sits in bank i mod 4, so the three spills of one cycle go to three
+  // banks. A bank row is never read and written in one cycle, because the ring holds fewer
+  // tags than it has slots.
+  for (genvar bank = 0; bank < Banks; bank++) begin : gen_bank
     logic               write;
     logic [RowBits-1:0] write_row;
     tag_t               write_tag;
@@ -154,12 +161,12 @@ module tcl_reasm_ready #(
       write = 1'b0;
       write_row = '0;
       write_tag = spill_tag[0];
-      for (int unsigned spill = 0; spill < 2; spill++) begin
+      for (int unsigned spill = 0; spill < Pushes; spill++) begin
         tag_t slot;
         slot = write_slot_q + TagBits'(spill);
-        if (spill_valid[spill] && slot[0] == 1'(bank)) begin
+        if (spill_valid[spill] && slot[BankSelBits-1:0] == BankSelBits'(bank)) begin
           write = 1'b1;
-          write_row = slot[TagBits-1:1];
+          write_row = RowBits'(slot >> BankSelBits);
           write_tag = spill_tag[spill];
         end
       end
@@ -175,8 +182,8 @@ module tcl_reasm_ready #(
         .we_i   (write),
         .waddr_i(write_row),
         .wdata_i(write_tag),
-        .re_i   (read && read_slot_q[0] == 1'(bank)),
-        .raddr_i(read_slot_q[TagBits-1:1]),
+        .re_i   (read && read_slot_q[BankSelBits-1:0] == BankSelBits'(bank)),
+        .raddr_i(RowBits'(read_slot_q >> BankSelBits)),
         .rdata_o(bank_rdata[bank])
     );
   end
@@ -185,6 +192,10 @@ module tcl_reasm_ready #(
   assign ready_tag_o = front_q[0];
   assign upcoming_valid_o = front_count_d != '0;
   assign upcoming_tag_o = front_d[0];
+
+  if (Tags < Banks) begin : gen_bad_tags
+    $error("tcl_reasm_ready: needs at least as many tags as banks");
+  end
 
 `ifndef SYNTHESIS
   front_bounded :
@@ -206,6 +217,9 @@ module tcl_reasm_ready #(
   ring_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(stored_q) + 32'(spills) - 32'(read) <= Tags - Slots);
+
+  three_spills :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) spill_valid[2]);
 `endif
 
 endmodule

@@ -2,6 +2,7 @@
 bounded
 reach
 promotion_dropped
+queued_beside_release
 
 [options]
 bounded: mode bmc
@@ -11,6 +12,9 @@ reach: depth 9
 promotion_dropped: mode bmc
 promotion_dropped: depth 9
 promotion_dropped: expect fail
+queued_beside_release: mode bmc
+queued_beside_release: depth 9
+queued_beside_release: expect fail
 timeout 300
 
 [engines]
@@ -30,7 +34,8 @@ rtl/common/tcl_ram_sp.sv
 rtl/common/tcl_fifo.sv
 rtl/reasm/tcl_cpl_align.sv
 rtl/reasm/tcl_reasm_rmw.sv
-rtl/reasm/tcl_reasm_barrier.sv
+~queued_beside_release: rtl/reasm/tcl_reasm_barrier.sv
+queued_beside_release: $FORMAL_COPIES/queued_beside_release/tcl_reasm_barrier.sv
 rtl/reasm/tcl_reasm_ready.sv
 ~promotion_dropped: rtl/reasm/tcl_reasm_order.sv
 promotion_dropped: $FORMAL_COPIES/promotion_dropped/tcl_reasm_order.sv

@@ -167,8 +167,10 @@ module tcl_reasm_latency_fv #(
   tag_t               commit_tag;
   logic               commit_hold;
   logic [SeqBits-1:0] commit_stamp;
-  logic               barrier_done_valid;
-  tag_t               barrier_done_tag;
+  logic               pass_valid;
+  tag_t               pass_tag;
+  logic               release_valid;
+  tag_t               release_tag;
 
   /* verilator lint_off PINCONNECTEMPTY */
   tcl_reasm_rmw #(
@@ -238,24 +240,28 @@ module tcl_reasm_latency_fv #(
       .commit_tag_i         (commit_tag),
       .commit_hold_i        (commit_hold),
       .commit_stamp_i       (commit_stamp),
-      .done_valid_o         (barrier_done_valid),
-      .done_tag_o           (barrier_done_tag)
+      .pass_valid_o         (pass_valid),
+      .pass_tag_o           (pass_tag),
+      .release_valid_o      (release_valid),
+      .release_tag_o        (release_tag)
   );
 
   tcl_reasm_order #(
       .Cfg(Cfg)
   ) u_order (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .issue_valid_i (issue_valid_i),
-      .issue_tag_i   (issue.tag),
-      .issue_id_i    (issue.id),
-      .issue_write_i (issue.write),
-      .commit_valid_i(barrier_done_valid),
-      .commit_tag_i  (barrier_done_tag),
-      .ready_valid_o (ready_valid),
-      .ready_tag_o   (ready_tag),
-      .ready_pop_i   (ready_pop_i)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .issue_valid_i  (issue_valid_i),
+      .issue_tag_i    (issue.tag),
+      .issue_id_i     (issue.id),
+      .issue_write_i  (issue.write),
+      .commit_valid_i (pass_valid),
+      .commit_tag_i   (pass_tag),
+      .release_valid_i(release_valid),
+      .release_tag_i  (release_tag),
+      .ready_valid_o  (ready_valid),
+      .ready_tag_o    (ready_tag),
+      .ready_pop_i    (ready_pop_i)
   );
 
   // Reset in the first cycle
@@ -411,9 +417,8 @@ module tcl_reasm_latency_fv #(
       (cpl_beat_i[0] ? hdr_watched && hdr_final : packet_watched_q && packet_final_q);
 
   // Named conditions that hold the watched tag back: an earlier read of its ID has not yet been
-  // popped from the ready FIFO, its commit waits in the inbound posted barrier queue (held, or
-  // queued behind a head released in the commit cycle), or its configuration request met CRS
-  // and waits for its re-issue
+  // popped from the ready FIFO, its commit is held in the inbound posted barrier queue, or its
+  // configuration request met CRS and waits for its re-issue
   logic [Tags-1:0] ahead_q;
   logic [Tags-1:0] same_id;
   logic            barrier_held_q;
@@ -427,8 +432,7 @@ module tcl_reasm_latency_fv #(
 
   assign watched_issue = issue_valid_i && issue_tag_i == watched;
   assign watched_crs = crs_wait_valid && crs_wait_tag == watched;
-  assign watched_queued = commit_valid && commit_tag == watched &&
-      (commit_hold || barrier_done_valid && barrier_done_tag != watched);
+  assign watched_queued = commit_valid && commit_tag == watched && commit_hold;
 
   for (genvar tag = 0; tag < Tags; tag++) begin : gen_same_id
     assign same_id[tag] = ghost_id_q[tag] == issue_id_i;
@@ -445,7 +449,7 @@ module tcl_reasm_latency_fv #(
         barrier_held_q <= 1'b0;
       end else if (watched_queued) begin
         barrier_held_q <= 1'b1;
-      end else if (barrier_done_valid && barrier_done_tag == watched) begin
+      end else if (release_valid && release_tag == watched) begin
         barrier_held_q <= 1'b0;
       end
     end
@@ -459,8 +463,9 @@ module tcl_reasm_latency_fv #(
   // Pushes of the watched tag into the ready FIFO
   logic push;
 
-  assign push = u_order.push_commit && barrier_done_tag == watched ||
-      u_order.push_promote && u_order.promote_tag == watched;
+  assign push = u_order.push_commit && pass_tag == watched ||
+      u_order.push_promote && u_order.promote_tag == watched ||
+      u_order.push_release && release_tag == watched;
 
   // Cycles since the final beat was taken, while the tag has not entered the ready FIFO. A CRS
   // re-issue or a new issue ends the wait.
@@ -492,15 +497,17 @@ module tcl_reasm_latency_fv #(
   end
 
   // Cases the check must reach: the push in the bound cycle, a push at the pop of an earlier
-  // read of the ID, a push at the release from the barrier, and a commit that meets the
-  // promotion of its tag
+  // read of the ID, a push at the release from the barrier, a commit that meets the promotion
+  // of its tag, and a commit that passes the barrier as another tag is released
   always_comb begin
     if (rst_ni) begin
       pushed_in_bound : cover (pending && 32'(age) == Bound && push && !held);
       pushed_at_predecessor_pop : cover (pending && push && order_hold);
       pushed_at_barrier_release : cover (pending && push && barrier_held_q);
       pushed_as_commit_meets_promotion :
-      cover (pending && push && u_order.commit_promoted && barrier_done_tag == watched);
+      cover (pending && push && u_order.commit_promoted && pass_tag == watched);
+      pushed_beside_release :
+      cover (pending && push && pass_valid && pass_tag == watched && release_valid);
     end
   end
 

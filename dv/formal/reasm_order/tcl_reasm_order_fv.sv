@@ -14,6 +14,8 @@ module tcl_reasm_order_fv #(
     input logic               issue_write_i,
     input logic               commit_valid_i,
     input logic [TagBits-1:0] commit_tag_i,
+    input logic               release_valid_i,
+    input logic [TagBits-1:0] release_tag_i,
     input logic               ready_pop_i
 );
 
@@ -25,17 +27,19 @@ module tcl_reasm_order_fv #(
   tcl_reasm_order #(
       .Cfg(Cfg)
   ) dut (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .issue_valid_i (issue_valid_i),
-      .issue_tag_i   (issue_tag_i),
-      .issue_id_i    (issue_id_i),
-      .issue_write_i (issue_write_i),
-      .commit_valid_i(commit_valid_i),
-      .commit_tag_i  (commit_tag_i),
-      .ready_valid_o (ready_valid),
-      .ready_tag_o   (ready_tag),
-      .ready_pop_i   (ready_pop_i)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .issue_valid_i  (issue_valid_i),
+      .issue_tag_i    (issue_tag_i),
+      .issue_id_i     (issue_id_i),
+      .issue_write_i  (issue_write_i),
+      .commit_valid_i (commit_valid_i),
+      .commit_tag_i   (commit_tag_i),
+      .release_valid_i(release_valid_i),
+      .release_tag_i  (release_tag_i),
+      .ready_valid_o  (ready_valid),
+      .ready_tag_o    (ready_tag),
+      .ready_pop_i    (ready_pop_i)
   );
 
   // Reset in the first cycle
@@ -68,6 +72,7 @@ module tcl_reasm_order_fv #(
       young_q <= '0;
       if (pick_q) live_q[pick_tag_q] <= 1'b0;
       if (commit_valid_i) open_q[commit_tag_i] <= 1'b0;
+      if (release_valid_i) open_q[release_tag_i] <= 1'b0;
       if (issue_valid_i) begin
         live_q[issue_tag_i]  <= 1'b1;
         open_q[issue_tag_i]  <= 1'b1;
@@ -112,13 +117,17 @@ module tcl_reasm_order_fv #(
   end
 
   // A tag is issued only once it is free again, which is after its pick. A tag is done once,
-  // and not in its issue cycle or the cycle after, because its completion needs a round trip
-  // on the link. The sequencer pops only a valid head.
+  // either as a commit or as a release from the posted barrier, and not in its issue cycle or
+  // the cycle after, because its completion needs a round trip on the link. The sequencer pops
+  // only a valid head.
   always_comb begin
     if (rst_ni) begin
       assume (!issue_valid_i || !live_q[issue_tag_i] && !(pick_q && pick_tag_q == issue_tag_i));
       assume (!commit_valid_i || open_q[commit_tag_i] && !young_q[commit_tag_i] &&
               !(issue_valid_i && issue_tag_i == commit_tag_i));
+      assume (!release_valid_i || open_q[release_tag_i] && !young_q[release_tag_i] &&
+              !(issue_valid_i && issue_tag_i == release_tag_i));
+      assume (!(commit_valid_i && release_valid_i && commit_tag_i == release_tag_i));
       assume (!ready_pop_i || ready_valid);
     end
   end
@@ -144,6 +153,7 @@ module tcl_reasm_order_fv #(
       if (issue_valid_i) entered_q[issue_tag_i] <= 1'b0;
       if (dut.push_commit) entered_q[commit_tag_i] <= 1'b1;
       if (dut.push_promote) entered_q[dut.promote_tag] <= 1'b1;
+      if (dut.push_release) entered_q[release_tag_i] <= 1'b1;
     end
   end
 
@@ -153,8 +163,11 @@ module tcl_reasm_order_fv #(
     if (rst_ni) begin
       enter_once_commit : assert (!dut.push_commit || !entered_q[commit_tag_i]);
       enter_once_promote : assert (!dut.push_promote || !entered_q[dut.promote_tag]);
+      enter_once_release : assert (!dut.push_release || !entered_q[release_tag_i]);
       one_push_per_tag :
-      assert (!(dut.push_commit && dut.push_promote && commit_tag_i == dut.promote_tag));
+      assert (!(dut.push_commit && dut.push_promote && commit_tag_i == dut.promote_tag) &&
+              !(dut.push_commit && dut.push_release && commit_tag_i == release_tag_i) &&
+              !(dut.push_promote && dut.push_release && dut.promote_tag == release_tag_i));
     end
   end
 
@@ -171,8 +184,8 @@ module tcl_reasm_order_fv #(
       !pop || live_q[ready_tag] && !open_q[ready_tag]);
 
   // Cases the bounded check must reach: a promoted tag popped in the next cycle, a commit that
-  // meets the promotion of its tag, a link in the cycle its tail is popped, and that tail
-  // issued again and pushed in its next life
+  // meets the promotion of its tag, a release that meets it, three pushes in one cycle, a link
+  // in the cycle its tail is popped, and that tail issued again and pushed in its next life
   logic pushed_promote_q;
   logic link_at_tail_pick;
   logic [Tags-1:0] met_link_q;
@@ -195,6 +208,9 @@ module tcl_reasm_order_fv #(
       successor_popped_next : cover (pushed_promote_q && pop);
       commit_meets_promotion :
       cover (dut.promote && dut.commit_valid_i && dut.promote_tag == dut.commit_tag_i);
+      release_meets_promotion :
+      cover (dut.promote && dut.release_valid_i && dut.promote_tag == dut.release_tag_i);
+      three_pushes : cover (dut.push_commit && dut.push_promote && dut.push_release);
       link_meets_tail_pick : cover (link_at_tail_pick);
       met_tail_enters_again : cover (dut.push_commit && met_link_q[commit_tag_i]);
     end

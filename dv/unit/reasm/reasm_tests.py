@@ -745,16 +745,94 @@ async def barrier_passing(dut):
     assert held.answered
 
 
+# The engine's share of the block's latency budget. The parser's output register is cycle 1,
+# so a final beat at the engine's input commits two cycles later, and a tag that enters an empty
+# ready FIFO at its commit has its first R beat five cycles after that.
+COMMIT_AFTER_FINAL = 2
+R_AFTER_COMMIT = 5
+PASS_LANE = 0
+RELEASE_LANE = 2
+
+
+def latest_first_beats(entries):
+    """Latest first R beat of every read by the budget, with R free whenever no read ahead of it
+    holds R. Each entry is (ready cycle, lane, piece). Reads reach R in ready FIFO order: by the
+    cycle they become ready, and within one cycle a commit that passes the barrier goes ahead of
+    a release from it. R carries one beat per cycle, and tags follow each other back to back."""
+    latest = {}
+    free_from = None
+    for ready, _, piece in sorted(entries, key=lambda entry: entry[:2]):
+        start = ready + R_AFTER_COMMIT
+        if free_from is not None:
+            start = max(start, free_from)
+        latest[id(piece)] = start
+        free_from = start + piece.beats
+    return latest
+
+
+def first_beats(env):
+    return {id(piece): piece.final_eop_cycle + lat for piece, lat in env.latencies}
+
+
+def check_first_beats(env, entries):
+    """Fail on any read whose first R beat comes later than the budget allows, and return the
+    worst lateness seen (0 or less when every read is in time)."""
+    latest = latest_first_beats(entries)
+    seen = first_beats(env)
+    worst = None
+    for _, lane, piece in entries:
+        assert id(piece) in seen, f"tag {piece.tag} has no first R beat"
+        late = seen[id(piece)] - latest[id(piece)]
+        worst = late if worst is None else max(worst, late)
+        assert late <= 0, (f"tag {piece.tag} (lane {lane}) first R beat at cycle "
+                           f"{seen[id(piece)]}, {late} cycles after cycle {latest[id(piece)]}")
+    return worst
+
+
+class BarrierWatch:
+    """Records, per tag, the cycle its commit reaches the barrier without being held and the
+    cycle it goes on to the per-ID order on either output, and the cycles in which a release
+    and a passing commit meet."""
+
+    def __init__(self):
+        self.committed = {}
+        self.passed = {}
+        self.released = {}
+        self.beside = []
+
+    def sample(self, env):
+        get = env.get
+        if get("u_reasm.u_barrier.commit_valid_i") and not get("u_reasm.u_barrier.commit_hold_i"):
+            self.committed[get("u_reasm.u_barrier.commit_tag_i")] = env.cycle
+        passing = get("u_reasm.u_barrier.pass_valid_o")
+        releasing = get("u_reasm.u_barrier.release_valid_o")
+        if passing:
+            self.passed[get("u_reasm.u_barrier.pass_tag_o")] = env.cycle
+        if releasing:
+            self.released[get("u_reasm.u_barrier.release_tag_o")] = env.cycle
+        if passing and releasing:
+            self.beside.append(env.cycle)
+
+    def check_direct(self, pieces):
+        """Every read whose barrier has passed goes on to the chains in the cycle the budget
+        gives its commit."""
+        for piece in pieces:
+            due = piece.final_eop_cycle + COMMIT_AFTER_FINAL
+            assert self.passed.get(piece.tag) == due, \
+                (f"tag {piece.tag} due at the chains in cycle {due}, reached them in cycle "
+                 f"{self.passed.get(piece.tag)}")
+
+
 @cocotb.test()
 async def held_read_beside_direct_stream(dut):
     """A read waits at its inbound posted barrier while one-beat reads of other IDs commit past
     it in every cycle. Once its posted writes are visible, the barrier must release it at once
-    even though direct commits keep arriving, and its data must leave R within a few cycles."""
+    even though direct commits keep arriving, every commit of the stream must still go on to
+    the chains in its own cycle, and every read must reach R within the budget whenever no read
+    ahead of it holds R."""
     env = Env(dut, SEED + 20, barrier="manual", latency=None)
     await env.start()
     env.posted = env.visible = 0x10
-    release_bound = 0
-    answer_bound = 16
 
     held = line_piece(env, 1)
     env.add_piece(held)
@@ -776,48 +854,161 @@ async def held_read_beside_direct_stream(dut):
     for index, piece in enumerate(stream):
         piece.completions[0].ro = True
         env.inject.append((start + index, piece.completions[0]))
-    release = []
-    commits = []
-    committed = {}
-    passed = {}
-    answer_cycle = []
+    watch = BarrierWatch()
 
     def open_barrier(env_):
         if env_.cycle == visible_at:
             env_.visible = env_.posted
 
-    def watch(env_):
-        tag = env_.get("u_reasm.u_barrier.commit_tag_i")
-        if env_.get("u_reasm.u_barrier.commit_valid_i") and \
-                not env_.get("u_reasm.u_barrier.commit_hold_i"):
-            commits.append(env_.cycle)
-            committed[tag] = env_.cycle
-        if env_.get("u_reasm.u_barrier.done_valid_o"):
-            tag = env_.get("u_reasm.u_barrier.done_tag_o")
-            passed[tag] = env_.cycle
-            if tag == held.tag:
-                release.append(env_.cycle)
-        if held.answered and not answer_cycle:
-            answer_cycle.append(env_.cycle)
+    def sample(env_):
+        watch.sample(env_)
         return held.answered and all(p.answered for p in stream)
 
-    await env.run(600, until=watch, hook=open_barrier)
+    await env.run(600, until=sample, hook=open_barrier)
     await env.drain()
 
-    around = [c for c in commits if visible_at - 4 <= c <= visible_at + 4]
-    queued = [passed[p.tag] - committed[p.tag] for p in stream
-              if passed[p.tag] != committed[p.tag]]
-    dut._log.info("%d stream commits went through the barrier queue, %s cycles each",
-                  len(queued), sorted(set(queued)))
-    answered_at = answer_cycle[0]
-    dut._log.info("held read released %s cycles and answered %d cycles after its barrier "
-                  "opened, %d direct commits in the 9 cycles around",
-                  [c - visible_at for c in release], answered_at - visible_at, len(around))
+    around = [c for c in watch.committed.values() if visible_at - 4 <= c <= visible_at + 4]
+    release = watch.released.get(held.tag)
+    dut._log.info("held read released %s cycles after its barrier opened, %d direct commits in "
+                  "the 9 cycles around, %d beside the release", None if release is None else
+                  release - visible_at, len(around), len(watch.beside))
     assert len(around) == 9, "the direct commits did not run through the release"
-    assert release and release[0] - visible_at <= release_bound, \
-        f"held read released {release[0] - visible_at if release else None} cycles late"
-    assert answered_at - visible_at <= answer_bound, \
-        f"held read answered {answered_at - visible_at} cycles after its barrier opened"
+    assert watch.beside, "no direct commit met the release"
+    assert release == visible_at, f"held read released at {release}, barrier opened at {visible_at}"
+    watch.check_direct(stream)
+
+    entries = [(p.final_eop_cycle + COMMIT_AFTER_FINAL, PASS_LANE, p) for p in stream]
+    entries.append((visible_at, RELEASE_LANE, held))
+    worst = check_first_beats(env, entries)
+    dut._log.info("first R beats at most %d cycles past the budget", worst)
+
+
+@cocotb.test()
+async def release_meets_direct_commit(dut):
+    """A read released from its barrier meets a line read of another ID that commits past the
+    barrier from two cycles before the release to two cycles after it, with nothing else on R.
+    Both must keep the budget wherever no read ahead of them holds R, so when they meet in one
+    cycle the passing read goes to R first and the released read right behind it."""
+    env = Env(dut, SEED + 25, barrier="manual", latency=None)
+    await env.start()
+    env.posted = env.visible = 0x10
+    worst = []
+    for offset in range(-2, 3):
+        held = line_piece(env, 1)
+        direct = line_piece(env, 2)
+        env.add_piece(held)
+        env.add_piece(direct)
+        await env.run(200, until=lambda e: held.issued and direct.issued)
+        env.posted = (env.posted + 1) & 0xFFFF
+        answer(env, held)
+        await env.run(100, until=lambda e: held.done)
+        await env.run(10)
+        assert not held.answered, "the read passed its barrier"
+
+        # The input is idle, so the direct read's completion is taken one beat per cycle from
+        # the cycle it is offered
+        offered = env.cycle + 4
+        cpl_beats = -(-len(direct.completions[0].dws) // env.lanes)
+        final_at = offered + cpl_beats - 1
+        visible_at = final_at + COMMIT_AFTER_FINAL + offset
+        direct.completions[0].ro = True
+        env.inject.append((offered, direct.completions[0]))
+        watch = BarrierWatch()
+
+        def open_barrier(env_, visible_at=visible_at):
+            if env_.cycle == visible_at:
+                env_.visible = env_.posted
+
+        def sample(env_, held=held, direct=direct):
+            watch.sample(env_)
+            return held.answered and direct.answered
+
+        await env.run(200, until=sample, hook=open_barrier)
+        await env.drain()
+        assert direct.final_eop_cycle == final_at, "the direct read's beats were not taken at once"
+        assert watch.released.get(held.tag) == visible_at, \
+            f"offset {offset}: held read released at {watch.released.get(held.tag)}"
+        watch.check_direct([direct])
+        assert (visible_at in watch.beside) == (offset == 0), \
+            f"offset {offset}: release and direct commit met in cycles {watch.beside}"
+        worst.append(check_first_beats(env, [
+            (direct.final_eop_cycle + COMMIT_AFTER_FINAL, PASS_LANE, direct),
+            (visible_at, RELEASE_LANE, held)]))
+        # A release in the same cycle or later never holds R ahead of the passing read
+        latency = first_beats(env)[id(direct)] - direct.final_eop_cycle
+        assert offset < 0 or latency <= COMMIT_AFTER_FINAL + R_AFTER_COMMIT, \
+            f"offset {offset}: direct read took {latency} cycles"
+    dut._log.info("first R beats at most %s cycles past the budget, per offset -2 to 2", worst)
+
+
+@cocotb.test()
+async def releases_beside_commits_and_promotions(dut):
+    """Six held reads are released on consecutive cycles while one-beat reads of other IDs
+    commit past the barrier in every cycle and every pop promotes a done successor, with tags
+    waiting in the ready FIFO's banks. Three tags then enter the FIFO in one cycle and all
+    three go to the banks. Each release must come in its own cycle, each passing commit must
+    go on to the chains in its own cycle, and every read must leave R with its data in per-ID
+    order."""
+    env = Env(dut, SEED + 26, barrier="manual", latency=None)
+    await env.start()
+    env.posted = env.visible = 0x10
+    heads = [line_piece(env, 10 + index) for index in range(16)]
+    successors = [line_piece(env, 10 + index) for index in range(16)]
+    held = [line_piece(env, 40 + index) for index in range(6)]
+    stream = [line_piece(env, 50 + index) for index in range(30)]
+    pieces = heads + successors + held + stream
+    for piece in pieces:
+        env.add_piece(piece)
+    await env.run(600, until=lambda e: all(p.issued for p in pieces))
+
+    # Both reads of every chain finish while R is held, so the heads pile up in the FIFO
+    env.ready_prob = 0.0
+    for index, piece in enumerate(heads + successors):
+        env.inject.append((env.cycle + 2 + index, piece.completions[0]))
+    await env.run(400, until=lambda e: all(p.done for p in heads + successors))
+    env.posted = (env.posted + 1) & 0xFFFF
+    for index, piece in enumerate(held):
+        env.inject.append((env.cycle + 2 + index, piece.completions[0]))
+    await env.run(200, until=lambda e: all(p.done for p in held))
+    await env.run(10)
+    assert not any(p.answered for p in held), "a read passed its barrier"
+
+    start = env.cycle + 2
+    resume_at = start + COMMIT_AFTER_FINAL
+    visible_at = start + 6
+    for index, piece in enumerate(stream):
+        piece.completions[0].ro = True
+        env.inject.append((start + index, piece.completions[0]))
+    watch = BarrierWatch()
+    counts = {"three_pushes": 0, "three_spills": 0, "most_stored": 0}
+
+    def steer(env_):
+        if env_.cycle == resume_at:
+            env_.ready_prob = 1.0
+        if env_.cycle == visible_at:
+            env_.visible = env_.posted
+
+    def sample(env_):
+        watch.sample(env_)
+        order = "u_reasm.u_order"
+        if env_.get(f"{order}.push_commit") and env_.get(f"{order}.push_promote") and \
+                env_.get(f"{order}.push_release"):
+            counts["three_pushes"] += 1
+        if env_.get(f"{order}.u_ready.spill_valid") >> 2 & 1:
+            counts["three_spills"] += 1
+        counts["most_stored"] = max(counts["most_stored"], env_.get(f"{order}.u_ready.stored_q"))
+        return all(p.answered for p in pieces)
+
+    await env.run(1000, until=sample, hook=steer)
+    await env.drain()
+    dut._log.info("cycles with three pushes %d, with three spills %d, at most %d tags in the "
+                  "banks", counts["three_pushes"], counts["three_spills"], counts["most_stored"])
+    for index, piece in enumerate(held):
+        assert watch.released.get(piece.tag) == visible_at + index, \
+            f"held read {index} released at {watch.released.get(piece.tag)}"
+    watch.check_direct(stream)
+    assert len(watch.beside) == len(held), f"releases beside commits in cycles {watch.beside}"
+    assert counts["three_spills"] >= 3, f"only {counts['three_spills']} cycles spilled three tags"
 
 
 class TailPickWatch:

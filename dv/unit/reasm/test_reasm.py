@@ -41,6 +41,8 @@ TESTS = [
     ("data512", "crs_retry"),
     ("data512", "barrier_passing"),
     ("data512", "held_read_beside_direct_stream"),
+    ("data512", "release_meets_direct_commit"),
+    ("data512", "releases_beside_commits_and_promotions"),
     ("data512", "tail_pick_link_then_reuse"),
     ("data512", "tail_pick_link_keeps_id_open"),
     ("data512", "stale_tail_pick_meets_link"),
@@ -51,6 +53,7 @@ TESTS = [
     ("min256", "expiry_every_cycle"),
     ("min256", "malformed_after_sop"),
     ("min256", "crs_retry"),
+    ("min256", "release_meets_direct_commit"),
 ]
 
 

@@ -143,8 +143,8 @@ with its reason in `dv/coverage/known_misses.tsv`. On the last run of `.ci/run` 
 99.1% of the lines and 90.6% of the branches of the shipped RTL, with all 153 cover points hit,
 after excluding the branches that no instance can take or Verilator cannot count
 (`dv/coverage/exclusions.tsv`, each with its reason). That run took 37 minutes on 8 cores of a
-machine shared with other jobs. `make formal` runs 22 SymbiYosys tasks: ten full proofs, four
-bounded checks, three cover checks and five planted faults that must fail. `make regress` runs
+machine shared with other jobs. `make formal` runs 23 SymbiYosys tasks: ten full proofs, four
+bounded checks, three cover checks and six planted faults that must fail. `make regress` runs
 every test, the regress set included, on seeds 1, 7 and 11, and is not part of CI. Its seeds
 passed on the current RTL (commit `3251bc8`): 438 tests and 2 expected failures on each seed,
 about 12 minutes a seed on 8 cores. `make model` runs the Murphi models (Debian package rumur), `make targets` the measured targets, and `make help`
