@@ -224,7 +224,8 @@ elaborates the same RAM wrappers as the flow. The flow's netlist of the min buil
 for the cells, 73 ``fakeregfile_128x64`` and 42 ``fakeregfile_32x46``). The
 counts are per port, except for the peer router, which exists once. They agree with the RAM
 table of the architecture chapter. The ready FIFO's two banks (one ``fakeregfile_32x46`` each)
-became four banks of flops with DR-60, and ``make synth-size`` has not been run again since.
+became four banks of flops with DR-60, which the unit synthesis of the reassembly engine shows
+(36 macros before, 34 after), and ``make synth-size`` has not been run again since.
 
 .. list-table::
    :header-rows: 1
@@ -915,6 +916,64 @@ from a flop of the inbound engine. The worst path of the unit, and of the whole 
 ps, is the barrier queue's ``write_ptr_q[0]``, which drives 26 write-mask pins of its
 register-file macro from an x1 flop through one unbuffered net. Placement buffers it, so the
 queue was not restructured. ``make synth`` of the whole build has not been run on this RTL.
+
+The release from the barrier queue later got an input of its own at the per-ID order (DR-60),
+so the ready FIFO takes a third push. Its valid comes from the queue's output register, the
+visible number and the head flag of the released tag, and it is the last of the three pushes,
+so the commit's hold still decides only its own push and the places of the pushes behind it.
+The FIFO has four banks, so that three tags spilled in one cycle go to three banks. At the
+default size a bank holds 64 tags of 8 bits, which the RAM wrapper keeps in flops (512 bits,
+its limit for a table). No stage was added, and ``make target-latency`` measured 8 cycles on
+this RTL. We ran the same unit synthesis on commits ``88dc718`` and ``703ac1b`` and asked for
+the same paths. The before run gives the figures of the after column above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Path in the unit run
+     - Before
+     - After
+     - End after
+   * - ``extra_pending_q`` to ``write_slot_q``
+     - +954.2
+     - +1102.1
+     - ``write_slot_q[5]``
+   * - ``extra_pending_q`` to the ready FIFO banks
+     - +717.6
+     - +863.0
+     - a flop of bank 2
+   * - Any flop to ``write_slot_q``
+     - +598.0 (``commit_tag_o``)
+     - +679.3 (the FIFO's front register)
+     - ``write_slot_q[2]``
+   * - Any flop to the ready FIFO banks
+     - +361.5 (``commit_tag_o``)
+     - +441.2 (the FIFO's front register)
+     - a flop of bank 2
+   * - ``tag_state_i`` to the ready FIFO banks
+     - +9.2
+     - +122.2
+     - a flop of bank 2
+   * - ``inbound_visible_seq_i`` to the ready FIFO banks
+     - -20.3
+     - +187.0
+     - a flop of bank 3
+   * - Barrier queue output register to the ready FIFO banks
+     - +454.4
+     - +553.3
+     - a flop of bank 3
+   * - Worst path of the unit (barrier queue write pointer)
+     - -457.1
+     - -535.2
+     - the pointer's own flop
+
+The banks gain slack mostly because their endpoints are now flops and no longer the write-mask
+pins of a register-file macro. The unit grew from 45,421 to 56,192 cells and from 6,028 to 8,103
+flops, most of it the four flop banks with their write decode and read muxes, and it has two
+macros fewer (34). The worst path of the unit is still the barrier queue's write pointer through
+the same unbuffered net of 26 write-mask pins, now into the pointer's own next state, and
+placement buffers it. ``make synth`` of the whole build has not been run on this RTL either.
 
 Paths found on the earlier RTL
 ------------------------------

@@ -2617,8 +2617,8 @@ Known issues
        see the timing chapter. The router's posted drop (DR-57), its buffer reads, the port's
        event vectors and the reassembly engine's commit path changed after that run, and these
        fixes were timed as units only (the commit path from -101.0 to +717.6 ps into the ready
-       FIFO in the engine's own synthesis, and the router's worst path
-       from -499.0 to -276.5 ps in its own). The min build meets 1876 ps with
+       FIFO in the engine's own synthesis, +863.0 ps after DR-60 on ``703ac1b``, and the
+       router's worst path from -499.0 to -276.5 ps in its own). The min build meets 1876 ps with
        252.9 ps to spare before placement (``make synth``, commit ``759eed9``, area script)
    * - Flop stores of whole beats
      - After generic synthesis (``make synth-size``) one default port holds 53,864 flops and
