@@ -611,15 +611,34 @@ MWr's byte enables, because a hole inside a DW can split that DW between two MWr
 Buffer rows are counted, not allocated. An AW reserves ``len+1`` rows, the packer returns the
 rows its burst did not use, and the reader returns rows as the TLPs that last use them are
 read. A FIXED burst of 256 full-width beats needs every row, so the buffer is sized in rows of
-the bus width. With full strobes a port moves one beat per cycle at every MPS, and a TLP that
-does not start in lane 0 costs the reader one extra cycle because the realigner absorbs its
-first row.
+the bus width. With full strobes and bursts of two beats or more, a port moves one beat per
+cycle at every MPS, and a TLP that does not start in lane 0 costs the reader one extra cycle
+because the realigner absorbs its first row.
+
+The AW ready of the write engine is decoded from flops only. The request reaches the port late,
+through the front end's decode and target checks, and in the layout of the unit a path from an
+input to an output gets less than half the clock period. A request that was refused in the
+previous cycle is still offered unchanged, because a valid request must not change before its
+handshake. So the intake keeps a copy of each request's kind and length, and in the next cycle
+it checks that copy against the free rows and slots. A request seen for the first time cannot
+be checked that way, so it is taken at once only when even the largest burst would fit, which
+means an empty buffer (256 rows) with a B slot and a configuration slot free. Otherwise it is
+taken in its second cycle at the earliest. For example, on a busy port a 4 KB burst at 512
+bits is taken one cycle after its first offer, and its 64 W beats hide that cycle. Back-to-back
+one-beat bursts, on the other hand, are taken at one every two cycles (see Known issues in the
+verification document).
+
+The answers to configuration writes pass through a two-entry FIFO before the B register, so
+that their ready toward the reassembly engine comes from the FIFO's count and not from the
+front end's B ready. This adds one cycle to the B of a configuration write. Two entries are
+enough because a port has at most two configuration writes open.
 
 When the write engine was finished, synthesis of a one-port 512-bit build before placement
 (``make synth TCL_PORTS=1 TCL_TAGS=32 TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4``) gave 139,988 cells
 and a worst setup slack of 284.5 ps at the slow corner, and no path of the write engine was
-among the 400 worst endpoints. The write engine has not changed since, but the rest of the
-design has, so the cell count and slack no longer hold (see the timing chapter).
+among the 400 worst endpoints. The write engine's AW ready and configuration answers have
+changed since, and so has the rest of the design, so the cell count and slack no longer hold
+(see the timing chapter).
 
 Tag states
 ==========

@@ -825,3 +825,39 @@ the case below was found.
        commit that waits in the queue for either reason.
      - unit ``held_read_beside_direct_stream`` (released in the cycle its barrier opens),
        assertion ``released_at_once``, ``make formal`` (``reasm_latency``)
+
+Boundary paths of the write engine
+==================================
+
+The layout of the write engine alone missed setup on its AW ready, and every output of the
+unit and of its packer, segmenter and reader was then read for a path from an input. The
+case below was found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-60
+     - ``wr_req_ready_o`` compared the free rows with the length of the request on ``wr_req_i``
+       in the same cycle, so its path ran from an input to an output. The layout gives such a
+       path the period less both port delays and the clock tree's insertion delay (312 ps),
+       and the unit's layout at the smallest sizes missed setup at WC by 77.6 ps after global
+       routing (``make pnr UNIT=ob_write``). In the block the request comes through the front
+       end's decode, which makes the path longer. ``cfg_wr_done_ready_o`` followed
+       ``cfg_wr_done_valid_i`` and ``wr_resp_ready_i`` in the same way, through two gates.
+     - medium
+     - The intake keeps the kind and length of a request that it refused and checks that copy
+       in the next cycle, because the request cannot change before its handshake. A request
+       offered for the first time is taken at once only when the largest burst would fit. The
+       answers to configuration writes wait in a two-entry FIFO whose count gives their ready.
+       An AW on a busy port is now taken one cycle later, so back-to-back one-beat bursts run
+       at half the beat rate (see Known issues in the verification document). The sub-blocks'
+       own paths from input to output run between flops of the unit and were left as they are.
+     - unit ``outputs_ignore_inputs`` (fails on the earlier RTL for both readies), assertions
+       ``accept_fits``, ``waiting_copy_matches`` and ``cfg_done_has_room``, unit ``early_b``
+       and ``throughput``, ``make target-write-throughput``

@@ -1318,20 +1318,27 @@ minutes into the step, and had grown to 12.4 GB. It was stopped in its second it
 the receive parser has no final report.
 
 The write engine (``make pnr UNIT=ob_write``, 27,944 cells and 12 macros at the smallest sizes)
-misses setup at WC on one output, ``wr_req_ready_o``, by 126.8 ps after clock tree synthesis
+missed setup at WC on one output, ``wr_req_ready_o``, by 126.8 ps after clock tree synthesis
 and by 77.6 ps on the estimate after global routing, which is the best figure so far. The path
-starts at the request input (``wr_req_i``, the burst length and kind) and ends at the ready
-output without a flop. In ``tcl_ob_write`` the ready is ``burst_push_ready && fits``, where
-``fits`` compares the free rows with the burst length plus one for a memory write, or tests the
-response and configuration slots. The logic takes 439 ps through seven gates and four buffers.
-The input delay counts from the clock at a flop of the unit, which the clock tree reaches 438 ps
-after the edge (70 ps of it on the wire from ``clk_i`` to the root buffer), while the output
-delay counts from the ideal edge, so a path from input to output gets the period less both port
-delays and the insertion delay, 312 ps here. The miss is smaller than the insertion delay,
-which Flow settings above calls pessimistic for outputs, but the constraint stays as it is. A
-ready that does not look at the request (a registered ``fits`` for the largest burst, or a skid
-buffer on the request) would take the path off the pins. The write engine was stopped before
-its detailed router, so that the receive parser could route alone.
+started at the request input (``wr_req_i``, the burst length and kind) and ended at the ready
+output without a flop. In ``tcl_ob_write`` the ready was ``burst_push_ready && fits``, where
+``fits`` compared the free rows with the burst length plus one for a memory write, or tested
+the response and configuration slots. The logic took 439 ps through seven gates and four
+buffers. The input delay counts from the clock at a flop of the unit, which the clock tree
+reaches 438 ps after the edge (70 ps of it on the wire from ``clk_i`` to the root buffer),
+while the output delay counts from the ideal edge, so a path from input to output gets the
+period less both port delays and the insertion delay, 312 ps here. The miss is smaller than
+the insertion delay, which Flow settings above calls pessimistic for outputs, but the
+constraint stays as it is. The write engine was stopped before its detailed router, so that
+the receive parser could route alone.
+
+The ready no longer looks at the request (DR-60 in the Design review). It is decoded from the
+free rows and slots, the burst FIFO's count, and a copy of the kind and length of a request
+that was refused in the previous cycle. A request offered for the first time is taken at once
+only when the largest burst would fit. ``cfg_wr_done_ready_o``, which followed
+``cfg_wr_done_valid_i`` and ``wr_resp_ready_i`` through two gates, now comes from the count of
+a FIFO for the configuration answers. No other output of the unit has a path from an input.
+The layout above ran on the RTL before this change and has not been run again.
 
 What was not run
 ~~~~~~~~~~~~~~~~

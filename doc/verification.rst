@@ -174,8 +174,9 @@ tests live in ``dv/unit`` and ``dv/common``.
    * - Outbound write engine (``dv/unit/write``)
      - ``directed_bursts``, ``sparse_strobes``, ``random_traffic``, ``early_b``,
        ``b_backpressure``, ``throughput``, ``containment_mid_burst``, ``cfg_writes``,
-       ``spec_examples``, ``reset_in_traffic`` on the 512-bit build, and ``directed_bursts``,
-       ``sparse_strobes``, ``random_traffic`` and ``throughput`` also on the 256-bit build
+       ``spec_examples``, ``reset_in_traffic``, ``outputs_ignore_inputs`` on the 512-bit build,
+       and ``directed_bursts``, ``sparse_strobes``, ``random_traffic`` and ``throughput`` also on
+       the 256-bit build
      - written
    * - Receive parser (``dv/unit/link``)
      - ``random_tlps``, ``random_tlps_wide``, ``back_to_back``, ``reset_in_traffic``, with
@@ -299,6 +300,11 @@ The write engine's testbench checks every MWr against TLPs that its own model bu
 cocotbext-pcie's ``Tlp`` class, header and payload byte for byte, and checks ``seq_last``,
 ``posted_take``, B and the configuration records. Its ``throughput`` test streams 24 bursts of
 4 KB with full strobes and no backpressure and counts posted beats from the first to the last.
+In every cycle of ``outputs_ignore_inputs`` the bench drives its inputs, scrambles all of them
+three times before the next clock edge and puts them back, and each output must stay where it
+was. The traffic fills the buffer, holds B and answers configuration writes, so AWs wait and
+answers arrive under the probe. On the RTL before DR-60 the test failed on
+``cfg_wr_done_ready_o`` and, with that path fixed alone, on ``wr_req_ready_o``.
 The figures below were measured with ``make test TESTS=dv/unit/write``, which prints them as
 ``THROUGHPUT`` lines.
 
@@ -2609,9 +2615,10 @@ Known issues
      - Not run to the end. On the RTL of ``759eed9`` the message unit passes (``make pnr
        UNIT=msg_unit``, worst setup +31.8 ps at WC, worst hold +9.3 ps at BC). The DMA master
        passes on the RTL of ``da829cd``, which has not changed for it (``make pnr
-       UNIT=dma_master``, worst hold +6.9 ps at BC). The write engine misses setup at WC on
-       ``wr_req_ready_o``, which the RTL decodes from ``wr_req_i`` without a flop (``make pnr
-       UNIT=ob_write``, -77.6 ps after global routing, not yet routed). The kernel stopped the
+       UNIT=dma_master``, worst hold +6.9 ps at BC). The write engine missed setup at WC on
+       ``wr_req_ready_o`` while the RTL decoded it from ``wr_req_i`` (``make pnr
+       UNIT=ob_write``, -77.6 ps after global routing, not yet routed). The ready now comes
+       from flops (DR-60), and the unit has not been laid out again. The kernel stopped the
        receive parser's detailed router for lack of memory at 11.0 GB, after global routing
        had found no violation, and a second run alone was stopped in its second routing
        iteration at 12.4 GB. The reassembly engine, the registers, the inbound engine, the read
@@ -2629,6 +2636,14 @@ Known issues
    * - A port out of tags, cells or NP queue space
      - Reads for it wait in the front end's 32-entry read queue, and AR stalls for every port
        once all 32 entries wait
+   * - Back-to-back one-beat host writes to one port
+     - The write engine's AW ready comes from flops (DR-60), so an AW offered for the first
+       time is taken at once only when the port's posted buffer is empty. On a busy port every
+       AW is taken in its second cycle, and back-to-back one-beat bursts reach one AW and one
+       beat every two cycles. A probe on the write engine's unit bench, outside the suite,
+       measured 0.500 AW per cycle for 64-byte writes at 512 bits (1.000 before DR-60) and
+       1.000 W beats per cycle for two-beat bursts. Bursts of two beats or more, and the 4 KB
+       writes of ``make target-write-throughput``, are not slowed
    * - A write that waits at the head of AW (per-ID rule, no posted space, an ECAM write
        waiting for its W)
      - It holds every write behind it, because W arrives in AW order and the front end does

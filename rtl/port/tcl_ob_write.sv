@@ -103,24 +103,46 @@ module tcl_ob_write
   } desc_t;
 
   // Intake: rows for every beat, a B slot, or a configuration slot
-  logic [8:0] free_rows_q;
+  logic [                    8:0] free_rows_q;
   logic [$clog2(RespDepth+1)-1:0] resp_slots_q;
-  logic [$clog2(CfgDepth+1)-1:0] cfg_slots_q;
-  logic burst_push_ready;
-  logic is_memory;
-  logic fits;
-  logic accept;
-  logic accept_memory;
-  logic accept_cfg;
-  logic [8:0] need_rows;
+  logic [ $clog2(CfgDepth+1)-1:0] cfg_slots_q;
+  logic                           burst_push_ready;
+  logic                           is_memory;
+  logic                           accept;
+  logic                           accept_memory;
+  logic                           accept_cfg;
+  logic [                    8:0] need_rows;
+
+  // The request reaches us late from the front end, so the ready looks only at flops. A request
+  // refused in the last cycle is still offered unchanged, and its copy decides whether it fits
+  // now. A new request is taken in its first cycle only when the largest burst would fit.
+  logic                           waiting_q;
+  logic                           waiting_memory_q;
+  logic [                    7:0] waiting_len_q;
+  logic                           fits_any;
+  logic                           fits_waiting;
 
   assign is_memory = wr_req_i.kind == REQ_MEM;
   assign need_rows = 9'(wr_req_i.len) + 9'd1;
-  assign fits = is_memory ? free_rows_q >= need_rows && resp_slots_q != '0 : cfg_slots_q != '0;
-  assign wr_req_ready_o = burst_push_ready && fits;
+  assign fits_any = free_rows_q == 9'(Rows) && resp_slots_q != '0 && cfg_slots_q != '0;
+  assign fits_waiting = waiting_memory_q ? free_rows_q > 9'(waiting_len_q) && resp_slots_q != '0 :
+      cfg_slots_q != '0;
+  assign wr_req_ready_o = burst_push_ready && (fits_any || (waiting_q && fits_waiting));
   assign accept = wr_req_valid_i && wr_req_ready_o;
   assign accept_memory = accept && is_memory;
   assign accept_cfg = accept && !is_memory;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q <= 1'b0;
+      waiting_memory_q <= 1'b0;
+      waiting_len_q <= '0;
+    end else begin
+      waiting_q <= wr_req_valid_i && !wr_req_ready_o;
+      waiting_memory_q <= is_memory;
+      waiting_len_q <= wr_req_i.len;
+    end
+  end
 
   // MPS as the row-index bits below an MPS boundary; codes above 512 bytes count as 512
   logic   [2:0] mps_code;
@@ -403,29 +425,53 @@ module tcl_ob_write
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // Configuration answers. They wait in a FIFO of their own, so that the ready toward the
+  // reassembly engine comes from a flop and not from the B handshake of the front end.
+  logic         done_valid;
+  cfg_wr_done_t done;
+  logic         take_cfg;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  tcl_fifo #(
+      .T    (cfg_wr_done_t),
+      .Depth(CfgDepth)
+  ) u_dones (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(cfg_wr_done_valid_i),
+      .push_ready_o(cfg_wr_done_ready_o),
+      .push_data_i (cfg_wr_done_i),
+      .pop_valid_o (done_valid),
+      .pop_ready_i (take_cfg),
+      .pop_data_o  (done),
+      .count_o     (),
+      .full_o      (),
+      .empty_o     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   // B register: configuration answers first; a B not yet offered turns SLVERR under containment
   logic     b_valid_q;
   wr_resp_t b_q;
   logic     b_load;
-  logic     take_cfg;
 
-  assign b_load = !b_valid_q || wr_resp_ready_i;
-  assign take_cfg = b_load && cfg_wr_done_valid_i;
-  assign resp_pop = b_load && !cfg_wr_done_valid_i && resp_valid;
-  assign cfg_wr_done_ready_o = take_cfg;
+  assign b_load   = !b_valid_q || wr_resp_ready_i;
+  assign take_cfg = b_load && done_valid;
+  assign resp_pop = b_load && !done_valid && resp_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b_valid_q <= 1'b0;
     end else if (b_load) begin
-      b_valid_q <= cfg_wr_done_valid_i || resp_valid;
+      b_valid_q <= done_valid || resp_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (take_cfg) begin
-      b_q.id   <= cfg_wr_done_i.id;
-      b_q.resp <= contained_i ? AxiRespSlverr : cfg_wr_done_i.resp;
+      b_q.id   <= done.id;
+      b_q.resp <= contained_i ? AxiRespSlverr : done.resp;
       b_q.ecam <= 1'b1;
     end else if (resp_pop) begin
       b_q.id   <= resp_id;
@@ -468,7 +514,17 @@ module tcl_ob_write
 
   aw_waits_for_rows :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_req_valid_i && is_memory && burst_push_ready && !fits);
+      wr_req_valid_i && is_memory && burst_push_ready &&
+      !(free_rows_q >= need_rows && resp_slots_q != '0));
+
+  // The ready never promises more than the request in front of it needs
+  accept_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept |-> (is_memory ? free_rows_q >= need_rows && resp_slots_q != '0 : cfg_slots_q != '0));
+
+  waiting_copy_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      waiting_q |-> waiting_memory_q == is_memory && waiting_len_q == wr_req_i.len);
 
   tlps_out_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tlps_out_q <= 4'd8);
@@ -494,6 +550,11 @@ module tcl_ob_write
       cfg_wr_done_valid_i && !cfg_wr_done_ready_o |=> cfg_wr_done_valid_i && $stable(
       cfg_wr_done_i
   ));
+
+  // Every answer belongs to a configuration write that still holds its slot
+  cfg_done_has_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cfg_wr_done_valid_i |-> cfg_wr_done_ready_o);
 `endif
 
 endmodule

@@ -18,6 +18,26 @@ MAX_SIZE = BUS_BYTES.bit_length() - 1
 ROWS = 256
 REQUESTER_ID = 0x0A10
 
+# Every input but the clock and reset, and every output, for the same-cycle probe
+PROBED_INPUTS = ("wr_req_valid_i", "wr_req_id_i", "wr_req_addr_i", "wr_req_len_i",
+                 "wr_req_size_i", "wr_req_burst_i", "wr_req_kind_i", "wr_data_valid_i",
+                 "wr_data_data_i", "wr_data_strb_i", "wr_data_last_i", "wr_resp_ready_i",
+                 "cfg_wr_ready_i", "cfg_wr_done_valid_i", "cfg_wr_done_id_i",
+                 "cfg_wr_done_resp_i", "posted_ready_i", "contained_i", "max_payload_i",
+                 "requester_id_i")
+OUTPUTS = ("wr_req_ready_o", "wr_data_ready_o", "wr_resp_valid_o", "wr_resp_id_o",
+           "wr_resp_resp_o", "wr_resp_ecam_o", "cfg_wr_valid_o", "cfg_wr_id_o", "cfg_wr_addr_o",
+           "cfg_wr_kind_o", "cfg_wr_first_be_o", "cfg_wr_data_o", "cfg_wr_done_ready_o",
+           "posted_valid_o", "posted_hdr_o", "posted_data_o", "posted_sop_o", "posted_eop_o",
+           "posted_dw_count_o", "posted_seq_last_o", "posted_take_o", "idle_o")
+
+
+def width(handle):
+    try:
+        return len(handle)
+    except TypeError:
+        return 1
+
 
 def full_strobe(address, size):
     """Strobes of exactly the bytes a beat carries."""
@@ -84,6 +104,14 @@ def random_request(rng, id_bits=8, kinds=True):
             length = min(length, room - 1)
     return dict(id=rng.randrange(1 << id_bits), addr=addr, len=length, size=size, burst=burst,
                 kind=REQ_MEM)
+
+
+def cfg_request(rng, base):
+    """One ECAM write of up to four bytes at a random offset of a 4 KB function space."""
+    size = rng.randrange(3)
+    offset = rng.randrange(0x1000) & ~((1 << size) - 1)
+    return dict(id=rng.randrange(256), addr=base | offset, len=0, size=size, burst=BURST_INCR,
+                kind=rng.choice((REQ_CFG0, REQ_CFG1)))
 
 
 class WriteBench:
@@ -297,6 +325,33 @@ class WriteBench:
         await FallingEdge(self.top.clk_i)
         self.drive()
         await ReadOnly()
+        self.check()
+
+    def outputs(self):
+        return {name: getattr(self.top, name).value for name in OUTPUTS}
+
+    async def probed_cycle(self):
+        """A cycle in which the inputs are scrambled three times between the clock edges and then
+        put back. No output may move with them."""
+        top = self.top
+        await FallingEdge(top.clk_i)
+        self.drive()
+        await Timer(100, unit="ps")
+        driven = {name: getattr(top, name).value for name in PROBED_INPUTS}
+        settled = self.outputs()
+        for _ in range(3):
+            for name in PROBED_INPUTS:
+                handle = getattr(top, name)
+                handle.value = self.rng.getrandbits(width(handle))
+            top.wr_req_kind_i.value = self.rng.choice((REQ_MEM, REQ_CFG0, REQ_CFG1))
+            await Timer(50, unit="ps")
+            moved = [name for name, value in self.outputs().items() if value != settled[name]]
+            assert not moved, f"{', '.join(moved)} follow the inputs within the cycle"
+        for name, value in driven.items():
+            getattr(top, name).value = value
+        await Timer(50, unit="ps")
+        await ReadOnly()
+        assert self.outputs() == settled, "outputs differ once the inputs are put back"
         self.check()
 
     def busy(self):
@@ -543,10 +598,7 @@ async def cfg_writes(dut):
     rng = bench.rng
     for index in range(120):
         if index % 3 == 0:
-            size = rng.randrange(3)
-            offset = rng.randrange(0x1000) & ~((1 << size) - 1)
-            request = dict(id=rng.randrange(256), addr=0x0123_4000 | offset, len=0, size=size,
-                           burst=BURST_INCR, kind=rng.choice((REQ_CFG0, REQ_CFG1)))
+            request = cfg_request(rng, 0x0123_4000)
             bench.add(request, make_beats(rng, request, rng.choice(("full", "random"))), 0)
         else:
             request = random_request(rng, kinds=False)
@@ -580,6 +632,36 @@ async def reset_in_traffic(dut):
         bench.add(request, make_beats(rng, request, "mixed"), 2)
     await bench.run(100000)
     bench.final_checks()
+
+
+@cocotb.test()
+async def outputs_ignore_inputs(dut):
+    """Mixed traffic with a filling buffer, B held and configuration answers, where every cycle
+    scrambles the inputs before the edge: the outputs come from flops only."""
+    bench = await start(dut, 31)
+    rng = bench.rng
+    bench.posted_stall = 0.6
+    bench.b_stall = 0.4
+    for index in range(160):
+        if index % 5 == 0:
+            request = cfg_request(rng, 0x0456_7000)
+            bench.add(request, make_beats(rng, request, "random"), 0)
+        else:
+            request = random_request(rng, kinds=False)
+            bench.add(request, make_beats(rng, request, "mixed"), rng.randrange(3))
+    waits = answers = 0
+    for _ in range(200000):
+        await bench.probed_cycle()
+        waits += int(dut.wr_req_valid_i.value) and not int(dut.wr_req_ready_o.value)
+        answers += int(dut.cfg_wr_done_valid_i.value)
+        if not bench.busy():
+            break
+    assert not bench.busy(), "probed traffic stuck"
+    await bench.expect_idle()
+    bench.final_checks()
+    dut._log.info("%d cycles probed, %d with an AW waiting, %d with a configuration answer",
+                  bench.cycle_count, waits, answers)
+    assert waits >= 100 and answers >= 20, "too few waiting AWs or answers for the probe"
 
 
 def strobe_bytes(*spans):

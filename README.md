@@ -114,8 +114,9 @@ changed since its layout from commit `da829cd`:
 | `msg_unit` | `759eed9` | 3,027 | 0 | 0 | 0 and 0 at both | +31.8 ps | +23.2 and +9.3 ps | 41 min | 2.2 GB | pass |
 | `dma_master` | `da829cd` | 20,284 | 0 | 0 | 0 and 0 at both | +87.8 ps | +26.9 and +6.9 ps | 57 min | not recorded | pass |
 
-The write engine (`ob_write`, smallest sizes) misses setup at WC by 77.6 ps after global
-routing on `wr_req_ready_o`, which depends on the request input without a flop. The receive
+The write engine (`ob_write`, smallest sizes) missed setup at WC by 77.6 ps after global
+routing on `wr_req_ready_o`, which then depended on the request input without a flop. The
+ready now comes from flops, and the unit has not been laid out again. The receive
 parser's detailed router was stopped by the kernel for lack of memory at 11.0 GB, and a second
 run alone, at 12.4 GB, had not finished when these results were recorded. The other units have
 not been laid out on the current RTL (see the timing chapter and the known issues
