@@ -860,4 +860,6 @@ case below was found.
        own paths from input to output run between flops of the unit and were left as they are.
      - unit ``outputs_ignore_inputs`` (fails on the earlier RTL for both readies), assertions
        ``accept_fits``, ``waiting_copy_matches`` and ``cfg_done_has_room``, unit ``early_b``
-       and ``throughput``, ``make target-write-throughput``
+       and ``throughput``, ``make target-write-throughput``, and the unit's synthesis in the
+       flow, in which OpenSTA finds no path from an input to an output (see the timing
+       chapter)

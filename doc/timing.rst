@@ -1340,6 +1340,38 @@ only when the largest burst would fit. ``cfg_wr_done_ready_o``, which followed
 a FIFO for the configuration answers. No other output of the unit has a path from an input.
 The layout above ran on the RTL before this change and has not been run again.
 
+We checked the change with the flow's synthesis of the unit at the smallest sizes, the synth
+step that ``make pnr UNIT=ob_write`` runs first, and OpenSTA on its result. The report of
+``syn/orfs/report_timing.tcl`` and a search for paths from every input to every output gave:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 12 18 40
+
+   * - RTL
+     - Cells (macros)
+     - Flops
+     - Worst setup at WC
+     - Paths from an input to an output
+   * - ``88dc718``
+     - 27,932 (12)
+     - 5,172
+     - +377.3 ps
+     - ``wr_req_i`` (bits of the length and kind) to ``wr_req_ready_o``, the worst path of
+       the unit, and ``cfg_wr_done_valid_i`` and ``wr_resp_ready_i`` to
+       ``cfg_wr_done_ready_o``
+   * - ``4546890``
+     - 28,044 (12)
+     - 5,198
+     - +573.4 ps
+     - none, ``rst_ni`` included
+
+These are figures before placement, with ideal clocks and no wires. On ``4546890`` the ready's
+worst path starts at ``free_rows_q`` and reaches the pin 435.6 ps after the clock edge, with
+877.6 ps to spare against the output delay. In the earlier layout the clock tree reached the
+unit's flops 438 ps after the edge, and a path from a flop to an output pays that delay too.
+The unit's worst path now runs from the reader into ``free_rows_q``.
+
 What was not run
 ~~~~~~~~~~~~~~~~
 
