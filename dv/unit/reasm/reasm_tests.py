@@ -1247,3 +1247,218 @@ async def ready_fifo_banks_stream(dut):
     dut._log.info("%d tags waited in the banks at most, %d one-beat pieces left R in %d cycles",
                   deepest["stored"], len(pieces), span)
     assert span == len(pieces), f"{len(pieces)} beats took {span} cycles"
+
+
+@cocotb.test()
+async def cfg_write_ahead_of_head_read(dut):
+    """A configuration write is released from its barrier in the cycle a one-beat read of
+    another ID commits past it, and a one-beat read of a third ID commits in the next cycle,
+    behind the write in the ready FIFO. The write takes a pop and no R beat, and no read ahead
+    of the second read holds R in the last cycle of its budget, so its first R beat must come
+    by then."""
+    env = Env(dut, SEED + 27, barrier="manual", latency=None)
+    await env.start()
+    env.posted = env.visible = 0x10
+    lateness = []
+    for round_ in range(3):
+        write = m.make_cfg_write_piece(env.rng, 3 + 3 * round_)
+        first = line_piece(env, 4 + 3 * round_)
+        second = line_piece(env, 5 + 3 * round_)
+        for piece in (write, first, second):
+            env.add_piece(piece)
+        await env.run(200, until=lambda e: all(p.issued for p in (write, first, second)))
+        env.posted = (env.posted + 1) & 0xFFFF
+        answer(env, write)
+        await env.run(100, until=lambda e: write.done)
+        await env.run(10)
+        assert not write.answered, "the write passed its barrier"
+
+        offered = env.cycle + 4
+        visible_at = offered + COMMIT_AFTER_FINAL
+        for index, piece in enumerate((first, second)):
+            piece.completions[0].ro = True
+            env.inject.append((offered + index, piece.completions[0]))
+        watch = BarrierWatch()
+
+        def open_barrier(env_, visible_at=visible_at):
+            if env_.cycle == visible_at:
+                env_.visible = env_.posted
+
+        def sample(env_, pieces=(write, first, second)):
+            watch.sample(env_)
+            return all(p.answered for p in pieces)
+
+        await env.run(200, until=sample, hook=open_barrier)
+        await env.drain()
+        assert (first.final_eop_cycle, second.final_eop_cycle) == (offered, offered + 1), \
+            "the reads' completions were not taken at once"
+        assert watch.released.get(write.tag) == visible_at, \
+            f"write released at {watch.released.get(write.tag)}, barrier opened at {visible_at}"
+        watch.check_direct([first, second])
+
+        seen = first_beats(env)
+        latest = max(second.final_eop_cycle + COMMIT_AFTER_FINAL + R_AFTER_COMMIT,
+                     seen[id(first)] + first.beats)
+        lateness.append(seen[id(second)] - latest)
+        dut._log.info("round %d: first read's R beat %d cycles after its final beat, second "
+                      "read's %d cycles, %d past the budget", round_,
+                      seen[id(first)] - first.final_eop_cycle,
+                      seen[id(second)] - second.final_eop_cycle, lateness[-1])
+    assert max(lateness) <= 0, f"second read's first R beat past the budget by {lateness} cycles"
+
+
+class SoloPickWatch:
+    """Counts the picks of a configuration write while a read chain of the same AXI ID is open,
+    and among them the picks that meet the link of a read of that ID."""
+
+    def __init__(self, dut):
+        self.open_picks = 0
+        self.link_picks = 0
+        self.ident = None
+        cocotb.start_soon(self.watch(dut))
+
+    async def watch(self, dut):
+        order = dut.u_reasm.u_order
+        while True:
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            if self.ident is None or not int(dut.rst_ni.value) or not int(order.pick.value):
+                continue
+            tag = int(order.pick_tag.value)
+            if not (int(order.solo_q.value) >> tag) & 1:
+                continue
+            if (int(order.open_q.value) >> self.ident) & 1:
+                self.open_picks += 1
+                if int(order.link_valid_q.value) and int(order.link_id_q.value) == self.ident:
+                    self.link_picks += 1
+
+
+@cocotb.test()
+async def cfg_write_beside_read_chain(dut):
+    """A configuration write and an unanswered read share an AXI ID, and the write is answered
+    first. The write joins no chain, so its pick must leave the read the open tail of the ID,
+    and a later read of the ID, issued in the cycles around that pick and answered at once,
+    must wait behind it."""
+    env = Env(dut, SEED + 28, latency=None)
+    await env.start()
+    watch = SoloPickWatch(dut)
+    for delay in range(12):
+        ident = env.rng.randrange(8)
+        watch.ident = ident
+        head = await issue_line(env, ident)
+        write = m.make_cfg_write_piece(env.rng, ident)
+        env.add_piece(write)
+        await env.run(100, until=lambda e: write.issued)
+        await env.run(3)
+        answer(env, write)
+        await env.run(delay)
+        later = await issue_line(env, ident)
+        answer(env, later)
+        await env.run(200, until=lambda e: write.answered)
+        await env.run(30)
+        assert not later.answered, f"tag {later.tag} passed the open read of ID {ident}"
+        answer(env, head)
+        await env.drain()
+        assert head.answered and later.answered
+    dut._log.info("write picks with the ID open: %d of 12, %d of them beside a link",
+                  watch.open_picks, watch.link_picks)
+    assert watch.open_picks == 12, "a write was not picked while its ID was open"
+    assert watch.link_picks > 0, "no write pick met the link of a read of its ID"
+
+
+@cocotb.test()
+async def release_meets_own_promotion(dut):
+    """The second read of an ID waits at its barrier while the head of the ID commits past it.
+    The barrier opens from two cycles before the head's pick to two cycles after it, so at one
+    offset the release meets the promotion of its own tag. The read must enter the ready FIFO
+    once and reach R right behind the head or within the budget of its release."""
+    env = Env(dut, SEED + 29, barrier="manual", latency=None)
+    await env.start()
+    env.posted = env.visible = 0x10
+    met = {"count": 0}
+
+    async def watch_order():
+        order = dut.u_reasm.u_order
+        while True:
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            if int(dut.rst_ni.value) and int(order.release_promoted.value):
+                met["count"] += 1
+
+    cocotb.start_soon(watch_order())
+    for offset in range(-2, 3):
+        ident = env.rng.randrange(8)
+        head = line_piece(env, ident)
+        held = line_piece(env, ident)
+        env.add_piece(head)
+        env.add_piece(held)
+        await env.run(200, until=lambda e: head.issued and held.issued)
+        env.posted = (env.posted + 1) & 0xFFFF
+        answer(env, held)
+        await env.run(100, until=lambda e: held.done)
+        await env.run(10)
+
+        # The head commits two cycles after its final beat and is popped in the next cycle
+        offered = env.cycle + 4
+        picked_at = offered + COMMIT_AFTER_FINAL + 1
+        visible_at = picked_at + offset
+        head.completions[0].ro = True
+        env.inject.append((offered, head.completions[0]))
+        watch = BarrierWatch()
+        before = met["count"]
+
+        def open_barrier(env_, visible_at=visible_at):
+            if env_.cycle == visible_at:
+                env_.visible = env_.posted
+
+        def sample(env_, head=head, held=held):
+            watch.sample(env_)
+            return head.answered and held.answered
+
+        await env.run(200, until=sample, hook=open_barrier)
+        await env.drain()
+        assert head.final_eop_cycle == offered, "the head's completion was not taken at once"
+        assert watch.released.get(held.tag) == visible_at, \
+            f"offset {offset}: read released at {watch.released.get(held.tag)}"
+        assert (met["count"] > before) == (offset == 0), \
+            f"offset {offset}: release and promotion of one tag met {met['count'] - before} times"
+        seen = first_beats(env)
+        entered = max(visible_at, picked_at)
+        latest = max(entered + R_AFTER_COMMIT, seen[id(head)] + head.beats)
+        assert seen[id(held)] <= latest, \
+            f"offset {offset}: held read's first R beat at {seen[id(held)]}, due by {latest}"
+
+
+@cocotb.test()
+async def reused_tag_relaxed_completion(dut):
+    """A read's first completion, without RO, takes a posted number that is not visible yet,
+    and the read then expires. Its tag is issued again for a read whose only completion has
+    RO. That read waits for no posted write, so it must be answered while the barrier of the
+    tag's previous life is still closed."""
+    env = Env(dut, SEED + 30, rcb=64, barrier="manual", latency=None, quarantine_cycles=50)
+    await env.start()
+    env.posted = env.visible = 0x10
+    shots = []
+
+    def one_shot(env_):
+        return shots.pop() if shots else None
+
+    env.expire_source = one_shot
+    for round_ in range(4):
+        old = m.make_mem_piece(env.rng, 1, env.data_bytes, 1024, 2048)
+        env.add_piece(old)
+        await env.run(200, until=lambda e: old.issued)
+        assert len(old.completions) > 1
+        env.posted = (env.posted + 1) & 0xFFFF
+        answer(env, old)
+        await env.run(20)
+        shots.append((m.EXPIRE, old.tag))
+        await env.run(200, until=lambda e: old.answered)
+        assert old.fail == "timeout"
+
+        reused = await issue_line(env, 2, tag=old.tag)
+        reused.completions[0].ro = True
+        answer(env, reused)
+        await env.run(100, until=lambda e: reused.answered)
+        env.visible = env.posted
+        await env.drain()

@@ -48,6 +48,10 @@ TESTS = [
     ("data512", "stale_tail_pick_meets_link"),
     ("data512", "tail_pick_meets_issue"),
     ("data512", "ready_fifo_banks_stream"),
+    ("data512", "cfg_write_beside_read_chain"),
+    ("data512", "release_meets_own_promotion"),
+    ("data512", "reused_tag_relaxed_completion"),
+    ("data512", "cfg_write_ahead_of_head_read"),
     ("min256", "random_many_ids"),
     ("min256", "latency"),
     ("min256", "expiry_every_cycle"),
@@ -68,6 +72,19 @@ BENCH = tcl_runner.SharedBuilds("unit_reasm", "tcl_reasm_tb", "reasm_tests", sou
                                 includes=[ROOT / "rtl", ROOT / "rtl" / "reasm"])
 
 
-@pytest.mark.parametrize("build_name,testcase", TESTS, ids=[f"{b}-{t}" for b, t in TESTS])
+# Known issues, listed in the verification document
+KNOWN = {
+    "cfg_write_ahead_of_head_read": "a configuration write in the ready FIFO takes a pop and no "
+    "R beat, so a read that commits behind it reaches R one cycle past the budget",
+}
+
+CASES = [
+    pytest.param(b, t, id=f"{b}-{t}",
+                 marks=[pytest.mark.xfail(strict=True, reason=KNOWN[t])] if t in KNOWN else [])
+    for b, t in TESTS
+]
+
+
+@pytest.mark.parametrize("build_name,testcase", CASES)
 def test_reasm(build_name, testcase):
     BENCH.run(build_name, testcase, 1)
