@@ -369,8 +369,9 @@ It issues ahead of the head piece once no configuration request is outstanding, 
 no cells, and sends its DW on ``np_data``. The read engine keeps the header and DW of the one
 configuration request outstanding, so a CRS re-issue sends them again, ahead of every other
 request. In the reassembly engine the write joins no ID chain. Its tag goes to the ready FIFO on
-its own once its completion is checked, and the sequencer answers it with one ``cfg_wr_done``
-handshake instead of R beats.
+its own once its completion is checked and its barrier has passed, and the sequencer answers it
+with one ``cfg_wr_done`` handshake instead of R beats. An SC, UR or CRS-exhausted answer waits
+at the barrier like a read's data, and every other outcome goes on at once.
 
 Host read path
 ==============
@@ -438,12 +439,35 @@ never a ready tag of another ID.
 
 The queue has an output of its own toward the chains, beside the direct commits, and the
 chains take a release and a direct commit in the same cycle. The head leaves in the first cycle
-its number is visible, and a direct commit never waits for it. For example, while one-beat reads
-of other IDs commit in every cycle, a held read still leaves the queue in the cycle its posted
-writes become visible, and the read that commits in that cycle goes on to the chains in that
-cycle as well. Where both head their chains, the ready FIFO takes both in that cycle, as
-described below. Only held commits enter the queue. Each tag is committed once per issue, so
-the queue holds a tag at most once and never fills.
+that it is at the queue's output with its number visible, and a direct commit never waits for
+it. For example, while one-beat reads of other IDs commit in every cycle, a held read at the
+output still leaves the queue in the cycle its posted writes become visible, and the read that
+commits in that cycle goes on to the chains in that cycle as well. Where both head their
+chains, the ready FIFO takes both in that cycle, as described below. Only held commits enter
+the queue. Each tag is committed once per issue, so the queue holds a tag at most once and
+never fills.
+
+The queue is a ``tcl_fifo`` of one entry per tag, each holding the tag and its 16-bit stamp.
+Where that is more than 4096 bits (256 tags and up, so the default and max builds) the entries
+sit in a 1R1W RAM behind the FIFO's two-entry read buffer, and a commit held in cycle *t* is at
+the output in cycle *t* + 3 at the earliest. With 128 tags or fewer (the min build) the entries
+are flops and a held commit is at the output in cycle *t* + 1. A read whose posted writes become
+visible before it reaches the output is therefore released when it gets there, not in the
+cycle its barrier passes. Behind a released head the next entry is at the output in the next
+cycle, so a run of held reads whose barrier has passed leaves one per cycle.
+
+The stamp is 16 bits wide, as the posted numbering is, and sits with a valid bit in the tag's
+entry of the progress table. The first completion after an issue takes a fresh entry with the
+valid bit clear, so nothing of the tag's previous life remains. Every completion without RO
+sets the stamp to the posted number on the engine's input in its commit cycle and sets the
+valid bit, and a completion with RO leaves both alone. The commit holds while the visible
+number minus the stamp, modulo 2^16, has its top bit set, so a stamp up to 32768 numbers
+ahead of the visible number is waited for. A read whose completions all carry RO keeps the
+valid bit clear and waits for nothing. For example, tag 12 takes a stamp from a completion
+without RO and then times out, so its error answer leaves at once. Tag 12 is issued again and
+its only completion carries RO. It goes on to the chains at its commit, whatever the visible
+number, because the fresh entry dropped the old stamp (unit test
+``reused_tag_relaxed_completion``).
 
 The barrier check of the commit stage starts from registers. The tag's stamp for the next
 commit is picked in the stage before, with the stamp of the completion just ahead forwarded
@@ -455,7 +479,11 @@ The head of a chain is picked when the sequencer pops it from the ready FIFO, an
 of its ID is promoted in that same cycle, not when the head ends. A promoted tag that is
 already done enters the ready FIFO in the pop cycle and can be popped in the next one, so tags
 of one ID stream back to back, one-beat tags included. A commit and a promotion of one tag in
-the same cycle are compared directly, so the tag enters the ready FIFO exactly once. The tail
+the same cycle are compared directly, so the tag enters the ready FIFO exactly once. A release
+from the barrier queue that meets the promotion of its own tag, because the tag ahead of it in
+its ID is popped in the release cycle, is compared in the same way. The done flag is not set
+yet in that cycle, so the promotion pushes nothing and the release pushes the tag once, in its
+own place (unit test ``release_meets_own_promotion``). The tail
 of every ID sits in a RAM, which is read in the cycle a tag issues, and the new tag is linked
 behind it in the next cycle. The old tail still leads a live chain only while its ID is open.
 An ID opens when a tag is linked to it and closes when its tail is picked. Each tag keeps a
@@ -465,8 +493,9 @@ Each tag also keeps a head flag and a done flag. The issue of a tag clears its s
 and its done flag. The head flag is cleared when the tag is picked, and a tag is issued again
 only after its pick, so the flag is already clear at the issue. A read sets its head flag at
 its link if it heads its chain, a configuration write sets it at its issue, and a promotion
-sets it for the successor. The done flag is set at the commit and stays set until the next
-issue of the tag. A promotion therefore never sees a done flag or a successor left over from
+sets it for the successor. The done flag is set when the tag goes on to the chains, at a
+commit that passes the barrier or at the tag's release from the barrier queue, and a held
+commit leaves it clear. It stays set until the next issue of the tag. A promotion therefore never sees a done flag or a successor left over from
 the tag's previous life.
 
 The link reads the open flag of its ID in the link cycle, not at the issue, and decides as
@@ -481,9 +510,11 @@ follows:
 
 The direct compare with the picked tag counts only while the ID is open. When the ID is closed,
 the old tail read from the tail RAM can be a stale tag that has since been issued on another ID,
-and its pick there must not change the link. A pick of a tag without a successor closes the ID
-that tag was issued on, as read from the ID RAM, and the link opens its own ID in the same
-cycle. When both name one ID, the link wins and the ID stays open, because the new tag is then
+and its pick there must not change the link. A pick of a read without a successor closes the ID
+that read was issued on, as read from the ID RAM, and the link opens its own ID in the same
+cycle. A configuration write is marked solo at its issue and is never written to the tail or
+ID RAM, and its pick closes no ID. This matters because a write's AXI ID can equal the ID of a
+live read chain. When both name one ID, the link wins and the ID stays open, because the new tag is then
 the unpicked tail.
 
 For example, tag 3 is the only tag of ID 5 and is popped in cycle 10, and tag 9 was issued on
@@ -492,6 +523,12 @@ written for tag 3, and ID 5 stays open. If tag 9 were issued in cycle 10 instead
 tag 3 would close ID 5, tag 9 would find it closed at its link in cycle 11, and it would again
 become the head. If tag 3 is later issued on ID 6, it starts there without a successor and
 without its done flag, and its pick as the tail of ID 6 closes ID 6 and leaves ID 5 alone.
+
+As a second example, read tag 4 on ID 5 is still waiting for its completion when a
+configuration write on tag 7 with AWID 5 is answered. Tag 7 is popped while ID 5 is open, and
+ID 5 stays open with tag 4 as its tail. Read tag 9, issued on ID 5 afterwards, is linked behind
+tag 4 and waits for it even if its own completion comes first (unit test
+``cfg_write_beside_read_chain``).
 
 The ready FIFO holds one entry per tag. Its two oldest entries sit in a front register that
 drives the output, and the rest wait in four RAM banks, written in turn so that the pushes of
@@ -508,8 +545,16 @@ is known within the cycle.
 Up to three tags enter the FIFO in one cycle, in this order: a direct commit, the promotion at a
 pop, and a release from the barrier queue. All three meet when a pop promotes a done successor
 in the cycle that a held read heading its chain is released and another read heading its chain
-commits. Each of them heads a different chain, so their order does not matter to per-ID order,
-and the direct commit goes first so that it keeps the latency budget below.
+commits. Each of them heads a different chain, so their order does not matter to per-ID order.
+The direct commit goes first, so the commit of the release cycle keeps the latency budget
+below when no read ahead of it holds R, and the released read takes R right after it. In a
+stream of one-beat head reads that commit in every cycle, every later read of the stream is
+then popped one cycle after its own budget, behind the released read's beat, until a cycle
+with fewer pushes than pops lets the FIFO catch up, and each release adds one such cycle. The
+latency rule of the interface specification allows this, because R is then carrying a read
+that is ahead in the ready FIFO. The unit tests ``held_read_beside_direct_stream`` and
+``release_meets_direct_commit`` check every first R beat against the budget or, where later,
+against the cycle after the R beats of the reads ahead of it in the ready FIFO.
 
 The successor and the ID of a tag are read from their RAMs in the cycle before the tag
 reaches the output of the ready FIFO. The FIFO tells us which tag its output will hold in the
@@ -570,6 +615,16 @@ register, so the sequencer's output register drives R. The count measured at the
 (``cpl_to_r_latency``) is therefore this table's 8 cycles. A tag pushed into an empty ready FIFO
 is at its output in the next cycle, and from the pop in cycle 4 the first R beat is on R in the
 fourth cycle after, which is what the sequencer's proof checks.
+
+The FIFO gives one pop per cycle, and a configuration write uses a pop but sends no R beat. A
+read that enters the FIFO while a write still waits there ahead of it is therefore popped a
+cycle after its budget, and R can be idle in the cycle it lost. For example, a write is
+released from its barrier in the cycle a one-beat read of another ID commits, and a one-beat
+read of a third ID commits in the next cycle. The third read's first R beat comes 9 cycles
+after its final beat, with R idle in its eighth cycle. The unit test
+``cfg_write_ahead_of_head_read`` measures 8 cycles from the beat at the engine's input, against
+the engine's share of 7. This misses the budget by one cycle and is listed in Known issues of
+the verification document.
 
 Completion checks
 -----------------
@@ -1032,7 +1087,8 @@ macros are our own behavioural models (``tcl_asap7_sram_model`` and
        written in turn (flops at this size)
    * - Barrier queue
      - 256 entries of tag and posted number
-     - 1R1W behind ``tcl_fifo``
+     - 1R1W behind ``tcl_fifo`` and its two-entry read buffer (flops in builds of up to 128
+       tags)
    * - Front end read queue (once per block)
      - 32 decoded reads with their list links, and a held count and chain tail per 8-bit ID
      - Flops

@@ -863,7 +863,8 @@ architecture, and the case below was found.
        excuse a commit that passes the barrier, and ``released_at_once`` is gone, because the
        release now drives its output directly.
      - unit ``held_read_beside_direct_stream`` (every commit on in its own cycle, every first R
-       beat within the budget), ``release_meets_direct_commit``,
+       beat within the budget or, where later, in the cycle after the R beats of the reads ahead
+       of it in the ready FIFO), ``release_meets_direct_commit``,
        ``releases_beside_commits_and_promotions``, ``make formal`` (``reasm_latency``,
        ``reasm_order``), ``cpl_to_r_latency``
 

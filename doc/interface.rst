@@ -1049,7 +1049,14 @@ of each ID is checked against the rule, one ID per cycle in rotation.
 
 The target for latency is at most 8 cycles from the last beat of the final completion of a
 piece on the receive stream to its first R beat, when every earlier read of the ID has been
-answered and R is free. The target for throughput is R at least 85% busy in the default build
+answered, the piece's posted barrier has passed and R is free. R is free when RREADY is high
+and R carries no beat of another port's piece or of a piece that the port sends ahead of this
+one. Where such pieces take R, the first R beat comes at the latest in the cycle after their
+last beat. A port sends its pieces in the order they become ready to leave, and in one cycle a
+piece that passes its barrier on arrival goes ahead of a held piece that is released. A
+configuration write sends no R beat and does not make R busy, although one that waits in the
+port ahead of a piece costs that piece a cycle (see Known issues in the verification
+document). The target for throughput is R at least 85% busy in the default build
 for 256-byte reads with completions split at 64 bytes in random tag order, 800 cycles of device
 latency and an unthrottled TLP side.
 
@@ -1301,9 +1308,10 @@ from the completion, which must be a Cpl without data.
    * - Timeout, containment flush, or pending while the port is contained
      - SLVERR
 
-CRS follows the rule of section CRS retry. Like a read's answer, B for SC, UR or CRS past its
-limit waits for the inbound posted barrier of its completion (see Host read completions), and B
-for the other outcomes does not wait.
+CRS follows the rule of section CRS retry. B for SC, UR or CRS past its limit waits for the
+inbound posted barrier of its completion, as a read's data and a configuration read's UR answer
+do (see Host read completions), whichever response ``CTRL.ERROR_ALL_ONES`` gives it. B for CA,
+a failed check, a timeout or a flush does not wait.
 
 The write engine takes the beat and hands the read engine a record (``cfg_wr``) with the AXI ID,
 the address, the kind, the DW of the beat that holds the address and a First BE made of that
@@ -1522,7 +1530,8 @@ Host read completions
 A completion for a host read carries the inbound posted number current at its arrival, and
 the read's data is not returned until that number has retired. For a read split into several
 completions, every completion without RO moves the tag's barrier to the number current at its
-arrival, and a completion with RO leaves it as it was. IDO does not relax the wait. The
+arrival, and a completion with RO leaves it as it was. A read whose completions all carry RO
+waits for no posted write, whatever the tag's earlier use. IDO does not relax the wait. The
 reassembly engine sees no posted number per requester ID, so it treats a completion with IDO
 and without RO like one without IDO, which never lets it pass a posted request it should wait
 for.
@@ -1530,12 +1539,16 @@ for.
 A read that is complete but waits at its barrier is held apart from the per-ID order, so reads
 of other IDs whose barrier has passed go ahead of it. Later reads of its own ID stay behind it
 in AXI order. Held reads leave in the order they completed, so one whose barrier has passed can
-wait behind an earlier one for as long as that one waits. A held read at the front goes on in
-the cycle its barrier passes, however many other reads complete around it, and a read that
-completes in that cycle and does not wait for a barrier goes on in that cycle too, ahead of
-the held read. Error answers (other than all-ones for UR and CRS on a configuration read) never
-wait. While the port is contained, every held read is released at once and answered with an
-error.
+wait behind an earlier one for as long as that one waits. A held read goes on in the first
+cycle in which it is at the front of the held reads and its barrier has passed, however many
+other reads complete around it. It reaches the front no earlier than 6 cycles after its final
+completion beat on the receive stream in builds with 256 tags or more, and 4 cycles with 128
+tags or fewer, so a barrier that passes sooner releases it then. A read that completes in its
+release cycle and does not wait for a barrier goes on in that cycle too, ahead of the held
+read. Error answers never wait, with one exception. A configuration request answered UR, or CRS
+past its re-issue limit, waits like data, both a read (all-ones with OKAY) and a write (B OKAY
+or SLVERR, see Configuration writes). While the port is contained, every held read is released
+once it reaches the front, without waiting for its barrier, and answered with an error.
 
 Peer-bound posted requests join the source port's inbound numbering and retire when they enter
 the egress posted merge with their outbound number, or are dropped.

@@ -154,9 +154,13 @@ tests live in ``dv/unit`` and ``dv/common``.
        ``releases_beside_commits_and_promotions``, ``tail_pick_link_then_reuse``,
        ``tail_pick_link_keeps_id_open``,
        ``stale_tail_pick_meets_link``, ``tail_pick_meets_issue``, ``ready_fifo_banks_stream``,
+       ``cfg_write_beside_read_chain``, ``release_meets_own_promotion``,
+       ``reused_tag_relaxed_completion``, ``cfg_write_ahead_of_head_read`` (expected to fail,
+       see Known issues), ``release_after_short_hold``,
        on the 512-bit build, and ``random_many_ids``, ``latency``,
-       ``expiry_every_cycle``, ``malformed_after_sop``, ``crs_retry`` and
-       ``release_meets_direct_commit`` also on the 256-bit build
+       ``expiry_every_cycle``, ``malformed_after_sop``, ``crs_retry``,
+       ``release_meets_direct_commit`` and ``release_after_short_hold`` also on the 256-bit
+       build
      - written
    * - Tag tracker and admission (``dv/unit/tracker``)
      - ``all_owners_every_cycle``, ``mass_expiry_under_full_rate``, ``quarantine_and_reuse``,
@@ -2683,6 +2687,17 @@ Known issues
    * - Held reads in the read queue
      - The oldest held read of each ID is checked once per rotation over all held IDs, so a
        held read can wait up to one cycle per held ID (at most 32) after its ID has drained
+   * - A read behind a configuration write in the ready FIFO
+     - A configuration write takes one of the ready FIFO's pops and sends no R beat, so a read
+       that enters the FIFO while a write waits ahead of it is popped a cycle after its budget,
+       and R can be idle in that cycle. In ``cfg_write_ahead_of_head_read`` (reasm bench,
+       expected to fail) the write is released in the cycle a one-beat read commits and a
+       second one-beat read of another ID commits in the next cycle. The second read's first R
+       beat comes 8 cycles after its final beat at the engine's input, against the engine's
+       share of 7, which is 9 cycles against the 8 of the latency target at the block's ports.
+       ``make target-latency`` does not make the case, because it sends one read at a time. A
+       possible fix answers the write on ``cfg_wr_done`` beside the FIFO, so that it takes no
+       pop. It is not built
    * - Inbound posted barrier with IDO
      - A completion with IDO and without RO waits for the full barrier, because the
        reassembly engine sees no posted number per requester ID. It never passes wrongly

@@ -1462,3 +1462,46 @@ async def reused_tag_relaxed_completion(dut):
         await env.run(100, until=lambda e: reused.answered)
         env.visible = env.posted
         await env.drain()
+
+
+@cocotb.test()
+async def release_after_short_hold(dut):
+    """A read is held at its commit and its posted writes become visible one, two or four cycles
+    later. It is released once it is at the output of the barrier queue with its barrier
+    passed, and it reaches the output three cycles after its commit where the queue sits in a
+    RAM (256 tags or more) and one cycle after where the queue is flops."""
+    env = Env(dut, SEED + 31, barrier="manual", latency=None)
+    await env.start()
+    env.posted = env.visible = 0x10
+    reach = 3 if env.tags >= 256 else 1
+    for delay in (1, 2, 4, 1, 2, 4):
+        held = line_piece(env, 1)
+        env.add_piece(held)
+        await env.run(200, until=lambda e: held.issued)
+        env.posted = (env.posted + 1) & 0xFFFF
+        offered = env.cycle + 4
+        cpl_beats = -(-len(held.completions[0].dws) // env.lanes)
+        committed = offered + cpl_beats - 1 + COMMIT_AFTER_FINAL
+        visible_at = committed + delay
+        env.inject.append((offered, held.completions[0]))
+        watch = BarrierWatch()
+        holds = []
+
+        def open_barrier(env_, visible_at=visible_at):
+            if env_.cycle == visible_at:
+                env_.visible = env_.posted
+
+        def sample(env_, held=held):
+            watch.sample(env_)
+            if env_.get("u_reasm.u_barrier.commit_valid_i") and \
+                    env_.get("u_reasm.u_barrier.commit_hold_i"):
+                holds.append(env_.cycle)
+            return held.answered
+
+        await env.run(200, until=sample, hook=open_barrier)
+        await env.drain()
+        assert holds == [committed], f"held commits in cycles {holds}, due in cycle {committed}"
+        want = max(visible_at, committed + reach)
+        assert watch.released.get(held.tag) == want, \
+            (f"barrier opened {delay} cycles after the commit, released in cycle "
+             f"{watch.released.get(held.tag)}, due in cycle {want}")

@@ -52,12 +52,14 @@ TESTS = [
     ("data512", "release_meets_own_promotion"),
     ("data512", "reused_tag_relaxed_completion"),
     ("data512", "cfg_write_ahead_of_head_read"),
+    ("data512", "release_after_short_hold"),
     ("min256", "random_many_ids"),
     ("min256", "latency"),
     ("min256", "expiry_every_cycle"),
     ("min256", "malformed_after_sop"),
     ("min256", "crs_retry"),
     ("min256", "release_meets_direct_commit"),
+    ("min256", "release_after_short_hold"),
 ]
 
 
