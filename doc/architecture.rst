@@ -495,8 +495,8 @@ only after its pick, so the flag is already clear at the issue. A read sets its 
 its link if it heads its chain, a configuration write sets it at its issue, and a promotion
 sets it for the successor. The done flag is set when the tag goes on to the chains, at a
 commit that passes the barrier or at the tag's release from the barrier queue, and a held
-commit leaves it clear. It stays set until the next issue of the tag. A promotion therefore never sees a done flag or a successor left over from
-the tag's previous life.
+commit leaves it clear. It stays set until the next issue of the tag. A promotion therefore
+never sees a done flag or a successor left over from the tag's previous life.
 
 The link reads the open flag of its ID in the link cycle, not at the issue, and decides as
 follows:
@@ -512,10 +512,10 @@ The direct compare with the picked tag counts only while the ID is open. When th
 the old tail read from the tail RAM can be a stale tag that has since been issued on another ID,
 and its pick there must not change the link. A pick of a read without a successor closes the ID
 that read was issued on, as read from the ID RAM, and the link opens its own ID in the same
-cycle. A configuration write is marked solo at its issue and is never written to the tail or
-ID RAM, and its pick closes no ID. This matters because a write's AXI ID can equal the ID of a
-live read chain. When both name one ID, the link wins and the ID stays open, because the new tag is then
-the unpicked tail.
+cycle. When both name one ID, the link wins and the ID stays open, because the new tag is then
+the unpicked tail. A configuration write is marked solo at its issue and is never written to
+the tail or ID RAM, and its pick closes no ID. This matters because a write's AXI ID can equal
+the ID of a live read chain.
 
 For example, tag 3 is the only tag of ID 5 and is popped in cycle 10, and tag 9 was issued on
 ID 5 in cycle 9. Tag 9 is linked in cycle 10, becomes the head of ID 5, no successor is

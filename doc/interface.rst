@@ -1310,8 +1310,8 @@ from the completion, which must be a Cpl without data.
 
 CRS follows the rule of section CRS retry. B for SC, UR or CRS past its limit waits for the
 inbound posted barrier of its completion, as a read's data and a configuration read's UR answer
-do (see Host read completions), whichever response ``CTRL.ERROR_ALL_ONES`` gives it. B for CA,
-a failed check, a timeout or a flush does not wait.
+do (see Host read completions), whether ``CTRL.ERROR_ALL_ONES`` makes a UR or CRS answer OKAY or
+SLVERR. B for CA, a failed check, a timeout or a flush does not wait.
 
 The write engine takes the beat and hands the read engine a record (``cfg_wr``) with the AXI ID,
 the address, the kind, the DW of the beat that holds the address and a First BE made of that
