@@ -905,3 +905,36 @@ case below was found.
        and ``throughput``, ``make target-write-throughput``, and the unit's synthesis in the
        flow, in which OpenSTA finds no path from an input to an output (see the timing
        chapter)
+
+Review of the barrier release
+=============================
+
+The change of DR-60 was reviewed from the documents alone. The reviewer worked releases,
+passing commits and promotions that meet in one cycle, containment, tag reuse and the ready
+FIFO's banks through the text cycle by cycle. Most findings were places where the text said
+less or more than the RTL does, and the architecture and interface now say what the RTL does
+(the pick of a configuration write, the queue's output delay, the done flag, the stamp of a
+relaxed completion and which configuration answers wait). One finding is a fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-62
+     - A configuration write is released from the barrier in the cycle a one-beat read of
+       another ID commits, and a second one-beat read commits in the next cycle. The write
+       takes a pop of the ready FIFO and sends no R beat, so the second read is popped a cycle
+       late while R is idle, and its first R beat comes 9 cycles after its final beat at the
+       block's ports. The same holds for any configuration write ahead of a read that heads its
+       ID, before DR-60 as well.
+     - medium
+     - None yet, listed among the known issues. Answering the write on ``cfg_wr_done`` beside
+       the ready FIFO, so that it takes no pop, would remove the case.
+     - unit ``cfg_write_ahead_of_head_read`` (expected to fail), and for the findings on the
+       text ``cfg_write_beside_read_chain``, ``release_after_short_hold``,
+       ``release_meets_own_promotion`` and ``reused_tag_relaxed_completion``
