@@ -1011,9 +1011,10 @@ macros are our own behavioural models (``tcl_asap7_sram_model`` and
    * - Peer buffers (once per block)
      - Two largest TLPs of writes and two of completions per source port (16 beats each at
        512 bits)
-     - A ``tcl_ram_1r1w`` per source and class behind a three-entry prefetch buffer of sop, eop
-       and the fields decided on, with three body registers used in turn, beside a FIFO of one
-       verdict bit per TLP whose head is held in a flop
+     - One ``tcl_fifo`` with RAM storage and ``Prefetch`` per source and class, whose prefetch
+       buffer shifts sop, eop and the fields decided on and keeps the rest of each beat in three
+       body registers used in turn, beside a FIFO of one verdict bit per TLP whose head is held
+       in a flop
    * - Peer read tables (once per block)
      - 32 entries per requester port (``ReadEntries`` of the router), about 94 bits each
      - Flops, with one key compare per entry for every completing port and a registered

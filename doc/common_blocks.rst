@@ -21,7 +21,8 @@ Modules
      - Ports
    * - ``tcl_fifo``
      - ``type T = logic``, ``Depth = 4``, ``bit FallThrough = 0``,
-       ``bit UseRam`` (default: ``$bits(T) * Depth > 4096``)
+       ``bit UseRam`` (default: ``$bits(T) * Depth > 4096``), ``bit Prefetch = 0``,
+       ``FrontBits = $bits(T)``
      - ``clear_i``, ``push_valid_i``, ``push_ready_o``, ``push_data_i`` (T),
        ``pop_valid_o``, ``pop_ready_i``, ``pop_data_o`` (T),
        ``count_o`` [``$clog2(Depth+1)``], ``full_o``, ``empty_o``
@@ -30,9 +31,9 @@ Modules
      - ``clear_i``, ``available_i``, ``fetch_o``, ``rdata_i`` (T), ``valid_o``,
        ``data_o`` (T), ``pop_i``, ``buffered_o`` [2]
    * - ``tcl_prefetch_buffer``
-     - ``type T = logic``
-     - ``available_i``, ``fetch_o``, ``rdata_i`` (T), ``valid_o``, ``data_o`` (T), ``pop_i``,
-       ``buffered_o`` [2]
+     - ``type T = logic``, ``FrontBits = $bits(T)``
+     - ``clear_i``, ``available_i``, ``fetch_o``, ``rdata_i`` (T), ``valid_o``, ``data_o`` (T),
+       ``pop_i``, ``buffered_o`` [2]
    * - ``tcl_skid``
      - ``type T = logic``
      - ``in_valid_i``, ``in_ready_o``, ``in_data_i`` (T), ``out_valid_o``,
@@ -93,6 +94,13 @@ available in this mode. ``clear_i`` empties either kind at the end of the
 cycle and drops a push made in that cycle, while a pop in that cycle still
 takes place.
 
+``Prefetch`` puts a ``tcl_prefetch_buffer`` behind the RAM in place of the read buffer, for
+owners whose pop arrives late in the cycle. The RAM read enable, its read pointer and the count
+of entries left in the RAM then depend on flops only, and the latency and the least depth for
+full throughput stay as above. ``FrontBits`` is passed on to the prefetch buffer, so an owner
+that decides on a few fields of a wide entry puts them in the upper bits of ``T``. The peer
+router's buffers are built this way. Flop storage ignores both parameters.
+
 Read buffer
 -----------
 
@@ -104,12 +112,22 @@ words held and the one on its way, so the owner's count of entries is the words 
 plus ``buffered_o``. ``pop_i`` must only be raised with ``valid_o``.
 
 ``tcl_prefetch_buffer`` is the same buffer with three registers, for owners whose pop arrives
-late in the cycle (the peer router's buffers). It raises ``fetch_o`` whenever the RAM holds a
-word and fewer than three words are held or on their way, so the read enable, the RAM's read
+late in the cycle (``tcl_fifo`` with ``Prefetch``). It raises ``fetch_o`` whenever the RAM holds
+a word and fewer than three words are held or on their way, so the read enable, the RAM's read
 pointer and the owner's count of words left in the RAM depend on flops only, and a pop moves
 nothing but the held words. The third register is what keeps pops at one per cycle under that
 rule. A word read into an empty buffer is at the output two cycles after ``fetch_o``, as in
-``tcl_read_buffer``.
+``tcl_read_buffer``, and ``clear_i`` drops the held words and the read on its way.
+
+Only the upper ``FrontBits`` of each word shift toward the head. The rest of the word (the
+body) is written, as it arrives, into the next of three body registers in turn, and
+``data_o`` takes its body from the register that a take pointer selects, which a pop
+advances. The write enables of the body registers therefore come from flops, and a pop reaches
+only the front registers and two small pointers. The head's front comes straight from a
+register, while its body passes a 3-to-1 select. In the peer router's buffers the front is sop,
+eop and the fields the router decides on (a write's target port, or a completion's header and
+payload size), and the body is the rest of the beat. For example a posted beat of a 512-bit
+build has a front of 4 bits and a body of 645 (header, data and DW count).
 
 RAM wrappers
 ------------

@@ -766,11 +766,12 @@ into its read pointer, the RAM macro and the read table's owed counts (-175 to -
 Three changes take the pop and the slow head fields off these paths. The router does the same
 at its ports, in the same cycles.
 
-* The beats of each peer buffer leave the RAM through a ``tcl_prefetch_buffer`` (see the common
-  blocks document). It holds three words and starts a read whenever fewer than three are held
-  or on their way, so the read enable, the RAM's read pointer and the count of words in the RAM
-  come from flops. The pop moves only the held words, the occupancy count and the body select.
-  The wide body of each beat lands in three registers used in turn, with enables from flops.
+* Each peer buffer is a ``tcl_fifo`` with ``Prefetch``, so its beats leave the RAM through a
+  ``tcl_prefetch_buffer`` (see the common blocks document). It holds three words and starts a
+  read whenever fewer than three are held or on their way, so the read enable, the RAM's read
+  pointer and the count of words in the RAM come from flops. The pop moves only the held front
+  fields, the occupancy count and the body select. The wide body of each beat lands in the
+  buffer's three body registers used in turn, with enables from flops.
 * The verdict FIFO feeds a register that holds the head's verdict. The FIFO passes a verdict
   into the empty register in the cycle it is written, so the verdict is known in the first
   cycle in which its first beat can reach the head, as before.

@@ -260,8 +260,11 @@ tests live in ``dv/unit`` and ``dv/common``.
    * - Common blocks (``dv/common``)
      - FIFO, skid buffer, prefetch buffer, RAM wrappers, realigner, arbiters, counters and reset
        synchronizer, as the common blocks document lists. ``fifo_wrap`` runs each FIFO build
-       without clears until both pointers have wrapped twice. The prefetch buffer's tests check
-       every cycle that its read starts from the words held and on their way alone
+       without clears until both pointers have wrapped twice, and two of the RAM builds read
+       through the prefetch buffer, one with a narrow front. The prefetch buffer's tests check
+       every cycle that its read starts from the words held and on their way alone and that the
+       head is the oldest word held, with the whole word in the front and with a 5-bit front,
+       and with clears at random in ``prefetch_clear``
      - written
    * - Error and containment model (``dv/model``)
      - ``test_containment_model.py`` (severity reset, mask, messages, flush answers, local

@@ -4,7 +4,7 @@ module tcl_common_lint
 #(
     localparam int unsigned SpConfigs = 6,
     localparam int unsigned DualConfigs = 9,
-    localparam int unsigned FifoConfigs = 5,
+    localparam int unsigned FifoConfigs = 7,
     localparam int unsigned WideBits = 512,
     localparam int unsigned AddrBits = 12
 ) (
@@ -137,11 +137,14 @@ module tcl_common_lint
     assign dual_rdata_o[index] = WideBits'(rdata);
   end
 
-  // FIFOs: registered, fall-through, depth one, RAM backed on flops and on macros
-  localparam int unsigned FifoDepth[FifoConfigs] = '{4, 5, 1, 64, 1024};
-  localparam int unsigned FifoBits[FifoConfigs] = '{16, 16, 512, 96, 40};
-  localparam bit FifoFallThrough[FifoConfigs] = '{1'b0, 1'b1, 1'b0, 1'b0, 1'b0};
-  localparam bit FifoRam[FifoConfigs] = '{1'b0, 1'b0, 1'b0, 1'b1, 1'b1};
+  // FIFOs: registered, fall-through, depth one, RAM backed on flops and on macros, and RAM
+  // backed behind the prefetch buffer, whole and with a narrow front
+  localparam int unsigned FifoDepth[FifoConfigs] = '{4, 5, 1, 64, 1024, 64, 16};
+  localparam int unsigned FifoBits[FifoConfigs] = '{16, 16, 512, 96, 40, 96, 512};
+  localparam bit FifoFallThrough[FifoConfigs] = '{1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0};
+  localparam bit FifoRam[FifoConfigs] = '{1'b0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1};
+  localparam bit FifoPrefetch[FifoConfigs] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1};
+  localparam int unsigned FifoFrontBits[FifoConfigs] = '{16, 16, 512, 96, 40, 96, 12};
 
   for (genvar index = 0; index < FifoConfigs; index++) begin : gen_fifo
     localparam int unsigned Bits = FifoBits[index];
@@ -154,7 +157,9 @@ module tcl_common_lint
         .T          (logic [Bits-1:0]),
         .Depth      (FifoDepth[index]),
         .FallThrough(FifoFallThrough[index]),
-        .UseRam     (FifoRam[index])
+        .UseRam     (FifoRam[index]),
+        .Prefetch   (FifoPrefetch[index]),
+        .FrontBits  (FifoFrontBits[index])
     ) u_fifo (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),

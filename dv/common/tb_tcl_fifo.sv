@@ -4,6 +4,8 @@ module tb_tcl_fifo #(
     parameter int unsigned Depth = 4,
     parameter int unsigned FallThrough = 0,
     parameter int unsigned UseRam = 0,
+    parameter int unsigned Prefetch = 0,
+    parameter int unsigned FrontBits = Width,
     localparam int unsigned CountBits = $clog2(Depth + 1)
 ) (
     input  logic                 clk_i,
@@ -24,7 +26,9 @@ module tb_tcl_fifo #(
       .T          (logic [Width-1:0]),
       .Depth      (Depth),
       .FallThrough(FallThrough != 0),
-      .UseRam     (UseRam != 0)
+      .UseRam     (UseRam != 0),
+      .Prefetch   (Prefetch != 0),
+      .FrontBits  (FrontBits)
   ) u_dut (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

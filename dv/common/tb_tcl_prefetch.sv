@@ -1,9 +1,11 @@
 // Testbench top of tcl_prefetch_buffer with a plain vector element
 module tb_tcl_prefetch #(
-    parameter int unsigned Width = 24
+    parameter int unsigned Width = 24,
+    parameter int unsigned FrontBits = Width
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
+    input  logic             clear_i,
     input  logic             available_i,
     output logic             fetch_o,
     input  logic [Width-1:0] rdata_i,
@@ -14,10 +16,12 @@ module tb_tcl_prefetch #(
 );
 
   tcl_prefetch_buffer #(
-      .T(logic [Width-1:0])
+      .T        (logic [Width-1:0]),
+      .FrontBits(FrontBits)
   ) u_dut (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
       .available_i(available_i),
       .fetch_o    (fetch_o),
       .rdata_i    (rdata_i),

@@ -1,13 +1,16 @@
-// Synchronous FIFO with valid/ready on both sides. Entries are flops read
-// through a mux, or for large FIFOs a tcl_ram_1r1w followed by the two-entry
-// tcl_read_buffer that keeps pops at one per cycle despite the read latency.
-// With FallThrough a push into an empty flop FIFO is offered at the output in
-// the same cycle. A clear empties the FIFO and drops a push in that cycle.
+// Synchronous FIFO with valid/ready on both sides. Entries are flops read through a mux, or for
+// large FIFOs a tcl_ram_1r1w behind an output buffer that keeps pops at one per cycle despite
+// the read latency. That buffer is the two-entry tcl_read_buffer, or with Prefetch the
+// three-entry tcl_prefetch_buffer, whose reads start from flops alone. With FallThrough a push
+// into an empty flop FIFO is offered at the output in the same cycle. A clear empties the FIFO
+// and drops a push in that cycle.
 module tcl_fifo #(
     parameter type T = logic,
     parameter int unsigned Depth = 4,
     parameter bit FallThrough = 1'b0,
     parameter bit UseRam = $bits(T) * Depth > tcl_common_pkg::FlopRamMaxBits,
+    parameter bit Prefetch = 1'b0,
+    parameter int unsigned FrontBits = $bits(T),
     localparam int unsigned CountBits = $clog2(Depth + 1)
 ) (
     input  logic                 clk_i,
@@ -140,20 +143,38 @@ module tcl_fifo #(
         .rdata_o(ram_rdata)
     );
 
-    tcl_read_buffer #(
-        .T(T)
-    ) u_buffer (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .clear_i    (clear_i),
-        .available_i(stored_q != '0),
-        .fetch_o    (fetch),
-        .rdata_i    (T'(ram_rdata)),
-        .valid_o    (pop_valid_o),
-        .data_o     (pop_data_o),
-        .pop_i      (pop),
-        .buffered_o (buffered)
-    );
+    if (Prefetch) begin : gen_prefetch
+      tcl_prefetch_buffer #(
+          .T        (T),
+          .FrontBits(FrontBits)
+      ) u_buffer (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .clear_i    (clear_i),
+          .available_i(stored_q != '0),
+          .fetch_o    (fetch),
+          .rdata_i    (T'(ram_rdata)),
+          .valid_o    (pop_valid_o),
+          .data_o     (pop_data_o),
+          .pop_i      (pop),
+          .buffered_o (buffered)
+      );
+    end else begin : gen_read_buffer
+      tcl_read_buffer #(
+          .T(T)
+      ) u_buffer (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .clear_i    (clear_i),
+          .available_i(stored_q != '0),
+          .fetch_o    (fetch),
+          .rdata_i    (T'(ram_rdata)),
+          .valid_o    (pop_valid_o),
+          .data_o     (pop_data_o),
+          .pop_i      (pop),
+          .buffered_o (buffered)
+      );
+    end
   end
 
 `ifndef SYNTHESIS

@@ -49,7 +49,6 @@ module tcl_p2p_ingress #(
   } slot_t;
 
   localparam int unsigned CountBits = $clog2(Depth + 1);
-  localparam bit UseRam = $bits(slot_t) * Depth > tcl_common_pkg::FlopRamMaxBits;
 
   logic                   open_q;
   logic                   bad_q;
@@ -58,6 +57,7 @@ module tcl_p2p_ingress #(
   logic                   push_valid;
   logic                   push_ready;
   slot_t                  push_slot;
+  slot_t                  head_slot;
   front_t                 head_front;
   logic                   beat_valid;
   logic                   verdict_push;
@@ -94,132 +94,31 @@ module tcl_p2p_ingress #(
     end
   end
 
-  // Beats
-  if (UseRam) begin : gen_ram
-    localparam int unsigned PtrBits = Depth > 1 ? $clog2(Depth) : 1;
+  // Beats, with sop, eop and head_t in the prefetch buffer's front
+  /* verilator lint_off PINCONNECTEMPTY */
+  tcl_fifo #(
+      .T        (slot_t),
+      .Depth    (Depth),
+      .Prefetch (1'b1),
+      .FrontBits($bits(front_t))
+  ) u_beats (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(push_valid),
+      .push_ready_o(push_ready),
+      .push_data_i (push_slot),
+      .pop_valid_o (beat_valid),
+      .pop_ready_i (pop),
+      .pop_data_o  (head_slot),
+      .count_o     (beat_count),
+      .full_o      (),
+      .empty_o     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-    logic                  push;
-    logic                  fetch;
-    logic                  pending_q;
-    logic  [CountBits-1:0] count_q;
-    logic  [CountBits-1:0] stored_q;
-    logic  [  PtrBits-1:0] write_ptr_q;
-    logic  [  PtrBits-1:0] read_ptr_q;
-    slot_t                 ram_slot;
-    logic  [          1:0] buffered;
-    logic  [          1:0] held;
-    logic  [          1:0] fill_q;
-    logic  [          1:0] take_q;
-    body_t                 body_q      [3];
-
-    assign push = push_valid && push_ready;
-    assign push_ready = count_q != CountBits'(Depth);
-    assign beat_count = count_q;
-
-    // Occupancy and the words still in the RAM
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        count_q     <= '0;
-        stored_q    <= '0;
-        write_ptr_q <= '0;
-        read_ptr_q  <= '0;
-      end else begin
-        count_q  <= count_q + CountBits'(push) - CountBits'(pop);
-        stored_q <= stored_q + CountBits'(push) - CountBits'(fetch);
-        if (push) write_ptr_q <= write_ptr_q == PtrBits'(Depth - 1) ? '0 : write_ptr_q + 1'b1;
-        if (fetch) read_ptr_q <= read_ptr_q == PtrBits'(Depth - 1) ? '0 : read_ptr_q + 1'b1;
-      end
-    end
-
-    // A word is read only in a cycle after it was written, so the two never meet
-    tcl_ram_1r1w #(
-        .Words          (Depth),
-        .Bits           ($bits(slot_t)),
-        .ReadDuringWrite(tcl_common_pkg::RdwUndefined)
-    ) u_ram (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .we_i   (push),
-        .waddr_i(write_ptr_q),
-        .wdata_i(push_slot),
-        .re_i   (fetch),
-        .raddr_i(read_ptr_q),
-        .rdata_o(ram_slot)
-    );
-
-    // Front fields in order
-    tcl_prefetch_buffer #(
-        .T(front_t)
-    ) u_front (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .available_i(stored_q != '0),
-        .fetch_o    (fetch),
-        .rdata_i    (ram_slot.front),
-        .valid_o    (beat_valid),
-        .data_o     (head_front),
-        .pop_i      (pop),
-        .buffered_o (buffered)
-    );
-
-    // Body registers used in turn, loaded as each word arrives
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        pending_q <= 1'b0;
-        fill_q    <= '0;
-        take_q    <= '0;
-      end else begin
-        pending_q <= fetch;
-        if (pending_q) fill_q <= fill_q == 2'd2 ? '0 : fill_q + 1'b1;
-        if (pop) take_q <= take_q == 2'd2 ? '0 : take_q + 1'b1;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (pending_q) body_q[fill_q] <= ram_slot.body;
-    end
-
-    assign body_o = body_q[take_q];
-    assign held   = buffered - 2'(pending_q);
-
-`ifndef SYNTHESIS
-    body_follows_front :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        32'(fill_q) == (32'(take_q) + 32'(held)) % 3);
-
-    body_index_range :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) fill_q != 2'd3 && take_q != 2'd3);
-
-    stored_within_count :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        32'(stored_q) + 32'(buffered) == 32'(count_q));
-`endif
-  end else begin : gen_flops
-    slot_t head_slot;
-
-    /* verilator lint_off PINCONNECTEMPTY */
-    tcl_fifo #(
-        .T    (slot_t),
-        .Depth(Depth)
-    ) u_beats (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .clear_i     (1'b0),
-        .push_valid_i(push_valid),
-        .push_ready_o(push_ready),
-        .push_data_i (push_slot),
-        .pop_valid_o (beat_valid),
-        .pop_ready_i (pop),
-        .pop_data_o  (head_slot),
-        .count_o     (beat_count),
-        .full_o      (),
-        .empty_o     ()
-    );
-    /* verilator lint_on PINCONNECTEMPTY */
-
-    assign head_front = head_slot.front;
-    assign body_o = head_slot.body;
-  end
+  assign head_front = head_slot.front;
+  assign body_o = head_slot.body;
 
   // Verdicts, the head's one in a flop
   /* verilator lint_off PINCONNECTEMPTY */
