@@ -825,3 +825,35 @@ the case below was found.
        commit that waits in the queue for either reason.
      - unit ``held_read_beside_direct_stream`` (released in the cycle its barrier opens),
        assertion ``released_at_once``, ``make formal`` (``reasm_latency``)
+
+Owed counts of the peer read table
+==================================
+
+The router's unit synthesis after its buffer change left the worst path between flops in a peer
+read table. The logic that computes the owed counts was read against the reservation rules of
+the interface specification (Peer reads), and the case below was found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-60
+     - In one cycle an entry's state went through the answer's priority encoder, the hand's
+       check that the answer does not take its entry, the hand's decision and the select of
+       its entry's space into the adder of the owed counts (-36.5 ps at WC in the router's unit
+       run). The answer's share took the same encoder and a 32-to-1 select, behind a take that
+       comes from the completion egress arbiter.
+     - low
+     - The answer's and the hand's shares are registered before the adder, as an ended entry's
+       share already was, so their space reaches the owed counts one cycle later. Only failed
+       reads and a contained requester port give back on these paths, so no rate or order of
+       the interface specification changes.
+     - unit ``requester_contained``, ``peer_read_target_dies``, ``timeout_byte_enables`` and
+       ``table_target_dies`` (the whole reservation back after quarantine and answers),
+       assertion ``owed_in_range``, a gate count of the read table alone (see the timing
+       chapter). Not timed

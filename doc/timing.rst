@@ -834,10 +834,70 @@ them into a flop within 187 ps (see First run of the default build), so by our e
 worst of them keeps about 70 ps there before wires, where the unit run charges the SDC's
 562.8 ps. The worst register-to-register path is inside the read table, from an entry's state
 through the hand's select of that entry and the sum of what ended entries give back into the
-owed counts (-36.5 ps). Registering the hand's share before the adders, as the share of a
-forwarded completion already is, would by our reading take it off. That is not done. ``make synth``
-of the whole build has not been run on the change, so its completion group is judged from the
-unit run alone.
+owed counts (-36.5 ps). It is taken off in the next section. ``make synth`` of the whole build
+has not been run on the change, so its completion group is judged from the unit run alone.
+
+Read table owed counts
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each peer read table keeps owed counts of DWs and completions to give back on
+``peer_cpl_unused``. In every cycle they lose what is sent and gain what an ended entry, an
+answer, the hand and a held grant give back, in one adder of four operands. In the unit run
+above the worst path between flops started at an entry's state and went through the answer's
+priority encoder over the failed entries, the compare of the answer's entry with the hand's
+(``hand_busy``), the hand's decision and its share into that adder. The answer's share took the
+same encoder and a 32-to-1 select of its entry's space, and its take comes from the completion
+egress arbiter and ``peer_cpl_ready``.
+
+The answer's and the hand's shares are now registered before the adder, as an ended entry's
+share already was (DR-60). The entry states, the hand's select, the answer's pick and the
+arbiter end at those registers, and the adder's operands come from flops apart from the held
+grant, which is given back when the head read goes away or needs more. The space of an answered or
+quarantined entry reaches the owed counts one cycle later. Only failed reads and a contained
+requester port give back on these two paths, so no rate or order that the interface
+specification states depends on that cycle. A forwarded completion's share and the held
+grant's are as before.
+
+The change was not timed, because the router's unit synthesis at the default sizes (about
+250,000 cells) was too large for the shared machine at the time. We judged the path from the
+netlist structure instead. The read table alone at the default sizes (4 ports, 32 entries), in
+a wrapper that brings its ports out, went through Yosys to generic gates (``synth -flatten
+-noabc``, then ``abc -g AND,NAND,OR,NOR,XOR,XNOR,ANDNOT,ORNOT,MUX``), once on the RTL of commit
+``88dc718`` and once with the change, and the gates on the longest path between the named
+points were counted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Read table alone, gates on the longest path
+     - Before
+     - After
+   * - Entry states to the owed counts
+     - 61
+     - no path
+   * - Hand pointer, entry fields, ``answer_ready_i`` and ``update_valid_i`` to the owed counts
+     - 44, 46, 41 and 38
+     - no path
+   * - Any flop to the owed counts
+     - 61 (an entry's state)
+     - 42 (the held grant's DWs, through the compare with the head read)
+   * - An owed count to itself
+     - 29
+     - 29
+   * - Any flop to the new share registers
+     - none
+     - 31 (the answer's completions, through its encoder and select)
+   * - Cells and flops
+     - 37,139 and 3,113
+     - 37,301 and 3,151
+
+These are counts of gates from an area mapping, not delays, so they only rank the paths. The
+path that failed by 36.5 ps was 61 gates long, and the longest path left into the owed counts
+is the held grant's at 42 (41 before), to which the router adds the few gates from its
+non-posted FIFO's head to the head read's size. Whether that path meets the clock is known only
+once the router's unit run is repeated, and neither it nor ``make synth`` has been run on the
+change.
 
 Commit into the ready FIFO
 --------------------------

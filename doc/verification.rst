@@ -2727,8 +2727,11 @@ Known issues
        run now gives a worst slack of -276.5 ps and a TNS of -669,330.6 ps (from -1,210,599.5).
        Its 400 worst endpoints are bits of ``peer_np_o``, an output that the ordering queues
        register within 187 ps, every path into a peer buffer has at least 83.9 ps to spare, and
-       the worst path between flops is in the read table's owed counts (-36.5 ps). ``make
-       synth`` of the default build has not been run on either change
+       the worst path between flops was in the read table's owed counts (-36.5 ps). The
+       answer's and the hand's shares into those counts are now registered (DR-60), which by a
+       gate count of the read table alone takes that path off. The unit run has not been
+       repeated on that change, and ``make synth`` of the default build has been run on none of
+       the three changes
    * - Mutants ``m40`` and ``m14``
      - Waived, see Mutants. Both are equivalent faults whose eqy proofs do not finish, and two
        is the limit

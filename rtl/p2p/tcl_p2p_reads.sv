@@ -334,12 +334,19 @@ module tcl_p2p_reads
   end
 
   // Space given back
-  // An ended entry, a held grant and the hand can all give back in one cycle, so the sum is
-  // owed and sent in pieces of at most one reservation's width. What an ended entry leaves is
-  // registered first to keep the egress arbiter out of the adders.
+  // An ended entry, an answer, the hand and a held grant can all give back in one cycle, so the
+  // sum is owed and sent in pieces of at most one reservation's width. The shares of an ended
+  // entry, an answer and the hand are registered first, to keep the egress arbiter, the answer
+  // pick and the hand's entry select out of the adders.
   logic                   update_end_q;
   logic [  CplDwBits-1:0] update_left_dws_q;
   logic [ CplTlpBits-1:0] update_left_tlps_q;
+  logic                   answer_give_q;
+  logic [  CplDwBits-1:0] answer_left_dws_q;
+  logic [ CplTlpBits-1:0] answer_left_tlps_q;
+  logic                   hand_give_q;
+  logic [  CplDwBits-1:0] hand_left_dws_q;
+  logic [ CplTlpBits-1:0] hand_left_tlps_q;
   logic [ OwedDwBits-1:0] owed_dws_q;
   logic [OwedTlpBits-1:0] owed_tlps_q;
   logic [ OwedDwBits-1:0] give_dws;
@@ -355,10 +362,22 @@ module tcl_p2p_reads
       update_end_q <= 1'b0;
       update_left_dws_q <= '0;
       update_left_tlps_q <= '0;
+      answer_give_q <= 1'b0;
+      answer_left_dws_q <= '0;
+      answer_left_tlps_q <= '0;
+      hand_give_q <= 1'b0;
+      hand_left_dws_q <= '0;
+      hand_left_tlps_q <= '0;
     end else begin
       update_end_q <= update_end;
       update_left_dws_q <= update_dws_i;
       update_left_tlps_q <= update_tlps_i;
+      answer_give_q <= answer_take;
+      answer_left_dws_q <= answer_entry.dws;
+      answer_left_tlps_q <= answer_entry.tlps - 1'b1;
+      hand_give_q <= hand_quiet;
+      hand_left_dws_q <= hand_entry.dws;
+      hand_left_tlps_q <= hand_entry.tlps;
     end
   end
 
@@ -369,13 +388,13 @@ module tcl_p2p_reads
       give_dws  = give_dws + OwedDwBits'(update_left_dws_q);
       give_tlps = give_tlps + OwedTlpBits'(update_left_tlps_q);
     end
-    if (answer_take) begin
-      give_dws  = give_dws + OwedDwBits'(answer_entry.dws);
-      give_tlps = give_tlps + OwedTlpBits'(answer_entry.tlps - 1'b1);
+    if (answer_give_q) begin
+      give_dws  = give_dws + OwedDwBits'(answer_left_dws_q);
+      give_tlps = give_tlps + OwedTlpBits'(answer_left_tlps_q);
     end
-    if (hand_quiet) begin
-      give_dws  = give_dws + OwedDwBits'(hand_entry.dws);
-      give_tlps = give_tlps + OwedTlpBits'(hand_entry.tlps);
+    if (hand_give_q) begin
+      give_dws  = give_dws + OwedDwBits'(hand_left_dws_q);
+      give_tlps = give_tlps + OwedTlpBits'(hand_left_tlps_q);
     end
     if (give_held) begin
       give_dws  = give_dws + OwedDwBits'(held_dws_q);
