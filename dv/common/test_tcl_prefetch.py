@@ -77,24 +77,22 @@ async def prefetch_clear(dut):
     assert await drive(dut, 3000, 70, 50, 34, clear_percent=3) > 800
 
 
-def test_tcl_prefetch():
+def build_and_run(name, parameters=None):
     tcl_runner.run(
         __file__,
         toplevel="tb_tcl_prefetch",
-        name="prefetch",
+        name=name,
         file_lists=["rtl/tcl_common.f"],
         sources=[Path(__file__).parent / "tb_tcl_prefetch.sv"],
+        parameters=parameters,
     )
+
+
+def test_tcl_prefetch():
+    build_and_run("prefetch")
 
 
 def test_tcl_prefetch_split():
     """Only the upper 5 bits shift toward the head, and the rest is read from the body
     registers used in turn."""
-    tcl_runner.run(
-        __file__,
-        toplevel="tb_tcl_prefetch",
-        name="prefetch_split",
-        file_lists=["rtl/tcl_common.f"],
-        sources=[Path(__file__).parent / "tb_tcl_prefetch.sv"],
-        parameters={"Width": 24, "FrontBits": 5},
-    )
+    build_and_run("prefetch_split", {"Width": 24, "FrontBits": 5})
