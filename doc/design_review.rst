@@ -843,11 +843,11 @@ the interface specification (Peer reads), and the case below was found.
      - Fix
      - Test or run
    * - DR-60
-     - In one cycle an entry's state went through the answer's priority encoder, the hand's
-       check that the answer does not take its entry, the hand's decision and the select of
-       its entry's space into the adder of the owed counts (-36.5 ps at WC in the router's unit
-       run). The answer's share took the same encoder and a 32-to-1 select, behind a take that
-       comes from the completion egress arbiter.
+     - The worst path between flops in the router's unit run ran from an entry's state into
+       the owed counts (-36.5 ps at WC). By our reading it passed the answer's priority encoder,
+       the hand's check that the answer does not take its entry and the hand's decision into
+       the adder in one cycle. The answer's share took the same encoder and a 32-to-1 select,
+       behind a take that comes from the completion egress arbiter.
      - low
      - The answer's and the hand's shares are registered before the adder, as an ended entry's
        share already was, so their space reaches the owed counts one cycle later. Only failed

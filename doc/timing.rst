@@ -843,18 +843,19 @@ Read table owed counts
 Each peer read table keeps owed counts of DWs and completions to give back on
 ``peer_cpl_unused``. In every cycle they lose what is sent and gain what an ended entry, an
 answer, the hand and a held grant give back, in one adder of four operands. In the unit run
-above the worst path between flops started at an entry's state and went through the answer's
-priority encoder over the failed entries, the compare of the answer's entry with the hand's
-(``hand_busy``), the hand's decision and its share into that adder. The answer's share took the
+above the worst path between flops ran from an entry's state into the owed DW count. By our
+reading of the logic and of the gate netlist below, it passes the answer's priority encoder
+over the failed entries, the compare of the answer's entry with the hand's (``hand_busy``) and
+the hand's decision, and then the hand's share enters the adder. The answer's share takes the
 same encoder and a 32-to-1 select of its entry's space, and its take comes from the completion
 egress arbiter and ``peer_cpl_ready``.
 
 The answer's and the hand's shares are now registered before the adder, as an ended entry's
 share already was (DR-60). The entry states, the hand's select, the answer's pick and the
 arbiter end at those registers, and the adder's operands come from flops apart from the held
-grant, which is given back when the head read goes away or needs more. The space of an answered or
-quarantined entry reaches the owed counts one cycle later. Only failed reads and a contained
-requester port give back on these two paths, so no rate or order that the interface
+grant, which is given back when the head read goes away or needs more. The space of an
+answered or quarantined entry reaches the owed counts one cycle later. Only failed reads and a
+contained requester port give back on these two paths, so no rate or order that the interface
 specification states depends on that cycle. A forwarded completion's share and the held
 grant's are as before.
 
