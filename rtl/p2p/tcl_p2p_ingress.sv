@@ -5,10 +5,10 @@
 // a verdict when its last beat enters, and it is bad if its source was contained at any of its
 // beats or its source marks its last beat bad. When containment cuts a TLP, a filler beat ends it
 // at once, and beats that arrive without an open TLP are the tail of a cut TLP and are dropped.
-// Beats sit in a RAM. Sop, eop and the narrow fields that the router decides on (head_t) leave
-// it through a three-entry prefetch buffer whose read start comes from flops, and the wide body
-// lands in three registers used in turn, so the pop reaches neither the RAM nor a wide register.
-// The head's verdict is held in a flop.
+// Beats sit in a tcl_fifo with RAM storage and a prefetch buffer, whose read start comes from
+// flops. Only sop, eop and the narrow fields that the router decides on (head_t) shift through
+// its front, and the wide body lands in three registers used in turn, so the pop reaches neither
+// the RAM nor a wide register. The head's verdict is held in a flop.
 
 module tcl_p2p_ingress #(
     parameter type head_t = logic,
