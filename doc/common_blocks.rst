@@ -123,7 +123,7 @@ Only the upper ``FrontBits`` of each word shift toward the head. The rest of the
 body) is written, as it arrives, into the next of three body registers in turn, and
 ``data_o`` takes its body from the register that a take pointer selects, which a pop
 advances. The write enables of the body registers therefore come from flops, and a pop reaches
-only the front registers and two small pointers. The head's front comes straight from a
+only the front registers, the count of words held and the take pointer. The head's front comes straight from a
 register, while its body passes a 3-to-1 select. In the peer router's buffers the front is sop,
 eop and the fields the router decides on (a write's target port, or a completion's header and
 payload size), and the body is the rest of the beat. For example a posted beat of a 512-bit
