@@ -938,3 +938,35 @@ relaxed completion and which configuration answers wait). One finding is a fault
      - unit ``cfg_write_ahead_of_head_read`` (expected to fail), and for the findings on the
        text ``cfg_write_beside_read_chain``, ``release_after_short_hold``,
        ``release_meets_own_promotion`` and ``reused_tag_relaxed_completion``
+
+Owed counts of the peer read table
+==================================
+
+The router's unit synthesis after its buffer change left the worst path between flops in a peer
+read table. The logic that computes the owed counts was read against the reservation rules of
+the interface specification (Peer reads), and the case below was found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-63
+     - The worst path between flops in the router's unit run ran from an entry's state into
+       the owed counts (-36.5 ps at WC). By our reading it passed the answer's priority encoder,
+       the hand's check that the answer does not take its entry and the hand's decision into
+       the adder in one cycle. The answer's share took the same encoder and a 32-to-1 select,
+       behind a take that comes from the completion egress arbiter.
+     - low
+     - The answer's and the hand's shares are registered before the adder, as an ended entry's
+       share already was, so their space reaches the owed counts one cycle later. Only failed
+       reads and a contained requester port give back on these paths, so no rate or order of
+       the interface specification changes.
+     - unit ``requester_contained``, ``peer_read_target_dies``, ``timeout_byte_enables`` and
+       ``table_target_dies`` (the whole reservation back after quarantine and answers),
+       assertion ``owed_in_range``, a gate count of the read table alone (see the timing
+       chapter). Not timed

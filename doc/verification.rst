@@ -266,8 +266,11 @@ tests live in ``dv/unit`` and ``dv/common``.
    * - Common blocks (``dv/common``)
      - FIFO, skid buffer, prefetch buffer, RAM wrappers, realigner, arbiters, counters and reset
        synchronizer, as the common blocks document lists. ``fifo_wrap`` runs each FIFO build
-       without clears until both pointers have wrapped twice. The prefetch buffer's tests check
-       every cycle that its read starts from the words held and on their way alone
+       without clears until both pointers have wrapped twice, and two of the RAM builds read
+       through the prefetch buffer, one with a narrow front. The prefetch buffer's tests check
+       every cycle that its read starts from the words held and on their way alone and that the
+       head is the oldest word held, with the whole word in the front and with a 5-bit front,
+       and with clears at random in ``prefetch_clear``
      - written
    * - Error and containment model (``dv/model``)
      - ``test_containment_model.py`` (severity reset, mask, messages, flush answers, local
@@ -1105,11 +1108,13 @@ bytes at MPS 128, 256 and 512, which have no stated target, kept their streams 1
 both builds too.
 
 The requirements give no peer-to-peer figure, so ``make target-peer-throughput`` prints what
-the design gives beside the specification's own figure. It measured peer writes at 100.0% of
-the data path at the egress port, and peer reads at 3.74, 3.77 and 3.79 bytes per cycle for
-reads of 512, 256 and 128 bytes, against about 3.67 for each from the 8, 16 and 32 reads that
-the 8 KiB reservation holds, each for the target latency and about 50 cycles. With 8 entries
-the test had measured 3.77 and 0.95 bytes per cycle for reads of 512 and 128 bytes.
+the design gives beside the specification's own figure. On commit ``97a54dd`` it measured
+peer writes at 100.0% of the data path at the egress port, and peer reads at 3.74, 3.76 and
+3.78 bytes per cycle for reads of 512, 256 and 128 bytes, against about 3.67 for each from the
+8, 16 and 32 reads that the 8 KiB reservation holds, each for the target latency and about 50
+cycles. Commit ``88dc718`` gives the same figures. Before the router's buffer changes, with the
+32-entry tables, it had measured 3.74, 3.77 and 3.79, and with 8 entries 3.77 and 0.95 bytes
+per cycle for reads of 512 and 128 bytes.
 
 On host memory of two slaves, ``make target-dma-throughput`` measured device writes of MPS
 bytes at 100.0% of the W cycles at MPS 128, 256 and 512 with a B round trip of 533 cycles, and
@@ -2777,8 +2782,11 @@ Known issues
        run now gives a worst slack of -276.5 ps and a TNS of -669,330.6 ps (from -1,210,599.5).
        Its 400 worst endpoints are bits of ``peer_np_o``, an output that the ordering queues
        register within 187 ps, every path into a peer buffer has at least 83.9 ps to spare, and
-       the worst path between flops is in the read table's owed counts (-36.5 ps). ``make
-       synth`` of the default build has not been run on either change
+       the worst path between flops was in the read table's owed counts (-36.5 ps). The
+       answer's and the hand's shares into those counts are now registered (DR-63), which by a
+       gate count of the read table alone takes that path off. The unit run has not been
+       repeated on that change, and ``make synth`` of the default build has been run on none of
+       the three changes
    * - Mutants ``m40`` and ``m14``
      - Waived, see Mutants. Both are equivalent faults whose eqy proofs do not finish, and two
        is the limit

@@ -111,6 +111,7 @@ async def fifo_wrap(dut):
     pushes, pops = await drive(dut, 2 * depth + 200, 95, 95, 0, 14)
     assert pops >= 2 * depth, f"{pops} pops, two wraps need {2 * depth}"
 
+
 CONFIGS = {
     "flop_d4": dict(Width=16, Depth=4, FallThrough=0, UseRam=0),
     "flop_d1": dict(Width=8, Depth=1, FallThrough=0, UseRam=0),
@@ -119,6 +120,9 @@ CONFIGS = {
     "ram_d64": dict(Width=96, Depth=64, FallThrough=0, UseRam=1),
     "ram_d3": dict(Width=20, Depth=3, FallThrough=0, UseRam=1),
     "ram_d1024_macro": dict(Width=40, Depth=1024, FallThrough=0, UseRam=1),
+    "ram_d16_prefetch_split": dict(Width=96, Depth=16, FallThrough=0, UseRam=1, Prefetch=1,
+                                   FrontBits=12),
+    "ram_d3_prefetch": dict(Width=20, Depth=3, FallThrough=0, UseRam=1, Prefetch=1),
 }
 
 
