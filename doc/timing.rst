@@ -100,10 +100,12 @@ OpenSTA on the mapped netlist, before placement and its timing repair.
 Results
 -------
 
-The default build has been synthesized three times with ``make synth`` and the area script, on
-a machine shared with simulations and layouts (load average 12 to 30, 8 cores). The latest run
-is from commit ``759eed9`` of ``main``. The two before it, from ``da829cd`` and ``56b3b29``, are
-kept in the table because the fixes in the sections below were measured against them. A run
+The default build has been synthesized four times with ``make synth`` and the area script, on
+a machine shared with simulations and layouts (load average 8 to 30, 8 cores). The latest run
+is from commit ``88dc718`` of ``main``, which has the router's posted drop and buffer reads, the
+port's event vectors and the reassembly engine's early stamp pick. The runs before it, from
+``da829cd``, ``56b3b29`` and ``759eed9``, are kept in the table because the fixes in the sections
+below were measured against them. A run
 from ``da829cd`` with the speed script finished Yosys after 2 hours 11 minutes (of which about
 55 minutes on the host front end alone) with 1,779,495 cells, but the kernel stopped its timing
 report for lack of memory, so there is no slack from the speed script to compare. The min build
@@ -113,19 +115,22 @@ gate``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 18 18 18 18
+   :widths: 24 15 15 15 15 16
 
    * - Result
+     - Default build, ``88dc718`` (``make synth``)
      - Default build, ``759eed9`` (``make synth``)
      - Default build, ``56b3b29`` (``make synth``)
      - Default build, ``da829cd`` (``make synth``)
      - Min build, ``759eed9`` (``make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32 TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4``)
    * - Standard cells
+     - 1,925,337
      - 1,904,526
      - 1,800,015
      - 1,700,912
      - 353,193
    * - Flops
+     - 323,742
      - 318,362
      - 294,725
      - not counted by that run's report
@@ -134,35 +139,51 @@ gate``.
      - 692
      - 692
      - 692
+     - 692
      - 131
    * - Worst setup slack at WC
+     - -610.3 ps
      - -720.9 ps
      - -732.2 ps
      - -1098.9 ps
      - +252.9 ps
    * - WNS and TNS at WC
+     - -610.3 and -51,131.6 ps
      - -720.9 and -100,933 ps
      - -732.2 and -1,162,594 ps
      - -1098.9 and -4,574,083 ps
      - 0 and 0
    * - Endpoints below 0 and below 188 ps
+     - 156 of the 400 reported, the rest not counted
      - not counted
      - not counted
      - 17,930 and 26,920
      - 0 and 0
    * - Yosys run time (canonicalize and synthesis)
+     - 43 s and 1 h 16 min
      - 48 s and 1 h 4 min
      - 4 min and 36 min
      - 22 s and 1 h 9 min
      - 9 s and 29 min 6 s, of which 7 min 39 s in ABC
    * - Peak memory of Yosys
+     - 4.9 GB
      - 4.7 GB
      - 4.7 GB
      - 2.2 GB
      - 1.0 GB
 
-The default build still misses 533 MHz before placement, but the TNS of the latest run is a
-tenth of the run before it. The flops grew by 23,637 with the input slices of the ordering
+On ``88dc718`` only two groups of paths still miss. The 400 worst endpoints hold 104 in the
+barrier queue's write pointer and its macro's write mask (worst -610.3 ps, every port) and 52
+in the peer read tables' owed counts (worst -99.5 ps, from a completion source's route register
+``cpl_route_q`` through the table lookup of that source). Every group of the earlier runs from
+the router's completion sources into another source, from the containment flag into the posted
+sources and from the read-modify-write stage into the ready FIFO has gone, and the TNS halved.
+The owed counts were changed after ``88dc718`` (see Read table owed counts), and the whole
+build has not been timed on that change. The paragraphs and table below describe the run on
+``759eed9``.
+
+The default build still misses 533 MHz before placement, but the TNS of the ``759eed9`` run is
+a tenth of the run before it. The flops grew by 23,637 with the input slices of the ordering
 queues and the registered event pulses. The 400 worst endpoints of the latest run fall into the
 groups below, by the kept modules of their start and end points, worst first. Each group has an
 endpoint in every port, or in every source of the router.
@@ -210,9 +231,7 @@ the router's non-posted sources. The containment flag still reached the router's
 sources at -311.5 ps in this run, and the change after it (see Router posted drop below) was
 timed as a unit only.
 
-The named paths of the latest run are in the table of the next section. The RTL after
-``759eed9`` changes the router's posted drop (see Router posted drop) and the port's event
-vectors, and it has not been synthesized as a whole.
+The named paths of the ``759eed9`` and ``88dc718`` runs are in the table of the next section.
 
 RAM macros
 ----------
@@ -418,44 +437,53 @@ group below on the current RTL, as ``tcl_path`` lines in ``tcl_paths_synth.log``
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 20 25 25
+   :widths: 28 18 18 18 18
 
    * - Path
      - Group
      - Min build (``759eed9``)
      - Default build (``759eed9``)
+     - Default build (``88dc718``)
    * - APB decode into the counter clears (from ``apb_*`` to ``tcl_regs`` ``counter_q``)
      - ``apb_to_counters``
      - +457.5
      - +308.1
+     - +282.9
    * - Any path into the counters
      - ``counter_clears``
      - +457.5
      - +308.1
+     - +282.9
    * - Reassembly ready-FIFO pick (from ``tcl_reasm_order``)
      - ``ready_fifo_pick``
      - +659.2
      - +372.9
+     - +355.7
    * - ``s_axi_rready`` into the per-ID counts of ``tcl_id_target``
      - ``rready_to_id_counts``
      - +873.8
      - +773.6
+     - +749.3
    * - Any path into the per-ID counts
      - ``id_count_tables``
      - +837.2
      - +393.9
+     - +400.6
    * - ``rx_ready_o``
      - ``rx_ready``
      - +1060.1
      - +1048.1
+     - +1028.8
    * - Barrier compare at a queue head (from the ordering queues' FIFO heads)
      - ``queue_head_barrier``
      - +698.4
      - +438.6
+     - +473.5
    * - Peer decode (from the receive parser through the peer router)
      - ``peer_decode``
      - +737.2
      - +468.5
+     - +424.1
 
 Each group gives the worst path among all paths that match it, so the path named in the first
 column has at least that slack. In the min build the worst path from the queue heads runs from
@@ -468,8 +496,9 @@ The APB address still reaches the counters, through the port's register decode a
 counters. The worst path into the per-ID counts starts at the read output of the reassembly
 sequencer. The worst path of the whole min build (+252.9 ps) runs inside the peer read table,
 from an entry's state into its owed counts. In the default build every named group has at
-least 308 ps to spare, and the worst path into the counters, which started at a port's
-containment state on ``56b3b29`` (-449.4 ps), now starts at the APB address.
+least 282 ps to spare on ``88dc718`` (308 ps on ``759eed9``), and the worst path into the
+counters, which started at a port's containment state on ``56b3b29`` (-449.4 ps), now starts
+at the APB address.
 
 The per-ID chains now pick at the pop and read the successor and ID RAMs at the tag that the
 ready FIFO will show next, so the FIFO's next output is also a RAM read address. We ran ``make
@@ -977,7 +1006,9 @@ fails in the unit run only because of the input delay, and in the whole build th
 from a flop of the inbound engine. The worst path of the unit, and of the whole build at -720.9
 ps, is the barrier queue's ``write_ptr_q[0]``, which drives 26 write-mask pins of its
 register-file macro from an x1 flop through one unbuffered net. Placement buffers it, so the
-queue was not restructured. ``make synth`` of the whole build has not been run on this RTL.
+queue was not restructured. ``make synth`` of the whole build on this RTL (``88dc718``) gives
+the same group at -610.3 ps and no path from the read-modify-write stage among its 400 worst
+endpoints.
 
 The release from the barrier queue later got an input of its own at the per-ID order (DR-60),
 so the ready FIFO takes a third push. Its valid comes from the queue's output register, the
@@ -1035,7 +1066,7 @@ pins of a register-file macro. The unit grew from 45,421 to 56,192 cells and fro
 flops, most of it the four flop banks with their write decode and read muxes, and it has two
 macros fewer (34). The worst path of the unit is still the barrier queue's write pointer through
 the same unbuffered net of 26 write-mask pins, now into the pointer's own next state, and
-placement buffers it. ``make synth`` of the whole build has not been run on this RTL either.
+placement buffers it. ``make synth`` of the whole build has not been run on this RTL.
 
 Paths found on the earlier RTL
 ------------------------------

@@ -2622,19 +2622,17 @@ Known issues
      - A bounded check of depth 9 at 4 tags, not a full proof, and no push of a reused tag lies
        within it (one run at depth 12 outside ``make formal`` passed), see Formal
    * - 533 MHz on the default build (``make synth``)
-     - Missed before placement. The latest run of the default build synthesizes to 1,904,526
-       cells, 318,362 flops and 692 macros with a worst setup slack of -720.9 ps and a TNS of
-       -100,933 ps at WC (commit ``759eed9``, area script), after -732.2 ps on ``56b3b29`` and
-       -1098.9 ps on ``da829cd``. The worst group is the unbuffered write-mask net of the
-       reassembly engine's barrier queue, which placement buffers, and the logic paths that
-       remain run from a router completion source's head into another source's pop (-490.3 ps)
-       and from the reassembly engine's read-modify-write stage into its ready FIFO (-165.2 ps),
-       see the timing chapter. The router's posted drop (DR-57), its buffer reads, the port's
-       event vectors and the reassembly engine's commit path changed after that run, and these
-       fixes were timed as units only (the commit path from -101.0 to +717.6 ps into the ready
-       FIFO in the engine's own synthesis, +863.0 ps after DR-60 on ``703ac1b``, and the
-       router's worst path from -499.0 to -276.5 ps in its own). The min build meets 1876 ps with
-       252.9 ps to spare before placement (``make synth``, commit ``759eed9``, area script)
+     - Missed before placement. The latest run of the default build synthesizes to 1,925,337
+       cells, 323,742 flops and 692 macros with a worst setup slack of -610.3 ps and a TNS of
+       -51,131.6 ps at WC (commit ``88dc718``, area script), after -720.9 ps on ``759eed9``,
+       -732.2 ps on ``56b3b29`` and -1098.9 ps on ``da829cd``. The worst group is the
+       unbuffered write-mask net of the reassembly engine's barrier queue, which placement
+       buffers, and the only logic paths that miss run into the peer read tables' owed counts
+       (-99.5 ps), see the timing chapter. The owed counts (DR-63), the barrier release and
+       ready FIFO (DR-60), the write engine's AW ready (DR-61) and the peer ingress buffers
+       changed after that run and were timed as units only or not at all. The min build meets
+       1876 ps with 252.9 ps to spare before placement (``make synth``, commit ``759eed9``,
+       area script)
    * - Flop stores of whole beats
      - After generic synthesis (``make synth-size``) one default port holds 53,864 flops and
        the shared units 43,511, mostly 512-bit beats in skid buffers, FIFO read buffers, FIFOs

@@ -84,14 +84,15 @@ Measured on the default build by the make targets named in the table. The R figu
 
 Synthesis through the OpenROAD flow on ASAP7 at 533 MHz, before placement. The default build
 misses the clock, and the paths that fail are listed in the timing chapter of the
-specification. The worst group is an unbuffered net that placement buffers, and the logic
-paths that remain run through the peer router's completion sources and the reassembly engine's
-ready FIFO. The router's posted drop and buffer reads, the port's event vectors and the
-reassembly engine's commit into its ready FIFO changed after `759eed9`. These changes have been
-timed as units only, and the whole build has not been synthesized again.
+specification. On `88dc718` the worst group is an unbuffered net of the reassembly engine's
+barrier queue that placement buffers, and the only logic paths that miss run into the peer read
+tables' owed counts (-99.5 ps). The owed counts, the reassembly engine's barrier release and
+ready FIFO, the write engine's AW ready and the peer ingress buffers changed after `88dc718`,
+and the whole build has not been timed on those changes.
 
 | Build | Commit, ABC script | Standard cells | Macros | Worst setup slack (WC) | TNS (WC) | Yosys time | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
+| Default, four ports | `88dc718`, area | 1,925,337 | 692 | -610.3 ps | -51,132 ps | 1 h 16 min | `make synth` |
 | Default, four ports | `759eed9`, area | 1,904,526 | 692 | -720.9 ps | -100,933 ps | 1 h 5 min | `make synth` |
 | Default, four ports | `56b3b29`, area | 1,800,015 | 692 | -732.2 ps | -1,162,594 ps | 40 min | `make synth` |
 | Default, four ports | `da829cd`, area | 1,700,912 | 692 | -1098.9 ps | -4,574,083 ps | 1 h 10 min | `make synth` |
