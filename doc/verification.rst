@@ -675,7 +675,7 @@ The tests below cover device requests, messages, containment and error records.
    * - ``dma_throughput_write_round_trip``
      - DR-26, device writes of MPS bytes at MPS 128, 256 and 512 to one slave whose B comes 533
        cycles after the last W beat fill the link (``make target-dma-throughput``)
-     - written, passing (100.0% at each MPS, up to 270 writes waiting for B)
+     - written, passing (100.0% at each MPS, up to 269 writes waiting for B)
    * - ``dma_ordered_write_poll``
      - DR-21 on host memory that sends one ID's writes to two slaves at once, the data slave
        2,000 cycles slow. A reader polls a flag written after 512 bytes of data in the next
@@ -1066,7 +1066,8 @@ that read's R until 200 cycles after the trigger, so the release also waits for 
 master. The fatal error that the block finds itself is a completion with the reserved status 3
 for a read that has taken its first completion, with ``MALFORMED_TLP`` set to fatal. The credit
 stall needs a port whose device returns no NP credits, so that run contains one port, which
-carries no 4 KB reads, and its loaded reads never leave. ``make target-containment`` measured:
+carries no 4 KB reads, and its loaded reads never leave. ``make target-containment`` measured
+on commit ``f05f029``:
 
 .. list-table::
    :header-rows: 1
@@ -1082,8 +1083,8 @@ carries no 4 KB reads, and its loaded reads never leave. ``make target-containme
      - 1123
    * - Malformed completion
      - ``contain_answer_time_fatal_error_all_ports``
-     - 562 (550 and 12)
-     - 1131
+     - 537 (525 and 12)
+     - 987
    * - ERR_FATAL
      - ``contain_answer_time_err_fatal_all_ports``
      - 531 (519 and 12)
