@@ -9,7 +9,8 @@ collide, and both are checked exhaustively by rumur. The message model
 device. The pipeline model (``dv/murphi/tcl_reassembly.m``) follows the reassembly engine cycle
 by cycle, with all of its tables. Whatever a model found, and whatever we had to decide to write
 it, is listed under Findings as a rule for the RTL together with the directed test that covers
-it.
+it. The last section describes how the transaction-level reference model in ``dv/model``
+follows the order in which host reads reach a port.
 
 Running the models
 ==================
@@ -445,3 +446,75 @@ the same way. Faults M10, M11 and R10 stop every transition and are reported as 
 before the liveness pass would report them. R1, R6 and R7 show up as reads of undefined values,
 because the models undefine every field that is not in use, so a stale entry cannot be read
 without an error.
+
+Read order in the transaction model
+===================================
+
+The reference model checks every MRd and CfgRd that a port sends against the order in which
+the interface specification lets reads reach the port (sections Address decode and Read
+pieces). Reads of one ID reach a port in AR order, where IDs that share their low eight bits
+count as one ID, and reads that were never held reach it in AR order too. A read that the
+per-ID target rule holds joins the port's list only after the RLAST that ends its hold, once
+the read queue's rotation has come round to its ID. The specification gives the rotation (one
+held ID per cycle, at most 32 IDs) but not the cycles of the decode and list stages, so the
+model gives each held read a window instead of a cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Read
+     - When it reaches the port, as the model sees it
+   * - Never held
+     - At its AR, behind every read of another ID that was never held and was accepted earlier
+   * - Held
+     - Between 4 cycles before the RLAST that ends its hold and 32·(k+1) + 8 cycles after it,
+       where k counts the reads of its ID released ahead of it by the same RLAST
+   * - Accepted while 32 reads may wait in the read queue
+     - From its AR, or 4 cycles before the end of its hold, with no end. The block holds such
+       an AR in front of the queue until an entry frees, which is listed among the known
+       issues of the verification document. The model counts a read as waiting until its first
+       MRd leaves or its local answer starts
+
+Read A must reach the port ahead of read B when both are of one ID and A was accepted first,
+when neither was held and A was accepted first, or when A's window ends before B's begins. A
+piece may leave only when no unsent piece of a read that must reach the port ahead of it is
+left, and the pieces of one burst leave in the order of the cut. Inside overlapping windows
+the order is free. A TLP that leaves ahead of a piece that must go first is reported, and so
+is one that matches only a read still held. Pieces that containment may have dropped bind no
+order.
+
+The read queue also decides which posted writes a read must follow. A held read can be queued
+for the link only after its hold has ended, so the ordering table check and the lower bound of
+its timeout window count from the end of the hold, not from its AR. A posted write whose B
+came before that cycle must have sent all its TLPs before the read's MRd.
+
+Identical requests
+------------------
+
+A request TLP carries no AXI ID, so two reads of different IDs that ask for the same bytes
+send identical MRds. When a TLP matches pieces of two IDs that may both leave next, the model
+gives it to the piece whose read most likely reached the port first (the earlier AR or hold
+end) and marks both pieces as twins. The ordering check of such a TLP uses the earlier of the
+two arrivals. Twins can later trade their TLPs, with the tags, completions and deadlines that
+go with them, as long as the trade keeps every order rule above. A trade is made in three
+cases:
+
+* A later TLP matches a piece that only an unsent twin holds back, for example the second
+  piece of a read whose identical first piece the model gave the TLP of the other twin.
+* The first R beat of a twin is explained only by the other twin's TLP, because only that
+  one's completions have arrived or because their data differ.
+* The block hands out again a tag that a twin still holds in the model, and the R beats of
+  an answered twin fitted either TLP. That tag was then the answered twin's.
+
+For example, ID 8 is held at port 1 until its port 0 read returns RLAST in cycle 100, and ID 7
+asks port 1 for the same 64 bytes in cycle 102. The two MRds are identical and their order is
+free. The model gives the first (tag 1) to ID 8. If the completion of tag 2 arrives first and
+R returns its data for ID 8, the twins trade, so ID 8 owns tag 2 and ID 7 tag 1.
+
+``dv/model/test_read_order_model.py`` drives the model alone through these cases: reads of two
+IDs in and out of AR order, a piece of a younger read between the pieces of an older one,
+identical MRds at a hold's end in both orders and with a second piece, identical MRds well
+before a hold's end, identical data with the freed tag handed out again, and a posted write
+that a held read must follow because its B came before the hold ended.
+

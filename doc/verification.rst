@@ -113,18 +113,21 @@ the model holds them until that beat is known and then compares. The specificati
 examples are checked against this cut in ``dv/model/test_write_model.py``, which also plants
 faults (TLPs swapped, split, merged across MPS, a wrong byte) and expects each to be reported.
 
-Host read requests are checked TLP by TLP as well. Each MRd or CfgRd must be the next piece of
-one ID on its port, so reads of one ID keep AR order, and a read that the per-ID target rule
-holds has no piece on offer until the RLAST that ends its hold. A request TLP carries no AXI ID,
-so reads of two IDs that ask for the same bytes send identical MRds. The model then gives the
-TLP to the read that reached the port first, at its AR or at the end of its hold, and
-``posted_mixed_reads`` logs how often that happened. The model does not check that reads of
-different IDs that were never held reach a port in AR order.
+Host read requests are checked TLP by TLP as well. Each MRd or CfgRd must be a piece that the
+read queue's order allows next on its port. Reads of one ID keep AR order, reads of different
+IDs that were never held keep AR order too, and a read that the per-ID target rule holds joins
+them inside a window after the RLAST that ends its hold (see the models document, section Read
+order in the transaction model). A request TLP carries no AXI ID, so reads of two IDs that ask
+for the same bytes send identical MRds. Where the order of two such reads is free, the model
+pairs the TLPs with them provisionally and swaps the pairing when a later TLP, an R beat or the
+reuse of a tag shows the other one. ``posted_mixed_reads`` logs how often identical MRds met.
+Outside containment, an R beat of a piece whose request never left its port is reported.
 
 B must come after the last W beat of its burst, and after the completion for a configuration
 write, in AW order for each ID, and the memory-write B responses of one port in AW order. The ordering table is checked on every transmitted TLP: a
 non-posted request must not leave while a posted write whose B was seen before the request
-entered the block (its AR, or the W beat of a configuration write) still has bytes to send.
+entered the block (its AR, the end of its hold for a read that the per-ID target rule held, or
+the W beat of a configuration write) still has bytes to send.
 A completion is held to the same rule from the arrival of the device request it answers,
 unless RO is set, or IDO is set and the IDs differ. Posted writes of one port must leave in
 AW order.
@@ -278,7 +281,10 @@ tests live in ``dv/unit`` and ``dv/common``.
    * - Read request order of the model (``dv/model``)
      - ``test_read_order_model.py`` (a read of another ID passing a held read with an identical
        MRd, a held read sent before its hold ends, reads of one ID out of AR order, identical
-       MRds given to the read that reached the port first), in Python without a simulator
+       MRds given to the read that reached the port first, reads of two IDs that were never
+       held in and out of AR order, identical MRds at a hold's end in both orders, with a
+       second piece, with identical data and a reused tag, and well before the hold's end, and
+       a posted write that a held read must follow), in Python without a simulator
      - written, passing
 
 The router's testbench plays the receive parsers of four ports, a device below each port that
@@ -2703,10 +2709,22 @@ Known issues
        IDO with another requester ID, where PCIe would let it pass. This is stricter than needed
        and costs latency, but it never reorders wrongly
    * - Read requests in the reference model
-     - The model does not check that reads of different IDs that were never held reach a port in
-       AR order, and the ordering table times a held read from its AR rather than from the end of
-       its hold. Where two reads of different IDs send identical MRds within a few cycles of a
-       hold's end, the model can pair them wrongly and report a failure that is not real
+     - The model knows when a held read reaches its port only to within a window after the
+       RLAST that ends its hold, because the specification gives no cycle count for the decode
+       and list stages (see the models document, section Read order in the transaction
+       model). Inside the window the order of the held read and reads of other IDs is not
+       checked. The window of a read accepted while 32 reads may wait in the read queue has no
+       end, because of the next row, and the model counts a read as waiting until its first MRd
+       leaves, so this covers more reads than the block holds back. An MRd identical to one of
+       another ID in a free order is checked against posted writes from the earlier arrival of
+       the two. Pieces that containment may have dropped bind no order, and the wait of a read
+       whose ID already has 2·tags − 1 reads outstanding is not modelled
+   * - Reads accepted with a full read queue
+     - The block takes an AR while 32 reads wait in the read queue and holds it in front of the
+       queue until an entry frees. A read of another ID released from the held set in that
+       time reaches the port first and sends its MRd first, although the interface
+       specification (section Address decode) has the released read reach the port after every
+       read accepted before its release, and AR stall while 32 reads wait
    * - Timing of the peer decode
      - The router's window decode result reaches the inbound engine's inputs through logic in
        the receive parser. In the min build every path from the receive parser through the

@@ -46,7 +46,7 @@ class Scoreboard:
         if tlp.is_nonposted():
             self.requests += 1
             piece = self.model.on_request(port, tlp, cycle)
-            self.model.ordering.on_tx(port, tlp, cycle, piece.ar.cycle if piece else None)
+            self.model.ordering.on_tx(port, tlp, cycle, piece.entered if piece else None)
         elif self.model.containment.on_tx_other(port, tlp, cycle):
             return
         else:

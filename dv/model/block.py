@@ -8,13 +8,12 @@ from .containment import ContainmentModel
 from .frontend import decode
 from .outbound import Piece, cut, ranges_cover_burst
 from .peer import PeerRouter
+from .read_order import ID_LOW_BITS, READ_QUEUE_ENTRIES, RequestOrder
 from .reassembly import begin, check_completion, expected_beat
 from .registers import RegisterModel
 from .tracker import TagTracker
 from .ordering import OrderingChecker
 from .writes import HostWrites
-
-ID_LOW_BITS = 8
 
 # The sequencer frees a cell when it reads it, a few beats before the beat reaches R.
 ADMISSION_SLACK_CELLS = 8
@@ -31,11 +30,14 @@ class PortModel:
         self.counters = defaultdict(int)
         self.open = []
         self.peak_cells = 0
+        self.order = RequestOrder(self, build.axi_id_bits)
+        self.tracker.reuse_hook = self.order.explain_reuse
 
     def reset(self):
         self.expected.clear()
         self.tracker.reset()
         self.open.clear()
+        self.order.reset()
 
     def held_cells(self):
         """Cells still to be streamed by the pieces issued and not yet answered. A cell is
@@ -65,6 +67,7 @@ class TclModel:
         self.bursts_done = 0
         self.streaming = None
         self.last_answered = {}
+        self.local_waiting = []
         self.r_beats = 0
         self.events = []
         self.pieces = []
@@ -80,6 +83,7 @@ class TclModel:
     def reset(self):
         self.by_id.clear()
         self.open_bursts.clear()
+        self.local_waiting.clear()
         self.streaming = None
         self.last_answered.clear()
         for port in self.port_models:
@@ -100,12 +104,14 @@ class TclModel:
         self.ar_count += 1
         ar.serial = self.ar_count
         target = decode(ar, self.build, self.block, self.ports)
+        ar.queue_full = self._queue_waiting() >= READ_QUEUE_ENTRIES
         if target.kind == "local":
             piece = Piece(ar, -1, "local", _beats(ar), True, target=target)
             piece.local_resp = target.resp
             piece.outcome = "local"
             piece.state = "complete"
             pieces = [piece]
+            self.local_waiting.append(piece)
             self.port_models_counter(target)
         else:
             settings = self.ports[target.port]
@@ -122,6 +128,14 @@ class TclModel:
         self._hold(ar, target)
         self.containment.on_ar(ar, target, pieces)
         return target, pieces
+
+    def _queue_waiting(self):
+        """Reads that may still hold an entry of the front end's read queue: those whose first
+        piece has not left its port and local answers not yet started."""
+        self.local_waiting = [piece for piece in self.local_waiting if piece.beats_sent == 0]
+        firsts = sum(1 for port in self.port_models for piece in port.expected
+                     if piece.index == 0)
+        return firsts + len(self.local_waiting)
 
     # Per-ID target rule of the front end
     def _id_key(self, ar):
@@ -140,6 +154,7 @@ class TclModel:
         bursts = self.open_bursts[self._id_key(ar)]
         if ar in bursts:
             bursts.remove(ar)
+        released = 0
         for index, other in enumerate(bursts):
             if not other.held:
                 continue
@@ -148,6 +163,8 @@ class TclModel:
                 continue
             other.held = False
             other.hold_end = cycle
+            other.hold_rank = released
+            released += 1
             self.containment.on_hold_end(other, cycle)
 
     def port_models_counter(self, target):
@@ -161,14 +178,10 @@ class TclModel:
         if not port.expected:
             self.error(f"port {port_index} cycle {cycle}: unexpected request TLP {tlp!r}")
             return None
-        on_hold = _held_match(port.expected, tlp, self.build.axi_id_bits)
-        piece, matched, shared = _take_expected(port.expected, tlp, self.build.axi_id_bits)
+        piece, mismatches, shared = port.order.take(tlp)
+        self.containment.drop_unsent_ahead(port_index, piece)
         if shared:
             self.shared_headers += 1
-        mismatches = []
-        if on_hold is not None and not matched:
-            mismatches.append(f"matches AR {on_hold.ar.serial} (id {on_hold.ar.id:#x}), "
-                              f"which the per-ID target rule still holds")
         fmt_type = (tlp.fmt << 5) | tlp.type
         if fmt_type != piece.fmt_type:
             mismatches.append(f"fmt/type {fmt_type:#04x} expected {piece.fmt_type:#04x}")
@@ -276,6 +289,12 @@ class TclModel:
                        f"{other.ar.id:#x} (AR {other.ar.serial}) after "
                        f"{other.beats_sent} of {len(other.beats)} beats")
         index = piece.beats_sent
+        if index == 0 and piece.twin:
+            self.port_models[piece.port].order.settle_first_beat(
+                piece, lambda candidate: self._first_beat_fits(candidate, resp, data, cycle))
+        if piece.kind != "local" and piece.state == "queued":
+            self.error(f"cycle {cycle}: R beat for AR {piece.ar.serial} (ID {rid:#x} addr "
+                       f"{piece.ar.addr:#x}) piece {piece.index}, whose request was never sent")
         # A configuration request in its CRS delay keeps the deadline of its first issue
         if piece.kind != "local" and piece.state in ("waiting", "crs_wait"):
             port = self.port_models[piece.port]
@@ -298,13 +317,7 @@ class TclModel:
                 for lane, value in lanes.items()):
             alternative_ok = False
             if piece.ambiguous:
-                saved = piece.outcome
-                piece.outcome = "error"
-                alt_resp, alt_lanes = expected_beat(piece, index, beat_bytes)
-                piece.outcome = saved
-                alternative_ok = resp == alt_resp and all(
-                    value is None or ((data >> (8 * lane)) & 0xFF) == value
-                    for lane, value in alt_lanes.items())
+                alternative_ok = _beat_agrees(piece, index, resp, data, beat_bytes, "error")
                 if alternative_ok and index == 0:
                     piece.outcome = "error"
                     piece.fail_reason = "timeout"
@@ -347,6 +360,18 @@ class TclModel:
             self.streaming = piece
         return piece
 
+    def _first_beat_fits(self, piece, resp, data, cycle):
+        """Whether the first R beat can belong to the piece with the TLP it holds now."""
+        beat_bytes = self.build.beat_bytes
+        if piece.state in ("waiting", "crs_wait"):
+            window = self.port_models[piece.port].tracker.window(piece)
+            return (window is not None and cycle >= window[0]
+                    and _beat_agrees(piece, 0, resp, data, beat_bytes, "error"))
+        if piece.state not in ("complete", "failed"):
+            return False
+        return _beat_agrees(piece, 0, resp, data, beat_bytes) or (
+            piece.ambiguous and _beat_agrees(piece, 0, resp, data, beat_bytes, "error"))
+
     def outstanding_pieces(self):
         return [piece for queue in self.by_id.values() for piece in queue
                 if piece.beats_sent < len(piece.beats)]
@@ -367,58 +392,15 @@ class TclModel:
         return problems
 
 
-def _matches(piece, tlp):
-    fmt_type = (tlp.fmt << 5) | tlp.type
-    if (fmt_type != piece.fmt_type or tlp.length != piece.length
-            or tlp.first_be != piece.first_be or tlp.last_be != piece.last_be):
-        return False
-    if piece.kind in ("cfg0", "cfg1"):
-        return tlp.address == (piece.target.register & 0xFFC)
-    return tlp.address == piece.address
-
-
-def _arrival(ar):
-    """When a read reached its port's list as far as the model can tell: at its AR, or at the
-    end of its hold."""
-    return (ar.hold_end if ar.hold_end >= 0 else ar.cycle, ar.serial)
-
-
-def _heads(expected, id_bits):
-    """The oldest waiting piece of each ID (low eight bits), with its place in the list."""
-    seen = set()
-    heads = []
-    for index, piece in enumerate(expected):
-        key = piece.ar.id & ((1 << min(id_bits, ID_LOW_BITS)) - 1)
-        if key in seen:
-            continue
-        seen.add(key)
-        heads.append((index, piece))
-    return heads
-
-
-def _take_expected(expected, tlp, id_bits):
-    """The piece a request TLP belongs to, whether it matched, and whether pieces of other IDs
-    matched it too.
-
-    Reads of one ID reach a port in AR order, so only the oldest waiting piece of each ID can
-    be sent. A read that the per-ID target rule holds reaches the port only once released, so
-    its ID has no candidate until then, and reads of other IDs accepted behind it pass it. A
-    request TLP carries no AXI ID, so two reads of different IDs can ask for the same bytes
-    with identical headers. Such a TLP goes to the read that reached the port first. A TLP
-    that matches no candidate is checked against the oldest piece and reported."""
-    ready = [(index, piece) for index, piece in _heads(expected, id_bits)
-             if not piece.ar.held and _matches(piece, tlp)]
-    if not ready:
-        return expected.popleft(), False, False
-    index, piece = min(ready, key=lambda item: _arrival(item[1].ar))
-    del expected[index]
-    return piece, True, len(ready) > 1
-
-
-def _held_match(expected, tlp, id_bits):
-    """A read still held by the per-ID target rule whose next piece matches the TLP."""
-    return next((piece for _, piece in _heads(expected, id_bits)
-                 if piece.ar.held and _matches(piece, tlp)), None)
+def _beat_agrees(piece, index, resp, data, beat_bytes, outcome=None):
+    """Whether a beat matches the piece's expected beat, or the one of another outcome."""
+    saved = piece.outcome
+    if outcome is not None:
+        piece.outcome = outcome
+    expected_resp, lanes = expected_beat(piece, index, beat_bytes)
+    piece.outcome = saved
+    return resp == expected_resp and all(
+        value is None or ((data >> (8 * lane)) & 0xFF) == value for lane, value in lanes.items())
 
 
 def _beats(ar):

@@ -5,6 +5,7 @@ from dataclasses import dataclass, field
 from .errors import (COUNTER_KIND, FIRST_LOG_SKEW, KIND, STATE_CONTAINED, STATE_FLUSHING,
                      STATE_RUNNING, PortErrorBlock)
 from .frontend import RESP_OKAY, RESP_SLVERR
+from .read_order import insert_in_order
 from .reassembly import expected_beat
 
 # Cycles from a trigger, or from a release, within which a read may still see the old state.
@@ -57,15 +58,6 @@ class Episode:
 
 def _sent_after_release(piece, episode):
     return episode.release >= 0 and piece.tx_cycle >= episode.release
-
-
-def _insert_in_order(expected, piece):
-    """Put a piece back into a port's list of expected requests in AR order."""
-    for position, other in enumerate(expected):
-        if (other.ar.serial, other.index) > (piece.ar.serial, piece.index):
-            expected.insert(position, piece)
-            return
-    expected.append(piece)
 
 
 def _error_form(piece, index, beat_bytes, resp, data):
@@ -289,7 +281,7 @@ class ContainmentModel:
                         and getattr(piece, "contain_mode", None) == "error" \
                         and piece.beats_sent == 0 and piece.ar.cycle >= cycle - GRACE:
                     piece.contain_mode = None
-                    _insert_in_order(port_model.expected, piece)
+                    insert_in_order(port_model.expected, piece)
 
         for piece in port_model.expected:
             if piece.ar.cycle <= cycle + GRACE:
@@ -370,26 +362,20 @@ class ContainmentModel:
             self.error(f"port {port} cycle {cycle}: request TLP sent while the port is "
                        f"contained: {tlp!r}")
             return True
-        # Reads of one ID reach the port in AR order, so the pieces of the TLP's own ID ahead
-        # of the one it matches were never sent. Pieces of other IDs may still come later, and
-        # a read that the per-ID target rule still holds has not reached the port.
+        return False
+
+    def drop_unsent_ahead(self, port, match):
+        """Reads of one ID reach the port in AR order, so the pieces of the TLP's own ID ahead
+        of the one it belongs to, which containment may have dropped, were never sent."""
         expected = self.model.port_models[port].expected
-        fmt_type = (tlp.fmt << 5) | tlp.type
-        match = next((piece for piece in expected if not piece.ar.held
-                      and piece.fmt_type == fmt_type and (
-                          piece.kind in ("cfg0", "cfg1") or tlp.address == piece.address)),
-                     None)
-        if match is None:
-            return False
         mask = (1 << min(self.build.axi_id_bits, 8)) - 1
         key = match.ar.id & mask
         for piece in list(expected):
-            if piece is match:
+            if (piece.ar.serial, piece.index) > (match.ar.serial, match.index):
                 break
             if (piece.ar.id & mask) == key and getattr(piece, "maybe_unsent", False):
                 expected.remove(piece)
                 piece.never_sent = True
-        return False
 
     def on_completion(self, port, tlp, cycle):
         """'dropped' when the port drops the TLP, 'maybe' near a trigger, else None."""

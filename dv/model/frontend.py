@@ -24,6 +24,8 @@ class ArRecord:
     target_key: object = None
     held: bool = False
     hold_end: int = -1
+    hold_rank: int = 0
+    queue_full: bool = False
 
 
 @dataclass

@@ -47,6 +47,14 @@ class Piece:
     first_r_cycle: int = -1
     settings: object = None
 
+    # pairing with request TLPs, kept by the port's request order
+    slot: int = -1
+    entered: int = -1
+    candidate_from: int = None
+    must_precede: int = None
+    twin: bool = False
+    alternatives: list = field(default_factory=list, compare=False, repr=False)
+
     @property
     def first(self):
         return self.beats[0][0]

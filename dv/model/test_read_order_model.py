@@ -1,5 +1,8 @@
 """Request TLP order of the model against the front end's read queue, without a simulator."""
 
+from types import SimpleNamespace
+
+import pytest
 from cocotbext.pcie.core.tlp import Tlp, TlpType
 from cocotbext.pcie.core.utils import PcieId
 
@@ -27,16 +30,25 @@ def _read(model, arid, port, offset, beats, cycle):
     return ar, pieces
 
 
-def _send(model, port, piece, tag, cycle):
+def _tlp(model, port, fmt_type, tag):
     tlp = Tlp()
-    tlp.fmt_type = TlpType.MEM_READ_64
+    tlp.fmt_type = fmt_type
     tlp.requester_id = PcieId.from_int(model.ports[port].requester_id)
     tlp.tag = tag
+    return tlp
+
+
+def _request_tlp(model, port, piece, tag):
+    tlp = _tlp(model, port, TlpType.MEM_READ_64, tag)
     tlp.length = piece.length
     tlp.first_be = piece.first_be
     tlp.last_be = piece.last_be
     tlp.address = piece.address
-    return model.on_request(port, tlp, cycle)
+    return tlp
+
+
+def _send(model, port, piece, tag, cycle):
+    return model.on_request(port, _request_tlp(model, port, piece, tag), cycle)
 
 
 def _held_case():
@@ -97,3 +109,167 @@ def test_released_read_follows_reads_accepted_during_its_hold():
     assert _send(model, 1, held_pieces[0], 2, 52) is held_pieces[0]
     assert model.shared_headers == 1
     assert not model.errors
+
+
+# Reads of two IDs that were never held
+@pytest.mark.parametrize("in_order", [True, False])
+def test_reads_of_two_ids_keep_ar_order(in_order):
+    model = _model()
+    _, older = _read(model, 2, 1, 0x1000, 1, 10)
+    _, younger = _read(model, 5, 1, 0x2000, 4, 12)
+    pieces = [older[0], younger[0]] if in_order else [younger[0], older[0]]
+    for tag, piece in enumerate(pieces):
+        assert _send(model, 1, piece, tag + 1, 40 + tag) is piece
+    if in_order:
+        assert not model.errors
+    else:
+        assert len(model.errors) == 1 and "left ahead of AR 1" in model.errors[0]
+
+
+def test_piece_of_a_younger_read_between_pieces_of_an_older_one_is_reported():
+    model = _model()
+    _, older = _read(model, 2, 1, 0x1E00, 16, 10)
+    _, younger = _read(model, 5, 1, 0x4000, 1, 12)
+    assert len(older) == 2
+    _send(model, 1, older[0], 1, 40)
+    _send(model, 1, younger[0], 2, 41)
+    assert model.errors and "left ahead of AR 1" in model.errors[0]
+
+
+# Identical MRds of two IDs at the end of a hold
+def _completion(model, port, piece, tag, value):
+    tlp = _tlp(model, port, TlpType.CPL_DATA, tag)
+    tlp.byte_count = piece.byte_count
+    tlp.lower_address = piece.lower_addr
+    tlp.set_data(bytes([value]) * piece.byte_count)
+    return model.on_completion(port, tlp, 0)
+
+
+def _beat(value):
+    return int.from_bytes(bytes([value]) * 64, "little")
+
+
+def _hold_end_case(passing_beats, passing_cycle, offset=0x33C0, held_beats=1):
+    """ID 8 is held at port 1 until its port 0 read returns RLAST at cycle 100, and ID 7 reads
+    the same bytes from port 1 around then."""
+    model = _model()
+    blocking, _ = _read(model, 8, 0, 0x0, 1, 10)
+    held, held_pieces = _read(model, 8, 1, offset, held_beats, 20)
+    _send(model, 0, model.pieces[0], 9, 30)
+    _completion(model, 0, model.pieces[0], 9, 0x55)
+    model.on_r(8, _beat(0x55), 0, 1, 100)
+    assert held.hold_end == 100
+    _, passing_pieces = _read(model, 7, 1, offset, passing_beats, passing_cycle)
+    return model, held_pieces, passing_pieces
+
+
+def _answer(model, arid, value, beats, cycle):
+    for beat in range(beats):
+        model.on_r(arid, _beat(value), 0, int(beat == beats - 1), cycle + beat)
+
+
+@pytest.mark.parametrize("first_id,second_id", [(8, 7), (7, 8)])
+def test_identical_mrds_at_a_hold_end_in_either_order(first_id, second_id):
+    """Either read may own the first of the two identical MRds. Tag 2 completes first, and R
+    returns its data for the read that owned the second MRd."""
+    model, held_pieces, _ = _hold_end_case(1, 102)
+    for tag, cycle in ((1, 110), (2, 112)):
+        _send(model, 1, held_pieces[0], tag, cycle)
+    _completion(model, 1, held_pieces[0], 2, 0x22)
+    model.on_r(second_id, _beat(0x22), 0, 1, 130)
+    _completion(model, 1, held_pieces[0], 1, 0x11)
+    model.on_r(first_id, _beat(0x11), 0, 1, 140)
+    assert not model.errors
+    assert model.check_idle() == []
+    assert model.port_models[1].order.ambiguous == 1
+
+
+def test_identical_mrd_of_a_two_piece_read_at_a_hold_end():
+    """ID 7's read has a second piece, which may follow its first only. If ID 7's first piece
+    took the first TLP, the released read's identical MRd comes after both."""
+    model, held_pieces, passing_pieces = _hold_end_case(2, 101)
+    assert len(passing_pieces) == 2
+    _send(model, 1, passing_pieces[0], 1, 110)
+    _send(model, 1, passing_pieces[1], 2, 111)
+    _send(model, 1, held_pieces[0], 3, 112)
+    assert not model.errors
+    for tag, piece, value in ((1, held_pieces[0], 0x11), (2, passing_pieces[1], 0x44),
+                              (3, held_pieces[0], 0x33)):
+        _completion(model, 1, piece, tag, value)
+    model.on_r(8, _beat(0x33), 0, 1, 130)
+    model.on_r(7, _beat(0x11), 0, 0, 140)
+    model.on_r(7, _beat(0x44), 0, 1, 141)
+    assert not model.errors
+    assert model.check_idle() == []
+
+
+def test_identical_mrds_well_before_a_hold_end_keep_ar_order():
+    """A read accepted long before the hold ends is ahead of the released read, so the first
+    TLP is its own and the other ID's data cannot be explained by a trade."""
+    model = _model()
+    _read(model, 8, 0, 0x0, 1, 10)
+    _, held_pieces = _read(model, 8, 1, 0x33C0, 1, 20)
+    _send(model, 0, model.pieces[0], 9, 30)
+    _, passing_pieces = _read(model, 7, 1, 0x33C0, 1, 40)
+    _completion(model, 0, model.pieces[0], 9, 0x55)
+    model.on_r(8, _beat(0x55), 0, 1, 100)
+    assert _send(model, 1, held_pieces[0], 1, 110) is passing_pieces[0]
+    assert _send(model, 1, held_pieces[0], 2, 112) is held_pieces[0]
+    assert model.port_models[1].order.ambiguous == 0
+    _completion(model, 1, held_pieces[0], 1, 0x11)
+    model.on_r(8, _beat(0x11), 0, 1, 130)
+    assert model.errors and "before its completion" in model.errors[0]
+
+
+def test_held_read_is_ordered_from_the_end_of_its_hold():
+    """A posted write whose B came after the held read's AR but before its hold ended is
+    earlier than the read's MRd."""
+    model, blocking, held, held_pieces, _, passing_pieces = _held_case()
+    write = SimpleNamespace(b_cycle=300, done_cycle=-1, received=[], settings=model.ports[1],
+                            aw=SimpleNamespace(serial=1, id=0, addr=0))
+    model.writes.posted[1].append(write)
+    model.burst_answered(blocking, 600)
+    for index, piece in enumerate(passing_pieces + held_pieces):
+        sent = _send(model, 1, piece, index + 1, 610 + index)
+        model.ordering.on_tx(1, _request_tlp(model, 1, piece, index + 1), 610 + index,
+                             sent.entered)
+        if piece is passing_pieces[-1]:
+            assert not model.errors
+    assert held.hold_end == 600 and held_pieces[0].entered == 600
+    assert model.errors and "passed the posted write" in model.errors[0]
+
+
+def test_identical_data_at_a_hold_end_and_the_freed_tag_reused():
+    """Both TLPs carry the same data, so R cannot tell them apart. The block then hands out
+    again the tag of the read it answered first, which shows which TLP that read had."""
+    model, held_pieces, passing_pieces = _hold_end_case(8, 102, 0x3400, 8)
+    _send(model, 1, held_pieces[0], 1, 110)
+    _send(model, 1, passing_pieces[0], 2, 112)
+    for tag in (1, 2):
+        _completion(model, 1, held_pieces[0], tag, 0x11)
+    _answer(model, 7, 0x11, 8, 130)
+    _, later = _read(model, 3, 1, 0x8000, 1, 140)
+    _send(model, 1, later[0], 1, 150)
+    _completion(model, 1, later[0], 1, 0x66)
+    _answer(model, 8, 0x11, 8, 160)
+    _answer(model, 3, 0x66, 1, 170)
+    assert not model.errors
+    assert model.check_idle() == []
+
+
+@pytest.mark.parametrize("held_reads,reported", [(31, True), (32, False)])
+def test_read_accepted_with_a_full_read_queue(held_reads, reported):
+    """A read accepted while 32 reads wait in the read queue may reach its port after a read
+    released later, because it waits for a free entry. With 31 waiting it may not."""
+    model = _model()
+    _read(model, 8, 0, 0x0, 1, 10)
+    _send(model, 0, model.pieces[0], 9, 12)
+    held = [_read(model, 8, 1, 0x1000 + 0x40 * index, 1, 20 + index)[1][0]
+            for index in range(held_reads)]
+    late, late_pieces = _read(model, 5, 1, 0x8000, 1, 60)
+    assert late.queue_full == (not reported)
+    _completion(model, 0, model.pieces[0], 9, 0x55)
+    model.on_r(8, _beat(0x55), 0, 1, 100)
+    _send(model, 1, held[0], 1, 200)
+    assert bool(model.errors) == reported
+    assert _send(model, 1, late_pieces[0], 2, 201) is late_pieces[0]

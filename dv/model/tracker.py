@@ -1,9 +1,11 @@
 """Tag and timeout tracker: which tags a port may hand out and when a waiting piece must fail."""
 
 from .outbound import FMT_CFGRD0, FMT_CFGRD1
+from .read_order import entry_floor
 
-# Issue happens between AR acceptance and the TLP on the link, so bounds that depend on the issue
-# cycle are taken from the AR cycle (earliest) and the transmit cycle (latest).
+# Issue happens between the read's arrival at the port (its AR, or the end of its hold) and the
+# TLP on the link, so bounds that depend on the issue cycle are taken from the arrival
+# (earliest) and the transmit cycle (latest).
 SLACK = 4
 
 # A tag is freed when the piece's last beat enters the port's R output buffer, which holds up
@@ -27,6 +29,7 @@ class TagTracker:
         self.pending = []
         self.cfg_open = None
         self.issued = 0
+        self.reuse_hook = None
 
     def reset(self):
         self.owner.clear()
@@ -44,7 +47,7 @@ class TagTracker:
         if ticks == 0:
             return None
         period = settings.tick_period(self.build)
-        low = piece.ar.cycle + (ticks - 1) * period
+        low = entry_floor(piece.ar) + (ticks - 1) * period
         high = piece.tx_cycle + (ticks + 1) * period + SLACK
         return low, high
 
@@ -52,7 +55,7 @@ class TagTracker:
         settings = piece.settings
         ticks = settings.timeout_ticks
         period = settings.tick_period(self.build)
-        return piece.ar.cycle + (2 * ticks - 1) * period - SLACK
+        return entry_floor(piece.ar) + (2 * ticks - 1) * period - SLACK
 
     def quarantine_latest(self, piece):
         settings = piece.settings
@@ -75,7 +78,8 @@ class TagTracker:
             self.errors.append(f"port {self.port} cycle {cycle}: tag {tag} beyond the usable "
                                f"{limit_tags} tags")
         current = self.owner.get(tag)
-        if current is not None and current.state != "retired" and not _drained(current):
+        if current is not None and current.state != "retired" and not _drained(current) \
+                and not (self.reuse_hook is not None and self.reuse_hook(current)):
             self.errors.append(f"port {self.port} cycle {cycle}: tag {tag} reused while its "
                                f"piece is {current.state}")
         reuse = self.reuse_after.get(tag)

@@ -5,6 +5,7 @@ from dataclasses import dataclass, field
 
 from .frontend import (BURST_FIXED, BURST_WRAP, RESP_OKAY, RESP_SLVERR, ArRecord, beat_addresses,
                        decode)
+from .read_order import entry_floor
 
 FMT_MWR32 = 0x40
 FMT_MWR64 = 0x60
@@ -316,7 +317,7 @@ class HostWrites:
         if fmt_type in (FMT_CFGRD0, FMT_CFGRD1):
             piece = self.model.crs.claim_request(port, tlp, cycle)
             if piece is not None:
-                return piece.ar.cycle
+                return entry_floor(piece.ar)
             if self.config_write_open(port):
                 self.error(f"port {port} cycle {cycle}: CfgRd sent while a configuration write "
                            f"is outstanding")
