@@ -120,8 +120,9 @@ them inside a window after the RLAST that ends its hold (see the models document
 order in the transaction model). A request TLP carries no AXI ID, so reads of two IDs that ask
 for the same bytes send identical MRds. Where the order of two such reads is free, the model
 pairs the TLPs with them provisionally and swaps the pairing when a later TLP, an R beat or the
-reuse of a tag shows the other one. ``posted_mixed_reads`` logs how often identical MRds met.
-Outside containment, an R beat of a piece whose request never left its port is reported.
+reuse of a tag shows the other one. ``posted_mixed_reads`` logs how often identical MRds met,
+how often their order was free and how often the pairing was swapped. Outside containment, an R
+beat of a piece whose request never left its port is reported.
 
 B must come after the last W beat of its burst, and after the completion for a configuration
 write, in AW order for each ID, and the memory-write B responses of one port in AW order. The ordering table is checked on every transmitted TLP: a
@@ -406,6 +407,17 @@ well as the traffic, so they are how a dependence on initial values shows up.
        after the RLAST that ends its hold
      - default
      - written
+   * - ``held_read_behind_queued_reads``, ``held_read_released_before_queued_read``
+     - Port 1 sends nothing while 20 reads wait in its non-posted queue and read list. A held
+       read and a read of another ID then wait for it, the second one accepted before or after
+       the RLAST that ends the hold, and the one that joined the list first sends its MRd first
+     - default
+     - written
+   * - ``held_read_with_full_read_queue``
+     - 32 held reads fill the read queue, and a read of another ID is accepted before one of
+       them is released. Its MRd must leave ahead of the released read's
+     - default
+     - written, fails (see Known issues)
    * - ``cfg_read_offsets``
      - ECAM reads of 1, 2 and 4 bytes at offsets 0x00, 0x02, 0x10 and 0x3E, Type 0 and Type 1
      - default
@@ -2724,7 +2736,9 @@ Known issues
        queue until an entry frees. A read of another ID released from the held set in that
        time reaches the port first and sends its MRd first, although the interface
        specification (section Address decode) has the released read reach the port after every
-       read accepted before its release, and AR stall while 32 reads wait
+       read accepted before its release, and AR stall while 32 reads wait.
+       ``held_read_with_full_read_queue`` shows it (expected failure): the read accepted in
+       cycle 175 sends its MRd in cycle 460, one cycle after the read released in cycle 446
    * - Timing of the peer decode
      - The router's window decode result reaches the inbound engine's inputs through logic in
        the receive parser. In the min build every path from the receive parser through the

@@ -68,8 +68,11 @@ async def posted_mixed_reads(dut):
     await tb.wait_idle()
     unthrottle(tb)
     unthrottle_writes(tb)
+    orders = [port.order for port in tb.model.port_models]
     tb.log.info(f"ordering checked on {tb.model.ordering.checked} TLPs, "
-                f"{tb.model.shared_headers} MRds matched reads of two IDs")
+                f"{tb.model.shared_headers} MRds matched reads of two IDs, "
+                f"{sum(order.ambiguous for order in orders)} of them in a free order, "
+                f"{sum(order.traded for order in orders)} pairings swapped")
     await settle_writes_and_check(tb)
 
 

@@ -277,3 +277,83 @@ async def hol_blocked_port(dut):
     answered = sum(1 for event in events if event.is_set())
     assert answered == len(events), (f"{answered} of {len(events)} reads of ID 2 to port 1 "
                                      f"answered while ID 1 waits on port 0")
+
+
+async def _held_read_behind_queued_reads(dut, after_rlast):
+    """Port 1 sends nothing while 20 reads of ID 3 wait in its non-posted queue and read
+    list. ID 1 has a read open at port 0 when it reads from port 1, so that read is held. ID 2
+    then reads from port 1, before or after the RLAST that ends the hold. Per the read queue's
+    order the read that joins port 1's list first sends its MRd first."""
+    tb = await new_testbench(dut)
+    if tb.build.ports < 2:
+        return tb
+    tb.devices[0].latency = 300
+    link = tb.links[1]
+    link.tx_ready_prob = 0.0
+    base = address_in(1, 0)
+    blocking = tb.read(address_in(0, 0x0), 1, arid=1)
+    await ClockCycles(dut.clk, 10)
+    for index in range(20):
+        tb.read(base + 0x1000 + 0x40 * index, 1, arid=3)
+    await ClockCycles(dut.clk, 10)
+    tb.read(base + 0x4000, 1, arid=1)
+    if after_rlast:
+        await blocking.wait()
+        await ClockCycles(dut.clk, 100)
+    else:
+        await ClockCycles(dut.clk, 10)
+    tb.read(base + 0x5000, 1, arid=2)
+    await ClockCycles(dut.clk, 20)
+    await blocking.wait()
+    await ClockCycles(dut.clk, 100)
+    link.tx_ready_prob = 1.0
+    await settle_and_check(tb)
+    sent = [tlp.address - base for _, tlp in tb.devices[1].requests]
+    held, passing = sent.index(0x4000), sent.index(0x5000)
+    tb.log.info(f"port 1 MRd order: held read {held}, other ID {passing} of {len(sent)}")
+    first = "held" if held < passing else "other"
+    expected = "held" if after_rlast else "other"
+    assert first == expected, (f"the {first} read's MRd left first, the {expected} read's "
+                               f"was expected first")
+    return tb
+
+
+@cocotb.test()
+async def held_read_behind_queued_reads(dut):
+    await _held_read_behind_queued_reads(dut, after_rlast=False)
+
+
+@cocotb.test()
+async def held_read_released_before_queued_read(dut):
+    await _held_read_behind_queued_reads(dut, after_rlast=True)
+
+
+@cocotb.test()
+async def held_read_with_full_read_queue(dut):
+    """ID 2 has a read open at port 2 when it reads from port 1, and 31 reads of ID 1 wait for
+    ID 1's read at port 0, so 32 held reads fill the read queue. ID 3 then reads from port 1,
+    before ID 2's hold ends. That read was accepted first, so its MRd must leave first."""
+    tb = await new_testbench(dut)
+    if tb.build.ports < 3:
+        return
+    tb.devices[0].latency = 2000
+    tb.devices[2].latency = 300
+    base = address_in(1, 0)
+    tb.read(address_in(0, 0x0), 1, arid=1)
+    tb.read(address_in(2, 0x0), 1, arid=2)
+    await ClockCycles(dut.clk, 20)
+    tb.read(base + 0x4000, 1, arid=2)
+    for index in range(31):
+        tb.read(base + 0x8000 + 0x40 * index, 1, arid=1)
+    tb.read(base + 0x5000, 1, arid=3)
+    await settle_and_check(tb)
+
+    pieces = {piece.address - base: piece for piece in tb.model.pieces if piece.port == 1}
+    held, other = pieces[0x4000], pieces[0x5000]
+    tb.log.info(f"ID 3 AR in cycle {other.ar.cycle}, MRd in {other.tx_cycle}; ID 2 hold ended "
+                f"in cycle {held.ar.hold_end}, MRd in {held.tx_cycle}")
+    assert other.ar.cycle < held.ar.hold_end, "the ID 3 read was accepted after the hold ended"
+    assert other.tx_cycle < held.tx_cycle, (
+        f"the held read's MRd (cycle {held.tx_cycle}) left ahead of the ID 3 read's (cycle "
+        f"{other.tx_cycle}), which was accepted in cycle {other.ar.cycle}, before the hold "
+        f"ended in cycle {held.ar.hold_end}")
