@@ -515,6 +515,7 @@ R returns its data for ID 8, the twins trade, so ID 8 owns tag 2 and ID 7 tag 1.
 ``dv/model/test_read_order_model.py`` drives the model alone through these cases: reads of two
 IDs in and out of AR order, a piece of a younger read between the pieces of an older one,
 identical MRds at a hold's end in both orders and with a second piece, identical MRds well
-before a hold's end, identical data with the freed tag handed out again, and a posted write
-that a held read must follow because its B came before the hold ended.
+before a hold's end, identical data with the freed tag handed out again, a read accepted with
+31 and with 32 reads waiting, and a posted write that a held read must follow because its B
+came before the hold ended.
 

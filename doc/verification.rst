@@ -284,8 +284,9 @@ tests live in ``dv/unit`` and ``dv/common``.
        MRd, a held read sent before its hold ends, reads of one ID out of AR order, identical
        MRds given to the read that reached the port first, reads of two IDs that were never
        held in and out of AR order, identical MRds at a hold's end in both orders, with a
-       second piece, with identical data and a reused tag, and well before the hold's end, and
-       a posted write that a held read must follow), in Python without a simulator
+       second piece, with identical data and a reused tag, and well before the hold's end, a
+       read accepted with a full read queue, and a posted write that a held read must follow),
+       in Python without a simulator
      - written, passing
 
 The router's testbench plays the receive parsers of four ports, a device below each port that
