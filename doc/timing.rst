@@ -1377,11 +1377,13 @@ Results
 ~~~~~~~
 
 The table gives the units laid out on the current RTL. Each row comes from ``make pnr
-UNIT=<unit>`` with the settings in the repository and four threads (the default
-``PNR_CORES``), one unit at a time on a machine of 8 cores and 24 GB that was shared with a
-synthesis of the whole block and other jobs (load average 15 to 20). The RTL is that of commit
-``759eed9`` of ``main``. The DMA master's row comes from commit ``da829cd`` and stands, because
-the DMA master's RTL has not changed since. ``syn/orfs/pnr_report.py`` printed every figure
+UNIT=<unit>`` with the settings in the repository, on a machine of 8 cores and 24 GB that was
+shared with a synthesis of the whole block and other jobs (load average 8 to 20). The message
+unit ran on the RTL of commit ``759eed9`` with four threads (the default ``PNR_CORES``), the
+error log on that of ``88dc718`` with three (``PNR_CORES=3``), and the DMA master on that of
+``da829cd``. The files that the message unit and the error log read have not changed since.
+Of the DMA master's, only ``tcl_fifo`` has, which gained a prefetch read stage that the DMA
+master leaves off, so its logic is the same and one instance name differs. ``syn/orfs/pnr_report.py`` printed every figure
 except the peak memory, which is the largest figure of the step logs (the detailed router's in
 every run). Slacks are in picoseconds, and the cell count leaves out fillers and tap cells.
 
@@ -1410,6 +1412,17 @@ every run). Slacks are in picoseconds, and the cell count leaves out fillers and
      - +23.2 and +9.3
      - 41 min
      - 2.2 GB
+     - pass
+   * - ``err_log``
+     - ``88dc718``
+     - 19,933
+     - 0
+     - 0
+     - 0 and 0 at both
+     - +35.6
+     - +20.3 and +7.1
+     - 103 min
+     - 6.8 GB
      - pass
    * - ``dma_master``
      - ``da829cd``

@@ -1344,8 +1344,9 @@ up to 41 minutes. The CI set now holds 111 top-level tests.
 ``make regress`` runs the whole suite once per seed with ``TCL_SEED`` set to 1, 7 and 11, which
 replaces the seed that each test lists (the host bench's second seed stays one above it). Its
 coverage data goes to ``build/regress`` and is not checked. It is not part of CI. It was run as
-one command, ``make regress JOBS=8``, on a clean clone of commit ``3251bc8``, the RTL and tests
-of the current tree, on a machine with no other large job:
+one command, ``make regress JOBS=8``, on a clean clone of commit ``3251bc8``, on a machine with
+no other large job. The RTL has changed since (DR-60, DR-61, DR-63 and the peer ingress's use of
+``tcl_fifo``) and tests were added, and ``make regress`` has not been run on the current tree:
 
 .. list-table::
    :header-rows: 1

@@ -153,8 +153,10 @@ after excluding the branches that no instance can take or Verilator cannot count
 machine shared with other jobs. `make formal` runs 23 SymbiYosys tasks: ten full proofs, four
 bounded checks, three cover checks and six planted faults that must fail. `make regress` runs
 every test, the regress set included, on seeds 1, 7 and 11, and is not part of CI. Its seeds
-passed on the current RTL (commit `3251bc8`): 438 tests and 2 expected failures on each seed,
-about 12 minutes a seed on 8 cores. `make model` runs the Murphi models (Debian package rumur), `make targets` the measured targets, and `make help`
+passed on commit `3251bc8`: 438 tests and 2 expected failures on each seed, about 12 minutes a
+seed on 8 cores. The RTL has changed since (the reassembly engine's barrier release and ready
+FIFO, the write engine's AW ready, the peer ingress buffers and read table), and `make regress`
+has not been run on it. `make model` runs the Murphi models (Debian package rumur), `make targets` the measured targets, and `make help`
 lists the rest. The known issues are listed in the verification chapter of the specification.
 
 ## Layout
