@@ -100,12 +100,14 @@ OpenSTA on the mapped netlist, before placement and its timing repair.
 Results
 -------
 
-The default build has been synthesized four times with ``make synth`` and the area script, on
+The default build has been synthesized five times with ``make synth`` and the area script, on
 a machine shared with simulations and layouts (load average 8 to 30, 8 cores). The latest run
-is from commit ``88dc718`` of ``main``, which has the router's posted drop and buffer reads, the
-port's event vectors and the reassembly engine's early stamp pick. The runs before it, from
-``da829cd``, ``56b3b29`` and ``759eed9``, are kept in the table because the fixes in the sections
-below were measured against them. A run
+is from commit ``f05f029`` of ``main``, the current RTL. The run before it, from ``88dc718``,
+has the router's posted drop and buffer reads, the port's event vectors and the reassembly
+engine's early stamp pick, but not the barrier release of DR-60, the write engine's ready of
+DR-61, the owed counts of DR-63 or the peer ingress on ``tcl_fifo``. The runs from ``da829cd``,
+``56b3b29`` and ``759eed9`` are kept in the table because the fixes in the sections below were
+measured against them. A run
 from ``da829cd`` with the speed script finished Yosys after 2 hours 11 minutes (of which about
 55 minutes on the host front end alone) with 1,779,495 cells, but the kernel stopped its timing
 report for lack of memory, so there is no slack from the speed script to compare. The min build
@@ -115,72 +117,88 @@ gate``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 15 15 15 15 16
+   :widths: 20 13 13 13 13 13 15
 
    * - Result
+     - Default build, ``f05f029`` (``make synth``)
      - Default build, ``88dc718`` (``make synth``)
      - Default build, ``759eed9`` (``make synth``)
      - Default build, ``56b3b29`` (``make synth``)
      - Default build, ``da829cd`` (``make synth``)
      - Min build, ``759eed9`` (``make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32 TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4``)
    * - Standard cells
+     - 1,999,137
      - 1,925,337
      - 1,904,526
      - 1,800,015
      - 1,700,912
      - 353,193
    * - Flops
+     - 332,330
      - 323,742
      - 318,362
      - 294,725
      - not counted by that run's report
      - 65,932
    * - Macros
+     - 684
      - 692
      - 692
      - 692
      - 692
      - 131
    * - Worst setup slack at WC
+     - -536.5 ps
      - -610.3 ps
      - -720.9 ps
      - -732.2 ps
      - -1098.9 ps
      - +252.9 ps
    * - WNS and TNS at WC
+     - -536.5 and -36,749.7 ps
      - -610.3 and -51,131.6 ps
      - -720.9 and -100,933 ps
      - -732.2 and -1,162,594 ps
      - -1098.9 and -4,574,083 ps
      - 0 and 0
    * - Endpoints below 0 and below 188 ps
+     - 100 of the 400 reported, then +151.4 ps and up
      - 156 of the 400 reported, the rest not counted
      - not counted
      - not counted
      - 17,930 and 26,920
      - 0 and 0
    * - Yosys run time (canonicalize and synthesis)
+     - 41 s and 50 min
      - 43 s and 1 h 16 min
      - 48 s and 1 h 4 min
      - 4 min and 36 min
      - 22 s and 1 h 9 min
      - 9 s and 29 min 6 s, of which 7 min 39 s in ABC
    * - Peak memory of Yosys
+     - 5.0 GB
      - 4.9 GB
      - 4.7 GB
      - 4.7 GB
      - 2.2 GB
      - 1.0 GB
 
-On ``88dc718`` only two groups of paths still miss. The 400 worst endpoints hold 104 in the
+On ``f05f029`` one group of paths misses. All 100 failing endpoints start at bit 0 of the
+barrier queue's write pointer (``u_barrier.u_held.write_ptr_q[0]``) in each port's reassembly
+engine, into the pointer's next state (-536.5 ps) and the write mask of the queue's
+register-file macro, through the unbuffered net described below. Every other path has at least
+151.4 ps to spare, the owed counts of the peer read tables among them. The macros went from 692
+to 684 because the ready FIFO's banks of each port became flops (DR-60).
+
+On ``88dc718`` two groups of paths still missed. The 400 worst endpoints hold 104 in the
 barrier queue's write pointer and its macro's write mask (worst -610.3 ps, every port) and 52
 in the peer read tables' owed counts (worst -99.5 ps, from a completion source's route register
 ``cpl_route_q`` through the table lookup of that source). Every group of the earlier runs from
 the router's completion sources into another source, from the containment flag into the posted
 sources and from the read-modify-write stage into the ready FIFO has gone, and the TNS halved.
-The owed counts were changed after ``88dc718`` (see Read table owed counts), and the whole
-build has not been timed on that change. The paragraphs and table below describe the run on
-``759eed9``.
+The owed counts changed after ``88dc718`` (see Read table owed counts), and on ``f05f029`` no
+path into them is among the failing endpoints. The paragraphs and table below describe the run
+on ``759eed9``.
 
 The default build still misses 533 MHz before placement, but the TNS of the ``759eed9`` run is
 a tenth of the run before it. The flops grew by 23,637 with the input slices of the ordering
@@ -924,9 +942,9 @@ points were counted.
 These are counts of gates from an area mapping, not delays, so they only rank the paths. The
 path that failed by 36.5 ps was 61 gates long, and the longest path left into the owed counts
 is the held grant's at 42 (41 before), to which the router adds the few gates from its
-non-posted FIFO's head to the head read's size. Whether that path meets the clock is known only
-once the router's unit run is repeated, and neither it nor ``make synth`` has been run on the
-change.
+non-posted FIFO's head to the head read's size. The router's unit run was not repeated.
+``make synth`` of the default build on ``f05f029``, which has the change, has no failing path
+into the owed counts, and its failing endpoints all start in the reassembly engines.
 
 Commit into the ready FIFO
 --------------------------
@@ -1066,7 +1084,8 @@ pins of a register-file macro. The unit grew from 45,421 to 56,192 cells and fro
 flops, most of it the four flop banks with their write decode and read muxes, and it has two
 macros fewer (34). The worst path of the unit is still the barrier queue's write pointer through
 the same unbuffered net of 26 write-mask pins, now into the pointer's own next state, and
-placement buffers it. ``make synth`` of the whole build has not been run on this RTL.
+placement buffers it. ``make synth`` of the whole build on this RTL (``f05f029``) gives the same
+group at -536.5 ps, and it is the only group that fails there.
 
 Paths found on the earlier RTL
 ------------------------------
@@ -1534,6 +1553,15 @@ worst path starts at ``free_rows_q`` and reaches the pin 435.6 ps after the cloc
 877.6 ps to spare against the output delay. In the earlier layout the clock tree reached the
 unit's flops 438 ps after the edge, and a path from a flop to an output pays that delay too.
 The unit's worst path now runs from the reader into ``free_rows_q``.
+
+A second layout, ``make pnr UNIT=ob_write PNR_CORES=3`` on the RTL of ``f05f029`` (28,056
+cells after synthesis), met setup at WC through clock tree synthesis (+314.8 ps) and global
+routing (+362.1 ps on estimated parasitics after the flow's repair). Its
+detailed router was then stopped by the kernel for lack of memory, at 9.5 GB, four minutes and
+20% into its first iteration with no violation counted so far. The machine also held the CI
+run, a synthesis of the whole block and the read engine's layout at that time. The write
+engine therefore has no final report. These are its two attempts, and its best figure is the
+setup slack after global routing.
 
 What was not run
 ~~~~~~~~~~~~~~~~

@@ -2643,17 +2643,16 @@ Known issues
      - A bounded check of depth 9 at 4 tags, not a full proof, and no push of a reused tag lies
        within it (one run at depth 12 outside ``make formal`` passed), see Formal
    * - 533 MHz on the default build (``make synth``)
-     - Missed before placement. The latest run of the default build synthesizes to 1,925,337
-       cells, 323,742 flops and 692 macros with a worst setup slack of -610.3 ps and a TNS of
-       -51,131.6 ps at WC (commit ``88dc718``, area script), after -720.9 ps on ``759eed9``,
-       -732.2 ps on ``56b3b29`` and -1098.9 ps on ``da829cd``. The worst group is the
-       unbuffered write-mask net of the reassembly engine's barrier queue, which placement
-       buffers, and the only logic paths that miss run into the peer read tables' owed counts
-       (-99.5 ps), see the timing chapter. The owed counts (DR-63), the barrier release and
-       ready FIFO (DR-60), the write engine's AW ready (DR-61) and the peer ingress buffers
-       changed after that run and were timed as units only or not at all. The min build meets
-       1876 ps with 252.9 ps to spare before placement (``make synth``, commit ``759eed9``,
-       area script)
+     - Missed before placement. The default build on the current RTL (commit ``f05f029``, area
+       script) synthesizes to 1,999,137 cells, 332,330 flops and 684 macros with a worst setup
+       slack of -536.5 ps and a TNS of -36,749.7 ps at WC, after -610.3 ps on ``88dc718``,
+       -720.9 ps on ``759eed9``, -732.2 ps on ``56b3b29`` and -1098.9 ps on ``da829cd``. Every
+       failing endpoint starts at bit 0 of the reassembly engine's barrier queue write pointer,
+       whose net to the write mask of the queue's register-file macro is driven unbuffered from
+       an x1 cell before placement, and every other path has at least 151.4 ps to spare (see
+       the timing chapter). The whole build has not been placed, so the buffering that would
+       remove the group is not shown on it. The min build meets 1876 ps with 252.9 ps to spare
+       before placement (``make synth``, commit ``759eed9``, area script)
    * - Flop stores of whole beats
      - After generic synthesis (``make synth-size``) one default port holds 53,864 flops and
        the shared units 43,511, mostly 512-bit beats in skid buffers, FIFO read buffers, FIFOs

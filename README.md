@@ -85,14 +85,14 @@ run on the RTL of commit `f05f029`. The R figures use
 
 Synthesis through the OpenROAD flow on ASAP7 at 533 MHz, before placement. The default build
 misses the clock, and the paths that fail are listed in the timing chapter of the
-specification. On `88dc718` the worst group is an unbuffered net of the reassembly engine's
-barrier queue that placement buffers, and the only logic paths that miss run into the peer read
-tables' owed counts (-99.5 ps). The owed counts, the reassembly engine's barrier release and
-ready FIFO, the write engine's AW ready and the peer ingress buffers changed after `88dc718`,
-and the whole build has not been timed on those changes.
+specification. On the current RTL (`f05f029`) every failing endpoint starts at one bit of the
+reassembly engine's barrier queue write pointer, whose net to the write-mask pins of a
+register-file macro is unbuffered before placement, and every other path has at least
+151.4 ps to spare.
 
 | Build | Commit, ABC script | Standard cells | Macros | Worst setup slack (WC) | TNS (WC) | Yosys time | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
+| Default, four ports | `f05f029`, area | 1,999,137 | 684 | -536.5 ps | -36,750 ps | 50 min | `make synth` |
 | Default, four ports | `88dc718`, area | 1,925,337 | 692 | -610.3 ps | -51,132 ps | 1 h 16 min | `make synth` |
 | Default, four ports | `759eed9`, area | 1,904,526 | 692 | -720.9 ps | -100,933 ps | 1 h 5 min | `make synth` |
 | Default, four ports | `56b3b29`, area | 1,800,015 | 692 | -732.2 ps | -1,162,594 ps | 40 min | `make synth` |
