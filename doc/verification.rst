@@ -1433,19 +1433,19 @@ written beside it, a listed point must still exist, and every miss that is not l
      - 90%
      - met
    * - Branches of the shipped RTL
-     - 90.6%
+     - 90.4%
      - 90%
      - met
    * - Cover points
-     - 153 of 153 hit
+     - 155 of 155 hit
      - every point
      - met
 
-The line and branch figures come from the data of one ``make test`` on 8 cores, with the runs
-of the unit, common-block and DMA tests changed since then replaced by new runs, and with the
-exclusions above. The top-level tests added since for the cover points are not in that data.
-Without the exclusions the same data gives 97.1% of the lines and 86.7% of the branches (15,825
-of 18,263). Most branches still missed sit in the instances of the top-level builds, which only
+The line and branch figures come from the data of the ``make test`` of one ``.ci/run`` on a
+clean clone of commit ``a9e54a4`` with 8 cores (17,544 of 19,402 branches), with the exclusions
+above. The branch figure is 0.4 points above its limit, so a change that adds untested branches
+can fail CI. In an earlier run the same kind of data without the exclusions gave 97.1% of the
+lines and 86.7% of the branches (15,825 of 18,263). Most branches still missed sit in the instances of the top-level builds, which only
 top-level tests reach.
 
 Cover points are SVA cover properties in the RTL and in bind modules under ``dv/tb``
@@ -2740,10 +2740,9 @@ Known issues
      - Only the short ``smoke`` runs them in CI, with 280 reads outstanding on one port so that
        tags above 255 are used, and ``smoke_ten_bit_tags`` runs in ``make regress``
    * - CI time
-     - 37 minutes on a clean clone with 8 cores (``make`` part 37 min 13 s) while layouts,
-       syntheses and simulations shared the machine for its first half: ``make test`` ran 363
-       tests and 2 expected failures in 22.5 minutes and ``make mutants`` took 8.0 minutes (43
-       passed, 2 waived). The run before it, on a less loaded machine, used 144 core-minutes
+     - 42 minutes on a clean clone of ``a9e54a4`` with 8 cores while a synthesis of the whole
+       block and two layouts shared the machine: ``make test`` ran 388 tests and 4 expected
+       failures in 22 min 41 s and ``make mutants`` took 12 min 17 s (43 passed, 2 waived). The run before it, on a less loaded machine, used 144 core-minutes
        (user and system time), so a 2-core machine needs at least 72 minutes. That has not been
        timed on such a machine
    * - ``mrrs_throughput_128`` below the full link

@@ -147,9 +147,9 @@ order shown even under `make -j`.
 point data from the same simulations. `make coverage` merges that data and fails below 90% of
 the lines or branches of `rtl/` or when a cover point was never hit, unless the miss is listed
 with its reason in `dv/coverage/known_misses.tsv`. On the last run of `.ci/run` it measured
-99.1% of the lines and 90.6% of the branches of the shipped RTL, with all 153 cover points hit,
+99.1% of the lines and 90.4% of the branches of the shipped RTL, with all 155 cover points hit,
 after excluding the branches that no instance can take or Verilator cannot count
-(`dv/coverage/exclusions.tsv`, each with its reason). That run took 37 minutes on 8 cores of a
+(`dv/coverage/exclusions.tsv`, each with its reason). That run took 42 minutes on 8 cores of a
 machine shared with other jobs. `make formal` runs 23 SymbiYosys tasks: ten full proofs, four
 bounded checks, three cover checks and six planted faults that must fail. `make regress` runs
 every test, the regress set included, on seeds 1, 7 and 11, and is not part of CI. Its seeds
