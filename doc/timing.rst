@@ -455,53 +455,62 @@ group below on the current RTL, as ``tcl_path`` lines in ``tcl_paths_synth.log``
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 18 18 18 18
+   :widths: 24 16 15 15 15 15
 
    * - Path
      - Group
      - Min build (``759eed9``)
      - Default build (``759eed9``)
      - Default build (``88dc718``)
+     - Default build (``f05f029``)
    * - APB decode into the counter clears (from ``apb_*`` to ``tcl_regs`` ``counter_q``)
      - ``apb_to_counters``
      - +457.5
      - +308.1
      - +282.9
+     - +372.3
    * - Any path into the counters
      - ``counter_clears``
      - +457.5
      - +308.1
      - +282.9
+     - +372.3
    * - Reassembly ready-FIFO pick (from ``tcl_reasm_order``)
      - ``ready_fifo_pick``
      - +659.2
      - +372.9
      - +355.7
+     - +361.3
    * - ``s_axi_rready`` into the per-ID counts of ``tcl_id_target``
      - ``rready_to_id_counts``
      - +873.8
      - +773.6
      - +749.3
+     - +774.0
    * - Any path into the per-ID counts
      - ``id_count_tables``
      - +837.2
      - +393.9
      - +400.6
+     - +429.2
    * - ``rx_ready_o``
      - ``rx_ready``
      - +1060.1
      - +1048.1
+     - +1028.8
      - +1028.8
    * - Barrier compare at a queue head (from the ordering queues' FIFO heads)
      - ``queue_head_barrier``
      - +698.4
      - +438.6
      - +473.5
+     - +444.8
    * - Peer decode (from the receive parser through the peer router)
      - ``peer_decode``
      - +737.2
      - +468.5
      - +424.1
+     - +435.9
 
 Each group gives the worst path among all paths that match it, so the path named in the first
 column has at least that slack. In the min build the worst path from the queue heads runs from
@@ -514,7 +523,7 @@ The APB address still reaches the counters, through the port's register decode a
 counters. The worst path into the per-ID counts starts at the read output of the reassembly
 sequencer. The worst path of the whole min build (+252.9 ps) runs inside the peer read table,
 from an entry's state into its owed counts. In the default build every named group has at
-least 282 ps to spare on ``88dc718`` (308 ps on ``759eed9``), and the worst path into the
+least 361 ps to spare on ``f05f029`` (282 ps on ``88dc718`` and 308 ps on ``759eed9``), and the worst path into the
 counters, which started at a port's containment state on ``56b3b29`` (-449.4 ps), now starts
 at the APB address.
 
