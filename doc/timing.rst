@@ -1575,16 +1575,18 @@ setup slack after global routing.
 What was not run
 ~~~~~~~~~~~~~~~~
 
-The reassembly engine, the registers, the inbound engine and the read engine with its tag
-tracker (``ob_read``) have not been laid out on the current RTL, because the machine had
-memory for one detailed router at a time and the receive parser's took its place. The read engine was earlier
-taken through global routing by the flow's own ``grt`` target. After its clock tree synthesis,
-88 of its outputs (``issue_o``) missed setup by up to 21.8 ps at WC on placement parasitics.
-The path starts at the tag tracker's outstanding count, compares it with the limit
+The read engine with its tag tracker (``make pnr UNIT=ob_read PNR_CORES=3``, default sizes, 16,636
+cells after synthesis) was laid out on the RTL of ``f05f029``. Its clock tree synthesis left
+88 outputs (``issue_o``) at up to -21.8 ps of setup at WC on placement parasitics, as in an
+earlier run. The path starts at the tag tracker's outstanding count, compares it with the limit
 (``outstanding_q < limit_q`` in ``free_valid_o`` of ``tcl_tag_tracker``) through a chain of
 majority cells, and runs through the read engine's issue decision to the pins, behind a clock
-tree 314 ps deep. The repair after global routing found no setup violation on it.
+tree 314 ps deep. The repair after global routing met setup on the estimate (+16.3 ps worst).
+The detailed router went from 4,814 violations after its first iteration to 767 after its
+third, at up to 8.1 GB and 15 to 23 minutes an iteration, and it was still routing when these
+results were recorded, so the read engine has no final report yet.
 
-The error log, the ordering queues, the host front end and the peer router have not been laid
-out on the current RTL either. The peer router and the reassembly engine changed after
-``759eed9``, so their layouts must start from the newer RTL.
+The reassembly engine, the registers, the inbound engine, the ordering queues, the host front
+end and the peer router have not been laid out on the current RTL. The machine had memory for
+one or two detailed routers at a time beside the CI run and the synthesis of the whole block,
+and the inbound engine's run was stopped before its router to keep that memory for them.
