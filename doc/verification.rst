@@ -1346,7 +1346,10 @@ replaces the seed that each test lists (the host bench's second seed stays one a
 coverage data goes to ``build/regress`` and is not checked. It is not part of CI. It was run as
 one command, ``make regress JOBS=8``, on a clean clone of commit ``3251bc8``, on a machine with
 no other large job. The RTL has changed since (DR-60, DR-61, DR-63 and the peer ingress's use of
-``tcl_fifo``) and tests were added, and ``make regress`` has not been run on the current tree:
+``tcl_fifo``) and tests were added. ``make regress JOBS=7`` on a clean clone of ``e0b807f``, the
+current RTL, beside a layout, finished seed 1 with 462 passed, 4 expected failures and one
+failure, ``contain_link_down_traffic`` (27 min 1 s, see Known issues). Seeds 7 and 11 of that
+run had not finished when this was written. The table gives the run on ``3251bc8``:
 
 .. list-table::
    :header-rows: 1
@@ -2788,6 +2791,14 @@ Known issues
        another ID in a free order is checked against posted writes from the earlier arrival of
        the two. Pieces that containment may have dropped bind no order, and the wait of a read
        whose ID already has 2·tags − 1 reads outstanding is not modelled
+   * - ``contain_link_down_traffic`` in ``make regress``
+     - Fails on seed 1 on commit ``e0b807f`` (expected failure), after the reference model began
+       to check the order of reads of different IDs. The model reports reads of AXI ID 0x24
+       leaving port 2 ahead of an earlier read of ID 0x26 that it counts as having reached the
+       port (AR 3637 in cycle 15168, later ARs from cycle 15360, their MRds from cycle 15433)
+       while ports go down and are released under traffic. Whether the model or the RTL is wrong
+       has not been traced. The test passed on seeds 1, 7 and 11 on ``3251bc8``, before the
+       model's check
    * - Reads accepted with a full read queue
      - The block takes an AR while 32 reads wait in the read queue and holds it in front of the
        queue until an entry frees. A read of another ID released from the held set in that

@@ -157,8 +157,10 @@ bounded checks, three cover checks and six planted faults that must fail. `make 
 every test, the regress set included, on seeds 1, 7 and 11, and is not part of CI. Its seeds
 passed on commit `3251bc8`: 438 tests and 2 expected failures on each seed, about 12 minutes a
 seed on 8 cores. The RTL has changed since (the reassembly engine's barrier release and ready
-FIFO, the write engine's AW ready, the peer ingress buffers and read table), and `make regress`
-has not been run on it. `make model` runs the Murphi models (Debian package rumur), `make targets` the measured targets, and `make help`
+FIFO, the write engine's AW ready, the peer ingress buffers and read table). On the current RTL
+(`e0b807f`) seed 1 gave 462 passed, 4 expected failures and one failure,
+`contain_link_down_traffic`, which the model's new read order check reports and which is listed
+among the known issues, not traced. Seeds 7 and 11 have not been run to the end on it. `make model` runs the Murphi models (Debian package rumur), `make targets` the measured targets, and `make help`
 lists the rest. The known issues are listed in the verification chapter of the specification.
 
 ## Layout
