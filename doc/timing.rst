@@ -1408,7 +1408,8 @@ The table gives the units laid out on the current RTL. Each row comes from ``mak
 UNIT=<unit>`` with the settings in the repository, on a machine of 8 cores and 24 GB that was
 shared with a synthesis of the whole block and other jobs (load average 8 to 20). The message
 unit ran on the RTL of commit ``759eed9`` with four threads (the default ``PNR_CORES``), the
-error log on that of ``88dc718`` with three (``PNR_CORES=3``), and the DMA master on that of
+error log on that of ``88dc718`` and the read engine on that of ``f05f029`` with three
+(``PNR_CORES=3``), and the DMA master on that of
 ``da829cd``. The files that the message unit and the error log read have not changed since.
 Of the DMA master's, only ``tcl_fifo`` has, which gained a prefetch read stage that the DMA
 master leaves off, so its logic is the same and one instance name differs. ``syn/orfs/pnr_report.py`` printed every figure
@@ -1451,6 +1452,17 @@ every run). Slacks are in picoseconds, and the cell count leaves out fillers and
      - +20.3 and +7.1
      - 103 min
      - 6.8 GB
+     - pass
+   * - ``ob_read``
+     - ``f05f029``
+     - 19,392 (7 macros)
+     - 0
+     - 0
+     - 0 and 0 at both
+     - +73.5
+     - +39.2 and +5.9
+     - 98 min
+     - 8.1 GB
      - pass
    * - ``dma_master``
      - ``da829cd``
@@ -1582,9 +1594,8 @@ earlier run. The path starts at the tag tracker's outstanding count, compares it
 (``outstanding_q < limit_q`` in ``free_valid_o`` of ``tcl_tag_tracker``) through a chain of
 majority cells, and runs through the read engine's issue decision to the pins, behind a clock
 tree 314 ps deep. The repair after global routing met setup on the estimate (+16.3 ps worst).
-The detailed router went from 4,814 violations after its first iteration to 767 after its
-third, at up to 8.1 GB and 15 to 23 minutes an iteration, and it was still routing when these
-results were recorded, so the read engine has no final report yet.
+The detailed router went from 4,814 violations after its first iteration to none, at up to
+8.1 GB, and the extracted layout passes (see the table of results).
 
 The reassembly engine, the registers, the inbound engine, the ordering queues, the host front
 end and the peer router have not been laid out on the current RTL. The machine had memory for

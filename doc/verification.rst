@@ -2665,18 +2665,17 @@ Known issues
      - ``make gate`` simulates the netlist of the min build only, which passes (commit
        ``759eed9``). The default build's netlist has not been simulated
    * - ``make pnr``
-     - Not run to the end. The message unit, the error log and the DMA master pass, on RTL
-       whose logic for them is that of the current tree (``make pnr UNIT=msg_unit``, ``err_log`` and ``dma_master``, worst hold at BC
-       +9.3, +7.1 and +6.9 ps). The write engine met setup after global routing (+362.1 ps on
-       the estimate) once its AW ready came from flops (DR-61), and the kernel then stopped its
-       detailed router for lack of memory at 9.5 GB. Before that change it missed setup by
-       77.6 ps on ``wr_req_ready_o``. Those are its two attempts. The kernel stopped the receive
-       parser's detailed router at 11.0 GB, after global routing had found no violation, and a
-       second run alone was stopped in its second routing iteration at 12.4 GB. The read engine
-       met setup after global routing (+16.3 ps) and was still in its detailed router when this
-       was written. The reassembly engine, the registers, the inbound engine, the ordering
-       queues, the host front end and the peer router have not been laid out on the current RTL
-       (see the timing chapter)
+     - Not run to the end. The message unit, the error log, the read engine and the DMA master
+       pass, on RTL whose logic for them is that of the current tree (``make pnr UNIT=msg_unit``,
+       ``err_log``, ``ob_read`` and ``dma_master``, worst hold at BC +9.3, +7.1, +5.9 and
+       +6.9 ps). The write engine met setup after global routing (+362.1 ps on the estimate)
+       once its AW ready came from flops (DR-61), and the kernel then stopped its detailed
+       router for lack of memory at 9.5 GB. Before that change it missed setup by 77.6 ps on
+       ``wr_req_ready_o``. Those are its two attempts. The kernel stopped the receive parser's
+       detailed router at 11.0 GB, after global routing had found no violation, and a second
+       run alone was stopped in its second routing iteration at 12.4 GB. The reassembly engine,
+       the registers, the inbound engine, the ordering queues, the host front end and the peer
+       router have not been laid out on the current RTL (see the timing chapter)
    * - A TLP on the link when containment starts
      - It is cut after the beat in the transmit register, and the data link layer that
        containment disables must discard it

@@ -112,7 +112,8 @@ net routed, no router DRC violation and no negative setup or hold slack at WC an
 
 The units below have been laid out with the settings in the repository, each with
 `make pnr UNIT=<unit>` at the sizes that the timing chapter gives, on the shared machine. The
-files that the message unit and the error log read have not changed since their runs. The DMA
+files that the message unit, the error log and the read engine read have not changed since
+their runs. The DMA
 master's own file has not changed since `da829cd`, and of the common blocks it uses only
 `tcl_fifo` has, with an option that the DMA master leaves off:
 
@@ -120,14 +121,13 @@ master's own file has not changed since `da829cd`, and of the common blocks it u
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `msg_unit` | `759eed9` | 3,027 | 0 | 0 | 0 and 0 at both | +31.8 ps | +23.2 and +9.3 ps | 41 min | 2.2 GB | pass |
 | `err_log` | `88dc718` | 19,933 | 0 | 0 | 0 and 0 at both | +35.6 ps | +20.3 and +7.1 ps | 103 min | 6.8 GB | pass |
+| `ob_read` | `f05f029` | 19,392 | 0 | 0 | 0 and 0 at both | +73.5 ps | +39.2 and +5.9 ps | 98 min | 8.1 GB | pass |
 | `dma_master` | `da829cd` | 20,284 | 0 | 0 | 0 and 0 at both | +87.8 ps | +26.9 and +6.9 ps | 57 min | not recorded | pass |
 
 The write engine (`ob_write`, smallest sizes) met setup after global routing (+362.1 ps on the
 estimate) once its AW ready came from flops, and the kernel then stopped its detailed router
 for lack of memory at 9.5 GB, so it has no final report. The receive parser's detailed router
-was stopped for lack of memory twice, at 11.0 and 12.4 GB. The read engine (`ob_read`) met setup
-after global routing and was still in its detailed router when these results were recorded.
-The other units have not been laid out on the current RTL (see the timing chapter and the
+was stopped for lack of memory twice, at 11.0 and 12.4 GB. The other units have not been laid out on the current RTL (see the timing chapter and the
 known issues in the verification chapter).
 
 ## Running
