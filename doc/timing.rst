@@ -1584,8 +1584,8 @@ run, a synthesis of the whole block and the read engine's layout at that time. T
 engine therefore has no final report. These are its two attempts, and its best figure is the
 setup slack after global routing.
 
-What was not run
-~~~~~~~~~~~~~~~~
+Read engine and units not laid out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The read engine with its tag tracker (``make pnr UNIT=ob_read PNR_CORES=3``, default sizes, 16,636
 cells after synthesis) was laid out on the RTL of ``f05f029``. Its clock tree synthesis left
