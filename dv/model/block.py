@@ -143,10 +143,15 @@ class TclModel:
 
     def _hold(self, ar, target):
         """A read waits in the front end's queue while an earlier read of its ID is open at
-        another target, and every later read of the ID waits with it."""
+        another target, and every later read of the ID waits with it. A read that the local
+        responder answers because its port is contained has the local responder as target.
+
+        `held` is set while the rule holds the read for certain and `hold_open` while it may
+        hold it. They differ only when containment leaves the target of a read open."""
         ar.target_key = "local" if target.kind == "local" else target.port
+        ar.targets = self.containment.front_end_targets(ar, target)
         bursts = self.open_bursts[self._id_key(ar)]
-        ar.held = any(other.target_key != ar.target_key or other.held for other in bursts)
+        ar.held, ar.hold_open = _blocked(ar, bursts)
         bursts.append(ar)
 
     def burst_answered(self, ar, cycle):
@@ -154,18 +159,33 @@ class TclModel:
         bursts = self.open_bursts[self._id_key(ar)]
         if ar in bursts:
             bursts.remove(ar)
+        self._update_holds(bursts, cycle)
+
+    def widen_target(self, ar, targets, cycle):
+        """Containment found that a read may have gone to either target after all, so the
+        holds of the later reads of its ID become uncertain."""
+        ar.targets = frozenset(targets)
+        self._update_holds(self.open_bursts[self._id_key(ar)], cycle, widened=True)
+
+    def _update_holds(self, bursts, cycle, widened=False):
         released = 0
         for index, other in enumerate(bursts):
-            if not other.held:
-                continue
-            if any(earlier.target_key != other.target_key or earlier.held
-                   for earlier in bursts[:index]):
-                continue
-            other.held = False
-            other.hold_end = cycle
-            other.hold_rank = released
-            released += 1
-            self.containment.on_hold_end(other, cycle)
+            certain, possible = _blocked(other, bursts[:index])
+
+            # A hold that a wider target makes uncertain may never have been, so it has no end
+            if other.held and not certain:
+                other.held = False
+                if not widened:
+                    other.hold_end = cycle
+            if possible and not other.hold_open:
+                other.hold_open = True
+                other.hold_late = -1
+            elif other.hold_open and not possible:
+                other.hold_open = False
+                other.hold_late = cycle
+                other.hold_rank = released
+                released += 1
+                self.containment.on_hold_end(other, cycle)
 
     def port_models_counter(self, target):
         self.registers.count_decode_error()
@@ -401,6 +421,15 @@ def _beat_agrees(piece, index, resp, data, beat_bytes, outcome=None):
     piece.outcome = saved
     return resp == expected_resp and all(
         value is None or ((data >> (8 * lane)) & 0xFF) == value for lane, value in lanes.items())
+
+
+def _blocked(ar, earlier):
+    """Whether the open reads of the ID ahead of a read hold it for certain, and whether they
+    may hold it. Each read has the set of targets the front end may have given it."""
+    certain = any(other.held or not other.targets & ar.targets for other in earlier)
+    possible = any(other.hold_open or other.targets != ar.targets or len(ar.targets) > 1
+                   for other in earlier)
+    return certain, possible
 
 
 def _beats(ar):

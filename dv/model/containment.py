@@ -56,6 +56,12 @@ class Episode:
         return self.trigger <= cycle and (self.release < 0 or cycle < self.release)
 
 
+def _inside(episode, cycle):
+    """Whether the front end saw the port's containment active at an AR for certain."""
+    return episode.trigger + GRACE < cycle and (
+        episode.release < 0 or cycle < episode.release - GRACE)
+
+
 def _sent_after_release(piece, episode):
     return episode.release >= 0 and piece.tx_cycle >= episode.release
 
@@ -146,12 +152,13 @@ class ContainmentModel:
         for piece in list(port_model.expected):
             piece.maybe_unsent = True
         # A read that waits in the front end's queue under the per-ID target rule is not the
-        # port's yet. The port gets it only when its hold ends, contained or running.
+        # port's yet. The port gets it only when its hold ends, contained or running. A read
+        # that the rule may hold counts as waiting, so the release does not wait for it.
         for queue in self.model.by_id.values():
             for piece in queue:
                 if piece.port == port and piece.kind != "local" \
                         and piece.beats_sent < len(piece.beats):
-                    if piece.ar.held:
+                    if piece.ar.hold_open:
                         episode.queued.append(piece)
                     else:
                         episode.affected.append(piece)
@@ -186,7 +193,7 @@ class ContainmentModel:
         if episode is None:
             return True
         handed = [piece for piece in episode.handed
-                  if piece.ar.hold_end < cycle - GRACE]
+                  if piece.ar.hold_late < cycle - GRACE]
         pending = [piece for piece in episode.affected + handed
                    if piece.beats_sent < len(piece.beats) or piece.answered_cycle > cycle]
         if not pending:
@@ -282,6 +289,9 @@ class ContainmentModel:
                         and piece.beats_sent == 0 and piece.ar.cycle >= cycle - GRACE:
                     piece.contain_mode = None
                     insert_in_order(port_model.expected, piece)
+                    self.model.local_waiting = [other for other in self.model.local_waiting
+                                                if other is not piece]
+                    self.model.widen_target(piece.ar, (port, "local"), cycle)
 
         for piece in port_model.expected:
             if piece.ar.cycle <= cycle + GRACE:
@@ -338,15 +348,29 @@ class ContainmentModel:
             return
         port_model = self.model.port_models[port]
         self.local_answers += 1
+        inside = _inside(episode, ar.cycle)
+        if inside:
+            self.model.local_waiting.append(pieces[0])
         for piece in pieces:
             piece.maybe_unsent = True
             piece.contain_episode = episode
-            inside = episode.trigger + GRACE < ar.cycle and (
-                episode.release < 0 or ar.cycle < episode.release - GRACE)
             if inside:
                 piece.contain_mode = "error"
                 if piece in port_model.expected:
                     port_model.expected.remove(piece)
+
+    def front_end_targets(self, ar, target):
+        """Targets the front end may have given a read. The local responder takes a read for
+        a port whose containment is active at its AR, and near a trigger or a release the
+        read may have gone either way."""
+        if target.kind == "local":
+            return frozenset({"local"})
+        episode = self._episode_near(target.port, ar.cycle)
+        if episode is None:
+            return frozenset({target.port})
+        if _inside(episode, ar.cycle):
+            return frozenset({"local"})
+        return frozenset({target.port, "local"})
 
     def _episode_near(self, port, cycle):
         for episode in reversed(self.episodes[port]):
@@ -433,8 +457,8 @@ class ContainmentModel:
             # A request TLP can leave only a running port, so a read whose TLP left after the
             # release was taken by the port after it and gets its normal answer. So does a
             # read that was still in the front end's queue at the release.
-            queued_at_release = piece in episode.queued and episode.release >= 0 and (
-                piece.ar.hold_end < 0 or piece.ar.hold_end > episode.release + GRACE)
+            queued_at_release = piece in episode.queued and episode.release >= 0 \
+                and piece.ar.hold_end > episode.release + GRACE
             if _sent_after_release(piece, episode) or queued_at_release:
                 mode = "normal"
             elif _error_form(piece, 0, self.build.beat_bytes, resp, data):

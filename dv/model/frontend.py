@@ -22,8 +22,11 @@ class ArRecord:
     cycle: int = 0
     serial: int = 0
     target_key: object = None
+    targets: frozenset = frozenset()
     held: bool = False
+    hold_open: bool = False
     hold_end: int = -1
+    hold_late: int = -1
     hold_rank: int = 0
     queue_full: bool = False
 

@@ -33,13 +33,22 @@ def entry_floor(ar):
     return ar.hold_end if ar.hold_end >= 0 else ar.cycle
 
 
+def waited(ar):
+    """Whether the per-ID target rule may have held the read in the front end's queue."""
+    return ar.hold_open or ar.hold_late >= 0
+
+
 def arrival(ar):
-    """Cycles between which the read joined its port's list."""
-    if ar.hold_end < 0:
+    """Cycles between which the read joined its port's list. A read that was held for certain
+    joins no earlier than the first cycle its hold may have ended, and any read the rule may
+    have held joins no later than the cycle its hold ended for certain, when that is known."""
+    if not waited(ar):
         early = late = ar.cycle
     else:
-        early = ar.hold_end - RELEASE_EARLY
-        late = ar.hold_end + ROTATION_CYCLES * (ar.hold_rank + 1) + RELEASE_SLACK
+        early = ar.hold_end - RELEASE_EARLY if ar.hold_end >= 0 else ar.cycle
+        late = math.inf
+        if ar.hold_late >= 0:
+            late = ar.hold_late + ROTATION_CYCLES * (ar.hold_rank + 1) + RELEASE_SLACK
     if ar.queue_full:
         late = math.inf
     return early, late
@@ -76,8 +85,12 @@ def _estimate(piece):
 
 def _history(ar):
     text = f"AR in cycle {ar.cycle}"
-    if ar.hold_end >= 0:
+    if ar.hold_end >= 0 and ar.hold_late == ar.hold_end:
         text += f" held until cycle {ar.hold_end}"
+    elif waited(ar):
+        early = ar.hold_end if ar.hold_end >= 0 else ar.cycle
+        late = ar.hold_late if ar.hold_late >= 0 else "still open"
+        text += f" held until a cycle from {early} to {late}"
     return text
 
 
@@ -126,7 +139,7 @@ class RequestOrder:
         """True when `earlier` must leave the port ahead of `later`."""
         if self.key(earlier) == self.key(later):
             return (earlier.ar.serial, earlier.index) < (later.ar.serial, later.index)
-        if earlier.ar.hold_end < 0 and later.ar.hold_end < 0:
+        if not waited(earlier.ar) and not waited(later.ar):
             return earlier.ar.serial < later.ar.serial
         return arrival(earlier.ar)[1] < arrival(later.ar)[0]
 
@@ -154,14 +167,14 @@ class RequestOrder:
         """The leading pieces that no firm piece of another ID must precede. Two smallest
         values are kept so that a piece's own ID can be left out."""
         oldest = sorted((piece.ar.serial, key) for key, piece in firm.items()
-                        if piece.ar.hold_end < 0)[:2]
+                        if not waited(piece.ar))[:2]
         soonest = sorted((arrival(piece.ar)[1], key) for key, piece in firm.items())[:2]
         allowed = []
         for piece in leading:
             key = self.key(piece)
             serial = next((value for value, other in oldest if other != key), math.inf)
             end = next((value for value, other in soonest if other != key), math.inf)
-            if piece.ar.hold_end < 0 and serial < piece.ar.serial:
+            if not waited(piece.ar) and serial < piece.ar.serial:
                 continue
             if end < arrival(piece.ar)[0]:
                 continue

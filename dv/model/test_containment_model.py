@@ -394,3 +394,80 @@ def test_release_leaves_a_read_waiting_for_a_tag():
     # A tag whose quarantine may have ended lets the port take the read
     tracker.reuse_after[17] = 7400
     assert not containment.flush_done(port, 7500)
+
+
+# Reads of one ID on both sides of a release
+def _local_answer_across_release(release_cycle=300, local_cycle=200):
+    """Port 2 is contained from cycle 100 and released at `release_cycle`. ID 4 reads it while
+    it is contained, and after the release ID 4 and then ID 5 read it again."""
+    model, clock = _model()
+    containment = model.containment
+    port = 2
+    base = model.ports[port].windows[0].base
+    containment.trigger(port, 100, "software")
+    containment.observe_disable(port, 1, 104)
+    local = ArRecord(4, base + 0x40, 0, 6, 1, False, cycle=local_cycle)
+    model.on_ar(local)
+    containment.request_release(port, 110)
+    containment.observe_disable(port, 0, release_cycle)
+    after = release_cycle + GRACE + 10
+    held = ArRecord(4, base + 0x1000, 0, 6, 1, False, cycle=after)
+    _, held_pieces = model.on_ar(held)
+    _, passing = model.on_ar(ArRecord(5, base + 0x2000, 0, 6, 1, False, cycle=after + 10))
+    return model, local, held, held_pieces[0], passing[0]
+
+
+def _send(model, piece, tag, cycle):
+    request = _request(model, 2, piece)
+    request.tag = tag
+    return model.on_request(2, request, cycle)
+
+
+def test_read_after_release_waits_for_the_local_answer_of_its_id():
+    """The local responder answers ID 4 for the contained port, so the ID 4 read after the
+    release waits for that answer, and ID 5 reaches the port ahead of it."""
+    model, local, held, held_piece, passing = _local_answer_across_release()
+    assert local.targets == {"local"} and held.held
+    assert _send(model, passing, 1, 340) is passing
+    assert not model.errors
+    model.on_r(4, ONES, RESP_SLVERR, 1, 400)
+    assert not held.held and held.hold_end == 400 == held.hold_late
+    assert _send(model, held_piece, 2, 410) is held_piece
+    assert not model.errors
+
+
+def test_read_sent_before_the_local_answer_of_its_id_is_reported():
+    model, _, _, held_piece, _ = _local_answer_across_release()
+    _send(model, held_piece, 1, 340)
+    assert model.errors and "still holds" in model.errors[0]
+
+
+def test_released_read_ahead_of_a_read_accepted_during_its_hold_is_reported():
+    model, _, _, held_piece, passing = _local_answer_across_release()
+    model.on_r(4, ONES, RESP_SLVERR, 1, 400)
+    _send(model, held_piece, 1, 410)
+    assert model.errors and "left ahead of AR 3" in model.errors[0]
+
+
+def test_read_behind_a_read_of_open_target_may_be_held():
+    """A read accepted just before the release may have gone to the port, so the next read
+    of its ID may have been held or not, and may leave before or after a younger read."""
+    for first in ("held", "passing"):
+        model, local, held, held_piece, passing = _local_answer_across_release(local_cycle=290)
+        assert local.targets == {2, "local"} and not held.held and held.hold_open
+        order = [held_piece, passing] if first == "held" else [passing, held_piece]
+        for tag, piece in enumerate(order):
+            assert _send(model, piece, tag + 1, 340 + tag) is piece
+        assert not model.errors
+
+
+def test_read_to_contained_port_waits_for_its_id_at_the_port():
+    model, clock = _model()
+    port = 2
+    base = model.ports[port].windows[0].base
+    _, open_pieces = model.on_ar(ArRecord(6, base, 0, 6, 1, False, cycle=10))
+    model.on_request(port, _request(model, port, open_pieces[0]), 20)
+    model.containment.trigger(port, 100, "software")
+    local = ArRecord(6, base + 0x40, 0, 6, 1, False, cycle=200)
+    model.on_ar(local)
+    assert local.targets == {"local"} and local.held

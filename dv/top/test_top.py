@@ -80,9 +80,7 @@ CASES = [
     ("cocotb_containment", "contain_answer_time_link_down_all_ports", DEFAULT, [regress]),
     ("cocotb_containment", "contain_queued_requests", DEFAULT, []),
     ("cocotb_containment", "contain_credit_stall", DEFAULT, []),
-    ("cocotb_containment", "contain_link_down_traffic", DEFAULT, [regress] + known(
-        "the model's read order check reports reads of one ID leaving a port ahead of an "
-        "earlier read of another ID, not traced")),
+    ("cocotb_containment", "contain_link_down_traffic", DEFAULT, [regress]),
     ("cocotb_containment", "contain_r_busy_other_ports", DEFAULT, [regress]),
     ("cocotb_containment", "contain_repeat_random", DEFAULT, [regress]),
     ("cocotb_containment", "contain_write_refused_at_release", DEFAULT, []),
