@@ -2126,6 +2126,13 @@ Release does not wait for the front end's read queue. A read accepted on AR befo
 that the port takes only after the release, for example one held all that time by the per-ID
 target rule, reaches a running port and is answered normally, with an MRd and its data.
 
+A read that the local responder answered because the port was contained is a read at the local
+responder under the per-ID target rule, also when its answer leaves after the release. A read
+of its ID accepted after the release is held until that answer has returned RLAST, and reads of
+other IDs accepted behind it reach the port and send their MRds first. For example, if ID 6 has
+a local answer still waiting for R when the port is released, and the host then reads the port
+with ID 6 and after that with ID 4, the ID 4 MRd leaves first.
+
 Every write whose B has left by the release is finished by then. A write that the front end
 answered because the port was contained sends no TLP at all, and one that the port took has
 sent or dropped all its TLPs, because the release waits for the write engine and the ordering

@@ -455,9 +455,11 @@ the interface specification lets reads reach the port (sections Address decode a
 pieces). Reads of one ID reach a port in AR order, where IDs that share their low eight bits
 count as one ID, and reads that were never held reach it in AR order too. A read that the
 per-ID target rule holds joins the port's list only after the RLAST that ends its hold, once
-the read queue's rotation has come round to its ID. The specification gives the rotation (one
-held ID per cycle, at most 32 IDs) but not the cycles of the decode and list stages, so the
-model gives each held read a window instead of a cycle:
+the read queue's rotation has come round to its ID. A read that the front end answers because
+its port is contained counts as a read at the local responder, and one accepted within 16
+cycles of a trigger or a release may have gone to either target. The specification gives the
+rotation (one held ID per cycle, at most 32 IDs) but not the cycles of the decode and list
+stages, so the model gives each held read a window instead of a cycle:
 
 .. list-table::
    :header-rows: 1
@@ -470,6 +472,9 @@ model gives each held read a window instead of a cycle:
    * - Held
      - Between 4 cycles before the RLAST that ends its hold and 32·(k+1) + 8 cycles after it,
        where k counts the reads of its ID released ahead of it by the same RLAST
+   * - Possibly held, behind a read of its ID that containment may have sent to either target
+     - From its AR, or 4 cycles before the first RLAST that may end its hold when it was held for
+       certain, up to 32·(k+1) + 8 cycles after the RLAST that ends its hold for certain
    * - Accepted while 32 reads may wait in the read queue
      - From its AR, or 4 cycles before the end of its hold, with no end. The block holds such
        an AR in front of the queue until an entry frees, which is listed among the known

@@ -279,7 +279,8 @@ tests live in ``dv/unit`` and ``dv/common``.
    * - Error and containment model (``dv/model``)
      - ``test_containment_model.py`` (severity reset, mask, messages, flush answers, local
        answers, release rule, reads accepted as the release falls and reads the port takes
-       after it, writes answered SLVERR just before the release) and
+       after it, reads of one ID held behind its local answers across a release, writes
+       answered SLVERR just before the release) and
        ``test_inbound_model.py`` (the completer splitting checks), in Python without a
        simulator
      - written, passing
@@ -959,8 +960,13 @@ the release waits for it, and it must leave as an MRd after the release.
 
 The model tracks the per-ID target rule, so it knows which reads still wait in the front end's
 read queue. A read whose ID has an earlier read open at another target, or an earlier read that
-is held, is held until those have returned RLAST. A read still held at the trigger is not the
-port's yet, and neither the flush nor the release waits for it. When its hold ends while the
+is held, is held until those have returned RLAST. A read that the front end answers because the
+port is contained has the local responder as its target, so a read of its ID to the port after
+the release is held until that answer has returned RLAST. A read accepted within 16 cycles of a
+trigger or a release may have gone to either target, so a later read of its ID may have been
+held or not. The model then takes the read as held for certain only until the first RLAST that
+may end its hold, and as possibly held until the RLAST that ends it for certain. A read still
+held at the trigger is not the port's yet, and neither the flush nor the release waits for it. When its hold ends while the
 port is flushing or contained, the port takes it and must answer it with error beats, and the
 release waits for it unless the hold ended within 16 cycles of the release. A read still held
 at the release, or whose hold ends more than 16 cycles after it, must leave as an MRd and
@@ -1348,8 +1354,9 @@ one command, ``make regress JOBS=8``, on a clean clone of commit ``3251bc8``, on
 no other large job. The RTL has changed since (DR-60, DR-61, DR-63 and the peer ingress's use of
 ``tcl_fifo``) and tests were added. ``make regress JOBS=7`` on a clean clone of ``e0b807f``, the
 current RTL, beside a layout, finished seed 1 with 462 passed, 4 expected failures and one
-failure, ``contain_link_down_traffic`` (27 min 1 s, see Known issues). Seeds 7 and 11 of that
-run had not finished when this was written. The table gives the run on ``3251bc8``:
+failure, ``contain_link_down_traffic`` (27 min 1 s), whose cause was in the reference model
+(see below). Seeds 7 and 11 of that run had not finished when this was written. The table gives
+the run on ``3251bc8``:
 
 .. list-table::
    :header-rows: 1
@@ -1387,6 +1394,18 @@ now treats every write whose B left by the release as finished, and
 that asked for the same bytes but was still held by the per-ID target rule. The RTL sent the
 reads in the order that the interface specification gives. ``held_read_same_bytes`` repeats
 the case on seed 1.
+
+``contain_link_down_traffic`` failed on seed 1 of the run on ``e0b807f`` because the model
+gave the per-ID target rule the decoded port as the target of every read, also of one that the
+front end answered because the port was contained. Port 2 was released in cycle 15148 while
+three ID 0x26 reads accepted while it was contained still waited for their local answers on a
+busy R channel. The block held the ID 0x26 reads accepted after the release until the last of
+those answers returned RLAST in cycle 15742, and sent the MRds of ID 0x24 reads accepted in
+cycle 15360 first, as the interface specification requires (section Release). The model took
+AR 3637 of ID 0x26, accepted in cycle 15168, as never held, and reported the MRds of ID 0x24
+and 0x27 that left ahead of it. The model now gives such a read
+the local responder as its target, and ``test_containment_model.py`` makes the case without a
+simulator.
 
 ``test_tcl_misc`` failed on seed 7 because the testbench's assertion gate armed at the first
 clock edge in reset and so checked the random start state of the synchronizer, where reset was
@@ -2788,16 +2807,10 @@ Known issues
        end, because of the next row, and the model counts a read as waiting until its first MRd
        leaves, so this covers more reads than the block holds back. An MRd identical to one of
        another ID in a free order is checked against posted writes from the earlier arrival of
-       the two. Pieces that containment may have dropped bind no order, and the wait of a read
-       whose ID already has 2·tags − 1 reads outstanding is not modelled
-   * - ``contain_link_down_traffic`` in ``make regress``
-     - Fails on seed 1 on commit ``e0b807f`` (expected failure), after the reference model began
-       to check the order of reads of different IDs. The model reports reads of AXI ID 0x24
-       leaving port 2 ahead of an earlier read of ID 0x26 that it counts as having reached the
-       port (AR 3637 in cycle 15168, later ARs from cycle 15360, their MRds from cycle 15433)
-       while ports go down and are released under traffic. Whether the model or the RTL is wrong
-       has not been traced. The test passed on seeds 1, 7 and 11 on ``3251bc8``, before the
-       model's check
+       the two. Pieces that containment may have dropped bind no order. A read behind one of
+       its ID that containment may have sent to either target gets a window from its AR, or
+       from the first RLAST that may end its hold, to the RLAST that ends it for certain. The
+       wait of a read whose ID already has 2·tags − 1 reads outstanding is not modelled
    * - Reads accepted with a full read queue
      - The block takes an AR while 32 reads wait in the read queue and holds it in front of the
        queue until an entry frees. A read of another ID released from the held set in that
