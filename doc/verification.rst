@@ -966,13 +966,13 @@ the release is held until that answer has returned RLAST. A read accepted within
 trigger or a release may have gone to either target, so a later read of its ID may have been
 held or not. The model then takes the read as held for certain only until the first RLAST that
 may end its hold, and as possibly held until the RLAST that ends it for certain. A read still
-held at the trigger is not the port's yet, and neither the flush nor the release waits for it. When its hold ends while the
-port is flushing or contained, the port takes it and must answer it with error beats, and the
-release waits for it unless the hold ended within 16 cycles of the release. A read still held
-at the release, or whose hold ends more than 16 cycles after it, must leave as an MRd and
-return its own data. The testbench's data link layer drops the link 8 cycles after ``link_disable_o`` rises,
-takes no transmit beat while the link is down, resets the device model, and trains again with
-fresh InitFC 32 cycles after ``link_disable_o`` falls.
+held at the trigger is not the port's yet, and neither the flush nor the release waits for it.
+When its hold ends while the port is flushing or contained, the port takes it and must answer it
+with error beats, and the release waits for it unless the hold ended within 16 cycles of the
+release. A read still held at the release, or whose hold ends more than 16 cycles after it, must
+leave as an MRd and return its own data. The testbench's data link layer drops the link 8 cycles
+after ``link_disable_o`` rises, takes no transmit beat while the link is down, resets the device
+model, and trains again with fresh InitFC 32 cycles after ``link_disable_o`` falls.
 
 ``link_disable_o`` is not judged in cycles where ``rst_ni`` is low, because the reset rules
 constrain only ready and valid outputs while the block is in reset. The testbench drives
@@ -1395,17 +1395,16 @@ that asked for the same bytes but was still held by the per-ID target rule. The 
 reads in the order that the interface specification gives. ``held_read_same_bytes`` repeats
 the case on seed 1.
 
-``contain_link_down_traffic`` failed on seed 1 of the run on ``e0b807f`` because the model
-gave the per-ID target rule the decoded port as the target of every read, also of one that the
-front end answered because the port was contained. Port 2 was released in cycle 15148 while
-three ID 0x26 reads accepted while it was contained still waited for their local answers on a
-busy R channel. The block held the ID 0x26 reads accepted after the release until the last of
-those answers returned RLAST in cycle 15742, and sent the MRds of ID 0x24 reads accepted in
-cycle 15360 first, as the interface specification requires (section Release). The model took
-AR 3637 of ID 0x26, accepted in cycle 15168, as never held, and reported the MRds of ID 0x24
-and 0x27 that left ahead of it. The model now gives such a read
-the local responder as its target, and ``test_containment_model.py`` makes the case without a
-simulator.
+``contain_link_down_traffic`` failed on seed 1 of the run on ``e0b807f`` because the model gave
+the per-ID target rule the decoded port as the target of every read, also of one that the front
+end answered because the port was contained. Port 2 was released in cycle 15148 while three ID
+0x26 reads accepted while it was contained still waited for their local answers on a busy R
+channel. The block held the ID 0x26 reads accepted after the release until the last of those
+answers returned RLAST in cycle 15742, and sent the MRds of ID 0x24 reads accepted in cycle
+15360 first, as the interface specification requires (section Release). The model took AR 3637
+of ID 0x26, accepted in cycle 15168, as never held, and reported the MRds of ID 0x24 and 0x27
+that left ahead of it. The model now gives such a read the local responder as its target, and
+``test_containment_model.py`` makes the case without a simulator.
 
 ``test_tcl_misc`` failed on seed 7 because the testbench's assertion gate armed at the first
 clock edge in reset and so checked the random start state of the synchronizer, where reset was
