@@ -22,6 +22,9 @@ module tcl_ar_decode
     input  ar_t  ar_i,
     output logic ar_ready_o,
 
+    // Room behind the decode stages for one more request, from a flop
+    input logic room_i,
+
     // Ports that are flushing or contained
     input logic [Ports-1:0] contained_i,
 
@@ -127,7 +130,7 @@ module tcl_ar_decode
   // AR ready stays low in reset and in the first cycle after it, as the reset rules ask.
   assign dec_ready  = !dec_valid_q || dec_ready_i;
   assign cmp_ready  = !cmp_valid_q || dec_ready;
-  assign ar_ready_o = active_q && skid_ready;
+  assign ar_ready_o = active_q && room_i && skid_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -146,7 +149,7 @@ module tcl_ar_decode
   ) u_input (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (ar_valid_i && active_q),
+      .in_valid_i (ar_valid_i && active_q && room_i),
       .in_ready_o (skid_ready),
       .in_data_i  (accepted),
       .out_valid_o(in_valid),

@@ -4,7 +4,9 @@
 // stalls only its own list, and a read whose ID is clear joins its list or goes straight to the
 // target's output register. A read held by the per-ID target rule, with every later read of its
 // ID, is chained per ID in a held set instead. One oldest-of-its-ID held read per cycle, in
-// rotation, is checked against the rule and moved to its target's list when it passes.
+// rotation, is checked against the rule and moved to its target's list when it passes. AR is
+// accepted only while an entry is left for every read between the host slave and the pool, so a
+// decoded read never waits and reaches its list a fixed number of cycles after its AR.
 module tcl_ar_queue
   import tcl_pkg::*;
 #(
@@ -22,6 +24,10 @@ module tcl_ar_queue
     input  logic   in_valid_i,
     input  entry_t in_entry_i,
     output logic   in_ready_o,
+
+    // AR accepted by the host slave, and room for one more
+    input  logic reserve_i,
+    output logic room_o,
 
     // One output register per target
     output logic   [Targets-1:0] out_valid_o,
@@ -41,10 +47,12 @@ module tcl_ar_queue
   localparam int unsigned Checks = 2;
   localparam int unsigned CheckIn = 0;
   localparam int unsigned CheckHeld = 1;
+  localparam int unsigned FreedBits = $clog2(Targets + 2);
 
   typedef logic [IndexBits-1:0] index_t;
   typedef logic [CountBits-1:0] count_t;
   typedef logic [LookBits-1:0] look_t;
+  typedef logic [FreedBits-1:0] freed_t;
 
   // Pool
   entry_t [    Entries-1:0] entry_q;
@@ -67,6 +75,12 @@ module tcl_ar_queue
   count_t [LookEntries-1:0] held_count_q;
   index_t [LookEntries-1:0] held_tail_q;
 
+  // Entries taken or promised to reads in the decode stages
+  count_t                   reserved_q;
+  freed_t                   freed_q;
+  logic                     room_q;
+  count_t                   reserved_next;
+
   // Held read checked this cycle
   logic                     candidate_valid_q;
   index_t                   candidate_q;
@@ -77,8 +91,10 @@ module tcl_ar_queue
   logic                     alloc_none;
   logic                     in_fire;
   logic                     in_direct;
+  logic                     in_take;
   logic                     in_bypass;
   logic                     held_move;
+  logic                     both_push;
   logic   [    Entries-1:0] pick_pool;
   logic   [    Entries-1:0] pick_after;
   index_t                   pick_first;
@@ -87,12 +103,12 @@ module tcl_ar_queue
   logic                     pick_next_none;
   index_t                   pick;
   logic   [     Checks-1:0] allow;
-  logic                     push;
-  logic   [ TargetBits-1:0] push_target;
-  index_t                   push_index;
+  logic   [    Targets-1:0] in_push;
+  logic   [    Targets-1:0] held_push;
+  index_t [    Targets-1:0] first_index;
+  index_t [    Targets-1:0] last_index;
   logic   [    Targets-1:0] out_free;
   logic   [    Targets-1:0] pop;
-  logic                     take;
   logic   [    Targets-1:0] list_push;
   logic   [    Targets-1:0] list_pop;
   logic   [    Entries-1:0] released;
@@ -109,28 +125,51 @@ module tcl_ar_queue
 
   // Per-ID target rule, checked for the incoming read and the held candidate
   tcl_id_target #(
-      .Cfg   (Cfg),
-      .Checks(Checks)
+      .Cfg      (Cfg),
+      .Checks   (Checks),
+      .ExtraTake(1'b1)
   ) u_id_target (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .check_id_i    ({candidate_id_q, in_entry_i.id}),
       .check_target_i({candidate_target_q, in_entry_i.target}),
       .allow_o       (allow),
-      .take_i        (take),
-      .take_id_i     (held_move ? candidate_id_q : in_entry_i.id),
-      .take_target_i (held_move ? candidate_target_q : in_entry_i.target),
+      .take_i        (in_take),
+      .take_id_i     (in_entry_i.id),
+      .take_target_i (in_entry_i.target),
+      .extra_take_i  (held_move),
+      .extra_id_i    (candidate_id_q),
+      .extra_target_i(candidate_target_q),
       .done_i        (done_i),
       .done_id_i     (done_id_i)
   );
 
-  // A held read moves first, and an incoming read waits in that cycle, so that each cycle has
-  // one push and one take at most.
+  // An incoming read and a held one can both go in one cycle. Their IDs differ, because a read
+  // whose ID has held reads is held itself.
   assign held_move = candidate_valid_q && allow[CheckHeld];
-  assign in_ready_o = !alloc_none && !held_move;
+  assign in_ready_o = !alloc_none;
   assign in_fire = in_valid_i && in_ready_o;
   assign in_direct = allow[CheckIn] && held_count_q[look_t'(in_entry_i.id)] == '0;
-  assign take = held_move || (in_fire && in_direct);
+  assign in_take = in_fire && in_direct;
+
+  // Entry reservation
+  // Freed entries are counted a cycle late, which keeps the count an upper bound and the adder
+  // off the pop path.
+  assign reserved_next = reserved_q + count_t'(reserve_i) - count_t'(freed_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_q <= '0;
+      freed_q    <= '0;
+      room_q     <= 1'b1;
+    end else begin
+      reserved_q <= reserved_next;
+      freed_q    <= freed_t'($countones(pop)) + freed_t'(in_bypass);
+      room_q     <= reserved_next < count_t'(Entries);
+    end
+  end
+
+  assign room_o = room_q;
 
   // Output registers load from their list, or from a direct read when the list is empty
   always_comb begin
@@ -140,29 +179,23 @@ module tcl_ar_queue
     end
   end
 
-  assign in_bypass = in_fire && in_direct && count_q[in_entry_i.target] == '0
-      && out_free[in_entry_i.target];
+  assign in_bypass = in_take && count_q[in_entry_i.target] == '0 && out_free[in_entry_i.target];
 
-  // One push per cycle into a target list, by a held read or a direct one
-  always_comb begin
-    push = 1'b0;
-    push_target = in_entry_i.target;
-    push_index = alloc_index;
-    if (held_move) begin
-      push = 1'b1;
-      push_target = candidate_target_q;
-      push_index = candidate_q;
-    end else if (in_fire && in_direct && !in_bypass) begin
-      push = 1'b1;
-    end
-  end
-
+  // Pushes into the target lists
+  // The incoming read goes first when both join one list. One accepted two cycles before the
+  // RLAST that released the held read arrives in the held read's first possible cycle.
   always_comb begin
     for (int unsigned target = 0; target < Targets; target++) begin
-      list_push[target] = push && push_target == TargetBits'(target);
-      list_pop[target]  = pop[target];
+      in_push[target] = in_take && !in_bypass && in_entry_i.target == TargetBits'(target);
+      held_push[target] = held_move && candidate_target_q == TargetBits'(target);
+      first_index[target] = in_push[target] ? alloc_index : candidate_q;
+      last_index[target] = held_push[target] ? candidate_q : alloc_index;
+      list_push[target] = in_push[target] || held_push[target];
+      list_pop[target] = pop[target];
     end
   end
+
+  assign both_push = held_move && in_take && !in_bypass && in_entry_i.target == candidate_target_q;
 
   // Pool entries
   always_ff @(posedge clk_i) begin
@@ -172,8 +205,11 @@ module tcl_ar_queue
     for (int unsigned target = 0; target < Targets; target++) begin
       // An empty list's tail is stale and may name a live entry of another list
       if (list_push[target] && count_q[target] != '0) begin
-        next_q[tail_q[target]] <= push_index;
+        next_q[tail_q[target]] <= first_index[target];
       end
+    end
+    if (both_push) begin
+      next_q[alloc_index] <= candidate_q;
     end
   end
 
@@ -211,16 +247,13 @@ module tcl_ar_queue
         if (list_pop[target] && count_q[target] != count_t'(1)) begin
           head_q[target] <= next_q[head_q[target]];
         end else if (list_push[target] && (count_q[target] == '0 || list_pop[target])) begin
-          head_q[target] <= push_index;
+          head_q[target] <= first_index[target];
         end
         if (list_push[target]) begin
-          tail_q[target] <= push_index;
+          tail_q[target] <= last_index[target];
         end
-        if (list_push[target] && !list_pop[target]) begin
-          count_q[target] <= count_q[target] + 1'b1;
-        end else if (!list_push[target] && list_pop[target]) begin
-          count_q[target] <= count_q[target] - 1'b1;
-        end
+        count_q[target] <= count_q[target] + count_t'(in_push[target])
+            + count_t'(held_push[target]) - count_t'(list_pop[target]);
       end
     end
   end
@@ -254,14 +287,17 @@ module tcl_ar_queue
 
   // Held reads
   // A read joins the chain of its ID, and is its first when the ID has no other held read.
-  // Moving the first read out promotes the next one of its ID.
+  // Moving the first read out promotes the next one of its ID. A read that joins its ID's chain
+  // as the chain's only read moves out becomes the first instead, and the count stays.
   look_t held_in_look;
   look_t held_out_look;
   logic  held_join;
+  logic  held_same_look;
 
   assign held_in_look = look_t'(in_entry_i.id);
   assign held_out_look = look_t'(candidate_id_q);
   assign held_join = in_fire && !in_direct;
+  assign held_same_look = held_join && held_move && held_in_look == held_out_look;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -271,13 +307,18 @@ module tcl_ar_queue
     end else begin
       if (held_join) begin
         held_q[alloc_index] <= 1'b1;
-        held_first_q[alloc_index] <= held_count_q[held_in_look] == '0;
+        held_first_q[alloc_index] <= held_count_q[held_in_look] == '0
+            || (held_same_look && held_count_q[held_in_look] == count_t'(1));
+      end
+      if (held_join && !held_same_look) begin
         held_count_q[held_in_look] <= held_count_q[held_in_look] + 1'b1;
+      end
+      if (held_move && !held_same_look) begin
+        held_count_q[held_out_look] <= held_count_q[held_out_look] - 1'b1;
       end
       if (held_move) begin
         held_q[candidate_q] <= 1'b0;
         held_first_q[candidate_q] <= 1'b0;
-        held_count_q[held_out_look] <= held_count_q[held_out_look] - 1'b1;
         if (held_count_q[held_out_look] != count_t'(1)) begin
           held_first_q[held_next_q[candidate_q]] <= 1'b1;
         end
@@ -376,6 +417,21 @@ module tcl_ar_queue
       in_entry_i
   ))
   else $error("queued read changed while stalled");
+
+  // Reservation
+  // A decoded read never waits, so no read released from the held set can pass it on the way
+  // to its list.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> in_ready_o)
+  else $error("decoded read found no free entry");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(reserved_q) <= Entries && 32'(reserved_q) >= Entries - 32'($countones(
+      free_q
+  )) && count_t'(freed_q) <= reserved_q)
+  else $error("read queue reservation count out of step with the pool");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reserve_i |-> room_q)
+  else $error("AR accepted with no entry left");
 
   for (genvar target = 0; target < Targets; target++) begin : gen_out_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni)

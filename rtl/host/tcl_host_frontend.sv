@@ -130,12 +130,8 @@ module tcl_host_frontend
   logic          [           1:0] dec_resp;
   logic          [     Ports-1:0] dec_contained;
   logic                           dec_ready;
+  logic                           read_room;
   read_entry_t                    queue_in;
-  logic                           contained_now;
-  logic          [           1:0] contained_resp_now;
-  logic                           offer_held_q;
-  logic                           offer_local_q;
-  logic          [           1:0] offer_local_resp_q;
   logic                           offer_local;
   logic          [           1:0] offer_local_resp;
 
@@ -193,6 +189,7 @@ module tcl_host_frontend
       .ar_valid_i     (s_axi_arvalid),
       .ar_i           (host_ar),
       .ar_ready_o     (s_axi_arready),
+      .room_i         (read_room),
       .contained_i    (contained_i),
       .ctrl_i         (ctrl_i),
       .ecam_base_i    (ecam_base_i),
@@ -207,36 +204,18 @@ module tcl_host_frontend
   );
 
   // Reads to a contained port are answered locally with error beats
-  // Containment is taken as it was when the AR was accepted. The response code is taken when the
-  // read first reaches the queue and held while the queue stalls it, so a register change
-  // meanwhile cannot alter a read on offer.
+  // Containment is taken as it was when the AR was accepted, and the response code in the cycle
+  // the read enters the queue, which never stalls it.
   always_comb begin
-    contained_now = 1'b0;
-    contained_resp_now = AxiRespSlverr;
+    offer_local = 1'b0;
+    offer_local_resp = AxiRespSlverr;
     for (int unsigned port = 0; port < Ports; port++) begin
       if (dec_target == TargetBits'(port) && dec_contained[port]) begin
-        contained_now = 1'b1;
-        contained_resp_now = ctrl_i[port].error_all_ones ? AxiRespOkay : AxiRespSlverr;
+        offer_local = 1'b1;
+        offer_local_resp = ctrl_i[port].error_all_ones ? AxiRespOkay : AxiRespSlverr;
       end
     end
   end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      offer_held_q       <= 1'b0;
-      offer_local_q      <= 1'b0;
-      offer_local_resp_q <= AxiRespSlverr;
-    end else begin
-      offer_held_q <= dec_valid && !dec_ready;
-      if (!offer_held_q) begin
-        offer_local_q      <= contained_now;
-        offer_local_resp_q <= contained_resp_now;
-      end
-    end
-  end
-
-  assign offer_local = offer_held_q ? offer_local_q : contained_now;
-  assign offer_local_resp = offer_held_q ? offer_local_resp_q : contained_resp_now;
 
   always_comb begin
     queue_in.id     = dec_ar.id;
@@ -268,6 +247,8 @@ module tcl_host_frontend
       .in_valid_i (dec_valid),
       .in_entry_i (queue_in),
       .in_ready_o (dec_ready),
+      .reserve_i  (s_axi_arvalid && s_axi_arready),
+      .room_o     (read_room),
       .out_valid_o(out_valid),
       .out_entry_o(out_entry),
       .out_ready_i(out_ready),
@@ -373,6 +354,7 @@ module tcl_host_frontend
       .ar_valid_i     (s_axi_awvalid),
       .ar_i           (host_aw),
       .ar_ready_o     (s_axi_awready),
+      .room_i         (1'b1),
       .contained_i    ('0),
       .ctrl_i         (ctrl_i),
       .ecam_base_i    (ecam_base_i),
@@ -503,6 +485,13 @@ module tcl_host_frontend
         rd_req_valid_o[port] |-> out_entry[port].target == TargetBits'(port))
     else $error("read offered to a port it was not decoded to");
   end
+
+  // Read order into the queue
+  // A read reaches the queue a fixed three cycles after its AR, so a held read can pass it only
+  // if the RLAST that released it came before the AR or in the cycle after.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s_axi_arvalid && s_axi_arready |-> ##3 dec_valid && dec_ready)
+  else $error("accepted read did not reach the read queue in three cycles");
 
   // A read accepted while its port was contained never reaches the port
   for (genvar port = 0; port < Ports; port++) begin : gen_contained_checks

@@ -182,6 +182,9 @@ module tcl_host_write
       .take_i        (take),
       .take_id_i     (dec_aw_i.id),
       .take_target_i (rule_target),
+      .extra_take_i  (1'b0),
+      .extra_id_i    ('0),
+      .extra_target_i('0),
       .done_i        (b_done),
       .done_id_i     (b_o.id)
   );

@@ -52,6 +52,7 @@ TESTS = [
     "test_read_queue_stress",
     "test_contained_while_offered",
     "test_contained_read_waits_past_release",
+    "test_held_release_meets_read",
 ]
 
 BUILDS = {

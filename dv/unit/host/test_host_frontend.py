@@ -1022,7 +1022,8 @@ async def test_read_queue_stress(dut):
 
 @cocotb.test()
 async def test_contained_while_offered(dut):
-    """A read waiting at a full read queue keeps its target when its port becomes contained."""
+    """A read offered while the read queue is full waits on AR. Its port is contained before the
+    read is accepted, so it is answered locally with the response the port's CTRL then gives."""
     env = await setup(dut, 23)
     await env.standard_map()
     env.ports[0].ready_chance = 0.0
@@ -1030,51 +1031,100 @@ async def test_contained_while_offered(dut):
         env.send(Ar(0, env.decoder.win[0][0][0] + 0x1000 * index, 0))
     waiting = env.send(Ar(1, env.decoder.win[1][0][0], 1))
     await ClockCycles(dut.clk_i, 60)
+
+    # 32 entries and port 0's request register
+    assert len(env.ar_accept) == 33, f"{len(env.ar_accept)} reads accepted, 33 fit"
     assert not env.ports[1].taken, "the read passed a full queue"
     env.decoder.contained[1] = 1
     await env.set_ctrl(1, 0x213)
     await ClockCycles(dut.clk_i, 10)
+    assert len(env.ar_accept) == 33, "AR accepted a read while 32 waited"
+    waiting.target, waiting.kind, waiting.resp = env.decoder.decode_read(waiting)
     env.ports[0].ready_chance = 1.0
     await ClockCycles(dut.clk_i, 60)
     answered = env.send(Ar(2, env.decoder.win[1][0][0] + 0x40, 0))
     await env.drain()
-    assert [r["addr"] for r in env.ports[1].taken] == [waiting.addr]
+    assert not env.ports[1].taken, "a read accepted while its port was contained reached it"
+    assert waiting.ones and waiting.resp == OKAY
     assert answered.ones and answered.resp == OKAY
     env.finish()
 
 
 @cocotb.test()
 async def test_contained_read_waits_past_release(dut):
-    """A read accepted while its port is contained, still in the decode stages behind a full read
-    queue when the port is released, is answered locally."""
+    """A read accepted while its port is contained, and still in the decode stages when the
+    port is released, is answered locally. The read queue is one entry short of full, so the
+    read takes its last entry."""
     env = await setup(dut, 24)
     await env.standard_map()
     blocked = env.ports[0]
     base = env.decoder.win[0][0][0]
 
-    # Reads the front end holds for a port that takes none, queue and decode stages together
+    # 32 entries and port 0's request register, less one
     blocked.ready_chance = 0.0
-    for index in range(48):
+    for index in range(32):
         env.send(Ar(0, base + 0x1000 * index, 0))
     await ClockCycles(dut.clk_i, 200)
-    capacity = len(env.ar_accept)
-    blocked.ready_chance = 1.0
-    await env.drain()
-
-    # The contained port's read takes the last place, so it reaches the queue after the release
-    blocked.ready_chance = 0.0
     accepted = len(env.ar_accept)
-    for index in range(capacity - 1):
-        env.send(Ar(0, base + 0x1000 * index, 0))
-    await ClockCycles(dut.clk_i, 200)
+    assert accepted == 32, f"{accepted} of 32 reads accepted"
     env.decoder.contained[1] = 1
     await ClockCycles(dut.clk_i, 2)
     waiting = env.send(Ar(1, env.decoder.win[1][0][0], 1))
-    await ClockCycles(dut.clk_i, 20)
-    assert len(env.ar_accept) == accepted + capacity, "the read was not accepted on AR"
+
+    # Release in the cycle the AR's acceptance is seen, one or two cycles after the handshake
+    for _ in range(50):
+        await RisingEdge(dut.clk_i)
+        if len(env.ar_accept) > accepted:
+            break
+    assert len(env.ar_accept) == accepted + 1, "the read was not accepted on AR"
     env.decoder.contained[1] = 0
     await ClockCycles(dut.clk_i, 10)
     blocked.ready_chance = 1.0
     await env.drain()
     assert waiting.ones and not env.ports[1].taken, "the read reached its port after the release"
+    env.finish()
+
+
+@cocotb.test()
+async def test_held_release_meets_read(dut):
+    """ID 9 is held for port 1 behind its read at port 0 while reads of other IDs go to port 1,
+    one a cycle, and port 1 takes none. The port 0 read returns RLAST in the middle of the
+    stream. Every read accepted on AR two or more cycles before that RLAST reaches port 1 ahead
+    of the released read, and reads that were never held reach it in AR order."""
+    env = await setup(dut, 25)
+    await env.standard_map()
+    first, second = env.ports[0], env.ports[1]
+    first.hold = True
+    second.ready_chance = 0.0
+    env.send(Ar(9, env.decoder.win[0][0][0], 0))
+    await ClockCycles(dut.clk_i, 20)
+    held = env.send(Ar(9, env.decoder.win[1][0][0], 0))
+    await ClockCycles(dut.clk_i, 20)
+    accepted = len(env.ar_accept)
+    stream = [env.send(Ar(10 + index, env.decoder.win[1][0][0] + 0x1000 * (index + 1), 0))
+              for index in range(28)]
+    while len(env.ar_accept) < accepted + 10:
+        await RisingEdge(dut.clk_i)
+    first.hold = False
+    while len(env.ar_accept) < accepted + len(stream):
+        await RisingEdge(dut.clk_i)
+    await ClockCycles(dut.clk_i, 20)
+    second.ready_chance = 1.0
+    await env.drain()
+
+    # ar_accept logs the cycle after the handshake, rlast_cycles the cycle of the handshake
+    rlast = env.rlast_cycles[9][0]
+    handshake = {id(ar): cycle - 1 for cycle, ar in env.ar_accept}
+    order = [(req["id"], req["addr"]) for req in second.taken]
+    position = {key: index for index, key in enumerate(order)}
+    released = position[(held.id, held.addr)]
+    early = [ar for ar in stream if handshake[id(ar)] <= rlast - 2]
+    assert early and len(early) < len(stream), "the RLAST did not fall inside the stream"
+    for ar in early:
+        assert position[(ar.id, ar.addr)] < released, (
+            f"ID {ar.id:#x} accepted in cycle {handshake[id(ar)]} reached port 1 after the read "
+            f"released by the RLAST in cycle {rlast}")
+    stream_order = [position[(ar.id, ar.addr)] for ar in stream]
+    assert stream_order == sorted(stream_order), "reads of other IDs left AR order"
+    assert second.accept_cycles[released] > rlast, "the held read left before its RLAST"
     env.finish()
