@@ -8,7 +8,7 @@ from .containment import ContainmentModel
 from .frontend import decode
 from .outbound import Piece, cut, ranges_cover_burst
 from .peer import PeerRouter
-from .read_order import ID_LOW_BITS, READ_QUEUE_ENTRIES, RequestOrder
+from .read_order import ID_LOW_BITS, RequestOrder
 from .reassembly import begin, check_completion, expected_beat
 from .registers import RegisterModel
 from .tracker import TagTracker
@@ -67,7 +67,6 @@ class TclModel:
         self.bursts_done = 0
         self.streaming = None
         self.last_answered = {}
-        self.local_waiting = []
         self.r_beats = 0
         self.events = []
         self.pieces = []
@@ -83,7 +82,6 @@ class TclModel:
     def reset(self):
         self.by_id.clear()
         self.open_bursts.clear()
-        self.local_waiting.clear()
         self.streaming = None
         self.last_answered.clear()
         for port in self.port_models:
@@ -104,14 +102,12 @@ class TclModel:
         self.ar_count += 1
         ar.serial = self.ar_count
         target = decode(ar, self.build, self.block, self.ports)
-        ar.queue_full = self._queue_waiting() >= READ_QUEUE_ENTRIES
         if target.kind == "local":
             piece = Piece(ar, -1, "local", _beats(ar), True, target=target)
             piece.local_resp = target.resp
             piece.outcome = "local"
             piece.state = "complete"
             pieces = [piece]
-            self.local_waiting.append(piece)
             self.port_models_counter(target)
         else:
             settings = self.ports[target.port]
@@ -128,14 +124,6 @@ class TclModel:
         self._hold(ar, target)
         self.containment.on_ar(ar, target, pieces)
         return target, pieces
-
-    def _queue_waiting(self):
-        """Reads that may still hold an entry of the front end's read queue: those whose first
-        piece has not left its port and local answers not yet started."""
-        self.local_waiting = [piece for piece in self.local_waiting if piece.beats_sent == 0]
-        firsts = sum(1 for port in self.port_models for piece in port.expected
-                     if piece.index == 0)
-        return firsts + len(self.local_waiting)
 
     # Per-ID target rule of the front end
     def _id_key(self, ar):

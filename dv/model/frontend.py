@@ -25,7 +25,6 @@ class ArRecord:
     held: bool = False
     hold_end: int = -1
     hold_rank: int = 0
-    queue_full: bool = False
 
 
 @dataclass

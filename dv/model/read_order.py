@@ -14,12 +14,6 @@ RELEASE_EARLY = 4
 ROTATION_CYCLES = 32
 RELEASE_SLACK = 8
 
-# The block takes an AR while this many reads wait in the read queue and holds it in front of
-# the queue until an entry frees, so a read released meanwhile reaches the port first, which
-# the interface specification does not allow (a known issue). The model cannot see when an
-# entry frees, so it leaves the end of such a read's arrival open.
-READ_QUEUE_ENTRIES = 32
-
 # Per-tag state that moves with a request TLP when two pieces with one header trade TLPs
 TLP_FIELDS = ("tag", "tx_cycle", "state", "remaining", "expected_la", "next_addr", "data",
               "poisoned", "outcome", "fail_reason", "final_rx_cycle", "ambiguous", "slot",
@@ -40,8 +34,6 @@ def arrival(ar):
     else:
         early = ar.hold_end - RELEASE_EARLY
         late = ar.hold_end + ROTATION_CYCLES * (ar.hold_rank + 1) + RELEASE_SLACK
-    if ar.queue_full:
-        late = math.inf
     return early, late
 
 

@@ -257,19 +257,18 @@ def test_identical_data_at_a_hold_end_and_the_freed_tag_reused():
     assert model.check_idle() == []
 
 
-@pytest.mark.parametrize("held_reads,reported", [(31, True), (32, False)])
-def test_read_accepted_with_a_full_read_queue(held_reads, reported):
-    """A read accepted while 32 reads wait in the read queue may reach its port after a read
-    released later, because it waits for a free entry. With 31 waiting it may not."""
+@pytest.mark.parametrize("held_reads", [1, 31])
+def test_read_accepted_beside_held_reads(held_reads):
+    """A read that is never held reaches its port at its AR, also when it takes the last entry
+    of the read queue beside 31 held reads, so a held read released later must not pass it."""
     model = _model()
     _read(model, 8, 0, 0x0, 1, 10)
     _send(model, 0, model.pieces[0], 9, 12)
     held = [_read(model, 8, 1, 0x1000 + 0x40 * index, 1, 20 + index)[1][0]
             for index in range(held_reads)]
-    late, late_pieces = _read(model, 5, 1, 0x8000, 1, 60)
-    assert late.queue_full == (not reported)
+    _, late_pieces = _read(model, 5, 1, 0x8000, 1, 60)
     _completion(model, 0, model.pieces[0], 9, 0x55)
     model.on_r(8, _beat(0x55), 0, 1, 100)
     _send(model, 1, held[0], 1, 200)
-    assert bool(model.errors) == reported
+    assert model.errors
     assert _send(model, 1, late_pieces[0], 2, 201) is late_pieces[0]
