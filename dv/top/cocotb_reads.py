@@ -328,14 +328,13 @@ async def held_read_released_before_queued_read(dut):
     await _held_read_behind_queued_reads(dut, after_rlast=True)
 
 
-@cocotb.test()
-async def held_read_with_full_read_queue(dut):
-    """ID 2 has a read open at port 2 when it reads from port 1, and 31 reads of ID 1 wait for
-    ID 1's read at port 0, so 32 held reads fill the read queue. ID 3 then reads from port 1,
-    before ID 2's hold ends. That read was accepted first, so its MRd must leave first."""
+async def _held_read_near_full_queue(dut, held_reads):
+    """ID 2 has a read open at port 2 when it reads from port 1, and further reads of ID 1 wait
+    for ID 1's read at port 0, so held_reads reads are held in the read queue. ID 3 then reads
+    from port 1 before ID 2's hold ends. Returns the ID 2 and ID 3 pieces."""
     tb = await new_testbench(dut)
     if tb.build.ports < 3:
-        return
+        return None, None
     tb.devices[0].latency = 2000
     tb.devices[2].latency = 300
     base = address_in(1, 0)
@@ -343,7 +342,7 @@ async def held_read_with_full_read_queue(dut):
     tb.read(address_in(2, 0x0), 1, arid=2)
     await ClockCycles(dut.clk, 20)
     tb.read(base + 0x4000, 1, arid=2)
-    for index in range(31):
+    for index in range(held_reads - 1):
         tb.read(base + 0x8000 + 0x40 * index, 1, arid=1)
     tb.read(base + 0x5000, 1, arid=3)
     await settle_and_check(tb)
@@ -352,6 +351,31 @@ async def held_read_with_full_read_queue(dut):
     held, other = pieces[0x4000], pieces[0x5000]
     tb.log.info(f"ID 3 AR in cycle {other.ar.cycle}, MRd in {other.tx_cycle}; ID 2 hold ended "
                 f"in cycle {held.ar.hold_end}, MRd in {held.tx_cycle}")
+    return held, other
+
+
+@cocotb.test()
+async def held_read_with_full_read_queue(dut):
+    """32 held reads fill the read queue, so AR stalls the ID 3 read until the released ID 2
+    read has left the queue, and the ID 2 MRd leaves first."""
+    held, other = await _held_read_near_full_queue(dut, 32)
+    if held is None:
+        return
+    assert other.ar.cycle > held.ar.hold_end, (
+        f"AR accepted the ID 3 read in cycle {other.ar.cycle} while 32 reads waited, before "
+        f"the hold ended in cycle {held.ar.hold_end}")
+    assert held.tx_cycle < other.tx_cycle, (
+        f"the ID 3 read's MRd (cycle {other.tx_cycle}) left ahead of the released read's "
+        f"(cycle {held.tx_cycle}), although it was accepted after the release")
+
+
+@cocotb.test()
+async def held_read_with_31_waiting(dut):
+    """With 31 held reads the ID 3 read takes the last entry, before ID 2's hold ends, and its
+    MRd must leave ahead of the released read's."""
+    held, other = await _held_read_near_full_queue(dut, 31)
+    if held is None:
+        return
     assert other.ar.cycle < held.ar.hold_end, "the ID 3 read was accepted after the hold ended"
     assert other.tx_cycle < held.tx_cycle, (
         f"the held read's MRd (cycle {held.tx_cycle}) left ahead of the ID 3 read's (cycle "
