@@ -389,6 +389,24 @@ the list is empty. A port that takes no reads therefore holds only its own list,
 waiting to drain holds only its own reads. The rule keeps AXI per-ID order without any reorder
 buffer, because each port answers one ID in order.
 
+AR ready comes from a reservation count. Every AR handshake reserves an entry, and an entry is
+given back when its read is loaded into its target's output register, or at once when the read
+goes there straight from the decoder. The count takes the returns a cycle late, which keeps it
+an upper bound and keeps its adder off the pop path, and AR is accepted only while the count is
+below 32. A decoded read therefore always finds a free entry and is never stalled, so it
+reaches the queue three cycles after its AR whatever the held set does. That keeps a new read
+ahead of a held read released after it, as section Address decode of the interface
+specification asks.
+
+For the same reason a held read that passes its check and the incoming read both go in one
+cycle. They are always of different IDs, because a read whose ID has held reads is held
+itself, so the per-ID table gets a second take port with its own incrementer. When both join
+one list the incoming read is linked first. For example, a read accepted two cycles before an
+RLAST reaches the queue in the cycle after that RLAST, which is the earliest cycle in which the
+read it releases can move, and it still goes ahead on the list. An incoming read that joins the
+held set while the only held read of its ID moves out becomes that ID's first held read, and
+the held count stays as it was.
+
 The write side keeps a single AW head, because W arrives in AW order and a write could pass
 another only with that write's W buffered. The head is handed to its port once the per-ID rule
 for writes allows it and the port takes it, and it leaves a route record in an 8-entry FIFO.

@@ -970,3 +970,39 @@ the interface specification (Peer reads), and the case below was found.
        ``table_target_dies`` (the whole reservation back after quarantine and answers),
        assertion ``owed_in_range``, a gate count of the read table alone (see the timing
        chapter). Not timed
+
+Reads accepted with a full read queue
+=====================================
+
+The front end's read queue was read against the interface specification (Address decode), and
+the case below was found with the top-level test that shows it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-65
+     - 32 held reads fill the read queue and the host offers a read of another ID for the same
+       port. AR took it into the decode stages, where it waited for a free entry, and the read
+       released next took the entry's place on the list, so the new read's MRd left after the
+       released one's. The specification has AR stall while 32 reads wait. A decoded read was
+       also stalled in every cycle in which a held read moved, so a run of moves could hold a
+       read accepted well before an RLAST behind the read that the RLAST released.
+     - medium
+     - We kept the specification's rule, because it costs a 6-bit count and is what a host
+       expects of a slave with a bounded queue. Each AR handshake reserves an entry, and AR is
+       taken only while fewer than 32 are reserved, so a decoded read never waits. The per-ID
+       table of reads gets a second take port, so a held read and the incoming read go in one
+       cycle, the incoming one first when both join one list. The specification now counts
+       reads in the decode stages as waiting and says which reads must reach the port ahead of
+       a released one. A read offered with 32 waiting is now taken after the release, so the
+       top-level test expects the released read's MRd first.
+     - ``held_read_with_full_read_queue``, ``held_read_with_31_waiting``, unit
+       ``test_held_release_meets_read`` (fails on the earlier RTL),
+       ``test_contained_while_offered`` and ``test_read_queue_full``, assertions on the
+       reservation and on the three-cycle path from AR into the queue

@@ -456,8 +456,8 @@ pieces). Reads of one ID reach a port in AR order, where IDs that share their lo
 count as one ID, and reads that were never held reach it in AR order too. A read that the
 per-ID target rule holds joins the port's list only after the RLAST that ends its hold, once
 the read queue's rotation has come round to its ID. The specification gives the rotation (one
-held ID per cycle, at most 32 IDs) but not the cycles of the decode and list stages, so the
-model gives each held read a window instead of a cycle:
+held ID per cycle, at most 32 IDs) but not the cycle in which a released read joins the list,
+so the model gives each held read a window instead of a cycle:
 
 .. list-table::
    :header-rows: 1
@@ -470,14 +470,13 @@ model gives each held read a window instead of a cycle:
    * - Held
      - Between 4 cycles before the RLAST that ends its hold and 32·(k+1) + 8 cycles after it,
        where k counts the reads of its ID released ahead of it by the same RLAST
-   * - Accepted while 32 reads may wait in the read queue
-     - From its AR, or 4 cycles before the end of its hold, with no end. The block holds such
-       an AR in front of the queue until an entry frees, which is listed among the known
-       issues of the verification document. The model counts a read as waiting until its first
-       MRd leaves or its local answer starts
 
 Read A must reach the port ahead of read B when both are of one ID and A was accepted first,
-when neither was held and A was accepted first, or when A's window ends before B's begins. A
+when neither was held and A was accepted first, or when A's window ends before B's begins.
+The window of a held read opens 4 cycles before its RLAST, which is looser than the interface
+specification, where every read accepted two or more cycles before that RLAST must reach the
+port ahead of it. The unit test ``test_held_release_meets_read`` of the front end checks that
+bound. A
 piece may leave only when no unsent piece of a read that must reach the port ahead of it is
 left, and the pieces of one burst leave in the order of the cut. Inside overlapping windows
 the order is free. A TLP that leaves ahead of a piece that must go first is reported, and so
@@ -515,7 +514,7 @@ R returns its data for ID 8, the twins trade, so ID 8 owns tag 2 and ID 7 tag 1.
 ``dv/model/test_read_order_model.py`` drives the model alone through these cases: reads of two
 IDs in and out of AR order, a piece of a younger read between the pieces of an older one,
 identical MRds at a hold's end in both orders and with a second piece, identical MRds well
-before a hold's end, identical data with the freed tag handed out again, a read accepted with
-31 and with 32 reads waiting, and a posted write that a held read must follow because its B
+before a hold's end, identical data with the freed tag handed out again, a read accepted beside
+1 and 31 held reads, and a posted write that a held read must follow because its B
 came before the hold ended.
 

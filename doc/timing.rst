@@ -436,7 +436,7 @@ have changed since, and each now holds three words and three body registers behi
 Router worst paths). The host front
 end's per-ID tables (``tcl_id_target`` twice and the held counts and chain tails of
 ``tcl_ar_queue``) are 9,852 and 3,523 flops with wide read multiplexers, 62,636 and 22,322
-cells. They need up to four reads a cycle, which a 1R1W macro cannot give.
+cells. They need up to five reads a cycle, which a 1R1W macro cannot give.
 
 No store in the synthesis scripts or in the common blocks could move into a RAM wrapper
 without a change in behaviour. A ``tcl_fifo`` in RAM takes two cycles more from push to head,

@@ -264,8 +264,9 @@ tests live in ``dv/unit`` and ``dv/common``.
        ``test_write_cfg_then_mem``, ``test_error_counts``, ``test_read_side_buffer``,
        ``test_read_queue_full``, ``test_contained``, ``test_reset_mixed``,
        ``test_random_mixed``, ``test_held_ids``, ``test_read_queue_stress``,
-       ``test_contained_while_offered``, ``test_contained_read_waits_past_release``, on the
-       default build and on 8 ports, 256 bits and 12-bit IDs
+       ``test_contained_while_offered``, ``test_contained_read_waits_past_release``,
+       ``test_held_release_meets_read``, on the default build and on 8 ports, 256 bits and
+       12-bit IDs
      - written
    * - Common blocks (``dv/common``)
      - FIFO, skid buffer, prefetch buffer, RAM wrappers, realigner, arbiters, counters and reset
@@ -294,7 +295,8 @@ tests live in ``dv/unit`` and ``dv/common``.
        MRds given to the read that reached the port first, reads of two IDs that were never
        held in and out of AR order, identical MRds at a hold's end in both orders, with a
        second piece, with identical data and a reused tag, and well before the hold's end, a
-       read accepted with a full read queue, and a posted write that a held read must follow),
+       read accepted beside 1 and 31 held reads, and a posted write that a held read must
+       follow),
        in Python without a simulator
      - written, passing
 
@@ -429,10 +431,16 @@ well as the traffic, so they are how a dependence on initial values shows up.
      - default
      - written
    * - ``held_read_with_full_read_queue``
-     - 32 held reads fill the read queue, and a read of another ID is accepted before one of
-       them is released. Its MRd must leave ahead of the released read's
+     - 32 held reads fill the read queue, and the host offers a read of another ID before one
+       of them is released. AR takes it only after the release, and the released read's MRd
+       leaves first
      - default
-     - written, fails (see Known issues)
+     - written
+   * - ``held_read_with_31_waiting``
+     - The same with 31 held reads, so the read of another ID takes the last entry before the
+       release and its MRd must leave ahead of the released read's
+     - default
+     - written
    * - ``cfg_read_offsets``
      - ECAM reads of 1, 2 and 4 bytes at offsets 0x00, 0x02, 0x10 and 0x3E, Type 0 and Type 1
      - default
@@ -2798,14 +2806,12 @@ Known issues
        while ports go down and are released under traffic. Whether the model or the RTL is wrong
        has not been traced. The test passed on seeds 1, 7 and 11 on ``3251bc8``, before the
        model's check
-   * - Reads accepted with a full read queue
-     - The block takes an AR while 32 reads wait in the read queue and holds it in front of the
-       queue until an entry frees. A read of another ID released from the held set in that
-       time reaches the port first and sends its MRd first, although the interface
-       specification (section Address decode) has the released read reach the port after every
-       read accepted before its release, and AR stall while 32 reads wait.
-       ``held_read_with_full_read_queue`` shows it (expected failure): the read accepted in
-       cycle 175 sends its MRd in cycle 460, one cycle after the read released in cycle 446
+   * - Read order at a hold's end in the model
+     - The model lets a released read pass a read accepted up to 4 cycles before the RLAST
+       that ends its hold, where the interface specification lets it pass only reads accepted
+       in the cycle before that RLAST or later (see the models document, section Read order in the transaction
+       model). Only the front end's unit test
+       ``test_held_release_meets_read`` checks the bound of the specification
    * - Timing of the peer decode
      - The router's window decode result reaches the inbound engine's inputs through logic in
        the receive parser. In the min build every path from the receive parser through the
