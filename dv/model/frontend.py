@@ -28,7 +28,6 @@ class ArRecord:
     hold_end: int = -1
     hold_late: int = -1
     hold_rank: int = 0
-    queue_full: bool = False
 
 
 @dataclass
