@@ -216,12 +216,19 @@ cycle:
    * - ``RdwNewData``
      - the word being written
    * - ``RdwUndefined``
-     - undefined (unknown in simulation), with no bypass logic
+     - undefined (unknown in simulation), with no bypass logic of its own
 
 On register files the wrapper never lets the macro resolve such a read.
 For new data a register holds the write data and replaces the macro output.
 For old data every write is held one cycle before it reaches the macro, and a
-read of the held address takes the held word. The SRAM pair gives old data by
+read of the held address takes the held word. A register file that packs
+several words into a row holds its writes in the same way for every
+``ReadDuringWrite``, and decodes the word's place in the row into a one-hot
+lane register as it holds the write. The row's write mask then comes straight
+from flops, where a decode of the write address would drive every mask pin of
+the row. For example the 256 x 24 bit barrier queue of the reassembly engine
+keeps two words in each row of a fakeregfile_128x64, and each of its two lane
+flops drives the 24 mask bits of its half. The SRAM pair gives old data by
 construction, because a write always goes to the bank that is not being read
 and the live value table (one flop per word) records which bank holds the
 newest copy.

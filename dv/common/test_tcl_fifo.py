@@ -120,6 +120,7 @@ CONFIGS = {
     "ram_d64": dict(Width=96, Depth=64, FallThrough=0, UseRam=1),
     "ram_d3": dict(Width=20, Depth=3, FallThrough=0, UseRam=1),
     "ram_d1024_macro": dict(Width=40, Depth=1024, FallThrough=0, UseRam=1),
+    "ram_d256_packed": dict(Width=24, Depth=256, FallThrough=0, UseRam=1),
     "ram_d16_prefetch_split": dict(Width=96, Depth=16, FallThrough=0, UseRam=1, Prefetch=1,
                                    FrontBits=12),
     "ram_d3_prefetch": dict(Width=20, Depth=3, FallThrough=0, UseRam=1, Prefetch=1),

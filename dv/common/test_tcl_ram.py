@@ -116,6 +116,65 @@ async def ram_output_not_held(dut):
     assert same < 4, f"read data held in {same} of 16 idle cycles"
 
 
+@cocotb.test()
+async def ram_read_after_write(dut):
+    """Words read one and two cycles after their write, while the next write goes to a
+    neighbouring address, which shares a register file row where words are packed."""
+    words = int(dut.Words.value)
+    bits = int(dut.Bits.value)
+    dual = int(dut.DualPort.value) != 0
+    rng = random.Random(37)
+    memory = {}
+    recent = []
+    await start(dut)
+    dut.en_i.value = 0
+    dut.we_i.value = 0
+    dut.re_i.value = 0
+
+    previous = None
+    checked = 0
+    for cycle in range(2000):
+        expected = None
+        if dual:
+            waddr = rng.randrange(words)
+            if recent and chance(rng, 60):
+                waddr = recent[-1] ^ 1 if recent[-1] ^ 1 < words else recent[-1] - 1
+            raddr = rng.choice(recent) if recent else waddr
+            read = bool(recent) and raddr != waddr
+            wdata = rng.getrandbits(bits)
+            dut.we_i.value = 1
+            dut.waddr_i.value = waddr
+            dut.wdata_i.value = wdata
+            dut.re_i.value = int(read)
+            dut.raddr_i.value = raddr
+            if read:
+                expected = memory[raddr]
+            memory[waddr] = wdata
+            recent = (recent + [waddr])[-2:]
+        else:
+            # One port: a write, then a read of it in the next cycle
+            write = cycle % 2 == 0
+            addr = rng.randrange(words) if write else recent[-1]
+            wdata = rng.getrandbits(bits)
+            dut.en_i.value = 1
+            dut.we_i.value = int(write)
+            dut.waddr_i.value = addr
+            dut.wdata_i.value = wdata
+            if write:
+                memory[addr] = wdata
+                recent = [addr]
+            else:
+                expected = memory[addr]
+
+        await settle()
+        if previous is not None:
+            assert int(dut.rdata_o.value) == previous, f"cycle {cycle}: read data"
+            checked += 1
+        previous = expected
+        await RisingEdge(dut.clk_i)
+    assert checked > 900, f"only {checked} reads checked"
+
+
 RAM_FLOPS, RAM_MACRO, RAM_SRAM_PAIR = 1, 2, 3
 
 CONFIGS = {
@@ -133,6 +192,12 @@ CONFIGS = {
     "1r1w_regfile_new": dict(Words=300, Bits=40, DualPort=1, ReadDuringWrite=RDW_NEW, Impl=0),
     "1r1w_regfile_undefined": dict(
         Words=200, Bits=70, DualPort=1, ReadDuringWrite=RDW_UNDEFINED, Impl=RAM_MACRO
+    ),
+    "1r1w_regfile_undefined_packed": dict(
+        Words=256, Bits=24, DualPort=1, ReadDuringWrite=RDW_UNDEFINED, Impl=0
+    ),
+    "1r1w_regfile_new_packed": dict(
+        Words=64, Bits=16, DualPort=1, ReadDuringWrite=RDW_NEW, Impl=RAM_MACRO
     ),
     "1r1w_pair_old": dict(
         Words=300, Bits=48, DualPort=1, ReadDuringWrite=RDW_OLD, Impl=RAM_SRAM_PAIR

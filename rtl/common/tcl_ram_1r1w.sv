@@ -6,6 +6,8 @@
 // being read. ReadDuringWrite sets what a read of the address written in the
 // same cycle returns: the old word, the new word, or undefined (X in
 // simulation), and a bypass register supplies it where the array cannot.
+// Writes to shared rows are held for a cycle, so that the row's write mask
+// comes from a lane register and not from the write address.
 module tcl_ram_1r1w #(
     parameter int unsigned Words = 64,
     parameter int unsigned Bits = 32,
@@ -28,6 +30,12 @@ module tcl_ram_1r1w #(
   );
   localparam bit NewData = ReadDuringWrite == tcl_common_pkg::RdwNewData;
   localparam bit OldData = ReadDuringWrite == tcl_common_pkg::RdwOldData;
+  localparam bit Regfile = Resolved == tcl_common_pkg::RamMacro;
+  localparam int unsigned Pack = Regfile ? tcl_common_pkg::regfile_pack(
+      tcl_common_pkg::regfile_pick(Words, Bits), Bits
+  ) : 1;
+  localparam int unsigned LaneBits = Pack > 1 ? $clog2(Pack) : 1;
+  localparam bit HeldWrite = Regfile && (OldData || Pack > 1);
 
   if (Resolved == tcl_common_pkg::RamFlops) begin : gen_flops
     logic [Bits-1:0] mem_q     [Words];
@@ -61,8 +69,10 @@ module tcl_ram_1r1w #(
     logic                array_we;
     logic [AddrBits-1:0] array_waddr;
     logic [    Bits-1:0] array_wdata;
+    logic [    Pack-1:0] array_lanes;
     logic [    Bits-1:0] array_rdata;
     logic                bypass;
+    logic                bypass_load;
     logic [    Bits-1:0] bypass_wdata;
     logic                bypass_q;
     logic [    Bits-1:0] bypass_data_q;
@@ -70,11 +80,16 @@ module tcl_ram_1r1w #(
     // Write and bypass source. The macros return X for the written bits when
     // one address is read and written in the same cycle, so for old data on
     // the register files every write is held one cycle and a read of the
-    // held address is taken from the holding register.
-    if (OldData && Resolved == tcl_common_pkg::RamMacro) begin : gen_held_write
+    // held address is taken from the holding register. Shared rows hold
+    // their writes too, whatever ReadDuringWrite is, and decode the lane
+    // into a register on the way, because a lane decode of the write address
+    // would drive every mask pin of the row.
+    if (HeldWrite) begin : gen_held_write
       logic                held_q;
       logic [AddrBits-1:0] held_addr_q;
       logic [    Bits-1:0] held_data_q;
+      logic                write_hit;
+      logic                held_hit;
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -91,18 +106,46 @@ module tcl_ram_1r1w #(
         end
       end
 
+      // The lanes are reset, which also keeps synthesis from merging a lane
+      // with the address bit that it equals.
+      if (Pack > 1) begin : gen_lanes
+        logic [Pack-1:0] held_lanes_q;
+
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            held_lanes_q <= '0;
+          end else if (we_i) begin
+            held_lanes_q <= Pack'(1) << waddr_i[LaneBits-1:0];
+          end
+        end
+
+        assign array_lanes = held_lanes_q;
+      end else begin : gen_one_lane
+        assign array_lanes = 1'b1;
+      end
+
+      // A new word written in the read cycle wins over the held one
+      assign write_hit = NewData && we_i && raddr_i == waddr_i;
+      assign held_hit = held_q && raddr_i == held_addr_q;
+
       assign array_we = held_q;
       assign array_waddr = held_addr_q;
       assign array_wdata = held_data_q;
-      assign bypass = re_i && held_q && raddr_i == held_addr_q;
-      assign bypass_wdata = held_data_q;
+      assign bypass = re_i && (write_hit || held_hit);
+      assign bypass_wdata = write_hit ? wdata_i : held_data_q;
+
+      // Loaded every cycle, so that the address compare drives one flop and
+      // not the enables of the whole word
+      assign bypass_load = 1'b1;
 
     end else begin : gen_direct_write
       assign array_we = we_i;
       assign array_waddr = waddr_i;
       assign array_wdata = wdata_i;
+      assign array_lanes = 1'b1;
       assign bypass = NewData && re_i && we_i && raddr_i == waddr_i;
       assign bypass_wdata = wdata_i;
+      assign bypass_load = bypass;
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -114,15 +157,13 @@ module tcl_ram_1r1w #(
     end
 
     always_ff @(posedge clk_i) begin
-      if (bypass) bypass_data_q <= bypass_wdata;
+      if (bypass_load) bypass_data_q <= bypass_wdata;
     end
 
     assign rdata_o = bypass_q ? bypass_data_q : array_rdata;
 
-    if (Resolved == tcl_common_pkg::RamMacro) begin : gen_regfile
+    if (Regfile) begin : gen_regfile
       localparam int unsigned Kind = tcl_common_pkg::regfile_pick(Words, Bits);
-      localparam int unsigned Pack = tcl_common_pkg::regfile_pack(Kind, Bits);
-      localparam int unsigned LaneBits = Pack > 1 ? $clog2(Pack) : 1;
       localparam int unsigned RowBits = Pack * Bits;
       localparam int unsigned Rows = tcl_common_pkg::ceil_div(Words, Pack);
       localparam int unsigned TileWords = tcl_common_pkg::regfile_words(Kind);
@@ -141,7 +182,6 @@ module tcl_ram_1r1w #(
       logic [TileAddrBits-1:0]           read_row;
       logic [    BankBits-1:0]           write_bank;
       logic [    BankBits-1:0]           read_bank;
-      logic [    LaneBits-1:0]           write_lane;
       logic [    LaneBits-1:0]           read_lane;
       logic [    BankBits-1:0]           read_bank_q;
       logic [    LaneBits-1:0]           read_lane_q;
@@ -154,7 +194,6 @@ module tcl_ram_1r1w #(
       // Address split into bank, row and lane
       assign write_wide = WideBits'(array_waddr);
       assign read_wide  = WideBits'(raddr_i);
-      assign write_lane = Pack > 1 ? write_wide[LaneBits-1:0] : '0;
       assign read_lane  = Pack > 1 ? read_wide[LaneBits-1:0] : '0;
       assign write_row  = write_wide[LaneShift+:TileAddrBits];
       assign read_row   = read_wide[LaneShift+:TileAddrBits];
@@ -167,7 +206,7 @@ module tcl_ram_1r1w #(
         row_wmask = '0;
         for (int unsigned lane = 0; lane < Pack; lane++) begin
           row_wdata[lane*Bits+:Bits] = array_wdata;
-          row_wmask[lane*Bits+:Bits] = {Bits{write_lane == LaneBits'(lane)}};
+          row_wmask[lane*Bits+:Bits] = {Bits{array_lanes[lane]}};
         end
       end
 
@@ -219,6 +258,12 @@ module tcl_ram_1r1w #(
       assign unused_addr = ^{write_wide[WideBits-1:LaneShift+TileAddrBits+BankBits],
                              read_wide[WideBits-1:LaneShift+TileAddrBits+BankBits]};
 
+      // The held lanes stand for the low address bits of a write
+      if (Pack > 1) begin : gen_unused_lane
+        logic unused_lane;
+        assign unused_lane = ^write_wide[LaneBits-1:0];
+      end
+
     end else begin : gen_sram_pair
       logic [Words-1:0] live_q;
       logic             read_bank;
@@ -262,6 +307,9 @@ module tcl_ram_1r1w #(
       end
 
       assign array_rdata = bank_rdata[read_bank_q];
+
+      logic unused_lanes;
+      assign unused_lanes = ^array_lanes;
     end
   end
 
@@ -274,6 +322,14 @@ module tcl_ram_1r1w #(
 
   control_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({we_i, re_i}));
+
+  if (HeldWrite && Pack > 1) begin : gen_lane_checks
+    held_lane_one_hot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        gen_array.gen_held_write.held_q |-> $onehot(
+        gen_array.gen_held_write.gen_lanes.held_lanes_q
+    ));
+  end
 `endif
 
 endmodule
