@@ -970,3 +970,42 @@ the interface specification (Peer reads), and the case below was found.
        ``table_target_dies`` (the whole reservation back after quarantine and answers),
        assertion ``owed_in_range``, a gate count of the read table alone (see the timing
        chapter). Not timed
+
+Write mask of packed register files
+===================================
+
+After DR-60 the only group that failed in ``make synth`` of the default build started at the
+barrier queue's write pointer. The RAM wrapper's write path was read against the pins of the
+register file macros and the FIFO's pointer logic, and the case below was found. Its fix holds
+writes for a cycle, so the read-during-write rules of the common blocks document were worked
+through it for each ``ReadDuringWrite``: a read of the word written one and two cycles before, a
+read of the held word while a new write goes to the same row, and a read and a write of one
+address in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-64
+     - A register file that keeps several words in a row wrote one of them through a mask
+       decoded from the low bits of the write address. In the barrier queue, with two words a
+       row, bit 0 of the FIFO's write pointer drove 24 mask pins itself and 24 more through one
+       inverter, beside its own next state. Before placement that path missed 533 MHz by 535.2
+       ps in every port.
+     - medium
+     - Packed register files hold every write for one cycle, whatever ``ReadDuringWrite`` is,
+       and decode the lane into a one-hot register as they hold it, so the mask pins are driven
+       from flops. A read of the held address takes the held word, so every read returns what
+       it did before, in the same cycle. The bypass word is copied every cycle, so the read
+       address compare that the hold adds ends at one flag flop.
+     - unit ``ram_read_after_write`` on every RAM build and the builds
+       ``1r1w_regfile_undefined_packed``, ``1r1w_regfile_new_packed`` and
+       ``ram_d256_packed`` of the common blocks, assertion ``held_lane_one_hot``, the
+       reassembly unit tests, the formal tasks that read ``tcl_ram_1r1w``, the unit runs of
+       ``tcl_cpl_reasm``, ``tcl_ob_read`` and ``tcl_ib_engine`` (timing chapter). The whole
+       build has not been timed on it

@@ -188,7 +188,9 @@ barrier queue's write pointer (``u_barrier.u_held.write_ptr_q[0]``) in each port
 engine, into the pointer's next state (-536.5 ps) and the write mask of the queue's
 register-file macro, through the unbuffered net described below. Every other path has at least
 151.4 ps to spare, the owed counts of the peer read tables among them. The macros went from 692
-to 684 because the ready FIFO's banks of each port became flops (DR-60).
+to 684 because the ready FIFO's banks of each port became flops (DR-60). The RTL has since taken
+this group away (DR-64, see Write mask of the barrier queue), and the whole build has not been
+timed on that change.
 
 On ``88dc718`` two groups of paths still missed. The 400 worst endpoints hold 104 in the
 barrier queue's write pointer and its macro's write mask (worst -610.3 ps, every port) and 52
@@ -262,7 +264,9 @@ for the cells, 73 ``fakeregfile_128x64`` and 42 ``fakeregfile_32x46``). The
 counts are per port, except for the peer router, which exists once. They agree with the RAM
 table of the architecture chapter. The ready FIFO's two banks (one ``fakeregfile_32x46`` each)
 became four banks of flops with DR-60, which the unit synthesis of the reassembly engine shows
-(36 macros before, 34 after), and ``make synth-size`` has not been run again since.
+(36 macros before, 34 after), and ``make synth-size`` has not been run again since. The held
+writes of packed register files (DR-64) changed no macro. The unit runs in Write mask of the
+barrier queue have the same macros before and after the change.
 
 .. list-table::
    :header-rows: 1
@@ -1095,6 +1099,177 @@ macros fewer (34). The worst path of the unit is still the barrier queue's write
 the same unbuffered net of 26 write-mask pins, now into the pointer's own next state, and
 placement buffers it. ``make synth`` of the whole build on this RTL (``f05f029``) gives the same
 group at -536.5 ps, and it is the only group that fails there.
+
+Write mask of the barrier queue
+-------------------------------
+
+The barrier queue of each reassembly engine is a ``tcl_fifo`` of 256 entries of 24 bits (tag
+and stamp) in a ``tcl_ram_1r1w``. The wrapper keeps two entries in each row of one
+``fakeregfile_128x64`` and writes one of them through the macro's bit mask. The mask of each half
+of the row was decoded from bit 0 of the write address, which is the FIFO's write pointer. That
+flop therefore drove the 24 mask pins of one half, and through one inverter the 24 of the other,
+beside its own next state. Both nets had 26 loads of about 121 fF each, driven by x1 cells
+before placement, and they took 2185 ps of the 2368 ps path into the pointer's own flop. This
+was the only group that failed in ``make synth`` of the default build on ``f05f029``.
+
+A register file that packs several words into a row now holds every write for one cycle, as the
+old-data register files already did, and decodes the word's lane into a one-hot register as it
+holds the write (DR-64). Each lane's mask pins are driven by that lane's flop through one
+inverter, because the flops of the library have only an inverted output. The write pointer drives
+only its own next state and the held address. A read of the held address takes the held word,
+so every read returns what it returned before, in the same cycle, and the FIFO behaves as it did.
+The word behind the bypass is now copied every cycle instead of on a hit, so the new compare
+of the read address with the held address ends at a single flag flop. For the barrier queue the
+change adds 60 flops (the held flag, address, word and two lanes, the bypass flag and its word).
+An option to keep one word per row was not taken. It would have put the queue in two
+``fakeregfile_128x64`` instead of one, in every port, and left the other packed RAMs as they
+were.
+
+The reassembly engine alone at the default sizes went through the flow's synthesis before the
+change (commit ``83f42e9``) and after it, each in a folder of its own outside the repository,
+with ``make -C <folder> -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/orfs/config.mk
+TCL_UNIT=tcl_cpl_reasm TCL_PORTS=4 TCL_DATA_BITS=512 TCL_TAGS=256 TCL_BUFFER_KIB=64
+TCL_AXI_ID_BITS=8 ABC_AREA=1 NUM_CORES=2 synth``. Then the flow's ``run`` target was called
+with ``report_timing.tcl`` (``TCL_ODB=1_synth.odb TCL_SDC=1_synth.sdc``, as ``make synth`` calls
+it) and with a script that calls ``find_timing_paths -from -to`` on the flops and macro pins
+named below. Yosys took about one minute for each run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Unit run of ``tcl_cpl_reasm``
+     - Before
+     - After
+   * - Cells, flops and macros
+     - 56,192, 8,103 and 34
+     - 57,063, 8,368 and 34
+   * - Worst setup slack and TNS at WC
+     - -535.2 and -10,198.6 ps
+     - +11.3 and 0 ps
+   * - Worst path of the unit
+     - the barrier queue's ``write_ptr_q[0]`` into its own next state
+     - ``cfg_wr_done_ready_i`` to ``release_cells_o[7]``, from an input to an output
+       (-126.2 ps before)
+   * - Worst path from the barrier queue's write pointer
+     - -535.2 (``write_ptr_q[0]`` into itself, fan-out 26 on the flop and 26 on its inverter)
+     - +1529.4 (``write_ptr_q[0]`` into ``write_ptr_q[7]``, fan-out 2)
+   * - Worst path to the barrier queue's write mask
+     - -358.6 (from ``write_ptr_q[0]``)
+     - +950.1 (from a lane flop, 24 pins on its inverter)
+   * - Worst path between flops and macros
+     - -535.2 (the pointer), then +101.3 (``u_sequencer`` ``cell_o`` into the bypass word of
+       the cell links ``u_buffer.u_link``)
+     - +390.9 (the ready FIFO's output register into its own banks, ``u_order.u_ready``)
+   * - Read address to the new bypass flags of ``u_order.u_ids`` and ``u_next``
+     - none
+     - +429.4 and +475.5 from the ready FIFO's output register, +122.5 and +149.1 from
+       ``tag_state_i``
+
+The macros are the same in both runs (8 ``fakeram7_256x256``, 11 ``fakeregfile_128x64`` and
+15 ``fakeregfile_32x46``). The path from an input to an output exists only in a unit run, where
+it pays both port delays, and its slack moved with the mapping. The read address of the per-ID
+chains now also passes the compare with the held address into the bypass flag. In this run that
+costs about 148 ps against the macro's address pin. ``tag_state_i`` comes from the tag
+tracker's state flops in the whole block, not 562.8 ps into the cycle.
+
+Every other ``tcl_ram_1r1w`` of the default build that packs words into a register file row
+had the same decode, and the table gives the worst path from a flop to its write mask before and
+after the change. The tag tracker was timed in the unit run of ``tcl_ob_read`` and the inbound
+engine's write FIFO in that of ``tcl_ib_engine``, with the same commands. With four or more
+words in a row, each lane's mask comes from a decode gate that drives at most 16 pins, and the
+address bits reach only those gates. Only the two-word rows of the barrier queue put an address
+bit straight on the mask pins, so none of the others was close. The two old-data RAMs already
+held their writes and decoded the mask from the held address.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 8 18 10 10 8
+
+   * - RAM wrapper instance
+     - Words x bits
+     - Words a row
+     - Macros (unchanged)
+     - Before
+     - After
+     - Unit run
+   * - ``u_cpl_reasm.u_barrier.u_held``
+     - 256 x 24
+     - 2
+     - 1 ``fakeregfile_128x64``
+     - -358.6
+     - +950.1
+     - ``tcl_cpl_reasm``
+   * - ``u_cpl_reasm.u_buffer.u_poison``
+     - 1024 x 1
+     - 32
+     - 1 ``fakeregfile_32x46``
+     - +586.8
+     - +1684.2
+     - ``tcl_cpl_reasm``
+   * - ``u_cpl_reasm.u_alloc.gen_bank[0..3].u_free``
+     - 256 x 8
+     - 4
+     - 2 ``fakeregfile_32x46`` each
+     - +1167.4
+     - +1219.8
+     - ``tcl_cpl_reasm``
+   * - ``u_cpl_reasm.u_order.u_ids``
+     - 256 x 8
+     - 4
+     - 2 ``fakeregfile_32x46``
+     - from an input only
+     - +1206.5
+     - ``tcl_cpl_reasm``
+   * - ``u_cpl_reasm.u_order.u_next``
+     - 256 x 8
+     - 4
+     - 2 ``fakeregfile_32x46``
+     - +825.7
+     - +1206.5
+     - ``tcl_cpl_reasm``
+   * - ``u_cpl_reasm.u_order.u_tails`` (old data)
+     - 256 x 8
+     - 4
+     - 2 ``fakeregfile_32x46``
+     - +1181.5
+     - +1205.9
+     - ``tcl_cpl_reasm``
+   * - ``u_cpl_reasm.u_buffer.u_link`` (old data)
+     - 1024 x 10
+     - 4
+     - 2 ``fakeregfile_128x64``
+     - +1049.4
+     - +1080.3
+     - ``tcl_cpl_reasm``
+   * - ``u_tag_tracker.u_short_list.gen_bank[0..1].u_bank``
+     - 128 x 8
+     - 4
+     - 1 ``fakeregfile_32x46`` each
+     - +1324.6
+     - +1464.6
+     - ``tcl_ob_read``
+   * - ``u_tag_tracker.u_timer_wheel.u_deadline_table``
+     - 256 x 16
+     - 4
+     - 1 ``fakeregfile_64x64``
+     - +966.7
+     - +1219.7
+     - ``tcl_ob_read``
+   * - ``u_ib_engine.u_write_fifo``
+     - 512 x 16
+     - 4
+     - 1 ``fakeregfile_128x64``
+     - +1167.5
+     - +1219.7
+     - ``tcl_ib_engine``
+
+In the two other unit runs the cells, flops and macros went from 18,385, 2,147 and 7 to 18,678,
+2,251 and 7 (``tcl_ob_read``) and from 28,187, 3,747 and 34 to 27,743, 3,794 and 34
+(``tcl_ib_engine``). Their worst setup slack at WC went from +360.1 to +360.1 ps and from +541.4
+to +533.3 ps, on paths that do not touch these RAMs. ``make synth`` of the whole build has not
+been run on the change, so the figures of the Results section above are still those of
+``f05f029``.
 
 Paths found on the earlier RTL
 ------------------------------

@@ -271,7 +271,9 @@ tests live in ``dv/unit`` and ``dv/common``.
      - FIFO, skid buffer, prefetch buffer, RAM wrappers, realigner, arbiters, counters and reset
        synchronizer, as the common blocks document lists. ``fifo_wrap`` runs each FIFO build
        without clears until both pointers have wrapped twice, and two of the RAM builds read
-       through the prefetch buffer, one with a narrow front. The prefetch buffer's tests check
+       through the prefetch buffer, one with a narrow front. ``ram_read_after_write`` reads
+       every RAM build one and two cycles after each write while the next write goes to the
+       neighbouring word, which shares a row in the packed register file builds. The prefetch buffer's tests check
        every cycle that its read starts from the words held and on their way alone and that the
        head is the oldest word held, with the whole word in the front and with a 5-bit front,
        and with clears at random in ``prefetch_clear``
@@ -2655,7 +2657,9 @@ Known issues
        an x1 cell before placement, and every other path has at least 151.4 ps to spare (see
        the timing chapter). The whole build has not been placed, so the buffering that would
        remove the group is not shown on it. The min build meets 1876 ps with 252.9 ps to spare
-       before placement (``make synth``, commit ``759eed9``, area script)
+       before placement (``make synth``, commit ``759eed9``, area script). The RTL now drives
+       that write mask from flops (DR-64), and the default build is to be timed again with
+       ``make synth``
    * - Flop stores of whole beats
      - After generic synthesis (``make synth-size``) one default port holds 53,864 flops and
        the shared units 43,511, mostly 512-bit beats in skid buffers, FIFO read buffers, FIFOs
