@@ -2537,8 +2537,10 @@ The first draw gave 31 rows across the read path's units. Two have left the tabl
 their lines are gone (``m09`` from the rewritten NP queue and ``m12`` from the reworked front
 end), and a second draw added 16 rows for the write engine, the ordering queues, containment,
 the message unit, the inbound path and the router once their own tests passed. Of those,
-``m39`` has left with the message unit's old output skid, whose event ready line is gone. The
-table holds 44 rows, 23 of them in control logic, and every unit's share runs in CI.
+``m39`` has left with the message unit's old output skid, whose event ready line is gone, and
+``m19`` with the old condition for holding writes in ``tcl_ram_1r1w``, which now holds the
+writes of packed register files as well (DR-64). The table holds 43 rows, 22 of them in
+control logic, and every unit's share runs in CI.
 
 .. list-table::
    :header-rows: 1
@@ -2561,8 +2563,8 @@ table holds 44 rows, 23 of them in control logic, and every unit's share runs in
      - 4
      - ``m14``, waived (``dv/mutants/waived.tsv``)
    * - Common blocks
-     - 4
-     - 4
+     - 3
+     - 3
      - none
    * - Reassembly engine
      - 10
