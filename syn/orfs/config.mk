@@ -77,5 +77,8 @@ export POST_FINAL_REPORT_TCL = $(TCL_ROOT)/syn/orfs/pnr_signoff.tcl
 # as much as for the cells. The units named below need a longer edge than 30% gives, at
 # two tracks between pins on M4 and M5.
 TCL_UTILIZATION_tcl_dma_master = 15
+# The inbound engine's hold buffers gather at its input pins, and at 30% detailed
+# placement found no site within reach for 118 of its 6,497.
+TCL_UTILIZATION_tcl_ib_engine = 20
 export CORE_UTILIZATION = $(or $(TCL_UTILIZATION_$(TCL_UNIT)),30)
 endif
