@@ -289,8 +289,6 @@ class ContainmentModel:
                         and piece.beats_sent == 0 and piece.ar.cycle >= cycle - GRACE:
                     piece.contain_mode = None
                     insert_in_order(port_model.expected, piece)
-                    self.model.local_waiting = [other for other in self.model.local_waiting
-                                                if other is not piece]
                     self.model.widen_target(piece.ar, (port, "local"), cycle)
 
         for piece in port_model.expected:
@@ -349,8 +347,6 @@ class ContainmentModel:
         port_model = self.model.port_models[port]
         self.local_answers += 1
         inside = _inside(episode, ar.cycle)
-        if inside:
-            self.model.local_waiting.append(pieces[0])
         for piece in pieces:
             piece.maybe_unsent = True
             piece.contain_episode = episode
