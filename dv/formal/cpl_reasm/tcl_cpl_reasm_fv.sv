@@ -56,105 +56,17 @@ module tcl_cpl_reasm_fv #(
   `TCL_TYPEDEF_TAG_WRITE(tag_write_t, tag_t)
   `TCL_TYPEDEF_CFG_WR_DONE(cfg_wr_done_t, id_t)
 
-  // Completion beats carry no data here, since no property reads it
-  cpl_beat_t cpl;
-
-  always_comb begin
-    cpl = '0;
-    cpl.hdr = cpl_hdr_i;
-    cpl.sop = cpl_beat_i[0];
-    cpl.eop = cpl_beat_i[1];
-    cpl.dw_count = cpl_dw_count_i;
-  end
-
-  // Issue records as the outbound read engine writes them: a memory read, a flush read, a
-  // configuration read or a configuration write
-  localparam logic [2:0] ShapeFlush = 3'd1;
-  localparam logic [2:0] ShapeCfgRead = 3'd2;
-  localparam logic [2:0] ShapeCfgWrite = 3'd3;
-
-  tag_issue_t issue;
-  logic [PieceCellBits-1:0] issue_cells;
-  logic [ByteCountBits:0] issue_span;
-
-  assign issue_span = (ByteCountBits + 1)'(issue_lower_addr_i[5:0]) +
-      (ByteCountBits + 1)'(issue_byte_count_i) - 1'b1;
-
-  always_comb begin
-    issue = '0;
-    issue.tag = issue_tag_i;
-    issue.id = issue_id_i;
-    issue.kind = REQ_MEM;
-    issue.beats = issue_beats_i;
-    issue.first_offset = issue_first_offset_i;
-    issue.size = issue_size_i;
-    issue.last = issue_last_i;
-    issue.byte_count = issue_byte_count_i;
-    issue.lower_addr = issue_lower_addr_i;
-    issue.cells = PieceCellBits'(issue_span >> 6) + 1'b1;
-    unique case (issue_shape_i)
-      ShapeFlush: begin
-        issue.flush = 1'b1;
-        issue.byte_count = ByteCountBits'(1);
-        issue.lower_addr = {issue_lower_addr_i[6:2], 2'b00};
-        issue.cells = PieceCellBits'(1);
-      end
-      ShapeCfgRead: begin
-        issue.kind = REQ_CFG0;
-        issue.byte_count = ByteCountBits'(4);
-        issue.lower_addr = '0;
-        issue.cells = PieceCellBits'(1);
-      end
-      ShapeCfgWrite: begin
-        issue.kind = REQ_CFG1;
-        issue.write = 1'b1;
-        issue.beats = 9'd1;
-        issue.size = 3'd2;
-        issue.last = 1'b1;
-        issue.byte_count = ByteCountBits'(4);
-        issue.lower_addr = '0;
-        issue.cells = '0;
-      end
-      default: ;
-    endcase
-  end
-
-  assign issue_cells = issue.cells;
-
-  tag_event_t expire;
-  tag_event_t flush;
-
-  assign expire.kind = expire_retry_i ? EVENT_CRS_RETRY : EVENT_EXPIRE;
-  assign expire.tag  = expire_tag_i;
-  assign flush.kind  = EVENT_FLUSH;
-  assign flush.tag   = flush_tag_i;
-
-  // Tag tracker: tag states, the issue table and its registered read
-  tcl_tag_state_e [Tags-1:0] state_q;
-  tag_issue_t     [Tags-1:0] table_q;
-  tag_t                      read_tag_q;
-  tag_t                      entry_read_tag;
-  tag_write_t                rmw_write;
-  tag_write_t                pick_write;
-  tag_write_t                retire_write;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q    <= {Tags{TAG_FREE}};
-      table_q    <= '0;
-      read_tag_q <= '0;
-    end else begin
-      read_tag_q <= entry_read_tag;
-      if (issue_valid_i) begin
-        state_q[issue.tag] <= TAG_WAITING;
-        table_q[issue.tag] <= issue;
-      end
-      if (unquarantine_i) state_q[unquarantine_tag_i] <= TAG_FREE;
-      if (rmw_write.valid) state_q[rmw_write.tag] <= rmw_write.state;
-      if (pick_write.valid) state_q[pick_write.tag] <= pick_write.state;
-      if (retire_write.valid) state_q[retire_write.tag] <= retire_write.state;
-    end
-  end
+  // Legal inputs and the tag tracker
+  cpl_beat_t                     cpl;
+  tag_issue_t                    issue;
+  tag_event_t                    expire;
+  tag_event_t                    flush;
+  tag_t                          entry_read_tag;
+  tag_issue_t                    entry_read;
+  tcl_tag_state_e   [  Tags-1:0] tag_state;
+  tag_write_t                    rmw_write;
+  tag_write_t                    pick_write;
+  tag_write_t                    retire_write;
 
   // Engine
   logic                          cpl_ready;
@@ -192,8 +104,8 @@ module tcl_cpl_reasm_fv #(
       .issue_valid_i        (issue_valid_i),
       .issue_i              (issue),
       .entry_read_tag_o     (entry_read_tag),
-      .entry_read_i         (table_q[read_tag_q]),
-      .tag_state_i          (state_q),
+      .entry_read_i         (entry_read),
+      .tag_state_i          (tag_state),
       .rmw_write_o          (rmw_write),
       .pick_write_o         (pick_write),
       .retire_write_o       (retire_write),
@@ -222,15 +134,60 @@ module tcl_cpl_reasm_fv #(
       .free_cells_o         (free_cells)
   );
 
-  // Reset in the first cycle
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) started_q <= 1'b1;
-
-  always_comb if (!started_q) assume (!rst_ni);
+  tcl_fv_reasm_inputs #(
+      .Cfg        (Cfg),
+      .cpl_beat_t (cpl_beat_t),
+      .tag_issue_t(tag_issue_t),
+      .tag_event_t(tag_event_t),
+      .tag_write_t(tag_write_t)
+  ) u_inputs (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .ctrl_i              (ctrl_i),
+      .cpl_valid_i         (cpl_valid_i),
+      .cpl_beat_i          (cpl_beat_i),
+      .cpl_hdr_i           (cpl_hdr_i),
+      .cpl_dw_count_i      (cpl_dw_count_i),
+      .cpl_malformed_i     (cpl_malformed_i),
+      .cpl_ready_i         (cpl_ready),
+      .cpl_o               (cpl),
+      .cpl_length_o        (),
+      .issue_valid_i       (issue_valid_i),
+      .issue_tag_i         (issue_tag_i),
+      .issue_id_i          (issue_id_i),
+      .issue_shape_i       (issue_shape_i),
+      .issue_beats_i       (issue_beats_i),
+      .issue_first_offset_i(issue_first_offset_i),
+      .issue_size_i        (issue_size_i),
+      .issue_last_i        (issue_last_i),
+      .issue_byte_count_i  (issue_byte_count_i),
+      .issue_lower_addr_i  (issue_lower_addr_i),
+      .issue_o             (issue),
+      .unquarantine_i      (unquarantine_i),
+      .unquarantine_tag_i  (unquarantine_tag_i),
+      .entry_read_tag_i    (entry_read_tag),
+      .entry_read_o        (entry_read),
+      .rmw_write_i         (rmw_write),
+      .pick_write_i        (pick_write),
+      .retire_write_i      (retire_write),
+      .tag_state_o         (tag_state),
+      .table_o             (),
+      .expire_valid_i      (expire_valid_i),
+      .expire_retry_i      (expire_retry_i),
+      .expire_tag_i        (expire_tag_i),
+      .expire_ready_i      (expire_ready),
+      .expire_o            (expire),
+      .flush_valid_i       (flush_valid_i),
+      .flush_tag_i         (flush_tag_i),
+      .flush_ready_i       (flush_ready),
+      .flush_o             (flush)
+  );
 
   // Reserved cells, taken at issue and given back by the sequencer
-  logic [CellBits+1:0] reserved_q;
+  logic [PieceCellBits-1:0] issue_cells;
+  logic [     CellBits+1:0] reserved_q;
+
+  assign issue_cells = issue.cells;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -241,87 +198,9 @@ module tcl_cpl_reasm_fv #(
     end
   end
 
-  // Completion packets start with sop and end with eop on the beat their Length gives, unless
-  // the parser flags them malformed there. The parser holds a beat, an expiry and a flush until
-  // each is taken.
-  localparam int unsigned LaneBits = $clog2(DataBits / 32);
-
-  logic           [         10:0] sop_length;
-  logic           [10-LaneBits:0] sop_beats_left;
-  logic           [10-LaneBits:0] beats_left_q;
-  logic                           in_packet_q;
-  logic                           cpl_held_q;
-  logic           [          1:0] cpl_beat_q;
-  tcl_cpl_hdr_t                   cpl_hdr_q;
-  logic                           cpl_malformed_q;
-  logic                           expire_held_q;
-  tag_event_t                     expire_q;
-  logic                           flush_held_q;
-  tag_event_t                     flush_q;
-  tcl_port_ctrl_t                 ctrl_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_packet_q     <= 1'b0;
-      beats_left_q    <= '0;
-      cpl_held_q      <= 1'b0;
-      cpl_beat_q      <= '0;
-      cpl_hdr_q       <= '0;
-      cpl_malformed_q <= 1'b0;
-      expire_held_q   <= 1'b0;
-      expire_q        <= '0;
-      flush_held_q    <= 1'b0;
-      flush_q         <= '0;
-    end else begin
-      if (cpl_valid_i && cpl_ready) begin
-        in_packet_q <= !cpl_beat_i[1];
-        if (cpl_beat_i[0]) beats_left_q <= sop_beats_left;
-        else if (beats_left_q != '0) beats_left_q <= beats_left_q - 1'b1;
-      end
-      cpl_held_q      <= cpl_valid_i && !cpl_ready;
-      cpl_beat_q      <= cpl_beat_i;
-      cpl_hdr_q       <= cpl_hdr_i;
-      cpl_malformed_q <= cpl_malformed_i;
-      expire_held_q   <= expire_valid_i && !expire_ready;
-      expire_q        <= expire;
-      flush_held_q    <= flush_valid_i && !flush_ready;
-      flush_q         <= flush;
-    end
-  end
-
-  // Port controls are register settings, held still here
-  always_ff @(posedge clk_i) ctrl_q <= ctrl_i;
-
-  assign sop_length = cpl_hdr_i.length == '0 ? 11'd1024 : {1'b0, cpl_hdr_i.length};
-  assign sop_beats_left = cpl_hdr_i.with_data ? (11 - LaneBits)'((sop_length - 1'b1) >> LaneBits) :
-      '0;
-
+  // Admission control: an issue only when its cells are free
   always_comb begin
-    if (rst_ni) begin
-      assume (!started_q || ctrl_i == ctrl_q);
-
-      // Outbound read to tracker: a FREE tag, and cells reserved by admission control
-      assume (!issue_valid_i || state_q[issue_tag_i] == TAG_FREE);
-      assume (!issue_valid_i || issue_shape_i <= ShapeCfgWrite);
-      assume (!issue_valid_i || issue_beats_i != '0);
-      assume (!issue_valid_i || issue_shape_i != 3'd0 ||
-              issue_byte_count_i != '0 && issue_byte_count_i <= ByteCountBits'(4096));
-      assume (!issue_valid_i || 32'(reserved_q) + 32'(issue_cells) <= Cells);
-      assume (!unquarantine_i || state_q[unquarantine_tag_i] == TAG_QUARANTINED);
-      assume (!(unquarantine_i && issue_valid_i && unquarantine_tag_i == issue_tag_i));
-
-      // Receive parser
-      assume (!cpl_valid_i || cpl_beat_i[0] == !in_packet_q);
-      assume (!cpl_valid_i || !cpl_malformed_i || cpl_beat_i[1]);
-      assume (!(cpl_valid_i && cpl_beat_i[1]) || cpl_malformed_i ||
-              (cpl_beat_i[0] ? sop_beats_left == '0 : beats_left_q == 1'b1));
-      assume (!cpl_held_q || cpl_valid_i && cpl_beat_i == cpl_beat_q && cpl_hdr_i == cpl_hdr_q &&
-              cpl_malformed_i == cpl_malformed_q);
-
-      // Timer wheel and containment
-      assume (!expire_held_q || expire_valid_i && expire == expire_q);
-      assume (!flush_held_q || flush_valid_i && flush == flush_q);
-    end
+    if (rst_ni) assume (!issue_valid_i || 32'(reserved_q) + 32'(issue_cells) <= Cells);
   end
 
   // Ghost owner map: a cell is held from its take until the sequencer frees it

@@ -21,7 +21,7 @@ timeout 300
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -I rtl -I rtl/reasm -G Tags=4 --top tcl_reasm_latency_fv tcl_pkg.sv tcl_common_pkg.sv tcl_ram_1r1w.sv tcl_ram_sp.sv tcl_fifo.sv tcl_cpl_align.sv tcl_reasm_rmw.sv tcl_reasm_barrier.sv tcl_reasm_ready.sv tcl_reasm_order.sv tcl_reasm_latency_fv.sv
+read_slang -D SYNTHESIS -D FORMAL -I rtl -I rtl/reasm -G Tags=4 --top tcl_reasm_latency_fv tcl_pkg.sv tcl_common_pkg.sv tcl_ram_1r1w.sv tcl_ram_sp.sv tcl_fifo.sv tcl_cpl_align.sv tcl_reasm_rmw.sv tcl_reasm_barrier.sv tcl_reasm_ready.sv tcl_reasm_order.sv tcl_fv_reasm_inputs.sv tcl_reasm_latency_fv.sv
 prep -top tcl_reasm_latency_fv
 
 [files]
@@ -39,4 +39,5 @@ queued_beside_release: $FORMAL_COPIES/queued_beside_release/tcl_reasm_barrier.sv
 rtl/reasm/tcl_reasm_ready.sv
 ~promotion_dropped: rtl/reasm/tcl_reasm_order.sv
 promotion_dropped: $FORMAL_COPIES/promotion_dropped/tcl_reasm_order.sv
+dv/formal/common/tcl_fv_reasm_inputs.sv
 dv/formal/reasm_latency/tcl_reasm_latency_fv.sv

@@ -57,105 +57,31 @@ module tcl_reasm_latency_fv #(
   `TCL_TYPEDEF_TAG_WRITE(tag_write_t, tag_t)
   `TCL_TYPEDEF_REASM_DONE(done_t, IdBits, CellBits)
 
-  // Completion beats carry no data, since nothing on this path reads it
-  cpl_beat_t cpl;
-
-  always_comb begin
-    cpl = '0;
-    cpl.hdr = cpl_hdr_i;
-    cpl.sop = cpl_beat_i[0];
-    cpl.eop = cpl_beat_i[1];
-    cpl.dw_count = cpl_dw_count_i;
-  end
-
-  // Issue records as the outbound read engine writes them
-  localparam logic [2:0] ShapeFlush = 3'd1;
-  localparam logic [2:0] ShapeCfgRead = 3'd2;
-  localparam logic [2:0] ShapeCfgWrite = 3'd3;
-
-  tag_issue_t issue;
-  logic [ByteCountBits:0] issue_span;
-
-  assign issue_span = (ByteCountBits + 1)'(issue_lower_addr_i[5:0]) +
-      (ByteCountBits + 1)'(issue_byte_count_i) - 1'b1;
-
-  always_comb begin
-    issue = '0;
-    issue.tag = issue_tag_i;
-    issue.id = issue_id_i;
-    issue.kind = REQ_MEM;
-    issue.beats = issue_beats_i;
-    issue.size = 3'd5;
-    issue.last = 1'b1;
-    issue.byte_count = issue_byte_count_i;
-    issue.lower_addr = issue_lower_addr_i;
-    issue.cells = PieceCellBits'(issue_span >> 6) + 1'b1;
-    unique case (issue_shape_i)
-      ShapeFlush: begin
-        issue.flush = 1'b1;
-        issue.byte_count = ByteCountBits'(1);
-        issue.lower_addr = {issue_lower_addr_i[6:2], 2'b00};
-        issue.cells = PieceCellBits'(1);
-      end
-      ShapeCfgRead: begin
-        issue.kind = REQ_CFG0;
-        issue.byte_count = ByteCountBits'(4);
-        issue.lower_addr = '0;
-        issue.cells = PieceCellBits'(1);
-      end
-      ShapeCfgWrite: begin
-        issue.kind = REQ_CFG1;
-        issue.write = 1'b1;
-        issue.beats = 9'd1;
-        issue.size = 3'd2;
-        issue.byte_count = ByteCountBits'(4);
-        issue.lower_addr = '0;
-        issue.cells = '0;
-      end
-      default: ;
-    endcase
-  end
-
-  tag_event_t expire;
-  tag_event_t flush;
-
-  assign expire.kind = expire_retry_i ? EVENT_CRS_RETRY : EVENT_EXPIRE;
-  assign expire.tag  = expire_tag_i;
-  assign flush.kind  = EVENT_FLUSH;
-  assign flush.tag   = flush_tag_i;
-
-  // Tag tracker: tag states, the issue table and its registered read. The pick write is the
-  // sequencer's, made at every pop, and the retire write comes later at any time.
-  tcl_tag_state_e [Tags-1:0] state_q;
-  tag_issue_t     [Tags-1:0] table_q;
-  tag_t                      read_tag_q;
+  // Legal inputs and the tag tracker. The pick write is the sequencer's, made at every pop, and
+  // the retire write comes later at any time.
+  cpl_beat_t                 cpl;
+  logic           [    10:0] cpl_length;
+  tag_issue_t                issue;
+  tag_event_t                expire;
+  tag_event_t                flush;
   tag_t                      entry_read_tag;
+  tag_issue_t                entry_read;
+  tcl_tag_state_e [Tags-1:0] tag_state;
+  tag_issue_t     [Tags-1:0] issue_table;
   tag_write_t                rmw_write;
+  tag_write_t                pick_write;
+  tag_write_t                retire_write;
   logic                      ready_valid;
   tag_t                      ready_tag;
   logic                      pop;
 
   assign pop = ready_pop_i && ready_valid;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q    <= {Tags{TAG_FREE}};
-      table_q    <= '0;
-      read_tag_q <= '0;
-    end else begin
-      read_tag_q <= entry_read_tag;
-      if (issue_valid_i) begin
-        state_q[issue.tag] <= TAG_WAITING;
-        table_q[issue.tag] <= issue;
-      end
-      if (unquarantine_i) state_q[unquarantine_tag_i] <= TAG_FREE;
-      if (rmw_write.valid) state_q[rmw_write.tag] <= rmw_write.state;
-      if (pop) state_q[ready_tag] <= TAG_STREAMING;
-      if (retire_valid_i) begin
-        state_q[retire_tag_i] <= retire_quarantine_i ? TAG_QUARANTINED : TAG_FREE;
-      end
-    end
-  end
+  assign pick_write.valid = pop;
+  assign pick_write.tag = ready_tag;
+  assign pick_write.state = TAG_STREAMING;
+  assign retire_write.valid = retire_valid_i;
+  assign retire_write.tag = retire_tag_i;
+  assign retire_write.state = retire_quarantine_i ? TAG_QUARANTINED : TAG_FREE;
 
   // Read-modify-write stage, barrier and per-ID order, wired as in the engine
   logic               cpl_ready;
@@ -191,8 +117,8 @@ module tcl_reasm_latency_fv #(
       .issue_valid_i        (issue_valid_i),
       .issue_i              (issue),
       .entry_read_tag_o     (entry_read_tag),
-      .entry_read_i         (table_q[read_tag_q]),
-      .tag_state_i          (state_q),
+      .entry_read_i         (entry_read),
+      .tag_state_i          (tag_state),
       .rmw_write_o          (rmw_write),
       .expire_valid_i       (expire_valid_i),
       .expire_i             (expire),
@@ -264,96 +190,61 @@ module tcl_reasm_latency_fv #(
       .ready_pop_i    (ready_pop_i)
   );
 
-  // Reset in the first cycle
-  logic started_q = 1'b0;
+  // Every read is one last piece of whole 32-byte beats
+  tcl_fv_reasm_inputs #(
+      .Cfg        (Cfg),
+      .cpl_beat_t (cpl_beat_t),
+      .tag_issue_t(tag_issue_t),
+      .tag_event_t(tag_event_t),
+      .tag_write_t(tag_write_t)
+  ) u_inputs (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .ctrl_i              (ctrl_i),
+      .cpl_valid_i         (cpl_valid_i),
+      .cpl_beat_i          (cpl_beat_i),
+      .cpl_hdr_i           (cpl_hdr_i),
+      .cpl_dw_count_i      (cpl_dw_count_i),
+      .cpl_malformed_i     (cpl_malformed_i),
+      .cpl_ready_i         (cpl_ready),
+      .cpl_o               (cpl),
+      .cpl_length_o        (cpl_length),
+      .issue_valid_i       (issue_valid_i),
+      .issue_tag_i         (issue_tag_i),
+      .issue_id_i          (issue_id_i),
+      .issue_shape_i       (issue_shape_i),
+      .issue_beats_i       (issue_beats_i),
+      .issue_first_offset_i('0),
+      .issue_size_i        (3'd5),
+      .issue_last_i        (1'b1),
+      .issue_byte_count_i  (issue_byte_count_i),
+      .issue_lower_addr_i  (issue_lower_addr_i),
+      .issue_o             (issue),
+      .unquarantine_i      (unquarantine_i),
+      .unquarantine_tag_i  (unquarantine_tag_i),
+      .entry_read_tag_i    (entry_read_tag),
+      .entry_read_o        (entry_read),
+      .rmw_write_i         (rmw_write),
+      .pick_write_i        (pick_write),
+      .retire_write_i      (retire_write),
+      .tag_state_o         (tag_state),
+      .table_o             (issue_table),
+      .expire_valid_i      (expire_valid_i),
+      .expire_retry_i      (expire_retry_i),
+      .expire_tag_i        (expire_tag_i),
+      .expire_ready_i      (expire_ready),
+      .expire_o            (expire),
+      .flush_valid_i       (flush_valid_i),
+      .flush_tag_i         (flush_tag_i),
+      .flush_ready_i       (flush_ready),
+      .flush_o             (flush)
+  );
 
-  always_ff @(posedge clk_i) started_q <= 1'b1;
-
-  always_comb if (!started_q) assume (!rst_ni);
-
-  // Completion packets start with sop and end with eop on the beat their Length gives, unless
-  // the parser flags them malformed there. The parser holds a beat, an expiry and a flush until
-  // each is taken.
-  localparam int unsigned LaneBits = $clog2(DataBits / 32);
-
-  logic           [         10:0] sop_length;
-  logic           [10-LaneBits:0] sop_beats_left;
-  logic           [10-LaneBits:0] beats_left_q;
-  logic                           in_packet_q;
-  logic                           cpl_held_q;
-  logic           [          1:0] cpl_beat_q;
-  tcl_cpl_hdr_t                   cpl_hdr_q;
-  logic                           cpl_malformed_q;
-  logic                           expire_held_q;
-  tag_event_t                     expire_q;
-  logic                           flush_held_q;
-  tag_event_t                     flush_q;
-  tcl_port_ctrl_t                 ctrl_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_packet_q     <= 1'b0;
-      beats_left_q    <= '0;
-      cpl_held_q      <= 1'b0;
-      cpl_beat_q      <= '0;
-      cpl_hdr_q       <= '0;
-      cpl_malformed_q <= 1'b0;
-      expire_held_q   <= 1'b0;
-      expire_q        <= '0;
-      flush_held_q    <= 1'b0;
-      flush_q         <= '0;
-    end else begin
-      if (cpl_valid_i && cpl_ready) begin
-        in_packet_q <= !cpl_beat_i[1];
-        if (cpl_beat_i[0]) beats_left_q <= sop_beats_left;
-        else if (beats_left_q != '0) beats_left_q <= beats_left_q - 1'b1;
-      end
-      cpl_held_q      <= cpl_valid_i && !cpl_ready;
-      cpl_beat_q      <= cpl_beat_i;
-      cpl_hdr_q       <= cpl_hdr_i;
-      cpl_malformed_q <= cpl_malformed_i;
-      expire_held_q   <= expire_valid_i && !expire_ready;
-      expire_q        <= expire;
-      flush_held_q    <= flush_valid_i && !flush_ready;
-      flush_q         <= flush;
-    end
-  end
-
-  // Port controls are register settings, held still here
-  always_ff @(posedge clk_i) ctrl_q <= ctrl_i;
-
-  assign sop_length = cpl_hdr_i.length == '0 ? 11'd1024 : {1'b0, cpl_hdr_i.length};
-  assign sop_beats_left = cpl_hdr_i.with_data ? (11 - LaneBits)'((sop_length - 1'b1) >> LaneBits) :
-      '0;
-
+  // Sequencer: it pops only a shown tag, and retires only a tag it streams
   always_comb begin
     if (rst_ni) begin
-      assume (!started_q || ctrl_i == ctrl_q);
-
-      // Outbound read to tracker
-      assume (!issue_valid_i || state_q[issue_tag_i] == TAG_FREE);
-      assume (!issue_valid_i || issue_shape_i <= ShapeCfgWrite);
-      assume (!issue_valid_i || issue_beats_i != '0);
-      assume (!issue_valid_i || issue_shape_i != 3'd0 ||
-              issue_byte_count_i != '0 && issue_byte_count_i <= ByteCountBits'(4096));
-      assume (!unquarantine_i || state_q[unquarantine_tag_i] == TAG_QUARANTINED);
-      assume (!(unquarantine_i && issue_valid_i && unquarantine_tag_i == issue_tag_i));
-
-      // Sequencer: it pops only a shown tag, and retires only a tag it streams
       assume (!ready_pop_i || ready_valid);
-      assume (!retire_valid_i || state_q[retire_tag_i] == TAG_STREAMING);
-
-      // Receive parser
-      assume (!cpl_valid_i || cpl_beat_i[0] == !in_packet_q);
-      assume (!cpl_valid_i || !cpl_malformed_i || cpl_beat_i[1]);
-      assume (!(cpl_valid_i && cpl_beat_i[1]) || cpl_malformed_i ||
-              (cpl_beat_i[0] ? sop_beats_left == '0 : beats_left_q == 1'b1));
-      assume (!cpl_held_q || cpl_valid_i && cpl_beat_i == cpl_beat_q && cpl_hdr_i == cpl_hdr_q &&
-              cpl_malformed_i == cpl_malformed_q);
-
-      // Timer wheel and containment
-      assume (!expire_held_q || expire_valid_i && expire == expire_q);
-      assume (!flush_held_q || flush_valid_i && flush == flush_q);
+      assume (!retire_valid_i || tag_state[retire_tag_i] == TAG_STREAMING);
     end
   end
 
@@ -396,8 +287,8 @@ module tcl_reasm_latency_fv #(
   assign sop_take = cpl_valid_i && cpl_ready && cpl_beat_i[0];
   assign eop_take = cpl_valid_i && cpl_ready && cpl_beat_i[1];
   assign hdr_watched = cpl_hdr_i.tag == MaxTagBits'(watched) &&
-      state_q[watched] == TAG_WAITING && cpl_hdr_i.tc == table_q[watched].tc;
-  assign hdr_avail = bytes_t'({sop_length, 2'b00}) - bytes_t'(cpl_hdr_i.lower_addr[1:0]);
+      tag_state[watched] == TAG_WAITING && cpl_hdr_i.tc == issue_table[watched].tc;
+  assign hdr_avail = bytes_t'({cpl_length, 2'b00}) - bytes_t'(cpl_hdr_i.lower_addr[1:0]);
   assign hdr_final = cpl_hdr_i.status != CPL_SC || !cpl_hdr_i.with_data ||
       hdr_avail >= cpl_hdr_i.byte_count;
 
@@ -413,7 +304,7 @@ module tcl_reasm_latency_fv #(
     end
   end
 
-  assign final_beat = eop_take && state_q[watched] == TAG_WAITING &&
+  assign final_beat = eop_take && tag_state[watched] == TAG_WAITING &&
       (cpl_beat_i[0] ? hdr_watched && hdr_final : packet_watched_q && packet_final_q);
 
   // Named conditions that hold the watched tag back: an earlier read of its ID has not yet been
@@ -457,7 +348,7 @@ module tcl_reasm_latency_fv #(
 
   assign order_hold = ahead_q != '0;
   assign barrier_hold = barrier_held_q || watched_queued;
-  assign retry_hold = watched_crs || state_q[watched] == TAG_RETRY;
+  assign retry_hold = watched_crs || tag_state[watched] == TAG_RETRY;
   assign held = order_hold || barrier_hold || retry_hold;
 
   // Pushes of the watched tag into the ready FIFO
