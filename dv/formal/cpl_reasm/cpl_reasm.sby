@@ -18,7 +18,10 @@ free_unguarded: expect fail
 timeout 300
 
 [engines]
-smtbmc bitwuzla
+take: smtbmc bitwuzla
+bounded: smtbmc bitwuzla
+reach: smtbmc yices
+free_unguarded: smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL -I rtl -I rtl/reasm --top tcl_cpl_reasm_fv tcl_pkg.sv tcl_common_pkg.sv tcl_ram_1r1w.sv tcl_ram_sp.sv tcl_fifo.sv tcl_cpl_align.sv tcl_cell_alloc.sv tcl_cell_buffer.sv tcl_reasm_rmw.sv tcl_reasm_barrier.sv tcl_reasm_ready.sv tcl_reasm_order.sv tcl_r_sequencer.sv tcl_cpl_reasm.sv tcl_fv_reasm_inputs.sv tcl_cpl_reasm_fv.sv
