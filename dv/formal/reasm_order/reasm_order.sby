@@ -14,9 +14,9 @@ depth 10
 timeout 300
 
 [engines]
-bmc: abc bmc3
-once: abc bmc3
-next_kept: abc bmc3
+bmc: smtbmc bitwuzla
+once: smtbmc bitwuzla
+next_kept: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
