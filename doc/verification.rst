@@ -2018,28 +2018,27 @@ check reaches.
 Properties
 ----------
 
-Run times are wall-clock seconds of one ``make formal JOBS=2`` run on the shared 8-core machine
-while other simulations loaded it (load average about 12). Two files run at a time, and the
-tasks of one file run one after another. The run took 109 seconds of wall time, and ``time``
-counted 147 seconds of user and 6 of system time for it, which includes the solver processes as
-far as their parents wait for them. The task times add up to 161 seconds. An earlier run with
-eight jobs under a load average of about 30 took 234 seconds, with some tasks ten times slower
-than below, so the figures mostly show the load. The run has not been timed on an idle machine.
-The rows of ``tcl_reasm_order`` come from a later run of the whole target, with its four tasks,
-at a load average of about 17, which took 138 seconds of wall time.
-The rows of the path to the ready FIFO come from a later ``make formal JOBS=2`` run at a load
-average of about 26, which took 1157 seconds of wall time and 488 seconds of user time. That run
-failed, because the reach task and the planted fault of ``cpl_reasm`` ran into their time-out of
-300 seconds. The RTL changed for that run only in its simulation-only blocks, which the proofs
-do not read, so the time-outs come from the load. Run alone just after, at a load average of about
-22, those two took 245 and 95 seconds and gave their expected results. Alone at a load average
-of about 20, the three tasks of the path took 19, 11 and 11 seconds. The rows of
-``tcl_reasm_order`` and of the path to the ready FIFO were taken again after the release from
-the barrier got its own input at the per-ID order (DR-60), from runs of those two files with at
-most two jobs at a time at a load average of about 10 to 13. The second input makes every
-``tcl_reasm_order`` task slower. On commit ``88dc718``, just before it and at a load average of
-about 10, the bounded check, the task at 4 tags, the cover task and the planted fault took 81,
-22, 3 and 11 seconds, against 126, 83, 9 and 44 seconds with it.
+Run times are wall-clock seconds of one ``make formal JOBS=2`` run on commit ``5de6842`` on the
+shared 8-core machine while other jobs loaded it (load average 12 to 18 during the run). Two files
+run at a time, and the tasks of one file run one after another. The run took 101 seconds of wall
+time, and ``time`` counted 144 seconds of user and 7 of system time for it, which includes the
+solver processes as far as their parents wait for them. The slowest task, the bounded check of
+``cpl_reasm``, took 21 seconds, against the time-out of 300 seconds that every file sets. The run
+has not been timed on an idle machine, and earlier runs under heavier load were several times
+slower (see Known issues).
+
+The engines were chosen by their run time on the same model and depth, in runs of single tasks with
+``sby`` outside ``make formal``, two at a time, at a load average of 7 to 13. Yices found the
+traces of the reach task and the planted fault of ``cpl_reasm`` in 8 and 3 seconds, where Bitwuzla
+took 48 and 17 seconds. The bounded check of that file took 24 seconds on Bitwuzla, 93 on
+Boolector, 146 on ABC's ``bmc3`` and 228 on Yices. The bounded check, the task at 4 tags and the
+planted fault of ``tcl_reasm_order`` took 10, 15 and 6 seconds on Bitwuzla against 39, 25 and 10
+seconds on ABC's ``bmc3``, and Yices did not finish that bounded check within the time-out. Every
+run that finished reached its covers or failed at the same steps as on the other engines.
+
+The second commit input of the per-ID order (DR-60) made every ``tcl_reasm_order`` task slower. On
+commit ``88dc718``, just before it and at a load average of about 10, the four tasks took 81, 22, 3
+and 11 seconds (then on ABC and Yices), against 126, 83, 9 and 44 seconds with it.
 
 A full proof closes by k-induction (smtbmc with Yices or Bitwuzla) or by ABC's PDR. A bounded
 check gives its depth and the reason it is not a full proof.
@@ -2072,7 +2071,7 @@ check gives its depth and the reason it is not a full proof.
        is offered within two cycles
      - k-induction, Bitwuzla, depth 4
      - full proof
-     - 24 s
+     - 18 s
    * - ``tcl_order_queue``
      - ``first_beat_waits_for_barrier``: the first beat of an entry leaves only once both
        retired posted counts have reached the counts it recorded, compared modulo 2^32.
@@ -2080,13 +2079,13 @@ check gives its depth and the reason it is not a full proof.
        ``nothing_leaves_while_contained``
      - k-induction, Yices, depth 4
      - full proof
-     - 1 s
+     - 2 s
    * - ``tcl_np_queue`` (with its ``tcl_order_queue`` of 16 entries)
      - ``request_waits_for_barrier``: a request leaves only once both retired posted counts
        have reached the taken counts at its push
      - k-induction, Yices, depth 4
      - full proof
-     - 9 s
+     - 7 s
    * - ``tcl_ob_seq``
      - ``ido_covers_own_peer_writes``: an IDO entry records a peer barrier no older than the last
        posted TLP of its own requester ID, unless that TLP has left. ``ido_covers_host_writes``:
@@ -2096,7 +2095,7 @@ check gives its depth and the reason it is not a full proof.
      - k-induction, Bitwuzla, depth 2, with 4-bit and with 6-bit counts, fewer than half the
        count range outstanding
      - full proof
-     - 2 s and 5 s
+     - 2 s and 4 s
    * - ``tcl_ob_seq``, copy with the eviction before the fix
      - ``ido_covers_own_peer_writes`` must fail, with 4-bit counts
      - smtbmc, Bitwuzla, step 18 alone
@@ -2109,14 +2108,14 @@ check gives its depth and the reason it is not a full proof.
        ``cell_taken_once``: a cell handed out is not held
      - k-induction, Bitwuzla, depth 1 (``take_with_want``), smtbmc, Bitwuzla (the others)
      - full proof of ``take_with_want``, the others bounded, depth 12
-     - 2 s and 25 s
+     - 2 s and 21 s
    * - ``tcl_cpl_reasm``, reach and planted fault
      - ``cell_freed`` and ``second_tag_freed`` are covered within depth 12. A copy whose
        sequencer frees a cell on every finished cell, even with none left in the list, must fail
        ``free_only_held``
-     - smtbmc, Bitwuzla
+     - smtbmc, Yices
      - covered at steps 8 and 9, the copy fails at step 8 as expected
-     - 37 s and 16 s
+     - 6 s and 4 s
    * - ``tcl_ob_order``
      - ``peer_np_lookup_from_header``: a peer request looks up the table of recent peer IDs
        with the IDO attribute of its header and its Requester ID, and never takes the retired
@@ -2127,12 +2126,12 @@ check gives its depth and the reason it is not a full proof.
        completion with RO
      - k-induction, Bitwuzla, depth 1
      - full proof
-     - 5 s
+     - 4 s
    * - ``tcl_ob_order``, copy that reads RO from the No Snoop bit
      - ``cpl_lookup_from_header`` must fail
      - smtbmc, Bitwuzla, depth 3
      - fails at step 2, as expected
-     - 6 s
+     - 4 s
    * - ``tcl_reasm_order``
      - ``id_leaves_in_issue_order``: a tag issued on an ID while an earlier tag of that ID has
        not left the ready FIFO never leaves ahead of it. ``only_done_tags_leave``: a tag leaves
@@ -2140,22 +2139,22 @@ check gives its depth and the reason it is not a full proof.
        ``promote_takes_successor``: the tag promoted at a pop is the one last linked behind the
        popped tag. The cover task reaches a release that meets the promotion of its tag (step 4)
        and three pushes in one cycle (step 6)
-     - ABC ``bmc3``
+     - smtbmc, Bitwuzla, and Yices for the cover task
      - bounded, depth 10
-     - 126 s, and 9 s for the cover task
+     - 12 s, and 2 s for the cover task
    * - ``tcl_reasm_order`` at 4 tags
      - ``enter_once_commit``, ``enter_once_promote``, ``enter_once_release`` and
        ``one_push_per_tag``: from its issue to its next issue, and so in particular before its
        pop, a tag enters the ready FIFO at most once, whether it is pushed by its commit, its
        promotion or its release from the barrier
-     - ABC ``bmc3``
+     - smtbmc, Bitwuzla
      - bounded, depth 10
-     - 83 s
+     - 17 s
    * - ``tcl_reasm_order`` at 4 tags, copy whose issue keeps the successor bit
      - ``enter_once_promote`` must fail
-     - ABC ``bmc3``, depth 10
+     - smtbmc, Bitwuzla, depth 10
      - fails at step 9, as expected
-     - 44 s
+     - 6 s
    * - ``tcl_reasm_rmw``, ``tcl_reasm_barrier`` and ``tcl_reasm_order`` at 4 tags
      - ``enters_ready_in_bound``: a tag whose final completion beat is taken enters the ready
        FIFO no later than the second cycle after, and in every later cycle until it enters it is
@@ -2163,7 +2162,7 @@ check gives its depth and the reason it is not a full proof.
        its commit held in the inbound posted barrier queue, or a CRS re-issue)
      - smtbmc, Bitwuzla
      - bounded, depth 9
-     - 33 s
+     - 12 s
    * - The same path, reach and planted faults
      - ``pushed_in_bound``, ``pushed_at_predecessor_pop``, ``pushed_at_barrier_release``,
        ``pushed_as_commit_meets_promotion`` and ``pushed_beside_release`` are covered within
@@ -2172,7 +2171,7 @@ check gives its depth and the reason it is not a full proof.
        cycle into the queue, must each fail ``enters_ready_in_bound``
      - smtbmc, Bitwuzla
      - covered at steps 4 and 5, the copies fail at steps 6 and 5 as expected
-     - 30 s, 18 s and 13 s
+     - 9 s, 5 s and 4 s
    * - ``tcl_r_sequencer``
      - ``ready_tag_reaches_r``: a tag at the head of the ready FIFO while the sequencer is empty
        is popped in that cycle and shows its first R beat, or its write answer, no later than
@@ -2190,13 +2189,14 @@ check gives its depth and the reason it is not a full proof.
        ``flush_only_waiting_tags``
      - ABC PDR
      - full proof
-     - 6 s
+     - 5 s
 
 ``tcl_reasm_order`` is bounded because PDR found no invariant within five minutes at 4 or 8 tags
 (the chain flags, the tail, successor and ID tables and the ready FIFO together), and the
-bounded check grows steeply with depth (its tenth step alone took about 47 seconds in the run
-of the table, and 132 seconds in a run on a busier machine). With the pick at the pop, PDR again found no invariant within ten minutes at
-8 tags and two IDs (``abc pdr``, stopped by its time-out).
+bounded check grows steeply with depth (its tenth step alone took about 8 seconds on Bitwuzla in
+the run of the table, and 35 to 132 seconds on ABC's ``bmc3`` in earlier runs). With the pick at
+the pop, PDR again found no invariant within ten minutes at 8 tags and two IDs (``abc pdr``,
+stopped by its time-out).
 At depth 10 the check covers two and three tags of one ID issued, linked, committed in either
 order and popped, because the shortest order fault needs six cycles after reset. Since the pick
 moved to the pop, a done successor can be popped in the cycle after its predecessor. A cover
@@ -2248,8 +2248,12 @@ once the retired count reaches it, so that a count that left long ago cannot loo
 after a wrap.
 
 The reassembly engine's wrapper checks across units the two interface rules that the allocator proof
-assumes. It models the tag tracker (tag states, the issue table and its registered read) and takes
-issues, completions, expiries and flushes from free inputs under the rules of the assumptions table.
+assumes. It takes issues, completions, expiries and flushes from free inputs under the rules of the
+assumptions table, through a model of the engine's inputs that it shares with the wrapper of the
+path to the ready FIFO below (``tcl_fv_reasm_inputs`` in ``dv/formal/common``). The model also
+holds the tag tracker (tag states, the issue table and its registered read), which the engine's
+three state writes update. The wrapper itself adds only the admission control rule, for which it
+counts the cells reserved at issue and given back by the sequencer.
 ``take_with_want`` holds by construction in the row write stage, so it closes by induction at depth
 1. ``free_only_held`` has no inductive form yet. It would need every tag's list (head, second cell,
 tail and the link table, which points two cells ahead) to hold only held cells and no cell of
@@ -2258,12 +2262,13 @@ therefore bounded. Its depth of 12 reaches the first free at step 8 and frees of
 step 9, so it covers a few tags with one or two cells each through the whole path. Every free within
 that depth is the first of its cell, because a freed cell needs several more cycles to be taken,
 committed and freed again, so the reuse of a cell is not covered. The twelfth step alone took about
-35 seconds in one run, and the thirteenth about 100.
+10 seconds in the run of the table. In an earlier run it took about 35 seconds, and the thirteenth
+about 100.
 
 While the wrapper was written, the check found that a completion with beats past its Length that is
 not flagged malformed at eop commits its tag without writing the tag's record, so the sequencer
 frees the cells of a stale record. The receive parser flags every such completion at eop, and the
-wrapper now states that rule as an assumption.
+input model now states that rule as an assumption.
 
 Together the containment and sequencer properties give the progress of a flush with a silent
 device: every waiting tag is handed its flush within 4·tags + 8 cycles, and once the failed tags
@@ -2274,10 +2279,12 @@ covers a read from the ready FIFO to R, and the check below covers the stages be
 the final completion beat to the ready FIFO, to a bounded depth.
 
 The path to the ready FIFO has a wrapper of its own (``reasm_latency``). It instantiates the row
-write stage, the barrier and the per-ID order, wired as in the engine, with the tag tracker
-modelled as in ``cpl_reasm``. The cells and the sequencer are left out, because the row write
-takes its cell without waiting and the sequencer only pops, so the pops and the retire writes
-come from free inputs. One tag is watched, an arbitrary constant. Its final completion beat is
+write stage, the barrier and the per-ID order, wired as in the engine, and takes its inputs and
+the tag tracker from the same model as ``cpl_reasm``, with every read issued as one last piece of
+whole beats. The cells and the sequencer are left out, because the row write takes its cell
+without waiting and the sequencer only pops, so the pops and the retire writes come from free
+inputs. The wrapper hands them to the tracker model as the sequencer's pick and retire writes.
+One tag is watched, an arbitrary constant. Its final completion beat is
 the eop beat of a completion taken while the tag is WAITING, with the request's TC, whose sop
 header ends the request: an error status, no data, or data that covers the Byte Count. A
 completion that then fails its checks also ends the tag, so it counts as well.
@@ -2636,12 +2643,11 @@ Known issues
      - At a load average of about 26 on 8 cores, the reach task and the planted fault of
        ``cpl_reasm`` ran past their 300-second time-out with two jobs, and with eight jobs the reach
        task and the bounded tasks of ``cpl_reasm`` and ``reasm_order`` did, so the target failed
-       both times.
-       Each of them gave its expected result in the other run or alone, the reach task in 245
-       seconds at a load average of about 22. The second commit input of the per-ID order
-       (DR-60) made the bounded check of ``reasm_order`` take 126 seconds instead of 81 at a
-       load average of about 10 to 12, so it is now nearer its limit as well. A 2-core machine
-       has not been timed
+       both times. Each of them gave its expected result in the other run or alone, the reach task
+       in 245 seconds at a load average of about 22. Those runs used Bitwuzla for every
+       ``cpl_reasm`` task and ABC for ``reasm_order``. With the engines chosen since (see
+       Formal), the slowest task took 21 seconds at a load average of 12 to 18, but no run at
+       the load of the failures has been made with them. A 2-core machine has not been timed
    * - Final completion beat to the ready FIFO (``make formal``)
      - A bounded check of depth 9 at 4 tags, not a full proof, and no push of a reused tag lies
        within it (one run at depth 12 outside ``make formal`` passed), see Formal
