@@ -1,0 +1,441 @@
+"""Completion-to-R latency where a configuration write or a barrier release meets a commit."""
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from env.device import CONFIG_WRITES, MEMORY_READS, ErrorInjector
+from env.testbench import ecam_address, port_buses
+
+from .common import address_in, new_testbench, settle_and_check, target_line
+from .contain_common import hold, resume, wait_for
+
+# Requirements, Targets: final completion beat to the first R beat of a read at its ID's head
+BUDGET = 8
+
+# Completions that the device keeps back wait this long unless the test gives them a cycle
+NEVER = 1 << 40
+
+# Relaxed Ordering in a completion's attributes
+RO = 2
+
+CFG_ID = 0x3C
+HELD_ID = 0x21
+COMMIT_ID = 0x22
+READ_IDS = (0x11, 0x12, 0x13, 0x14)
+OTHER_PORT_IDS = (0x15, 0x16, 0x17, 0x18)
+
+# Cycles from the held completion's final beat to the device write's B. A held read reaches
+# the front of the held reads only 6 cycles after its final beat, so with the short leads it
+# is released on reaching the front rather than by the B.
+HELD_LEADS = (40, 4, 3, 2, 1, 0)
+
+# Final beat of the first committing read minus the B of the device write
+RELEASE_OFFSETS = range(-3, 7)
+
+
+class Schedule:
+    """Runs actions at chosen cycles from the testbench's clock loop."""
+
+    def __init__(self, tb):
+        self.actions = {}
+        tb.clock.samplers.append(self.step)
+
+    def at(self, cycle, action):
+        self.actions.setdefault(cycle, []).append(action)
+
+    def step(self, cycle):
+        for action in self.actions.pop(cycle, []):
+            action()
+
+
+class PortWatch:
+    """Completions taken per port and tag, DMA master B handshakes, host B handshakes by ID,
+    R beats and cycles with RREADY low."""
+
+    def __init__(self, tb):
+        self.dut = tb.dut
+        self.completions = {}
+        self.dma_b = []
+        self.host_b = {}
+        self.r_beats = set()
+        self.r_stalls = []
+        tb.clock.samplers.append(self.step)
+        for link in tb.links:
+            link.rx_listeners.append(self)
+
+    def on_rx_done(self, port, tlp, cycle):
+        if not getattr(tlp, "injected", False) and hasattr(tlp, "is_completion") \
+                and tlp.is_completion():
+            self.completions[(port, tlp.tag)] = cycle
+
+    def step(self, cycle):
+        dut = self.dut
+        if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
+            self.dma_b.append(cycle)
+        if int(dut.s_axi_bvalid.value) and int(dut.s_axi_bready.value):
+            self.host_b.setdefault(int(dut.s_axi_bid.value), []).append(cycle)
+        if not int(dut.s_axi_rready.value):
+            self.r_stalls.append(cycle)
+        elif int(dut.s_axi_rvalid.value):
+            self.r_beats.add(cycle)
+
+
+class HeldCompletions:
+    """Every completion of a port's device waits until the test gives it a cycle."""
+
+    def __init__(self, tb, port):
+        self.tb = tb
+        self.port = port
+        self.device = tb.devices[port]
+        self.device.order = "fifo"
+        self.device.fault_plan = lambda request, serial: {"kind": "hold_tail",
+                                                          "latency": NEVER}
+
+    def held(self, match):
+        """The held completions of the newest request that match() accepts, or None."""
+        tags = [tlp.tag for _, tlp in self.device.requests if match(tlp)]
+        if not tags:
+            return None
+        for stream in self.device.streams:
+            if stream.tag == tags[-1] and stream.ready >= NEVER:
+                return stream
+        return None
+
+    async def wait_held(self, matches, what):
+        await wait_for(self.tb, lambda: all(self.held(match) for match in matches), 4000,
+                       f"{what} on port {self.port}")
+        streams = [self.held(match) for match in matches]
+        if not all(streams):
+            raise AssertionError(f"{what} never reached the device of port {self.port}")
+        return streams
+
+    def release(self, stream, final_cycle, attr=None):
+        """Offer a one-beat completion so that its beat is taken in final_cycle. The link
+        pulls a TLP in the cycle before its beat is taken."""
+        if attr is not None:
+            for tlp in stream.tlps:
+                tlp.attr = attr
+        stream.ready = final_cycle - 1
+
+
+def memory_read_at(address):
+    return lambda tlp: tlp.fmt_type in MEMORY_READS and tlp.address == address
+
+
+def config_write_at(register):
+    return lambda tlp: tlp.fmt_type in CONFIG_WRITES and tlp.address == register
+
+
+class DeviceWrite:
+    """A device write to host memory whose B the memory holds, so that a completion after it
+    on the port waits at its inbound posted barrier until the B."""
+
+    def __init__(self, tb, watch, schedule, port):
+        self.tb = tb
+        self.watch = watch
+        self.schedule = schedule
+        self.port = port
+        self.channel = tb.memory.write_if.b_channel
+        self.injector = ErrorInjector(tb.links[port], tb.model.ports[port].requester_id)
+        self.sent = 0
+        self.delay = 0
+
+    async def send(self):
+        tb = self.tb
+        hold(self.channel)
+        issued = tb.dma.issued[self.port]
+        answered = len(self.watch.dma_b)
+        address = 0xA000 + 0x100 * (self.sent % 64)
+        self.sent += 1
+        self.injector.memory_write(address, bytes(range(64)),
+                                   requester_id=tb.devices[self.port].bus << 8)
+        await wait_for(tb, lambda: tb.dma.issued[self.port] > issued, 4000,
+                       "AW of the device write on the DMA master")
+
+        # Room for the W beat and for the memory to queue its B
+        await ClockCycles(tb.dut.clk, 40)
+        if len(self.watch.dma_b) != answered:
+            tb.model.error("the memory answered the device write while its B was held")
+
+    async def calibrate(self):
+        """Cycles from resuming the memory's B channel to the B handshake, so that later
+        releases put the handshake in the cycle they aim at."""
+        await self.send()
+        start = self.tb.cycle + 8
+        self.schedule.at(start, lambda: resume(self.channel))
+        handshake = await self.answered()
+        self.delay = 0 if handshake is None else handshake - start
+        self.tb.log.info(f"device write B {self.delay} cycles after its channel resumes")
+
+    def release_at(self, cycle):
+        """B handshake of the device write in the given cycle."""
+        self.schedule.at(cycle - self.delay, lambda: resume(self.channel))
+
+    async def around_release(self, held_gate, held, lead, read_gate, reads, offset):
+        """Send the device write, then place the held completion lead cycles before its B
+        and the reads' completions, with RO, one per cycle from offset cycles after it."""
+        await self.send()
+        start = self.tb.cycle + 16 + max(HELD_LEADS)
+        self.release_at(start)
+        held_gate.release(held, start - lead)
+        for index, stream in enumerate(reads):
+            read_gate.release(stream, start + offset + index, attr=RO)
+
+    async def answered(self):
+        """Cycle of the device write's B handshake."""
+        await wait_for(self.tb, lambda: len(self.watch.dma_b) >= self.sent, 4000,
+                       "B of the device write")
+        return self.watch.dma_b[-1] if len(self.watch.dma_b) >= self.sent else None
+
+
+class Budget:
+    """Latency of each read at the ports, against the requirement's figure."""
+
+    def __init__(self, tb, watch, name):
+        self.tb = tb
+        self.watch = watch
+        self.name = name
+        self.latencies = []
+        self.behind = []
+        self.alignment = []
+
+    def piece(self, address):
+        pieces = [piece for piece in self.tb.model.pieces
+                  if piece.kind == "mem" and piece.ar.addr == address]
+        return pieces[-1] if pieces else None
+
+    def check(self, address, case, behind_release=False):
+        """A one-beat read that heads its ID and passes its barrier on arrival. With
+        behind_release the read may come later than the budget where R carries beats ahead of
+        it, as a released read's beat, from its eighth cycle until its first beat."""
+        tb = self.tb
+        piece = self.piece(address)
+        if piece is None or piece.final_rx_cycle < 0 or piece.first_r_cycle < 0:
+            tb.model.error(f"{case}: read at {address:#x} has no final completion or no R beat")
+            return None
+        final, first = piece.final_rx_cycle, piece.first_r_cycle
+        if any(final <= cycle <= first for cycle in self.watch.r_stalls):
+            tb.model.error(f"{case}: RREADY low between cycles {final} and {first}, so R was "
+                           f"not free for the read at {address:#x}")
+        latency = first - final
+        idle = [cycle for cycle in range(final + BUDGET, first)
+                if cycle not in self.watch.r_beats]
+        if latency <= BUDGET:
+            self.latencies.append(latency)
+        elif behind_release and not idle:
+            self.behind.append(latency)
+        else:
+            where = f", R idle in cycle {idle[0]}" if idle else ""
+            tb.model.error(f"{case}: read ID {piece.ar.id:#x} at {address:#x} has its final "
+                           f"completion beat in cycle {final} and its first R beat in cycle "
+                           f"{first}, {latency} cycles against {BUDGET}{where}")
+            self.latencies.append(latency)
+        return piece
+
+    def expect_alignment(self, aimed, what):
+        """Each trial must land where it was aimed, or the sweep has missed cycles."""
+        if self.alignment != list(aimed):
+            missed = [(want, seen) for want, seen in zip(aimed, self.alignment) if want != seen]
+            self.tb.model.error(f"{self.name}: {what} missed in {len(missed)} trials, first "
+                                f"aimed at {missed[0][0] if missed else None} and measured "
+                                f"{missed[0][1] if missed else None}")
+
+    def report(self):
+        worst = max(self.latencies) if self.latencies else None
+        value = f"{worst} cycles worst over {len(self.latencies)} reads"
+        if self.behind:
+            value += (f", and {len(self.behind)} reads behind a released read's beat took up "
+                      f"to {max(self.behind)}")
+        target_line(self.tb, self.name, value, f"<= {BUDGET}")
+        if worst is None:
+            self.tb.model.error(f"{self.name}: no read was measured")
+
+
+def check_data(tb, port, address, event, case):
+    """R data of a one-beat read against the device's memory."""
+    device = tb.devices[port]
+    expect = bytes(device.read_byte(address + index) for index in range(tb.build.beat_bytes))
+    data = bytes(event.data.data)
+    if data != expect or int(event.data.resp) != 0:
+        tb.model.error(f"{case}: read at {address:#x} returned RRESP {int(event.data.resp)} "
+                       f"and {'its own' if data == expect else 'other'} data")
+
+
+def check_order(tb, pieces, case):
+    """Reads that pass their barriers on arrival reach R in the order they completed."""
+    done = sorted(pieces, key=lambda piece: piece.final_rx_cycle)
+    sent = sorted(pieces, key=lambda piece: piece.first_r_cycle)
+    if done != sent:
+        tb.model.error(f"{case}: R order {[hex(piece.ar.id) for piece in sent]}, completion "
+                       f"order {[hex(piece.ar.id) for piece in done]}")
+
+
+async def _answered(tb, events, handles, what):
+    await wait_for(tb, lambda: all(event.is_set() for event in events)
+                   and all(handle.done.is_set() for handle in handles), 6000,
+                   f"answers to the {what}")
+    await ClockCycles(tb.dut.clk, 16)
+
+
+async def _corner_testbench(dut):
+    tb = await new_testbench(dut)
+    watch = PortWatch(tb)
+    schedule = Schedule(tb)
+    gates = [HeldCompletions(tb, port) for port in range(min(2, tb.build.ports))]
+    return tb, watch, schedule, gates
+
+
+def _release_sweep(reads):
+    """(lead, offset) pairs in which the held completion and the reads' completions, one per
+    cycle on one port, do not need the receive stream in the same cycle."""
+    return [(lead, offset) for lead in HELD_LEADS for offset in RELEASE_OFFSETS
+            if not offset <= -lead < offset + reads]
+
+
+async def _cfg_trial(tb, watch, budget, gates, trial, gap=None, lead=None, offset=None,
+                     barrier=None):
+    """A configuration write on port 0 and one-beat reads of other IDs. With a gap, the
+    write's completion passes its barrier on arrival and the reads' final beats follow it
+    from gap cycles later, on port 1 for a gap of 0. With a barrier, the write's completion
+    comes lead cycles before the B of a held device write, and the reads' completions carry
+    RO and follow the B from offset cycles later. Returns the alignment measured at the
+    ports."""
+    write_port = 0
+    read_port = 1 if gap == 0 else 0
+    ids = OTHER_PORT_IDS if gap == 0 else READ_IDS
+    beat = tb.build.beat_bytes
+    register = 0x100 + 4 * (trial % 512)
+    addresses = [address_in(read_port, 0x10000 * (trial + 1) + 2 * beat * index)
+                 for index in range(len(ids))]
+    handle = tb.writer.write(ecam_address(port_buses(write_port)[0], 0, 0, register), 1,
+                             awid=CFG_ID, size=2)
+    events = [tb.read(address, 1, arid=arid) for address, arid in zip(addresses, ids)]
+    write_gate, read_gate = gates[write_port], gates[read_port]
+    [cfg] = await write_gate.wait_held([config_write_at(register)], "CfgWr")
+    reads = await read_gate.wait_held([memory_read_at(address) for address in addresses],
+                                      "MRds")
+    if barrier is None:
+        start = tb.cycle + 16
+        write_gate.release(cfg, start)
+        for index, stream in enumerate(reads):
+            read_gate.release(stream, start + gap + index)
+        case = f"trial {trial}, reads from {gap} cycles after the configuration completion"
+    else:
+        await barrier.around_release(write_gate, cfg, lead, read_gate, reads, offset)
+        case = (f"trial {trial}, configuration completion {lead} cycles before the device "
+                f"write's B and reads from {offset} cycles after it")
+    await _answered(tb, events, [handle], "configuration write and its reads")
+
+    pieces = [budget.check(address, case) for address in addresses]
+    for address, event in zip(addresses, events):
+        check_data(tb, read_port, address, event, case)
+    completion = watch.completions.get((write_port, cfg.tag))
+    if None in pieces or completion is None:
+        return None
+    check_order(tb, pieces, case)
+    first = pieces[0].final_rx_cycle
+    if barrier is None:
+        return first - completion
+    released = await barrier.answered()
+    answers = watch.host_b.get(CFG_ID, [])
+    if released is None or not answers or answers[-1] <= released:
+        tb.model.error(f"{case}: B of the configuration write in cycle "
+                       f"{answers[-1] if answers else None}, not after the device write's B in "
+                       f"cycle {released}")
+        return None
+    return (released - completion, first - released)
+
+
+@cocotb.test()
+async def cfg_write_beside_one_beat_reads(dut):
+    """A configuration write's completion just ahead of one-beat reads of other IDs that
+    complete in the next cycles, and the write released from its barrier among them. The write
+    takes no R beat, so every read keeps the budget."""
+    tb, watch, schedule, gates = await _corner_testbench(dut)
+    name = "cfg_write_beside_one_beat_reads"
+    budget = Budget(tb, watch, name)
+    trial = 0
+    gaps = [0, 1, 2, 3, 4] if tb.build.ports > 1 else [1, 2, 3, 4]
+    for gap in gaps:
+        budget.alignment.append(await _cfg_trial(tb, watch, budget, gates, trial, gap=gap))
+        trial += 1
+    budget.expect_alignment(gaps, "gap from the configuration completion to the first read")
+
+    budget.alignment = []
+    barrier = DeviceWrite(tb, watch, schedule, 0)
+    await barrier.calibrate()
+    sweep = _release_sweep(len(READ_IDS))
+    for lead, offset in sweep:
+        budget.alignment.append(await _cfg_trial(tb, watch, budget, gates, trial, lead=lead,
+                                                 offset=offset, barrier=barrier))
+        trial += 1
+    budget.expect_alignment(sweep, "configuration completion and reads around the device "
+                            "write's B")
+    budget.report()
+    await settle_and_check(tb)
+
+
+async def _barrier_trial(tb, watch, budget, gate, barrier, trial, lead, offset, reads):
+    """A one-beat read held at the barrier of a device write, its completion lead cycles
+    before the write's B, and one-beat reads of other IDs whose completions carry RO and follow
+    the B from offset cycles later. Returns the alignment measured at the ports."""
+    port = gate.port
+    beat = tb.build.beat_bytes
+    ids = [COMMIT_ID] if reads == 1 else READ_IDS[:reads]
+    held_address = address_in(port, 0x10000 * (trial + 1))
+    addresses = [held_address + 2 * beat * (index + 1) for index in range(reads)]
+    held_event = tb.read(held_address, 1, arid=HELD_ID)
+    events = [tb.read(address, 1, arid=arid) for address, arid in zip(addresses, ids)]
+    [held] = await gate.wait_held([memory_read_at(held_address)], "MRd of the held read")
+    streams = await gate.wait_held([memory_read_at(address) for address in addresses], "MRds")
+    await barrier.around_release(gate, held, lead, gate, streams, offset)
+    case = (f"trial {trial}, held read {lead} cycles before the device write's B and reads "
+            f"from {offset} cycles after it")
+    await _answered(tb, [held_event] + events, [], "held read and the reads beside it")
+
+    # A lone read gets no allowance. It goes ahead of a read released in its commit cycle,
+    # and a read released earlier has left R before the lone read's eighth cycle.
+    pieces = [budget.check(address, case, behind_release=reads > 1) for address in addresses]
+    check_data(tb, port, held_address, held_event, case)
+    for address, event in zip(addresses, events):
+        check_data(tb, port, address, event, case)
+    released = await barrier.answered()
+    held_piece = budget.piece(held_address)
+    if released is None or held_piece is None or held_piece.first_r_cycle <= released:
+        tb.model.error(f"{case}: first R beat of the held read in cycle "
+                       f"{held_piece.first_r_cycle if held_piece else None}, not after the "
+                       f"device write's B in cycle {released}")
+        return None
+    if None in pieces:
+        return None
+    check_order(tb, pieces, case)
+    latencies = [piece.first_r_cycle - piece.final_rx_cycle for piece in pieces]
+    tb.log.info(f"{case}: latencies {latencies}, held read's R beat in cycle "
+                f"{held_piece.first_r_cycle}, B in cycle {released}")
+    return (released - held_piece.final_rx_cycle, pieces[0].final_rx_cycle - released)
+
+
+@cocotb.test()
+async def barrier_release_beside_commit(dut):
+    """A one-beat read held at the barrier of a device write is released by the write's B, or
+    on reaching the barrier queue's output, close to the commit of a one-beat read of another
+    ID whose completion carries RO. The committing read keeps the budget, and the held read
+    returns only after the B. Then the same with a stream of reads that commit in every cycle
+    around the release, where reads behind the released read's beat may start later but R
+    never idles while one of them is overdue."""
+    tb, watch, schedule, gates = await _corner_testbench(dut)
+    budget = Budget(tb, watch, "barrier_release_beside_commit")
+    barrier = DeviceWrite(tb, watch, schedule, 0)
+    await barrier.calibrate()
+    trial = 0
+    for reads in (1, len(READ_IDS)):
+        sweep = _release_sweep(reads)
+        budget.alignment = []
+        for lead, offset in sweep:
+            budget.alignment.append(await _barrier_trial(tb, watch, budget, gates[0], barrier,
+                                                         trial, lead, offset, reads))
+            trial += 1
+        budget.expect_alignment(sweep, f"held read and {reads} reads around the device "
+                                f"write's B")
+    budget.report()
+    await settle_and_check(tb)
