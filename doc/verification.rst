@@ -485,6 +485,23 @@ well as the traffic, so they are how a dependence on initial values shows up.
      - Cycles from the final completion beat to the first R beat
      - default
      - written
+   * - ``cfg_write_beside_one_beat_reads``
+     - One-beat reads of other IDs beside a configuration write on port 0, each against the
+       latency target. The write's completion passes its barrier and four reads complete in
+       consecutive cycles from 1 to 4 cycles later, or in the same cycle on port 1. Then the
+       write waits at the barrier of a device write whose B is held, its completion 0 to 4 or
+       40 cycles before the B, and the reads, with RO, complete from 3 cycles before the B to
+       6 after it. Data, R order and the write's B after the device write's B are checked too
+     - default
+     - written, fails (see Known issues)
+   * - ``barrier_release_beside_commit``
+     - A one-beat read held at the barrier of a device write, its completion 0 to 4 or 40
+       cycles before the write's B, and a one-beat read of another ID with RO that completes
+       from 3 cycles before the B to 6 after it, against the latency target. Then four such
+       reads in consecutive cycles, of which those behind the released read's R beat may
+       start later, but never while R is idle. The held read returns only after the B
+     - default
+     - written
    * - ``registers``
      - Reset values, access types, PSLVERR, counters and gauges of the global, port, peer and
        error blocks (the DMA and MSI windows, ``DMA_WEIGHT``, ``PEER_ENABLE`` and ``PEER_WEIGHT``
@@ -1037,7 +1054,8 @@ beside its target.
      - ``contain_r_busy_other_ports``
    * - Completion-to-R latency
      - Receive handshake of the final completion beat to the first R handshake of the piece
-     - ``cpl_to_r_latency``
+     - ``cpl_to_r_latency``, ``cfg_write_beside_one_beat_reads``,
+       ``barrier_release_beside_commit``
    * - Timeout accuracy
      - Issue of the MRd to the error answer on R
      - ``timeout_window``, ``timeout_burst_under_load``
@@ -2738,9 +2756,13 @@ Known issues
        second one-beat read of another ID commits in the next cycle. The second read's first R
        beat comes 8 cycles after its final beat at the engine's input, against the engine's
        share of 7, which is 9 cycles against the 8 of the latency target at the block's ports.
-       ``make target-latency`` does not make the case, because it sends one read at a time. A
-       possible fix answers the write on ``cfg_wr_done`` beside the FIFO, so that it takes no
-       pop. It is not built
+       ``make target-latency`` does not make the case, because it sends one read at a time.
+       ``cfg_write_beside_one_beat_reads`` (expected to fail) makes it at the block's ports
+       with the write released by the B of a device write. The reads that commit one per
+       cycle after the read of the release cycle take 9 cycles, with R idle in one cycle, which
+       is 26 of its 220 reads in 15 of its 55 alignments (``make test``). A possible fix
+       answers the write on ``cfg_wr_done`` beside the FIFO, so that it takes no pop. It is not
+       built
    * - Inbound posted barrier with IDO
      - A completion with IDO and without RO waits for the full barrier, because the
        reassembly engine sees no posted number per requester ID. It never passes wrongly
