@@ -63,5 +63,5 @@ bind tcl_tag_tracker tcl_cover_tag_tracker #(
     .rst_ni (rst_ni),
     .state_q(state_q),
     .state_d(state_d),
-    .write  (issue_hit | rmw_hit | pick_hit | retire_hit | hand_hit)
+    .write  (issue_hit | rmw_hit | pick_hit | retire_hit | answer_hit | hand_hit)
 );

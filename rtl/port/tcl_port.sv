@@ -183,6 +183,7 @@ module tcl_port
   tag_write_t                                                     rmw_write;
   tag_write_t                                                     pick_write;
   tag_write_t                                                     retire_write;
+  tag_write_t                                                     answer_write;
   logic                                                           expire_valid;
   tag_event_t                                                     expire;
   logic                                                           expire_ready;
@@ -396,6 +397,7 @@ module tcl_port
       .rmw_write_i     (rmw_write),
       .pick_write_i    (pick_write),
       .retire_write_i  (retire_write),
+      .answer_write_i  (answer_write),
       .expire_valid_o  (expire_valid),
       .expire_o        (expire),
       .expire_ready_i  (expire_ready),
@@ -444,6 +446,7 @@ module tcl_port
       .rmw_write_o          (rmw_write),
       .pick_write_o         (pick_write),
       .retire_write_o       (retire_write),
+      .answer_write_o       (answer_write),
       .expire_valid_i       (expire_valid),
       .expire_i             (expire),
       .expire_ready_o       (expire_ready),

@@ -2,8 +2,10 @@
 //
 // Tags are handed out from two free lists, the second holding tags 256 and up for 10-bit tag
 // mode, under the port's tag limit. Each issued piece is kept in an issue table for the
-// reassembly engine, and the tag's state sits in flops that five owners write, each only out of
-// its own states. A timer wheel expires waiting tags and frees quarantined ones.
+// reassembly engine, and the tag's state sits in flops that six owners write, each only out of
+// its own states. A timer wheel expires waiting tags and frees quarantined ones. The answer of a
+// configuration write shares the wheel's slot of the free lists and goes first, and the wheel
+// visits its tag again.
 module tcl_tag_tracker #(
     parameter tcl_pkg::tcl_cfg_t Cfg = tcl_pkg::TclCfgDefault,
     parameter type tag_issue_t = logic,
@@ -27,6 +29,7 @@ module tcl_tag_tracker #(
     input  tag_write_t                                      rmw_write_i,
     input  tag_write_t                                      pick_write_i,
     input  tag_write_t                                      retire_write_i,
+    input  tag_write_t                                      answer_write_i,
     output logic                                            expire_valid_o,
     output tag_event_t                                      expire_o,
     input  logic                                            expire_ready_i,
@@ -53,12 +56,22 @@ module tcl_tag_tracker #(
   logic issue_write;
   tag_t issue_tag;
   logic retire_free;
+  logic answer_free;
   logic hand_free;
   tag_t hand_tag;
+  logic slot_free;
+  tag_t slot_tag;
+  logic hand_ready;
 
   assign issue_write = issue_valid_i;
-  assign issue_tag   = issue_i.tag;
+  assign issue_tag = issue_i.tag;
   assign retire_free = retire_write_i.valid && retire_write_i.state == TAG_FREE;
+  assign answer_free = answer_write_i.valid && answer_write_i.state == TAG_FREE;
+
+  // Second free list slot, the answer ahead of the hand
+  assign slot_free = answer_free || hand_free;
+  assign slot_tag = answer_free ? answer_write_i.tag : hand_tag;
+  assign hand_ready = !answer_free;
 
   // Tag state, one write enable per owner
   tcl_tag_state_e [Tags-1:0] state_q;
@@ -67,6 +80,7 @@ module tcl_tag_tracker #(
   logic           [Tags-1:0] rmw_hit;
   logic           [Tags-1:0] pick_hit;
   logic           [Tags-1:0] retire_hit;
+  logic           [Tags-1:0] answer_hit;
   logic           [Tags-1:0] hand_hit;
 
   always_comb begin
@@ -75,11 +89,13 @@ module tcl_tag_tracker #(
       rmw_hit[tag] = rmw_write_i.valid && rmw_write_i.tag == tag_t'(tag);
       pick_hit[tag] = pick_write_i.valid && pick_write_i.tag == tag_t'(tag);
       retire_hit[tag] = retire_write_i.valid && retire_write_i.tag == tag_t'(tag);
+      answer_hit[tag] = answer_write_i.valid && answer_write_i.tag == tag_t'(tag);
       hand_hit[tag] = hand_free && hand_tag == tag_t'(tag);
       state_d[tag] = tcl_tag_state_e'(({StateBits{issue_hit[tag]}} & StateBits'(TAG_WAITING))
           | ({StateBits{rmw_hit[tag]}} & StateBits'(rmw_write_i.state))
           | ({StateBits{pick_hit[tag]}} & StateBits'(pick_write_i.state))
           | ({StateBits{retire_hit[tag]}} & StateBits'(retire_write_i.state))
+          | ({StateBits{answer_hit[tag]}} & StateBits'(answer_write_i.state))
           | ({StateBits{hand_hit[tag]}} & StateBits'(TAG_FREE)));
     end
   end
@@ -89,8 +105,8 @@ module tcl_tag_tracker #(
       for (int unsigned tag = 0; tag < Tags; tag++) state_q[tag] <= TAG_FREE;
     end else begin
       for (int unsigned tag = 0; tag < Tags; tag++) begin
-        if (issue_hit[tag] || rmw_hit[tag] || pick_hit[tag] || retire_hit[tag] || hand_hit[tag])
-        begin
+        if (issue_hit[tag] || rmw_hit[tag] || pick_hit[tag] || retire_hit[tag] || answer_hit[tag] ||
+            hand_hit[tag]) begin
           state_q[tag] <= state_d[tag];
         end
       end
@@ -122,7 +138,7 @@ module tcl_tag_tracker #(
       outstanding_q <= '0;
     end else begin
       outstanding_q <= outstanding_q + limit_t'(issue_write) - limit_t'(retire_free)
-          - limit_t'(hand_free);
+          - limit_t'(slot_free);
     end
   end
 
@@ -140,9 +156,9 @@ module tcl_tag_tracker #(
   logic                      take_short;
 
   assign short_push = {
-    hand_free && 32'(hand_tag) < 256, retire_free && 32'(retire_write_i.tag) < 256
+    slot_free && 32'(slot_tag) < 256, retire_free && 32'(retire_write_i.tag) < 256
   };
-  assign long_push = {hand_free, retire_free} & ~short_push;
+  assign long_push = {slot_free, retire_free} & ~short_push;
 
   tcl_tag_free_list #(
       .TagBits(TagBits),
@@ -152,7 +168,7 @@ module tcl_tag_tracker #(
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(short_push),
-      .push_tag_i  ({hand_tag, retire_write_i.tag}),
+      .push_tag_i  ({slot_tag, retire_write_i.tag}),
       .head_valid_o(short_valid),
       .head_tag_o  (short_tag),
       .pop_i       (issue_write && take_short),
@@ -168,7 +184,7 @@ module tcl_tag_tracker #(
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .push_valid_i(long_push),
-        .push_tag_i  ({hand_tag, retire_write_i.tag}),
+        .push_tag_i  ({slot_tag, retire_write_i.tag}),
         .head_valid_o(long_valid),
         .head_tag_o  (long_tag),
         .pop_i       (issue_write && !take_short),
@@ -225,6 +241,7 @@ module tcl_tag_tracker #(
       .tag_state_i     (state_q),
       .free_valid_o    (hand_free),
       .free_tag_o      (hand_tag),
+      .free_ready_i    (hand_ready),
       .expire_valid_o  (expire_valid_o),
       .expire_o        (expire_o),
       .expire_ready_i  (expire_ready_i),
@@ -236,15 +253,40 @@ module tcl_tag_tracker #(
   logic owner_clash;
 
   always_comb begin
-    logic [4:0] valid;
-    tag_t       tags  [5];
-    valid = {issue_write, rmw_write_i.valid, pick_write_i.valid, retire_write_i.valid, hand_free};
-    tags = '{issue_tag, rmw_write_i.tag, pick_write_i.tag, retire_write_i.tag, hand_tag};
+    logic [5:0] valid;
+    tag_t       tags  [6];
+    valid = {
+      issue_write,
+      rmw_write_i.valid,
+      pick_write_i.valid,
+      retire_write_i.valid,
+      answer_write_i.valid,
+      hand_free
+    };
+    tags = '{
+        issue_tag,
+        rmw_write_i.tag,
+        pick_write_i.tag,
+        retire_write_i.tag,
+        answer_write_i.tag,
+        hand_tag
+    };
     owner_clash = 1'b0;
-    for (int first = 0; first < 5; first++) begin
-      for (int second = first + 1; second < 5; second++) begin
-        if (valid[4-first] && valid[4-second] && tags[first] == tags[second]) owner_clash = 1'b1;
+    for (int first = 0; first < 6; first++) begin
+      for (int second = first + 1; second < 6; second++) begin
+        if (valid[5-first] && valid[5-second] && tags[first] == tags[second]) owner_clash = 1'b1;
       end
+    end
+  end
+
+  // Configuration writes, the only tags that the answer owner moves
+  logic [Tags-1:0] cfg_write_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_write_q <= '0;
+    end else if (issue_write) begin
+      cfg_write_q[issue_tag] <= issue_i.write;
     end
   end
 
@@ -284,6 +326,15 @@ module tcl_tag_tracker #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       retire_write_i.valid |-> state_q[retire_write_i.tag] == TAG_STREAMING &&
       (retire_write_i.state == TAG_FREE || retire_write_i.state == TAG_QUARANTINED));
+
+  answer_from_complete_or_failed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      answer_write_i.valid |-> cfg_write_q[answer_write_i.tag] &&
+      (state_q[answer_write_i.tag] == TAG_COMPLETE || state_q[answer_write_i.tag] == TAG_FAILED) &&
+      (answer_write_i.state == TAG_FREE || answer_write_i.state == TAG_QUARANTINED));
+
+  answer_before_hand :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(answer_free && hand_free));
 
   hand_from_quarantined :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -352,6 +403,10 @@ module tcl_tag_tracker #(
     ) == TAG_RETRY && state_q[tag] inside {TAG_WAITING, TAG_FAILED} || $past(
         state_q[tag]
     ) inside {TAG_COMPLETE, TAG_FAILED} && state_q[tag] == TAG_STREAMING || $past(
+        state_q[tag]
+    ) inside {TAG_COMPLETE, TAG_FAILED} && state_q[tag] inside {TAG_FREE, TAG_QUARANTINED} && $past(
+        cfg_write_q[tag]
+    ) || $past(
         state_q[tag]
     ) == TAG_STREAMING && state_q[tag] inside {TAG_FREE, TAG_QUARANTINED} || $past(
         state_q[tag]

@@ -4,7 +4,8 @@
 // deadline (tick at issue plus the timeout) is written to a RAM at issue. A hand reads one
 // deadline per cycle and, two cycles later, looks at the tag's state: a waiting tag past its
 // deadline is offered for expiry, and a quarantined tag one timeout past its deadline is freed.
-// When the expiry queue is full the hand goes back to that tag and visits it again. The one
+// When the expiry queue is full, or the tracker's free slot is taken by a configuration write's
+// answer, the hand goes back to that tag and visits it again. The one
 // configuration request that waits out a CRS delay has its own due tick, and its retry event
 // shares the expiry queue.
 module tcl_timer_wheel #(
@@ -24,6 +25,7 @@ module tcl_timer_wheel #(
     input  tcl_pkg::tcl_tag_state_e [         Cfg.tags-1:0] tag_state_i,
     output logic                                            free_valid_o,
     output logic                    [          TagBits-1:0] free_tag_o,
+    input  logic                                            free_ready_i,
     output logic                                            expire_valid_o,
     output tag_event_t                                      expire_o,
     input  logic                                            expire_ready_i,
@@ -109,6 +111,7 @@ module tcl_timer_wheel #(
   logic  act_waiting;
   logic  act_quarantined;
   logic  expire_want;
+  logic  free_want;
   logic  expire_full;
   logic  revisit;
 
@@ -146,7 +149,8 @@ module tcl_timer_wheel #(
       tag_state_i[act_tag_q] == tcl_pkg::TAG_RETRY;
   assign act_quarantined = tag_state_i[act_tag_q] == tcl_pkg::TAG_QUARANTINED;
   assign expire_want = act_valid_q && !act_stale_q && act_waiting && act_expired_q;
-  assign revisit = expire_want && (expire_full || retry_push);
+  assign free_want = act_valid_q && !act_stale_q && act_quarantined && act_released_q;
+  assign revisit = expire_want && (expire_full || retry_push) || free_want && !free_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -177,7 +181,7 @@ module tcl_timer_wheel #(
   end
 
   // Quarantine release
-  assign free_valid_o = act_valid_q && !act_stale_q && act_quarantined && act_released_q;
+  assign free_valid_o = free_want && free_ready_i;
   assign free_tag_o   = act_tag_q;
 
   // Expiry queue

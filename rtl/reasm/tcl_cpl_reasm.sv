@@ -5,6 +5,7 @@
 // written, realigned, into 64-byte cells linked per tag. A finished tag at
 // the head of its AXI ID chain and past its inbound posted barrier enters the
 // ready FIFO, and the R sequencer streams its cells as R beats and frees them.
+// A configuration write past its barrier is answered beside the FIFO.
 module tcl_cpl_reasm #(
     parameter tcl_pkg::tcl_cfg_t Cfg = tcl_pkg::TclCfgDefault,
     parameter type cpl_beat_t = logic,
@@ -33,6 +34,7 @@ module tcl_cpl_reasm #(
     output tag_write_t                              rmw_write_o,
     output tag_write_t                              pick_write_o,
     output tag_write_t                              retire_write_o,
+    output tag_write_t                              answer_write_o,
     input  logic                                    expire_valid_i,
     input  tag_event_t                              expire_i,
     output logic                                    expire_ready_o,
@@ -90,6 +92,8 @@ module tcl_cpl_reasm #(
   logic                 ready_valid;
   logic  [ TagBits-1:0] ready_tag;
   logic                 ready_pop;
+  logic                 write_done_valid;
+  logic  [ TagBits-1:0] write_done_tag;
   logic                 read_want;
   logic  [BankBits-1:0] read_bank;
   logic                 read_yield;
@@ -220,19 +224,21 @@ module tcl_cpl_reasm #(
   tcl_reasm_order #(
       .Cfg(Cfg)
   ) u_order (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .issue_valid_i  (issue_valid_i),
-      .issue_tag_i    (issue_i.tag),
-      .issue_id_i     (issue_i.id),
-      .issue_write_i  (issue_i.write),
-      .commit_valid_i (pass_valid),
-      .commit_tag_i   (pass_tag),
-      .release_valid_i(release_valid),
-      .release_tag_i  (release_tag),
-      .ready_valid_o  (ready_valid),
-      .ready_tag_o    (ready_tag),
-      .ready_pop_i    (ready_pop)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .issue_valid_i     (issue_valid_i),
+      .issue_tag_i       (issue_i.tag),
+      .issue_id_i        (issue_i.id),
+      .issue_write_i     (issue_i.write),
+      .commit_valid_i    (pass_valid),
+      .commit_tag_i      (pass_tag),
+      .release_valid_i   (release_valid),
+      .release_tag_i     (release_tag),
+      .ready_valid_o     (ready_valid),
+      .ready_tag_o       (ready_tag),
+      .ready_pop_i       (ready_pop),
+      .write_done_valid_o(write_done_valid),
+      .write_done_tag_o  (write_done_tag)
   );
 
   tcl_r_sequencer #(
@@ -255,6 +261,9 @@ module tcl_cpl_reasm #(
       .pick_write_o       (pick_write_o),
       .retire_write_o     (retire_write_o),
       .cfg_retire_o       (cfg_retire_o),
+      .write_done_valid_i (write_done_valid),
+      .write_done_tag_i   (write_done_tag),
+      .answer_write_o     (answer_write_o),
       .read_want_o        (read_want),
       .read_bank_o        (read_bank),
       .read_yield_i       (read_yield),
@@ -287,7 +296,10 @@ module tcl_cpl_reasm #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(rmw_write_o.valid && pick_write_o.valid && rmw_write_o.tag == pick_write_o.tag) &&
       !(rmw_write_o.valid && retire_write_o.valid && rmw_write_o.tag == retire_write_o.tag) &&
-      !(pick_write_o.valid && retire_write_o.valid && pick_write_o.tag == retire_write_o.tag));
+      !(pick_write_o.valid && retire_write_o.valid && pick_write_o.tag == retire_write_o.tag) &&
+      !(answer_write_o.valid && rmw_write_o.valid && answer_write_o.tag == rmw_write_o.tag) &&
+      !(answer_write_o.valid && pick_write_o.valid && answer_write_o.tag == pick_write_o.tag) &&
+      !(answer_write_o.valid && retire_write_o.valid && answer_write_o.tag == retire_write_o.tag));
 
   pick_out_of_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -297,6 +309,11 @@ module tcl_cpl_reasm #(
   retire_out_of_streaming :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       retire_write_o.valid |-> tag_state_i[retire_write_o.tag] == tcl_pkg::TAG_STREAMING);
+
+  answer_out_of_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      answer_write_o.valid |-> tag_state_i[answer_write_o.tag] == tcl_pkg::TAG_COMPLETE ||
+      tag_state_i[answer_write_o.tag] == tcl_pkg::TAG_FAILED);
 
   release_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

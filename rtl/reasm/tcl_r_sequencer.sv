@@ -4,7 +4,9 @@
 // Each cell is freed once its last beat is read, and the reservation of cells
 // that never arrived is released at the end of the tag. Failed tags stream
 // the same number of beats with an error and free whatever cells they hold.
-// A configuration write streams no beat and leaves as one cfg_wr_done.
+// A configuration write never enters the ready FIFO. It is answered with one
+// cfg_wr_done from a register of its own, beside the pick and the stream, and
+// frees its tag on a tracker port of its own.
 module tcl_r_sequencer #(
     parameter tcl_pkg::tcl_cfg_t Cfg = tcl_pkg::TclCfgDefault,
     parameter type rd_beat_t = logic,
@@ -37,6 +39,10 @@ module tcl_r_sequencer #(
     output tag_write_t                             pick_write_o,
     output tag_write_t                             retire_write_o,
     output logic                                   cfg_retire_o,
+    // Configuration write done, beside the ready FIFO
+    input  logic                                   write_done_valid_i,
+    input  logic                    [ TagBits-1:0] write_done_tag_i,
+    output tag_write_t                             answer_write_o,
     // Cell buffer
     output logic                                   read_want_o,
     output logic                    [BankBits-1:0] read_bank_o,
@@ -68,8 +74,7 @@ module tcl_r_sequencer #(
     MODE_ZERO,
     MODE_ONES,
     MODE_ERROR,
-    MODE_CRS,
-    MODE_WRITE
+    MODE_CRS
   } mode_e;
 
   // CRS shown to software: Vendor ID 0x0001, the rest of the DW all ones
@@ -92,9 +97,7 @@ module tcl_r_sequencer #(
   logic  [TagBits-1:0] load_tag;
   logic                load_contained;
   logic                load_cfg;
-  logic                load_soft;
   mode_e               load_mode;
-  logic  [        1:0] load_write_resp;
   logic                stream_end;
 
   tcl_ram_1r1w #(
@@ -153,14 +156,8 @@ module tcl_r_sequencer #(
     end
   end
 
-  // UR, CA and CRS past its retries give a configuration write the response of error beats
-  assign load_soft = load_record.fail == tcl_pkg::FAIL_UR || load_record.fail == tcl_pkg::FAIL_CA ||
-      load_record.fail == tcl_pkg::FAIL_CRS;
-
   always_comb begin
-    if (load_record.write) begin
-      load_mode = MODE_WRITE;
-    end else if (load_contained) begin
+    if (load_contained) begin
       load_mode = MODE_ERROR;
     end else if (load_cfg && (load_record.fail == tcl_pkg::FAIL_UR ||
                               load_record.fail == tcl_pkg::FAIL_CRS)) begin
@@ -173,17 +170,6 @@ module tcl_r_sequencer #(
       load_mode = MODE_ZERO;
     end else begin
       load_mode = MODE_DATA;
-    end
-
-    // The response mode is taken at the pick, so B holds still while it waits
-    if (load_contained) begin
-      load_write_resp = tcl_pkg::AxiRespSlverr;
-    end else if (load_record.fail == tcl_pkg::FAIL_NONE) begin
-      load_write_resp = tcl_pkg::AxiRespOkay;
-    end else if (load_soft && ctrl_i.error_all_ones) begin
-      load_write_resp = tcl_pkg::AxiRespOkay;
-    end else begin
-      load_write_resp = tcl_pkg::AxiRespSlverr;
     end
   end
 
@@ -198,14 +184,12 @@ module tcl_r_sequencer #(
   logic                               cfg_q;
   mode_e                              mode_q;
   logic                               quarantine_q;
-  logic  [                       1:0] write_resp_q;
   logic  [              CellBits-1:0] cur_q;
   logic  [              CellBits-1:0] hold_q;
   logic                               use_hold_q;
   logic  [tcl_pkg::PieceCellBits-1:0] cells_left_q;
   logic  [                CellBits:0] release_q;
 
-  logic                               writes;
   logic                               credit_ok;
   logic                               go_want;
   logic                               go;
@@ -226,9 +210,7 @@ module tcl_r_sequencer #(
 
   logic  [    $clog2(OutDepth+1)-1:0] out_count_q;
 
-  // A write's only step is its cfg_wr_done handshake
-  assign writes = mode_q == MODE_WRITE;
-  assign credit_ok = writes ? cfg_wr_done_ready_i : 32'(out_count_q) + 32'(beat_valid_q) < OutDepth;
+  assign credit_ok = 32'(out_count_q) + 32'(beat_valid_q) < OutDepth;
   assign go_want = stream_valid_q && credit_ok;
   assign reads = mode_q == MODE_DATA;
   assign read_want_o = go_want && reads;
@@ -264,7 +246,6 @@ module tcl_r_sequencer #(
       cfg_q <= 1'b0;
       mode_q <= MODE_ERROR;
       quarantine_q <= 1'b0;
-      write_resp_q <= tcl_pkg::AxiRespOkay;
       cur_q <= '0;
       hold_q <= '0;
       use_hold_q <= 1'b1;
@@ -281,7 +262,6 @@ module tcl_r_sequencer #(
       cfg_q <= load_cfg;
       mode_q <= load_mode;
       quarantine_q <= load_record.quarantine;
-      write_resp_q <= load_write_resp;
       cur_q <= load_record.head;
       hold_q <= load_record.second;
       use_hold_q <= 1'b1;
@@ -308,17 +288,79 @@ module tcl_r_sequencer #(
   assign retire_write_o.valid = stream_end;
   assign retire_write_o.tag = stream_tag_q;
   assign retire_write_o.state = quarantine_q ? tcl_pkg::TAG_QUARANTINED : tcl_pkg::TAG_FREE;
-  assign cfg_retire_o = stream_end && cfg_q;
   assign release_cells_o = (CellBits + 1)'(free) + (stream_end ? release_q : '0);
 
-  // Configuration write outcome
-  assign cfg_wr_done_valid_o = stream_valid_q && writes;
+  // Configuration write answer. The done record of the one write in flight is kept here, since
+  // the record RAM's read port belongs to the pick. The answer is offered in the cycle after the
+  // write passes its barrier, and its response is fixed then, so B holds still while it waits.
+  logic                             answer_valid_q;
+  logic               [TagBits-1:0] answer_tag_q;
+  logic               [ IdBits-1:0] answer_id_q;
+  tcl_pkg::tcl_fail_e               answer_fail_q;
+  logic                             answer_quarantine_q;
+  logic                             answer_contained_q;
+  logic                             answer_all_ones_q;
+  logic                             answer_soft;
+  logic                             answer_fire;
+  logic               [        1:0] answer_resp;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answer_valid_q <= 1'b0;
+      answer_tag_q <= '0;
+      answer_id_q <= '0;
+      answer_fail_q <= tcl_pkg::FAIL_NONE;
+      answer_quarantine_q <= 1'b0;
+      answer_contained_q <= 1'b0;
+      answer_all_ones_q <= 1'b0;
+    end else begin
+      if (done_write_i && done_i.write) begin
+        answer_tag_q <= done_tag_i;
+        answer_id_q <= done_i.id;
+        answer_fail_q <= done_i.fail;
+        answer_quarantine_q <= done_i.quarantine;
+      end
+      if (write_done_valid_i) begin
+        answer_valid_q <= 1'b1;
+        answer_contained_q <= contained_i;
+        answer_all_ones_q <= ctrl_i.error_all_ones;
+      end else if (answer_fire) begin
+        answer_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // UR, CA and CRS past its retries give a write the response of error beats
+  assign answer_soft = answer_fail_q == tcl_pkg::FAIL_UR || answer_fail_q == tcl_pkg::FAIL_CA ||
+      answer_fail_q == tcl_pkg::FAIL_CRS;
+
+  always_comb begin
+    if (answer_contained_q) begin
+      answer_resp = tcl_pkg::AxiRespSlverr;
+    end else if (answer_fail_q == tcl_pkg::FAIL_NONE) begin
+      answer_resp = tcl_pkg::AxiRespOkay;
+    end else if (answer_soft && answer_all_ones_q) begin
+      answer_resp = tcl_pkg::AxiRespOkay;
+    end else begin
+      answer_resp = tcl_pkg::AxiRespSlverr;
+    end
+  end
+
+  assign answer_fire = answer_valid_q && cfg_wr_done_ready_i;
+  assign cfg_wr_done_valid_o = answer_valid_q;
 
   always_comb begin
     cfg_wr_done_o = '0;
-    cfg_wr_done_o.id = stream_id_q;
-    cfg_wr_done_o.resp = write_resp_q;
+    cfg_wr_done_o.id = answer_id_q;
+    cfg_wr_done_o.resp = answer_resp;
   end
+
+  assign answer_write_o.valid = answer_fire;
+  assign answer_write_o.tag = answer_tag_q;
+  assign answer_write_o.state = answer_quarantine_q ? tcl_pkg::TAG_QUARANTINED : tcl_pkg::TAG_FREE;
+
+  // One configuration request is outstanding, so a read's retire and a write's answer never meet
+  assign cfg_retire_o = (stream_end && cfg_q) || answer_fire;
 
   // RAM output and R buffer
 
@@ -337,7 +379,7 @@ module tcl_r_sequencer #(
       beat_last_q <= 1'b0;
       beat_tag_end_q <= 1'b0;
     end else begin
-      beat_valid_q <= go && !writes;
+      beat_valid_q <= go;
       if (go) begin
         beat_read_q <= reads;
         beat_mode_q <= mode_q;
@@ -432,16 +474,46 @@ module tcl_r_sequencer #(
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       cfg_wr_done_valid_o && cfg_wr_done_ready_i);
 
-  write_is_one_step :
+  write_answered_beside_pop :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) answer_fire && ready_pop_o && go);
+
+  write_not_picked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> !load_record.write);
+
+  // The answer holds the record of the write that is done, captured in its done cycle or before
+  logic answer_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answer_held_q <= 1'b0;
+    end else if (done_write_i && done_i.write) begin
+      answer_held_q <= 1'b1;
+    end else if (answer_fire) begin
+      answer_held_q <= 1'b0;
+    end
+  end
+
+  write_record_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      load && load_record.write |-> load_record.beats == 9'd1 && load_record.count == '0);
+      done_write_i && done_i.write |-> !answer_held_q && !answer_valid_q);
+
+  write_done_has_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_done_valid_i |-> !answer_valid_q && (done_write_i && done_i.write ?
+      done_tag_i == write_done_tag_i : answer_held_q && answer_tag_q == write_done_tag_i));
+
+  write_done_answered_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_done_valid_i |=> cfg_wr_done_valid_o);
+
+  one_cfg_retire :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(stream_end && cfg_q && answer_fire));
 
   beats_nonzero :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> load_record.beats != '0);
 
   // Formal properties, as proved in dv/formal/r_sequencer. A tag offered while the sequencer is
-  // empty shows its first beat or write answer in the fourth cycle after its pop, unless R
-  // stalls or a cell read yields on the way.
+  // empty shows its first beat in the fourth cycle after its pop, unless R stalls or a cell read
+  // yields on the way, whatever the write answer does.
   logic       seq_idle;
   logic       first_beat_armed_q;
   logic [2:0] first_beat_wait_q;
@@ -456,8 +528,7 @@ module tcl_r_sequencer #(
     end else if (!first_beat_armed_q) begin
       first_beat_armed_q <= seq_idle && ready_valid_i;
       first_beat_wait_q  <= '0;
-    end else if (rd_valid_o || cfg_wr_done_valid_o || !rd_ready_i || read_yield_i ||
-                 !cfg_wr_done_ready_i) begin
+    end else if (rd_valid_o || !rd_ready_i || read_yield_i) begin
       first_beat_armed_q <= 1'b0;
     end else begin
       first_beat_wait_q <= first_beat_wait_q + 3'd1;
@@ -466,10 +537,7 @@ module tcl_r_sequencer #(
 
   ready_tag_reaches_r :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      first_beat_armed_q && first_beat_wait_q == 3'd3 |-> rd_valid_o || cfg_wr_done_valid_o);
-
-  no_free_on_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_wr_done_valid_o |-> !free_valid_o);
+      first_beat_armed_q && first_beat_wait_q == 3'd3 |-> rd_valid_o);
 `endif
 
 endmodule

@@ -30,7 +30,9 @@ module tcl_reasm_order #(
     input  logic [TagBits-1:0] release_tag_i,
     output logic               ready_valid_o,
     output logic [TagBits-1:0] ready_tag_o,
-    input  logic               ready_pop_i
+    input  logic               ready_pop_i,
+    output logic               write_done_valid_o,
+    output logic [TagBits-1:0] write_done_tag_o
 );
 
   localparam int unsigned CountBits = TagBits + 1;
@@ -80,7 +82,7 @@ module tcl_reasm_order #(
   // only selects.
   assign pick = ready_pop_i && ready_valid_o;
   assign pick_tag = ready_tag_o;
-  assign pick_is_tail = solo_q[pick_tag] || !has_next_q[pick_tag];
+  assign pick_is_tail = !has_next_q[pick_tag];
   assign successor = ready_valid_o && !pick_is_tail;
   assign promote = pick && successor;
   assign promote_tag = next_tag;
@@ -141,7 +143,7 @@ module tcl_reasm_order #(
 
   // An ID is open from the link of its newest tag to the pick of that tag. A link and a pick
   // that meet on one ID leave it open, since the linked tag is then the unpicked tail.
-  assign tail_pick = pick && !solo_q[pick_tag] && !has_next_q[pick_tag];
+  assign tail_pick = pick && !has_next_q[pick_tag];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -168,7 +170,6 @@ module tcl_reasm_order #(
         done_q[issue_tag_i] <= 1'b0;
         solo_q[issue_tag_i] <= issue_write_i;
         has_next_q[issue_tag_i] <= 1'b0;
-        if (issue_write_i) at_head_q[issue_tag_i] <= 1'b1;
       end
       if (link_valid_q) begin
         at_head_q[link_tag_q] <= !chain_live;
@@ -231,6 +232,16 @@ module tcl_reasm_order #(
   end
 
   assign next_tag = link_write_q && link_waddr_q == ready_tag_o ? link_wdata_q : next_rdata;
+
+  // Configuration writes. A write is never at a head, so it pushes nothing, and one
+  // configuration request per port means at most one write is done at a time.
+  logic write_commit;
+  logic write_release;
+
+  assign write_commit = commit_valid_i && solo_q[commit_tag_i];
+  assign write_release = release_valid_i && solo_q[release_tag_i];
+  assign write_done_valid_o = write_commit || write_release;
+  assign write_done_tag_o = write_commit ? commit_tag_i : release_tag_i;
 
   // Ready FIFO, three pushes per cycle
   tcl_reasm_ready #(
@@ -405,10 +416,34 @@ module tcl_reasm_order #(
     done_waiting = done_q & ~queued_q;
     if (commit_valid_i) done_waiting[commit_tag_i] = !queued_q[commit_tag_i];
     if (release_valid_i) done_waiting[release_tag_i] = !queued_q[release_tag_i];
+    done_waiting = done_waiting & ~solo_q;
     for (int unsigned tag = 0; tag < Tags; tag++) begin
       behind_earlier[tag] = chained_q[tag] && issue_number_q[tag] != popped_q[chain_id_q[tag]];
     end
   end
+
+  // A configuration write never enters the ready FIFO and leaves once per life, in the cycle it
+  // is done
+  logic [Tags-1:0] write_left_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_left_q <= '0;
+    end else begin
+      if (issue_valid_i) write_left_q[issue_tag_i] <= 1'b0;
+      if (write_done_valid_o) write_left_q[write_done_tag_o] <= 1'b1;
+    end
+  end
+
+  write_not_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (pushed_now & solo_q) == '0);
+
+  write_not_at_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (at_head_q & solo_q) == '0);
+
+  write_leaves_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_done_valid_o |-> !write_left_q[write_done_tag_o] && !(write_commit && write_release));
 
   done_enters_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

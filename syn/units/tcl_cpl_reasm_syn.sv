@@ -36,6 +36,7 @@ module tcl_cpl_reasm_syn
     output tag_write_t                              rmw_write_o,
     output tag_write_t                              pick_write_o,
     output tag_write_t                              retire_write_o,
+    output tag_write_t                              answer_write_o,
     input  logic                                    expire_valid_i,
     input  tag_event_t                              expire_i,
     output logic                                    expire_ready_o,

@@ -137,6 +137,7 @@ module tcl_cpl_reasm_fv #(
   tag_write_t                rmw_write;
   tag_write_t                pick_write;
   tag_write_t                retire_write;
+  tag_write_t                answer_write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -153,6 +154,7 @@ module tcl_cpl_reasm_fv #(
       if (rmw_write.valid) state_q[rmw_write.tag] <= rmw_write.state;
       if (pick_write.valid) state_q[pick_write.tag] <= pick_write.state;
       if (retire_write.valid) state_q[retire_write.tag] <= retire_write.state;
+      if (answer_write.valid) state_q[answer_write.tag] <= answer_write.state;
     end
   end
 
@@ -197,6 +199,7 @@ module tcl_cpl_reasm_fv #(
       .rmw_write_o          (rmw_write),
       .pick_write_o         (pick_write),
       .retire_write_o       (retire_write),
+      .answer_write_o       (answer_write),
       .expire_valid_i       (expire_valid_i),
       .expire_i             (expire),
       .expire_ready_o       (expire_ready),
@@ -228,6 +231,19 @@ module tcl_cpl_reasm_fv #(
   always_ff @(posedge clk_i) started_q <= 1'b1;
 
   always_comb if (!started_q) assume (!rst_ni);
+
+  // One configuration request outstanding, from its issue to its retire
+  logic cfg_pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_pending_q <= 1'b0;
+    end else if (issue_valid_i && issue_shape_i >= ShapeCfgRead) begin
+      cfg_pending_q <= 1'b1;
+    end else if (cfg_retire) begin
+      cfg_pending_q <= 1'b0;
+    end
+  end
 
   // Reserved cells, taken at issue and given back by the sequencer
   logic [CellBits+1:0] reserved_q;
@@ -307,6 +323,7 @@ module tcl_cpl_reasm_fv #(
       assume (!issue_valid_i || issue_shape_i != 3'd0 ||
               issue_byte_count_i != '0 && issue_byte_count_i <= ByteCountBits'(4096));
       assume (!issue_valid_i || 32'(reserved_q) + 32'(issue_cells) <= Cells);
+      assume (!issue_valid_i || issue_shape_i < ShapeCfgRead || !cfg_pending_q);
       assume (!unquarantine_i || state_q[unquarantine_tag_i] == TAG_QUARANTINED);
       assume (!(unquarantine_i && issue_valid_i && unquarantine_tag_i == issue_tag_i));
 

@@ -125,7 +125,8 @@ module tcl_reasm_latency_fv #(
   assign flush.tag   = flush_tag_i;
 
   // Tag tracker: tag states, the issue table and its registered read. The pick write is the
-  // sequencer's, made at every pop, and the retire write comes later at any time.
+  // sequencer's, made at every pop, and the retire write comes later at any time. It also stands
+  // for the answer of a configuration write, which frees the tag from its done state.
   tcl_tag_state_e [Tags-1:0] state_q;
   tag_issue_t     [Tags-1:0] table_q;
   tag_t                      read_tag_q;
@@ -134,6 +135,8 @@ module tcl_reasm_latency_fv #(
   logic                      ready_valid;
   tag_t                      ready_tag;
   logic                      pop;
+  logic                      write_done;
+  tag_t                      write_done_tag;
 
   assign pop = ready_pop_i && ready_valid;
 
@@ -153,6 +156,27 @@ module tcl_reasm_latency_fv #(
       if (pop) state_q[ready_tag] <= TAG_STREAMING;
       if (retire_valid_i) begin
         state_q[retire_tag_i] <= retire_quarantine_i ? TAG_QUARANTINED : TAG_FREE;
+      end
+    end
+  end
+
+  // Configuration writes from their issue to their retire, and done writes that may be answered
+  logic [Tags-1:0] writes_open_q;
+  logic [Tags-1:0] answerable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      writes_open_q <= '0;
+      answerable_q  <= '0;
+    end else begin
+      if (write_done) answerable_q[write_done_tag] <= 1'b1;
+      if (retire_valid_i) begin
+        writes_open_q[retire_tag_i] <= 1'b0;
+        answerable_q[retire_tag_i]  <= 1'b0;
+      end
+      if (issue_valid_i) begin
+        writes_open_q[issue_tag_i] <= issue.write;
+        answerable_q[issue_tag_i]  <= 1'b0;
       end
     end
   end
@@ -249,19 +273,21 @@ module tcl_reasm_latency_fv #(
   tcl_reasm_order #(
       .Cfg(Cfg)
   ) u_order (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .issue_valid_i  (issue_valid_i),
-      .issue_tag_i    (issue.tag),
-      .issue_id_i     (issue.id),
-      .issue_write_i  (issue.write),
-      .commit_valid_i (pass_valid),
-      .commit_tag_i   (pass_tag),
-      .release_valid_i(release_valid),
-      .release_tag_i  (release_tag),
-      .ready_valid_o  (ready_valid),
-      .ready_tag_o    (ready_tag),
-      .ready_pop_i    (ready_pop_i)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .issue_valid_i     (issue_valid_i),
+      .issue_tag_i       (issue.tag),
+      .issue_id_i        (issue.id),
+      .issue_write_i     (issue.write),
+      .commit_valid_i    (pass_valid),
+      .commit_tag_i      (pass_tag),
+      .release_valid_i   (release_valid),
+      .release_tag_i     (release_tag),
+      .ready_valid_o     (ready_valid),
+      .ready_tag_o       (ready_tag),
+      .ready_pop_i       (ready_pop_i),
+      .write_done_valid_o(write_done),
+      .write_done_tag_o  (write_done_tag)
   );
 
   // Reset in the first cycle
@@ -339,9 +365,12 @@ module tcl_reasm_latency_fv #(
       assume (!unquarantine_i || state_q[unquarantine_tag_i] == TAG_QUARANTINED);
       assume (!(unquarantine_i && issue_valid_i && unquarantine_tag_i == issue_tag_i));
 
-      // Sequencer: it pops only a shown tag, and retires only a tag it streams
+      // Sequencer: it pops only a shown tag, and retires only a tag it streams or a configuration
+      // write that is done. One configuration write is outstanding at a time.
       assume (!ready_pop_i || ready_valid);
-      assume (!retire_valid_i || state_q[retire_tag_i] == TAG_STREAMING);
+      assume (!retire_valid_i || state_q[retire_tag_i] == TAG_STREAMING ||
+              answerable_q[retire_tag_i] && state_q[retire_tag_i] inside {TAG_COMPLETE, TAG_FAILED});
+      assume (!issue_valid_i || issue_shape_i != ShapeCfgWrite || writes_open_q == '0);
 
       // Receive parser
       assume (!cpl_valid_i || cpl_beat_i[0] == !in_packet_q);
@@ -460,12 +489,13 @@ module tcl_reasm_latency_fv #(
   assign retry_hold = watched_crs || state_q[watched] == TAG_RETRY;
   assign held = order_hold || barrier_hold || retry_hold;
 
-  // Pushes of the watched tag into the ready FIFO
+  // Pushes of the watched tag into the ready FIFO, or for a configuration write, its exit
+  // toward the answer beside the FIFO
   logic push;
 
   assign push = u_order.push_commit && pass_tag == watched ||
       u_order.push_promote && u_order.promote_tag == watched ||
-      u_order.push_release && release_tag == watched;
+      u_order.push_release && release_tag == watched || write_done && write_done_tag == watched;
 
   // Cycles since the final beat was taken, while the tag has not entered the ready FIFO. A CRS
   // re-issue or a new issue ends the wait.
@@ -498,7 +528,8 @@ module tcl_reasm_latency_fv #(
 
   // Cases the check must reach: the push in the bound cycle, a push at the pop of an earlier
   // read of the ID, a push at the release from the barrier, a commit that meets the promotion
-  // of its tag, and a commit that passes the barrier as another tag is released
+  // of its tag, a commit that passes the barrier as another tag is released, and a configuration
+  // write that leaves toward its answer
   always_comb begin
     if (rst_ni) begin
       pushed_in_bound : cover (pending && 32'(age) == Bound && push && !held);
@@ -508,6 +539,7 @@ module tcl_reasm_latency_fv #(
       cover (pending && push && u_order.commit_promoted && pass_tag == watched);
       pushed_beside_release :
       cover (pending && push && pass_valid && pass_tag == watched && release_valid);
+      write_left_toward_answer : cover (pending && write_done && write_done_tag == watched);
     end
   end
 

@@ -23,7 +23,7 @@ cover: smtbmc yices
 once: read_slang -D SYNTHESIS -D FORMAL -G Tags=4 --top tcl_reasm_order_fv tcl_pkg.sv tcl_common_pkg.sv tcl_ram_1r1w.sv tcl_ram_sp.sv tcl_sram_macro.sv tcl_regfile_macro.sv tcl_asap7_sram_model.sv tcl_asap7_regfile_model.sv tcl_reasm_ready.sv tcl_reasm_order.sv tcl_reasm_order_fv.sv
 next_kept: read_slang -D SYNTHESIS -D FORMAL -G Tags=4 --top tcl_reasm_order_fv tcl_pkg.sv tcl_common_pkg.sv tcl_ram_1r1w.sv tcl_ram_sp.sv tcl_sram_macro.sv tcl_regfile_macro.sv tcl_asap7_sram_model.sv tcl_asap7_regfile_model.sv tcl_reasm_ready.sv tcl_reasm_order.sv tcl_reasm_order_fv.sv
 bmc: read_slang -D SYNTHESIS -D FORMAL --top tcl_reasm_order_fv tcl_pkg.sv tcl_common_pkg.sv tcl_ram_1r1w.sv tcl_ram_sp.sv tcl_sram_macro.sv tcl_regfile_macro.sv tcl_asap7_sram_model.sv tcl_asap7_regfile_model.sv tcl_reasm_ready.sv tcl_reasm_order.sv tcl_reasm_order_fv.sv
-cover: read_slang -D SYNTHESIS -D FORMAL --top tcl_reasm_order_fv tcl_pkg.sv tcl_common_pkg.sv tcl_ram_1r1w.sv tcl_ram_sp.sv tcl_sram_macro.sv tcl_regfile_macro.sv tcl_asap7_sram_model.sv tcl_asap7_regfile_model.sv tcl_reasm_ready.sv tcl_reasm_order.sv tcl_reasm_order_fv.sv
+cover: read_slang -D SYNTHESIS -D FORMAL -G IdBits=2 --top tcl_reasm_order_fv tcl_pkg.sv tcl_common_pkg.sv tcl_ram_1r1w.sv tcl_ram_sp.sv tcl_sram_macro.sv tcl_regfile_macro.sv tcl_asap7_sram_model.sv tcl_asap7_regfile_model.sv tcl_reasm_ready.sv tcl_reasm_order.sv tcl_reasm_order_fv.sv
 prep -top tcl_reasm_order_fv
 bmc: chformal -assert -remove n:enter_once_* n:one_push_per_tag %u
 once: chformal -assert -remove t:$check n:enter_once_* n:one_push_per_tag %u %d

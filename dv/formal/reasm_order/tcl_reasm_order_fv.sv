@@ -23,23 +23,27 @@ module tcl_reasm_order_fv #(
 
   logic ready_valid;
   tag_t ready_tag;
+  logic write_done;
+  tag_t write_done_tag;
 
   tcl_reasm_order #(
       .Cfg(Cfg)
   ) dut (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .issue_valid_i  (issue_valid_i),
-      .issue_tag_i    (issue_tag_i),
-      .issue_id_i     (issue_id_i),
-      .issue_write_i  (issue_write_i),
-      .commit_valid_i (commit_valid_i),
-      .commit_tag_i   (commit_tag_i),
-      .release_valid_i(release_valid_i),
-      .release_tag_i  (release_tag_i),
-      .ready_valid_o  (ready_valid),
-      .ready_tag_o    (ready_tag),
-      .ready_pop_i    (ready_pop_i)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .issue_valid_i     (issue_valid_i),
+      .issue_tag_i       (issue_tag_i),
+      .issue_id_i        (issue_id_i),
+      .issue_write_i     (issue_write_i),
+      .commit_valid_i    (commit_valid_i),
+      .commit_tag_i      (commit_tag_i),
+      .release_valid_i   (release_valid_i),
+      .release_tag_i     (release_tag_i),
+      .ready_valid_o     (ready_valid),
+      .ready_tag_o       (ready_tag),
+      .ready_pop_i       (ready_pop_i),
+      .write_done_valid_o(write_done),
+      .write_done_tag_o  (write_done_tag)
   );
 
   // Reset in the first cycle
@@ -49,13 +53,19 @@ module tcl_reasm_order_fv #(
 
   always_comb if (!started_q) assume (!rst_ni);
 
-  // Ghost life of every tag: issued and not yet picked, and issued and not yet done
+  // Ghost life of every tag: issued and not yet picked (or, for a configuration write,
+  // answered), and issued and not yet done
   logic            pop;
   logic            pick_q;
   tag_t            pick_tag_q;
+  logic            answer_q;
+  tag_t            answer_tag_q;
   logic [Tags-1:0] live_q;
   logic [Tags-1:0] open_q;
   logic [Tags-1:0] young_q;
+  logic [Tags-1:0] write_q;
+  logic            commit_write;
+  logic            release_write;
 
   assign pop = ready_pop_i && ready_valid;
 
@@ -63,20 +73,27 @@ module tcl_reasm_order_fv #(
     if (!rst_ni) begin
       pick_q <= 1'b0;
       pick_tag_q <= '0;
+      answer_q <= 1'b0;
+      answer_tag_q <= '0;
       live_q <= '0;
       open_q <= '0;
       young_q <= '0;
+      write_q <= '0;
     end else begin
       pick_q <= pop;
       pick_tag_q <= ready_tag;
+      answer_q <= commit_write || release_write;
+      answer_tag_q <= commit_write ? commit_tag_i : release_tag_i;
       young_q <= '0;
       if (pick_q) live_q[pick_tag_q] <= 1'b0;
+      if (answer_q) live_q[answer_tag_q] <= 1'b0;
       if (commit_valid_i) open_q[commit_tag_i] <= 1'b0;
       if (release_valid_i) open_q[release_tag_i] <= 1'b0;
       if (issue_valid_i) begin
         live_q[issue_tag_i]  <= 1'b1;
         open_q[issue_tag_i]  <= 1'b1;
         young_q[issue_tag_i] <= 1'b1;
+        write_q[issue_tag_i] <= issue_write_i;
       end
     end
   end
@@ -116,6 +133,9 @@ module tcl_reasm_order_fv #(
     end
   end
 
+  assign commit_write  = commit_valid_i && write_q[commit_tag_i];
+  assign release_write = release_valid_i && write_q[release_tag_i];
+
   // A tag is issued only once it is free again, which is after its pick. A tag is done once,
   // either as a commit or as a release from the posted barrier, and not in its issue cycle or
   // the cycle after, because its completion needs a round trip on the link. The sequencer pops
@@ -128,6 +148,8 @@ module tcl_reasm_order_fv #(
       assume (!release_valid_i || open_q[release_tag_i] && !young_q[release_tag_i] &&
               !(issue_valid_i && issue_tag_i == release_tag_i));
       assume (!(commit_valid_i && release_valid_i && commit_tag_i == release_tag_i));
+      // One configuration request is outstanding at a time
+      assume (!issue_valid_i || !issue_write_i || (live_q & write_q) == '0);
       assume (!ready_pop_i || ready_valid);
     end
   end
@@ -178,6 +200,18 @@ module tcl_reasm_order_fv #(
   id_leaves_in_issue_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(pop && ready_tag == second && behind_q));
+
+  // A configuration write never enters the ready FIFO and leaves on its own output in the cycle
+  // it is done
+  write_not_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(dut.push_commit && write_q[commit_tag_i]) && !(dut.push_release && write_q[release_tag_i])
+      && !(dut.push_promote && write_q[dut.promote_tag]));
+
+  write_done_at_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_done == (commit_write || release_write) &&
+      (!write_done || write_done_tag == (commit_write ? commit_tag_i : release_tag_i)));
 
   only_done_tags_leave :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -10,6 +10,7 @@ module tcl_tag_tracker_fv #(
     input logic                                  rst_ni,
     input tcl_pkg::tcl_port_ctrl_t               ctrl_i,
     input logic                                  issue_valid_i,
+    input logic                                  issue_write_i,
     input logic                    [TagBits-1:0] entry_read_tag_i,
     input logic                                  rmw_valid_i,
     input logic                    [TagBits-1:0] rmw_tag_i,
@@ -19,6 +20,9 @@ module tcl_tag_tracker_fv #(
     input logic                                  retire_valid_i,
     input logic                    [TagBits-1:0] retire_tag_i,
     input logic                                  retire_quarantine_i,
+    input logic                                  answer_valid_i,
+    input logic                    [TagBits-1:0] answer_tag_i,
+    input logic                                  answer_quarantine_i,
     input logic                                  expire_ready_i,
     input logic                                  crs_wait_valid_i
 );
@@ -39,15 +43,17 @@ module tcl_tag_tracker_fv #(
   tag_write_t                    rmw_write;
   tag_write_t                    pick_write;
   tag_write_t                    retire_write;
+  tag_write_t                    answer_write;
   logic                          expire_valid;
   tag_event_t                    expire;
   logic           [MaxTagBits:0] outstanding;
   logic                          tick;
 
-  // The request engine takes the head of the free list
+  // The request engine takes the head of the free list, for a read or a configuration write
   always_comb begin
     issue = '0;
     issue.tag = free_tag;
+    issue.write = issue_write_i;
   end
 
   assign rmw_write = '{valid: rmw_valid_i, tag: rmw_tag_i, state: rmw_state_i};
@@ -56,6 +62,11 @@ module tcl_tag_tracker_fv #(
           valid: retire_valid_i,
           tag: retire_tag_i,
           state: retire_quarantine_i ? TAG_QUARANTINED : TAG_FREE
+      };
+  assign answer_write = '{
+          valid: answer_valid_i,
+          tag: answer_tag_i,
+          state: answer_quarantine_i ? TAG_QUARANTINED : TAG_FREE
       };
 
   tcl_tag_tracker #(
@@ -77,6 +88,7 @@ module tcl_tag_tracker_fv #(
       .rmw_write_i     (rmw_write),
       .pick_write_i    (pick_write),
       .retire_write_i  (retire_write),
+      .answer_write_i  (answer_write),
       .expire_valid_o  (expire_valid),
       .expire_o        (expire),
       .expire_ready_i  (expire_ready_i),
@@ -93,7 +105,19 @@ module tcl_tag_tracker_fv #(
 
   always_comb if (!started_q) assume (!rst_ni);
 
-  // Owners in the reassembly engine leave only their own states, as the tag states table gives
+  // Configuration writes, kept from their issue
+  logic [Tags-1:0] write_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= '0;
+    end else if (issue_valid_i) begin
+      write_q[free_tag] <= issue_write_i;
+    end
+  end
+
+  // Owners in the reassembly engine leave only their own states, as the tag states table gives.
+  // A configuration write is answered beside the ready FIFO and never picked.
   always_comb begin
     if (rst_ni) begin
       assume (!issue_valid_i || free_valid);
@@ -101,7 +125,10 @@ module tcl_tag_tracker_fv #(
               rmw_state_i inside {TAG_COMPLETE, TAG_FAILED, TAG_RETRY} ||
               state[rmw_tag_i] == TAG_RETRY && rmw_state_i inside {TAG_WAITING, TAG_FAILED});
       assume (!crs_wait_valid_i || rmw_valid_i && rmw_state_i == TAG_RETRY);
-      assume (!pick_valid_i || state[pick_tag_i] inside {TAG_COMPLETE, TAG_FAILED});
+      assume (!pick_valid_i || state[pick_tag_i] inside {TAG_COMPLETE, TAG_FAILED} &&
+              !write_q[pick_tag_i]);
+      assume (!answer_valid_i || state[answer_tag_i] inside {TAG_COMPLETE, TAG_FAILED} &&
+              write_q[answer_tag_i]);
       assume (!retire_valid_i || state[retire_tag_i] == TAG_STREAMING);
     end
   end
@@ -109,14 +136,17 @@ module tcl_tag_tracker_fv #(
   // Previous states, for the transition check
   logic                      past_valid_q;
   tcl_tag_state_e [Tags-1:0] past_state_q;
+  logic           [Tags-1:0] past_write_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       past_valid_q <= 1'b0;
       past_state_q <= '0;
+      past_write_q <= '0;
     end else begin
       past_valid_q <= 1'b1;
       past_state_q <= state;
+      past_write_q <= write_q;
     end
   end
 
@@ -135,7 +165,9 @@ module tcl_tag_tracker_fv #(
         TAG_FREE: step_legal[tag] = to inside {TAG_FREE, TAG_WAITING};
         TAG_WAITING: step_legal[tag] = to inside {TAG_WAITING, TAG_COMPLETE, TAG_FAILED, TAG_RETRY};
         TAG_RETRY: step_legal[tag] = to inside {TAG_RETRY, TAG_WAITING, TAG_FAILED};
-        TAG_COMPLETE, TAG_FAILED: step_legal[tag] = to == from || to == TAG_STREAMING;
+        TAG_COMPLETE, TAG_FAILED:
+        step_legal[tag] = to == from || to == TAG_STREAMING ||
+            past_write_q[tag] && to inside {TAG_FREE, TAG_QUARANTINED};
         TAG_STREAMING: step_legal[tag] = to inside {TAG_STREAMING, TAG_FREE, TAG_QUARANTINED};
         TAG_QUARANTINED: step_legal[tag] = to inside {TAG_QUARANTINED, TAG_FREE};
         default: step_legal[tag] = 1'b0;

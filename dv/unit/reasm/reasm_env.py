@@ -121,6 +121,7 @@ class Env:
         self.flush_offer = None
         self.dut_events = {name: 0 for name in m.EVENT_BITS}
         self.cfg_retires = 0
+        self.cfg_issues = 0
         self.answered = []
         self.latencies = []
         self.outstanding = 0
@@ -242,9 +243,9 @@ class Env:
     def commit(self):
         for kind, tag, state in self.pending_writes:
             self.set_state(tag, state)
-            if kind == "retire" and state == m.FREE:
+            if kind in ("retire", "answer") and state == m.FREE:
                 self.release_tag(tag)
-            if kind == "retire" and state == m.QUARANTINED:
+            if kind in ("retire", "answer") and state == m.QUARANTINED:
                 self.quarantined.append((self.cycle + self.quarantine_cycles, tag))
         self.pending_writes = []
         while self.quarantined and self.quarantined[0][0] <= self.cycle:
@@ -279,11 +280,15 @@ class Env:
         self.put("tag_state_i", self.state_word)
         self.put("entry_read_i", self.table[self.read_tag] if self.read_tag is not None else 0)
 
-        # Issue one piece when a tag and its cells are free
+        # Issue one piece when a tag and its cells are free. As in the outbound read engine, a
+        # configuration request waits while another one is outstanding.
         self.put("issue_valid_i", 0)
         if self.issue_queue and self.pool and self.rng.random() < self.issue_prob:
             piece = self.issue_queue[0]
-            if self.reserved + piece.cells <= self.cells:
+            is_cfg = piece.kind in (m.CFG0, m.CFG1)
+            if self.reserved + piece.cells <= self.cells and not (
+                    is_cfg and self.cfg_issues > self.cfg_retires):
+                self.cfg_issues += is_cfg
                 self.issue_queue.popleft()
                 piece.tag = self.pool.popleft()
                 for cpl in piece.completions:
@@ -438,13 +443,15 @@ class Env:
                 if (bits >> (len(m.EVENT_BITS) - 1 - i)) & 1:
                     self.dut_events[name] += 1
         self.cfg_retires += get("cfg_retire_o")
+        if self.cfg_retires > self.cfg_issues:
+            self.fail("configuration retire with no configuration request outstanding")
         self.sample_crs()
         self.sample_r()
         self.sample_cfg_wr_done()
 
     def sample_writes(self):
         touched = set()
-        for kind in ("rmw", "pick", "retire"):
+        for kind in ("rmw", "pick", "retire", "answer"):
             valid, tag, state = unpack_write(self.get(f"{kind}_write_o"), self.tag_bits)
             if not valid:
                 continue
@@ -471,9 +478,17 @@ class Env:
             elif kind == "pick":
                 if old not in (m.COMPLETE, m.FAILED) or state != m.STREAMING:
                     self.fail(f"pick write {old}->{state} on tag {tag}")
+                if piece is not None and piece.write:
+                    self.fail(f"configuration write tag {tag} picked from the ready FIFO")
             else:
-                if old != m.STREAMING or state not in (m.FREE, m.QUARANTINED):
-                    self.fail(f"retire write {old}->{state} on tag {tag}")
+                # A configuration write is answered beside the ready FIFO and goes straight from
+                # its done state to free or quarantined
+                before = (m.COMPLETE, m.FAILED) if kind == "answer" else (m.STREAMING,)
+                if old not in before or state not in (m.FREE, m.QUARANTINED):
+                    self.fail(f"{kind} write {old}->{state} on tag {tag}")
+                if (kind == "answer") != (piece is not None and piece.write):
+                    self.fail(f"{kind} write on tag {tag}, configuration write "
+                              f"{piece is not None and piece.write}")
                 want = m.QUARANTINED if piece.quarantine and not piece.fail == "flush" else m.FREE
                 if state != want:
                     self.fail(f"tag {tag} retired to {state}, model wants {want}")
@@ -554,16 +569,27 @@ class Env:
             self.send_later(piece, piece.completions)
 
     def sample_cfg_wr_done(self):
-        if not (self.get("cfg_wr_done_valid_o") and self.write_ready):
+        if not self.get("cfg_wr_done_valid_o"):
             return
         ident = self.get("cfg_wr_done_id_o")
-        resp = self.get("cfg_wr_done_resp_o")
         match = [p for p in self.writes if p.id == ident and not p.answered]
         if not match:
             self.fail(f"cfg_wr_done for ID {ident} with no write outstanding")
         piece = match[0]
         if not piece.done:
             self.fail(f"write on ID {ident} answered before its tag is done in the model")
+        if piece.offer_cycle is None:
+            piece.offer_cycle = self.cycle
+            # The answer is offered the cycle after the write passes its barrier
+            if (self.barrier and piece.needs_barrier and piece.stamp is not None
+                    and not self.contained):
+                seen = self.visible_history[-2]
+                if ((seen - piece.stamp) & 0xFFFF) >= 0x8000:
+                    self.fail(f"write tag {piece.tag} answered with visible {seen:#x} before "
+                              f"its barrier {piece.stamp:#x}")
+        if not self.write_ready:
+            return
+        resp = self.get("cfg_wr_done_resp_o")
         want = m.expected_write_resp(piece, self.error_all_ones, self.contained)
         if resp != want:
             self.fail(f"write tag {piece.tag} ID {ident}: resp {resp}, want {want} "

@@ -84,6 +84,7 @@ class Piece:
     stamp: int = None
     issue_cycle: int = None
     answered: bool = False
+    offer_cycle: int = None
     retries: int = 0
     in_retry: bool = False
     crs_visible: bool = False

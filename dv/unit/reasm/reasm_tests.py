@@ -1307,41 +1307,40 @@ async def cfg_write_ahead_of_head_read(dut):
     assert max(lateness) <= 0, f"second read's first R beat past the budget by {lateness} cycles"
 
 
-class SoloPickWatch:
-    """Counts the picks of a configuration write while a read chain of the same AXI ID is open,
-    and among them the picks that meet the link of a read of that ID."""
+class WriteAnswerWatch:
+    """Counts the answers of a configuration write while a read chain of the same AXI ID is
+    open, and among them the answers that meet the link of a read of that ID."""
 
     def __init__(self, dut):
-        self.open_picks = 0
-        self.link_picks = 0
+        self.open_answers = 0
+        self.link_answers = 0
         self.ident = None
         cocotb.start_soon(self.watch(dut))
 
     async def watch(self, dut):
         order = dut.u_reasm.u_order
+        sequencer = dut.u_reasm.u_sequencer
         while True:
             await RisingEdge(dut.clk_i)
             await ReadOnly()
-            if self.ident is None or not int(dut.rst_ni.value) or not int(order.pick.value):
-                continue
-            tag = int(order.pick_tag.value)
-            if not (int(order.solo_q.value) >> tag) & 1:
+            if (self.ident is None or not int(dut.rst_ni.value)
+                    or not int(sequencer.answer_fire.value)):
                 continue
             if (int(order.open_q.value) >> self.ident) & 1:
-                self.open_picks += 1
+                self.open_answers += 1
                 if int(order.link_valid_q.value) and int(order.link_id_q.value) == self.ident:
-                    self.link_picks += 1
+                    self.link_answers += 1
 
 
 @cocotb.test()
 async def cfg_write_beside_read_chain(dut):
     """A configuration write and an unanswered read share an AXI ID, and the write is answered
-    first. The write joins no chain, so its pick must leave the read the open tail of the ID,
-    and a later read of the ID, issued in the cycles around that pick and answered at once,
+    first. The write joins no chain, so its answer must leave the read the open tail of the ID,
+    and a later read of the ID, issued in the cycles around that answer and answered at once,
     must wait behind it."""
     env = Env(dut, SEED + 28, latency=None)
     await env.start()
-    watch = SoloPickWatch(dut)
+    watch = WriteAnswerWatch(dut)
     for delay in range(12):
         ident = env.rng.randrange(8)
         watch.ident = ident
@@ -1360,10 +1359,10 @@ async def cfg_write_beside_read_chain(dut):
         answer(env, head)
         await env.drain()
         assert head.answered and later.answered
-    dut._log.info("write picks with the ID open: %d of 12, %d of them beside a link",
-                  watch.open_picks, watch.link_picks)
-    assert watch.open_picks == 12, "a write was not picked while its ID was open"
-    assert watch.link_picks > 0, "no write pick met the link of a read of its ID"
+    dut._log.info("write answers with the ID open: %d of 12, %d of them beside a link",
+                  watch.open_answers, watch.link_answers)
+    assert watch.open_answers == 12, "a write was not answered while its ID was open"
+    assert watch.link_answers > 0, "no write answer met the link of a read of its ID"
 
 
 @cocotb.test()

@@ -75,10 +75,7 @@ BENCH = tcl_runner.SharedBuilds("unit_reasm", "tcl_reasm_tb", "reasm_tests", sou
 
 
 # Known issues, listed in the verification document
-KNOWN = {
-    "cfg_write_ahead_of_head_read": "a configuration write in the ready FIFO takes a pop and no "
-    "R beat, so a read that commits behind it reaches R one cycle past the budget",
-}
+KNOWN = {}
 
 CASES = [
     pytest.param(b, t, id=f"{b}-{t}",

@@ -39,6 +39,9 @@ module tb_tracker #(
     input  logic                              retire_valid_i,
     input  logic [               TagBits-1:0] retire_tag_i,
     input  logic [             StateBits-1:0] retire_state_i,
+    input  logic                              answer_valid_i,
+    input  logic [               TagBits-1:0] answer_tag_i,
+    input  logic [             StateBits-1:0] answer_state_i,
     output logic                              expire_valid_o,
     output logic [               TagBits-1:0] expire_tag_o,
     output logic [                       1:0] expire_kind_o,
@@ -67,6 +70,7 @@ module tb_tracker #(
   tag_write_t                             rmw_write;
   tag_write_t                             pick_write;
   tag_write_t                             retire_write;
+  tag_write_t                             answer_write;
   tag_event_t                             expire;
   tag_issue_t                             entry_read;
   tcl_pkg::tcl_tag_state_e [Cfg.tags-1:0] tag_state;
@@ -95,6 +99,11 @@ module tb_tracker #(
           tag: retire_tag_i,
           state: tcl_pkg::tcl_tag_state_e'(retire_state_i)
       };
+  assign answer_write = '{
+          valid: answer_valid_i,
+          tag: answer_tag_i,
+          state: tcl_pkg::tcl_tag_state_e'(answer_state_i)
+      };
 
   tcl_tag_tracker #(
       .Cfg        (Cfg),
@@ -115,6 +124,7 @@ module tb_tracker #(
       .rmw_write_i     (rmw_write),
       .pick_write_i    (pick_write),
       .retire_write_i  (retire_write),
+      .answer_write_i  (answer_write),
       .expire_valid_o  (expire_valid_o),
       .expire_o        (expire),
       .expire_ready_i  (expire_ready_i),

@@ -92,7 +92,7 @@ class Bench:
                      "entry_read_tag_i", "rmw_tag_i", "rmw_state_i", "pick_tag_i",
                      "pick_state_i", "retire_tag_i", "retire_state_i", "reserve_cells_i",
                      "release_cells_i", "crs_retry_delay_i", "crs_wait_valid_i",
-                     "crs_wait_tag_i"):
+                     "crs_wait_tag_i", "answer_valid_i", "answer_tag_i", "answer_state_i"):
             getattr(dut, name).value = Immediate(0)
 
     async def start(self, **settings):
@@ -677,3 +677,78 @@ async def crs_retry_event(dut):
     waited = await _wait_expiry(dut, (timeout + 2) * period, "expiry in RETRY")
     assert int(dut.expire_kind_o.value) == 0 and int(dut.expire_tag_o.value) == tag
     assert waited >= (timeout - 2) * period, f"expired after {waited} cycles, tick {period}"
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def answer_meets_hand_free(dut):
+    """A configuration write is answered in the cycle the hand frees a quarantined tag. The
+    answer takes the free list slot and frees the write's tag in that cycle, and the hand goes
+    back and frees its tag a few cycles later, so both are offered again."""
+    timeout = 2
+    bench = await _direct_start(dut, timeout=timeout)
+    wheel = dut.u_tracker.u_timer_wheel
+    write_bit = bench.issue_bits - bench.tag_bits - 12
+    met = 0
+    for _ in range(3):
+        # Tags ended by a timeout wait in quarantine for the hand
+        held = await _issue_silent(dut, bench, 6)
+        for tag in held:
+            await _owner_write(dut, "rmw", tag, FAILED)
+            await _owner_write(dut, "pick", tag, STREAMING)
+            await _owner_write(dut, "retire", tag, QUARANTINED)
+
+        # A configuration write whose completion has arrived
+        await FallingEdge(dut.clk_i)
+        while not int(dut.free_valid_o.value):
+            await FallingEdge(dut.clk_i)
+        write = int(dut.free_tag_o.value)
+        dut.issue_valid_i.value = 1
+        dut.issue_i.value = (write << (bench.issue_bits - bench.tag_bits)) | (1 << write_bit)
+        await RisingEdge(dut.clk_i)
+        await FallingEdge(dut.clk_i)
+        dut.issue_valid_i.value = 0
+        await _owner_write(dut, "rmw", write, COMPLETE)
+
+        # Answer it in the cycle the hand wants to free a quarantined tag
+        for _ in range(8 * bench.model.period * (timeout + 2)):
+            if int(wheel.free_want.value):
+                break
+            await FallingEdge(dut.clk_i)
+        assert int(wheel.free_want.value), "the hand never came to free a quarantined tag"
+        hand_tag = int(wheel.free_tag_o.value)
+        assert hand_tag in held, f"hand frees tag {hand_tag}, not one of {held}"
+        dut.answer_valid_i.value = 1
+        dut.answer_tag_i.value = write
+        dut.answer_state_i.value = FREE
+        await ReadOnly()
+        assert not int(dut.u_tracker.hand_free.value), "the hand freed beside the answer"
+        assert int(wheel.revisit.value), "the hand did not go back for its tag"
+        await RisingEdge(dut.clk_i)
+        await FallingEdge(dut.clk_i)
+        dut.answer_valid_i.value = 0
+        met += 1
+        states = [int(dut.tag_state_o.value) >> (3 * tag) & 7 for tag in (write, hand_tag)]
+        assert states[0] == FREE, f"answered tag {write} in state {states[0]}"
+
+        # The hand frees its tag on the next visit, within its pipeline
+        for waited in range(1, 9):
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            if int(dut.u_tracker.hand_free.value):
+                assert int(wheel.free_tag_o.value) == hand_tag
+                break
+        else:
+            raise AssertionError(f"tag {hand_tag} not freed within 8 cycles of the answer")
+        dut._log.info("hand freed tag %d %d cycles after the answer of tag %d", hand_tag,
+                      waited, write)
+
+        # Every quarantined tag is freed, and the tracker is idle again
+        for _ in range(4 * bench.model.period * (timeout + 2)):
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            if int(dut.outstanding_o.value) == 0:
+                break
+        assert int(dut.outstanding_o.value) == 0, \
+            f"{int(dut.outstanding_o.value)} tags outstanding at idle"
+        await FallingEdge(dut.clk_i)
+    assert met == 3
