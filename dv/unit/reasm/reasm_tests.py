@@ -1504,3 +1504,249 @@ async def release_after_short_hold(dut):
         assert watch.released.get(held.tag) == want, \
             (f"barrier opened {delay} cycles after the commit, released in cycle "
              f"{watch.released.get(held.tag)}, due in cycle {want}")
+
+
+async def run_until_answered(env, pieces, visible_at=None, watches=(), limit=200):
+    """Run until every piece is answered, with the posted writes turned visible in cycle
+    visible_at and every watch sampled each cycle, then drain."""
+
+    def open_barrier(env_):
+        if env_.cycle == visible_at:
+            env_.visible = env_.posted
+
+    def sample(env_):
+        for watch in watches:
+            watch.sample(env_)
+        return all(piece.answered for piece in pieces)
+
+    await env.run(limit, until=sample, hook=open_barrier)
+    await env.drain()
+
+
+class WriteWatch:
+    """Records, per configuration write tag, the cycle its answer is first offered, the cycle it
+    is taken and its response, and the cycles in which an answer is taken beside a pop of the
+    ready FIFO."""
+
+    def __init__(self):
+        self.offered = {}
+        self.taken = {}
+        self.resp = {}
+        self.beside_pop = []
+
+    def sample(self, env):
+        get = env.get
+        if not get("cfg_wr_done_valid_o"):
+            return
+        tag = get("u_reasm.u_sequencer.answer_tag_q")
+        self.offered.setdefault(tag, env.cycle)
+        if get("cfg_wr_done_ready_i"):
+            self.taken[tag] = env.cycle
+            self.resp[tag] = get("cfg_wr_done_resp_o")
+            if get("u_reasm.u_sequencer.ready_pop_o"):
+                self.beside_pop.append(env.cycle)
+
+
+async def held_read(env, ident):
+    """A one-line read on the ID, complete and held at a posted write that is not visible yet."""
+    piece = line_piece(env, ident)
+    env.add_piece(piece)
+    await env.run(200, until=lambda e: piece.issued)
+    env.posted = (env.posted + 1) & 0xFFFF
+    answer(env, piece)
+    await env.run(100, until=lambda e: piece.done)
+    return piece
+
+
+async def issued_write(env, ident):
+    write = m.make_cfg_write_piece(env.rng, ident)
+    env.add_piece(write)
+    await env.run(200, until=lambda e: write.issued)
+    return write
+
+
+@cocotb.test()
+async def cfg_write_beside_release(dut):
+    """A read of the write's AXI ID is released from its barrier while a configuration write
+    commits past the barrier, from two cycles before the release to two cycles after it. The
+    write's answer meets the release, the read's pop and its stream. It must be offered in the
+    cycle after the write's commit, and the read must keep its budget, because the write takes
+    no pop of the ready FIFO and no cycle of R."""
+    env = Env(dut, SEED + 32, barrier="manual", latency=None)
+    await env.start()
+    env.posted = env.visible = 0x10
+    writes = WriteWatch()
+    for offset in range(-2, 3):
+        held = await held_read(env, 1)
+        write = await issued_write(env, 1)
+        await env.run(10)
+        assert not held.answered, "the read passed its barrier"
+
+        # The write's one-beat completion carries RO, so it passes the barrier at its commit
+        offered = env.cycle + 4
+        committed = offered + COMMIT_AFTER_FINAL
+        visible_at = committed - offset
+        write.completions[0].ro = True
+        env.inject.append((offered, write.completions[0]))
+        watch = BarrierWatch()
+        await run_until_answered(env, [held, write], visible_at, [watch, writes])
+        assert write.final_eop_cycle == offered, "the write's completion was not taken at once"
+        watch.check_direct([write])
+        assert watch.released.get(held.tag) == visible_at, \
+            f"offset {offset}: read released at {watch.released.get(held.tag)}"
+        assert writes.offered.get(write.tag) == committed + 1, \
+            f"offset {offset}: write committed in cycle {committed}, answer offered in cycle " \
+            f"{writes.offered.get(write.tag)}"
+        assert (visible_at in watch.beside) == (offset == 0), \
+            f"offset {offset}: release and the write's commit met in cycles {watch.beside}"
+        check_first_beats(env, [(visible_at, RELEASE_LANE, held)])
+    dut._log.info("write answers taken beside a pop in cycles %s", writes.beside_pop)
+    assert writes.beside_pop, "no write answer was taken beside a pop"
+
+
+@cocotb.test()
+async def cfg_writes_back_to_back(dut):
+    """Configuration writes follow each other, each issued as soon as the one before it is
+    answered and each answered by its device at once, while one-beat reads of other IDs commit
+    in every cycle that the writes leave free. Every write must be answered in the cycle after
+    its commit and every read must keep its budget, so a write between two reads never delays
+    the second."""
+    env = Env(dut, SEED + 33, barrier="manual", latency=None)
+    await env.start()
+    env.posted = env.visible = 0x10
+    stream = [line_piece(env, 2 + index % 14) for index in range(120)]
+    for piece in stream:
+        env.add_piece(piece)
+    await env.run(800, until=lambda e: all(p.issued for p in stream))
+    writes = [m.make_cfg_write_piece(env.rng, 1 + index % 2) for index in range(6)]
+    for write in writes:
+        env.add_piece(write)
+
+    # The reads' completions carry RO, and each write's completion goes ahead of the stream's
+    # next one in the cycle after the write issues
+    start = env.cycle + 2
+    for index, piece in enumerate(stream):
+        piece.completions[0].ro = True
+        env.inject.append((start + index, piece.completions[0]))
+    watch = BarrierWatch()
+    answers = WriteWatch()
+    sent = set()
+
+    class Device:
+        @staticmethod
+        def sample(env_):
+            for write in writes:
+                if write.issued and id(write) not in sent:
+                    sent.add(id(write))
+                    env_.inject.appendleft((env_.cycle + 1, write.completions[0]))
+
+    await run_until_answered(env, stream + writes, None, [watch, answers, Device], limit=2000)
+    watch.check_direct(stream + writes)
+    for write in writes:
+        assert write.fail is None and write.answered
+        due = watch.passed[write.tag] + 1
+        assert answers.offered.get(write.tag) == due, \
+            f"write tag {write.tag} answer offered in cycle {answers.offered.get(write.tag)}, " \
+            f"due in cycle {due}"
+    passed = sorted(watch.passed[p.tag] for p in stream)
+    between = [watch.passed[w.tag] for w in writes
+               if watch.passed[w.tag] - 1 in passed and watch.passed[w.tag] + 1 in passed]
+    dut._log.info("writes committed between two read commits: %d of %d", len(between),
+                  len(writes))
+    assert between, "no write committed between two read commits"
+    entries = [(p.final_eop_cycle + COMMIT_AFTER_FINAL, PASS_LANE, p) for p in stream]
+    check_first_beats(env, entries)
+
+
+@cocotb.test()
+async def cfg_write_behind_held_read(dut):
+    """A configuration write on the AXI ID of a read held at its barrier is itself held at a
+    later posted write. Held tags leave the barrier in the order they completed, so the write
+    is released behind the read, in the same cycle as its barrier passes or in the cycle after
+    the read, and is answered in the cycle after its release. A write held ahead of a read
+    leaves ahead of it in the same way."""
+    env = Env(dut, SEED + 34, barrier="manual", latency=None)
+    await env.start()
+    env.posted = env.visible = 0x10
+    answers = WriteWatch()
+    for write_first in (False, True, False, True):
+        if write_first:
+            write = await issued_write(env, 1)
+            env.posted = (env.posted + 1) & 0xFFFF
+            answer(env, write)
+            await env.run(100, until=lambda e: write.done)
+            read = await held_read(env, 1)
+        else:
+            read = await held_read(env, 1)
+            write = await issued_write(env, 1)
+            env.posted = (env.posted + 1) & 0xFFFF
+            answer(env, write)
+            await env.run(100, until=lambda e: write.done)
+        await env.run(20)
+        assert not read.answered and not write.answered, "a tag passed its barrier"
+
+        # Only the first tag's posted writes turn visible, then all of them
+        first, second = (write, read) if write_first else (read, write)
+        watch = BarrierWatch()
+        env.visible = first.stamp
+        settle = [20]
+
+        def sample(env_, first=first, watch=watch, settle=settle):
+            watch.sample(env_)
+            answers.sample(env_)
+            settle[0] -= first.answered
+            return settle[0] == 0
+
+        await env.run(100, until=sample)
+        assert not second.answered, "the second tag passed its barrier"
+        visible_at = env.cycle + 1
+        await run_until_answered(env, [second], visible_at, [watch, answers])
+        assert watch.released[first.tag] < visible_at <= watch.released[second.tag] <= \
+            visible_at + 1, f"released {watch.released}, second barrier open in {visible_at}"
+        assert answers.offered[write.tag] == watch.released[write.tag] + 1, \
+            f"write released in {watch.released[write.tag]}, answered in " \
+            f"{answers.offered[write.tag]}"
+
+
+@cocotb.test()
+async def cfg_write_held_at_containment(dut):
+    """A configuration write held at its barrier, and one whose completion never comes, when
+    the port is contained. The held write is released at once and answered SLVERR, and the
+    flush fails the waiting one, which is answered SLVERR as well."""
+    env = Env(dut, SEED + 35, barrier="manual", latency=None)
+    await env.start()
+    env.posted = env.visible = 0x10
+    shots = []
+
+    def flush_once(env_):
+        return shots.pop() if shots else None
+
+    env.flush_source = flush_once
+    held = await issued_write(env, 1)
+    env.posted = (env.posted + 1) & 0xFFFF
+    answer(env, held)
+    await env.run(100, until=lambda e: held.done)
+    read = await held_read(env, 2)
+    await env.run(20)
+    assert not held.answered and not read.answered, "a tag passed its barrier"
+
+    answers = WriteWatch()
+    contained_at = env.cycle + 1
+
+    def contain(env_):
+        if env_.cycle == contained_at:
+            env_.contained = True
+
+    await env.run(50, until=lambda e: (answers.sample(e), held.answered and read.answered)[1],
+                  hook=contain)
+    assert held.answered and read.answered, "containment did not release the held tags"
+    assert answers.resp[held.tag] == m.SLVERR, f"held write answered {answers.resp[held.tag]}"
+    dut._log.info("held write answered %d cycles after containment",
+                  answers.offered[held.tag] - contained_at)
+
+    lost = await issued_write(env, 3)
+    shots.append((m.FLUSH, lost.tag))
+    await env.run(200, until=lambda e: (answers.sample(e), lost.answered)[1])
+    assert lost.fail == "flush" and answers.resp[lost.tag] == m.SLVERR, \
+        f"lost write ended {lost.fail}, answered {answers.resp.get(lost.tag)}"
+    await env.drain()
