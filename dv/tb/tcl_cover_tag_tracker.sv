@@ -51,6 +51,13 @@ module tcl_cover_tag_tracker #(
   streaming_to_quarantined :
   cover property (@(posedge clk_i) disable iff (!rst_ni) moved[TAG_STREAMING][TAG_QUARANTINED]);
 
+  // A configuration write's answer, straight from its done state
+  complete_to_free :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) moved[TAG_COMPLETE][TAG_FREE]);
+
+  failed_to_free :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) moved[TAG_FAILED][TAG_FREE]);
+
   quarantined_to_free :
   cover property (@(posedge clk_i) disable iff (!rst_ni) moved[TAG_QUARANTINED][TAG_FREE]);
 
