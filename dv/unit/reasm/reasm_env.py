@@ -512,12 +512,7 @@ class Env:
             if self.first_valid_cycle is None:
                 self.first_valid_cycle = self.cycle
                 # Data may leave only once the posted writes ahead of it are visible
-                if (self.barrier and piece.needs_barrier and piece.stamp is not None
-                        and not self.contained):
-                    seen = self.visible_history[-2]
-                    if ((seen - piece.stamp) & 0xFFFF) >= 0x8000:
-                        self.fail(f"tag {piece.tag} answered with visible {seen:#x} before "
-                                  f"its barrier {piece.stamp:#x}")
+                self.check_barrier_passed(piece, "tag")
         if not self.rd_ready:
             return
         piece = self.current
@@ -552,6 +547,16 @@ class Env:
             self.current = None
             self.first_valid_cycle = None
 
+    def check_barrier_passed(self, piece, what):
+        """Fail an answer that starts while the posted number of the cycle before has not
+        reached the piece's barrier."""
+        if (self.barrier and piece.needs_barrier and piece.stamp is not None
+                and not self.contained):
+            seen = self.visible_history[-2]
+            if ((seen - piece.stamp) & 0xFFFF) >= 0x8000:
+                self.fail(f"{what} {piece.tag} answered with visible {seen:#x} before "
+                          f"its barrier {piece.stamp:#x}")
+
     def sample_crs(self):
         """The modelled timer wheel takes each CRS wait, and the modelled device answers each
         re-issue again."""
@@ -581,12 +586,7 @@ class Env:
         if piece.offer_cycle is None:
             piece.offer_cycle = self.cycle
             # The answer is offered the cycle after the write passes its barrier
-            if (self.barrier and piece.needs_barrier and piece.stamp is not None
-                    and not self.contained):
-                seen = self.visible_history[-2]
-                if ((seen - piece.stamp) & 0xFFFF) >= 0x8000:
-                    self.fail(f"write tag {piece.tag} answered with visible {seen:#x} before "
-                              f"its barrier {piece.stamp:#x}")
+            self.check_barrier_passed(piece, "write tag")
         if not self.write_ready:
             return
         resp = self.get("cfg_wr_done_resp_o")

@@ -791,19 +791,23 @@ def check_first_beats(env, entries):
 
 class BarrierWatch:
     """Records, per tag, the cycle its commit reaches the barrier without being held and the
-    cycle it goes on to the per-ID order on either output, and the cycles in which a release
-    and a passing commit meet."""
+    cycle it goes on to the per-ID order on either output, the cycles of held commits, and the
+    cycles in which a release and a passing commit meet."""
 
     def __init__(self):
         self.committed = {}
+        self.held = []
         self.passed = {}
         self.released = {}
         self.beside = []
 
     def sample(self, env):
         get = env.get
-        if get("u_reasm.u_barrier.commit_valid_i") and not get("u_reasm.u_barrier.commit_hold_i"):
-            self.committed[get("u_reasm.u_barrier.commit_tag_i")] = env.cycle
+        if get("u_reasm.u_barrier.commit_valid_i"):
+            if get("u_reasm.u_barrier.commit_hold_i"):
+                self.held.append(env.cycle)
+            else:
+                self.committed[get("u_reasm.u_barrier.commit_tag_i")] = env.cycle
         passing = get("u_reasm.u_barrier.pass_valid_o")
         releasing = get("u_reasm.u_barrier.release_valid_o")
         if passing:
@@ -821,6 +825,23 @@ class BarrierWatch:
             assert self.passed.get(piece.tag) == due, \
                 (f"tag {piece.tag} due at the chains in cycle {due}, reached them in cycle "
                  f"{self.passed.get(piece.tag)}")
+
+
+async def run_until_answered(env, pieces, visible_at=None, watches=(), limit=200):
+    """Run until every piece is answered, with the posted writes turned visible in cycle
+    visible_at and every watch sampled each cycle, then drain."""
+
+    def open_barrier(env_):
+        if env_.cycle == visible_at:
+            env_.visible = env_.posted
+
+    def sample(env_):
+        for watch in watches:
+            watch.sample(env_)
+        return all(piece.answered for piece in pieces)
+
+    await env.run(limit, until=sample, hook=open_barrier)
+    await env.drain()
 
 
 @cocotb.test()
@@ -855,17 +876,7 @@ async def held_read_beside_direct_stream(dut):
         piece.completions[0].ro = True
         env.inject.append((start + index, piece.completions[0]))
     watch = BarrierWatch()
-
-    def open_barrier(env_):
-        if env_.cycle == visible_at:
-            env_.visible = env_.posted
-
-    def sample(env_):
-        watch.sample(env_)
-        return held.answered and all(p.answered for p in stream)
-
-    await env.run(600, until=sample, hook=open_barrier)
-    await env.drain()
+    await run_until_answered(env, [held, *stream], visible_at, [watch], limit=600)
 
     around = [c for c in watch.committed.values() if visible_at - 4 <= c <= visible_at + 4]
     release = watch.released.get(held.tag)
@@ -914,17 +925,7 @@ async def release_meets_direct_commit(dut):
         direct.completions[0].ro = True
         env.inject.append((offered, direct.completions[0]))
         watch = BarrierWatch()
-
-        def open_barrier(env_, visible_at=visible_at):
-            if env_.cycle == visible_at:
-                env_.visible = env_.posted
-
-        def sample(env_, held=held, direct=direct):
-            watch.sample(env_)
-            return held.answered and direct.answered
-
-        await env.run(200, until=sample, hook=open_barrier)
-        await env.drain()
+        await run_until_answered(env, [held, direct], visible_at, [watch])
         assert direct.final_eop_cycle == final_at, "the direct read's beats were not taken at once"
         assert watch.released.get(held.tag) == visible_at, \
             f"offset {offset}: held read released at {watch.released.get(held.tag)}"
@@ -1279,17 +1280,7 @@ async def cfg_write_ahead_of_head_read(dut):
             piece.completions[0].ro = True
             env.inject.append((offered + index, piece.completions[0]))
         watch = BarrierWatch()
-
-        def open_barrier(env_, visible_at=visible_at):
-            if env_.cycle == visible_at:
-                env_.visible = env_.posted
-
-        def sample(env_, pieces=(write, first, second)):
-            watch.sample(env_)
-            return all(p.answered for p in pieces)
-
-        await env.run(200, until=sample, hook=open_barrier)
-        await env.drain()
+        await run_until_answered(env, [write, first, second], visible_at, [watch])
         assert (first.final_eop_cycle, second.final_eop_cycle) == (offered, offered + 1), \
             "the reads' completions were not taken at once"
         assert watch.released.get(write.tag) == visible_at, \
@@ -1405,17 +1396,7 @@ async def release_meets_own_promotion(dut):
         env.inject.append((offered, head.completions[0]))
         watch = BarrierWatch()
         before = met["count"]
-
-        def open_barrier(env_, visible_at=visible_at):
-            if env_.cycle == visible_at:
-                env_.visible = env_.posted
-
-        def sample(env_, head=head, held=held):
-            watch.sample(env_)
-            return head.answered and held.answered
-
-        await env.run(200, until=sample, hook=open_barrier)
-        await env.drain()
+        await run_until_answered(env, [head, held], visible_at, [watch])
         assert head.final_eop_cycle == offered, "the head's completion was not taken at once"
         assert watch.released.get(held.tag) == visible_at, \
             f"offset {offset}: read released at {watch.released.get(held.tag)}"
@@ -1484,43 +1465,13 @@ async def release_after_short_hold(dut):
         visible_at = committed + delay
         env.inject.append((offered, held.completions[0]))
         watch = BarrierWatch()
-        holds = []
-
-        def open_barrier(env_, visible_at=visible_at):
-            if env_.cycle == visible_at:
-                env_.visible = env_.posted
-
-        def sample(env_, held=held):
-            watch.sample(env_)
-            if env_.get("u_reasm.u_barrier.commit_valid_i") and \
-                    env_.get("u_reasm.u_barrier.commit_hold_i"):
-                holds.append(env_.cycle)
-            return held.answered
-
-        await env.run(200, until=sample, hook=open_barrier)
-        await env.drain()
-        assert holds == [committed], f"held commits in cycles {holds}, due in cycle {committed}"
+        await run_until_answered(env, [held], visible_at, [watch])
+        assert watch.held == [committed], \
+            f"held commits in cycles {watch.held}, due in cycle {committed}"
         want = max(visible_at, committed + reach)
         assert watch.released.get(held.tag) == want, \
             (f"barrier opened {delay} cycles after the commit, released in cycle "
              f"{watch.released.get(held.tag)}, due in cycle {want}")
-
-
-async def run_until_answered(env, pieces, visible_at=None, watches=(), limit=200):
-    """Run until every piece is answered, with the posted writes turned visible in cycle
-    visible_at and every watch sampled each cycle, then drain."""
-
-    def open_barrier(env_):
-        if env_.cycle == visible_at:
-            env_.visible = env_.posted
-
-    def sample(env_):
-        for watch in watches:
-            watch.sample(env_)
-        return all(piece.answered for piece in pieces)
-
-    await env.run(limit, until=sample, hook=open_barrier)
-    await env.drain()
 
 
 class WriteWatch:
@@ -1545,6 +1496,19 @@ class WriteWatch:
             self.resp[tag] = get("cfg_wr_done_resp_o")
             if get("u_reasm.u_sequencer.ready_pop_o"):
                 self.beside_pop.append(env.cycle)
+
+
+class PromptDevice:
+    """Sends the completion of each of the given pieces in the cycle after it issues, ahead of
+    the completions already queued."""
+
+    def __init__(self, pieces):
+        self.waiting = list(pieces)
+
+    def sample(self, env):
+        for piece in [p for p in self.waiting if p.issued]:
+            self.waiting.remove(piece)
+            env.inject.appendleft((env.cycle + 1, piece.completions[0]))
 
 
 async def held_read(env, ident):
@@ -1630,17 +1594,8 @@ async def cfg_writes_back_to_back(dut):
         env.inject.append((start + index, piece.completions[0]))
     watch = BarrierWatch()
     answers = WriteWatch()
-    sent = set()
-
-    class Device:
-        @staticmethod
-        def sample(env_):
-            for write in writes:
-                if write.issued and id(write) not in sent:
-                    sent.add(id(write))
-                    env_.inject.appendleft((env_.cycle + 1, write.completions[0]))
-
-    await run_until_answered(env, stream + writes, None, [watch, answers, Device], limit=2000)
+    device = PromptDevice(writes)
+    await run_until_answered(env, stream + writes, None, [watch, answers, device], limit=2000)
     watch.check_direct(stream + writes)
     for write in writes:
         assert write.fail is None and write.answered
