@@ -172,8 +172,8 @@ wrapper (``tcl_port``) wires them.
      - ``entry_read_tag``, ``entry_read``, ``tag_state``
      - Issue table read one cycle after the address, and the state flops
    * - Reassembly to tracker
-     - ``rmw_write``, ``pick_write``, ``retire_write`` (``tag_write_t``)
-     - State writes by the three owners inside the reassembly engine
+     - ``rmw_write``, ``pick_write``, ``retire_write``, ``answer_write`` (``tag_write_t``)
+     - State writes by the four owners inside the reassembly engine
    * - Tracker to reassembly
      - ``expire_valid``, ``expire``, ``expire_ready``
      - A timeout for one tag
@@ -336,7 +336,8 @@ owns, and the table is updated with it.
        the message's inbound number. The port's ``msg_*`` ports carry it to the top level
    * - Containment to reassembly engine
      - ``flush`` (``tag_event_t``), ``contained``
-     - A flush for one waiting tag, and the flag that makes every pick an error
+     - A flush for one waiting tag, and the flag that makes every pick an error and every
+       configuration write answer formed while it is set SLVERR
    * - Containment to message unit
      - ``event_valid``, ``event`` (``tcl_irq_record_t``), ``event_ready``
      - Block events where enabled. The error log holds the record's kind while it waits, but
@@ -368,10 +369,34 @@ A configuration write reaches the read engine as ``cfg_wr`` and waits in a regis
 It issues ahead of the head piece once no configuration request is outstanding, takes a tag and
 no cells, and sends its DW on ``np_data``. The read engine keeps the header and DW of the one
 configuration request outstanding, so a CRS re-issue sends them again, ahead of every other
-request. In the reassembly engine the write joins no ID chain. Its tag goes to the ready FIFO on
-its own once its completion is checked and its barrier has passed, and the sequencer answers it
-with one ``cfg_wr_done`` handshake instead of R beats. An SC, UR or CRS-exhausted answer waits
-at the barrier like a read's data, and every other outcome goes on at once.
+request. In the reassembly engine the write joins no ID chain and never enters the ready FIFO.
+An SC, UR or CRS-exhausted answer waits at the barrier like a read's data, and every other
+outcome goes on at once. In the cycle the write goes on from the barrier, the per-ID order hands
+its tag to an answer register in the R sequencer, beside the FIFO, and the register offers
+``cfg_wr_done`` in the next cycle. The write therefore takes no pop of the FIFO and no cycle of
+the sequencer's stream stage, and a read that is ready beside it never waits for it.
+
+The answer register keeps the write's done record (its AXI ID, outcome and quarantine bit),
+which it takes from the read-modify-write stage when the record is written, because the record
+RAM's only read port belongs to the pick. One register is enough, since a port has one
+configuration request outstanding and the read engine issues the next one only after the
+sequencer's ``cfg_retire`` for the last. The B response is fixed when the answer is offered, from
+the outcome, ``CTRL.ERROR_ALL_ONES`` and ``contained`` of the cycle the write went on, so it holds
+still while the write engine is not ready. The handshake frees the write's tag on a tracker
+port of its own (``answer_write``), straight from COMPLETE or FAILED to FREE, or to QUARANTINED
+after a timeout or an early check failure as for a read, and pulses ``cfg_retire``.
+
+The tracker's free lists take two returns per cycle, one from the sequencer's retire and one
+from the timer hand. A free from the answer takes the hand's slot, and the hand goes back and
+visits its tag again, as it does when the expiry queue is full. The revisit costs the hand two
+cycles once per configuration write, which the tick period's slack of one tag count of cycles
+covers.
+For example, a write on tag 7 passes its barrier in cycle 20 while one-beat reads of other IDs
+commit in cycles 19 and 21. Both reads are popped in the cycle after their commit and reach R
+within the budget, ``cfg_wr_done`` is offered in cycle 21, and if the hand is about to free
+tag 30 when the write engine takes the answer in cycle 22, tag 7 goes back to the free list in
+that cycle and tag 30 two cycles later (unit tests ``cfg_writes_back_to_back`` and
+``answer_meets_hand_free``).
 
 Host read path
 ==============
@@ -492,8 +517,8 @@ successor bit, so a pick tells from one flop whether it was the tail.
 Each tag also keeps a head flag and a done flag. The issue of a tag clears its successor bit
 and its done flag. The head flag is cleared when the tag is picked, and a tag is issued again
 only after its pick, so the flag is already clear at the issue. A read sets its head flag at
-its link if it heads its chain, a configuration write sets it at its issue, and a promotion
-sets it for the successor. The done flag is set when the tag goes on to the chains, at a
+its link if it heads its chain, and a promotion sets it for the successor. A configuration write
+never sets it, so it is never pushed into the ready FIFO. The done flag is set when the tag goes on to the chains, at a
 commit that passes the barrier or at the tag's release from the barrier queue, and a held
 commit leaves it clear. It stays set until the next issue of the tag. A promotion therefore
 never sees a done flag or a successor left over from the tag's previous life.
@@ -513,9 +538,9 @@ the old tail read from the tail RAM can be a stale tag that has since been issue
 and its pick there must not change the link. A pick of a read without a successor closes the ID
 that read was issued on, as read from the ID RAM, and the link opens its own ID in the same
 cycle. When both name one ID, the link wins and the ID stays open, because the new tag is then
-the unpicked tail. A configuration write is marked solo at its issue and is never written to
-the tail or ID RAM, and its pick closes no ID. This matters because a write's AXI ID can equal
-the ID of a live read chain.
+the unpicked tail. A configuration write is marked solo at its issue, is never written to the
+tail or ID RAM and is never picked, so it closes no ID. This matters because a write's AXI ID can
+equal the ID of a live read chain.
 
 For example, tag 3 is the only tag of ID 5 and is popped in cycle 10, and tag 9 was issued on
 ID 5 in cycle 9. Tag 9 is linked in cycle 10, becomes the head of ID 5, no successor is
@@ -525,7 +550,7 @@ become the head. If tag 3 is later issued on ID 6, it starts there without a suc
 without its done flag, and its pick as the tail of ID 6 closes ID 6 and leaves ID 5 alone.
 
 As a second example, read tag 4 on ID 5 is still waiting for its completion when a
-configuration write on tag 7 with AWID 5 is answered. Tag 7 is popped while ID 5 is open, and
+configuration write on tag 7 with AWID 5 is answered. Tag 7 is answered while ID 5 is open, and
 ID 5 stays open with tag 4 as its tail. Read tag 9, issued on ID 5 afterwards, is linked behind
 tag 4 and waits for it even if its own completion comes first (unit test
 ``cfg_write_beside_read_chain``).
@@ -616,15 +641,12 @@ register, so the sequencer's output register drives R. The count measured at the
 is at its output in the next cycle, and from the pop in cycle 4 the first R beat is on R in the
 fourth cycle after, which is what the sequencer's proof checks.
 
-The FIFO gives one pop per cycle, and a configuration write uses a pop but sends no R beat. A
-read that enters the FIFO while a write still waits there ahead of it is therefore popped a
-cycle after its budget, and R can be idle in the cycle it lost. For example, a write is
-released from its barrier in the cycle a one-beat read of another ID commits, and a one-beat
-read of a third ID commits in the next cycle. The third read's first R beat comes 9 cycles
-after its final beat, with R idle in its eighth cycle. The unit test
-``cfg_write_ahead_of_head_read`` measures 8 cycles from the beat at the engine's input, against
-the engine's share of 7. This misses the budget by one cycle and is listed in Known issues of
-the verification document.
+The FIFO gives one pop per cycle and holds reads only, because a configuration write is
+answered beside it. For example, a write is released from its barrier in the cycle a one-beat
+read of another ID commits, and a one-beat read of a third ID commits in the next cycle. Each
+read is popped in the cycle after its commit, and the third read's first R beat comes 7 cycles
+after its final beat at the engine's input, the engine's share of the 8 (unit test
+``cfg_write_ahead_of_head_read``).
 
 Completion checks
 -----------------
@@ -710,7 +732,7 @@ Tag states
 ==========
 
 The tag state is held in flops, with one write enable per owner, because each owner moves tags
-only out of its own states. That gives the state the three writes and four reads per cycle
+only out of its own states. That gives the state the six writes and four reads per cycle
 that a RAM could not.
 
 .. list-table::
@@ -732,11 +754,13 @@ that a RAM could not.
      - To WAITING on its CRS retry event, when the request is sent again, to FAILED on expiry
        or flush
    * - COMPLETE
-     - Sequencer pick
-     - To STREAMING when picked for R
+     - Sequencer pick, or the answer of a configuration write
+     - To STREAMING when picked for R. A configuration write goes to FREE when its answer is
+       taken
    * - FAILED
-     - Sequencer pick
-     - To STREAMING when picked for R
+     - Sequencer pick, or the answer of a configuration write
+     - To STREAMING when picked for R. A configuration write goes to FREE when its answer is
+       taken, or to QUARANTINED after a timeout or an early check failure
    * - STREAMING
      - Sequencer end
      - To FREE after the last beat, or to QUARANTINED after a timeout or an early check failure

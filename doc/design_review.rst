@@ -933,10 +933,19 @@ relaxed completion and which configuration answers wait). One finding is a fault
        block's ports. The same holds for any configuration write ahead of a read that heads its
        ID, before DR-60 as well.
      - medium
-     - None yet, listed among the known issues. Answering the write on ``cfg_wr_done`` beside
-       the ready FIFO, so that it takes no pop, would remove the case.
-     - unit ``cfg_write_ahead_of_head_read`` (expected to fail), and for the findings on the
-       text ``cfg_write_beside_read_chain``, ``release_after_short_hold``,
+     - A configuration write never enters the ready FIFO. The per-ID order hands a write that
+       goes on from the barrier to an answer register in the sequencer, which keeps the write's
+       done record and offers ``cfg_wr_done`` in the next cycle. The write takes no pop and no
+       cycle of the stream stage. Its tag is freed on a tracker port of its own, straight from
+       its done state, and the free takes the timer hand's slot of the free lists while the hand
+       visits its tag again. The interface gives no order between a write's answer and reads,
+       so none is kept, and a held write still leaves the barrier in completion order.
+     - unit ``cfg_write_ahead_of_head_read`` (failed on the earlier RTL),
+       ``cfg_writes_back_to_back``, ``cfg_write_beside_release``,
+       ``cfg_write_behind_held_read``, ``cfg_write_held_at_containment``,
+       ``cfg_write_beside_read_chain``, tracker unit ``answer_meets_hand_free``, ``make formal``
+       (``r_sequencer``, ``reasm_order``, ``reasm_latency``, ``tag_tracker``, ``cpl_reasm``),
+       and for the findings on the text ``release_after_short_hold``,
        ``release_meets_own_promotion`` and ``reused_tag_relaxed_completion``
 
 Owed counts of the peer read table

@@ -1054,9 +1054,8 @@ and R carries no beat of another port's piece or of a piece that the port sends 
 one. Where such pieces take R, the first R beat comes at the latest in the cycle after their
 last beat. A port sends its pieces in the order they become ready to leave, and in one cycle a
 piece that passes its barrier on arrival goes ahead of a held piece that is released. A
-configuration write sends no R beat and does not make R busy, although one that waits in the
-port ahead of a piece costs that piece a cycle (see Known issues in the verification
-document). The target for throughput is R at least 85% busy in the default build
+configuration write sends no R beat, does not make R busy and never delays a piece. The target
+for throughput is R at least 85% busy in the default build
 for 256-byte reads with completions split at 64 bytes in random tag order, 800 cycles of device
 latency and an unthrottled TLP side.
 
@@ -1311,7 +1310,11 @@ from the completion, which must be a Cpl without data.
 CRS follows the rule of section CRS retry. B for SC, UR or CRS past its limit waits for the
 inbound posted barrier of its completion, as a read's data and a configuration read's UR answer
 do (see Host read completions), whether ``CTRL.ERROR_ALL_ONES`` makes a UR or CRS answer OKAY or
-SLVERR. B for CA, a failed check, a timeout or a flush does not wait.
+SLVERR. B for CA, a failed check, a timeout or a flush does not wait. The answer is not ordered
+against reads, of its own AXI ID or another, so B can return before the R beats of a read
+accepted earlier, as AXI allows. A write held at its barrier keeps its place among the held
+reads, which leave in the order they completed (see Host read completions), and its answer
+reaches the write engine in the cycle after it leaves.
 
 The write engine takes the beat and hands the read engine a record (``cfg_wr``) with the AXI ID,
 the address, the kind, the DW of the beat that holds the address and a First BE made of that

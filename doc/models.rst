@@ -189,6 +189,8 @@ Left out of the pipeline model
 
 * The posted barrier and the containment flag at pick, which the message model covers.
 * UR, CA and CRS completions, poisoned data, and pieces of one cell.
+* Configuration writes, which join no chain, are answered beside the ready FIFO and free their
+  tag on a tracker port of their own. ``make formal`` and the reassembly unit tests check them.
 * Payload rotation and partial cells. Every beat fills one cell.
 * Four banks, and the link table that skips one cell. The model walks a plain next-cell link.
 * R backpressure, the R merge between ports, and admission control. Two pieces of two cells

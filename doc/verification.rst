@@ -159,8 +159,9 @@ tests live in ``dv/unit`` and ``dv/common``.
        ``tail_pick_link_keeps_id_open``,
        ``stale_tail_pick_meets_link``, ``tail_pick_meets_issue``, ``ready_fifo_banks_stream``,
        ``cfg_write_beside_read_chain``, ``release_meets_own_promotion``,
-       ``reused_tag_relaxed_completion``, ``cfg_write_ahead_of_head_read`` (expected to fail,
-       see Known issues), ``release_after_short_hold``,
+       ``reused_tag_relaxed_completion``, ``cfg_write_ahead_of_head_read``,
+       ``release_after_short_hold``, ``cfg_write_beside_release``, ``cfg_writes_back_to_back``,
+       ``cfg_write_behind_held_read``, ``cfg_write_held_at_containment``,
        on the 512-bit build, and ``random_many_ids``, ``latency``,
        ``expiry_every_cycle``, ``malformed_after_sop``, ``crs_retry``,
        ``release_meets_direct_commit`` and ``release_after_short_hold`` also on the 256-bit
@@ -169,7 +170,7 @@ tests live in ``dv/unit`` and ``dv/common``.
    * - Tag tracker and admission (``dv/unit/tracker``)
      - ``all_owners_every_cycle``, ``mass_expiry_under_full_rate``, ``quarantine_and_reuse``,
        ``limit_and_ten_bit_tags``, ``reset_in_traffic``, ``admission_random``,
-       ``revisit_when_queue_full``, ``crs_retry_event``. A copy of the timer wheel whose hand
+       ``revisit_when_queue_full``, ``crs_retry_event``, ``answer_meets_hand_free``. A copy of the timer wheel whose hand
        moves on instead of going back when the expiry queue is full was run against
        ``revisit_when_queue_full`` by hand, and the test failed it (ten expiries about 500
        cycles late)
@@ -1501,8 +1502,11 @@ that did, taken from the per-run coverage data of one ``make test`` on 8 cores (
 one expected failure). The 44 points closed after that run were read from the runs of the tests
 that close them (the tests of DR-34 and DR-35 among them). The three points of DR-60 replace
 ``direct_queued_behind_head``, whose path is gone, and were read from one run of the
-reassembly bench's CI tests, without ``make coverage``. The last whole ``make test`` of the
-CI set (363 tests passed, 2 expected failures, in ``.ci/run``) hit all 153 points, so
+reassembly bench's CI tests, without ``make coverage``. The two points of a configuration
+write's answer (``complete_to_free`` and ``failed_to_free``) were read from one run each of the
+two tests named, without ``make coverage``, so the table gives no run count for them. The last
+whole ``make test`` of the CI set (363 tests passed, 2 expected failures, in ``.ci/run``) hit
+all 153 points it had, so
 ``dv/coverage/known_misses.tsv`` lists nothing. A point that no CI run hits must be listed there
 with its reason and in the known issues, and ``make coverage`` fails on any other point that
 stays at zero.
@@ -1889,6 +1893,12 @@ therefore reach the reassembly engine's checks, and ``error_kinds`` sends one of
      - ``streaming_to_quarantined``
      - ``stale_tag_reuse`` (small) (6)
    * - ``dv/tb/tcl_cover_tag_tracker.sv``
+     - ``complete_to_free``
+     - ``cfg_write_offsets`` (default)
+   * - ``dv/tb/tcl_cover_tag_tracker.sv``
+     - ``failed_to_free``
+     - ``cfg_write_status`` (default)
+   * - ``dv/tb/tcl_cover_tag_tracker.sv``
      - ``quarantined_to_free``
      - ``stale_tag_reuse`` (small) (6)
    * - ``dv/tb/tcl_cover_timer.sv``
@@ -2039,7 +2049,13 @@ the barrier got its own input at the per-ID order (DR-60), from runs of those tw
 most two jobs at a time at a load average of about 10 to 13. The second input makes every
 ``tcl_reasm_order`` task slower. On commit ``88dc718``, just before it and at a load average of
 about 10, the bounded check, the task at 4 tags, the cover task and the planted fault took 81,
-22, 3 and 11 seconds, against 126, 83, 9 and 44 seconds with it.
+22, 3 and 11 seconds, against 126, 83, 9 and 44 seconds with it. The rows of
+``tcl_tag_tracker``, ``tcl_cpl_reasm``, ``tcl_reasm_order``, the path to the ready FIFO and
+``tcl_r_sequencer`` were taken again once configuration writes were answered beside the ready
+FIFO, from ``sby`` runs of those files outside ``make formal``, one task at a time, at a load
+average of about 10 to 14. The cover task of ``tcl_reasm_order`` ran out of its 300 seconds
+twice at two AXI IDs, because by our reading three pushes in one cycle then need a write as the third tag,
+which no longer enters the FIFO. At four AXI IDs it reached every cover point in 2 seconds.
 
 A full proof closes by k-induction (smtbmc with Yices or Bitwuzla) or by ABC's PDR. A bounded
 check gives its depth and the reason it is not a full proof.
@@ -2069,10 +2085,12 @@ check gives its depth and the reason it is not a full proof.
        tag not at all. ``outstanding_counts_busy_tags`` and ``idle_settled``: the outstanding
        count is the number of tags not FREE, so when it equals the quarantined tags every tag is
        free or quarantined. ``free_tag_offered``: with a free tag and room under the limit, a tag
-       is offered within two cycles
+       is offered within two cycles. The answer of a configuration write and the timer hand
+       share a slot of the free list, so ``free_tags_listed_once`` also shows that neither free
+       is lost
      - k-induction, Bitwuzla, depth 4
      - full proof
-     - 24 s
+     - 39 s
    * - ``tcl_order_queue``
      - ``first_beat_waits_for_barrier``: the first beat of an entry leaves only once both
        retired posted counts have reached the counts it recorded, compared modulo 2^32.
@@ -2109,14 +2127,14 @@ check gives its depth and the reason it is not a full proof.
        ``cell_taken_once``: a cell handed out is not held
      - k-induction, Bitwuzla, depth 1 (``take_with_want``), smtbmc, Bitwuzla (the others)
      - full proof of ``take_with_want``, the others bounded, depth 12
-     - 2 s and 25 s
+     - 3 s and 34 s
    * - ``tcl_cpl_reasm``, reach and planted fault
      - ``cell_freed`` and ``second_tag_freed`` are covered within depth 12. A copy whose
        sequencer frees a cell on every finished cell, even with none left in the list, must fail
        ``free_only_held``
      - smtbmc, Bitwuzla
      - covered at steps 8 and 9, the copy fails at step 8 as expected
-     - 37 s and 16 s
+     - 60 s and 28 s
    * - ``tcl_ob_order``
      - ``peer_np_lookup_from_header``: a peer request looks up the table of recent peer IDs
        with the IDO attribute of its header and its Requester ID, and never takes the retired
@@ -2138,11 +2156,13 @@ check gives its depth and the reason it is not a full proof.
        not left the ready FIFO never leaves ahead of it. ``only_done_tags_leave``: a tag leaves
        only after its issue and its commit or its release from the barrier.
        ``promote_takes_successor``: the tag promoted at a pop is the one last linked behind the
-       popped tag. The cover task reaches a release that meets the promotion of its tag (step 4)
-       and three pushes in one cycle (step 6)
+       popped tag. ``write_not_queued``: a configuration write never enters the ready FIFO.
+       ``write_done_at_once``: a write leaves toward its answer exactly in the cycle of its
+       commit or release. The cover task, at four AXI IDs, reaches a release that meets the
+       promotion of its tag (step 4) and three pushes in one cycle (step 6)
      - ABC ``bmc3``
      - bounded, depth 10
-     - 126 s, and 9 s for the cover task
+     - 128 s, and 2 s for the cover task
    * - ``tcl_reasm_order`` at 4 tags
      - ``enter_once_commit``, ``enter_once_promote``, ``enter_once_release`` and
        ``one_push_per_tag``: from its issue to its next issue, and so in particular before its
@@ -2150,35 +2170,40 @@ check gives its depth and the reason it is not a full proof.
        promotion or its release from the barrier
      - ABC ``bmc3``
      - bounded, depth 10
-     - 83 s
+     - 105 s
    * - ``tcl_reasm_order`` at 4 tags, copy whose issue keeps the successor bit
      - ``enter_once_promote`` must fail
      - ABC ``bmc3``, depth 10
      - fails at step 9, as expected
-     - 44 s
+     - 5 s
    * - ``tcl_reasm_rmw``, ``tcl_reasm_barrier`` and ``tcl_reasm_order`` at 4 tags
      - ``enters_ready_in_bound``: a tag whose final completion beat is taken enters the ready
-       FIFO no later than the second cycle after, and in every later cycle until it enters it is
-       held by a named condition (an earlier read of its ID not yet popped from the ready FIFO,
-       its commit held in the inbound posted barrier queue, or a CRS re-issue)
+       FIFO, or for a configuration write leaves toward its answer, no later than the second
+       cycle after, and in every later cycle until then it is held by a named condition (an
+       earlier read of its ID not yet popped from the ready FIFO, its commit held in the inbound
+       posted barrier queue, or a CRS re-issue)
      - smtbmc, Bitwuzla
      - bounded, depth 9
-     - 33 s
+     - 17 s
    * - The same path, reach and planted faults
      - ``pushed_in_bound``, ``pushed_at_predecessor_pop``, ``pushed_at_barrier_release``,
-       ``pushed_as_commit_meets_promotion`` and ``pushed_beside_release`` are covered within
-       depth 9. A copy of the per-ID order whose pop marks a successor as head only when it is
+       ``pushed_as_commit_meets_promotion``, ``pushed_beside_release`` and
+       ``write_left_toward_answer`` are covered within depth 9. A copy of the per-ID order whose pop marks a successor as head only when it is
        already done, and a copy of the barrier whose release sends a commit that passes in its
        cycle into the queue, must each fail ``enters_ready_in_bound``
      - smtbmc, Bitwuzla
      - covered at steps 4 and 5, the copies fail at steps 6 and 5 as expected
-     - 30 s, 18 s and 13 s
+     - 11 s, 7 s and 4 s
    * - ``tcl_r_sequencer``
      - ``ready_tag_reaches_r``: a tag at the head of the ready FIFO while the sequencer is empty
-       is popped in that cycle and shows its first R beat, or its write answer, no later than
-       the fourth cycle after the pop, as long as R is ready and no cell read yields. With the
-       pop in cycle 4 of the completion-to-R budget, that is the R beat in cycle 8.
-       ``no_free_on_write``
+       is popped in that cycle and shows its first R beat no later than the fourth cycle after
+       the pop, as long as R is ready and no cell read yields, whatever the configuration write
+       answer does. With the pop in cycle 4 of the completion-to-R budget, that is the R beat in
+       cycle 8. ``write_answered_next``: a write that is done is offered on ``cfg_wr_done`` in
+       the next cycle with its own AXI ID, SLVERR if the port was contained when it was done
+       (``write_contained_slverr``), and only then (``write_answer_only_when_passed``).
+       ``write_answer_held``: the answer holds still until taken. ``write_tag_freed``: the
+       handshake frees the write's own tag and pulses ``cfg_retire``
      - ABC PDR
      - full proof
      - 1 s
@@ -2384,7 +2409,8 @@ Sizes
      - One port of the min build (256-bit beats, 32 tags, 8 KiB), every stream free, payloads
        tied to zero
    * - ``reasm_order``
-     - 8 tags, two AXI IDs, and 4 tags for the properties of entering the ready FIFO once
+     - 8 tags, two AXI IDs, 4 tags for the properties of entering the ready FIFO once, and
+       four AXI IDs for the cover task, because three pushes in one cycle need three chains
    * - ``reasm_latency``
      - 4 tags, two AXI IDs, 256-bit beats with the payload tied to zero, 16 cells
    * - ``r_sequencer``
@@ -2422,10 +2448,13 @@ follow the rules of the interfaces between units.
      - A piece takes a tag only while one is offered, and takes the offered one
      - Tracker to outbound read: ``free_valid`` and ``free_tag`` are the head of the free list
    * - ``tag_tracker``
-     - The read-modify-write stage, the pick and the retire write only out of their own states
-       (WAITING to COMPLETE, FAILED or RETRY, RETRY to WAITING or FAILED, COMPLETE or FAILED to
-       STREAMING, STREAMING to FREE or QUARANTINED), and a CRS wait comes with the RETRY write
-     - Tag states: each state is left only by its owner
+     - The read-modify-write stage, the pick, the retire and the answer write only out of their
+       own states (WAITING to COMPLETE, FAILED or RETRY, RETRY to WAITING or FAILED, COMPLETE or
+       FAILED to STREAMING, STREAMING to FREE or QUARANTINED, and for a configuration write
+       COMPLETE or FAILED to FREE or QUARANTINED), a configuration write is never picked, and a
+       CRS wait comes with the RETRY write
+     - Tag states: each state is left only by its owner, and a configuration write is answered
+       beside the ready FIFO
    * - ``order_queue``
      - None beyond reset. Retired counts and barriers are free
      - None needed
@@ -2439,15 +2468,20 @@ follow the rules of the interfaces between units.
      - Outbound ordering: a source retires a number when the TLP that ends it is sent, and the
        credit-stall limit contains the port long before 2^31 posted TLPs wait
    * - ``reasm_order``
-     - A tag is issued only after its pick, committed once, not before two cycles after its
-       issue, and popped only while the ready FIFO shows it
-     - Tag states: a tag is issued only from FREE, which it reaches after STREAMING. A commit
-       needs a completion, which needs a round trip on the link
+     - A tag is issued only after its pick, or a configuration write after the cycle it is done,
+       committed once, not before two cycles after its issue, and popped only while the ready
+       FIFO shows it. A configuration write is issued only while no other one is live
+     - Tag states: a tag is issued only from FREE, which it reaches after STREAMING or, for a
+       write, after its answer. A commit needs a completion, which needs a round trip on the
+       link. One configuration request is outstanding per port
    * - ``r_sequencer``
-     - A record is written once per pick with a non-zero beat count, a cell count within its
-       reservation and a write as one beat without cells, the ready FIFO shows only tags with a
-       record and holds its head until popped
-     - The done record is written once when a tag is done, and the ready FIFO is a FIFO
+     - A record is written once per pick or answer with a non-zero beat count, a cell count
+       within its reservation and a write as one beat without cells, the ready FIFO shows only
+       tags with a record and never a write, and holds its head until popped. A write's record
+       comes only while no other write is in flight, and the write is done once, in its
+       record's cycle or later
+     - The done record is written once when a tag is done, the ready FIFO is a FIFO of reads,
+       and one configuration request is outstanding per port
    * - ``cpl_reasm``
      - An issue takes a FREE tag, reserves its cells within the buffer and carries the record
        the read engine builds (a memory read of 1 to 4096 bytes with the cells its bytes span,
@@ -2455,9 +2489,11 @@ follow the rules of the interfaces between units.
      - Outbound read to tracker and admission control: a read is issued only when its cells are
        reserved, and the sequencer gives them back
    * - ``cpl_reasm``
-     - The tracker's states follow the issue and the three state writes, its issue table is
-       read one cycle after the tag is named, and a QUARANTINED tag may become FREE at any time
-     - Tag states, and the tracker's timer that ends a quarantine
+     - The tracker's states follow the issue and the four state writes, its issue table is
+       read one cycle after the tag is named, and a QUARANTINED tag may become FREE at any time.
+       A configuration request is issued only after the retire of the one before
+     - Tag states, the tracker's timer that ends a quarantine, and the outbound read engine's
+       one configuration request per port
    * - ``cpl_reasm``
      - A completion beat, an expiry and a flush are held until taken. A packet starts with sop
        and ends with eop on the beat its Length gives, unless it is flagged malformed at eop
@@ -2474,9 +2510,11 @@ follow the rules of the interfaces between units.
        the cell number is a free input
    * - ``reasm_latency``
      - The sequencer pops only while the ready FIFO shows a tag, and each pop moves the tag to
-       STREAMING. A retire write comes only for a STREAMING tag
+       STREAMING. A retire write comes only for a STREAMING tag or for a configuration write
+       that is done, and a configuration write is issued only while no other one is open
      - R sequencer: ``ready_pop`` needs ``ready_valid``, the pick write is made at the pop and
-       the retire write when the tag's last beat leaves
+       the retire write when the tag's last beat leaves, and the answer frees a write. One
+       configuration request is outstanding per port
    * - ``ob_order``
      - None beyond reset. Headers, streams, credits and containment are free
      - None needed
@@ -2712,17 +2750,11 @@ Known issues
    * - Held reads in the read queue
      - The oldest held read of each ID is checked once per rotation over all held IDs, so a
        held read can wait up to one cycle per held ID (at most 32) after its ID has drained
-   * - A read behind a configuration write in the ready FIFO
-     - A configuration write takes one of the ready FIFO's pops and sends no R beat, so a read
-       that enters the FIFO while a write waits ahead of it is popped a cycle after its budget,
-       and R can be idle in that cycle. In ``cfg_write_ahead_of_head_read`` (reasm bench,
-       expected to fail) the write is released in the cycle a one-beat read commits and a
-       second one-beat read of another ID commits in the next cycle. The second read's first R
-       beat comes 8 cycles after its final beat at the engine's input, against the engine's
-       share of 7, which is 9 cycles against the 8 of the latency target at the block's ports.
-       ``make target-latency`` does not make the case, because it sends one read at a time. A
-       possible fix answers the write on ``cfg_wr_done`` beside the FIFO, so that it takes no
-       pop. It is not built
+   * - A configuration write that moves from FAILED to QUARANTINED
+     - The tag states table has the step for a write that times out or fails an early check,
+       but no top-level test makes it, so it has no cover point. The reassembly unit tests
+       ``cfg_writes`` and ``cfg_writes_all_ones`` make it and check the state write, and the
+       tracker's proof allows it
    * - Inbound posted barrier with IDO
      - A completion with IDO and without RO waits for the full barrier, because the
        reassembly engine sees no posted number per requester ID. It never passes wrongly
