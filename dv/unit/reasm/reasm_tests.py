@@ -1409,6 +1409,11 @@ async def release_meets_own_promotion(dut):
             f"offset {offset}: held read's first R beat at {seen[id(held)]}, due by {latest}"
 
 
+def event_list_source(events):
+    """An expiry or flush source that offers the events put in the list, one at a time."""
+    return lambda env_: events.pop() if events else None
+
+
 @cocotb.test()
 async def reused_tag_relaxed_completion(dut):
     """A read's first completion, without RO, takes a posted number that is not visible yet,
@@ -1419,11 +1424,7 @@ async def reused_tag_relaxed_completion(dut):
     await env.start()
     env.posted = env.visible = 0x10
     shots = []
-
-    def one_shot(env_):
-        return shots.pop() if shots else None
-
-    env.expire_source = one_shot
+    env.expire_source = event_list_source(shots)
     for round_ in range(4):
         old = m.make_mem_piece(env.rng, 1, env.data_bytes, 1024, 2048)
         env.add_piece(old)
@@ -1672,11 +1673,7 @@ async def cfg_write_held_at_containment(dut):
     await env.start()
     env.posted = env.visible = 0x10
     shots = []
-
-    def flush_once(env_):
-        return shots.pop() if shots else None
-
-    env.flush_source = flush_once
+    env.flush_source = event_list_source(shots)
     held = await issued_write(env, 1)
     env.posted = (env.posted + 1) & 0xFFFF
     answer(env, held)
