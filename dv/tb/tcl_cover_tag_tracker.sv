@@ -51,6 +51,13 @@ module tcl_cover_tag_tracker #(
   streaming_to_quarantined :
   cover property (@(posedge clk_i) disable iff (!rst_ni) moved[TAG_STREAMING][TAG_QUARANTINED]);
 
+  // A configuration write's answer, straight from its done state
+  complete_to_free :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) moved[TAG_COMPLETE][TAG_FREE]);
+
+  failed_to_free :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) moved[TAG_FAILED][TAG_FREE]);
+
   quarantined_to_free :
   cover property (@(posedge clk_i) disable iff (!rst_ni) moved[TAG_QUARANTINED][TAG_FREE]);
 
@@ -63,5 +70,5 @@ bind tcl_tag_tracker tcl_cover_tag_tracker #(
     .rst_ni (rst_ni),
     .state_q(state_q),
     .state_d(state_d),
-    .write  (issue_hit | rmw_hit | pick_hit | retire_hit | hand_hit)
+    .write  (issue_hit | rmw_hit | pick_hit | retire_hit | answer_hit | hand_hit)
 );

@@ -42,6 +42,7 @@ module tcl_fv_reasm_inputs #(
     input  tag_write_t                                           rmw_write_i,
     input  tag_write_t                                           pick_write_i,
     input  tag_write_t                                           retire_write_i,
+    input  tag_write_t                                           answer_write_i,
     output tcl_pkg::tcl_tag_state_e [                  Tags-1:0] tag_state_o,
     output tag_issue_t              [                  Tags-1:0] table_o,
     // Timer wheel and containment
@@ -152,6 +153,7 @@ module tcl_fv_reasm_inputs #(
       if (rmw_write_i.valid) state_q[rmw_write_i.tag] <= rmw_write_i.state;
       if (pick_write_i.valid) state_q[pick_write_i.tag] <= pick_write_i.state;
       if (retire_write_i.valid) state_q[retire_write_i.tag] <= retire_write_i.state;
+      if (answer_write_i.valid) state_q[answer_write_i.tag] <= answer_write_i.state;
     end
   end
 

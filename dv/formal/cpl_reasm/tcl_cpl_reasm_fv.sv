@@ -67,6 +67,7 @@ module tcl_cpl_reasm_fv #(
   tag_write_t                    rmw_write;
   tag_write_t                    pick_write;
   tag_write_t                    retire_write;
+  tag_write_t                    answer_write;
 
   // Engine
   logic                          cpl_ready;
@@ -109,6 +110,7 @@ module tcl_cpl_reasm_fv #(
       .rmw_write_o          (rmw_write),
       .pick_write_o         (pick_write),
       .retire_write_o       (retire_write),
+      .answer_write_o       (answer_write),
       .expire_valid_i       (expire_valid_i),
       .expire_i             (expire),
       .expire_ready_o       (expire_ready),
@@ -170,6 +172,7 @@ module tcl_cpl_reasm_fv #(
       .rmw_write_i         (rmw_write),
       .pick_write_i        (pick_write),
       .retire_write_i      (retire_write),
+      .answer_write_i      (answer_write),
       .tag_state_o         (tag_state),
       .table_o             (),
       .expire_valid_i      (expire_valid_i),
@@ -198,9 +201,26 @@ module tcl_cpl_reasm_fv #(
     end
   end
 
-  // Admission control: an issue only when its cells are free
+  // One configuration request outstanding, from its issue to its retire
+  logic cfg_pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_pending_q <= 1'b0;
+    end else if (issue_valid_i && issue.kind != REQ_MEM) begin
+      cfg_pending_q <= 1'b1;
+    end else if (cfg_retire) begin
+      cfg_pending_q <= 1'b0;
+    end
+  end
+
+  // Admission control: an issue only when its cells are free, and the outbound read engine's
+  // single configuration request
   always_comb begin
-    if (rst_ni) assume (!issue_valid_i || 32'(reserved_q) + 32'(issue_cells) <= Cells);
+    if (rst_ni) begin
+      assume (!issue_valid_i || 32'(reserved_q) + 32'(issue_cells) <= Cells);
+      assume (!issue_valid_i || issue.kind == REQ_MEM || !cfg_pending_q);
+    end
   end
 
   // Ghost owner map: a cell is held from its take until the sequencer frees it

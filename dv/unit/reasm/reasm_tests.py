@@ -791,19 +791,23 @@ def check_first_beats(env, entries):
 
 class BarrierWatch:
     """Records, per tag, the cycle its commit reaches the barrier without being held and the
-    cycle it goes on to the per-ID order on either output, and the cycles in which a release
-    and a passing commit meet."""
+    cycle it goes on to the per-ID order on either output, the cycles of held commits, and the
+    cycles in which a release and a passing commit meet."""
 
     def __init__(self):
         self.committed = {}
+        self.held = []
         self.passed = {}
         self.released = {}
         self.beside = []
 
     def sample(self, env):
         get = env.get
-        if get("u_reasm.u_barrier.commit_valid_i") and not get("u_reasm.u_barrier.commit_hold_i"):
-            self.committed[get("u_reasm.u_barrier.commit_tag_i")] = env.cycle
+        if get("u_reasm.u_barrier.commit_valid_i"):
+            if get("u_reasm.u_barrier.commit_hold_i"):
+                self.held.append(env.cycle)
+            else:
+                self.committed[get("u_reasm.u_barrier.commit_tag_i")] = env.cycle
         passing = get("u_reasm.u_barrier.pass_valid_o")
         releasing = get("u_reasm.u_barrier.release_valid_o")
         if passing:
@@ -821,6 +825,23 @@ class BarrierWatch:
             assert self.passed.get(piece.tag) == due, \
                 (f"tag {piece.tag} due at the chains in cycle {due}, reached them in cycle "
                  f"{self.passed.get(piece.tag)}")
+
+
+async def run_until_answered(env, pieces, visible_at=None, watches=(), limit=200):
+    """Run until every piece is answered, with the posted writes turned visible in cycle
+    visible_at and every watch sampled each cycle, then drain."""
+
+    def open_barrier(env_):
+        if env_.cycle == visible_at:
+            env_.visible = env_.posted
+
+    def sample(env_):
+        for watch in watches:
+            watch.sample(env_)
+        return all(piece.answered for piece in pieces)
+
+    await env.run(limit, until=sample, hook=open_barrier)
+    await env.drain()
 
 
 @cocotb.test()
@@ -855,17 +876,7 @@ async def held_read_beside_direct_stream(dut):
         piece.completions[0].ro = True
         env.inject.append((start + index, piece.completions[0]))
     watch = BarrierWatch()
-
-    def open_barrier(env_):
-        if env_.cycle == visible_at:
-            env_.visible = env_.posted
-
-    def sample(env_):
-        watch.sample(env_)
-        return held.answered and all(p.answered for p in stream)
-
-    await env.run(600, until=sample, hook=open_barrier)
-    await env.drain()
+    await run_until_answered(env, [held, *stream], visible_at, [watch], limit=600)
 
     around = [c for c in watch.committed.values() if visible_at - 4 <= c <= visible_at + 4]
     release = watch.released.get(held.tag)
@@ -914,17 +925,7 @@ async def release_meets_direct_commit(dut):
         direct.completions[0].ro = True
         env.inject.append((offered, direct.completions[0]))
         watch = BarrierWatch()
-
-        def open_barrier(env_, visible_at=visible_at):
-            if env_.cycle == visible_at:
-                env_.visible = env_.posted
-
-        def sample(env_, held=held, direct=direct):
-            watch.sample(env_)
-            return held.answered and direct.answered
-
-        await env.run(200, until=sample, hook=open_barrier)
-        await env.drain()
+        await run_until_answered(env, [held, direct], visible_at, [watch])
         assert direct.final_eop_cycle == final_at, "the direct read's beats were not taken at once"
         assert watch.released.get(held.tag) == visible_at, \
             f"offset {offset}: held read released at {watch.released.get(held.tag)}"
@@ -1279,17 +1280,7 @@ async def cfg_write_ahead_of_head_read(dut):
             piece.completions[0].ro = True
             env.inject.append((offered + index, piece.completions[0]))
         watch = BarrierWatch()
-
-        def open_barrier(env_, visible_at=visible_at):
-            if env_.cycle == visible_at:
-                env_.visible = env_.posted
-
-        def sample(env_, pieces=(write, first, second)):
-            watch.sample(env_)
-            return all(p.answered for p in pieces)
-
-        await env.run(200, until=sample, hook=open_barrier)
-        await env.drain()
+        await run_until_answered(env, [write, first, second], visible_at, [watch])
         assert (first.final_eop_cycle, second.final_eop_cycle) == (offered, offered + 1), \
             "the reads' completions were not taken at once"
         assert watch.released.get(write.tag) == visible_at, \
@@ -1307,41 +1298,40 @@ async def cfg_write_ahead_of_head_read(dut):
     assert max(lateness) <= 0, f"second read's first R beat past the budget by {lateness} cycles"
 
 
-class SoloPickWatch:
-    """Counts the picks of a configuration write while a read chain of the same AXI ID is open,
-    and among them the picks that meet the link of a read of that ID."""
+class WriteAnswerWatch:
+    """Counts the answers of a configuration write while a read chain of the same AXI ID is
+    open, and among them the answers that meet the link of a read of that ID."""
 
     def __init__(self, dut):
-        self.open_picks = 0
-        self.link_picks = 0
+        self.open_answers = 0
+        self.link_answers = 0
         self.ident = None
         cocotb.start_soon(self.watch(dut))
 
     async def watch(self, dut):
         order = dut.u_reasm.u_order
+        sequencer = dut.u_reasm.u_sequencer
         while True:
             await RisingEdge(dut.clk_i)
             await ReadOnly()
-            if self.ident is None or not int(dut.rst_ni.value) or not int(order.pick.value):
-                continue
-            tag = int(order.pick_tag.value)
-            if not (int(order.solo_q.value) >> tag) & 1:
+            if (self.ident is None or not int(dut.rst_ni.value)
+                    or not int(sequencer.answer_fire.value)):
                 continue
             if (int(order.open_q.value) >> self.ident) & 1:
-                self.open_picks += 1
+                self.open_answers += 1
                 if int(order.link_valid_q.value) and int(order.link_id_q.value) == self.ident:
-                    self.link_picks += 1
+                    self.link_answers += 1
 
 
 @cocotb.test()
 async def cfg_write_beside_read_chain(dut):
     """A configuration write and an unanswered read share an AXI ID, and the write is answered
-    first. The write joins no chain, so its pick must leave the read the open tail of the ID,
-    and a later read of the ID, issued in the cycles around that pick and answered at once,
+    first. The write joins no chain, so its answer must leave the read the open tail of the ID,
+    and a later read of the ID, issued in the cycles around that answer and answered at once,
     must wait behind it."""
     env = Env(dut, SEED + 28, latency=None)
     await env.start()
-    watch = SoloPickWatch(dut)
+    watch = WriteAnswerWatch(dut)
     for delay in range(12):
         ident = env.rng.randrange(8)
         watch.ident = ident
@@ -1360,10 +1350,10 @@ async def cfg_write_beside_read_chain(dut):
         answer(env, head)
         await env.drain()
         assert head.answered and later.answered
-    dut._log.info("write picks with the ID open: %d of 12, %d of them beside a link",
-                  watch.open_picks, watch.link_picks)
-    assert watch.open_picks == 12, "a write was not picked while its ID was open"
-    assert watch.link_picks > 0, "no write pick met the link of a read of its ID"
+    dut._log.info("write answers with the ID open: %d of 12, %d of them beside a link",
+                  watch.open_answers, watch.link_answers)
+    assert watch.open_answers == 12, "a write was not answered while its ID was open"
+    assert watch.link_answers > 0, "no write answer met the link of a read of its ID"
 
 
 @cocotb.test()
@@ -1406,17 +1396,7 @@ async def release_meets_own_promotion(dut):
         env.inject.append((offered, head.completions[0]))
         watch = BarrierWatch()
         before = met["count"]
-
-        def open_barrier(env_, visible_at=visible_at):
-            if env_.cycle == visible_at:
-                env_.visible = env_.posted
-
-        def sample(env_, head=head, held=held):
-            watch.sample(env_)
-            return head.answered and held.answered
-
-        await env.run(200, until=sample, hook=open_barrier)
-        await env.drain()
+        await run_until_answered(env, [head, held], visible_at, [watch])
         assert head.final_eop_cycle == offered, "the head's completion was not taken at once"
         assert watch.released.get(held.tag) == visible_at, \
             f"offset {offset}: read released at {watch.released.get(held.tag)}"
@@ -1429,6 +1409,11 @@ async def release_meets_own_promotion(dut):
             f"offset {offset}: held read's first R beat at {seen[id(held)]}, due by {latest}"
 
 
+def event_list_source(events):
+    """An expiry or flush source that offers the events put in the list, one at a time."""
+    return lambda env_: events.pop() if events else None
+
+
 @cocotb.test()
 async def reused_tag_relaxed_completion(dut):
     """A read's first completion, without RO, takes a posted number that is not visible yet,
@@ -1439,11 +1424,7 @@ async def reused_tag_relaxed_completion(dut):
     await env.start()
     env.posted = env.visible = 0x10
     shots = []
-
-    def one_shot(env_):
-        return shots.pop() if shots else None
-
-    env.expire_source = one_shot
+    env.expire_source = event_list_source(shots)
     for round_ in range(4):
         old = m.make_mem_piece(env.rng, 1, env.data_bytes, 1024, 2048)
         env.add_piece(old)
@@ -1485,23 +1466,239 @@ async def release_after_short_hold(dut):
         visible_at = committed + delay
         env.inject.append((offered, held.completions[0]))
         watch = BarrierWatch()
-        holds = []
-
-        def open_barrier(env_, visible_at=visible_at):
-            if env_.cycle == visible_at:
-                env_.visible = env_.posted
-
-        def sample(env_, held=held):
-            watch.sample(env_)
-            if env_.get("u_reasm.u_barrier.commit_valid_i") and \
-                    env_.get("u_reasm.u_barrier.commit_hold_i"):
-                holds.append(env_.cycle)
-            return held.answered
-
-        await env.run(200, until=sample, hook=open_barrier)
-        await env.drain()
-        assert holds == [committed], f"held commits in cycles {holds}, due in cycle {committed}"
+        await run_until_answered(env, [held], visible_at, [watch])
+        assert watch.held == [committed], \
+            f"held commits in cycles {watch.held}, due in cycle {committed}"
         want = max(visible_at, committed + reach)
         assert watch.released.get(held.tag) == want, \
             (f"barrier opened {delay} cycles after the commit, released in cycle "
              f"{watch.released.get(held.tag)}, due in cycle {want}")
+
+
+class WriteWatch:
+    """Records, per configuration write tag, the cycle its answer is first offered, the cycle it
+    is taken and its response, and the cycles in which an answer is taken beside a pop of the
+    ready FIFO."""
+
+    def __init__(self):
+        self.offered = {}
+        self.taken = {}
+        self.resp = {}
+        self.beside_pop = []
+
+    def sample(self, env):
+        get = env.get
+        if not get("cfg_wr_done_valid_o"):
+            return
+        tag = get("u_reasm.u_sequencer.answer_tag_q")
+        self.offered.setdefault(tag, env.cycle)
+        if get("cfg_wr_done_ready_i"):
+            self.taken[tag] = env.cycle
+            self.resp[tag] = get("cfg_wr_done_resp_o")
+            if get("u_reasm.u_sequencer.ready_pop_o"):
+                self.beside_pop.append(env.cycle)
+
+
+class PromptDevice:
+    """Sends the completion of each of the given pieces in the cycle after it issues, ahead of
+    the completions already queued."""
+
+    def __init__(self, pieces):
+        self.waiting = list(pieces)
+
+    def sample(self, env):
+        for piece in [p for p in self.waiting if p.issued]:
+            self.waiting.remove(piece)
+            env.inject.appendleft((env.cycle + 1, piece.completions[0]))
+
+
+async def held_read(env, ident):
+    """A one-line read on the ID, complete and held at a posted write that is not visible yet."""
+    piece = line_piece(env, ident)
+    env.add_piece(piece)
+    await env.run(200, until=lambda e: piece.issued)
+    env.posted = (env.posted + 1) & 0xFFFF
+    answer(env, piece)
+    await env.run(100, until=lambda e: piece.done)
+    return piece
+
+
+async def issued_write(env, ident):
+    write = m.make_cfg_write_piece(env.rng, ident)
+    env.add_piece(write)
+    await env.run(200, until=lambda e: write.issued)
+    return write
+
+
+@cocotb.test()
+async def cfg_write_beside_release(dut):
+    """A read of the write's AXI ID is released from its barrier while a configuration write
+    commits past the barrier, from two cycles before the release to two cycles after it. The
+    write's answer meets the release, the read's pop and its stream. It must be offered in the
+    cycle after the write's commit, and the read must keep its budget, because the write takes
+    no pop of the ready FIFO and no cycle of R."""
+    env = Env(dut, SEED + 32, barrier="manual", latency=None)
+    await env.start()
+    env.posted = env.visible = 0x10
+    writes = WriteWatch()
+    for offset in range(-2, 3):
+        held = await held_read(env, 1)
+        write = await issued_write(env, 1)
+        await env.run(10)
+        assert not held.answered, "the read passed its barrier"
+
+        # The write's one-beat completion carries RO, so it passes the barrier at its commit
+        offered = env.cycle + 4
+        committed = offered + COMMIT_AFTER_FINAL
+        visible_at = committed - offset
+        write.completions[0].ro = True
+        env.inject.append((offered, write.completions[0]))
+        watch = BarrierWatch()
+        await run_until_answered(env, [held, write], visible_at, [watch, writes])
+        assert write.final_eop_cycle == offered, "the write's completion was not taken at once"
+        watch.check_direct([write])
+        assert watch.released.get(held.tag) == visible_at, \
+            f"offset {offset}: read released at {watch.released.get(held.tag)}"
+        assert writes.offered.get(write.tag) == committed + 1, \
+            f"offset {offset}: write committed in cycle {committed}, answer offered in cycle " \
+            f"{writes.offered.get(write.tag)}"
+        assert (visible_at in watch.beside) == (offset == 0), \
+            f"offset {offset}: release and the write's commit met in cycles {watch.beside}"
+        check_first_beats(env, [(visible_at, RELEASE_LANE, held)])
+    dut._log.info("write answers taken beside a pop in cycles %s", writes.beside_pop)
+    assert writes.beside_pop, "no write answer was taken beside a pop"
+
+
+@cocotb.test()
+async def cfg_writes_back_to_back(dut):
+    """Configuration writes follow each other, each issued as soon as the one before it is
+    answered and each answered by its device at once, while one-beat reads of other IDs commit
+    in every cycle that the writes leave free. Every write must be answered in the cycle after
+    its commit and every read must keep its budget, so a write between two reads never delays
+    the second."""
+    env = Env(dut, SEED + 33, barrier="manual", latency=None)
+    await env.start()
+    env.posted = env.visible = 0x10
+    stream = [line_piece(env, 2 + index % 14) for index in range(120)]
+    for piece in stream:
+        env.add_piece(piece)
+    await env.run(800, until=lambda e: all(p.issued for p in stream))
+    writes = [m.make_cfg_write_piece(env.rng, 1 + index % 2) for index in range(6)]
+    for write in writes:
+        env.add_piece(write)
+
+    # The reads' completions carry RO, and each write's completion goes ahead of the stream's
+    # next one in the cycle after the write issues
+    start = env.cycle + 2
+    for index, piece in enumerate(stream):
+        piece.completions[0].ro = True
+        env.inject.append((start + index, piece.completions[0]))
+    watch = BarrierWatch()
+    answers = WriteWatch()
+    device = PromptDevice(writes)
+    await run_until_answered(env, stream + writes, None, [watch, answers, device], limit=2000)
+    watch.check_direct(stream + writes)
+    for write in writes:
+        assert write.fail is None and write.answered
+        due = watch.passed[write.tag] + 1
+        assert answers.offered.get(write.tag) == due, \
+            f"write tag {write.tag} answer offered in cycle {answers.offered.get(write.tag)}, " \
+            f"due in cycle {due}"
+    passed = sorted(watch.passed[p.tag] for p in stream)
+    between = [watch.passed[w.tag] for w in writes
+               if watch.passed[w.tag] - 1 in passed and watch.passed[w.tag] + 1 in passed]
+    dut._log.info("writes committed between two read commits: %d of %d", len(between),
+                  len(writes))
+    assert between, "no write committed between two read commits"
+    entries = [(p.final_eop_cycle + COMMIT_AFTER_FINAL, PASS_LANE, p) for p in stream]
+    check_first_beats(env, entries)
+
+
+@cocotb.test()
+async def cfg_write_behind_held_read(dut):
+    """A configuration write on the AXI ID of a read held at its barrier is itself held at a
+    later posted write. Held tags leave the barrier in the order they completed, so the write
+    is released behind the read, in the same cycle as its barrier passes or in the cycle after
+    the read, and is answered in the cycle after its release. A write held ahead of a read
+    leaves ahead of it in the same way."""
+    env = Env(dut, SEED + 34, barrier="manual", latency=None)
+    await env.start()
+    env.posted = env.visible = 0x10
+    answers = WriteWatch()
+    for write_first in (False, True, False, True):
+        if write_first:
+            write = await issued_write(env, 1)
+            env.posted = (env.posted + 1) & 0xFFFF
+            answer(env, write)
+            await env.run(100, until=lambda e: write.done)
+            read = await held_read(env, 1)
+        else:
+            read = await held_read(env, 1)
+            write = await issued_write(env, 1)
+            env.posted = (env.posted + 1) & 0xFFFF
+            answer(env, write)
+            await env.run(100, until=lambda e: write.done)
+        await env.run(20)
+        assert not read.answered and not write.answered, "a tag passed its barrier"
+
+        # Only the first tag's posted writes turn visible, then all of them
+        first, second = (write, read) if write_first else (read, write)
+        watch = BarrierWatch()
+        env.visible = first.stamp
+        settle = [20]
+
+        def sample(env_, first=first, watch=watch, settle=settle):
+            watch.sample(env_)
+            answers.sample(env_)
+            settle[0] -= first.answered
+            return settle[0] == 0
+
+        await env.run(100, until=sample)
+        assert not second.answered, "the second tag passed its barrier"
+        visible_at = env.cycle + 1
+        await run_until_answered(env, [second], visible_at, [watch, answers])
+        assert watch.released[first.tag] < visible_at <= watch.released[second.tag] <= \
+            visible_at + 1, f"released {watch.released}, second barrier open in {visible_at}"
+        assert answers.offered[write.tag] == watch.released[write.tag] + 1, \
+            f"write released in {watch.released[write.tag]}, answered in " \
+            f"{answers.offered[write.tag]}"
+
+
+@cocotb.test()
+async def cfg_write_held_at_containment(dut):
+    """A configuration write held at its barrier, and one whose completion never comes, when
+    the port is contained. The held write is released at once and answered SLVERR, and the
+    flush fails the waiting one, which is answered SLVERR as well."""
+    env = Env(dut, SEED + 35, barrier="manual", latency=None)
+    await env.start()
+    env.posted = env.visible = 0x10
+    shots = []
+    env.flush_source = event_list_source(shots)
+    held = await issued_write(env, 1)
+    env.posted = (env.posted + 1) & 0xFFFF
+    answer(env, held)
+    await env.run(100, until=lambda e: held.done)
+    read = await held_read(env, 2)
+    await env.run(20)
+    assert not held.answered and not read.answered, "a tag passed its barrier"
+
+    answers = WriteWatch()
+    contained_at = env.cycle + 1
+
+    def contain(env_):
+        if env_.cycle == contained_at:
+            env_.contained = True
+
+    await env.run(50, until=lambda e: (answers.sample(e), held.answered and read.answered)[1],
+                  hook=contain)
+    assert held.answered and read.answered, "containment did not release the held tags"
+    assert answers.resp[held.tag] == m.SLVERR, f"held write answered {answers.resp[held.tag]}"
+    dut._log.info("held write answered %d cycles after containment",
+                  answers.offered[held.tag] - contained_at)
+
+    lost = await issued_write(env, 3)
+    shots.append((m.FLUSH, lost.tag))
+    await env.run(200, until=lambda e: (answers.sample(e), lost.answered)[1])
+    assert lost.fail == "flush" and answers.resp[lost.tag] == m.SLVERR, \
+        f"lost write ended {lost.fail}, answered {answers.resp.get(lost.tag)}"
+    await env.drain()

@@ -53,6 +53,10 @@ TESTS = [
     ("data512", "reused_tag_relaxed_completion"),
     ("data512", "cfg_write_ahead_of_head_read"),
     ("data512", "release_after_short_hold"),
+    ("data512", "cfg_write_beside_release"),
+    ("data512", "cfg_writes_back_to_back"),
+    ("data512", "cfg_write_behind_held_read"),
+    ("data512", "cfg_write_held_at_containment"),
     ("min256", "random_many_ids"),
     ("min256", "latency"),
     ("min256", "expiry_every_cycle"),
@@ -75,10 +79,7 @@ BENCH = tcl_runner.SharedBuilds("unit_reasm", "tcl_reasm_tb", "reasm_tests", sou
 
 
 # Known issues, listed in the verification document
-KNOWN = {
-    "cfg_write_ahead_of_head_read": "a configuration write in the ready FIFO takes a pop and no "
-    "R beat, so a read that commits behind it reaches R one cycle past the budget",
-}
+KNOWN = {}
 
 CASES = [
     pytest.param(b, t, id=f"{b}-{t}",
