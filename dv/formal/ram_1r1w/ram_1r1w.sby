@@ -33,7 +33,7 @@ timeout 120
 smtbmc yices
 
 [script]
-# Copies with a planted fault, stopped if a copy comes out unchanged
+fault: # Copies with a planted fault, stopped if a copy comes out unchanged
 held_hit_dropped: exec -- sed -i.orig 's/(write_hit || held_hit)/write_hit/' tcl_ram_1r1w.sv
 write_to_read_bank: exec -- sed -i.orig 's/? !read_bank :/? read_bank :/' tcl_ram_1r1w.sv
 fault: exec -expect-return 1 -- cmp -s tcl_ram_1r1w.sv.orig tcl_ram_1r1w.sv
