@@ -2044,22 +2044,26 @@ its bank's free FIFO). Those invariants are proved with the rest. Yosys reads th
 through ``read_slang`` with ``SYNTHESIS`` and ``FORMAL`` defined, so the simulation-only
 assertion blocks of the RTL are left out. The RAMs take their flop paths, because at these sizes
 every table of ``tcl_ram_1r1w`` is below 512 bits and every bank of ``tcl_ram_sp`` below 4096
-bits (the cell buffer's banks hold 2048). The one exception is the beat storage of the
-completion queues in ``ob_order``, which takes the register file macros. Their wrappers in
-``rtl/asap7`` are read as they are, but the behavioural core they share is replaced by a formal
-stand-in (``dv/formal/common``), because Yosys does not read the checks for unknown values of the
-simulation model. The stand-in gives a free value wherever the model gives X.
+bits (the cell buffer's banks hold 2048). There are two exceptions. The beat storage of the
+completion queues in ``ob_order`` takes the register file macros, and the RAM wrapper's own
+proof (``ram_1r1w``) takes every layout, the SRAM pair included. The macro wrappers in
+``rtl/asap7`` are read as they are, but the behavioural cores they share are replaced by formal
+stand-ins, because Yosys does not read the checks for unknown values of the simulation models.
+A stand-in gives a free value wherever its model gives X. The register file one is in
+``dv/formal/common``, and the fakeram7 one, which only ``ram_1r1w`` reads, sits beside that
+wrapper.
 
 Every property of the table below is written again as concurrent SVA at the end of the module
 it covers, where Verilator checks it in every unit and top-level test, and the SVA versions keep
 their own ghost state in the simulation-only block. Some were there before under other names
 (``cell_not_owned`` for ``cell_taken_once``, ``issue_from_free`` for ``issue_only_free``,
-``flush_only_when_walking`` for ``flush_only_waiting_tags``). Three kinds stay in the wrappers
+``flush_only_when_walking`` for ``flush_only_waiting_tags``). Four kinds stay in the wrappers
 only: the invariants that serve the induction (among them ``cell_in_one_place`` and
 ``free_tags_listed_once``, whose counting forms ``gauge_matches_owners`` and ``tags_conserved``
 run in simulation), the order of entries through a FIFO (``entries_leave_in_order``), which
-the FIFO's own test checks against a model queue, and the cover points that show what a bounded
-check reaches.
+the FIFO's own test checks against a model queue, the RAM wrapper's read data
+(``read_follows_rule``), which the RAM's unit test ``ram_random`` checks against a model array,
+and the cover points that show what a bounded check reaches.
 
 Properties
 ----------
@@ -2072,6 +2076,9 @@ solver processes as far as their parents wait for them. The slowest task, the bo
 ``cpl_reasm``, took 21 seconds, against the time-out of 300 seconds that every file sets. The run
 has not been timed on an idle machine, and earlier runs under heavier load were several times
 slower (see Known issues).
+The ``tcl_ram_1r1w`` rows come from a later ``make formal JOBS=2`` run on commit ``5f31a8b``
+at a load average of 20 to 23, where the 19 tasks of that wrapper took 1 second or less each and
+the other tasks within 2 seconds of the times above.
 
 The engines were chosen by their run time on the same model and depth, in runs of single tasks with
 ``sby`` outside ``make formal``, two at a time, at a load average of 7 to 13. Yices found the
@@ -2236,6 +2243,23 @@ check gives its depth and the reason it is not a full proof.
      - ABC PDR
      - full proof
      - 5 s
+   * - ``tcl_ram_1r1w`` on a flop array, register files of one, two and four words a row and
+       the SRAM pair, each with ``RdwOldData``, ``RdwNewData`` and ``RdwUndefined``, and a
+       register file whose word spans two macros with ``RdwOldData`` (16 tasks)
+     - ``read_follows_rule``: a read of the tracked address returns, in the next cycle, the word
+       that the read-during-write rule gives. ``held_word_kept``, ``array_word_kept`` and
+       ``held_lane_from_address`` place the tracked word in the held write or in the array
+     - k-induction, Yices, depth 2
+     - full proof
+     - 0 to 1 s each
+   * - ``tcl_ram_1r1w``, reach and planted faults
+     - ``read_while_held``, ``read_beside_row_write`` and ``read_during_write`` are covered
+       within depth 6 on the 256 x 24 register file with ``RdwOldData``. A copy of that build
+       whose bypass ignores the held word, and a copy of the SRAM pair that writes into the bank
+       being read, must each fail ``read_follows_rule``
+     - smtbmc, Yices
+     - covered at steps 4, 5 and 4, the copies fail at step 4 as expected
+     - 0 s each
 
 ``tcl_reasm_order`` is bounded because PDR found no invariant within five minutes at 4 or 8 tags
 (the chain flags, the tail, successor and ID tables and the ready FIFO together), and the
@@ -2396,10 +2420,10 @@ copies of the barrier, and it fired on both: in ``random_one_id`` on a barrier t
 commit, and in ``held_read_beside_direct_stream`` on a barrier whose release sends the passing
 commit of its cycle into the queue.
 
-Six planted faults run in every ``make formal`` (the old eviction, the unguarded free, the
-RO bit, the successor bit kept at issue, the promotion dropped and the commit queued beside a
-release above), and ``make formal``
-fails if any of them passes. The attributes in the
+Eight planted faults run in every ``make formal`` (the old eviction, the unguarded free, the
+RO bit, the successor bit kept at issue, the promotion dropped, the commit queued beside a
+release above, and the held word's bypass dropped and the write into the bank being read
+below), and ``make formal`` fails if any of them passes. The attributes in the
 ``tcl_ob_order`` properties are read through the header structs of the package, not through the
 bit positions the unit uses. Together with the ``tcl_ob_seq`` and ``tcl_order_queue`` proofs they
 show that every peer request and completion entry waits for the posted TLPs that the RO, IDO and
@@ -2410,6 +2434,106 @@ queue that let a first beat leave without its barrier failed ``first_beat_waits_
 step 3, a containment walk that stalled while a flush was pending failed
 ``flush_ends_in_two_passes`` at step 29, and a cell allocator that dropped the odd freed cells of
 one bank left ``cell_in_one_place`` undecided (its induction failed), which fails ``make formal``.
+
+The RAM wrapper has a formal wrapper of its own (``ram_1r1w``), which proves the rule of the
+common blocks document (section Read during write) on every layout that ``tcl_ram_1r1w`` builds. We track
+one address, an arbitrary constant, and a ghost register keeps the last word written there,
+with a flag that says whether it has been written since reset. For a read of that address the
+wrapper works out the word the rule gives and compares it with the read data of the next cycle
+(``read_follows_rule``):
+
+* A read without a write of the address in its cycle must return the ghost word. The cycle
+  after a write, while a register file holds it, falls under this case, so the hold must not be
+  visible there.
+* A read in the cycle of a write must return the ghost word with ``RdwOldData`` and the word
+  being written with ``RdwNewData``. With ``RdwUndefined`` it is not checked.
+* A read of a word not written since reset is not checked.
+
+Each task is one layout and one rule, picked by the sizes below, and its name ends in the rule
+(``old``, ``new`` or ``undefined``). ``RamAuto`` never picks the SRAM pair, because for every
+size the register files cost less than twice the SRAM area, so the SRAM tasks set
+``Impl = RamSramPair``. The other tasks leave the pick to ``RamAuto``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 14 24
+
+   * - Tasks
+     - Layout
+     - Words x bits
+     - Macros
+   * - ``flops_*``
+     - flop array
+     - 8 x 4
+     - none
+   * - ``regfile_*``
+     - register file with one word a row, two banks
+     - 64 x 24
+     - two fakeregfile_32x46, stacked
+   * - ``split_old``
+     - register file with one word a row, the word across two macros
+     - 32 x 50
+     - two fakeregfile_32x46, side by side
+   * - ``pack2_*``
+     - register file with two words a row, as in the barrier queue
+     - 256 x 24
+     - one fakeregfile_128x64
+   * - ``pack4_*``
+     - register file with four words a row
+     - 64 x 9
+     - one fakeregfile_32x46
+   * - ``sram_*``
+     - SRAM pair
+     - 128 x 33
+     - two fakeram7_128x64, one a bank
+
+The proofs close by k-induction at depth 2 because the wrapper also states where the tracked word
+is kept, reading the macro models' arrays through hierarchical names. A held write of the
+tracked address holds the ghost word, and otherwise the array does (in the SRAM pair, the bank
+that the live value table names). In a packed register file the held lane register is the
+one-hot decode of the held address. A read needs nothing more, because its result depends only
+on the cycle before.
+
+A reset clears the ghost flag, so no word written before a reset is checked after it. The common
+blocks document gives no rule for a RAM's contents across a reset, and the layouts differ there.
+A register file that holds its writes drops the write held at the reset, and the SRAM pair
+clears its live value table, which loses every word kept in the second bank. In a bounded check
+of depth 7 with the ghost kept across the reset and no access during it, run once outside ``make
+formal``, the flop array and a register file without the hold kept their words, while the held
+register files and the SRAM pair failed. The case is listed under Known issues.
+
+The reach task shows that the check sees the cases the hold brings. On the 256 x 24 build with
+``RdwOldData`` it reaches a checked read of the tracked word in the cycle its write is held
+(step 4), beside a held write to the other word of its row (step 5), and in the cycle of a new
+write to it (step 4).
+
+The two planted faults are copies of ``tcl_ram_1r1w`` that each task makes with ``sed`` on its
+own copy of the source, and a copy that comes out unchanged stops the task with an error. Only
+``read_follows_rule`` is kept in them, so they fail on the property and not on an invariant. In
+``held_hit_dropped`` the bypass of the 256 x 24 register file ignores the held word. The tracked
+address 128 is written in cycle 1 and read in cycle 2, while the write is held, and the read
+returns the macro's old word. In ``write_to_read_bank`` the SRAM pair writes into the bank it
+reads. The tracked address 64 is written in cycle 1, and in cycle 2 a write of address 0 meets a
+read of address 64. Both go to the bank that holds address 64, which has one port, so the write
+lands on address 64 and the read returns an unspecified word.
+
+Further faults were run once outside ``make formal``, as bounded checks of depth 7 on copies with
+``read_follows_rule`` alone, and each failed: the flop array without its new data path
+(``flops_new``) or with it used for old data (``flops_old``), the direct register file and the
+SRAM pair without the new data bypass (``regfile_new``, ``sram_new``), a lane register decoded
+from address bit 0 alone (the three ``pack4`` tasks), the new data hit taken for old data
+(``pack2_old``, ``regfile_old``), a hold flag never set (``pack2_undefined``), a held address
+stuck at zero (``pack4_new``, ``regfile_old``), the upper macro of a split word written with the
+lower half (``split_old``), a read bank register stuck at zero (``regfile_new``) and a live value
+table never written (``sram_old``). Without the new data bypass, ``regfile_undefined`` passed, as
+it should.
+
+The stand-ins give a free value where the simulation models give X, so the proof does not cover
+the models' other checks for unknown values (an unknown enable or address corrupts the array) or
+the read data that simulation poisons outside the cycle after a read. An SRAM pair of more than
+one macro a bank and the fakeregfile_64x64 are in no task. Addresses at or above ``Words`` are
+excluded by an assumption, and no task has such an address, because every ``Words`` is a power of
+two.
 
 Sizes
 -----
@@ -2444,6 +2568,8 @@ Sizes
      - 8 tags, 16 cells, 256-bit data, two AXI IDs
    * - ``contain``
      - 8 tags
+   * - ``ram_1r1w``
+     - Six sizes from 8 x 4 to 256 x 24 bits, one for each layout (see Properties)
 
 The build range of the block starts at 32 tags and 8 KiB, so these sizes exist only in the
 wrappers. Nothing in the proved logic depends on the tag or cell count beyond the widths of its
@@ -2530,6 +2656,13 @@ follow the rules of the interfaces between units.
        STREAMING. A retire write comes only for a STREAMING tag
      - R sequencer: ``ready_pop`` needs ``ready_valid``, the pick write is made at the pop and
        the retire write when the tag's last beat leaves
+   * - ``ram_1r1w``
+     - Read and write addresses are below ``Words``
+     - Common blocks document, section RAM wrappers
+   * - ``ram_1r1w``
+     - A word written before a reset is not checked after it
+     - None given. The common blocks document states no rule for a RAM's contents across a
+       reset, see Properties
    * - ``ob_order``
      - None beyond reset. Headers, streams, credits and containment are free
      - None needed
@@ -2699,6 +2832,12 @@ Known issues
    * - Final completion beat to the ready FIFO (``make formal``)
      - A bounded check of depth 9 at 4 tags, not a full proof, and no push of a reused tag lies
        within it (one run at depth 12 outside ``make formal`` passed), see Formal
+   * - RAM contents across a reset (``make formal``)
+     - The common blocks document gives no rule. A register file that holds its writes drops
+       the write held at a reset, and the SRAM pair loses every word in its second bank, while
+       a flop array keeps its words (a bounded check of depth 7, see Formal). The proof of
+       ``tcl_ram_1r1w`` checks no word across a reset, and the owners of the RAMs have not been
+       checked for a read of a word written before a reset
    * - 533 MHz on the default build (``make synth``)
      - Missed before placement. The default build on the current RTL (commit ``f05f029``, area
        script) synthesizes to 1,999,137 cells, 332,330 flops and 684 macros with a worst setup

@@ -152,8 +152,8 @@ with its reason in `dv/coverage/known_misses.tsv`. On the last run of `.ci/run` 
 99.1% of the lines and 90.4% of the branches of the shipped RTL, with all 155 cover points hit,
 after excluding the branches that no instance can take or Verilator cannot count
 (`dv/coverage/exclusions.tsv`, each with its reason). That run took 42 minutes on 8 cores of a
-machine shared with other jobs. `make formal` runs 23 SymbiYosys tasks: ten full proofs, four
-bounded checks, three cover checks and six planted faults that must fail. `make regress` runs
+machine shared with other jobs. `make formal` runs 42 SymbiYosys tasks: 26 full proofs, four
+bounded checks, four cover checks and eight planted faults that must fail. `make regress` runs
 every test, the regress set included, on seeds 1, 7 and 11, and is not part of CI. Its seeds
 passed on commit `3251bc8`: 438 tests and 2 expected failures on each seed, about 12 minutes a
 seed on 8 cores. The RTL has changed since (the reassembly engine's barrier release and ready
