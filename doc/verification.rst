@@ -2076,9 +2076,10 @@ solver processes as far as their parents wait for them. The slowest task, the bo
 ``cpl_reasm``, took 21 seconds, against the time-out of 300 seconds that every file sets. The run
 has not been timed on an idle machine, and earlier runs under heavier load were several times
 slower (see Known issues).
-The ``tcl_ram_1r1w`` rows come from a later ``make formal JOBS=2`` run on commit ``5f31a8b``
-at a load average of 20 to 23, where the 19 tasks of that wrapper took 1 second or less each and
-the other tasks within 2 seconds of the times above.
+The ``tcl_ram_1r1w`` rows come from a later ``make formal JOBS=2`` run on commit ``caa905a`` at
+a load average of 15 to 22, which took 126 seconds of wall time. In it the 19 tasks of that
+wrapper took 1 second or less each, and every other task was within 6 seconds of its time above
+(the bounded check of ``cpl_reasm`` took 27 seconds and ``tcl_tag_tracker`` 24).
 
 The engines were chosen by their run time on the same model and depth, in runs of single tasks with
 ``sby`` outside ``make formal``, two at a time, at a load average of 7 to 13. Yices found the
