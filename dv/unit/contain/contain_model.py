@@ -233,6 +233,8 @@ class PortStub:
         self.issue_rate = 0.0
         self.pick_rate = 0.3
         self.hold_streaming = False
+        self.packet_rate = 0.0
+        self.packet_left = 0
 
     def flush_ready(self):
         return self.flush_held is None
@@ -242,9 +244,14 @@ class PortStub:
 
     def step(self, flush_taken_tag, issue_tag):
         """Advance one clock edge. flush_taken_tag is the flush handed over at this edge."""
-        # Event slot of this cycle
+        # Event slot of this cycle, which a received packet holds until its last beat
         event = None
-        if not self.last_event and (self.flush_held is not None or self.expire_held is not None):
+        if self.packet_left:
+            self.packet_left -= 1
+        elif self.packet_rate and self.rng.random() < self.packet_rate:
+            self.packet_left = self.rng.randint(4, 16)
+        slot_free = not self.packet_left and not self.last_event
+        if slot_free and (self.flush_held is not None or self.expire_held is not None):
             use_expire = self.expire_held is not None and (self.flush_held is None
                                                            or self.expire_turn)
             if use_expire:

@@ -2,7 +2,7 @@
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 from contain_model import (
     CONTAIN_COUNT,
@@ -539,6 +539,46 @@ async def flush_walk(dut):
     stale = bench.port.stale_flushes
     dut._log.info(f"{counted[0]} tags waiting at the triggers, {counted[1]} issued behind "
                   f"the walk, {len(bench.flushes)} flushes, {stale} found the tag gone")
+    bench.require_flag_edges()
+    bench.finish()
+
+
+@cocotb.test()
+async def flush_slow_taker(dut):
+    """Received packets hold the engine's event slot for 4 to 16 cycles at a time, so flushes
+    wait at the walk for several cycles. Every tag waiting at the trigger or issued behind the
+    walk is still flushed. A second episode then stays contained for more than 2^16 cycles,
+    with no release written, and the port leaves only on a release."""
+    bench = await make_bench(dut)
+    tags = bench.tags
+    bench.port.packet_rate = 0.15
+
+    # A flush can wait a whole packet, up to 16 cycles, on top of the engine's every fourth cycle
+    bound = (4 + 16) * tags + 16
+    waiting, late = await run_containment(bench, True, bound)
+    if not waiting:
+        bench.error("no tag was waiting at the trigger")
+    stale = bench.port.stale_flushes
+    bench.port.packet_rate = 0.0
+    bench.port.expire_rate = 0.0
+
+    await bench.write(CONTAIN_CTRL, CTRL_TRIGGER | CTRL_FATAL_MSG)
+    if not await wait_state(bench, CONTAINED, 2 * tags + 8):
+        bench.error(f"second containment did not reach contained, state {bench.state}")
+
+    # The inputs hold still while the port waits, so the bench does not step every cycle
+    held = (1 << 16) + 100
+    await ClockCycles(dut.clk_i, held)
+    bench.cycle += held
+    value, _ = await bench.read(CONTAIN_STATUS)
+    if value != CONTAINED or bench.state != CONTAINED:
+        bench.error(f"CONTAIN_STATUS reads {value} after {held} cycles without a release")
+    if not await release(bench):
+        bench.error("release after the long episode did not take effect")
+    bench.model.contain_count = 2
+    await bench.check_registers()
+    dut._log.info(f"{waiting} tags waiting at the first trigger, {late} issued behind the "
+                  f"walk, {stale} flushes found the tag gone")
     bench.require_flag_edges()
     bench.finish()
 

@@ -35,6 +35,7 @@ TESTS = [
     ("tags32", "flush_walk", 403, ()),
     ("tags32", "release_rules", 404, ()),
     ("tags32", "event_records", 405, ()),
+    ("tags32", "flush_slow_taker", 406, ()),
     ("tags256", "flush_walk", 411, (pytest.mark.regress,)),
 ]
 
