@@ -164,6 +164,24 @@ CASES = [
     ("cocotb_p2p", "peer_contained_source", DEFAULT, []),
     ("cocotb_p2p", "peer_unexpected_cpl", DEFAULT, []),
     ("cocotb_p2p", "peer_throughput", DEFAULT, [regress]),
+    ("cocotb_inbound", "dma_backpressure", MIN, []),
+    ("cocotb_inbound", "dma_axi_error", MIN, []),
+    ("cocotb_errors", "cpl_errors", MIN, []),
+    ("cocotb_error_records", "error_fatal_kinds", MIN, []),
+    ("cocotb_config", "cfg_read_ur_crs", MIN, []),
+    ("cocotb_registers", "registers", MIN, []),
+    ("cocotb_inbound", "dma_axi_error", ONE_PORT, []),
+    ("cocotb_inbound", "dma_reset_traffic", ONE_PORT, []),
+    ("cocotb_writes", "write_mps_cuts", ONE_PORT, []),
+    ("cocotb_writes", "cfg_write_status", ONE_PORT, []),
+    ("cocotb_ordering", "posted_mixed_reads", ONE_PORT, []),
+    ("cocotb_ordering", "posted_mixed_reads", SMALL, []),
+    ("cocotb_ordering", "completion_credits_ro", SMALL, []),
+    ("cocotb_ordering", "reset_write_traffic", SMALL, []),
+    ("cocotb_two_ports", "peer_two_ports", SMALL, []),
+    ("cocotb_config", "cfg_read_ur_crs", SMALL, known(
+        "a PRESCALER write reaches the timer wheel only when the tick in progress ends, so the "
+        "first CRS re-issue waits out the 5330-cycle reset tick")),
 ]
 
 
