@@ -234,7 +234,12 @@ tests live in ``dv/unit`` and ``dv/common``.
      - written
    * - Port error log and containment (``dv/unit/contain``)
      - ``error_records``, ``contain_triggers``, ``flush_walk``, ``release_rules``,
-       ``event_records`` on a 32-tag build, and ``flush_walk`` also on a 256-tag build (``regress``)
+       ``event_records`` and ``flush_slow_taker`` on a 32-tag build, and ``flush_walk`` also on a
+       256-tag build (``regress``). In ``flush_slow_taker`` received packets hold the reassembly
+       engine's event slot for 4 to 16 cycles at a time, so flushes wait at the walk. Every
+       waiting tag must still be flushed, within 20·``tags`` + 16 cycles instead of the
+       specification's 4·``tags`` + 16, and a second episode must stay contained for more than
+       2^16 cycles until its release
      - written
    * - Peer-to-peer router (``dv/unit/p2p``)
      - ``decode_windows``, ``forward_every_pair``, ``congested_egress_weights``,
@@ -352,9 +357,10 @@ ports, 512 bits, 256 tags, 64 KiB and 8 ID bits, small is 2 ports, 256 bits, 32 
 ID bits, min is the same with 1 port, one-port is the default with 1 port, and large is 8 ports,
 512 bits, 1024 tags, 256 KiB and 12 ID bits).
 
-The smallest and the largest builds each get one short ``smoke`` run in ``make test``. The
-large build took 8 minutes 10 seconds to compile with two jobs and full optimisation, so its C++
-is now compiled with ``-O0`` (see CI and regression).
+The large build gets one short ``smoke`` run in ``make test``. It took 8 minutes 10 seconds to
+compile with two jobs and full optimisation, so its C++ is now compiled with ``-O0`` (see CI and
+regression). The min, one-port and small builds run ``smoke`` and the tests of the table Tests
+on other builds below.
 
 CI runs the top-level tests of the CI set on seed 1. On the default build, ``read_basic``, ``registers``,
 ``contain_trigger_basic``, ``dma_read_sizes``, ``msi_after_dma_write`` and ``write_bursts``
@@ -804,6 +810,13 @@ The tests below cover device requests, messages, containment and error records.
        the figure of the peer read entries and the completion reservation for reads (``make
        target-peer-throughput``)
      - written
+   * - ``peer_two_ports``
+     - On the small build, the devices below ports 0 and 1 write and read each other's windows
+       at once, with unaligned starts, completions split at random RCB boundaries and each
+       port taking a transmit beat in about a third of the cycles, so that the router's beat
+       buffers fill. Every write and read must leave the other port unchanged and in order,
+       and every completion must come back to its requester
+     - written
    * - ``contain_trigger_basic``
      - Software trigger with reads outstanding, local answers while contained, a completion
        dropped and counted in ``LATE_DROPPED``, release and reads again
@@ -927,6 +940,46 @@ The tests below cover device requests, messages, containment and error records.
      - A completion after its timeout and after its tag's reuse, and a poisoned completion in
        the middle of a 4 KB read, with their header logs
      - written
+
+Tests on other builds
+---------------------
+
+Most tests run on the default build only. The tests below also run on one-port and 256-bit
+builds in ``make test``. Those builds take other generate choices (one port, 256-bit beats, 32
+tags, two rows per 64-byte cell), and Coverage counts the instances of each build apart, so a
+path that the default build takes is not covered in them until a test takes it there. Each
+test runs unchanged and is checked by the model as on the default build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Test
+     - Builds
+     - Status
+   * - ``dma_backpressure``, ``cpl_errors``, ``error_fatal_kinds``, ``registers``
+     - min
+     - written
+   * - ``dma_axi_error``
+     - min, one-port
+     - written
+   * - ``cfg_read_ur_crs``
+     - min, small
+     - written, fails on small (see Known issues)
+   * - ``dma_reset_traffic``, ``write_mps_cuts``, ``cfg_write_status``
+     - one-port
+     - written
+   * - ``posted_mixed_reads``
+     - one-port, small
+     - written
+   * - ``completion_credits_ro``, ``reset_write_traffic``
+     - small
+     - written
+
+Other tests stay on the default build. Of those tried on these builds, most name ports that
+the builds lack or count on 256 tags (``timeout_burst_under_load`` expires 128 at once), and
+``cfg_crs_retry`` on the min and small builds and ``cfg_write_status`` on the small build fail
+as ``cfg_read_ur_crs`` does on the small build.
 
 Containment in the model
 ========================
@@ -1339,7 +1392,7 @@ seconds, ``timeout_burst_under_load`` 25 seconds and ``contain_release_queued_re
 
 When the split was made, the CI set held 97 top-level tests, and the 75 of them with a recorded
 time add up to 57 minutes of such run time. The regress set's top-level tests that have one add
-up to 41 minutes. The CI set now holds 111 top-level tests.
+up to 41 minutes. The CI set now holds 132 top-level tests.
 
 ``make regress`` runs the whole suite once per seed with ``TCL_SEED`` set to 1, 7 and 11, which
 replaces the seed that each test lists (the host bench's second seed stays one above it). Its
@@ -1427,16 +1480,16 @@ written beside it, a listed point must still exist, and every miss that is not l
    :header-rows: 1
    :widths: 40 20 20 20
 
-   * - ``make coverage`` after the ``make test`` of ``.ci/run`` on 8 cores
+   * - ``make test coverage`` with three jobs
      - Measured
      - Limit
      - Result
    * - Lines of the shipped RTL
-     - 99.1%
+     - 99.2%
      - 90%
      - met
    * - Branches of the shipped RTL
-     - 90.4%
+     - 95.5%
      - 90%
      - met
    * - Cover points
@@ -1444,12 +1497,23 @@ written beside it, a listed point must still exist, and every miss that is not l
      - every point
      - met
 
-The line and branch figures come from the data of the ``make test`` of one ``.ci/run`` on a
-clean clone of commit ``a9e54a4`` with 8 cores (17,544 of 19,402 branches), with the exclusions
-above. The branch figure is 0.4 points above its limit, so a change that adds untested branches
-can fail CI. In an earlier run the same kind of data without the exclusions gave 97.1% of the
-lines and 86.7% of the branches (15,825 of 18,263). Most branches still missed sit in the instances of the top-level builds, which only
-top-level tests reach.
+The figures come from one ``make test coverage JOBS=3`` on commit ``db031b3`` (4,154 of 4,188
+lines and 18,511 of 19,390 branches), with the exclusions above. Its ``make test`` ran 404 tests
+and 5 expected failures in 19 min 27 s on the shared 8-core machine. On commit ``83f42e9``,
+before the tests of Tests on other builds, ``flush_slow_taker`` and ``peer_two_ports`` were
+added, the same command gave 99.1% of the lines and 90.4% of the branches (17,544 of 19,402).
+In an earlier run the same kind of data without the exclusions gave 97.1% of the lines and
+86.7% of the branches (15,825 of 18,263).
+
+A line counts once, summed over every instance. A branch counts once for each set of instances
+that Verilator gives one counter. Identical ports of one build share a counter, while a module
+built with other parameters (as in another build) and the one port of a one-port build have
+counters of their own.
+The data of the unit benches are added to the top-level data record by record in the order of
+the merged file, so a hit in a unit bench can stand for an instance of a top-level build. Of the
+879 branches still missed, 271 sit in the large build, which runs only ``smoke``, and 163 in the
+peer router's source buffers and read table of the one-port builds, which can never carry a
+peer TLP. No exclusion covers those, because a row excludes a line in every instance.
 
 Cover points are SVA cover properties in the RTL and in bind modules under ``dv/tb``
 (``tcl_cover_*.sv``), which look into the units and are compiled into the top-level bench. Their
@@ -2746,7 +2810,9 @@ Known issues
        block and two layouts shared the machine: ``make test`` ran 388 tests and 4 expected
        failures in 22 min 41 s and ``make mutants`` took 12 min 17 s (43 passed, 2 waived). The run before it, on a less loaded machine, used 144 core-minutes
        (user and system time), so a 2-core machine needs at least 72 minutes. That has not been
-       timed on such a machine
+       timed on such a machine. The 16 top-level runs added on the min, one-port and small
+       builds (Tests on other builds and ``peer_two_ports``) took 23 s on three pytest workers
+       with their builds compiled, and 39 s of user time
    * - ``mrrs_throughput_128`` below the full link
      - At MRRS 128 the 256 tags of the default build hold 32.8 KB, about half of the 64 KB
        that 2 us of device latency needs, and a piece may not exceed MRRS. The test measures
@@ -2831,3 +2897,16 @@ Known issues
    * - Mutants ``m40`` and ``m14``
      - Waived, see Mutants. Both are equivalent faults whose eqy proofs do not finish, and two
        is the limit
+   * - ``cfg_read_ur_crs`` on the small build
+     - Fails (expected failure). The first CRS re-issue leaves 4642 cycles after its CRS,
+       against 64 to 192 for a delay of 2 ticks at ``PRESCALER`` 16 (a tick of 64 cycles on 32
+       tags). The timer wheel loads a new period only when the tick in progress ends. The
+       port's first tick after reset (64 cycles) ended 3 cycles before the test's
+       ``PRESCALER`` write and started a tick of the reset value, 5330 cycles, and the
+       re-issue waited it out (seen with a probe of the wheel outside the suite). The
+       registers document has every settings write take effect in the cycle after its APB
+       access, and says nothing of the tick in progress. On the default build the first tick
+       after reset is 512 cycles long and ends after the write, so the case does not show.
+       Whether the wheel should restart
+       its count on a ``PRESCALER`` write, or the specification should let the tick in progress
+       keep its length, is not decided
