@@ -265,7 +265,8 @@ tests live in ``dv/unit`` and ``dv/common``.
        ``test_read_queue_full``, ``test_contained``, ``test_reset_mixed``,
        ``test_random_mixed``, ``test_held_ids``, ``test_read_queue_stress``,
        ``test_contained_while_offered``, ``test_contained_read_waits_past_release``,
-       ``test_held_release_meets_read``, on the default build and on 8 ports, 256 bits and
+       ``test_held_release_meets_read``, ``test_release_meets_reads_random``,
+       ``test_read_queue_room_after_offer``, on the default build and on 8 ports, 256 bits and
        12-bit IDs
      - written
    * - Common blocks (``dv/common``)

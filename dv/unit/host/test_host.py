@@ -53,6 +53,8 @@ TESTS = [
     "test_contained_while_offered",
     "test_contained_read_waits_past_release",
     "test_held_release_meets_read",
+    "test_release_meets_reads_random",
+    "test_read_queue_room_after_offer",
 ]
 
 BUILDS = {

@@ -1,5 +1,6 @@
 """Host front end and register block tests."""
 
+import collections
 import os
 import random
 import re
@@ -1127,4 +1128,158 @@ async def test_held_release_meets_read(dut):
     stream_order = [position[(ar.id, ar.addr)] for ar in stream]
     assert stream_order == sorted(stream_order), "reads of other IDs left AR order"
     assert second.accept_cycles[released] > rlast, "the held read left before its RLAST"
+    env.finish()
+
+
+async def count_queue_events(dut, counts):
+    """Count the read queue's same-cycle cases: a held read and the incoming read joining one
+    list, and the incoming read joining its ID's held reads while the first of them moves out,
+    as the only one or with others behind it."""
+    queue = dut.u_host_frontend.u_ar_queue
+    look_bits = len(queue.held_in_look)
+    count_bits = len(queue.held_count_q) >> look_bits
+    while True:
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        if not int(dut.rst_ni.value):
+            continue
+        counts["both_push"] += int(queue.both_push.value)
+        if int(queue.held_same_look.value):
+            look = int(queue.held_in_look.value)
+            held = (queue.held_count_q.value.to_unsigned() >> (look * count_bits)) & (
+                (1 << count_bits) - 1)
+            counts["same_id_only" if held == 1 else "same_id_more"] += 1
+
+
+@cocotb.test()
+async def test_release_meets_reads_random(dut):
+    """Reads of a few IDs hop between the ports and the local responder while the ports stall
+    and hold their answers at random, so held reads are released while other reads reach the
+    queue, often in one cycle and for one list. Reads that were never held reach each port in
+    AR order. A held read reaches its port only after the RLAST that releases it, and behind
+    every read of another ID that was never held and was accepted two or more cycles before
+    that RLAST."""
+    env = await setup(dut, 26)
+    await env.standard_map()
+    rng = random.Random(SEED * 43)
+    env.ar_valid_chance = 0.9
+    env.r_ready_chance = 0.8
+    ports = env.build.ports
+    counts = collections.Counter()
+    cocotb.start_soon(count_queue_events(dut, counts))
+    reads = []
+
+    # Many held reads of few IDs, then few of many IDs, which leaves AR room around releases
+    for ids, switch, hold, count in ((6, 0.15, 0.3, 1200), (16, 0.03, 0.1, 3000)):
+        home = [rng.randrange(ports + 1) for _ in range(ids)]
+        for index in range(len(reads), len(reads) + count):
+            arid = rng.randrange(ids)
+            if rng.random() < switch:
+                home[arid] = rng.randrange(ports + 1)
+            target = home[arid]
+            if target == ports:
+                addr = 0x1000_0000 + 0x40 * index
+            else:
+                addr = env.decoder.win[target][0][0] + 0x40 * index
+            reads.append(env.send(Ar(arid, addr, rng.randrange(3))))
+        for _ in range(60000):
+            await RisingEdge(dut.clk_i)
+            if env.cycle % 40 == 0:
+                for model in env.ports:
+                    model.ready_chance = rng.choice([0.0, 0.3, 1.0, 1.0])
+                    model.hold = rng.random() < hold
+            if env.idle():
+                break
+        for model in env.ports:
+            model.ready_chance = 1.0
+            model.hold = False
+        await env.drain()
+    env.finish()
+
+    # AR handshake and RLAST of every read, R being in AR order per ID
+    handshake = {id(ar): cycle - 1 for cycle, ar in env.ar_accept}
+    rlast = {}
+    earlier = collections.defaultdict(list)
+    for ar in reads:
+        rlast[id(ar)] = env.rlast_cycles[ar.id][len(earlier[ar.id])]
+        earlier[ar.id].append(ar)
+
+    # A read reaches the queue 3 cycles after its AR and sees RLASTs up to the cycle before.
+    # It is certainly not held when every earlier read of its ID still open then went to its
+    # target and was not held either.
+    free = {}
+    release = {}
+    for ar in reads:
+        before = earlier[ar.id][:earlier[ar.id].index(ar)]
+        arrival = handshake[id(ar)] + 3
+        free[id(ar)] = all(rlast[id(e)] < arrival or (e.target == ar.target and free[id(e)])
+                           for e in before)
+        others = [rlast[id(e)] for e in before if e.target != ar.target]
+        release[id(ar)] = max(others) if others else None
+
+    held_reads = 0
+    pairs = 0
+    tight = 0
+    for port, model in enumerate(env.ports):
+        position = {(req["id"], req["addr"]): index for index, req in enumerate(model.taken)}
+        accepted = dict(zip(position, model.accept_cycles))
+        at_port = [ar for ar in reads if ar.target == port]
+        unheld = [ar for ar in at_port if free[id(ar)]]
+        order = [position[(ar.id, ar.addr)] for ar in unheld]
+        assert order == sorted(order), f"reads never held reached port {port} out of AR order"
+        for held in at_port:
+            end = release[id(held)]
+            if end is None or end < handshake[id(held)] + 3:
+                continue
+            key = (held.id, held.addr)
+            held_reads += 1
+            assert accepted[key] > end, (
+                f"ID {held.id} read {held.addr:#x} reached port {port} in cycle {accepted[key]}, "
+                f"before the RLAST in cycle {end} that releases it")
+            for ar in unheld:
+                if ar.id == held.id or handshake[id(ar)] > end - 2:
+                    continue
+                tight += handshake[id(ar)] == end - 2
+                pairs += 1
+                assert position[(ar.id, ar.addr)] < position[key], (
+                    f"ID {ar.id} read {ar.addr:#x} accepted in cycle {handshake[id(ar)]} reached "
+                    f"port {port} after ID {held.id} read {held.addr:#x}, released by the RLAST "
+                    f"in cycle {end}")
+    dut._log.info(f"{held_reads} held reads checked against {pairs} reads, {tight} of them "
+                  f"accepted two cycles before the release, queue events {dict(counts)}")
+    assert held_reads and pairs, "no held read was released with a read of another ID behind it"
+    for case in ("both_push", "same_id_only", "same_id_more"):
+        assert counts[case], f"the read queue never met case {case}"
+
+
+@cocotb.test()
+async def test_read_queue_room_after_offer(dut):
+    """With 32 reads waiting for port 0 and a further read offered on AR, port 0 takes one read.
+    The read behind it is offered in the next cycle and stops counting as waiting one cycle
+    later, so AR takes the offered read exactly two cycles after port 0's handshake."""
+    env = await setup(dut, 27)
+    await env.standard_map()
+    blocked = env.ports[0]
+    blocked.ready_chance = 0.0
+    base = env.decoder.win[0][0][0]
+    for index in range(34):
+        env.send(Ar(0, base + 0x1000 * index, 0))
+    await ClockCycles(dut.clk_i, 80)
+    assert len(env.ar_accept) == 33, f"{len(env.ar_accept)} reads accepted, 33 fit"
+
+    # One request handshake, in the cycle after the ready set here
+    blocked.ready_chance = 1.0
+    await RisingEdge(dut.clk_i)
+    blocked.ready_chance = 0.0
+    for _ in range(20):
+        await RisingEdge(dut.clk_i)
+        if len(env.ar_accept) == 34:
+            break
+    assert len(blocked.taken) == 1, f"port 0 took {len(blocked.taken)} reads"
+    handshake = env.ar_accept[-1][0] - 1
+    assert handshake == blocked.accept_cycles[0] + 2, (
+        f"AR took the read in cycle {handshake}, port 0 took one in cycle "
+        f"{blocked.accept_cycles[0]}")
+    blocked.ready_chance = 1.0
+    await env.drain()
     env.finish()
