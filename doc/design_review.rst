@@ -1006,3 +1006,36 @@ the case below was found with the top-level test that shows it.
        ``test_held_release_meets_read`` (fails on the earlier RTL),
        ``test_contained_while_offered`` and ``test_read_queue_full``, assertions on the
        reservation and on the three-cycle path from AR into the queue
+
+Read queue reservation
+======================
+
+The reservation of the front end's read queue (DR-65) was read against the interface
+specification (Address decode, R data and order, Release), with the RTL of the queue, the
+decoder and the per-ID table, and the case below was found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-67
+     - A reservation that is never given back trips no assertion. The check on the count asked
+       only that it stay at or below 32 and at or above the entries in use, and a lost return
+       keeps both. A copy of the queue that loses the return of a read going straight to its
+       output register whenever another target's list pops in that cycle passed every unit
+       test of the front end on the default build with seed 1. Each such cycle takes one entry
+       for good, so AR stops after 32 of them.
+     - low
+     - The count must now equal, in every cycle, the entries in use plus the reads in the
+       decode stages plus the returns of the cycle before, so a lost or doubled return fails
+       in its own cycle. We also check the held counts of the incoming read's ID and of the
+       candidate's ID against the held set, which covers the case of a read that joins while
+       the only held read of its ID moves out.
+     - Assertions in ``tcl_ar_queue``. The copy with the fault fails five unit tests with them
+       (a run outside the suite), ``test_decode`` and ``test_random_traffic`` among them.
+       ``test_release_meets_reads_random`` drives both same-cycle cases of the queue

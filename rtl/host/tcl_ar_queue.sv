@@ -424,10 +424,22 @@ module tcl_ar_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> in_ready_o)
   else $error("decoded read found no free entry");
 
+  // Reads between the AR handshake and the pool
+  int unsigned decoding_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decoding_q <= 0;
+    end else begin
+      decoding_q <= decoding_q + 32'(reserve_i) - 32'(in_fire);
+    end
+  end
+
+  // Every reservation is an entry in use, a read in the decode stages or a return not yet
+  // counted, so a reservation that is never given back fails here at once.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(reserved_q) <= Entries && 32'(reserved_q) >= Entries - 32'($countones(
+      32'(reserved_q) <= Entries && 32'(reserved_q) == Entries - 32'($countones(
       free_q
-  )) && count_t'(freed_q) <= reserved_q)
+  )) + decoding_q + 32'(freed_q))
   else $error("read queue reservation count out of step with the pool");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) reserve_i |-> room_q)
@@ -454,6 +466,27 @@ module tcl_ar_queue
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) held_join |-> !held_q[alloc_index])
   else $error("held read placed on a held entry");
+
+  // Held counts of the incoming and the candidate's ID against the held set
+  int unsigned held_of_in;
+  int unsigned held_of_out;
+  always_comb begin
+    held_of_in  = 0;
+    held_of_out = 0;
+    for (int unsigned index = 0; index < Entries; index++) begin
+      if (held_q[index] && look_t'(entry_q[index].id) == held_in_look) begin
+        held_of_in++;
+      end
+      if (held_q[index] && look_t'(entry_q[index].id) == held_out_look) begin
+        held_of_out++;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (in_valid_i |-> 32'(held_count_q[held_in_look]) == held_of_in)
+      and (candidate_valid_q |-> 32'(held_count_q[held_out_look]) == held_of_out))
+  else $error("held count differs from the held reads of its ID");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       in_valid_i |-> 32'(in_entry_i.target) < Targets)
