@@ -654,19 +654,22 @@ the reads queued for it. Reads of one ID enter the lists in AR order, and a read
 reads outstanding at another target is held aside, with every later read of its ID, until those
 have returned RLAST (see R data and order). Reads therefore reach a port in the order their ARs
 were accepted, except that a held read reaches it only once released, after any reads of other
-IDs accepted behind it. A read accepted on AR two or more cycles before the RLAST that releases a
-held read reaches the port ahead of it, and one accepted later can reach the port before or
-after it. Reads of one ID always reach a port in AR order. For example, if ID 1
-has a read open at port 0, then ID 1 reads from port 1 and ID 2 reads from port 1, the ID 2 read
+IDs accepted behind it. A read of another ID that is not held itself reaches the port ahead of
+the held read when it was accepted on AR two or more cycles before the RLAST that releases the
+held read, and can reach the port before or after it when accepted later. Reads of one ID always
+reach a port in AR order. For example, if ID 1 has a read open at port 0, then ID 1 reads from
+port 1 and ID 2 reads from port 1, the ID 2 read
 reaches port 1 first and its MRd leaves first. The same holds when both reads ask for the same
 bytes. Reads are never merged, so port 1 then sends two identical MRds (a request TLP carries no
 AXI ID), the one of ID 2 first and the one of ID 1 after the port 0 read has returned RLAST.
-A read counts as waiting from its AR handshake until it is offered to its target, so reads still
-in the decode stages count. While fewer than 32 reads wait, AR keeps accepting reads for every
-target. With 32 waiting (for example after the host has sent 33 reads to a port that takes none,
-one of them on offer), AR stalls until one of them leaves. An accepted read therefore never waits
-for room in the queue, and a read that the host offers while 32 wait is not accepted, so it
-comes after a held read released in that time.
+A read counts as waiting from its AR handshake to the end of the first cycle in which it is
+offered to its target, so reads still in the decode stages count. While fewer than 32 reads
+wait, AR keeps accepting reads for every target. With 32 waiting (for example after the host has
+sent 33 reads to a port that takes none, one of them on offer), AR stalls until one of them
+leaves. If that port then takes one read, the next read is offered in the following cycle and
+AR accepts again one cycle after that. An accepted read therefore never waits for room in the
+queue, and a read that the host offers while 32 wait is not accepted, so it comes after a held
+read released in that time.
 
 A read for a port, or for its ECAM bus range, that is accepted on AR while the port's
 containment is active is answered by the local responder instead, with ``len+1`` error beats

@@ -479,10 +479,10 @@ joins the list, so the model gives each held read a window instead of a cycle:
 Read A must reach the port ahead of read B when both are of one ID and A was accepted first,
 when neither was held and A was accepted first, or when A's window ends before B's begins.
 The window of a held read opens 4 cycles before its RLAST, which is looser than the interface
-specification, where every read accepted two or more cycles before that RLAST must reach the
-port ahead of it. The unit test ``test_held_release_meets_read`` of the front end checks that
-bound. A
-piece may leave only when no unsent piece of a read that must reach the port ahead of it is
+specification, where every read of another ID that is not held itself and was accepted two or
+more cycles before that RLAST must reach the port ahead of it. The unit tests
+``test_held_release_meets_read`` and ``test_release_meets_reads_random`` of the front end check
+that bound. A piece may leave only when no unsent piece of a read that must reach the port ahead of it is
 left, and the pieces of one burst leave in the order of the cut. Inside overlapping windows
 the order is free. A TLP that leaves ahead of a piece that must go first is reported, and so
 is one that matches only a read still held. Pieces that containment may have dropped bind no

@@ -2819,10 +2819,11 @@ Known issues
        wait of a read whose ID already has 2·tags − 1 reads outstanding is not modelled
    * - Read order at a hold's end in the model
      - The model lets a released read pass a read accepted up to 4 cycles before the RLAST
-       that ends its hold, where the interface specification lets it pass only reads accepted
-       in the cycle before that RLAST or later (see the models document, section Read order in the transaction
-       model). Only the front end's unit test
-       ``test_held_release_meets_read`` checks the bound of the specification
+       that ends its hold, where the interface specification lets it pass, of the reads that
+       are not held themselves, only those accepted in the cycle before that RLAST or later
+       (see the models document, section Read order in the transaction model). Only the front
+       end's unit tests ``test_held_release_meets_read`` and
+       ``test_release_meets_reads_random`` check the bound of the specification
    * - Timing of the peer decode
      - The router's window decode result reaches the inbound engine's inputs through logic in
        the receive parser. In the min build every path from the receive parser through the
