@@ -2137,9 +2137,10 @@ target rule, reaches a running port and is answered normally, with an MRd and it
 A read that the local responder answered because the port was contained is a read at the local
 responder under the per-ID target rule, also when its answer leaves after the release. A read
 of its ID accepted after the release is held until that answer has returned RLAST, and reads of
-other IDs accepted behind it reach the port and send their MRds first. For example, if ID 6 has
-a local answer still waiting for R when the port is released, and the host then reads the port
-with ID 6 and after that with ID 4, the ID 4 MRd leaves first.
+other IDs accepted behind it, two or more cycles before that RLAST, reach the port and send their
+MRds first (see Address decode). For example, if ID 6 has a local answer waiting for R when the
+port is released, and the host reads the port with ID 6 and after that with ID 4, and takes the
+answer's RLAST two or more cycles after the ID 4 AR, the ID 4 MRd leaves first.
 
 Every write whose B has left by the release is finished by then. A write that the front end
 answered because the port was contained sends no TLP at all, and one that the port took has
