@@ -658,10 +658,10 @@ IDs accepted behind it. A read of another ID that is not held itself reaches the
 the held read when it was accepted on AR two or more cycles before the RLAST that releases the
 held read, and can reach the port before or after it when accepted later. Reads of one ID always
 reach a port in AR order. For example, if ID 1 has a read open at port 0, then ID 1 reads from
-port 1 and ID 2 reads from port 1, the ID 2 read
-reaches port 1 first and its MRd leaves first. The same holds when both reads ask for the same
-bytes. Reads are never merged, so port 1 then sends two identical MRds (a request TLP carries no
-AXI ID), the one of ID 2 first and the one of ID 1 after the port 0 read has returned RLAST.
+port 1 and ID 2 reads from port 1, the ID 2 read reaches port 1 first and its MRd leaves first.
+The same holds when both reads ask for the same bytes. Reads are never merged, so port 1 then
+sends two identical MRds (a request TLP carries no AXI ID), the one of ID 2 first and the one of
+ID 1 after the port 0 read has returned RLAST.
 A read counts as waiting from its AR handshake to the end of the first cycle in which it is
 offered to its target, so reads still in the decode stages count. While fewer than 32 reads
 wait, AR keeps accepting reads for every target. With 32 waiting (for example after the host has

@@ -482,11 +482,11 @@ The window of a held read opens 4 cycles before its RLAST, which is looser than 
 specification, where every read of another ID that is not held itself and was accepted two or
 more cycles before that RLAST must reach the port ahead of it. The unit tests
 ``test_held_release_meets_read`` and ``test_release_meets_reads_random`` of the front end check
-that bound. A piece may leave only when no unsent piece of a read that must reach the port ahead of it is
-left, and the pieces of one burst leave in the order of the cut. Inside overlapping windows
-the order is free. A TLP that leaves ahead of a piece that must go first is reported, and so
-is one that matches only a read still held. Pieces that containment may have dropped bind no
-order.
+that bound. A piece may leave only when no unsent piece of a read that must reach the port
+ahead of it is left, and the pieces of one burst leave in the order of the cut. Inside
+overlapping windows the order is free. A TLP that leaves ahead of a piece that must go first is
+reported, and so is one that matches only a read still held. Pieces that containment may have
+dropped bind no order.
 
 The read queue also decides which posted writes a read must follow. A held read can be queued
 for the link only after its hold has ended, so the ordering table check and the lower bound of
