@@ -4,15 +4,18 @@ import math
 
 ID_LOW_BITS = 8
 
-# A read accepted this many cycles before the RLAST that ends another ID's hold reaches the
-# port ahead of the released read for certain.
-RELEASE_EARLY = 4
+# The window of a released read opens this many cycles before the RLAST that ends its hold.
+# Reads of other IDs accepted on AR before that reach the port ahead of it.
+RELEASE_EARLY = 1
 
-# The read queue checks one held ID per cycle in rotation, over at most 32 IDs, so a released
-# read can wait one round, and one more round for each read of its ID released ahead of it.
-# The slack covers the decode and list stages.
+# A decoded read reaches the read queue this many cycles after its AR, and a read released by
+# an RLAST can move in the cycle after it at the earliest
+DECODE_CYCLES = 3
+
+# The read queue checks one held ID per cycle in rotation, and at most 32 reads wait, so a
+# released read moves within one round of the cycle its check can first pass, and one more
+# round for each read of its ID released ahead of it.
 ROTATION_CYCLES = 32
-RELEASE_SLACK = 8
 
 # Per-tag state that moves with a request TLP when two pieces with one header trade TLPs
 TLP_FIELDS = ("tag", "tx_cycle", "state", "remaining", "expected_la", "next_addr", "data",
@@ -33,16 +36,20 @@ def waited(ar):
 
 
 def arrival(ar):
-    """Cycles between which the read joined its port's list. A read that was held for certain
-    joins no earlier than the first cycle its hold may have ended, and any read the rule may
-    have held joins no later than the cycle its hold ended for certain, when that is known."""
+    """Window in which the read joined its port's list, in AR cycles of the reads that were
+    never held: one accepted before `early` is ahead of it, and one accepted after `late` is
+    behind it. A read held for certain joins no earlier than the first RLAST that may end its
+    hold allows, and never ahead of a read accepted before it. Any read the rule may have held
+    joins within the rotation rounds after the RLAST that ends its hold for certain, or after
+    it reached the queue where that came later."""
     if not waited(ar):
         early = late = ar.cycle
     else:
-        early = ar.hold_end - RELEASE_EARLY if ar.hold_end >= 0 else ar.cycle
+        early = max(ar.cycle, ar.hold_end - RELEASE_EARLY) if ar.hold_end >= 0 else ar.cycle
         late = math.inf
         if ar.hold_late >= 0:
-            late = ar.hold_late + ROTATION_CYCLES * (ar.hold_rank + 1) + RELEASE_SLACK
+            late = max(ar.hold_late - DECODE_CYCLES, ar.cycle) \
+                + ROTATION_CYCLES * (ar.hold_rank + 1)
     return early, late
 
 

@@ -111,6 +111,53 @@ def test_released_read_follows_reads_accepted_during_its_hold():
     assert not model.errors
 
 
+def _release_beside(passing_cycle):
+    """ID 8 is held at port 1 until its port 0 read returns RLAST in cycle 100, and ID 7 reads
+    other bytes from port 1 in `passing_cycle`."""
+    model = _model()
+    blocking, _ = _read(model, 8, 0, 0x0, 1, 10)
+    held, held_pieces = _read(model, 8, 1, 0x800, 1, 20)
+    if passing_cycle < 100:
+        _, passing_pieces = _read(model, 7, 1, 0x2000, 1, passing_cycle)
+    model.burst_answered(blocking, 100)
+    if passing_cycle >= 100:
+        _, passing_pieces = _read(model, 7, 1, 0x2000, 1, passing_cycle)
+    assert held.hold_end == held.hold_late == 100
+    return model, held_pieces[0], passing_pieces[0]
+
+
+@pytest.mark.parametrize("passing_cycle,passing_first", [(98, True), (99, False), (99, True)])
+def test_read_accepted_before_a_releasing_rlast(passing_cycle, passing_first):
+    """A read accepted two cycles before the RLAST reaches the port ahead of the read it
+    releases. One accepted in the cycle before may reach it on either side."""
+    model, held, passing = _release_beside(passing_cycle)
+    order = [passing, held] if passing_first else [held, passing]
+    for tag, piece in enumerate(order):
+        assert _send(model, 1, piece, tag + 1, 110 + tag) is piece
+    assert not model.errors
+
+
+def test_released_read_ahead_of_a_read_accepted_two_cycles_before_its_rlast_is_reported():
+    model, held, passing = _release_beside(98)
+    _send(model, 1, held, 1, 110)
+    assert len(model.errors) == 1
+    assert "left ahead of AR 3 (id 0x7" in model.errors[0]
+    assert "held until cycle 100" in model.errors[0]
+
+
+@pytest.mark.parametrize("passing_cycle", [129, 130])
+def test_read_accepted_a_rotation_after_a_releasing_rlast(passing_cycle):
+    """The released read reaches the read queue's list within 32 cycles of the RLAST, ahead of
+    a read accepted 30 cycles after the RLAST, which reaches the queue 3 cycles later."""
+    model, held, passing = _release_beside(passing_cycle)
+    _send(model, 1, passing, 1, 140)
+    if passing_cycle == 129:
+        assert not model.errors
+    else:
+        assert len(model.errors) == 1
+        assert "left ahead of AR 2 (id 0x8" in model.errors[0]
+
+
 # Reads of two IDs that were never held
 @pytest.mark.parametrize("in_order", [True, False])
 def test_reads_of_two_ids_keep_ar_order(in_order):
