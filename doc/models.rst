@@ -457,9 +457,18 @@ count as one ID, and reads that were never held reach it in AR order too. A read
 per-ID target rule holds joins the port's list only after the RLAST that ends its hold, once
 the read queue's rotation has come round to its ID. A read that the front end answers because
 its port is contained counts as a read at the local responder, and one accepted within 16
-cycles of a trigger or a release may have gone to either target. The specification gives the
-rotation (one held ID per cycle, at most 32 IDs) but not the cycle in which a released read
-joins the list, so the model gives each held read a window instead of a cycle:
+cycles of a trigger or a release may have gone to either target.
+
+The model puts every read on the time line of AR handshakes of reads that were never held. Such
+a read reaches the read queue exactly 3 cycles after its AR (architecture specification,
+section Host read path). A released read can move to its port's list in the cycle after its
+RLAST at the earliest, and an incoming read that joins the list in the same cycle is linked
+first, so every read accepted 2 or more cycles before that RLAST is ahead of it, as section
+Address decode of the interface specification asks. At most 32 reads wait and the rotation
+checks one held ID per cycle, so the released read has moved within 32 cycles from the cycle
+after the RLAST, and within 32 more for each read of its ID released ahead of it. The
+specification does not give the cycle inside these bounds, so the model gives each held read a
+window instead of a cycle:
 
 .. list-table::
    :header-rows: 1
@@ -470,23 +479,25 @@ joins the list, so the model gives each held read a window instead of a cycle:
    * - Never held
      - At its AR, behind every read of another ID that was never held and was accepted earlier
    * - Held
-     - Between 4 cycles before the RLAST that ends its hold and 32·(k+1) + 8 cycles after it,
-       where k counts the reads of its ID released ahead of it by the same RLAST
+     - From 1 cycle before the RLAST that ends its hold, or from its own AR if that came later,
+       to 32·(k+1) − 3 cycles after the RLAST, where k counts the reads of its ID released
+       ahead of it by the same RLAST. A read accepted 2 cycles or less before the RLAST reaches
+       the queue after it, and its window ends 32·(k+1) cycles after its own AR
    * - Possibly held, behind a read of its ID that containment may have sent to either target
-     - From its AR, or 4 cycles before the first RLAST that may end its hold when it was held for
-       certain, up to 32·(k+1) + 8 cycles after the RLAST that ends its hold for certain
+     - From its AR, or 1 cycle before the first RLAST that may end its hold when it was held for
+       certain, to the end of a held read's window, counted from the RLAST that ends its hold
+       for certain
 
 Read A must reach the port ahead of read B when both are of one ID and A was accepted first,
 when neither was held and A was accepted first, or when A's window ends before B's begins.
-The window of a held read opens 4 cycles before its RLAST, which is looser than the interface
-specification, where every read accepted two or more cycles before that RLAST must reach the
-port ahead of it. The unit test ``test_held_release_meets_read`` of the front end checks that
-bound. A
-piece may leave only when no unsent piece of a read that must reach the port ahead of it is
-left, and the pieces of one burst leave in the order of the cut. Inside overlapping windows
-the order is free. A TLP that leaves ahead of a piece that must go first is reported, and so
-is one that matches only a read still held. Pieces that containment may have dropped bind no
-order.
+For example, ID 8 is held at port 1 until its port 0 read returns RLAST in cycle 100. A read of
+ID 7 for port 1 accepted in cycle 98 must reach the port ahead of the released read, one
+accepted in any cycle from 99 to 129 may reach it before or after, and one accepted in cycle
+130 or later must follow it. A piece may leave only when no unsent piece of a read that must
+reach the port ahead of it is left, and the pieces of one burst leave in the order of the cut.
+Inside overlapping windows the order is free. A TLP that leaves ahead of a piece that must go
+first is reported, and so is one that matches only a read still held. Pieces that containment
+may have dropped bind no order.
 
 The read queue also decides which posted writes a read must follow. A held read can be queued
 for the link only after its hold has ended, so the ordering table check and the lower bound of
@@ -520,6 +531,7 @@ R returns its data for ID 8, the twins trade, so ID 8 owns tag 2 and ID 7 tag 1.
 IDs in and out of AR order, a piece of a younger read between the pieces of an older one,
 identical MRds at a hold's end in both orders and with a second piece, identical MRds well
 before a hold's end, identical data with the freed tag handed out again, a read accepted beside
-1 and 31 held reads, and a posted write that a held read must follow because its B
-came before the hold ended.
+1 and 31 held reads, reads accepted 2 and 1 cycles before a releasing RLAST and 29 and 30
+cycles after it, and a posted write that a held read must follow because its B came before the
+hold ended.
 

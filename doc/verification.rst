@@ -116,7 +116,7 @@ faults (TLPs swapped, split, merged across MPS, a wrong byte) and expects each t
 Host read requests are checked TLP by TLP as well. Each MRd or CfgRd must be a piece that the
 read queue's order allows next on its port. Reads of one ID keep AR order, reads of different
 IDs that were never held keep AR order too, and a read that the per-ID target rule holds joins
-them inside a window after the RLAST that ends its hold (see the models document, section Read
+them inside a window around the RLAST that ends its hold (see the models document, section Read
 order in the transaction model). A request TLP carries no AXI ID, so reads of two IDs that ask
 for the same bytes send identical MRds. Where the order of two such reads is free, the model
 pairs the TLPs with them provisionally and swaps the pairing when a later TLP, an R beat or the
@@ -298,7 +298,8 @@ tests live in ``dv/unit`` and ``dv/common``.
        MRds given to the read that reached the port first, reads of two IDs that were never
        held in and out of AR order, identical MRds at a hold's end in both orders, with a
        second piece, with identical data and a reused tag, and well before the hold's end, a
-       read accepted beside 1 and 31 held reads, and a posted write that a held read must
+       read accepted beside 1 and 31 held reads, reads accepted 2 and 1 cycles before a
+       releasing RLAST and 29 and 30 cycles after it, and a posted write that a held read must
        follow),
        in Python without a simulator
      - written, passing
@@ -2840,22 +2841,17 @@ Known issues
        IDO with another requester ID, where PCIe would let it pass. This is stricter than needed
        and costs latency, but it never reorders wrongly
    * - Read requests in the reference model
-     - The model knows when a held read reaches its port only to within a window after the
-       RLAST that ends its hold, because the specification gives no cycle count for the decode
-       and list stages (see the models document, section Read order in the transaction
-       model). Inside the window the order of the held read and reads of other IDs is not
-       checked. An MRd identical to one of
-       another ID in a free order is checked against posted writes from the earlier arrival of
-       the two. Pieces that containment may have dropped bind no order. A read behind one of
-       its ID that containment may have sent to either target gets a window from its AR, or
-       from the first RLAST that may end its hold, to the RLAST that ends it for certain. The
-       wait of a read whose ID already has 2·tags − 1 reads outstanding is not modelled
-   * - Read order at a hold's end in the model
-     - The model lets a released read pass a read accepted up to 4 cycles before the RLAST
-       that ends its hold, where the interface specification lets it pass only reads accepted
-       in the cycle before that RLAST or later (see the models document, section Read order in the transaction
-       model). Only the front end's unit test
-       ``test_held_release_meets_read`` checks the bound of the specification
+     - The model knows when a held read reaches its port only to within a window around the
+       RLAST that ends its hold, because the specification bounds the cycle in which the read
+       queue's rotation moves a released read but does not give it (see the models document,
+       section Read order in the transaction model). Inside the window the order of the held
+       read and reads of other IDs is not checked. An MRd identical to one of another ID in a
+       free order is checked against posted writes from the earlier arrival of the two. Pieces
+       that containment may have dropped bind no order. A read behind one of its ID that
+       containment may have sent to either target gets a window that opens at its AR, or 1 cycle
+       before the first RLAST that may end its hold, and closes after the RLAST that ends it for
+       certain. The wait of a read whose ID already has 2·tags − 1 reads outstanding is not
+       modelled
    * - Timing of the peer decode
      - The router's window decode result reaches the inbound engine's inputs through logic in
        the receive parser. In the min build every path from the receive parser through the
