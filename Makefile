@@ -31,7 +31,7 @@ MACROS := $(notdir $(basename $(filter rtl/asap7/fake%,$(file <rtl/tcl_asap7_mod
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall -Wno-SYNCASYNCNET syn/lint_waivers.vlt
 SLANG_LINT := $(SLANG) -q -Werror
 
-.PHONY: help lint elab test regress coverage mutants targets model format clean lint-common \
+.PHONY: help lint elab test regress coverage mutants targets model format clean lint-common lint-units \
 	elab-common \
 	$(addprefix target-,$(TARGETS)) \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
@@ -54,11 +54,21 @@ help:
 	@echo "make formal SymbiYosys proofs at small sizes (dv/formal/formal.mk)"
 	@echo "make format verible-verilog-format on every SystemVerilog file"
 
-lint: lint-common $(addprefix lint-,$(BUILDS))
+lint: lint-common lint-units $(addprefix lint-,$(BUILDS))
 
 lint-common:
 	$(VERILATOR_LINT) $(COMMON_SOURCES) --top-module tcl_common_lint
 	$(SLANG_LINT) $(COMMON_SOURCES) --top tcl_common_lint
+
+# Layout tops of the units, which Verilator cannot read (a type parameter taken from a class)
+UNIT_TOPS := $(basename $(notdir $(wildcard syn/units/tcl_*_syn.sv)))
+
+lint-units:
+	@for top in $(UNIT_TOPS); do \
+	  echo "slang $$top"; \
+	  $(SLANG_LINT) -f $(TOP_LIST) -f rtl/tcl_asap7_models.f syn/units/tcl_unit_pkg.sv \
+	    syn/units/$$top.sv --top $$top || exit 1; \
+	done
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	$(VERILATOR_LINT) $(TOP_SOURCES) --top-module tcl_rc_syn $(addprefix -G,$($*_PARAMS))

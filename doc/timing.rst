@@ -1511,9 +1511,11 @@ joined to its tag tracker by the free tag and the issue, and the error log to co
 the trigger, the release request and the containment state, entered and release-pending
 signals, as in ``tcl_port``. The other signals of both stay at the pins.
 
-The tops are read by slang in the flow and pass ``slang -Werror``. Verilator 5.052 does not
-accept a type parameter taken from a class (it reports dotted expressions in parameters), so
-the tops are not part of ``make lint``.
+The tops are read by slang in the flow, and ``make lint`` checks each of them with ``slang
+-Werror`` (``lint-units``). Verilator 5.052 does not accept a type parameter taken from a class
+(it reports dotted expressions in parameters), so the tops have no Verilator lint. A unit port
+that a top lacks stops its layout at the flow's first step, which is how the read engine's top
+fell behind the tracker's new answer port once.
 
 Flow settings
 ~~~~~~~~~~~~~

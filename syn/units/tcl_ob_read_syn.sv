@@ -48,6 +48,7 @@ module tcl_ob_read_syn
     input  tag_write_t                    rmw_write_i,
     input  tag_write_t                    pick_write_i,
     input  tag_write_t                    retire_write_i,
+    input  tag_write_t                    answer_write_i,
     output logic                          expire_valid_o,
     output tag_event_t                    expire_o,
     input  logic                          expire_ready_i,
