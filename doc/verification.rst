@@ -510,9 +510,11 @@ well as the traffic, so they are how a dependence on initial values shows up.
        consecutive cycles from 1 to 4 cycles later, or in the same cycle on port 1. Then the
        write waits at the barrier of a device write whose B is held, its completion 0 to 4 or
        40 cycles before the B, and the reads, with RO, complete from 3 cycles before the B to
-       6 after it. Data, R order and the write's B after the device write's B are checked too
+       6 after it. Data, R order and the write's B after the device write's B are checked too.
+       It measured 9 cycles before configuration writes were answered beside the ready FIFO
+       (DR-62) and 8 after, the worst of 220 reads
      - default
-     - written, fails (see Known issues)
+     - written
    * - ``barrier_release_beside_commit``
      - A one-beat read held at the barrier of a device write, its completion 0 to 4 or 40
        cycles before the write's B, and a one-beat read of another ID with RO that completes

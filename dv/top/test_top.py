@@ -162,10 +162,7 @@ CASES = [
     ("cocotb_p2p", "peer_contained_source", DEFAULT, []),
     ("cocotb_p2p", "peer_unexpected_cpl", DEFAULT, []),
     ("cocotb_p2p", "peer_throughput", DEFAULT, [regress]),
-    ("cocotb_latency_corners", "cfg_write_beside_one_beat_reads", DEFAULT,
-     known("a configuration write released from its barrier as a one-beat read commits takes "
-           "a ready FIFO pop, so the next read's first R beat comes 9 cycles after its final "
-           "beat")),
+    ("cocotb_latency_corners", "cfg_write_beside_one_beat_reads", DEFAULT, []),
     ("cocotb_latency_corners", "barrier_release_beside_commit", DEFAULT, []),
     ("cocotb_inbound", "dma_backpressure", MIN, []),
     ("cocotb_inbound", "dma_axi_error", MIN, []),
