@@ -4,8 +4,8 @@ Build and test flow
 Every check runs from the ``Makefile`` at the top of the repository, and the
 continuous integration script ``.ci/run`` calls the same targets. The tools
 are Verilator, slang, Yosys with its built-in ``read_slang`` front end,
-SymbiYosys with Yices, eqy and Verible, together with the Python packages
-pinned in ``dv/requirements.txt``.
+SymbiYosys with Yices and Bitwuzla, eqy and Verible, together with the
+Python packages pinned in ``dv/requirements.txt``.
 
 Targets
 -------
@@ -20,7 +20,8 @@ Targets
      - Verilator ``--lint-only -Wall`` and slang (warnings as errors) on
        ``syn/tcl_common_lint.sv``, which holds every common block in its
        corner configurations, and on ``syn/tcl_rc_syn.sv`` for each build
-       below
+       below. slang alone also reads the layout top of every unit
+       (``syn/units``, see the timing chapter)
    * - ``make elab``
      - Yosys reads the same designs through ``read_slang`` and runs
        ``syn/elab.tcl``, which fails on a latch, a combinational loop, or an
