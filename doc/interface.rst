@@ -653,8 +653,8 @@ Decoded reads wait in the front end's read queue until their target takes them. 
 the reads queued for it. Reads of one ID enter the lists in AR order, and a read whose ID has
 reads outstanding at another target is held aside, with every later read of its ID, until those
 have returned RLAST (see R data and order). Reads therefore reach a port in the order their ARs
-were accepted, except that a held read reaches it only once released, after any reads of other
-IDs accepted behind it. A read of another ID that is not held itself reaches the port ahead of
+were accepted, except that a held read reaches it only once released, so reads of other IDs
+accepted behind it can pass it. A read of another ID that is not held itself reaches the port ahead of
 the held read when it was accepted on AR two or more cycles before the RLAST that releases the
 held read, and can reach the port before or after it when accepted later. Reads of one ID always
 reach a port in AR order. For example, if ID 1 has a read open at port 0, then ID 1 reads from
@@ -2316,7 +2316,8 @@ result.
        read of the ID at the first target has returned RLAST. Reads of other IDs pass it.
    * - Different AXI IDs, any targets
      - Order is free. Pieces of one burst may be interleaved with pieces of the other. A read
-       held by the per-ID rule reaches its port after reads of other IDs accepted behind it.
+       held by the per-ID rule reaches its port after reads of other IDs accepted behind it two
+       or more cycles before the RLAST that releases it (see Address decode).
    * - Different AXI IDs that share their low eight bits (ID width above 8)
      - The target rule treats them as one ID, so a read to a second target waits as above. R
        order between them is still free.
