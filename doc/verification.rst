@@ -1241,7 +1241,8 @@ Make targets
 
 Lint and elaboration run on the common blocks and on three shipped builds of the top level:
 default (4 ports, 512 bits, 256 tags, 64 KiB, 8 ID bits), min (1 port, 256 bits, 32 tags,
-8 KiB, 4 ID bits) and max (8 ports, 512 bits, 1024 tags, 256 KiB, 12 ID bits).
+8 KiB, 4 ID bits) and max (8 ports, 512 bits, 1024 tags, 256 KiB, 12 ID bits). Lint also reads
+the layout top of every unit (see the timing chapter, section Layout tops).
 
 .. list-table::
    :header-rows: 1
@@ -1251,8 +1252,8 @@ default (4 ports, 512 bits, 256 tags, 64 KiB, 8 ID bits), min (1 port, 256 bits,
      - What it runs
      - Where
    * - ``make lint``
-     - Verilator ``-Wall`` and slang on the common blocks and each shipped build, every waiver
-       with its reason
+     - Verilator ``-Wall`` and slang on the common blocks and each shipped build, and slang on
+       each unit's layout top, every waiver with its reason
      - CI
    * - ``make elab``
      - Yosys reads the same designs and reports no unintended latch, combinational loop,
@@ -1321,8 +1322,8 @@ in ``make regress``:
    * - ``cpl_to_r_latency``, ``write_throughput_mps128``, ``write_throughput_mps256``,
        ``write_throughput_mps512``, ``peer_throughput``, unit ``throughput`` of the write engine
        on both builds
-     - Target measurements, the top-level ones also run by ``make targets``. DR-43 and DR-53 name
-       ``cpl_to_r_latency`` beside unit tests that stay in CI, and DR-40 names only
+     - Target measurements, the top-level ones also run by ``make targets``. DR-43, DR-53 and
+       DR-60 name ``cpl_to_r_latency`` beside unit tests that stay in CI, and DR-40 names only
        ``peer_throughput``. The write engine's own tests and ``write_mps_cuts`` stay in CI
    * - ``timeout_window``
      - A target measurement. Timeouts stay in CI through ``timeout_burst_under_load``,
@@ -1431,18 +1432,19 @@ seconds, ``timeout_burst_under_load`` 25 seconds and ``contain_release_queued_re
 
 When the split was made, the CI set held 97 top-level tests, and the 75 of them with a recorded
 time add up to 57 minutes of such run time. The regress set's top-level tests that have one add
-up to 41 minutes. The CI set now holds 132 top-level tests.
+up to 41 minutes. The CI set now holds 135 top-level tests.
 
 ``make regress`` runs the whole suite once per seed with ``TCL_SEED`` set to 1, 7 and 11, which
 replaces the seed that each test lists (the host bench's second seed stays one above it). Its
 coverage data goes to ``build/regress`` and is not checked. It is not part of CI. It was run as
 one command, ``make regress JOBS=8``, on a clean clone of commit ``3251bc8``, on a machine with
 no other large job. The RTL has changed since (DR-60, DR-61, DR-63 and the peer ingress's use of
-``tcl_fifo``) and tests were added. ``make regress JOBS=7`` on a clean clone of ``e0b807f``, the
-current RTL, beside a layout, finished seed 1 with 462 passed, 4 expected failures and one
+``tcl_fifo``) and tests were added. ``make regress JOBS=7`` on a clean clone of ``e0b807f``,
+beside a layout, finished seed 1 with 462 passed, 4 expected failures and one
 failure, ``contain_link_down_traffic`` (27 min 1 s), whose cause was in the reference model
-(see below). Seeds 7 and 11 of that run had not finished when this was written. The table gives
-the run on ``3251bc8``:
+(see below). Seeds 7 and 11 of that run had not finished when this was written. The RTL has
+changed again since (DR-62, DR-64, DR-65 and DR-67), and ``make regress`` has not been run on
+it. The table gives the run on ``3251bc8``:
 
 .. list-table::
    :header-rows: 1
@@ -1466,7 +1468,8 @@ An earlier run of the three seeds as separate pytest commands, on commit ``902b8
 ``contain_repeat_random`` on seed 11. The causes were in the testbench and the reference model,
 as the paragraphs below explain, and each now has a test that makes its case on seed 1.
 
-The expected failures are ``mrrs_throughput_128`` and ``r_busy_one_id_one_port_64_bytes``.
+The expected failures of that run are ``mrrs_throughput_128`` and
+``r_busy_one_id_one_port_64_bytes``.
 
 The failure of ``contain_repeat_random`` on seed 11 came from the write model. A write reached
 the head of AW while port 0 was contained and was answered SLVERR by the front end, as the
@@ -1490,7 +1493,8 @@ answers returned RLAST in cycle 15742, and sent the MRds of ID 0x24 reads accept
 15360 first, as the interface specification requires (section Release). The model took AR 3637
 of ID 0x26, accepted in cycle 15168, as never held, and reported the MRds of ID 0x24 and 0x27
 that left ahead of it. The model now gives such a read the local responder as its target, and
-``test_containment_model.py`` makes the case without a simulator.
+``test_containment_model.py`` makes the case without a simulator. ``contain_link_down_traffic``
+passes on seed 1 on the current RTL, run alone.
 
 ``test_tcl_misc`` failed on seed 7 because the testbench's assertion gate armed at the first
 clock edge in reset and so checked the random start state of the synchronizer, where reset was
@@ -2151,7 +2155,7 @@ shared 8-core machine while other jobs loaded it (load average 12 to 18 during t
 run at a time, and the tasks of one file run one after another. The run took 101 seconds of wall
 time, and ``time`` counted 144 seconds of user and 7 of system time for it, which includes the
 solver processes as far as their parents wait for them. The slowest task, the bounded check of
-``cpl_reasm``, took 21 seconds, against the time-out of 300 seconds that every file sets. The run
+``cpl_reasm``, took 21 seconds, against the time-out of 300 seconds that its file sets. The run
 has not been timed on an idle machine, and earlier runs under heavier load were several times
 slower (see Known issues).
 The ``tcl_ram_1r1w`` rows come from a later ``make formal JOBS=2`` run on commit ``caa905a`` at
@@ -2794,12 +2798,12 @@ bound (see above).
 Mutants
 =======
 
-``make mutants`` applies 30 one-line faults, drawn once with ``shuf`` from lines across the
-units, half of them in control logic. The script ``dv/mutants/draw_mutants.py`` draws the
-lines from a fixed seed and gives each one a fault from a fixed list of operators: swap ``==``
-and ``!=``, ``&&`` and ``||``, ``&`` and ``|``, ``+`` and ``-``, ``>`` and ``>=``, or ``'0`` and
-``'1``, flip ``1'b0`` and ``1'b1``, turn ``<`` into ``<=``, or drop a ``!`` or ``~``. Lines in
-reset branches and in the simulation-only assertion blocks are not drawn. The table
+``make mutants`` applies the one-line faults of the mutant table, drawn with ``shuf`` from lines
+across the units, about half of them in control logic. The script ``dv/mutants/draw_mutants.py``
+draws the lines from a fixed seed and gives each one a fault from a fixed list of operators:
+swap ``==`` and ``!=``, ``&&`` and ``||``, ``&`` and ``|``, ``+`` and ``-``, ``>`` and ``>=``,
+or ``'0`` and ``'1``, flip ``1'b0`` and ``1'b1``, turn ``<`` into ``<=``, or drop a ``!`` or
+``~``. Lines in reset branches and in the simulation-only assertion blocks are not drawn. The table
 ``dv/mutants/mutants.tsv`` holds each fault's unit, class, file, line, old text, new text and the
 one test that must catch it, named by its pytest node. It is committed before any run, a row leaves it only when it does not
 build or its line is gone, and later draws only add rows. Each fault is applied to a copy of the
@@ -2821,7 +2825,10 @@ before the DMA read path moved to one AXI ID per read slot, took 62.5 minutes: 4
 proved equivalent, ``m40`` waived, and ``m14`` failed because its eqy proof was stopped after
 ten minutes, before it was waived. The kill of ``m15`` in that run came from the missing
 register header, and a repeat with the header in place was killed by ``test_registers`` itself.
-The inbound rows, ``m41`` to ``m44``, have not been run against the per-slot read path.
+The inbound rows, ``m41`` to ``m44``, were first run against the per-slot read path in the
+``.ci/run`` of ``a9e54a4`` (see Known issues, CI time), where every row then in the table was
+killed, proved equivalent or waived. That is the last run of the rows. The RTL has changed since
+(DR-62, DR-64, DR-65 and DR-67), and ``make mutants`` has not been run on it.
 
 The first draw gave 31 rows across the read path's units. Two have left the table because
 their lines are gone (``m09`` from the rewritten NP queue and ``m12`` from the reworked front
@@ -2966,17 +2973,19 @@ Known issues
      - ``make gate`` simulates the netlist of the min build only, which passes (commit
        ``759eed9``). The default build's netlist has not been simulated
    * - ``make pnr``
-     - Not run to the end. The message unit, the error log, the read engine and the DMA master
-       pass, on RTL whose logic for them is that of the current tree (``make pnr UNIT=msg_unit``,
-       ``err_log``, ``ob_read`` and ``dma_master``, worst hold at BC +9.3, +7.1, +5.9 and
-       +6.9 ps). The write engine met setup after global routing (+362.1 ps on the estimate)
-       once its AW ready came from flops (DR-61), and the kernel then stopped its detailed
-       router for lack of memory at 9.5 GB. Before that change it missed setup by 77.6 ps on
-       ``wr_req_ready_o``. Those are its two attempts. The kernel stopped the receive parser's
-       detailed router at 11.0 GB, after global routing had found no violation, and a second
-       run alone was stopped in its second routing iteration at 12.4 GB. The reassembly engine,
-       the registers, the inbound engine, the ordering queues, the host front end and the peer
-       router have not been laid out on the current RTL (see the timing chapter)
+     - Not run to the end. The message unit, the error log and the DMA master pass on RTL whose
+       logic for them is that of the current tree, and the read engine passed on ``f05f029``
+       (``make pnr UNIT=msg_unit``, ``err_log``, ``dma_master`` and ``ob_read``, worst hold at
+       BC +9.3, +7.1, +6.9 and +5.9 ps). The read engine's tag tracker has changed since (the
+       answer port of configuration writes, DR-62). The write engine met setup after global
+       routing (+362.1 ps on the estimate) once its AW ready came from flops (DR-61), and the
+       kernel then stopped its detailed router for lack of memory at 9.5 GB. Before that change
+       it missed setup by 77.6 ps on ``wr_req_ready_o``. Those are its two attempts. The kernel
+       stopped the receive parser's detailed router at 11.0 GB, after global routing had found
+       no violation, and a second run alone was stopped in its second routing iteration at
+       12.4 GB. The reassembly engine, the registers, the inbound engine, the ordering queues, the
+       host front end and the peer router have not been laid out on the current RTL (see the
+       timing chapter)
    * - A TLP on the link when containment starts
      - It is cut after the beat in the transmit register, and the data link layer that
        containment disables must discard it

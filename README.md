@@ -141,9 +141,9 @@ make lint elab test coverage formal mutants
 which `.ci/run` calls after it installs the Debian packages it needs and the Python packages
 of `dv/requirements.txt` into `build/venv` (cocotb 2.1.0, cocotbext-axi 0.1.28 and
 cocotbext-pcie 0.2.16, which all work with cocotb 2.1 as pinned). Verilator 5.052 with
-`verilator_coverage`, Yosys with `read_slang`, slang, eqy, SymbiYosys with Yices and Verible must
-be on the path, and `.ci/run` stops if one is missing. Given together, the targets run in the
-order shown even under `make -j`.
+`verilator_coverage`, Yosys with `read_slang`, slang, eqy, SymbiYosys with Yices and Bitwuzla,
+and Verible must be on the path, and `.ci/run` stops if one is missing. Given together, the
+targets run in the order shown even under `make -j`.
 
 `make test` runs the CI set, every test not marked `regress`, and writes line, branch and cover
 point data from the same simulations. `make coverage` merges that data and fails below 90% of
@@ -157,11 +157,15 @@ bounded checks, four cover checks and eight planted faults that must fail. `make
 every test, the regress set included, on seeds 1, 7 and 11, and is not part of CI. Its seeds
 passed on commit `3251bc8`: 438 tests and 2 expected failures on each seed, about 12 minutes a
 seed on 8 cores. The RTL has changed since (the reassembly engine's barrier release and ready
-FIFO, the write engine's AW ready, the peer ingress buffers and read table). On the current RTL
-(`e0b807f`) seed 1 gave 462 passed, 4 expected failures and one failure,
-`contain_link_down_traffic`, which the model's new read order check reports and which is listed
-among the known issues, not traced. Seeds 7 and 11 have not been run to the end on it. `make model` runs the Murphi models (Debian package rumur), `make targets` the measured targets, and `make help`
-lists the rest. The known issues are listed in the verification chapter of the specification.
+FIFO, the write engine's AW ready, the peer ingress buffers and read table). On `e0b807f` seed 1
+gave 462 passed, 4 expected failures and one failure, `contain_link_down_traffic`, whose cause
+was in the reference model and has been fixed there (see the verification chapter). Seeds 7 and
+11 have not been run to the end on it. The RTL has changed again since (the front end's read
+queue reservation, configuration write answers beside the ready FIFO and the held write of packed
+register files), and `make regress` has not been run on it, though `contain_link_down_traffic`
+passes on it alone. `make model` runs the Murphi models (Debian package rumur), `make targets`
+the measured targets, and `make help` lists the rest. The known issues are listed in the
+verification chapter of the specification.
 
 ## Layout
 
