@@ -806,6 +806,12 @@ request of a port that waits out a CRS delay has its own due tick in the wheel, 
 event takes the queue ahead of the hand. A quarantined tag whose deadline plus the
 timeout has passed is pushed back on the free list. Deadlines are compared modulo 2^16.
 
+The prescaler counts the length of the tick in progress up and compares it every cycle with the
+registered, clamped ``PRESCALER``, so a write shortens or stretches the tick in progress as given
+under Field rules in the register map. The compare decides the next cycle's tick pulse and ends
+at a flop, so the tick counter, the deadline written at issue and the router's tick input all
+start from that flop and the 25-bit compare adds nothing to their paths.
+
 Inbound path
 ============
 

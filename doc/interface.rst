@@ -1076,6 +1076,15 @@ the programmed ``TIMEOUT.TICKS``, a piece that has not completed is failed no ea
 16383, because a tag that fails early is held in quarantine until its deadline plus T, which
 must stay within half the counter range.
 
+Deadlines are kept in ticks, so a ``PRESCALER`` write (see Field rules under Register map)
+changes the length of the ticks that a waiting piece has still to wait, and not its
+deadline. A piece that issued before the write is failed within one tick of its deadline, no
+earlier than (T-1) times the shorter and no later than (T+1) times the longer of the two tick
+lengths after it issued. A piece that issues in the cycle after the access or later has the
+range of the new length. For example, with T = 4 a piece that issued with a tick of 4000 cycles
+is failed no earlier than 4500 cycles after it issued if 1500 is written while it waits. CRS
+delays and quarantine are counted in ticks as well and change in the same way.
+
 A timed-out piece is answered as a failure and its tag is quarantined until its deadline plus T
 more ticks have passed. A late completion for a quarantined tag is dropped as unexpected. A
 piece that fails the status, Byte Count, Lower Address, payload or RCB check, or meets a

@@ -875,6 +875,17 @@ is 0 claims no bus, because bus 0 is the root bus, so at reset no port claims an
 The wheel tick is ``max(PRESCALER, 2 * tags)`` cycles. At reset a tick is 5330 cycles (10 us
 at 533 MHz) and the timeout is 5000 ticks (50 ms).
 
+A ``PRESCALER`` write also applies to the tick in progress. From the cycle after the access the
+wheel holds that tick against the new length, so a shorter tick runs on until it reaches the
+new length, and a tick that has already reached it ends at once. The wheel decides the end of a
+tick a cycle ahead, so the exact rule is this: counting the first cycle of a tick as 1, the tick
+ends in the first of its cycles whose number is at least the length in force two cycles
+earlier. For example, if the reset value is in force and 64 is written in cycle 1000 of a tick,
+that tick ends in its cycle 1003 and the next tick is 64 cycles long. If 5330 is written in
+cycle 20 of a 64-cycle tick, that tick lasts 5330 cycles. A tick therefore never lasts less
+than the shorter or more than the longer of the two lengths, and repeated writes cannot hold
+it off.
+
 ``MPS`` is read by a port's write engine when it accepts an AW. It also sets the largest device
 write a port accepts and the size of its completions to device reads. Software changes it and
 the DMA and MSI windows only while no device request is in flight, because a request already

@@ -31,7 +31,7 @@ endmodule
 bind tcl_timer_wheel tcl_cover_timer u_cover (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .tick        (tick_pulse),
+    .tick        (tick_o),
     .expire_valid(expire_valid_o),
     .expire_ready(expire_ready_i)
 );

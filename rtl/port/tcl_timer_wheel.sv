@@ -34,26 +34,37 @@ module tcl_timer_wheel #(
 
   localparam int unsigned TickBits = tcl_pkg::TickBits;
   localparam int unsigned PrescalerBits = 24;
-  localparam logic [PrescalerBits-1:0] MinPeriod = PrescalerBits'(2 * Cfg.tags);
-  localparam logic [PrescalerBits-1:0] LastCount = 1;
+  localparam int unsigned LengthBits = PrescalerBits + 1;
+  localparam logic [LengthBits-1:0] MinPeriod = LengthBits'(2 * Cfg.tags);
+  localparam logic [LengthBits-1:0] FirstLength = 2;
 
   typedef logic [TickBits-1:0] tick_t;
   typedef logic [TagBits-1:0] tag_t;
+  typedef logic [LengthBits-1:0] length_t;
 
   // Prescaler, clamped so the hand sees every tag once per tick
-  logic [PrescalerBits-1:0] period_q;
-  logic [PrescalerBits-1:0] countdown_q;
-  logic                     tick_pulse;
+  length_t programmed;
+  length_t period_in;
+  length_t period_q;
+  length_t next_length_q;
+  logic    tick_pulse_q;
 
-  assign tick_pulse = countdown_q <= LastCount;
+  assign programmed = LengthBits'(tick_prescaler_i);
+  assign period_in  = programmed < MinPeriod ? MinPeriod : programmed;
 
+  // The tick in progress is held against the period in force, so a PRESCALER write shortens or
+  // stretches it at once. The end of a tick is decided a cycle ahead, which keeps the compare
+  // off the paths that leave the tick pulse. next_length_q is the tick's length if it ends in
+  // the next cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      period_q    <= MinPeriod;
-      countdown_q <= MinPeriod;
+      period_q      <= MinPeriod;
+      next_length_q <= FirstLength;
+      tick_pulse_q  <= 1'b0;
     end else begin
-      period_q <= tick_prescaler_i < MinPeriod ? MinPeriod : tick_prescaler_i;
-      countdown_q <= tick_pulse ? period_q : countdown_q - 1'b1;
+      period_q      <= period_in;
+      next_length_q <= tick_pulse_q ? FirstLength : next_length_q + 1'b1;
+      tick_pulse_q  <= !tick_pulse_q && next_length_q >= period_q;
     end
   end
 
@@ -68,13 +79,13 @@ module tcl_timer_wheel #(
       tick_q         <= '0;
       release_tick_q <= '0;
     end else begin
-      if (tick_pulse) tick_q <= tick_q + 1'b1;
+      if (tick_pulse_q) tick_q <= tick_q + 1'b1;
       release_tick_q <= tick_q - timeout_ticks_i;
     end
   end
 
   assign deadline = tick_q + timeout_ticks_i;
-  assign tick_o   = tick_pulse;
+  assign tick_o   = tick_pulse_q;
 
   // Deadline table
   tag_t  hand_q;
@@ -238,6 +249,17 @@ module tcl_timer_wheel #(
 
   period_clamped :
   assert property (@(posedge clk_i) disable iff (!rst_ni) period_q >= MinPeriod);
+
+  // A tick ends in the first of its cycles whose number reaches the clamped PRESCALER of two
+  // cycles before
+  tick_ends_on_period :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tick_pulse_q == (next_length_q - 1'b1 >= $past(
+      period_in, 2
+  )));
+
+  tick_not_below_minimum :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tick_pulse_q |-> next_length_q > MinPeriod);
 `endif
 
 endmodule
