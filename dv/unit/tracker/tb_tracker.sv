@@ -47,6 +47,7 @@ module tb_tracker #(
     output logic [                       1:0] expire_kind_o,
     input  logic                              expire_ready_i,
     output logic [     tcl_pkg::MaxTagBits:0] outstanding_o,
+    output logic                              tick_o,
     // Admission
     input  logic                              reserve_valid_i,
     input  logic [tcl_pkg::PieceCellBits-1:0] reserve_cells_i,
@@ -131,7 +132,7 @@ module tb_tracker #(
       .crs_wait_valid_i(crs_wait_valid_i),
       .crs_wait_tag_i  (crs_wait_tag_i),
       .outstanding_o   (outstanding_o),
-      .tick_o          ()
+      .tick_o          (tick_o)
   );
 
   assign entry_read_o  = entry_read;

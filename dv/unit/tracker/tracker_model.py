@@ -5,6 +5,7 @@ import random
 FREE, WAITING, COMPLETE, FAILED, STREAMING, QUARANTINED = range(6)
 STATE_NAMES = ["FREE", "WAITING", "COMPLETE", "FAILED", "STREAMING", "QUARANTINED"]
 EVENT_EXPIRE = 0
+EVENT_CRS_RETRY = 2
 
 # Register-to-output delays the contract leaves open: a returned tag must be offered again
 # within this many cycles, and the hand adds a few cycles of pipeline to its tick bound.

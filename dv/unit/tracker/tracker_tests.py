@@ -9,7 +9,9 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 from tracker_model import (
     COMPLETE,
+    EVENT_CRS_RETRY,
     EVENT_EXPIRE,
+    HAND_SLACK,
     FAILED,
     FREE,
     QUARANTINED,
@@ -538,11 +540,11 @@ async def admission_random(dut):
 
 
 
-async def _direct_start(dut, timeout, delay=0):
-    """Reset with every input idle and the prescaler at its floor, for directed tests that
-    drive the tracker's ports themselves."""
+async def _direct_start(dut, timeout, delay=0, prescaler=0):
+    """Reset with every input idle, by default with the prescaler at its floor, for directed
+    tests that drive the tracker's ports themselves."""
     bench = Bench(dut, seed=cocotb.RANDOM_SEED)
-    await bench.start(timeout=timeout, prescaler=0)
+    await bench.start(timeout=timeout, prescaler=prescaler)
     dut.crs_retry_delay_i.value = delay
     return bench
 
@@ -752,3 +754,175 @@ async def answer_meets_hand_free(dut):
             f"{int(dut.outstanding_o.value)} tags outstanding at idle"
         await FallingEdge(dut.clk_i)
     assert met == 3
+
+
+class TickWatch:
+    """Counts cycles from its creation, logs every wheel tick and every PRESCALER value the
+    test drives, and predicts tick ends from the registers chapter's rule."""
+
+    def __init__(self, dut, tags, prescaler):
+        self.dut = dut
+        self.floor = 2 * tags
+        self.cycle = 0
+        self.ticks = []
+        self.shown = [(0, max(prescaler, self.floor))]
+        cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        while True:
+            await RisingEdge(self.dut.clk_i)
+            await ReadOnly()
+            self.cycle += 1
+            if int(self.dut.tick_o.value):
+                self.ticks.append(self.cycle)
+
+    def program(self, value):
+        """Drive a new PRESCALER from a falling edge. The register shows it from this cycle,
+        which is the cycle after its APB access."""
+        self.dut.tick_prescaler_i.value = value
+        self.shown.append((self.cycle, max(value, self.floor)))
+        return self.cycle
+
+    def period_shown(self, cycle):
+        return [value for start, value in self.shown if start <= cycle][-1]
+
+    def predict(self, first, count):
+        """Last cycles of count ticks from the one that starts in cycle first. A tick ends in
+        the first of its cycles whose number reaches the period shown two cycles before."""
+        ends = []
+        cycle = first
+        while len(ends) < count:
+            if cycle - first + 1 >= self.period_shown(cycle - 2):
+                ends.append(cycle)
+                first = cycle + 1
+            cycle += 1
+        return ends
+
+    async def until(self, cycle):
+        while self.cycle < cycle:
+            await FallingEdge(self.dut.clk_i)
+
+    async def next_tick(self):
+        seen = len(self.ticks)
+        while len(self.ticks) == seen:
+            await FallingEdge(self.dut.clk_i)
+        return self.ticks[-1]
+
+
+async def _tick_across_write(watch, into_tick, value):
+    """Write PRESCALER into_tick cycles into the next tick and check the ends of that tick and
+    the two after it against the rule. Returns the tick's first cycle, the write's cycle and
+    the three ends."""
+    start = await watch.next_tick() + 1
+    await watch.until(start + into_tick - 1)
+    written = watch.program(value)
+    expected = watch.predict(start, 3)
+    await watch.until(expected[-1] + 1)
+    seen = [tick for tick in watch.ticks if tick >= start][:3]
+    watch.dut._log.info("PRESCALER %d written in cycle %d of a tick: ends %s, expected %s",
+                        value, into_tick, seen, expected)
+    assert seen == expected, f"tick ends {seen}, expected {expected}"
+    return start, written, expected
+
+
+async def _timeouts_across_write(dut, bench, watch, before, after, timeout, delay):
+    """A tag issued before a PRESCALER write, and a tag and a CRS delay started after it. The
+    early tag keeps its deadline in ticks and the later ones get the range of the new tick."""
+    shorter = min(before, after)
+    await FallingEdge(dut.clk_i)
+    watch.program(before)
+    await watch.next_tick()
+    start = await watch.next_tick() + 1
+    await watch.until(start + 99)
+    (early,) = await _issue_silent(dut, bench, 1)
+    early_issue = watch.cycle - 1
+
+    # Write in the middle of the next tick, so a shorter period cuts it and a longer one
+    # stretches it
+    await watch.until(early_issue + before + before // 2)
+    written = watch.program(after)
+    (late,) = await _issue_silent(dut, bench, 1)
+    late_issue = watch.cycle - 1
+    (crs,) = await _issue_silent(dut, bench, 1)
+    crs_issue = watch.cycle - 1
+    await _owner_write(dut, "rmw", crs, RETRY, crs_wait=True)
+    crs_start = watch.cycle - 1
+
+    # Take every event and answer it a cycle later, as the read-modify-write stage does
+    seen = {}
+    answer = None
+    dut.expire_ready_i.value = 1
+    limit = written + (timeout + 2) * max(before, after)
+    while len(seen) < 4 or answer is not None:
+        assert watch.cycle < limit, f"events by cycle {watch.cycle}: {seen}"
+        await FallingEdge(dut.clk_i)
+        dut.rmw_valid_i.value = int(answer is not None)
+        if answer is not None:
+            dut.rmw_tag_i.value, dut.rmw_state_i.value = answer
+        answer = None
+        if int(dut.expire_valid_o.value):
+            kind = int(dut.expire_kind_o.value)
+            tag = int(dut.expire_tag_o.value)
+            assert (kind, tag) not in seen, f"second event of kind {kind} for tag {tag}"
+            seen[(kind, tag)] = watch.cycle
+            answer = (tag, WAITING if kind == EVENT_CRS_RETRY else FAILED)
+    await FallingEdge(dut.clk_i)
+    dut.rmw_valid_i.value = 0
+    dut.expire_ready_i.value = 0
+    dut._log.info("PRESCALER %d to %d in cycle %d: events %s", before, after, written, seen)
+    expected = {(EVENT_EXPIRE, early), (EVENT_EXPIRE, late), (EVENT_EXPIRE, crs),
+                (EVENT_CRS_RETRY, crs)}
+    assert set(seen) == expected, f"events {sorted(seen)}, expected {sorted(expected)}"
+
+    # The early tag fails within one tick of its deadline, and never before the shorter
+    # period allows
+    expired = seen[(EVENT_EXPIRE, early)]
+    ticks = [tick for tick in watch.ticks if tick >= early_issue]
+    assert ticks[timeout - 1] < expired <= ticks[timeout], \
+        f"early tag failed in cycle {expired}, ticks after issue {ticks[:timeout + 1]}"
+    assert expired - early_issue >= (timeout - 1) * shorter
+
+    # The later tags and the CRS delay keep the range of the new period
+    for tag, issued in ((late, late_issue), (crs, crs_issue)):
+        waited = seen[(EVENT_EXPIRE, tag)] - issued
+        assert (timeout - 1) * after <= waited <= (timeout + 1) * after + HAND_SLACK, \
+            f"tag {tag} failed {waited} cycles after issue, tick {after}"
+    waited = seen[(EVENT_CRS_RETRY, crs)] - crs_start
+    assert (delay - 1) * after <= waited <= delay * after + 8, \
+        f"CRS retry {waited} cycles after the CRS, tick {after}, delay {delay}"
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def prescaler_write_mid_tick(dut):
+    """PRESCALER written in the middle of a tick, longer to shorter and shorter to longer. The
+    tick in progress is held against the new period from the cycle the register shows it, and
+    timeouts and CRS delays keep their ranges."""
+    timeout = 4
+    delay = 3
+    bench = await _direct_start(dut, timeout=timeout, delay=delay, prescaler=4000)
+    watch = TickWatch(dut, bench.tags, 4000)
+
+    # Longer to shorter, past the new length: the tick ends two cycles after the register
+    # shows the value
+    _, written, ends = await _tick_across_write(watch, 3000, 1500)
+    assert ends[0] == written + 2 and ends[1] - ends[0] == 1500
+
+    # Shorter to longer: the tick in progress lasts the new length
+    start, written, ends = await _tick_across_write(watch, 500, 3000)
+    assert ends[0] - start + 1 == 3000 and ends[1] - ends[0] == 3000
+
+    # Longer to shorter, before the new length: the tick lasts the new length
+    start, written, ends = await _tick_across_write(watch, 200, 1100)
+    assert ends[0] - start + 1 == 1100 and ends[1] - ends[0] == 1100
+
+    # Written in the tick's last cycle but one: too late for that tick, which keeps its length
+    start, written, ends = await _tick_across_write(watch, 1099, 4000)
+    assert ends[0] - start + 1 == 1100 and ends[1] - ends[0] == 4000
+
+    # Below the floor: clamped to twice the tag count
+    _, written, ends = await _tick_across_write(watch, 2000, 100)
+    assert ends[0] == written + 2 and ends[1] - ends[0] == watch.floor
+
+    # Timeouts and CRS delays across a write, both ways
+    await _timeouts_across_write(dut, bench, watch, 4000, 1500, timeout, delay)
+    await _timeouts_across_write(dut, bench, watch, 1100, 3000, timeout, delay)
