@@ -1054,3 +1054,39 @@ address in the same cycle.
        reassembly unit tests, the formal tasks that read ``tcl_ram_1r1w``, the unit runs of
        ``tcl_cpl_reasm``, ``tcl_ob_read`` and ``tcl_ib_engine`` (timing chapter). The whole
        build has not been timed on it
+
+PRESCALER write in the middle of a tick
+=======================================
+
+A top-level test on the small build found the case below. The timer wheel was worked through
+writes of a shorter and a longer ``PRESCALER`` in the middle of a tick, with pieces and a CRS
+delay waiting across the write and started after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-69
+     - The wheel loaded a new period only when the tick in progress ended. On the small build
+       the first tick after reset (64 cycles) ended 3 cycles before ``cfg_read_ur_crs`` wrote
+       ``PRESCALER`` 16, a tick of the reset value followed, and the CRS re-issue came 4642
+       cycles after its CRS against 64 to 192. A write of a long period could likewise hold a
+       short one off for up to 2^24 cycles, although the register map has every setting take
+       effect in the cycle after its access.
+     - medium
+     - The prescaler counts the tick's length up and compares it every cycle with the period
+       in force, so a write shortens or stretches the tick in progress and never holds it off.
+       The compare is registered and sets the next cycle's tick pulse, so nothing after the
+       pulse gains logic. Deadlines stay in ticks. Every tick lasts between the shorter and the
+       longer of the two periods, so a waiting piece is never failed before (T-1) ticks of the
+       shorter one, and a piece issued after the write has the range of the new period. The
+       rule is in Field rules of the register map and in Timeouts of the interface
+       specification, and assertion ``tick_ends_on_period`` checks it.
+     - tracker unit ``prescaler_write_mid_tick`` (fails on the earlier wheel),
+       ``cfg_read_ur_crs`` and ``cfg_crs_retry`` on the min and small builds,
+       ``cfg_write_status`` on the small build, the tag tracker's formal task

@@ -170,10 +170,12 @@ tests live in ``dv/unit`` and ``dv/common``.
    * - Tag tracker and admission (``dv/unit/tracker``)
      - ``all_owners_every_cycle``, ``mass_expiry_under_full_rate``, ``quarantine_and_reuse``,
        ``limit_and_ten_bit_tags``, ``reset_in_traffic``, ``admission_random``,
-       ``revisit_when_queue_full``, ``crs_retry_event``, ``answer_meets_hand_free``. A copy of the timer wheel whose hand
+       ``revisit_when_queue_full``, ``crs_retry_event``, ``answer_meets_hand_free``,
+       ``prescaler_write_mid_tick``. A copy of the timer wheel whose hand
        moves on instead of going back when the expiry queue is full was run against
        ``revisit_when_queue_full`` by hand, and the test failed it (ten expiries about 500
-       cycles late)
+       cycles late). ``prescaler_write_mid_tick`` was run by hand on the wheel before DR-69,
+       which loaded a new period only at the end of a tick, and failed at its first write
      - written
    * - Outbound read engine (``dv/unit/link``)
      - ``random_reads``, ``directed_reads``, ``throughput``, ``reset_in_traffic``,
@@ -992,11 +994,14 @@ test runs unchanged and is checked by the model as on the default build.
    * - ``dma_axi_error``
      - min, one-port
      - written
-   * - ``cfg_read_ur_crs``
+   * - ``cfg_read_ur_crs``, ``cfg_crs_retry``
      - min, small
-     - written, fails on small (see Known issues)
-   * - ``dma_reset_traffic``, ``write_mps_cuts``, ``cfg_write_status``
+     - written
+   * - ``dma_reset_traffic``, ``write_mps_cuts``
      - one-port
+     - written
+   * - ``cfg_write_status``
+     - one-port, small
      - written
    * - ``posted_mixed_reads``
      - one-port, small
@@ -1004,11 +1009,12 @@ test runs unchanged and is checked by the model as on the default build.
    * - ``completion_credits_ro``, ``reset_write_traffic``
      - small
      - written
+   * - ``error_mask_severity``
+     - small
+     - written, fails (see Known issues)
 
 Other tests stay on the default build. Of those tried on these builds, most name ports that
-the builds lack or count on 256 tags (``timeout_burst_under_load`` expires 128 at once), and
-``cfg_crs_retry`` on the min and small builds and ``cfg_write_status`` on the small build fail
-as ``cfg_read_ur_crs`` does on the small build.
+the builds lack or count on 256 tags (``timeout_burst_under_load`` expires 128 at once).
 
 Containment in the model
 ========================
@@ -3114,16 +3120,11 @@ Known issues
    * - Mutants ``m40`` and ``m14``
      - Waived, see Mutants. Both are equivalent faults whose eqy proofs do not finish, and two
        is the limit
-   * - ``cfg_read_ur_crs`` on the small build
-     - Fails (expected failure). The first CRS re-issue leaves 4642 cycles after its CRS,
-       against 64 to 192 for a delay of 2 ticks at ``PRESCALER`` 16 (a tick of 64 cycles on 32
-       tags). The timer wheel loads a new period only when the tick in progress ends. The
-       port's first tick after reset (64 cycles) ended 3 cycles before the test's
-       ``PRESCALER`` write and started a tick of the reset value, 5330 cycles, and the
-       re-issue waited it out (seen with a probe of the wheel outside the suite). The
-       registers document has every settings write take effect in the cycle after its APB
-       access, and says nothing of the tick in progress. On the default build the first tick
-       after reset is 512 cycles long and ends after the write, so the case does not show.
-       Whether the wheel should restart
-       its count on a ``PRESCALER`` write, or the specification should let the tick in progress
-       keep its length, is not decided
+   * - ``error_mask_severity`` on the small build
+     - Fails (expected failure). Its credit-stall step holds two reads in the non-posted queue
+       for about 1700 cycles, while 12 ticks of the small build's 64-cycle tick last 704 to 832
+       cycles. Both time out in the queue and are answered with SLVERR, as the interface
+       specification allows for a piece that times out there, so the port counts 3 TIMEOUT
+       errors. The transaction model keeps the reads queued without a deadline, expects OKAY
+       and counts 1. The failure is the same with the timer wheel before DR-69. The model, or
+       the test's timeout on builds with a short tick, is to be fixed

@@ -182,9 +182,13 @@ CASES = [
     ("cocotb_ordering", "completion_credits_ro", SMALL, []),
     ("cocotb_ordering", "reset_write_traffic", SMALL, []),
     ("cocotb_two_ports", "peer_two_ports", SMALL, []),
-    ("cocotb_config", "cfg_read_ur_crs", SMALL, known(
-        "a PRESCALER write reaches the timer wheel only when the tick in progress ends, so the "
-        "first CRS re-issue waits out the 5330-cycle reset tick")),
+    ("cocotb_config", "cfg_read_ur_crs", SMALL, []),
+    ("cocotb_writes", "cfg_crs_retry", MIN, []),
+    ("cocotb_writes", "cfg_crs_retry", SMALL, []),
+    ("cocotb_writes", "cfg_write_status", SMALL, []),
+    ("cocotb_error_records", "error_mask_severity", SMALL, known(
+        "the credit-stall step holds two reads in the non-posted queue past the 12-tick "
+        "timeout of the 64-cycle tick, and the model expects neither to time out there")),
 ]
 
 
