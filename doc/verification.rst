@@ -2958,18 +2958,14 @@ Known issues
        ``tcl_ram_1r1w`` checks no word across a reset, and the owners of the RAMs have not been
        checked for a read of a word written before a reset
    * - 533 MHz on the default build (``make synth``)
-     - Missed before placement. The default build on the current RTL (commit ``f05f029``, area
-       script) synthesizes to 1,999,137 cells, 332,330 flops and 684 macros with a worst setup
-       slack of -536.5 ps and a TNS of -36,749.7 ps at WC, after -610.3 ps on ``88dc718``,
-       -720.9 ps on ``759eed9``, -732.2 ps on ``56b3b29`` and -1098.9 ps on ``da829cd``. Every
-       failing endpoint starts at bit 0 of the reassembly engine's barrier queue write pointer,
-       whose net to the write mask of the queue's register-file macro is driven unbuffered from
-       an x1 cell before placement, and every other path has at least 151.4 ps to spare (see
-       the timing chapter). The whole build has not been placed, so the buffering that would
-       remove the group is not shown on it. The min build meets 1876 ps with 252.9 ps to spare
-       before placement (``make synth``, commit ``759eed9``, area script). The RTL now drives
-       that write mask from flops (DR-64), and the default build is to be timed again with
-       ``make synth``
+     - Met before placement only. The default build on commit ``ac9f392`` (area script)
+       synthesizes to 2,012,271 cells, 334,081 flops and 684 macros with no failing path at WC
+       and a worst setup slack of +237.0 ps, after -536.5 ps on ``f05f029``, whose one failing
+       group DR-64 removed. The timer wheel's tick has changed since (DR-69) and has not been
+       timed in the whole build. The whole build has not been placed, so wire delays and the
+       clock tree are counted only in the unit layouts (see ``make pnr``). The min build meets
+       1876 ps with 252.9 ps to spare before placement (``make synth``, commit ``759eed9``, area
+       script)
    * - Flop stores of whole beats
      - After generic synthesis (``make synth-size``) one default port holds 53,864 flops and
        the shared units 43,511, mostly 512-bit beats in skid buffers, FIFO read buffers, FIFOs

@@ -84,14 +84,15 @@ run on the RTL of commit `f05f029`. The R figures use
 | Peer reads at 2 us of target latency, 512, 256 and 128 bytes | none stated, the link would need 92.4% | 3.74, 3.76 and 3.78 bytes per cycle (6.3%, 6.4% and 6.4% of the link), bound by the 8 KiB peer completion reservation, whose 128 KiB link-rate size is not built | `make target-peer-throughput` |
 
 Synthesis through the OpenROAD flow on ASAP7 at 533 MHz, before placement. The default build
-misses the clock, and the paths that fail are listed in the timing chapter of the
-specification. On the current RTL (`f05f029`) every failing endpoint starts at one bit of the
-reassembly engine's barrier queue write pointer, whose net to the write-mask pins of a
-register-file macro is unbuffered before placement, and every other path has at least
-151.4 ps to spare.
+meets the clock on commit `ac9f392` with +237.0 ps of worst setup slack at WC and no failing
+path. The timer wheel's tick has changed since (DR-69) and has not been timed in the whole
+build. The run before, on `f05f029`, missed by 536.5 ps in one group from the reassembly
+engine's barrier queue write pointer to the write-mask pins of a register-file macro, which the
+RTL now drives from flops (DR-64).
 
 | Build | Commit, ABC script | Standard cells | Macros | Worst setup slack (WC) | TNS (WC) | Yosys time | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
+| Default, four ports | `ac9f392`, area | 2,012,271 | 684 | +237.0 ps | 0 ps | 42 min | `make synth` |
 | Default, four ports | `f05f029`, area | 1,999,137 | 684 | -536.5 ps | -36,750 ps | 50 min | `make synth` |
 | Default, four ports | `88dc718`, area | 1,925,337 | 692 | -610.3 ps | -51,132 ps | 1 h 16 min | `make synth` |
 | Default, four ports | `759eed9`, area | 1,904,526 | 692 | -720.9 ps | -100,933 ps | 1 h 5 min | `make synth` |
