@@ -3,6 +3,7 @@
 
 import argparse
 import csv
+import functools
 import re
 import subprocess
 import sys
@@ -24,11 +25,20 @@ SUITES = ["top", "common", "unit_contain", "unit_host", "unit_inbound", "unit_li
 COVER_SOURCES = ["rtl/**/*.sv", "dv/tb/tcl_cover_*.sv"]
 COVER_LABEL = re.compile(r"^\s*(\w+)\s*:\s*\n\s*cover property", re.M)
 
+# Verilator's data file: a header, then one point a line as \1key\2value fields and a count
+HEADER = "# SystemC::Coverage-3"
+RECORD = re.compile(r"C '((?:\x01[^\x01\x02']+\x02[^\x01]*)+)' (\d+)")
+RECORD_KEYS = {"f", "l", "t"}
+
+# lcov rows that carry only totals
+INFO_TOTALS = {"TN", "LF", "LH", "BRF", "BRH", "FNF", "FNH"}
+
 
 def shipped(path):
     return path.startswith("rtl/") and not path.startswith("rtl/asap7/")
 
 
+@functools.cache
 def repository_path(name):
     path = Path(name)
     if not path.is_absolute():
@@ -62,33 +72,79 @@ def collect(data_dir, errors):
     return files
 
 
-def read_info(info):
-    """Lines and branches of the shipped RTL, keyed by file and position."""
-    lines = defaultdict(int)
-    branches = defaultdict(int)
-    source = None
-    unknown = set()
-    ordinal = defaultdict(int)
-    for raw in info.read_text().splitlines():
-        if raw.startswith("SF:"):
-            source = repository_path(raw[3:])
-            if source is None:
-                unknown.add(raw[3:])
-            ordinal.clear()
-        elif raw == "end_of_record":
-            source = None
-        elif source is None or not shipped(source):
+def read_points(data, points, unknown, errors):
+    """Add one run's points to the merge, each keyed by all of its fields.
+
+    The unit benches name a source by its absolute path and the top-level benches by its path in
+    the repository, so the file field is made relative first. Points then merge only where every
+    field (file, line, column, type, page, comment, lines and hierarchy) is the same."""
+    for number, raw in enumerate(data.read_text(errors="replace").splitlines(), 1):
+        if raw == HEADER:
             continue
-        elif raw.startswith("DA:"):
-            line, count = raw[3:].split(",")[:2]
-            lines[(source, int(line))] += int(count)
-        elif raw.startswith("BRDA:"):
-            line, block, branch, count = raw[5:].split(",")
-            key = (int(line), block, branch)
-            ordinal[key] += 1
-            hits = 0 if count == "-" else int(count)
-            branches[(source, int(line), block, branch, ordinal[key])] += hits
-    return lines, branches, unknown
+        match = RECORD.fullmatch(raw)
+        fields = [tuple(item.split("\x02", 1)) for item in match[1].split("\x01")[1:]] if match else []
+        values = dict(fields)
+        if not RECORD_KEYS <= set(values) or not values["f"] or not values["l"].isdigit() \
+                or len(values) != len(fields):
+            errors.append(f"unparsed line {number} of {data}: {raw[:100]!r}")
+            continue
+        source = repository_path(values["f"])
+        if source is None:
+            unknown.add(values["f"])
+            continue
+        key = tuple((name, source if name == "f" else value) for name, value in fields)
+        points[key] += int(match[2])
+
+
+def write_points(points, merged):
+    with merged.open("w") as handle:
+        handle.write(HEADER + "\n")
+        for key, count in points.items():
+            name = "".join(f"\x01{field}\x02{value}" for field, value in key)
+            handle.write(f"C '{name}' {count}\n")
+
+
+def read_info(info, errors):
+    """Lines and branches of the shipped RTL in the lcov file of the merged data.
+
+    A branch row is one point, and rows are never added to each other. Each file must have one
+    record, which holds as long as every file was made relative before the merge."""
+    lines = {}
+    branches = []
+    seen = set()
+    source = None
+    for number, raw in enumerate(info.read_text().splitlines(), 1):
+        tag, _, value = raw.partition(":")
+        fields = value.split(",")
+        if tag == "SF" and source is None:
+            source = value
+            if source in seen:
+                errors.append(f"{source} has two records in {info.name}")
+            seen.add(source)
+        elif raw == "end_of_record" and source is not None:
+            source = None
+        elif tag in INFO_TOTALS:
+            continue
+        elif source is None or not info_row(tag, fields):
+            errors.append(f"unparsed line {number} of {info.name}: {raw[:100]!r}")
+        elif not shipped(source):
+            continue
+        elif tag == "DA":
+            lines[(source, int(fields[0]))] = int(fields[1])
+        else:
+            branches.append((source, int(fields[0]), 0 if fields[3] == "-" else int(fields[3])))
+    if source is not None:
+        errors.append(f"{info.name} ends inside the record of {source}")
+    return lines, branches
+
+
+def info_row(tag, fields):
+    """DA:line,count or BRDA:line,block,branch,count, where a count of - is zero."""
+    if tag == "DA":
+        return len(fields) == 2 and fields[0].isdigit() and fields[1].isdigit()
+    if tag == "BRDA":
+        return len(fields) == 4 and fields[0].isdigit() and (fields[3].isdigit() or fields[3] == "-")
+    return False
 
 
 def read_exclusions(errors):
@@ -123,19 +179,14 @@ def excluded(rows, source, line):
     return any(source == path and first <= line <= last for path, first, last, _ in rows)
 
 
-def read_user_points(merged):
+def user_points(points):
     """Hit counts of every cover point, summed per file and label."""
-    points = defaultdict(int)
-    for raw in merged.read_text(errors="replace").splitlines():
-        if not raw.startswith("C '"):
-            continue
-        body, count = raw[3:].rsplit("' ", 1)
-        fields = dict(item.split("\x02", 1) for item in body.split("\x01")[1:])
-        if fields.get("t") != "user":
-            continue
-        source = repository_path(fields["f"])
-        points[(source, fields["o"])] += int(count)
-    return points
+    hits = defaultdict(int)
+    for key, count in points.items():
+        fields = dict(key)
+        if fields["t"] == "user":
+            hits[(fields["f"], fields.get("o", ""))] += count
+    return hits
 
 
 def declared_points():
@@ -161,25 +212,27 @@ def main():
     files = collect(args.data_dir, errors)
     if not files:
         sys.exit("coverage: " + "\n".join(errors))
+    points = defaultdict(int)
+    unknown = set()
+    for data in files:
+        read_points(data, points, unknown, errors)
+    for name in sorted(unknown):
+        errors.append(f"coverage data names a file outside the repository: {name}")
     args.out_dir.mkdir(parents=True, exist_ok=True)
     merged = args.out_dir / "merged.dat"
     info = args.out_dir / "merged.info"
-    run(["verilator_coverage", "--write", str(merged)] + [str(path) for path in files])
+    write_points(points, merged)
     run(["verilator_coverage", "--write-info", str(info), str(merged)])
 
-    lines, branches, unknown = read_info(info)
-    for name in sorted(unknown):
-        errors.append(f"coverage data names a file outside the repository: {name}")
+    lines, branches = read_info(info, errors)
     exclusions = read_exclusions(errors)
-    used = set()
     per_file = defaultdict(lambda: [0, 0, 0, 0])
     for (source, line), count in lines.items():
         if excluded(exclusions, source, line):
-            used.add(source)
             continue
         per_file[source][0] += 1
         per_file[source][1] += count > 0
-    for (source, line, *_), count in branches.items():
+    for source, line, count in branches:
         if excluded(exclusions, source, line):
             continue
         per_file[source][2] += 1
@@ -218,12 +271,12 @@ def main():
         else:
             misses.append(f"{name} coverage {figure:.1f}% is below {limit}% (known issue)")
 
-    points = read_user_points(merged)
+    hits_per_point = user_points(points)
     report.append("")
     report.append(f"{'cover point':72} hits")
-    for key in sorted(declared_points() | set(points)):
+    for key in sorted(declared_points() | set(hits_per_point)):
         source, label = key
-        hits = points.get(key)
+        hits = hits_per_point.get(key)
         report.append(f"{source + ' ' + label:72} {'missing' if hits is None else hits}")
         if hits is None:
             errors.append(f"cover point {label} ({source}) is not in the coverage data")
@@ -231,7 +284,7 @@ def main():
             misses.append(f"cover point {label} ({source}) was never hit (known issue)")
         elif hits == 0:
             errors.append(f"cover point {label} ({source}) was never hit")
-    for source, label in sorted(set(known_points) - set(points)):
+    for source, label in sorted(set(known_points) - set(hits_per_point)):
         errors.append(f"known miss {label} ({source}) names no cover point in the data")
 
     (args.out_dir / "summary.txt").write_text("\n".join(report) + "\n")
