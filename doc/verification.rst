@@ -1496,12 +1496,34 @@ the test checks the synchronizer from every start state.
 Coverage
 ========
 
-``make coverage`` merges the data files of ``make test`` with ``verilator_coverage --write``,
-writes ``build/coverage-report/merged.info`` with ``--write-info`` and checks the result with
-``dv/coverage/check_coverage.py``, which prints a line per file. It counts the lines and
-branches of every file in ``rtl/`` except the macro simulation models in ``rtl/asap7/``, summed
-over every unit and top-level bench of the CI set, and fails below 90% of either, when a run of
-``make test`` left no data file, or when a cover point was never hit.
+``make coverage`` runs ``dv/coverage/check_coverage.py`` over the data files of ``make test``.
+The unit benches name each source by its absolute path and the top-level benches by its path in
+the repository, so the checker first makes every path relative to the repository. It then
+merges two points only when every field of Verilator's record agrees: file, line, column, type,
+comment, the lines the point spans, the module variant and the hierarchy. The merged points go
+to ``build/coverage-report/merged.dat``, and ``verilator_coverage --write-info`` turns them into
+``merged.info``, from which the checker prints a line per file. It counts the lines and branches
+of every file in ``rtl/`` except the macro simulation models in ``rtl/asap7/``, over every unit
+and top-level bench of the CI set. It fails below 90% of either, when a run of ``make test``
+left no data file, on a line of a data file or of ``merged.info`` that it cannot parse, on a
+file outside the repository, or when a cover point was never hit.
+
+A line counts once, and it is hit when any point on it is hit, in a unit bench or in any
+instance of a top-level build. A branch is a row of Verilator's lcov output, which is every
+point on a line that holds more than one point. The arms of ``if``, ``case`` and ``?:`` are
+branches, and so are the statement blocks and cover properties of separate instances that share
+a line. A branch counts once for each set of instances that Verilator gives one counter.
+Identical ports of one build share a counter, while a module built with other parameters (as in
+another build), the one port of a one-port build and every instance in a unit bench have
+counters of their own. A hit in a unit bench therefore counts for the unit bench's own branches
+and never for a top-level instance.
+
+The checker has a self-test of its own, ``dv/coverage/test_check_coverage.py``, which runs in
+``make test`` on hand-written data files and needs no simulation. It checks that a unit bench's
+hit under an absolute path marks the same line under a relative path, that one point written
+both ways stays one point, that a unit bench's branch never stands for a top-level instance and
+a hit in one file never counts for another, and that an unparsed line, a missing data file, a
+file outside the repository and an exclusion that names no line each fail.
 
 Exclusions are listed in ``dv/coverage/exclusions.tsv``, one row per line range with its reason.
 A row applies to every instance of its file, so a range is excluded only where each arm on it
@@ -1536,31 +1558,29 @@ written beside it, a listed point must still exist, and every miss that is not l
      - 90%
      - met
    * - Branches of the shipped RTL
-     - 95.5%
+     - 94.9%
      - 90%
      - met
    * - Cover points
-     - 155 of 155 hit
+     - 158 of 158 hit
      - every point
      - met
 
-The figures come from one ``make test coverage JOBS=3`` on commit ``db031b3`` (4,154 of 4,188
-lines and 18,511 of 19,390 branches), with the exclusions above. Its ``make test`` ran 404 tests
-and 5 expected failures in 19 min 27 s on the shared 8-core machine. On commit ``83f42e9``,
-before the tests of Tests on other builds, ``flush_slow_taker`` and ``peer_two_ports`` were
-added, the same command gave 99.1% of the lines and 90.4% of the branches (17,544 of 19,402).
-In an earlier run the same kind of data without the exclusions gave 97.1% of the lines and
-86.7% of the branches (15,825 of 18,263).
+The figures come from one ``make test coverage JOBS=3`` on commit ``8870419`` (4,209 of 4,243
+lines and 29,839 of 31,449 branches), with the exclusions above. Its ``make test`` ran 434 tests,
+3 expected failures and one unexpected pass in 9 min 30 s on the shared 8-core machine, with
+its builds already compiled. The checker before that commit read the same data as 99.2% of the
+lines and 95.4% of the branches (19,165 of 20,091), because it kept the unit benches' records
+apart from the top-level ones and added their branch rows in order, so that a unit bench's hit
+could stand for an unrelated top-level instance. Earlier figures were taken with that checker:
+99.2% and 95.5% on commit ``db031b3``, 99.1% and 90.4% on commit ``83f42e9`` (before the tests
+of Tests on other builds, ``flush_slow_taker`` and ``peer_two_ports`` were added), and 97.1%
+and 86.7% in an earlier run without the exclusions.
 
-A line counts once, summed over every instance. A branch counts once for each set of instances
-that Verilator gives one counter. Identical ports of one build share a counter, while a module
-built with other parameters (as in another build) and the one port of a one-port build have
-counters of their own.
-The data of the unit benches are added to the top-level data record by record in the order of
-the merged file, so a hit in a unit bench can stand for an instance of a top-level build. Of the
-879 branches still missed, 271 sit in the large build, which runs only ``smoke``, and 163 in the
-peer router's source buffers and read table of the one-port builds, which can never carry a
-peer TLP. No exclusion covers those, because a row excludes a line in every instance.
+Of the 1,610 branches still missed, 346 sit in the large build only, which runs only ``smoke``,
+and 676 in the one-port builds only. Of those 676, 232 are in the peer router, which can never
+carry a peer TLP in a one-port build. A further 293 are in the unit benches. No exclusion covers
+those, because a row excludes a line in every instance.
 
 Cover points are SVA cover properties in the RTL and in bind modules under ``dv/tb``
 (``tcl_cover_*.sv``), which look into the units and are compiled into the top-level bench. Their

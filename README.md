@@ -148,13 +148,15 @@ order shown even under `make -j`.
 `make test` runs the CI set, every test not marked `regress`, and writes line, branch and cover
 point data from the same simulations. `make coverage` merges that data and fails below 90% of
 the lines or branches of `rtl/` or when a cover point was never hit, unless the miss is listed
-with its reason in `dv/coverage/known_misses.tsv`. On the last run of `.ci/run` it measured
-99.1% of the lines and 90.4% of the branches of the shipped RTL, with all 155 cover points hit,
+with its reason in `dv/coverage/known_misses.tsv`. The last `make test coverage` measured
+99.2% of the lines and 94.9% of the branches of the shipped RTL, with all 158 cover points hit,
 after excluding the branches that no instance can take or Verilator cannot count
-(`dv/coverage/exclusions.tsv`, each with its reason). That run took 42 minutes on 8 cores of a
-machine shared with other jobs. `make formal` runs 42 SymbiYosys tasks: 26 full proofs, four
-bounded checks, four cover checks and eight planted faults that must fail. `make regress` runs
-every test, the regress set included, on seeds 1, 7 and 11, and is not part of CI. Its seeds
+(`dv/coverage/exclusions.tsv`, each with its reason). Points of different benches merge only
+where every field of the record agrees, so a unit bench's hit never marks a branch of a
+top-level build. The last whole `.ci/run` took 42 minutes on 8 cores of a machine shared with
+other jobs. `make formal` runs 42 SymbiYosys tasks: 26 full proofs, four bounded checks, four
+cover checks and eight planted faults that must fail. `make regress` runs every test, the
+regress set included, on seeds 1, 7 and 11, and is not part of CI. Its seeds
 passed on commit `3251bc8`: 438 tests and 2 expected failures on each seed, about 12 minutes a
 seed on 8 cores. The RTL has changed since (the reassembly engine's barrier release and ready
 FIFO, the write engine's AW ready, the peer ingress buffers and read table). On the current RTL
