@@ -1054,3 +1054,72 @@ address in the same cycle.
        reassembly unit tests, the formal tasks that read ``tcl_ram_1r1w``, the unit runs of
        ``tcl_cpl_reasm``, ``tcl_ob_read`` and ``tcl_ib_engine`` (timing chapter). The whole
        build has not been timed on it
+
+Read queue reservation
+======================
+
+The reservation of the front end's read queue (DR-65) was read against the interface
+specification (Address decode, R data and order, Release), with the RTL of the queue, the
+decoder and the per-ID table, and the case below was found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-67
+     - A reservation that is never given back trips no assertion. The check on the count asked
+       only that it stay at or below 32 and at or above the entries in use, and a lost return
+       keeps both. A copy of the queue that loses the return of a read going straight to its
+       output register whenever another target's list pops in that cycle passed every unit
+       test of the front end on the default build with seed 1. Each such cycle takes one entry
+       for good, so AR stops after 32 of them.
+     - low
+     - The count must now equal, in every cycle, the entries in use plus the reads in the
+       decode stages plus the returns of the cycle before, so a lost or doubled return fails
+       in its own cycle. We also check the held counts of the incoming read's ID and of the
+       candidate's ID against the held set, which covers the case of a read that joins while
+       the only held read of its ID moves out.
+     - Assertions in ``tcl_ar_queue``. The copy with the fault fails five unit tests with them
+       (a run outside the suite), ``test_decode`` and ``test_random_traffic`` among them.
+       ``test_release_meets_reads_random`` drives both same-cycle cases of the queue
+
+PRESCALER write in the middle of a tick
+=======================================
+
+A top-level test on the small build found the case below. The timer wheel was worked through
+writes of a shorter and a longer ``PRESCALER`` in the middle of a tick, with pieces and a CRS
+delay waiting across the write and started after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-69
+     - The wheel loaded a new period only when the tick in progress ended. On the small build
+       the first tick after reset (64 cycles) ended 3 cycles before ``cfg_read_ur_crs`` wrote
+       ``PRESCALER`` 16, a tick of the reset value followed, and the CRS re-issue came 4642
+       cycles after its CRS against 64 to 192. A write of a long period could likewise hold a
+       short one off for up to 2^24 cycles, although the register map has every setting take
+       effect in the cycle after its access.
+     - medium
+     - The prescaler counts the tick's length up and compares it every cycle with the period
+       in force, so a write shortens or stretches the tick in progress and never holds it off.
+       The compare is registered and sets the next cycle's tick pulse, so nothing after the
+       pulse gains logic. Deadlines stay in ticks. Every tick lasts between the shorter and the
+       longer of the two periods, so a waiting piece is never failed before (T-1) ticks of the
+       shorter one, and a piece issued after the write has the range of the new period. The
+       rule is in Field rules of the register map and in Timeouts of the interface
+       specification, and assertion ``tick_ends_on_period`` checks it.
+     - tracker unit ``prescaler_write_mid_tick`` (fails on the earlier wheel),
+       ``cfg_read_ur_crs`` and ``cfg_crs_retry`` on the min and small builds,
+       ``cfg_write_status`` on the small build, the tag tracker's formal task

@@ -653,20 +653,23 @@ Decoded reads wait in the front end's read queue until their target takes them. 
 the reads queued for it. Reads of one ID enter the lists in AR order, and a read whose ID has
 reads outstanding at another target is held aside, with every later read of its ID, until those
 have returned RLAST (see R data and order). Reads therefore reach a port in the order their ARs
-were accepted, except that a held read reaches it only once released, after any reads of other
-IDs accepted behind it. A read accepted on AR two or more cycles before the RLAST that releases a
-held read reaches the port ahead of it, and one accepted later can reach the port before or
-after it. Reads of one ID always reach a port in AR order. For example, if ID 1
-has a read open at port 0, then ID 1 reads from port 1 and ID 2 reads from port 1, the ID 2 read
-reaches port 1 first and its MRd leaves first. The same holds when both reads ask for the same
-bytes. Reads are never merged, so port 1 then sends two identical MRds (a request TLP carries no
-AXI ID), the one of ID 2 first and the one of ID 1 after the port 0 read has returned RLAST.
-A read counts as waiting from its AR handshake until it is offered to its target, so reads still
-in the decode stages count. While fewer than 32 reads wait, AR keeps accepting reads for every
-target. With 32 waiting (for example after the host has sent 33 reads to a port that takes none,
-one of them on offer), AR stalls until one of them leaves. An accepted read therefore never waits
-for room in the queue, and a read that the host offers while 32 wait is not accepted, so it
-comes after a held read released in that time.
+were accepted, except that a held read reaches it only once released, so reads of other IDs
+accepted behind it can pass it. A read of another ID that is not held itself reaches the port ahead of
+the held read when it was accepted on AR two or more cycles before the RLAST that releases the
+held read, and can reach the port before or after it when accepted later. Reads of one ID always
+reach a port in AR order. For example, if ID 1 has a read open at port 0, then ID 1 reads from
+port 1 and ID 2 reads from port 1, the ID 2 read reaches port 1 first and its MRd leaves first.
+The same holds when both reads ask for the same bytes. Reads are never merged, so port 1 then
+sends two identical MRds (a request TLP carries no AXI ID), the one of ID 2 first and the one of
+ID 1 after the port 0 read has returned RLAST.
+A read counts as waiting from its AR handshake to the end of the first cycle in which it is
+offered to its target, so reads still in the decode stages count. While fewer than 32 reads
+wait, AR keeps accepting reads for every target. With 32 waiting (for example after the host has
+sent 33 reads to a port that takes none, one of them on offer), AR stalls until one of them
+leaves. If that port then takes one read, the next read is offered in the following cycle and
+AR accepts again one cycle after that. An accepted read therefore never waits for room in the
+queue, and a read that the host offers while 32 wait is not accepted, so it comes after a held
+read released in that time.
 
 A read for a port, or for its ECAM bus range, that is accepted on AR while the port's
 containment is active is answered by the local responder instead, with ``len+1`` error beats
@@ -1075,6 +1078,15 @@ the programmed ``TIMEOUT.TICKS``, a piece that has not completed is failed no ea
 (T-1)·P and no later than (T+1)·P cycles after it issued. Software must program T between 1 and
 16383, because a tag that fails early is held in quarantine until its deadline plus T, which
 must stay within half the counter range.
+
+Deadlines are kept in ticks, so a ``PRESCALER`` write (see Field rules under Register map)
+changes the length of the ticks that a waiting piece has still to wait, and not its
+deadline. A piece that issued before the write is failed within one tick of its deadline, no
+earlier than (T-1) times the shorter and no later than (T+1) times the longer of the two tick
+lengths after it issued. A piece that issues in the cycle after the access or later has the
+range of the new length. For example, with T = 4 a piece that issued with a tick of 4000 cycles
+is failed no earlier than 4500 cycles after it issued if 1500 is written while it waits. CRS
+delays and quarantine are counted in ticks as well and change in the same way.
 
 A timed-out piece is answered as a failure and its tag is quarantined until its deadline plus T
 more ticks have passed. A late completion for a quarantined tag is dropped as unexpected. A
@@ -2137,9 +2149,10 @@ target rule, reaches a running port and is answered normally, with an MRd and it
 A read that the local responder answered because the port was contained is a read at the local
 responder under the per-ID target rule, also when its answer leaves after the release. A read
 of its ID accepted after the release is held until that answer has returned RLAST, and reads of
-other IDs accepted behind it reach the port and send their MRds first. For example, if ID 6 has
-a local answer still waiting for R when the port is released, and the host then reads the port
-with ID 6 and after that with ID 4, the ID 4 MRd leaves first.
+other IDs accepted behind it, two or more cycles before that RLAST, reach the port and send their
+MRds first (see Address decode). For example, if ID 6 has a local answer waiting for R when the
+port is released, and the host reads the port with ID 6 and after that with ID 4, and takes the
+answer's RLAST two or more cycles after the ID 4 AR, the ID 4 MRd leaves first.
 
 Every write whose B has left by the release is finished by then. A write that the front end
 answered because the port was contained sends no TLP at all, and one that the port took has
@@ -2312,7 +2325,8 @@ result.
        read of the ID at the first target has returned RLAST. Reads of other IDs pass it.
    * - Different AXI IDs, any targets
      - Order is free. Pieces of one burst may be interleaved with pieces of the other. A read
-       held by the per-ID rule reaches its port after reads of other IDs accepted behind it.
+       held by the per-ID rule reaches its port after reads of other IDs accepted behind it two
+       or more cycles before the RLAST that releases it (see Address decode).
    * - Different AXI IDs that share their low eight bits (ID width above 8)
      - The target rule treats them as one ID, so a read to a second target waits as above. R
        order between them is still free.

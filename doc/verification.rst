@@ -116,7 +116,7 @@ faults (TLPs swapped, split, merged across MPS, a wrong byte) and expects each t
 Host read requests are checked TLP by TLP as well. Each MRd or CfgRd must be a piece that the
 read queue's order allows next on its port. Reads of one ID keep AR order, reads of different
 IDs that were never held keep AR order too, and a read that the per-ID target rule holds joins
-them inside a window after the RLAST that ends its hold (see the models document, section Read
+them inside a window around the RLAST that ends its hold (see the models document, section Read
 order in the transaction model). A request TLP carries no AXI ID, so reads of two IDs that ask
 for the same bytes send identical MRds. Where the order of two such reads is free, the model
 pairs the TLPs with them provisionally and swaps the pairing when a later TLP, an R beat or the
@@ -170,10 +170,12 @@ tests live in ``dv/unit`` and ``dv/common``.
    * - Tag tracker and admission (``dv/unit/tracker``)
      - ``all_owners_every_cycle``, ``mass_expiry_under_full_rate``, ``quarantine_and_reuse``,
        ``limit_and_ten_bit_tags``, ``reset_in_traffic``, ``admission_random``,
-       ``revisit_when_queue_full``, ``crs_retry_event``, ``answer_meets_hand_free``. A copy of the timer wheel whose hand
+       ``revisit_when_queue_full``, ``crs_retry_event``, ``answer_meets_hand_free``,
+       ``prescaler_write_mid_tick``. A copy of the timer wheel whose hand
        moves on instead of going back when the expiry queue is full was run against
        ``revisit_when_queue_full`` by hand, and the test failed it (ten expiries about 500
-       cycles late)
+       cycles late). ``prescaler_write_mid_tick`` was run by hand on the wheel before DR-69,
+       which loaded a new period only at the end of a tick, and failed at its first write
      - written
    * - Outbound read engine (``dv/unit/link``)
      - ``random_reads``, ``directed_reads``, ``throughput``, ``reset_in_traffic``,
@@ -271,7 +273,8 @@ tests live in ``dv/unit`` and ``dv/common``.
        ``test_read_queue_full``, ``test_contained``, ``test_reset_mixed``,
        ``test_random_mixed``, ``test_held_ids``, ``test_read_queue_stress``,
        ``test_contained_while_offered``, ``test_contained_read_waits_past_release``,
-       ``test_held_release_meets_read``, on the default build and on 8 ports, 256 bits and
+       ``test_held_release_meets_read``, ``test_release_meets_reads_random``,
+       ``test_read_queue_room_after_offer``, on the default build and on 8 ports, 256 bits and
        12-bit IDs
      - written
    * - Common blocks (``dv/common``)
@@ -304,7 +307,8 @@ tests live in ``dv/unit`` and ``dv/common``.
        MRds given to the read that reached the port first, reads of two IDs that were never
        held in and out of AR order, identical MRds at a hold's end in both orders, with a
        second piece, with identical data and a reused tag, and well before the hold's end, a
-       read accepted beside 1 and 31 held reads, and a posted write that a held read must
+       read accepted beside 1 and 31 held reads, reads accepted 2 and 1 cycles before a
+       releasing RLAST and 29 and 30 cycles after it, and a posted write that a held read must
        follow),
        in Python without a simulator
      - written, passing
@@ -508,9 +512,11 @@ well as the traffic, so they are how a dependence on initial values shows up.
        consecutive cycles from 1 to 4 cycles later, or in the same cycle on port 1. Then the
        write waits at the barrier of a device write whose B is held, its completion 0 to 4 or
        40 cycles before the B, and the reads, with RO, complete from 3 cycles before the B to
-       6 after it. Data, R order and the write's B after the device write's B are checked too
+       6 after it. Data, R order and the write's B after the device write's B are checked too.
+       It measured 9 cycles before configuration writes were answered beside the ready FIFO
+       (DR-62) and 8 after, the worst of 220 reads
      - default
-     - written, fails (see Known issues)
+     - written
    * - ``barrier_release_beside_commit``
      - A one-beat read held at the barrier of a device write, its completion 0 to 4 or 40
        cycles before the write's B, and a one-beat read of another ID with RO that completes
@@ -992,11 +998,14 @@ test runs unchanged and is checked by the model as on the default build.
    * - ``dma_axi_error``
      - min, one-port
      - written
-   * - ``cfg_read_ur_crs``
+   * - ``cfg_read_ur_crs``, ``cfg_crs_retry``
      - min, small
-     - written, fails on small (see Known issues)
-   * - ``dma_reset_traffic``, ``write_mps_cuts``, ``cfg_write_status``
+     - written
+   * - ``dma_reset_traffic``, ``write_mps_cuts``
      - one-port
+     - written
+   * - ``cfg_write_status``
+     - one-port, small
      - written
    * - ``posted_mixed_reads``
      - one-port, small
@@ -1004,11 +1013,12 @@ test runs unchanged and is checked by the model as on the default build.
    * - ``completion_credits_ro``, ``reset_write_traffic``
      - small
      - written
+   * - ``error_mask_severity``
+     - small
+     - written, fails (see Known issues)
 
 Other tests stay on the default build. Of those tried on these builds, most name ports that
-the builds lack or count on 256 tags (``timeout_burst_under_load`` expires 128 at once), and
-``cfg_crs_retry`` on the min and small builds and ``cfg_write_status`` on the small build fail
-as ``cfg_read_ur_crs`` does on the small build.
+the builds lack or count on 256 tags (``timeout_burst_under_load`` expires 128 at once).
 
 Containment in the model
 ========================
@@ -1237,7 +1247,8 @@ Make targets
 
 Lint and elaboration run on the common blocks and on three shipped builds of the top level:
 default (4 ports, 512 bits, 256 tags, 64 KiB, 8 ID bits), min (1 port, 256 bits, 32 tags,
-8 KiB, 4 ID bits) and max (8 ports, 512 bits, 1024 tags, 256 KiB, 12 ID bits).
+8 KiB, 4 ID bits) and max (8 ports, 512 bits, 1024 tags, 256 KiB, 12 ID bits). Lint also reads
+the layout top of every unit (see the timing chapter, section Layout tops).
 
 .. list-table::
    :header-rows: 1
@@ -1247,8 +1258,8 @@ default (4 ports, 512 bits, 256 tags, 64 KiB, 8 ID bits), min (1 port, 256 bits,
      - What it runs
      - Where
    * - ``make lint``
-     - Verilator ``-Wall`` and slang on the common blocks and each shipped build, every waiver
-       with its reason
+     - Verilator ``-Wall`` and slang on the common blocks and each shipped build, and slang on
+       each unit's layout top, every waiver with its reason
      - CI
    * - ``make elab``
      - Yosys reads the same designs and reports no unintended latch, combinational loop,
@@ -1317,8 +1328,8 @@ in ``make regress``:
    * - ``cpl_to_r_latency``, ``write_throughput_mps128``, ``write_throughput_mps256``,
        ``write_throughput_mps512``, ``peer_throughput``, unit ``throughput`` of the write engine
        on both builds
-     - Target measurements, the top-level ones also run by ``make targets``. DR-43 and DR-53 name
-       ``cpl_to_r_latency`` beside unit tests that stay in CI, and DR-40 names only
+     - Target measurements, the top-level ones also run by ``make targets``. DR-43, DR-53 and
+       DR-60 name ``cpl_to_r_latency`` beside unit tests that stay in CI, and DR-40 names only
        ``peer_throughput``. The write engine's own tests and ``write_mps_cuts`` stay in CI
    * - ``timeout_window``
      - A target measurement. Timeouts stay in CI through ``timeout_burst_under_load``,
@@ -1427,18 +1438,19 @@ seconds, ``timeout_burst_under_load`` 25 seconds and ``contain_release_queued_re
 
 When the split was made, the CI set held 97 top-level tests, and the 75 of them with a recorded
 time add up to 57 minutes of such run time. The regress set's top-level tests that have one add
-up to 41 minutes. The CI set now holds 132 top-level tests.
+up to 41 minutes. The CI set now holds 135 top-level tests.
 
 ``make regress`` runs the whole suite once per seed with ``TCL_SEED`` set to 1, 7 and 11, which
 replaces the seed that each test lists (the host bench's second seed stays one above it). Its
 coverage data goes to ``build/regress`` and is not checked. It is not part of CI. It was run as
 one command, ``make regress JOBS=8``, on a clean clone of commit ``3251bc8``, on a machine with
 no other large job. The RTL has changed since (DR-60, DR-61, DR-63 and the peer ingress's use of
-``tcl_fifo``) and tests were added. ``make regress JOBS=7`` on a clean clone of ``e0b807f``, the
-current RTL, beside a layout, finished seed 1 with 462 passed, 4 expected failures and one
+``tcl_fifo``) and tests were added. ``make regress JOBS=7`` on a clean clone of ``e0b807f``,
+beside a layout, finished seed 1 with 462 passed, 4 expected failures and one
 failure, ``contain_link_down_traffic`` (27 min 1 s), whose cause was in the reference model
-(see below). Seeds 7 and 11 of that run had not finished when this was written. The table gives
-the run on ``3251bc8``:
+(see below). Seeds 7 and 11 of that run had not finished when this was written. The RTL has
+changed again since (DR-62, DR-64, DR-65 and DR-67), and ``make regress`` has not been run on
+it. The table gives the run on ``3251bc8``:
 
 .. list-table::
    :header-rows: 1
@@ -1462,7 +1474,8 @@ An earlier run of the three seeds as separate pytest commands, on commit ``902b8
 ``contain_repeat_random`` on seed 11. The causes were in the testbench and the reference model,
 as the paragraphs below explain, and each now has a test that makes its case on seed 1.
 
-The expected failures are ``mrrs_throughput_128`` and ``r_busy_one_id_one_port_64_bytes``.
+The expected failures of that run are ``mrrs_throughput_128`` and
+``r_busy_one_id_one_port_64_bytes``.
 
 The failure of ``contain_repeat_random`` on seed 11 came from the write model. A write reached
 the head of AW while port 0 was contained and was answered SLVERR by the front end, as the
@@ -1486,7 +1499,8 @@ answers returned RLAST in cycle 15742, and sent the MRds of ID 0x24 reads accept
 15360 first, as the interface specification requires (section Release). The model took AR 3637
 of ID 0x26, accepted in cycle 15168, as never held, and reported the MRds of ID 0x24 and 0x27
 that left ahead of it. The model now gives such a read the local responder as its target, and
-``test_containment_model.py`` makes the case without a simulator.
+``test_containment_model.py`` makes the case without a simulator. ``contain_link_down_traffic``
+passes on seed 1 on the current RTL, run alone.
 
 ``test_tcl_misc`` failed on seed 7 because the testbench's assertion gate armed at the first
 clock edge in reset and so checked the random start state of the synchronizer, where reset was
@@ -2167,7 +2181,7 @@ shared 8-core machine while other jobs loaded it (load average 12 to 18 during t
 run at a time, and the tasks of one file run one after another. The run took 101 seconds of wall
 time, and ``time`` counted 144 seconds of user and 7 of system time for it, which includes the
 solver processes as far as their parents wait for them. The slowest task, the bounded check of
-``cpl_reasm``, took 21 seconds, against the time-out of 300 seconds that every file sets. The run
+``cpl_reasm``, took 21 seconds, against the time-out of 300 seconds that its file sets. The run
 has not been timed on an idle machine, and earlier runs under heavier load were several times
 slower (see Known issues).
 The ``tcl_ram_1r1w`` rows come from a later ``make formal JOBS=2`` run on commit ``caa905a`` at
@@ -2810,12 +2824,12 @@ bound (see above).
 Mutants
 =======
 
-``make mutants`` applies 30 one-line faults, drawn once with ``shuf`` from lines across the
-units, half of them in control logic. The script ``dv/mutants/draw_mutants.py`` draws the
-lines from a fixed seed and gives each one a fault from a fixed list of operators: swap ``==``
-and ``!=``, ``&&`` and ``||``, ``&`` and ``|``, ``+`` and ``-``, ``>`` and ``>=``, or ``'0`` and
-``'1``, flip ``1'b0`` and ``1'b1``, turn ``<`` into ``<=``, or drop a ``!`` or ``~``. Lines in
-reset branches and in the simulation-only assertion blocks are not drawn. The table
+``make mutants`` applies the one-line faults of the mutant table, drawn with ``shuf`` from lines
+across the units, about half of them in control logic. The script ``dv/mutants/draw_mutants.py``
+draws the lines from a fixed seed and gives each one a fault from a fixed list of operators:
+swap ``==`` and ``!=``, ``&&`` and ``||``, ``&`` and ``|``, ``+`` and ``-``, ``>`` and ``>=``,
+or ``'0`` and ``'1``, flip ``1'b0`` and ``1'b1``, turn ``<`` into ``<=``, or drop a ``!`` or
+``~``. Lines in reset branches and in the simulation-only assertion blocks are not drawn. The table
 ``dv/mutants/mutants.tsv`` holds each fault's unit, class, file, line, old text, new text and the
 one test that must catch it, named by its pytest node. It is committed before any run, a row leaves it only when it does not
 build or its line is gone, and later draws only add rows. Each fault is applied to a copy of the
@@ -2837,7 +2851,10 @@ before the DMA read path moved to one AXI ID per read slot, took 62.5 minutes: 4
 proved equivalent, ``m40`` waived, and ``m14`` failed because its eqy proof was stopped after
 ten minutes, before it was waived. The kill of ``m15`` in that run came from the missing
 register header, and a repeat with the header in place was killed by ``test_registers`` itself.
-The inbound rows, ``m41`` to ``m44``, have not been run against the per-slot read path.
+The inbound rows, ``m41`` to ``m44``, were first run against the per-slot read path in the
+``.ci/run`` of ``a9e54a4`` (see Known issues, CI time), where every row then in the table was
+killed, proved equivalent or waived. That is the last run of the rows. The RTL has changed since
+(DR-62, DR-64, DR-65 and DR-67), and ``make mutants`` has not been run on it.
 
 The first draw gave 31 rows across the read path's units. Two have left the table because
 their lines are gone (``m09`` from the rewritten NP queue and ``m12`` from the reworked front
@@ -2982,17 +2999,19 @@ Known issues
      - ``make gate`` simulates the netlist of the min build only, which passes (commit
        ``759eed9``). The default build's netlist has not been simulated
    * - ``make pnr``
-     - Not run to the end. The message unit, the error log, the read engine and the DMA master
-       pass, on RTL whose logic for them is that of the current tree (``make pnr UNIT=msg_unit``,
-       ``err_log``, ``ob_read`` and ``dma_master``, worst hold at BC +9.3, +7.1, +5.9 and
-       +6.9 ps). The write engine met setup after global routing (+362.1 ps on the estimate)
-       once its AW ready came from flops (DR-61), and the kernel then stopped its detailed
-       router for lack of memory at 9.5 GB. Before that change it missed setup by 77.6 ps on
-       ``wr_req_ready_o``. Those are its two attempts. The kernel stopped the receive parser's
-       detailed router at 11.0 GB, after global routing had found no violation, and a second
-       run alone was stopped in its second routing iteration at 12.4 GB. The reassembly engine,
-       the registers, the inbound engine, the ordering queues, the host front end and the peer
-       router have not been laid out on the current RTL (see the timing chapter)
+     - Not run to the end. The message unit, the error log and the DMA master pass on RTL whose
+       logic for them is that of the current tree, and the read engine passed on ``f05f029``
+       (``make pnr UNIT=msg_unit``, ``err_log``, ``dma_master`` and ``ob_read``, worst hold at
+       BC +9.3, +7.1, +6.9 and +5.9 ps). The read engine's tag tracker has changed since (the
+       answer port of configuration writes, DR-62). The write engine met setup after global
+       routing (+362.1 ps on the estimate) once its AW ready came from flops (DR-61), and the
+       kernel then stopped its detailed router for lack of memory at 9.5 GB. Before that change
+       it missed setup by 77.6 ps on ``wr_req_ready_o``. Those are its two attempts. The kernel
+       stopped the receive parser's detailed router at 11.0 GB, after global routing had found
+       no violation, and a second run alone was stopped in its second routing iteration at
+       12.4 GB. The reassembly engine, the registers, the inbound engine, the ordering queues, the
+       host front end and the peer router have not been laid out on the current RTL (see the
+       timing chapter)
    * - A TLP on the link when containment starts
      - It is cut after the beat in the transmit register, and the data link layer that
        containment disables must discard it
@@ -3093,22 +3112,17 @@ Known issues
        IDO with another requester ID, where PCIe would let it pass. This is stricter than needed
        and costs latency, but it never reorders wrongly
    * - Read requests in the reference model
-     - The model knows when a held read reaches its port only to within a window after the
-       RLAST that ends its hold, because the specification gives no cycle count for the decode
-       and list stages (see the models document, section Read order in the transaction
-       model). Inside the window the order of the held read and reads of other IDs is not
-       checked. An MRd identical to one of
-       another ID in a free order is checked against posted writes from the earlier arrival of
-       the two. Pieces that containment may have dropped bind no order. A read behind one of
-       its ID that containment may have sent to either target gets a window from its AR, or
-       from the first RLAST that may end its hold, to the RLAST that ends it for certain. The
-       wait of a read whose ID already has 2·tags − 1 reads outstanding is not modelled
-   * - Read order at a hold's end in the model
-     - The model lets a released read pass a read accepted up to 4 cycles before the RLAST
-       that ends its hold, where the interface specification lets it pass only reads accepted
-       in the cycle before that RLAST or later (see the models document, section Read order in the transaction
-       model). Only the front end's unit test
-       ``test_held_release_meets_read`` checks the bound of the specification
+     - The model knows when a held read reaches its port only to within a window around the
+       RLAST that ends its hold, because the specification bounds the cycle in which the read
+       queue's rotation moves a released read but does not give it (see the models document,
+       section Read order in the transaction model). Inside the window the order of the held
+       read and reads of other IDs is not checked. An MRd identical to one of another ID in a
+       free order is checked against posted writes from the earlier arrival of the two. Pieces
+       that containment may have dropped bind no order. A read behind one of its ID that
+       containment may have sent to either target gets a window that opens at its AR, or 1 cycle
+       before the first RLAST that may end its hold, and closes after the RLAST that ends it for
+       certain. The wait of a read whose ID already has 2·tags − 1 reads outstanding is not
+       modelled
    * - Timing of the peer decode
      - The router's window decode result reaches the inbound engine's inputs through logic in
        the receive parser. In the min build every path from the receive parser through the
@@ -3134,16 +3148,11 @@ Known issues
    * - Mutants ``m40`` and ``m14``
      - Waived, see Mutants. Both are equivalent faults whose eqy proofs do not finish, and two
        is the limit
-   * - ``cfg_read_ur_crs`` on the small build
-     - Fails (expected failure). The first CRS re-issue leaves 4642 cycles after its CRS,
-       against 64 to 192 for a delay of 2 ticks at ``PRESCALER`` 16 (a tick of 64 cycles on 32
-       tags). The timer wheel loads a new period only when the tick in progress ends. The
-       port's first tick after reset (64 cycles) ended 3 cycles before the test's
-       ``PRESCALER`` write and started a tick of the reset value, 5330 cycles, and the
-       re-issue waited it out (seen with a probe of the wheel outside the suite). The
-       registers document has every settings write take effect in the cycle after its APB
-       access, and says nothing of the tick in progress. On the default build the first tick
-       after reset is 512 cycles long and ends after the write, so the case does not show.
-       Whether the wheel should restart
-       its count on a ``PRESCALER`` write, or the specification should let the tick in progress
-       keep its length, is not decided
+   * - ``error_mask_severity`` on the small build
+     - Fails (expected failure). Its credit-stall step holds two reads in the non-posted queue
+       for about 1700 cycles, while 12 ticks of the small build's 64-cycle tick last 704 to 832
+       cycles. Both time out in the queue and are answered with SLVERR, as the interface
+       specification allows for a piece that times out there, so the port counts 3 TIMEOUT
+       errors. The transaction model keeps the reads queued without a deadline, expects OKAY
+       and counts 1. The failure is the same with the timer wheel before DR-69. The model, or
+       the test's timeout on builds with a short tick, is to be fixed

@@ -162,10 +162,7 @@ CASES = [
     ("cocotb_p2p", "peer_contained_source", DEFAULT, []),
     ("cocotb_p2p", "peer_unexpected_cpl", DEFAULT, []),
     ("cocotb_p2p", "peer_throughput", DEFAULT, [regress]),
-    ("cocotb_latency_corners", "cfg_write_beside_one_beat_reads", DEFAULT,
-     known("a configuration write released from its barrier as a one-beat read commits takes "
-           "a ready FIFO pop, so the next read's first R beat comes 9 cycles after its final "
-           "beat")),
+    ("cocotb_latency_corners", "cfg_write_beside_one_beat_reads", DEFAULT, []),
     ("cocotb_latency_corners", "barrier_release_beside_commit", DEFAULT, []),
     ("cocotb_inbound", "dma_backpressure", MIN, []),
     ("cocotb_inbound", "dma_axi_error", MIN, []),
@@ -182,9 +179,13 @@ CASES = [
     ("cocotb_ordering", "completion_credits_ro", SMALL, []),
     ("cocotb_ordering", "reset_write_traffic", SMALL, []),
     ("cocotb_two_ports", "peer_two_ports", SMALL, []),
-    ("cocotb_config", "cfg_read_ur_crs", SMALL, known(
-        "a PRESCALER write reaches the timer wheel only when the tick in progress ends, so the "
-        "first CRS re-issue waits out the 5330-cycle reset tick")),
+    ("cocotb_config", "cfg_read_ur_crs", SMALL, []),
+    ("cocotb_writes", "cfg_crs_retry", MIN, []),
+    ("cocotb_writes", "cfg_crs_retry", SMALL, []),
+    ("cocotb_writes", "cfg_write_status", SMALL, []),
+    ("cocotb_error_records", "error_mask_severity", SMALL, known(
+        "the credit-stall step holds two reads in the non-posted queue past the 12-tick "
+        "timeout of the 64-cycle tick, and the model expects neither to time out there")),
 ]
 
 
