@@ -157,7 +157,7 @@ Implementation is picked by ``Impl``:
      - two single-port banks and a live value table
    * - ``RamAuto``
      - flops up to 4096 bits, macros above
-     - flops up to 4096 bits, then whichever of register files or an SRAM
+     - flops up to 512 bits, then whichever of register files or an SRAM
        pair has the smaller macro area
 
 For macros the wrapper computes the total macro area of every candidate
