@@ -233,6 +233,103 @@ construction, because a write always goes to the bank that is not being read
 and the live value table (one flop per word) records which bank holds the
 newest copy.
 
+Contents after a reset
+~~~~~~~~~~~~~~~~~~~~~~
+
+A reset clears the wrappers' control flops but not their arrays, and the
+layouts do not agree on what a word reads back after it. The flop array and
+a register file that writes its macros directly keep every word. A register
+file that holds its writes loses the write it holds when the reset falls, and
+the SRAM pair clears its live value table, so a word whose newest copy is in
+the second bank reads back the older copy in the first. The rule is therefore
+that a RAM's contents are undefined after a reset. An owner must not use a
+word that it has not written since the reset. It may read one, as long as a
+reset flop, pointer or counter makes it drop the data.
+
+We checked every owner of a RAM wrapper in the RTL by reading it, and every
+one follows the rule. The block has one reset and a port has no reset of its
+own. No FIFO or read buffer has ``clear_i`` driven, and containment drains
+the queues by popping them, so the reset of the whole block is the only one
+that matters here. The table lists the owners, with each RAM and the layout
+that ``RamAuto`` picks for it in the default build. No RAM of the default,
+min or max build is an SRAM pair.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 34 48
+
+   * - Owner
+     - RAMs (default build)
+     - Why no word from before a reset is used
+   * - ``tcl_fifo``
+     - Every FIFO with ``UseRam``. Register files with several words a row:
+       the cell free FIFOs (four of 256 x 8, four a row), the barrier queue
+       (256 x 24, two a row) and the inbound engine's FIFO of DMA write
+       numbers (512 x 16, four a row). Register files with one word a row:
+       the inbound posted header and data FIFOs (72 x 138 and 200 x 512),
+       the non-posted FIFO (40 x 147), the completer's completion FIFO
+       (256 x 146), the two outbound completion queues (128 x 712), the
+       write engine's row FIFO (256 x 124) and the two peer buffers of each
+       source (16 x 649 and 16 x 660)
+     - The pointers and the stored count are reset, and the RAM is read only
+       while the count is above zero, so only entries pushed since the reset
+       are read
+   * - ``tcl_tag_free_list``
+     - Two banks of 128 x 8, register file, four words a row
+     - A ring with reset pointers, behind a fill counter that hands out the
+       tags never used since the reset
+   * - ``tcl_reasm_ready``
+     - Four banks of 64 x 8, flops
+     - A ring with reset pointers and count
+   * - ``tcl_ob_write``
+     - Posted rows, 256 x 512, register file
+     - The write index and the row pointers of the segmenter and the reader
+       are reset together, and a row is read only for a TLP cut from rows
+       written since the reset
+   * - ``tcl_ib_completer``
+     - Read buffer, 256 x 512, register file
+     - Lines come from a fill counter and a free FIFO, and a line is read
+       only from the line list of a completion whose beat was stored in it
+   * - ``tcl_cell_buffer``
+     - Cell banks (four ``tcl_ram_sp`` of 256 x 512, two fakeram7_256x256
+       each), poison flags (1024 x 1, register file, 32 a row) and links
+       (1024 x 10, register file, four a row)
+     - A cell is read only while it is on the list of a streaming tag, and
+       every list is built after the reset from cells taken from the fill
+       counter or the free FIFOs. Its rows and poison flag are written before
+       the tag is done. The sequencer also reads the links of the last two
+       cells of a list, which the list never wrote, and drops them because
+       its cell count has run out
+   * - ``tcl_reasm_rmw``
+     - Tag progress, 256 x 84, register file
+     - A tag's fresh flag is reset, set at issue and cleared by the first
+       write-back, and while it is set the entry comes from the issue record.
+       A completion for a tag not issued since the reset reads an old entry,
+       but the tag is FREE, so the completion is unexpected and nothing is
+       written or committed
+   * - ``tcl_r_sequencer``
+     - Done records, 256 x 70, register file
+     - A record is read at the pop of the ready FIFO, which after a reset
+       holds only tags done since, and the record is written when its tag is
+       done (a write in the pop cycle is forwarded)
+   * - ``tcl_reasm_order``
+     - Tails, successors and IDs, 256 x 8 each, register file, four words a
+       row
+     - The tail read at an issue is used only while its ID's open flag is
+       set, the successor only while the tag's next flag is set, and the ID
+       only for a tag that entered the ready FIFO from a chain. These flags
+       are reset, and only an issue or link since the reset that wrote the
+       word sets them
+   * - ``tcl_tag_tracker``
+     - Issue table, 256 x 73, register file
+     - Read every cycle for the tag that the reassembly engine names, and
+       used only while that tag is WAITING or RETRY. The tag states reset to
+       FREE, and only an issue, which writes the entry, leaves FREE
+   * - ``tcl_timer_wheel``
+     - Deadlines, 256 x 16, register file, four words a row
+     - The hand reads every tag but acts only on one that is WAITING, RETRY
+       or QUARANTINED, whose deadline its issue wrote
+
 Macro simulation models
 ~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -2617,13 +2617,15 @@ that the live value table names). In a packed register file the held lane regist
 one-hot decode of the held address. A read needs nothing more, because its result depends only
 on the cycle before.
 
-A reset clears the ghost flag, so no word written before a reset is checked after it. The common
-blocks document gives no rule for a RAM's contents across a reset, and the layouts differ there.
-A register file that holds its writes drops the write held at the reset, and the SRAM pair
-clears its live value table, which loses every word kept in the second bank. In a bounded check
-of depth 7 with the ghost kept across the reset and no access during it, run once outside ``make
-formal``, the flop array and a register file without the hold kept their words, while the held
-register files and the SRAM pair failed. The case is listed under Known issues.
+A reset clears the ghost flag, so no word written before a reset is checked after it. That is
+the rule of the common blocks document (section Contents after a reset): a RAM's contents are
+undefined after a reset, and every owner listed there, checked by reading the RTL, uses only
+words written since. The layouts do differ across a reset. A register file that holds its
+writes drops the write held at the reset, and the SRAM pair clears its live value table, which
+loses every word kept in the second bank. In a bounded check of depth 7 with the ghost kept
+across the reset and no access during it, run once outside ``make formal``, the flop array and a
+register file without the hold kept their words, while the held register files and the SRAM
+pair failed. No test or proof checks the owners against the rule.
 
 The reach task shows that the check sees the cases the hold brings. On the 256 x 24 build with
 ``RdwOldData`` it reaches a checked read of the tracked word in the cycle its write is held
@@ -2797,8 +2799,8 @@ follow the rules of the interfaces between units.
      - Common blocks document, section RAM wrappers
    * - ``ram_1r1w``
      - A word written before a reset is not checked after it
-     - None given. The common blocks document states no rule for a RAM's contents across a
-       reset, see Properties
+     - Common blocks document, section Contents after a reset: no owner uses a word that it has
+       not written since the reset
    * - ``ob_order``
      - None beyond reset. Headers, streams, credits and containment are free
      - None needed
@@ -2971,12 +2973,6 @@ Known issues
    * - Final completion beat to the ready FIFO (``make formal``)
      - A bounded check of depth 9 at 4 tags, not a full proof, and no push of a reused tag lies
        within it (one run at depth 12 outside ``make formal`` passed), see Formal
-   * - RAM contents across a reset (``make formal``)
-     - The common blocks document gives no rule. A register file that holds its writes drops
-       the write held at a reset, and the SRAM pair loses every word in its second bank, while
-       a flop array keeps its words (a bounded check of depth 7, see Formal). The proof of
-       ``tcl_ram_1r1w`` checks no word across a reset, and the owners of the RAMs have not been
-       checked for a read of a word written before a reset
    * - 533 MHz on the default build (``make synth``)
      - Met before placement only. The default build on commit ``ac9f392`` (area script)
        synthesizes to 2,012,271 cells, 334,081 flops and 684 macros with no failing path at WC
