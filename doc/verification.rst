@@ -1572,7 +1572,7 @@ written beside it, a listed point must still exist, and every miss that is not l
      - 90%
      - met
    * - Branches of the shipped RTL
-     - 94.9%
+     - 95.0%
      - 90%
      - met
    * - Cover points
@@ -1580,20 +1580,20 @@ written beside it, a listed point must still exist, and every miss that is not l
      - every point
      - met
 
-The figures come from one ``make test coverage JOBS=3`` on commit ``8870419`` (4,209 of 4,243
-lines and 29,839 of 31,449 branches), with the exclusions above. Its ``make test`` ran 434 tests,
-3 expected failures and one unexpected pass in 9 min 30 s on the shared 8-core machine, with
-its builds already compiled. The checker before that commit read the same data as 99.2% of the
-lines and 95.4% of the branches (19,165 of 20,091), because it kept the unit benches' records
-apart from the top-level ones and added their branch rows in order, so that a unit bench's hit
-could stand for an unrelated top-level instance. Earlier figures were taken with that checker:
-99.2% and 95.5% on commit ``db031b3``, 99.1% and 90.4% on commit ``83f42e9`` (before the tests
-of Tests on other builds, ``flush_slow_taker`` and ``peer_two_ports`` were added), and 97.1%
-and 86.7% in an earlier run without the exclusions.
+The figures come from one ``make test coverage JOBS=3`` on commit ``aa0b980`` (4,225 of 4,259
+lines and 29,927 of 31,489 branches), with the exclusions above. Its ``make test`` ran 450 tests
+and 3 expected failures in 15 min 56 s on the shared 8-core machine. The checker before commit
+``8870419`` read the same data as 99.2% of the lines and 95.5% of the branches (19,189 of
+20,103), because it kept the unit benches' records apart from the top-level ones and added their
+branch rows in order, so that a unit bench's hit could stand for an unrelated top-level
+instance. Earlier figures were taken with that checker: 99.2% and 95.5% on commit ``db031b3``,
+99.1% and 90.4% on commit ``83f42e9`` (before the tests of Tests on other builds,
+``flush_slow_taker`` and ``peer_two_ports`` were added), and 97.1% and 86.7% in an earlier run
+without the exclusions.
 
-Of the 1,610 branches still missed, 346 sit in the large build only, which runs only ``smoke``,
-and 676 in the one-port builds only. Of those 676, 232 are in the peer router, which can never
-carry a peer TLP in a one-port build. A further 293 are in the unit benches. No exclusion covers
+Of the 1,562 branches still missed, 346 sit in the large build only, which runs only ``smoke``,
+and 671 in the one-port builds only. Of those 671, 232 are in the peer router, which can never
+carry a peer TLP in a one-port build. A further 292 are in the unit benches. No exclusion covers
 those, because a row excludes a line in every instance.
 
 Cover points are SVA cover properties in the RTL and in bind modules under ``dv/tb``

@@ -149,7 +149,7 @@ targets run in the order shown even under `make -j`.
 point data from the same simulations. `make coverage` merges that data and fails below 90% of
 the lines or branches of `rtl/` or when a cover point was never hit, unless the miss is listed
 with its reason in `dv/coverage/known_misses.tsv`. The last `make test coverage` measured
-99.2% of the lines and 94.9% of the branches of the shipped RTL, with all 158 cover points hit,
+99.2% of the lines and 95.0% of the branches of the shipped RTL, with all 158 cover points hit,
 after excluding the branches that no instance can take or Verilator cannot count
 (`dv/coverage/exclusions.tsv`, each with its reason). Points of different benches merge only
 where every field of the record agrees, so a unit bench's hit never marks a branch of a
