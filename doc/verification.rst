@@ -1532,12 +1532,13 @@ another build), the one port of a one-port build and every instance in a unit be
 counters of their own. A hit in a unit bench therefore counts for the unit bench's own branches
 and never for a top-level instance.
 
-The checker has a self-test of its own, ``dv/coverage/test_check_coverage.py``, which runs in
-``make test`` on hand-written data files and needs no simulation. It checks that a unit bench's
-hit under an absolute path marks the same line under a relative path, that one point written
-both ways stays one point, that a unit bench's branch never stands for a top-level instance and
-a hit in one file never counts for another, and that an unparsed line, a missing data file, a
-file outside the repository and an exclusion that names no line each fail.
+The merge by fields was checked once on hand-written data files, outside the suite: a unit
+bench's hit under an absolute path marked the same line under a relative path, one point written
+both ways stayed one point, a unit bench's branch did not stand for a top-level instance, and a
+hit in one file did not count for another. The same data gave 2 of 2 branches hit with the
+earlier checker, which added the branch rows of two records of one file by position, where 2
+of 4 is true. The suite holds no test of the checker, because tests of the build scripts are
+out of the project's scope.
 
 Exclusions are listed in ``dv/coverage/exclusions.tsv``, one row per line range with its reason.
 A row applies to every instance of its file, so a range is excluded only where each arm on it
