@@ -300,9 +300,20 @@ class TclModel:
         if index == 0 and piece.twin:
             self.port_models[piece.port].order.settle_first_beat(
                 piece, lambda candidate: self._first_beat_fits(candidate, resp, data, cycle))
-        if piece.kind != "local" and piece.state == "queued":
-            self.error(f"cycle {cycle}: R beat for AR {piece.ar.serial} (ID {rid:#x} addr "
-                       f"{piece.ar.addr:#x}) piece {piece.index}, whose request was never sent")
+        # A piece can time out in the non-posted queue, and its MRd still leaves later
+        if piece.kind != "local" and piece.state == "queued" and not piece.queue_timeout:
+            port = self.port_models[piece.port]
+            earliest = port.tracker.earliest_timeout(piece)
+            if earliest is not None and cycle >= earliest:
+                self._timeout(port, piece, cycle)
+
+                # Answered, but its MRd is still expected once credits return
+                piece.state = "queued"
+                piece.queue_timeout = True
+            else:
+                self.error(f"cycle {cycle}: R beat for AR {piece.ar.serial} (ID {rid:#x} addr "
+                           f"{piece.ar.addr:#x}) piece {piece.index}, whose request was never "
+                           f"sent")
         # A configuration request in its CRS delay keeps the deadline of its first issue
         if piece.kind != "local" and piece.state in ("waiting", "crs_wait"):
             port = self.port_models[piece.port]

@@ -43,6 +43,7 @@ class Piece:
     fail_reason: str = ""
     final_rx_cycle: int = -1
     ambiguous: bool = False
+    queue_timeout: bool = False
     beats_sent: int = 0
     first_r_cycle: int = -1
     settings: object = None

@@ -319,3 +319,45 @@ def test_read_accepted_beside_held_reads(held_reads):
     _send(model, 1, held[0], 1, 200)
     assert model.errors
     assert _send(model, 1, late_pieces[0], 2, 201) is late_pieces[0]
+
+
+# Timeout in the non-posted queue
+SLVERR = 2
+
+
+def _queued_read(ticks):
+    """One read of port 1 whose MRd waits for credits, and the earliest cycle of its timeout."""
+    model = _model()
+    model.ports[1].timeout_ticks = ticks
+    _, pieces = _read(model, 5, 1, 0x40, 1, 10)
+    return model, pieces[0], 10 + (ticks - 1) * model.ports[1].tick_period(model.build)
+
+
+def test_read_timed_out_in_the_queue_sends_its_mrd_later():
+    """The read is answered with an error before its MRd leaves. The MRd still leaves, and its
+    completion meets a quarantined tag."""
+    model, piece, earliest = _queued_read(4)
+    model.on_r(5, _beat(0xFF), SLVERR, 1, earliest)
+    assert not model.errors
+    _send(model, 1, piece, 3, earliest + 100)
+    tracker = model.port_models[1].tracker
+    assert piece.state == "retired"
+    assert tracker.reuse_after[3] == tracker.quarantine_end(piece)
+    assert _completion(model, 1, piece, 3, 0x11) == "unexpected"
+    counters = model.registers.counters[1]
+    assert (counters["timeout"], counters["unexpected"]) == (1, 1)
+    assert not model.errors
+    assert model.check_idle() == []
+
+
+def test_read_answered_before_its_timeout_and_its_mrd_is_reported():
+    model, piece, earliest = _queued_read(4)
+    model.on_r(5, _beat(0xFF), SLVERR, 1, earliest - 1)
+    assert any("never sent" in error for error in model.errors)
+
+
+def test_read_timed_out_in_the_queue_whose_mrd_never_leaves_is_reported():
+    model, piece, earliest = _queued_read(4)
+    model.on_r(5, _beat(0xFF), SLVERR, 1, earliest)
+    assert not model.errors
+    assert "port 1: 1 pieces never sent" in model.check_idle()

@@ -41,14 +41,19 @@ class TagTracker:
         return sum(1 for piece in self.owner.values() if piece.state not in ("retired",))
 
     # Timeout window of a waiting piece
-    def window(self, piece):
-        settings = piece.settings
-        ticks = settings.timeout_ticks
+    def earliest_timeout(self, piece):
+        ticks = piece.settings.timeout_ticks
         if ticks == 0:
             return None
-        period = settings.tick_period(self.build)
-        low = entry_floor(piece.ar) + (ticks - 1) * period
-        high = piece.tx_cycle + (ticks + 1) * period + SLACK
+        return entry_floor(piece.ar) + (ticks - 1) * piece.settings.tick_period(self.build)
+
+    def window(self, piece):
+        low = self.earliest_timeout(piece)
+        if low is None:
+            return None
+        settings = piece.settings
+        high = piece.tx_cycle + (settings.timeout_ticks + 1) * settings.tick_period(self.build) \
+            + SLACK
         return low, high
 
     def quarantine_end(self, piece):
@@ -103,6 +108,10 @@ class TagTracker:
         piece.tx_cycle = cycle
         piece.state = "waiting"
         self.issued += 1
+
+        # Answered already, timed out in the non-posted queue, so the tag is quarantined
+        if piece.queue_timeout:
+            self.retire(piece, cycle, True)
 
     def retire(self, piece, cycle, quarantine):
         if self.owner.get(piece.tag) is not piece:
