@@ -308,9 +308,10 @@ tests live in ``dv/unit`` and ``dv/common``.
        held in and out of AR order, identical MRds at a hold's end in both orders, with a
        second piece, with identical data and a reused tag, and well before the hold's end, a
        read accepted beside 1 and 31 held reads, reads accepted 2 and 1 cycles before a
-       releasing RLAST and 29 and 30 cycles after it, and a posted write that a held read must
-       follow),
-       in Python without a simulator
+       releasing RLAST and 29 and 30 cycles after it, a posted write that a held read must
+       follow, and a read that times out in the non-posted queue, answered with error beats
+       from T-1 ticks after it reached the port and never earlier, whose MRd must still leave
+       and whose completion is then unexpected), in Python without a simulator
      - written, passing
 
 The router's testbench plays the receive parsers of four ports, a device below each port that
@@ -1010,12 +1011,9 @@ test runs unchanged and is checked by the model as on the default build.
    * - ``posted_mixed_reads``
      - one-port, small
      - written
-   * - ``completion_credits_ro``, ``reset_write_traffic``
+   * - ``completion_credits_ro``, ``reset_write_traffic``, ``error_mask_severity``
      - small
      - written
-   * - ``error_mask_severity``
-     - small
-     - written, fails (see Known issues)
 
 Other tests stay on the default build. Of those tried on these builds, most name ports that
 the builds lack or count on 256 tags (``timeout_burst_under_load`` expires 128 at once).
@@ -3144,11 +3142,3 @@ Known issues
    * - Mutants ``m40`` and ``m14``
      - Waived, see Mutants. Both are equivalent faults whose eqy proofs do not finish, and two
        is the limit
-   * - ``error_mask_severity`` on the small build
-     - Fails (expected failure). Its credit-stall step holds two reads in the non-posted queue
-       for about 1700 cycles, while 12 ticks of the small build's 64-cycle tick last 704 to 832
-       cycles. Both time out in the queue and are answered with SLVERR, as the interface
-       specification allows for a piece that times out there, so the port counts 3 TIMEOUT
-       errors. The transaction model keeps the reads queued without a deadline, expects OKAY
-       and counts 1. The failure is the same with the timer wheel before DR-69. The model, or
-       the test's timeout on builds with a short tick, is to be fixed

@@ -183,9 +183,7 @@ CASES = [
     ("cocotb_writes", "cfg_crs_retry", MIN, []),
     ("cocotb_writes", "cfg_crs_retry", SMALL, []),
     ("cocotb_writes", "cfg_write_status", SMALL, []),
-    ("cocotb_error_records", "error_mask_severity", SMALL, known(
-        "the credit-stall step holds two reads in the non-posted queue past the 12-tick "
-        "timeout of the 64-cycle tick, and the model expects neither to time out there")),
+    ("cocotb_error_records", "error_mask_severity", SMALL, []),
 ]
 
 
