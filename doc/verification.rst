@@ -3142,3 +3142,7 @@ Known issues
    * - Mutants ``m40`` and ``m14``
      - Waived, see Mutants. Both are equivalent faults whose eqy proofs do not finish, and two
        is the limit
+   * - A read that times out in the non-posted queue
+     - No top-level test holds a read there past its timeout. The model's rule for it (error
+       beats before the MRd leaves, and an unexpected completion after it) is checked only by
+       the model's own tests (``test_read_order_model.py``)
