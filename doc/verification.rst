@@ -967,7 +967,10 @@ The tests below cover device requests, messages, containment and error records.
      - Masked kinds only counted, severity and the message enables deciding containment. Then
        every kind is raised once with its mask bit set at fatal severity, with both message
        enables and every record enabled: each is counted, and none sets a status bit, logs,
-       sends an ``IRQ_EVENT`` record or contains the port
+       sends an ``IRQ_EVENT`` record or contains the port. On the small build the credit stall
+       (about 1700 cycles) outlasts the timeout (704 to 832 cycles), so two reads time out in
+       the non-posted queue and are answered with SLVERR, their MRds still leave and their
+       completions count as unexpected, as the model expects
      - written
    * - ``error_count_same_cycle``
      - Parser and reassembly unexpected completions back to back, each counted
@@ -3139,7 +3142,3 @@ Known issues
    * - Mutants ``m40`` and ``m14``
      - Waived, see Mutants. Both are equivalent faults whose eqy proofs do not finish, and two
        is the limit
-   * - A read that times out in the non-posted queue
-     - No top-level test holds a read there past its timeout. The model's rule for it (error
-       beats before the MRd leaves, and an unexpected completion after it) is checked only by
-       the model's own tests (``test_read_order_model.py``)

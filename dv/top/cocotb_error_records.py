@@ -23,9 +23,6 @@ TICKS = 12
 POSTED_HEADERS = 64
 STALL_CYCLES = 1500
 
-# Cycles allowed after a credit stall is due for its pulse to be counted
-STALL_SETTLE = 200
-
 
 async def _idle(tb):
     await tb.wait_idle(limit=40 * TICKS * tb.model.ports[0].tick_period(tb.build))
@@ -308,20 +305,15 @@ async def _every_kind_masked(tb, port):
 
     # A non-posted head waits past CREDIT_STALL. The first read takes the one credit and the
     # second becomes the head, so the stall is counted once before the credits come back.
-    # The reads can time out in the non-posted queue from TICKS - 1 ticks after they arrive,
-    # so the stall and its settling take at most half of that and leave the rest for the
-    # round trip. A 32-tag build ticks every 64 cycles, which shortens the stall.
-    period = tb.model.ports[port].tick_period(tb.build)
-    stall = min(STALL_CYCLES, (TICKS - 1) * period // 2 - STALL_SETTLE)
-    await tb.write_register(error_register(port, CREDIT_STALL), stall)
+    await tb.write_register(error_register(port, CREDIT_STALL), STALL_CYCLES)
     device.return_np_credits = False
     before = len([piece for piece in tb.model.pieces if piece.port == port])
     events = [tb.read(address_in(port, 0xA000 + 0x1000 * index), 1, arid=6) for index in range(3)]
     await wait_for(tb, lambda: len([piece for piece in tb.model.pieces if piece.port == port])
                    >= before + 2, 2000, "reads accepted for the stalled port")
     head = [piece for piece in tb.model.pieces if piece.port == port][before + 1]
-    due = head.ar.cycle + stall
-    await ClockCycles(dut.clk, max(0, due - tb.cycle) + STALL_SETTLE)
+    due = head.ar.cycle + STALL_CYCLES
+    await ClockCycles(dut.clk, max(0, due - tb.cycle) + 200)
     tb.model.containment.occur(port, "CREDIT_STALL", due)
     device.return_np_credits = True
     link.return_credits(FC_NONPOSTED, 8, 0)
