@@ -1449,9 +1449,13 @@ no other large job. The RTL has changed since (DR-60, DR-61, DR-63 and the peer 
 ``tcl_fifo``) and tests were added. ``make regress JOBS=7`` on a clean clone of ``e0b807f``,
 beside a layout, finished seed 1 with 462 passed, 4 expected failures and one
 failure, ``contain_link_down_traffic`` (27 min 1 s), whose cause was in the reference model
-(see below). Seeds 7 and 11 of that run had not finished when this was written. The RTL has
-changed again since (DR-62, DR-64, DR-65 and DR-67), and ``make regress`` has not been run on
-it. The table gives the run on ``3251bc8``:
+(see below). Seeds 7 and 11 of that run had not finished when this was written. ``make regress
+JOBS=4`` on a clean clone of ``38a043d``, which has DR-62, DR-64, DR-65 and the model fixes
+below, finished seed 1 with 515 passed and 3 expected failures (31 min 30 s, beside a
+synthesis, two layouts and other tests). Seeds 7 and 11 of that run were stopped to give CI
+the machine. The RTL has changed since in the timer wheel (DR-69) and in assertions (DR-67),
+and the reference model in its timeout of a read in the non-posted queue. The table gives the
+run on ``3251bc8``:
 
 .. list-table::
    :header-rows: 1

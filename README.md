@@ -163,10 +163,11 @@ seed on 8 cores. The RTL has changed since (the reassembly engine's barrier rele
 FIFO, the write engine's AW ready, the peer ingress buffers and read table). On `e0b807f` seed 1
 gave 462 passed, 4 expected failures and one failure, `contain_link_down_traffic`, whose cause
 was in the reference model and has been fixed there (see the verification chapter). Seeds 7 and
-11 have not been run to the end on it. The RTL has changed again since (the front end's read
-queue reservation, configuration write answers beside the ready FIFO and the held write of packed
-register files), and `make regress` has not been run on it, though `contain_link_down_traffic`
-passes on it alone. `make model` runs the Murphi models (Debian package rumur), `make targets`
+11 have not been run to the end on it. On `38a043d`, which has the front end's read queue
+reservation, configuration write answers beside the ready FIFO and the held write of packed
+register files, seed 1 gave 515 passed and 3 expected failures, and seeds 7 and 11 were stopped
+before their end. The timer wheel's tick has changed since (DR-69), and `make regress` has not
+been run on the current RTL. `make model` runs the Murphi models (Debian package rumur), `make targets`
 the measured targets, and `make help` lists the rest. The known issues are listed in the
 verification chapter of the specification.
 
