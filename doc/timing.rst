@@ -1557,7 +1557,10 @@ utilization is 30% rather than 40% to give the pins more edge. The DMA master ha
 for about 16,000 cells, and at 30% the pin placer found room for only 3,656 of them at its
 spacing of two tracks on M4 and M5. Its core utilization is therefore 15%
 (``TCL_UTILIZATION_tcl_dma_master`` in ``syn/orfs/config.mk``), which gives an edge of about
-500 um against the 461 um it asked for.
+500 um against the 461 um it asked for. The inbound engine's hold repair in clock tree
+synthesis added 6,497 buffers at 30%, and detailed placement then found no site within its
+reach for 118 of them, which gather at the input pins. At 20%
+(``TCL_UTILIZATION_tcl_ib_engine``) it added 9,183 and placed them all.
 
 Timing repair aims 10 ps past zero (``SETUP_SLACK_MARGIN`` and ``HOLD_SLACK_MARGIN``). The
 repair after global routing times the layout on estimated parasitics, while the final report
@@ -1617,6 +1620,8 @@ unit ran on the RTL of commit ``759eed9`` with four threads (the default ``PNR_C
 error log on that of ``88dc718`` and the read engine on that of ``f05f029`` with three
 (``PNR_CORES=3``), and the DMA master on that of
 ``da829cd``. The files that the message unit and the error log read have not changed since.
+The read engine's tag tracker has changed since ``f05f029`` (DR-62 and DR-69), so its row
+stands for that commit only, and its layout on the newer RTL is described below.
 Of the DMA master's, only ``tcl_fifo`` has, which gained a prefetch read stage that the DMA
 master leaves off, so its logic is the same and one instance name differs. ``syn/orfs/pnr_report.py`` printed every figure
 except the peak memory, which is the largest figure of the step logs (the detailed router's in
@@ -1803,7 +1808,38 @@ tree 314 ps deep. The repair after global routing met setup on the estimate (+16
 The detailed router went from 4,814 violations after its first iteration to none, at up to
 8.1 GB, and the extracted layout passes (see the table of results).
 
-The reassembly engine, the registers, the inbound engine, the ordering queues, the host front
-end and the peer router have not been laid out on the current RTL. The machine had memory for
-one or two detailed routers at a time beside the CI run and the synthesis of the whole block,
-and the inbound engine's run was stopped before its router to keep that memory for them.
+The read engine's layout on commit ``2367077``, which has the tracker's answer port (DR-62)
+but not the timer wheel of DR-69, stopped in clock tree synthesis. Detailed placement found a
+site for every one of its 19,454 cells but one, a dummy load that clock tree synthesis adds to
+balance a branch (``clkload2``), and the flow stops on any cell it cannot place. The first call
+on that RTL stopped at the flow's first step, because the unit's layout top lacked the
+tracker's new port. ``make lint`` now reads every layout top with slang, so a top that falls
+behind its unit fails there.
+
+The inbound engine (``make pnr UNIT=ib_engine PNR_CORES=3``, default sizes) was laid out twice
+on RTL whose logic for it is that of the current tree. The first run, on ``83f42e9`` at 30%
+utilization, stopped in clock tree synthesis. Setup repair had reached +2.1 ps at WC on
+``read_valid_o`` (-77.4 ps before it), and hold repair found 1,845 failing endpoints and added
+6,497 buffers, of which detailed placement could not place 118 (see Flow settings). The
+second run, on ``d9fb7b2`` at 20%, passed clock tree synthesis with 9,183 hold buffers, all
+placed. After global routing the repair left four endpoints failing setup at WC on the
+estimate, worst -64.4 ps on ``read_valid_o``, an output whose path pays the clock tree's
+insertion delay against an output delay counted from the ideal edge, and the larger die adds
+wire to it. Its incremental global route then ran for more than an hour. These are its two
+attempts, and its best figure is the +2.1 ps at WC after clock tree synthesis, before any
+wire.
+
+The registers (``make pnr UNIT=regs PNR_CORES=3``, default sizes, 46,421 instances in the
+router) were laid out once, on ``83f42e9``, whose logic for them is that of the current tree.
+Placement, clock tree synthesis and global routing passed, and the kernel stopped the detailed
+router for lack of memory at 13.6 GB, in its first iteration (80% through, 5,720 violations
+counted so far). A synthesis of the whole block, the inbound engine's layout and several
+simulations shared the machine. The router's memory grows with the work done in its first
+iteration (1.5 GB at its start, 5.0 GB at 10%, 9.3 GB at 20% with no violation counted, 11.5
+GB at 60%), so the registers need a machine with more memory or a router run alone.
+
+The reassembly engine, the ordering queues, the host front end and the peer router have not
+been laid out on the current RTL. The machine had memory for one detailed router at a time
+beside the CI run and the synthesis of the whole block, and the reassembly engine, the
+ordering queues and the peer router each synthesize to more cells than the registers at their
+layout sizes (the host front end has no count).

@@ -2997,19 +2997,23 @@ Known issues
      - ``make gate`` simulates the netlist of the min build only, which passes (commit
        ``759eed9``). The default build's netlist has not been simulated
    * - ``make pnr``
-     - Not run to the end. The message unit, the error log and the DMA master pass on RTL whose
-       logic for them is that of the current tree, and the read engine passed on ``f05f029``
-       (``make pnr UNIT=msg_unit``, ``err_log``, ``dma_master`` and ``ob_read``, worst hold at
-       BC +9.3, +7.1, +6.9 and +5.9 ps). The read engine's tag tracker has changed since (the
-       answer port of configuration writes, DR-62). The write engine met setup after global
-       routing (+362.1 ps on the estimate) once its AW ready came from flops (DR-61), and the
-       kernel then stopped its detailed router for lack of memory at 9.5 GB. Before that change
-       it missed setup by 77.6 ps on ``wr_req_ready_o``. Those are its two attempts. The kernel
-       stopped the receive parser's detailed router at 11.0 GB, after global routing had found
-       no violation, and a second run alone was stopped in its second routing iteration at
-       12.4 GB. The reassembly engine, the registers, the inbound engine, the ordering queues, the
-       host front end and the peer router have not been laid out on the current RTL (see the
-       timing chapter)
+     - Not run to the end. The message unit, the error log and the DMA master pass, on RTL whose
+       logic for them is that of the current tree (``make pnr UNIT=msg_unit``, ``err_log`` and
+       ``dma_master``, worst hold at BC +9.3, +7.1 and +6.9 ps). The read engine passed on
+       ``f05f029`` (+5.9 ps of hold at BC), and its tag tracker has changed since (DR-62 and
+       DR-69). Its layout on ``2367077`` stopped in clock tree synthesis on one clock dummy load
+       that detailed placement could not place. The write engine met setup after global routing
+       (+362.1 ps on the estimate) once its AW ready came from flops (DR-61), and the kernel then
+       stopped its detailed router for lack of memory at 9.5 GB. Before that change it missed
+       setup by 77.6 ps on ``wr_req_ready_o``. Those are its two attempts. The kernel stopped
+       the receive parser's detailed router at 11.0 GB, after global routing had found no
+       violation, and a second run alone was stopped in its second routing iteration at 12.4 GB.
+       The inbound engine stopped in clock tree synthesis at 30% utilization (118 hold buffers
+       not placed), and at 20% its repair after global routing left -64.4 ps of setup at WC on
+       ``read_valid_o``. Those are its two attempts. The registers' detailed router was stopped
+       for lack of memory at 13.6 GB in its first iteration. The reassembly engine, the ordering
+       queues, the host front end and the peer router have not been laid out on the current RTL
+       (see the timing chapter)
    * - A TLP on the link when containment starts
      - It is cut after the beat in the transmit register, and the data link layer that
        containment disables must discard it

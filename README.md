@@ -113,8 +113,8 @@ net routed, no router DRC violation and no negative setup or hold slack at WC an
 
 The units below have been laid out with the settings in the repository, each with
 `make pnr UNIT=<unit>` at the sizes that the timing chapter gives, on the shared machine. The
-files that the message unit, the error log and the read engine read have not changed since
-their runs. The DMA
+files that the message unit and the error log read have not changed since their runs. The read
+engine's tag tracker has changed since `f05f029`, so its row stands for that commit only. The DMA
 master's own file has not changed since `da829cd`, and of the common blocks it uses only
 `tcl_fifo` has, with an option that the DMA master leaves off:
 
@@ -128,8 +128,14 @@ master's own file has not changed since `da829cd`, and of the common blocks it u
 The write engine (`ob_write`, smallest sizes) met setup after global routing (+362.1 ps on the
 estimate) once its AW ready came from flops, and the kernel then stopped its detailed router
 for lack of memory at 9.5 GB, so it has no final report. The receive parser's detailed router
-was stopped for lack of memory twice, at 11.0 and 12.4 GB. The other units have not been laid out on the current RTL (see the timing chapter and the
-known issues in the verification chapter).
+was stopped for lack of memory twice, at 11.0 and 12.4 GB. The inbound engine stopped in clock
+tree synthesis at 30% utilization, when detailed placement could not place 118 of its hold
+buffers, and at 20% its repair after global routing left -64.4 ps of setup at WC on
+`read_valid_o`. The registers' detailed router was stopped for lack of memory at 13.6 GB. The
+read engine's layout on the newer tracker stopped in clock tree synthesis on one clock dummy
+load that detailed placement could not place. The reassembly engine, the ordering queues, the
+host front end and the peer router have not been laid out on the current RTL (see the timing
+chapter and the known issues in the verification chapter).
 
 ## Running
 
