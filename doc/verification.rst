@@ -2213,6 +2213,14 @@ configuration writes were answered beside the ready FIFO, because by our reading
 pushes in one cycle then need a write as the third tag, which no longer enters the FIFO.
 At four AXI IDs it reaches every cover point in a few seconds.
 
+The rows were timed before configuration writes were answered beside the ready FIFO (DR-62),
+which changed the wrappers of ``tcl_cpl_reasm``, the path to the ready FIFO, ``tcl_reasm_order``,
+``tcl_r_sequencer`` and ``tcl_tag_tracker``. A ``make formal JOBS=2`` run on ``ac9f392``, which
+has that change but not yet the ``tcl_ram_1r1w`` wrapper, gave each of its 23 tasks its expected
+result at a load average of about 20. Its slowest tasks were the bounded check of ``cpl_reasm``
+(114 seconds), ``tcl_tag_tracker`` (106 seconds) and the bounded check of ``tcl_reasm_order``
+(50 seconds).
+
 A full proof closes by k-induction (smtbmc with Yices or Bitwuzla) or by ABC's PDR. A bounded
 check gives its depth and the reason it is not a full proof.
 
