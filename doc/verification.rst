@@ -3082,11 +3082,12 @@ Known issues
      - Only the short ``smoke`` runs them in CI, with 280 reads outstanding on one port so that
        tags above 255 are used, and ``smoke_ten_bit_tags`` runs in ``make regress``
    * - CI time
-     - 42 minutes on a clean clone of ``a9e54a4`` with 8 cores while a synthesis of the whole
-       block and two layouts shared the machine: ``make test`` ran 388 tests and 4 expected
-       failures in 22 min 41 s and ``make mutants`` took 12 min 17 s (43 passed, 2 waived). The run before it, on a less loaded machine, used 144 core-minutes
-       (user and system time), so a 2-core machine needs at least 72 minutes. That has not been
-       timed on such a machine. The 16 top-level runs added on the min, one-port and small
+     - 20 min 45 s on a clean clone of ``7051c3d`` with 8 cores while a synthesis of the whole
+       block and a layout shared the machine (load average about 15): ``make test`` ran 443
+       tests and 2 expected failures in 11 min 2 s and ``make mutants`` took 6 min 23 s (42
+       passed, 2 waived). ``time`` counted 100 minutes of user and 6 of system time, so a
+       2-core machine needs at least 54 minutes. The run before it, on ``a9e54a4``, took 42
+       minutes on a more loaded machine. A 2-core machine has not been timed. The 16 top-level runs added on the min, one-port and small
        builds (Tests on other builds and ``peer_two_ports``) took 23 s on three pytest workers
        with their builds compiled, and 39 s of user time
    * - ``mrrs_throughput_128`` below the full link

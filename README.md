@@ -160,8 +160,8 @@ with its reason in `dv/coverage/known_misses.tsv`. The last `make test coverage`
 after excluding the branches that no instance can take or Verilator cannot count
 (`dv/coverage/exclusions.tsv`, each with its reason). Points of different benches merge only
 where every field of the record agrees, so a unit bench's hit never marks a branch of a
-top-level build. The last whole `.ci/run` took 42 minutes on 8 cores of a machine shared with
-other jobs. `make formal` runs 42 SymbiYosys tasks: 26 full proofs, four bounded checks, four
+top-level build. The last whole `.ci/run` took 21 minutes on 8 cores of a machine shared with
+other jobs (commit `7051c3d`). `make formal` runs 42 SymbiYosys tasks: 26 full proofs, four bounded checks, four
 cover checks and eight planted faults that must fail. `make regress` runs every test, the
 regress set included, on seeds 1, 7 and 11, and is not part of CI. Its seeds
 passed on commit `3251bc8`: 438 tests and 2 expected failures on each seed, about 12 minutes a
