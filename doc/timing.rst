@@ -100,13 +100,13 @@ OpenSTA on the mapped netlist, before placement and its timing repair.
 Results
 -------
 
-The default build has been synthesized six times with ``make synth`` and the area script, on
+The default build has been synthesized seven times with ``make synth`` and the area script, on
 a machine shared with simulations and layouts (load average 8 to 30, 8 cores). The latest run
-is from commit ``ac9f392`` of ``main``. It has the held write of packed register files (DR-64),
-the front end's read queue reservation (DR-65) and the answer of configuration writes beside the
-ready FIFO (DR-62). Since then the RTL has changed in the timer wheel's tick (DR-69) and in
-assertions that synthesis does not read (DR-67). The run on ``f05f029`` had none of those
-changes. The run before it, from ``88dc718``,
+is from commit ``e17ecb3`` of ``main``, the current RTL. It has the held write of packed
+register files (DR-64), the front end's read queue reservation (DR-65), the answer of
+configuration writes beside the ready FIFO (DR-62) and the timer wheel's tick of DR-69. A run
+on ``ac9f392``, before DR-69, gave 2,012,271 cells, 334,081 flops and the same worst path
+(+237.0 ps). The run on ``f05f029`` had none of those changes. The run before it, from ``88dc718``,
 has the router's posted drop and buffer reads, the port's event vectors and the reassembly
 engine's early stamp pick, but not the barrier release of DR-60, the write engine's ready of
 DR-61, the owed counts of DR-63 or the peer ingress on ``tcl_fifo``. The runs from ``da829cd``,
@@ -124,7 +124,7 @@ gate``.
    :widths: 16 12 12 12 12 12 12 12
 
    * - Result
-     - Default build, ``ac9f392`` (``make synth``)
+     - Default build, ``e17ecb3`` (``make synth``)
      - Default build, ``f05f029`` (``make synth``)
      - Default build, ``88dc718`` (``make synth``)
      - Default build, ``759eed9`` (``make synth``)
@@ -132,7 +132,7 @@ gate``.
      - Default build, ``da829cd`` (``make synth``)
      - Min build, ``759eed9`` (``make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32 TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4``)
    * - Standard cells
-     - 2,012,271
+     - 2,009,001
      - 1,999,137
      - 1,925,337
      - 1,904,526
@@ -140,7 +140,7 @@ gate``.
      - 1,700,912
      - 353,193
    * - Flops
-     - 334,081
+     - 334,089
      - 332,330
      - 323,742
      - 318,362
@@ -180,7 +180,7 @@ gate``.
      - 17,930 and 26,920
      - 0 and 0
    * - Yosys run time (canonicalize and synthesis)
-     - 1 min 57 s and 40 min 30 s
+     - 25 s and 36 min 28 s
      - 41 s and 50 min
      - 43 s and 1 h 16 min
      - 48 s and 1 h 4 min
@@ -196,12 +196,12 @@ gate``.
      - 2.2 GB
      - 1.0 GB
 
-On ``ac9f392`` no path misses 1876 ps at WC before placement. The worst path (+237.0 ps, the
+On ``e17ecb3`` no path misses 1876 ps at WC before placement. The worst path (+237.0 ps, the
 same in every port) runs in the write engine from the read pointer of its descriptor FIFO
 (``u_ob_write/u_descs.read_ptr_q[0]``) into its free row count (``free_rows_q``). The barrier
 queue's group of the run on ``f05f029`` is gone, because its macro's write mask now comes from
 flops (DR-64), and so is any path from the barrier queue among the 400 worst endpoints. The
-flow step that writes the synthesized database and its timing peaked at 7.0 GB.
+flow step that writes the synthesized database and its timing peaked at 7.2 GB.
 
 On ``f05f029`` one group of paths misses. All 100 failing endpoints start at bit 0 of the
 barrier queue's write pointer (``u_barrier.u_held.write_ptr_q[0]``) in each port's reassembly
@@ -487,21 +487,21 @@ group below on the current RTL, as ``tcl_path`` lines in ``tcl_paths_synth.log``
      - Default build (``759eed9``)
      - Default build (``88dc718``)
      - Default build (``f05f029``)
-     - Default build (``ac9f392``)
+     - Default build (``e17ecb3``)
    * - APB decode into the counter clears (from ``apb_*`` to ``tcl_regs`` ``counter_q``)
      - ``apb_to_counters``
      - +457.5
      - +308.1
      - +282.9
      - +372.3
-     - +291.2
+     - +292.8
    * - Any path into the counters
      - ``counter_clears``
      - +457.5
      - +308.1
      - +282.9
      - +372.3
-     - +291.2
+     - +292.8
    * - Reassembly ready-FIFO pick (from ``tcl_reasm_order``)
      - ``ready_fifo_pick``
      - +659.2
@@ -536,7 +536,7 @@ group below on the current RTL, as ``tcl_path`` lines in ``tcl_paths_synth.log``
      - +438.6
      - +473.5
      - +444.8
-     - +504.5
+     - +463.6
    * - Peer decode (from the receive parser through the peer router)
      - ``peer_decode``
      - +737.2
@@ -556,7 +556,7 @@ The APB address still reaches the counters, through the port's register decode a
 counters. The worst path into the per-ID counts starts at the read output of the reassembly
 sequencer. The worst path of the whole min build (+252.9 ps) runs inside the peer read table,
 from an entry's state into its owed counts. In the default build every named group has at
-least 291 ps to spare on ``ac9f392`` (361 ps on ``f05f029``, 282 ps on ``88dc718`` and 308 ps on ``759eed9``), and the worst path into the
+least 292 ps to spare on ``e17ecb3`` (361 ps on ``f05f029``, 282 ps on ``88dc718`` and 308 ps on ``759eed9``), and the worst path into the
 counters, which started at a port's containment state on ``56b3b29`` (-449.4 ps), now starts
 at the APB address.
 

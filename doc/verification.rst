@@ -2988,14 +2988,13 @@ Known issues
      - A bounded check of depth 9 at 4 tags, not a full proof, and no push of a reused tag lies
        within it (one run at depth 12 outside ``make formal`` passed), see Formal
    * - 533 MHz on the default build (``make synth``)
-     - Met before placement only. The default build on commit ``ac9f392`` (area script)
-       synthesizes to 2,012,271 cells, 334,081 flops and 684 macros with no failing path at WC
-       and a worst setup slack of +237.0 ps, after -536.5 ps on ``f05f029``, whose one failing
-       group DR-64 removed. The timer wheel's tick has changed since (DR-69) and has not been
-       timed in the whole build. The whole build has not been placed, so wire delays and the
-       clock tree are counted only in the unit layouts (see ``make pnr``). The min build meets
-       1876 ps with 252.9 ps to spare before placement (``make synth``, commit ``759eed9``, area
-       script)
+     - Met before placement only. The default build on the current RTL (commit ``e17ecb3``,
+       area script) synthesizes to 2,009,001 cells, 334,089 flops and 684 macros with no
+       failing path at WC and a worst setup slack of +237.0 ps, after -536.5 ps on
+       ``f05f029``, whose one failing group DR-64 removed. The whole build has not been placed,
+       so wire delays and the clock tree are counted only in the unit layouts (see ``make
+       pnr``). The min build meets 1876 ps with 252.9 ps to spare before placement (``make
+       synth``, commit ``759eed9``, area script)
    * - Flop stores of whole beats
      - After generic synthesis (``make synth-size``) one default port holds 53,864 flops and
        the shared units 43,511, mostly 512-bit beats in skid buffers, FIFO read buffers, FIFOs

@@ -84,14 +84,14 @@ run on the RTL of commit `f05f029`. The R figures use
 | Peer reads at 2 us of target latency, 512, 256 and 128 bytes | none stated, the link would need 92.4% | 3.74, 3.76 and 3.78 bytes per cycle (6.3%, 6.4% and 6.4% of the link), bound by the 8 KiB peer completion reservation, whose 128 KiB link-rate size is not built | `make target-peer-throughput` |
 
 Synthesis through the OpenROAD flow on ASAP7 at 533 MHz, before placement. The default build
-meets the clock on commit `ac9f392` with +237.0 ps of worst setup slack at WC and no failing
-path. The timer wheel's tick has changed since (DR-69) and has not been timed in the whole
-build. The run before, on `f05f029`, missed by 536.5 ps in one group from the reassembly
+meets the clock on the current RTL (commit `e17ecb3`) with +237.0 ps of worst setup slack at WC
+and no failing path. The run on `f05f029` missed by 536.5 ps in one group from the reassembly
 engine's barrier queue write pointer to the write-mask pins of a register-file macro, which the
 RTL now drives from flops (DR-64).
 
 | Build | Commit, ABC script | Standard cells | Macros | Worst setup slack (WC) | TNS (WC) | Yosys time | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
+| Default, four ports | `e17ecb3`, area | 2,009,001 | 684 | +237.0 ps | 0 ps | 37 min | `make synth` |
 | Default, four ports | `ac9f392`, area | 2,012,271 | 684 | +237.0 ps | 0 ps | 42 min | `make synth` |
 | Default, four ports | `f05f029`, area | 1,999,137 | 684 | -536.5 ps | -36,750 ps | 50 min | `make synth` |
 | Default, four ports | `88dc718`, area | 1,925,337 | 692 | -610.3 ps | -51,132 ps | 1 h 16 min | `make synth` |
