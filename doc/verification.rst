@@ -1185,7 +1185,7 @@ master. The fatal error that the block finds itself is a completion with the res
 for a read that has taken its first completion, with ``MALFORMED_TLP`` set to fatal. The credit
 stall needs a port whose device returns no NP credits, so that run contains one port, which
 carries no 4 KB reads, and its loaded reads never leave. ``make target-containment`` measured
-on commit ``f05f029``:
+on commit ``2fc06c1``, the current RTL:
 
 .. list-table::
    :header-rows: 1
@@ -1197,27 +1197,28 @@ on commit ``f05f029``:
      - Worst answer (cycles)
    * - ``TRIGGER`` write
      - ``contain_answer_time``, every port in turn
-     - 530 (518 and 12)
-     - 1123
+     - 531 (519 and 12)
+     - 1115
    * - Malformed completion
      - ``contain_answer_time_fatal_error_all_ports``
-     - 537 (525 and 12)
-     - 987
+     - 550 (538 and 12)
+     - 1011
    * - ERR_FATAL
      - ``contain_answer_time_err_fatal_all_ports``
      - 531 (519 and 12)
-     - 1133
+     - 1125
    * - Link down
      - ``contain_answer_time_link_down_all_ports``
      - 530 (518 and 12)
-     - 1127
+     - 1119
    * - Credit stall
      - ``contain_answer_time_credit_stall``, port 0
      - 34 (31 and 3)
      - 203
 
-The one-port runs of the CI set (``make test``) gave 747 cycles for the malformed completion on port 1, 781 for
-ERR_FATAL on port 2 and 751 for link down on port 3.
+The one-port runs, which are also in the CI set, gave 739 cycles for the malformed completion
+on port 1, 773 for ERR_FATAL on port 2 and 743 for link down on port 3 in the same ``make
+target-containment`` run.
 
 The same share applies to the completions of device reads, because a device that reads host
 memory must be able to fill its link. ``make target-dma-throughput`` measured 100.0% of the
@@ -1240,7 +1241,8 @@ bytes at 100.0% of the W cycles at MPS 128, 256 and 512 with a B round trip of 5
 512-byte writes that stream over both slaves at 100.0% with ``WRITE_ORDER`` clear and 10.6%
 with it set, which is the one B round trip per 4 KiB granule that the interface specification
 gives. 4 KB reads that alternate between the slaves at 100 cycles of latency fill 100.0% of the
-cycles with completion beats, with up to 4 reads of the port on AXI under their own ARIDs. With
+cycles with completion beats, with up to 5 reads of the port on AXI under their own ARIDs
+(``make targets`` on ``2fc06c1``). With
 one ARID per port, before reads took one ID per slot, the same run gave 38.8%.
 
 Make targets
