@@ -1456,8 +1456,28 @@ JOBS=4`` on a clean clone of ``38a043d``, which has DR-62, DR-64, DR-65 and the 
 below, finished seed 1 with 515 passed and 3 expected failures (31 min 30 s, beside a
 synthesis, two layouts and other tests). Seeds 7 and 11 of that run were stopped to give CI
 the machine. The RTL has changed since in the timer wheel (DR-69) and in assertions (DR-67),
-and the reference model in its timeout of a read in the non-posted queue. The table gives the
-run on ``3251bc8``:
+and the reference model in its timeout of a read in the non-posted queue. ``make regress
+JOBS=8`` on a clean clone of ``354c443``, the current RTL, gave:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 60
+
+   * - Seed
+     - Result
+     - Failures
+   * - 1
+     - 524 passed and 2 expected failures, 11 min 1 s
+     - none
+   * - 7
+     - 524 passed and 2 expected failures, 6 min 0 s
+     - none
+   * - 11
+     - 524 passed and 2 expected failures, 6 min 3 s
+     - none
+
+The expected failures are ``mrrs_throughput_128`` and ``r_busy_one_id_one_port_64_bytes``.
+The table below gives the run on ``3251bc8``:
 
 .. list-table::
    :header-rows: 1

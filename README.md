@@ -163,17 +163,8 @@ where every field of the record agrees, so a unit bench's hit never marks a bran
 top-level build. The last whole `.ci/run` took 21 minutes on 8 cores of a machine shared with
 other jobs (commit `7051c3d`). `make formal` runs 42 SymbiYosys tasks: 26 full proofs, four bounded checks, four
 cover checks and eight planted faults that must fail. `make regress` runs every test, the
-regress set included, on seeds 1, 7 and 11, and is not part of CI. Its seeds
-passed on commit `3251bc8`: 438 tests and 2 expected failures on each seed, about 12 minutes a
-seed on 8 cores. The RTL has changed since (the reassembly engine's barrier release and ready
-FIFO, the write engine's AW ready, the peer ingress buffers and read table). On `e0b807f` seed 1
-gave 462 passed, 4 expected failures and one failure, `contain_link_down_traffic`, whose cause
-was in the reference model and has been fixed there (see the verification chapter). Seeds 7 and
-11 have not been run to the end on it. On `38a043d`, which has the front end's read queue
-reservation, configuration write answers beside the ready FIFO and the held write of packed
-register files, seed 1 gave 515 passed and 3 expected failures, and seeds 7 and 11 were stopped
-before their end. The timer wheel's tick has changed since (DR-69), and `make regress` has not
-been run on the current RTL. `make model` runs the Murphi models (Debian package rumur), `make targets`
+regress set included, on seeds 1, 7 and 11, and is not part of CI. On the current RTL
+(`354c443`, one command with 8 jobs on the shared machine) seed 1 gave 524 passed and 2 expected failures (11 min 1 s), seed 7 gave 524 passed and 2 expected failures (6 min 0 s), seed 11 gave 524 passed and 2 expected failures (6 min 3 s). Earlier runs are described in the verification chapter. `make model` runs the Murphi models (Debian package rumur), `make targets`
 the measured targets, and `make help` lists the rest. The known issues are listed in the
 verification chapter of the specification.
 
