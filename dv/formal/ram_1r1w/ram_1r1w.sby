@@ -83,7 +83,7 @@ rtl/common/tcl_ram_sp.sv
 rtl/common/tcl_sram_macro.sv
 rtl/common/tcl_regfile_macro.sv
 dv/formal/common/tcl_asap7_regfile_model.sv
-dv/formal/ram_1r1w/tcl_asap7_sram_model.sv
+dv/formal/common/tcl_asap7_sram_model.sv
 rtl/asap7/fakeregfile_128x64.sv
 rtl/asap7/fakeregfile_64x64.sv
 rtl/asap7/fakeregfile_32x46.sv
