@@ -14,5 +14,7 @@ and a shared linked-list completion reassembly buffer per port. Its documents ar
 * `Timing <timing.html>`_, synthesis and setup slack on ASAP7
 * `Build <build.html>`_, the make targets and how a test folder is added
 
+Labels such as DR-21 in these documents name rows of the design review table.
+
 Each page is built from the reStructuredText file of the same name in ``doc/``, for example
 with ``python3 -m docutils doc/interface.rst interface.html``.

@@ -11,9 +11,11 @@ and error messages leave as records on a separate stream. The block runs on one 
 Build parameters
 ================
 
-One configuration struct (``tcl_pkg::tcl_cfg_t``) sets the build. The top level checks it
-at elaboration and stops with an error when a field is outside the legal values below.
-``tcl_cfg_make`` takes the first five fields and gives the last three their defaults, and
+The top level is ``tcl_rc_top``, and the file list ``rtl/tcl_rc.f`` names every source it
+needs. Its one parameter, ``Cfg``, is the configuration struct ``tcl_pkg::tcl_cfg_t``, and the
+top level checks it at elaboration and stops with an error when a field is outside the legal
+values below. ``tcl_cfg_make`` takes the first five fields in the order of the table and gives
+the last three their defaults, so ``tcl_cfg_make(1, 256, 32, 8, 4)`` is the smallest build.
 ``TclCfgDefault`` is the default build.
 
 .. list-table::
@@ -62,6 +64,11 @@ Signal conventions
 Every valid/ready pair follows the AXI rules. A source never waits for ready before asserting
 valid, and it holds valid and the payload stable until the beat is taken. A beat is
 transferred in a cycle where both valid and ready are high.
+
+Some rules below are stated at signals between units (for example ``contained``,
+``posted_take`` or ``seq_last``), because a unit testbench checks them there. Such signals are
+not ports of the block, and the architecture specification lists them in section What passes
+between units.
 
 Ports
 =====
@@ -1791,6 +1798,9 @@ beat marked bad, counted as malformed by the parser, and dropped by the router.
 
 Interfaces
 ~~~~~~~~~~
+
+The router sits inside the block, and the signals below connect it to each root port. None of
+them is a port of the block.
 
 .. list-table::
    :header-rows: 1

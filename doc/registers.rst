@@ -15,6 +15,7 @@ with PREADY low until the register block is out of reset and then completes norm
 an address that holds no register, including a port block beyond the build's port count and
 any address with bits 1:0 not zero, completes with PSLVERR, reads zero and changes nothing.
 Writes honor PSTRB byte by byte. Writes to read-only registers are ignored without an error.
+Bits that the tables below do not list read as zero, except where a fixed value is given.
 PPROT is ignored.
 
 Access types used below:
@@ -28,7 +29,7 @@ Access types used below:
    * - RO
      - Read only. Writes are ignored.
    * - RW
-     - Read and write. Bits not listed read as zero, except where a fixed value is given.
+     - Read and write.
    * - RC
      - A 32-bit event counter. Any write to it clears it, whatever the data and strobes. It
        saturates at 0xFFFF_FFFF. An event in the same cycle as the clearing write is counted
