@@ -817,8 +817,8 @@ Inbound path
 
 The receive parser decodes every header on its sop beat, in the same cycle it accepts the beat,
 and sorts the TLP. Completions for the port enter a three-entry FIFO toward the reassembly
-engine, whose input side replaces the former output register, so the completion-to-R budget
-keeps its eight cycles. Posted payload beats are pushed into the inbound posted data FIFO as
+engine. The FIFO's input side is the parser's output register of the completion-to-R budget, so
+the budget stays at eight cycles. Posted payload beats are pushed into the inbound posted data FIFO as
 they arrive, and a request's header follows once its last beat is in, so the engine sees only
 whole requests. ``rx_ready_o`` is a flop set from the completion FIFO's count and the queues'
 room levels, and it promises room for the next beat.
@@ -984,8 +984,7 @@ in every cycle from its first beat to its last:
 
 Device writes of 128 and of 512 bytes, sent back to back, keep the DMA master's W channel busy
 in 100% of the cycles of the middle half of the stream (``write_throughput_128`` and
-``write_throughput_512``). Before writes sent their AW early, the same streams measured 66.8%
-and 89.1%, one idle cycle per write.
+``write_throughput_512``).
 
 With host memory of two slaves interleaved at 4 KiB behind an interconnect that keeps one ID at
 one slave at a time, each 100 cycles from AR to first R beat, reads that alternate between the
@@ -1006,8 +1005,7 @@ granules and a 60-cycle B round trip, where every eighth write moves to a new gr
 The link needs 31.5 of the 34.1 GB/s that one beat per cycle carries, which is the 92.4% in the
 last column. A 256-bit build carries 17.1 GB/s, so it fits links up to about 15.75 GB/s (Gen5
 x4 or Gen4 x8) and not the 31.5 GB/s link of the default build (DR-24). The completion header
-travels beside the first beat and costs no cycle. Before the non-posted lane took one read a
-cycle, the 64-byte case measured 50.1%.
+travels beside the first beat and costs no cycle.
 
 Outbound ordering
 =================
