@@ -907,7 +907,7 @@ nine times in a row is sent nine times, about 800 ticks apart in total, and retu
 The tag keeps the deadline of the request's first issue through every delay and re-issue, so
 the whole exchange must end within one completion timeout. A request still in its CRS delay
 at its deadline times out like any other, with error beats or B SLVERR, and its tag is
-quarantined. Software should therefore keep ``DELAY`` times ``LIMIT`` well below
+quarantined (see Timeouts). Software should therefore keep ``DELAY`` times ``LIMIT`` well below
 ``TIMEOUT.TICKS`` (800 against 5000 at reset). A completion that arrives while the request
 waits out its delay is dropped and counted as unexpected, and a containment flush in the delay
 fails the request. ``CRS_CPL`` counts every CRS completion, shown, retried or final. A CRS
@@ -1064,9 +1064,9 @@ of each ID is checked against the rule, one ID per cycle in rotation.
 
 The target for latency is at most 8 cycles from the last beat of the final completion of a
 piece on the receive stream to its first R beat, when every earlier read of the ID has been
-answered, the piece's posted barrier has passed and R is free. R is free when RREADY is high
-and R carries no beat of another port's piece or of a piece that the port sends ahead of this
-one. Where such pieces take R, the first R beat comes at the latest in the cycle after their
+answered, the piece's posted barrier has passed (see Host read completions) and R is free. R
+is free when RREADY is high and R carries no beat of another port's piece or of a piece that
+the port sends ahead of this one. Where such pieces take R, the first R beat comes at the latest in the cycle after their
 last beat. A port sends its pieces in the order they become ready to leave, and in one cycle a
 piece that passes its barrier on arrival goes ahead of a held piece that is released. A
 configuration write sends no R beat, does not make R busy and never delays a piece. The target
@@ -1366,6 +1366,8 @@ arrival order, each class on its own, and a read can leave every cycle, so singl
 keep the completion stream full. Every decision below is taken from the header and the global ``DMA_*`` and
 ``MSI_*`` registers. An address is in a window when the window's enable bit is set and the
 address lies between its base and its inclusive limit, and the MSI window is checked first.
+A request that acts after its posted barrier waits until every posted request that the port
+received before it is visible (see Inbound ordering).
 
 .. list-table::
    :header-rows: 1
