@@ -1842,8 +1842,8 @@ them is a port of the block.
        ``UNEXPECTED_CPL`` and ``TIMEOUT`` and logs them as errors of the same kinds, an
        unexpected completion with its header and a timeout with a zero header
 
-The router reads the windows, bus range, ``REQUESTER_ID`` and ``TIMEOUT`` of each port from the
-port settings.
+The router reads the windows, bus range, ``REQUESTER_ID`` and ``TIMEOUT.TICKS`` of each port
+from the port settings.
 
 Arbitration and order
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1921,8 +1921,8 @@ A hand visits one entry per cycle and ends an entry in one of three ways:
 
    * - Case
      - Outcome
-   * - Deadline passed (the requester port's ``TIMEOUT`` in wheel ticks since the read was
-       forwarded)
+   * - Deadline passed (the requester port's ``TIMEOUT.TICKS`` in wheel ticks since the read
+       was forwarded)
      - The requester gets a Cpl with CA for the remaining bytes, ``timeout`` pulses, and the
        entry is quarantined
    * - Target port contained
