@@ -12,7 +12,7 @@ Build parameters
 ================
 
 The top level is ``tcl_rc_top``, and the file list ``rtl/tcl_rc.f`` names every source it
-needs. Its one parameter, ``Cfg``, is the configuration struct ``tcl_pkg::tcl_cfg_t``, and the
+needs in simulation, our behavioural models of the ASAP7 macros included. Its one parameter, ``Cfg``, is the configuration struct ``tcl_pkg::tcl_cfg_t``, and the
 top level checks it at elaboration and stops with an error when a field is outside the legal
 values below. ``tcl_cfg_make`` takes the first five fields in the order of the table and gives
 the last three their defaults, so ``tcl_cfg_make(1, 256, 32, 8, 4)`` is the smallest build.
@@ -1066,8 +1066,8 @@ The target for latency is at most 8 cycles from the last beat of the final compl
 piece on the receive stream to its first R beat, when every earlier read of the ID has been
 answered, the piece's posted barrier has passed (see Host read completions) and R is free. R
 is free when RREADY is high and R carries no beat of another port's piece or of a piece that
-the port sends ahead of this one. Where such pieces take R, the first R beat comes at the latest in the cycle after their
-last beat. A port sends its pieces in the order they become ready to leave, and in one cycle a
+the port sends ahead of this one. Where such pieces take R, the first R beat comes at the
+latest in the cycle after their last beat. A port sends its pieces in the order they become ready to leave, and in one cycle a
 piece that passes its barrier on arrival goes ahead of a held piece that is released. A
 configuration write sends no R beat, does not make R busy and never delays a piece. The target
 for throughput is R at least 85% busy in the default build
