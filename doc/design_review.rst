@@ -7,8 +7,9 @@ requirements and the plan. Each finding below comes with the case that breaks th
 architecture and interface specifications already contain its fix. A second reading of the
 plan against the requirements found six more cases, DR-15 to DR-20.
 
-The last column names the test that covers the case, from the test plan in the verification
-document. Unit tests are marked as such.
+The last column names the tests and runs that cover the case, from the test plan in the
+verification document. Unit tests, formal tasks, assertions, cover points and make targets are
+marked as such, and the other names are top-level tests.
 
 Review of the architecture
 ==========================
@@ -59,7 +60,7 @@ Review of the architecture
      - medium
      - INTx and error messages take numbers in the inbound posted sequence and act only after
        their barrier.
-     - unit ``messages_in_posted_order``, ``intx_after_dma_write``
+     - ``intx_after_dma_write``, unit ``messages_in_posted_order``
    * - DR-6
      - A fatal error after 4 beats of a 16-beat write burst to one port loses the B and can stop
        the shared W channel.
@@ -84,7 +85,7 @@ Review of the architecture
        no DMA transaction outstanding. Every read carries the ID of its read slot, and the slot
        is free again only after the read's RLAST, so a result that returns after containment
        meets its own read and is dropped (DR-22, DR-30).
-     - unit ``containment_with_dma_in_flight``, ``contain_dma_release``
+     - ``contain_dma_release``, unit ``containment_with_dma_in_flight``
    * - DR-9
      - UR completions quarantine their tags for a whole timeout, so 32 UR reads empty a 32-tag
        port and stall the shared AR channel.
@@ -96,7 +97,7 @@ Review of the architecture
        with three ports of 4 KB reads take about 94 us, past the shortest timeout of 50 us.
      - high
      - A flushing port has strict priority at the R merge, and its error beats read no cells.
-     - unit ``test_merge_urgent``, unit ``flush_walk``, ``contain_answer_time``
+     - ``contain_answer_time``, unit ``test_merge_urgent`` of the front end, unit ``flush_walk``
    * - DR-11
      - Tags of one ID are promoted only after the head finishes, so one-ID traffic of 256-byte
        reads keeps R at most 44% busy. A commit racing the promotion of the same tag can hang
@@ -127,7 +128,9 @@ Review of the architecture
      - medium
      - MRRS resets to 512 bytes, which fits, and the budget is stated in the architecture.
        Reads are now also cut at a piece limit below MRRS (DR-28), so larger MRRS values fit too.
-     - ``mrrs_throughput_128`` to ``mrrs_throughput_4096``
+     - ``mrrs_throughput_256`` to ``mrrs_throughput_4096``. ``mrrs_throughput_128`` runs as
+       well and stays below the link for lack of tags (Known issues in the verification
+       document)
 
 Second review of the plan
 =========================
@@ -181,8 +184,8 @@ Second review of the plan
      - A containment flag is set before discarded numbers retire, and the sequencer answers
        every pick with an error while it is set. Injected flushes change only waiting tags.
        Built in the reassembly engine.
-     - unit ``contained_and_flush``, ``contain_read_at_barrier`` and
-       ``contain_read_at_barrier_b_held``
+     - ``contain_read_at_barrier`` and ``contain_read_at_barrier_b_held``, unit
+       ``contained_and_flush``
    * - DR-19
      - One unanswered read on a bad port stops host reads to every port, through the per-ID
        target rule and the single AR channel.
@@ -403,8 +406,8 @@ in both the design was right and the tests were changed.
        the release, and the model excuses them from the flush. Host memory holds AR until the
        reset.
      - ``timeout_burst_under_load``, ``contain_release_queued_read``, ``dma_reset_traffic``,
-       with ``expiries_128_in_one_tick``, ``release_with_read_queued`` and ``reset_with_dma``
-       hit in their runs
+       with the cover points ``expiries_128_in_one_tick``, ``release_with_read_queued`` and
+       ``reset_with_dma`` hit in their runs
    * - DR-35
      - The answers after a fatal error were measured only after a ``TRIGGER`` write, with no
        device read outstanding. A fatal error that the block finds itself, an ERR_FATAL
@@ -528,8 +531,8 @@ owed counts are bounded by the buffer (2048 DWs and 256 completions), not by the
    * - DR-42
      - A target port is contained while all 32 entries of port 0 wait for it. The hand finds
        them within 32 cycles and each UR answer leaves the cycle after, so the last answer
-       leaves the router 33 cycles after the containment in the unit test. Other completions to port 0 can come between the answers, but only within port 0's
-       reservations.
+       leaves the router 33 cycles after the containment in the unit test. Other completions to
+       port 0 can come between the answers, but only within port 0's reservations.
      - low
      - No change. The answer time stays far under the 256 cycles that the top-level test
        allows a single answer.
@@ -565,9 +568,10 @@ architecture specification, section Host read path.
      - The successor and the ID of the tag that reaches the ready FIFO output are read in the
        cycle before, so the pop picks the head and promotes its successor in the same cycle.
        The FIFO forms its next state with and without the pop, and the pop only selects.
-     - unit ``one_id_one_beat_stream`` (32 pieces in 32 cycles),
-       ``r_busy_one_id_one_port_64_bytes``, ``cpl_to_r_latency`` (still 8 cycles),
-       ``make formal`` (``promote_takes_successor``)
+     - ``r_busy_one_id_one_port_64_bytes`` (below 85% for lack of tags, see Known issues in
+       the verification document), ``cpl_to_r_latency`` (still 8 cycles), unit
+       ``one_id_one_beat_stream`` (32 pieces in 32 cycles), ``make formal``
+       (``promote_takes_successor``)
    * - DR-47
      - A tag is linked to its ID in the cycle that ID's only tag is picked. If the link still
        wrote the successor RAM and set the old tail's successor bit, the old tail, issued again
@@ -629,7 +633,8 @@ architecture specification, section Host read path.
      - low
      - The RAM table lists the front register and the two banks. The architecture states that a
        push goes straight to the front while the banks are empty, and that one bank read per
-       cycle otherwise keeps two tags in the front and in flight.
+       cycle otherwise keeps two tags in the front and in flight. The fix of DR-60 later made
+       them four banks.
      - unit ``ready_fifo_banks_stream`` (34 tags in the banks, then 48 one-beat pieces in 48
        cycles), assertions ``front_primed`` and ``in_flight_has_room`` in every test
    * - DR-53
@@ -727,8 +732,9 @@ would change an answer, a discard or a release in its first cycle.
        A peer write takes its number as it enters the slice, and the numbering sees it one
        cycle later, which no request released by that write's retire pulse can reach in time
        to notice.
-     - unit ``containment_discard`` and ``random_traffic`` of the ordering queues, the formal
-       lookups of the ordering queues, ``peer_write_then_host_read``, ``peer_ro_ido``, the
+     - unit ``containment_discard`` and ``random_traffic`` of the ordering queues,
+       ``make formal`` (``ob_order``, the lookups from the header),
+       ``peer_write_then_host_read``, ``peer_ro_ido``, the
        ordering tests, the flow's synthesis of ``tcl_ob_order`` alone (``TCL_UNIT``, timing
        chapter)
    * - DR-55
@@ -745,10 +751,10 @@ would change an answer, a discard or a release in its first cycle.
      - low
      - A flop of its own, loaded from the next state, so every unit still sees the flag in the
        same cycle.
-     - unit ``contain_triggers``, ``flush_walk`` and ``release_rules`` (the flag against the
-       state in every cycle, each with at least one rise and one fall),
-       ``contain_trigger_basic``, ``contain_release_first_cycle`` (an AR and an APB read in the
-       first cycle after ``link_disable_o`` falls), assertion ``contained_flag_of_state``
+     - ``contain_trigger_basic``, ``contain_release_first_cycle`` (an AR and an APB read in the
+       first cycle after ``link_disable_o`` falls), unit ``contain_triggers``, ``flush_walk``
+       and ``release_rules`` (the flag against the state in every cycle, each with at least one
+       rise and one fall), assertion ``contained_flag_of_state``
    * - DR-57
      - In the router a contained source or target decides the drop of a buffered write, the
        egress request, the grant and the pop in one cycle, and the pop drives 1,300 read-buffer
@@ -762,12 +768,14 @@ would change an answer, a discard or a release in its first cycle.
        and its source drops it in the same cycle. Each peer buffer now passes only sop, eop and
        the fields the router decides on through its read buffer, and the wide rest of a beat
        lands in two registers used in turn, so the pop enables no wide register.
-     - unit ``containment_fence_cycles`` (containment changed at random under traffic, every
-       first beat that leaves checked against the flags of its cycle), assertions
-       ``no_posted_start_when_contained`` and ``no_cpl_start_when_contained``,
-       ``containment_source_and_target``, ``peer_contained_source``, unit run of
-       ``tcl_p2p_router`` (the flag's worst path from -649.3 to -223.2 ps, the router's own
-       worst path -499.0 ps and listed in Known issues)
+     - ``peer_contained_source``, unit ``containment_fence_cycles`` (containment changed at
+       random under traffic, every first beat that leaves checked against the flags of its
+       cycle) and ``containment_source_and_target`` of the router, assertions
+       ``no_posted_start_when_contained`` and ``no_cpl_start_when_contained``, the unit runs of
+       ``tcl_p2p_router`` (the flag's worst path from -649.3 to -223.2 ps, and the unit's worst
+       slack -499.0 ps after this change and -276.5 ps after the later buffer change, listed in
+       Known issues), and ``make synth`` of the default build on ``e17ecb3``, with no failing
+       path at WC before placement (timing chapter)
 
 Reading of the port event counters
 ==================================
@@ -825,9 +833,11 @@ the case below was found.
        the queue behind it, marked as passed, and leaves when it reaches the head. The chains
        order by issue, so per-ID order is kept, and the queue still holds each tag at most once.
        The bounds of ``final_reaches_order`` and of the ``reasm_latency`` proof now excuse a
-       commit that waits in the queue for either reason.
+       commit that waits in the queue for either reason. DR-60 later gave the release an input
+       of its own, so a direct commit no longer joins the queue.
      - unit ``held_read_beside_direct_stream`` (released in the cycle its barrier opens),
-       assertion ``released_at_once``, ``make formal`` (``reasm_latency``)
+       ``make formal`` (``reasm_latency``). The assertion ``released_at_once`` that also
+       checked it was removed with the fix of DR-60
 
 Latency beside a barrier release
 ================================
@@ -862,11 +872,11 @@ architecture, and the case below was found.
        in that lost cycle. The checks ``final_reaches_order`` and ``reasm_latency`` no longer
        excuse a commit that passes the barrier, and ``released_at_once`` is gone, because the
        release now drives its output directly.
-     - unit ``held_read_beside_direct_stream`` (every commit on in its own cycle, every first R
-       beat within the budget or, where later, in the cycle after the R beats of the reads ahead
-       of it in the ready FIFO), ``release_meets_direct_commit``,
+     - ``cpl_to_r_latency``, unit ``held_read_beside_direct_stream`` (every commit on in its own
+       cycle, every first R beat within the budget or, where later, in the cycle after the R
+       beats of the reads ahead of it in the ready FIFO), ``release_meets_direct_commit`` and
        ``releases_beside_commits_and_promotions``, ``make formal`` (``reasm_latency``,
-       ``reasm_order``), ``cpl_to_r_latency``
+       ``reasm_order``)
 
 Boundary paths of the write engine
 ==================================
@@ -945,7 +955,7 @@ relaxed completion and which configuration answers wait). One finding is a fault
        ``cfg_write_behind_held_read``, ``cfg_write_held_at_containment``,
        ``cfg_write_beside_read_chain``, tracker unit ``answer_meets_hand_free``, ``make formal``
        (``r_sequencer``, ``reasm_order``, ``reasm_latency``, ``tag_tracker``, ``cpl_reasm``),
-       and for the findings on the text ``release_after_short_hold``,
+       and for the findings on the text unit ``release_after_short_hold``,
        ``release_meets_own_promotion`` and ``reused_tag_relaxed_completion``
 
 Owed counts of the peer read table
@@ -977,8 +987,10 @@ the interface specification (Peer reads), and the case below was found.
        the interface specification changes.
      - unit ``requester_contained``, ``peer_read_target_dies``, ``timeout_byte_enables`` and
        ``table_target_dies`` (the whole reservation back after quarantine and answers),
-       assertion ``owed_in_range``, a gate count of the read table alone (see the timing
-       chapter). Not timed
+       assertion ``owed_in_range``, a gate count of the read table alone, and ``make synth`` of
+       the default build on ``f05f029`` and ``e17ecb3``, in which no path into the owed counts
+       fails at WC before placement (timing chapter). The router's unit run has not been
+       repeated on this change
 
 Reads accepted with a full read queue
 =====================================
@@ -1048,12 +1060,13 @@ address in the same cycle.
        from flops. A read of the held address takes the held word, so every read returns what
        it did before, in the same cycle. The bypass word is copied every cycle, so the read
        address compare that the hold adds ends at one flag flop.
-     - unit ``ram_read_after_write`` on every RAM build and the builds
-       ``1r1w_regfile_undefined_packed``, ``1r1w_regfile_new_packed`` and
-       ``ram_d256_packed`` of the common blocks, assertion ``held_lane_one_hot``, the
-       reassembly unit tests, the formal tasks that read ``tcl_ram_1r1w``, the unit runs of
-       ``tcl_cpl_reasm``, ``tcl_ob_read`` and ``tcl_ib_engine`` (timing chapter). The whole
-       build has not been timed on it
+     - unit ``ram_read_after_write`` on every RAM build of the common blocks, among them
+       ``1r1w_regfile_undefined_packed`` and ``1r1w_regfile_new_packed``, the FIFO build
+       ``ram_d256_packed``, assertion ``held_lane_one_hot``, the reassembly unit tests, the
+       formal tasks that read ``tcl_ram_1r1w``, the unit runs of ``tcl_cpl_reasm``,
+       ``tcl_ob_read`` and ``tcl_ib_engine``, and ``make synth`` of the default build on
+       ``e17ecb3``, where no path misses 533 MHz at WC before placement and none of the 400
+       worst endpoints starts in the barrier queue (timing chapter)
 
 Read queue reservation
 ======================
@@ -1086,7 +1099,8 @@ decoder and the per-ID table, and the case below was found.
        the only held read of its ID moves out.
      - Assertions in ``tcl_ar_queue``. The copy with the fault fails five unit tests with them
        (a run outside the suite), ``test_decode`` and ``test_random_traffic`` among them.
-       ``test_release_meets_reads_random`` drives both same-cycle cases of the queue
+       The unit test ``test_release_meets_reads_random`` drives both same-cycle cases of the
+       queue
 
 PRESCALER write in the middle of a tick
 =======================================
