@@ -457,7 +457,9 @@ parameter.
      - No change to the design. The receive parser drops a sop beat of the wrong shape and flags
        a wrong beat count at eop, so the case cannot reach the engine. The formal wrapper of the
        engine assumes that rule.
-     - ``make formal``, ``cpl_reasm`` (``free_only_held`` to depth 12)
+     - ``make formal``, ``cpl_reasm`` (``free_only_held`` to depth 12), unit ``random_tlps``
+       and ``random_tlps_wide`` of the receive parser (completions with too many or too few
+       payload DWs flagged at eop)
 
 Review of the peer read table size
 ==================================
