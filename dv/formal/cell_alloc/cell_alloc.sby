@@ -1,6 +1,7 @@
 [options]
 mode prove
 depth 3
+timeout 300
 
 [engines]
 smtbmc yices

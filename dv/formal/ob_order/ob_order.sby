@@ -8,6 +8,7 @@ prove: depth 1
 wrong_ro_bit: mode bmc
 wrong_ro_bit: depth 3
 wrong_ro_bit: expect fail
+timeout 300
 
 [engines]
 smtbmc bitwuzla
