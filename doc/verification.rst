@@ -2204,18 +2204,22 @@ and the cover points that show what a bounded check reaches.
 Properties
 ----------
 
-Run times are wall-clock seconds of one ``make formal JOBS=2`` run on commit ``5de6842`` on the
-shared 8-core machine while other jobs loaded it (load average 12 to 18 during the run). Two files
-run at a time, and the tasks of one file run one after another. The run took 101 seconds of wall
-time, and ``time`` counted 144 seconds of user and 7 of system time for it, which includes the
-solver processes as far as their parents wait for them. The slowest task, the bounded check of
-``cpl_reasm``, took 21 seconds, against the time-out of 300 seconds that its file sets. The run
-has not been timed on an idle machine, and earlier runs under heavier load were several times
-slower (see Known issues).
-The ``tcl_ram_1r1w`` rows come from a later ``make formal JOBS=2`` run on commit ``caa905a`` at
-a load average of 15 to 22, which took 126 seconds of wall time. In it the 19 tasks of that
-wrapper took 1 second or less each, and every other task was within 6 seconds of its time above
-(the bounded check of ``cpl_reasm`` took 27 seconds and ``tcl_tag_tracker`` 24).
+Run times are wall-clock seconds of one ``make formal JOBS=2`` run on commit ``f9a9caf``, held
+to two cores with ``taskset -c 6,7`` as on a 2-core CI machine. The shared 8-core machine was
+busy with layouts and synthesis throughout. Its load average was 18.8 when the run started and
+21.3 when it ended. Both cores were fully busy, and the run's own processes had about 1.6 of
+them (``time`` counted 185 seconds of user and 11 of system time in 121 seconds of wall time). Two files run at
+a time, and the tasks of one file run one after another.
+
+Each file sets a time-out for its tasks: 420 seconds for ``tag_tracker``, 240 for ``contain``,
+``np_queue`` and ``order_queue``, 120 for ``ram_1r1w`` and 300 for the others. We keep every
+task in ``make formal`` below a third of its time-out in such a run, so that a slower machine
+still has margin, and cut a task's size or depth rather than raise its time-out. In this run the
+slowest tasks were the bounded check of ``cpl_reasm`` (31 of 300 seconds), ``tcl_tag_tracker``
+(27 of 420) and the ``tcl_reasm_order`` task at 4 tags (19 of 300). A run made the same way on
+``511a5ce``, before ``cell_alloc`` and ``ob_order`` had a time-out, took 115 seconds at a load
+average of 15 to 24, and every task was within 4 seconds of its time in the table
+(``tcl_tag_tracker`` took 31 seconds). The target has not been timed on an idle machine.
 
 The engines were chosen by their run time on the same model and depth, in runs of single tasks with
 ``sby`` outside ``make formal``, two at a time, at a load average of 7 to 13. Yices found the
@@ -2234,14 +2238,6 @@ The cover task of ``tcl_reasm_order`` ran out of its 300 seconds twice at two AX
 configuration writes were answered beside the ready FIFO, because by our reading three
 pushes in one cycle then need a write as the third tag, which no longer enters the FIFO.
 At four AXI IDs it reaches every cover point in a few seconds.
-
-The rows were timed before configuration writes were answered beside the ready FIFO (DR-62),
-which changed the wrappers of ``tcl_cpl_reasm``, the path to the ready FIFO, ``tcl_reasm_order``,
-``tcl_r_sequencer`` and ``tcl_tag_tracker``. A ``make formal JOBS=2`` run on ``ac9f392``, which
-has that change but not yet the ``tcl_ram_1r1w`` wrapper, gave each of its 23 tasks its expected
-result at a load average of about 20. Its slowest tasks were the bounded check of ``cpl_reasm``
-(114 seconds), ``tcl_tag_tracker`` (106 seconds) and the bounded check of ``tcl_reasm_order``
-(50 seconds).
 
 A full proof closes by k-induction (smtbmc with Yices or Bitwuzla) or by ABC's PDR. A bounded
 check gives its depth and the reason it is not a full proof.
@@ -2263,7 +2259,7 @@ check gives its depth and the reason it is not a full proof.
        whenever the sequencer reads none, so no cell is lost
      - k-induction, Yices, depth 3
      - full proof
-     - 7 s
+     - 6 s
    * - ``tcl_tag_tracker`` with its free list and timer wheel
      - ``issue_only_free``: a piece takes a FREE tag. ``quarantined_never_issued``: the offered
        tag is never QUARANTINED. ``steps_legal``: every state change is one of the tag states
@@ -2276,7 +2272,7 @@ check gives its depth and the reason it is not a full proof.
        is lost
      - k-induction, Bitwuzla, depth 4
      - full proof
-     - 18 s
+     - 27 s
    * - ``tcl_order_queue``
      - ``first_beat_waits_for_barrier``: the first beat of an entry leaves only once both
        retired posted counts have reached the counts it recorded, compared modulo 2^32.
@@ -2290,7 +2286,7 @@ check gives its depth and the reason it is not a full proof.
        have reached the taken counts at its push
      - k-induction, Yices, depth 4
      - full proof
-     - 7 s
+     - 8 s
    * - ``tcl_ob_seq``
      - ``ido_covers_own_peer_writes``: an IDO entry records a peer barrier no older than the last
        posted TLP of its own requester ID, unless that TLP has left. ``ido_covers_host_writes``:
@@ -2305,7 +2301,7 @@ check gives its depth and the reason it is not a full proof.
      - ``ido_covers_own_peer_writes`` must fail, with 4-bit counts
      - smtbmc, Bitwuzla, step 18 alone
      - fails at step 18, as expected
-     - 5 s
+     - 3 s
    * - ``tcl_cpl_reasm`` (row write, allocator, cell buffer, barrier, per-ID order and
        sequencer)
      - ``take_with_want``: a cell is taken only with a want. ``free_only_held``: the sequencer
@@ -2313,14 +2309,14 @@ check gives its depth and the reason it is not a full proof.
        ``cell_taken_once``: a cell handed out is not held
      - k-induction, Bitwuzla, depth 1 (``take_with_want``), smtbmc, Bitwuzla (the others)
      - full proof of ``take_with_want``, the others bounded, depth 12
-     - 2 s and 21 s
+     - 2 s and 31 s
    * - ``tcl_cpl_reasm``, reach and planted fault
      - ``cell_freed`` and ``second_tag_freed`` are covered within depth 12. A copy whose
        sequencer frees a cell on every finished cell, even with none left in the list, must fail
        ``free_only_held``
      - smtbmc, Yices
      - covered at steps 8 and 9, the copy fails at step 8 as expected
-     - 6 s and 4 s
+     - 7 s and 4 s
    * - ``tcl_ob_order``
      - ``peer_np_lookup_from_header``: a peer request looks up the table of recent peer IDs
        with the IDO attribute of its header and its Requester ID, and never takes the retired
@@ -2336,7 +2332,7 @@ check gives its depth and the reason it is not a full proof.
      - ``cpl_lookup_from_header`` must fail
      - smtbmc, Bitwuzla, depth 3
      - fails at step 2, as expected
-     - 4 s
+     - 5 s
    * - ``tcl_reasm_order``
      - ``id_leaves_in_issue_order``: a tag issued on an ID while an earlier tag of that ID has
        not left the ready FIFO never leaves ahead of it. ``only_done_tags_leave``: a tag leaves
@@ -2348,7 +2344,7 @@ check gives its depth and the reason it is not a full proof.
        promotion of its tag (step 4) and three pushes in one cycle (step 6)
      - smtbmc, Bitwuzla, and Yices for the cover task
      - bounded, depth 10
-     - 12 s, and 2 s for the cover task
+     - 15 s, and 2 s for the cover task
    * - ``tcl_reasm_order`` at 4 tags
      - ``enter_once_commit``, ``enter_once_promote``, ``enter_once_release`` and
        ``one_push_per_tag``: from its issue to its next issue, and so in particular before its
@@ -2356,7 +2352,7 @@ check gives its depth and the reason it is not a full proof.
        promotion or its release from the barrier
      - smtbmc, Bitwuzla
      - bounded, depth 10
-     - 17 s
+     - 19 s
    * - ``tcl_reasm_order`` at 4 tags, copy whose issue keeps the successor bit
      - ``enter_once_promote`` must fail
      - smtbmc, Bitwuzla, depth 10
@@ -2370,7 +2366,7 @@ check gives its depth and the reason it is not a full proof.
        posted barrier queue, or a CRS re-issue)
      - smtbmc, Bitwuzla
      - bounded, depth 9
-     - 12 s
+     - 9 s
    * - The same path, reach and planted faults
      - ``pushed_in_bound``, ``pushed_at_predecessor_pop``, ``pushed_at_barrier_release``,
        ``pushed_as_commit_meets_promotion``, ``pushed_beside_release`` and
@@ -2379,7 +2375,7 @@ check gives its depth and the reason it is not a full proof.
        cycle into the queue, must each fail ``enters_ready_in_bound``
      - smtbmc, Bitwuzla
      - covered at steps 4 and 5, the copies fail at steps 6 and 5 as expected
-     - 9 s, 5 s and 4 s
+     - 7 s, 5 s and 3 s
    * - ``tcl_r_sequencer``
      - ``ready_tag_reaches_r``: a tag at the head of the ready FIFO while the sequencer is empty
        is popped in that cycle and shows its first R beat no later than the fourth cycle after
@@ -2401,7 +2397,7 @@ check gives its depth and the reason it is not a full proof.
        ``flush_only_waiting_tags``
      - ABC PDR
      - full proof
-     - 5 s
+     - 7 s
    * - ``tcl_ram_1r1w`` on a flop array, register files of one, two and four words a row and
        the SRAM pair, each with ``RdwOldData``, ``RdwNewData`` and ``RdwUndefined``, and a
        register file whose word spans two macros with ``RdwOldData`` (16 tasks)
@@ -2410,7 +2406,7 @@ check gives its depth and the reason it is not a full proof.
        ``held_lane_from_address`` place the tracked word in the held write or in the array
      - k-induction, Yices, depth 2
      - full proof
-     - 0 to 1 s each
+     - under 1 s each
    * - ``tcl_ram_1r1w``, reach and planted faults
      - ``read_while_held``, ``read_beside_row_write`` and ``read_during_write`` are covered
        within depth 6 on the 256 x 24 register file with ``RdwOldData``. A copy of that build
@@ -2418,11 +2414,11 @@ check gives its depth and the reason it is not a full proof.
        being read, must each fail ``read_follows_rule``
      - smtbmc, Yices
      - covered at steps 4, 5 and 4, the copies fail at step 4 as expected
-     - 0 s each
+     - under 1 s each
 
 ``tcl_reasm_order`` is bounded because PDR found no invariant within five minutes at 4 or 8 tags
 (the chain flags, the tail, successor and ID tables and the ready FIFO together), and the
-bounded check grows steeply with depth (its tenth step alone took about 8 seconds on Bitwuzla in
+bounded check grows steeply with depth (its tenth step alone took about 10 seconds on Bitwuzla in
 the run of the table, and 35 to 132 seconds on ABC's ``bmc3`` in earlier runs). With the pick at
 the pop, PDR again found no invariant within ten minutes at 8 tags and two IDs (``abc pdr``,
 stopped by its time-out).
@@ -2491,7 +2487,7 @@ therefore bounded. Its depth of 12 reaches the first free at step 8 and frees of
 step 9, so it covers a few tags with one or two cells each through the whole path. Every free within
 that depth is the first of its cell, because a freed cell needs several more cycles to be taken,
 committed and freed again, so the reuse of a cell is not covered. The twelfth step alone took about
-10 seconds in the run of the table. In an earlier run it took about 35 seconds, and the thirteenth
+19 seconds in the run of the table. In an earlier run it took about 35 seconds, and the thirteenth
 about 100.
 
 While the wrapper was written, the check found that a completion with beats past its Length that is
@@ -2998,14 +2994,16 @@ Known issues
    * - Cell ownership across the whole reassembly engine (``make formal``)
      - A bounded check of depth 12 that frees only held cells, not a full proof, see Formal
    * - ``make formal`` on a loaded machine
-     - At a load average of about 26 on 8 cores, the reach task and the planted fault of
-       ``cpl_reasm`` ran past their 300-second time-out with two jobs, and with eight jobs the reach
-       task and the bounded tasks of ``cpl_reasm`` and ``reasm_order`` did, so the target failed
-       both times. Each of them gave its expected result in the other run or alone, the reach task
-       in 245 seconds at a load average of about 22. Those runs used Bitwuzla for every
-       ``cpl_reasm`` task and ABC for ``reasm_order``. With the engines chosen since (see
-       Formal), the slowest task took 21 seconds at a load average of 12 to 18, but no run at
-       the load of the failures has been made with them. A 2-core machine has not been timed
+     - Held to two cores with ``taskset`` at a load average of 15 to 24, the target took about
+       two minutes in each of two runs (``511a5ce`` and ``f9a9caf``), and no task took more than
+       31 seconds, against time-outs of 300 and 420 seconds (see Formal). Earlier runs at similar
+       loads were slower. On ``ac9f392``, without ``taskset`` at a load average of about 20, the
+       bounded check of ``cpl_reasm`` took 114 seconds and ``tcl_tag_tracker`` 106. At a load
+       average of about 26, on the engines used then (Bitwuzla for every ``cpl_reasm`` task and
+       ABC for ``reasm_order``), the reach task and the planted fault of ``cpl_reasm`` ran past
+       their time-outs in one run, and the reach task and the bounded tasks of ``cpl_reasm`` and
+       ``reasm_order`` in another. No run at that load has been made on the current wrappers, and
+       a real 2-core machine has not been timed
    * - Final completion beat to the ready FIFO (``make formal``)
      - A bounded check of depth 9 at 4 tags, not a full proof, and no push of a reused tag lies
        within it (one run at depth 12 outside ``make formal`` passed), see Formal

@@ -162,7 +162,8 @@ after excluding the branches that no instance can take or Verilator cannot count
 where every field of the record agrees, so a unit bench's hit never marks a branch of a
 top-level build. The last whole `.ci/run` took 21 minutes on 8 cores of a machine shared with
 other jobs (commit `7051c3d`). `make formal` runs 42 SymbiYosys tasks: 26 full proofs, four bounded checks, four
-cover checks and eight planted faults that must fail. `make regress` runs every test, the
+cover checks and eight planted faults that must fail, and held to two cores of the shared
+machine it took about two minutes (commit `f9a9caf`). `make regress` runs every test, the
 regress set included, on seeds 1, 7 and 11, and is not part of CI. On the current RTL
 (`354c443`, one command with 8 jobs on the shared machine) seed 1 gave 524 passed and 2 expected failures (11 min 1 s), seed 7 gave 524 passed and 2 expected failures (6 min 0 s), seed 11 gave 524 passed and 2 expected failures (6 min 3 s). Earlier runs are described in the verification chapter. `make model` runs the Murphi models (Debian package rumur), `make targets`
 the measured targets, and `make help` lists the rest. The known issues are listed in the
