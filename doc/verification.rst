@@ -2208,8 +2208,8 @@ Run times are wall-clock seconds of one ``make formal JOBS=2`` run on commit ``f
 to two cores with ``taskset -c 6,7`` as on a 2-core CI machine. The shared 8-core machine was
 busy with layouts and synthesis throughout. Its load average was 18.8 when the run started and
 21.3 when it ended. Both cores were fully busy, and the run's own processes had about 1.6 of
-them (``time`` counted 185 seconds of user and 11 of system time in 121 seconds of wall time). Two files run at
-a time, and the tasks of one file run one after another.
+them (``time`` counted 185 seconds of user and 11 of system time in 121 seconds of wall time).
+Two files run at a time, and the tasks of one file run one after another.
 
 Each file sets a time-out for its tasks: 420 seconds for ``tag_tracker``, 240 for ``contain``,
 ``np_queue`` and ``order_queue``, 120 for ``ram_1r1w`` and 300 for the others. We keep every
@@ -2994,16 +2994,19 @@ Known issues
    * - Cell ownership across the whole reassembly engine (``make formal``)
      - A bounded check of depth 12 that frees only held cells, not a full proof, see Formal
    * - ``make formal`` on a loaded machine
-     - Held to two cores with ``taskset`` at a load average of 15 to 24, the target took about
-       two minutes in each of two runs (``511a5ce`` and ``f9a9caf``), and no task took more than
-       31 seconds, against time-outs of 300 and 420 seconds (see Formal). Earlier runs at similar
-       loads were slower. On ``ac9f392``, without ``taskset`` at a load average of about 20, the
-       bounded check of ``cpl_reasm`` took 114 seconds and ``tcl_tag_tracker`` 106. At a load
-       average of about 26, on the engines used then (Bitwuzla for every ``cpl_reasm`` task and
-       ABC for ``reasm_order``), the reach task and the planted fault of ``cpl_reasm`` ran past
-       their time-outs in one run, and the reach task and the bounded tasks of ``cpl_reasm`` and
-       ``reasm_order`` in another. No run at that load has been made on the current wrappers, and
-       a real 2-core machine has not been timed
+     - Held to two cores with ``taskset`` at a load average of 15 to 24, the target took about two
+       minutes in each of two runs (``511a5ce`` and ``f9a9caf``), and no task took more than 31
+       seconds, against time-outs of 300 and 420 seconds (see Formal). On one core
+       (``taskset -c 7``) on ``ed61ade`` at a load average of 17 to 22, with both jobs sharing it,
+       the target took 2 minutes 54 seconds and gave every task its expected result. Its slowest
+       tasks were the bounded check of ``cpl_reasm`` (47 seconds) and ``tcl_tag_tracker`` (45
+       seconds). Earlier runs at similar loads were slower. On ``ac9f392``, without ``taskset`` at a
+       load average of about 20, the bounded check of ``cpl_reasm`` took 114 seconds and
+       ``tcl_tag_tracker`` 106. At a load average of about 26, on the engines used then (Bitwuzla
+       for every ``cpl_reasm`` task and ABC for ``reasm_order``), the reach task and the planted
+       fault of ``cpl_reasm`` ran past their time-outs in one run, and the reach task and the
+       bounded tasks of ``cpl_reasm`` and ``reasm_order`` in another. No run at that load has been
+       made on the current wrappers, and a real 2-core machine has not been timed
    * - Final completion beat to the ready FIFO (``make formal``)
      - A bounded check of depth 9 at 4 tags, not a full proof, and no push of a reused tag lies
        within it (one run at depth 12 outside ``make formal`` passed), see Formal
