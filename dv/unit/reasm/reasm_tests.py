@@ -827,11 +827,13 @@ class BarrierWatch:
                  f"{self.passed.get(piece.tag)}")
 
 
-async def run_until_answered(env, pieces, visible_at=None, watches=(), limit=200):
+async def run_until_answered(env, pieces, visible_at=None, watches=(), limit=200, hook=None):
     """Run until every piece is answered, with the posted writes turned visible in cycle
-    visible_at and every watch sampled each cycle, then drain."""
+    visible_at, the hook called and every watch sampled each cycle, then drain."""
 
     def open_barrier(env_):
+        if hook is not None:
+            hook(env_)
         if env_.cycle == visible_at:
             env_.visible = env_.posted
 
@@ -942,6 +944,25 @@ async def release_meets_direct_commit(dut):
     dut._log.info("first R beats at most %s cycles past the budget, per offset -2 to 2", worst)
 
 
+class ReadyFifoCounts:
+    """Counts the cycles in which the ready FIFO takes a commit, a promotion and a release, and
+    those in which three tags spill to its banks, and keeps the most tags stored there."""
+
+    def __init__(self):
+        self.three_pushes = 0
+        self.three_spills = 0
+        self.most_stored = 0
+
+    def sample(self, env):
+        order = "u_reasm.u_order"
+        if env.get(f"{order}.push_commit") and env.get(f"{order}.push_promote") and \
+                env.get(f"{order}.push_release"):
+            self.three_pushes += 1
+        if env.get(f"{order}.u_ready.spill_valid") >> 2 & 1:
+            self.three_spills += 1
+        self.most_stored = max(self.most_stored, env.get(f"{order}.u_ready.stored_q"))
+
+
 @cocotb.test()
 async def releases_beside_commits_and_promotions(dut):
     """Six held reads are released on consecutive cycles while one-beat reads of other IDs
@@ -981,35 +1002,21 @@ async def releases_beside_commits_and_promotions(dut):
         piece.completions[0].ro = True
         env.inject.append((start + index, piece.completions[0]))
     watch = BarrierWatch()
-    counts = {"three_pushes": 0, "three_spills": 0, "most_stored": 0}
+    counts = ReadyFifoCounts()
 
-    def steer(env_):
+    def resume(env_):
         if env_.cycle == resume_at:
             env_.ready_prob = 1.0
-        if env_.cycle == visible_at:
-            env_.visible = env_.posted
 
-    def sample(env_):
-        watch.sample(env_)
-        order = "u_reasm.u_order"
-        if env_.get(f"{order}.push_commit") and env_.get(f"{order}.push_promote") and \
-                env_.get(f"{order}.push_release"):
-            counts["three_pushes"] += 1
-        if env_.get(f"{order}.u_ready.spill_valid") >> 2 & 1:
-            counts["three_spills"] += 1
-        counts["most_stored"] = max(counts["most_stored"], env_.get(f"{order}.u_ready.stored_q"))
-        return all(p.answered for p in pieces)
-
-    await env.run(1000, until=sample, hook=steer)
-    await env.drain()
+    await run_until_answered(env, pieces, visible_at, [watch, counts], limit=1000, hook=resume)
     dut._log.info("cycles with three pushes %d, with three spills %d, at most %d tags in the "
-                  "banks", counts["three_pushes"], counts["three_spills"], counts["most_stored"])
+                  "banks", counts.three_pushes, counts.three_spills, counts.most_stored)
     for index, piece in enumerate(held):
         assert watch.released.get(piece.tag) == visible_at + index, \
             f"held read {index} released at {watch.released.get(piece.tag)}"
     watch.check_direct(stream)
     assert len(watch.beside) == len(held), f"releases beside commits in cycles {watch.beside}"
-    assert counts["three_spills"] >= 3, f"only {counts['three_spills']} cycles spilled three tags"
+    assert counts.three_spills >= 3, f"only {counts.three_spills} cycles spilled three tags"
 
 
 class TailPickWatch:
@@ -1069,12 +1076,18 @@ async def answered(env, piece):
     await env.run(200, until=lambda e: piece.answered)
 
 
-async def meet_pick(env, head, ident, delay):
-    """Answer the head and issue a tag on the ID some cycles later. Over delays of 0 to 11 the
-    issue and the link of the new tag sweep across the pick of the head."""
+async def meet_pick(env, watch, kind, head, ident, delay):
+    """Answer the head and issue a tag on the ID some cycles later, and wait for the head's
+    answer. Over delays of 0 to 11 the issue and the link of the new tag sweep across the pick
+    of the head. Returns the new piece and whether the watch saw a meeting of the kind on the
+    head's tag."""
+    await env.run(3)
+    before = watch.count(kind, head.tag)
     answer(env, head)
     await env.run(delay)
-    return await issue_line(env, ident)
+    new = await issue_line(env, ident)
+    await answered(env, head)
+    return new, watch.count(kind, head.tag) > before
 
 
 @cocotb.test()
@@ -1090,11 +1103,8 @@ async def tail_pick_link_then_reuse(dut):
     for delay in range(12):
         first_id, other_id = env.rng.sample(range(8), 2)
         old = await issue_line(env, first_id)
-        await env.run(3)
-        before = watch.count("link_same", old.tag)
-        new = await meet_pick(env, old, first_id, delay)
-        await answered(env, old)
-        met += watch.count("link_same", old.tag) > before
+        new, hit = await meet_pick(env, watch, "link_same", old, first_id, delay)
+        met += hit
         answer(env, new)
         await answered(env, new)
 
@@ -1126,11 +1136,8 @@ async def tail_pick_link_keeps_id_open(dut):
     for delay in range(12):
         ident = env.rng.randrange(8)
         old = await issue_line(env, ident)
-        await env.run(3)
-        before = watch.count("link_same", old.tag)
-        new = await meet_pick(env, old, ident, delay)
-        await answered(env, old)
-        met += watch.count("link_same", old.tag) > before
+        new, hit = await meet_pick(env, watch, "link_same", old, ident, delay)
+        met += hit
         third = await issue_line(env, ident)
         answer(env, third)
         await env.run(30)
@@ -1156,11 +1163,8 @@ async def stale_tail_pick_meets_link(dut):
         answer(env, old)
         await answered(env, old)
         reused = await issue_line(env, other_id, tag=old.tag)
-        await env.run(3)
-        before = watch.count("link_stale", old.tag)
-        new = await meet_pick(env, reused, first_id, delay)
-        await answered(env, reused)
-        met += watch.count("link_stale", old.tag) > before
+        new, hit = await meet_pick(env, watch, "link_stale", reused, first_id, delay)
+        met += hit
 
         third = await issue_line(env, first_id)
         fourth = await issue_line(env, other_id)
@@ -1186,11 +1190,8 @@ async def tail_pick_meets_issue(dut):
     for delay in range(12):
         ident = env.rng.randrange(8)
         old = await issue_line(env, ident)
-        await env.run(3)
-        before = watch.count("issue", old.tag)
-        new = await meet_pick(env, old, ident, delay)
-        await answered(env, old)
-        met += watch.count("issue", old.tag) > before
+        new, hit = await meet_pick(env, watch, "issue", old, ident, delay)
+        met += hit
         answer(env, new)
         await answered(env, new)
         later = await issue_line(env, ident)
