@@ -276,17 +276,12 @@ The named paths of the ``759eed9`` and ``88dc718`` runs are in the table of the 
 RAM macros
 ----------
 
-Every RAM wrapper of the default build becomes the macros below. The list comes from the
-generic synthesis netlist of ``make synth-size`` (``build/size/<variant>_macros.txt``), which
-elaborates the same RAM wrappers as the flow. The flow's netlist of the min build (commit
-``759eed9``) has 131 macros from the same wrappers at its smaller sizes (16 ``fakeram7_128x64``
-for the cells, 73 ``fakeregfile_128x64`` and 42 ``fakeregfile_32x46``). The
+Every RAM wrapper of the default build becomes the macros below. The list was taken with
+``make synth-size`` on commit ``511a5ce`` of ``main``, from its generic synthesis netlist
+(``build/size/<variant>_macros.txt``), which elaborates the same RAM wrappers as the flow. The
 counts are per port, except for the peer router, which exists once. They agree with the RAM
-table of the architecture chapter. The ready FIFO's two banks (one ``fakeregfile_32x46`` each)
-became four banks of flops with DR-60, which the unit synthesis of the reassembly engine shows
-(36 macros before, 34 after), and ``make synth-size`` has not been run again since. The held
-writes of packed register files (DR-64) changed no macro. The unit runs in Write mask of the
-barrier queue have the same macros before and after the change.
+table of the architecture chapter. The ready FIFO's four banks are flops at 256 tags (DR-60), so
+they take no macro.
 
 .. list-table::
    :header-rows: 1
@@ -346,28 +341,40 @@ barrier queue have the same macros before and after the change.
    * - ``u_ib_engine.u_np_lane.u_np_fifo`` (non-posted headers)
      - ``fakeregfile_32x46``
      - 8
-   * - ``u_ib_completer.u_beat_fifo`` (device read data)
-     - ``fakeregfile_32x46``
-     - 12
+   * - ``u_ib_engine.u_write_fifo`` (writes waiting for B)
+     - ``fakeregfile_128x64``
+     - 1
+   * - ``u_ib_completer.u_buffer`` (device read buffer)
+     - ``fakeregfile_128x64``
+     - 16
+   * - ``u_ib_completer.u_whole_fifo`` (whole completions)
+     - ``fakeregfile_128x64``
+     - 6
    * - One port
      - 
-     - 132
-   * - ``u_p2p_router.gen_source[0..3].u_posted`` and ``u_cpl`` (peer buffers)
+     - 141
+   * - ``u_p2p_router.gen_source[0..3].u_posted.u_beats`` and ``u_cpl.u_beats`` (peer buffers)
      - ``fakeregfile_32x46``
      - 15 each, 120
 
-The four ports and the router give 648 macros. A peer buffer of 16 beats of about 650 bits
-takes 15 macros of 32 words, half of each unused, because the register file macros are at
-most 64 bits wide.
+The four ports and the router give 684 macros, which is the count of ``make synth`` on
+``e17ecb3`` (the RTL of that commit is the RTL of ``511a5ce``). A peer buffer of 16 beats of
+about 650 bits takes 15 macros of 32 words, half of each unused, because the register file
+macros are at most 64 bits wide. The min build was last counted on ``759eed9``, where the flow's
+netlist had 131 macros (16 ``fakeram7_128x64`` for the cells, 73 ``fakeregfile_128x64`` and 42
+``fakeregfile_32x46``).
 
 Size of the build
 -----------------
 
 ``make synth-size`` counts the cells, flops and macros of every instance after Yosys's generic
-synthesis (gates before ABC, so the counts are larger than the mapped ones). The table gives
-the default build at commit ``cea995d`` of ``main``, one port and the units shared by all
-ports. The rows from the ordering queues to the credit manager are parts of the port. The block
-has four ports, so it holds about 999,000 generic cells, 259,000 flops and 648 macros.
+synthesis, before ABC maps the gates. The table gives the default build at commit ``511a5ce``
+of ``main``, one port and the units shared by all ports. The rows from the ordering queues to
+the credit manager are parts of the port. The block has four ports, so it holds about 1,286,000
+generic cells, 340,000 flops and 684 macros. The flow's netlist of the same RTL (``make synth``
+on ``e17ecb3``) has 2,009,001 cells and 334,089 flops after mapping, so the generic cell count
+does not predict the mapped one. We have not traced the difference of 6,386 flops to
+instances.
 
 .. list-table::
    :header-rows: 1
@@ -378,89 +385,96 @@ has four ports, so it holds about 999,000 generic cells, 259,000 flops and 648 m
      - Flops
      - Macros
    * - Root port (``tcl_port``), one of four
-     - 180,480
-     - 53,864
-     - 132
+     - 224,824
+     - 70,502
+     - 141
    * - Ordering queues (``tcl_ob_order``)
-     - 37,459
-     - 14,458
+     - 47,309
+     - 20,316
      - 24
+   * - Inbound completer (``tcl_ib_completer``)
+     - 39,438
+     - 13,742
+     - 22
    * - Receive parser (``tcl_rx_parser``)
-     - 19,360
+     - 19,361
      - 10,808
      - 0
-   * - Write engine (``tcl_ob_write``)
-     - 26,271
-     - 7,947
-     - 20
    * - Reassembly engine (``tcl_cpl_reasm``)
-     - 32,629
-     - 6,035
-     - 36
-   * - Inbound completer (``tcl_ib_completer``)
-     - 14,630
-     - 5,348
-     - 12
+     - 38,950
+     - 8,426
+     - 34
+   * - Write engine (``tcl_ob_write``)
+     - 26,347
+     - 7,981
+     - 20
    * - Inbound engine (``tcl_ib_engine``)
-     - 17,234
-     - 4,006
-     - 33
+     - 17,283
+     - 3,813
+     - 34
    * - Error log (``tcl_err_log``)
-     - 10,623
-     - 2,283
+     - 10,667
+     - 2,297
      - 0
    * - Read engine (``tcl_ob_read``)
-     - 3,010
-     - 1,106
+     - 3,318
+     - 1,139
      - 0
    * - Tag tracker (``tcl_tag_tracker``)
-     - 13,588
-     - 1,010
+     - 16,461
+     - 1,116
      - 7
    * - Credit manager, admission, containment and the port's own logic
-     - 5,676
-     - 863
+     - 5,690
+     - 864
      - 0
    * - Peer router (``tcl_p2p_router``)
-     - 126,915
-     - 19,940
+     - 225,243
+     - 34,740
      - 120
    * - Host front end (``tcl_host_frontend``)
-     - 104,792
-     - 15,438
+     - 115,287
+     - 15,445
      - 0
    * - Registers (``tcl_regs``)
-     - 36,558
-     - 5,203
+     - 36,662
+     - 5,307
      - 0
    * - DMA master (``tcl_dma_master``)
-     - 7,022
-     - 2,655
+     - 7,200
+     - 2,699
      - 0
    * - Message unit (``tcl_msg_unit``)
-     - 1,806
-     - 273
+     - 2,190
+     - 274
+     - 0
+   * - Reset synchronizer (``tcl_reset_sync``)
+     - 2
+     - 2
      - 0
    * - One port and the shared units
-     - 457,575
-     - 97,375
-     - 252
+     - 611,408
+     - 128,969
+     - 261
 
 A 512-bit beat with its header is about 650 bits, and most of the flops are such beats held in
-pipeline stores. In one port, the ordering queues keep three ``tcl_skid`` buffers (1,300
-flops each), the read buffers of the two completion FIFOs (1,427 each), and two non-posted
-FIFOs in flops just under the 4,096-bit RAM limit (3,613 and 2,855). The receive parser keeps
-three 4-beat peer FIFOs (2,607 flops each) and a 3-beat completion FIFO (1,821). The write
-engine's TLP reader holds a 4-beat row FIFO (2,611) and a realigner (1,299), and the inbound
-completer another realigner (1,297) and its 32-entry read FIFO (2,032). Of the shared units,
-the peer router keeps a two-beat read buffer in front of each of its eight RAM beat FIFOs
-(1,303 flops each) and a two-entry non-posted FIFO per source (1,302 each). A peer beat is
-thus held in the receive parser, in the router's RAM and in its read buffer. The router's buffers
-have changed since, and each now holds three words and three body registers behind its RAM (see
-Router worst paths). The host front
-end's per-ID tables (``tcl_id_target`` twice and the held counts and chain tails of
-``tcl_ar_queue``) are 9,852 and 3,523 flops with wide read multiplexers, 62,636 and 22,322
-cells. They need up to five reads a cycle, which a 1R1W macro cannot give.
+pipeline stores. In one port, the ordering queues keep three ``tcl_skid`` buffers (1,296 to
+1,300 flops each), the read buffers of the two completion FIFOs (1,427 each), and two
+non-posted FIFOs in flops just under the 4,096-bit RAM limit (3,613 and 2,855). The receive
+parser keeps three 4-beat peer FIFOs (2,607 flops each) and a 3-beat completion FIFO (1,821).
+The write engine's TLP reader holds a 4-beat row FIFO (2,611) and a realigner (1,299). The
+inbound completer holds another realigner (1,297), its free line FIFO (2,073), the read buffer
+behind its device read buffer (1,309) and the held write and bypass of that RAM's wrapper
+(1,035), and its own logic keeps 6,223 flops, the read slots and their line lists among them.
+The inbound engine holds a realigner for write data (1,067) and the read buffer of its posted
+data FIFO (1,027). Of the shared units, the peer router keeps a prefetch buffer of three words
+and three body registers behind each of its eight RAM beat FIFOs (1,987 flops for completions
+and 1,954 for posted writes) and a two-entry non-posted FIFO per source (1,302 each). A peer
+beat is thus held in the receive parser, in the router's RAM and in its prefetch buffer. The
+host front end's per-ID tables have wide read multiplexers. The read queue (``tcl_ar_queue``
+with its ``tcl_id_target``) is 9,862 flops and 73,157 cells, and the write side
+(``tcl_host_write`` with its own) 3,523 flops and 22,322 cells. They need up to five reads a
+cycle, which a 1R1W macro cannot give.
 
 No store in the synthesis scripts or in the common blocks could move into a RAM wrapper
 without a change in behaviour. A ``tcl_fifo`` in RAM takes two cycles more from push to head,
@@ -1449,8 +1463,8 @@ What was not run
 Placement, clock tree synthesis, routing and the flow's repair steps were not run on the
 builds above, so there is no wire delay, no clock skew and no hold repair in these figures,
 and hold was not reported for either build. The RAM list above comes from the generic
-synthesis of ``make synth-size``, and the flow's netlist of the default build has 692 macros
-against the 648 of that list, because its router had grown since. Builds with more than 256
+synthesis of ``make synth-size``, and its 684 macros match the flow's netlist of the default
+build on ``e17ecb3``. Builds with more than 256
 tags were not synthesized. Nothing in the RTL was refused by the flow. slang read every file and
 Yosys reported no problem in its check of the min build.
 

@@ -3177,12 +3177,6 @@ Known issues
        gate count of the read table alone takes that path off. The unit run has not been
        repeated on that change, and ``make synth`` of the default build has been run on none of
        the three changes
-   * - RAM macro table of the timing chapter
-     - Taken with ``make synth-size`` on ``cea995d``. It lacks three instances that were added
-       since (``u_ib_completer.u_buffer``, ``u_ib_completer.u_whole_fifo`` and
-       ``u_ib_engine.u_write_fifo``) and lists ``u_ib_completer.u_beat_fifo``, which no longer
-       exists, so its per-port macro count (132) differs from the 684 macros of ``make synth``.
-       It has not been taken again
    * - Mutants ``m40`` and ``m14``
      - Waived, see Mutants. Both are equivalent faults whose eqy proofs do not finish, and two
        is the limit
