@@ -2980,7 +2980,7 @@ Known issues
    * - Issue
      - Reason
    * - Inbound posted data FIFO size
-     - 200 beats of 64 bytes (12.5 KiB) on a 512-bit build against 8 KiB in the RAM plan,
+     - 200 beats of 64 bytes (12.5 KiB) on a 512-bit build for 8 KiB of posted data credits,
        because a short posted TLP still takes a whole beat
    * - 128 expiries in one tick of the shortest length
      - ``timeout_burst_under_load`` makes the case with a tick of 1024 cycles, twice the
@@ -3016,16 +3016,17 @@ Known issues
        failing path at WC and a worst setup slack of +237.0 ps, after -536.5 ps on
        ``f05f029``, whose one failing group DR-64 removed. The whole build has not been placed,
        so wire delays and the clock tree are counted only in the unit layouts (see ``make
-       pnr``). The min build meets 1876 ps with 252.9 ps to spare before placement (``make
-       synth``, commit ``759eed9``, area script)
+       pnr``). The min build meets 1876 ps with 293.6 ps to spare before placement (``make
+       synth``, commit ``511a5ce``, area script). The RTL of ``511a5ce`` is that of
+       ``e17ecb3``
    * - Flop stores of whole beats
-     - After generic synthesis (``make synth-size``) one default port holds 53,864 flops and
-       the shared units 43,511, mostly 512-bit beats in skid buffers, FIFO read buffers, FIFOs
+     - After generic synthesis (``make synth-size``, commit ``511a5ce``) one default port holds
+       70,502 flops and the shared units 58,467, mostly 512-bit beats in skid buffers, FIFO read buffers, FIFOs
        under the 4096-bit RAM limit and realigners (see the timing chapter). None could move
        into a RAM without adding cycles, so none has moved
    * - Gate-level check on larger builds
      - ``make gate`` simulates the netlist of the min build only, which passes (commit
-       ``759eed9``). The default build's netlist has not been simulated
+       ``511a5ce``). The default build's netlist has not been simulated
    * - ``make pnr``
      - Not run to the end. The message unit, the error log and the DMA master pass, on RTL whose
        logic for them is that of the current tree (``make pnr UNIT=msg_unit``, ``err_log`` and
@@ -3051,8 +3052,9 @@ Known issues
      - Every line keeps a header sideband and a barrier, though only first beats need them. A
        separate header FIFO would save about a fifth of the completion RAM
    * - The barrier test at a queue head
-     - A 32-bit compare behind the FIFO read mux. Its worst path has 698.4 ps to spare in the
-       min build and 438.6 ps in the default build (``make synth``, commit ``759eed9``)
+     - A 32-bit compare behind the FIFO read mux. Its worst path has 672.6 ps to spare in the
+       min build (``make synth``, commit ``511a5ce``) and 463.6 ps in the default build
+       (``make synth``, commit ``e17ecb3``)
    * - A port out of tags, cells or NP queue space
      - Reads for it wait in the front end's 32-entry read queue, and AR stalls for every port
        once all 32 entries wait
@@ -3101,8 +3103,9 @@ Known issues
        five-minute limit. With the promotion in the pick cycle it took 158 s in one run on a
        loaded machine
    * - Builds with 1024 tags and 12-bit IDs
-     - Only the short ``smoke`` runs them in CI, with 280 reads outstanding on one port so that
-       tags above 255 are used, and ``smoke_ten_bit_tags`` runs in ``make regress``
+     - At the top level only the short ``smoke`` runs them in CI, with 280 reads outstanding on one port so that
+       tags above 255 are used, and ``smoke_ten_bit_tags`` runs in ``make regress``. The host
+       front end's unit tests also run in CI on an 8-port build with 1024 tags and 12-bit IDs
    * - CI time
      - 20 min 45 s on a clean clone of ``7051c3d`` with 8 cores while a synthesis of the whole
        block and a layout shared the machine (load average about 15): ``make test`` ran 443
@@ -3159,25 +3162,8 @@ Known issues
    * - Timing of the peer decode
      - The router's window decode result reaches the inbound engine's inputs through logic in
        the receive parser. In the min build every path from the receive parser through the
-       router has at least 737.2 ps to spare (``make synth``, commit ``759eed9``), and in the
-       default build at least 468.5 ps (``make synth``, commit ``759eed9``)
-   * - Timing of the router in the default build
-     - The first ``make synth`` of the default build had -683.3 ps from a port's containment flag
-       into the router's posted buffers, ``56b3b29`` had -732.2 ps and ``759eed9`` -311.5 ps. The router now keeps the
-       flag out of its egress requests and its pop out of the wide buffer registers (DR-57 in the
-       Design review). In the router's unit synthesis (``TCL_UNIT=tcl_p2p_router``, see the
-       timing chapter) the worst path from ``contained_i`` went from -649.3 to -223.2 ps behind
-       the unit's 562.8 ps input delay. The router's own worst path, from a posted buffer's
-       verdict through arbitration and pop into the RAM read (-499.0 ps), went away when the
-       peer buffers took their reads from flops and held the head's verdict in a flop. The unit
-       run now gives a worst slack of -276.5 ps and a TNS of -669,330.6 ps (from -1,210,599.5).
-       Its 400 worst endpoints are bits of ``peer_np_o``, an output that the ordering queues
-       register within 187 ps, every path into a peer buffer has at least 83.9 ps to spare, and
-       the worst path between flops was in the read table's owed counts (-36.5 ps). The
-       answer's and the hand's shares into those counts are now registered (DR-63), which by a
-       gate count of the read table alone takes that path off. The unit run has not been
-       repeated on that change, and ``make synth`` of the default build has been run on none of
-       the three changes
+       router has at least 797.2 ps to spare (``make synth``, commit ``511a5ce``), and in the
+       default build at least 437.6 ps (``make synth``, commit ``e17ecb3``)
    * - Mutants ``m40`` and ``m14``
      - Waived, see Mutants. Both are equivalent faults whose eqy proofs do not finish, and two
        is the limit
