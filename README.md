@@ -83,27 +83,21 @@ run on commit `2fc06c1`, the current RTL. The R figures use
 | Peer writes of 512 bytes between two ports | the link (92.4% of the data path) | 100% of the data path | `make target-peer-throughput` |
 | Peer reads at 2 us of target latency, 512, 256 and 128 bytes | none stated, the link would need 92.4% | 3.74, 3.76 and 3.78 bytes per cycle (6.3%, 6.4% and 6.4% of the link), bound by the 8 KiB peer completion reservation, whose 128 KiB link-rate size is not built | `make target-peer-throughput` |
 
-Synthesis through the OpenROAD flow on ASAP7 at 533 MHz, before placement. The default build
-meets the clock on the current RTL (commit `e17ecb3`) with +237.0 ps of worst setup slack at WC
-and no failing path. The run on `f05f029` missed by 536.5 ps in one group from the reassembly
-engine's barrier queue write pointer to the write-mask pins of a register-file macro, which the
-RTL now drives from flops (DR-64).
+Synthesis through the OpenROAD flow on ASAP7 at 533 MHz, before placement, meets the clock in
+both builds on the current RTL with no failing path at WC. The default build ran on commit
+`e17ecb3` and the min build on `511a5ce`, whose RTL is the same. The default build's synthesis
+shares one module among the four ports and keeps the large units whole, so ABC maps one port
+once.
 
-| Build | Commit, ABC script | Standard cells | Macros | Worst setup slack (WC) | TNS (WC) | Yosys time | Make target |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| Default, four ports | `e17ecb3`, area | 2,009,001 | 684 | +237.0 ps | 0 ps | 37 min | `make synth` |
-| Default, four ports | `ac9f392`, area | 2,012,271 | 684 | +237.0 ps | 0 ps | 42 min | `make synth` |
-| Default, four ports | `f05f029`, area | 1,999,137 | 684 | -536.5 ps | -36,750 ps | 50 min | `make synth` |
-| Default, four ports | `88dc718`, area | 1,925,337 | 692 | -610.3 ps | -51,132 ps | 1 h 16 min | `make synth` |
-| Default, four ports | `759eed9`, area | 1,904,526 | 692 | -720.9 ps | -100,933 ps | 1 h 5 min | `make synth` |
-| Default, four ports | `56b3b29`, area | 1,800,015 | 692 | -732.2 ps | -1,162,594 ps | 40 min | `make synth` |
-| Default, four ports | `da829cd`, area | 1,700,912 | 692 | -1098.9 ps | -4,574,083 ps | 1 h 10 min | `make synth` |
-| Min, one port, 256 bits, 32 tags, 8 KiB | `759eed9`, area | 353,193 | 131 | +252.9 ps | 0 | 29 min | `make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32 TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4` |
+| Build | Commit, ABC script | Standard cells | Flops | Macros | Worst setup slack (WC) | TNS (WC) | Yosys time | Make target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| Default, four ports | `e17ecb3`, area | 2,009,001 | 334,089 | 684 | +237.0 ps | 0 ps | 37 min | `make synth` |
+| Min, one port, 256 bits, 32 tags, 8 KiB | `511a5ce`, area | 356,344 | 66,869 | 131 | +293.6 ps | 0 ps | 7 min | `make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32 TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4` |
 
 The synthesized netlist of the min build passes the top-level `smoke` test in Icarus Verilog,
 started from X in every flop and RAM, with every control output known at the first clock edge
-after reset (`make gate` on `759eed9`, 1 h 13 min on the loaded machine, synthesis included). The default build's synthesis shares one module among the four ports and keeps the
-large units whole, so ABC maps one port once.
+after reset (`make gate` on `511a5ce`, about 15 minutes on the shared machine, synthesis
+included).
 
 Placement and routing (`make pnr`) take the block unit by unit through the same flow, each unit
 a variant of `syn/orfs/config.mk` and `syn/orfs/constraint.sdc`, at the default sizes where the
@@ -155,9 +149,9 @@ targets run in the order shown even under `make -j`.
 `make test` runs the CI set, every test not marked `regress`, and writes line, branch and cover
 point data from the same simulations. `make coverage` merges that data and fails below 90% of
 the lines or branches of `rtl/` or when a cover point was never hit, unless the miss is listed
-with its reason in `dv/coverage/known_misses.tsv`. The last `make test coverage` measured
-99.2% of the lines and 95.0% of the branches of the shipped RTL, with all 158 cover points hit,
-after excluding the branches that no instance can take or Verilator cannot count
+with its reason in `dv/coverage/known_misses.tsv`. The last `make test coverage` (commit
+`aa0b980`, the current RTL) measured 99.2% of the lines and 95.0% of the branches of the shipped
+RTL, with all 158 cover points hit, after excluding the branches that no instance can take or Verilator cannot count
 (`dv/coverage/exclusions.tsv`, each with its reason). Points of different benches merge only
 where every field of the record agrees, so a unit bench's hit never marks a branch of a
 top-level build. The last whole `.ci/run` took 21 minutes on 8 cores of a machine shared with
