@@ -739,13 +739,6 @@ that their ready toward the reassembly engine comes from the FIFO's count and no
 front end's B ready. This adds one cycle to the B of a configuration write. Two entries are
 enough because a port has at most two configuration writes open.
 
-When the write engine was finished, synthesis of a one-port 512-bit build before placement
-(``make synth TCL_PORTS=1 TCL_TAGS=32 TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4``) gave 139,988 cells
-and a worst setup slack of 284.5 ps at the slow corner, and no path of the write engine was
-among the 400 worst endpoints. The write engine's AW ready and configuration answers have
-changed since, and so has the rest of the design, so the cell count and slack no longer hold
-(see the timing chapter).
-
 Tag states
 ==========
 
@@ -944,7 +937,7 @@ Note that ``event_ready`` follows ``irq_ready_i`` through a few gates, so that i
 error log's pending and arbiter flops in the same cycle. The path is short. The message unit's
 layout on commit ``759eed9`` meets setup on every path through the unit, its worst one ending at
 ``event_ready``, and the whole path is not among the 400 worst endpoints of ``make synth`` of the
-default build on the same commit (see the timing chapter). Neither unit has changed since.
+default build on commit ``e17ecb3`` (see the timing chapter). Neither unit has changed since.
 
 Throughput
 ----------
@@ -1336,12 +1329,11 @@ buffer therefore holds at most 4 KiB of read data in flight, about 6% of the lin
 entries match it for reads of 128 bytes, so the buffer and not the table limits every read of
 128 bytes or more. Filling the link would take about 128 KiB of buffer per port, which is not
 built (interface specification, section Peer throughput, with the figures per read size).
-After generic synthesis (``make synth-size``) a table of 32 entries is 31,908 cells and 3,113
-flops, against 9,088 and 836 with 8 entries. The router grows from 126,915 to 219,251 cells,
-which adds about 8% to the block's 1.1 million generic cells with four ports. A completion
-compares its key with the 32 entries of its requester port and registers the entry it found,
-and the checks and the egress arbitration take the next cycle (DR-39), so a completion waits
-one cycle at the head of its source buffer.
+After generic synthesis (``make synth-size`` on commit ``511a5ce``) the router with its four
+tables of 32 entries is 225,243 cells and 34,740 flops, about 18% of the block's 1,286,000
+generic cells with four ports. A completion compares its key with the 32 entries of its
+requester port and registers the entry it found, and the checks and the egress arbitration take
+the next cycle (DR-39), so a completion waits one cycle at the head of its source buffer.
 
 At 533 MHz a stage holds about one 32-bit add, so window decode, credit tests, byte count
 arithmetic and the realigners each get a registered stage. The cell list walk sustains one cell
