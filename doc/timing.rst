@@ -644,10 +644,10 @@ Structures to watch
 Before the tables indexed by tag and ID moved into RAMs, a one-port flat synthesis at 512 bits
 showed where the long lookups were. Every path in it met the period, but several lookups ran
 over flop arrays of several thousand bits that will spread across the block once placed. The
-table lists them with what changed since and their current margin. A figure is the named group
-of the last section in the default build. Without one, no endpoint of the structure is among the
-400 worst endpoints of the default build (at least 303.8 ps) or of the min build (at least 406.3
-ps).
+table lists them with what changed since and their current margin. A figure is the slack of a
+group in Paths followed by name, in the default build. Without one, no endpoint of the structure
+is among the 400 worst endpoints of the default build (at least 303.8 ps) or of the min build (at
+least 406.3 ps).
 
 .. list-table::
    :header-rows: 1
