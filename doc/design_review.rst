@@ -774,9 +774,7 @@ would change an answer, a discard or a release in its first cycle.
        random under traffic, every first beat that leaves checked against the flags of its
        cycle) and ``containment_source_and_target`` of the router, assertions
        ``no_posted_start_when_contained`` and ``no_cpl_start_when_contained``, the unit runs of
-       ``tcl_p2p_router`` (the flag's worst path from -649.3 to -223.2 ps, and the unit's worst
-       slack -499.0 ps after this change and -276.5 ps after the later buffer change, listed in
-       Known issues), and ``make synth`` of the default build on ``e17ecb3``, with no failing
+       ``tcl_p2p_router`` (the flag's worst path from -649.3 to -223.2 ps when the change was made), and ``make synth`` of the default build on ``e17ecb3``, with no failing
        path at WC before placement (timing chapter)
 
 Reading of the port event counters
@@ -989,9 +987,7 @@ the interface specification (Peer reads), and the case below was found.
        the interface specification changes.
      - unit ``requester_contained``, ``peer_read_target_dies``, ``timeout_byte_enables`` and
        ``table_target_dies`` (the whole reservation back after quarantine and answers),
-       assertion ``owed_in_range``, a gate count of the read table alone, and ``make synth`` of
-       the default build on ``f05f029`` and ``e17ecb3``, in which no path into the owed counts
-       fails at WC before placement (timing chapter). The router's unit run has not been
+       assertion ``owed_in_range``, a gate count of the read table alone, and ``make synth`` of the default build on ``e17ecb3``, in which no path into the owed counts is among the 400 worst endpoints (at least 303.8 ps at WC before placement, timing chapter). The router's unit run has not been
        repeated on this change
 
 Reads accepted with a full read queue

@@ -1228,13 +1228,11 @@ bytes at MPS 128, 256 and 512, which have no stated target, kept their streams 1
 both builds too.
 
 The requirements give no peer-to-peer figure, so ``make target-peer-throughput`` prints what
-the design gives beside the specification's own figure. On commit ``97a54dd`` it measured
+the design gives beside the specification's own figure. On commit ``2fc06c1``, the current RTL, it measured
 peer writes at 100.0% of the data path at the egress port, and peer reads at 3.74, 3.76 and
 3.78 bytes per cycle for reads of 512, 256 and 128 bytes, against about 3.67 for each from the
 8, 16 and 32 reads that the 8 KiB reservation holds, each for the target latency and about 50
-cycles. Commit ``88dc718`` gives the same figures. Before the router's buffer changes, with the
-32-entry tables, it had measured 3.74, 3.77 and 3.79, and with 8 entries 3.77 and 0.95 bytes
-per cycle for reads of 512 and 128 bytes.
+cycles.
 
 On host memory of two slaves, ``make target-dma-throughput`` measured device writes of MPS
 bytes at 100.0% of the W cycles at MPS 128, 256 and 512 with a B round trip of 533 cycles, and
