@@ -277,6 +277,14 @@ tests live in ``dv/unit`` and ``dv/common``.
        ``test_read_queue_room_after_offer``, on the default build and on 8 ports, 256 bits and
        12-bit IDs
      - written
+   * - Register header (``dv/unit/host``)
+     - ``test_register_header.py`` reads every table of the register map and every define of
+       ``tcl_rc_regs.h``. It fails when a register, field, reset, counter, error kind or
+       interrupt record field has no define of equal offset, shift, mask or value, when the
+       header defines anything else, or when a table line does not parse. The C compiler
+       checks the matching values again, and planted faults in a scratch header show that the
+       comparison fails. In Python without a simulator
+     - written, passing
    * - Common blocks (``dv/common``)
      - FIFO, skid buffer, prefetch buffer, RAM wrappers, realigner, arbiters, counters and reset
        synchronizer, as the common blocks document lists. ``fifo_wrap`` runs each FIFO build
