@@ -9,8 +9,9 @@ collide, and both are checked exhaustively by rumur. The message model
 device. The pipeline model (``dv/murphi/tcl_reassembly.m``) follows the reassembly engine cycle
 by cycle, with all of its tables. Whatever a model found, and whatever we had to decide to write
 it, is listed under Findings as a rule for the RTL together with the directed test that covers
-it. The last section describes how the transaction-level reference model in ``dv/model``
-follows the order in which host reads reach a port.
+it. The last two sections describe how the transaction-level reference model in ``dv/model``
+follows the order in which host reads reach a port, and how it checks the latency from a
+piece's final completion to its first R beat.
 
 Running the models
 ==================
@@ -537,3 +538,64 @@ before a hold's end, identical data with the freed tag handed out again, a read 
 cycles after it, and a posted write that a held read must follow because its B came before the
 hold ended.
 
+Latency check in the transaction model
+======================================
+
+The model checks the latency target of the interface specification (section R data and order)
+on every piece of every top-level test. A piece is bound by the target when, in the cycle in
+which the last beat of its final completion is taken on the receive stream, three things hold:
+
+* every earlier read of its AXI ID has returned its last R beat,
+* its posted barrier has passed, and
+* it ended with that completion, which is a successful one, a UR or CA, or a CRS past the
+  re-issue limit of a configuration read.
+
+Its first R beat must then come at most 8 cycles after that beat. Every piece that may go ahead
+of it and holds R by the deadline moves the deadline to the cycle after its own last beat, and
+the next piece that holds R by the new deadline moves it again. The pieces that may go ahead
+are those of other ports, those of the local responder, and those of the same port, except a
+piece whose final completion came later and that was itself bound by the target on arrival.
+That one became ready to leave after ours, so the port must not send it first. A beat of such
+a piece inside the deadline leaves the deadline where it was.
+
+For example, a one-beat read on port 0 has its final completion beat in cycle 520 and heads
+its ID. With R idle its first R beat must come by cycle 528. If a four-beat piece of port 1
+holds R from cycle 527 to 530, the deadline moves to 531. A piece of port 0 whose final
+completion came in cycle 522 does not move it.
+
+The barrier is seen only at the ports. A port numbers every posted request when its last beat
+arrives and retires the numbers in order, and each B of a port's DMA writes (the port bits of
+BID) retires one memory write. The model numbers every received TLP that may be posted and
+counts every received MWr as one that may reach AXI, so the k-th B of a port retires at least
+the number of the port's k-th MWr. A piece's barrier is the number current at the arrival of
+its last completion without RO, and it counts as passed when a B taken before the final
+completion beat retires at least that number. A read whose completions all carry RO has no
+barrier, and neither has a memory read answered with UR or CA. A message, an MSI write or a
+dropped write after a port's last write with a B keeps the barriers behind it unknown until a
+later write returns B, and a port that returns more B than it has received MWr keeps them
+unknown for good.
+
+.. list-table:: Pieces the check leaves out
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Piece
+     - Reason
+   * - RREADY low in a cycle from the final completion beat to the deadline
+     - R is not free, and the specification gives no bound then
+   * - An earlier read of its ID still open at the final completion beat
+     - Not at the head of its ID
+   * - Barrier not passed for certain at the final completion beat
+     - The read waits at its barrier, or the model cannot tell that it does not
+   * - Failed by a check, timed out, or inside its timeout window when it completed
+     - It has no final completion, because more completions can follow
+   * - A port contained within 64 cycles of the final completion beat or the first R beat
+     - Containment answers pieces by its own rules
+   * - Answered by the local responder
+     - It has no completion
+
+Each top-level test logs how many pieces were checked, the worst latency among them and how
+many were left out for each reason. The check reports a late piece with its AR, ID, port, tag,
+final completion cycle and deadline. ``dv/model/test_latency_model.py`` drives the check alone,
+with late pieces, pieces of other ports and of the same port ahead of a piece, RREADY low, an
+open read of the ID, and barriers before and after a B.

@@ -89,6 +89,11 @@ The scoreboard checks these invariants in every top-level test:
 #. At idle every port's free cell gauge is back at the full count, reserved cells and
    outstanding tags are zero, and no TLP has passed another against the ordering table.
 
+The model also checks the completion-to-R latency target on every piece of every top-level
+test, under the conditions that the interface specification gives for it (see the models
+document, section Latency check in the transaction model). Each test logs how many pieces
+the check took, the worst latency among them and how many pieces it left out, by reason.
+
 Each test also runs with the assertions inside the RTL enabled, and an assertion failure fails
 the test.
 
@@ -504,7 +509,9 @@ well as the traffic, so they are how a dependence on initial values shows up.
      - default
      - written
    * - ``cpl_to_r_latency``
-     - Cycles from the final completion beat to the first R beat
+     - Cycles from the final completion beat to the first R beat of reads of 1 to 16 beats
+       sent one at a time to every port, with completions split at RCB and whole. The model's
+       latency check must take every piece that the test measures
      - default
      - written
    * - ``cfg_write_beside_one_beat_reads``
@@ -1130,7 +1137,8 @@ beside its target.
    * - Completion-to-R latency
      - Receive handshake of the final completion beat to the first R handshake of the piece
      - ``cpl_to_r_latency``, ``cfg_write_beside_one_beat_reads``,
-       ``barrier_release_beside_commit``
+       ``barrier_release_beside_commit``, and the model's latency check in every top-level
+       test
    * - Timeout accuracy
      - Issue of the MRd to the error answer on R
      - ``timeout_window``, ``timeout_burst_under_load``
@@ -1328,11 +1336,9 @@ in ``make regress``:
 
    * - Tests
      - Why they are left out of CI
-   * - ``cpl_to_r_latency``, ``write_throughput_mps128``, ``write_throughput_mps256``,
-       ``write_throughput_mps512``, ``peer_throughput``, unit ``throughput`` of the write engine
-       on both builds
-     - Target measurements, the top-level ones also run by ``make targets``. DR-43, DR-53 and
-       DR-60 name ``cpl_to_r_latency`` beside unit tests that stay in CI, and DR-40 names only
+   * - ``write_throughput_mps128``, ``write_throughput_mps256``, ``write_throughput_mps512``,
+       ``peer_throughput``, unit ``throughput`` of the write engine on both builds
+     - Target measurements, the top-level ones also run by ``make targets``. DR-40 names only
        ``peer_throughput``. The write engine's own tests and ``write_mps_cuts`` stay in CI
    * - ``timeout_window``
      - A target measurement. Timeouts stay in CI through ``timeout_burst_under_load``,
@@ -1441,7 +1447,7 @@ seconds, ``timeout_burst_under_load`` 25 seconds and ``contain_release_queued_re
 
 When the split was made, the CI set held 97 top-level tests, and the 75 of them with a recorded
 time add up to 57 minutes of such run time. The regress set's top-level tests that have one add
-up to 41 minutes. The CI set now holds 135 top-level tests.
+up to 41 minutes. The CI set now holds 140 top-level tests.
 
 ``make regress`` runs the whole suite once per seed with ``TCL_SEED`` set to 1, 7 and 11, which
 replaces the seed that each test lists (the host bench's second seed stays one above it). Its
@@ -3183,6 +3189,14 @@ Known issues
        ``u_ib_engine.u_write_fifo``) and lists ``u_ib_completer.u_beat_fifo``, which no longer
        exists, so its per-port macro count (132) differs from the 684 macros of ``make synth``.
        It has not been taken again
+   * - Pieces that the model's latency check leaves out
+     - The check binds only the pieces that the conditions of the latency target cover and
+       that the model can see meet them (see the models document, section Latency check in
+       the transaction model). In tests that throttle R most pieces are left out because
+       RREADY is low before their deadline, and pieces behind an open read of their ID are
+       left out in every test. A barrier behind a message, an MSI write or a dropped write
+       stays unknown until a later write of the port returns B. No bound is checked for the
+       pieces left out, because the specification gives none
    * - Mutants ``m40`` and ``m14``
      - Waived, see Mutants. Both are equivalent faults whose eqy proofs do not finish, and two
        is the limit

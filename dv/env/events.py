@@ -149,6 +149,7 @@ class DmaMonitor:
             if port < self.tb.build.ports:
                 self.writes[port] -= 1
                 containment.dma_done(port, cycle)
+                self.tb.model.latency.on_dma_b(port, cycle)
 
 
 def install(tb):

@@ -24,6 +24,7 @@ class Scoreboard:
         busy_before = self.last_r_cycle
         self.last_r_cycle = cycle
         piece = self.model.on_r(rid, data, resp, last, cycle)
+        self.model.latency.on_r(piece, cycle)
         # Latency counts only for a piece whose ID had nothing ahead of it and found R free
         if piece is not None and piece.beats_sent == 1 and piece.final_rx_cycle >= 0 \
                 and getattr(piece, "at_head", False) and busy_before < piece.final_rx_cycle:
@@ -79,6 +80,8 @@ class Scoreboard:
                                 int(tlp.length))
 
     def on_rx_done(self, port, tlp, cycle):
+        # The block numbers posted requests whether or not the model follows them
+        self.model.latency.on_rx(port, tlp)
         if self.enabled:
             self._count_traffic(port, "rx", tlp)
         else:

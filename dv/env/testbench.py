@@ -104,6 +104,7 @@ class Testbench:
         self.monitor = HostMonitor(dut, self.clock, self.build.axi_id_bits)
         self.monitor.ar_listeners.append(self.scoreboard)
         self.monitor.r_listeners.append(self.scoreboard)
+        self.clock.samplers.append(self._sample_rready)
         self.writer = HostWriter(self)
         self.write_monitor = WriteMonitor(dut, self.clock)
         self.write_monitor.listeners.append(self.scoreboard)
@@ -114,6 +115,11 @@ class Testbench:
     @property
     def cycle(self):
         return self.clock.cycle
+
+    def _sample_rready(self, cycle):
+        ready = self.dut.s_axi_rready.value
+        if not ready.is_resolvable or not int(ready):
+            self.model.latency.on_r_stall(cycle)
 
     # Reset and bring-up
     async def reset(self, cycles=10):
@@ -269,6 +275,7 @@ class Testbench:
 
     def finish(self):
         self.log.info("checked: " + self.summary())
+        self.log.info(self.model.latency.summary())
         for port, counters in enumerate(self.model.registers.counters):
             counted = {name: value for name, value in counters.items()
                        if value and name != "ok"}

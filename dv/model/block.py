@@ -6,6 +6,7 @@ from .config import BlockSettings, PortSettings
 from .crs import CrsRetry
 from .containment import ContainmentModel
 from .frontend import decode
+from .latency import LatencyCheck
 from .outbound import Piece, cut, ranges_cover_burst
 from .peer import PeerRouter
 from .read_order import ID_LOW_BITS, RequestOrder
@@ -77,6 +78,7 @@ class TclModel:
         self.containment = ContainmentModel(self)
         self.registers.containment = self.containment
         self.peer = PeerRouter(self)
+        self.latency = LatencyCheck(self)
 
     # Reset drops everything in flight without responses
     def reset(self):
@@ -91,6 +93,7 @@ class TclModel:
         self.ordering.reset()
         self.containment.reset()
         self.peer.reset()
+        self.latency.reset()
 
     def error(self, text):
         self.errors.append(text)
@@ -118,9 +121,11 @@ class TclModel:
             for piece in pieces:
                 begin(piece, _snapshot(settings))
                 port.expected.append(piece)
+        rid = ar.id & ((1 << self.build.axi_id_bits) - 1)
         for piece in pieces:
-            self.by_id[ar.id & ((1 << self.build.axi_id_bits) - 1)].append(piece)
+            self.by_id[rid].append(piece)
             self.pieces.append(piece)
+            self.latency.on_piece(rid, piece)
         self._hold(ar, target)
         self.containment.on_ar(ar, target, pieces)
         return target, pieces
@@ -247,6 +252,7 @@ class TclModel:
                 self.registers.uncertain[port_index].add("unexpected")
             return "unexpected"
         piece = port.tracker.lookup(tlp.tag)
+        self.latency.on_completion(port_index, piece, tlp)
         for hook in self.completion_hooks:
             result = hook(port_index, piece, tlp, cycle)
             if result is not None:

@@ -103,6 +103,12 @@ async def cpl_to_r_latency(dut):
                 "<= 8")
     if worst is None or worst > 8:
         tb.model.error(f"final completion to first R beat: {worst} cycles")
+
+    # Every piece measured here meets the conditions of the model's own check
+    check = tb.model.latency
+    if check.checked < len(latencies):
+        tb.model.error(f"the model's latency check took {check.checked} pieces of the "
+                       f"{len(latencies)} measured")
     await settle_and_check(tb)
 
 

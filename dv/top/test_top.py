@@ -44,7 +44,7 @@ CASES = [
     ("cocotb_errors", "ur_flood_32_tags", SMALL, []),
     ("cocotb_errors", "stale_tag_reuse", SMALL, []),
     ("cocotb_errors", "early_fail_late_completion", DEFAULT, []),
-    ("cocotb_targets", "cpl_to_r_latency", DEFAULT, [regress]),
+    ("cocotb_targets", "cpl_to_r_latency", DEFAULT, []),
     ("cocotb_targets", "r_busy_many_ids_one_port", DEFAULT, []),
     ("cocotb_targets", "r_busy_many_ids_all_ports", DEFAULT, []),
     ("cocotb_targets", "r_busy_one_id_one_port", DEFAULT, []),
