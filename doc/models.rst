@@ -552,7 +552,9 @@ which the last beat of its final completion is taken on the receive stream, thre
 
 Its first R beat must then come at most 8 cycles after that beat. Every piece that may go ahead
 of it and holds R by the deadline moves the deadline to the cycle after its own last beat, and
-the next piece that holds R by the new deadline moves it again. The pieces that may go ahead
+the next piece that holds R by the new deadline moves it again. If R idles in the deadline
+cycle, the chain ends there, so a gap in a stream of waiting pieces makes every one of them
+that is already past its own 8 cycles late. The pieces that may go ahead
 are those of other ports, those of the local responder, and those of the same port, except a
 piece whose final completion came later and that was itself bound by the target on arrival.
 That one became ready to leave after ours, so the port must not send it first. A beat of such

@@ -1003,9 +1003,12 @@ test runs unchanged and is checked by the model as on the default build.
    * - Test
      - Builds
      - Status
-   * - ``dma_backpressure``, ``cpl_errors``, ``error_fatal_kinds``, ``registers``
+   * - ``dma_backpressure``, ``error_fatal_kinds``, ``registers``
      - min
      - written
+   * - ``cpl_errors``
+     - min
+     - written, fails the latency check (see Known issues)
    * - ``dma_axi_error``
      - min, one-port
      - written
@@ -1019,8 +1022,11 @@ test runs unchanged and is checked by the model as on the default build.
      - one-port, small
      - written
    * - ``posted_mixed_reads``
-     - one-port, small
+     - one-port
      - written
+   * - ``posted_mixed_reads``
+     - small
+     - written, fails the latency check (see Known issues)
    * - ``completion_credits_ro``, ``reset_write_traffic``, ``error_mask_severity``
      - small
      - written
@@ -3189,6 +3195,20 @@ Known issues
        ``u_ib_engine.u_write_fifo``) and lists ``u_ib_completer.u_beat_fifo``, which no longer
        exists, so its per-port macro count (132) differs from the 684 macros of ``make synth``.
        It has not been taken again
+   * - An idle R cycle between two pieces of one port on the 8 KiB builds
+     - With pieces of one port waiting back to back, R idles for one cycle between two of
+       them. The piece after the gap starts one cycle after the deadline that the interface
+       specification gives (section R data and order), and the model also reports the pieces
+       waiting behind it that were already past their own 8 cycles. ``cpl_errors`` on the min
+       build (a gap after a six-beat read, then pieces late by 1, 7 and 13 cycles) and
+       ``posted_mixed_reads`` on the small build (one piece 11 cycles after its final
+       completion beat, one cycle late) fail the model's latency check and are expected
+       failures. A run of 400 six-beat reads of 16 IDs on one port of the small build, outside
+       the suite, showed one such gap, with 6 of 383 checked pieces late. None was seen on the
+       64 KiB builds. The architecture lets the cell RAM read yield for one cycle when the bank it
+       wants holds the only free cells, which would make such a gap where cells are short,
+       but the interface specification states no such exception. Either the RTL or the
+       specification must change
    * - Pieces that the model's latency check leaves out
      - The check binds only the pieces that the conditions of the latency target cover and
        that the model can see meet them (see the models document, section Latency check in

@@ -179,7 +179,36 @@ class LatencyCheck:
                 f"cycle {first}: first R beat of AR {piece.ar.serial} (ID {piece.ar.id:#x} addr "
                 f"{piece.ar.addr:#x}) piece {piece.index} on port {piece.port}, tag {piece.tag}, "
                 f"{latency} cycles after its final completion beat in cycle "
-                f"{piece.final_rx_cycle}, later than cycle {limit} allowed with R free")
+                f"{piece.final_rx_cycle}, later than cycle {limit} allowed with R free "
+                f"({len(piece.beats)} beats at {piece.first:#x}); R from that beat: "
+                f"{self._r_runs(piece, first)}")
+
+    def _r_runs(self, piece, first):
+        """Runs of R cycles from a piece's final completion beat to its first R beat."""
+        runs = []
+        cycle = piece.final_rx_cycle
+        index = bisect_left(self.beat_cycles, cycle)
+        while cycle < first:
+            if index < len(self.beat_cycles) and self.beat_cycles[index] == cycle:
+                other = self.beat_pieces[index]
+                if other is None:
+                    what = "unknown beat"
+                else:
+                    ahead = "may go ahead" if self._goes_ahead(other, piece) else "ready later"
+                    ended = other.outcome or other.state
+                    what = (f"AR {other.ar.serial} port {other.port} ({ended}, "
+                            f"{len(other.beats)} beats at {other.first:#x}) completed in "
+                            f"{other.final_rx_cycle}, {ahead}")
+                index += 1
+            else:
+                what = "idle"
+            if runs and runs[-1][2] == what and runs[-1][1] == cycle - 1:
+                runs[-1][1] = cycle
+            else:
+                runs.append([cycle, cycle, what])
+            cycle += 1
+        return ", ".join(f"{low}-{high} {what}" if high > low else f"{low} {what}"
+                         for low, high, what in runs)
 
     def summary(self):
         text = f"latency check: {self.checked} pieces checked, {self.late} late"
