@@ -553,17 +553,18 @@ which the last beat of its final completion is taken on the receive stream, thre
 Its first R beat must then come at most 8 cycles after that beat. Every piece that may go ahead
 of it and holds R by the deadline moves the deadline to the cycle after its own last beat, and
 the next piece that holds R by the new deadline moves it again. If R idles in the deadline
-cycle, the chain ends there, so a gap in a stream of waiting pieces makes every one of them
-that is already past its own 8 cycles late. The pieces that may go ahead
-are those of other ports, those of the local responder, and those of the same port, except a
-piece whose final completion came later and that was itself bound by the target on arrival.
-That one became ready to leave after ours, so the port must not send it first. A beat of such
-a piece inside the deadline leaves the deadline where it was.
+cycle, the chain ends there, so a gap in a stream of waiting pieces makes every one of them that
+is already past its own 8 cycles late. The pieces that may go ahead are those of other ports,
+those of the local responder, and those of the same port, except a piece whose final completion
+came later and that was itself bound by the target on arrival. That one became ready to leave
+after ours, so the port must not send it first. A beat of such a piece inside the deadline
+leaves the deadline where it was.
 
 For example, a one-beat read on port 0 has its final completion beat in cycle 520 and heads
 its ID. With R idle its first R beat must come by cycle 528. If a four-beat piece of port 1
-holds R from cycle 527 to 530, the deadline moves to 531. A piece of port 0 whose final
-completion came in cycle 522 does not move it.
+holds R from cycle 527 to 530, the deadline moves to 531. A piece of port 0 that completed in
+cycle 522, headed its ID and had passed its barrier does not move it, so if it takes R first
+and our read misses cycle 528, our read is reported late.
 
 The barrier is seen only at the ports. A port numbers every posted request when its last beat
 arrives and retires the numbers in order, and each B of a port's DMA writes (the port bits of
@@ -575,7 +576,7 @@ completion beat retires at least that number. A read whose completions all carry
 barrier, and neither has a memory read answered with UR or CA. A message, an MSI write or a
 dropped write after a port's last write with a B keeps the barriers behind it unknown until a
 later write returns B, and a port that returns more B than it has received MWr keeps them
-unknown for good.
+unknown until the next reset.
 
 .. list-table:: Pieces the check leaves out
    :header-rows: 1
@@ -590,7 +591,7 @@ unknown for good.
    * - Barrier not passed for certain at the final completion beat
      - The read waits at its barrier, or the model cannot tell that it does not
    * - Failed by a check, timed out, or inside its timeout window when it completed
-     - It has no final completion, because more completions can follow
+     - Its answer does not follow a final completion
    * - A port contained within 64 cycles of the final completion beat or the first R beat
      - Containment answers pieces by its own rules
    * - Answered by the local responder
@@ -598,6 +599,6 @@ unknown for good.
 
 Each top-level test logs how many pieces were checked, the worst latency among them and how
 many were left out for each reason. The check reports a late piece with its AR, ID, port, tag,
-final completion cycle and deadline. ``dv/model/test_latency_model.py`` drives the check alone,
+final completion cycle and deadline, and the pieces that held R in between. ``dv/model/test_latency_model.py`` drives the check alone,
 with late pieces, pieces of other ports and of the same port ahead of a piece, RREADY low, an
 open read of the ID, and barriers before and after a B.
