@@ -24,14 +24,9 @@ def _request_of(tlp):
 
 
 class LatencyCheck:
-    """Checks the latency target on every piece for which the interface specification states
-    it, and counts the pieces it leaves out by reason.
-
-    The barrier is known only from the ports. A port numbers every posted request it receives
-    and retires the numbers in order, and each B of its DMA writes retires one memory write.
-    Every received TLP that may be posted counts as numbered, and every memory write as one
-    that may reach AXI, so the k-th B retires at least the number of the k-th such write. A
-    barrier counts as passed only when that bound covers it."""
+    """Checks the latency target on every piece that the interface specification binds, and
+    counts the pieces it leaves out by reason. The ports show nothing of the posted numbering
+    but B, so the k-th B of a port is taken to retire no more than its k-th received MWr."""
 
     def __init__(self, model):
         self.model = model
