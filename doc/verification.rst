@@ -89,6 +89,11 @@ The scoreboard checks these invariants in every top-level test:
 #. At idle every port's free cell gauge is back at the full count, reserved cells and
    outstanding tags are zero, and no TLP has passed another against the ordering table.
 
+The model also checks the completion-to-R latency target on every piece of every top-level
+test, under the conditions that the interface specification gives for it (see the models
+document, section Latency check in the transaction model). Each test logs how many pieces
+the check took, the worst latency among them and how many pieces it left out, by reason.
+
 Each test also runs with the assertions inside the RTL enabled, and an assertion failure fails
 the test.
 
@@ -521,7 +526,9 @@ well as the traffic, so they are how a dependence on initial values shows up.
      - default
      - written
    * - ``cpl_to_r_latency``
-     - Cycles from the final completion beat to the first R beat
+     - Cycles from the final completion beat to the first R beat of reads of 1 to 16 beats
+       sent one at a time to every port, with completions split at RCB and whole. The model's
+       latency check must take every piece that the test measures
      - default
      - written
    * - ``cfg_write_beside_one_beat_reads``
@@ -1021,9 +1028,12 @@ test runs unchanged and is checked by the model as on the default build.
    * - Test
      - Builds
      - Status
-   * - ``dma_backpressure``, ``cpl_errors``, ``error_fatal_kinds``, ``registers``
+   * - ``dma_backpressure``, ``error_fatal_kinds``, ``registers``
      - min
      - written
+   * - ``cpl_errors``
+     - min
+     - written, fails the latency check (see Known issues)
    * - ``dma_axi_error``
      - min, one-port
      - written
@@ -1037,8 +1047,11 @@ test runs unchanged and is checked by the model as on the default build.
      - one-port, small
      - written
    * - ``posted_mixed_reads``
-     - one-port, small
+     - one-port
      - written
+   * - ``posted_mixed_reads``
+     - small
+     - written, fails the latency check (see Known issues)
    * - ``completion_credits_ro``, ``reset_write_traffic``, ``error_mask_severity``
      - small
      - written
@@ -1155,7 +1168,8 @@ beside its target.
    * - Completion-to-R latency
      - Receive handshake of the final completion beat to the first R handshake of the piece
      - ``cpl_to_r_latency``, ``cfg_write_beside_one_beat_reads``,
-       ``barrier_release_beside_commit``
+       ``barrier_release_beside_commit``, and the model's latency check in every top-level
+       test
    * - Timeout accuracy
      - Issue of the MRd to the error answer on R
      - ``timeout_window``, ``timeout_burst_under_load``
@@ -1359,11 +1373,10 @@ in ``make regress``:
 
    * - Tests
      - Why they are left out of CI
-   * - ``cpl_to_r_latency``, ``write_throughput_mps128``, ``write_throughput_mps256``,
-       ``write_throughput_mps512``, the four ``write_throughput_64_bytes`` rows,
-       ``peer_throughput``, unit ``throughput`` of the write engine on both builds
-     - Target measurements, the top-level ones also run by ``make targets``. DR-43, DR-53 and
-       DR-60 name ``cpl_to_r_latency`` beside unit tests that stay in CI, and DR-40 names only
+   * - ``write_throughput_mps128``, ``write_throughput_mps256``, ``write_throughput_mps512``,
+       the four ``write_throughput_64_bytes`` rows, ``peer_throughput``, unit ``throughput`` of
+       the write engine on both builds
+     - Target measurements, the top-level ones also run by ``make targets``. DR-40 names only
        ``peer_throughput``. The write engine's own tests and ``write_mps_cuts`` stay in CI
    * - ``timeout_window``
      - A target measurement. Timeouts stay in CI through ``timeout_burst_under_load``,
@@ -1472,7 +1485,7 @@ seconds, ``timeout_burst_under_load`` 25 seconds and ``contain_release_queued_re
 
 When the split was made, the CI set held 97 top-level tests, and the 75 of them with a recorded
 time add up to 57 minutes of such run time. The regress set's top-level tests that have one add
-up to 41 minutes. The CI set now holds 135 top-level tests.
+up to 41 minutes. The CI set now holds 140 top-level tests.
 
 ``make regress`` runs the whole suite once per seed with ``TCL_SEED`` set to 1, 7 and 11, which
 replaces the seed that each test lists (the host bench's second seed stays one above it). Its
@@ -3197,6 +3210,28 @@ Known issues
        the receive parser. In the min build every path from the receive parser through the
        router has at least 797.2 ps to spare (``make synth``, commit ``511a5ce``), and in the
        default build at least 437.6 ps (``make synth``, commit ``e17ecb3``)
+   * - An idle R cycle between two pieces of one port on the 8 KiB builds
+     - With pieces of one port waiting back to back, R idles for one cycle between two of
+       them. The piece after the gap starts one cycle after the deadline that the interface
+       specification gives (section R data and order), and the model also reports the pieces
+       waiting behind it that were already past their own 8 cycles. ``cpl_errors`` on the min
+       build (a gap after a six-beat read, then pieces late by 1, 7 and 13 cycles) and
+       ``posted_mixed_reads`` on the small build (one piece 11 cycles after its final
+       completion beat, one cycle late) fail the model's latency check and are expected
+       failures. A run of 400 six-beat reads of 16 IDs on one port of the small build, outside
+       the suite, showed one such gap, with 6 of 383 checked pieces late. None was seen on the
+       64 KiB builds. The architecture lets the cell RAM read yield for one cycle when the bank it
+       wants holds the only free cells, which would make such a gap where cells are short,
+       but the interface specification states no such exception. Either the RTL or the
+       specification must change
+   * - Pieces that the model's latency check leaves out
+     - The check binds only the pieces that the conditions of the latency target cover and
+       that the model can see meet them (see the models document, section Latency check in
+       the transaction model). In tests that throttle R most pieces are left out because
+       RREADY is low before their deadline, and pieces behind an open read of their ID are
+       left out in every test. A barrier behind a message, an MSI write or a dropped write
+       stays unknown until a later write of the port returns B. No bound is checked for the
+       pieces left out, because the specification gives none
    * - Mutants ``m40`` and ``m14``
      - Waived, see Mutants. Both are equivalent faults whose eqy proofs do not finish, and two
        is the limit
