@@ -81,4 +81,9 @@ TCL_UTILIZATION_tcl_dma_master = 15
 # placement found no site within reach for 118 of its 6,497.
 TCL_UTILIZATION_tcl_ib_engine = 20
 export CORE_UTILIZATION = $(or $(TCL_UTILIZATION_$(TCL_UNIT)),30)
+
+# The macro placer left a channel 1.1 um high between the ordering queues' macros, which the
+# power grid could not repair (PDN-0179). A wider halo keeps such channels out.
+TCL_HALO_tcl_ob_order = 4 4
+export MACRO_PLACE_HALO = $(or $(TCL_HALO_$(TCL_UNIT)),2 2)
 endif
