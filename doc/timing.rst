@@ -978,6 +978,17 @@ every run). Slacks are in picoseconds, and the cell count leaves out fillers and
      - 57 min
      - not recorded
      - pass
+   * - ``regs``
+     - ``83f42e9``
+     - 44,261
+     - 0
+     - 0
+     - 0 and 0 at both
+     - +86.7
+     - +9.2 and +1.4
+     - 110 min
+     - 14.0 GB
+     - pass
 
 The time is the sum of the step logs' elapsed times, so it counts the finished layout only.
 
@@ -1137,14 +1148,16 @@ wire to it. Its incremental global route then ran for more than an hour. These a
 attempts, and its best figure is the +2.1 ps at WC after clock tree synthesis, before any
 wire.
 
-The registers (``make pnr UNIT=regs PNR_CORES=3``, default sizes, 46,421 instances in the
-router) were laid out once, on ``83f42e9``, whose logic for them is that of the current tree.
-Placement, clock tree synthesis and global routing passed, and the kernel stopped the detailed
-router for lack of memory at 13.6 GB, in its first iteration (80% through, 5,720 violations
-counted so far). A synthesis of the whole block, the inbound engine's layout and several
-simulations shared the machine. The router's memory grows with the work done in its first
-iteration (1.5 GB at its start, 5.0 GB at 10%, 9.3 GB at 20% with no violation counted, 11.5
-GB at 60%), so the registers need a machine with more memory or a router run alone.
+The registers (``make pnr UNIT=regs``, default sizes, 46,421 instances in the router) ran on
+the RTL of ``83f42e9``, whose logic for them is that of the current tree. A first call with
+three threads passed placement, clock tree synthesis and global routing, and the kernel
+stopped its detailed router for lack of memory at 13.6 GB, 80% through its first iteration,
+beside a synthesis of the whole block and another layout. A second call with two threads
+(``PNR_CORES=2``) routed the same global routing with no other router beside it. The router's
+memory grew as before (9.2 GB at 20% of the first iteration, against 9.3 GB with three
+threads), so the thread count does not set it. The first iteration left 10,982 violations and
+the fifth none, at a peak of 14.0 GB, and the extracted layout passes (see the table of
+results).
 
 The reassembly engine, the ordering queues, the host front end and the peer router have not
 been laid out on the current RTL. The machine had memory for one detailed router at a time

@@ -119,6 +119,7 @@ master's own file has not changed since `da829cd`, and of the common blocks it u
 | `err_log` | `88dc718` | 19,933 | 0 | 0 | 0 and 0 at both | +35.6 ps | +20.3 and +7.1 ps | 103 min | 6.8 GB | pass |
 | `ob_read` | `f05f029` | 19,392 | 0 | 0 | 0 and 0 at both | +73.5 ps | +39.2 and +5.9 ps | 98 min | 8.1 GB | pass |
 | `dma_master` | `da829cd` | 20,284 | 0 | 0 | 0 and 0 at both | +87.8 ps | +26.9 and +6.9 ps | 57 min | not recorded | pass |
+| `regs` | `83f42e9` | 44,261 | 0 | 0 | 0 and 0 at both | +86.7 ps | +9.2 and +1.4 ps | 110 min | 14.0 GB | pass |
 
 The write engine (`ob_write`, smallest sizes) met setup after global routing (+362.1 ps on the
 estimate) once its AW ready came from flops, and the kernel then stopped its detailed router
@@ -126,7 +127,7 @@ for lack of memory at 9.5 GB, so it has no final report. The receive parser's de
 was stopped for lack of memory twice, at 11.0 and 12.4 GB. The inbound engine stopped in clock
 tree synthesis at 30% utilization, when detailed placement could not place 118 of its hold
 buffers, and at 20% its repair after global routing left -64.4 ps of setup at WC on
-`read_valid_o`. The registers' detailed router was stopped for lack of memory at 13.6 GB. The
+`read_valid_o`. The registers' logic has not changed since `83f42e9`. The
 read engine's layout on the newer tracker stopped in clock tree synthesis on one clock dummy
 load that detailed placement could not place. The reassembly engine, the ordering queues, the
 host front end and the peer router have not been laid out on the current RTL (see the timing
