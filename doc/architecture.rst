@@ -226,11 +226,6 @@ owns, and the table is updated with it.
        takes it only with posted buffer space for the whole burst reserved. An ECAM write
        reaches the port only after the front end has checked it (one beat of at most four
        bytes, strobes inside the DW that the address names)
-   * - Front end to write engines (one for all ports)
-     - ``wr_next_valid``, ``wr_next`` (``wr_req_t``, level)
-     - The decoded AW that the AW head will hold in the next cycle, whichever port it goes
-       to. A request is offered on ``wr_req`` only if it was announced here in the cycle
-       before
    * - Front end to write engine (per port)
      - ``wr_data`` (``wr_data_t``)
      - W beats of the port's bursts, in AW order
@@ -442,9 +437,7 @@ another only with that write's W buffered. The head is handed to its port once t
 for writes allows it and the port takes it, and it leaves a route record in an 8-entry FIFO.
 W beats leave a register slice and follow the records. An ECAM write stays at the head until
 the route FIFO is empty and its W beat is in the slice, so its strobes can be checked before
-the port is offered the write. Every cycle the front end also tells all ports what the head
-will hold in the next cycle (``wr_next``). This is the input of the decoder's output
-register, so a port can keep a copy of the head in its own flops.
+the port is offered the write.
 
 A single head means that one port without posted space holds the writes of every port. We
 accept that because the credit-stall error bounds it. A device that stops returning posted
@@ -730,16 +723,16 @@ because the realigner absorbs its first row.
 
 The AW ready of the write engine is decoded from flops only. The request reaches the port late,
 through the front end's decode and target checks, and in the layout of the unit a path from an
-input to an output gets less than half the clock period. So the intake keeps a copy of the kind
-and length of the request that the front end's AW head holds, loaded from ``wr_next`` one
-cycle ahead, and the ready compares that copy with the free rows and slots. A memory write
-needs ``len+1`` free rows and a B slot, and a configuration write needs a configuration slot.
-When the head is taken, the copy already holds the next request, and the free rows already
-count the rows of the one just taken, so a new AW can be taken in every cycle. For example,
-64-byte writes at 512 bits are taken one per cycle while the buffer still holds the rows of
-earlier writes. Every port keeps the copy, but only the port that the head goes to is offered
-the request. Out of reset the copy stands for the largest burst of either kind, because no
-announcement has been seen yet.
+input to an output gets less than half the clock period. A request that was refused in the
+previous cycle is still offered unchanged, because a valid request must not change before its
+handshake. So the intake keeps a copy of each request's kind and length, and in the next cycle
+it checks that copy against the free rows and slots. A request seen for the first time cannot
+be checked that way, so it is taken at once only when even the largest burst would fit, which
+means an empty buffer (256 rows) with a B slot and a configuration slot free. Otherwise it is
+taken in its second cycle at the earliest. For example, on a busy port a 4 KB burst at 512
+bits is taken one cycle after its first offer, and its 64 W beats hide that cycle. Back-to-back
+one-beat bursts, on the other hand, are taken at one every two cycles (see Known issues in the
+verification document).
 
 The answers to configuration writes pass through a two-entry FIFO before the B register, so
 that their ready toward the reassembly engine comes from the FIFO's count and not from the

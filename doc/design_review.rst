@@ -908,8 +908,8 @@ case below was found.
        offered for the first time is taken at once only when the largest burst would fit. The
        answers to configuration writes wait in a two-entry FIFO whose count gives their ready.
        An AW on a busy port is now taken one cycle later, so back-to-back one-beat bursts run
-       at half the beat rate until DR-70. The sub-blocks' own paths from input to output run
-       between flops of the unit and were left as they are.
+       at half the beat rate (see Known issues in the verification document). The sub-blocks'
+       own paths from input to output run between flops of the unit and were left as they are.
      - unit ``outputs_ignore_inputs`` (fails on the earlier RTL for both readies), assertions
        ``accept_fits``, ``waiting_copy_matches`` and ``cfg_done_has_room``, unit ``early_b``
        and ``throughput``, ``make target-write-throughput``, and the unit's synthesis in the
@@ -1135,44 +1135,3 @@ delay waiting across the write and started after it.
      - tracker unit ``prescaler_write_mid_tick`` (fails on the earlier wheel),
        ``cfg_read_ur_crs`` and ``cfg_crs_retry`` on the min and small builds,
        ``cfg_write_status`` on the small build, the tag tracker's formal task
-
-One-beat host writes on a busy port
-===================================
-
-The write engine's intake after DR-61 was worked through a stream of 64-byte host writes to one
-port, the commonest host write, and the case below was found with the unit test that shows it.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 6 34 8 30 22
-
-   * - ID
-     - Failing case
-     - Severity
-     - Fix
-     - Test or run
-   * - DR-70
-     - 64-byte writes at 512 bits go back to back to one port while its posted buffer holds the
-       rows of earlier writes. Each AW was offered for the first time in the cycle after the
-       one before it was taken, and a request seen for the first time was taken only with an
-       empty buffer. So every AW waited a cycle, and the port took 0.500 AW and 0.500 W beats
-       per cycle (1.000 before DR-61). At that rate the block, not the link, limits cache-line
-       writes.
-     - medium
-     - The front end tells every port, a cycle ahead, which request its AW head will hold
-       (``wr_next``, the input of the decoder's output register). The write engine keeps
-       that request's kind and length in flops and decides its ready on them, so the ready
-       still looks at no input and an AW that fits is taken in its first cycle. Out of reset the
-       copy stands for the largest burst of either kind. We did not use a two-entry slice at
-       the intake with a ready of its own free entry. It would take an AW with no rows
-       reserved, which the interface specification (Host writes) and unit ``early_b`` rule out.
-       The announcement follows the front end's take in the same cycle, so the front end gains
-       a path from ``wr_req_ready_i`` to an output (see Known issues in the verification
-       document).
-     - unit ``one_beat_aw_rate`` (1.000 AW per cycle on both builds, 0.500 on the earlier RTL),
-       ``outputs_ignore_inputs``, ``early_b``, ``throughput``, assertions ``accept_fits``,
-       ``head_copy_matches``, ``head_copy_exact`` and ``cfg_done_has_room``, the announcement
-       checks in ``tcl_ar_decode`` and ``tcl_host_write``, the four
-       ``write_throughput_64_bytes`` rows of ``make target-write-throughput`` (100.0% each,
-       50.0% each on the earlier RTL), and the unit's synthesis in the flow, in which OpenSTA
-       finds no path from an input to an output (see the timing chapter)

@@ -105,10 +105,6 @@ on a machine shared with simulations and layouts. The default build ran on commi
 and the min build on ``511a5ce``, whose RTL and synthesis setup are those of ``e17ecb3``. The
 min build's run is the first step of ``make gate``.
 
-Since ``e17ecb3`` the front end announces its next AW head to the write engines (DR-70). The
-whole build has not been synthesized on that RTL. Only the write engine's unit was timed again
-(see Units not finished under Placement and routing).
-
 .. list-table::
    :header-rows: 1
    :widths: 30 35 35
@@ -1082,11 +1078,6 @@ step that ``make pnr UNIT=ob_write`` runs first, and OpenSTA on its result. The 
      - 5,198
      - +573.4 ps
      - none, ``rst_ni`` included
-   * - ``3f7c2fe``
-     - 27,974 (12)
-     - 5,198
-     - +502.8 ps
-     - none, ``rst_ni`` included
 
 These are figures before placement, with ideal clocks and no wires. On ``4546890`` the ready's
 worst path starts at ``free_rows_q`` and reaches the pin 435.6 ps after the clock edge, with
@@ -1102,17 +1093,6 @@ detailed router was then stopped by the kernel for lack of memory, at 9.5 GB, fo
 run, a synthesis of the whole block and the read engine's layout at that time. The write
 engine therefore has no final report. These are its two attempts, and its best figure is the
 setup slack after global routing.
-
-DR-70 gave the write engine a copy of the front end's next AW head, and the ready now compares
-that copy with the free rows and slots. We took the unit's timing again on ``3f7c2fe`` in the
-same way, with the flow's synthesis at the smallest sizes (38 seconds of Yosys) and OpenSTA. The
-search from every input to every output still finds no path. The same search from the inputs
-to the flops and from the flops to the outputs finds paths, so an empty answer is not a
-mistake in the query. The ready's worst path starts at ``resp_slots_q`` and has 922.2 ps to
-spare, and ``wr_next_i`` reaches the copy with 1237.0 ps to spare. The worst path of the
-unit still runs from the reader's ``started_q`` into ``free_rows_q`` (+502.8 ps). It does not
-pass the copy or its compare, and we have not looked further into why it lost 70.6 ps against
-``4546890``. The unit has not been laid out on this RTL.
 
 Read engine and units not laid out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -192,8 +192,8 @@ tests live in ``dv/unit`` and ``dv/common``.
      - ``directed_bursts``, ``sparse_strobes``, ``random_traffic``, ``early_b``,
        ``b_backpressure``, ``throughput``, ``containment_mid_burst``, ``cfg_writes``,
        ``spec_examples``, ``reset_in_traffic``, ``outputs_ignore_inputs`` on the 512-bit build,
-       and ``directed_bursts``, ``sparse_strobes``, ``random_traffic``, ``throughput`` and
-       ``one_beat_aw_rate`` on both builds
+       and ``directed_bursts``, ``sparse_strobes``, ``random_traffic`` and ``throughput`` also on
+       the 256-bit build
      - written
    * - Receive parser (``dv/unit/link``)
      - ``random_tlps``, ``random_tlps_wide``, ``back_to_back``, ``reset_in_traffic``, with
@@ -350,8 +350,6 @@ three times before the next clock edge and puts them back, and each output must 
 was. The traffic fills the buffer, holds B and answers configuration writes, so AWs wait and
 answers arrive under the probe. On the RTL before DR-61 the test failed on
 ``cfg_wr_done_ready_o`` and, with that path fixed alone, on ``wr_req_ready_o``.
-The bench plays the front end's part of the AW handshake too. It offers a request only after
-announcing it on ``wr_next`` in the cycle before, except in the first cycle after reset.
 The figures below were measured with ``make test TESTS=dv/unit/write``, which prints them as
 ``THROUGHPUT`` lines.
 
@@ -371,13 +369,6 @@ The figures below were measured with ``make test TESTS=dv/unit/write``, which pr
      - 1.000 beats per cycle
      - 1.000 beats per cycle
      - 1.000 beats per cycle
-
-``one_beat_aw_rate`` first sends 48 one-beat writes of the full bus width with the posted
-stream held, so that their rows stay in the buffer. It then releases the stream and offers 600
-more back to back, with W and B never stalled. Over the middle 500 cycles ``idle_o`` must stay
-low and an AW must be taken in every cycle. In ``make test`` both builds measure 1.000 AW per
-cycle (its ``AW_RATE`` line). Run outside the suite on a copy of the tree with the write engine
-from before DR-70, the test failed at 0.500 AW per cycle at 512 bits.
 
 Top-level tests
 ===============
@@ -656,14 +647,6 @@ well as the traffic, so they are how a dependence on initial values shows up.
      - written
    * - ``write_throughput_mps128``, ``write_throughput_mps256``, ``write_throughput_mps512``
      - Full-strobe 4 KB writes to one port, MWr payload per cycle on the link
-     - default
-     - written
-   * - ``write_throughput_64_bytes_one_id_one_port``,
-       ``write_throughput_64_bytes_many_ids_one_port``,
-       ``write_throughput_64_bytes_one_id_all_ports``,
-       ``write_throughput_64_bytes_many_ids_all_ports``
-     - 3200 full-strobe 64-byte writes back to back, to one port or to every port in turn, with
-       one ID per port or 16 IDs, MWr payload per cycle on the links
      - default
      - written
 
@@ -1182,13 +1165,8 @@ beside its target.
      - ``contain_answer_time`` and its variants by trigger, unit ``flush_walk``
    * - Host write throughput
      - MWr payload bytes per cycle on the link, over the middle half of the bytes of 160
-       full-strobe 4 KB writes at MPS 128, 256 and 512, and of 3200 full-strobe 64-byte writes
-       to one port and to every port, with one ID and with many
-     - ``write_throughput_mps128``, ``write_throughput_mps256``, ``write_throughput_mps512``,
-       ``write_throughput_64_bytes_one_id_one_port``,
-       ``write_throughput_64_bytes_many_ids_one_port``,
-       ``write_throughput_64_bytes_one_id_all_ports``,
-       ``write_throughput_64_bytes_many_ids_all_ports``
+       full-strobe 4 KB writes, at MPS 128, 256 and 512
+     - ``write_throughput_mps128``, ``write_throughput_mps256``, ``write_throughput_mps512``
        (``make target-write-throughput``)
    * - DMA throughput over two slaves and with a slow B
      - Completion beats per cycle over the middle half of 48 reads of 4 KB alternating between
@@ -1217,10 +1195,7 @@ the link. At 533 MHz the 64-byte data path carries 34.1 GB/s and the link needs 
 the MWr payload must reach 31.5 / 34.1, or 92.4%, of a full beat per cycle on the default
 build. The header travels beside the data, so an MPS of 128 bytes costs no beat of its own.
 ``make target-write-throughput`` measured 100.0% of the data path (64 bytes per cycle) at MPS
-128, 256 and 512. The 64-byte writes are one beat each, so they also need an AW taken in every
-cycle (DR-70). They measured 100.0% in each of the four rows. With every port the rate is
-that of all the ports' links together. Run outside the suite on a copy of the tree with the RTL
-from before DR-70, each of the four rows failed at 50.0%.
+128, 256 and 512.
 
 The containment answer time is checked with ``TIMEOUT.TICKS`` at 8 and a 512-cycle wheel tick,
 so the limit is 4160 cycles. The timeout stays above the device latency of 1500 to 1875 cycles,
@@ -1374,8 +1349,7 @@ in ``make regress``:
    * - Tests
      - Why they are left out of CI
    * - ``write_throughput_mps128``, ``write_throughput_mps256``, ``write_throughput_mps512``,
-       the four ``write_throughput_64_bytes`` rows, ``peer_throughput``, unit ``throughput`` of
-       the write engine on both builds
+       ``peer_throughput``, unit ``throughput`` of the write engine on both builds
      - Target measurements, the top-level ones also run by ``make targets``. DR-40 names only
        ``peer_throughput``. The write engine's own tests and ``write_mps_cuts`` stay in CI
    * - ``timeout_window``
@@ -2168,9 +2142,6 @@ therefore reach the reassembly engine's checks, and ``error_kinds`` sends one of
    * - ``rtl/port/tcl_ob_write.sv``
      - ``aw_waits_for_rows``
      - ``contain_aw_head_credit_stall`` (default) (12)
-   * - ``rtl/port/tcl_ob_write.sv``
-     - ``aw_back_to_back_busy``
-     - ``one_beat_aw_rate`` (write bench) (647)
    * - ``rtl/port/tcl_ob_write_pack.sv``
      - ``wrap_split``
      - ``smoke_writes`` (min) (11)
@@ -3105,13 +3076,14 @@ Known issues
    * - A port out of tags, cells or NP queue space
      - Reads for it wait in the front end's 32-entry read queue, and AR stalls for every port
        once all 32 entries wait
-   * - The front end's announcement of the next AW head
-     - ``wr_next`` follows the ports' ``wr_req_ready`` in the same cycle, through the take
-       of the AW head and the decoder's stage enable (DR-70). In the whole block the path runs
-       from flops of one write engine to flops of every write engine. In a layout of the front
-       end alone it would get the short budget of a path from an input to an output, as
-       ``wr_resp_ready_o`` already does. The front end has not been laid out, and the whole
-       block has not been synthesized since this change
+   * - Back-to-back one-beat host writes to one port
+     - The write engine's AW ready comes from flops (DR-61), so an AW offered for the first
+       time is taken at once only when the port's posted buffer is empty. On a busy port every
+       AW is taken in its second cycle, and back-to-back one-beat bursts reach one AW and one
+       beat every two cycles. A probe on the write engine's unit bench, outside the suite,
+       measured 0.500 AW per cycle for 64-byte writes at 512 bits (1.000 before DR-61) and
+       1.000 W beats per cycle for two-beat bursts. Bursts of two beats or more, and the 4 KB
+       writes of ``make target-write-throughput``, are not slowed
    * - A write that waits at the head of AW (per-ID rule, no posted space, an ECAM write
        waiting for its W)
      - It holds every write behind it, because W arrives in AW order and the front end does

@@ -179,8 +179,6 @@ module tcl_rc_top
   logic             [   Ports-1:0]                    wr_req_valid;
   wr_req_t          [   Ports-1:0]                    wr_req;
   logic             [   Ports-1:0]                    wr_req_ready;
-  logic                                               wr_next_valid;
-  wr_req_t                                            wr_next;
   logic             [   Ports-1:0]                    wr_data_valid;
   wr_data_t         [   Ports-1:0]                    wr_data;
   logic             [   Ports-1:0]                    wr_data_ready;
@@ -317,8 +315,6 @@ module tcl_rc_top
       .wr_req_valid_o (wr_req_valid),
       .wr_req_o       (wr_req),
       .wr_req_ready_i (wr_req_ready),
-      .wr_next_valid_o(wr_next_valid),
-      .wr_next_o      (wr_next),
       .wr_data_valid_o(wr_data_valid),
       .wr_data_o      (wr_data),
       .wr_data_ready_i(wr_data_ready),
@@ -413,8 +409,6 @@ module tcl_rc_top
         .wr_req_valid_i          (wr_req_valid[port]),
         .wr_req_i                (wr_req[port]),
         .wr_req_ready_o          (wr_req_ready[port]),
-        .wr_next_valid_i         (wr_next_valid),
-        .wr_next_i               (wr_next),
         .wr_data_valid_i         (wr_data_valid[port]),
         .wr_data_i               (wr_data[port]),
         .wr_data_ready_o         (wr_data_ready[port]),

@@ -306,22 +306,15 @@ async def cfg_crs_retry(dut):
     await settle_writes_and_check(tb)
 
 
-async def _write_throughput(dut, name, mps=None, burst_bytes=4096, ports=1, one_id=False,
-                            bursts=160):
-    """With one_id, each port is written by a single ID of its own, because one ID spread over
-    several ports waits for its B at every change of port."""
+async def _write_throughput(dut, mps):
     tb = await new_testbench(dut)
-    used = min(ports, tb.build.ports)
-    if mps is not None:
-        await set_mps(tb, mps, ports=list(range(used)))
+    await set_mps(tb, mps, ports=[0])
     beat = tb.build.beat_bytes
+    bursts = 160
     for index in range(bursts):
-        port = index % used
-        tb.writer.write(address_in(port, burst_bytes * (index // used)),
-                        max(1, burst_bytes // beat), awid=port if one_id else index % 16)
+        tb.writer.write(address_in(0, 4096 * index), 4096 // beat, awid=index % 16)
     await writes_done(tb)
-    log = sorted((cycle, payload) for port, cycle, payload in tb.model.writes.mwr_log
-                 if port < used)
+    log = [(cycle, payload) for port, cycle, payload in tb.model.writes.mwr_log if port == 0]
     total = sum(payload for _, payload in log)
     running = 0
     begin = end = None
@@ -335,53 +328,28 @@ async def _write_throughput(dut, name, mps=None, burst_bytes=4096, ports=1, one_
     share = rate / beat
     needed = LINK_SHARE * 64 / beat
     tb.log.info(f"{len(log)} MWr TLPs, {total} bytes")
-    line = (f"TARGET {name}: {100 * share:.1f}% of the data path "
+    line = (f"TARGET write_throughput_mps{mps}: {100 * share:.1f}% of the data path "
             f"({rate:.1f} bytes per cycle, {rate * 0.533:.1f} GB/s at 533 MHz)")
     tb.log.info(f"{line} (>= {100 * needed:.1f}%, the 31.5 GB/s link)")
     if share < needed:
-        tb.model.error(f"{name}: host writes reach {100 * share:.1f}% of the data path, the "
+        tb.model.error(f"MPS {mps}: host writes reach {100 * share:.1f}% of the data path, the "
                        f"link needs {100 * needed:.1f}%")
     await settle_writes_and_check(tb)
 
 
 @cocotb.test()
 async def write_throughput_mps128(dut):
-    await _write_throughput(dut, "write_throughput_mps128", 128)
+    await _write_throughput(dut, 128)
 
 
 @cocotb.test()
 async def write_throughput_mps256(dut):
-    await _write_throughput(dut, "write_throughput_mps256", 256)
+    await _write_throughput(dut, 256)
 
 
 @cocotb.test()
 async def write_throughput_mps512(dut):
-    await _write_throughput(dut, "write_throughput_mps512", 512)
-
-
-# Cache-line writes, one beat each at 512 bits
-@cocotb.test()
-async def write_throughput_64_bytes_one_id_one_port(dut):
-    await _write_throughput(dut, "write_throughput_64_bytes_one_id_one_port", burst_bytes=64,
-                            one_id=True, bursts=3200)
-
-
-@cocotb.test()
-async def write_throughput_64_bytes_many_ids_one_port(dut):
-    await _write_throughput(dut, "write_throughput_64_bytes_many_ids_one_port", burst_bytes=64,
-                            bursts=3200)
-
-
-@cocotb.test()
-async def write_throughput_64_bytes_one_id_all_ports(dut):
-    await _write_throughput(dut, "write_throughput_64_bytes_one_id_all_ports", burst_bytes=64,
-                            ports=8, one_id=True, bursts=3200)
-
-
-@cocotb.test()
-async def write_throughput_64_bytes_many_ids_all_ports(dut):
-    await _write_throughput(dut, "write_throughput_64_bytes_many_ids_all_ports", burst_bytes=64,
-                            ports=8, bursts=3200)
+    await _write_throughput(dut, 512)
 
 
 @cocotb.test()

@@ -40,12 +40,7 @@ module tcl_ar_decode
     output tcl_req_kind_e                  dec_kind_o,
     output logic          [           1:0] dec_resp_o,
     output logic          [     Ports-1:0] dec_contained_o,
-    input  logic                           dec_ready_i,
-
-    // What the decoded request will be in the next cycle
-    output logic          next_valid_o,
-    output ar_t           next_ar_o,
-    output tcl_req_kind_e next_kind_o
+    input  logic                           dec_ready_i
 );
 
   localparam int unsigned HalfBits = AddrBits / 2;
@@ -288,14 +283,6 @@ module tcl_ar_decode
   assign dec_resp_o = dec_resp_q;
   assign dec_contained_o = dec_contained_q;
 
-  // The next values of the output registers, so that a consumer can keep a copy of them
-  logic dec_load;
-
-  assign dec_load = dec_ready && cmp_valid_q;
-  assign next_valid_o = dec_ready ? cmp_valid_q : dec_valid_q;
-  assign next_ar_o = dec_load ? cmp_ar_q : dec_ar_q;
-  assign next_kind_o = dec_load ? dec_kind_d : dec_kind_q;
-
 `ifndef SYNTHESIS
   // Host AR handshake
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -343,16 +330,6 @@ module tcl_ar_decode
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dec_valid_o |-> (dec_target_o == LocalTarget) == (dec_kind_o == REQ_LOCAL))
   else $error("local target and kind disagree");
-
-  // The announced next request is what the output registers then hold
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dec_valid_o == $past(
-      next_valid_o
-  ) && (!dec_valid_o || dec_ar_o == $past(
-      next_ar_o
-  ) && dec_kind_o == $past(
-      next_kind_o
-  )))
-  else $error("decoded request differs from the one announced a cycle before");
 `endif
 
 endmodule

@@ -82,8 +82,6 @@ module tcl_host_frontend
     output logic     [Ports-1:0] wr_req_valid_o,
     output wr_req_t  [Ports-1:0] wr_req_o,
     input  logic     [Ports-1:0] wr_req_ready_i,
-    output logic                 wr_next_valid_o,
-    output wr_req_t              wr_next_o,
     output logic     [Ports-1:0] wr_data_valid_o,
     output wr_data_t [Ports-1:0] wr_data_o,
     input  logic     [Ports-1:0] wr_data_ready_i,
@@ -150,9 +148,6 @@ module tcl_host_frontend
   tcl_req_kind_e                  aw_kind;
   logic          [           1:0] aw_resp;
   logic                           aw_ready;
-  logic                           aw_next_valid;
-  ar_t                            aw_next;
-  tcl_req_kind_e                  aw_next_kind;
   w_t                             host_w;
   logic                           w_valid;
   w_t                             w_beat;
@@ -185,7 +180,6 @@ module tcl_host_frontend
     host_ar.flush = s_axi_aruser[0];
   end
 
-  /* verilator lint_off PINCONNECTEMPTY */
   tcl_ar_decode #(
       .Cfg (Cfg),
       .ar_t(ar_t)
@@ -206,12 +200,8 @@ module tcl_host_frontend
       .dec_kind_o     (dec_kind),
       .dec_resp_o     (dec_resp),
       .dec_contained_o(dec_contained),
-      .dec_ready_i    (dec_ready),
-      .next_valid_o   (),
-      .next_ar_o      (),
-      .next_kind_o    ()
+      .dec_ready_i    (dec_ready)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // Reads to a contained port are answered locally with error beats
   // Containment is taken as it was when the AR was accepted, and the response code in the cycle
@@ -375,10 +365,7 @@ module tcl_host_frontend
       .dec_kind_o     (aw_kind),
       .dec_resp_o     (aw_resp),
       .dec_contained_o(aw_contained),
-      .dec_ready_i    (aw_ready),
-      .next_valid_o   (aw_next_valid),
-      .next_ar_o      (aw_next),
-      .next_kind_o    (aw_next_kind)
+      .dec_ready_i    (aw_ready)
   );
 
   // Write data slice, held off in reset and in the first cycle after it like AW
@@ -429,9 +416,6 @@ module tcl_host_frontend
       .dec_kind_i         (aw_kind),
       .dec_resp_i         (aw_resp),
       .dec_ready_o        (aw_ready),
-      .dec_next_valid_i   (aw_next_valid),
-      .dec_next_aw_i      (aw_next),
-      .dec_next_kind_i    (aw_next_kind),
       .w_valid_i          (w_valid),
       .w_i                (w_beat),
       .w_ready_o          (w_ready),
@@ -441,8 +425,6 @@ module tcl_host_frontend
       .wr_req_valid_o     (wr_req_valid_o),
       .wr_req_o           (wr_req_o),
       .wr_req_ready_i     (wr_req_ready_i),
-      .wr_next_valid_o    (wr_next_valid_o),
-      .wr_next_o          (wr_next_o),
       .wr_data_valid_o    (wr_data_valid_o),
       .wr_data_o          (wr_data_o),
       .wr_data_ready_i    (wr_data_ready_i),

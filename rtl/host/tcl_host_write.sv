@@ -30,11 +30,6 @@ module tcl_host_write
     input  logic          [           1:0] dec_resp_i,
     output logic                           dec_ready_o,
 
-    // The decoded AW of the next cycle
-    input logic          dec_next_valid_i,
-    input aw_t           dec_next_aw_i,
-    input tcl_req_kind_e dec_next_kind_i,
-
     // W from the input slice
     input  logic w_valid_i,
     input  w_t   w_i,
@@ -49,8 +44,6 @@ module tcl_host_write
     output logic     [Ports-1:0] wr_req_valid_o,
     output wr_req_t  [Ports-1:0] wr_req_o,
     input  logic     [Ports-1:0] wr_req_ready_i,
-    output logic                 wr_next_valid_o,
-    output wr_req_t              wr_next_o,
     output logic     [Ports-1:0] wr_data_valid_o,
     output wr_data_t [Ports-1:0] wr_data_o,
     input  logic     [Ports-1:0] wr_data_ready_i,
@@ -212,28 +205,18 @@ module tcl_host_write
     end
   end
 
-  // AW to the ports, and the head of the next cycle to every port
-  // A write AW never carries the flush bit
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic wr_req_t port_request(aw_t aw, tcl_req_kind_e kind);
-    wr_req_t request;
-    request.id    = aw.id;
-    request.addr  = aw.addr;
-    request.len   = aw.len;
-    request.size  = aw.size;
-    request.burst = aw.burst;
-    request.kind  = kind;
-    return request;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
+  // AW to the ports
   for (genvar port = 0; port < Ports; port++) begin : gen_port_req
     assign wr_req_valid_o[port] = go && !go_local && head_port == port_t'(port);
-    assign wr_req_o[port] = port_request(dec_aw_i, dec_kind_i);
+    always_comb begin
+      wr_req_o[port].id    = dec_aw_i.id;
+      wr_req_o[port].addr  = dec_aw_i.addr;
+      wr_req_o[port].len   = dec_aw_i.len;
+      wr_req_o[port].size  = dec_aw_i.size;
+      wr_req_o[port].burst = dec_aw_i.burst;
+      wr_req_o[port].kind  = dec_kind_i;
+    end
   end
-
-  assign wr_next_valid_o = dec_next_valid_i;
-  assign wr_next_o = port_request(dec_next_aw_i, dec_next_kind_i);
 
   // Route records in AW order
   always_comb begin
@@ -354,10 +337,10 @@ module tcl_host_write
 
   assign b_done = b_valid_o && b_ready_i;
 
-  // Occupancy is tracked by the credit count
+  // Occupancy is tracked by the credit count, and a write AW never carries the flush bit
   logic unused_status;
   assign unused_status = ^{b_index, route_count, route_full, local_b_room, local_b_count,
-                           local_b_full, local_b_empty};
+                           local_b_full, local_b_empty, dec_aw_i.flush};
 
   // The rule needs only the ID of a B, so the port's ECAM flag is not used here
   logic [Ports-1:0] unused_ecam;
@@ -373,14 +356,6 @@ module tcl_host_write
         wr_req_o[port]
     ))
     else $error("port write request changed while stalled");
-
-    // The ports decide their ready on this announcement
-    assert property (@(posedge clk_i) disable iff (!rst_ni) wr_req_valid_o[port] |-> $past(
-        wr_next_valid_o
-    ) && wr_req_o[port] == $past(
-        wr_next_o
-    ))
-    else $error("port write request not announced in the cycle before");
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         wr_data_valid_o[port] && !wr_data_ready_i[port] |=> wr_data_valid_o[port] && $stable(

@@ -30,12 +30,6 @@ module tcl_ob_write
     input  wr_req_t wr_req_i,
     output logic    wr_req_ready_o,
 
-    // The front end's AW head of the next cycle; only its kind and length are used
-    input logic    wr_next_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wr_req_t wr_next_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-
     input  logic     wr_data_valid_i,
     input  wr_data_t wr_data_i,
     output logic     wr_data_ready_o,
@@ -119,36 +113,34 @@ module tcl_ob_write
   logic                           accept_cfg;
   logic [                    8:0] need_rows;
 
-  // The request reaches us late from the front end, so the ready looks only at flops. The front
-  // end tells every port a cycle ahead which request its AW head will hold, and we keep that
-  // request's kind and length to check against the free rows and slots. Out of reset the copy
-  // stands for the largest burst of either kind, so the first request is taken only when it
-  // would fit.
-  logic                           head_memory_q;
-  logic                           head_cfg_q;
-  logic [                    7:0] head_len_q;
-  logic                           fits_memory;
-  logic                           fits_cfg;
+  // The request reaches us late from the front end, so the ready looks only at flops. A request
+  // refused in the last cycle is still offered unchanged, and its copy decides whether it fits
+  // now. A new request is taken in its first cycle only when the largest burst would fit.
+  logic                           waiting_q;
+  logic                           waiting_memory_q;
+  logic [                    7:0] waiting_len_q;
+  logic                           fits_any;
+  logic                           fits_waiting;
 
   assign is_memory = wr_req_i.kind == REQ_MEM;
   assign need_rows = 9'(wr_req_i.len) + 9'd1;
-  assign fits_memory = free_rows_q > 9'(head_len_q) && resp_slots_q != '0;
-  assign fits_cfg = cfg_slots_q != '0;
-  assign wr_req_ready_o = burst_push_ready && (!head_memory_q || fits_memory) &&
-      (!head_cfg_q || fits_cfg);
+  assign fits_any = free_rows_q == 9'(Rows) && resp_slots_q != '0 && cfg_slots_q != '0;
+  assign fits_waiting = waiting_memory_q ? free_rows_q > 9'(waiting_len_q) && resp_slots_q != '0 :
+      cfg_slots_q != '0;
+  assign wr_req_ready_o = burst_push_ready && (fits_any || (waiting_q && fits_waiting));
   assign accept = wr_req_valid_i && wr_req_ready_o;
   assign accept_memory = accept && is_memory;
   assign accept_cfg = accept && !is_memory;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_memory_q <= 1'b1;
-      head_cfg_q <= 1'b1;
-      head_len_q <= '1;
+      waiting_q <= 1'b0;
+      waiting_memory_q <= 1'b0;
+      waiting_len_q <= '0;
     end else begin
-      head_memory_q <= wr_next_valid_i && wr_next_i.kind == REQ_MEM;
-      head_cfg_q <= wr_next_valid_i && wr_next_i.kind != REQ_MEM;
-      head_len_q <= wr_next_valid_i ? wr_next_i.len : '0;
+      waiting_q <= wr_req_valid_i && !wr_req_ready_o;
+      waiting_memory_q <= is_memory;
+      waiting_len_q <= wr_req_i.len;
     end
   end
 
@@ -530,21 +522,9 @@ module tcl_ob_write
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       accept |-> (is_memory ? free_rows_q >= need_rows && resp_slots_q != '0 : cfg_slots_q != '0));
 
-  // The offered request is no larger than the copy that the ready was decided on
-  head_copy_matches :
+  waiting_copy_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_req_valid_i |-> (is_memory ? head_memory_q && wr_req_i.len <= head_len_q : head_cfg_q));
-
-  // Past reset the copy is the announced request itself
-  head_copy_exact :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
-      rst_ni
-  ) && wr_req_valid_i |-> head_len_q == wr_req_i.len);
-
-  aw_back_to_back_busy :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) accept && $past(
-      accept
-  ) && free_rows_q < 9'(Rows));
+      waiting_q |-> waiting_memory_q == is_memory && waiting_len_q == wr_req_i.len);
 
   tlps_out_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tlps_out_q <= 4'd8);

@@ -73,8 +73,6 @@ module tcl_host_frontend_syn
     output logic     [Ports-1:0] wr_req_valid_o,
     output wr_req_t  [Ports-1:0] wr_req_o,
     input  logic     [Ports-1:0] wr_req_ready_i,
-    output logic                 wr_next_valid_o,
-    output wr_req_t              wr_next_o,
     output logic     [Ports-1:0] wr_data_valid_o,
     output wr_data_t [Ports-1:0] wr_data_o,
     input  logic     [Ports-1:0] wr_data_ready_i,

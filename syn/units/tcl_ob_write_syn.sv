@@ -26,8 +26,6 @@ module tcl_ob_write_syn
     input  logic    wr_req_valid_i,
     input  wr_req_t wr_req_i,
     output logic    wr_req_ready_o,
-    input  logic    wr_next_valid_i,
-    input  wr_req_t wr_next_i,
 
     input  logic     wr_data_valid_i,
     input  wr_data_t wr_data_i,

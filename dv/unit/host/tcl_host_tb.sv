@@ -185,7 +185,6 @@ module tcl_host_tb
     assign order_weight_o[port] = {ctrl[port].order_peer_weight, ctrl[port].order_host_weight};
   end
 
-  /* verilator lint_off PINCONNECTEMPTY */
   tcl_host_frontend #(
       .Cfg      (Cfg),
       .rd_req_t (rd_req_t),
@@ -239,8 +238,6 @@ module tcl_host_tb
       .wr_req_valid_o (wr_req_valid_o),
       .wr_req_o       (wr_req),
       .wr_req_ready_i (wr_req_ready_i),
-      .wr_next_valid_o(),
-      .wr_next_o      (),
       .wr_data_valid_o(wr_data_valid_o),
       .wr_data_o      (wr_data),
       .wr_data_ready_i(wr_data_ready_i),
@@ -250,6 +247,5 @@ module tcl_host_tb
       .contained_i    (contained_i),
       .decode_error_o (decode_error)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule

@@ -25,10 +25,6 @@ module tb_ob_write
     input  logic [         1:0] wr_req_kind_i,
     output logic                wr_req_ready_o,
 
-    input logic       wr_next_valid_i,
-    input logic [7:0] wr_next_len_i,
-    input logic [1:0] wr_next_kind_i,
-
     input  logic                 wr_data_valid_i,
     input  logic [DATA_BITS-1:0] wr_data_data_i,
     input  logic [ StrbBits-1:0] wr_data_strb_i,
@@ -79,7 +75,6 @@ module tb_ob_write
 
   tcl_port_ctrl_t ctrl;
   wr_req_t        wr_req;
-  wr_req_t        wr_next;
   wr_data_t       wr_data;
   wr_resp_t       wr_resp;
   cfg_wr_t        cfg_wr;
@@ -96,9 +91,6 @@ module tb_ob_write
     wr_req.size = wr_req_size_i;
     wr_req.burst = wr_req_burst_i;
     wr_req.kind = tcl_req_kind_e'(wr_req_kind_i);
-    wr_next = '0;
-    wr_next.len = wr_next_len_i;
-    wr_next.kind = tcl_req_kind_e'(wr_next_kind_i);
     wr_data.data = wr_data_data_i;
     wr_data.strb = wr_data_strb_i;
     wr_data.last = wr_data_last_i;
@@ -122,8 +114,6 @@ module tb_ob_write
       .wr_req_valid_i     (wr_req_valid_i),
       .wr_req_i           (wr_req),
       .wr_req_ready_o     (wr_req_ready_o),
-      .wr_next_valid_i    (wr_next_valid_i),
-      .wr_next_i          (wr_next),
       .wr_data_valid_i    (wr_data_valid_i),
       .wr_data_i          (wr_data),
       .wr_data_ready_o    (wr_data_ready_o),

@@ -18,9 +18,8 @@ BUILD_ARGS = tcl_runner.BUILD_ARGS + ["--build-jobs", "2"]
 
 TESTS_512 = ["directed_bursts", "sparse_strobes", "random_traffic", "early_b", "b_backpressure",
              "throughput", "containment_mid_burst", "cfg_writes", "spec_examples",
-             "reset_in_traffic", "outputs_ignore_inputs", "one_beat_aw_rate"]
-TESTS_256 = ["directed_bursts", "sparse_strobes", "random_traffic", "throughput",
-             "one_beat_aw_rate"]
+             "reset_in_traffic", "outputs_ignore_inputs"]
+TESTS_256 = ["directed_bursts", "sparse_strobes", "random_traffic", "throughput"]
 TESTS = [(512, name) for name in TESTS_512] + [(256, name) for name in TESTS_256]
 
 # The throughput runs are target measurements and run in make regress

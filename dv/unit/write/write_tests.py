@@ -18,13 +18,9 @@ MAX_SIZE = BUS_BYTES.bit_length() - 1
 ROWS = 256
 REQUESTER_ID = 0x0A10
 
-# Out of reset the engine's copy of the front end's AW head stands for any request
-ANY_HEAD = "any"
-
 # Every input but the clock and reset, and every output, for the same-cycle probe
 PROBED_INPUTS = ("wr_req_valid_i", "wr_req_id_i", "wr_req_addr_i", "wr_req_len_i",
-                 "wr_req_size_i", "wr_req_burst_i", "wr_req_kind_i", "wr_next_valid_i",
-                 "wr_next_len_i", "wr_next_kind_i", "wr_data_valid_i",
+                 "wr_req_size_i", "wr_req_burst_i", "wr_req_kind_i", "wr_data_valid_i",
                  "wr_data_data_i", "wr_data_strb_i", "wr_data_last_i", "wr_resp_ready_i",
                  "cfg_wr_ready_i", "cfg_wr_done_valid_i", "cfg_wr_done_id_i",
                  "cfg_wr_done_resp_i", "posted_ready_i", "contained_i", "max_payload_i",
@@ -154,13 +150,11 @@ class WriteBench:
         self.w_kinds = deque()
         self.last_w_cycles = deque()
         self.b_latency_max = 0
-        self.announced = ANY_HEAD
 
     def idle(self):
         top = self.top
         for name in ("wr_req_valid_i", "wr_req_id_i", "wr_req_addr_i", "wr_req_len_i",
-                     "wr_req_size_i", "wr_req_burst_i", "wr_req_kind_i", "wr_next_valid_i",
-                     "wr_next_len_i", "wr_next_kind_i", "wr_data_valid_i",
+                     "wr_req_size_i", "wr_req_burst_i", "wr_req_kind_i", "wr_data_valid_i",
                      "wr_data_data_i", "wr_data_strb_i", "wr_data_last_i", "wr_resp_ready_i",
                      "cfg_wr_ready_i", "cfg_wr_done_valid_i", "cfg_wr_done_id_i",
                      "cfg_wr_done_resp_i", "posted_ready_i", "contained_i"):
@@ -175,12 +169,8 @@ class WriteBench:
 
     def drive(self):
         top, rng = self.top, self.rng
-        head = self.requests[0][0] if self.requests else None
-        # Like the front end, a request is offered only once it was announced as the next head
-        offerable = head is not None and (self.announced is ANY_HEAD or self.announced is head)
-        offered = offerable and (self.aw_offer or rng.random() >= self.aw_gap)
-        if offered:
-            request = head
+        if self.requests and (self.aw_offer or rng.random() >= self.aw_gap):
+            request, _ = self.requests[0]
             self.aw_offer = True
             top.wr_req_valid_i.value = 1
             top.wr_req_id_i.value = request["id"]
@@ -193,7 +183,6 @@ class WriteBench:
         else:
             top.wr_req_valid_i.value = 0
             top.max_payload_i.value = rng.randrange(8)
-        self.announce(offered and int(top.wr_req_ready_o.value))
         if self.w_beats and (self.w_offer or rng.random() >= self.w_gap):
             data, strb, last = self.w_beats[0]
             self.w_offer = True
@@ -215,17 +204,6 @@ class WriteBench:
         else:
             top.cfg_wr_done_valid_i.value = 0
         top.contained_i.value = self.contained
-
-    def announce(self, taken):
-        """The head of the next cycle: the one behind the head when it is taken now. The ready
-        is read before the edge, which is sound because it comes from flops alone."""
-        index = 1 if taken else 0
-        upcoming = self.requests[index][0] if len(self.requests) > index else None
-        top = self.top
-        top.wr_next_valid_i.value = int(upcoming is not None)
-        top.wr_next_len_i.value = upcoming["len"] if upcoming else 0
-        top.wr_next_kind_i.value = upcoming["kind"] if upcoming else 0
-        self.announced = upcoming
 
     def accept_request(self):
         request, beats = self.requests.popleft()
@@ -413,8 +391,6 @@ async def start(top, seed):
     await Timer(1, unit="ns")
     cocotb.start_soon(Clock(top.clk_i, 2, unit="ns").start(start_high=False))
     await reset(bench)
-    # A clock edge with no head announced passes before the first drive
-    bench.announced = None
     return bench
 
 
@@ -597,42 +573,6 @@ async def throughput(dut):
                       DATA_BITS, 128 << mps_code, beat_rate, payload_rate)
     for mps, beat_rate in results.items():
         assert beat_rate >= 0.99, f"MPS {mps}: {beat_rate:.3f} beats per cycle"
-
-
-@cocotb.test()
-async def one_beat_aw_rate(dut):
-    """Full-width one-beat writes back to back while the posted buffer holds a backlog: AW is
-    taken in every cycle of the steady state."""
-    bench = await start(dut, 32)
-    rng = bench.rng
-    bench.aw_gap = bench.w_gap = bench.b_stall = 0.0
-    bench.posted_stall = 1.0
-    backlog = 48
-    writes = 600
-    for index in range(backlog + writes):
-        request = mem(0xB000_0000 + BUS_BYTES * index, 0, MAX_SIZE, rid=rng.randrange(256))
-        bench.add(request, make_beats(rng, request), 0)
-    while len(bench.requests) > writes:
-        await bench.cycle()
-        assert bench.cycle_count < 2000, "backlog writes not taken"
-    bench.posted_stall = 0.0
-    taken = []
-    busy = []
-    while bench.requests:
-        waiting = len(bench.requests)
-        await bench.cycle()
-        taken.append(waiting - len(bench.requests))
-        busy.append(not int(dut.idle_o.value))
-        assert bench.cycle_count < 20000, "one-beat writes stuck"
-    # Leave out the start and the end of the run
-    steady = slice(50, writes - 50)
-    rate = sum(taken[steady]) / len(taken[steady])
-    dut._log.info("AW_RATE data_bits=%d aw_per_cycle=%.3f over %d cycles", DATA_BITS, rate,
-                  len(taken[steady]))
-    assert all(busy[steady]), "posted buffer ran empty, so the port was not busy"
-    assert rate == 1.0, f"{rate:.3f} AW per cycle on a busy port"
-    await bench.run(20000)
-    bench.final_checks()
 
 
 @cocotb.test()

@@ -74,7 +74,6 @@ run on commit `2fc06c1`, the current RTL. The R figures use
 | Link throughput at 2 us device latency, MRRS 128 | full link (97% in the test) | 51.0%, missed, because 256 tags of 128 bytes hold half of what 2 us needs | `make target-link-throughput` |
 | UR reads beyond the tag count of a 32-tag build | answered without a timeout | 128 reads in 256 cycles | `make target-ur-flood` |
 | Host writes into the link, full strobes, MPS 128, 256 and 512 | the 31.5 GB/s link (92.4% of the data path) | 100% of the data path at each MPS | `make target-write-throughput` |
-| Host writes of 64 bytes (one beat), full strobes, one port and every port, one ID and many | the 31.5 GB/s link (92.4% of the data path) | 100% of the data path in each case | `make target-write-throughput` |
 | Device reads at full host memory rate, 512 bytes and 4 KB at MPS 512, 4 KB at MPS 128 | the link (92.4% of the data path) | 100% of the cycles carry a completion beat, default and small build | `make target-dma-throughput` |
 | Device reads of one bus beat, device writes of MPS bytes at MPS 128, 256 and 512 | none stated, the link needs 92.4% | 100% of the cycles carry a completion or W beat, default and small build | `make target-dma-throughput` |
 | Answers after a fatal error, worst per trigger, each port contained in turn with reads of every size, writes waiting for W, a configuration write and a device read outstanding | within the timeout plus 64 cycles (4160 cycles at a timeout of 4096) | ERR_FATAL 1125, link down 1119, software 1115, malformed completion made fatal 1011, credit stall 203 (one port) | `make target-containment` |
