@@ -3,6 +3,7 @@
 // its own free FIFO, so nothing is initialized after reset. A new cell comes
 // from a bank that the R sequencer does not want to read in this cycle, and
 // the sequencer is asked to yield only when that bank holds the only free cells.
+// Every write takes a new cell, so none is tied to the bank being read.
 module tcl_cell_alloc #(
     parameter tcl_pkg::tcl_cfg_t Cfg = tcl_pkg::TclCfgDefault,
     localparam int unsigned Cells = tcl_pkg::tcl_cells(Cfg),
@@ -14,10 +15,8 @@ module tcl_cell_alloc #(
 ) (
     input  logic                clk_i,
     input  logic                rst_ni,
-    // Row write of this cycle, known early
+    // Cell write of this cycle, known early
     input  logic                want_cell_i,
-    input  logic                want_fixed_i,
-    input  logic [BankBits-1:0] fixed_bank_i,
     input  logic                take_cell_i,
     output logic [CellBits-1:0] cell_o,
     // Sequencer read of this cycle
@@ -40,8 +39,6 @@ module tcl_cell_alloc #(
   logic [ BankBits-1:0]                rotate_q;
   logic [ BankBits-1:0]                bank;
   logic                                found;
-  logic                                alloc_yield;
-  logic                                fixed_yield;
   logic [IndexBits-1:0]                index;
   logic [         12:0]                free_cells_q;
   logic                                take;
@@ -103,9 +100,7 @@ module tcl_cell_alloc #(
     end
   end
 
-  assign alloc_yield = want_cell_i && !found;
-  assign fixed_yield = want_fixed_i && read_want_i && fixed_bank_i == read_bank_i;
-  assign read_yield_o = alloc_yield || fixed_yield;
+  assign read_yield_o = want_cell_i && !found;
   assign take = take_cell_i;
   assign index = fresh[bank] ? fill_q[bank][IndexBits-1:0] : fifo_head[bank];
   assign cell_o = {bank, index};
@@ -167,7 +162,7 @@ module tcl_cell_alloc #(
 
   cell_found_without_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      want_cell_i && !read_want_i && !want_fixed_i |-> !read_yield_o);
+      want_cell_i && !read_want_i |-> !read_yield_o);
 `endif
 
 endmodule

@@ -66,11 +66,10 @@ module tcl_cpl_reasm #(
   `TCL_TYPEDEF_REASM_DONE(done_t, Cfg.axi_id_bits, CellBits)
 
   logic                 row_want_cell;
-  logic                 row_want_fixed;
-  logic  [BankBits-1:0] row_fixed_bank;
   logic                 row_take_cell;
   logic  [CellBits-1:0] alloc_cell;
   logic                 row_valid;
+  logic                 row_hold;
   logic  [CellBits-1:0] row_cell;
   logic                 row_select;
   logic  [DataBits-1:0] row_data;
@@ -141,11 +140,10 @@ module tcl_cpl_reasm #(
       .crs_wait_tag_o       (crs_wait_tag_o),
       .crs_reissue_o        (crs_reissue_o),
       .row_want_cell_o      (row_want_cell),
-      .row_want_fixed_o     (row_want_fixed),
-      .row_fixed_bank_o     (row_fixed_bank),
       .row_take_cell_o      (row_take_cell),
       .alloc_cell_i         (alloc_cell),
       .row_valid_o          (row_valid),
+      .row_hold_o           (row_hold),
       .row_cell_o           (row_cell),
       .row_select_o         (row_select),
       .row_data_o           (row_data),
@@ -169,8 +167,6 @@ module tcl_cpl_reasm #(
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .want_cell_i (row_want_cell),
-      .want_fixed_i(row_want_fixed),
-      .fixed_bank_i(row_fixed_bank),
       .take_cell_i (row_take_cell),
       .cell_o      (alloc_cell),
       .read_want_i (read_want),
@@ -187,6 +183,7 @@ module tcl_cpl_reasm #(
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .write_valid_i (row_valid),
+      .write_hold_i  (row_hold),
       .write_cell_i  (row_cell),
       .write_row_i   (row_select),
       .write_data_i  (row_data),

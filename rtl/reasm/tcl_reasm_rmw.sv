@@ -24,7 +24,6 @@ module tcl_reasm_rmw #(
     localparam int unsigned Lanes = DataBits / 32,
     localparam int unsigned LaneBits = $clog2(Lanes),
     localparam int unsigned RowsPerCell = tcl_pkg::tcl_rows_per_cell(Cfg),
-    localparam int unsigned BankBits = $clog2(tcl_pkg::CellBanks),
     localparam int unsigned SeqBits = tcl_pkg::PostedSeqBits,
     localparam int unsigned BeatCountBits = 11 - LaneBits
 ) (
@@ -66,11 +65,10 @@ module tcl_reasm_rmw #(
     output logic                                     crs_reissue_o,
     // Row writes
     output logic                                     row_want_cell_o,
-    output logic                                     row_want_fixed_o,
-    output logic                      [BankBits-1:0] row_fixed_bank_o,
     output logic                                     row_take_cell_o,
     input  logic                      [CellBits-1:0] alloc_cell_i,
     output logic                                     row_valid_o,
+    output logic                                     row_hold_o,
     output logic                      [CellBits-1:0] row_cell_o,
     output logic                                     row_select_o,
     output logic                      [DataBits-1:0] row_data_o,
@@ -90,7 +88,6 @@ module tcl_reasm_rmw #(
 );
 
   typedef logic [TagBits-1:0] tag_t;
-  typedef logic [CellBits-1:0] cell_t;
   typedef logic [tcl_pkg::ByteCountBits-1:0] count_t;
   typedef logic [tcl_pkg::ByteCountBits:0] limit_t;
 
@@ -354,10 +351,11 @@ module tcl_reasm_rmw #(
 
   logic                                                row_hint;
   logic                                                row_pos;
+  logic                                                row_last;
   logic                                                need_cell;
+  logic                                                need_cell_hint;
   logic                                                row_go;
   logic                                                take_cell;
-  cell_t                                               row_cell;
   logic                                                ctx_write;
   dyn_t                                                ctx_d;
   logic                                                done_now;
@@ -660,13 +658,17 @@ module tcl_reasm_rmw #(
   assign commit_hold_o = needs_barrier && barrier_closed;
   assign commit_stamp_o = stamp_after;
 
-  // Row write into a new cell, or into the second row of the tail cell
+  // Row writes. A two-row cell is written whole into a new cell once its second
+  // row or the packet's last row is here, and its first row is held until then.
+  // A second row written alone would be tied to the bank of the first and could
+  // make the first read of a piece yield.
   assign row_hint = (cpl_slot && (s2_sop_q ? s2_with_data_q : packet_go)) || extra_pending_q;
   assign row_pos = (cpl_slot && s2_sop_q) ? s2_row_q : packet_row_q;
-  assign need_cell = (cpl_slot && s2_sop_q) || !row_pos;
+  assign row_last = extra_pending_q || (cpl_slot && s2_eop_q && !s2_extra_q);
+  assign need_cell = RowsPerCell == 1 || row_pos || row_last;
+  assign need_cell_hint = RowsPerCell == 1 || row_pos || extra_pending_q || (cpl_slot && s2_eop_q);
   assign row_go = (cpl_slot && (s2_sop_q ? accept && s2_with_data_q : packet_go)) || extra_pending_q;
   assign take_cell = row_go && need_cell;
-  assign row_cell = take_cell ? alloc_cell_i : list_now.tail;
 
   always_comb begin
     list_after = list_now;
@@ -679,12 +681,11 @@ module tcl_reasm_rmw #(
     end
   end
 
-  assign row_want_cell_o = row_hint && need_cell;
-  assign row_want_fixed_o = row_hint && !need_cell;
-  assign row_fixed_bank_o = list_now.tail[CellBits-1-:BankBits];
+  assign row_want_cell_o = row_hint && need_cell_hint;
   assign row_take_cell_o = take_cell;
-  assign row_valid_o = row_go;
-  assign row_cell_o = row_cell;
+  assign row_valid_o = take_cell;
+  assign row_hold_o = row_go && !need_cell;
+  assign row_cell_o = alloc_cell_i;
   assign row_select_o = row_pos;
   assign row_poison_o = sop_slot ? s2_ep_q : packet_ep_q;
 
@@ -892,6 +893,9 @@ module tcl_reasm_rmw #(
 
   row_only_when_accepted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_cell |-> row_want_cell_o);
+
+  held_row_is_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) row_hold_o |-> !row_pos);
 
   cells_within_reservation :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

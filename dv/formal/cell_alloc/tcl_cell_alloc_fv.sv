@@ -8,8 +8,6 @@ module tcl_cell_alloc_fv #(
     input logic                clk_i,
     input logic                rst_ni,
     input logic                want_cell_i,
-    input logic                want_fixed_i,
-    input logic [         1:0] fixed_bank_i,
     input logic                take_cell_i,
     input logic                read_want_i,
     input logic [         1:0] read_bank_i,
@@ -29,8 +27,6 @@ module tcl_cell_alloc_fv #(
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .want_cell_i (want_cell_i),
-      .want_fixed_i(want_fixed_i),
-      .fixed_bank_i(fixed_bank_i),
       .take_cell_i (take_cell_i),
       .cell_o      (taken_cell),
       .read_want_i (read_want_i),
@@ -78,7 +74,7 @@ module tcl_cell_alloc_fv #(
 
   cell_found_without_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(want_cell_i && !read_want_i && !want_fixed_i) || !read_yield);
+      !(want_cell_i && !read_want_i) || !read_yield);
 
   gauge_matches_owners :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -944,6 +944,59 @@ async def release_meets_direct_commit(dut):
     dut._log.info("first R beats at most %s cycles past the budget, per offset -2 to 2", worst)
 
 
+class FirstReadWatch:
+    """Counts the first cell reads of pieces, and those made in a cycle that writes the
+    second row of a cell."""
+
+    def __init__(self):
+        self.armed = False
+        self.first_reads = 0
+        self.beside_second_row = 0
+
+    def sample(self, env):
+        sequencer = "u_reasm.u_sequencer"
+        if self.armed and env.get(f"{sequencer}.go_want"):
+            self.armed = False
+            if env.get(f"{sequencer}.reads"):
+                self.first_reads += 1
+                if env.get("u_reasm.u_buffer.write_valid_i") and \
+                        env.get("u_reasm.u_buffer.write_row_i"):
+                    self.beside_second_row += 1
+        if env.get(f"{sequencer}.load"):
+            self.armed = True
+
+
+@cocotb.test()
+async def first_read_beside_second_row(dut):
+    """Reads of one to four 32-byte beats on 16 IDs complete back to back, so every piece's
+    first R beat is due either by the budget or in the cycle after the piece ahead of it, and
+    many first cell reads fall in a cycle that writes the second row of another read's cell.
+    No first R beat may come later than that."""
+    env = Env(dut, SEED + 40, latency=None)
+    await env.start()
+    watch = FirstReadWatch()
+    worst = []
+    for _ in range(8):
+        pieces = [m.Piece(id=ident, kind=m.MEM, addr=env.rng.randrange(0, 1 << 20, 64), size=5,
+                          beats=env.rng.randint(1, 4)) for ident in range(16)]
+        for piece in pieces:
+            env.add_piece(piece)
+        await env.run(200, until=lambda e: all(p.issued for p in pieces))
+        start = env.cycle + 2
+        for piece in pieces:
+            for cpl in piece.completions:
+                env.inject.append((start, cpl))
+        await run_until_answered(env, pieces, watches=[watch], limit=400)
+        worst.append(check_first_beats(
+            env, [(p.final_eop_cycle + COMMIT_AFTER_FINAL, PASS_LANE, p) for p in pieces]))
+    dut._log.info("%d of %d first cell reads beside a second-row write, first R beats at most "
+                  "%d cycles past the budget", watch.beside_second_row, watch.first_reads,
+                  max(worst))
+    assert env.data_bytes == 32, "the case needs cells of two rows"
+    assert watch.beside_second_row >= 10, \
+        f"only {watch.beside_second_row} first reads met a second-row write"
+
+
 class ReadyFifoCounts:
     """Counts the cycles in which the ready FIFO takes a commit, a promotion and a release, and
     those in which three tags spill to its banks, and keeps the most tags stored there."""

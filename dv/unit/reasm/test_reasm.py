@@ -64,6 +64,7 @@ TESTS = [
     ("min256", "crs_retry"),
     ("min256", "release_meets_direct_commit"),
     ("min256", "release_after_short_hold"),
+    ("min256", "first_read_beside_second_row"),
 ]
 
 
