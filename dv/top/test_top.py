@@ -20,10 +20,6 @@ def known(reason):
     return [pytest.mark.xfail(strict=False, reason=reason)]
 
 
-IDLE_R_BETWEEN_PIECES = known("R idles one cycle between two pieces of one port on the 8 KiB "
-                              "builds, past the latency deadline of a waiting piece")
-
-
 CASES = [
     ("cocotb_reads", "read_basic", DEFAULT, []),
     ("cocotb_reads", "read_pieces", DEFAULT, []),
@@ -174,7 +170,7 @@ CASES = [
     ("cocotb_latency_corners", "barrier_release_beside_commit", DEFAULT, []),
     ("cocotb_inbound", "dma_backpressure", MIN, []),
     ("cocotb_inbound", "dma_axi_error", MIN, []),
-    ("cocotb_errors", "cpl_errors", MIN, IDLE_R_BETWEEN_PIECES),
+    ("cocotb_errors", "cpl_errors", MIN, []),
     ("cocotb_error_records", "error_fatal_kinds", MIN, []),
     ("cocotb_config", "cfg_read_ur_crs", MIN, []),
     ("cocotb_registers", "registers", MIN, []),
@@ -183,7 +179,7 @@ CASES = [
     ("cocotb_writes", "write_mps_cuts", ONE_PORT, []),
     ("cocotb_writes", "cfg_write_status", ONE_PORT, []),
     ("cocotb_ordering", "posted_mixed_reads", ONE_PORT, []),
-    ("cocotb_ordering", "posted_mixed_reads", SMALL, IDLE_R_BETWEEN_PIECES),
+    ("cocotb_ordering", "posted_mixed_reads", SMALL, []),
     ("cocotb_ordering", "completion_credits_ro", SMALL, []),
     ("cocotb_ordering", "reset_write_traffic", SMALL, []),
     ("cocotb_two_ports", "peer_two_ports", SMALL, []),
