@@ -1090,13 +1090,13 @@ macros are our own behavioural models (``tcl_asap7_sram_model`` and
    * - Reassembly cells
      - 1024 cells of 64 bytes
      - Four banks of single-port RAM, 256 cells each, each bank two ``fakeram7_256x256``
-       macros side by side (a 256-bit build keeps two rows per cell)
+       macros side by side (a 256-bit build keeps both rows of a cell in one bank word)
    * - Cell links
      - 1024 entries of 10 bits
      - 1R1W, holding for every cell the cell two places further down its list
    * - Poison flags
      - 1024 bits
-     - 1R1W, one bit per cell, written with every row of the cell and read with it
+     - 1R1W, one bit per cell, written with the cell and read with every row of it
    * - Cell free FIFOs
      - 4 of 256 entries
      - One per bank, behind a fill counter, in a ``tcl_ram_1r1w`` above 512 bits
@@ -1189,7 +1189,17 @@ never reads the progress table. Because the link table skips one cell, the seque
 the next link read before the previous one returns and still walk one cell per cycle. A cell write
 always picks a bank that the R sequencer is not reading in that cycle, from that bank's free
 FIFO, so a write and a read proceed together. The read yields for one cycle only when the bank
-it wants holds the only free cells. The free FIFOs start empty and a fill counter hands out
+it wants holds the only free cells, which takes a nearly full buffer (see Known issues in the
+verification document).
+
+Every cell is written whole, in one cycle and into a new cell. On a 256-bit build a bank word
+holds both 32-byte rows of a cell, and the first row of a cell waits in a register of the cell
+buffer until its second row or the completion's last row arrives. For example, a 64-byte
+completion at offset 0 writes nothing in its first beat and the whole cell in its second, while
+one that starts at offset 32 writes its first beat alone as the second row of a new cell. The
+row that a cell does not use is left undefined and is never read. We do not write the second
+row on its own, because it would be tied to the bank of the first, and a read of that bank would
+then have to yield even when it is the first read of a piece (DR-71). The free FIFOs start empty and a fill counter hands out
 never-used cells after reset, so the buffer needs no initialization time. The tag free lists
 work the same way.
 

@@ -1176,3 +1176,40 @@ port, the commonest host write, and the case below was found with the unit test 
        ``write_throughput_64_bytes`` rows of ``make target-write-throughput`` (100.0% each,
        50.0% each on the earlier RTL), and the unit's synthesis in the flow, in which OpenSTA
        finds no path from an input to an output (see the timing chapter)
+
+Second-row writes on 256-bit builds
+===================================
+
+The model's latency check found R idle between two pieces of one port on the min and small
+builds. The case was traced in the RTL and reproduced with the unit test below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-71
+     - On a 256-bit build a cell has two rows, and its second row was written into the bank
+       that its first row had picked. In ``posted_mixed_reads`` (small build, seed 1) AR 7 was
+       next on R behind AR 6 when the second row of another read's cell was written into bank
+       3, the bank of AR 7's head cell. The allocator raised ``read_yield_o`` for that second
+       row, ``go`` of the sequencer stayed low for the first read of AR 7, and R was idle in
+       cycle 292, one cycle after AR 6 and past AR 7's deadline. ``cpl_errors`` on the min
+       build met the same conflict in bank 1 behind five pieces of its port. Every yield in both
+       runs came from a second row, none from a shortage of cells (at least 98 of 128 free).
+     - medium
+     - Every cell is written whole into a new cell. The first row of a two-row cell is held in
+       a register of the cell buffer, and the cell is taken and written once its second row or
+       the completion's last row is there, so every write picks a bank away from the read. A
+       bank word holds both rows, and a 2-to-1 row multiplexer follows the bank multiplexer on
+       the read data. The fixed-bank yield is gone. The yield when one bank holds the only free
+       cells stays (see Known issues in the verification document).
+     - unit ``first_read_beside_second_row`` on the min build (39 of 128 first cell reads
+       beside a second-row write, none late, and a first R beat one cycle late on the earlier
+       RTL), ``cpl_errors`` (min) and ``posted_mixed_reads`` (small), assertions
+       ``held_row_is_first`` and ``hold_without_write``, formal ``cell_alloc`` and
+       ``cpl_reasm``. ``make synth`` was not run after the change

@@ -1722,8 +1722,8 @@ reassembly bench's CI tests, without ``make coverage``. The two points of a conf
 write's answer (``complete_to_free`` and ``failed_to_free``) were read from one run each of the
 two tests named, without ``make coverage``, so the table gives no run count for them. The last
 whole ``make test`` of the CI set (363 tests passed, 2 expected failures, in ``.ci/run``) hit
-all 153 points it had, so
-``dv/coverage/known_misses.tsv`` lists nothing. A point that no CI run hits must be listed there
+all 153 points it had. Since DR-71 none of the 38 top-level runs taken after the change hits
+``read_yields_to_write``, so ``dv/coverage/known_misses.tsv`` lists it. A point that no CI run hits must be listed there
 with its reason and in the known issues, and ``make coverage`` fails on any other point that
 stays at zero.
 
@@ -1756,7 +1756,7 @@ therefore reach the reassembly engine's checks, and ``error_kinds`` sends one of
      - ``smoke`` (small) (15)
    * - ``dv/tb/tcl_cover_cpl_reasm.sv``
      - ``read_yields_to_write``
-     - ``smoke`` (min) (2)
+     - none, a known miss since DR-71 (see Known issues)
    * - ``dv/tb/tcl_cover_cpl_reasm.sv``
      - ``free_fifo_refill``
      - ``smoke`` (min) (14)
@@ -3210,20 +3210,15 @@ Known issues
        the receive parser. In the min build every path from the receive parser through the
        router has at least 797.2 ps to spare (``make synth``, commit ``511a5ce``), and in the
        default build at least 437.6 ps (``make synth``, commit ``e17ecb3``)
-   * - An idle R cycle between two pieces of one port on the 8 KiB builds
-     - With pieces of one port waiting back to back, R idles for one cycle between two of
-       them. The piece after the gap starts one cycle after the deadline that the interface
-       specification gives (section R data and order), and the model also reports the pieces
-       waiting behind it that were already past their own 8 cycles. ``cpl_errors`` on the min
-       build (a gap after a six-beat read, then pieces late by 1, 7 and 13 cycles) and
-       ``posted_mixed_reads`` on the small build (one piece 11 cycles after its final
-       completion beat, one cycle late) fail the model's latency check and are expected
-       failures. A run of 400 six-beat reads of 16 IDs on one port of the small build, outside
-       the suite, showed one such gap, with 6 of 383 checked pieces late. None was seen on the
-       64 KiB builds. The architecture lets the cell RAM read yield for one cycle when the bank it
-       wants holds the only free cells, which would make such a gap where cells are short,
-       but the interface specification states no such exception. Either the RTL or the
-       specification must change
+   * - A first cell read that yields when one bank holds the only free cells
+     - A cell write picks a bank that the R sequencer is not reading. When every free cell of
+       the port is in the bank being read, the read yields for one cycle instead. If that read
+       is the first read of a piece that is due, its first R beat is one cycle later than the
+       interface specification allows (section R data and order). All free cells can sit in
+       one bank only when the buffer is nearly full. This was found by reasoning while tracing
+       DR-71. None of the top-level runs taken after the change makes it, and the cover point ``read_yields_to_write`` is
+       listed as a known miss. The second-row yield of the 256-bit builds, which made
+       ``cpl_errors`` (min) and ``posted_mixed_reads`` (small) late, is gone (DR-71)
    * - Pieces that the model's latency check leaves out
      - The check binds only the pieces that the conditions of the latency target cover and
        that the model can see meet them (see the models document, section Latency check in
