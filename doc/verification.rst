@@ -3083,7 +3083,13 @@ Known issues
        beat every two cycles. A probe on the write engine's unit bench, outside the suite,
        measured 0.500 AW per cycle for 64-byte writes at 512 bits (1.000 before DR-61) and
        1.000 W beats per cycle for two-beat bursts. Bursts of two beats or more, and the 4 KB
-       writes of ``make target-write-throughput``, are not slowed
+       writes of ``make target-write-throughput``, are not slowed. A change in which the front
+       end told every port a cycle ahead which request its AW head would hold reached one AW a
+       cycle (1.000 on the unit bench, and 100% of the data path for 64-byte writes on one port
+       and on every port in ``make target-write-throughput``). With it ``posted_mixed_reads`` on
+       the default build (seed 1) sent the MRd of a read on port 0 ahead of that of a read of
+       another ID that had reached the port 14 cycles earlier. The cause was not traced, so the
+       change was taken back
    * - A write that waits at the head of AW (per-ID rule, no posted space, an ECAM write
        waiting for its W)
      - It holds every write behind it, because W arrives in AW order and the front end does
