@@ -1171,4 +1171,6 @@ builds. The case was traced in the RTL and reproduced with the unit test below.
        beside a second-row write, none late, and a first R beat one cycle late on the earlier
        RTL), ``cpl_errors`` (min) and ``posted_mixed_reads`` (small), assertions
        ``held_row_is_first`` and ``hold_without_write``, formal ``cell_alloc`` and
-       ``cpl_reasm``. ``make synth`` was not run after the change
+       ``cpl_reasm``, and ``make gate`` on ``e4be544``, whose synthesis of the min build meets
+       1876 ps with +339.9 ps to spare. The min build's cell banks now take 32
+       ``fakeram7_128x64`` macros instead of 16, because a bank word holds a whole cell

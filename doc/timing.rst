@@ -101,9 +101,11 @@ Results
 -------
 
 Both builds below were synthesized with ``make synth`` and the area script on the current RTL,
-on a machine shared with simulations and layouts. The default build ran on commit ``e17ecb3``
-and the min build on ``511a5ce``, whose RTL and synthesis setup are those of ``e17ecb3``. The
-min build's run is the first step of ``make gate``.
+on a machine shared with simulations and layouts. The min build ran on commit ``e4be544``. The
+default build ran on ``e17ecb3``, whose RTL differs from the current RTL only in the cell
+buffer's whole-cell writes on 256-bit builds (DR-71), which leave the 512-bit logic as it was.
+The default build has not been synthesized again since. The min build's run is the first step
+of ``make gate``.
 
 .. list-table::
    :header-rows: 1
@@ -111,29 +113,29 @@ min build's run is the first step of ``make gate``.
 
    * - Result
      - Default build, ``e17ecb3`` (``make synth``)
-     - Min build, ``511a5ce`` (``make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32
+     - Min build, ``e4be544`` (``make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32
        TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4``)
    * - Standard cells
      - 2,009,001
-     - 356,344
+     - 361,200
    * - Flops
      - 334,089
-     - 66,869
+     - 67,126
    * - Macros
      - 684
-     - 131
+     - 147
    * - WNS and TNS at WC
      - 0 and 0
      - 0 and 0
    * - Worst setup slack at WC
      - +237.0 ps
-     - +293.6 ps
+     - +339.9 ps
    * - Endpoints below 188 ps (10% of the period)
      - 0
      - 0
    * - Yosys run time, canonicalize and synthesis
      - 25 s and 36 min 28 s, of which 20 min 2 s in ABC
-     - 4 s and 6 min 45 s, of which 4 min 5 s in ABC
+     - 5 s and 7 min 59 s, of which 5 min 8 s in ABC
    * - Peak memory of Yosys
      - 4.9 GB
      - 1.0 GB
@@ -174,10 +176,10 @@ and its timing peaked at 7.2 GB.
      - the same registered lookup
      - the state of an entry in a peer read table (``gen_reads[3].u_reads.state_q``)
 
-The min build's worst path (+293.6 ps) runs in the inbound completer from its grant register
-(``granted_in``) into its FIFO of whole completions (``u_whole_fifo``). Ten of its 400 worst
-endpoints are in that FIFO, the other 390 are paths from the APB address into the register block
-(+389.9 ps and up), and every other endpoint has at least 406.3 ps to spare. Yosys's warnings in
+The min build's worst path (+339.9 ps) runs in the inbound completer from its grant register
+(``granted_in``) into its FIFO of whole completions (``u_whole_fifo``). Seven of its 400 worst
+endpoints are in that FIFO, the other 393 are paths from the APB address into the register block
+(+403.1 ps and up), and every other endpoint has at least 421.3 ps to spare. Yosys's warnings in
 both runs concern library cells only. It ignores the black-box clock gates and RAM macros and
 skips the cells of more than six inputs.
 
@@ -266,11 +268,13 @@ they take no macro.
      - 15 each, 120
 
 The four ports and the router give 684 macros, which is the count of ``make synth`` on
-``e17ecb3`` (the RTL of that commit is the RTL of ``511a5ce``). A peer buffer of 16 beats of
+``e17ecb3``, whose 512-bit RAM wrappers are those of the current RTL. A peer buffer of 16 beats of
 about 650 bits takes 15 macros of 32 words, half of each unused, because the register file
-macros are at most 64 bits wide. The flow's netlist of the min build on ``511a5ce`` has 131
-macros (16 ``fakeram7_128x64`` for the cells, 73 ``fakeregfile_128x64`` and 42
-``fakeregfile_32x46``).
+macros are at most 64 bits wide. The flow's netlist of the min build on ``e4be544`` has 147
+macros (32 ``fakeram7_128x64`` for the cells, 73 ``fakeregfile_128x64`` and 42
+``fakeregfile_32x46``). Since DR-71 a bank word of a 256-bit build holds both rows of a cell,
+so a bank of 32 words of 512 bits takes eight ``fakeram7_128x64`` macros, each a quarter used,
+where its 64 words of 256 bits took four before.
 
 Size of the build
 -----------------
@@ -406,28 +410,28 @@ all paths that match it, so the path named in the first column has at least that
 
    * - Path
      - Group
-     - Min build, ``511a5ce`` (``make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32
+     - Min build, ``e4be544`` (``make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32
        TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4``)
      - Default build, ``e17ecb3`` (``make synth``)
    * - APB decode into the counter clears (from ``apb_*`` to ``tcl_regs`` ``counter_q``)
      - ``apb_to_counters``
-     - +390.1
+     - +403.1
      - +292.8
    * - Any path into the counters
      - ``counter_clears``
-     - +390.1
+     - +403.1
      - +292.8
    * - Reassembly ready-FIFO pick (from ``tcl_reasm_order``)
      - ``ready_fifo_pick``
-     - +619.4
+     - +621.2
      - +338.2
    * - ``s_axi_rready`` into the per-ID counts of ``tcl_id_target``
      - ``rready_to_id_counts``
-     - +785.3
+     - +865.6
      - +655.1
    * - Any path into the per-ID counts
      - ``id_count_tables``
-     - +785.3
+     - +865.6
      - +461.6
    * - ``rx_ready_o``
      - ``rx_ready``
@@ -439,10 +443,10 @@ all paths that match it, so the path named in the first column has at least that
      - +463.6
    * - Peer decode (from the receive parser through the peer router)
      - ``peer_decode``
-     - +797.2
+     - +789.8
      - +437.6
 
-Every named group has at least 292.8 ps to spare in the default build and 390.1 ps in the min
+Every named group has at least 292.8 ps to spare in the default build and 403.1 ps in the min
 build. In both builds the APB address still reaches the counters, through the register decode,
 and that is the worst path into the counters. The worst path that starts in the per-ID order
 runs from the ready FIFO's output tag (``u_order.u_ready``) into one of its flop banks. In the min build
@@ -720,16 +724,16 @@ timing.
    :widths: 40 60
 
    * - Result
-     - Min build, ``511a5ce`` (``make gate``)
+     - Min build, ``e4be544`` (``make gate``)
    * - Netlist
-     - The min build of the synthesis results above (356,344 cells, 131 macros)
+     - The min build of the synthesis results above (361,200 cells, 147 macros)
    * - ``smoke``
      - Passed, 1,417 ns of simulated time
    * - Control outputs after reset
      - All 0 or 1 at the first clock edge and after it settled
    * - Run time on the shared machine
-     - About 15 minutes in all: about 7 minutes of synthesis, 2 minutes of timing reports,
-       1 minute of Icarus compile and 193 s of simulation
+     - About 16 minutes in all: 8 minutes of synthesis, the timing reports, the Icarus
+       compile and 181 s of simulation
 
 What was not run
 ----------------
@@ -1139,8 +1143,43 @@ threads), so the thread count does not set it. The first iteration left 10,982 v
 the fifth none, at a peak of 14.0 GB, and the extracted layout passes (see the table of
 results).
 
-The reassembly engine, the ordering queues, the host front end and the peer router have not
-been laid out on the current RTL. The machine had memory for one detailed router at a time
-beside the CI run and the synthesis of the whole block, and the reassembly engine, the
-ordering queues and the peer router each synthesize to more cells than the registers at their
-layout sizes (the host front end has no count).
+The ordering queues (``make pnr UNIT=ob_order PNR_CORES=2``, smallest sizes, 76,328 cells
+after synthesis) were laid out twice on RTL whose logic for them is that of the current tree.
+The first call stopped in the power grid step, because the macro placer had left a channel
+1.1 um high on M2 that the grid could not repair (PDN-0179). A macro halo of 4 um for this
+unit (``TCL_HALO_tcl_ob_order`` in ``syn/orfs/config.mk``) removed the channel in the second
+call, which passed placement and clock tree synthesis with 5,390 hold buffers. Setup at WC
+failed on ``ib_cpl_grant_o``, the grant to the inbound completer, by 595.1 ps after clock
+tree synthesis and by 522.6 ps (141 endpoints) after the repair of global routing had run for
+about 30 minutes on estimated parasitics. We stopped that call there to free its memory for
+the other layouts, and a unit of 76,000 cells would need a larger detailed router than the
+14.0 GB of the registers. These are its two attempts, and its best figure is -522.6 ps at WC
+after global routing. The path has not been analysed further.
+
+The reassembly engine (``make pnr UNIT=cpl_reasm PNR_CORES=2``, smallest sizes, 29,380 cells
+after synthesis) was laid out once, on the RTL of ``511a5ce``, before DR-71 changed its cell
+buffer on 256-bit builds. Placement and clock tree synthesis passed, and the repair after
+global routing left 17 endpoints failing setup at WC on the estimate, worst -115.7 ps on
+``rmw_write_o[8]``, an output. We stopped its detailed router 30% into its first iteration, at
+11.9 GB and 1,568 violations counted so far, to give the memory to the synthesis of the whole
+block. This is one attempt, on RTL that has changed since.
+
+The peer router (``make pnr UNIT=p2p_router PNR_CORES=2``, smallest sizes, 34,500 cells after
+synthesis) passed placement, clock tree synthesis and global routing on RTL whose logic for it
+is that of the current tree. The repair after global routing left -7.8 ps of setup at WC on
+``peer_cpl_o[281]``, an output (estimate). Its detailed router was held while other routers
+ran and had not started when the session's runs ended, so it has no final report.
+
+The host front end (smallest sizes, 32,448 cells after synthesis) has no layout on the current
+RTL. Its run on that RTL was replaced before its detailed router by a run on the RTL with the
+announced AW head (see Known issues in the verification document), which failed setup at WC
+after global routing by 73.2 ps on the new output ``wr_next_o`` and was stopped when that
+change was taken back. A third call of the write engine on the same RTL passed global routing
+at +10.4 ps and was stopped for the same reason. A third call of the receive parser, with one
+thread (``PNR_CORES=1``), passed global routing with no setup or hold violation on the current
+RTL, and its detailed router was held before it had finished its pin access.
+
+The detailed router's memory is what limits these runs. The registers' router grew to 14.0 GB
+and the reassembly engine's to 11.9 GB within a third of its first iteration, against about
+8 GB for the read engine. With two threads the registers' router took the same memory at the
+same point as with three, so fewer threads do not help.

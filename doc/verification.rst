@@ -1207,7 +1207,8 @@ master. The fatal error that the block finds itself is a completion with the res
 for a read that has taken its first completion, with ``MALFORMED_TLP`` set to fatal. The credit
 stall needs a port whose device returns no NP credits, so that run contains one port, which
 carries no 4 KB reads, and its loaded reads never leave. ``make target-containment`` measured
-on commit ``2fc06c1``, the current RTL:
+on commit ``2fc06c1``, whose RTL differs from the current RTL only in the whole-cell writes of
+256-bit builds (DR-71):
 
 .. list-table::
    :header-rows: 1
@@ -1250,7 +1251,7 @@ bytes at MPS 128, 256 and 512, which have no stated target, kept their streams 1
 both builds too.
 
 The requirements give no peer-to-peer figure, so ``make target-peer-throughput`` prints what
-the design gives beside the specification's own figure. On commit ``2fc06c1``, the current RTL, it measured
+the design gives beside the specification's own figure. On commit ``2fc06c1`` (before DR-71) it measured
 peer writes at 100.0% of the data path at the egress port, and peer reads at 3.74, 3.76 and
 3.78 bytes per cycle for reads of 512, 256 and 128 bytes, against about 3.67 for each from the
 8, 16 and 32 reads that the 8 KiB reservation holds, each for the target latency and about 50
@@ -1475,7 +1476,8 @@ below, finished seed 1 with 515 passed and 3 expected failures (31 min 30 s, bes
 synthesis, two layouts and other tests). Seeds 7 and 11 of that run were stopped to give CI
 the machine. The RTL has changed since in the timer wheel (DR-69) and in assertions (DR-67),
 and the reference model in its timeout of a read in the non-posted queue. ``make regress
-JOBS=8`` on a clean clone of ``354c443``, the current RTL, gave:
+JOBS=8`` on a clean clone of ``354c443``, which lacks DR-71 and the model's latency check,
+gave:
 
 .. list-table::
    :header-rows: 1
@@ -1545,7 +1547,7 @@ answers returned RLAST in cycle 15742, and sent the MRds of ID 0x24 reads accept
 of ID 0x26, accepted in cycle 15168, as never held, and reported the MRds of ID 0x24 and 0x27
 that left ahead of it. The model now gives such a read the local responder as its target, and
 ``test_containment_model.py`` makes the case without a simulator. ``contain_link_down_traffic``
-passes on seed 1 on the current RTL, run alone.
+passes on seed 1, run alone.
 
 ``test_tcl_misc`` failed on seed 7 because the testbench's assertion gate armed at the first
 clock edge in reset and so checked the random start state of the synchronizer, where reset was
@@ -3034,9 +3036,10 @@ Known issues
        failing path at WC and a worst setup slack of +237.0 ps, after -536.5 ps on
        ``f05f029``, whose one failing group DR-64 removed. The whole build has not been placed,
        so wire delays and the clock tree are counted only in the unit layouts (see ``make
-       pnr``). The min build meets 1876 ps with 293.6 ps to spare before placement (``make
-       synth``, commit ``511a5ce``, area script). The RTL of ``511a5ce`` is that of
-       ``e17ecb3``
+       pnr``). The min build meets 1876 ps with 339.9 ps to spare before placement (``make
+       synth``, commit ``e4be544``, area script). The RTL of ``e17ecb3`` differs from the
+       current RTL only in the whole-cell writes of 256-bit builds (DR-71), and the default build
+       has not been synthesized again since
    * - Flop stores of whole beats
      - After generic synthesis (``make synth-size``, commit ``511a5ce``) one default port holds
        70,502 flops and the shared units 58,467, mostly 512-bit beats in skid buffers, FIFO read buffers, FIFOs
@@ -3044,25 +3047,27 @@ Known issues
        into a RAM without adding cycles, so none has moved
    * - Gate-level check on larger builds
      - ``make gate`` simulates the netlist of the min build only, which passes (commit
-       ``511a5ce``). The default build's netlist has not been simulated
+       ``e4be544``). The default build's netlist has not been simulated
    * - ``make pnr``
-     - Not run to the end. The message unit, the error log and the DMA master pass, on RTL whose
-       logic for them is that of the current tree (``make pnr UNIT=msg_unit``, ``err_log`` and
-       ``dma_master``, worst hold at BC +9.3, +7.1 and +6.9 ps). The read engine passed on
-       ``f05f029`` (+5.9 ps of hold at BC), and its tag tracker has changed since (DR-62 and
-       DR-69). Its layout on ``2367077`` stopped in clock tree synthesis on one clock dummy load
-       that detailed placement could not place. The write engine met setup after global routing
-       (+362.1 ps on the estimate) once its AW ready came from flops (DR-61), and the kernel then
-       stopped its detailed router for lack of memory at 9.5 GB. Before that change it missed
-       setup by 77.6 ps on ``wr_req_ready_o``. Those are its two attempts. The kernel stopped
-       the receive parser's detailed router at 11.0 GB, after global routing had found no
-       violation, and a second run alone was stopped in its second routing iteration at 12.4 GB.
-       The inbound engine stopped in clock tree synthesis at 30% utilization (118 hold buffers
-       not placed), and at 20% its repair after global routing left -64.4 ps of setup at WC on
-       ``read_valid_o``. Those are its two attempts. The registers' detailed router was stopped
-       for lack of memory at 13.6 GB in its first iteration. The reassembly engine, the ordering
-       queues, the host front end and the peer router have not been laid out on the current RTL
-       (see the timing chapter)
+     - Not run to the end. The message unit, the error log, the DMA master and the registers
+       pass, on RTL whose logic for them is that of the current tree (``make pnr
+       UNIT=msg_unit``, ``err_log``, ``dma_master`` and ``regs``, worst hold at BC +9.3, +7.1,
+       +6.9 and +1.4 ps). The write engine (setup +362.1 ps after global routing, then its
+       detailed router stopped for lack of memory at 9.5 GB), the receive parser (its detailed
+       router stopped for lack of memory at 11.0 and 12.4 GB), the inbound engine (-64.4 ps of
+       setup at WC on ``read_valid_o`` after global routing, best +2.1 ps after clock tree
+       synthesis) and the ordering queues (-522.6 ps of setup at WC on ``ib_cpl_grant_o``
+       after global routing) have had their two attempts. The reassembly engine had one, on
+       the RTL before DR-71 (-115.7 ps at WC on ``rmw_write_o[8]`` after global routing, router
+       stopped at 11.9 GB). The peer router reached global routing (-7.8 ps at WC on
+       ``peer_cpl_o[281]``) and the host front end has no layout on the current RTL. The
+       read engine passed on ``f05f029`` (+5.9 ps of hold at BC), before DR-62 and DR-69
+       changed its tag tracker. On newer RTL one call stopped in clock tree synthesis on a
+       clock dummy load that detailed placement could not place, and on the current RTL the
+       kernel stopped the detailed router of the next for lack of memory beside a synthesis of
+       the whole block, after global routing had left +1.4 ps of setup at WC (estimate).
+       The detailed router's memory (up to 14.0 GB here) limits the machine to one router at a
+       time (see the timing chapter)
    * - A TLP on the link when containment starts
      - It is cut after the beat in the transmit register, and the data link layer that
        containment disables must discard it
@@ -3071,7 +3076,7 @@ Known issues
        separate header FIFO would save about a fifth of the completion RAM
    * - The barrier test at a queue head
      - A 32-bit compare behind the FIFO read mux. Its worst path has 672.6 ps to spare in the
-       min build (``make synth``, commit ``511a5ce``) and 463.6 ps in the default build
+       min build (``make synth``, commit ``e4be544``) and 463.6 ps in the default build
        (``make synth``, commit ``e17ecb3``)
    * - A port out of tags, cells or NP queue space
      - Reads for it wait in the front end's 32-entry read queue, and AR stalls for every port
@@ -3186,7 +3191,7 @@ Known issues
    * - Timing of the peer decode
      - The router's window decode result reaches the inbound engine's inputs through logic in
        the receive parser. In the min build every path from the receive parser through the
-       router has at least 797.2 ps to spare (``make synth``, commit ``511a5ce``), and in the
+       router has at least 789.8 ps to spare (``make synth``, commit ``e4be544``), and in the
        default build at least 437.6 ps (``make synth``, commit ``e17ecb3``)
    * - A first cell read that yields when one bank holds the only free cells
      - A cell write picks a bank that the R sequencer is not reading. When every free cell of

@@ -57,7 +57,8 @@ of each port.
 ## Results
 
 Measured on the default build by the make targets named in the table, in one `make targets`
-run on commit `2fc06c1`, the current RTL. The R figures use
+run on commit `2fc06c1`. The RTL has changed since only in the whole-cell writes of 256-bit
+builds (DR-71), and `make targets` has not been run again. The R figures use
 256-byte reads unless the row says otherwise, completions split at 64 bytes in random tag order,
 800 cycles of device latency and an unthrottled TLP side.
 
@@ -84,19 +85,21 @@ run on commit `2fc06c1`, the current RTL. The R figures use
 | Peer reads at 2 us of target latency, 512, 256 and 128 bytes | none stated, the link would need 92.4% | 3.74, 3.76 and 3.78 bytes per cycle (6.3%, 6.4% and 6.4% of the link), bound by the 8 KiB peer completion reservation, whose 128 KiB link-rate size is not built | `make target-peer-throughput` |
 
 Synthesis through the OpenROAD flow on ASAP7 at 533 MHz, before placement, meets the clock in
-both builds on the current RTL with no failing path at WC. The default build ran on commit
-`e17ecb3` and the min build on `511a5ce`, whose RTL is the same. The default build's synthesis
+both builds with no failing path at WC. The min build ran on the current RTL (commit
+`e4be544`). The default build ran on `e17ecb3`, whose RTL differs from the current one only in
+the whole-cell writes of 256-bit builds (DR-71), which leave the 512-bit logic as it was, and it
+has not been synthesized again since. The default build's synthesis
 shares one module among the four ports and keeps the large units whole, so ABC maps one port
 once.
 
 | Build | Commit, ABC script | Standard cells | Flops | Macros | Worst setup slack (WC) | TNS (WC) | Yosys time | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | Default, four ports | `e17ecb3`, area | 2,009,001 | 334,089 | 684 | +237.0 ps | 0 ps | 37 min | `make synth` |
-| Min, one port, 256 bits, 32 tags, 8 KiB | `511a5ce`, area | 356,344 | 66,869 | 131 | +293.6 ps | 0 ps | 7 min | `make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32 TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4` |
+| Min, one port, 256 bits, 32 tags, 8 KiB | `e4be544`, area | 361,200 | 67,126 | 147 | +339.9 ps | 0 ps | 8 min | `make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32 TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4` |
 
 The synthesized netlist of the min build passes the top-level `smoke` test in Icarus Verilog,
 started from X in every flop and RAM, with every control output known at the first clock edge
-after reset (`make gate` on `511a5ce`, about 15 minutes on the shared machine, synthesis
+after reset (`make gate` on `e4be544`, about 16 minutes on the shared machine, synthesis
 included).
 
 Placement and routing (`make pnr`) take the block unit by unit through the same flow, each unit
@@ -120,17 +123,22 @@ master's own file has not changed since `da829cd`, and of the common blocks it u
 | `dma_master` | `da829cd` | 20,284 | 0 | 0 | 0 and 0 at both | +87.8 ps | +26.9 and +6.9 ps | 57 min | not recorded | pass |
 | `regs` | `83f42e9` | 44,261 | 0 | 0 | 0 and 0 at both | +86.7 ps | +9.2 and +1.4 ps | 110 min | 14.0 GB | pass |
 
-The write engine (`ob_write`, smallest sizes) met setup after global routing (+362.1 ps on the
-estimate) once its AW ready came from flops, and the kernel then stopped its detailed router
-for lack of memory at 9.5 GB, so it has no final report. The receive parser's detailed router
-was stopped for lack of memory twice, at 11.0 and 12.4 GB. The inbound engine stopped in clock
-tree synthesis at 30% utilization, when detailed placement could not place 118 of its hold
-buffers, and at 20% its repair after global routing left -64.4 ps of setup at WC on
-`read_valid_o`. The registers' logic has not changed since `83f42e9`. The
-read engine's layout on the newer tracker stopped in clock tree synthesis on one clock dummy
-load that detailed placement could not place. The reassembly engine, the ordering queues, the
-host front end and the peer router have not been laid out on the current RTL (see the timing
-chapter and the known issues in the verification chapter).
+Units without a passing layout on the current RTL, each with its best figure (the timing
+chapter gives the runs):
+
+| Unit | Sizes | Attempts | Best figure | Where it stopped |
+| --- | --- | --- | --- | --- |
+| `ob_write` | smallest | 2 | setup +362.1 ps at WC after global routing (estimate) | detailed router stopped for lack of memory at 9.5 GB |
+| `rx_parser` | smallest | 2, a third held | no setup or hold violation after global routing | detailed router stopped for lack of memory at 11.0 and 12.4 GB |
+| `ib_engine` | default | 2 | setup +2.1 ps at WC after clock tree synthesis | 118 hold buffers not placed at 30%, -64.4 ps on `read_valid_o` after global routing at 20% |
+| `ob_order` | smallest | 2 | setup -522.6 ps at WC on `ib_cpl_grant_o` after global routing (estimate) | power grid channel at the first, setup at the second |
+| `cpl_reasm` | smallest | 1, on the RTL before DR-71 | setup -115.7 ps at WC on `rmw_write_o[8]` after global routing (estimate) | detailed router stopped at 11.9 GB to free memory |
+| `p2p_router` | smallest | 1, not finished | setup -7.8 ps at WC on `peer_cpl_o[281]` after global routing (estimate) | detailed router not started |
+| `host_frontend` | smallest | none on the current RTL | | |
+
+The read engine's layout on the newer tracker stopped once in clock tree synthesis, on one
+clock dummy load that detailed placement could not place, and its second call on the current
+RTL is described in the timing chapter.
 
 ## Running
 
@@ -159,8 +167,9 @@ top-level build. The last whole `.ci/run` took 21 minutes on 8 cores of a machin
 other jobs (commit `7051c3d`). `make formal` runs 42 SymbiYosys tasks: 26 full proofs, four bounded checks, four
 cover checks and eight planted faults that must fail, and held to two cores of the shared
 machine it took about two minutes (commit `f9a9caf`). `make regress` runs every test, the
-regress set included, on seeds 1, 7 and 11, and is not part of CI. On the current RTL
-(`354c443`, one command with 8 jobs on the shared machine) seed 1 gave 524 passed and 2 expected failures (11 min 1 s), seed 7 gave 524 passed and 2 expected failures (6 min 0 s), seed 11 gave 524 passed and 2 expected failures (6 min 3 s). Earlier runs are described in the verification chapter. `make model` runs the Murphi models (Debian package rumur), `make targets`
+regress set included, on seeds 1, 7 and 11, and is not part of CI. On `354c443`, before
+DR-71 and before the reference model checked the latency target (one command with 8 jobs on
+the shared machine), seed 1 gave 524 passed and 2 expected failures (11 min 1 s), seed 7 gave 524 passed and 2 expected failures (6 min 0 s), seed 11 gave 524 passed and 2 expected failures (6 min 3 s). Earlier runs are described in the verification chapter. `make model` runs the Murphi models (Debian package rumur), `make targets`
 the measured targets, and `make help` lists the rest. The known issues are listed in the
 verification chapter of the specification.
 
