@@ -909,11 +909,10 @@ The table gives the units laid out on the current RTL. Each row comes from ``mak
 UNIT=<unit>`` with the settings in the repository, on a machine of 8 cores and 24 GB that was
 shared with a synthesis of the whole block and other jobs (load average 8 to 20). The message
 unit ran on the RTL of commit ``759eed9`` with four threads (the default ``PNR_CORES``), the
-error log on that of ``88dc718`` and the read engine on that of ``f05f029`` with three
-(``PNR_CORES=3``), and the DMA master on that of
-``da829cd``. The files that the message unit and the error log read have not changed since.
-The read engine's tag tracker has changed since ``f05f029`` (DR-62 and DR-69), so its row
-stands for that commit only, and its layout on the newer RTL is described below.
+error log on that of ``88dc718`` with three threads (``PNR_CORES=3``), the DMA master on that
+of ``da829cd``, the registers on that of ``83f42e9`` and the read engine on that of ``511a5ce``
+with two (``PNR_CORES=2``). The files that the message unit, the error log, the registers and
+the read engine with its tag tracker read have not changed since.
 Of the DMA master's, only ``tcl_fifo`` has, which gained a prefetch read stage that the DMA
 master leaves off, so its logic is the same and one instance name differs. ``syn/orfs/pnr_report.py`` printed every figure
 except the peak memory, which is the largest figure of the step logs (the detailed router's in
@@ -957,15 +956,15 @@ every run). Slacks are in picoseconds, and the cell count leaves out fillers and
      - 6.8 GB
      - pass
    * - ``ob_read``
-     - ``f05f029``
-     - 19,392 (7 macros)
+     - ``511a5ce``
+     - 20,159 (7 macros)
      - 0
      - 0
      - 0 and 0 at both
-     - +73.5
-     - +39.2 and +5.9
-     - 98 min
-     - 8.1 GB
+     - +39.3
+     - +15.2 and +9.8
+     - 110 min
+     - 8.9 GB
      - pass
    * - ``dma_master``
      - ``da829cd``
@@ -1101,23 +1100,22 @@ setup slack after global routing.
 Read engine and units not laid out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The read engine with its tag tracker (``make pnr UNIT=ob_read PNR_CORES=3``, default sizes, 16,636
-cells after synthesis) was laid out on the RTL of ``f05f029``. Its clock tree synthesis left
-88 outputs (``issue_o``) at up to -21.8 ps of setup at WC on placement parasitics, as in an
-earlier run. The path starts at the tag tracker's outstanding count, compares it with the limit
-(``outstanding_q < limit_q`` in ``free_valid_o`` of ``tcl_tag_tracker``) through a chain of
-majority cells, and runs through the read engine's issue decision to the pins, behind a clock
-tree 314 ps deep. The repair after global routing met setup on the estimate (+16.3 ps worst).
-The detailed router went from 4,814 violations after its first iteration to none, at up to
-8.1 GB, and the extracted layout passes (see the table of results).
+The read engine with its tag tracker (``make pnr UNIT=ob_read PNR_CORES=2``, default sizes,
+17,936 cells after synthesis) passes on the RTL of ``511a5ce``. The repair after global routing
+left +1.4 ps of setup at WC on ``issue_o`` (estimate), short of its 10 ps margin. The path
+starts at the tag tracker's outstanding count, compares it with the limit (``outstanding_q <
+limit_q`` in ``free_valid_o`` of ``tcl_tag_tracker``) and runs through the read engine's issue
+decision to the pins. The kernel stopped the first call's detailed router for lack of memory at
+8.0 GB, 70% through its first iteration, when a synthesis of the whole block shared the
+machine. The second call routed the same global routing from 8,534 violations after its first
+iteration to none after its sixth, at up to 8.9 GB, and the extracted layout has +39.3 ps of
+setup at WC (see the table of results).
 
-The read engine's layout on commit ``2367077``, which has the tracker's answer port (DR-62)
-but not the timer wheel of DR-69, stopped in clock tree synthesis. Detailed placement found a
-site for every one of its 19,454 cells but one, a dummy load that clock tree synthesis adds to
-balance a branch (``clkload2``), and the flow stops on any cell it cannot place. The first call
-on that RTL stopped at the flow's first step, because the unit's layout top lacked the
-tracker's new port. ``make lint`` now reads every layout top with slang, so a top that falls
-behind its unit fails there.
+Two earlier layouts of the read engine ran on older tag trackers. One passed, and one stopped
+in clock tree synthesis because detailed placement found no site for a clock dummy load
+(``clkload2``). A first call on that RTL had also stopped at the flow's first step, because the
+unit's layout top lacked the tracker's new port. ``make lint`` now reads every layout top with
+slang, so a top that falls behind its unit fails there.
 
 The inbound engine (``make pnr UNIT=ib_engine PNR_CORES=3``, default sizes) was laid out twice
 on RTL whose logic for it is that of the current tree. The first run, on ``83f42e9`` at 30%
@@ -1180,6 +1178,6 @@ thread (``PNR_CORES=1``), passed global routing with no setup or hold violation 
 RTL, and its detailed router was held before it had finished its pin access.
 
 The detailed router's memory is what limits these runs. The registers' router grew to 14.0 GB
-and the reassembly engine's to 11.9 GB within a third of its first iteration, against about
-8 GB for the read engine. With two threads the registers' router took the same memory at the
+and the reassembly engine's to 11.9 GB within a third of its first iteration, against 8.9 GB
+for the read engine. With two threads the registers' router took the same memory at the
 same point as with three, so fewer threads do not help.

@@ -1624,13 +1624,14 @@ written beside it, a listed point must still exist, and every miss that is not l
      - 90%
      - met
    * - Cover points
-     - 158 of 158 hit
+     - 157 of 158 hit
      - every point
-     - met
+     - met, with ``read_yields_to_write`` listed
 
-The figures come from one ``make test coverage JOBS=3`` on commit ``aa0b980`` (4,225 of 4,259
-lines and 29,927 of 31,489 branches), with the exclusions above. Its ``make test`` ran 450 tests
-and 3 expected failures in 15 min 56 s on the shared 8-core machine. The checker before commit
+The figures come from the ``make test coverage`` of the ``.ci/run`` of ``b80d91d``, the current
+RTL (4,232 of 4,266 lines and 29,948 of 31,510 branches), with the exclusions above. One cover
+point, ``read_yields_to_write``, was not hit and is listed in ``known_misses.tsv`` (see Known
+issues). The checker before commit
 ``8870419`` read the same data as 99.2% of the lines and 95.5% of the branches (19,189 of
 20,103), because it kept the unit benches' records apart from the top-level ones and added their
 branch rows in order, so that a unit bench's hit could stand for an unrelated top-level
@@ -2907,8 +2908,9 @@ ten minutes, before it was waived. The kill of ``m15`` in that run came from the
 register header, and a repeat with the header in place was killed by ``test_registers`` itself.
 The inbound rows, ``m41`` to ``m44``, were first run against the per-slot read path in the
 ``.ci/run`` of ``a9e54a4`` (see Known issues, CI time), where every row then in the table was
-killed, proved equivalent or waived. That is the last run of the rows. The RTL has changed since
-(DR-62, DR-64, DR-65 and DR-67), and ``make mutants`` has not been run on it.
+killed, proved equivalent or waived. In the ``.ci/run`` of ``b80d91d`` (the current RTL) every
+row was killed or proved equivalent, and ``m14`` and ``m40`` were waived. Seven rows in the
+reassembly engine moved to new line numbers with DR-71, their text unchanged.
 
 The first draw gave 31 rows across the read path's units. Two have left the table because
 their lines are gone (``m09`` from the rewritten NP queue and ``m12`` from the reworked front
@@ -3049,10 +3051,10 @@ Known issues
      - ``make gate`` simulates the netlist of the min build only, which passes (commit
        ``e4be544``). The default build's netlist has not been simulated
    * - ``make pnr``
-     - Not run to the end. The message unit, the error log, the DMA master and the registers
-       pass, on RTL whose logic for them is that of the current tree (``make pnr
-       UNIT=msg_unit``, ``err_log``, ``dma_master`` and ``regs``, worst hold at BC +9.3, +7.1,
-       +6.9 and +1.4 ps). The write engine (setup +362.1 ps after global routing, then its
+     - Not run to the end. The message unit, the error log, the DMA master, the registers and the
+       read engine pass, on RTL whose logic for them is that of the current tree (``make pnr
+       UNIT=msg_unit``, ``err_log``, ``dma_master``, ``regs`` and ``ob_read``, worst hold at BC
+       +9.3, +7.1, +6.9, +1.4 and +9.8 ps). The write engine (setup +362.1 ps after global routing, then its
        detailed router stopped for lack of memory at 9.5 GB), the receive parser (its detailed
        router stopped for lack of memory at 11.0 and 12.4 GB), the inbound engine (-64.4 ps of
        setup at WC on ``read_valid_o`` after global routing, best +2.1 ps after clock tree
@@ -3060,12 +3062,7 @@ Known issues
        after global routing) have had their two attempts. The reassembly engine had one, on
        the RTL before DR-71 (-115.7 ps at WC on ``rmw_write_o[8]`` after global routing, router
        stopped at 11.9 GB). The peer router reached global routing (-7.8 ps at WC on
-       ``peer_cpl_o[281]``) and the host front end has no layout on the current RTL. The
-       read engine passed on ``f05f029`` (+5.9 ps of hold at BC), before DR-62 and DR-69
-       changed its tag tracker. On newer RTL one call stopped in clock tree synthesis on a
-       clock dummy load that detailed placement could not place, and on the current RTL the
-       kernel stopped the detailed router of the next for lack of memory beside a synthesis of
-       the whole block, after global routing had left +1.4 ps of setup at WC (estimate).
+       ``peer_cpl_o[281]``) and the host front end has no layout on the current RTL.
        The detailed router's memory (up to 14.0 GB here) limits the machine to one router at a
        time (see the timing chapter)
    * - A TLP on the link when containment starts
@@ -3136,12 +3133,11 @@ Known issues
        tags above 255 are used, and ``smoke_ten_bit_tags`` runs in ``make regress``. The host
        front end's unit tests also run in CI on an 8-port build with 1024 tags and 12-bit IDs
    * - CI time
-     - 20 min 45 s on a clean clone of ``7051c3d`` with 8 cores while a synthesis of the whole
-       block and a layout shared the machine (load average about 15): ``make test`` ran 443
-       tests and 2 expected failures in 11 min 2 s and ``make mutants`` took 6 min 23 s (42
-       passed, 2 waived). ``time`` counted 100 minutes of user and 6 of system time, so a
-       2-core machine needs at least 54 minutes. The run before it, on ``a9e54a4``, took 42
-       minutes on a more loaded machine. A 2-core machine has not been timed. The 16 top-level runs added on the min, one-port and small
+     - 22 min 16 s on a clean clone of ``b80d91d`` (the current RTL) with 8 cores while a
+       layout shared the machine: ``make test`` ran 464 tests and 2 expected failures in 12 min
+       2 s and ``make mutants`` took 6 min 38 s (42 passed, 2 waived). ``time`` counted 118
+       minutes of user and 7 of system time, so a 2-core machine needs at least an hour. A
+       2-core machine has not been timed. The 16 top-level runs added on the min, one-port and small
        builds (Tests on other builds and ``peer_two_ports``) took 23 s on three pytest workers
        with their builds compiled, and 39 s of user time
    * - ``mrrs_throughput_128`` below the full link

@@ -110,8 +110,8 @@ net routed, no router DRC violation and no negative setup or hold slack at WC an
 
 The units below have been laid out with the settings in the repository, each with
 `make pnr UNIT=<unit>` at the sizes that the timing chapter gives, on the shared machine. The
-files that the message unit and the error log read have not changed since their runs. The read
-engine's tag tracker has changed since `f05f029`, so its row stands for that commit only. The DMA
+files that the message unit, the error log and the registers read have not changed since their
+runs, and the read engine ran on `511a5ce`, whose read engine and tag tracker are the current ones. The DMA
 master's own file has not changed since `da829cd`, and of the common blocks it uses only
 `tcl_fifo` has, with an option that the DMA master leaves off:
 
@@ -119,7 +119,7 @@ master's own file has not changed since `da829cd`, and of the common blocks it u
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `msg_unit` | `759eed9` | 3,027 | 0 | 0 | 0 and 0 at both | +31.8 ps | +23.2 and +9.3 ps | 41 min | 2.2 GB | pass |
 | `err_log` | `88dc718` | 19,933 | 0 | 0 | 0 and 0 at both | +35.6 ps | +20.3 and +7.1 ps | 103 min | 6.8 GB | pass |
-| `ob_read` | `f05f029` | 19,392 | 0 | 0 | 0 and 0 at both | +73.5 ps | +39.2 and +5.9 ps | 98 min | 8.1 GB | pass |
+| `ob_read` | `511a5ce` | 20,159 | 0 | 0 | 0 and 0 at both | +39.3 ps | +15.2 and +9.8 ps | 110 min | 8.9 GB | pass |
 | `dma_master` | `da829cd` | 20,284 | 0 | 0 | 0 and 0 at both | +87.8 ps | +26.9 and +6.9 ps | 57 min | not recorded | pass |
 | `regs` | `83f42e9` | 44,261 | 0 | 0 | 0 and 0 at both | +86.7 ps | +9.2 and +1.4 ps | 110 min | 14.0 GB | pass |
 
@@ -135,10 +135,6 @@ chapter gives the runs):
 | `cpl_reasm` | smallest | 1, on the RTL before DR-71 | setup -115.7 ps at WC on `rmw_write_o[8]` after global routing (estimate) | detailed router stopped at 11.9 GB to free memory |
 | `p2p_router` | smallest | 1, not finished | setup -7.8 ps at WC on `peer_cpl_o[281]` after global routing (estimate) | detailed router not started |
 | `host_frontend` | smallest | none on the current RTL | | |
-
-The read engine's layout on the newer tracker stopped once in clock tree synthesis, on one
-clock dummy load that detailed placement could not place, and its second call on the current
-RTL is described in the timing chapter.
 
 ## Running
 
@@ -158,18 +154,19 @@ targets run in the order shown even under `make -j`.
 `make test` runs the CI set, every test not marked `regress`, and writes line, branch and cover
 point data from the same simulations. `make coverage` merges that data and fails below 90% of
 the lines or branches of `rtl/` or when a cover point was never hit, unless the miss is listed
-with its reason in `dv/coverage/known_misses.tsv`. The last `make test coverage` (commit
-`aa0b980`, the current RTL) measured 99.2% of the lines and 95.0% of the branches of the shipped
-RTL, with all 158 cover points hit, after excluding the branches that no instance can take or Verilator cannot count
+with its reason in `dv/coverage/known_misses.tsv`. The last `make test coverage` (in the
+`.ci/run` of `b80d91d`, the current RTL) measured 99.2% of the lines and 95.0% of the branches
+of the shipped RTL, with 157 of the 158 cover points hit and the one missed listed with its
+reason, after excluding the branches that no instance can take or Verilator cannot count
 (`dv/coverage/exclusions.tsv`, each with its reason). Points of different benches merge only
 where every field of the record agrees, so a unit bench's hit never marks a branch of a
-top-level build. The last whole `.ci/run` took 21 minutes on 8 cores of a machine shared with
-other jobs (commit `7051c3d`). `make formal` runs 42 SymbiYosys tasks: 26 full proofs, four bounded checks, four
+top-level build. The last whole `.ci/run` passed in 22 minutes on 8 cores of a machine shared
+with a layout (commit `b80d91d`). `make formal` runs 42 SymbiYosys tasks: 26 full proofs, four bounded checks, four
 cover checks and eight planted faults that must fail, and held to two cores of the shared
 machine it took about two minutes (commit `f9a9caf`). `make regress` runs every test, the
 regress set included, on seeds 1, 7 and 11, and is not part of CI. On `354c443`, before
 DR-71 and before the reference model checked the latency target (one command with 8 jobs on
-the shared machine), seed 1 gave 524 passed and 2 expected failures (11 min 1 s), seed 7 gave 524 passed and 2 expected failures (6 min 0 s), seed 11 gave 524 passed and 2 expected failures (6 min 3 s). Earlier runs are described in the verification chapter. `make model` runs the Murphi models (Debian package rumur), `make targets`
+the shared machine), seed 1 gave 524 passed and 2 expected failures (11 min 1 s), seed 7 gave 524 passed and 2 expected failures (6 min 0 s), seed 11 gave 524 passed and 2 expected failures (6 min 3 s). It has not been run on the current RTL. Earlier runs are described in the verification chapter. `make model` runs the Murphi models (Debian package rumur), `make targets`
 the measured targets, and `make help` lists the rest. The known issues are listed in the
 verification chapter of the specification.
 
