@@ -71,24 +71,21 @@ def test_lone_piece_within_and_past_the_bound():
     assert len(model.errors) == 1 and "AR 2" in model.errors[0]
 
 
-def test_piece_of_another_port_moves_the_deadline_to_the_cycle_after_it():
+def _behind_other_port(gap):
+    """Errors of a piece that starts R the given cycles after a long piece of another port."""
     model, check = _check()
     other = _piece(check, 5, port=1, beats=16, serial=1)
     _complete(check, other, 90)
     waiting = _piece(check, 6, port=0, serial=2)
     _complete(check, waiting, 100)
     end = _stream(check, other, 98)
-    _stream(check, waiting, end)
-    assert not model.errors
+    _stream(check, waiting, end + gap)
+    return model.errors
 
-    model, check = _check()
-    other = _piece(check, 5, port=1, beats=16, serial=1)
-    _complete(check, other, 90)
-    waiting = _piece(check, 6, port=0, serial=2)
-    _complete(check, waiting, 100)
-    end = _stream(check, other, 98)
-    _stream(check, waiting, end + 1)
-    assert len(model.errors) == 1
+
+def test_piece_of_another_port_moves_the_deadline_to_the_cycle_after_it():
+    assert not _behind_other_port(0)
+    assert len(_behind_other_port(1)) == 1
 
 
 def test_own_port_piece_that_became_ready_later_does_not_move_the_deadline():
