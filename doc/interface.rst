@@ -776,8 +776,8 @@ Examples on a 512-bit build with L of 512 bytes:
      - AR
      - Pieces (byte ranges)
    * - 512
-     - INCR, 0x1000_0F80, len 7, size 6
-     - 0x0F80 to 0x0FFF (2 beats), 0x1000 to 0x117F (6 beats)
+     - INCR, 0x1000_0D80, len 7, size 6
+     - 0x0D80 to 0x0DFF (2 beats), 0x0E00 to 0x0F7F (6 beats)
    * - 512
      - INCR, 0x2000_0040, len 15, size 6
      - 0x0040 to 0x01FF (7 beats), 0x0200 to 0x03FF (8 beats), 0x0400 to 0x043F (1 beat)
@@ -800,8 +800,8 @@ Examples on a 512-bit build with L of 512 bytes:
      - INCR, 0x7000_0000, len 63, size 6
      - Eight pieces of 512 bytes (8 beats each), 0x0000 to 0x01FF up to 0x0E00 to 0x0FFF
    * - 4096
-     - INCR, 0x7000_0F40, len 15, size 6
-     - 0x0F40 to 0x0FFF (3 beats), 0x1000 to 0x11FF (8 beats), 0x1200 to 0x133F (5 beats)
+     - INCR, 0x7000_0B40, len 15, size 6
+     - 0x0B40 to 0x0BFF (3 beats), 0x0C00 to 0x0DFF (8 beats), 0x0E00 to 0x0F3F (5 beats)
    * - 4096
      - WRAP, 0x8000_0240, len 15, size 6
      - 0x0240 to 0x03FF (7 beats), 0x0000 to 0x01FF (8 beats), 0x0200 to 0x023F (1 beat)
@@ -1057,8 +1057,8 @@ after a fatal error goes first.
 A read of one ID is held at the front end while that ID has reads outstanding at another
 target (a port or the local responder), and it stays held until they have all returned RLAST.
 In builds with IDs wider than 8 bits, IDs whose low eight bits agree share one count and hold
-each other in the same way. One ID can have at most ``2*tags - 1`` reads outstanding, queued
-reads included, and a further read of it waits. A held read waits aside in the read queue with the later
+each other in the same way. One ID can have at most ``2*tags - 1`` reads handed to their
+targets and not yet answered, and a further read of it waits in the read queue. A held read waits aside in the read queue with the later
 reads of its ID, so that ID keeps its order while reads of other IDs pass. The oldest held read
 of each ID is checked against the rule, one ID per cycle in rotation.
 
@@ -1299,7 +1299,8 @@ outbound posted number (see Outbound ordering), unless it sends no TLP, and its 
 ``ecam`` clear) is queued.
 Memory-write B responses of a port leave in AW order, and with no B waiting ahead of it a B is
 offered in the third cycle after the handshake of its burst's last W beat, whatever the link
-does. The TLPs of a burst can leave before its
+does. These cycles are counted at the port's write engine, and the delay at the host slave's B
+channel is not specified. The TLPs of a burst can leave before its
 last beat has arrived, but the TLP that retires the burst's number (the one with ``seq_last``)
 never leaves before the number is taken. The B register is loaded the cycle before B is
 offered, and a B loaded while the port's ``contained`` is asserted carries SLVERR instead of
@@ -1359,7 +1360,7 @@ non-posted queue. The queues are sized by the credits the port advertises, so a 
 keeps to its credits never stalls the receive stream, and a posted request never waits behind a
 non-posted request or a completion. ``rx_ready_o`` comes from a flop. It falls only while the
 completion path toward the reassembly engine is full, or while a queue is full because the
-device sent more than its credits allow, and it rises in the second cycle after reset ends.
+device sent more than its credits allow, and it rises in the third cycle after reset ends.
 
 Posted requests are handled one at a time in arrival order. Non-posted requests also leave in
 arrival order, each class on its own, and a read can leave every cycle, so single-beat reads
@@ -1903,7 +1904,9 @@ leaves the entry at least one completion unless it is the last, and, for a succe
 completion, it carries data and its Lower Address is the expected one. A completion with a status other than SC ends the entry and is
 forwarded, whatever its Lower Address, because completers differ in what they put there. Any
 other completion is dropped whole and counted in ``unexpected_cpl`` at the completing port, and
-the entry keeps waiting.
+the entry keeps waiting. While the requester port is contained, its completions are dropped
+without a count. Once the port runs again, a completion for an entry that is still quarantined
+is counted in ``unexpected_cpl`` at the completing port.
 
 The first beat of a completion waits one cycle at the head of its source buffer while its entry
 is looked up, and is checked and offered to the egress port in the next cycle. The checks use
@@ -2016,7 +2019,8 @@ Containment, enables and numbering
 A write to a contained port is dropped and a read to one is answered with a UR completion
 without data, Byte Count the request's bytes, from an entry that is freed as soon as the answer
 has left. The router checks ``PEER_ENABLE`` again when a request leaves its source queue, so a
-request decoded just before its pair was disabled is treated the same way. TLPs of a contained
+request decoded just before its pair was disabled is treated as a request to a contained port
+and counted nowhere. TLPs of a contained
 source are dropped whole, including TLPs buffered before containment whose first beat has not
 yet left the router and one whose tail arrives after release. No egress port waits for a contained one, because a dropped TLP is
 removed at one beat per cycle and a contained port's ordering queues take every beat offered
@@ -2436,8 +2440,8 @@ result.
      - The flush is applied first and the completion is dropped.
    * - A register write that changes a window, the ECAM base, MRRS, MPS or the requester ID
      - It applies to ARs accepted after the APB access completes. An AR accepted in the few
-       cycles before may see either value, so a test changes such a setting only while the
-       port is idle. The piece limit follows ``TAG_LIMIT`` and ``TEN_BIT_TAGS`` in the same way.
+       cycles before may see either value, so a test changes such a setting only while no read
+       or write is in flight to the ports concerned. The piece limit follows ``TAG_LIMIT`` and ``TEN_BIT_TAGS`` in the same way.
    * - A register write that changes RCB, the timeout, the tag limit or 10-bit tags under
        traffic
      - RCB applies to every completion checked after the write. A deadline keeps the timeout

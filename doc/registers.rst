@@ -9,7 +9,8 @@ gauges, event counters and traffic counters, the peer-to-peer router has a block
 and each port an error and containment block at ``0x3000 + 0x100 * p``. The C header
 ``sw/include/tcl_rc_regs.h`` gives the same offsets, shifts, masks and non-zero reset values.
 
-An access completes with zero wait states, because PREADY is high in the access phase. The
+An access completes with zero wait states, because PREADY is high in the access phase. A read
+returns the register's value in the setup phase of the access. The
 exception is an access that starts while the block is in reset or just after it, which waits
 with PREADY low until the register block is out of reset and then completes normally. An access to
 an address that holds no register, including a port block beyond the build's port count and
@@ -493,7 +494,8 @@ The traffic counters follow the port's transmit and receive streams and its writ
 
 A TLP is counted when its eop beat is transferred, in the class that the Fmt and Type of its
 header give. Memory writes and messages are posted, Cpl, CplD, CplLk and CplDLk are
-completions, and every other request is non-posted. The byte counters add the payload size
+completions, and every other request is non-posted. The class of a TLP with a prefix is not
+specified. The byte counters add the payload size
 that Length gives, four bytes per DW with a Length of 0 meaning 1024 DWs, and nothing for a
 TLP without data. Byte enables are not looked at, so a one-DW MWr counts 4 bytes whatever its
 First BE. For example, a 256-byte read split at a 64-byte RCB adds 1 to ``TX_NONPOSTED_TLPS``,
@@ -527,8 +529,9 @@ described here with the rest of the map. An offset that holds no register comple
 PSLVERR.
 
 Every error the port detects is one of the kinds below. A kind has a status bit, a mask bit, a
-severity and a counter. The counter counts every occurrence, masked or not, and two
-occurrences in one cycle count two. An unmasked occurrence sets the status bit, and the first
+severity and a counter. The counter counts every occurrence, masked or not, and occurrences
+of two units in one cycle count two. Unsupported requests of both lanes of the inbound engine
+in one cycle count once, in ``ERR_COUNT`` and in ``DECODE_ERROR``. An unmasked occurrence sets the status bit, and the first
 unmasked occurrence after ``ERR_FIRST`` was cleared is logged with its TLP header. An unmasked
 occurrence of fatal severity starts containment. The severity of the three message kinds is only
 reported in their ``IRQ_EVENT`` records, because messages start containment through
@@ -895,9 +898,10 @@ queued may see either value.
 ``ORDER_WEIGHT`` sets the weighted round-robin between the host and the peer source within each
 class of the port's ordering queues (see Arbitration under Outbound ordering). A source of
 weight w sends up to w TLPs of a class per round, and a weight of 0 acts as 1. A changed weight
-applies from the next round of the merge.
+applies from the next round of the merge. In the same way a changed ``DMA_WEIGHT`` applies from
+the next round of the DMA master's arbiter.
 
-A settings write takes effect in the cycle after the APB access completes. Software changes a
-window, the bus range, the ECAM window or ``REQUESTER_ID`` only while no read is in flight to
-the ports concerned, because reads already inside the front end's decode pipeline may see
-either value.
+Every other settings write takes effect in the cycle after the APB access completes. Software
+changes a window, the bus range, the ECAM window or ``REQUESTER_ID`` only while no read or write
+is in flight to the ports concerned, because requests already inside the front end's decode
+pipeline may see either value.
