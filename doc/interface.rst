@@ -601,12 +601,35 @@ credits, because every read is issued only with its buffer space reserved.
 
 ``fc_release_o`` reports each received posted or non-posted TLP whose buffer has drained, as one
 header credit and its data credits, at most one TLP per cycle, so at most one of its two valid
-bits is set. The data link layer adds them up for its UpdateFC. A received TLP beyond the advertised credits is a receive overflow, a
-fatal error of the port.
+bits is set. The data link layer adds them up for its UpdateFC. A TLP is a receive overflow, a
+fatal error of the port, once the partner has used more than the advertisement plus the releases
+reported since ``link_up_i`` rose.
 
 When ``link_up_i`` falls, every credit limit and count of the port is cleared. The port sends
 nothing while ``link_up_i`` is low, and after it rises it sends a class only once the partner's
 InitFC for that class has arrived. An UpdateFC for a field that InitFC made infinite is ignored.
+
+``fc_release_o`` reports no TLP received before ``link_up_i`` fell, because the partner of the
+new link starts afresh from the advertisement. A TLP belongs to the old link when its sop beat
+is taken before ``link_up_i`` falls or while it is low. At the fall the port notes the header
+and data credits that the TLPs of the old link still hold, and we call this the debt. Every later
+release of either link pays the debt first, header and data credits separately, and only what is
+left is reported. While a debt is paid a report can therefore carry no header credit, or fewer
+data credits than its TLP, and in total the reports never run ahead of the releases of the new
+link's TLPs. For example, if 3 posted TLPs of 4 data credits each are still queued when the link
+falls and the first TLP of the new link is dropped before they leave, its release is not
+reported, and the release of the last old TLP is reported as one header and 4 data credits
+instead.
+
+The debt also keeps the queues and the check in step. Before the fall the queued TLPs and the
+partner's remaining credits fit the advertisement, and after it the port never reports more than
+the advertisement beyond what the queues still hold. A port that link down contains (the
+``LINK_DOWN`` error is fatal at reset) is released only once the debt is paid, as section
+Release lists, so its queues hold no TLP of the old link when the new partner starts. If link
+down does not contain the port, TLPs of the old link can still be queued when the new link comes
+up. The inbound queues have room for 4 headers of each class beyond the advertisement, and a
+partner that uses its whole advertisement while more than that are still queued is held by
+``rx_ready_o`` until they leave, without a receive overflow.
 
 Link state
 ~~~~~~~~~~
@@ -2142,7 +2165,9 @@ hold in one cycle:
 * the port is contained and its last pass was clean, with no flush waiting for the engine,
 * the ordering queues are empty and the write engine has sent every burst it accepted,
 * no DMA transaction of the port is outstanding, and the port's completer holds no read slot,
-  read buffer line, request or completion.
+  read buffer line, request or completion,
+* every TLP received before the last fall of ``link_up_i`` has released its credits (see Credit
+  exchange).
 
 A release that waits takes effect within 2·``tags`` + 16 cycles of the cycle in which the last
 of these conditions came true, because the walk must finish a whole clean pass. In the same way
@@ -2234,7 +2259,9 @@ edge after ``rst_ni`` rises. Every ready and valid output of the block is low wh
 is low, while the logic is still in reset, and in the first cycle after that, so no port
 accepts or offers a transfer while the logic behind it is in reset. From then on every port
 accepts transfers, or holds ready low until it can. APB completes no access in that time,
-because ``apb_pready`` is low as well. The RAMs need no initialization after reset, because the free lists start empty and
+because ``apb_pready`` is low as well. ``fc_update_i`` is ignored while the logic is in reset, so
+the data link layer sends InitFC no earlier than the first cycle after reset ends. The RAMs need
+no initialization after reset, because the free lists start empty and
 hand out never-used entries from a counter.
 
 A root port has no reset of its own. Link down or containment takes a port out of service, and

@@ -12,7 +12,7 @@ from cocotbext.pcie.core.utils import PcieId
 from env.device import (MSG_ERR_COR, MSG_ERR_FATAL, MSG_ERR_NONFATAL, ErrorInjector,
                         InjectedTlp, PcieEndpointDevice)
 from env.events import (IRQ_ERR_COR, IRQ_ERR_FATAL, IRQ_ERR_NONFATAL, IRQ_INTX, IRQ_MSI,
-                        reset_device)
+                        link_down, reset_device)
 from env.link import FC_NONPOSTED, FC_POSTED
 from env.memory import FaultyMemory, TwoSlaveMemory
 from env.testbench import Testbench
@@ -515,6 +515,88 @@ async def dma_rx_overflow(dut):
     tb.log.info(f"link disable rose at {tb.followers[port].rises}, model episodes {episodes}, "
                 f"{link.rx_tlp_count} TLPs received, {link.released[FC_POSTED]} posted credits "
                 f"released")
+    resume(aw)
+    await _finish(tb)
+
+
+class ReleaseCounter:
+    """Posted releases on fc_release_o, split by the link state of the cycle they show in."""
+
+    def __init__(self, tb, port):
+        self.dut = tb.dut
+        self.prefix = f"p{port}_"
+        self.while_down = 0
+        self.while_up = 0
+        tb.clock.samplers.append(self.step)
+
+    def step(self, cycle):
+        if not int(getattr(self.dut, self.prefix + "fc_release_posted_valid").value):
+            return
+        hdr = int(getattr(self.dut, self.prefix + "fc_release_posted_hdr").value)
+        if int(getattr(self.dut, self.prefix + "link_up").value):
+            self.while_up += hdr
+        else:
+            self.while_down += hdr
+
+
+@cocotb.test()
+async def dma_link_cycle_credits(dut):
+    """Device writes wait in the port with AW held when the link goes down. After the release
+    the partner starts afresh from the advertisement while host memory takes no write, so
+    every write inside 64 posted headers plus the releases reported since the link came up is
+    taken without a stall, and the first one past them is an RX_OVERFLOW."""
+    tb = await _start(dut)
+    port = 0
+    aw = tb.memory.write_if.aw_channel
+    hold(aw)
+    link = tb.links[port]
+    injector = ErrorInjector(link, tb.model.ports[port].requester_id)
+    releases = ReleaseCounter(tb, port)
+
+    def taken():
+        return not link.rx_beats and link.rx_current is None
+
+    # Writes of the old link
+    for index in range(12):
+        injector.memory_write(0x8000 + 0x40 * index, pattern(0x8000, 64),
+                              requester_id=_requester(tb, port))
+    await wait_for(tb, taken, 2000, "writes of the old link taken")
+    await ClockCycles(dut.clk, 50)
+    up_before = releases.while_up
+    link_down(tb, port)
+    await wait_contained(tb, port)
+
+    # The write on AXI must finish before the release, and host memory stops again at link up
+    resume(aw)
+    await request_release(tb, port)
+    await wait_for(tb, lambda: link.link_up, 20000, "link up after the release")
+    hold(aw)
+    await wait_released(tb, port)
+    tb.log.info(f"old link: {releases.while_down} posted releases while down, "
+                f"{releases.while_up - up_before} after the link came up")
+    if releases.while_up != up_before:
+        tb.model.error(f"{releases.while_up - up_before} posted releases of the old link "
+                       f"reported after the link came up")
+
+    # Writes of the new link, each sent only once the one before it was taken
+    overflowed = False
+    for index in range(100):
+        if not await wait_for(tb, taken, 2000, f"write {index - 1} of the new link taken"):
+            tb.log.info(f"write {index - 1} not taken, {releases.while_up} posted releases "
+                        f"since the link came up, rx_ready {int(link.sig['rx_ready'].value)}")
+            break
+        allowed = 64 + releases.while_up - up_before
+        sent = injector.memory_write(0x9000 + 0x40 * index, pattern(0x9000, 64),
+                                     requester_id=_requester(tb, port))
+        if index >= allowed:
+            tb.log.info(f"write {index} is past the {allowed} posted headers the partner "
+                        f"was given")
+            overflowed = True
+            sent.kind = "overflow"
+            break
+    if not overflowed:
+        tb.model.error("no write of the new link went past its posted credits")
+    await wait_contained(tb, port)
     resume(aw)
     await _finish(tb)
 

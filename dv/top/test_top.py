@@ -97,6 +97,8 @@ CASES = [
     ("cocotb_inbound", "decode_error_same_cycle", DEFAULT, []),
     ("cocotb_inbound", "dma_endpoint_master", DEFAULT, []),
     ("cocotb_inbound", "dma_rx_overflow", DEFAULT, []),
+    ("cocotb_inbound", "dma_link_cycle_credits", DEFAULT, []),
+    ("cocotb_inbound", "dma_link_cycle_credits", MIN, []),
     ("cocotb_inbound", "intx_after_dma_write", DEFAULT, []),
     ("cocotb_inbound", "intx_levels", DEFAULT, []),
     ("cocotb_inbound", "host_read_after_inbound_write", DEFAULT, []),

@@ -5,7 +5,9 @@
 // answer for the cycle after a consume, or while no head waits, is whether one more TLP of the
 // largest payload would still fit, so a class can send back to back. Receive
 // side: we advertise fixed P and NP credits and infinite completion credits, count what arrives,
-// hand freed credits to the data link layer and flag a TLP beyond what we advertised.
+// hand freed credits to the data link layer and flag a TLP beyond what we advertised. When the
+// link falls, the credits still held by its TLPs become a debt that later releases pay off
+// before any of them is reported, because the partner of the next link starts from InitFC.
 
 module tcl_fc_manager
   import tcl_pkg::*;
@@ -38,7 +40,8 @@ module tcl_fc_manager
     input tcl_fc_class_e                  rx_release_class_i,
     input logic          [FcDataBits-1:0] rx_release_data_i,
 
-    output logic rx_overflow_o
+    output logic rx_overflow_o,
+    output logic rx_owed_o
 );
 
   // Receive buffers behind our advertisement
@@ -162,20 +165,36 @@ module tcl_fc_manager
 
   assign tx_ok_o = tx_ok_q;
 
-  // Receive: our allocation and what arrived, P and NP only
+  // Receive: our allocation and what arrived on this link, what is held across links and the
+  // debt left by the last link, P and NP only
   hdr_t  [1:0] rx_hdr_allocated_q;
   data_t [1:0] rx_data_allocated_q;
   hdr_t  [1:0] rx_hdr_received_q;
   data_t [1:0] rx_data_received_q;
+  hdr_t  [1:0] rx_hdr_held_q;
+  data_t [1:0] rx_data_held_q;
+  hdr_t  [1:0] rx_hdr_owed_q;
+  data_t [1:0] rx_data_owed_q;
   logic  [1:0] rx_over;
+  logic  [1:0] report_valid;
+  hdr_t  [1:0] report_hdr;
+  data_t [1:0] report_data;
+  logic  [1:0] owed;
 
   for (genvar c = 0; c < 2; c++) begin : gen_rx
     logic  take;
+    logic  take_new;
     logic  release_now;
     hdr_t  hdr_received;
     data_t data_received;
     hdr_t  hdr_reset;
     data_t data_reset;
+    hdr_t  hdr_held;
+    data_t data_held;
+    logic  hdr_paid;
+    logic  data_paid;
+    hdr_t  hdr_owed;
+    data_t data_owed;
 
     assign take = rx_take_valid_i && rx_take_class_i == tcl_fc_class_e'(c);
     assign release_now = rx_release_valid_i && rx_release_class_i == tcl_fc_class_e'(c);
@@ -184,6 +203,77 @@ module tcl_fc_manager
     assign hdr_received = rx_hdr_received_q[c] + 1'b1;
     assign data_received = rx_data_received_q[c] + rx_take_data_i;
 
+    // A take trails its sop beat by a cycle, so a sop taken while the link was down is a
+    // leftover of the old link and joins the debt instead of the new count
+    assign take_new = take && link_up_q;
+
+    // Held credits of every TLP not yet released, whichever link it came on
+    assign hdr_held = rx_hdr_held_q[c] + hdr_t'(take) - hdr_t'(release_now);
+    assign data_held = rx_data_held_q[c] + (take ? rx_take_data_i : '0) -
+        (release_now ? rx_release_data_i : '0);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rx_hdr_held_q[c]  <= '0;
+        rx_data_held_q[c] <= '0;
+      end else begin
+        rx_hdr_held_q[c]  <= hdr_held;
+        rx_data_held_q[c] <= data_held;
+      end
+    end
+
+    // Debt: header and data are paid off separately, so the sum reported never exceeds what
+    // the TLPs of the new link have released
+    assign hdr_paid = rx_hdr_owed_q[c] == '0;
+    assign data_paid = rx_data_owed_q[c] <= rx_release_data_i;
+    assign report_valid[c] = release_now && !link_down &&
+        (hdr_paid || (data_paid && rx_release_data_i != rx_data_owed_q[c]));
+    assign report_hdr[c] = hdr_t'(hdr_paid);
+    assign report_data[c] = data_paid ? rx_release_data_i - rx_data_owed_q[c] : '0;
+
+    always_comb begin
+      hdr_owed  = rx_hdr_owed_q[c];
+      data_owed = rx_data_owed_q[c];
+      if (link_down) begin
+        hdr_owed  = hdr_held;
+        data_owed = data_held;
+      end else begin
+        if (release_now) begin
+          hdr_owed  = hdr_paid ? '0 : rx_hdr_owed_q[c] - 1'b1;
+          data_owed = data_paid ? '0 : rx_data_owed_q[c] - rx_release_data_i;
+        end
+        if (take && !take_new) begin
+          hdr_owed  = hdr_owed + 1'b1;
+          data_owed = data_owed + rx_take_data_i;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rx_hdr_owed_q[c]  <= '0;
+        rx_data_owed_q[c] <= '0;
+      end else begin
+        rx_hdr_owed_q[c]  <= hdr_owed;
+        rx_data_owed_q[c] <= data_owed;
+      end
+    end
+
+    assign owed[c] = rx_hdr_owed_q[c] != '0 || rx_data_owed_q[c] != '0;
+
+`ifndef SYNTHESIS
+    // A TLP may be dropped, and so released, in the cycle it is taken
+    release_within_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        release_now |-> rx_hdr_held_q[c] != '0 || take);
+
+    release_data_within_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        release_now |-> 13'(rx_data_held_q[c]) + 13'(take ? rx_take_data_i : '0) >=
+        13'(rx_release_data_i));
+`endif
+
+    // Allocation: the advertisement plus what we reported on this link
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         rx_hdr_allocated_q[c]  <= hdr_reset;
@@ -196,11 +286,11 @@ module tcl_fc_manager
         rx_hdr_received_q[c]   <= '0;
         rx_data_received_q[c]  <= '0;
       end else begin
-        if (release_now) begin
-          rx_hdr_allocated_q[c]  <= rx_hdr_allocated_q[c] + 1'b1;
-          rx_data_allocated_q[c] <= rx_data_allocated_q[c] + rx_release_data_i;
+        if (report_valid[c]) begin
+          rx_hdr_allocated_q[c]  <= rx_hdr_allocated_q[c] + report_hdr[c];
+          rx_data_allocated_q[c] <= rx_data_allocated_q[c] + report_data[c];
         end
-        if (take) begin
+        if (take_new) begin
           rx_hdr_received_q[c]  <= hdr_received;
           rx_data_received_q[c] <= data_received;
         end
@@ -208,7 +298,7 @@ module tcl_fc_manager
     end
 
     // Overflow when (allocated - received) mod 2^n >= 2^(n-1) after the TLP is counted
-    assign rx_over[c] = take &&
+    assign rx_over[c] = take_new &&
         (hdr_t'(rx_hdr_allocated_q[c] - hdr_received) >= hdr_t'(1 << (FcHdrBits - 1)) ||
          data_t'(rx_data_allocated_q[c] - data_received) >= data_t'(1 << (FcDataBits - 1)));
   end
@@ -218,22 +308,23 @@ module tcl_fc_manager
     else rx_overflow_o <= |rx_over && !link_down;
   end
 
+  assign rx_owed_o = |owed;
+
   // Freed credits for the data link layer's UpdateFC
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fc_release_o <= '0;
     end else begin
       fc_release_o <= '0;
-      if (rx_release_valid_i && !link_down) begin
-        if (rx_release_class_i == FC_POSTED) begin
-          fc_release_o.posted_valid <= 1'b1;
-          fc_release_o.posted_hdr   <= hdr_t'(1);
-          fc_release_o.posted_data  <= rx_release_data_i;
-        end else if (rx_release_class_i == FC_NONPOSTED) begin
-          fc_release_o.nonposted_valid <= 1'b1;
-          fc_release_o.nonposted_hdr   <= hdr_t'(1);
-          fc_release_o.nonposted_data  <= rx_release_data_i;
-        end
+      fc_release_o.posted_valid <= report_valid[0];
+      fc_release_o.nonposted_valid <= report_valid[1];
+      if (report_valid[0]) begin
+        fc_release_o.posted_hdr  <= report_hdr[0];
+        fc_release_o.posted_data <= report_data[0];
+      end
+      if (report_valid[1]) begin
+        fc_release_o.nonposted_hdr  <= report_hdr[1];
+        fc_release_o.nonposted_data <= report_data[1];
       end
     end
   end
@@ -277,6 +368,15 @@ module tcl_fc_manager
   take_class_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rx_take_valid_i |-> rx_take_class_i != tcl_fc_class_e'(3));
+
+  for (genvar c = 0; c < 2; c++) begin : gen_rx_checks
+    owed_within_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rx_hdr_owed_q[c] <= rx_hdr_held_q[c] && rx_data_owed_q[c] <= rx_data_held_q[c]);
+
+    nothing_reported_while_down :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !link_up_q |-> !report_valid[c]);
+  end
 `endif
 
 endmodule

@@ -213,6 +213,7 @@ module tcl_port
   tcl_fc_class_e                                                  rx_release_class;
   logic               [     FcDataBits-1:0]                       rx_release_data;
   logic                                                           rx_overflow;
+  logic                                                           rx_owed;
 
   // Completions
   logic                                                           cpl_valid;
@@ -556,7 +557,8 @@ module tcl_port
       .rx_release_valid_i(rx_release_valid),
       .rx_release_class_i(rx_release_class),
       .rx_release_data_i (rx_release_data),
-      .rx_overflow_o     (rx_overflow)
+      .rx_overflow_o     (rx_overflow),
+      .rx_owed_o         (rx_owed)
   );
 
   // Receive parser
@@ -838,7 +840,7 @@ module tcl_port
       .trigger_i        (contain_trigger),
       .release_request_i(release_request),
       .link_up_i        (link_up_i),
-      .dma_busy_i       (dma_busy_i || ib_completer_busy),
+      .dma_busy_i       (dma_busy_i || ib_completer_busy || rx_owed),
       .queues_empty_i   (queues_empty),
       .write_idle_i     (write_idle),
       .issue_valid_i    (issue_valid),

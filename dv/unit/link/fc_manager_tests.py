@@ -24,7 +24,10 @@ class FcBench:
         self.heads = [None, None, None]
         self.ok_expected = [0, 0, 0]
         self.overflow_expected = 0
-        self.release_expected = (0, 0, 0, 0)
+        self.release_expected = (0, 0, 0, 0, 0, 0)
+        self.owed_expected = 0
+        self.held = {FC_POSTED: [], FC_NONPOSTED: []}
+        self.debt_reports = 0
         self.consumes = [0, 0, 0]
         self.overflows = 0
         self.blocked = [0, 0, 0]
@@ -62,7 +65,9 @@ class FcBench:
         self.heads = [None, None, None]
         self.ok_expected = [0, 0, 0]
         self.overflow_expected = 0
-        self.release_expected = (0, 0, 0, 0)
+        self.release_expected = (0, 0, 0, 0, 0, 0)
+        self.owed_expected = 0
+        self.held = {FC_POSTED: [], FC_NONPOSTED: []}
 
     def drive(self, inits=()):
         """Inputs of one cycle; returns the stimulus for the model."""
@@ -122,15 +127,30 @@ class FcBench:
             dut.tx_consume_valid_i.value = 0
         stimulus["need"] = [self.heads[c] if need_valid >> c & 1 else None for c in range(3)]
 
-        if rng.random() < self.take_rate:
-            stimulus["take"] = (rng.randrange(3), rng.choice((0, rng.randrange(40))))
+        # The inbound queues bound what is held, well inside the counter widths
+        fc_class = rng.randrange(3)
+        room = fc_class == FC_COMPLETION or len(self.held[fc_class]) < 100
+        if room and rng.random() < self.take_rate:
+            stimulus["take"] = (fc_class, rng.choice((0, rng.randrange(40))))
             dut.rx_take_valid_i.value = 1
             dut.rx_take_class_i.value = stimulus["take"][0]
             dut.rx_take_data_i.value = stimulus["take"][1]
         else:
             dut.rx_take_valid_i.value = 0
+        # A release frees a TLP still held, which may be the one taken in this cycle, as a drop
+        # at the sop beat does. Completions are never counted, so their releases are free.
         if rng.random() < self.release_rate:
-            stimulus["release"] = (rng.randrange(3), rng.choice((0, rng.randrange(40))))
+            fc_class = rng.randrange(3)
+            if fc_class == FC_COMPLETION:
+                stimulus["release"] = (fc_class, rng.randrange(40))
+            else:
+                held = list(self.held[fc_class])
+                if stimulus["take"] and stimulus["take"][0] == fc_class:
+                    held.append(stimulus["take"][1])
+                if held:
+                    data = rng.choice(held)
+                    stimulus["release"] = (fc_class, data)
+        if stimulus["release"]:
             dut.rx_release_valid_i.value = 1
             dut.rx_release_class_i.value = stimulus["release"][0]
             dut.rx_release_data_i.value = stimulus["release"][1]
@@ -145,14 +165,13 @@ class FcBench:
             assert (ok >> c & 1) == self.ok_expected[c], \
                 f"class {c}: tx_ok {ok >> c & 1} expected {self.ok_expected[c]}"
         assert int(dut.rx_overflow_o.value) == self.overflow_expected, "rx_overflow_o"
-        release = (int(dut.release_posted_valid_o.value), int(dut.release_posted_data_o.value),
+        assert int(dut.rx_owed_o.value) == self.owed_expected, "rx_owed_o"
+        release = (int(dut.release_posted_valid_o.value), int(dut.release_posted_hdr_o.value),
+                   int(dut.release_posted_data_o.value),
                    int(dut.release_nonposted_valid_o.value),
+                   int(dut.release_nonposted_hdr_o.value),
                    int(dut.release_nonposted_data_o.value))
         assert release == self.release_expected, f"release {release} != {self.release_expected}"
-        if release[0]:
-            assert int(dut.release_posted_hdr_o.value) == 1
-        if release[2]:
-            assert int(dut.release_nonposted_hdr_o.value) == 1
         assert int(dut.advert_posted_hdr_o.value) == model.ADVERT[FC_POSTED][0]
         assert int(dut.advert_posted_data_o.value) == model.ADVERT[FC_POSTED][1]
         assert int(dut.advert_nonposted_hdr_o.value) == model.ADVERT[FC_NONPOSTED][0]
@@ -177,19 +196,40 @@ class FcBench:
             self.ok_expected[c] = int(bool(self.link_up and not link_down and answer))
             if need is not None and not fits:
                 self.blocked[c] += 1
+        # A take trails its sop beat by a cycle, so one after a cycle of link down is of the
+        # old link. A new take meets the allocation before this cycle's release, and an old one
+        # joins the debt after the release has paid from it.
+        take, release = stimulus["take"], stimulus["release"]
+        new_take = bool(self.link_up_q)
         overflow = False
-        if stimulus["take"] and not link_down:
-            overflow = model.take(*stimulus["take"])
+        reported = None
+        if take and take[0] != FC_COMPLETION:
+            self.held[take[0]].append(take[1])
+        if release and release[0] != FC_COMPLETION:
+            self.held[release[0]].remove(release[1])
+        if link_down:
+            for part in (take, release):
+                if part and part[0] != FC_COMPLETION:
+                    sign = 1 if part is take else -1
+                    model.held[part[0]][0] += sign
+                    model.held[part[0]][1] += sign * part[1]
+        else:
+            if take and new_take:
+                overflow = model.take(*take)
+            if release:
+                reported = model.release(*release)
+                if reported and reported != (1, release[1]):
+                    self.debt_reports += 1
+            if take and not new_take:
+                model.take(*take, new=False)
         self.overflow_expected = int(overflow)
         self.overflows += int(overflow)
-        self.release_expected = (0, 0, 0, 0)
-        if stimulus["release"] and not link_down:
-            fc_class, data = stimulus["release"]
-            model.release(fc_class, data)
-            if fc_class == FC_POSTED:
-                self.release_expected = (1, data, 0, 0)
-            elif fc_class == FC_NONPOSTED:
-                self.release_expected = (0, 0, 1, data)
+        self.release_expected = (0, 0, 0, 0, 0, 0)
+        if reported:
+            if release[0] == FC_POSTED:
+                self.release_expected = (1, reported[0], reported[1], 0, 0, 0)
+            else:
+                self.release_expected = (0, 0, 0, 1, reported[0], reported[1])
         if stimulus["consume"] and not link_down:
             fc_class, data = stimulus["consume"]
             model.consume(fc_class, data)
@@ -198,7 +238,8 @@ class FcBench:
         if stimulus["update"] and not link_down:
             model.update(*stimulus["update"])
         if link_down:
-            model.link_down()
+            model.link_fall()
+        self.owed_expected = int(model.owes())
         self.link_up_q = self.link_up
 
     async def cycle(self, inits=()):
@@ -281,3 +322,27 @@ async def reset_in_traffic(dut):
         await bench.reset()
         await ReadOnly()
         assert int(dut.tx_ok_o.value) == 0 and int(dut.rx_overflow_o.value) == 0
+
+
+@cocotb.test()
+async def old_link_debt(dut):
+    """TLPs still held when the link falls are released while it is down and after it comes
+    back. Their credits must never reach the data link layer, and the new link's check must
+    count only the advertisement and the releases reported since. TLPs taken while the link is
+    down join the debt."""
+    bench = await make_bench(dut, 25)
+    dut = bench.dut
+    for round_index in range(12):
+        await bench.bring_up()
+        bench.take_rate = 0.25
+        bench.release_rate = 0.3
+        for _ in range(300):
+            await bench.cycle()
+        bench.link_up = 0
+        bench.take_rate = 0.0
+        bench.release_rate = 0.5
+        for _ in range(3 + 4 * round_index):
+            await bench.cycle()
+    dut._log.info("reports short of their TLP while a debt was paid %d",
+                  bench.debt_reports)
+    assert bench.debt_reports > 5, "no release ever paid part of a debt"

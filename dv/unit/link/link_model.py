@@ -114,6 +114,8 @@ class CreditModel:
 
     def __init__(self):
         self.link_down()
+        self.held = {c: [0, 0] for c in (FC_POSTED, FC_NONPOSTED)}
+        self.owed = {c: [0, 0] for c in (FC_POSTED, FC_NONPOSTED)}
 
     def link_down(self):
         self.limit = {c: [0, 0] for c in range(3)}
@@ -146,9 +148,16 @@ class CreditModel:
         self.consumed[fc_class][0] = (self.consumed[fc_class][0] + 1) % 256
         self.consumed[fc_class][1] = (self.consumed[fc_class][1] + data) % 4096
 
-    def take(self, fc_class, data):
-        """Count a received TLP; returns True when it overflows what we advertised."""
+    def take(self, fc_class, data, new=True):
+        """Count a received TLP; returns True when it overflows what we advertised. A TLP whose
+        sop beat came while the link was down belongs to the old link and joins its debt."""
         if fc_class == FC_COMPLETION:
+            return False
+        self.held[fc_class][0] += 1
+        self.held[fc_class][1] += data
+        if not new:
+            self.owed[fc_class][0] += 1
+            self.owed[fc_class][1] += data
             return False
         self.received[fc_class][0] = (self.received[fc_class][0] + 1) % 256
         self.received[fc_class][1] = (self.received[fc_class][1] + data) % 4096
@@ -157,10 +166,29 @@ class CreditModel:
         return hdr_left >= 128 or data_left >= 2048
 
     def release(self, fc_class, data):
+        """Free a received TLP; returns the (hdr, data) credits reported to the data link
+        layer, or None. The debt of the last link is paid first, header and data apart."""
         if fc_class == FC_COMPLETION:
-            return
-        self.allocated[fc_class][0] = (self.allocated[fc_class][0] + 1) % 256
-        self.allocated[fc_class][1] = (self.allocated[fc_class][1] + data) % 4096
+            return None
+        self.held[fc_class][0] -= 1
+        self.held[fc_class][1] -= data
+        owed_hdr, owed_data = self.owed[fc_class]
+        report_hdr = 1 if owed_hdr == 0 else 0
+        report_data = max(0, data - owed_data)
+        self.owed[fc_class] = [max(0, owed_hdr - 1), max(0, owed_data - data)]
+        if not report_hdr and not report_data:
+            return None
+        self.allocated[fc_class][0] = (self.allocated[fc_class][0] + report_hdr) % 256
+        self.allocated[fc_class][1] = (self.allocated[fc_class][1] + report_data) % 4096
+        return report_hdr, report_data
+
+    def link_fall(self):
+        """Link down: what is still held becomes the debt, and every count starts again."""
+        self.link_down()
+        self.owed = {c: list(self.held[c]) for c in (FC_POSTED, FC_NONPOSTED)}
+
+    def owes(self):
+        return any(value for c in (FC_POSTED, FC_NONPOSTED) for value in self.owed[c])
 
 
 def data_credits(tlp_has_data, length_dw):

@@ -45,7 +45,8 @@ module tb_fc_manager
     input logic [           1:0] rx_release_class_i,
     input logic [FcDataBits-1:0] rx_release_data_i,
 
-    output logic rx_overflow_o
+    output logic rx_overflow_o,
+    output logic rx_owed_o
 );
 
   tcl_fc_update_t  update;
@@ -82,7 +83,8 @@ module tb_fc_manager
       .rx_release_valid_i(rx_release_valid_i),
       .rx_release_class_i(tcl_fc_class_e'(rx_release_class_i)),
       .rx_release_data_i (rx_release_data_i),
-      .rx_overflow_o     (rx_overflow_o)
+      .rx_overflow_o     (rx_overflow_o),
+      .rx_owed_o         (rx_owed_o)
   );
 
   assign advert_posted_hdr_o = advert.posted_hdr;

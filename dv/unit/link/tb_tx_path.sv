@@ -172,7 +172,8 @@ module tb_tx_path
       .rx_release_valid_i(1'b0),
       .rx_release_class_i(FC_POSTED),
       .rx_release_data_i ('0),
-      .rx_overflow_o     (rx_overflow)
+      .rx_overflow_o     (rx_overflow),
+      .rx_owed_o         ()
   );
 
   assign consume_class_o = consume_class;
