@@ -50,9 +50,23 @@ async def registers(dut):
     unmapped += [PEER_BASE + offset for offset in UNMAPPED_PEER]
     if ports < 8:
         unmapped += [PEER_BASE + 4 * ports, PEER_BASE + PEER_WEIGHT + 4 * ports]
+
+    # Every word of each block that the register map leaves empty
+    bases = [0, PEER_BASE] + [port_register(port, 0) for port in (0, ports - 1)] \
+        + [error_register(port, 0) for port in (0, ports - 1)]
+    for base in bases:
+        unmapped += [base + offset for offset in range(0, 0x100, 4)
+                     if regs.locate(base + offset) is None and base + offset not in unmapped]
     for address in unmapped:
         await tb.write_register(address, 0xFFFF_FFFF)
         await tb.read_register(address)
+        await tb.write_register(address, 0)
+        await tb.read_register(address)
+
+    # Nothing above may have changed a register
+    for address in (regs.all_addresses() + regs.statistic_addresses() + regs.peer_addresses()
+                    + regs.error_addresses()):
+        await tb.read_register(address, idle=True)
 
     # Every writable register with random data, full and partial strobes
     writable = [address for address in regs.all_addresses() + regs.peer_addresses()

@@ -243,8 +243,10 @@ module tcl_regs
   assign weight_hit = offset == OffsetOrderWeight;
   assign statistic_hit = offset[7:6] == StatisticRegion && 32'(counter_index) < Statistics;
 
-  assign inbound_index = 4'((offset - OffsetInbound) >> 2);
-  assign inbound_hit = global_hit && offset >= OffsetInbound && 32'(inbound_index) < InboundWords;
+  // Inbound words from 0x040
+  assign inbound_index = offset[5:2];
+  assign inbound_hit = global_hit && offset[7:6] == OffsetInbound[7:6]
+      && 32'(inbound_index) < InboundWords;
 
   assign unit_hit = apb_req_i.paddr[15:12] == PortUnitRegion && !apb_req_i.paddr[11]
       && 32'(port) < Ports;
@@ -605,6 +607,10 @@ module tcl_regs
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) apb_req_i.penable |-> apb_req_i.psel)
   else $error("APB PENABLE without PSEL");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      inbound_hit |-> offset >= OffsetInbound && 32'(offset) < 32'(OffsetInbound) + 4 * InboundWords)
+  else $error("inbound word decoded outside its window");
 
   for (genvar index = 0; index < Ports; index++) begin : gen_port_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni)
