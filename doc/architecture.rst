@@ -325,11 +325,12 @@ owns, and the table is updated with it.
      - Every non-posted request that is answered, in arrival order, once its posted barrier
        has passed (a UR answer does not wait for it). An AXI read carries its address and
        ARLEN
-   * - DMA master and completer to containment
-     - ``dma_busy`` (level, per port), the OR of the master's count and the completer's
-       ``busy``
-     - The port has an AXI transaction outstanding, or its completer holds a slot, a line, a
-       request or a completion
+   * - DMA master, completer and credit manager to containment
+     - ``dma_busy`` (level, per port), the OR of the master's count, the completer's ``busy``
+       and the credit manager's ``rx_owed``
+     - The port has an AXI transaction outstanding, its completer holds a slot, a line, a
+       request or a completion, or a TLP received before the last link down still holds its
+       credits
    * - Inbound engine to message unit
      - ``msg_valid``, ``msg`` (``tcl_irq_record_t``), ``msg_ready``
      - MSI, INTx and error messages after their inbound posted barrier; the hand-over retires
@@ -1054,6 +1055,18 @@ plus one TLP of the largest payload, and with no head shown it tests one TLP of 
 payload. This keeps one class sending back to back without a gap. The pick is round-robin from
 the class after the last pick, and the picked TLP's beats pass the transmit register until its
 eop, so TLPs never interleave.
+
+On the receive side the credit manager keeps three pairs of header and data counts for the
+posted and the non-posted class. The allocation (the advertisement plus the releases reported
+on this link) and the received count (TLPs taken on this link) give the overflow test, and both
+restart when ``link_up_i`` falls. The held count covers every TLP taken and not yet released,
+whatever link it came on, and it is never cleared by a link down. At the fall the held count is
+copied into the debt, and a release first pays the debt and is reported only with what is left.
+A take arrives a cycle after its sop beat, so a take seen while the registered link state is
+low belongs to the old link and is added to the debt. ``rx_owed`` is high while either debt is
+not paid, and containment holds the release of the port until it falls. The parser and the
+inbound engine both release credits, and the port merges them so that at most one release
+reaches the credit manager per cycle.
 
 While ``contained`` is high the sources are taken and dropped at their inputs, each queue pops
 one beat per cycle, the skids drain and the arbiter forgets an open TLP. Each source input

@@ -1174,3 +1174,53 @@ builds. The case was traced in the RTL and reproduced with the unit test below.
        ``cpl_reasm``, and ``make gate`` on ``e4be544``, whose synthesis of the min build meets
        1876 ps with +339.9 ps to spare. The min build's cell banks now take 32
        ``fakeram7_128x64`` macros instead of 16, because a bank word holds a whole cell
+
+Credits across a link cycle and register holes
+==============================================
+
+Both cases were found by working input through the specification and the RTL and were then
+reproduced with the top-level tests below. For the credits we chose the rule that the partner
+of a new link sees only releases of its own TLPs, and the credit manager keeps the credits still
+held at the fall as a debt that later releases pay off before any is reported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-81
+     - Twelve device writes wait in a port with AW held when ``link_up_i`` falls, and the port
+       is contained and released. The credit manager reset its allocation to the advertisement
+       at the fall and then added every release, also those of the old link's writes, while
+       the partner of the new link started from InitFC. In ``dma_link_cycle_credits`` (min
+       build) 10 releases came while the link was down and 2 after it rose, and the write past
+       the partner's 66 posted headers was taken without a receive overflow. With
+       ``LINK_DOWN`` masked the 12 old releases were reported to the new link as well
+       (``dma_link_cycle_uncontained``, min build).
+     - high
+     - The credit manager counts the credits held by every TLP that has not been released.
+       At the fall they become a debt, paid first by every later release, header and data
+       credits separately, and only the rest is reported on ``fc_release_o`` and added to the
+       allocation. A sop taken while the link is down joins the debt. Release of a contained
+       port waits until the debt is paid. A link down that does not contain the port can leave
+       old TLPs queued at link up, and they hold the partner with ``rx_ready_o`` (see Credit
+       exchange in the interface specification).
+     - ``dma_link_cycle_credits`` and ``dma_link_cycle_uncontained`` (default and min), unit
+       ``old_link_debt``, assertions
+       ``release_within_held``, ``owed_within_held`` and ``nothing_reported_while_down``
+   * - DR-82
+     - APB reads of 0x080 to 0x0A0 and 0x0C0 to 0x0E0 answered without PSLVERR with
+       ``DMA_CTRL`` to ``MSI_LIMIT_HI``, and a write of 0 to 0x080 cleared ``DMA_CTRL``. The
+       inbound word index was taken from the offset less 0x40 and cut to four bits, which
+       dropped bit 4 of the word number, so both holes decoded as the inbound words again.
+     - high
+     - The inbound words are matched on offset bits 7 and 6 and indexed by bits 5 to 2. The
+       port, peer and error blocks were checked for the same cut and index their words
+       within their own group.
+     - ``registers``, which now writes all-ones and zero to every empty word of the global,
+       peer, port and error blocks and reads every register back, and the assertion on the
+       inbound decode

@@ -229,7 +229,8 @@ tests live in ``dv/unit`` and ``dv/common``.
        exceeded or left over
      - written
    * - Credit manager (``dv/unit/link``)
-     - ``credits_wrap``, ``infinite_and_link_down``, ``receive_overflow``, ``reset_in_traffic``
+     - ``credits_wrap``, ``infinite_and_link_down``, ``receive_overflow``, ``reset_in_traffic``,
+       ``old_link_debt``
      - written
    * - NP queue and transmit arbiter (``dv/unit/link``)
      - ``credits_withheld``, ``posted_barrier``, ``random_traffic``, ``reset_in_traffic``
@@ -544,7 +545,8 @@ well as the traffic, so they are how a dependence on initial values shows up.
    * - ``registers``
      - Reset values, access types, PSLVERR, counters and gauges of the global, port, peer and
        error blocks (the DMA and MSI windows, ``DMA_WEIGHT``, ``PEER_ENABLE`` and ``PEER_WEIGHT``
-       included), W1C of ``ERR_STATUS`` and ``ERR_FIRST`` after an unexpected completion, and the
+       included), writes of all-ones and zero to every empty word of each block followed by a
+       read of every register, W1C of ``ERR_STATUS`` and ``ERR_FIRST`` after an unexpected completion, and the
        traffic counters after reads and writes on port 0, predicted by the model from the TLPs
        on the link. The effect of ``ORDER_WEIGHT`` needs peer traffic and is covered by the
        ordering unit test only
@@ -713,6 +715,18 @@ The tests below cover device requests, messages, containment and error records.
      - written
    * - ``dma_rx_overflow``
      - Posted writes beyond the advertised credits with AW held are a fatal RX_OVERFLOW
+     - written
+   * - ``dma_link_cycle_credits``
+     - Device writes queued with AW held when the link goes down. After the release no release
+       of them is reported, every write of the new link within the advertisement and the
+       releases reported since link up is taken without a stall, and the next one is an
+       RX_OVERFLOW (default and min builds)
+     - written
+   * - ``dma_link_cycle_uncontained``
+     - The same with ``LINK_DOWN`` masked, so the old writes are still queued when the new
+       partner sends its whole advertisement at once. It is held by ``rx_ready_o`` and never
+       overflows, and once host memory takes writes the first write past the new link's
+       credits is an RX_OVERFLOW (default and min builds)
      - written
    * - ``dma_backpressure``
      - Device reads, writes and INTx on every port with random backpressure on every DMA

@@ -12,7 +12,7 @@ from cocotbext.pcie.core.utils import PcieId
 from env.device import (MSG_ERR_COR, MSG_ERR_FATAL, MSG_ERR_NONFATAL, ErrorInjector,
                         InjectedTlp, PcieEndpointDevice)
 from env.events import (IRQ_ERR_COR, IRQ_ERR_FATAL, IRQ_ERR_NONFATAL, IRQ_INTX, IRQ_MSI,
-                        link_down, reset_device)
+                        link_down, link_up, reset_device)
 from env.link import FC_NONPOSTED, FC_POSTED
 from env.memory import FaultyMemory, TwoSlaveMemory
 from env.testbench import Testbench
@@ -22,7 +22,7 @@ from model.inbound import (DMA_CTRL, DMA_ENABLE, DMA_WINDOW, MSI_ENABLE, MSI_WIN
                            window_reads, window_writes)
 from model.errors import (CONTAIN_CTRL, CONTAIN_FATAL_MSG, KIND, error_count_register,
                           error_register)
-from model.errors import CONTAIN_STATE_IRQ, ERR_SEVERITY0
+from model.errors import CONTAIN_STATE_IRQ, ERR_MASK, ERR_SEVERITY0
 from model.interrupts import IntxRecords
 from env.events import IRQ_EVENT
 from model.dma import GRANULE_RESET, GRANULE_SHIFT, PORT_BITS, WRITE_ORDER
@@ -539,6 +539,30 @@ class ReleaseCounter:
             self.while_down += hdr
 
 
+async def _send_within_credits(tb, port, releases, up_before, base, first=0, limit=100):
+    """Device writes one at a time, each once the one before it was taken. The first one past
+    64 posted headers plus the releases reported since the link came up is an overflow."""
+    link = tb.links[port]
+    injector = ErrorInjector(link, tb.model.ports[port].requester_id)
+    for index in range(first, limit):
+        if not await wait_for(tb, lambda: not link.rx_beats and link.rx_current is None, 2000,
+                              f"write {index - 1} of the new link taken"):
+            tb.log.info(f"write {index - 1} not taken, {releases.while_up - up_before} posted "
+                        f"releases since the link came up, rx_ready "
+                        f"{int(link.sig['rx_ready'].value)}")
+            return False
+        allowed = 64 + releases.while_up - up_before
+        sent = injector.memory_write(base + 0x40 * index, pattern(base, 64),
+                                     requester_id=_requester(tb, port))
+        if index >= allowed:
+            tb.log.info(f"write {index} is past the {allowed} posted headers the partner was "
+                        f"given")
+            sent.kind = "overflow"
+            return True
+    tb.model.error("no write of the new link went past its posted credits")
+    return False
+
+
 @cocotb.test()
 async def dma_link_cycle_credits(dut):
     """Device writes wait in the port with AW held when the link goes down. After the release
@@ -579,24 +603,65 @@ async def dma_link_cycle_credits(dut):
                        f"reported after the link came up")
 
     # Writes of the new link, each sent only once the one before it was taken
-    overflowed = False
-    for index in range(100):
-        if not await wait_for(tb, taken, 2000, f"write {index - 1} of the new link taken"):
-            tb.log.info(f"write {index - 1} not taken, {releases.while_up} posted releases "
-                        f"since the link came up, rx_ready {int(link.sig['rx_ready'].value)}")
-            break
-        allowed = 64 + releases.while_up - up_before
-        sent = injector.memory_write(0x9000 + 0x40 * index, pattern(0x9000, 64),
-                                     requester_id=_requester(tb, port))
-        if index >= allowed:
-            tb.log.info(f"write {index} is past the {allowed} posted headers the partner "
-                        f"was given")
-            overflowed = True
-            sent.kind = "overflow"
-            break
-    if not overflowed:
-        tb.model.error("no write of the new link went past its posted credits")
+    await _send_within_credits(tb, port, releases, up_before, 0x9000)
     await wait_contained(tb, port)
+    resume(aw)
+    await _finish(tb)
+
+
+@cocotb.test()
+async def dma_link_cycle_uncontained(dut):
+    """LINK_DOWN masked, so the link goes down and comes back without containment while 12
+    device writes wait with AW held. None of their releases may reach the new link. The new
+    partner sends its whole advertisement at once and may be held by rx_ready_o, but never
+    overflows, and after host memory takes writes again the first write past the new link's
+    credits is an RX_OVERFLOW."""
+    tb = await _start(dut)
+    port = 0
+    await tb.write_register(error_register(port, ERR_MASK), 1 << KIND["LINK_DOWN"].code)
+    aw = tb.memory.write_if.aw_channel
+    hold(aw)
+    link = tb.links[port]
+    injector = ErrorInjector(link, tb.model.ports[port].requester_id)
+    releases = ReleaseCounter(tb, port)
+    for index in range(12):
+        injector.memory_write(0x8000 + 0x40 * index, pattern(0x8000, 64),
+                              requester_id=_requester(tb, port))
+    await wait_for(tb, lambda: not link.rx_beats and link.rx_current is None, 2000,
+                   "writes of the old link taken")
+    await ClockCycles(dut.clk, 50)
+    up_before = releases.while_up
+    link_down(tb, port)
+    await ClockCycles(dut.clk, 40)
+    link_up(tb, port)
+    await ClockCycles(dut.clk, 40)
+
+    # The whole advertisement at once while the old writes still wait
+    for index in range(64):
+        injector.memory_write(0x9000 + 0x40 * index, pattern(0x9000, 64),
+                              requester_id=_requester(tb, port))
+    await ClockCycles(dut.clk, 1500)
+    if tb.followers[port].rises:
+        tb.model.error(f"link_disable_o rose at {tb.followers[port].rises} with the new link "
+                       f"inside its credits")
+    if releases.while_up != up_before:
+        tb.model.error(f"{releases.while_up - up_before} posted releases reported while only "
+                       f"old writes could leave")
+    tb.log.info(f"{link.rx_tlp_count} TLPs taken, {len(link.rx_beats)} beats waiting with the "
+                f"old writes queued")
+
+    # Host memory takes the writes, then holds AW again for the overflow
+    resume(aw)
+    await wait_for(tb, lambda: not link.rx_beats and link.rx_current is None, 5000,
+                   "the new link's writes taken")
+    await ClockCycles(dut.clk, 400)
+    hold(aw)
+    await ClockCycles(dut.clk, 200)
+    sent_before = 64 + releases.while_up - up_before
+    tb.log.info(f"{releases.while_up - up_before} posted releases since the link came up")
+    if await _send_within_credits(tb, port, releases, up_before, 0x40000, first=64,
+                                  limit=sent_before + 10):
+        await wait_contained(tb, port)
     resume(aw)
     await _finish(tb)
 

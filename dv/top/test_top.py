@@ -99,6 +99,8 @@ CASES = [
     ("cocotb_inbound", "dma_rx_overflow", DEFAULT, []),
     ("cocotb_inbound", "dma_link_cycle_credits", DEFAULT, []),
     ("cocotb_inbound", "dma_link_cycle_credits", MIN, []),
+    ("cocotb_inbound", "dma_link_cycle_uncontained", DEFAULT, []),
+    ("cocotb_inbound", "dma_link_cycle_uncontained", MIN, []),
     ("cocotb_inbound", "intx_after_dma_write", DEFAULT, []),
     ("cocotb_inbound", "intx_levels", DEFAULT, []),
     ("cocotb_inbound", "host_read_after_inbound_write", DEFAULT, []),

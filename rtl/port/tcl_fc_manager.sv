@@ -261,18 +261,6 @@ module tcl_fc_manager
 
     assign owed[c] = rx_hdr_owed_q[c] != '0 || rx_data_owed_q[c] != '0;
 
-`ifndef SYNTHESIS
-    // A TLP may be dropped, and so released, in the cycle it is taken
-    release_within_held :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        release_now |-> rx_hdr_held_q[c] != '0 || take);
-
-    release_data_within_held :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        release_now |-> 13'(rx_data_held_q[c]) + 13'(take ? rx_take_data_i : '0) >=
-        13'(rx_release_data_i));
-`endif
-
     // Allocation: the advertisement plus what we reported on this link
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -370,6 +358,16 @@ module tcl_fc_manager
       rx_take_valid_i |-> rx_take_class_i != tcl_fc_class_e'(3));
 
   for (genvar c = 0; c < 2; c++) begin : gen_rx_checks
+    // A TLP may be dropped, and so released, in the cycle it is taken
+    release_within_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        gen_rx[c].release_now |-> rx_hdr_held_q[c] != '0 || gen_rx[c].take);
+
+    release_data_within_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        gen_rx[c].release_now |-> 13'(rx_data_held_q[c]) +
+        13'(gen_rx[c].take ? rx_take_data_i : '0) >= 13'(rx_release_data_i));
+
     owed_within_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         rx_hdr_owed_q[c] <= rx_hdr_held_q[c] && rx_data_owed_q[c] <= rx_data_held_q[c]);
