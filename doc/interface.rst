@@ -617,13 +617,13 @@ release of either link pays the debt first, header and data credits separately, 
 left is reported. While a debt is paid a report can therefore carry no header credit, or fewer
 data credits than its TLP, and in total the reports never run ahead of the releases of the new
 link's TLPs. For example, if 3 posted TLPs of 4 data credits each are still queued when the link
-falls and the first TLP of the new link is dropped before they leave, its release is not
-reported, and the release of the last old TLP is reported as one header and 4 data credits
-instead.
+falls, the debt is 3 headers and 12 data credits. If the first TLP of the new link has 2 data
+credits and is dropped before the old ones leave, its release is not reported, and the release
+of the last old TLP is reported as one header and 2 data credits.
 
-The debt also keeps the queues and the check in step. Before the fall the queued TLPs and the
-partner's remaining credits fit the advertisement, and after it the port never reports more than
-the advertisement beyond what the queues still hold. A port that link down contains (the
+The debt also keeps the queues and the check in step. What the queues hold plus what the
+partner may still send never exceeds the advertisement plus the unpaid debt, and the debt falls
+to zero as the old TLPs leave. A port that link down contains (the
 ``LINK_DOWN`` error is fatal at reset) is released only once the debt is paid, as section
 Release lists, so its queues hold no TLP of the old link when the new partner starts. If link
 down does not contain the port, TLPs of the old link can still be queued when the new link comes
