@@ -58,7 +58,8 @@ of each port.
 
 Measured on the default build by the make targets named in the table, in one `make targets`
 run on commit `2fc06c1`. The RTL has changed since only in the whole-cell writes of 256-bit
-builds (DR-71), and `make targets` has not been run again. The R figures use
+builds (DR-71), the receive credits across a link down (DR-81) and the inbound window decode of
+the registers (DR-82), and `make targets` has not been run again. The R figures use
 256-byte reads unless the row says otherwise, completions split at 64 bytes in random tag order,
 800 cycles of device latency and an unthrottled TLP side.
 
@@ -85,10 +86,11 @@ builds (DR-71), and `make targets` has not been run again. The R figures use
 | Peer reads at 2 us of target latency, 512, 256 and 128 bytes | none stated, the link would need 92.4% | 3.74, 3.76 and 3.78 bytes per cycle (6.3%, 6.4% and 6.4% of the link), bound by the 8 KiB peer completion reservation, whose 128 KiB link-rate size is not built | `make target-peer-throughput` |
 
 Synthesis through the OpenROAD flow on ASAP7 at 533 MHz, before placement, meets the clock in
-both builds with no failing path at WC. The min build ran on the current RTL (commit
-`e4be544`). The default build ran on `e17ecb3`, whose RTL differs from the current one only in
-the whole-cell writes of 256-bit builds (DR-71), which leave the 512-bit logic as it was, and it
-has not been synthesized again since. The default build's synthesis
+both builds with no failing path at WC. The min build ran on commit `e4be544`, whose RTL
+differs from the current one in the credit manager's receive debt (DR-81) and the inbound window
+decode (DR-82). The default build ran on `e17ecb3`, whose RTL differs from the current one in
+those two and in the whole-cell writes of 256-bit builds (DR-71), which leave the 512-bit logic
+as it was. Neither build has been synthesized again since. The default build's synthesis
 shares one module among the four ports and keeps the large units whole, so ABC maps one port
 once.
 
@@ -110,8 +112,8 @@ net routed, no router DRC violation and no negative setup or hold slack at WC an
 
 The units below have been laid out with the settings in the repository, each with
 `make pnr UNIT=<unit>` at the sizes that the timing chapter gives, on the shared machine. The
-files that the message unit, the error log and the registers read have not changed since their
-runs, and the read engine ran on `511a5ce`, whose read engine and tag tracker are the current ones. The DMA
+files that the message unit and the error log read have not changed since their runs, the
+registers ran before the inbound window decode of DR-82 and need a new run, and the read engine ran on `511a5ce`, whose read engine and tag tracker are the current ones. The DMA
 master's own file has not changed since `da829cd`, and of the common blocks it uses only
 `tcl_fifo` has, with an option that the DMA master leaves off:
 
