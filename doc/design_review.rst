@@ -1210,8 +1210,8 @@ held at the fall as a debt that later releases pay off before any is reported.
        old TLPs queued at link up, and they hold the partner with ``rx_ready_o`` (see Credit
        exchange in the interface specification).
      - ``dma_link_cycle_credits`` and ``dma_link_cycle_uncontained`` (default and min), unit
-       ``old_link_debt``, assertions
-       ``release_within_held``, ``owed_within_held`` and ``nothing_reported_while_down``
+       ``old_link_debt`` and ``debt_example``, assertions ``release_within_held``,
+       ``owed_within_held`` and ``nothing_reported_while_down``
    * - DR-82
      - APB reads of 0x080 to 0x0A0 and 0x0C0 to 0x0E0 answered without PSLVERR with
        ``DMA_CTRL`` to ``MSI_LIMIT_HI``, and a write of 0 to 0x080 cleared ``DMA_CTRL``. The

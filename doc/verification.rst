@@ -230,7 +230,7 @@ tests live in ``dv/unit`` and ``dv/common``.
      - written
    * - Credit manager (``dv/unit/link``)
      - ``credits_wrap``, ``infinite_and_link_down``, ``receive_overflow``, ``reset_in_traffic``,
-       ``old_link_debt``
+       ``old_link_debt``, ``debt_example``
      - written
    * - NP queue and transmit arbiter (``dv/unit/link``)
      - ``credits_withheld``, ``posted_barrier``, ``random_traffic``, ``reset_in_traffic``

@@ -69,7 +69,7 @@ class FcBench:
         self.owed_expected = 0
         self.held = {FC_POSTED: [], FC_NONPOSTED: []}
 
-    def drive(self, inits=()):
+    def drive(self, inits=(), take=None, release=None):
         """Inputs of one cycle; returns the stimulus for the model."""
         dut, rng, model = self.dut, self.rng, self.model
         dut.link_up_i.value = self.link_up
@@ -130,8 +130,11 @@ class FcBench:
         # The inbound queues bound what is held, well inside the counter widths
         fc_class = rng.randrange(3)
         room = fc_class == FC_COMPLETION or len(self.held[fc_class]) < 100
-        if room and rng.random() < self.take_rate:
+        if take:
+            stimulus["take"] = take
+        elif room and rng.random() < self.take_rate:
             stimulus["take"] = (fc_class, rng.choice((0, rng.randrange(40))))
+        if stimulus["take"]:
             dut.rx_take_valid_i.value = 1
             dut.rx_take_class_i.value = stimulus["take"][0]
             dut.rx_take_data_i.value = stimulus["take"][1]
@@ -139,7 +142,9 @@ class FcBench:
             dut.rx_take_valid_i.value = 0
         # A release frees a TLP still held, which may be the one taken in this cycle, as a drop
         # at the sop beat does. Completions are never counted, so their releases are free.
-        if rng.random() < self.release_rate:
+        if release:
+            stimulus["release"] = release
+        elif rng.random() < self.release_rate:
             fc_class = rng.randrange(3)
             if fc_class == FC_COMPLETION:
                 stimulus["release"] = (fc_class, rng.randrange(40))
@@ -242,9 +247,9 @@ class FcBench:
         self.owed_expected = int(model.owes())
         self.link_up_q = self.link_up
 
-    async def cycle(self, inits=()):
+    async def cycle(self, inits=(), take=None, release=None):
         await FallingEdge(self.top.clk_i)
-        stimulus = self.drive(inits)
+        stimulus = self.drive(inits, take, release)
         await ReadOnly()
         self.check_and_step(stimulus)
 
@@ -346,3 +351,32 @@ async def old_link_debt(dut):
     dut._log.info("reports short of their TLP while a debt was paid %d",
                   bench.debt_reports)
     assert bench.debt_reports > 5, "no release ever paid part of a debt"
+
+
+@cocotb.test()
+async def debt_example(dut):
+    """The example of the specification: 3 posted TLPs of 4 data credits are queued when the
+    link falls. A TLP of the new link with 2 data credits is dropped first, so nothing is
+    reported until the last old TLP, which reports one header and 2 data credits."""
+    bench = await make_bench(dut, 26)
+    dut = bench.dut
+    bench.take_rate = bench.release_rate = 0.0
+    await bench.bring_up()
+    for _ in range(3):
+        await bench.cycle(take=(FC_POSTED, 4))
+    await bench.cycle()
+    bench.link_up = 0
+    for _ in range(4):
+        await bench.cycle()
+    await bench.bring_up()
+    await bench.cycle()
+    await bench.cycle(take=(FC_POSTED, 2), release=(FC_POSTED, 2))
+    # Each release shows on fc_release_o one cycle later
+    seen = []
+    for index in range(4):
+        await bench.cycle(release=(FC_POSTED, 4) if index < 3 else None)
+        seen.append((int(dut.release_posted_valid_o.value),
+                     int(dut.release_posted_hdr_o.value),
+                     int(dut.release_posted_data_o.value)))
+    assert seen == [(0, 0, 0), (0, 0, 0), (0, 0, 0), (1, 1, 2)], f"reports {seen}"
+    assert int(dut.rx_owed_o.value) == 0
