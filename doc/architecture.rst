@@ -833,7 +833,11 @@ waits in the decode register behind a write whose AW has gone sends its own AW a
 DMA master has granted it by the time the payload follows, and W carries back-to-back writes
 without an idle cycle. Only a write may go early, and only behind a write, because every number
 below its own must then be a write waiting for B or already retired. Its number is two above
-``issued``. A record waits in the execute stage until its posted barrier has passed.
+``issued``. A record waits in the execute stage until its posted barrier has passed. An error
+message is reported to the error block as it enters the posted queue, so writes that cannot
+send their AW hold its record but never its log entry or the containment it starts. When a UR
+is reported in the same cycle, the report carries the UR's header, because the log takes the
+lowest kind of a unit.
 
 Inbound posted numbers need no table. The engine counts the posted requests it has finished
 (``issued``), and a FIFO holds the number of every write still waiting for B. Because a port's B

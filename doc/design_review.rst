@@ -1174,3 +1174,41 @@ builds. The case was traced in the RTL and reproduced with the unit test below.
        ``cpl_reasm``, and ``make gate`` on ``e4be544``, whose synthesis of the min build meets
        1876 ps with +339.9 ps to spare. The min build's cell banks now take 32
        ``fakeram7_128x64`` macros instead of 16, because a bank word holds a whole cell
+
+Inbound error messages and the completion grant
+===============================================
+
+The error message and assertion cases were reported from top-level runs against the interface
+specification, reproduced in the inbound unit bench and traced to the inbound engine. The grant
+loop was found by comparing the unit layout budgets with the paths between the completer and the
+ordering queues, and it was worked through against the device read throughput target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-78
+     - ERR_COR, ERR_NONFATAL and ERR_FATAL raised ``MSG_ERR_*`` only when the message entered
+       the posted execute stage. With AWREADY held low and five MWr ahead of it, the message was
+       not counted, logged or acted on, so ERR_FATAL did not start containment until host memory
+       took the writes, and a containment that started first dropped the message uncounted.
+     - high
+     - The engine reports an error message when it enters the posted queue, two cycles after
+       its last beat, and only the record waits for the posted barrier. A UR in the same cycle
+       keeps the report's header.
+     - unit ``error_messages_on_arrival`` (512 and 256 bits, no report on the earlier RTL)
+   * - DR-79
+     - The ``msg_held`` assertion allowed a withdrawal only in cycles where ``contained_i`` was
+       already high, while ``msg_valid_o`` falls in the first cycle of containment. With
+       ``irq_ready_i`` low, a record on offer and ``TRIGGER`` written, the assertion failed
+       although the interface specification allows the withdrawal.
+     - low
+     - ``msg_held`` accepts a fall of ``msg_valid_o`` in any cycle in which ``contained_i`` is
+       high and checks the hold otherwise, as ``read_held`` and ``reserve_held`` already did.
+     - unit ``record_withdrawn_at_containment`` (MSI, MSI, MSI and Assert_INTA, MSI, ERR_COR;
+       the assertion failed on the earlier RTL)

@@ -1726,8 +1726,13 @@ MWr requests in the MSI window become ``IRQ_MSI`` records after their posted bar
 Assert_INTx and Deassert_INTx set a level per port and pin, and the pin's level is the OR across
 ports. A port's levels are held at zero while its link is down or it is contained, and an INTx
 message that arrives then is ignored. ERR_COR, ERR_NONFATAL and ERR_FATAL are logged in the
-port's error block and forwarded with the source's requester ID. Block events, a logged error or
-a change of containment state, emit ``IRQ_EVENT`` records where enabled.
+port's error block as they arrive and forwarded with the source's requester ID once their posted
+barrier has passed. The inbound engine reports the message two cycles after its last beat is
+taken, whatever waits ahead of it in the posted queue. For example, an ERR_FATAL behind writes
+that cannot send their AW is logged at once and starts containment where
+``CONTAIN_CTRL.FATAL_MSG`` is set, and its record, still waiting, is withdrawn with the writes.
+Block events, a logged error or a change of containment state, emit ``IRQ_EVENT`` records where
+enabled.
 
 The unit sends an ``IRQ_INTX`` record whenever a pin's level differs from the level it sent last
 for that pin, so the records of one pin alternate between 1 and 0, starting with 1 after reset.
@@ -1752,7 +1757,8 @@ The message records of every port, the event records of every port and the INTx 
 at the record stream round-robin. A full stream holds the sources back and never drops a record,
 and no port waits for another port's records. MSI and error message records and event records
 leave in the order each port handed them over. The inbound engine may withdraw a record that is
-still waiting when its port is contained, and retires its inbound number then.
+still waiting when its port is contained, from the first cycle of containment on, and retires
+its inbound number then.
 
 Peer-to-peer
 ------------
@@ -2052,8 +2058,9 @@ flushing. A trigger while the port is flushing or contained has no further effec
 is not a reset, and the tag tables, the sequencer, the DMA slots and the posted numbering keep
 running through it. ``link_disable_o`` rises three cycles after a unit reports a fatal error,
 two cycles after the access phase of the ``TRIGGER`` write and four cycles after ``link_up_i``
-falls. The receive parser reports one cycle after the beat that shows the error, and the credit
-manager two cycles after the sop beat of an overflowing TLP.
+falls. The receive parser reports one cycle after the beat that shows the error, the credit
+manager two cycles after the sop beat of an overflowing TLP, and the inbound engine two cycles
+after the last beat of an error message.
 
 While the port is flushing or contained, ``link_disable_o`` is high and every unit of the port
 sees its containment flag. The flag is the same register for every unit, so the reassembly

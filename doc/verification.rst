@@ -206,7 +206,10 @@ tests live in ``dv/unit`` and ``dv/common``.
        and 128), ``writes_and_reads`` (byte enables, zero-length reads and writes, reads after
        writes), ``read_byte_enables`` (every single-DW enable pattern, sparse and zero-length
        ones included, and every first and last enable pair of longer reads),
-       ``messages_in_posted_order``, ``unsupported_and_malformed``, ``axi_errors``,
+       ``messages_in_posted_order``, ``error_messages_on_arrival`` (error messages behind
+       writes whose AW is held are reported two cycles after their last beat, records later),
+       ``record_withdrawn_at_containment`` (a record on offer to a held stream in the first
+       cycle of containment), ``unsupported_and_malformed``, ``axi_errors``,
        ``axi_decerr``, ``containment_with_dma_in_flight``, ``reset_in_traffic``,
        ``throughput_64``, ``throughput_512``, ``throughput_4096``, ``throughput_4096_mps128``,
        ``write_throughput_128``, ``write_throughput_512``, ``dma_weights``,
@@ -220,8 +223,8 @@ tests live in ``dv/unit`` and ``dv/common``.
        ``ar_refused_holds_ports`` (a slave that holds 16 reads refuses port 0's 17th AR, and
        port 1's reads wait behind it) and ``contain_slow_read_release`` on the 512-bit build,
        and ``reads_every_size``,
-       ``writes_and_reads``, ``axi_errors``, ``throughput_4096`` and ``slot_reads_two_slaves`` on
-       the 256-bit build. Two ports share the DMA master. Host memory is cocotbext-axi's
+       ``writes_and_reads``, ``axi_errors``, ``error_messages_on_arrival``, ``throughput_4096``
+       and ``slot_reads_two_slaves`` on the 256-bit build. Two ports share the DMA master. Host memory is cocotbext-axi's
        ``AxiRam`` with random pauses on all five channels, or for the tests with slaves in
        their names a model of two slaves interleaved by granule behind an interconnect that
        either keeps one ID at one slave at a time or sends one ID to both and only puts B back

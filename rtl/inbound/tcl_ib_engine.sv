@@ -662,12 +662,21 @@ module tcl_ib_engine
   );
 
   // Error pulses
+  // Error messages are reported as they enter the posted queue, because only their records wait
+  // for the posted barrier. A UR of the same cycle owns the header, since the log takes the
+  // lowest kind.
   logic unsupported_req_q;
   logic dma_axi_error_q;
   logic msg_err_cor_q;
   logic msg_err_nonfatal_q;
   logic msg_err_fatal_q;
   tcl_tlp_hdr_t error_hdr_q;
+  logic arrival_err;
+  logic pe_unsupported_now;
+
+  assign arrival_err = posted_valid_i && !posted_i.drop && !contained_i &&
+      posted_i.kind == IB_MSG_ERR;
+  assign pe_unsupported_now = pe_load && pe_unsupported;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -677,20 +686,18 @@ module tcl_ib_engine
       msg_err_nonfatal_q <= 1'b0;
       msg_err_fatal_q <= 1'b0;
     end else begin
-      unsupported_req_q <= (pe_load && pe_unsupported) || np_unsupported;
+      unsupported_req_q <= pe_unsupported_now || np_unsupported;
       dma_axi_error_q <= b_error;
-      msg_err_cor_q <= pe_load && pd_action == POSTED_MSG && pd_q.kind == IB_MSG_ERR &&
-          pd_q.hdr[39:32] == MsgErrCor;
-      msg_err_nonfatal_q <= pe_load && pd_action == POSTED_MSG &&
-          pd_q.kind == IB_MSG_ERR && pd_q.hdr[39:32] == MsgErrNonfatal;
-      msg_err_fatal_q <= pe_load && pd_action == POSTED_MSG && pd_q.kind == IB_MSG_ERR &&
-          pd_q.hdr[39:32] == MsgErrFatal;
+      msg_err_cor_q <= arrival_err && posted_i.hdr[39:32] == MsgErrCor;
+      msg_err_nonfatal_q <= arrival_err && posted_i.hdr[39:32] == MsgErrNonfatal;
+      msg_err_fatal_q <= arrival_err && posted_i.hdr[39:32] == MsgErrFatal;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (pe_load) error_hdr_q <= pd_q.hdr;
+    if (pe_unsupported_now) error_hdr_q <= pd_q.hdr;
     else if (np_unsupported) error_hdr_q <= np_unsupported_hdr;
+    else if (arrival_err) error_hdr_q <= posted_i.hdr;
     else if (b_error) error_hdr_q <= '0;
   end
 
@@ -719,9 +726,9 @@ module tcl_ib_engine
 
   msg_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      msg_valid_o && !msg_ready_i && !contained_i |=> msg_valid_o && $stable(
+      msg_valid_o && !msg_ready_i |=> contained_i || (msg_valid_o && $stable(
       msg_o
-  ));
+  )));
 
   visible_not_ahead :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

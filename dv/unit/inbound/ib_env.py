@@ -72,6 +72,8 @@ class PortBench:
         self.cpl_beats = []
         self.records = []
         self.pulses = {name: 0 for name in PULSES}
+        self.pulse_cycles = {name: [] for name in PULSES}
+        self.eop_cycles = []
         self.take = [[0, 0], [0, 0]]
         self.release = [[0, 0], [0, 0]]
         self.cpl_busy_cycles = 0
@@ -139,6 +141,8 @@ class PortBench:
         if int(dut.rx_valid_i.value) and int(dut.rx_ready_o.value):
             self.beat = None
             self.rx_accepted += 1
+            if int(dut.rx_eop_i.value):
+                self.eop_cycles.append(cycle)
         if int(dut.reserve_valid_o.value) and int(dut.grant_i.value):
             self.reserved_dws += int(dut.reserve_dws_o.value)
             self.reserved_tlps += int(dut.reserve_tlps_o.value)
@@ -176,6 +180,7 @@ class PortBench:
         for name in PULSES:
             if int(getattr(dut, name).value):
                 self.pulses[name] += 1
+                self.pulse_cycles[name].append(cycle)
         if int(dut.take_valid_o.value):
             klass = int(dut.take_class_o.value)
             if klass < 2:

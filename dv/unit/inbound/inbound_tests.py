@@ -438,6 +438,97 @@ def resync_memory(env):
     env.memory.data[:] = env.ram.read(0, MEM_SIZE)
 
 
+MSG_ERR_PULSES = {0x30: "msg_err_cor_o", 0x31: "msg_err_nonfatal_o", 0x33: "msg_err_fatal_o"}
+
+
+@cocotb.test()
+async def error_messages_on_arrival(dut):
+    """Error messages queued behind device writes whose AW cannot leave are reported two
+    cycles after their last beat, while their records wait until the writes are visible."""
+    env = await make_env(dut, 11)
+    rng = env.rng
+    scenario = Scenario(env)
+    port = env.ports[0]
+    aw_channel = env.ram.write_if.aw_channel
+    aw_channel.set_pause_generator(iter(lambda: True, None))
+    writes = 5
+    for _ in range(writes):
+        length = rng.randrange(1, 300)
+        scenario.write(0, random_address(rng, length, 0),
+                       bytes(rng.getrandbits(8) for _ in range(length)))
+    codes = list(MSG_ERR)
+    for code in codes:
+        port.send(pack_beats(message_header(DEVICE_ID, 0, code), [], env.beat_dws))
+        scenario.records[0].append(dict(kind=MSG_ERR[code], port=0, requester_id=DEVICE_ID,
+                                        address=0, data=0))
+    for _ in range(2000):
+        if port.quiet():
+            break
+        await env.cycles(1)
+    await env.cycles(40)
+    assert not port.records, "error record left before the writes ahead of it"
+    for index, code in enumerate(codes):
+        last_beat = port.eop_cycles[writes + index]
+        seen = port.pulse_cycles[MSG_ERR_PULSES[code]]
+        assert seen == [last_beat + 2], \
+            f"message {code:#x} ending in cycle {last_beat} reported in cycles {seen}"
+    aw_channel.clear_pause_generator()
+    aw_channel.pause = False
+    await env.drain()
+    scenario.check()
+    scenario.credits_balanced()
+    for code in codes:
+        assert port.pulses[MSG_ERR_PULSES[code]] == 1, f"message {code:#x} reported again"
+
+
+@cocotb.test()
+async def record_withdrawn_at_containment(dut):
+    """A record on offer to a held stream may be withdrawn in the first cycle of containment,
+    with the requests behind it dropped, and a record sent after the release leaves."""
+    env = await make_env(dut, 12)
+    rng = env.rng
+    set_msi_window(env, MSI_BASE, MSI_BASE + 0xFFF)
+    port = env.ports[0]
+
+    def msi():
+        address = MSI_BASE + 4 * rng.randrange(1024)
+        data = rng.getrandbits(32)
+        port.send(mem_write(DEVICE_ID, address, data.to_bytes(4, "little")))
+        return dict(kind=IRQ_MSI, port=0, requester_id=DEVICE_ID, address=address, data=data)
+
+    def message(routing, code):
+        port.send(pack_beats(message_header(DEVICE_ID, routing, code), [], env.beat_dws))
+        kind = IRQ_INTX if routing else MSG_ERR[code]
+        data = (code & 3) | (0 if code & 4 else 0x100) if routing else 0
+        return dict(kind=kind, port=0, requester_id=DEVICE_ID, address=0, data=data)
+
+    for sequence in ((msi, msi, msi), (lambda: message(0b100, 0x20), msi,
+                                       lambda: message(0, 0x30))):
+        port.msg_ready_rate = 0.0
+        port.records = []
+        sent = [make() for make in sequence]
+        for _ in range(500):
+            await RisingEdge(dut.clk_i)
+            if int(port.dut.msg_valid_o.value):
+                break
+        else:
+            raise AssertionError("no record offered")
+        await env.cycles(3)
+        await FallingEdge(dut.clk_i)
+        port.dut.contained_i.value = 1
+        await env.cycles(60)
+        await FallingEdge(dut.clk_i)
+        port.dut.contained_i.value = 0
+        port.msg_ready_rate = 1.0
+        sent.append(msi())
+        await env.drain()
+        assert port.records and port.records[-1] == sent[-1], "record after the release lost"
+        left = iter(sent)
+        assert all(record in left for record in port.records), \
+            f"records out of order or not sent: {port.records}"
+        assert port.take == port.release, "credits of withdrawn requests not released"
+
+
 @cocotb.test()
 async def containment_with_dma_in_flight(dut):
     """Containment while reads are on AXI: results are dropped, DMA slots drain, and the port

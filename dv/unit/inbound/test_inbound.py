@@ -22,6 +22,8 @@ TESTS = [
     ("data512", "writes_and_reads", ()),
     ("data512", "read_byte_enables", ()),
     ("data512", "messages_in_posted_order", ()),
+    ("data512", "error_messages_on_arrival", ()),
+    ("data512", "record_withdrawn_at_containment", ()),
     ("data512", "unsupported_and_malformed", ()),
     ("data512", "axi_errors", ()),
     ("data512", "axi_decerr", ()),
@@ -51,6 +53,7 @@ TESTS = [
     ("data256", "reads_every_size", ()),
     ("data256", "writes_and_reads", ()),
     ("data256", "axi_errors", ()),
+    ("data256", "error_messages_on_arrival", ()),
     ("data256", "throughput_4096", ()),
     ("data256", "slot_reads_two_slaves", ()),
 ]
