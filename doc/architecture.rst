@@ -261,7 +261,9 @@ owns, and the table is updated with it.
        ``ib_cpl_grant``
      - Completions for device requests. Each completion reserves its payload DWs and one TLP
        in the outbound completion buffer just before its first beat is sent, and the
-       reservation is held valid until granted or until containment drops the completion. The
+       reservation is held valid until taken or until containment drops the completion.
+       ``ib_cpl_grant`` is a flop of the ordering queues that says a completion of 128 DWs
+       fits, and the reservation is taken in a cycle where it and the valid are both high. The
        buffer frees the space as the completion leaves. The host source's ``ib_cpl_unused``
        input is tied off, because nothing is reserved that is not sent
    * - Router to ordering queues (per egress port)
@@ -269,7 +271,8 @@ owns, and the table is updated with it.
        (valid, ``dws``, ``tlps``), ``peer_cpl_grant``, ``peer_cpl_unused`` (pulse with ``dws``
        and ``tlps``)
      - Peer traffic, weighted against the host's at the egress port. A peer non-posted request
-       is one beat, and a peer write takes its posted number when its first beat is taken. A
+       is one beat, and a peer write takes its posted number when its first beat is taken.
+       ``peer_cpl_grant`` is a flop that rises in the cycle after the reservation it takes. A
        peer read is forwarded only once its worst case (its Length in DWs and one completion
        per 64-byte block it touches) is reserved in the buffer of its requester port, and that
        reservation also covers the router's own answer. An entry that ends returns what it did
@@ -892,7 +895,9 @@ completions are not formed.
 The whole-completion FIFO has 256 entries in a ``tcl_ram_1r1w``, one per line, since every
 completion in it holds at least one line. Its head and the head of the answer FIFO take turns
 for the reservation register, which requests the completion's payload DWs and one TLP from the
-outbound completion buffer and holds the request until the grant. A granted completion goes to
+outbound completion buffer and holds the request until the grant. The grant comes from a flop
+of the ordering queues and never depends on the request, so the register loads the next
+completion in the cycle its request is taken and one completion can be reserved every cycle. A granted completion goes to
 a two-entry FIFO in front of the emitter. The emitter reads the completion's lines from the RAM
 one a cycle through a two-entry read buffer, frees each line as it is read, and moves the
 payload down to lane 0 with a second ``tcl_realign`` that puts the header beside the first
@@ -1051,6 +1056,18 @@ ever evicted is kept for IDs that miss. A victim whose count has retired never r
 evicted count that has not, because after 2^31 more posted TLPs its stale count would look
 newer in the modulo compare. Host writes always carry the port's requester ID, so
 an IDO entry of another ID never waits for them.
+
+Each completion queue counts the DWs and completions reserved in it, and its grant to the
+source is a flop, so no path runs from a source's request through the reservation add and
+compare and back into the source. The inbound engine's completer reserves one completion of at
+most 128 DWs at a time, and it must be able to reserve one every cycle. Its grant is therefore
+set from the held bound alone, with room for two such completions, one for a take in the cycle
+the bound was read and one for a take in the cycle of the grant. This leaves 18 of 128 lines
+unused on a 512-bit build (34 of 256 on a 256-bit build) while the queue is that full, and the
+queue then holds more than the link needs to stay busy. A peer read may need the whole buffer,
+so the router's request is compared exactly and granted in the next cycle, and the queue
+ignores the request in the grant cycle, which it still shows. The extra cycle falls once per
+peer read.
 
 The credit manager answers each class head one cycle after it is shown. In the cycle a class
 consumes credits its head changes, so the answer for the next cycle tests the consumed need

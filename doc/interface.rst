@@ -1672,20 +1672,40 @@ Queues and the completion buffer
 
 A completion source reserves all the completions of one request before it sends the request
 onward, with ``reserve_valid``, the payload DWs (``reserve_dws``) and the number of completions
-(``reserve_tlps``) held until ``grant``. A completion of d payload DWs takes at most d divided by
-the DWs of a beat, rounded down, plus one line, so the buffer counts reserved DWs and
-completions and grants a request when
+(``reserve_tlps``) held until it is taken. A completion of d payload DWs takes at most d divided
+by the DWs of a beat, rounded down, plus one line, so the buffer counts reserved DWs and
+completions. The held bound of a buffer is
 
-   floor((reserved DWs + requested DWs) / beat DWs) + reserved completions + requested
-   completions <= lines of the buffer.
+   floor(reserved DWs / beat DWs) + reserved completions,
+
+and it never exceeds the lines of the buffer. ``grant`` leaves a register for both sources, so
+a source's request never reaches its own grant in the same cycle. The two sources use it in
+different ways.
+
+* The inbound engine reserves one completion at a time, of at most 128 DWs (MPS 512 bytes).
+  Its ``grant`` is high in a cycle when the held bound of the cycle before left room for two
+  such completions, that is, when it was at most the lines of the buffer minus
+  2 x (128 / beat DWs + 1). A request is taken in every cycle in which ``reserve_valid`` and
+  ``grant`` are both high, so one completion can be reserved every cycle. ``grant`` may be high
+  with nothing shown, and it is high in the first cycle after reset.
+* The router reserves whole peer reads, which may need the whole buffer. A request is compared
+  in the cycle it is shown and is taken when
+
+     floor((reserved DWs + requested DWs) / beat DWs) + reserved completions + requested
+     completions <= lines of the buffer,
+
+  and ``grant`` is then high in the next cycle. The request is still shown in that cycle and is
+  not taken again, so a peer reservation takes two cycles at least.
 
 A beat frees its DWs when it leaves the queue toward the transmit register or is dropped, and a
 last beat frees its completion. The ``unused`` pulse returns the DWs and completions of a
 reservation that will never be sent, for example after an AXI error or containment. A source
 must never send a completion it has not reserved, and an assertion checks that no beat is
-refused. For example, on a 512-bit build 32 completions of 48 DWs fill the 128 lines exactly.
-The two completion sources have separate buffers, so a stalled peer cannot hold completions of
-the port's own device.
+refused. For example, on a 512-bit build a peer reservation of 32 completions of 48 DWs fills
+the 128 lines exactly, while the inbound engine's ``grant`` falls once the held bound passes
+110 lines (222 of 256 lines on a 256-bit build). With no beat leaving the queue it then takes
+29 completions of 48 DWs, one a cycle, and holds the 30th. The two completion sources have separate buffers, so a
+stalled peer cannot hold completions of the port's own device.
 
 Credit-stall pulse
 ------------------

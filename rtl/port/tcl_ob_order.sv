@@ -88,6 +88,8 @@ module tcl_ob_order
   localparam int unsigned BeatDwBits = $clog2(Cfg.data_bits / 32);
   localparam int unsigned ReservedDwBits = 13;
   localparam int unsigned ReservedTlpBits = 10;
+  localparam int unsigned HostCplLines = Cfg.max_payload_bytes / (Cfg.data_bits / 8) + 1;
+  localparam int unsigned HostRoomLines = CplLines - 2 * HostCplLines;
   localparam int unsigned PeerNpDepth = 4;
   localparam int unsigned LookupPeerNp = 0;
   localparam int unsigned LookupIbCpl = 1;
@@ -515,9 +517,9 @@ module tcl_ob_order
     logic [$clog2(CplLines+1)-1:0] count;
     logic [    ReservedDwBits-1:0] reserved_dws_q;
     logic [   ReservedTlpBits-1:0] reserved_tlps_q;
-    logic [    ReservedDwBits-1:0] dws_sum;
-    logic [   ReservedTlpBits-1:0] tlps_sum;
-    logic [   ReservedTlpBits-1:0] lines_bound;
+    logic [   ReservedTlpBits-1:0] held_bound;
+    logic                          take;
+    logic                          grant_q;
     logic [    ReservedDwBits-1:0] freed_dws;
     logic [   ReservedTlpBits-1:0] freed_tlps;
     logic                          open_q;
@@ -573,11 +575,39 @@ module tcl_ob_order
 
     // Reservation in payload DWs and completions. A completion of d DWs takes at most
     // floor(d / beat DWs) + 1 lines, so the sum of those bounds must fit the buffer.
-    assign dws_sum = reserved_dws_q + ReservedDwBits'(reserve_dws[source]);
-    assign tlps_sum = reserved_tlps_q + ReservedTlpBits'(reserve_tlps[source]);
-    assign lines_bound = ReservedTlpBits'(dws_sum >> BeatDwBits) + tlps_sum;
-    assign reserve_grant[source] = reserve_valid[source] &&
-        lines_bound <= ReservedTlpBits'(CplLines);
+    assign held_bound = ReservedTlpBits'(reserved_dws_q >> BeatDwBits) + reserved_tlps_q;
+
+    // The grant leaves a flop, so no path runs from a source's request through the compare
+    // and back into the source.
+    if (source == OrderHost) begin : gen_room
+      // The completer reserves one completion of at most MPS at a time. Room for two in the
+      // count of the cycle before covers the take of that cycle and one in this cycle, so a
+      // completion can be taken every cycle.
+      assign take = reserve_valid[source] && grant_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) grant_q <= 1'b1;
+        else grant_q <= held_bound <= ReservedTlpBits'(HostRoomLines);
+      end
+    end else begin : gen_fit
+      // A peer read may need the whole buffer, so its request is compared in the cycle it is
+      // shown and granted in the next. It is still shown then and is not taken twice.
+      logic [ ReservedDwBits-1:0] dws_sum;
+      logic [ReservedTlpBits-1:0] tlps_sum;
+      logic [ReservedTlpBits-1:0] lines_bound;
+
+      assign dws_sum = reserved_dws_q + ReservedDwBits'(reserve_dws[source]);
+      assign tlps_sum = reserved_tlps_q + ReservedTlpBits'(reserve_tlps[source]);
+      assign lines_bound = ReservedTlpBits'(dws_sum >> BeatDwBits) + tlps_sum;
+      assign take = reserve_valid[source] && !grant_q && lines_bound <= ReservedTlpBits'(CplLines);
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) grant_q <= 1'b0;
+        else grant_q <= take;
+      end
+    end
+
+    assign reserve_grant[source] = grant_q;
 
     // Freed as beats leave the queue or are dropped at its input
     assign freed_dws = (pop ? ReservedDwBits'(cpl_head[source].dw_count) : '0) +
@@ -591,10 +621,10 @@ module tcl_ob_order
         reserved_tlps_q <= '0;
       end else begin
         reserved_dws_q <= reserved_dws_q +
-            (reserve_grant[source] ? ReservedDwBits'(reserve_dws[source]) : '0) -
+            (take ? ReservedDwBits'(reserve_dws[source]) : '0) -
             (unused_valid[source] ? ReservedDwBits'(unused_dws[source]) : '0) - freed_dws;
         reserved_tlps_q <= reserved_tlps_q +
-            (reserve_grant[source] ? ReservedTlpBits'(reserve_tlps[source]) : '0) -
+            (take ? ReservedTlpBits'(reserve_tlps[source]) : '0) -
             (unused_valid[source] ? ReservedTlpBits'(unused_tlps[source]) : '0) - freed_tlps;
       end
     end
@@ -607,14 +637,23 @@ module tcl_ob_order
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         cpl_in_valid[source] |-> cpl_in_ready[source]);
 
-    logic [ReservedTlpBits-1:0] held_bound;
-
-    assign held_bound = ReservedTlpBits'(reserved_dws_q >> BeatDwBits) + reserved_tlps_q;
-
     reserved_covers_queue :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         32'(count) <= 32'(held_bound) && 32'(held_bound) <= CplLines &&
         !reserved_dws_q[ReservedDwBits-1] && !reserved_tlps_q[ReservedTlpBits-1]);
+
+    if (source == OrderHost) begin : gen_room_check
+      host_reserves_one_completion :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          reserve_valid[source] |-> reserve_tlps[source] == CplTlpBits'(1) &&
+          32'(reserve_dws[source]) <= Cfg.max_payload_bytes / 4);
+    end else begin : gen_fit_check
+      peer_request_held_at_grant :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          grant_q |-> reserve_valid[source] && $stable(
+          {reserve_dws[source], reserve_tlps[source]}
+      ));
+    end
 `endif
   end
 

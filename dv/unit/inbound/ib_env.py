@@ -18,6 +18,7 @@ from ib_model import HostMemory
 MEM_SIZE = 1 << 20
 RESERVE_DWS = 2048
 RESERVE_TLPS = 64
+MAX_CPL_DWS = 128
 POSTED, NONPOSTED = 0, 1
 
 PORT_INPUTS = ("port_i", "requester_id_i", "max_payload_i", "contained_i", "dma_enable_i",
@@ -128,12 +129,12 @@ class PortBench:
             dut.rx_valid_i.value = 0
         dut.cpl_ready_i.value = int(rng.random() < self.cpl_ready_rate)
         dut.msg_ready_i.value = int(rng.random() < self.msg_ready_rate)
+        # The ordering queues' grant is a flop that says a completion of the largest payload
+        # fits, whether or not one is shown, and a reservation is taken with it
         grant = 0
-        if int(dut.reserve_valid_o.value) and not self.hold_grants:
-            dws = int(dut.reserve_dws_o.value)
-            tlps = int(dut.reserve_tlps_o.value)
-            grant = int(self.reserved_dws + dws <= RESERVE_DWS and
-                        self.reserved_tlps + tlps <= RESERVE_TLPS)
+        if not self.hold_grants:
+            grant = int(self.reserved_dws + MAX_CPL_DWS <= RESERVE_DWS and
+                        self.reserved_tlps + 1 <= RESERVE_TLPS)
         dut.grant_i.value = grant
 
     def sample(self, cycle):
@@ -144,8 +145,11 @@ class PortBench:
             if int(dut.rx_eop_i.value):
                 self.eop_cycles.append(cycle)
         if int(dut.reserve_valid_o.value) and int(dut.grant_i.value):
-            self.reserved_dws += int(dut.reserve_dws_o.value)
-            self.reserved_tlps += int(dut.reserve_tlps_o.value)
+            dws = int(dut.reserve_dws_o.value)
+            tlps = int(dut.reserve_tlps_o.value)
+            assert tlps == 1 and dws <= MAX_CPL_DWS, f"reservation of {dws} DWs and {tlps} TLPs"
+            self.reserved_dws += dws
+            self.reserved_tlps += tlps
         if int(dut.cpl_valid_o.value) and int(dut.cpl_ready_i.value):
             self.cpl_busy_cycles += 1
             if self.first_cpl_cycle is None:

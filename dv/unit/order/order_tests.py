@@ -20,6 +20,11 @@ MAX_TLP_BEATS = 128 // BEAT_DWS
 # makes the sum of their line bounds equal the buffer
 FULL_TLPS = 32
 FULL_DWS = (CPL_LINES - FULL_TLPS) * BEAT_DWS // FULL_TLPS
+# The inbound engine reserves one completion of at most MPS (512 bytes) at a time, and its
+# grant is high while the held bound of the cycle before leaves room for two of them
+HOST_CPL_DWS = 128
+HOST_CPL_LINES = HOST_CPL_DWS // BEAT_DWS + 1
+HOST_ROOM = CPL_LINES - 2 * HOST_CPL_LINES
 PORT_ID = 0x0100
 PEER_IDS = (0x0200, 0x0300, 0x0400, 0x0500, 0x0600, 0x0700)
 
@@ -171,6 +176,8 @@ class OrderBench:
         self.np_pending = deque()
         self.reserve_pending = {"ib_cpl": deque(), "peer_cpl": deque()}
         self.reserved = {"ib_cpl": [0, 0], "peer_cpl": [0, 0]}
+        self.held_before = 0
+        self.peer_shown = None
         self.unused_now = {}
         self.bursts = deque()
         self.take_now = None
@@ -247,7 +254,8 @@ class OrderBench:
         self.streams["peer_np"].tlps.append(self.make_record(tlp, FC_NONPOSTED, PEER, ido=ido))
 
     def completions(self, stream, count=None, ro=None, ido=None, completer=None, length=None):
-        """Completions of one request, reserved together before the first is sent."""
+        """Completions of one request, reserved together before the first is sent. The inbound
+        engine reserves each completion on its own."""
         source = STREAM_SOURCE[stream][1]
         group = []
         for _ in range(count or self.rng.randint(1, 4)):
@@ -269,7 +277,10 @@ class OrderBench:
             tlp.length = length or self.rng.choice((1, 16, 32, self.rng.randint(1, 64)))
             tlp.byte_count = 4 * tlp.length
             group.append(self.make_record(tlp, FC_COMPLETION, source, ro=with_ro, ido=with_ido))
-        self.reserve_pending[stream].append(group)
+        if stream == "ib_cpl":
+            self.reserve_pending[stream].extend([record] for record in group)
+        else:
+            self.reserve_pending[stream].append(group)
 
     def make_record(self, tlp, fc_class, source, ro=False, ido=False):
         hdr = hdr_to_int(tlp.pack_header())
@@ -382,24 +393,53 @@ class OrderBench:
         dut, credits = self.dut, self.credits
         cycle = self.cycle_count
 
-        # Reservations: a completion of d DWs takes at most d // (beat DWs) + 1 lines, and a
-        # grant comes only when those bounds fit the buffer. The model frees a reservation when
-        # the beat leaves on the link, later than the queue does, so a grant may exceed its
-        # view by the three beats between queue and link, and a refusal must exceed it. Neither
-        # is checked while contained, when dropped beats free their reservation at once.
-        for stream, (dws, tlps) in self.reserve_now.items():
-            granted = int(getattr(dut, f"{stream}_grant_o").value)
+        # Reservations: a completion of d DWs takes at most d // (beat DWs) + 1 lines. The model
+        # frees a reservation when the beat leaves on the link, later than the queue does, so a
+        # take may exceed its view by the three beats between queue and link, and a refusal
+        # must exceed it. Neither is checked while contained, when dropped beats free their
+        # reservation at once. Both grants are flops. The host's grant says that the held bound
+        # of the cycle before left room for two completions of 128 DWs, and a request is taken
+        # with it. A peer request is granted in the cycle after the one it was compared in.
+        def take(stream, dws, tlps):
             held_dws, held_tlps = self.reserved[stream]
             bound = (held_dws + dws) // BEAT_DWS + held_tlps + tlps
-            if granted:
-                assert self.contained or bound <= CPL_LINES + 6, \
-                    f"{stream} granted {dws} DWs and {tlps} TLPs, bound {bound}"
-                self.reserved[stream] = [held_dws + dws, held_tlps + tlps]
-                for record in self.reserve_pending[stream].popleft():
-                    self.streams[stream].tlps.append(record)
+            assert self.contained or bound <= CPL_LINES + 6, \
+                f"{stream} granted {dws} DWs and {tlps} TLPs, bound {bound}"
+            self.reserved[stream] = [held_dws + dws, held_tlps + tlps]
+            for record in self.reserve_pending[stream].popleft():
+                self.streams[stream].tlps.append(record)
+
+        def held(stream):
+            held_dws, held_tlps = self.reserved[stream]
+            return held_dws // BEAT_DWS + held_tlps
+
+        granted = int(dut.ib_cpl_grant_o.value)
+        assert self.contained or granted == 0 or self.held_before <= HOST_ROOM + 6, \
+            f"ib_cpl grant with {self.held_before} lines held the cycle before"
+        assert self.contained or granted or self.held_before > HOST_ROOM, \
+            f"ib_cpl grant low with {self.held_before} lines held the cycle before"
+        self.held_before = held("ib_cpl")
+        if granted and "ib_cpl" in self.reserve_now:
+            take("ib_cpl", *self.reserve_now["ib_cpl"])
+
+        granted = int(dut.peer_cpl_grant_o.value)
+        shown = self.reserve_now.get("peer_cpl")
+        compared = self.peer_shown
+        if granted:
+            assert compared is not None and compared[0] == shown, \
+                "peer_cpl grant without a request compared in the cycle before"
+            take("peer_cpl", *shown)
+            self.peer_shown = None
+        else:
+            if compared is not None:
+                assert self.contained or compared[1] > CPL_LINES, \
+                    f"peer_cpl refused {compared[0]}, bound {compared[1]}"
+            if shown is not None:
+                dws, tlps = shown
+                self.peer_shown = (shown, (self.reserved["peer_cpl"][0] + dws) // BEAT_DWS
+                                   + self.reserved["peer_cpl"][1] + tlps)
             else:
-                assert self.contained or bound > CPL_LINES, \
-                    f"{stream} refused {dws} DWs and {tlps} TLPs, bound {bound}"
+                self.peer_shown = None
 
         # Round-robin among the classes with a head and credits: a ready class is passed by at
         # most two TLPs of the others
@@ -788,12 +828,15 @@ async def containment_discard(dut):
     for queue in bench.consumes.values():
         queue.clear()
     bench.reserved = {"ib_cpl": [0, 0], "peer_cpl": [0, 0]}
+    bench.held_before = 0
     bench.contained = 0
     bench.tx_after_contain = 0
     bench.completions("ib_cpl", count=FULL_TLPS, ro=False, length=FULL_DWS)
     bench.completions("peer_cpl", count=FULL_TLPS, ro=False, length=FULL_DWS)
-    await bench.cycle()
-    assert not any(bench.reserve_pending.values()), "whole buffer not granted after the discard"
+    await bench.run(2)
+    assert not bench.reserve_pending["peer_cpl"], "whole buffer not granted after the discard"
+    assert len(bench.reserve_pending["ib_cpl"]) == FULL_TLPS - 2, \
+        "inbound completions not granted one a cycle after the discard"
 
     # Released: writes, reads and completions flow again in order
     for _ in range(1500):
@@ -903,6 +946,7 @@ async def containment_cut(dut):
     for queue in bench.consumes.values():
         queue.clear()
     bench.reserved = {"ib_cpl": [0, 0], "peer_cpl": [0, 0]}
+    bench.held_before = 0
 
     # The rest of each cut TLP is dropped, and every source flows again
     for name in cut + ("peer_posted",):
@@ -920,7 +964,8 @@ async def containment_cut(dut):
 
 @cocotb.test()
 async def reservation_unused(dut):
-    """The part of a reservation that is never sent comes back through the unused port."""
+    """The part of a peer reservation that is never sent comes back through the unused port.
+    The inbound engine sends everything it reserves, so its unused input is tied off."""
     bench = await make_bench(dut, 50)
     bench.ready_rate = 1.0
     for stream in bench.streams.values():
@@ -928,13 +973,12 @@ async def reservation_unused(dut):
     bench.bring_up(hdr=(0, 0, 0), data=(0, 0, 0))
     await bench.run(5)
     count = FULL_TLPS
-    for name in ("ib_cpl", "peer_cpl"):
-        bench.completions(name, count=count, ro=True, length=FULL_DWS)
-    await bench.cycle()
+    bench.completions("peer_cpl", count=count, ro=True, length=FULL_DWS)
+    await bench.run(2)
     assert not any(bench.reserve_pending.values()), "a whole-buffer reservation was refused"
 
     # Half of each is sent, the rest returned, and a second whole-buffer group then fits
-    for name in ("ib_cpl", "peer_cpl"):
+    for name in ("peer_cpl",):
         stream = bench.streams[name]
         kept = list(stream.tlps)[:count // 2]
         returned = list(stream.tlps)[count // 2:]
@@ -948,4 +992,49 @@ async def reservation_unused(dut):
             break
     assert not any(bench.reserve_pending.values()), "returned reservation never freed"
     await bench.drain(2000)
-    assert bench.sent[FC_COMPLETION] == 2 * (count // 2 + count), bench.sent
+    assert bench.sent[FC_COMPLETION] == count // 2 + count, bench.sent
+
+
+@cocotb.test()
+async def completion_grant_registered(dut):
+    """Both completion grants leave flops. The host's grant is up with nothing shown, takes
+    one completion a cycle while the held bound of the cycle before leaves room for two of
+    128 DWs, and then holds the rest. A peer request is granted one cycle after it is shown."""
+    bench = await make_bench(dut, 51)
+    bench.ready_rate = 0.0
+    for stream in bench.streams.values():
+        stream.gap = 0.0
+    bench.bring_up(hdr=(0, 0, 0), data=(0, 0, 0))
+    await bench.run(5)
+    assert int(dut.ib_cpl_grant_o.value), "host grant low with nothing reserved"
+    assert not int(dut.peer_cpl_grant_o.value), "peer grant high with nothing shown"
+
+    # Host completions of 48 DWs with nothing leaving on the link: the rule gives the count
+    dws = 48
+    lines = dws // BEAT_DWS + 1
+    expected = sum(1 for n in range(CPL_LINES) if max(n - 1, 0) * lines <= HOST_ROOM)
+    bench.completions("ib_cpl", count=CPL_LINES, ro=True, length=dws)
+    taken = []
+    for cycle in range(CPL_LINES + 10):
+        await bench.cycle()
+        if int(dut.ib_cpl_reserve_valid_i.value) and int(dut.ib_cpl_grant_o.value):
+            taken.append(cycle)
+    # Beats that move on toward the transmit register free their lines, which lets at most
+    # one more completion in than the count from the link side
+    assert expected <= len(taken) <= expected + 1, \
+        f"{len(taken)} host completions taken, {expected} expected"
+    assert taken == list(range(taken[0], taken[0] + len(taken))), "host takes not back to back"
+
+    # A whole-buffer peer reservation: compared in its first cycle, granted in its second
+    bench.completions("peer_cpl", count=FULL_TLPS, ro=True, length=FULL_DWS)
+    grants = []
+    for _ in range(3):
+        await bench.cycle()
+        grants.append(int(dut.peer_cpl_grant_o.value))
+    assert grants == [0, 1, 0], f"peer grant in the first three cycles {grants}"
+    bench.completions("peer_cpl", count=1, ro=True, length=1)
+    await bench.run(4)
+    assert len(bench.reserve_pending["peer_cpl"]) == 1, "peer request granted into a full buffer"
+
+    bench.ready_rate = 1.0
+    await bench.drain(4000)
