@@ -840,7 +840,10 @@ below its own must then be a write waiting for B or already retired. Its number 
 message is reported to the error block as it enters the posted queue, so writes that cannot
 send their AW hold its record but never its log entry or the containment it starts. When a UR
 is reported in the same cycle, the report carries the UR's header, because the log takes the
-lowest kind of a unit.
+lowest kind of a unit. Containment drops what has not reached AXI except an error message
+record, because an ERR_FATAL starts containment a few cycles after it arrives, before its record
+can leave even from an idle port. An error message that arrives while contained is queued with
+its drop flag set.
 
 Inbound posted numbers need no table. The engine counts the posted requests it has finished
 (``issued``), and a FIFO holds the number of every write still waiting for B. Because a port's B

@@ -1200,8 +1200,13 @@ ordering queues, and it was worked through against the device read throughput ta
      - high
      - The engine reports an error message when it enters the posted queue, two cycles after
        its last beat, and only the record waits for the posted barrier. A UR in the same cycle
-       keeps the report's header.
-     - unit ``error_messages_on_arrival`` (512 and 256 bits, no report on the earlier RTL)
+       keeps the report's header. Logged this early, an ERR_FATAL contained its own idle port
+       before its record could leave (``err_messages`` and ``error_fatal_message_stall`` lost
+       the record), so containment no longer drops an error message record. An error message
+       that arrives while contained is queued as dropped.
+     - unit ``error_messages_on_arrival`` (512 and 256 bits, no report on the earlier RTL),
+       top-level ``err_message_behind_held_writes`` (default and min), ``err_messages`` and
+       ``error_fatal_message_stall``
    * - DR-79
      - The ``msg_held`` assertion allowed a withdrawal only in cycles where ``contained_i`` was
        already high, while ``msg_valid_o`` falls in the first cycle of containment. With
@@ -1210,5 +1215,23 @@ ordering queues, and it was worked through against the device read throughput ta
      - low
      - ``msg_held`` accepts a fall of ``msg_valid_o`` in any cycle in which ``contained_i`` is
        high and checks the hold otherwise, as ``read_held`` and ``reserve_held`` already did.
-     - unit ``record_withdrawn_at_containment`` (MSI, MSI, MSI and Assert_INTA, MSI, ERR_COR;
-       the assertion failed on the earlier RTL)
+     - unit ``record_withdrawn_at_containment`` (MSI, MSI, MSI and Assert_INTA, MSI, ERR_COR,
+       where the ERR_COR record must still leave; the assertion failed on the earlier RTL)
+   * - DR-80
+     - The completer's ``reserve_valid_q`` ran through ``granted_push_ready`` to
+       ``cpl_reserve_valid_o``, through the ordering queues' reservation add, shift, add and
+       compare to ``ib_cpl_grant_o``, and back through ``cpl_grant_i`` into ``granted_push``, so
+       one register-to-register path crossed both units and the ordering queues carried a long
+       feedthrough. Their unit layout missed it by 522.6 ps. The peer source had the same
+       feedthrough from ``peer_cpl_reserve_*`` to ``peer_cpl_grant_o``.
+     - medium
+     - Both grants leave flops. The inbound engine's grant is set from the held bound of the
+       cycle before, with room for two completions of 128 DWs, and a request is taken in the
+       cycle it meets the grant, so one completion is still reserved every cycle and no cycle
+       is added. A peer request is compared exactly and granted in the next cycle, and the
+       request still shown then is not taken again. A Yosys fan-in search of the ordering
+       queues' layout top finds no input in the cone of either grant (both reservation inputs
+       were in it on the earlier RTL).
+     - unit ``completion_grant_registered`` (both builds) and the per-cycle grant checks of the
+       order bench, assertions ``host_reserves_one_completion`` and
+       ``peer_request_held_at_grant``, top-level ``dma_throughput`` (default and small)

@@ -1750,7 +1750,8 @@ port's error block as they arrive and forwarded with the source's requester ID o
 barrier has passed. The inbound engine reports the message two cycles after its last beat is
 taken, whatever waits ahead of it in the posted queue. For example, an ERR_FATAL behind writes
 that cannot send their AW is logged at once and starts containment where
-``CONTAIN_CTRL.FATAL_MSG`` is set, and its record, still waiting, is withdrawn with the writes.
+``CONTAIN_CTRL.FATAL_MSG`` is set. The writes that have not sent their AW are then dropped, and
+the record follows once the writes that did have their B.
 Block events, a logged error or a change of containment state, emit ``IRQ_EVENT`` records where
 enabled.
 
@@ -1776,9 +1777,12 @@ then 0.
 The message records of every port, the event records of every port and the INTx pins take turns
 at the record stream round-robin. A full stream holds the sources back and never drops a record,
 and no port waits for another port's records. MSI and error message records and event records
-leave in the order each port handed them over. The inbound engine may withdraw a record that is
-still waiting when its port is contained, from the first cycle of containment on, and retires
-its inbound number then.
+leave in the order each port handed them over. The inbound engine may withdraw an MSI or INTx
+record that is still waiting when its port is contained, from the first cycle of containment on,
+and retires its inbound number then. An error message that arrived before containment started
+keeps its record, which leaves after its posted barrier also while the port is contained, so the
+record of an ERR_FATAL is not lost to the containment it starts. An error message that arrives
+while the port is contained is neither logged nor forwarded.
 
 Peer-to-peer
 ------------

@@ -240,8 +240,11 @@ tests live in ``dv/unit`` and ``dv/common``.
    * - Ordering queues, transmit arbiter and credit manager (``dv/unit/order``)
      - ``random_traffic``, ``ro_and_ido``, ``steady_posted_fairness``,
        ``credits_withheld_per_class``, ``credit_stall``, ``containment_discard``,
-       ``containment_cut``, ``weighted_sources``, ``reset_in_traffic``, on the 512-bit and the
-       256-bit build
+       ``containment_cut``, ``weighted_sources``, ``reset_in_traffic``, ``reservation_unused``
+       (peer source) and ``completion_grant_registered`` (the inbound engine's grant up with
+       nothing shown and one take a cycle, a peer grant one cycle after its request), on the
+       512-bit and the 256-bit build. Every cycle the bench checks both grants against the
+       rules of the completion reservation
      - written
    * - Port error log and containment (``dv/unit/contain``)
      - ``error_records``, ``contain_triggers``, ``flush_walk``, ``release_rules``,
@@ -808,6 +811,12 @@ The tests below cover device requests, messages, containment and error records.
      - ERR_COR, ERR_NONFATAL and ERR_FATAL from several functions below every port: records
        in port order, the error log, and containment on ERR_FATAL only with ``FATAL_MSG`` set.
        A message behind a device write is logged at once and recorded after the write's B
+     - written
+   * - ``err_message_behind_held_writes``
+     - One port with AWREADY held low and five MWr ahead of each message. ERR_COR and
+       ERR_NONFATAL are in the error block 60 cycles later with no record yet, and their
+       records follow once AW is free. ERR_FATAL with ``FATAL_MSG`` set starts containment
+       within 60 cycles, and its record still leaves. Default and min builds
      - written
    * - ``peer_write_basic``
      - MWr from a device below port 0 to the windows of ports 1, 2 and 3, MWr32 and MWr64, each

@@ -22,7 +22,7 @@ from model.inbound import (DMA_CTRL, DMA_ENABLE, DMA_WINDOW, MSI_ENABLE, MSI_WIN
                            window_reads, window_writes)
 from model.errors import (CONTAIN_CTRL, CONTAIN_FATAL_MSG, KIND, error_count_register,
                           error_register)
-from model.errors import CONTAIN_STATE_IRQ, ERR_SEVERITY0
+from model.errors import CONTAIN_STATE_IRQ, ERR_SEVERITY0, STATE_RUNNING
 from model.interrupts import IntxRecords
 from env.events import IRQ_EVENT
 from model.dma import GRANULE_RESET, GRANULE_SHIFT, PORT_BITS, WRITE_ORDER
@@ -31,7 +31,7 @@ from model.registers import CTRL, GLOBAL_DMA_CTRL, counter_register, port_regist
 from .common import (address_in, containment_testbench, pause_pattern, settle_and_check,
                      target_line)
 from .contain_common import (check_error_block, check_records, clear_errors, enable_records,
-                             hold, message_bits, request_release, resume, trigger,
+                             hold, message_bits, read_state, request_release, resume, trigger,
                              wait_contained, wait_events, wait_for, wait_released)
 
 MEMORY_SIZE = 1 << 20
@@ -1451,6 +1451,56 @@ async def err_messages(dut):
     await check_error_block(tb)
     await request_release(tb, 0)
     await wait_released(tb, 0)
+    _check_inbound_records(tb, records, {IRQ_ERR_COR, IRQ_ERR_NONFATAL, IRQ_ERR_FATAL})
+    await _finish(tb)
+
+
+@cocotb.test()
+async def err_message_behind_held_writes(dut):
+    """Error messages behind five device writes whose AW host memory holds: ERR_COR and
+    ERR_NONFATAL are logged and counted at once and forwarded once the writes are taken, and
+    ERR_FATAL with CONTAIN_CTRL.FATAL_MSG set starts containment at once, and its record still
+    leaves."""
+    tb = await _start(dut)
+    records = InboundRecords()
+    port = 0
+    injector = ErrorInjector(tb.links[port], tb.model.ports[port].requester_id)
+    requester = _requester(tb, port)
+    aw_channel = tb.memory.write_if.aw_channel
+
+    # Messages after the logging delay of other kinds, with their records held
+    hold(aw_channel)
+    for index in range(5):
+        injector.memory_write(0xE0000 + 0x100 * index, pattern(0x44 + index, 64),
+                              requester_id=requester)
+    for code, kind in ((MSG_ERR_COR, IRQ_ERR_COR), (MSG_ERR_NONFATAL, IRQ_ERR_NONFATAL)):
+        injector.message(code, requester_id=requester)
+        records.expect(port, kind, requester, 0, 0)
+    await ClockCycles(dut.clk, 60)
+    await check_error_block(tb, [port])
+    if tb.irq.of_kind(IRQ_ERR_COR) or tb.irq.of_kind(IRQ_ERR_NONFATAL):
+        tb.model.error("error message record left before the writes ahead of it")
+    resume(aw_channel)
+    await wait_for(tb, lambda: tb.irq.of_kind(IRQ_ERR_NONFATAL), 3000, "ERR_NONFATAL record")
+    await tb.wait_idle(limit=20000)
+    await clear_errors(tb, port)
+
+    # ERR_FATAL behind held writes starts containment, and its record survives it
+    hold(aw_channel)
+    for index in range(5):
+        injector.memory_write(0xE1000 + 0x100 * index, pattern(0x55 + index, 64),
+                              requester_id=requester)
+    injector.message(MSG_ERR_FATAL, requester_id=requester)
+    records.expect(port, IRQ_ERR_FATAL, requester, 0, 0)
+    await ClockCycles(dut.clk, 60)
+    if await read_state(tb, port) == STATE_RUNNING:
+        tb.model.error("ERR_FATAL behind writes with AW held did not start containment")
+    await check_error_block(tb, [port])
+    resume(aw_channel)
+    await wait_contained(tb, port)
+    await wait_for(tb, lambda: tb.irq.of_kind(IRQ_ERR_FATAL), 3000, "ERR_FATAL record")
+    await request_release(tb, port)
+    await wait_released(tb, port)
     _check_inbound_records(tb, records, {IRQ_ERR_COR, IRQ_ERR_NONFATAL, IRQ_ERR_FATAL})
     await _finish(tb)
 

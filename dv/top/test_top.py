@@ -112,6 +112,8 @@ CASES = [
     ("cocotb_inbound", "msix_records", DEFAULT, []),
     ("cocotb_inbound", "record_backpressure", DEFAULT, []),
     ("cocotb_inbound", "err_messages", DEFAULT, []),
+    ("cocotb_inbound", "err_message_behind_held_writes", DEFAULT, []),
+    ("cocotb_inbound", "err_message_behind_held_writes", MIN, []),
     ("cocotb_inbound", "intx_overlap", DEFAULT, []),
     ("cocotb_inbound", "intx_held_stream", DEFAULT, []),
     ("cocotb_inbound", "event_records_held_stream", DEFAULT, []),

@@ -95,6 +95,14 @@ module tcl_ib_engine
   logic           [$clog2(PostedDataDepth+1)-1:0] data_count;
   logic                                           posted_push_ready;
   logic                                           data_push_ready;
+  tcl_ib_posted_t                                 posted_entry;
+
+  // Error messages are logged on arrival. One that arrives while contained is queued as
+  // dropped, and one logged before containment keeps its record through it.
+  always_comb begin
+    posted_entry = posted_i;
+    if (contained_i && posted_i.kind == IB_MSG_ERR) posted_entry.drop = 1'b1;
+  end
 
   /* verilator lint_off PINCONNECTEMPTY */
   tcl_fifo #(
@@ -106,7 +114,7 @@ module tcl_ib_engine
       .clear_i     (1'b0),
       .push_valid_i(posted_valid_i),
       .push_ready_o(posted_push_ready),
-      .push_data_i (posted_i),
+      .push_data_i (posted_entry),
       .pop_valid_o (posted_head_valid),
       .pop_ready_i (posted_pop),
       .pop_data_o  (posted_head),
@@ -290,13 +298,15 @@ module tcl_ib_engine
 
   always_comb begin
     pd_action = POSTED_DROP;
-    if (!pd_q.drop && !contained_i) begin
+    if (!pd_q.drop) begin
       case (pd_q.kind)
         IB_MEM_WRITE: begin
-          if (pd_msi_hit) pd_action = POSTED_MSI;
+          if (contained_i) pd_action = POSTED_DROP;
+          else if (pd_msi_hit) pd_action = POSTED_MSI;
           else if (pd_dma_hit && !pd_zero_write) pd_action = POSTED_WRITE;
         end
-        IB_MSG_INTX, IB_MSG_ERR: pd_action = POSTED_MSG;
+        IB_MSG_INTX: if (!contained_i) pd_action = POSTED_MSG;
+        IB_MSG_ERR: pd_action = POSTED_MSG;
         default: pd_action = POSTED_DROP;
       endcase
     end
@@ -339,14 +349,17 @@ module tcl_ib_engine
   logic [10:0] pd_dws;
 
   assign pe_addr = tcl_request_addr(pe_q.hdr);
-  assign pe_dws = tcl_request_dws(pe_q.hdr);
+  assign pe_dws  = tcl_request_dws(pe_q.hdr);
   assign pd_addr = tcl_request_addr(pd_q.hdr);
-  assign pd_dws = tcl_request_dws(pd_q.hdr);
+  assign pd_dws  = tcl_request_dws(pd_q.hdr);
   assign pe_lane = pe_addr[2+:LaneBits];
 
-  // Containment turns what has not reached AXI into a drop
+  // Containment turns what has not reached AXI into a drop, except an error message record
+  logic pe_error_msg;
+
+  assign pe_error_msg = pe_action_q == POSTED_MSG && pe_q.kind == IB_MSG_ERR;
   assign pe_drop_now = pe_action_q == POSTED_DROP ||
-      (contained_i && !(pe_action_q == POSTED_WRITE && pe_aw_done_q));
+      (contained_i && !(pe_action_q == POSTED_WRITE && pe_aw_done_q) && !pe_error_msg);
   assign pe_barrier = writes_empty;
 
   always_comb begin
@@ -662,9 +675,8 @@ module tcl_ib_engine
   );
 
   // Error pulses
-  // Error messages are reported as they enter the posted queue, because only their records wait
-  // for the posted barrier. A UR of the same cycle owns the header, since the log takes the
-  // lowest kind.
+  // A UR of the same cycle as an error message owns the header, since the log takes the lowest
+  // kind.
   logic unsupported_req_q;
   logic dma_axi_error_q;
   logic msg_err_cor_q;

@@ -444,7 +444,8 @@ MSG_ERR_PULSES = {0x30: "msg_err_cor_o", 0x31: "msg_err_nonfatal_o", 0x33: "msg_
 @cocotb.test()
 async def error_messages_on_arrival(dut):
     """Error messages queued behind device writes whose AW cannot leave are reported two
-    cycles after their last beat, while their records wait until the writes are visible."""
+    cycles after their last beat, while their records wait until the writes are visible. An
+    ERR_FATAL record waiting when containment starts still leaves."""
     env = await make_env(dut, 11)
     rng = env.rng
     scenario = Scenario(env)
@@ -480,11 +481,42 @@ async def error_messages_on_arrival(dut):
     for code in codes:
         assert port.pulses[MSG_ERR_PULSES[code]] == 1, f"message {code:#x} reported again"
 
+    # Containment while an ERR_FATAL waits behind held writes: its record still leaves
+    aw_channel.set_pause_generator(iter(lambda: True, None))
+    for _ in range(writes):
+        length = rng.randrange(1, 300)
+        port.send(mem_write(DEVICE_ID, random_address(rng, length, 0),
+                            bytes(rng.getrandbits(8) for _ in range(length))))
+    port.send(pack_beats(message_header(DEVICE_ID, 0, 0x33), [], env.beat_dws))
+    for _ in range(2000):
+        if port.quiet():
+            break
+        await env.cycles(1)
+    await env.cycles(10)
+    await FallingEdge(dut.clk_i)
+    port.dut.contained_i.value = 1
+    await env.cycles(20)
+    aw_channel.clear_pause_generator()
+    aw_channel.pause = False
+    for _ in range(2000):
+        if len(port.records) == len(codes) + 1:
+            break
+        await env.cycles(1)
+    assert port.records[-1] == dict(kind=MSG_ERR[0x33], port=0, requester_id=DEVICE_ID,
+                                    address=0, data=0), "ERR_FATAL record lost to containment"
+    await FallingEdge(dut.clk_i)
+    port.dut.contained_i.value = 0
+    await env.drain()
+    resync_memory(env)
+    assert port.pulses[MSG_ERR_PULSES[0x33]] == 2, "ERR_FATAL not reported once more"
+    assert port.take == port.release, "credits of dropped writes not released"
+
 
 @cocotb.test()
 async def record_withdrawn_at_containment(dut):
-    """A record on offer to a held stream may be withdrawn in the first cycle of containment,
-    with the requests behind it dropped, and a record sent after the release leaves."""
+    """An MSI or INTx record on offer to a held stream may be withdrawn in the first cycle of
+    containment, with the MSI and INTx requests behind it dropped, while an error message
+    record is kept, and a record sent after the release leaves."""
     env = await make_env(dut, 12)
     rng = env.rng
     set_msi_window(env, MSI_BASE, MSI_BASE + 0xFFF)
@@ -526,6 +558,9 @@ async def record_withdrawn_at_containment(dut):
         left = iter(sent)
         assert all(record in left for record in port.records), \
             f"records out of order or not sent: {port.records}"
+        for record in sent:
+            assert record["kind"] in (IRQ_MSI, IRQ_INTX) or record in port.records, \
+                f"error message record withdrawn: {record}"
         assert port.take == port.release, "credits of withdrawn requests not released"
 
 

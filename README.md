@@ -82,7 +82,7 @@ builds (DR-71), and `make targets` has not been run again. The R figures use
 | Device writes of MPS bytes at MPS 128, 256 and 512 with a B round trip of 533 cycles | the link (92.4% of the data path) | 100% of the cycles carry a W beat, at most 269 writes waiting for B | `make target-dma-throughput` |
 | Device writes of 512 bytes streaming over two slaves with a B round trip of 533 cycles, ordered-write mode off and on | none stated | 100% off, 10.6% on (one round trip per 4 KiB granule) | `make target-dma-throughput` |
 | Peer writes of 512 bytes between two ports | the link (92.4% of the data path) | 100% of the data path | `make target-peer-throughput` |
-| Peer reads at 2 us of target latency, 512, 256 and 128 bytes | none stated, the link would need 92.4% | 3.74, 3.76 and 3.78 bytes per cycle (6.3%, 6.4% and 6.4% of the link), bound by the 8 KiB peer completion reservation, whose 128 KiB link-rate size is not built | `make target-peer-throughput` |
+| Peer reads at 2 us of target latency, 512, 256 and 128 bytes | none stated, the link would need 92.4% | 3.73, 3.76 and 3.78 bytes per cycle (6.3%, 6.4% and 6.4% of the link), bound by the 8 KiB peer completion reservation, whose 128 KiB link-rate size is not built | `make target-peer-throughput` |
 
 Synthesis through the OpenROAD flow on ASAP7 at 533 MHz, before placement, meets the clock in
 both builds with no failing path at WC. The min build ran on the current RTL (commit
