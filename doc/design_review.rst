@@ -1234,4 +1234,6 @@ ordering queues, and it was worked through against the device read throughput ta
        were in it on the earlier RTL).
      - unit ``completion_grant_registered`` (both builds) and the per-cycle grant checks of the
        order bench, assertions ``host_reserves_one_completion`` and
-       ``peer_request_held_at_grant``, top-level ``dma_throughput`` (default and small)
+       ``peer_request_held_at_grant``, top-level ``dma_throughput`` (default and small, every
+       read case at 100%), ``peer_read_reserve`` and ``peer_throughput`` (default), formal
+       ``ob_order``
