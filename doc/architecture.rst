@@ -261,7 +261,9 @@ owns, and the table is updated with it.
        ``ib_cpl_grant``
      - Completions for device requests. Each completion reserves its payload DWs and one TLP
        in the outbound completion buffer just before its first beat is sent, and the
-       reservation is held valid until granted or until containment drops the completion. The
+       reservation is held valid until taken or until containment drops the completion.
+       ``ib_cpl_grant`` is a flop of the ordering queues that says a completion of 128 DWs
+       fits, and the reservation is taken in a cycle where it and the valid are both high. The
        buffer frees the space as the completion leaves. The host source's ``ib_cpl_unused``
        input is tied off, because nothing is reserved that is not sent
    * - Router to ordering queues (per egress port)
@@ -269,7 +271,8 @@ owns, and the table is updated with it.
        (valid, ``dws``, ``tlps``), ``peer_cpl_grant``, ``peer_cpl_unused`` (pulse with ``dws``
        and ``tlps``)
      - Peer traffic, weighted against the host's at the egress port. A peer non-posted request
-       is one beat, and a peer write takes its posted number when its first beat is taken. A
+       is one beat, and a peer write takes its posted number when its first beat is taken.
+       ``peer_cpl_grant`` is a flop that rises in the cycle after the reservation it takes. A
        peer read is forwarded only once its worst case (its Length in DWs and one completion
        per 64-byte block it touches) is reserved in the buffer of its requester port, and that
        reservation also covers the router's own answer. An entry that ends returns what it did
@@ -834,7 +837,14 @@ waits in the decode register behind a write whose AW has gone sends its own AW a
 DMA master has granted it by the time the payload follows, and W carries back-to-back writes
 without an idle cycle. Only a write may go early, and only behind a write, because every number
 below its own must then be a write waiting for B or already retired. Its number is two above
-``issued``. A record waits in the execute stage until its posted barrier has passed.
+``issued``. A record waits in the execute stage until its posted barrier has passed. An error
+message is reported to the error block as it enters the posted queue, so writes that cannot
+send their AW hold its record but never its log entry or the containment it starts. When a UR
+is reported in the same cycle, the report carries the UR's header, because the log takes the
+lowest kind of a unit. Containment drops what has not reached AXI except an error message
+record, because an ERR_FATAL starts containment a few cycles after it arrives, before its record
+can leave even from an idle port. An error message that arrives while contained is queued with
+its drop flag set.
 
 Inbound posted numbers need no table. The engine counts the posted requests it has finished
 (``issued``), and a FIFO holds the number of every write still waiting for B. Because a port's B
@@ -889,7 +899,9 @@ completions are not formed.
 The whole-completion FIFO has 256 entries in a ``tcl_ram_1r1w``, one per line, since every
 completion in it holds at least one line. Its head and the head of the answer FIFO take turns
 for the reservation register, which requests the completion's payload DWs and one TLP from the
-outbound completion buffer and holds the request until the grant. A granted completion goes to
+outbound completion buffer and holds the request until the grant. The grant comes from a flop
+of the ordering queues and never depends on the request, so the register loads the next
+completion in the cycle its request is taken and one completion can be reserved every cycle. A granted completion goes to
 a two-entry FIFO in front of the emitter. The emitter reads the completion's lines from the RAM
 one a cycle through a two-entry read buffer, frees each line as it is read, and moves the
 payload down to lane 0 with a second ``tcl_realign`` that puts the header beside the first
@@ -1048,6 +1060,18 @@ ever evicted is kept for IDs that miss. A victim whose count has retired never r
 evicted count that has not, because after 2^31 more posted TLPs its stale count would look
 newer in the modulo compare. Host writes always carry the port's requester ID, so
 an IDO entry of another ID never waits for them.
+
+Each completion queue counts the DWs and completions reserved in it, and its grant to the
+source is a flop, so no path runs from a source's request through the reservation add and
+compare and back into the source. The inbound engine's completer reserves one completion of at
+most 128 DWs at a time, and it must be able to reserve one every cycle. Its grant is therefore
+set from the held bound alone, with room for two such completions, one for a take in the cycle
+the bound was read and one for a take in the cycle of the grant. This leaves 18 of 128 lines
+unused on a 512-bit build (34 of 256 on a 256-bit build) while the queue is that full, and the
+queue then holds more than the link needs to stay busy. A peer read may need the whole buffer,
+so the router's request is compared exactly and granted in the next cycle, and the queue
+ignores the request in the grant cycle, which it still shows. The extra cycle falls once per
+peer read.
 
 The credit manager answers each class head one cycle after it is shown. In the cycle a class
 consumes credits its head changes, so the answer for the next cycle tests the consumed need

@@ -1182,6 +1182,13 @@ Both cases were found by working input through the specification and the RTL and
 reproduced with the top-level tests below. For the credits we chose the rule that the partner
 of a new link sees only releases of its own TLPs, and the credit manager keeps the credits still
 held at the fall as a debt that later releases pay off before any is reported.
+Inbound error messages and the completion grant
+===============================================
+
+The error message and assertion cases were reported from top-level runs against the interface
+specification, reproduced in the inbound unit bench and traced to the inbound engine. The grant
+loop was found by comparing the unit layout budgets with the paths between the completer and the
+ordering queues, and it was worked through against the device read throughput target.
 
 .. list-table::
    :header-rows: 1
@@ -1224,3 +1231,48 @@ held at the fall as a debt that later releases pay off before any is reported.
      - ``registers``, which now writes all-ones and zero to every empty word of the global,
        peer, port and error blocks and reads every register back, and the assertion on the
        inbound decode
+   * - DR-78
+     - ERR_COR, ERR_NONFATAL and ERR_FATAL raised ``MSG_ERR_*`` only when the message entered
+       the posted execute stage. With AWREADY held low and five MWr ahead of it, the message was
+       not counted, logged or acted on, so ERR_FATAL did not start containment until host memory
+       took the writes, and a containment that started first dropped the message uncounted.
+     - high
+     - The engine reports an error message when it enters the posted queue, two cycles after
+       its last beat, and only the record waits for the posted barrier. A UR in the same cycle
+       keeps the report's header. Logged this early, an ERR_FATAL contained its own idle port
+       before its record could leave (``err_messages`` and ``error_fatal_message_stall`` lost
+       the record), so containment no longer drops an error message record. An error message
+       that arrives while contained is queued as dropped.
+     - unit ``error_messages_on_arrival`` (512 and 256 bits, no report on the earlier RTL),
+       top-level ``err_message_behind_held_writes`` (default and min), ``err_messages`` and
+       ``error_fatal_message_stall``
+   * - DR-79
+     - The ``msg_held`` assertion allowed a withdrawal only in cycles where ``contained_i`` was
+       already high, while ``msg_valid_o`` falls in the first cycle of containment. With
+       ``irq_ready_i`` low, a record on offer and ``TRIGGER`` written, the assertion failed
+       although the interface specification allows the withdrawal.
+     - low
+     - ``msg_held`` accepts a fall of ``msg_valid_o`` in any cycle in which ``contained_i`` is
+       high and checks the hold otherwise, as ``read_held`` and ``reserve_held`` already did.
+     - unit ``record_withdrawn_at_containment`` (MSI, MSI, MSI and Assert_INTA, MSI, ERR_COR,
+       where the ERR_COR record must still leave; the assertion failed on the earlier RTL)
+   * - DR-80
+     - The completer's ``reserve_valid_q`` ran through ``granted_push_ready`` to
+       ``cpl_reserve_valid_o``, through the ordering queues' reservation add, shift, add and
+       compare to ``ib_cpl_grant_o``, and back through ``cpl_grant_i`` into ``granted_push``, so
+       one register-to-register path crossed both units and the ordering queues carried a long
+       feedthrough. Their unit layout missed it by 522.6 ps. The peer source had the same
+       feedthrough from ``peer_cpl_reserve_*`` to ``peer_cpl_grant_o``.
+     - medium
+     - Both grants leave flops. The inbound engine's grant is set from the held bound of the
+       cycle before, with room for two completions of 128 DWs, and a request is taken in the
+       cycle it meets the grant, so one completion is still reserved every cycle and no cycle
+       is added. A peer request is compared exactly and granted in the next cycle, and the
+       request still shown then is not taken again. A Yosys fan-in search of the ordering
+       queues' layout top finds no input in the cone of either grant (both reservation inputs
+       were in it on the earlier RTL).
+     - unit ``completion_grant_registered`` (both builds) and the per-cycle grant checks of the
+       order bench, assertions ``host_reserves_one_completion`` and
+       ``peer_request_held_at_grant``, top-level ``dma_throughput`` (default and small, every
+       read case at 100%), ``peer_read_reserve`` and ``peer_throughput`` (default), formal
+       ``ob_order``

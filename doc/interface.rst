@@ -1696,20 +1696,40 @@ Queues and the completion buffer
 
 A completion source reserves all the completions of one request before it sends the request
 onward, with ``reserve_valid``, the payload DWs (``reserve_dws``) and the number of completions
-(``reserve_tlps``) held until ``grant``. A completion of d payload DWs takes at most d divided by
-the DWs of a beat, rounded down, plus one line, so the buffer counts reserved DWs and
-completions and grants a request when
+(``reserve_tlps``) held until it is taken. A completion of d payload DWs takes at most d divided
+by the DWs of a beat, rounded down, plus one line, so the buffer counts reserved DWs and
+completions. The held bound of a buffer is
 
-   floor((reserved DWs + requested DWs) / beat DWs) + reserved completions + requested
-   completions <= lines of the buffer.
+   floor(reserved DWs / beat DWs) + reserved completions,
+
+and it never exceeds the lines of the buffer. ``grant`` leaves a register for both sources, so
+a source's request never reaches its own grant in the same cycle. The two sources use it in
+different ways.
+
+* The inbound engine reserves one completion at a time, of at most 128 DWs (MPS 512 bytes).
+  Its ``grant`` is high in a cycle when the held bound of the cycle before left room for two
+  such completions, that is, when it was at most the lines of the buffer minus
+  2 x (128 / beat DWs + 1). A request is taken in every cycle in which ``reserve_valid`` and
+  ``grant`` are both high, so one completion can be reserved every cycle. ``grant`` may be high
+  with nothing shown, and it is high in the first cycle after reset.
+* The router reserves whole peer reads, which may need the whole buffer. A request is compared
+  in the cycle it is shown and is taken when
+
+     floor((reserved DWs + requested DWs) / beat DWs) + reserved completions + requested
+     completions <= lines of the buffer,
+
+  and ``grant`` is then high in the next cycle. The request is still shown in that cycle and is
+  not taken again, so a peer reservation takes two cycles at least.
 
 A beat frees its DWs when it leaves the queue toward the transmit register or is dropped, and a
 last beat frees its completion. The ``unused`` pulse returns the DWs and completions of a
 reservation that will never be sent, for example after an AXI error or containment. A source
 must never send a completion it has not reserved, and an assertion checks that no beat is
-refused. For example, on a 512-bit build 32 completions of 48 DWs fill the 128 lines exactly.
-The two completion sources have separate buffers, so a stalled peer cannot hold completions of
-the port's own device.
+refused. For example, on a 512-bit build a peer reservation of 32 completions of 48 DWs fills
+the 128 lines exactly, while the inbound engine's ``grant`` falls once the held bound passes
+110 lines (222 of 256 lines on a 256-bit build). With no beat leaving the queue it then takes
+29 completions of 48 DWs, one a cycle, and holds the 30th. The two completion sources have separate buffers, so a
+stalled peer cannot hold completions of the port's own device.
 
 Credit-stall pulse
 ------------------
@@ -1750,8 +1770,14 @@ MWr requests in the MSI window become ``IRQ_MSI`` records after their posted bar
 Assert_INTx and Deassert_INTx set a level per port and pin, and the pin's level is the OR across
 ports. A port's levels are held at zero while its link is down or it is contained, and an INTx
 message that arrives then is ignored. ERR_COR, ERR_NONFATAL and ERR_FATAL are logged in the
-port's error block and forwarded with the source's requester ID. Block events, a logged error or
-a change of containment state, emit ``IRQ_EVENT`` records where enabled.
+port's error block as they arrive and forwarded with the source's requester ID once their posted
+barrier has passed. The inbound engine reports the message two cycles after its last beat is
+taken, whatever waits ahead of it in the posted queue. For example, an ERR_FATAL behind writes
+that cannot send their AW is logged at once and starts containment where
+``CONTAIN_CTRL.FATAL_MSG`` is set. The writes that have not sent their AW are then dropped, and
+the record follows once the writes that did have their B.
+Block events, a logged error or a change of containment state, emit ``IRQ_EVENT`` records where
+enabled.
 
 The unit sends an ``IRQ_INTX`` record whenever a pin's level differs from the level it sent last
 for that pin, so the records of one pin alternate between 1 and 0, starting with 1 after reset.
@@ -1775,8 +1801,12 @@ then 0.
 The message records of every port, the event records of every port and the INTx pins take turns
 at the record stream round-robin. A full stream holds the sources back and never drops a record,
 and no port waits for another port's records. MSI and error message records and event records
-leave in the order each port handed them over. The inbound engine may withdraw a record that is
-still waiting when its port is contained, and retires its inbound number then.
+leave in the order each port handed them over. The inbound engine may withdraw an MSI or INTx
+record that is still waiting when its port is contained, from the first cycle of containment on,
+and retires its inbound number then. An error message that arrived before containment started
+keeps its record, which leaves after its posted barrier also while the port is contained, so the
+record of an ERR_FATAL is not lost to the containment it starts. An error message that arrives
+while the port is contained is neither logged nor forwarded.
 
 Peer-to-peer
 ------------
@@ -2079,8 +2109,9 @@ flushing. A trigger while the port is flushing or contained has no further effec
 is not a reset, and the tag tables, the sequencer, the DMA slots and the posted numbering keep
 running through it. ``link_disable_o`` rises three cycles after a unit reports a fatal error,
 two cycles after the access phase of the ``TRIGGER`` write and four cycles after ``link_up_i``
-falls. The receive parser reports one cycle after the beat that shows the error, and the credit
-manager two cycles after the sop beat of an overflowing TLP.
+falls. The receive parser reports one cycle after the beat that shows the error, the credit
+manager two cycles after the sop beat of an overflowing TLP, and the inbound engine two cycles
+after the last beat of an error message.
 
 While the port is flushing or contained, ``link_disable_o`` is high and every unit of the port
 sees its containment flag. The flag is the same register for every unit, so the reassembly

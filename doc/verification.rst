@@ -206,7 +206,10 @@ tests live in ``dv/unit`` and ``dv/common``.
        and 128), ``writes_and_reads`` (byte enables, zero-length reads and writes, reads after
        writes), ``read_byte_enables`` (every single-DW enable pattern, sparse and zero-length
        ones included, and every first and last enable pair of longer reads),
-       ``messages_in_posted_order``, ``unsupported_and_malformed``, ``axi_errors``,
+       ``messages_in_posted_order``, ``error_messages_on_arrival`` (error messages behind
+       writes whose AW is held are reported two cycles after their last beat, records later),
+       ``record_withdrawn_at_containment`` (a record on offer to a held stream in the first
+       cycle of containment), ``unsupported_and_malformed``, ``axi_errors``,
        ``axi_decerr``, ``containment_with_dma_in_flight``, ``reset_in_traffic``,
        ``throughput_64``, ``throughput_512``, ``throughput_4096``, ``throughput_4096_mps128``,
        ``write_throughput_128``, ``write_throughput_512``, ``dma_weights``,
@@ -220,8 +223,8 @@ tests live in ``dv/unit`` and ``dv/common``.
        ``ar_refused_holds_ports`` (a slave that holds 16 reads refuses port 0's 17th AR, and
        port 1's reads wait behind it) and ``contain_slow_read_release`` on the 512-bit build,
        and ``reads_every_size``,
-       ``writes_and_reads``, ``axi_errors``, ``throughput_4096`` and ``slot_reads_two_slaves`` on
-       the 256-bit build. Two ports share the DMA master. Host memory is cocotbext-axi's
+       ``writes_and_reads``, ``axi_errors``, ``error_messages_on_arrival``, ``throughput_4096``
+       and ``slot_reads_two_slaves`` on the 256-bit build. Two ports share the DMA master. Host memory is cocotbext-axi's
        ``AxiRam`` with random pauses on all five channels, or for the tests with slaves in
        their names a model of two slaves interleaved by granule behind an interconnect that
        either keeps one ID at one slave at a time or sends one ID to both and only puts B back
@@ -238,8 +241,11 @@ tests live in ``dv/unit`` and ``dv/common``.
    * - Ordering queues, transmit arbiter and credit manager (``dv/unit/order``)
      - ``random_traffic``, ``ro_and_ido``, ``steady_posted_fairness``,
        ``credits_withheld_per_class``, ``credit_stall``, ``containment_discard``,
-       ``containment_cut``, ``weighted_sources``, ``reset_in_traffic``, on the 512-bit and the
-       256-bit build
+       ``containment_cut``, ``weighted_sources``, ``reset_in_traffic``, ``reservation_unused``
+       (peer source) and ``completion_grant_registered`` (the inbound engine's grant up with
+       nothing shown and one take a cycle, a peer grant one cycle after its request), on the
+       512-bit and the 256-bit build. Every cycle the bench checks both grants against the
+       rules of the completion reservation
      - written
    * - Port error log and containment (``dv/unit/contain``)
      - ``error_records``, ``contain_triggers``, ``flush_walk``, ``release_rules``,
@@ -819,6 +825,12 @@ The tests below cover device requests, messages, containment and error records.
      - ERR_COR, ERR_NONFATAL and ERR_FATAL from several functions below every port: records
        in port order, the error log, and containment on ERR_FATAL only with ``FATAL_MSG`` set.
        A message behind a device write is logged at once and recorded after the write's B
+     - written
+   * - ``err_message_behind_held_writes``
+     - One port with AWREADY held low and five MWr ahead of each message. ERR_COR and
+       ERR_NONFATAL are in the error block 60 cycles later with no record yet, and their
+       records follow once AW is free. ERR_FATAL with ``FATAL_MSG`` set starts containment
+       within 60 cycles, and its record still leaves. Default and min builds
      - written
    * - ``peer_write_basic``
      - MWr from a device below port 0 to the windows of ports 1, 2 and 3, MWr32 and MWr64, each

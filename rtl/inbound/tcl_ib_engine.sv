@@ -95,6 +95,14 @@ module tcl_ib_engine
   logic           [$clog2(PostedDataDepth+1)-1:0] data_count;
   logic                                           posted_push_ready;
   logic                                           data_push_ready;
+  tcl_ib_posted_t                                 posted_entry;
+
+  // Error messages are logged on arrival. One that arrives while contained is queued as
+  // dropped, and one logged before containment keeps its record through it.
+  always_comb begin
+    posted_entry = posted_i;
+    if (contained_i && posted_i.kind == IB_MSG_ERR) posted_entry.drop = 1'b1;
+  end
 
   /* verilator lint_off PINCONNECTEMPTY */
   tcl_fifo #(
@@ -106,7 +114,7 @@ module tcl_ib_engine
       .clear_i     (1'b0),
       .push_valid_i(posted_valid_i),
       .push_ready_o(posted_push_ready),
-      .push_data_i (posted_i),
+      .push_data_i (posted_entry),
       .pop_valid_o (posted_head_valid),
       .pop_ready_i (posted_pop),
       .pop_data_o  (posted_head),
@@ -290,13 +298,15 @@ module tcl_ib_engine
 
   always_comb begin
     pd_action = POSTED_DROP;
-    if (!pd_q.drop && !contained_i) begin
+    if (!pd_q.drop) begin
       case (pd_q.kind)
         IB_MEM_WRITE: begin
-          if (pd_msi_hit) pd_action = POSTED_MSI;
+          if (contained_i) pd_action = POSTED_DROP;
+          else if (pd_msi_hit) pd_action = POSTED_MSI;
           else if (pd_dma_hit && !pd_zero_write) pd_action = POSTED_WRITE;
         end
-        IB_MSG_INTX, IB_MSG_ERR: pd_action = POSTED_MSG;
+        IB_MSG_INTX: if (!contained_i) pd_action = POSTED_MSG;
+        IB_MSG_ERR: pd_action = POSTED_MSG;
         default: pd_action = POSTED_DROP;
       endcase
     end
@@ -339,14 +349,17 @@ module tcl_ib_engine
   logic [10:0] pd_dws;
 
   assign pe_addr = tcl_request_addr(pe_q.hdr);
-  assign pe_dws = tcl_request_dws(pe_q.hdr);
+  assign pe_dws  = tcl_request_dws(pe_q.hdr);
   assign pd_addr = tcl_request_addr(pd_q.hdr);
-  assign pd_dws = tcl_request_dws(pd_q.hdr);
+  assign pd_dws  = tcl_request_dws(pd_q.hdr);
   assign pe_lane = pe_addr[2+:LaneBits];
 
-  // Containment turns what has not reached AXI into a drop
+  // Containment turns what has not reached AXI into a drop, except an error message record
+  logic pe_error_msg;
+
+  assign pe_error_msg = pe_action_q == POSTED_MSG && pe_q.kind == IB_MSG_ERR;
   assign pe_drop_now = pe_action_q == POSTED_DROP ||
-      (contained_i && !(pe_action_q == POSTED_WRITE && pe_aw_done_q));
+      (contained_i && !(pe_action_q == POSTED_WRITE && pe_aw_done_q) && !pe_error_msg);
   assign pe_barrier = writes_empty;
 
   always_comb begin
@@ -662,12 +675,20 @@ module tcl_ib_engine
   );
 
   // Error pulses
+  // A UR of the same cycle as an error message owns the header, since the log takes the lowest
+  // kind.
   logic unsupported_req_q;
   logic dma_axi_error_q;
   logic msg_err_cor_q;
   logic msg_err_nonfatal_q;
   logic msg_err_fatal_q;
   tcl_tlp_hdr_t error_hdr_q;
+  logic arrival_err;
+  logic pe_unsupported_now;
+
+  assign arrival_err = posted_valid_i && !posted_i.drop && !contained_i &&
+      posted_i.kind == IB_MSG_ERR;
+  assign pe_unsupported_now = pe_load && pe_unsupported;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -677,20 +698,18 @@ module tcl_ib_engine
       msg_err_nonfatal_q <= 1'b0;
       msg_err_fatal_q <= 1'b0;
     end else begin
-      unsupported_req_q <= (pe_load && pe_unsupported) || np_unsupported;
+      unsupported_req_q <= pe_unsupported_now || np_unsupported;
       dma_axi_error_q <= b_error;
-      msg_err_cor_q <= pe_load && pd_action == POSTED_MSG && pd_q.kind == IB_MSG_ERR &&
-          pd_q.hdr[39:32] == MsgErrCor;
-      msg_err_nonfatal_q <= pe_load && pd_action == POSTED_MSG &&
-          pd_q.kind == IB_MSG_ERR && pd_q.hdr[39:32] == MsgErrNonfatal;
-      msg_err_fatal_q <= pe_load && pd_action == POSTED_MSG && pd_q.kind == IB_MSG_ERR &&
-          pd_q.hdr[39:32] == MsgErrFatal;
+      msg_err_cor_q <= arrival_err && posted_i.hdr[39:32] == MsgErrCor;
+      msg_err_nonfatal_q <= arrival_err && posted_i.hdr[39:32] == MsgErrNonfatal;
+      msg_err_fatal_q <= arrival_err && posted_i.hdr[39:32] == MsgErrFatal;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (pe_load) error_hdr_q <= pd_q.hdr;
+    if (pe_unsupported_now) error_hdr_q <= pd_q.hdr;
     else if (np_unsupported) error_hdr_q <= np_unsupported_hdr;
+    else if (arrival_err) error_hdr_q <= posted_i.hdr;
     else if (b_error) error_hdr_q <= '0;
   end
 
@@ -719,9 +738,9 @@ module tcl_ib_engine
 
   msg_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      msg_valid_o && !msg_ready_i && !contained_i |=> msg_valid_o && $stable(
+      msg_valid_o && !msg_ready_i |=> contained_i || (msg_valid_o && $stable(
       msg_o
-  ));
+  )));
 
   visible_not_ahead :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
