@@ -550,6 +550,13 @@ well as the traffic, so they are how a dependence on initial values shows up.
        ordering unit test only
      - default
      - written
+   * - ``register_holes``
+     - The global holes from 0x080 to 0x0E0 read zero with PSLVERR and a write of zero there
+       changes nothing, so device writes still reach host memory. Then every hole of the four
+       blocks and a sample above them is written with ones, and every register still reads as
+       the model has it
+     - default
+     - written
    * - ``r_busy_many_ids_one_port``, ``r_busy_many_ids_all_ports``,
        ``r_busy_one_id_one_port``, ``r_busy_one_id_all_ports``
      - R-busy target with many IDs and with one ID
@@ -1011,7 +1018,7 @@ test runs unchanged and is checked by the model as on the default build.
    * - Test
      - Builds
      - Status
-   * - ``dma_backpressure``, ``error_fatal_kinds``, ``registers``
+   * - ``dma_backpressure``, ``error_fatal_kinds``, ``registers``, ``register_holes``
      - min
      - written
    * - ``cpl_errors``

@@ -14,8 +14,8 @@ from model.registers import (COUNTERS, CTRL, GLOBAL_DECODE_ERRORS, ORDER_WEIGHT,
                              PEER_WEIGHT, PORT_BASE, PORT_STRIDE, STATISTICS, counter_register,
                              port_register, statistic_register)
 
-from .common import address_in, settle_and_check
-from .contain_common import check_error_block
+from .common import address_in, containment_testbench, settle_and_check
+from .contain_common import check_error_block, wait_for
 
 UNMAPPED_GLOBAL = (0x002, 0x01C, 0x024, 0x03C, 0x064, 0x100, 0xFFC)
 UNMAPPED_PORT = (0x3C, 0x4C, 0x54, 0x64, 0x7C, 0xB4, 0xBC, 0xF8, 0xFC, 0x21, 0x52, 0xC2)
@@ -151,4 +151,62 @@ async def registers(dut):
     await check_error_block(tb, [port])
 
     await ClockCycles(dut.clk, 4)
+    await settle_and_check(tb)
+
+
+# Global block holes past the MSI window, at the offsets of DMA_CTRL to MSI_LIMIT_HI plus 0x40
+# and 0x80
+GLOBAL_FOLDS = list(range(0x080, 0x0A4, 4)) + list(range(0x0C0, 0x0E4, 4))
+
+# Words of the map swept for holes: the four blocks whole, and a sample of the space above
+SWEPT = list(range(0x0000, 0x4000, 4)) + list(range(0x4000, 0x10000, 0x104))
+
+DEVICE_WRITE = 0x8000
+
+
+async def _device_write_lands(tb, index):
+    """A device MWr in the DMA window reaches host memory."""
+    data = bytes((index * 29 + byte) & 0xFF for byte in range(64))
+    address = DEVICE_WRITE + 0x40 * index
+    ErrorInjector(tb.links[0], tb.model.ports[0].requester_id).memory_write(
+        address, data, requester_id=tb.devices[0].bus << 8)
+    await wait_for(tb, lambda: tb.memory.read(address, len(data)) == data, 2000,
+                   f"device write to {address:#x} in host memory")
+
+
+@cocotb.test()
+async def register_holes(dut):
+    """Accesses to words that hold no register complete with PSLVERR, read zero and change
+    nothing, above all the global words past the MSI window. Then every hole of the swept map
+    is written with ones and read, and every register must still read as the model has it."""
+    tb = await containment_testbench(dut)
+    regs = tb.model.registers
+    await _device_write_lands(tb, 0)
+    errors_before = len(tb.model.errors)
+
+    # Global words past the MSI window
+    for address in GLOBAL_FOLDS:
+        await tb.read_register(address)
+    await tb.write_register(0x080, 0)
+    await tb.write_register(0x08C, 0)
+    for address in GLOBAL_FOLDS:
+        await tb.read_register(address)
+    for address in [address for address in regs.all_addresses() if address < PORT_BASE]:
+        await tb.read_register(address)
+    await _device_write_lands(tb, 1)
+    if len(tb.model.errors) > errors_before:
+        raise AssertionError(f"{len(tb.model.errors) - errors_before} mismatches on the global "
+                             f"words past the MSI window, first: "
+                             f"{tb.model.errors[errors_before]}")
+
+    # Every hole of the map, then every register
+    holes = [address for address in SWEPT if regs.locate(address) is None]
+    for address in holes:
+        await tb.write_register(address, 0xFFFF_FFFF)
+        await tb.read_register(address)
+    tb.log.info(f"{len(holes)} holes written and read")
+    for address in (regs.all_addresses() + regs.statistic_addresses() + regs.peer_addresses()
+                    + regs.error_addresses()):
+        await tb.read_register(address, idle=True)
+    await _device_write_lands(tb, 2)
     await settle_and_check(tb)
