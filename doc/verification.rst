@@ -721,6 +721,12 @@ The tests below cover device requests, messages, containment and error records.
    * - ``dma_rx_overflow``
      - Posted writes beyond the advertised credits with AW held are a fatal RX_OVERFLOW
      - written
+   * - ``rx_overflow_after_link_cycle``
+     - Twelve device writes wait with AW held when the link drops, drain while it is down, and
+       the link comes back with AW held again. No posted credit of the old link is released
+       after link up, and the TLP after the 64 credits of the new link and those released since
+       is an RX_OVERFLOW, with ``link_disable_o`` five cycles after its sop beat
+     - written
    * - ``dma_backpressure``
      - Device reads, writes and INTx on every port with random backpressure on every DMA
        master channel and on the record stream
@@ -1018,7 +1024,8 @@ test runs unchanged and is checked by the model as on the default build.
    * - Test
      - Builds
      - Status
-   * - ``dma_backpressure``, ``error_fatal_kinds``, ``registers``, ``register_holes``
+   * - ``dma_backpressure``, ``error_fatal_kinds``, ``registers``, ``register_holes``,
+       ``rx_overflow_after_link_cycle``
      - min
      - written
    * - ``cpl_errors``

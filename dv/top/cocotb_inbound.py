@@ -12,7 +12,7 @@ from cocotbext.pcie.core.utils import PcieId
 from env.device import (MSG_ERR_COR, MSG_ERR_FATAL, MSG_ERR_NONFATAL, ErrorInjector,
                         InjectedTlp, PcieEndpointDevice)
 from env.events import (IRQ_ERR_COR, IRQ_ERR_FATAL, IRQ_ERR_NONFATAL, IRQ_INTX, IRQ_MSI,
-                        reset_device)
+                        link_down, link_up, reset_device)
 from env.link import FC_NONPOSTED, FC_POSTED
 from env.memory import FaultyMemory, TwoSlaveMemory
 from env.testbench import Testbench
@@ -515,6 +515,114 @@ async def dma_rx_overflow(dut):
     tb.log.info(f"link disable rose at {tb.followers[port].rises}, model episodes {episodes}, "
                 f"{link.rx_tlp_count} TLPs received, {link.released[FC_POSTED]} posted credits "
                 f"released")
+    resume(aw)
+    await _finish(tb)
+
+
+class ReceiveWatch:
+    """Accepted sop beats and posted credit releases of one port, each release with
+    link_up_i as the port had it in that cycle."""
+
+    def __init__(self, tb, port):
+        self.sig = tb.links[port].sig
+        self.sops = []
+        self.releases = []
+        tb.clock.samplers.append(self.step)
+
+    def step(self, cycle):
+        sig = self.sig
+        if int(sig["rx_valid"].value) and int(sig["rx_ready"].value) and int(sig["rx_sop"].value):
+            self.sops.append(cycle)
+        if int(sig["fc_release_posted_valid"].value):
+            self.releases.append((cycle, int(sig["link_up"].value)))
+
+    def released(self, since, up):
+        return sum(1 for cycle, level in self.releases if cycle >= since and level == up)
+
+
+# Interface, Containment: the credit manager reports two cycles after the sop beat of an
+# overflowing TLP, and link_disable_o rises three cycles after the report
+OVERFLOW_TO_DISABLE = 5
+
+
+@cocotb.test()
+async def rx_overflow_after_link_cycle(dut):
+    """Twelve device writes wait in port 0 with AW held when the link drops. They drain while
+    the link is down and the port is released, and the link comes back with AW held again.
+    The partner may send the 64 posted credits of the new link plus those the port releases
+    after link up, and the next TLP is a receive overflow."""
+    tb = await _start(dut)
+    port = 0
+    link = tb.links[port]
+    follower = tb.followers[port]
+    watch = ReceiveWatch(tb, port)
+    aw = tb.memory.write_if.aw_channel
+    hold(aw)
+    injector = ErrorInjector(link, tb.model.ports[port].requester_id)
+
+    # Twelve writes waiting in the port
+    for index in range(12):
+        injector.memory_write(0x8000 + 0x40 * index, pattern(0x8000, 64),
+                              requester_id=_requester(tb, port))
+    await wait_for(tb, lambda: len(watch.sops) >= 12, 2000, "twelve device writes taken")
+    await ClockCycles(dut.clk, 100)
+    held = 12 - watch.released(0, 1)
+
+    # Link down, RELEASE, the old writes drain with the link still down
+    follower.enabled = False
+    fall = tb.cycle
+    link_down(tb, port)
+    await wait_for(tb, lambda: tb.model.containment.disable_seen[port], 100,
+                   "link_disable_o after link down")
+    await request_release(tb, port)
+    resume(aw)
+    await wait_for(tb, lambda: follower.falls and not tb.dma.writes[port], 20000,
+                   "release with the link down")
+    await ClockCycles(dut.clk, 50)
+    hold(aw)
+
+    # Link up with fresh InitFC
+    rise = tb.cycle + 1
+    link_up(tb, port)
+    await wait_for(tb, lambda: not link.pending_updates, 100, "InitFC of the new link")
+    await ClockCycles(dut.clk, 20)
+    tb.log.info(f"{held} writes held at link down, {watch.released(fall, 0)} posted releases "
+                f"with the link down and {watch.released(rise, 1)} after it rose, released at "
+                f"{follower.falls[-1]}, link up at {rise}")
+    if watch.released(rise, 1):
+        tb.model.error(f"{watch.released(rise, 1)} posted credits of TLPs received on the old "
+                       f"link released after the link rose")
+
+    # The new link's credits, then one more
+    first = len(watch.sops)
+    sent = 0
+    overflow = None
+    while overflow is None and sent < 200:
+        if not await wait_for(tb, lambda: len(watch.sops) >= first + sent, 2000,
+                              f"TLP {sent} of the new link taken"):
+            raise AssertionError(f"TLP {sent} of the new link not taken, "
+                                 f"{watch.released(rise, 1)} posted credits released since the "
+                                 f"link rose")
+        granted = 64 + watch.released(rise, 1)
+        record = injector.memory_write(0x20000 + 0x40 * sent, pattern(0x20000, 64),
+                                       requester_id=_requester(tb, port))
+        sent += 1
+        if sent > granted:
+            record.kind = "overflow"
+            overflow = sent
+    await wait_for(tb, lambda: len(watch.sops) >= first + sent, 2000,
+                   f"overflowing TLP {overflow} taken")
+    await ClockCycles(dut.clk, 2 * OVERFLOW_TO_DISABLE)
+    sop = watch.sops[first + sent - 1]
+    rises = [cycle for cycle in follower.rises if cycle > rise]
+    if not rises or rises[0] != sop + OVERFLOW_TO_DISABLE:
+        raise AssertionError(f"TLP {overflow} of the new link, past its {overflow - 1} "
+                             f"credits, taken at cycle {sop} and link_disable_o "
+                             f"{f'rose at {rises[0]}' if rises else 'still low'}, expected at "
+                             f"{sop + OVERFLOW_TO_DISABLE}")
+
+    follower.enabled = True
+    await wait_contained(tb, port)
     resume(aw)
     await _finish(tb)
 
