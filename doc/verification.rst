@@ -541,6 +541,12 @@ well as the traffic, so they are how a dependence on initial values shows up.
        start later, but never while R is idle. The held read returns only after the B
      - default
      - written
+   * - ``two_cell_completion_then_read``
+     - A read of ID 1 waits behind an earlier read of its ID, and its one CplD of 5 to 14 DWs
+       crosses a 64-byte cell boundary (8 DWs at Lower Address 0x30 first). A 64-byte read of
+       ID 2 completes in the next cycle and must keep the latency target
+     - default
+     - written
    * - ``registers``
      - Reset values, access types, PSLVERR, counters and gauges of the global, port, peer and
        error blocks (the DMA and MSI windows, ``DMA_WEIGHT``, ``PEER_ENABLE`` and ``PEER_WEIGHT``
@@ -1025,7 +1031,7 @@ test runs unchanged and is checked by the model as on the default build.
      - Builds
      - Status
    * - ``dma_backpressure``, ``error_fatal_kinds``, ``registers``, ``register_holes``,
-       ``rx_overflow_after_link_cycle``
+       ``rx_overflow_after_link_cycle``, ``two_cell_completion_then_read``
      - min
      - written
    * - ``cpl_errors``
