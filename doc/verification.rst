@@ -541,6 +541,13 @@ well as the traffic, so they are how a dependence on initial values shows up.
        start later, but never while R is idle. The held read returns only after the B
      - default
      - written
+   * - ``posted_right_after_completion``
+     - A 64-byte host read whose completion is received in cycle t, and a one-beat device
+       write received in t+1, t+2 or t+3 while host memory holds AWREADY for 600 cycles, or an
+       ERR_COR message in t+1 or t+2. Only a posted request received before the completion may
+       hold the read, so every read is checked against the latency target
+     - default
+     - written
    * - ``two_cell_completion_then_read``
      - A read of ID 1 waits behind an earlier read of its ID, and its one CplD of 5 to 14 DWs
        crosses a 64-byte cell boundary (8 DWs at Lower Address 0x30 first). A 64-byte read of
@@ -1031,7 +1038,8 @@ test runs unchanged and is checked by the model as on the default build.
      - Builds
      - Status
    * - ``dma_backpressure``, ``error_fatal_kinds``, ``registers``, ``register_holes``,
-       ``rx_overflow_after_link_cycle``, ``two_cell_completion_then_read``
+       ``rx_overflow_after_link_cycle``, ``posted_right_after_completion``,
+       ``two_cell_completion_then_read``
      - min
      - written
    * - ``cpl_errors``

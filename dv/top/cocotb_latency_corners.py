@@ -3,7 +3,8 @@
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from env.device import CONFIG_WRITES, MEMORY_READS, ErrorInjector
+from env.device import CONFIG_WRITES, MEMORY_READS, MSG_ERR_COR, ErrorInjector
+from env.events import IRQ_ERR_COR
 from env.testbench import ecam_address, port_buses
 
 from .common import address_in, new_testbench, settle_and_check, target_line
@@ -441,10 +442,96 @@ async def barrier_release_beside_commit(dut):
     await settle_and_check(tb)
 
 
+class PostedWatch:
+    """Cycle in which the last beat of each injected posted TLP of a port was received."""
+
+    def __init__(self, tb, port):
+        self.port = port
+        self.cycles = {}
+        tb.links[port].rx_listeners.append(self)
+
+    def on_rx_done(self, port, tlp, cycle):
+        if port == self.port and getattr(tlp, "injected", False):
+            self.cycles[id(tlp)] = cycle
+
+
 def completion_beats(tb, stream):
     lanes = tb.build.data_bits // 32
     payload = (len(stream.tlps[0].data) + 3) // 4 if stream.tlps[0].has_data() else 0
     return max(1, -(-payload // lanes))
+
+
+# Cycles that host memory holds AWREADY low, so that a device write after the completion is
+# still waiting for its AW long after the read's budget
+AW_HOLD = 600
+
+
+@cocotb.test()
+async def posted_right_after_completion(dut):
+    """A 64-byte host read whose completion is received in cycle t, and a one-beat device
+    write received in cycle t+1, t+2 or t+3 while host memory holds AWREADY low, or an ERR_COR
+    message in t+1 or t+2. Only a posted request received before the completion may hold the
+    read, so each read's first R beat must come within the budget."""
+    tb, watch, schedule, gates = await _corner_testbench(dut)
+    budget = Budget(tb, watch, "posted_right_after_completion")
+    port = 0
+    gate = gates[port]
+    posted = PostedWatch(tb, port)
+    aw = tb.memory.write_if.aw_channel
+    injector = ErrorInjector(tb.links[port], tb.model.ports[port].requester_id)
+    requester = tb.devices[port].bus << 8
+    beats = max(1, 64 // tb.build.beat_bytes)
+    trials = [("write", 1), ("write", 2), ("write", 3), ("message", 1), ("message", 2)]
+    sent = []
+
+    def messages():
+        return sum(1 for item in sent if item.kind == "message")
+
+    def send(kind, index):
+        if kind == "write":
+            sent.append(injector.memory_write(0xA000 + 0x100 * index,
+                                              bytes(range(tb.build.beat_bytes)),
+                                              requester_id=requester))
+        else:
+            sent.append(injector.message(MSG_ERR_COR, requester_id=requester))
+
+    for index, (kind, gap) in enumerate(trials):
+        address = address_in(port, 0x10000 * (index + 1))
+        case = f"trial {index}, {kind} received {gap} cycles after the read's completion"
+        hold(aw)
+        handles = [len(watch.dma_b)]
+        event = tb.read(address, beats, arid=1)
+        [stream] = await gate.wait_held([memory_read_at(address)], "MRd of the host read")
+        final = tb.cycle + 16
+        gate.release(stream, final - completion_beats(tb, stream) + 1)
+
+        # The link offers an injected beat in the cycle after it is queued
+        schedule.at(final + gap - 2, lambda kind=kind, index=index: send(kind, index))
+        schedule.at(final + AW_HOLD, lambda: resume(aw))
+        await wait_for(tb, lambda: event.is_set(), AW_HOLD + 2000, f"answer to {case}")
+        await wait_for(tb, lambda: len(watch.dma_b) > handles[0] or kind != "write",
+                       AW_HOLD + 2000, f"B of the device write of {case}")
+
+        # A message retires with its record, so the next trial starts with nothing posted
+        # waiting
+        await wait_for(tb, lambda: len(tb.irq.of_kind(IRQ_ERR_COR)) == messages(),
+                       AW_HOLD + 2000, f"ERR_COR record of {case}")
+        await ClockCycles(dut.clk, 16)
+
+        piece = budget.check(address, case)
+        received = posted.cycles.get(id(sent[-1])) if sent else None
+        completion = watch.completions.get((port, stream.tag))
+        budget.alignment.append(None if received is None or completion is None
+                                else received - completion)
+        if piece is not None and completion != piece.final_rx_cycle:
+            tb.model.error(f"{case}: completion seen in cycle {completion}, model has "
+                           f"{piece.final_rx_cycle}")
+        if int(event.data.resp) != 0 or len(bytes(event.data.data)) != 64:
+            tb.model.error(f"{case}: RRESP {int(event.data.resp)}, "
+                           f"{len(bytes(event.data.data))} bytes")
+    budget.expect_alignment([gap for _, gap in trials], "posted request after the completion")
+    budget.report()
+    await settle_and_check(tb)
 
 
 @cocotb.test()
