@@ -847,6 +847,13 @@ The tests below cover device requests, messages, containment and error records.
        credits, so its completions cannot leave. Port 2's host reads and device writes go on,
        and every completion arrives once port 1 moves
      - written
+   * - ``crossed_peer_reads``
+     - The devices below ports 0 and 1 each send 24 MRds of 4 KiB to the other port, within
+       their credits, so each direction has one read forwarded at a time and its completions
+       must pass the peer reads waiting on the same receive stream. Every read returns 4096
+       bytes without a timeout within 20,000 cycles, and a host read and a device write of
+       each port are answered while the reads wait
+     - written
    * - ``peer_read_target_dies``
      - DR-16, a peer read never answered, one answered in part and one answered late get CA for
        the bytes still to come within one tick of the timeout, the late completion is dropped

@@ -271,6 +271,93 @@ async def peer_read_reserve(dut):
     await finish(tb)
 
 
+class ReadyWatch:
+    """Cycles in which a port's receive stream offered a beat with rx_ready_o low."""
+
+    def __init__(self, tb, ports):
+        self.links = {port: tb.links[port] for port in ports}
+        self.stalled = {port: 0 for port in ports}
+        tb.clock.samplers.append(self.step)
+
+    def step(self, cycle):
+        for port, link in self.links.items():
+            if int(link.sig["rx_valid"].value) and not int(link.sig["rx_ready"].value):
+                self.stalled[port] += 1
+
+
+CROSS_READS = 24
+CROSS_LATENCY = 100
+
+# Each direction forwards one 4 KiB read at a time, which holds its reservation for the
+# device's latency, 64 completions at one every other cycle and the router's hold, about 300
+# cycles, so 24 reads take about 7,000 cycles
+CROSS_LIMIT = 20000
+
+
+@cocotb.test()
+async def crossed_peer_reads(dut):
+    """The devices below ports 0 and 1 each send 24 MRds of 4 KiB to the other port's window,
+    interleaved and within their non-posted credits, and answer every read after 100 cycles.
+    Each read fills its requester port's peer completion buffer, so one read per direction is
+    forwarded at a time, and the completions that free a reservation must pass the peer reads
+    waiting on the same receive stream. Every read returns all its data without a timeout, and
+    a host read and a device write of each port are answered while the reads wait."""
+    tb = await peer_testbench(dut, timeout_ticks=64)
+    ports = (0, 1)
+    for port in ports:
+        tb.devices[port].latency = CROSS_LATENCY
+        tb.devices[port].order = "fifo"
+    credits = {port: Credits(tb, port) for port in ports}
+    watch = ReadyWatch(tb, ports)
+    start = tb.cycle
+    events = []
+    for tag in range(CROSS_READS):
+        for source in ports:
+            await read(tb, credits[source], source,
+                       peer_address(1 - source, 0x100000 + 0x1000 * tag), 4096, tag)
+        if tag == 4:
+            for port in ports:
+                events.append(tb.read(address_in(port, 0x2000 * port), 4, arid=8 + port))
+                await credits[port].room(FC_POSTED, 48, 4)
+                injector(tb, port).memory_write(0x8000 + 0x100 * port, host_pattern(0x9000, 64),
+                                                requester_id=requester(tb, port), kind="dma")
+        await ClockCycles(dut.clk, 8)
+
+    # Host traffic of both ports beside the waiting reads
+    await wait_events(tb, events, limit=4000)
+    await wait_for(tb, lambda: all(tb.memory.read(0x8000 + 0x100 * port, 64)
+                                   == host_pattern(0x9000, 64) for port in ports), 4000,
+                   "device writes of ports 0 and 1 in host memory")
+
+    def open_reads():
+        return [entry for port in ports for entry in tb.model.peer.entries[port]
+                if entry.state in ("waiting", "answering")]
+
+    # A read ends when its last completion is received, and returns once that has left
+    await wait_for(tb, lambda: not open_reads() and not tb.model.peer.pending(),
+                   CROSS_LIMIT - (tb.cycle - start), "every peer read returned")
+    if open_reads() or tb.model.peer.pending():
+        raise AssertionError(f"{len(open_reads())} of {2 * CROSS_READS} peer reads still open "
+                             f"and {len(tb.model.peer.pending())} peer TLPs not sent "
+                             f"{tb.cycle - start} cycles after the first, receive stream held "
+                             f"with a beat on offer for {watch.stalled} cycles")
+    for source in ports:
+        got = {}
+        for item, tlp, _ in delivered(tb, source, "completion"):
+            if item.source == "router" or int(tlp.status) != int(CplStatus.SC):
+                tb.model.error(f"peer read tag {tlp.tag} of port {source} answered with status "
+                               f"{int(tlp.status)} by {item.source}")
+            elif tlp.has_data():
+                got[tlp.tag] = got.get(tlp.tag, 0) + len(tlp.data)
+        short = [tag for tag in range(CROSS_READS) if got.get(tag, 0) != 4096]
+        if short:
+            tb.model.error(f"peer reads of port {source} with tags {short} did not return "
+                           f"4096 bytes: {[got.get(tag, 0) for tag in short]}")
+    tb.log.info(f"{2 * CROSS_READS} peer reads done in {tb.cycle - start} cycles, receive "
+                f"stream held with a beat on offer for {watch.stalled} cycles")
+    await finish(tb)
+
+
 @cocotb.test()
 async def peer_read_target_dies(dut):
     """DR-16: a peer read that its target never answers gets CA for the bytes still to come

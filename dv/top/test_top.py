@@ -156,6 +156,7 @@ CASES = [
     ("cocotb_p2p", "peer_write_basic", DEFAULT, []),
     ("cocotb_p2p", "peer_read_basic", DEFAULT, []),
     ("cocotb_p2p", "peer_read_reserve", DEFAULT, []),
+    ("cocotb_p2p", "crossed_peer_reads", DEFAULT, []),
     ("cocotb_p2p", "peer_read_target_dies", DEFAULT, []),
     ("cocotb_p2p", "peer_write_then_host_read", DEFAULT, []),
     ("cocotb_p2p", "peer_ro_ido", DEFAULT, []),
