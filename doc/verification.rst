@@ -548,6 +548,19 @@ well as the traffic, so they are how a dependence on initial values shows up.
        start later, but never while R is idle. The held read returns only after the B
      - default
      - written
+   * - ``posted_right_after_completion``
+     - A 64-byte host read whose completion is received in cycle t, and a one-beat device
+       write received in t+1, t+2 or t+3 while host memory holds AWREADY for 600 cycles, or an
+       ERR_COR message in t+1 or t+2. Only a posted request received before the completion may
+       hold the read, so every read is checked against the latency target
+     - default
+     - written
+   * - ``two_cell_completion_then_read``
+     - A read of ID 1 waits behind an earlier read of its ID, and its one CplD of 5 to 14 DWs
+       crosses a 64-byte cell boundary (8 DWs at Lower Address 0x30 first). A 64-byte read of
+       ID 2 completes in the next cycle and must keep the latency target
+     - default
+     - written
    * - ``registers``
      - Reset values, access types, PSLVERR, counters and gauges of the global, port, peer and
        error blocks (the DMA and MSI windows, ``DMA_WEIGHT``, ``PEER_ENABLE`` and ``PEER_WEIGHT``
@@ -556,6 +569,13 @@ well as the traffic, so they are how a dependence on initial values shows up.
        traffic counters after reads and writes on port 0, predicted by the model from the TLPs
        on the link. The effect of ``ORDER_WEIGHT`` needs peer traffic and is covered by the
        ordering unit test only
+     - default
+     - written
+   * - ``register_holes``
+     - The global holes from 0x080 to 0x0E0 read zero with PSLVERR and a write of zero there
+       changes nothing, so device writes still reach host memory. Then every hole of the four
+       blocks and a sample above them is written with ones, and every register still reads as
+       the model has it
      - default
      - written
    * - ``r_busy_many_ids_one_port``, ``r_busy_many_ids_all_ports``,
@@ -733,6 +753,11 @@ The tests below cover device requests, messages, containment and error records.
        partner sends its whole advertisement at once. It is held by ``rx_ready_o`` and never
        overflows, and once host memory takes writes the first write past the new link's
        credits is an RX_OVERFLOW (default and min builds)
+   * - ``rx_overflow_after_link_cycle``
+     - Twelve device writes wait with AW held when the link drops, drain while it is down, and
+       the link comes back with AW held again. No posted credit of the old link is released
+       after link up, and the TLP after the 64 credits of the new link and those released since
+       is an RX_OVERFLOW, with ``link_disable_o`` five cycles after its sop beat
      - written
    * - ``dma_backpressure``
      - Device reads, writes and INTx on every port with random backpressure on every DMA
@@ -846,6 +871,13 @@ The tests below cover device requests, messages, containment and error records.
      - DR-2, four 4 KiB peer reads from port 1 to port 2 while port 1's posted head has no
        credits, so its completions cannot leave. Port 2's host reads and device writes go on,
        and every completion arrives once port 1 moves
+     - written
+   * - ``crossed_peer_reads``
+     - The devices below ports 0 and 1 each send 24 MRds of 4 KiB to the other port, within
+       their credits, so each direction has one read forwarded at a time and its completions
+       must pass the peer reads waiting on the same receive stream. Every read returns 4096
+       bytes without a timeout within 20,000 cycles, and a host read and a device write of
+       each port are answered while the reads wait
      - written
    * - ``peer_read_target_dies``
      - DR-16, a peer read never answered, one answered in part and one answered late get CA for
@@ -1037,7 +1069,9 @@ test runs unchanged and is checked by the model as on the default build.
    * - Test
      - Builds
      - Status
-   * - ``dma_backpressure``, ``error_fatal_kinds``, ``registers``
+   * - ``dma_backpressure``, ``error_fatal_kinds``, ``registers``, ``register_holes``,
+       ``rx_overflow_after_link_cycle``, ``posted_right_after_completion``,
+       ``two_cell_completion_then_read``
      - min
      - written
    * - ``cpl_errors``
