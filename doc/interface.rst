@@ -1794,9 +1794,28 @@ is counted by the inbound engine as an unsupported request, in
 ``DECODE_ERROR`` of the port and as ``UNSUPPORTED_REQ`` in its error block. A peer-bound write
 still takes an inbound posted number (see Containment, enables and numbering) and holds an entry
 of the inbound posted queue without its payload, so its header and data credits are released
-when its number retires. A peer read leaves the inbound path at the parser, which releases its
-header credit there. A TLP whose later beats break its Length is handed on whole with its last
-beat marked bad, counted as malformed by the parser, and dropped by the router.
+when its number retires. A TLP whose later beats break its Length is handed on whole with its
+last beat marked bad, counted as malformed by the parser, and dropped by the router.
+
+A peer read waits in the parser's peer read queue until the router's source queue of its port
+takes it, and the parser releases the read's header credit at that moment. The peer read queue
+holds 34 reads, the 32 non-posted header credits that the port advertises and two more on their
+way in, so a device that keeps to its credits never fills it. Its completions and posted
+requests therefore pass its waiting peer reads on the receive stream, however long the router
+holds them for a table entry, a reservation or the egress port. The reads leave in arrival
+order as entries and reservations come free. The reads in the queue keep their credits, so
+the device has fewer non-posted credits left for its other requests while they wait. For
+example, when the device below port 0 sends 24 reads of 4 KiB to port 1, one read is forwarded
+(its reservation fills port 0's peer completion buffer), two wait in the router's source queue
+with their credits released, and 21 wait in the parser's queue holding 21 credits. The CplDs
+of port 1's device for the forwarded read still enter port 1's receive stream, even while port
+1's own device also has 4 KiB reads waiting for port 0.
+
+The parser's queues of peer writes and peer completions hold four beats each and drain only as
+fast as the router's source buffers take them. Besides the cases in Device requests,
+``rx_ready_o`` therefore also falls while a peer-bound write waits for its egress port, and
+for a few cycles at a time while peer completions arrive faster than the router forwards them
+(see Peer reads).
 
 Interfaces
 ~~~~~~~~~~
