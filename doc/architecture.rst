@@ -816,6 +816,13 @@ they arrive, and a request's header follows once its last beat is in, so the eng
 whole requests. ``rx_ready_o`` is a flop set from the completion FIFO's count and the queues'
 room levels, and it promises room for the next beat.
 
+Peer-bound TLPs leave the parser through three queues toward the router. Peer writes and peer
+completions have four beats each. A peer read waits in a queue of 34 headers and keeps its
+non-posted header credit until the router's source queue takes it, so the reads held there
+never exceed the credits we advertise and the queue never lowers ``rx_ready_o`` for a device
+that keeps to its credits. The router's source queue of two reads, its table and the
+reservation then hold back only reads that have already returned their credit.
+
 The engine has two lanes, one per class, so a read waiting for its barrier, a read slot or
 read buffer room never holds a write. The non-posted lane is its own module
 (``tcl_ib_np_lane``), and the window comparison, the header field helpers and the burst length
@@ -1159,6 +1166,10 @@ macros are our own behavioural models (``tcl_asap7_sram_model`` and
      - 72 and 40 entries
      - FIFOs in ``tcl_ram_1r1w``, the 64 and 32 advertised header credits plus the pushes in
        flight
+   * - Peer read queue
+     - 34 headers with their target port
+     - FIFO in a ``tcl_ram_1r1w`` in the receive parser (six ``fakeregfile_32x46``), the 32
+       advertised non-posted header credits plus the two beats in flight
    * - Device read buffer
      - 256 beats (16 KiB at 512 bits)
      - ``tcl_ram_1r1w`` in the completer, written by R beats at their lines and read by the

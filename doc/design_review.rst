@@ -1174,3 +1174,60 @@ builds. The case was traced in the RTL and reproduced with the unit test below.
        ``cpl_reasm``, and ``make gate`` on ``e4be544``, whose synthesis of the min build meets
        1876 ps with +339.9 ps to spare. The min build's cell banks now take 32
        ``fakeram7_128x64`` macros instead of 16, because a bank word holds a whole cell
+
+Peer reads on the receive stream
+================================
+
+Peer reads sent both ways between two ports were worked through the parser's credit release and
+the router's source queue, and the case was reproduced with the top-level test below. We then
+checked the mend against every build size, 4 KiB reservations, and reads between two and
+between more ports, and looked for other peer traffic that can hold the receive stream.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-74
+     - On the default build the devices below ports 0 and 1 each sent 24 MRds of 4 KiB to the
+       other port's window within their non-posted credits and answered every read within 150
+       cycles. A 4 KiB read fills its requester port's peer completion buffer, so one read per
+       direction was forwarded. The parser released a peer read's header credit as the read
+       entered its peer read FIFO of four, so the credits bounded neither that FIFO nor the
+       router's source queue of two. Once both were full, ``rx_ready_o`` of both ports stayed
+       low with a peer read on offer, and the CplDs that would have freed the other port's
+       reservation waited behind it on the same stream. Only the router's timeouts moved the
+       reads, and host reads and device writes of both ports stalled with them.
+     - high
+     - The parser's peer read queue holds 34 headers with their target port (a FIFO in
+       ``tcl_ram_1r1w``, six ``fakeregfile_32x46``), the 32 advertised non-posted header
+       credits plus the two beats in flight, and a read's header credit is released when the
+       router's source queue takes it. A device that keeps to its credits never fills the
+       queue, and the router's source queue, table and reservation hold back only reads whose
+       credit has returned, so waiting reads never stop the stream. Neither the credits nor the
+       queue depend on ports, width or tags. A 4 KiB read reserves 128 of 128 lines on a
+       512-bit build and 192 of 256 on a 256-bit build, so it is forwarded once the buffer has
+       drained, and no port's reads wait for another port's receive stream, whatever the
+       number of ports. The rule is in the interface specification, section Peer-to-peer
+       (Decode), and in the architecture's Inbound path.
+     - ``peer_reads_both_ways`` (default build), which fails on the earlier RTL with a host
+       read of port 1 unanswered after 2000 cycles, the peer tests of ``cocotb_p2p`` and
+       ``peer_two_ports`` (small build), the parser's unit tests, assertions
+       ``peer_pushes_fit`` and ``peer_release_in_range``
+   * - DR-75
+     - A peer-bound write keeps its posted credits until it enters its egress port's ordering
+       queues, but it waits in the parser's peer write queue of four beats and the router's
+       buffer of two largest TLPs. When the egress port has no posted credits, those fill and
+       ``rx_ready_o`` of the source port falls although its device keeps to its credits.
+     - low
+     - None. A non-posted request and a completion without RO or IDO must not pass the write
+       anyway, and a later write of the same device stays behind it in the inbound numbering,
+       so only requests with RO or IDO could have gone ahead. Holding every write for the
+       advertised 64 headers and 512 data credits would need a second posted data buffer per
+       port. The interface specification, section Peer-to-peer (Decode), states when
+       ``rx_ready_o`` falls for peer traffic.
+     - ``peer_write_then_host_read`` (a host read's completion behind a waiting peer write)

@@ -655,6 +655,107 @@ async def peer_unexpected_cpl(dut):
     await finish(tb)
 
 
+
+class StallMonitor:
+    """Longest run of cycles in which a port's receive stream offers a beat that rx_ready_o
+    refuses, and the total of such cycles."""
+
+    def __init__(self, tb, ports):
+        self.tb = tb
+        self.ports = ports
+        self.run = {port: 0 for port in ports}
+        self.longest = {port: 0 for port in ports}
+        self.total = {port: 0 for port in ports}
+        # Ahead of the link samplers, so the valid bit is the one driven in this cycle
+        tb.clock.samplers.insert(0, self.step)
+
+    def step(self, cycle):
+        for port in self.ports:
+            link = self.tb.links[port]
+            if link.rx_valid_now and not int(link.sig["rx_ready"].value):
+                self.run[port] += 1
+                self.total[port] += 1
+                self.longest[port] = max(self.longest[port], self.run[port])
+            else:
+                self.run[port] = 0
+
+
+# The router forwards a completion of n beats in n + 1 cycles and the parser queues four peer
+# completion beats, so a stream whose peer reads never stop it refuses a beat for a few cycles
+# at a time. The limit is far above that and far below a stall that waits for a peer read.
+PEER_STALL_LIMIT = 64
+
+
+@cocotb.test()
+async def peer_reads_both_ways(dut):
+    """Devices below ports 0 and 1 each send 24 peer reads of 4 KiB to the other port, within
+    their non-posted credits, while both ports carry host reads and device writes. One 4 KiB
+    read fills its requester's peer completion buffer, so the rest wait. The completions and
+    posted requests that free it must pass them on both receive streams, and every read must
+    return its data from its target."""
+    tb = await peer_testbench(dut, timeout_ticks=40)
+    ports = (0, 1)
+    count = 24
+    for port in ports:
+        tb.devices[port].latency = 100
+        tb.devices[port].order = "fifo"
+    credits = {port: Credits(tb, port) for port in ports}
+    stalls = StallMonitor(tb, ports)
+    first = {port: len(delivered(tb, port, "completion")) for port in ports}
+
+    async def reads(source):
+        for tag in range(count):
+            await read(tb, credits[source], source,
+                       peer_address(1 - source, 0x100000 + 0x1000 * tag), 4096, tag)
+
+    # Host reads and device writes of both ports while the peer reads wait
+    async def host_traffic(port):
+        events = []
+        for index in range(8):
+            await ClockCycles(dut.clk, 300)
+            start = tb.cycle
+            event = tb.read(address_in(port, 0x40000 + 0x400 * index), 4, arid=8 + 4 * port
+                            + (index & 3))
+            address = 0x8000 + 0x2000 * port + 0x100 * index
+            await credits[port].room(FC_POSTED, 48, 16)
+            injector(tb, port).memory_write(address, host_pattern(address, 256),
+                                            requester_id=requester(tb, port), kind="dma")
+            if not await wait_events(tb, [event], limit=2000):
+                raise AssertionError(f"host read {index} of port {port} not answered within "
+                                     f"2000 cycles while peer reads waited, rx_ready_o refused "
+                                     f"a beat in {stalls.total[port]} cycles, "
+                                     f"{stalls.longest[port]} in a row")
+            events.append(tb.cycle - start)
+        tb.log.info(f"port {port}: host reads answered after {events} cycles")
+
+    tasks = [cocotb.start_soon(stream(port)) for port in ports
+             for stream in (reads, host_traffic)]
+    for task in tasks:
+        await task
+    if not await wait_peer_idle(tb, limit=20000):
+        raise AssertionError("peer reads in both directions did not all end")
+    for port in ports:
+        tb.log.info(f"port {port}: rx_ready_o refused a beat in {stalls.total[port]} cycles, "
+                    f"longest run {stalls.longest[port]}")
+        if stalls.longest[port] > PEER_STALL_LIMIT:
+            tb.model.error(f"port {port}: rx_ready_o refused a beat for {stalls.longest[port]} "
+                           f"cycles in a row while peer reads waited")
+        returned = [tlp for item, tlp, _ in delivered(tb, port, "completion")[first[port]:]]
+        answered = [tlp.tag for tlp in returned if int(tlp.status) != int(CplStatus.SC)]
+        if answered:
+            tb.model.error(f"port {port}: peer reads with tags {sorted(set(answered))} were "
+                           f"answered with an error status")
+        payload = sum(len(tlp.data or b"") for tlp in returned
+                      if int(tlp.status) == int(CplStatus.SC))
+        if payload != count * 4096:
+            tb.model.error(f"port {port}: {payload} bytes of peer read data returned, "
+                           f"{count * 4096} expected")
+        for index in range(8):
+            address = 0x8000 + 0x2000 * port + 0x100 * index
+            if tb.memory.read(address, 256) != host_pattern(address, 256):
+                tb.model.error(f"device write {index} of port {port} missing in host memory")
+    await finish(tb)
+
 # Peer throughput at 2 us of target latency. Writes are bound by the links. A read holds its
 # entry and its reservation in the requester port's peer completion buffer for the target
 # latency and about 50 cycles of forwarding, so n reads of b bytes move n * b bytes per

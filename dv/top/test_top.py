@@ -161,6 +161,7 @@ CASES = [
     ("cocotb_p2p", "peer_weights", DEFAULT, []),
     ("cocotb_p2p", "peer_contained_source", DEFAULT, []),
     ("cocotb_p2p", "peer_unexpected_cpl", DEFAULT, []),
+    ("cocotb_p2p", "peer_reads_both_ways", DEFAULT, []),
     ("cocotb_p2p", "peer_throughput", DEFAULT, [regress]),
     ("cocotb_latency_corners", "cfg_write_beside_one_beat_reads", DEFAULT, []),
     ("cocotb_latency_corners", "barrier_release_beside_commit", DEFAULT, []),

@@ -88,6 +88,11 @@ module tcl_rx_parser
   localparam int unsigned CplDepth = 3;
   localparam int unsigned PeerDepth = 4;
 
+  // Peer reads keep their header credit until they leave for the router, so this queue holds
+  // the 32 non-posted header credits we advertise and the two beats in flight. A device that
+  // keeps to its credits never fills it, however long the router holds its reads.
+  localparam int unsigned PeerReadDepth = 34;
+
   typedef logic [LengthBits-1:0] length_t;
 
   typedef enum logic [2:0] {
@@ -287,7 +292,7 @@ module tcl_rx_parser
   logic peer_np_push;
   logic [$clog2(PeerDepth+1)-1:0] peer_cpl_count;
   logic [$clog2(PeerDepth+1)-1:0] peer_posted_count;
-  logic [$clog2(PeerDepth+1)-1:0] peer_np_count;
+  logic [$clog2(PeerReadDepth+1)-1:0] peer_np_count;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -299,7 +304,7 @@ module tcl_rx_parser
           32'(cpl_count) + 32'(cpl_push) < CplDepth &&
           32'(peer_cpl_count) + 32'(peer_cpl_push) < PeerDepth &&
           32'(peer_posted_count) + 32'(peer_posted_push) + 32'(accept) < PeerDepth &&
-          32'(peer_np_count) + 32'(peer_np_push) + 32'(accept) < PeerDepth;
+          32'(peer_np_count) + 32'(peer_np_push) + 32'(accept) < PeerReadDepth;
     end
   end
 
@@ -392,6 +397,12 @@ module tcl_rx_parser
     logic                bad;
   } peer_entry_t;
 
+  // A peer read is one beat without payload, so only its header is queued
+  typedef struct packed {
+    tcl_tlp_hdr_t        hdr;
+    logic [PortBits-1:0] target;
+  } peer_read_t;
+
   peer_entry_t peer_cpl_entry;
   peer_entry_t peer_cpl_head;
 
@@ -422,7 +433,9 @@ module tcl_rx_parser
   logic                       peer_refused;
   peer_entry_t                peer_stage_entry;
   peer_entry_t                peer_posted_head;
-  peer_entry_t                peer_np_head;
+  peer_read_t                 peer_read_entry;
+  peer_read_t                 peer_np_head;
+  logic                       peer_np_pop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -466,6 +479,8 @@ module tcl_rx_parser
     peer_stage_entry.beat = stage_beat_q;
     peer_stage_entry.target = peer_target;
     peer_stage_entry.bad = stage_bad_q;
+    peer_read_entry.hdr = stage_beat_q.hdr;
+    peer_read_entry.target = peer_target;
   end
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -490,17 +505,16 @@ module tcl_rx_parser
   );
 
   tcl_fifo #(
-      .T          (peer_entry_t),
-      .Depth      (PeerDepth),
-      .FallThrough(1'b0),
-      .UseRam     (1'b0)
+      .T          (peer_read_t),
+      .Depth      (PeerReadDepth),
+      .FallThrough(1'b0)
   ) u_peer_np_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (1'b0),
       .push_valid_i(peer_np_push),
       .push_ready_o(),
-      .push_data_i (peer_stage_entry),
+      .push_data_i (peer_read_entry),
       .pop_valid_o (peer_np_valid_o),
       .pop_ready_i (peer_np_ready_i),
       .pop_data_o  (peer_np_head),
@@ -533,13 +547,20 @@ module tcl_rx_parser
   assign peer_posted_o = peer_posted_head.beat;
   assign peer_posted_target_o = peer_posted_head.target;
   assign peer_posted_bad_o = peer_posted_head.bad;
-  assign peer_np_o = peer_np_head.beat;
   assign peer_np_target_o = peer_np_head.target;
+  assign peer_np_pop = peer_np_valid_o && peer_np_ready_i;
+
+  always_comb begin
+    peer_np_o = '0;
+    peer_np_o.hdr = peer_np_head.hdr;
+    peer_np_o.sop = 1'b1;
+    peer_np_o.eop = 1'b1;
+  end
   assign peer_cpl_o = peer_cpl_head.beat;
   assign peer_cpl_bad_o = peer_cpl_head.bad;
 
   logic unused_peer;
-  assign unused_peer = ^{peer_np_head.bad, peer_cpl_head.target};
+  assign unused_peer = ^peer_cpl_head.target;
 
   // Inbound queue pushes, one cycle after the beat
   logic posted_eop;
@@ -622,9 +643,9 @@ module tcl_rx_parser
       !(route inside {ROUTE_POSTED, ROUTE_NP});
   assign release_eop = accept && rx_i.eop && current_route == ROUTE_NP && late_bad;
 
-  // A peer read leaves the inbound path here, so its header credit is released here too, in a
-  // cycle without another release
-  localparam int unsigned PeerReleaseBits = $clog2(PeerDepth + 2) + 1;
+  // A peer read's header credit is released as it leaves for the router, in a cycle without
+  // another release
+  localparam int unsigned PeerReleaseBits = $clog2(PeerReadDepth + 2) + 1;
 
   logic [PeerReleaseBits-1:0] peer_release_q;
   logic                       peer_release;
@@ -634,7 +655,7 @@ module tcl_rx_parser
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) peer_release_q <= '0;
     else
-      peer_release_q <= peer_release_q + PeerReleaseBits'(peer_np_push) -
+      peer_release_q <= peer_release_q + PeerReleaseBits'(peer_np_pop) -
         PeerReleaseBits'(peer_release);
   end
 
@@ -741,7 +762,7 @@ module tcl_rx_parser
   peer_pushes_fit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (peer_posted_push |-> 32'(peer_posted_count) < PeerDepth) and
-      (peer_np_push |-> 32'(peer_np_count) < PeerDepth) and
+      (peer_np_push |-> 32'(peer_np_count) < PeerReadDepth) and
       (peer_cpl_push |-> 32'(peer_cpl_count) < PeerDepth));
 
   peer_read_one_beat :
@@ -749,7 +770,7 @@ module tcl_rx_parser
       peer_np_push |-> stage_beat_q.sop && stage_beat_q.eop);
 
   peer_release_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(peer_release_q) <= PeerDepth + 2);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(peer_release_q) <= PeerReadDepth + 2);
 
   malformed_only_at_eop :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
