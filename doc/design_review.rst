@@ -1179,7 +1179,7 @@ Peer reads on the receive stream
 ================================
 
 Peer reads sent both ways between two ports were worked through the parser's credit release and
-the router's source queue, and the case was reproduced with the top-level test below. We then
+the router's source queue, and the case was reproduced with the two tests below. We then
 checked the mend against every build size, 4 KiB reservations, and reads between two and
 between more ports, and looked for other peer traffic that can hold the receive stream.
 
@@ -1215,9 +1215,10 @@ between more ports, and looked for other peer traffic that can hold the receive 
        number of ports. The rule is in the interface specification, section Peer-to-peer
        (Decode), and in the architecture's Inbound path.
      - ``peer_reads_both_ways`` (default build), which fails on the earlier RTL with a host
-       read of port 1 unanswered after 2000 cycles, the peer tests of ``cocotb_p2p`` and
-       ``peer_two_ports`` (small build), the parser's unit tests, assertions
-       ``peer_pushes_fit`` and ``peer_release_in_range``
+       read of port 1 unanswered after 2000 cycles, and the parser's unit test
+       ``peer_reads_hold_credits``, which fails on it after four reads. The peer tests of
+       ``cocotb_p2p`` and ``peer_two_ports`` (small build), the parser's other unit tests,
+       assertions ``peer_pushes_fit`` and ``peer_release_in_range``
    * - DR-75
      - A peer-bound write keeps its posted credits until it enters its egress port's ordering
        queues, but it waits in the parser's peer write queue of four beats and the router's

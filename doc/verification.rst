@@ -199,7 +199,9 @@ tests live in ``dv/unit`` and ``dv/common``.
      - ``random_tlps``, ``random_tlps_wide``, ``back_to_back``, ``reset_in_traffic``, with
        completions, requests, messages, poisoned and malformed TLPs sorted into their paths, and
        ``late_faults`` and ``late_faults_wide``, with requests whose payload ends early or late
-       or whose middle beat is short, so the fault shows only after sop
+       or whose middle beat is short, so the fault shows only after sop, and
+       ``peer_reads_hold_credits`` (DR-74), 32 peer reads that the router does not take never
+       hold the stream, and each returns its header credit only when the router takes it
      - written
    * - Inbound engine, completer and DMA master (``dv/unit/inbound``)
      - ``reads_every_size`` (every size class and alignment, MPS 128 to 512, checked for RCB 64
@@ -855,6 +857,13 @@ The tests below cover device requests, messages, containment and error records.
        requester, or for a bus no port claims, dropped and counted at port 2, and the entry
        they missed then completes
      - written
+   * - ``peer_reads_both_ways``
+     - DR-74, the devices below ports 0 and 1 each send 24 reads of 4 KiB to the other port
+       within their credits while both ports carry host reads and device writes. Every read
+       returns its 4 KiB with SC from its target, every host read is answered within 2000
+       cycles, and ``rx_ready_o`` of neither port refuses a beat for more than 64 cycles in a
+       row
+     - written, passing
    * - ``peer_throughput``
      - Peer writes of 512 bytes from port 0 to port 1, and peer reads of 512, 256 and 128 bytes
        that port 1's device answers after 1066 cycles (2 us), against the link for writes and

@@ -7,7 +7,8 @@ import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from bench_util import pulse_reset, start_clock
-from link_model import FC_COMPLETION, FC_NONPOSTED, FC_POSTED, data_credits, hdr_to_int
+from link_model import (FC_COMPLETION, FC_NONPOSTED, FC_POSTED, CreditModel, data_credits,
+                        hdr_to_int)
 from cocotbext.pcie.core.tlp import CplStatus, Tlp, TlpAttr, TlpTc, TlpType
 from cocotbext.pcie.core.utils import PcieId
 
@@ -333,6 +334,8 @@ class RxBench:
         dut.rx_eop_i.value = 0
         dut.rx_dw_count_i.value = 0
         dut.cpl_ready_i.value = 0
+        dut.peer_hit_i.value = 0
+        dut.peer_np_ready_i.value = 1
 
     async def reset(self):
         self.idle()
@@ -594,3 +597,80 @@ async def reset_in_traffic(dut):
         bench.check()
         bench.gap = 0.2
         await bench.run(2000)
+
+
+@cocotb.test()
+async def peer_reads_hold_credits(dut):
+    """Peer reads up to the advertised non-posted header credits, with the router taking none,
+    never hold the receive stream, and each read's header credit comes back only when the router
+    takes it. The reads reach the router whole and in order."""
+    bench = await make_bench(dut, 47)
+    dut = bench.dut
+    credits = CreditModel.ADVERT[FC_NONPOSTED][0]
+    dut.peer_hit_i.value = 1
+    dut.peer_np_ready_i.value = 0
+    headers = []
+    for tag in range(credits):
+        tlp = Tlp()
+        tlp.fmt_type = TlpType.MEM_READ_64 if tag & 1 else TlpType.MEM_READ
+        tlp.requester_id = PcieId.from_int(0x0200)
+        tlp.tag = tag
+        tlp.set_addr_be(((1 << 36) if tag & 1 else 0) | 0x1000 * (tag + 1), 4096)
+        headers.append(hdr_to_int(tlp.pack_header()))
+
+    releases = []
+    refused = 0
+
+    async def sample():
+        nonlocal refused
+        await ReadOnly()
+        if int(dut.rx_valid_i.value) and not int(dut.rx_ready_o.value):
+            refused += 1
+        if int(dut.rx_release_valid_o.value):
+            releases.append(int(dut.rx_release_class_o.value))
+
+    # rx_ready_o rises in the second cycle after reset
+    for _ in range(4):
+        await FallingEdge(bench.top.clk_i)
+
+    # Every read offered back to back while the router takes nothing
+    cycles = 0
+    for header in headers:
+        while True:
+            cycles += 1
+            assert cycles < 8 * credits, (f"receive stream held after {headers.index(header)} "
+                                          f"peer reads with the router taking none")
+            await FallingEdge(bench.top.clk_i)
+            dut.rx_valid_i.value = 1
+            dut.rx_hdr_i.value = header
+            dut.rx_data_i.value = 0
+            dut.rx_sop_i.value = 1
+            dut.rx_eop_i.value = 1
+            dut.rx_dw_count_i.value = 0
+            await sample()
+            if int(dut.rx_ready_o.value):
+                break
+    await FallingEdge(bench.top.clk_i)
+    dut.rx_valid_i.value = 0
+    for _ in range(20):
+        await sample()
+        await FallingEdge(bench.top.clk_i)
+    assert refused == 0, (f"rx_ready_o refused a beat in {refused} cycles with {credits} peer "
+                          f"reads, the non-posted header credits advertised")
+    assert not releases, f"{len(releases)} credits released before the router took a read"
+
+    # The router takes them one a cycle, and every read returns one non-posted header credit
+    dut.peer_np_ready_i.value = 1
+    taken = []
+    for _ in range(4 * credits):
+        await ReadOnly()
+        if int(dut.peer_np_valid_o.value):
+            taken.append(int(dut.peer_np_hdr_o.value))
+        if int(dut.rx_release_valid_o.value):
+            releases.append(int(dut.rx_release_class_o.value))
+            assert int(dut.rx_release_data_o.value) == 0, "data credits released for a read"
+        assert len(releases) <= len(taken), "credit released before its read left"
+        await FallingEdge(bench.top.clk_i)
+    assert taken == headers, f"{len(taken)} reads reached the router, {credits} expected in order"
+    assert releases == [FC_NONPOSTED] * credits, (
+        f"releases {releases}, one non-posted header credit per read expected")

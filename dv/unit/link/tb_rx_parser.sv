@@ -65,6 +65,12 @@ module tb_rx_parser
     output logic [           1:0] rx_release_class_o,
     output logic [FcDataBits-1:0] rx_release_data_o,
 
+    // Window decode result for every memory request, and the peer read queue toward the router
+    input  logic         peer_hit_i,
+    input  logic         peer_np_ready_i,
+    output logic         peer_np_valid_o,
+    output tcl_tlp_hdr_t peer_np_hdr_o,
+
     output logic malformed_o,
     output logic peer_cpl_sop_o,
     output logic dropped_request_o,
@@ -88,6 +94,7 @@ module tb_rx_parser
   tcl_rx_errors_t errors;
   logic peer_cpl_valid;
   tlp_beat_t peer_cpl;
+  tlp_beat_t peer_np;
 
   always_comb begin
     ctrl = '0;
@@ -132,18 +139,18 @@ module tb_rx_parser
       .rx_release_class_o (release_class),
       .rx_release_data_o  (rx_release_data_o),
       .decode_addr_o       (),
-      .decode_hit_i        (1'b0),
-      .decode_allowed_i    (1'b0),
+      .decode_hit_i        (peer_hit_i),
+      .decode_allowed_i    (peer_hit_i),
       .decode_target_i     ('0),
       .peer_posted_valid_o (),
       .peer_posted_o       (),
       .peer_posted_target_o(),
       .peer_posted_bad_o   (),
       .peer_posted_ready_i (1'b1),
-      .peer_np_valid_o     (),
-      .peer_np_o           (),
+      .peer_np_valid_o     (peer_np_valid_o),
+      .peer_np_o           (peer_np),
       .peer_np_target_o    (),
-      .peer_np_ready_i     (1'b1),
+      .peer_np_ready_i     (peer_np_ready_i),
       .peer_cpl_valid_o    (peer_cpl_valid),
       .peer_cpl_o          (peer_cpl),
       .peer_cpl_bad_o      (),
@@ -155,6 +162,7 @@ module tb_rx_parser
 
   // Completions for other requester IDs, counted once per TLP as the router takes them
   assign peer_cpl_sop_o = peer_cpl_valid && peer_cpl.sop;
+  assign peer_np_hdr_o = peer_np.hdr;
 
   assign posted_hdr_o = posted.hdr;
   assign posted_kind_o = posted.kind;

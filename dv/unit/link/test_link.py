@@ -28,8 +28,7 @@ SOURCES = PACKAGES + [
     PORT / "tcl_np_queue.sv",
     PORT / "tcl_tx_arb.sv",
     PORT / "tcl_rx_parser.sv",
-] + COMMON + [
-    ROOT / "rtl" / "asap7" / "tcl_asap7_regfile_model.sv",
+] + COMMON + tcl_runner.read_file_list("rtl/tcl_asap7_models.f") + [
     HERE / "tb_ob_read.sv",
     HERE / "tb_fc_manager.sv",
     HERE / "tb_tx_path.sv",
