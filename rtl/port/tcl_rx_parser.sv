@@ -549,15 +549,16 @@ module tcl_rx_parser
   assign peer_posted_bad_o = peer_posted_head.bad;
   assign peer_np_target_o = peer_np_head.target;
   assign peer_np_pop = peer_np_valid_o && peer_np_ready_i;
+  assign peer_cpl_o = peer_cpl_head.beat;
+  assign peer_cpl_bad_o = peer_cpl_head.bad;
 
+  // Peer read beat rebuilt from its header
   always_comb begin
     peer_np_o = '0;
     peer_np_o.hdr = peer_np_head.hdr;
     peer_np_o.sop = 1'b1;
     peer_np_o.eop = 1'b1;
   end
-  assign peer_cpl_o = peer_cpl_head.beat;
-  assign peer_cpl_bad_o = peer_cpl_head.bad;
 
   logic unused_peer;
   assign unused_peer = ^peer_cpl_head.target;
