@@ -65,6 +65,12 @@ module tb_rx_parser
     output logic [           1:0] rx_release_class_o,
     output logic [FcDataBits-1:0] rx_release_data_o,
 
+    // Window decode result for every memory request, and the peer read queue toward the router
+    input  logic         peer_hit_i,
+    input  logic         peer_np_ready_i,
+    output logic         peer_np_valid_o,
+    output tcl_tlp_hdr_t peer_np_hdr_o,
+
     output logic malformed_o,
     output logic peer_cpl_sop_o,
     output logic dropped_request_o,
@@ -88,6 +94,7 @@ module tb_rx_parser
   tcl_rx_errors_t errors;
   logic peer_cpl_valid;
   tlp_beat_t peer_cpl;
+  tlp_beat_t peer_np;
 
   always_comb begin
     ctrl = '0;
@@ -105,56 +112,57 @@ module tb_rx_parser
       .tlp_beat_t(tlp_beat_t),
       .cpl_beat_t(cpl_beat_t)
   ) u_dut (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .ctrl_i             (ctrl),
-      .contained_i        (contained_i),
-      .rx_valid_i         (rx_valid_i),
-      .rx_i               (rx),
-      .rx_ready_o         (rx_ready_o),
-      .cpl_valid_o        (cpl_valid_o),
-      .cpl_o              (cpl),
-      .cpl_malformed_o    (cpl_malformed_o),
-      .cpl_ready_i        (cpl_ready_i),
-      .posted_data_valid_o(posted_data_valid_o),
-      .posted_data_o      (posted_data_o),
-      .posted_valid_o     (posted_valid_o),
-      .posted_o           (posted),
-      .posted_room_i      (posted_room_i),
-      .np_valid_o         (np_valid_o),
-      .np_o               (np),
-      .np_room_i          (np_room_i),
-      .posted_seq_o       (posted_seq_o),
-      .rx_take_valid_o    (rx_take_valid_o),
-      .rx_take_class_o    (take_class),
-      .rx_take_data_o     (rx_take_data_o),
-      .rx_release_valid_o (rx_release_valid_o),
-      .rx_release_class_o (release_class),
-      .rx_release_data_o  (rx_release_data_o),
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .ctrl_i              (ctrl),
+      .contained_i         (contained_i),
+      .rx_valid_i          (rx_valid_i),
+      .rx_i                (rx),
+      .rx_ready_o          (rx_ready_o),
+      .cpl_valid_o         (cpl_valid_o),
+      .cpl_o               (cpl),
+      .cpl_malformed_o     (cpl_malformed_o),
+      .cpl_ready_i         (cpl_ready_i),
+      .posted_data_valid_o (posted_data_valid_o),
+      .posted_data_o       (posted_data_o),
+      .posted_valid_o      (posted_valid_o),
+      .posted_o            (posted),
+      .posted_room_i       (posted_room_i),
+      .np_valid_o          (np_valid_o),
+      .np_o                (np),
+      .np_room_i           (np_room_i),
+      .posted_seq_o        (posted_seq_o),
+      .rx_take_valid_o     (rx_take_valid_o),
+      .rx_take_class_o     (take_class),
+      .rx_take_data_o      (rx_take_data_o),
+      .rx_release_valid_o  (rx_release_valid_o),
+      .rx_release_class_o  (release_class),
+      .rx_release_data_o   (rx_release_data_o),
       .decode_addr_o       (),
-      .decode_hit_i        (1'b0),
-      .decode_allowed_i    (1'b0),
+      .decode_hit_i        (peer_hit_i),
+      .decode_allowed_i    (peer_hit_i),
       .decode_target_i     ('0),
       .peer_posted_valid_o (),
       .peer_posted_o       (),
       .peer_posted_target_o(),
       .peer_posted_bad_o   (),
       .peer_posted_ready_i (1'b1),
-      .peer_np_valid_o     (),
-      .peer_np_o           (),
+      .peer_np_valid_o     (peer_np_valid_o),
+      .peer_np_o           (peer_np),
       .peer_np_target_o    (),
-      .peer_np_ready_i     (1'b1),
+      .peer_np_ready_i     (peer_np_ready_i),
       .peer_cpl_valid_o    (peer_cpl_valid),
       .peer_cpl_o          (peer_cpl),
       .peer_cpl_bad_o      (),
       .peer_cpl_ready_i    (1'b1),
-      .malformed_o        (malformed_o),
-      .dropped_request_o  (dropped_request_o),
-      .errors_o           (errors)
+      .malformed_o         (malformed_o),
+      .dropped_request_o   (dropped_request_o),
+      .errors_o            (errors)
   );
 
   // Completions for other requester IDs, counted once per TLP as the router takes them
   assign peer_cpl_sop_o = peer_cpl_valid && peer_cpl.sop;
+  assign peer_np_hdr_o = peer_np.hdr;
 
   assign posted_hdr_o = posted.hdr;
   assign posted_kind_o = posted.kind;
