@@ -50,6 +50,8 @@ help:
 	@echo "make synth  OpenROAD flow synthesis and setup slack of one build (outside CI)"
 	@echo "make synth-size  cells, flops and macros per instance after generic synthesis"
 	@echo "make gate   smoke test on the min build's synthesized netlist in Icarus (outside CI)"
+	@echo "make budgets  port budgets of the unit layouts from make synth of both builds (outside CI)"
+	@echo "make pnr    unit layouts through the OpenROAD flow, UNIT=name for one (outside CI)"
 	@echo "make model  Murphi protocol models (dv/murphi/model.mk)"
 	@echo "make formal SymbiYosys proofs at small sizes (dv/formal/formal.mk)"
 	@echo "make format verible-verilog-format on every SystemVerilog file"

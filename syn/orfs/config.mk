@@ -33,7 +33,8 @@ export SYNTH_MINIMUM_KEEP_SIZE ?= 5000
 export SYNTH_CANONICALIZE_TCL = $(TCL_ROOT)/syn/orfs/canonicalize.tcl
 export TCL_KEEP_UNITS = tcl_port tcl_cpl_reasm tcl_rx_parser tcl_ob_write tcl_ob_read \
                         tcl_ib_engine tcl_ib_completer tcl_ob_order tcl_tag_tracker \
-                        tcl_host_frontend tcl_regs tcl_p2p_router tcl_dma_master tcl_msg_unit
+                        tcl_host_frontend tcl_regs tcl_p2p_router tcl_dma_master tcl_msg_unit \
+                        tcl_err_log tcl_contain
 
 # Corners
 export CORNER = WC
@@ -72,6 +73,10 @@ export FLOW_VARIANT = $(TCL_UNIT)_p$(TCL_PORTS)_d$(TCL_DATA_BITS)_t$(TCL_TAGS)_b
 export VERILOG_FILES = $(addprefix $(TCL_ROOT)/,$(filter-out +incdir+% rtl/asap7/%,$(TCL_LIST))) \
                        $(TCL_ROOT)/syn/units/tcl_unit_pkg.sv $(TCL_ROOT)/syn/units/$(TCL_UNIT)_syn.sv
 export POST_FINAL_REPORT_TCL = $(TCL_ROOT)/syn/orfs/pnr_signoff.tcl
+
+# Port budgets of the unit at these sizes, from make budgets. constraint.sdc stops when the
+# file is missing.
+export TCL_BUDGET_FILE = $(TCL_ROOT)/syn/orfs/budgets/$(patsubst tcl_%,%,$(TCL_UNIT))_p$(TCL_PORTS)_d$(TCL_DATA_BITS)_t$(TCL_TAGS)_b$(TCL_BUFFER_KIB)_i$(TCL_AXI_ID_BITS).sdc
 
 # A unit has a port bit for every two to twenty cells, so its die is sized for the pins
 # as much as for the cells. The units named below need a longer edge than 30% gives, at

@@ -11,12 +11,67 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 # rst_ni is an ordinary data input. In the whole block it feeds only the reset synchronizer,
 # and in a unit it stands for that synchronizer's output.
 set inputs [all_inputs -no_clocks]
+set outputs [all_outputs]
 
-# Inputs come from flops of neighbouring units on the same balanced clock tree, so their delays
-# count from the clock at one of our own flops rather than from the ideal edge. This adds the
-# tree's insertion delay to input paths in setup and takes it off in hold, as in the whole block.
+# Inputs count from the clock at one of our own flops rather than from the ideal edge,
+# because they come from flops of neighbouring units on the same balanced clock tree. This
+# adds the tree's insertion delay in setup and takes it off in hold, as in the whole block.
+# A unit's outputs count from the same pin, so that a path across units pays the insertion
+# delay at neither end.
 set launch [lindex [all_registers -clock_pins] 0]
-set_input_delay -clock clk_i -reference_pin $launch -max $io_max $inputs
-set_input_delay -clock clk_i -reference_pin $launch -min $io_min $inputs
-set_output_delay -clock clk_i -max $io_max [all_outputs]
-set_output_delay -clock clk_i -min $io_min [all_outputs]
+
+if {![info exists ::env(TCL_BUDGET_FILE)] || $::env(TCL_BUDGET_FILE) eq ""} {
+  set_input_delay -clock clk_i -reference_pin $launch -max $io_max $inputs
+  set_input_delay -clock clk_i -reference_pin $launch -min $io_min $inputs
+  set_output_delay -clock clk_i -max $io_max $outputs
+  set_output_delay -clock clk_i -min $io_min $outputs
+} else {
+  # Unit layout: maximum delays from the unit's budget file, written by make budgets. Every
+  # port needs a budget and every budget a port, or the budgets belong to another top. A
+  # budget for a whole bus is one for a port that the block leaves unconnected.
+  if {![file exists $::env(TCL_BUDGET_FILE)]} {
+    error "no budget file $::env(TCL_BUDGET_FILE), make budgets writes it"
+  }
+  source $::env(TCL_BUDGET_FILE)
+
+  foreach {direction ports} [list input $inputs output $outputs] {
+    set budget [set tcl_budget_$direction]
+    set groups {}
+    set buses {}
+    foreach port $ports {
+      set name [get_full_name $port]
+      regexp {^([^\[]+)} $name -> bus
+      if {[dict exists $budget $name]} {
+        dict lappend groups [dict get $budget $name] $port
+        dict unset budget $name
+      } elseif {[dict exists $budget $bus]} {
+        dict lappend groups [dict get $budget $bus] $port
+        dict set buses $bus 1
+      } else {
+        error "$direction $name has no budget in $::env(TCL_BUDGET_FILE)"
+      }
+    }
+    foreach bus [dict keys $buses] {
+      dict unset budget $bus
+    }
+    if {[dict size $budget] > 0} {
+      error "$::env(TCL_BUDGET_FILE) has budgets for ports that $::env(DESIGN_NAME) lacks:\
+        [lrange [dict keys $budget] 0 9]"
+    }
+    dict for {delay group} $groups {
+      if {$direction eq "input"} {
+        set_input_delay -clock clk_i -reference_pin $launch -max $delay $group
+      } else {
+        set_output_delay -clock clk_i -reference_pin $launch -max $delay $group
+      }
+    }
+  }
+  set_input_delay -clock clk_i -reference_pin $launch -min $io_min $inputs
+  set_output_delay -clock clk_i -reference_pin $launch -min $io_min $outputs
+
+  # A route between units: the platform's BUFx2 at its end, 150 um of its average signal
+  # wire (0.173 fF/um) and one BUFx2 input (0.51 fF) as the load of every output
+  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y -input_transition_rise 80 \
+    -input_transition_fall 80 $inputs
+  set_load [expr {150 * 0.173 + 0.51}] $outputs
+}

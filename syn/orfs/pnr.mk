@@ -43,3 +43,51 @@ pnr:
 	$(PYTHON) syn/orfs/pnr_report.py $(ORFS_BUILD) \
 		$(foreach unit,$(UNIT),$(call pnr_variant,$(unit))) || status=1; \
 	exit $$status
+
+# make budgets: the port budgets of every unit, in syn/orfs/budgets, from the whole-block
+# synthesis of the build the unit is laid out at (make synth of that build first).
+# BUDGET_SIZES picks the builds, and BUDGET_RESULTS_<size> and BUDGET_COMMIT name another
+# synthesis and the commit it ran on.
+BUDGET_WIRE ?= 100
+BUDGET_SIZES ?= min default
+BUDGET_COMMIT ?= $(shell git rev-parse --short HEAD)$(if $(shell git status --porcelain -- rtl syn ":!syn/orfs/budgets"), with local changes)
+BUDGET_RESULTS_min ?= $(ORFS_BUILD)/results/asap7/tcl_rc_syn/$(PNR_VARIANT_min)
+BUDGET_RESULTS_default ?= $(ORFS_BUILD)/results/asap7/tcl_rc_syn/$(PNR_VARIANT_default)
+BUDGET_SHOW ?= ob_order/ib_cpl_reserve_* ob_order/ib_cpl_grant_o
+
+# Units of two modules, joined in their layout tops
+PNR_MODULES_ob_read := tcl_ob_read,tcl_tag_tracker
+PNR_MODULES_err_log := tcl_err_log,tcl_contain
+
+budget_units = $(foreach unit,$(PNR_UNITS),$(if $(filter $(1),$(PNR_SIZE_$(unit))),\
+	$(unit):$(or $(PNR_MODULES_$(unit)),tcl_$(unit))))
+budget_flow = $(MAKE) --no-print-directory -C $(ORFS_BUILD) -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(ORFS_ROOT)/syn/orfs/config.mk print-$(1) | sed -n 's/^$(1): //p'
+
+.PHONY: budgets
+budgets:
+	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
+		{ echo "budgets: FLOW_HOME does not point to the OpenROAD flow"; exit 1; }
+	mkdir -p $(ORFS_BUILD)/budgets syn/orfs/budgets
+	@sta=$$($(call budget_flow,OPENSTA_EXE)); libs=$$($(call budget_flow,WC_LIB_FILES)); \
+	test -x "$$sta" && test -n "$$libs" || { echo "budgets: no OpenSTA or no Liberty files"; exit 1; }; \
+	status=0; \
+	for size in $(BUDGET_SIZES); do \
+	  case $$size in \
+	    min) results=$(BUDGET_RESULTS_min); variant=$(PNR_VARIANT_min); units="$(call budget_units,min)";; \
+	    default) results=$(BUDGET_RESULTS_default); variant=$(PNR_VARIANT_default); units="$(call budget_units,default)";; \
+	    *) echo "budgets: no size named $$size"; exit 1;; \
+	  esac; \
+	  test -f $$results/1_2_yosys.v || { echo "budgets: $$results/1_2_yosys.v is missing"; exit 1; }; \
+	  log=$(ORFS_BUILD)/budgets/$$variant.log; \
+	  echo "budgets: $$variant from $$results, log in $$log"; \
+	  TCL_LIBS="$$libs" TCL_NETLIST=$$results/1_2_yosys.v TCL_SDC=$(ORFS_ROOT)/syn/orfs/constraint.sdc \
+	  TCL_ROOT=$(ORFS_ROOT) TCL_BUDGET_UNITS="$$units" TCL_BUDGET_VARIANT=$$variant \
+	  TCL_BUDGET_DIR=$(ORFS_ROOT)/syn/orfs/budgets TCL_BUDGET_WIRE=$(BUDGET_WIRE) \
+	  TCL_BUDGET_COMMIT="$(BUDGET_COMMIT)" TCL_BUDGET_SHOW="$(BUDGET_SHOW)" \
+	  $$sta -no_splash -exit $(ORFS_ROOT)/syn/orfs/budgets.tcl > $$log 2>&1 || status=1; \
+	  grep '^tcl_budget_' $$log | grep -v '^tcl_budget_failing' || status=1; \
+	  echo "budgets: $$(grep -c '^tcl_budget_failing' $$log) pins on paths that miss the period"; \
+	  ! grep -q '^tcl_budget_error' $$log || status=1; \
+	done; \
+	exit $$status
