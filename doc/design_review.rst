@@ -1174,3 +1174,41 @@ builds. The case was traced in the RTL and reproduced with the unit test below.
        ``cpl_reasm``, and ``make gate`` on ``e4be544``, whose synthesis of the min build meets
        1876 ps with +339.9 ps to spare. The min build's cell banks now take 32
        ``fakeram7_128x64`` macros instead of 16, because a bank word holds a whole cell
+
+Unit port budgets
+=================
+
+The constraint of the unit layouts was read against the requirement that ``make pnr`` meet
+the clock unit by unit with separate minimum and maximum delays on all ports, and the case
+below was found. Its fix is in the timing chapter (section Port budgets).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-83
+     - Every port of every unit layout had a maximum delay of 562.8 ps, with no driving cell or
+       load. A register-to-output path in one unit and the input-to-register path it feeds in
+       the next each got 70% of the period and a feedthrough 40%, so a path across units could
+       take about 140% of the period with no wire and pass both layouts. The reservation-grant
+       loop is one: the completer's ``reserve_valid_q`` through ``granted_push_ready`` to
+       ``cpl_reserve_valid_o``, the ordering queues' reservation add, shift, add and compare to
+       ``ib_cpl_grant_o``, and ``cpl_grant_i`` through ``granted_push`` back into the
+       completer. The ordering queues' layout missed its feedthrough by 522.6 ps.
+     - high
+     - Port budgets from the whole-block synthesis. The worst path through each boundary pin,
+       with a wire allowance of 100 ps at every unit boundary, is stretched to the period and
+       split in proportion to the logic on each side, so that the shares and the wire add up to
+       the period. Block ports keep 562.8 ps. Inputs are driven by a ``BUFx2``, outputs load
+       26.5 fF, and a unit's outputs count from its own flop clock as its inputs do. The error
+       log and containment are kept whole in synthesis, so that they get a boundary too. The
+       loop takes 1742.4 ps with both allowances in the min build, which gives the ordering
+       queues 734.9 ps for their 676.4 ps of logic before placement.
+     - ``make budgets`` on the syntheses of ``62f602e`` (no pin on a path past the period),
+       ``make pnr UNIT=msg_unit`` with the budgets on ``54c612b`` (pass, worst setup +37.0 ps
+       at WC, worst hold +11.5 ps at BC)

@@ -43,6 +43,11 @@ described by the platform's LEF and Liberty files.
      - Cells, flops and macros per instance after generic synthesis (``make synth-size``)
    * - ``syn/orfs/orfs.mk``
      - The ``synth``, ``synth-size`` and ``gate`` targets
+   * - ``syn/orfs/budgets.tcl``
+     - Port budgets of the unit layouts from the whole-block netlist (``make budgets``, see
+       Port budgets)
+   * - ``syn/orfs/budgets/``
+     - The generated budget files, one for each unit at the sizes it is laid out at
 
 The configuration uses the slang frontend, ``SYNTH_ARGS = -noabc`` and an
 empty ``ADDER_MAP_FILE``. The flow still maps gates with ABC after the
@@ -60,7 +65,9 @@ the module of port 0, once it has found the dumps of each port's modules equal t
 port 0 with generated names left out. It then sets ``keep_hierarchy`` on the units named in
 ``TCL_KEEP_UNITS``: the port, the reassembly engine, the receive parser, the write and read
 engines, the inbound engine and completer, the ordering queues, the tag tracker, the host front
-end, the registers, the peer router, the DMA master and the message unit. The flow also keeps
+end, the registers, the peer router, the DMA master, the message unit, the error log and
+containment. The error log and containment joined the list after the syntheses below, so
+their netlists have them flattened into the port. The flow also keeps
 modules above ``SYNTH_MINIMUM_KEEP_SIZE`` (set to 5,000 NAND2 equivalents), but in the runs
 below no further module reached it, and every other module was flattened into the unit around
 it. ABC then maps each kept module on its own, and one port only once.
@@ -69,7 +76,8 @@ The ABC pass of this Yosys maps one module after another, so ``NUM_CORES`` does 
 Every input except ``clk_i`` has an input delay of at most 562.8 ps (30% of
 the period) and at least 0, counted from the clock at one of the design's own flops (see
 Placement and routing for the reason), and every output has the same output delays,
-counted from the clock edge.
+counted from the clock edge. These are the block's own port delays. A unit layout takes
+its port delays from its budget file instead (see Port budgets).
 ``rst_ni`` is timed as a data input. It feeds only ``tcl_reset_sync``, whose
 output resets the rest of the design.
 
@@ -744,7 +752,8 @@ and hold was not reported for either build. The RAM list above comes from the ge
 synthesis of ``make synth-size``, and its 684 macros match the flow's netlist of the default
 build on ``e17ecb3``. The netlist of the default build was not simulated. Builds with more than
 256 tags were not synthesized. Nothing in the RTL was refused by the flow, and slang read every
-file in both runs.
+file in both runs. ``make budgets`` has run on the netlists of ``62f602e`` only, and the port
+budgets have not been checked against a placed whole block, which has never been built.
 
 Placement and routing
 ---------------------
@@ -752,7 +761,7 @@ Placement and routing
 A port at the default sizes synthesizes to about 240,000 cells, far past the 40,000 that the
 flow places and routes in an hour or so, so ``make pnr`` lays the block out unit by unit. Each
 unit is a flow variant of the same ``syn/orfs/config.mk`` and ``syn/orfs/constraint.sdc``,
-picked with ``TCL_UNIT``. A unit is laid out at the default sizes when it synthesizes to
+picked with ``TCL_UNIT``, with port delays from a budget file of its own (see Port budgets). A unit is laid out at the default sizes when it synthesizes to
 fewer than about 40,000 cells, and otherwise at the smallest sizes of the specification's
 range (one port, 256-bit data, 32 tags, 8 KiB and 4-bit IDs).
 
@@ -838,6 +847,273 @@ The tops are read by slang in the flow, and ``make lint`` checks each of them wi
 that a top lacks stops its layout at the flow's first step, which is how the read engine's top
 fell behind the tracker's new answer port once.
 
+Port budgets
+~~~~~~~~~~~~
+
+A unit layout sees only its own logic, so the delay on each of its ports has to stand for the
+logic on the other side of the boundary. With one delay on every port, say 562.8 ps (30% of the
+period), a register-to-output path in one unit and the input-to-register path it feeds in the
+next would get 70% of the period each, and a path through a unit without a flop 40%. A path
+across two units could then use about 140% of the period, with no wire between them, and still
+pass both layouts. The ports are therefore budgeted from the whole-block synthesis, so that the
+two sides of every boundary and the wire between them add up to the period.
+
+``syn/orfs/budgets.tcl`` reads the flow's netlist of the whole block (``1_2_yosys.v``) with
+OpenSTA's own Verilog reader, because the flow's database is flat and has lost the pins of the
+units. The reader keeps every module that synthesis kept whole, so each port of a laid-out unit
+instance is a hierarchical pin. The script times the netlist with the block's constraint at
+WC. Before it does, every edge of a net that runs from one unit to another, or between a unit
+and logic that belongs to no unit, gets the wire allowance w as its delay. For every unit pin p
+it then takes:
+
+* a, the worst arrival at the driver of p, counted from the launching flops and through the
+  wire allowance of every boundary crossed before p,
+* d, the worst delay from the loads of p on the receiving side to a capturing flop, setup
+  included, with the allowance of every boundary crossed after p.
+
+The worst path through p takes T = a + w + d, its own wire included, and we stretch it to the
+period P with s = P / T. The receiving unit gets (a + w)·s as the input delay of p and the
+driving unit (d + w)·s as its output delay. The driving unit is then left a·s for its logic up
+to p, and the receiving unit d·s for its logic after p. The two shares and the wire, w·s, come
+to the period exactly, and the slack of the path is split in proportion to the logic on each
+side. A unit with a path from an input to an output gets the period less both delays, which is
+at least s times its own logic on that path. Along a path through several units the arrival at
+a later pin contains the logic and the wires before it, and the delay after an earlier pin the
+logic and wires after it, so the shares of all units on the path and all its wires again add
+up to at most the period. The budget of a pin comes from its worst path and not from the path on
+hand, which only makes the split safer.
+
+We did not split as input delay a·(P − w)/(a + d) and output delay d·(P − w)/(a + d). Those
+two add up to P − w, but the driving unit is left what the output delay leaves of the period,
+which is a·(P − w)/(a + d) + w, and the receiving unit likewise, so the two shares came to P + w and a
+unit with a feedthrough also got the allowance of both of its boundaries for its own logic.
+With the allowance inside both delays the shares add up to P − w·s.
+
+Some pins have no path to scale:
+
+* A unit pin driven straight from a port of the block, or whose only loads outside the unit are
+  ports of the block, keeps the block's own 562.8 ps. With other loads as well it takes the
+  larger of the two budgets.
+* A pin on no timed path of the whole block (a constant, or a bit that nothing reads there)
+  carries no path across the boundary, so it takes the allowance alone, 100 ps, at either side,
+  and the two sides need not add up. A larger default would invent paths, because a unit's own
+  synthesis can keep logic behind such a pin that the block's synthesis has removed (see the
+  message unit's results).
+* ``rst_ni`` meets only recovery and removal checks, which are not timed before placement, so
+  it takes half of the period and the allowance, 988 ps, at either side.
+* A port that synthesis removed from every instance, because the block leaves it unconnected,
+  takes 100 ps for all of its bits (the ordering queues' ``posted_seq_o`` and
+  ``posted_sent_seq_o``).
+* A unit inside the port takes, for every pin, the largest delay over the instances of the
+  build, so one budget holds for every port. The read engine with its tag tracker, and the error
+  log with containment, are one unit each, so the pins that join them are no boundary.
+* A pin whose T is larger than the period lies on a path that already misses in the whole
+  block with the allowance counted. It keeps its stretched budget, so that both layouts miss by
+  their shares, and ``make budgets`` lists it as failing.
+
+Every input of a unit is driven by the platform's ``BUFx2_ASAP7_75t_R`` with an 80 ps edge at
+its input, and every output drives 26.5 fF: 150 um of the platform's average signal wire
+(0.173 fF/um in ``setRC.tcl``) and one ``BUFx2`` input (0.51 fF). The allowance w is 100 ps.
+A 150 um route has about 4.8 kOhm and 26 fF, which is about 48 ps of wire delay (0.38 RC)
+before the slower edge at its far end, which the driving cell does not show in the receiving
+unit. A route much longer than that needs repeaters, whose delay the allowance does not cover.
+
+Both port delays of a unit count from the clock at one of its own flops
+(``set_output_delay -reference_pin`` as well as the inputs, see Flow settings). The budgets are
+measured on one ideal clock, so both ends of a share must see the same clock edge. With outputs
+counted from the ideal edge a path from an input to an output would also lose the unit's
+insertion delay, which the earlier layouts of the write engine and the inbound engine ran into.
+
+A unit that passes with its budgets bounds its own logic, wires and clock tree against its
+share of every path at WC and BC. It does not bound:
+
+* the wires between units, other than by the allowance, because the layouts are never joined;
+* the skew between the clock trees of different units, because each unit's tree is built alone
+  and both of its port delays count from that tree, as if every unit's tree had the same
+  insertion delay;
+* the logic that belongs to no unit (the inbound completer, the credit manager, admission
+  control, the port's own logic and the reset synchronizer), which is timed only in the
+  whole-block synthesis, without wires;
+* hold between units, because the minimum delays stay at 0 from the unit's own clock, so that
+  each unit meets hold on its own paths, as before;
+* a path that grows in a layout beyond its share, for example through buffering, because the
+  budgets are taken from the synthesized netlist before placement.
+
+``make budgets`` runs the script outside CI on the netlists of ``make synth`` of both builds and
+writes ``syn/orfs/budgets/<unit>_<variant>.sdc`` for every unit at the sizes it is laid out at.
+The first line of each file names the script, the build and the commit of the synthesis, and
+the second the period, allowance and defaults. ``BUDGET_SIZES=min`` or ``default`` runs one
+build, ``BUDGET_RESULTS_min`` and ``BUDGET_RESULTS_default`` name another synthesis and
+``BUDGET_COMMIT`` its commit. The script prints one line per unit with its counts and worst
+pin, and fails when a unit's modules are not in the netlist. In a unit layout ``config.mk``
+names the unit's file in ``TCL_BUDGET_FILE``, and ``constraint.sdc`` stops when the file is
+missing, when a port of the layout has no budget or when a budget names no port.
+
+Budgets on ``62f602e``
+~~~~~~~~~~~~~~~~~~~~~~
+
+The budgets in the repository come from the flow's syntheses of ``62f602e``, the min build
+(361,200 cells, worst setup slack +339.9 ps at WC) for the units laid out at the smallest sizes
+and the default build (2,010,017 cells, 334,129 flops, 684 macros, worst setup slack +237.0 ps
+at WC) for the others. ``make budgets`` took about a minute and 1.2 GB for the min build and
+3 min 21 s and 6.6 GB for the default build. The table gives the pin with the largest T of each
+unit, the pin at which its budget is tightest, and the counts of pins by kind.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 26 10 10 10 20
+
+   * - Unit
+     - Budgets from
+     - Pin with the largest T
+     - a
+     - d
+     - T
+     - Pins derived, at a block port, on no timed path
+   * - ``regs``
+     - default
+     - ``port_reg_resp_i[33]``
+     - 1101.6
+     - 632.0
+     - 1833.6
+     - 2,358, 92, 311
+   * - ``ob_order``
+     - min
+     - ``ib_cpl_reserve_dws_i[5]``
+     - 242.7
+     - 1399.7
+     - 1742.4
+     - 2,269, 375, 90 (and two buses removed)
+   * - ``msg_unit``
+     - default
+     - ``msg_valid_i[2]``
+     - 450.6
+     - 1147.4
+     - 1698.0
+     - 504, 125, 469
+   * - ``ib_engine``
+     - default
+     - ``msg_valid_o`` (port 1)
+     - 436.3
+     - 1158.3
+     - 1694.6
+     - 2,127, 0, 29 (and eight buses removed)
+   * - ``ob_read``
+     - default
+     - ``pick_write_i[11]``
+     - 1137.2
+     - 414.8
+     - 1652.0
+     - 1,337, 0, 427
+   * - ``cpl_reasm``
+     - min
+     - ``issue_valid_i``
+     - 1035.6
+     - 425.8
+     - 1561.5
+     - 885, 0, 488
+   * - ``p2p_router``
+     - min
+     - ``reg_resp_o[0]``
+     - 846.7
+     - 478.6
+     - 1425.4
+     - 2,582, 0, 482
+   * - ``ob_write``
+     - min
+     - ``posted_ready_i``
+     - 848.5
+     - 463.0
+     - 1411.5
+     - 875, 0, 407
+   * - ``host_frontend``
+     - min
+     - ``contained_i``
+     - 227.8
+     - 954.2
+     - 1282.0
+     - 1,001, 731, 188
+   * - ``dma_master``
+     - default
+     - ``w_ready_o[2]``
+     - 536.2
+     - 607.0
+     - 1243.1
+     - 3,465, 1,273, 64
+   * - ``rx_parser``
+     - min
+     - ``posted_seq_o[10]``
+     - 135.2
+     - 999.3
+     - 1234.5
+     - 2,141, 392, 572
+   * - ``err_log``
+     - default
+     - no budget (see below)
+     -
+     -
+     -
+     -
+
+No pin of either build lies on a path longer than the period with the allowance counted, so
+none is listed as failing. The registers are the tightest. Their worst pin is a bit of the
+answer of a port's registers (``port_reg_resp_i[33]``), on the path from the APB address (a
+block input with its 562.8 ps) through the register decode, the port's own register logic and
+back into the statistics registers of ``tcl_regs``. It has 42.4 ps to spare with both
+allowances counted.
+
+The reservation-grant loop between the inbound completer and the ordering queues is the
+tightest path of the ordering queues in both builds. It starts at the completer's reservation
+(``reserve_valid_q`` and the reserved DWs), runs through the ordering queues' reservation add,
+shift, add and compare to ``ib_cpl_grant_o`` and returns through ``cpl_grant_i`` and
+``granted_push`` into the completer's whole-completion FIFO. The figures below are those of
+the ordering queues' pins, the worst instance of each build, and the shares are what the two
+delays leave of the period.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Pin of ``tcl_ob_order``
+     - Min build, a / d / T
+     - Min build, budget
+     - Default build, a / d / T
+     - Default build, budget
+   * - ``ib_cpl_reserve_valid_i``
+     - 355.3 / 836.5 / 1291.8
+     - 661.2 input
+     - 346.0 / 909.9 / 1355.9
+     - 617.0 input
+   * - ``ib_cpl_reserve_dws_i`` (worst bit)
+     - 242.7 / 1399.7 / 1742.4
+     - 369.0 input
+     - 242.6 / 1390.1 / 1732.7
+     - 370.9 input
+   * - ``ib_cpl_grant_o``
+     - 1025.2 / 617.0 / 1742.2
+     - 772.1 output
+     - 980.5 / 649.3 / 1729.8
+     - 812.6 output
+   * - Share of the feedthrough
+     - 
+     - 734.9
+     - 
+     - 692.5
+
+In the min build the worst path of the loop is the worst path of the whole build (+339.9 ps).
+It takes 242.7 ps in the completer up to the pin, 676.4 ps in the ordering queues and 617.1 ps
+back in the completer, setup included. With the two allowances the loop's worst pin has
+T = 1742.4 ps, 133.6 ps inside the period. The ordering queues' layout is run
+at the smallest sizes and reads the min build's budgets, which give its feedthrough 734.9 ps
+for 676.4 ps of logic before placement. That leaves 58.5 ps for its wires, the output load and
+buffering, against the 750.4 ps less the insertion delay of the earlier constraint, under
+which the unit missed by 522.6 ps. The completer belongs to no unit, so its two shares of the
+loop are bounded only by the whole-block synthesis.
+
+The error log and containment were flattened into the port in both netlists, so their unit has
+no budget file yet, and ``make pnr UNIT=err_log`` stops at its constraint until the block has
+been synthesized again with the new ``TCL_KEEP_UNITS`` and ``make budgets`` has run.
+
 Flow settings
 ~~~~~~~~~~~~~
 
@@ -882,8 +1158,14 @@ still left on ``report_i`` into ``report_q``. In the whole block an input is dri
 of a neighbouring unit on the same balanced tree, so it changes one insertion delay and a
 clock-to-Q after the edge. Counting from one of our own flops takes that insertion delay off
 in hold (within the skew between the two flops) and adds it in setup, where the ideal edge had
-given it away. Outputs still count from the ideal edge, which is pessimistic for setup by the
-insertion delay and makes no difference to hold. There are no timing exceptions.
+given it away. A unit's outputs count from the same flop (``set_output_delay
+-reference_pin``), because in the whole block they are captured by flops of the neighbouring
+unit on that tree. Counted from the ideal edge they lost the insertion delay in setup, which
+the write engine's and the inbound engine's paths from an input to an output ran into (see
+Units not finished). With the port budgets (see Port budgets) that loss would come out of each
+unit's share. The minimum delays stay at 0 from that flop at both ends, so each unit meets
+hold on its own side of a boundary. The whole block keeps its outputs on the ideal
+edge. There are no timing exceptions.
 
 Reading the results
 ~~~~~~~~~~~~~~~~~~~
@@ -905,8 +1187,57 @@ runs one unit, and ``PNR_CORES`` (4 by default) sets the flow's threads. The flo
 Results
 ~~~~~~~
 
-The table gives the units laid out on the current RTL. Each row comes from ``make pnr
-UNIT=<unit>`` with the settings in the repository, on a machine of 8 cores and 24 GB that was
+With the port budgets the message unit passes. ``make pnr UNIT=msg_unit PNR_CORES=2`` ran on
+commit ``54c612b``, whose message unit is that of ``62f602e``, with the budget file in the
+repository, which ``make budgets`` took from the default build's synthesis of ``62f602e``. The
+machine was shared with other jobs, as for the runs below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 13 12 7 7 5 13 9 12 7 8 7
+
+   * - Unit (``make pnr UNIT=``)
+     - RTL and budgets
+     - Cells
+     - Unrouted nets
+     - DRC
+     - WNS and TNS at WC and BC
+     - Worst setup at WC
+     - Worst hold at WC and BC
+     - Time
+     - Peak memory
+     - Result
+   * - ``msg_unit``
+     - ``54c612b``, budgets of ``62f602e``
+     - 3,028
+     - 0
+     - 0
+     - 0 and 0 at both
+     - +37.0
+     - +28.1 and +11.5
+     - 12 min
+     - 1.9 GB
+     - pass
+
+The worst setup path at WC runs from ``msg_valid_i[3]`` through the arbiter to
+``msg_ready_o[1]``, with no flop on the way. Its input delay of 595.3 ps and output delay of
+687.1 ps both count from the clock at one flop of the unit, which the tree reaches 129.2 ps
+after the edge, so the path gets 593.6 ps and uses 556.6 ps of it. At BC the worst setup slack
+is +149.3 ps. The repair after global routing left +18.9 ps on the estimate, clock tree
+synthesis added one hold buffer, and the detailed router went from 878 violations after its
+first iteration to none after its fourth. The peak memory is that of the detailed router.
+
+A first call with the same budgets, except that pins on no timed path had 988 ps then, was
+stopped after its floorplan step. There ``msg_i[475]``, a bit on no timed path of the whole
+block, reached ``msg_ready_o[0]`` through logic that the unit's own synthesis keeps, and the
+path missed by 375.0 ps before any repair. The block has no such path, which is why these pins
+now take the allowance alone (see Port budgets).
+
+The table below gives the layouts that ran before the port budgets, with 562.8 ps on every port
+and outputs counted from the ideal clock edge. They passed against that constraint, which let
+a path between units use more than the period, and none of them except the message unit has
+been laid out with the budgets. Each row comes from ``make pnr UNIT=<unit>`` with the other
+settings of the repository, on a machine of 8 cores and 24 GB that was
 shared with a synthesis of the whole block and other jobs (load average 8 to 20). The message
 unit ran on the RTL of commit ``759eed9`` with four threads (the default ``PNR_CORES``), the
 error log on that of ``88dc718`` with three threads (``PNR_CORES=3``), the DMA master on that
@@ -991,10 +1322,10 @@ every run). Slacks are in picoseconds, and the cell count leaves out fillers and
 
 The time is the sum of the step logs' elapsed times, so it counts the finished layout only.
 
-The message unit's worst setup path runs from the kind of an offered message (``msg_i``)
+In the earlier run the message unit's worst setup path ran from the kind of an offered message (``msg_i``)
 through the INTx decode, the arbiter's request and its grant to ``event_ready_o``, with no flop
-on the way (ten gates and three buffers). It gets what the two port delays leave of the period,
-about 620 ps behind a clock tree of 127 ps, and uses 592 ps of it. In the whole block this is a path from a port's flops through the
+on the way (ten gates and three buffers). It got what the two port delays left of the period,
+about 620 ps behind a clock tree of 127 ps, and used 592 ps of it. In the whole block this is a path from a port's flops through the
 message unit into the unit that offers the events. The repair after global routing left it at
 +6.5 ps on estimated parasitics, short of its 10 ps margin, and the extracted layout gave
 +31.8 ps. The detailed router went from 988 violations after its first iteration to none after
@@ -1021,6 +1352,8 @@ routing to none of 269 violations. Most steps of its row ran with two threads.
 
 Units not finished
 ~~~~~~~~~~~~~~~~~~
+
+Every run in this section and the next used the earlier constraint of 562.8 ps on every port.
 
 The receive parser (``make pnr UNIT=rx_parser``, 34,225 cells after synthesis at the smallest
 sizes) passed clock tree synthesis with 45 hold buffers and +4.5 ps of setup at WC on

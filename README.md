@@ -108,12 +108,34 @@ unit synthesizes to fewer than about 40,000 cells and otherwise at the smallest 
 timing chapter of the specification lists the units and their sizes. A unit passes with every
 net routed, no router DRC violation and no negative setup or hold slack at WC and BC.
 
-The units below have been laid out with the settings in the repository, each with
-`make pnr UNIT=<unit>` at the sizes that the timing chapter gives, on the shared machine. The
-files that the message unit, the error log and the registers read have not changed since their
-runs, and the read engine ran on `511a5ce`, whose read engine and tag tracker are the current ones. The DMA
-master's own file has not changed since `da829cd`, and of the common blocks it uses only
-`tcl_fifo` has, with an option that the DMA master leaves off:
+The port delays of each unit come from its budget file in `syn/orfs/budgets`, which
+`make budgets` derives from the whole-block synthesis of the build the unit is laid out at.
+Every path that crosses a unit boundary is split between the units in proportion to their
+logic, so that their shares and a wire allowance of 100 ps at each boundary add up to the
+period (the timing chapter, section Port budgets, gives the rule). A unit that passes bounds
+its own logic, wires and clock tree against its share of every path. It does not bound the
+wires between units beyond the allowance, the skew between the clock trees of different units,
+or the logic that belongs to no unit (the inbound completer, the credit manager, admission
+control and the port's own logic), which only the whole-block synthesis times, without wires.
+
+The message unit has been laid out with the port budgets in the repository
+(`make pnr UNIT=msg_unit PNR_CORES=2` on commit `54c612b`, with the budgets that `make budgets`
+took from the default build's synthesis of `62f602e`), on the shared machine:
+
+| Unit | RTL and budgets | Cells | Unrouted | DRC | WNS and TNS at WC and BC | Worst setup at WC | Worst hold at WC and BC | Time | Peak memory | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `msg_unit` | `54c612b`, budgets of `62f602e` | 3,028 | 0 | 0 | 0 and 0 at both | +37.0 ps | +28.1 and +11.5 ps | 12 min | 1.9 GB | pass |
+
+No other unit has been laid out with the port budgets, and the error log has no budget file
+until the block is synthesized again with it kept whole, because the netlists of `62f602e`
+flatten it into the port. The layouts below ran with the earlier
+constraint, which gave every port 562.8 ps and counted outputs from the ideal clock edge, so
+that a path between units could use more than the period and pass both layouts. They passed
+against that constraint, each with `make pnr UNIT=<unit>` at the sizes that the timing chapter
+gives. The files that the message unit, the error log and the registers read have not changed
+since their runs, and the read engine ran on `511a5ce`, whose read engine and tag tracker are
+the current ones. The DMA master's own file has not changed since `da829cd`, and of the common
+blocks it uses only `tcl_fifo` has, with an option that the DMA master leaves off:
 
 | Unit | RTL | Cells | Unrouted | DRC | WNS and TNS at WC and BC | Worst setup at WC | Worst hold at WC and BC | Time | Peak memory | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -123,8 +145,8 @@ master's own file has not changed since `da829cd`, and of the common blocks it u
 | `dma_master` | `da829cd` | 20,284 | 0 | 0 | 0 and 0 at both | +87.8 ps | +26.9 and +6.9 ps | 57 min | not recorded | pass |
 | `regs` | `83f42e9` | 44,261 | 0 | 0 | 0 and 0 at both | +86.7 ps | +9.2 and +1.4 ps | 110 min | 14.0 GB | pass |
 
-Units without a passing layout on the current RTL, each with its best figure (the timing
-chapter gives the runs):
+Units without a passing layout on the current RTL, each with its best figure under the earlier
+constraint (the timing chapter gives the runs):
 
 | Unit | Sizes | Attempts | Best figure | Where it stopped |
 | --- | --- | --- | --- | --- |
