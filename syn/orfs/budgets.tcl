@@ -208,9 +208,9 @@ proc tcl_downstream {pin} {
   return $worst
 }
 
-# Budget of each boundary pin. The receiving side's input delay is its share
-# of the period for the logic before the pin and the wire, and the driving
-# side's output delay the same for the logic after it.
+# Budget of each boundary pin. The input delay at the receiving side stands for the logic
+# before the pin and its wire, stretched to the period, and the output delay at the driving
+# side for the wire and the logic after it.
 set budgets {}
 set details {}
 set failing {}
