@@ -961,6 +961,14 @@ The tests below cover device requests, messages, containment and error records.
        buffer, the TLPs they hold and 32 cycles of the port's last posted TLP (2030 cycles
        measured against 2320 at ``CREDIT_STALL`` 2000 and MPS 512)
      - written
+   * - ``contain_late_completion_after_release``
+     - The data link layer keeps the link up through containment while one read per usable
+       tag of the same 64 bytes waits. The flush answers them, the port is released, the host
+       writes new data to the bytes and reads them as often again, and the device then sends
+       the old completions inside their tags' deadline plus one timeout period. Every old
+       completion must be dropped and counted as unexpected, and every new read must return
+       the written data. Also run on the min build
+     - written
    * - ``error_kinds``
      - Each completion error kind injected alone, with its status bit, count, header log, port
        counter and ``IRQ_EVENT`` record. The payload check fails on a completion one DW longer
@@ -1012,6 +1020,9 @@ test runs unchanged and is checked by the model as on the default build.
      - Builds
      - Status
    * - ``dma_backpressure``, ``error_fatal_kinds``, ``registers``
+     - min
+     - written
+   * - ``contain_late_completion_after_release``
      - min
      - written
    * - ``cpl_errors``
@@ -1070,6 +1081,13 @@ R beat. A read that never got a tag, while every tag of the port was quarantined
 trigger until the cycle in question (by the earliest quarantine end the tracker allows), cannot
 have been taken by the port. It still waits in the front end's queue, so neither the flush nor
 the release waits for it, and it must leave as an MRd after the release.
+
+A tag that the flush answered is free again after the release when the link went down during
+the episode, because the device then lost every completion it held. When the data link layer
+kept the link up from the trigger to the release, the device can still send those completions,
+so the model keeps each such tag quarantined until its deadline plus one timeout period (by
+the earliest end the tracker allows). A new piece that takes the tag earlier is an error, and a
+completion for it in that time must be dropped and counted as unexpected.
 
 The model tracks the per-ID target rule, so it knows which reads still wait in the front end's
 read queue. A read whose ID has an earlier read open at another target, or an earlier read that

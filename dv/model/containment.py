@@ -51,6 +51,8 @@ class Episode:
     error_seen: bool = False
     picked_data: int = 0
     release_uncertain: bool = False
+    flushed: list = field(default_factory=list)
+    link_dropped: bool = False
 
     def active_at(self, cycle):
         return self.trigger <= cycle and (self.release < 0 or cycle < self.release)
@@ -237,6 +239,8 @@ class ContainmentModel:
     # link_disable_o as sampled every cycle
     def observe_disable(self, port, value, cycle):
         episode = self.current(port)
+        if episode is not None and not self.model.registers.link_up[port]:
+            episode.link_dropped = True
         was = self.disable_seen[port]
         self.disable_seen[port] = bool(value)
         if value and not was:
@@ -294,6 +298,15 @@ class ContainmentModel:
         for piece in port_model.expected:
             if piece.ar.cycle <= cycle + GRACE:
                 piece.maybe_unsent = True
+
+        # A link that stayed up can still deliver the completions of flushed tags, so each
+        # such tag stays quarantined until its deadline plus one timeout period
+        if not episode.link_dropped:
+            tracker = port_model.tracker
+            for piece in episode.flushed:
+                if tracker.owner.get(piece.tag) is piece:
+                    piece.quarantine = True
+                    tracker.reuse_after[piece.tag] = tracker.quarantine_end(piece)
 
         # Reads still in the front end's queue reach the running port and must be sent
         for piece in episode.queued:
@@ -499,6 +512,9 @@ class ContainmentModel:
         port_model = model.port_models[piece.port]
         if piece.tag >= 0:
             port_model.tracker.retire(piece, cycle, False)
+            episode = getattr(piece, "contain_episode", None)
+            if episode is not None:
+                episode.flushed.append(piece)
         if piece in port_model.open:
             port_model.open.remove(piece)
         if piece in port_model.expected:

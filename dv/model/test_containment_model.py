@@ -471,3 +471,41 @@ def test_read_to_contained_port_waits_for_its_id_at_the_port():
     local = ArRecord(6, base + 0x40, 0, 6, 1, False, cycle=200)
     model.on_ar(local)
     assert local.targets == {"local"} and local.held
+
+
+def _flushed_and_released(link_dropped):
+    """Port 1 answers a read through the flush and is released, with its link kept up or
+    taken down while it is contained. A new read then takes the flushed tag."""
+    model, clock = _model()
+    containment = model.containment
+    port = 1
+    model.ports[port].timeout_ticks = 4
+    model.registers.link_up[port] = True
+    base = model.ports[port].windows[0].base
+    _, pieces = model.on_ar(ArRecord(3, base + 0x100, 0, 6, 1, False, cycle=10))
+    model.on_request(port, _request(model, port, pieces[0]), 14)
+    containment.trigger(port, 100, "software")
+    containment.observe_disable(port, 1, 104)
+    if link_dropped:
+        model.registers.link_up[port] = False
+        containment.observe_disable(port, 1, 112)
+        model.registers.link_up[port] = True
+    model.on_r(3, ONES, 2, 1, 100 + GRACE + 6)
+    containment.request_release(port, 200)
+    containment.observe_disable(port, 0, 400)
+    assert not model.errors
+    _, again = model.on_ar(ArRecord(4, base + 0x100, 0, 6, 1, False, cycle=420))
+    model.on_request(port, _request(model, port, again[0]), 430)
+    return model, pieces[0]
+
+
+def test_flushed_tag_quarantined_while_the_link_stays_up():
+    model, flushed = _flushed_and_released(link_dropped=False)
+    assert flushed.quarantine
+    assert any("reused during quarantine" in text for text in model.errors)
+
+
+def test_flushed_tag_free_after_a_link_down():
+    model, flushed = _flushed_and_released(link_dropped=True)
+    assert not getattr(flushed, "quarantine", False)
+    assert not model.errors

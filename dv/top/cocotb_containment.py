@@ -18,7 +18,7 @@ from model.errors import (CONTAIN_CTRL, CONTAIN_COUNT, CONTAIN_STATUS, CREDIT_ST
                           ERR_SEVERITY0, LATE_DROPPED, STATE_FLUSHING,
                           error_register)
 from model.frontend import RESP_SLVERR
-from model.registers import STATUS, TAGS_OUT, port_register
+from model.registers import STATUS, TAGS_OUT, counter_register, port_register
 
 from .common import (address_in, containment_testbench, pause_pattern, settle_and_check,
                      target_line)
@@ -1243,4 +1243,88 @@ async def contain_aw_head_credit_stall(dut):
     await wait_released(tb, port)
     tb.writer.write(address_in(port, 0x300000), 4, awid=0x20)
     await writes_done(tb, limit=40000)
+    await _finish(tb)
+
+
+# Wheel period times TIMEOUT.TICKS for the late completion case, so the deadline plus one
+# period is about 8000 cycles after an MRd and the old completions come well inside it
+LATE_TIMEOUT_CYCLES = 4096
+LATE_OFFSET = 0x10000
+
+
+@cocotb.test()
+async def contain_late_completion_after_release(dut):
+    """The data link layer keeps the link up through containment. Reads that the flush
+    answered get their completions only after the release, when the host has written new data
+    to the same 64 bytes and read them again. The old completions are dropped as unexpected,
+    and the new reads return the new data."""
+    tb = Testbench(dut)
+    tb.model.containment.built = True
+    period = 2 * tb.build.tags
+    await tb.start(timeout_ticks=LATE_TIMEOUT_CYCLES // period, tick_prescaler=0)
+    port = 0
+    tb.followers[port].enabled = False
+    device = tb.devices[port]
+    address = address_in(port, LATE_OFFSET)
+    beats = max(1, 64 // tb.build.beat_bytes)
+    count = tb.build.tags if tb.model.ports[port].ten_bit_tags else min(tb.build.tags, 256)
+
+    # The device holds the completions of the first reads
+    first = len(device.requests)
+    device.fault_plan = lambda request, serial: (
+        {"kind": "drop"} if serial < first + count else None)
+    old = [tb.read(address, beats, arid=index % 16) for index in range(count)]
+    await wait_for(tb, lambda: len(device.requests) >= first + count, 20000,
+                   f"{count} MRds of the first reads on port {port}")
+    held = [tlp for _, tlp in device.requests[first:first + count]]
+    issued = device.requests[first][0]
+
+    await trigger(tb, port)
+    await wait_events(tb, old)
+    await wait_contained(tb, port)
+    await request_release(tb, port)
+    await wait_released(tb, port)
+    if not tb.links[port].link_up or tb.followers[port].falls == []:
+        tb.model.error(f"port {port}: the link did not stay up through containment")
+    errors = sum(1 for event in old if event.data.resp != 0)
+    if errors != count:
+        tb.model.error(f"{count - errors} of {count} flushed reads returned OKAY")
+
+    # New data in the same bytes, then the same reads again
+    write = tb.writer.write(address, beats, awid=3)
+    await wait_for(tb, lambda: write.done.is_set(), 10000, "B of the write")
+    if write.resp != 0:
+        tb.model.error(f"write after the release answered {write.resp}")
+    written = write.written(tb.build.beat_bytes)
+    new_data = bytes(written[address + offset] for offset in range(64))
+    device.latency = 1000
+    serial = tb.model.ar_count
+    new = [tb.read(address, beats, arid=index % 16) for index in range(count)]
+    await wait_for(tb, lambda: tb.model.ar_count >= serial + count, 20000,
+                   f"{count} new reads accepted")
+
+    # The old completions, inside the deadline plus one timeout period of their tags
+    late = tb.cycle
+    limit = issued + 2 * LATE_TIMEOUT_CYCLES - 2 * period - count
+    if late > limit:
+        tb.model.error(f"old completions sent at {late}, past the tags' deadline plus one "
+                       f"period ({limit})")
+    unexpected = tb.model.registers.counters[port]["unexpected"]
+    for request in held:
+        for completion in device.complete(request, None):
+            tb.links[port].send(completion)
+    tb.log.info(f"{count} old completions sent at {late}, {late - issued} cycles after the "
+                f"first MRd")
+
+    await wait_events(tb, new, limit=40000)
+    wrong = [index for index, event in enumerate(new)
+             if event.data.resp != 0 or bytes(event.data.data) != new_data]
+    if wrong:
+        event = new[wrong[0]]
+        tb.model.error(f"{len(wrong)} of {count} reads after the release did not return the "
+                       f"written data, first read {wrong[0]} with RRESP {event.data.resp}")
+    dropped = tb.model.registers.counters[port]["unexpected"] - unexpected
+    if dropped != count:
+        tb.model.error(f"the model counts {dropped} of {count} old completions as unexpected")
+    await tb.read_register(counter_register(port, "unexpected"))
     await _finish(tb)
