@@ -969,6 +969,14 @@ The tests below cover device requests, messages, containment and error records.
        completion must be dropped and counted as unexpected, and every new read must return
        the written data. Also run on the min build
      - written
+   * - ``contain_answer_tag_limit_one``
+     - One port with ``TAG_LIMIT`` 1, the shortest tick and ``TIMEOUT.TICKS`` 2 is triggered a
+       few cycles after the first MRd of eight reads of two pieces each, whose device would
+       answer after 20000 cycles. Every read must be answered within the timeout plus 64 cycles
+       of the trigger, with R free. The reads are 1 KiB at MRRS 512, and 256 bytes at MRRS 128
+       on the min build, whose R would need 256 cycles for 8 KiB against a limit of 192. Also
+       run on the min build
+     - written
    * - ``error_kinds``
      - Each completion error kind injected alone, with its status bit, count, header log, port
        counter and ``IRQ_EVENT`` record. The payload check fails on a completion one DW longer
@@ -1022,7 +1030,7 @@ test runs unchanged and is checked by the model as on the default build.
    * - ``dma_backpressure``, ``error_fatal_kinds``, ``registers``
      - min
      - written
-   * - ``contain_late_completion_after_release``
+   * - ``contain_late_completion_after_release``, ``contain_answer_tag_limit_one``
      - min
      - written
    * - ``cpl_errors``

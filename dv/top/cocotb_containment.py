@@ -12,7 +12,7 @@ from env.device import CONFIG_WRITES, MSG_ERR_FATAL, ErrorInjector
 from env.events import link_down
 from env.link import FC_NONPOSTED, FC_POSTED
 from env.testbench import Testbench
-from env.testbench import ecam_address, port_buses
+from env.testbench import build_from_env, ecam_address, port_buses
 from model.containment import ANSWER_MARGIN
 from model.errors import (CONTAIN_CTRL, CONTAIN_COUNT, CONTAIN_STATUS, CREDIT_STALL,
                           ERR_SEVERITY0, LATE_DROPPED, STATE_FLUSHING,
@@ -1327,4 +1327,66 @@ async def contain_late_completion_after_release(dut):
     if dropped != count:
         tb.model.error(f"the model counts {dropped} of {count} old completions as unexpected")
     await tb.read_register(counter_register(port, "unexpected"))
+    await _finish(tb)
+
+
+# One tag, the shortest tick and a two-tick timeout make the answer-time limit as tight as the
+# flush rule allows
+ONE_TAG_TICKS = 2
+ONE_TAG_READS = 8
+
+
+def _one_tag_shape(build):
+    """Reads of 1 KiB at MRRS 512, two pieces each, where R can carry all of them in half the
+    answer-time limit. The min build's R needs 256 cycles for 8 KiB against a limit of 192, so
+    there the reads are 256 bytes at MRRS 128, still two pieces each."""
+    period = 2 * build.tags
+    if ONE_TAG_READS * 1024 // build.beat_bytes <= ONE_TAG_TICKS * period // 2:
+        return 1024, 512
+    return 256, 128
+
+
+@cocotb.test()
+async def contain_answer_tag_limit_one(dut):
+    """With TAG_LIMIT 1 the pieces of eight reads of two pieces each wait for the one tag when
+    the port is triggered just after its first MRd. Every read must be answered within its
+    timeout plus 64 cycles of the trigger, although most of its pieces never had a tag."""
+    read_bytes, mrrs = _one_tag_shape(build_from_env())
+    tb = await containment_testbench(dut, timeout_ticks=ONE_TAG_TICKS, tick_prescaler=0,
+                                     tag_limit=1, mrrs=mrrs)
+    port = 0
+    device = tb.devices[port]
+    device.latency = 20000
+    beats = read_bytes // tb.build.beat_bytes
+    first = len(device.requests)
+    serial = tb.model.ar_count
+    events = [tb.read(address_in(port, 0x20000 + 0x1000 * index), beats, arid=index)
+              for index in range(ONE_TAG_READS)]
+    await wait_for(tb, lambda: len(device.requests) > first, 4000, f"first MRd on port {port}")
+    await ClockCycles(dut.clk, 4)
+    await trigger(tb, port)
+    episode = tb.model.containment.current(port)
+    await wait_events(tb, events, limit=20000)
+
+    pieces = [piece for piece in tb.model.pieces if piece.ar.serial > serial]
+    settings = tb.model.ports[port]
+    limit = settings.timeout_ticks * settings.tick_period(tb.build) + ANSWER_MARGIN
+    if episode is None:
+        tb.model.error(f"port {port}: the trigger started no episode")
+    elif len(pieces) != 2 * ONE_TAG_READS:
+        tb.model.error(f"{len(pieces)} pieces for {ONE_TAG_READS} reads of {read_bytes} "
+                       f"bytes, {2 * ONE_TAG_READS} expected at MRRS {mrrs}")
+    else:
+        worst = max(pieces, key=lambda piece: piece.answered_cycle)
+        elapsed = worst.answered_cycle - episode.trigger
+        target_line(tb, "contain_answer_tag_limit_one",
+                    f"last of {ONE_TAG_READS} reads answered {elapsed} cycles after the trigger",
+                    f"<= timeout plus 64 = {limit} cycles")
+        late = [piece for piece in pieces if piece.answered_cycle - episode.trigger > limit]
+        if late:
+            tb.model.error(f"{len(late)} of {len(pieces)} pieces answered later than {limit} "
+                           f"cycles after the trigger, the last at {elapsed}")
+    await wait_contained(tb, port)
+    await request_release(tb, port)
+    await wait_released(tb, port)
     await _finish(tb)
