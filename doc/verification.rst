@@ -977,6 +977,16 @@ The tests below cover device requests, messages, containment and error records.
        on the min build, whose R would need 256 cycles for 8 KiB against a limit of 192. Also
        run on the min build
      - written
+   * - ``contain_release_after_late_hold_end``
+     - A 1 KiB read of ID 11 to port B waits in the front end's read queue behind a read of ID
+       11 at port A while B is triggered and reaches contained after a clean pass. The first
+       read then returns RLAST, so the second reaches the contained port, and the release of B
+       is written 20 cycles later. The second read must get error beats from the flush before
+       the release, or its MRds and data after it, within a clean pass of the walk and 400
+       cycles of the release write. On the min build the first read goes to the local
+       responder with R held until B is contained, and the release follows 8 cycles after its
+       RLAST
+     - written
    * - ``error_kinds``
      - Each completion error kind injected alone, with its status bit, count, header log, port
        counter and ``IRQ_EVENT`` record. The payload check fails on a completion one DW longer
@@ -1030,7 +1040,8 @@ test runs unchanged and is checked by the model as on the default build.
    * - ``dma_backpressure``, ``error_fatal_kinds``, ``registers``
      - min
      - written
-   * - ``contain_late_completion_after_release``, ``contain_answer_tag_limit_one``
+   * - ``contain_late_completion_after_release``, ``contain_answer_tag_limit_one``,
+       ``contain_release_after_late_hold_end``
      - min
      - written
    * - ``cpl_errors``

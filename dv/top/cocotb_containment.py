@@ -1390,3 +1390,88 @@ async def contain_answer_tag_limit_one(dut):
     await request_release(tb, port)
     await wait_released(tb, port)
     await _finish(tb)
+
+
+# Timeout of the late-hold case, short enough that a read the port lost fails soon
+HELD_TIMEOUT_CYCLES = 4096
+HELD_ID = 11
+
+# A read that reaches the port after its last clean pass must be answered within a clean pass
+# of the walk and this many cycles for its MRd, its data and R
+HELD_ANSWER_SLACK = 400
+
+# No port window covers this address, so the local responder answers it with DECERR
+UNDECODED_ADDRESS = 0x1000
+
+
+@cocotb.test()
+async def contain_release_after_late_hold_end(dut):
+    """Read Y waits in the front end's queue behind read X of its ID at another target while
+    its own port B is contained after a clean pass. X then returns RLAST, Y reaches B, and the
+    release of B is written 20 cycles later (8 on 32 tags). Y must be answered by the flush before the
+    release or get its MRds and data from the running port, within a clean pass of the walk
+    and a few hundred cycles of the release write. On a one-port build X goes to the local
+    responder, and R is held until B is contained."""
+    tb = await containment_testbench(dut, timeout_ticks=HELD_TIMEOUT_CYCLES // (2 * build_from_env().tags),
+                                     tick_prescaler=0)
+    two_ports = tb.build.ports > 1
+    port = 1 if two_ports else 0
+    tb.devices[port].latency = 100
+    r_channel = tb.host.read_if.r_channel
+
+    # X keeps ID 11 open at its target, and Y of ID 11 waits behind it
+    if two_ports:
+        tb.devices[0].latency = 1500
+        _, first = await _issued_read(tb, address_in(0, 0x10000), 4, HELD_ID)
+    else:
+        hold(r_channel)
+        serial = tb.model.ar_count
+        tb.read(UNDECODED_ADDRESS, 4, arid=HELD_ID)
+        await wait_for(tb, lambda: tb.model.ar_count > serial, 2000, "AR of the local read")
+        first = next(piece for piece in tb.model.pieces if piece.ar.serial == serial + 1)
+    beats = 1024 // tb.build.beat_bytes
+    held_event, held = await _held_read(tb, address_in(port, 0x20000), beats, HELD_ID)
+    pieces = [piece for piece in tb.model.pieces if piece.ar is held.ar]
+
+    await trigger(tb, port)
+    await wait_contained(tb, port)
+    if first.answered_cycle >= 0:
+        tb.model.error(f"X was answered at {first.answered_cycle}, before port {port} was "
+                       f"contained, so Y never met the contained port")
+    if not two_ports:
+        resume(r_channel)
+    await wait_for(tb, lambda: first.answered_cycle >= 0, 8000, "RLAST of X")
+    # The release must land within a pass of the walk after Y's first piece took its tag
+    wait = first.answered_cycle + min(20, tb.build.tags // 4) - tb.cycle
+    if wait > 0:
+        await ClockCycles(dut.clk, wait)
+    written = await request_release(tb, port)
+    tb.log.info(f"X returned RLAST at {first.answered_cycle}, release of port {port} written "
+                f"at {written}")
+
+    limit = 2 * tb.build.tags + 16 + HELD_ANSWER_SLACK
+    if await wait_for(tb, lambda: held_event.is_set(), limit, "the answer to Y"):
+        await wait_released(tb, port)
+        release = tb.followers[port].falls[-1]
+        last = max(piece.answered_cycle for piece in pieces)
+        outcomes = {piece.outcome for piece in pieces}
+        tb.log.info(f"Y answered {last - written} cycles after the release write with "
+                    f"{sorted(outcomes)}, release took effect at {release}")
+        if outcomes == {"error"}:
+            if last >= release:
+                tb.model.error(f"Y answered with errors at {last}, after the release at "
+                               f"{release}")
+        elif outcomes == {"data"}:
+            unsent = [piece for piece in pieces if piece.tx_cycle < release]
+            if unsent:
+                tb.model.error(f"{len(unsent)} of {len(pieces)} pieces of Y got data without "
+                               f"an MRd after the release at {release}")
+        else:
+            tb.model.error(f"Y answered partly with errors and partly with data: "
+                           f"{[piece.outcome for piece in pieces]}")
+    else:
+        await wait_events(tb, [held_event], limit=4 * HELD_TIMEOUT_CYCLES)
+        tb.log.info(f"Y answered at {max(piece.answered_cycle for piece in pieces)} with "
+                    f"{[piece.outcome for piece in pieces]}")
+        await wait_released(tb, port)
+    await _finish(tb)

@@ -94,6 +94,8 @@ CASES = [
     ("cocotb_containment", "contain_late_completion_after_release", MIN, []),
     ("cocotb_containment", "contain_answer_tag_limit_one", DEFAULT, []),
     ("cocotb_containment", "contain_answer_tag_limit_one", MIN, []),
+    ("cocotb_containment", "contain_release_after_late_hold_end", DEFAULT, []),
+    ("cocotb_containment", "contain_release_after_late_hold_end", MIN, []),
     ("cocotb_inbound", "dma_read_sizes", DEFAULT, []),
     ("cocotb_inbound", "dma_zero_length", DEFAULT, []),
     ("cocotb_inbound", "dma_write_sizes", DEFAULT, []),
