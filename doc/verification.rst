@@ -1106,7 +1106,10 @@ the episode, because the device then lost every completion it held. When the dat
 kept the link up from the trigger to the release, the device can still send those completions,
 so the model keeps each such tag quarantined until its deadline plus one timeout period (by
 the earliest end the tracker allows). A new piece that takes the tag earlier is an error, and a
-completion for it in that time must be dropped and counted as unexpected.
+completion for it in that time must be dropped and counted as unexpected. While the port is
+contained with its link up, ``TAGS_OUT`` of the idle port must count those tags, between the
+earliest and the latest quarantine end. A piece that took its tag while the port was contained
+sent no MRd, so the model never saw its tag and does not count it.
 
 The model tracks the per-ID target rule, so it knows which reads still wait in the front end's
 read queue. A read whose ID has an earlier read open at another target, or an earlier read that

@@ -218,6 +218,19 @@ class ContainmentModel:
                 return False
         return True
 
+    def flushed_held(self, port):
+        """TAGS_OUT of an idle port while flushed tags may still be quarantined, which they are
+        while the link has stayed up since the trigger."""
+        episode = self.current(port)
+        if episode is None or episode.link_dropped:
+            return 0
+        tracker = self.model.port_models[port].tracker
+        cycle = self.now()
+        held = [piece for piece in episode.flushed if tracker.owner.get(piece.tag) is piece]
+        low = sum(1 for piece in held if cycle < tracker.quarantine_end(piece))
+        high = sum(1 for piece in held if cycle < tracker.quarantine_latest(piece))
+        return set(range(low, high + 1)) if high else 0
+
     def on_hold_end(self, ar, cycle):
         """A read leaves the front end's queue. While its port is flushing or contained the
         port takes it and answers it with errors."""

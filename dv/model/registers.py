@@ -321,7 +321,9 @@ class RegisterModel:
         if offset == CELLS:
             return (build.cells | (0 << 16)) if idle else None
         if offset == TAGS_OUT:
-            return 0 if idle else None
+            if not idle:
+                return None
+            return self.containment.flushed_held(port) if self.containment is not None else 0
         if offset == ORDER_WEIGHT:
             return self.order_weight[port]
         if offset == DMA_WEIGHT:

@@ -9,7 +9,7 @@ from model.errors import (CONTAIN_CTRL, CONTAIN_STATUS, ERR_COUNT_BASE, ERR_FIRS
                           ERR_MASK, ERR_SEVERITY0, ERR_STATUS, KIND, PortErrorBlock,
                           error_register, severity_reset)
 from model.frontend import BURST_INCR, RESP_SLVERR, ArRecord
-from model.registers import port_register, STATUS
+from model.registers import port_register, STATUS, TAGS_OUT
 from model.writes import AwRecord
 
 
@@ -509,3 +509,24 @@ def test_flushed_tag_free_after_a_link_down():
     model, flushed = _flushed_and_released(link_dropped=True)
     assert not getattr(flushed, "quarantine", False)
     assert not model.errors
+
+
+def test_flushed_tags_count_in_tags_out_while_the_link_stays_up():
+    model, clock = _model()
+    containment = model.containment
+    port = 1
+    model.ports[port].timeout_ticks = 4
+    model.registers.link_up[port] = True
+    base = model.ports[port].windows[0].base
+    _, pieces = model.on_ar(ArRecord(3, base + 0x100, 0, 6, 1, False, cycle=10))
+    model.on_request(port, _request(model, port, pieces[0]), 14)
+    containment.trigger(port, 100, "software")
+    containment.observe_disable(port, 1, 104)
+    model.on_r(3, ONES, 2, 1, 100 + GRACE + 6)
+    clock["cycle"] = 300
+    assert model.registers.read_value(port_register(port, TAGS_OUT), idle=True) == {1}
+
+    # Once the link has been down the flushed tag is free
+    model.registers.link_up[port] = False
+    containment.observe_disable(port, 1, 310)
+    assert model.registers.read_value(port_register(port, TAGS_OUT), idle=True) == 0
