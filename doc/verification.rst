@@ -806,6 +806,13 @@ The tests below cover device requests, messages, containment and error records.
        in port order, the error log, and containment on ERR_FATAL only with ``FATAL_MSG`` set.
        A message behind a device write is logged at once and recorded after the write's B
      - written
+   * - ``err_message_behind_held_writes``
+     - ERR_COR, ERR_NONFATAL and then ERR_FATAL from one device, each behind five device writes
+       that host memory holds at AW. 24 cycles after the message's last beat its
+       ``ERR_COUNT`` must have counted it, its ``ERR_STATUS`` bit must be set and ``ERR_FIRST``
+       valid, and ERR_FATAL must have raised ``link_disable_o``, while no record of it has
+       left. Once AW is free the record follows. Also run on the min build
+     - written
    * - ``peer_write_basic``
      - MWr from a device below port 0 to the windows of ports 1, 2 and 3, MWr32 and MWr64, each
        leaving its egress port unchanged, the lowest port winning an overlap, and a write to the
@@ -1041,7 +1048,7 @@ test runs unchanged and is checked by the model as on the default build.
      - min
      - written
    * - ``contain_late_completion_after_release``, ``contain_answer_tag_limit_one``,
-       ``contain_release_after_late_hold_end``
+       ``contain_release_after_late_hold_end``, ``err_message_behind_held_writes``
      - min
      - written
    * - ``cpl_errors``

@@ -22,7 +22,7 @@ from model.inbound import (DMA_CTRL, DMA_ENABLE, DMA_WINDOW, MSI_ENABLE, MSI_WIN
                            window_reads, window_writes)
 from model.errors import (CONTAIN_CTRL, CONTAIN_FATAL_MSG, KIND, error_count_register,
                           error_register)
-from model.errors import CONTAIN_STATE_IRQ, ERR_SEVERITY0
+from model.errors import CONTAIN_STATE_IRQ, ERR_FIRST, ERR_FIRST_VALID, ERR_SEVERITY0, ERR_STATUS
 from model.interrupts import IntxRecords
 from env.events import IRQ_EVENT
 from model.dma import GRANULE_RESET, GRANULE_SHIFT, PORT_BITS, WRITE_ORDER
@@ -2049,4 +2049,72 @@ async def event_records_held_stream(dut):
         tb.model.error(f"ERR_COR event records of port {other} {records}, one with severity "
                        f"{severity} expected")
     await clear_errors(tb, other)
+    await _finish(tb)
+
+
+# Device writes queued ahead of the message while host memory holds AWREADY low
+HELD_WRITES = 5
+
+# Cycles from the message's last beat to the APB read that must see it logged. Any kind
+# reaches the status bit within a few cycles of its report, so this leaves the APB access and
+# the pipelines of every reporting unit room.
+LOG_DELAY = 24
+
+
+@cocotb.test()
+async def err_message_behind_held_writes(dut):
+    """ERR_COR, ERR_NONFATAL and then ERR_FATAL, each behind five device writes that host
+    memory holds at AW. Each message must be counted, set its status bit and be logged on
+    arrival, and ERR_FATAL must start containment then, while its record still waits for the
+    writes."""
+    tb = await _start(dut)
+    port = 0
+    block = tb.model.containment.blocks[port]
+    injector = ErrorInjector(tb.links[port], tb.model.ports[port].requester_id)
+    requester = _requester(tb, port)
+    aw = tb.memory.write_if.aw_channel
+    records = {MSG_ERR_COR: IRQ_ERR_COR, MSG_ERR_NONFATAL: IRQ_ERR_NONFATAL,
+               MSG_ERR_FATAL: IRQ_ERR_FATAL}
+    names = {MSG_ERR_COR: "MSG_ERR_COR", MSG_ERR_NONFATAL: "MSG_ERR_NONFATAL",
+             MSG_ERR_FATAL: "MSG_ERR_FATAL"}
+
+    for round_index, code in enumerate((MSG_ERR_COR, MSG_ERR_NONFATAL, MSG_ERR_FATAL)):
+        kind = KIND[names[code]]
+        hold(aw)
+        for index in range(HELD_WRITES):
+            address = 0x40000 + 0x1000 * round_index + 0x40 * index
+            injector.memory_write(address, pattern(address ^ 0x3C, 64), requester_id=requester)
+        before = block.counts[kind.code]
+        rises = len(tb.followers[port].rises)
+        taken = len(tb.irq.of_kind(records[code]))
+        injector.message(code, requester_id=requester)
+        await wait_for(tb, lambda: block.counts[kind.code] > before, 2000,
+                       f"the {kind.name} message on the receive stream")
+        arrival = tb.cycle
+        await ClockCycles(dut.clk, LOG_DELAY)
+
+        # Logged on arrival, with the writes ahead of it still queued
+        count = await tb.read_register(error_count_register(port, kind.name))
+        status = await tb.read_register(error_register(port, ERR_STATUS))
+        first = await tb.read_register(error_register(port, ERR_FIRST))
+        if count != before + 1 or not status >> kind.code & 1 or not first & ERR_FIRST_VALID:
+            tb.model.error(f"{kind.name} {tb.cycle - arrival} cycles after its last beat: "
+                           f"ERR_COUNT {count} ({before + 1} expected), ERR_STATUS "
+                           f"{status:#x}, ERR_FIRST {first:#x}")
+        if code == MSG_ERR_FATAL and len(tb.followers[port].rises) == rises:
+            tb.model.error(f"ERR_FATAL {tb.cycle - arrival} cycles after its last beat: "
+                           f"link_disable_o still low")
+        if len(tb.irq.of_kind(records[code])) > taken:
+            tb.model.error(f"{kind.name} record left while the writes ahead of it were held")
+
+        resume(aw)
+        if code == MSG_ERR_FATAL:
+            await wait_contained(tb, port)
+            await request_release(tb, port)
+            await wait_released(tb, port)
+        else:
+            await wait_for(tb, lambda: len(tb.irq.of_kind(records[code])) > taken, 4000,
+                           f"the {kind.name} record after the writes")
+        await check_error_block(tb, [port])
+        await clear_errors(tb, port)
     await _finish(tb)
