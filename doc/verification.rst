@@ -813,6 +813,15 @@ The tests below cover device requests, messages, containment and error records.
        valid, and ERR_FATAL must have raised ``link_disable_o``, while no record of it has
        left. Once AW is free the record follows. Also run on the min build
      - written
+   * - ``msg_withdraw_on_contain``
+     - Three MSI writes, and then Assert_INTA, an MSI write and ERR_COR, each queued behind a
+       held record stream when software contains their port. The block's assertions must allow
+       the inbound engine to withdraw the records still waiting. The record on offer at the
+       trigger must leave first and unchanged once ``irq_ready_i`` rises, the port's MSI and
+       error records that leave must be the ones sent and in their order, and after the
+       release a device write and an MSI write of the port must go through. Also run on the
+       min build
+     - written
    * - ``peer_write_basic``
      - MWr from a device below port 0 to the windows of ports 1, 2 and 3, MWr32 and MWr64, each
        leaving its egress port unchanged, the lowest port winning an overlap, and a write to the
@@ -1048,7 +1057,8 @@ test runs unchanged and is checked by the model as on the default build.
      - min
      - written
    * - ``contain_late_completion_after_release``, ``contain_answer_tag_limit_one``,
-       ``contain_release_after_late_hold_end``, ``err_message_behind_held_writes``
+       ``contain_release_after_late_hold_end``, ``err_message_behind_held_writes``,
+       ``msg_withdraw_on_contain``
      - min
      - written
    * - ``cpl_errors``
@@ -1117,6 +1127,11 @@ completion for it in that time must be dropped and counted as unexpected. While 
 contained with its link up, ``TAGS_OUT`` of the idle port must count those tags, between the
 earliest and the latest quarantine end. A piece that took its tag while the port was contained
 sent no MRd, so the model never saw its tag and does not count it.
+
+The inbound engine may withdraw an MSI or error message record that still waits when its port
+is contained. The model accepts a missing error message record when the port's containment
+started at or after the message arrived and no MSI or error record of the port left between
+the arrival and the trigger, because the port's records leave in order.
 
 The model tracks the per-ID target rule, so it knows which reads still wait in the front end's
 read queue. A read whose ID has an earlier read open at another target, or an earlier read that

@@ -530,3 +530,19 @@ def test_flushed_tags_count_in_tags_out_while_the_link_stays_up():
     model.registers.link_up[port] = False
     containment.observe_disable(port, 1, 310)
     assert model.registers.read_value(port_register(port, TAGS_OUT), idle=True) == 0
+
+
+def test_waiting_message_record_may_be_withdrawn_by_containment():
+    model, clock = _model()
+    containment = model.containment
+    containment.irq_expected.append((50, 2, 1, 0x100, 0, None))
+    containment.irq_expected.append((60, 2, 2, 0x200, 0, None))
+
+    # Port 1 is contained while its record waits, port 2 never is
+    containment.trigger(1, 80, "software")
+    problems = containment.check_records([])
+    assert len(problems) == 1 and "from port 2" in problems[0]
+
+    # A later record of port 1 that left before the trigger shows the first was not waiting
+    problems = containment.check_records([(70, 0, 1, 0x100, 0xFEE0_0000, 7)])
+    assert any("from port 1" in text for text in problems)

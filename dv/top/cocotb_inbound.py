@@ -2118,3 +2118,104 @@ async def err_message_behind_held_writes(dut):
         await check_error_block(tb, [port])
         await clear_errors(tb, port)
     await _finish(tb)
+
+
+def _on_offer(dut):
+    """The record on the stream now, in the form the record monitor keeps, or None."""
+    if not int(dut.irq_valid.value):
+        return None
+    return (int(dut.irq_kind.value), int(dut.irq_port.value), int(dut.irq_requester_id.value),
+            int(dut.irq_address.value), int(dut.irq_data.value))
+
+
+async def _contained_behind_held_stream(tb, port, send):
+    """Hold the record stream, let send() queue three records of the port, contain the port
+    and free the stream. The record on offer at the trigger must leave first and unchanged,
+    and the port's MSI and error records that leave must be the ones sent, in order, with any
+    of them withdrawn. Returns the records that the port sent."""
+    dut = tb.dut
+    dut.irq_ready.value = 0
+    sent = send()
+    await ClockCycles(dut.clk, 200)
+    offered = _on_offer(dut)
+    if offered is None:
+        tb.model.error("no record on offer with irq_ready low and three records queued")
+    taken = len(tb.irq.records)
+    await trigger(tb, port)
+    await wait_contained(tb, port)
+    await ClockCycles(dut.clk, 100)
+    if len(tb.irq.records) != taken:
+        tb.model.error("a record was taken while irq_ready was low")
+    dut.irq_ready.value = 1
+    await ClockCycles(dut.clk, 100)
+
+    after = tb.irq.records[taken:]
+    if offered is not None and (not after or tuple(after[0][1:]) != offered):
+        tb.model.error(f"record on offer at the trigger {offered} did not leave first "
+                       f"unchanged: {after[:1]}")
+    kinds = {IRQ_MSI, IRQ_ERR_COR}
+    left = [tuple(record[1:]) for record in after
+            if record[2] == port and record[1] in kinds]
+    queue = [record for record in sent if record[0] in kinds]
+    position = 0
+    for record in left:
+        while position < len(queue) and queue[position] != record:
+            position += 1
+        if position == len(queue):
+            tb.model.error(f"record {record} of contained port {port} was not sent, or left "
+                           f"out of order, sent: {queue}")
+            break
+        position += 1
+    tb.log.info(f"{len(left)} of {len(queue)} MSI and error records of port {port} left "
+                f"after the trigger")
+    await request_release(tb, port)
+    await wait_released(tb, port)
+
+
+async def _records_flow(tb, port, injector, requester, salt):
+    """A device write and an MSI after the release: the port's posted numbering goes on."""
+    address = 0x70000 + 0x100 * salt
+    injector.memory_write(address, pattern(address, 64), requester_id=requester)
+    data = 0xD000 + salt
+    taken = len(tb.irq.of_kind(IRQ_MSI))
+    _msi(injector, MSI_BASE_32 + 0x80, data, requester)
+    await wait_for(tb, lambda: any(record[5] == data for record in
+                                   tb.irq.of_kind(IRQ_MSI)[taken:]), 3000,
+                   f"the MSI record of port {port} after the release")
+    await wait_for(tb, lambda: tb.memory.read(address, 64) == pattern(address, 64), 3000,
+                   f"the device write of port {port} after the release")
+
+
+@cocotb.test()
+async def msg_withdraw_on_contain(dut):
+    """Three MSI writes, and then Assert_INTA, an MSI write and ERR_COR, each wait behind a
+    held record stream when their port is contained. The inbound engine may withdraw the
+    records still waiting, and its assertions must allow that. At the ports the record on
+    offer leaves unchanged, the others leave in order or not at all, and after the release
+    the port's device writes and MSI writes go on."""
+    tb = await _start(dut)
+    await _open_msi_window(tb, MSI_BASE_32, MSI_BASE_32 + 0xFFF)
+    port = 0
+    injector = ErrorInjector(tb.links[port], tb.model.ports[port].requester_id)
+    requester = _requester(tb, port)
+
+    def three_msi():
+        sent = []
+        for index in range(3):
+            address = MSI_BASE_32 + 4 * index
+            _msi(injector, address, 0xA000 + index, requester)
+            sent.append((IRQ_MSI, port, requester, address, 0xA000 + index))
+        return sent
+
+    def intx_msi_cor():
+        injector.intx(0, True, requester_id=requester)
+        _msi(injector, MSI_BASE_32 + 0x40, 0xA100, requester)
+        injector.message(MSG_ERR_COR, requester_id=requester)
+        return [(IRQ_MSI, port, requester, MSI_BASE_32 + 0x40, 0xA100),
+                (IRQ_ERR_COR, port, requester, 0, 0)]
+
+    await _contained_behind_held_stream(tb, port, three_msi)
+    await _records_flow(tb, port, injector, requester, 1)
+    await _contained_behind_held_stream(tb, port, intx_msi_cor)
+    await _records_flow(tb, port, injector, requester, 2)
+    await _finish(tb)

@@ -131,6 +131,8 @@ CASES = [
     ("cocotb_inbound", "dma_throughput_write_order", DEFAULT, [regress]),
     ("cocotb_inbound", "err_message_behind_held_writes", DEFAULT, []),
     ("cocotb_inbound", "err_message_behind_held_writes", MIN, []),
+    ("cocotb_inbound", "msg_withdraw_on_contain", DEFAULT, []),
+    ("cocotb_inbound", "msg_withdraw_on_contain", MIN, []),
     ("cocotb_inbound", "dma_read_sizes", SMALL, [regress]),
     ("cocotb_inbound", "dma_write_sizes", SMALL, [regress]),
     ("cocotb_inbound", "dma_throughput", SMALL, [regress]),
