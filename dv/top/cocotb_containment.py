@@ -1258,10 +1258,9 @@ async def contain_late_completion_after_release(dut):
     answered get their completions only after the release, when the host has written new data
     to the same 64 bytes and read them again. The old completions are dropped as unexpected,
     and the new reads return the new data."""
-    tb = Testbench(dut)
-    tb.model.containment.built = True
-    period = 2 * tb.build.tags
-    await tb.start(timeout_ticks=LATE_TIMEOUT_CYCLES // period, tick_prescaler=0)
+    period = 2 * build_from_env().tags
+    tb = await containment_testbench(dut, timeout_ticks=LATE_TIMEOUT_CYCLES // period,
+                                     tick_prescaler=0)
     port = 0
     tb.followers[port].enabled = False
     device = tb.devices[port]
@@ -1284,7 +1283,7 @@ async def contain_late_completion_after_release(dut):
     await wait_contained(tb, port)
     await request_release(tb, port)
     await wait_released(tb, port)
-    if not tb.links[port].link_up or tb.followers[port].falls == []:
+    if not tb.links[port].link_up or not tb.followers[port].falls:
         tb.model.error(f"port {port}: the link did not stay up through containment")
     errors = sum(1 for event in old if event.data.resp != 0)
     if errors != count:
@@ -1412,7 +1411,8 @@ async def contain_release_after_late_hold_end(dut):
     release or get its MRds and data from the running port, within a clean pass of the walk
     and a few hundred cycles of the release write. On a one-port build X goes to the local
     responder, and R is held until B is contained."""
-    tb = await containment_testbench(dut, timeout_ticks=HELD_TIMEOUT_CYCLES // (2 * build_from_env().tags),
+    period = 2 * build_from_env().tags
+    tb = await containment_testbench(dut, timeout_ticks=HELD_TIMEOUT_CYCLES // period,
                                      tick_prescaler=0)
     two_ports = tb.build.ports > 1
     port = 1 if two_ports else 0
