@@ -977,7 +977,7 @@ The tests below cover device requests, messages, containment and error records.
        buffer, the TLPs they hold and 32 cycles of the port's last posted TLP (2030 cycles
        measured against 2320 at ``CREDIT_STALL`` 2000 and MPS 512)
      - written
-   * - ``contain_late_completion_after_release``
+   * - ``contain_old_completions_after_release``
      - The data link layer keeps the link up through containment while one read per usable
        tag of the same 64 bytes waits. The flush answers them, the port is released, the host
        writes new data to the bytes and reads them as often again, and the device then sends
@@ -1056,7 +1056,7 @@ test runs unchanged and is checked by the model as on the default build.
    * - ``dma_backpressure``, ``error_fatal_kinds``, ``registers``
      - min
      - written
-   * - ``contain_late_completion_after_release``, ``contain_answer_tag_limit_one``,
+   * - ``contain_old_completions_after_release``, ``contain_answer_tag_limit_one``,
        ``contain_release_after_late_hold_end``, ``err_message_behind_held_writes``,
        ``msg_withdraw_on_contain``
      - min

@@ -1253,7 +1253,7 @@ LATE_OFFSET = 0x10000
 
 
 @cocotb.test()
-async def contain_late_completion_after_release(dut):
+async def contain_old_completions_after_release(dut):
     """The data link layer keeps the link up through containment. Reads that the flush
     answered get their completions only after the release, when the host has written new data
     to the same 64 bytes and read them again. The old completions are dropped as unexpected,
