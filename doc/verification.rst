@@ -1125,8 +1125,10 @@ so the model keeps each such tag quarantined until its deadline plus one timeout
 the earliest end the tracker allows). A new piece that takes the tag earlier is an error, and a
 completion for it in that time must be dropped and counted as unexpected. While the port is
 contained with its link up, ``TAGS_OUT`` of the idle port must count those tags, between the
-earliest and the latest quarantine end. A piece that took its tag while the port was contained
-sent no MRd, so the model never saw its tag and does not count it.
+earliest and the latest quarantine end. A flushed piece whose MRd the model never saw may
+still have taken a tag before the trigger and lost its MRd in the non-posted queue, so up to
+two timeouts and two ticks after the trigger ``TAGS_OUT`` may count it too, and the idle check
+at the end of a test waits that long.
 
 The inbound engine may withdraw an MSI or error message record that still waits when its port
 is contained. The model accepts a missing error message record when the port's containment

@@ -7,6 +7,7 @@ from .errors import (COUNTER_KIND, FIRST_LOG_SKEW, KIND, STATE_CONTAINED, STATE_
 from .frontend import RESP_OKAY, RESP_SLVERR
 from .read_order import insert_in_order
 from .reassembly import expected_beat
+from .tracker import SLACK as TRACKER_SLACK
 
 # Cycles from a trigger, or from a release, within which a read may still see the old state.
 # A trigger reaches the front end, the sequencer and the receive parser through a few
@@ -52,6 +53,7 @@ class Episode:
     picked_data: int = 0
     release_uncertain: bool = False
     flushed: list = field(default_factory=list)
+    untagged: list = field(default_factory=list)
     link_dropped: bool = False
 
     def active_at(self, cycle):
@@ -229,7 +231,19 @@ class ContainmentModel:
         held = [piece for piece in episode.flushed if tracker.owner.get(piece.tag) is piece]
         low = sum(1 for piece in held if cycle < tracker.quarantine_end(piece))
         high = sum(1 for piece in held if cycle < tracker.quarantine_latest(piece))
+        if cycle < self._untagged_latest(episode):
+            high += len(episode.untagged)
         return set(range(low, high + 1)) if high else 0
+
+    def _untagged_latest(self, episode):
+        """A flushed piece whose MRd the model never saw may still have taken a tag before
+        the trigger and lost its MRd in the non-posted queue. Its tag is then quarantined,
+        at the latest until two timeouts and two ticks after the trigger."""
+        if not episode.untagged:
+            return 0
+        settings = self.model.ports[episode.port]
+        period = settings.tick_period(self.build)
+        return episode.trigger + (2 * settings.timeout_ticks + 2) * period + TRACKER_SLACK
 
     def on_hold_end(self, ar, cycle):
         """A read leaves the front end's queue. While its port is flushing or contained the
@@ -320,6 +334,8 @@ class ContainmentModel:
                 if tracker.owner.get(piece.tag) is piece:
                     piece.quarantine = True
                     tracker.reuse_after[piece.tag] = tracker.quarantine_end(piece)
+            if episode.untagged:
+                tracker.hold_extra = max(tracker.hold_extra, self._untagged_latest(episode))
 
         # Reads still in the front end's queue reach the running port and must be sent
         for piece in episode.queued:
@@ -528,6 +544,9 @@ class ContainmentModel:
             episode = getattr(piece, "contain_episode", None)
             if episode is not None:
                 episode.flushed.append(piece)
+        elif getattr(piece, "contain_episode", None) is not None \
+                and piece in piece.contain_episode.affected:
+            piece.contain_episode.untagged.append(piece)
         if piece in port_model.open:
             port_model.open.remove(piece)
         if piece in port_model.expected:

@@ -30,12 +30,14 @@ class TagTracker:
         self.cfg_open = None
         self.issued = 0
         self.reuse_hook = None
+        self.hold_extra = 0
 
     def reset(self):
         self.owner.clear()
         self.reuse_after.clear()
         self.pending.clear()
         self.cfg_open = None
+        self.hold_extra = 0
 
     def outstanding(self):
         return sum(1 for piece in self.owner.values() if piece.state not in ("retired",))
@@ -68,8 +70,9 @@ class TagTracker:
         return piece.tx_cycle + (2 * settings.timeout_ticks + 2) * period + SLACK
 
     def held_until(self):
-        """Latest cycle at which a quarantined tag may still be held."""
-        latest = 0
+        """Latest cycle at which a quarantined tag may still be held, including tags that the
+        model never saw, whose latest end is kept in hold_extra."""
+        latest = self.hold_extra
         for piece in self.owner.values():
             if piece.state == "retired" and getattr(piece, "quarantine", False):
                 latest = max(latest, self.quarantine_latest(piece))

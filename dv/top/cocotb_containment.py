@@ -1251,6 +1251,9 @@ async def contain_aw_head_credit_stall(dut):
 LATE_TIMEOUT_CYCLES = 4096
 LATE_OFFSET = 0x10000
 
+# Longest wait for the new ARs before the old completions are sent
+OLD_COMPLETION_WAIT = 600
+
 
 @cocotb.test()
 async def contain_old_completions_after_release(dut):
@@ -1299,10 +1302,13 @@ async def contain_old_completions_after_release(dut):
     device.latency = 1000
     serial = tb.model.ar_count
     new = [tb.read(address, beats, arid=index % 16) for index in range(count)]
-    await wait_for(tb, lambda: tb.model.ar_count >= serial + count, 20000,
-                   f"{count} new reads accepted")
 
-    # The old completions, inside the deadline plus one timeout period of their tags
+    # The old completions, inside the deadline plus one timeout period of their tags. The port
+    # takes no new read while every tag is quarantined, so the AR channel stalls once the read
+    # queue is full, and the completions are sent without waiting for every AR.
+    start = tb.cycle
+    while tb.model.ar_count < serial + count and tb.cycle < start + OLD_COMPLETION_WAIT:
+        await ClockCycles(dut.clk, 4)
     late = tb.cycle
     limit = issued + 2 * LATE_TIMEOUT_CYCLES - 2 * period - count
     if late > limit:
