@@ -1119,7 +1119,9 @@ have been taken by the port. It still waits in the front end's queue, so neither
 the release waits for it, and it must leave as an MRd after the release.
 
 A tag that the flush answered is free again after the release when the link went down during
-the episode, because the device then lost every completion it held. When the data link layer
+the episode, because the device then lost every completion it held. For the same reason a new
+piece may then take a tag that a timeout or a failed check had quarantined, from the release
+on. When the data link layer
 kept the link up from the trigger to the release, the device can still send those completions,
 so the model keeps each such tag quarantined until its deadline plus one timeout period (by
 the earliest end the tracker allows). A new piece that takes the tag earlier is an error, and a

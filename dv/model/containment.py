@@ -327,8 +327,12 @@ class ContainmentModel:
                 piece.maybe_unsent = True
 
         # A link that stayed up can still deliver the completions of flushed tags, so each
-        # such tag stays quarantined until its deadline plus one timeout period
-        if not episode.link_dropped:
+        # such tag stays quarantined until its deadline plus one timeout period. Once the link
+        # was down no earlier completion can arrive, and the timer hand frees every quarantined
+        # tag within a tick, so a new piece may take any tag from the release on.
+        if episode.link_dropped:
+            port_model.tracker.reuse_after.clear()
+        else:
             tracker = port_model.tracker
             for piece in episode.flushed:
                 if tracker.owner.get(piece.tag) is piece:

@@ -546,3 +546,28 @@ def test_waiting_message_record_may_be_withdrawn_by_containment():
     # A later record of port 1 that left before the trigger shows the first was not waiting
     problems = containment.check_records([(70, 0, 1, 0x100, 0xFEE0_0000, 7)])
     assert any("from port 1" in text for text in problems)
+
+
+def test_link_down_in_an_episode_ends_timeout_quarantine():
+    model, clock = _model()
+    containment = model.containment
+    port = 1
+    model.ports[port].timeout_ticks = 4
+    model.registers.link_up[port] = True
+    base = model.ports[port].windows[0].base
+    tracker = model.port_models[port].tracker
+    _, pieces = model.on_ar(ArRecord(3, base + 0x100, 0, 6, 1, False, cycle=10))
+    model.on_request(port, _request(model, port, pieces[0]), 14)
+    pieces[0].beats_sent = len(pieces[0].beats)
+    pieces[0].answered_cycle = 3000
+    tracker.retire(pieces[0], 3000, True)
+    containment.trigger(port, 3100, "software")
+    containment.observe_disable(port, 1, 3104)
+    model.registers.link_up[port] = False
+    containment.observe_disable(port, 1, 3112)
+    model.registers.link_up[port] = True
+    containment.request_release(port, 3200)
+    containment.observe_disable(port, 0, 3400)
+    _, again = model.on_ar(ArRecord(4, base + 0x100, 0, 6, 1, False, cycle=3420))
+    model.on_request(port, _request(model, port, again[0]), 3430)
+    assert not model.errors
