@@ -806,7 +806,7 @@ The tests below cover device requests, messages, containment and error records.
        in port order, the error log, and containment on ERR_FATAL only with ``FATAL_MSG`` set.
        A message behind a device write is logged at once and recorded after the write's B
      - written
-   * - ``err_message_behind_held_writes``
+   * - ``err_message_logged_behind_held_aw``
      - ERR_COR, ERR_NONFATAL and then ERR_FATAL from one device, each behind five device writes
        that host memory holds at AW. 24 cycles after the message's last beat its
        ``ERR_COUNT`` must have counted it, its ``ERR_STATUS`` bit must be set and ``ERR_FIRST``
@@ -818,7 +818,8 @@ The tests below cover device requests, messages, containment and error records.
        held record stream when software contains their port. The block's assertions must allow
        the inbound engine to withdraw the records still waiting. The record on offer at the
        trigger must leave first and unchanged once ``irq_ready_i`` rises, the port's MSI and
-       error records that leave must be the ones sent and in their order, and after the
+       error records that leave must be the ones sent and in their order, the ERR_COR record
+       must leave (checked by the model), and after the
        release a device write and an MSI write of the port must go through. Also run on the
        min build
      - written
@@ -1057,7 +1058,7 @@ test runs unchanged and is checked by the model as on the default build.
      - min
      - written
    * - ``contain_old_completions_after_release``, ``contain_answer_tag_limit_one``,
-       ``contain_release_after_late_hold_end``, ``err_message_behind_held_writes``,
+       ``contain_release_after_late_hold_end``, ``err_message_logged_behind_held_aw``,
        ``msg_withdraw_on_contain``
      - min
      - written
@@ -1132,10 +1133,10 @@ still have taken a tag before the trigger and lost its MRd in the non-posted que
 two timeouts and two ticks after the trigger ``TAGS_OUT`` may count it too, and the idle check
 at the end of a test waits that long.
 
-The inbound engine may withdraw an MSI or error message record that still waits when its port
-is contained. The model accepts a missing error message record when the port's containment
-started at or after the message arrived and no MSI or error record of the port left between
-the arrival and the trigger, because the port's records leave in order.
+The inbound engine may withdraw an MSI or INTx record that still waits when its port is
+contained, while the record of an error message that arrived before the trigger must still
+leave. An error message that arrives within 16 cycles after a trigger may have met the
+contained port, so it may be neither logged nor forwarded.
 
 The model tracks the per-ID target rule, so it knows which reads still wait in the front end's
 read queue. A read whose ID has an earlier read open at another target, or an earlier read that

@@ -776,18 +776,13 @@ class ContainmentModel:
                 problems.append(f"containment state record {record} with STATE_IRQ clear")
         return problems
 
-    def may_withdraw(self, port, arrival, seen):
-        """Whether the inbound engine may have withdrawn the record of a message or MSI write
-        that arrived at the given cycle. It may when the port was contained while the record
-        still waited, which is certain only when no record of the port left between its
-        arrival and the trigger, because the port's records leave in order."""
-        for episode in self.episodes[port]:
-            if episode.trigger < arrival:
-                continue
-            if not any(record[2] == port and record[1] in MESSAGE_RECORD_KINDS
-                       and arrival <= record[0] <= episode.trigger for record in seen):
-                return True
-        return False
+    def may_be_dropped(self, port, arrival):
+        """Whether an error message may have arrived while its port was contained, so that it
+        was neither logged nor forwarded. That is the case only within the grace window after a
+        trigger, because the model drops every message that arrives later and keeps the record
+        of every message that arrived before."""
+        return any(episode.trigger < arrival <= episode.trigger + GRACE
+                   for episode in self.episodes[port])
 
     def check_records(self, seen):
         """Match every record taken on the interrupt stream with one the model expects.
@@ -809,7 +804,7 @@ class ContainmentModel:
                 match = index
                 break
             if match is None:
-                if not self.may_withdraw(port, cycle, seen):
+                if not self.may_be_dropped(port, cycle):
                     problems.append(f"no interrupt record of kind {kind} from port {port} "
                                     f"(requester {requester}, data {data}) after cycle {cycle}")
             else:
@@ -826,6 +821,3 @@ class ContainmentModel:
 IRQ_EVENT_KIND = 5
 MESSAGE_NAMES = {0x30: "MSG_ERR_COR", 0x31: "MSG_ERR_NONFATAL", 0x33: "MSG_ERR_FATAL"}
 MESSAGE_RECORDS = {"MSG_ERR_COR": 2, "MSG_ERR_NONFATAL": 3, "MSG_ERR_FATAL": 4}
-
-# Records that the inbound engine hands over, IRQ_MSI and the three error messages
-MESSAGE_RECORD_KINDS = {0, 2, 3, 4}

@@ -532,20 +532,16 @@ def test_flushed_tags_count_in_tags_out_while_the_link_stays_up():
     assert model.registers.read_value(port_register(port, TAGS_OUT), idle=True) == 0
 
 
-def test_waiting_message_record_may_be_withdrawn_by_containment():
+def test_error_message_record_kept_through_containment():
     model, clock = _model()
     containment = model.containment
     containment.irq_expected.append((50, 2, 1, 0x100, 0, None))
-    containment.irq_expected.append((60, 2, 2, 0x200, 0, None))
+    containment.irq_expected.append((90, 2, 1, 0x100, 0, None))
 
-    # Port 1 is contained while its record waits, port 2 never is
+    # The record of a message before the trigger must leave, one just after may be dropped
     containment.trigger(1, 80, "software")
     problems = containment.check_records([])
-    assert len(problems) == 1 and "from port 2" in problems[0]
-
-    # A later record of port 1 that left before the trigger shows the first was not waiting
-    problems = containment.check_records([(70, 0, 1, 0x100, 0xFEE0_0000, 7)])
-    assert any("from port 1" in text for text in problems)
+    assert len(problems) == 1 and "after cycle 50" in problems[0]
 
 
 def test_link_down_in_an_episode_ends_timeout_quarantine():

@@ -2062,7 +2062,7 @@ LOG_DELAY = 24
 
 
 @cocotb.test()
-async def err_message_behind_held_writes(dut):
+async def err_message_logged_behind_held_aw(dut):
     """ERR_COR, ERR_NONFATAL and then ERR_FATAL, each behind five device writes that host
     memory holds at AW. Each message must be counted, set its status bit and be logged on
     arrival, and ERR_FATAL must start containment then, while its record still waits for the
@@ -2131,8 +2131,8 @@ def _on_offer(dut):
 async def _contained_behind_held_stream(tb, port, send):
     """Hold the record stream, let send() queue three records of the port, contain the port
     and free the stream. The record on offer at the trigger must leave first and unchanged,
-    and the port's MSI and error records that leave must be the ones sent, in order, with any
-    of them withdrawn. Returns the records that the port sent."""
+    and the port's MSI and error records that leave must be the ones sent, in order. MSI
+    records may be withdrawn, and the model checks that every error record leaves."""
     dut = tb.dut
     dut.irq_ready.value = 0
     sent = send()
@@ -2189,10 +2189,10 @@ async def _records_flow(tb, port, injector, requester, salt):
 @cocotb.test()
 async def msg_withdraw_on_contain(dut):
     """Three MSI writes, and then Assert_INTA, an MSI write and ERR_COR, each wait behind a
-    held record stream when their port is contained. The inbound engine may withdraw the
+    held record stream when their port is contained. The inbound engine may withdraw the MSI
     records still waiting, and its assertions must allow that. At the ports the record on
-    offer leaves unchanged, the others leave in order or not at all, and after the release
-    the port's device writes and MSI writes go on."""
+    offer leaves unchanged, the others leave in order, the ERR_COR record among them, and
+    after the release the port's device writes and MSI writes go on."""
     tb = await _start(dut)
     await _open_msi_window(tb, MSI_BASE_32, MSI_BASE_32 + 0xFFF)
     port = 0
