@@ -858,6 +858,22 @@ The tests below cover device requests, messages, containment and error records.
        ERR_NONFATAL are in the error block 60 cycles later with no record yet, and their
        records follow once AW is free. ERR_FATAL with ``FATAL_MSG`` set starts containment
        within 60 cycles, and its record still leaves. Default and min builds
+   * - ``err_message_logged_behind_held_aw``
+     - ERR_COR, ERR_NONFATAL and then ERR_FATAL from one device, each behind five device writes
+       that host memory holds at AW. 24 cycles after the message's last beat its
+       ``ERR_COUNT`` must have counted it, its ``ERR_STATUS`` bit must be set and ``ERR_FIRST``
+       valid, and ERR_FATAL must have raised ``link_disable_o``, while no record of it has
+       left. Once AW is free the record follows. Also run on the min build
+     - written
+   * - ``msg_withdraw_on_contain``
+     - Three MSI writes, and then Assert_INTA, an MSI write and ERR_COR, each queued behind a
+       held record stream when software contains their port. The block's assertions must allow
+       the inbound engine to withdraw the records still waiting. The record on offer at the
+       trigger must leave first and unchanged once ``irq_ready_i`` rises, the port's MSI and
+       error records that leave must be the ones sent and in their order, the ERR_COR record
+       must leave (checked by the model), and after the
+       release a device write and an MSI write of the port must go through. Also run on the
+       min build
      - written
    * - ``peer_write_basic``
      - MWr from a device below port 0 to the windows of ports 1, 2 and 3, MWr32 and MWr64, each
@@ -1028,6 +1044,32 @@ The tests below cover device requests, messages, containment and error records.
        buffer, the TLPs they hold and 32 cycles of the port's last posted TLP (2030 cycles
        measured against 2320 at ``CREDIT_STALL`` 2000 and MPS 512)
      - written
+   * - ``contain_old_completions_after_release``
+     - The data link layer keeps the link up through containment while one read per usable
+       tag of the same 64 bytes waits. The flush answers them, the port is released, the host
+       writes new data to the bytes and reads them as often again, and the device then sends
+       the old completions inside their tags' deadline plus one timeout period. Every old
+       completion must be dropped and counted as unexpected, and every new read must return
+       the written data. Also run on the min build
+     - written
+   * - ``contain_answer_tag_limit_one``
+     - One port with ``TAG_LIMIT`` 1, the shortest tick and ``TIMEOUT.TICKS`` 2 is triggered a
+       few cycles after the first MRd of eight reads of two pieces each, whose device would
+       answer after 20000 cycles. Every read must be answered within the timeout plus 64 cycles
+       of the trigger, with R free. The reads are 1 KiB at MRRS 512, and 256 bytes at MRRS 128
+       on the min build, whose R would need 256 cycles for 8 KiB against a limit of 192. Also
+       run on the min build
+     - written
+   * - ``contain_release_after_late_hold_end``
+     - A 1 KiB read of ID 11 to port B waits in the front end's read queue behind a read of ID
+       11 at port A while B is triggered and reaches contained after a clean pass. The first
+       read then returns RLAST, so the second reaches the contained port, and the release of B
+       is written 20 cycles later. The second read must get error beats from the flush before
+       the release, or its MRds and data after it, within a clean pass of the walk and 400
+       cycles of the release write. On the min build the first read goes to the local
+       responder with R held until B is contained, and the release follows 8 cycles after its
+       RLAST
+     - written
    * - ``error_kinds``
      - Each completion error kind injected alone, with its status bit, count, header log, port
        counter and ``IRQ_EVENT`` record. The payload check fails on a completion one DW longer
@@ -1081,6 +1123,11 @@ test runs unchanged and is checked by the model as on the default build.
    * - ``dma_backpressure``, ``error_fatal_kinds``, ``registers``, ``register_holes``,
        ``rx_overflow_after_link_cycle``, ``posted_right_after_completion``,
        ``two_cell_completion_then_read``
+     - min
+     - written
+   * - ``contain_old_completions_after_release``, ``contain_answer_tag_limit_one``,
+       ``contain_release_after_late_hold_end``, ``err_message_logged_behind_held_aw``,
+       ``msg_withdraw_on_contain``
      - min
      - written
    * - ``cpl_errors``
@@ -1139,6 +1186,25 @@ R beat. A read that never got a tag, while every tag of the port was quarantined
 trigger until the cycle in question (by the earliest quarantine end the tracker allows), cannot
 have been taken by the port. It still waits in the front end's queue, so neither the flush nor
 the release waits for it, and it must leave as an MRd after the release.
+
+A tag that the flush answered is free again after the release when the link went down during
+the episode, because the device then lost every completion it held. For the same reason a new
+piece may then take a tag that a timeout or a failed check had quarantined, from the release
+on. When the data link layer
+kept the link up from the trigger to the release, the device can still send those completions,
+so the model keeps each such tag quarantined until its deadline plus one timeout period (by
+the earliest end the tracker allows). A new piece that takes the tag earlier is an error, and a
+completion for it in that time must be dropped and counted as unexpected. While the port is
+contained with its link up, ``TAGS_OUT`` of the idle port must count those tags, between the
+earliest and the latest quarantine end. A flushed piece whose MRd the model never saw may
+still have taken a tag before the trigger and lost its MRd in the non-posted queue, so up to
+two timeouts and two ticks after the trigger ``TAGS_OUT`` may count it too, and the idle check
+at the end of a test waits that long.
+
+The inbound engine may withdraw an MSI or INTx record that still waits when its port is
+contained, while the record of an error message that arrived before the trigger must still
+leave. An error message that arrives within 16 cycles after a trigger may have met the
+contained port, so it may be neither logged nor forwarded.
 
 The model tracks the per-ID target rule, so it knows which reads still wait in the front end's
 read queue. A read whose ID has an earlier read open at another target, or an earlier read that

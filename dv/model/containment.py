@@ -7,6 +7,7 @@ from .errors import (COUNTER_KIND, FIRST_LOG_SKEW, KIND, STATE_CONTAINED, STATE_
 from .frontend import RESP_OKAY, RESP_SLVERR
 from .read_order import insert_in_order
 from .reassembly import expected_beat
+from .tracker import SLACK as TRACKER_SLACK
 
 # Cycles from a trigger, or from a release, within which a read may still see the old state.
 # A trigger reaches the front end, the sequencer and the receive parser through a few
@@ -51,6 +52,9 @@ class Episode:
     error_seen: bool = False
     picked_data: int = 0
     release_uncertain: bool = False
+    flushed: list = field(default_factory=list)
+    untagged: list = field(default_factory=list)
+    link_dropped: bool = False
 
     def active_at(self, cycle):
         return self.trigger <= cycle and (self.release < 0 or cycle < self.release)
@@ -216,6 +220,31 @@ class ContainmentModel:
                 return False
         return True
 
+    def flushed_held(self, port):
+        """TAGS_OUT of an idle port while flushed tags may still be quarantined, which they are
+        while the link has stayed up since the trigger."""
+        episode = self.current(port)
+        if episode is None or episode.link_dropped:
+            return 0
+        tracker = self.model.port_models[port].tracker
+        cycle = self.now()
+        held = [piece for piece in episode.flushed if tracker.owner.get(piece.tag) is piece]
+        low = sum(1 for piece in held if cycle < tracker.quarantine_end(piece))
+        high = sum(1 for piece in held if cycle < tracker.quarantine_latest(piece))
+        if cycle < self._untagged_latest(episode):
+            high += len(episode.untagged)
+        return set(range(low, high + 1)) if high else 0
+
+    def _untagged_latest(self, episode):
+        """A flushed piece whose MRd the model never saw may still have taken a tag before
+        the trigger and lost its MRd in the non-posted queue. Its tag is then quarantined,
+        at the latest until two timeouts and two ticks after the trigger."""
+        if not episode.untagged:
+            return 0
+        settings = self.model.ports[episode.port]
+        period = settings.tick_period(self.build)
+        return episode.trigger + (2 * settings.timeout_ticks + 2) * period + TRACKER_SLACK
+
     def on_hold_end(self, ar, cycle):
         """A read leaves the front end's queue. While its port is flushing or contained the
         port takes it and answers it with errors."""
@@ -237,6 +266,8 @@ class ContainmentModel:
     # link_disable_o as sampled every cycle
     def observe_disable(self, port, value, cycle):
         episode = self.current(port)
+        if episode is not None and not self.model.registers.link_up[port]:
+            episode.link_dropped = True
         was = self.disable_seen[port]
         self.disable_seen[port] = bool(value)
         if value and not was:
@@ -294,6 +325,21 @@ class ContainmentModel:
         for piece in port_model.expected:
             if piece.ar.cycle <= cycle + GRACE:
                 piece.maybe_unsent = True
+
+        # A link that stayed up can still deliver the completions of flushed tags, so each
+        # such tag stays quarantined until its deadline plus one timeout period. Once the link
+        # was down no earlier completion can arrive, and the timer hand frees every quarantined
+        # tag within a tick, so a new piece may take any tag from the release on.
+        if episode.link_dropped:
+            port_model.tracker.reuse_after.clear()
+        else:
+            tracker = port_model.tracker
+            for piece in episode.flushed:
+                if tracker.owner.get(piece.tag) is piece:
+                    piece.quarantine = True
+                    tracker.reuse_after[piece.tag] = tracker.quarantine_end(piece)
+            if episode.untagged:
+                tracker.hold_extra = max(tracker.hold_extra, self._untagged_latest(episode))
 
         # Reads still in the front end's queue reach the running port and must be sent
         for piece in episode.queued:
@@ -499,6 +545,12 @@ class ContainmentModel:
         port_model = model.port_models[piece.port]
         if piece.tag >= 0:
             port_model.tracker.retire(piece, cycle, False)
+            episode = getattr(piece, "contain_episode", None)
+            if episode is not None:
+                episode.flushed.append(piece)
+        elif getattr(piece, "contain_episode", None) is not None \
+                and piece in piece.contain_episode.affected:
+            piece.contain_episode.untagged.append(piece)
         if piece in port_model.open:
             port_model.open.remove(piece)
         if piece in port_model.expected:
@@ -724,6 +776,14 @@ class ContainmentModel:
                 problems.append(f"containment state record {record} with STATE_IRQ clear")
         return problems
 
+    def may_be_dropped(self, port, arrival):
+        """Whether an error message may have arrived while its port was contained, so that it
+        was neither logged nor forwarded. That is the case only within the grace window after a
+        trigger, because the model drops every message that arrives later and keeps the record
+        of every message that arrived before."""
+        return any(episode.trigger < arrival <= episode.trigger + GRACE
+                   for episode in self.episodes[port])
+
     def check_records(self, seen):
         """Match every record taken on the interrupt stream with one the model expects.
         Requester ID and data set to None in an expectation are not compared."""
@@ -744,8 +804,9 @@ class ContainmentModel:
                 match = index
                 break
             if match is None:
-                problems.append(f"no interrupt record of kind {kind} from port {port} "
-                                f"(requester {requester}, data {data}) after cycle {cycle}")
+                if not self.may_be_dropped(port, cycle):
+                    problems.append(f"no interrupt record of kind {kind} from port {port} "
+                                    f"(requester {requester}, data {data}) after cycle {cycle}")
             else:
                 del left[match]
         for record in left:

@@ -9,7 +9,7 @@ from model.errors import (CONTAIN_CTRL, CONTAIN_STATUS, ERR_COUNT_BASE, ERR_FIRS
                           ERR_MASK, ERR_SEVERITY0, ERR_STATUS, KIND, PortErrorBlock,
                           error_register, severity_reset)
 from model.frontend import BURST_INCR, RESP_SLVERR, ArRecord
-from model.registers import port_register, STATUS
+from model.registers import port_register, STATUS, TAGS_OUT
 from model.writes import AwRecord
 
 
@@ -471,3 +471,99 @@ def test_read_to_contained_port_waits_for_its_id_at_the_port():
     local = ArRecord(6, base + 0x40, 0, 6, 1, False, cycle=200)
     model.on_ar(local)
     assert local.targets == {"local"} and local.held
+
+
+def _flushed_and_released(link_dropped):
+    """Port 1 answers a read through the flush and is released, with its link kept up or
+    taken down while it is contained. A new read then takes the flushed tag."""
+    model, clock = _model()
+    containment = model.containment
+    port = 1
+    model.ports[port].timeout_ticks = 4
+    model.registers.link_up[port] = True
+    base = model.ports[port].windows[0].base
+    _, pieces = model.on_ar(ArRecord(3, base + 0x100, 0, 6, 1, False, cycle=10))
+    model.on_request(port, _request(model, port, pieces[0]), 14)
+    containment.trigger(port, 100, "software")
+    containment.observe_disable(port, 1, 104)
+    if link_dropped:
+        model.registers.link_up[port] = False
+        containment.observe_disable(port, 1, 112)
+        model.registers.link_up[port] = True
+    model.on_r(3, ONES, 2, 1, 100 + GRACE + 6)
+    containment.request_release(port, 200)
+    containment.observe_disable(port, 0, 400)
+    assert not model.errors
+    _, again = model.on_ar(ArRecord(4, base + 0x100, 0, 6, 1, False, cycle=420))
+    model.on_request(port, _request(model, port, again[0]), 430)
+    return model, pieces[0]
+
+
+def test_flushed_tag_quarantined_while_the_link_stays_up():
+    model, flushed = _flushed_and_released(link_dropped=False)
+    assert flushed.quarantine
+    assert any("reused during quarantine" in text for text in model.errors)
+
+
+def test_flushed_tag_free_after_a_link_down():
+    model, flushed = _flushed_and_released(link_dropped=True)
+    assert not getattr(flushed, "quarantine", False)
+    assert not model.errors
+
+
+def test_flushed_tags_count_in_tags_out_while_the_link_stays_up():
+    model, clock = _model()
+    containment = model.containment
+    port = 1
+    model.ports[port].timeout_ticks = 4
+    model.registers.link_up[port] = True
+    base = model.ports[port].windows[0].base
+    _, pieces = model.on_ar(ArRecord(3, base + 0x100, 0, 6, 1, False, cycle=10))
+    model.on_request(port, _request(model, port, pieces[0]), 14)
+    containment.trigger(port, 100, "software")
+    containment.observe_disable(port, 1, 104)
+    model.on_r(3, ONES, 2, 1, 100 + GRACE + 6)
+    clock["cycle"] = 300
+    assert model.registers.read_value(port_register(port, TAGS_OUT), idle=True) == {1}
+
+    # Once the link has been down the flushed tag is free
+    model.registers.link_up[port] = False
+    containment.observe_disable(port, 1, 310)
+    assert model.registers.read_value(port_register(port, TAGS_OUT), idle=True) == 0
+
+
+def test_error_message_record_kept_through_containment():
+    model, clock = _model()
+    containment = model.containment
+    containment.irq_expected.append((50, 2, 1, 0x100, 0, None))
+    containment.irq_expected.append((90, 2, 1, 0x100, 0, None))
+
+    # The record of a message before the trigger must leave, one just after may be dropped
+    containment.trigger(1, 80, "software")
+    problems = containment.check_records([])
+    assert len(problems) == 1 and "after cycle 50" in problems[0]
+
+
+def test_link_down_in_an_episode_ends_timeout_quarantine():
+    model, clock = _model()
+    containment = model.containment
+    port = 1
+    model.ports[port].timeout_ticks = 4
+    model.registers.link_up[port] = True
+    base = model.ports[port].windows[0].base
+    tracker = model.port_models[port].tracker
+    _, pieces = model.on_ar(ArRecord(3, base + 0x100, 0, 6, 1, False, cycle=10))
+    model.on_request(port, _request(model, port, pieces[0]), 14)
+    pieces[0].beats_sent = len(pieces[0].beats)
+    pieces[0].answered_cycle = 3000
+    tracker.retire(pieces[0], 3000, True)
+    containment.trigger(port, 3100, "software")
+    containment.observe_disable(port, 1, 3104)
+    model.registers.link_up[port] = False
+    containment.observe_disable(port, 1, 3112)
+    model.registers.link_up[port] = True
+    containment.request_release(port, 3200)
+    containment.observe_disable(port, 0, 3400)
+    _, again = model.on_ar(ArRecord(4, base + 0x100, 0, 6, 1, False, cycle=3420))
+    model.on_request(port, _request(model, port, again[0]), 3430)
+    assert not model.errors

@@ -12,13 +12,13 @@ from env.device import CONFIG_WRITES, MSG_ERR_FATAL, ErrorInjector
 from env.events import link_down
 from env.link import FC_NONPOSTED, FC_POSTED
 from env.testbench import Testbench
-from env.testbench import ecam_address, port_buses
+from env.testbench import build_from_env, ecam_address, port_buses
 from model.containment import ANSWER_MARGIN
 from model.errors import (CONTAIN_CTRL, CONTAIN_COUNT, CONTAIN_STATUS, CREDIT_STALL,
                           ERR_SEVERITY0, LATE_DROPPED, STATE_FLUSHING,
                           error_register)
 from model.frontend import RESP_SLVERR
-from model.registers import STATUS, TAGS_OUT, port_register
+from model.registers import STATUS, TAGS_OUT, counter_register, port_register
 
 from .common import (address_in, containment_testbench, pause_pattern, settle_and_check,
                      target_line)
@@ -1243,4 +1243,241 @@ async def contain_aw_head_credit_stall(dut):
     await wait_released(tb, port)
     tb.writer.write(address_in(port, 0x300000), 4, awid=0x20)
     await writes_done(tb, limit=40000)
+    await _finish(tb)
+
+
+# Wheel period times TIMEOUT.TICKS for the late completion case, so the deadline plus one
+# period is about 8000 cycles after an MRd and the old completions come well inside it
+LATE_TIMEOUT_CYCLES = 4096
+LATE_OFFSET = 0x10000
+
+# Longest wait for the new ARs before the old completions are sent
+OLD_COMPLETION_WAIT = 600
+
+
+@cocotb.test()
+async def contain_old_completions_after_release(dut):
+    """The data link layer keeps the link up through containment. Reads that the flush
+    answered get their completions only after the release, when the host has written new data
+    to the same 64 bytes and read them again. The old completions are dropped as unexpected,
+    and the new reads return the new data."""
+    period = 2 * build_from_env().tags
+    tb = await containment_testbench(dut, timeout_ticks=LATE_TIMEOUT_CYCLES // period,
+                                     tick_prescaler=0)
+    port = 0
+    tb.followers[port].enabled = False
+    device = tb.devices[port]
+    address = address_in(port, LATE_OFFSET)
+    beats = max(1, 64 // tb.build.beat_bytes)
+    count = tb.build.tags if tb.model.ports[port].ten_bit_tags else min(tb.build.tags, 256)
+
+    # The device holds the completions of the first reads
+    first = len(device.requests)
+    device.fault_plan = lambda request, serial: (
+        {"kind": "drop"} if serial < first + count else None)
+    old = [tb.read(address, beats, arid=index % 16) for index in range(count)]
+    await wait_for(tb, lambda: len(device.requests) >= first + count, 20000,
+                   f"{count} MRds of the first reads on port {port}")
+    held = [tlp for _, tlp in device.requests[first:first + count]]
+    issued = device.requests[first][0]
+
+    await trigger(tb, port)
+    await wait_events(tb, old)
+    await wait_contained(tb, port)
+    await request_release(tb, port)
+    await wait_released(tb, port)
+    if not tb.links[port].link_up or not tb.followers[port].falls:
+        tb.model.error(f"port {port}: the link did not stay up through containment")
+    errors = sum(1 for event in old if event.data.resp != 0)
+    if errors != count:
+        tb.model.error(f"{count - errors} of {count} flushed reads returned OKAY")
+
+    # New data in the same bytes, then the same reads again
+    write = tb.writer.write(address, beats, awid=3)
+    await wait_for(tb, lambda: write.done.is_set(), 10000, "B of the write")
+    if write.resp != 0:
+        tb.model.error(f"write after the release answered {write.resp}")
+    written = write.written(tb.build.beat_bytes)
+    new_data = bytes(written[address + offset] for offset in range(64))
+    device.latency = 1000
+    serial = tb.model.ar_count
+    new = [tb.read(address, beats, arid=index % 16) for index in range(count)]
+
+    # The old completions, inside the deadline plus one timeout period of their tags. The port
+    # takes no new read while every tag is quarantined, so the AR channel stalls once the read
+    # queue is full, and the completions are sent without waiting for every AR.
+    start = tb.cycle
+    while tb.model.ar_count < serial + count and tb.cycle < start + OLD_COMPLETION_WAIT:
+        await ClockCycles(dut.clk, 4)
+    late = tb.cycle
+    limit = issued + 2 * LATE_TIMEOUT_CYCLES - 2 * period - count
+    if late > limit:
+        tb.model.error(f"old completions sent at {late}, past the tags' deadline plus one "
+                       f"period ({limit})")
+    unexpected = tb.model.registers.counters[port]["unexpected"]
+    for request in held:
+        for completion in device.complete(request, None):
+            tb.links[port].send(completion)
+    tb.log.info(f"{count} old completions sent at {late}, {late - issued} cycles after the "
+                f"first MRd")
+
+    await wait_events(tb, new, limit=40000)
+    wrong = [index for index, event in enumerate(new)
+             if event.data.resp != 0 or bytes(event.data.data) != new_data]
+    if wrong:
+        event = new[wrong[0]]
+        tb.model.error(f"{len(wrong)} of {count} reads after the release did not return the "
+                       f"written data, first read {wrong[0]} with RRESP {event.data.resp}")
+    dropped = tb.model.registers.counters[port]["unexpected"] - unexpected
+    if dropped != count:
+        tb.model.error(f"the model counts {dropped} of {count} old completions as unexpected")
+    await tb.read_register(counter_register(port, "unexpected"))
+    await _finish(tb)
+
+
+# One tag, the shortest tick and a two-tick timeout make the answer-time limit as tight as the
+# flush rule allows
+ONE_TAG_TICKS = 2
+ONE_TAG_READS = 8
+
+
+def _one_tag_shape(build):
+    """Reads of 1 KiB at MRRS 512, two pieces each, where R can carry all of them in half the
+    answer-time limit. The min build's R needs 256 cycles for 8 KiB against a limit of 192, so
+    there the reads are 256 bytes at MRRS 128, still two pieces each."""
+    period = 2 * build.tags
+    if ONE_TAG_READS * 1024 // build.beat_bytes <= ONE_TAG_TICKS * period // 2:
+        return 1024, 512
+    return 256, 128
+
+
+@cocotb.test()
+async def contain_answer_tag_limit_one(dut):
+    """With TAG_LIMIT 1 the pieces of eight reads of two pieces each wait for the one tag when
+    the port is triggered just after its first MRd. Every read must be answered within its
+    timeout plus 64 cycles of the trigger, although most of its pieces never had a tag."""
+    read_bytes, mrrs = _one_tag_shape(build_from_env())
+    tb = await containment_testbench(dut, timeout_ticks=ONE_TAG_TICKS, tick_prescaler=0,
+                                     tag_limit=1, mrrs=mrrs)
+    port = 0
+    device = tb.devices[port]
+    device.latency = 20000
+    beats = read_bytes // tb.build.beat_bytes
+    first = len(device.requests)
+    serial = tb.model.ar_count
+    events = [tb.read(address_in(port, 0x20000 + 0x1000 * index), beats, arid=index)
+              for index in range(ONE_TAG_READS)]
+    await wait_for(tb, lambda: len(device.requests) > first, 4000, f"first MRd on port {port}")
+    await ClockCycles(dut.clk, 4)
+    await trigger(tb, port)
+    episode = tb.model.containment.current(port)
+    await wait_events(tb, events, limit=20000)
+
+    pieces = [piece for piece in tb.model.pieces if piece.ar.serial > serial]
+    settings = tb.model.ports[port]
+    limit = settings.timeout_ticks * settings.tick_period(tb.build) + ANSWER_MARGIN
+    if episode is None:
+        tb.model.error(f"port {port}: the trigger started no episode")
+    elif len(pieces) != 2 * ONE_TAG_READS:
+        tb.model.error(f"{len(pieces)} pieces for {ONE_TAG_READS} reads of {read_bytes} "
+                       f"bytes, {2 * ONE_TAG_READS} expected at MRRS {mrrs}")
+    else:
+        worst = max(pieces, key=lambda piece: piece.answered_cycle)
+        elapsed = worst.answered_cycle - episode.trigger
+        target_line(tb, "contain_answer_tag_limit_one",
+                    f"last of {ONE_TAG_READS} reads answered {elapsed} cycles after the trigger",
+                    f"<= timeout plus 64 = {limit} cycles")
+        late = [piece for piece in pieces if piece.answered_cycle - episode.trigger > limit]
+        if late:
+            tb.model.error(f"{len(late)} of {len(pieces)} pieces answered later than {limit} "
+                           f"cycles after the trigger, the last at {elapsed}")
+    await wait_contained(tb, port)
+    await request_release(tb, port)
+    await wait_released(tb, port)
+    await _finish(tb)
+
+
+# Timeout of the late-hold case, short enough that a read the port lost fails soon
+HELD_TIMEOUT_CYCLES = 4096
+HELD_ID = 11
+
+# A read that reaches the port after its last clean pass must be answered within a clean pass
+# of the walk and this many cycles for its MRd, its data and R
+HELD_ANSWER_SLACK = 400
+
+# No port window covers this address, so the local responder answers it with DECERR
+UNDECODED_ADDRESS = 0x1000
+
+
+@cocotb.test()
+async def contain_release_after_late_hold_end(dut):
+    """Read Y waits in the front end's queue behind read X of its ID at another target while
+    its own port B is contained after a clean pass. X then returns RLAST, Y reaches B, and the
+    release of B is written 20 cycles later (8 on 32 tags). Y must be answered by the flush before the
+    release or get its MRds and data from the running port, within a clean pass of the walk
+    and a few hundred cycles of the release write. On a one-port build X goes to the local
+    responder, and R is held until B is contained."""
+    period = 2 * build_from_env().tags
+    tb = await containment_testbench(dut, timeout_ticks=HELD_TIMEOUT_CYCLES // period,
+                                     tick_prescaler=0)
+    two_ports = tb.build.ports > 1
+    port = 1 if two_ports else 0
+    tb.devices[port].latency = 100
+    r_channel = tb.host.read_if.r_channel
+
+    # X keeps ID 11 open at its target, and Y of ID 11 waits behind it
+    if two_ports:
+        tb.devices[0].latency = 1500
+        _, first = await _issued_read(tb, address_in(0, 0x10000), 4, HELD_ID)
+    else:
+        hold(r_channel)
+        serial = tb.model.ar_count
+        tb.read(UNDECODED_ADDRESS, 4, arid=HELD_ID)
+        await wait_for(tb, lambda: tb.model.ar_count > serial, 2000, "AR of the local read")
+        first = next(piece for piece in tb.model.pieces if piece.ar.serial == serial + 1)
+    beats = 1024 // tb.build.beat_bytes
+    held_event, held = await _held_read(tb, address_in(port, 0x20000), beats, HELD_ID)
+    pieces = [piece for piece in tb.model.pieces if piece.ar is held.ar]
+
+    await trigger(tb, port)
+    await wait_contained(tb, port)
+    if first.answered_cycle >= 0:
+        tb.model.error(f"X was answered at {first.answered_cycle}, before port {port} was "
+                       f"contained, so Y never met the contained port")
+    if not two_ports:
+        resume(r_channel)
+    await wait_for(tb, lambda: first.answered_cycle >= 0, 8000, "RLAST of X")
+    # The release must land within a pass of the walk after Y's first piece took its tag
+    wait = first.answered_cycle + min(20, tb.build.tags // 4) - tb.cycle
+    if wait > 0:
+        await ClockCycles(dut.clk, wait)
+    written = await request_release(tb, port)
+    tb.log.info(f"X returned RLAST at {first.answered_cycle}, release of port {port} written "
+                f"at {written}")
+
+    limit = 2 * tb.build.tags + 16 + HELD_ANSWER_SLACK
+    if await wait_for(tb, lambda: held_event.is_set(), limit, "the answer to Y"):
+        await wait_released(tb, port)
+        release = tb.followers[port].falls[-1]
+        last = max(piece.answered_cycle for piece in pieces)
+        outcomes = {piece.outcome for piece in pieces}
+        tb.log.info(f"Y answered {last - written} cycles after the release write with "
+                    f"{sorted(outcomes)}, release took effect at {release}")
+        if outcomes == {"error"}:
+            if last >= release:
+                tb.model.error(f"Y answered with errors at {last}, after the release at "
+                               f"{release}")
+        elif outcomes == {"data"}:
+            unsent = [piece for piece in pieces if piece.tx_cycle < release]
+            if unsent:
+                tb.model.error(f"{len(unsent)} of {len(pieces)} pieces of Y got data without "
+                               f"an MRd after the release at {release}")
+        else:
+            tb.model.error(f"Y answered partly with errors and partly with data: "
+                           f"{[piece.outcome for piece in pieces]}")
+    else:
+        await wait_events(tb, [held_event], limit=4 * HELD_TIMEOUT_CYCLES)
+        tb.log.info(f"Y answered at {max(piece.answered_cycle for piece in pieces)} with "
+                    f"{[piece.outcome for piece in pieces]}")
+        await wait_released(tb, port)
     await _finish(tb)

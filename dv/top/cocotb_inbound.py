@@ -24,6 +24,7 @@ from model.errors import (CONTAIN_CTRL, CONTAIN_FATAL_MSG, KIND, error_count_reg
                           error_register)
 from model.errors import CONTAIN_STATE_IRQ, ERR_MASK, ERR_SEVERITY0
 from model.errors import CONTAIN_STATE_IRQ, ERR_SEVERITY0, STATE_RUNNING
+from model.errors import CONTAIN_STATE_IRQ, ERR_FIRST, ERR_FIRST_VALID, ERR_SEVERITY0, ERR_STATUS
 from model.interrupts import IntxRecords
 from env.events import IRQ_EVENT
 from model.dma import GRANULE_RESET, GRANULE_SHIFT, PORT_BITS, WRITE_ORDER
@@ -2351,4 +2352,173 @@ async def event_records_held_stream(dut):
         tb.model.error(f"ERR_COR event records of port {other} {records}, one with severity "
                        f"{severity} expected")
     await clear_errors(tb, other)
+    await _finish(tb)
+
+
+# Device writes queued ahead of the message while host memory holds AWREADY low
+HELD_WRITES = 5
+
+# Cycles from the message's last beat to the APB read that must see it logged. Any kind
+# reaches the status bit within a few cycles of its report, so this leaves the APB access and
+# the pipelines of every reporting unit room.
+LOG_DELAY = 24
+
+
+@cocotb.test()
+async def err_message_logged_behind_held_aw(dut):
+    """ERR_COR, ERR_NONFATAL and then ERR_FATAL, each behind five device writes that host
+    memory holds at AW. Each message must be counted, set its status bit and be logged on
+    arrival, and ERR_FATAL must start containment then, while its record still waits for the
+    writes."""
+    tb = await _start(dut)
+    port = 0
+    block = tb.model.containment.blocks[port]
+    injector = ErrorInjector(tb.links[port], tb.model.ports[port].requester_id)
+    requester = _requester(tb, port)
+    aw = tb.memory.write_if.aw_channel
+    records = {MSG_ERR_COR: IRQ_ERR_COR, MSG_ERR_NONFATAL: IRQ_ERR_NONFATAL,
+               MSG_ERR_FATAL: IRQ_ERR_FATAL}
+    names = {MSG_ERR_COR: "MSG_ERR_COR", MSG_ERR_NONFATAL: "MSG_ERR_NONFATAL",
+             MSG_ERR_FATAL: "MSG_ERR_FATAL"}
+
+    for round_index, code in enumerate((MSG_ERR_COR, MSG_ERR_NONFATAL, MSG_ERR_FATAL)):
+        kind = KIND[names[code]]
+        hold(aw)
+        for index in range(HELD_WRITES):
+            address = 0x40000 + 0x1000 * round_index + 0x40 * index
+            injector.memory_write(address, pattern(address ^ 0x3C, 64), requester_id=requester)
+        before = block.counts[kind.code]
+        rises = len(tb.followers[port].rises)
+        taken = len(tb.irq.of_kind(records[code]))
+        injector.message(code, requester_id=requester)
+        await wait_for(tb, lambda: block.counts[kind.code] > before, 2000,
+                       f"the {kind.name} message on the receive stream")
+        arrival = tb.cycle
+        await ClockCycles(dut.clk, LOG_DELAY)
+
+        # Logged on arrival, with the writes ahead of it still queued
+        count = await tb.read_register(error_count_register(port, kind.name))
+        status = await tb.read_register(error_register(port, ERR_STATUS))
+        first = await tb.read_register(error_register(port, ERR_FIRST))
+        if count != before + 1 or not status >> kind.code & 1 or not first & ERR_FIRST_VALID:
+            tb.model.error(f"{kind.name} {tb.cycle - arrival} cycles after its last beat: "
+                           f"ERR_COUNT {count} ({before + 1} expected), ERR_STATUS "
+                           f"{status:#x}, ERR_FIRST {first:#x}")
+        if code == MSG_ERR_FATAL and len(tb.followers[port].rises) == rises:
+            tb.model.error(f"ERR_FATAL {tb.cycle - arrival} cycles after its last beat: "
+                           f"link_disable_o still low")
+        if len(tb.irq.of_kind(records[code])) > taken:
+            tb.model.error(f"{kind.name} record left while the writes ahead of it were held")
+
+        resume(aw)
+        if code == MSG_ERR_FATAL:
+            await wait_contained(tb, port)
+            await request_release(tb, port)
+            await wait_released(tb, port)
+        else:
+            await wait_for(tb, lambda: len(tb.irq.of_kind(records[code])) > taken, 4000,
+                           f"the {kind.name} record after the writes")
+        await check_error_block(tb, [port])
+        await clear_errors(tb, port)
+    await _finish(tb)
+
+
+def _on_offer(dut):
+    """The record on the stream now, in the form the record monitor keeps, or None."""
+    if not int(dut.irq_valid.value):
+        return None
+    return (int(dut.irq_kind.value), int(dut.irq_port.value), int(dut.irq_requester_id.value),
+            int(dut.irq_address.value), int(dut.irq_data.value))
+
+
+async def _contained_behind_held_stream(tb, port, send):
+    """Hold the record stream, let send() queue three records of the port, contain the port
+    and free the stream. The record on offer at the trigger must leave first and unchanged,
+    and the port's MSI and error records that leave must be the ones sent, in order. MSI
+    records may be withdrawn, and the model checks that every error record leaves."""
+    dut = tb.dut
+    dut.irq_ready.value = 0
+    sent = send()
+    await ClockCycles(dut.clk, 200)
+    offered = _on_offer(dut)
+    if offered is None:
+        tb.model.error("no record on offer with irq_ready low and three records queued")
+    taken = len(tb.irq.records)
+    await trigger(tb, port)
+    await wait_contained(tb, port)
+    await ClockCycles(dut.clk, 100)
+    if len(tb.irq.records) != taken:
+        tb.model.error("a record was taken while irq_ready was low")
+    dut.irq_ready.value = 1
+    await ClockCycles(dut.clk, 100)
+
+    after = tb.irq.records[taken:]
+    if offered is not None and (not after or tuple(after[0][1:]) != offered):
+        tb.model.error(f"record on offer at the trigger {offered} did not leave first "
+                       f"unchanged: {after[:1]}")
+    kinds = {IRQ_MSI, IRQ_ERR_COR}
+    left = [tuple(record[1:]) for record in after
+            if record[2] == port and record[1] in kinds]
+    queue = [record for record in sent if record[0] in kinds]
+    position = 0
+    for record in left:
+        while position < len(queue) and queue[position] != record:
+            position += 1
+        if position == len(queue):
+            tb.model.error(f"record {record} of contained port {port} was not sent, or left "
+                           f"out of order, sent: {queue}")
+            break
+        position += 1
+    tb.log.info(f"{len(left)} of {len(queue)} MSI and error records of port {port} left "
+                f"after the trigger")
+    await request_release(tb, port)
+    await wait_released(tb, port)
+
+
+async def _records_flow(tb, port, injector, requester, salt):
+    """A device write and an MSI after the release: the port's posted numbering goes on."""
+    address = 0x70000 + 0x100 * salt
+    injector.memory_write(address, pattern(address, 64), requester_id=requester)
+    data = 0xD000 + salt
+    taken = len(tb.irq.of_kind(IRQ_MSI))
+    _msi(injector, MSI_BASE_32 + 0x80, data, requester)
+    await wait_for(tb, lambda: any(record[5] == data for record in
+                                   tb.irq.of_kind(IRQ_MSI)[taken:]), 3000,
+                   f"the MSI record of port {port} after the release")
+    await wait_for(tb, lambda: tb.memory.read(address, 64) == pattern(address, 64), 3000,
+                   f"the device write of port {port} after the release")
+
+
+@cocotb.test()
+async def msg_withdraw_on_contain(dut):
+    """Three MSI writes, and then Assert_INTA, an MSI write and ERR_COR, each wait behind a
+    held record stream when their port is contained. The inbound engine may withdraw the MSI
+    records still waiting, and its assertions must allow that. At the ports the record on
+    offer leaves unchanged, the others leave in order, the ERR_COR record among them, and
+    after the release the port's device writes and MSI writes go on."""
+    tb = await _start(dut)
+    await _open_msi_window(tb, MSI_BASE_32, MSI_BASE_32 + 0xFFF)
+    port = 0
+    injector = ErrorInjector(tb.links[port], tb.model.ports[port].requester_id)
+    requester = _requester(tb, port)
+
+    def three_msi():
+        sent = []
+        for index in range(3):
+            address = MSI_BASE_32 + 4 * index
+            _msi(injector, address, 0xA000 + index, requester)
+            sent.append((IRQ_MSI, port, requester, address, 0xA000 + index))
+        return sent
+
+    def intx_msi_cor():
+        injector.intx(0, True, requester_id=requester)
+        _msi(injector, MSI_BASE_32 + 0x40, 0xA100, requester)
+        injector.message(MSG_ERR_COR, requester_id=requester)
+        return [(IRQ_MSI, port, requester, MSI_BASE_32 + 0x40, 0xA100),
+                (IRQ_ERR_COR, port, requester, 0, 0)]
+
+    await _contained_behind_held_stream(tb, port, three_msi)
+    await _records_flow(tb, port, injector, requester, 1)
+    await _contained_behind_held_stream(tb, port, intx_msi_cor)
+    await _records_flow(tb, port, injector, requester, 2)
     await _finish(tb)
