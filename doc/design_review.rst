@@ -1182,26 +1182,6 @@ Both cases were found by working input through the specification and the RTL and
 reproduced with the top-level tests below. For the credits we chose the rule that the partner
 of a new link sees only releases of its own TLPs, and the credit manager keeps the credits still
 held at the fall as a debt that later releases pay off before any is reported.
-Inbound error messages and the completion grant
-===============================================
-
-The error message and assertion cases were reported from top-level runs against the interface
-specification, reproduced in the inbound unit bench and traced to the inbound engine. The grant
-loop was found by comparing the unit layout budgets with the paths between the completer and the
-ordering queues, and it was worked through against the device read throughput target.
-Peer reads on the receive stream
-================================
-
-Peer reads sent both ways between two ports were worked through the parser's credit release and
-the router's source queue, and the case was reproduced with the two tests below. We then
-checked the mend against every build size, 4 KiB reservations, and reads between two and
-between more ports, and looked for other peer traffic that can hold the receive stream.
-Unit port budgets
-=================
-
-The constraint of the unit layouts was read against the requirement that ``make pnr`` meet
-the clock unit by unit with separate minimum and maximum delays on all ports, and the case
-below was found. Its fix is in the timing chapter (section Port budgets).
 
 .. list-table::
    :header-rows: 1
@@ -1244,6 +1224,24 @@ below was found. Its fix is in the timing chapter (section Port budgets).
      - ``registers``, which now writes all-ones and zero to every empty word of the global,
        peer, port and error blocks and reads every register back, and the assertion on the
        inbound decode
+
+Inbound error messages and the completion grant
+===============================================
+
+The error message and assertion cases were reported from top-level runs against the interface
+specification, reproduced in the inbound unit bench and traced to the inbound engine. The grant
+loop was found by comparing the unit layout budgets with the paths between the completer and the
+ordering queues, and it was worked through against the device read throughput target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
    * - DR-78
      - ERR_COR, ERR_NONFATAL and ERR_FATAL raised ``MSG_ERR_*`` only when the message entered
        the posted execute stage. With AWREADY held low and five MWr ahead of it, the message was
@@ -1289,6 +1287,24 @@ below was found. Its fix is in the timing chapter (section Port budgets).
        ``peer_request_held_at_grant``, top-level ``dma_throughput`` (default and small, every
        read case at 100%), ``peer_read_reserve`` and ``peer_throughput`` (default), formal
        ``ob_order``
+
+Peer reads on the receive stream
+================================
+
+Peer reads sent both ways between two ports were worked through the parser's credit release and
+the router's source queue, and the case was reproduced with the two tests below. We then
+checked the mend against every build size, 4 KiB reservations, and reads between two and
+between more ports, and looked for other peer traffic that can hold the receive stream.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
    * - DR-74
      - On the default build the devices below ports 0 and 1 each sent 24 MRds of 4 KiB to the
        other port's window within their non-posted credits and answered every read within 150
@@ -1316,7 +1332,7 @@ below was found. Its fix is in the timing chapter (section Port budgets).
        ``peer_reads_hold_credits``, which fails on it after four reads. The peer tests of
        ``cocotb_p2p`` and ``peer_two_ports`` (small build), the parser's other unit tests,
        assertions ``peer_pushes_fit`` and ``peer_release_in_range``
-   * - DR-75
+   * - DR-84
      - A peer-bound write keeps its posted credits until it enters its egress port's ordering
        queues, but it waits in the parser's peer write queue of four beats and the router's
        buffer of two largest TLPs. When the egress port has no posted credits, those fill and
@@ -1329,6 +1345,23 @@ below was found. Its fix is in the timing chapter (section Port budgets).
        port. The interface specification, section Peer-to-peer (Decode), states when
        ``rx_ready_o`` falls for peer traffic.
      - ``peer_write_then_host_read`` (a host read's completion behind a waiting peer write)
+
+Unit port budgets
+=================
+
+The constraint of the unit layouts was read against the requirement that ``make pnr`` meet
+the clock unit by unit with separate minimum and maximum delays on all ports, and the case
+below was found. Its fix is in the timing chapter (section Port budgets).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
    * - DR-83
      - Every port of every unit layout had a maximum delay of 562.8 ps, with no driving cell or
        load. A register-to-output path in one unit and the input-to-register path it feeds in
