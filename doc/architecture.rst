@@ -501,9 +501,12 @@ cycle, so a run of held reads whose barrier has passed leaves one per cycle.
 
 The stamp is 16 bits wide, as the posted numbering is, and sits with a valid bit in the tag's
 entry of the progress table. The first completion after an issue takes a fresh entry with the
-valid bit clear, so nothing of the tag's previous life remains. Every completion without RO
-sets the stamp to the posted number on the engine's input in its commit cycle and sets the
-valid bit, and a completion with RO leaves both alone. The commit holds while the visible
+valid bit clear, so nothing of the tag's previous life remains. The receive parser writes the
+posted number of the cycle in which a completion's first beat arrives into the completion's
+FIFO entry, and the number travels with the beat through the engine's stages. Every completion
+without RO sets the stamp to that number in its commit cycle and sets the valid bit, and a
+completion with RO leaves both alone. A posted request that arrives while the completion waits
+in the parser's FIFO or in the engine therefore never holds it. The commit holds while the visible
 number minus the stamp, modulo 2^16, has its top bit set, so a stamp up to 32768 numbers
 ahead of the visible number is waited for. A read whose completions all carry RO keeps the
 valid bit clear and waits for nothing. For example, tag 12 takes a stamp from a completion
@@ -1085,11 +1088,12 @@ macros are our own behavioural models (``tcl_asap7_sram_model`` and
      - Four banks of single-port RAM, 256 cells each, each bank two ``fakeram7_256x256``
        macros side by side (a 256-bit build keeps both rows of a cell in one bank word)
    * - Cell links
-     - 1024 entries of 10 bits
-     - 1R1W, holding for every cell the cell two places further down its list
+     - 2 halves of 1024 entries of 10 bits
+     - 1R1W each, holding for every cell the cell two places further down its list, in the
+       half of the cell's place in its list (even or odd)
    * - Poison flags
-     - 1024 bits
-     - 1R1W, one bit per cell, written with the cell and read with every row of it
+     - 4 tables of 256 bits
+     - 1R1W, one per bank, one bit per cell, written with the cell and read with every row of it
    * - Cell free FIFOs
      - 4 of 256 entries
      - One per bank, behind a fill counter, in a ``tcl_ram_1r1w`` above 512 bits
@@ -1195,6 +1199,24 @@ row on its own, because it would be tied to the bank of the first, and a read of
 then have to yield even when it is the first read of a piece (DR-71). The free FIFOs start empty and a fill counter hands out
 never-used cells after reset, so the buffer needs no initialization time. The tag free lists
 work the same way.
+
+Because the payload is rotated to its offset in the cell, the last beat of a completion can
+fill one row more than it has beats. A 32-byte completion at offset 0x30 on a 512-bit build
+fills the top 16 bytes of one cell and the bottom 16 bytes of the next, from a single receive
+beat. Only a final completion can do this, because a non-final one ends on an RCB boundary. We
+write the spilled row in the slot of its own beat, so the next completion is never held back
+(DR-73). On a 512-bit build the spill goes into a second cell, which the allocator hands out
+in the same cycle from another bank, away from the bank being read. On a 256-bit build it is
+the second row of the cell that the beat starts, or the first row of a second cell when the
+beat ends a cell. The second cell is linked in the same cycle as the first, so the link table
+is kept in two halves, one for cells at even places in their list and one for odd places, and
+the sequencer reads the half of the cell it frees.
+
+The allocator promises a second cell one cycle ahead, from a flop set while at least three
+banks hold three free cells or more, because up to two takes in the two cycles before can draw
+on each bank. A nearly full buffer can withdraw the promise. The engine then holds its input for
+one cycle and writes the spill in the empty slot behind the beat, and the next completion's
+first R beat can be one cycle late (see Known issues in the verification document).
 
 Reset and containment
 =====================

@@ -1174,3 +1174,54 @@ builds. The case was traced in the RTL and reproduced with the unit test below.
        ``cpl_reasm``, and ``make gate`` on ``e4be544``, whose synthesis of the min build meets
        1876 ps with +339.9 ps to spare. The min build's cell banks now take 32
        ``fakeram7_128x64`` macros instead of 16, because a bank word holds a whole cell
+
+Completion arrival and spilled rows in the reassembly engine
+============================================================
+
+Two latency faults of the reassembly engine were reported with their failing cases. Each was
+reproduced with a top-level test, traced in the RTL cycle by cycle against the completion-to-R
+budget of the architecture, and then checked on the unit bench as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-72
+     - One port, host memory holds the B of a device write for 600 cycles, and a one-beat host
+       read is answered by one completion. The engine stamped the completion with the posted
+       number of its check cycle, two cycles after the beat left the parser's FIFO, so a write
+       or a message received one or two cycles after the completion was counted as earlier.
+       The read waited for the write's B, and its first R beat came about 615 cycles after the
+       completion instead of 8. A message received one cycle later held the read for 15 cycles.
+     - high
+     - The parser writes the posted number of the completion's arrival cycle into its FIFO
+       entry, beside the beat, and the engine carries it through its stages to the barrier
+       check. Device reads already took their number in the parser. The rule is stated in Host
+       read completions of the interface specification.
+     - ``posted_after_completion`` (default and min builds, a write and a message one to four
+       cycles after the completion), unit ``posted_after_arrival``, receive parser unit tests
+       (the number carried by every completion beat)
+   * - DR-73
+     - One port, a read of ID 1 held behind an earlier read of ID 1, answered by one CplD of 8
+       DWs at Lower Address 0x30, which fills two cells from one receive beat, and a one-beat
+       read of ID 2 whose completion beat follows in the next cycle. The engine held its input
+       for one cycle after every beat whose last row spills into a second cell row, so the
+       one-beat read reached the check stage a cycle late and its first R beat came 9 cycles
+       after its completion, with R free. 5- to 14-DW completions at unaligned Lower Addresses
+       did the same in random traffic.
+     - medium
+     - The spilled row is written in the slot of its own beat. The allocator hands out a second
+       cell from another bank in the same cycle, the cell buffer takes a second write and the
+       link table is split into halves for even and odd places in a list, so both links of a
+       spill are written at once. A 256-bit build writes a spill into the second row of the cell
+       that its beat starts where it can. The input waits one cycle only when the allocator has
+       not promised a second cell, which takes a nearly full buffer (see Known issues in the
+       verification document).
+     - ``spill_beside_one_beat_read`` (default, min and one-port 1024-tag builds), unit
+       ``spill_beside_one_beat_read`` (both data widths), assertions ``pair_apart``,
+       ``spill_bank_conflict``, ``link_halves_apart`` and ``spill_only_final``

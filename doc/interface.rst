@@ -1557,7 +1557,11 @@ Host read completions
 ---------------------
 
 A completion for a host read carries the inbound posted number current at its arrival, and
-the read's data is not returned until that number has retired. For a read split into several
+the read's data is not returned until that number has retired. A completion arrives in the
+cycle its first beat is taken from the receive stream, and a posted request counts before it
+only when the request's last beat was taken in an earlier cycle. For example, a device write
+or a message taken one cycle after the only completion of a read never holds that read, while
+a write taken one cycle before it holds the read until the write's B. For a read split into several
 completions, every completion without RO moves the tag's barrier to the number current at its
 arrival, and a completion with RO leaves it as it was. A read whose completions all carry RO
 waits for no posted write, whatever the tag's earlier use. IDO does not relax the wait. The

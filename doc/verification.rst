@@ -167,10 +167,12 @@ tests live in ``dv/unit`` and ``dv/common``.
        ``reused_tag_relaxed_completion``, ``cfg_write_ahead_of_head_read``,
        ``release_after_short_hold``, ``cfg_write_beside_release``, ``cfg_writes_back_to_back``,
        ``cfg_write_behind_held_read``, ``cfg_write_held_at_containment``,
+       ``posted_after_arrival``, ``spill_beside_one_beat_read``,
        on the 512-bit build, and ``random_many_ids``, ``latency``,
        ``expiry_every_cycle``, ``malformed_after_sop``, ``crs_retry``,
-       ``release_meets_direct_commit`` and ``release_after_short_hold`` also on the 256-bit
-       build
+       ``release_meets_direct_commit``, ``release_after_short_hold``,
+       ``first_read_beside_second_row``, ``posted_after_arrival`` and
+       ``spill_beside_one_beat_read`` also on the 256-bit build
      - written
    * - Tag tracker and admission (``dv/unit/tracker``)
      - ``all_owners_every_cycle``, ``mass_expiry_under_full_rate``, ``quarantine_and_reuse``,
@@ -540,6 +542,20 @@ well as the traffic, so they are how a dependence on initial values shows up.
        reads in consecutive cycles, of which those behind the released read's R beat may
        start later, but never while R is idle. The held read returns only after the B
      - default
+     - written
+   * - ``posted_after_completion``
+     - A one-beat read answered by one completion, and a device write (its B held by host
+       memory for 600 cycles) or an ERR_COR message received 1 to 4 cycles after the
+       completion. The read must keep the latency target and, for the write, return before
+       the write's B, because only posted requests received before a completion hold it
+     - default, min
+     - written
+   * - ``spill_beside_one_beat_read``
+     - A read of ID 1 behind a held read of ID 1, answered by one completion whose last row
+       spills into a second cell row (8 DWs at offset 0x30 among five shapes), and a one-beat
+       read of ID 2 whose completion beat follows in the next cycle. The one-beat read must
+       keep the latency target, and the data of all three reads is checked
+     - default, min, one port with 1024 tags
      - written
    * - ``registers``
      - Reset values, access types, PSLVERR, counters and gauges of the global, port, peer and
@@ -1151,8 +1167,8 @@ beside its target.
    * - Completion-to-R latency
      - Receive handshake of the final completion beat to the first R handshake of the piece
      - ``cpl_to_r_latency``, ``cfg_write_beside_one_beat_reads``,
-       ``barrier_release_beside_commit``, and the model's latency check in every top-level
-       test
+       ``barrier_release_beside_commit``, ``posted_after_completion``,
+       ``spill_beside_one_beat_read``, and the model's latency check in every top-level test
    * - Timeout accuracy
      - Issue of the MRd to the error answer on R
      - ``timeout_window``, ``timeout_burst_under_load``
@@ -2277,10 +2293,13 @@ check gives its depth and the reason it is not a full proof.
        ``cell_in_one_place``: every cell is held, unused behind its bank's fill counter, or once
        in its bank's free FIFO. ``gauge_matches_owners``: the free cell gauge plus the held cells
        is the buffer size. ``cell_found_without_read``: a wanted cell is found in some bank
-       whenever the sequencer reads none, so no cell is lost
+       whenever the sequencer reads none, so no cell is lost. ``pair_taken_once``: a second
+       cell, wanted only in the cycle after the allocator promised one, is free and not the
+       first cell. ``bank_free_agrees``: each bank's free count, which the promise reads, is its
+       unused cells plus its free FIFO
      - k-induction, Yices, depth 3
      - full proof
-     - 6 s
+     - 59 s on a loaded machine
    * - ``tcl_tag_tracker`` with its free list and timer wheel
      - ``issue_only_free``: a piece takes a FREE tag. ``quarantined_never_issued``: the offered
        tag is never QUARANTINED. ``steps_legal``: every state change is one of the tag states
@@ -2327,17 +2346,18 @@ check gives its depth and the reason it is not a full proof.
        sequencer)
      - ``take_with_want``: a cell is taken only with a want. ``free_only_held``: the sequencer
        frees only a cell that the row write took and nobody has freed since.
-       ``cell_taken_once``: a cell handed out is not held
+       ``cell_taken_once``: a cell handed out is not held. ``pair_taken_once``: the second cell
+       of a spilled row is wanted, free and not the first cell
      - k-induction, Bitwuzla, depth 1 (``take_with_want``), smtbmc, Bitwuzla (the others)
      - full proof of ``take_with_want``, the others bounded, depth 12
-     - 2 s and 31 s
+     - 5 s and 68 s on a loaded machine
    * - ``tcl_cpl_reasm``, reach and planted fault
      - ``cell_freed`` and ``second_tag_freed`` are covered within depth 12. A copy whose
        sequencer frees a cell on every finished cell, even with none left in the list, must fail
        ``free_only_held``
      - smtbmc, Yices
      - covered at steps 8 and 9, the copy fails at step 8 as expected
-     - 7 s and 4 s
+     - 20 s and 10 s on a loaded machine
    * - ``tcl_ob_order``
      - ``peer_np_lookup_from_header``: a peer request looks up the table of recent peer IDs
        with the IDO attribute of its header and its Requester ID, and never takes the retired
@@ -2529,7 +2549,7 @@ write stage, the barrier and the per-ID order, wired as in the engine, and takes
 the tag tracker from the same model as ``cpl_reasm``, with every read issued as one last piece of
 whole beats. The cells and the sequencer are left out, because the row write takes its cell
 without waiting and the sequencer only pops, so the pops and the retire writes come from free
-inputs. The wrapper hands them to the tracker model as the sequencer's pick and retire writes.
+inputs, as does the allocator's promise of a second cell for a spilled row. The wrapper hands them to the tracker model as the sequencer's pick and retire writes.
 One tag is watched, an arbitrary constant. Its final completion beat is
 the eop beat of a completion taken while the tag is WAITING, with the request's TC, whose sop
 header ends the request: an error status, no data, or data that covers the Byte Count. A
@@ -3194,7 +3214,11 @@ Known issues
        the port is in the bank being read, the read yields for one cycle instead. If that read
        is the first read of a piece that is due, its first R beat is one cycle later than the
        interface specification allows (section R data and order). All free cells can sit in
-       one bank only when the buffer is nearly full. This was found by reasoning while tracing
+       one bank only when the buffer is nearly full. In the same state the allocator withdraws
+       its promise of a second cell (fewer than three banks with three free cells), and the
+       reassembly engine then holds its input for one cycle after a completion whose last row
+       spills into a second cell, so a completion right behind it can also be one cycle late
+       (DR-73). No test fills the buffer that far. This was found by reasoning while tracing
        DR-71. None of the top-level runs taken after the change makes it, and the cover point ``read_yields_to_write`` is
        listed as a known miss. The second-row yield of the 256-bit builds, which made
        ``cpl_errors`` (min) and ``posted_mixed_reads`` (small) late, is gone (DR-71)

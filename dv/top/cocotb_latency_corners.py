@@ -439,3 +439,157 @@ async def barrier_release_beside_commit(dut):
                                 f"write's B")
     budget.report()
     await settle_and_check(tb)
+
+
+class ReceivedPosted:
+    """Cycle in which each injected posted TLP's last beat is taken on a port."""
+
+    def __init__(self, tb):
+        self.cycles = {}
+        for link in tb.links:
+            link.rx_listeners.append(self)
+
+    def on_rx_done(self, port, tlp, cycle):
+        if getattr(tlp, "injected", False) and tlp.kind in ("dma", "message"):
+            self.cycles[id(tlp)] = cycle
+
+
+# Posted TLPs that arrive after a completion: a one-beat device write whose B host memory
+# holds, and an ERR_COR message
+POSTED_KINDS = ("write", "message")
+POSTED_GAPS = (1, 2, 3, 4)
+MSG_ERR_COR = 0x30
+WRITE_HELD_CYCLES = 600
+POSTED_READ_ID = 0x5
+
+
+@cocotb.test()
+async def posted_after_completion(dut):
+    """A posted request received one to four cycles after the only completion of a one-beat
+    read does not hold the read, because a completion waits only for the posted requests
+    received before it. Host memory holds the device write's B for 600 cycles."""
+    tb, watch, schedule, gates = await _corner_testbench(dut)
+    name = "posted_after_completion"
+    budget = Budget(tb, watch, name)
+    received = ReceivedPosted(tb)
+    port = 0
+    gate = gates[port]
+    barrier = DeviceWrite(tb, watch, schedule, port)
+    channel = barrier.channel
+    requester = tb.devices[port].bus << 8
+
+    def inject(kind, sent):
+        if kind == "write":
+            barrier.sent += 1
+            sent["tlp"] = barrier.injector.memory_write(0xA000 + 0x100 * (barrier.sent % 64),
+                                                        bytes(range(tb.build.beat_bytes)),
+                                                        requester_id=requester)
+        else:
+            sent["tlp"] = barrier.injector.message(MSG_ERR_COR, requester_id=requester)
+
+    async def arrival(sent, what):
+        await wait_for(tb, lambda: id(sent.get("tlp")) in received.cycles, 400, what)
+        return received.cycles.get(id(sent.get("tlp")))
+
+    # Cycles from queueing each kind on the link to its last beat being taken
+    lead = {}
+    for kind in POSTED_KINDS:
+        sent = {}
+        queued = tb.cycle + 8
+        schedule.at(queued, lambda kind=kind, sent=sent: inject(kind, sent))
+        seen = await arrival(sent, f"the {kind} on its own")
+        lead[kind] = 0 if seen is None else seen - queued
+        if kind == "write":
+            await barrier.answered()
+        await ClockCycles(tb.dut.clk, 32)
+    tb.log.info(f"posted requests received {lead} cycles after they are queued")
+
+    aimed = []
+    trial = 0
+    for kind in POSTED_KINDS:
+        for gap in POSTED_GAPS:
+            address = address_in(port, 0x10000 * (trial + 1))
+            event = tb.read(address, 1, arid=POSTED_READ_ID)
+            [stream] = await gate.wait_held([memory_read_at(address)], "MRd of the read")
+            if kind == "write":
+                hold(channel)
+            start = tb.cycle + 16
+            gate.release(stream, start)
+            sent = {}
+            schedule.at(start + gap - lead[kind], lambda kind=kind, sent=sent: inject(kind, sent))
+            if kind == "write":
+                schedule.at(start + WRITE_HELD_CYCLES, lambda: resume(channel))
+            case = f"trial {trial}, {kind} received {gap} cycles after the completion"
+            await wait_for(tb, lambda: event.is_set(), 4000, f"R of the read ({case})")
+            piece = budget.check(address, case)
+            if event.is_set():
+                check_data(tb, port, address, event, case)
+            completion = watch.completions.get((port, stream.tag))
+            seen = await arrival(sent, case)
+            aimed.append(gap)
+            budget.alignment.append(None if completion is None or seen is None
+                                    else seen - completion)
+            tb.log.info(f"{case}: completion in cycle {completion}, {kind} in cycle {seen}")
+            if kind == "write":
+                await barrier.answered()
+                if piece is not None and watch.dma_b and piece.first_r_cycle >= watch.dma_b[-1]:
+                    tb.model.error(f"{case}: first R beat in cycle {piece.first_r_cycle}, "
+                                   f"not before the device write's B in cycle "
+                                   f"{watch.dma_b[-1]}")
+            await ClockCycles(tb.dut.clk, 32)
+            trial += 1
+    budget.expect_alignment(aimed, "posted request after the completion")
+    budget.report()
+    await settle_and_check(tb)
+
+
+# Reads of ID 1 whose one completion spills over into a second cell row of its own (start
+# offset in the cell, beats and AXI size), each behind a held read of ID 1
+SPILL_READS = ((0x30, 2, 4), (0x3C, 2, 4), (0x10, 2, 4), (0x18, 3, 3), (0x24, 11, 2))
+SPILL_ID = 0x1
+BEHIND_ID = 0x2
+
+
+@cocotb.test()
+async def spill_beside_one_beat_read(dut):
+    """A completion whose last row spills into a second cell row, behind a held read of its
+    ID, followed in the next cycle by the beat of a one-beat read of another ID. The one-beat
+    read heads its ID and keeps the budget."""
+    tb, watch, schedule, gates = await _corner_testbench(dut)
+    name = "spill_beside_one_beat_read"
+    budget = Budget(tb, watch, name)
+    port = 0
+    gate = gates[port]
+    tb.devices[port].split = "whole"
+    beat = tb.build.beat_bytes
+    for trial, (offset, beats, size) in enumerate(SPILL_READS):
+        base = address_in(port, 0x10000 * (trial + 1))
+        held_address = base
+        spill_address = base + 0x1000 + offset
+        one_beat_address = base + 0x2000
+        held_event = tb.read(held_address, 1, arid=SPILL_ID)
+        spill_event = tb.read(spill_address, beats, size=size, arid=SPILL_ID)
+        one_beat_event = tb.read(one_beat_address, 1, arid=BEHIND_ID)
+        held, spill, one_beat = await gate.wait_held(
+            [memory_read_at(held_address), memory_read_at(spill_address),
+             memory_read_at(one_beat_address)], "MRds")
+        if len(spill.tlps) != 1 or len(one_beat.tlps) != 1:
+            tb.model.error(f"trial {trial}: the device split a read into "
+                           f"{len(spill.tlps)} and {len(one_beat.tlps)} completions")
+        start = tb.cycle + 16
+        gate.release(spill, start)
+        gate.release(one_beat, start + 1)
+        case = (f"trial {trial}, {beats} beats of {1 << size} bytes at cell offset "
+                f"{offset:#x} on a {beat}-byte path")
+        await wait_for(tb, lambda: one_beat_event.is_set(), 4000, f"R of the read ({case})")
+        gate.release(held, tb.cycle + 4)
+        await _answered(tb, [held_event, spill_event, one_beat_event], [], "reads")
+        budget.check(one_beat_address, case)
+        check_data(tb, port, one_beat_address, one_beat_event, case)
+        check_data(tb, port, held_address, held_event, case)
+        first = watch.completions.get((port, spill.tag))
+        second = watch.completions.get((port, one_beat.tag))
+        budget.alignment.append(None if first is None or second is None else second - first)
+    budget.expect_alignment([1] * len(SPILL_READS), "one-beat read's completion after the spill")
+    budget.report()
+    await settle_and_check(tb)

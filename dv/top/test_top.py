@@ -11,6 +11,7 @@ SMALL = BuildConfig(ports=2, data_bits=256, tags=32, buffer_kib=8, axi_id_bits=4
 ONE_PORT = BuildConfig(ports=1, data_bits=512, tags=256, buffer_kib=64, axi_id_bits=8)
 LARGE = BuildConfig(ports=8, data_bits=512, tags=1024, buffer_kib=256, axi_id_bits=12)
 MIN = BuildConfig(ports=1, data_bits=256, tags=32, buffer_kib=8, axi_id_bits=4)
+ONE_PORT_TEN_BIT = BuildConfig(ports=1, data_bits=512, tags=1024, buffer_kib=256, axi_id_bits=12)
 
 # Left out of make test: target measurements, long soaks, repeats and extra builds
 regress = pytest.mark.regress
@@ -164,6 +165,11 @@ CASES = [
     ("cocotb_p2p", "peer_throughput", DEFAULT, [regress]),
     ("cocotb_latency_corners", "cfg_write_beside_one_beat_reads", DEFAULT, []),
     ("cocotb_latency_corners", "barrier_release_beside_commit", DEFAULT, []),
+    ("cocotb_latency_corners", "posted_after_completion", DEFAULT, []),
+    ("cocotb_latency_corners", "posted_after_completion", MIN, []),
+    ("cocotb_latency_corners", "spill_beside_one_beat_read", DEFAULT, []),
+    ("cocotb_latency_corners", "spill_beside_one_beat_read", MIN, []),
+    ("cocotb_latency_corners", "spill_beside_one_beat_read", ONE_PORT_TEN_BIT, []),
     ("cocotb_inbound", "dma_backpressure", MIN, []),
     ("cocotb_inbound", "dma_axi_error", MIN, []),
     ("cocotb_errors", "cpl_errors", MIN, []),

@@ -232,7 +232,7 @@ module tcl_port
   logic                                                           ib_np_valid;
   tcl_ib_np_t                                                     ib_np;
   logic                                                           ib_np_room;
-  logic               [  PostedSeqBits-1:0]                       inbound_posted_seq;
+  logic               [  PostedSeqBits-1:0]                       cpl_posted_seq;
   logic               [  PostedSeqBits-1:0]                       inbound_visible_seq;
   logic                                                           rx_parser_release_valid;
   tcl_fc_class_e                                                  rx_parser_release_class;
@@ -454,7 +454,7 @@ module tcl_port
       .flush_i              (flush),
       .flush_ready_o        (flush_ready),
       .contained_i          (contained),
-      .inbound_posted_seq_i (inbound_posted_seq),
+      .cpl_posted_seq_i     (cpl_posted_seq),
       .inbound_visible_seq_i(inbound_visible_seq),
       .release_cells_o      (release_cells),
       .rd_valid_o           (rd_valid_o),
@@ -576,6 +576,7 @@ module tcl_port
       .cpl_o               (cpl),
       .cpl_malformed_o     (cpl_malformed),
       .cpl_ready_i         (cpl_ready),
+      .cpl_posted_seq_o    (cpl_posted_seq),
       .posted_data_valid_o (ib_posted_data_valid),
       .posted_data_o       (ib_posted_data),
       .posted_valid_o      (ib_posted_valid),
@@ -584,7 +585,6 @@ module tcl_port
       .np_valid_o          (ib_np_valid),
       .np_o                (ib_np),
       .np_room_i           (ib_np_room),
-      .posted_seq_o        (inbound_posted_seq),
       .rx_take_valid_o     (rx_take_valid),
       .rx_take_class_o     (rx_take_class),
       .rx_take_data_o      (rx_take_data),

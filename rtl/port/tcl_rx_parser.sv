@@ -37,6 +37,9 @@ module tcl_rx_parser
     output logic      cpl_malformed_o,
     input  logic      cpl_ready_i,
 
+    // Inbound posted number current at each completion's arrival
+    output logic [PostedSeqBits-1:0] cpl_posted_seq_o,
+
     // Inbound queues; the room levels must allow two more pushes
     output logic           posted_data_valid_o,
     output data_t          posted_data_o,
@@ -46,9 +49,6 @@ module tcl_rx_parser
     output logic           np_valid_o,
     output tcl_ib_np_t     np_o,
     input  logic           np_room_i,
-
-    // Inbound posted number taken last
-    output logic [PostedSeqBits-1:0] posted_seq_o,
 
     output logic                           rx_take_valid_o,
     output tcl_fc_class_e                  rx_take_class_o,
@@ -340,9 +340,12 @@ module tcl_rx_parser
   logic cpl_beat_malformed;
 
   typedef struct packed {
-    cpl_beat_t beat;
-    logic      malformed;
+    cpl_beat_t                beat;
+    logic                     malformed;
+    logic [PostedSeqBits-1:0] posted_seq;
   } cpl_entry_t;
+
+  logic [PostedSeqBits-1:0] posted_seq_q;
 
   cpl_entry_t cpl_entry;
   cpl_entry_t cpl_head;
@@ -356,6 +359,7 @@ module tcl_rx_parser
     cpl_beat_malformed = rx_i.eop && late_bad;
     cpl_entry.beat = cpl_beat;
     cpl_entry.malformed = cpl_beat_malformed;
+    cpl_entry.posted_seq = posted_seq_q;
   end
 
   assign cpl_push = accept && current_route == ROUTE_CPL;
@@ -384,6 +388,7 @@ module tcl_rx_parser
 
   assign cpl_o = cpl_head.beat;
   assign cpl_malformed_o = cpl_head.malformed;
+  assign cpl_posted_seq_o = cpl_head.posted_seq;
 
   // Peer router
   typedef struct packed {
@@ -544,7 +549,6 @@ module tcl_rx_parser
   // Inbound queue pushes, one cycle after the beat
   logic posted_eop;
   logic np_eop;
-  logic [PostedSeqBits-1:0] posted_seq_q;
 
   assign posted_eop = accept && rx_i.eop && current_route == ROUTE_POSTED;
 
@@ -607,8 +611,6 @@ module tcl_rx_parser
     np_o = np_q;
     if (peer_refused) np_o.kind = IB_PEER_REFUSE;
   end
-
-  assign posted_seq_o = posted_seq_q;
 
   // Credits: taken at sop, released here for every request that is not queued
   logic sop_accept;

@@ -3,7 +3,9 @@
 // its own free FIFO, so nothing is initialized after reset. A new cell comes
 // from a bank that the R sequencer does not want to read in this cycle, and
 // the sequencer is asked to yield only when that bank holds the only free cells.
-// Every write takes a new cell, so none is tied to the bank being read.
+// Every write takes a new cell, so none is tied to the bank being read. A
+// completion whose last row spills over takes a second cell, from another bank,
+// in the same cycle.
 module tcl_cell_alloc #(
     parameter tcl_pkg::tcl_cfg_t Cfg = tcl_pkg::TclCfgDefault,
     localparam int unsigned Cells = tcl_pkg::tcl_cells(Cfg),
@@ -19,6 +21,11 @@ module tcl_cell_alloc #(
     input  logic                want_cell_i,
     input  logic                take_cell_i,
     output logic [CellBits-1:0] cell_o,
+    // Second cell of this cycle, for a spilled row
+    input  logic                want_pair_i,
+    input  logic                take_pair_i,
+    output logic [CellBits-1:0] pair_cell_o,
+    output logic                pair_ready_o,
     // Sequencer read of this cycle
     input  logic                read_want_i,
     input  logic [BankBits-1:0] read_bank_i,
@@ -28,6 +35,8 @@ module tcl_cell_alloc #(
     input  logic [CellBits-1:0] free_cell_i,
     output logic [        12:0] free_cells_o
 );
+
+  localparam int unsigned PairMargin = 3;
 
   logic [    Banks-1:0]                available;
   logic [    Banks-1:0]                candidate;
@@ -40,6 +49,13 @@ module tcl_cell_alloc #(
   logic [ BankBits-1:0]                bank;
   logic                                found;
   logic [IndexBits-1:0]                index;
+  logic [ BankBits-1:0]                pair_bank;
+  logic                                pair_found;
+  logic [IndexBits-1:0]                pair_index;
+  logic [    Banks-1:0]                bank_take;
+  logic [    Banks-1:0][  IndexBits:0] bank_free_q;
+  logic [    Banks-1:0]                bank_roomy;
+  logic                                pair_ready_q;
   logic [         12:0]                free_cells_q;
   logic                                take;
 
@@ -50,7 +66,9 @@ module tcl_cell_alloc #(
     assign push = free_valid_i && free_cell_i[CellBits-1-:BankBits] == BankBits'(b);
     assign fresh[b] = fill_q[b] != (IndexBits + 1)'(BankCells);
     assign available[b] = fresh[b] || fifo_valid[b];
-    assign fifo_pop[b] = take && bank == BankBits'(b) && !fresh[b];
+    assign bank_take[b] = (take && bank == BankBits'(b)) ||
+        (take_pair_i && pair_bank == BankBits'(b));
+    assign fifo_pop[b] = bank_take[b] && !fresh[b];
 
     // The fill counter and the reservation bound the FIFO, so its flags are not needed. A
     // freed cell reaches the head of a RAM FIFO a cycle later than in flops. That is harmless,
@@ -80,10 +98,21 @@ module tcl_cell_alloc #(
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         fill_q[b] <= '0;
-      end else if (take && bank == BankBits'(b) && fresh[b]) begin
+      end else if (bank_take[b] && fresh[b]) begin
         fill_q[b] <= fill_q[b] + 1'b1;
       end
     end
+
+    // Free cells of the bank, counted apart from the FIFO so the pair check reads flops
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bank_free_q[b] <= (IndexBits + 1)'(BankCells);
+      end else begin
+        bank_free_q[b] <= bank_free_q[b] + (IndexBits + 1)'(push) - (IndexBits + 1)'(bank_take[b]);
+      end
+    end
+
+    assign bank_roomy[b] = bank_free_q[b] >= (IndexBits + 1)'(PairMargin);
   end
 
   // Bank choice, rotating from the last bank used
@@ -100,25 +129,54 @@ module tcl_cell_alloc #(
     end
   end
 
-  assign read_yield_o = want_cell_i && !found;
+  // Pair bank, the next candidate after the first
+  always_comb begin
+    pair_bank  = read_bank_i;
+    pair_found = 1'b0;
+    for (int unsigned step = 1; step < Banks; step++) begin
+      if (!pair_found && candidate[BankBits'(bank+BankBits'(step))]) begin
+        pair_bank  = BankBits'(bank + BankBits'(step));
+        pair_found = 1'b1;
+      end
+    end
+  end
+
+  assign read_yield_o = (want_cell_i && !found) || (want_pair_i && !pair_found);
   assign take = take_cell_i;
   assign index = fresh[bank] ? fill_q[bank][IndexBits-1:0] : fifo_head[bank];
   assign cell_o = {bank, index};
+  assign pair_index = fresh[pair_bank] ? fill_q[pair_bank][IndexBits-1:0] : fifo_head[pair_bank];
+  assign pair_cell_o = {pair_bank, pair_index};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rotate_q <= '0;
+    end else if (take_pair_i) begin
+      rotate_q <= pair_bank + 1'b1;
     end else if (take) begin
       rotate_q <= bank + 1'b1;
     end
   end
+
+  // A pair promise in cycle t holds for a take in cycle t+1. Up to two takes of the two
+  // cycles before draw on a bank, so three banks with PairMargin cells leave two apart
+  // from the read.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_ready_q <= 1'b0;
+    end else begin
+      pair_ready_q <= $countones(bank_roomy) >= 3;
+    end
+  end
+
+  assign pair_ready_o = pair_ready_q;
 
   // Free cell gauge
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_cells_q <= 13'(Cells);
     end else begin
-      free_cells_q <= free_cells_q + 13'(free_valid_i) - 13'(take);
+      free_cells_q <= free_cells_q + 13'(free_valid_i) - 13'(take) - 13'(take_pair_i);
     end
   end
 
@@ -133,8 +191,31 @@ module tcl_cell_alloc #(
     end else begin
       if (free_valid_i) owned_q[free_cell_i] <= 1'b0;
       if (take) owned_q[cell_o] <= 1'b1;
+      if (take_pair_i) owned_q[pair_cell_o] <= 1'b1;
     end
   end
+
+  pair_with_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (want_pair_i |-> want_cell_i) and (take_pair_i |-> take_cell_i && want_pair_i));
+
+  pair_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      want_pair_i |-> found && pair_found && available[pair_bank] && pair_bank != bank)
+  else $error("tcl_cell_alloc: no second bank apart from the read for a spilled row");
+
+  pair_cell_not_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_pair_i |-> !owned_q[pair_cell_o]);
+
+  int unsigned bank_free_sum;
+
+  always_comb begin
+    bank_free_sum = 0;
+    for (int unsigned b = 0; b < Banks; b++) bank_free_sum += 32'(bank_free_q[b]);
+  end
+
+  bank_gauge :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(free_cells_q) == bank_free_sum);
 
   take_only_wanted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_cell_i |-> want_cell_i);

@@ -2,7 +2,8 @@
 // packet's DW offset in the cell row and registered, and the row written to a
 // cell takes the lanes below the offset from the previous beat (the carry).
 // A configuration DW is copied to every lane instead, so it shows on whatever
-// lane the request's address selects.
+// lane the request's address selects. The lanes of a last beat that spill past
+// its row are the rotated beat itself.
 module tcl_cpl_align #(
     parameter int unsigned DataBits = 512,
     localparam int unsigned Lanes = DataBits / 32,
@@ -15,7 +16,8 @@ module tcl_cpl_align #(
     input  logic [LaneBits-1:0] in_shift_i,
     input  logic                in_broadcast_i,
     input  logic                row_take_i,
-    output logic [DataBits-1:0] row_o
+    output logic [DataBits-1:0] row_o,
+    output logic [DataBits-1:0] spill_o
 );
 
   logic [Lanes-1:0][31:0] in_lanes;
@@ -59,7 +61,8 @@ module tcl_cpl_align #(
     end
   end
 
-  assign row_o = row;
+  assign row_o   = row;
+  assign spill_o = rotated_q;
 
 `ifndef SYNTHESIS
   shift_known :

@@ -25,6 +25,7 @@ module tcl_cpl_reasm #(
     input  logic                                    cpl_valid_i,
     input  cpl_beat_t                               cpl_i,
     input  logic                                    cpl_malformed_i,
+    input  logic                      [SeqBits-1:0] cpl_posted_seq_i,
     output logic                                    cpl_ready_o,
     input  logic                                    issue_valid_i,
     input  tag_issue_t                              issue_i,
@@ -42,7 +43,6 @@ module tcl_cpl_reasm #(
     input  tag_event_t                              flush_i,
     output logic                                    flush_ready_o,
     input  logic                                    contained_i,
-    input  logic                      [SeqBits-1:0] inbound_posted_seq_i,
     input  logic                      [SeqBits-1:0] inbound_visible_seq_i,
     output logic                      [ CellBits:0] release_cells_o,
     output logic                                    rd_valid_o,
@@ -75,8 +75,19 @@ module tcl_cpl_reasm #(
   logic  [DataBits-1:0] row_data;
   logic                 row_poison;
   logic                 link_write;
+  logic                 link_odd;
   logic  [CellBits-1:0] link_waddr;
   logic  [CellBits-1:0] link_wdata;
+  logic                 pair_want;
+  logic                 pair_take;
+  logic  [CellBits-1:0] pair_cell;
+  logic                 pair_ready;
+  logic  [DataBits-1:0] spill_data;
+  logic                 spill_row;
+  logic                 spill_link_write;
+  logic                 spill_link_odd;
+  logic  [CellBits-1:0] spill_link_waddr;
+  logic  [CellBits-1:0] spill_link_wdata;
   logic                 commit_valid;
   logic  [ TagBits-1:0] commit_tag;
   logic                 commit_hold;
@@ -102,6 +113,7 @@ module tcl_cpl_reasm #(
   logic  [DataBits-1:0] cell_data;
   logic                 cell_poison;
   logic                 link_read;
+  logic                 link_read_odd;
   logic  [CellBits-1:0] link_raddr;
   logic  [CellBits-1:0] link_rdata;
   logic                 free_valid;
@@ -121,6 +133,7 @@ module tcl_cpl_reasm #(
       .cpl_valid_i          (cpl_valid_i),
       .cpl_i                (cpl_i),
       .cpl_malformed_i      (cpl_malformed_i),
+      .cpl_posted_seq_i     (cpl_posted_seq_i),
       .cpl_ready_o          (cpl_ready_o),
       .issue_valid_i        (issue_valid_i),
       .issue_i              (issue_i),
@@ -134,7 +147,6 @@ module tcl_cpl_reasm #(
       .flush_valid_i        (flush_valid_i),
       .flush_i              (flush_i),
       .flush_ready_o        (flush_ready_o),
-      .inbound_posted_seq_i (inbound_posted_seq_i),
       .inbound_visible_seq_i(inbound_visible_seq_i),
       .crs_wait_valid_o     (crs_wait_valid_o),
       .crs_wait_tag_o       (crs_wait_tag_o),
@@ -149,8 +161,19 @@ module tcl_cpl_reasm #(
       .row_data_o           (row_data),
       .row_poison_o         (row_poison),
       .link_write_o         (link_write),
+      .link_odd_o           (link_odd),
       .link_waddr_o         (link_waddr),
       .link_wdata_o         (link_wdata),
+      .pair_want_o          (pair_want),
+      .pair_take_o          (pair_take),
+      .pair_cell_i          (pair_cell),
+      .pair_ready_i         (pair_ready),
+      .spill_data_o         (spill_data),
+      .spill_row_o          (spill_row),
+      .spill_link_write_o   (spill_link_write),
+      .spill_link_odd_o     (spill_link_odd),
+      .spill_link_waddr_o   (spill_link_waddr),
+      .spill_link_wdata_o   (spill_link_wdata),
       .commit_valid_o       (commit_valid),
       .commit_tag_o         (commit_tag),
       .commit_hold_o        (commit_hold),
@@ -169,6 +192,10 @@ module tcl_cpl_reasm #(
       .want_cell_i (row_want_cell),
       .take_cell_i (row_take_cell),
       .cell_o      (alloc_cell),
+      .want_pair_i (pair_want),
+      .take_pair_i (pair_take),
+      .pair_cell_o (pair_cell),
+      .pair_ready_o(pair_ready),
       .read_want_i (read_want),
       .read_bank_i (read_bank),
       .read_yield_o(read_yield),
@@ -180,25 +207,35 @@ module tcl_cpl_reasm #(
   tcl_cell_buffer #(
       .Cfg(Cfg)
   ) u_buffer (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .write_valid_i (row_valid),
-      .write_hold_i  (row_hold),
-      .write_cell_i  (row_cell),
-      .write_row_i   (row_select),
-      .write_data_i  (row_data),
-      .write_poison_i(row_poison),
-      .read_valid_i  (cell_read),
-      .read_cell_i   (read_cell),
-      .read_row_i    (read_row),
-      .read_data_o   (cell_data),
-      .read_poison_o (cell_poison),
-      .link_write_i  (link_write),
-      .link_waddr_i  (link_waddr),
-      .link_wdata_i  (link_wdata),
-      .link_read_i   (link_read),
-      .link_raddr_i  (link_raddr),
-      .link_rdata_o  (link_rdata)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .write_valid_i     (row_valid),
+      .write_hold_i      (row_hold),
+      .write_cell_i      (row_cell),
+      .write_row_i       (row_select),
+      .write_data_i      (row_data),
+      .write_poison_i    (row_poison),
+      .spill_data_i      (spill_data),
+      .spill_row_i       (spill_row),
+      .spill_valid_i     (pair_take),
+      .spill_cell_i      (pair_cell),
+      .read_valid_i      (cell_read),
+      .read_cell_i       (read_cell),
+      .read_row_i        (read_row),
+      .read_data_o       (cell_data),
+      .read_poison_o     (cell_poison),
+      .link_write_i      (link_write),
+      .link_odd_i        (link_odd),
+      .link_waddr_i      (link_waddr),
+      .link_wdata_i      (link_wdata),
+      .spill_link_write_i(spill_link_write),
+      .spill_link_odd_i  (spill_link_odd),
+      .spill_link_waddr_i(spill_link_waddr),
+      .spill_link_wdata_i(spill_link_wdata),
+      .link_read_i       (link_read),
+      .link_read_odd_i   (link_read_odd),
+      .link_raddr_i      (link_raddr),
+      .link_rdata_o      (link_rdata)
   );
 
   tcl_reasm_barrier #(
@@ -270,6 +307,7 @@ module tcl_cpl_reasm #(
       .cell_data_i        (cell_data),
       .cell_poison_i      (cell_poison),
       .link_read_o        (link_read),
+      .link_read_odd_o    (link_read_odd),
       .link_raddr_o       (link_raddr),
       .link_rdata_i       (link_rdata),
       .free_valid_o       (free_valid),
@@ -328,6 +366,7 @@ module tcl_cpl_reasm #(
     end else begin
       if (free_valid) cell_held_q[free_cell] <= 1'b0;
       if (row_take_cell) cell_held_q[alloc_cell] <= 1'b1;
+      if (pair_take) cell_held_q[pair_cell] <= 1'b1;
     end
   end
 
@@ -342,6 +381,10 @@ module tcl_cpl_reasm #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       row_take_cell |-> !cell_held_q[alloc_cell])
   else $error("tcl_cpl_reasm: cell %0d taken while held", alloc_cell);
+
+  pair_taken_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pair_take |-> !cell_held_q[pair_cell] && pair_cell != alloc_cell && pair_want);
 
   // A tag whose final completion beat is taken reaches the per-ID order by the second cycle
   // after, unless it is held in the posted barrier queue or its configuration request goes back

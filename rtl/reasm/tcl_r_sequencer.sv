@@ -53,6 +53,7 @@ module tcl_r_sequencer #(
     input  logic                    [DataBits-1:0] cell_data_i,
     input  logic                                   cell_poison_i,
     output logic                                   link_read_o,
+    output logic                                   link_read_odd_o,
     output logic                    [CellBits-1:0] link_raddr_o,
     input  logic                    [CellBits-1:0] link_rdata_i,
     output logic                                   free_valid_o,
@@ -187,6 +188,7 @@ module tcl_r_sequencer #(
   logic  [              CellBits-1:0] cur_q;
   logic  [              CellBits-1:0] hold_q;
   logic                               use_hold_q;
+  logic                               cur_odd_q;
   logic  [tcl_pkg::PieceCellBits-1:0] cells_left_q;
   logic  [                CellBits:0] release_q;
 
@@ -230,6 +232,7 @@ module tcl_r_sequencer #(
   assign cell_o = cur_q;
   assign row_o = RowsPerCell > 1 ? addr_q[5] : 1'b0;
   assign link_read_o = free;
+  assign link_read_odd_o = cur_odd_q;
   assign link_raddr_o = cur_q;
   assign free_valid_o = free;
   assign free_cell_o = cur_q;
@@ -249,6 +252,7 @@ module tcl_r_sequencer #(
       cur_q <= '0;
       hold_q <= '0;
       use_hold_q <= 1'b1;
+      cur_odd_q <= 1'b0;
       cells_left_q <= '0;
       release_q <= '0;
     end else if (load) begin
@@ -265,6 +269,7 @@ module tcl_r_sequencer #(
       cur_q <= load_record.head;
       hold_q <= load_record.second;
       use_hold_q <= 1'b1;
+      cur_odd_q <= 1'b0;
       cells_left_q <= load_record.count;
       release_q <= (CellBits + 1)'(load_record.cells) - (CellBits + 1)'(load_record.count);
     end else begin
@@ -276,6 +281,7 @@ module tcl_r_sequencer #(
       if (free) begin
         cur_q <= next_cell;
         use_hold_q <= 1'b0;
+        cur_odd_q <= !cur_odd_q;
         cells_left_q <= cells_left_q - 1'b1;
       end else if (!use_hold_q) begin
         hold_q <= link_rdata_i;

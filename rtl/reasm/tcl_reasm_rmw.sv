@@ -7,9 +7,10 @@
 // and the last stage writes the row into a fresh cell, appends it to the
 // tag's list and moves the tag out of WAITING. Expiries and flushes take the
 // slot ahead of the next completion, so every change to a tag goes through
-// this one pipeline in order. A configuration request that meets CRS waits
-// here in TAG_RETRY for its re-issue, and every commit leaves with the
-// inbound posted barrier it still has to wait for.
+// this one pipeline in order. A last row that spills over into a second cell
+// is written beside the beat's own row, in the same slot. A configuration
+// request that meets CRS waits here in TAG_RETRY for its re-issue, and every
+// commit leaves with the inbound posted barrier it still has to wait for.
 module tcl_reasm_rmw #(
     parameter tcl_pkg::tcl_cfg_t Cfg = tcl_pkg::TclCfgDefault,
     parameter type cpl_beat_t = logic,
@@ -40,6 +41,7 @@ module tcl_reasm_rmw #(
     input  cpl_beat_t                                cpl_i,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                                     cpl_malformed_i,
+    input  logic                      [ SeqBits-1:0] cpl_posted_seq_i,
     output logic                                     cpl_ready_o,
     input  logic                                     issue_valid_i,
     // verilator lint_off UNUSEDSIGNAL
@@ -57,7 +59,6 @@ module tcl_reasm_rmw #(
     input  logic                                     flush_valid_i,
     input  tag_event_t                               flush_i,
     output logic                                     flush_ready_o,
-    input  logic                      [ SeqBits-1:0] inbound_posted_seq_i,
     input  logic                      [ SeqBits-1:0] inbound_visible_seq_i,
     // CRS retry
     output logic                                     crs_wait_valid_o,
@@ -74,8 +75,20 @@ module tcl_reasm_rmw #(
     output logic                      [DataBits-1:0] row_data_o,
     output logic                                     row_poison_o,
     output logic                                     link_write_o,
+    output logic                                     link_odd_o,
     output logic                      [CellBits-1:0] link_waddr_o,
     output logic                      [CellBits-1:0] link_wdata_o,
+    // Spilled rows
+    output logic                                     pair_want_o,
+    output logic                                     pair_take_o,
+    input  logic                      [CellBits-1:0] pair_cell_i,
+    input  logic                                     pair_ready_i,
+    output logic                      [DataBits-1:0] spill_data_o,
+    output logic                                     spill_row_o,
+    output logic                                     spill_link_write_o,
+    output logic                                     spill_link_odd_o,
+    output logic                      [CellBits-1:0] spill_link_waddr_o,
+    output logic                      [CellBits-1:0] spill_link_wdata_o,
     // Finished tags
     output logic                                     commit_valid_o,
     output logic                      [ TagBits-1:0] commit_tag_o,
@@ -116,7 +129,7 @@ module tcl_reasm_rmw #(
   logic                                             in_range_q;
   logic                  [            LaneBits-1:0] in_shift_q;
   logic                                             in_extra_q;
-  logic                                             extra_hold_q;
+  logic                                             extra_hold;
   logic                  [       BeatCountBits-1:0] in_beats_left_q;
   logic                                             event_pending;
   logic                                             event_slot;
@@ -146,10 +159,17 @@ module tcl_reasm_rmw #(
   tag_t                                             read_tag;
   logic                                             dyn_read;
 
+  // S1 registers read by the input slot
+  logic                                             s1_valid_q;
+  logic                                             s1_extra_q;
+
+  // A spilled row is written beside its beat while the allocator promises a second cell.
+  // Otherwise the input waits one cycle, so the check stage has an empty slot for that row.
+  assign extra_hold = s1_valid_q && s1_extra_q && !pair_ready_i;
   assign event_pending = expire_held_q || flush_held_q;
   assign event_slot = event_pending && !in_packet_q && !last_event_q;
-  assign take_event = run_q && event_slot && !extra_hold_q;
-  assign cpl_ready_o = run_q && !extra_hold_q && !event_slot;
+  assign take_event = run_q && event_slot && !extra_hold;
+  assign cpl_ready_o = run_q && !extra_hold && !event_slot;
   assign take_cpl = cpl_valid_i && cpl_ready_o;
   assign take = take_event || take_cpl;
   assign expire_ready_o = run_q && !expire_held_q;
@@ -178,14 +198,10 @@ module tcl_reasm_rmw #(
       in_range_q <= 1'b0;
       in_shift_q <= '0;
       in_extra_q <= 1'b0;
-      extra_hold_q <= 1'b0;
       in_beats_left_q <= '0;
     end else begin
       run_q <= 1'b1;
       last_event_q <= take_event;
-      // A beat whose last row spills into a second cell holds the input for
-      // one cycle, so the check stage has an empty slot for that row.
-      extra_hold_q <= take_cpl && in_extra;
       if (take_event) flush_turn_q <= use_expire;
 
       if (expire_valid_i && expire_ready_o) begin
@@ -256,12 +272,14 @@ module tcl_reasm_rmw #(
   logic                                                s2_sop_q;
   logic                                                s2_eop_q;
   logic                                                s2_extra_q;
+  logic                                                s2_late_q;
   tcl_pkg::tcl_cpl_status_e                            s2_status_q;
   logic                                                s2_with_data_q;
   logic                                                s2_ep_q;
   logic                                                s2_ro_q;
   logic                                                s2_stamp_valid_q;
   logic                     [             SeqBits-1:0] s2_stamp_q;
+  logic                     [             SeqBits-1:0] s2_posted_seq_q;
   logic                                                s2_tc_ok_q;
   logic                                                s2_cfg_q;
   logic                                                s2_final_q;
@@ -361,18 +379,19 @@ module tcl_reasm_rmw #(
   logic                                                done_now;
   logic                                                done_extra;
   logic                                                extra_next;
+  logic                                                spill_now;
+  logic                                                spill_cell;
+  logic                                                take_pair;
 
 
   // S1: tag read
 
-  logic                                                s1_valid_q;
   logic                                                s1_event_q;
   tcl_pkg::tcl_event_e                                 s1_event_kind_q;
   tag_t                                                s1_tag_q;
   logic                                                s1_range_q;
   logic                                                s1_sop_q;
   logic                                                s1_eop_q;
-  logic                                                s1_extra_q;
   logic                                                s1_flagged_q;
   logic                                                s1_surplus_q;
   // verilator lint_off UNUSEDSIGNAL
@@ -387,6 +406,7 @@ module tcl_reasm_rmw #(
   logic                     [tcl_pkg::ByteCountBits:0] s1_limit_q;
   logic                     [                     6:0] s1_end_q;
   logic                                                s1_packet_cfg_q;
+  logic                     [             SeqBits-1:0] s1_posted_seq_q;
 
   dyn_t                                                dyn_rdata;
   logic                     [                Tags-1:0] fresh_q;
@@ -422,6 +442,7 @@ module tcl_reasm_rmw #(
       s1_limit_q <= '0;
       s1_end_q <= '0;
       s1_packet_cfg_q <= 1'b0;
+      s1_posted_seq_q <= '0;
       s1_reissued_q <= 1'b0;
     end else begin
       s1_valid_q <= take;
@@ -446,6 +467,7 @@ module tcl_reasm_rmw #(
         s1_limit_q <= in_limit;
         s1_end_q   <= in_end;
       end
+      if (take_cpl && cpl_i.sop) s1_posted_seq_q <= cpl_posted_seq_i;
       if (s1_valid_q && s1_sop_q) s1_packet_cfg_q <= s1_cfg;
     end
   end
@@ -497,6 +519,7 @@ module tcl_reasm_rmw #(
       s2_sop_q <= 1'b0;
       s2_eop_q <= 1'b0;
       s2_extra_q <= 1'b0;
+      s2_late_q <= 1'b0;
       s2_flagged_q <= 1'b0;
       s2_surplus_q <= 1'b0;
       s2_status_q <= tcl_pkg::CPL_SC;
@@ -505,6 +528,7 @@ module tcl_reasm_rmw #(
       s2_ro_q <= 1'b0;
       s2_stamp_valid_q <= 1'b0;
       s2_stamp_q <= '0;
+      s2_posted_seq_q <= '0;
       s2_tc_ok_q <= 1'b0;
       s2_cfg_q <= 1'b0;
       s2_final_q <= 1'b0;
@@ -532,6 +556,7 @@ module tcl_reasm_rmw #(
         s2_sop_q <= s1_sop_q;
         s2_eop_q <= s1_eop_q;
         s2_extra_q <= s1_extra_q;
+        s2_late_q <= s1_extra_q && !pair_ready_i;
         s2_flagged_q <= s1_flagged_q;
         s2_surplus_q <= s1_surplus_q;
         s2_status_q <= s1_hdr_q.status;
@@ -541,6 +566,7 @@ module tcl_reasm_rmw #(
         s2_ro_q <= s1_hdr_q.attr[tcl_pkg::AttrRo];
         s2_stamp_valid_q <= s1_stamp_forward ? ctx_d.stamp_valid : s1_base.stamp_valid;
         s2_stamp_q <= s1_stamp_forward ? ctx_d.stamp : s1_base.stamp;
+        s2_posted_seq_q <= s1_posted_seq_q;
         s2_tc_ok_q <= s1_hdr_q.tc == entry_read_i.tc;
         s2_cfg_q <= s1_cfg;
         s2_final_q <= s1_final || entry_read_i.write;
@@ -641,15 +667,15 @@ module tcl_reasm_rmw #(
   assign crs_reissue_o = retry_resume;
 
   // Inbound posted barrier. Every completion without RO moves the tag's stamp to the
-  // posted number now, and a commit that still needs data or OKAY holds until that
-  // number is visible. Both gaps are formed from registers and inputs before the late
-  // commit decision selects one.
+  // posted number it carries from its arrival at the parser, and a commit that still
+  // needs data or OKAY holds until that number is visible. Both gaps are formed from
+  // registers and inputs before the late commit decision selects one.
   assign stamp_base_valid = s2_stamp_valid_q;
   assign stamp_base = s2_stamp_q;
   assign stamp_renew = sop_slot && !s2_ro_q;
   assign stamp_after_valid = stamp_renew || stamp_base_valid;
-  assign stamp_after = stamp_renew ? inbound_posted_seq_i : stamp_base;
-  assign posted_gap = inbound_visible_seq_i - inbound_posted_seq_i;
+  assign stamp_after = stamp_renew ? s2_posted_seq_q : stamp_base;
+  assign posted_gap = inbound_visible_seq_i - s2_posted_seq_q;
   assign base_gap = inbound_visible_seq_i - stamp_base;
   assign barrier_closed = stamp_renew ? posted_gap[SeqBits-1] :
       stamp_base_valid && base_gap[SeqBits-1];
@@ -664,11 +690,17 @@ module tcl_reasm_rmw #(
   // make the first read of a piece yield.
   assign row_hint = (cpl_slot && (s2_sop_q ? s2_with_data_q : packet_go)) || extra_pending_q;
   assign row_pos = (cpl_slot && s2_sop_q) ? s2_row_q : packet_row_q;
-  assign row_last = extra_pending_q || (cpl_slot && s2_eop_q && !s2_extra_q);
+  assign row_last = extra_pending_q || (cpl_slot && s2_eop_q && (!s2_extra_q || spill_now));
   assign need_cell = RowsPerCell == 1 || row_pos || row_last;
   assign need_cell_hint = RowsPerCell == 1 || row_pos || extra_pending_q || (cpl_slot && s2_eop_q);
   assign row_go = (cpl_slot && (s2_sop_q ? accept && s2_with_data_q : packet_go)) || extra_pending_q;
   assign take_cell = row_go && need_cell;
+
+  // Spilled row in the beat's own slot: the second row of a two-row cell that the beat
+  // starts, or else a cell of its own
+  assign spill_now = cpl_slot && s2_eop_q && s2_extra_q && !s2_late_q && !s2_flagged_q;
+  assign spill_cell = spill_now && (RowsPerCell == 1 || row_pos);
+  assign take_pair = take_cell && spill_cell;
 
   always_comb begin
     list_after = list_now;
@@ -679,6 +711,12 @@ module tcl_reasm_rmw #(
       list_after.tail = alloc_cell_i;
       list_after.count = list_now.count + 1'b1;
     end
+    if (take_pair) begin
+      if (list_now.count == '0) list_after.second = pair_cell_i;
+      list_after.prev_tail = alloc_cell_i;
+      list_after.tail = pair_cell_i;
+      list_after.count = list_now.count + tcl_pkg::PieceCellBits'(2);
+    end
   end
 
   assign row_want_cell_o = row_hint && need_cell_hint;
@@ -688,6 +726,9 @@ module tcl_reasm_rmw #(
   assign row_cell_o = alloc_cell_i;
   assign row_select_o = row_pos;
   assign row_poison_o = sop_slot ? s2_ep_q : packet_ep_q;
+  assign pair_want_o = row_want_cell_o && spill_cell;
+  assign pair_take_o = take_pair;
+  assign spill_row_o = take_cell && spill_now && !spill_cell;
 
   tcl_cpl_align #(
       .DataBits(DataBits)
@@ -699,13 +740,19 @@ module tcl_reasm_rmw #(
       .in_shift_i    (s1_shift_q),
       .in_broadcast_i(s1_broadcast),
       .row_take_i    (cpl_slot),
-      .row_o         (row_data_o)
+      .row_o         (row_data_o),
+      .spill_o       (spill_data_o)
   );
 
-  // The link table points two cells ahead
+  // The link table points two cells ahead, in the half of the cell's place in its list
   assign link_write_o = take_cell && list_now.count >= tcl_pkg::PieceCellBits'(2);
+  assign link_odd_o = list_now.count[0];
   assign link_waddr_o = list_now.prev_tail;
   assign link_wdata_o = alloc_cell_i;
+  assign spill_link_write_o = take_pair && list_now.count != '0;
+  assign spill_link_odd_o = !list_now.count[0];
+  assign spill_link_waddr_o = list_now.tail;
+  assign spill_link_wdata_o = pair_cell_i;
 
   // Entry write-back and the forwarding copy
   assign ctx_write = row_go;
@@ -757,7 +804,7 @@ module tcl_reasm_rmw #(
   );
 
   // Packet registers
-  assign extra_next = cpl_slot && s2_eop_q && s2_extra_q &&
+  assign extra_next = cpl_slot && s2_eop_q && s2_extra_q && s2_late_q &&
       (s2_sop_q ? accept : packet_go && !s2_flagged_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -794,7 +841,8 @@ module tcl_reasm_rmw #(
   assign commit_valid_o = commit;
   assign commit_tag_o = s2_tag_q;
 
-  assign done_now = fail_sop || fail_eop || event_fail || crs_show || (final_commit && !s2_extra_q);
+  assign done_now = fail_sop || fail_eop || event_fail || crs_show ||
+      (final_commit && !(s2_extra_q && s2_late_q));
   assign done_extra = extra_pending_q && packet_final_q;
   assign done_write_o = done_now || done_extra;
   assign done_tag_o = slot_tag;
@@ -899,8 +947,14 @@ module tcl_reasm_rmw #(
 
   cells_within_reservation :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      take_cell |-> list_now.count < entry_now.cells)
+      (take_cell |-> list_now.count < entry_now.cells) and
+      (take_pair |-> list_now.count + 1'b1 < entry_now.cells))
   else $error("tcl_reasm_rmw: tag %0d takes more cells than it reserved", slot_tag);
+
+  // Only a final completion can spill, because a non-final one ends on an RCB boundary
+  spill_only_final :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take_pair || spill_row_o || extra_next |-> (s2_sop_q ? s2_final_q : packet_final_q));
 
   list_in_context :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -9,6 +9,8 @@ module tcl_cell_alloc_fv #(
     input logic                rst_ni,
     input logic                want_cell_i,
     input logic                take_cell_i,
+    input logic                want_pair_i,
+    input logic                take_pair_i,
     input logic                read_want_i,
     input logic [         1:0] read_bank_i,
     input logic                free_valid_i,
@@ -18,6 +20,8 @@ module tcl_cell_alloc_fv #(
   localparam int unsigned Cells = tcl_pkg::tcl_cells(Cfg);
 
   logic [CellBits-1:0] taken_cell;
+  logic [CellBits-1:0] pair_cell;
+  logic                pair_ready;
   logic                read_yield;
   logic [        12:0] free_cells;
 
@@ -29,6 +33,10 @@ module tcl_cell_alloc_fv #(
       .want_cell_i (want_cell_i),
       .take_cell_i (take_cell_i),
       .cell_o      (taken_cell),
+      .want_pair_i (want_pair_i),
+      .take_pair_i (take_pair_i),
+      .pair_cell_o (pair_cell),
+      .pair_ready_o(pair_ready),
       .read_want_i (read_want_i),
       .read_bank_i (read_bank_i),
       .read_yield_o(read_yield),
@@ -55,8 +63,17 @@ module tcl_cell_alloc_fv #(
     end else begin
       if (free_valid_i) held_q[free_cell_i] <= 1'b0;
       if (take_cell_i) held_q[taken_cell] <= 1'b1;
-      held_count_q <= held_count_q + 6'(take_cell_i) - 6'(free_valid_i);
+      if (take_pair_i) held_q[pair_cell] <= 1'b1;
+      held_count_q <= held_count_q + 6'(take_cell_i) + 6'(take_pair_i) - 6'(free_valid_i);
     end
+  end
+
+  // A pair is wanted only in the cycle after the allocator promised one
+  logic pair_promised_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) pair_promised_q <= 1'b0;
+    else pair_promised_q <= pair_ready;
   end
 
   // Interface rules
@@ -64,6 +81,8 @@ module tcl_cell_alloc_fv #(
     if (rst_ni) begin
       assume (!take_cell_i || want_cell_i);
       assume (!want_cell_i || held_count_q < 6'(Cells));
+      assume (!take_pair_i || (want_pair_i && take_cell_i));
+      assume (!want_pair_i || (want_cell_i && pair_promised_q && held_count_q + 6'd1 < 6'(Cells)));
       assume (!free_valid_i || held_q[free_cell_i]);
     end
   end
@@ -71,6 +90,10 @@ module tcl_cell_alloc_fv #(
   // Properties
   cell_taken_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !take_cell_i || !held_q[taken_cell]);
+
+  pair_taken_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !take_pair_i || (!held_q[pair_cell] && pair_cell != taken_cell));
 
   cell_found_without_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -134,6 +157,11 @@ module tcl_cell_alloc_fv #(
 
     fifo_bounded :
     assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_count[b] <= (IndexBits + 1)'(BankCells));
+
+    // The pair promise reads these counts
+    bank_free_agrees :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        dut.bank_free_q[b] == (IndexBits + 1)'(BankCells) - fill[b] + fifo_count[b]);
   end
 
   held_count_matches :

@@ -37,7 +37,7 @@ module tcl_cpl_reasm_fv #(
     input logic                                                 flush_valid_i,
     input logic                    [               TagBits-1:0] flush_tag_i,
     input logic                                                 contained_i,
-    input logic                    [               SeqBits-1:0] inbound_posted_seq_i,
+    input logic                    [               SeqBits-1:0] cpl_posted_seq_i,
     input logic                    [               SeqBits-1:0] inbound_visible_seq_i,
     input logic                                                 rd_ready_i,
     input logic                                                 cfg_wr_done_ready_i
@@ -118,7 +118,7 @@ module tcl_cpl_reasm_fv #(
       .flush_i              (flush),
       .flush_ready_o        (flush_ready),
       .contained_i          (contained_i),
-      .inbound_posted_seq_i (inbound_posted_seq_i),
+      .cpl_posted_seq_i     (cpl_posted_seq_i),
       .inbound_visible_seq_i(inbound_visible_seq_i),
       .release_cells_o      (release_cells),
       .rd_valid_o           (rd_valid),
@@ -230,7 +230,13 @@ module tcl_cpl_reasm_fv #(
   cell_t             taken_cell;
   logic              free;
   cell_t             freed_cell;
+  logic              pair_take;
+  logic              pair_want;
+  cell_t             pair_cell;
 
+  assign pair_take  = dut.pair_take;
+  assign pair_want  = dut.pair_want;
+  assign pair_cell  = dut.pair_cell;
   assign take       = dut.row_take_cell;
   assign want       = dut.row_want_cell;
   assign taken_cell = dut.alloc_cell;
@@ -243,6 +249,7 @@ module tcl_cpl_reasm_fv #(
     end else begin
       if (free) held_q[freed_cell] <= 1'b0;
       if (take) held_q[taken_cell] <= 1'b1;
+      if (pair_take) held_q[pair_cell] <= 1'b1;
     end
   end
 
@@ -255,6 +262,10 @@ module tcl_cpl_reasm_fv #(
 
   cell_taken_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !take || !held_q[taken_cell]);
+
+  pair_taken_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !pair_take || (pair_want && take && !held_q[pair_cell] && pair_cell != taken_cell));
 
   // Reach: cells freed by two different tags within the depth of the bounded check
   logic first_freed_q;

@@ -51,6 +51,7 @@ module tcl_r_sequencer_fv #(
   logic         [CellBits-1:0] cell_read_addr;
   logic                        row;
   logic                        link_read;
+  logic                        link_read_odd;
   logic         [CellBits-1:0] link_raddr;
   logic                        free_valid;
   logic         [CellBits-1:0] free_cell;
@@ -93,6 +94,7 @@ module tcl_r_sequencer_fv #(
       .cell_data_i        (cell_data_i),
       .cell_poison_i      (cell_poison_i),
       .link_read_o        (link_read),
+      .link_read_odd_o    (link_read_odd),
       .link_raddr_o       (link_raddr),
       .link_rdata_i       (link_rdata_i),
       .free_valid_o       (free_valid),

@@ -317,6 +317,7 @@ class RxBench:
         self.expected_data = deque()
         self.expected_np = deque()
         self.posted_pushed = 0
+        self.posted_added = 0
         self.since_reset = 0
 
     def idle(self):
@@ -347,10 +348,13 @@ class RxBench:
         self.expected_data.clear()
         self.expected_np.clear()
         self.posted_pushed = 0
+        self.posted_added = 0
         self.since_reset = 0
 
     def add(self, case):
         self.cases.append(case)
+        # A completion carries the number of posted requests received before it
+        posted_before = self.posted_added % 65536
         for key in ("take", "release"):
             if case[key] is not None:
                 self.expected_events.append((key, *case[key]))
@@ -360,6 +364,7 @@ class RxBench:
                 self.counts[key] = self.counts.get(key, 0) + 1
         if case["posted"] is not None:
             self.counts["posted"] += 1
+            self.posted_added += 1
             self.expected_posted.append(case["posted"])
             self.expected_data.extend(case["posted"]["data"])
         if case["np"] is not None:
@@ -371,7 +376,7 @@ class RxBench:
                 last = index == len(case["beats"]) - 1
                 self.expected_beats.append(
                     (beat, case["forward"]["header"] if index == 0 else None,
-                     case["forward"]["late_bad"] if last else 0))
+                     case["forward"]["late_bad"] if last else 0, posted_before))
 
     def drive(self):
         dut, rng = self.dut, self.rng
@@ -407,7 +412,7 @@ class RxBench:
 
         if int(dut.cpl_valid_o.value) and int(dut.cpl_ready_i.value):
             assert self.expected_beats, "completion beat the model does not expect"
-            beat, header, late_bad = self.expected_beats.popleft()
+            beat, header, late_bad, posted_before = self.expected_beats.popleft()
             _, data, sop, eop, dw_count = beat
             assert int(dut.cpl_sop_o.value) == sop
             assert int(dut.cpl_eop_o.value) == eop
@@ -416,6 +421,9 @@ class RxBench:
             assert int(dut.cpl_data_o.value) & mask == data, "payload"
             if eop:
                 assert int(dut.cpl_malformed_o.value) == late_bad, "cpl_malformed_o"
+            got = int(dut.cpl_posted_seq_o.value)
+            assert got == posted_before, \
+                f"completion carries posted number {got}, expected {posted_before}"
             if header is not None:
                 for field, want in header.items():
                     got = int(getattr(dut, f"cpl_{field}_o").value)
@@ -433,7 +441,6 @@ class RxBench:
             assert int(dut.posted_drop_o.value) == want["drop"], "posted drop flag"
             assert int(dut.posted_beats_o.value) == len(want["data"]), "posted beat count"
             self.posted_pushed += 1
-            assert int(dut.posted_seq_o.value) == self.posted_pushed % 65536, "posted number"
         if int(dut.np_valid_o.value):
             assert self.expected_np, "non-posted request the model does not expect"
             want = self.expected_np.popleft()

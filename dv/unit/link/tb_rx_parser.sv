@@ -42,6 +42,7 @@ module tb_rx_parser
     output logic [  DwCountBits-1:0] cpl_dw_count_o,
     output logic                     cpl_malformed_o,
     input  logic                     cpl_ready_i,
+    output logic [PostedSeqBits-1:0] cpl_posted_seq_o,
 
     output logic                             posted_data_valid_o,
     output logic         [     DataBits-1:0] posted_data_o,
@@ -56,7 +57,6 @@ module tb_rx_parser
     output logic         [              2:0] np_kind_o,
     output logic         [PostedSeqBits-1:0] np_barrier_o,
     input  logic                             np_room_i,
-    output logic         [PostedSeqBits-1:0] posted_seq_o,
 
     output logic                  rx_take_valid_o,
     output logic [           1:0] rx_take_class_o,
@@ -116,6 +116,7 @@ module tb_rx_parser
       .cpl_o              (cpl),
       .cpl_malformed_o    (cpl_malformed_o),
       .cpl_ready_i        (cpl_ready_i),
+      .cpl_posted_seq_o   (cpl_posted_seq_o),
       .posted_data_valid_o(posted_data_valid_o),
       .posted_data_o      (posted_data_o),
       .posted_valid_o     (posted_valid_o),
@@ -124,7 +125,6 @@ module tb_rx_parser
       .np_valid_o         (np_valid_o),
       .np_o               (np),
       .np_room_i          (np_room_i),
-      .posted_seq_o       (posted_seq_o),
       .rx_take_valid_o    (rx_take_valid_o),
       .rx_take_class_o    (take_class),
       .rx_take_data_o     (rx_take_data_o),

@@ -216,7 +216,7 @@ class Env:
         d.expire_i.value = 0
         d.flush_valid_i.value = 0
         d.flush_i.value = 0
-        d.inbound_posted_seq_i.value = 0
+        d.cpl_posted_seq_i.value = 0
         d.inbound_visible_seq_i.value = 0
         d.rd_ready_i.value = 1
         self.written = {}
@@ -327,7 +327,6 @@ class Env:
         """Inbound posted writes arrive at random and become visible in bursts, or, with a
         manual barrier, the test sets both numbers."""
         if self.barrier == "manual":
-            self.put("inbound_posted_seq_i", self.posted)
             self.put("inbound_visible_seq_i", self.visible)
             self.visible_history.append(self.visible)
             return
@@ -338,7 +337,6 @@ class Env:
             self.posted_history.popleft()
         if self.rng.random() < 0.01:
             self.visible = self.posted_history[0]
-        self.put("inbound_posted_seq_i", self.posted)
         self.put("inbound_visible_seq_i", self.visible)
         self.visible_history.append(self.visible)
 
@@ -376,6 +374,8 @@ class Env:
         self.put("cpl_hdr_i", self.packet["hdr"] if self.packet_index == 0 else 0)
         self.put("cpl_malformed_i", int(self.packet["cpl"].malformed and
                                         self.packet_index == len(self.packet["beats"]) - 1))
+        # The parser hands each beat on with the posted number current at its arrival
+        self.put("cpl_posted_seq_i", self.posted)
 
     def make_beats(self, cpl, tag_field=None):
         tag_field = cpl.tag if tag_field is None else tag_field
@@ -410,13 +410,15 @@ class Env:
         while self.slots and self.slots[0][0] == self.cycle:
             _, kind, item = self.slots.popleft()
             if kind == "cpl":
-                self.model.completion(item["cpl"], item["in_range"], self.cycle - 2, self.posted)
+                self.model.completion(item["cpl"], item["in_range"], self.cycle - 2,
+                                      item["posted"])
             else:
                 self.model.event(*item, slot_cycle=self.cycle - 2)
 
         # Completion handshake
         if self.written.get("cpl_valid_i") and get("cpl_ready_o"):
             if self.packet_index == 0:
+                self.packet["posted"] = self.written["cpl_posted_seq_i"]
                 self.entered.append((self.cycle + 1, self.packet))
             self.packet_index += 1
             self.cpl_taken = True

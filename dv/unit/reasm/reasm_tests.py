@@ -529,8 +529,13 @@ async def free_fifo_refill(dut):
             fill = int(alloc.fill_q.value)
             fills = [(fill >> ((index_bits + 1) * b)) & ((1 << (index_bits + 1)) - 1)
                      for b in range(banks)]
+            # A spilled row takes a second cell beside the first
+            taken = []
             if int(alloc.take.value):
-                cell = int(alloc.cell_o.value)
+                taken.append(int(alloc.cell_o.value))
+            if int(alloc.take_pair_i.value):
+                taken.append(int(alloc.pair_cell_o.value))
+            for cell in taken:
                 bank = cell >> index_bits
                 if cell in owner:
                     env.fail(f"cell {cell} handed out while owned")
@@ -1756,3 +1761,154 @@ async def cfg_write_held_at_containment(dut):
     assert lost.fail == "flush" and answers.resp[lost.tag] == m.SLVERR, \
         f"lost write ended {lost.fail}, answered {answers.resp.get(lost.tag)}"
     await env.drain()
+
+
+@cocotb.test()
+async def posted_after_arrival(dut):
+    """Posted writes received in the cycles after a completion's arrival do not hold its read,
+    because the completion carries the posted number current at its arrival. A completion
+    that arrives after them waits until they are visible."""
+    env = Env(dut, SEED + 40, barrier="manual", latency=None)
+    await env.start()
+    env.posted = env.visible = 0x10
+    pieces = [line_piece(env, 3 + index) for index in range(4)]
+    late = line_piece(env, 9)
+    for piece in pieces + [late]:
+        env.add_piece(piece)
+    await env.run(200, until=lambda e: all(p.issued for p in pieces + [late]))
+
+    # Each completion is followed by 1 to 4 posted writes, one a cycle from the cycle after it
+    for gap, piece in enumerate(pieces, start=1):
+        answer(env, piece)
+
+        def arrive(env_, piece=piece, gap=gap):
+            final = piece.final_eop_cycle
+            if final is not None and final < env_.cycle <= final + gap:
+                env_.posted = (env_.posted + 1) & 0xFFFF
+
+        await env.run(100, until=lambda e, piece=piece: piece.answered, hook=arrive)
+        check_first_beats(env, [(piece.final_eop_cycle + COMMIT_AFTER_FINAL, PASS_LANE, piece)])
+        assert env.visible != env.posted, "the posted writes became visible"
+        await env.run(10)
+        env.visible = env.posted
+
+    env.posted = (env.posted + 1) & 0xFFFF
+    answer(env, late)
+    await env.run(100, until=lambda e: late.done)
+    await env.run(20)
+    assert not late.answered, "a completion passed posted writes received before it"
+    env.visible = env.posted
+    await run_until_answered(env, [late], limit=100)
+
+
+def whole_completion(env, piece):
+    """One completion for the whole piece, whatever RCB boundaries it crosses."""
+    start, end = piece.addr, piece.addr + piece.byte_count
+    first_dw = start & ~3
+    length = (end + 3) // 4 - first_dw // 4
+    return m.Completion(tag=piece.tag, length=length, byte_count=end - start,
+                        lower_addr=start & 0x7F, dws=m.dws_of(env.memory, first_dw, length),
+                        first_byte=start, end_byte=end, piece=piece, final_of_piece=True)
+
+
+# Start offset in the cell, beats and AXI size of reads whose one completion spills its last
+# row over on at least one data width
+SPILL_SHAPES = ((0x30, 2, 4), (0x3C, 2, 4), (0x10, 2, 4), (0x18, 3, 3), (0x24, 11, 2),
+                (0x04, 15, 2), (0x34, 5, 2))
+
+
+@cocotb.test()
+async def spill_beside_one_beat_read(dut):
+    """A read's one completion whose last row spills over into a second cell row, behind a
+    held read of its ID, and in the next cycle the completion of a one-beat read of another ID.
+    The one-beat read must keep the budget, and every read must return its data."""
+    env = Env(dut, SEED + 41, latency=None)
+    await env.start()
+    spilled = 0
+    for round_index in range(3):
+        for offset, beats, size in SPILL_SHAPES:
+            base = env.rng.randrange(0, 1 << 20, 4096)
+            held = line_piece(env, 1)
+            spill = m.Piece(id=1, kind=m.MEM, addr=base + 0x400 + offset, size=size, beats=beats)
+            spill.completions = [whole_completion(env, spill)]
+            one_beat = m.Piece(id=2 + round_index, kind=m.MEM,
+                               addr=env.rng.randrange(0, 1 << 20, 64),
+                               size=env.data_bytes.bit_length() - 1, beats=1)
+            for piece in (held, spill, one_beat):
+                env.add_piece(piece)
+            await env.run(200, until=lambda e: all(p.issued for p in (held, spill, one_beat)))
+            start = env.cycle + 2
+            env.inject.append((start, spill.completions[0]))
+            env.inject.append((start, one_beat.completions[0]))
+
+            def count(env_):
+                nonlocal spilled
+                spilled += env_.get("u_reasm.u_rmw.pair_take_o") + env_.get("u_reasm.u_rmw.spill_row_o")
+                return one_beat.answered
+
+            await env.run(200, until=count)
+            check_first_beats(env, [(one_beat.final_eop_cycle + COMMIT_AFTER_FINAL, PASS_LANE,
+                                     one_beat)])
+            gap = one_beat.final_eop_cycle - spill.final_eop_cycle
+            assert gap == 1, (f"the one-beat read's beat came {gap} cycles after the spill of "
+                              f"{beats} beats of {1 << size} bytes at offset {offset:#x}")
+            answer(env, held)
+            await run_until_answered(env, [held, spill, one_beat], limit=200)
+    dut._log.info("%d spilled rows written beside their beat", spilled)
+    assert spilled >= len(SPILL_SHAPES), "too few completions spilled"
+
+
+@cocotb.test()
+async def spill_with_buffer_nearly_full(dut):
+    """With every cell reserved and all but the last read's cells written, fewer than three
+    banks hold three free cells, so the allocator withdraws its promise of a second cell. A
+    completion whose last row spills is then written over two slots with the input held for
+    one cycle, and every read still returns its data."""
+    env = Env(dut, SEED + 42, latency=None, ready_prob=0.0)
+    await env.start()
+    spill = m.Piece(id=1, kind=m.MEM, addr=env.rng.randrange(0, 1 << 20, 4096) + 0x30, size=4,
+                    beats=2)
+    spill.completions = [whole_completion(env, spill)]
+    # Reads of five cells each leave fewer than nine cells free, even with the few that the
+    # R output buffer drains, so no three banks hold three
+    size = env.data_bytes.bit_length() - 1
+    fillers = [m.Piece(id=2 + index % 12, kind=m.MEM, addr=env.rng.randrange(0, 1 << 20, 64),
+                       size=size, beats=320 >> size)
+               for index in range((env.cells - spill.cells) // 5)]
+    assert len(fillers) < env.tags, "too few tags for the fillers"
+    for piece in fillers + [spill]:
+        env.add_piece(piece)
+    await env.run(8000, until=lambda e: all(p.issued for p in fillers + [spill]))
+    start = env.cycle + 2
+    for piece in fillers:
+        for cpl in piece.completions:
+            env.inject.append((start, cpl))
+    await env.run(8000, until=lambda e: all(p.done for p in fillers))
+
+    # Cells that R drained into its output stages are filled again
+    for _ in range(16):
+        await env.run(20)
+        if env.get("free_cells_o") < 9:
+            break
+        extra = line_piece(env, 14)
+        env.add_piece(extra)
+        fillers.append(extra)
+        await env.run(400, until=lambda e: extra.issued)
+        answer(env, extra)
+        await env.run(400, until=lambda e: extra.done)
+    free = env.get("free_cells_o")
+    assert not env.get("u_reasm.u_alloc.pair_ready_o"), \
+        f"a second cell is still promised with {free} cells free"
+
+    late = 0
+
+    def count(env_):
+        nonlocal late
+        late += env_.get("u_reasm.u_rmw.extra_pending_q")
+
+    answer(env, spill)
+    await env.run(200, until=lambda e: spill.done, hook=count)
+    await env.run(8, hook=count)
+    assert late == 1, f"the spilled row took {late} slots of its own"
+    env.ready_prob = 1.0
+    await run_until_answered(env, fillers + [spill], limit=4000)

@@ -57,6 +57,9 @@ TESTS = [
     ("data512", "cfg_writes_back_to_back"),
     ("data512", "cfg_write_behind_held_read"),
     ("data512", "cfg_write_held_at_containment"),
+    ("data512", "posted_after_arrival"),
+    ("data512", "spill_beside_one_beat_read"),
+    ("data512", "spill_with_buffer_nearly_full"),
     ("min256", "random_many_ids"),
     ("min256", "latency"),
     ("min256", "expiry_every_cycle"),
@@ -65,6 +68,9 @@ TESTS = [
     ("min256", "release_meets_direct_commit"),
     ("min256", "release_after_short_hold"),
     ("min256", "first_read_beside_second_row"),
+    ("min256", "posted_after_arrival"),
+    ("min256", "spill_beside_one_beat_read"),
+    ("min256", "spill_with_buffer_nearly_full"),
 ]
 
 
