@@ -1204,7 +1204,7 @@ Because the payload is rotated to its offset in the cell, the last beat of a com
 fill one row more than it has beats. A 32-byte completion at offset 0x30 on a 512-bit build
 fills the top 16 bytes of one cell and the bottom 16 bytes of the next, from a single receive
 beat. Only a final completion can do this, because a non-final one ends on an RCB boundary. We
-write the spilled row in the slot of its own beat, so the next completion is never held back
+write the spilled row in the slot of its own beat, so the next completion is not held back
 (DR-73). On a 512-bit build the spill goes into a second cell, which the allocator hands out
 in the same cycle from another bank, away from the bank being read. On a 256-bit build it is
 the second row of the cell that the beat starts, or the first row of a second cell when the
@@ -1212,9 +1212,10 @@ beat ends a cell. The second cell is linked in the same cycle as the first, so t
 is kept in two halves, one for cells at even places in their list and one for odd places, and
 the sequencer reads the half of the cell it frees.
 
-The allocator promises a second cell one cycle ahead, from a flop set while at least three
-banks hold three free cells or more, because up to two takes in the two cycles before can draw
-on each bank. A nearly full buffer can withdraw the promise. The engine then holds its input for
+The allocator promises a second cell one cycle ahead, from a flop that is set while at least
+three banks hold three free cells or more. A bank gives at most one cell a cycle, and two cycles
+of takes lie between the count and the write, so at least two of those banks still have a cell
+away from the one being read. A nearly full buffer can withdraw the promise. The engine then holds its input for
 one cycle and writes the spill in the empty slot behind the beat, and the next completion's
 first R beat can be one cycle late (see Known issues in the verification document).
 

@@ -1196,16 +1196,18 @@ budget of the architecture, and then checked on the unit bench as well.
        read is answered by one completion. The engine stamped the completion with the posted
        number of its check cycle, two cycles after the beat left the parser's FIFO, so a write
        or a message received one or two cycles after the completion was counted as earlier.
-       The read waited for the write's B, and its first R beat came about 615 cycles after the
-       completion instead of 8. A message received one cycle later held the read for 15 cycles.
+       The read waited for the write's B, and its first R beat came 609 cycles after the
+       completion instead of at most 8. A message received one or two cycles after the
+       completion held the read for 14 or 15 cycles.
      - high
      - The parser writes the posted number of the completion's arrival cycle into its FIFO
        entry, beside the beat, and the engine carries it through its stages to the barrier
        check. Device reads already took their number in the parser. The rule is stated in Host
        read completions of the interface specification.
      - ``posted_after_completion`` (default and min builds, a write and a message one to four
-       cycles after the completion), unit ``posted_after_arrival``, receive parser unit tests
-       (the number carried by every completion beat)
+       cycles after the completion, 609 cycles worst on the earlier RTL and 8 now), unit
+       ``posted_after_arrival``, receive parser unit tests (the number carried by every
+       completion beat)
    * - DR-73
      - One port, a read of ID 1 held behind an earlier read of ID 1, answered by one CplD of 8
        DWs at Lower Address 0x30, which fills two cells from one receive beat, and a one-beat
@@ -1222,6 +1224,8 @@ budget of the architecture, and then checked on the unit bench as well.
        that its beat starts where it can. The input waits one cycle only when the allocator has
        not promised a second cell, which takes a nearly full buffer (see Known issues in the
        verification document).
-     - ``spill_beside_one_beat_read`` (default, min and one-port 1024-tag builds), unit
-       ``spill_beside_one_beat_read`` (both data widths), assertions ``pair_apart``,
-       ``spill_bank_conflict``, ``link_halves_apart`` and ``spill_only_final``
+     - ``spill_beside_one_beat_read`` (default, min and one-port 1024-tag builds, 9 cycles on
+       the earlier RTL and 8 now), unit ``spill_beside_one_beat_read`` and
+       ``spill_with_buffer_nearly_full`` (both data widths), assertions ``pair_apart``,
+       ``spill_bank_conflict``, ``link_halves_apart`` and ``spill_only_final``, formal
+       ``cell_alloc`` (``pair_taken_once``, full proof) and ``cpl_reasm``

@@ -100,11 +100,13 @@ timing repair.
 Results
 -------
 
-Both builds below were synthesized with ``make synth`` and the area script on the current RTL,
-on a machine shared with simulations and layouts. The min build ran on commit ``e4be544``. The
-default build ran on ``e17ecb3``, whose RTL differs from the current RTL only in the cell
-buffer's whole-cell writes on 256-bit builds (DR-71), which leave the 512-bit logic as it was.
-The default build has not been synthesized again since. The min build's run is the first step
+Both builds below were synthesized with ``make synth`` and the area script, on a machine shared
+with simulations and layouts. The min build ran on commit ``e4be544``, whose RTL differs from
+the current RTL only in the posted number that a completion carries from its arrival (DR-72) and
+the reassembly engine's spilled-row writes, with their second cell, second cell write and split
+link table (DR-73). The default build ran on ``e17ecb3``, whose RTL differs from the current RTL
+in the cell buffer's whole-cell writes on 256-bit builds (DR-71) and in the same two changes.
+Neither build has been synthesized again since. The min build's run is the first step
 of ``make gate``.
 
 .. list-table::

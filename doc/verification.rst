@@ -1224,7 +1224,8 @@ for a read that has taken its first completion, with ``MALFORMED_TLP`` set to fa
 stall needs a port whose device returns no NP credits, so that run contains one port, which
 carries no 4 KB reads, and its loaded reads never leave. ``make target-containment`` measured
 on commit ``2fc06c1``, whose RTL differs from the current RTL only in the whole-cell writes of
-256-bit builds (DR-71):
+256-bit builds (DR-71), the posted number that a completion carries from its arrival (DR-72) and
+the spilled-row writes of the reassembly engine (DR-73):
 
 .. list-table::
    :header-rows: 1
@@ -2350,14 +2351,14 @@ check gives its depth and the reason it is not a full proof.
        of a spilled row is wanted, free and not the first cell
      - k-induction, Bitwuzla, depth 1 (``take_with_want``), smtbmc, Bitwuzla (the others)
      - full proof of ``take_with_want``, the others bounded, depth 12
-     - 5 s and 68 s on a loaded machine
+     - 2 s and 25 s on a loaded machine
    * - ``tcl_cpl_reasm``, reach and planted fault
      - ``cell_freed`` and ``second_tag_freed`` are covered within depth 12. A copy whose
        sequencer frees a cell on every finished cell, even with none left in the list, must fail
        ``free_only_held``
      - smtbmc, Yices
      - covered at steps 8 and 9, the copy fails at step 8 as expected
-     - 20 s and 10 s on a loaded machine
+     - 5 s and 3 s on a loaded machine
    * - ``tcl_ob_order``
      - ``peer_np_lookup_from_header``: a peer request looks up the table of recent peer IDs
        with the IDO attribute of its header and its Requester ID, and never takes the retired
@@ -3053,15 +3054,18 @@ Known issues
      - A bounded check of depth 9 at 4 tags, not a full proof, and no push of a reused tag lies
        within it (one run at depth 12 outside ``make formal`` passed), see Formal
    * - 533 MHz on the default build (``make synth``)
-     - Met before placement only. The default build on the current RTL (commit ``e17ecb3``,
-       area script) synthesizes to 2,009,001 cells, 334,089 flops and 684 macros with no
+     - Met before placement only. The default build on commit ``e17ecb3`` (area script)
+       synthesizes to 2,009,001 cells, 334,089 flops and 684 macros with no
        failing path at WC and a worst setup slack of +237.0 ps, after -536.5 ps on
        ``f05f029``, whose one failing group DR-64 removed. The whole build has not been placed,
        so wire delays and the clock tree are counted only in the unit layouts (see ``make
        pnr``). The min build meets 1876 ps with 339.9 ps to spare before placement (``make
-       synth``, commit ``e4be544``, area script). The RTL of ``e17ecb3`` differs from the
-       current RTL only in the whole-cell writes of 256-bit builds (DR-71), and the default build
-       has not been synthesized again since
+       synth``, commit ``e4be544``, area script). The RTL of ``e4be544`` differs from the
+       current RTL in the posted number that a completion carries from its arrival (DR-72) and
+       the spilled-row writes of the reassembly engine (DR-73), and that of ``e17ecb3`` also in
+       the whole-cell writes of 256-bit builds (DR-71). Neither build has been synthesized again
+       since, so the spilled-row paths (second cell pick, second cell write, split link table)
+       have not been timed
    * - Flop stores of whole beats
      - After generic synthesis (``make synth-size``, commit ``511a5ce``) one default port holds
        70,502 flops and the shared units 58,467, mostly 512-bit beats in skid buffers, FIFO read buffers, FIFOs

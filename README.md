@@ -85,10 +85,11 @@ builds (DR-71), and `make targets` has not been run again. The R figures use
 | Peer reads at 2 us of target latency, 512, 256 and 128 bytes | none stated, the link would need 92.4% | 3.74, 3.76 and 3.78 bytes per cycle (6.3%, 6.4% and 6.4% of the link), bound by the 8 KiB peer completion reservation, whose 128 KiB link-rate size is not built | `make target-peer-throughput` |
 
 Synthesis through the OpenROAD flow on ASAP7 at 533 MHz, before placement, meets the clock in
-both builds with no failing path at WC. The min build ran on the current RTL (commit
-`e4be544`). The default build ran on `e17ecb3`, whose RTL differs from the current one only in
-the whole-cell writes of 256-bit builds (DR-71), which leave the 512-bit logic as it was, and it
-has not been synthesized again since. The default build's synthesis
+both builds with no failing path at WC. The min build ran on `e4be544`, whose RTL differs from
+the current one only in the posted number that a completion carries from its arrival (DR-72)
+and the spilled-row writes of the reassembly engine (DR-73). The default build ran on
+`e17ecb3`, whose RTL differs from the current one in the whole-cell writes of 256-bit builds
+(DR-71) and in the same two changes. Neither build has been synthesized again since. The default build's synthesis
 shares one module among the four ports and keeps the large units whole, so ABC maps one port
 once.
 
