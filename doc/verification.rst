@@ -168,11 +168,12 @@ tests live in ``dv/unit`` and ``dv/common``.
        ``release_after_short_hold``, ``cfg_write_beside_release``, ``cfg_writes_back_to_back``,
        ``cfg_write_behind_held_read``, ``cfg_write_held_at_containment``,
        ``posted_after_arrival``, ``spill_beside_one_beat_read``,
-       on the 512-bit build, and ``random_many_ids``, ``latency``,
-       ``expiry_every_cycle``, ``malformed_after_sop``, ``crs_retry``,
+       ``spill_with_buffer_nearly_full``, on the 512-bit build, and ``random_many_ids``,
+       ``latency``, ``expiry_every_cycle``, ``malformed_after_sop``, ``crs_retry``,
        ``release_meets_direct_commit``, ``release_after_short_hold``,
-       ``first_read_beside_second_row``, ``posted_after_arrival`` and
-       ``spill_beside_one_beat_read`` also on the 256-bit build
+       ``first_read_beside_second_row``, ``posted_after_arrival``,
+       ``spill_beside_one_beat_read`` and ``spill_with_buffer_nearly_full`` on the 256-bit
+       build
      - written
    * - Tag tracker and admission (``dv/unit/tracker``)
      - ``all_owners_every_cycle``, ``mass_expiry_under_full_rate``, ``quarantine_and_reuse``,
