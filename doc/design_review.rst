@@ -1182,6 +1182,12 @@ Both cases were found by working input through the specification and the RTL and
 reproduced with the top-level tests below. For the credits we chose the rule that the partner
 of a new link sees only releases of its own TLPs, and the credit manager keeps the credits still
 held at the fall as a debt that later releases pay off before any is reported.
+Completion arrival and spilled rows in the reassembly engine
+============================================================
+
+Two latency faults of the reassembly engine were reported with their failing cases. Each was
+reproduced with a top-level test, traced in the RTL cycle by cycle against the completion-to-R
+budget of the architecture, and then checked on the unit bench as well.
 
 .. list-table::
    :header-rows: 1
@@ -1383,3 +1389,41 @@ below was found. Its fix is in the timing chapter (section Port budgets).
      - ``make budgets`` on the syntheses of ``62f602e`` (no pin on a path past the period),
        ``make pnr UNIT=msg_unit`` with the budgets on ``54c612b`` (pass, worst setup +37.0 ps
        at WC, worst hold +11.5 ps at BC)
+   * - DR-72
+     - One port, host memory holds the B of a device write for 600 cycles, and a one-beat host
+       read is answered by one completion. The engine stamped the completion with the posted
+       number of its check cycle, two cycles after the beat left the parser's FIFO, so a write
+       or a message received one or two cycles after the completion was counted as earlier.
+       The read waited for the write's B, and its first R beat came 609 cycles after the
+       completion instead of at most 8. A message received one or two cycles after the
+       completion held the read for 14 or 15 cycles.
+     - high
+     - The parser writes the posted number of the completion's arrival cycle into its FIFO
+       entry, beside the beat, and the engine carries it through its stages to the barrier
+       check. Device reads already took their number in the parser. The rule is stated in Host
+       read completions of the interface specification.
+     - ``posted_after_completion`` (default and min builds, a write and a message one to four
+       cycles after the completion, 609 cycles worst on the earlier RTL and 8 now), unit
+       ``posted_after_arrival``, receive parser unit tests (the number carried by every
+       completion beat)
+   * - DR-73
+     - One port, a read of ID 1 held behind an earlier read of ID 1, answered by one CplD of 8
+       DWs at Lower Address 0x30, which fills two cells from one receive beat, and a one-beat
+       read of ID 2 whose completion beat follows in the next cycle. The engine held its input
+       for one cycle after every beat whose last row spills into a second cell row, so the
+       one-beat read reached the check stage a cycle late and its first R beat came 9 cycles
+       after its completion, with R free. 5- to 14-DW completions at unaligned Lower Addresses
+       did the same in random traffic.
+     - medium
+     - The spilled row is written in the slot of its own beat. The allocator hands out a second
+       cell from another bank in the same cycle, the cell buffer takes a second write and the
+       link table is split into halves for even and odd places in a list, so both links of a
+       spill are written at once. A 256-bit build writes a spill into the second row of the cell
+       that its beat starts where it can. The input waits one cycle only when the allocator has
+       not promised a second cell, which takes a nearly full buffer (see Known issues in the
+       verification document).
+     - ``spill_beside_one_beat_read`` (default, min and one-port 1024-tag builds, 9 cycles on
+       the earlier RTL and 8 now), unit ``spill_beside_one_beat_read`` and
+       ``spill_with_buffer_nearly_full`` (both data widths), assertions ``pair_apart``,
+       ``spill_bank_conflict``, ``link_halves_apart`` and ``spill_only_final``, formal
+       ``cell_alloc`` (``pair_taken_once``, full proof) and ``cpl_reasm``

@@ -91,6 +91,11 @@ differs from the current one in the credit manager's receive debt (DR-81) and th
 decode (DR-82). The default build ran on `e17ecb3`, whose RTL differs from the current one in
 those two and in the whole-cell writes of 256-bit builds (DR-71), which leave the 512-bit logic
 as it was. Neither build has been synthesized again since. The default build's synthesis
+both builds with no failing path at WC. The min build ran on `e4be544`, whose RTL differs from
+the current one only in the posted number that a completion carries from its arrival (DR-72)
+and the spilled-row writes of the reassembly engine (DR-73). The default build ran on
+`e17ecb3`, whose RTL differs from the current one in the whole-cell writes of 256-bit builds
+(DR-71) and in the same two changes. Neither build has been synthesized again since. The default build's synthesis
 shares one module among the four ports and keeps the large units whole, so ABC maps one port
 once.
 
