@@ -191,7 +191,7 @@ CASES = [
     ("cocotb_latency_corners", "posted_after_completion", MIN, []),
     ("cocotb_latency_corners", "spill_beside_one_beat_read", DEFAULT, []),
     ("cocotb_latency_corners", "spill_beside_one_beat_read", MIN, []),
-    ("cocotb_latency_corners", "spill_beside_one_beat_read", ONE_PORT_TEN_BIT, []),
+    ("cocotb_latency_corners", "spill_beside_one_beat_read", ONE_PORT_TEN_BIT, [regress]),
     ("cocotb_inbound", "dma_backpressure", MIN, []),
     ("cocotb_inbound", "dma_axi_error", MIN, []),
     ("cocotb_inbound", "rx_overflow_after_link_cycle", MIN, []),
