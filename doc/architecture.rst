@@ -774,10 +774,19 @@ that a RAM could not.
        taken, or to QUARANTINED after a timeout or an early check failure
    * - STREAMING
      - Sequencer end
-     - To FREE after the last beat, or to QUARANTINED after a timeout or an early check failure
+     - To FREE after the last beat, or to QUARANTINED after a timeout, an early check failure
+       or a containment flush. A tag whose request is void goes to FREE in every case
    * - QUARANTINED
      - Timer hand
-     - To FREE once its deadline plus one more timeout period has passed
+     - To FREE once its deadline plus one more timeout period has passed, or at the hand's next
+       visit when its request is void
+
+Beside the state, each tag has a void flag, set when no completion for its request can arrive.
+The flag is set at issue while the port is flushing or contained, because the non-posted queue
+drops that request, and it is set on every tag once ``link_up_i`` is seen low while the port is
+flushing or contained, because the data link layer starts afresh. An issue while the port is
+running clears it. The sequencer's retire and the hand look only at the flag of the tag they
+move, so the flag adds a multiplexer beside the state read and no new path between units.
 
 An assertion checks that no two owners write one tag in a cycle and that each owner leaves only
 its own states. Timeouts, containment flushes and CRS retries enter the read-modify-write stage
@@ -1210,14 +1219,20 @@ posted numbering keep running. The port raises link disable, stops sending reque
 received TLPs and injects a flush into every waiting tag. A flag that makes every pick an error
 is set before any discarded posted number retires, so a complete read waiting at its barrier
 cannot return OKAY after the write before it was lost. Injected flushes change only waiting
-tags, so a tag that is being picked is answered once, with an error. Flushed tags skip
-quarantine. Software releases the port once the flush has finished and no DMA transaction of
+tags, so a tag that is being picked is answered once, with an error. A flushed tag is
+quarantined like an expired one unless its void flag is set (see Tag states), because a data
+link layer that keeps the link up can still deliver its completion after the release. Software releases the port once the flush has finished and no DMA transaction of
 the port is outstanding.
 
 The containment unit walks the tag state flops one tag per cycle, through the same read port
 that the other owners use, and hands a flush for every waiting tag to the reassembly engine's
 event slot. It keeps walking until the port is released, because a piece that was still queued
-when containment started can take a tag behind the walk. The flush ends with the first pass that
+when containment started can take a tag behind the walk. Such a piece is also caught at issue.
+The unit keeps the tag of the last issue in a register and hands it over as a flush in the
+first cycle in which the walk visits no waiting tag, so the walk keeps its pace and a piece that
+waited for a tag is failed within a few cycles. An issue while the register is full is left to
+the walk. Every issue while the port is contained clears the clean mark of the last pass, so a
+release never lands while an issued piece waits. The flush ends with the first pass that
 finds every tag free or quarantined, sees no issue and finds the queues empty, so no count of
 outstanding reads is needed. Error reports from the units are registered in the error log before
 they are combined, and the per-kind counts are registered again ahead of the 32-bit counter

@@ -849,7 +849,8 @@ Every piece is sent as a header-only TLP with the fields below. Fields not liste
 
 Tags 0 to 255 are always available. Tags 256 and above exist only in builds with more than 256
 tags and are handed out only while the port's ``CTRL.TEN_BIT_TAGS`` is set. The ``TAG_LIMIT``
-register caps the tags outstanding on the port (0 means the build's count). Which free tag a piece
+register caps the tags of the port that are not free at once, quarantined tags included (0
+means the build's count), while the port is running. Which free tag a piece
 gets is the block's choice, and a test must not depend on it.
 
 Configuration reads
@@ -1099,7 +1100,8 @@ A timed-out piece is answered as a failure and its tag is quarantined until its 
 more ticks have passed. A late completion for a quarantined tag is dropped as unexpected. A
 piece that fails the status, Byte Count, Lower Address, payload or RCB check, or meets a
 completion whose Length is found broken at its last beat, is quarantined in the same way,
-because more completions can follow. A piece that ends with UR, CA, CRS or its
+because more completions can follow. So is a piece failed by a containment flush, with the
+exceptions given under Flush. A piece that ends with UR, CA, CRS or its
 final completion frees its tag as soon as it has been answered, because nothing can follow it.
 The tag counts as answered when the piece's last beat enters the port's R output buffer, so up
 to three R beats of the piece can still wait for their handshake when a new piece takes the
@@ -2072,8 +2074,8 @@ engine sees it in the cycle the inbound engine first may retire a discarded post
    * - Reassembly engine
      - Answers every pick of a tag for R with error beats. A complete tag at the head of its
        ID goes to R without waiting for its posted barrier, because it is answered with an error
-       anyway. A flushed tag frees without quarantine, because the disabled link delivers no
-       late completion. The port has strict priority at the R merge
+       anyway. A flushed tag is quarantined unless no completion for it can arrive (see
+       Flush). The port has strict priority at the R merge
      - yes
    * - Message unit
      - Holds the port's INTx levels at zero
@@ -2114,12 +2116,35 @@ delay, it hands the reassembly engine a flush, and the walk stops until the engi
 still waiting when the flush reaches its read-modify-write stage, and the failed tag is answered
 through the R sequencer. A flush that finds the tag no longer waiting changes nothing. Because the
 walk goes on, a piece that takes a tag behind the walk (a request that was still queued in the
-port) is flushed on the next pass. Tags already quarantined by a timeout or a failed check stay
-quarantined until their deadline plus one timeout period, because their late completions may
-have been on the link before it went down.
+port) is flushed on the next pass. A piece that takes a tag while the port is flushing or contained
+does not wait for the walk, though. Its tag is handed to the engine as a flush of its own in the
+first cycle in which the walk has no waiting tag to hand over, so pieces that wait for a tag
+(under ``TAG_LIMIT``, for example) are answered one after another at the pace of the R channel.
+``TAG_LIMIT`` does not apply while the port is flushing or contained, because none of its
+requests reaches the link then.
+
+A data link layer may keep the link up through containment, so the device can still answer a
+request that reached the link before the trigger. A flushed piece is therefore quarantined as an
+expired one is, until its deadline plus one timeout period, and a late completion for it is
+dropped as unexpected. A completion of a request issued before the containment is never taken
+for a read issued after the release. The quarantine is left out where no completion can arrive:
+
+* A piece that took its tag while the port was flushing or contained sent no request, and its
+  tag is freed as soon as its error beats have been answered.
+* Once ``link_up_i`` has been low while the port is flushing or contained, no completion of a
+  request sent before can arrive, because the data link layer starts afresh. Every tag the port
+  holds at that point is then freed without quarantine. A tag still to be answered is freed
+  when its last beat is answered, and a tag already quarantined (by the flush, a timeout or a
+  failed check) is freed when the timer hand next visits it, within one tick period, also
+  after the release.
+
+For example, a port with 40 reads outstanding whose link stays up through containment keeps
+those 40 tags quarantined for up to two timeouts after the trigger, and a port whose data link
+layer takes the link down gets them back within one tick period of link down.
 
 A pass is clean when every tag it visited was free or quarantined, no piece took a tag during the
-pass and the ordering queues were empty throughout. The first clean pass ends the flush, and the
+pass and the ordering queues were empty throughout. A piece that takes a tag after the port is
+contained makes the last clean pass stale, and the release then waits for the next one. The first clean pass ends the flush, and the
 port goes from flushing to contained. At that point every host read of the port has been
 answered. For example, with 256 tags and 40 tags waiting, the walk takes about 256 cycles for the
 first pass, and the port is contained after the pass in which the last failed tag has streamed
@@ -2139,7 +2164,8 @@ Software releases the port by writing 1 to ``CONTAIN_CTRL.RELEASE``. The write i
 the port is running. Otherwise the release waits, and ``RELEASE`` reads 1, until all of these
 hold in one cycle:
 
-* the port is contained and its last pass was clean, with no flush waiting for the engine,
+* the port is contained and its last pass was clean, no piece has taken a tag since that pass
+  began, and no flush is waiting for the engine,
 * the ordering queues are empty and the write engine has sent every burst it accepted,
 * no DMA transaction of the port is outstanding, and the port's completer holds no read slot,
   read buffer line, request or completion.
@@ -2150,8 +2176,8 @@ the port reaches contained within 2·``tags`` + 16 cycles of its last R beat whe
 pending. The port is then running again and ``link_disable_o`` falls. The port waits for link up
 and for the partner's InitFC before it sends, as after any link down. If the data link layer
 never took the link down, the port goes on with the credits it had. Tags that are quarantined stay so
-until their deadline plus one timeout period, and a later completion for one of them is dropped as
-unexpected. Software can release as soon as it has written the trigger, and the port leaves
+until their deadline plus one timeout period, unless the link went down during containment (see
+Flush), and a later completion for one of them is dropped as unexpected. Software can release as soon as it has written the trigger, and the port leaves
 containment by itself once it is idle.
 
 Release does not wait for the front end's read queue. A read accepted on AR before the trigger
@@ -2410,6 +2436,10 @@ result.
        returns its data and the timeout is ignored.
    * - A late completion for a quarantined tag
      - Dropped as unexpected.
+   * - A completion, after the release, of a read flushed by containment while the link stayed
+       up
+     - Dropped as unexpected, because the flushed tag is quarantined. A read issued after the
+       release never takes such a tag before its quarantine ends.
    * - Tag reuse after quarantine
      - A tag leaves quarantine only after its deadline plus one more timeout period, then a new
        piece can take it. A completion that arrives after that is taken as the new piece's and

@@ -299,7 +299,7 @@ host front end directly.
      - 10:0
      - RW
      - 0
-     - Most tags outstanding at once, 0 meaning the build's tag count
+     - Most tags not free at once, quarantined tags included, 0 meaning the build's tag count
    * - 0x30
      - ``TIMEOUT``
      - 15:0
@@ -868,7 +868,8 @@ base 0x0000_0008_0000_0000 and limit 0x0000_0008_0FFF_F000 covers 256 MiB, and
 
 ``MRRS`` codes above 5 (4096 bytes) and ``MPS`` codes above 2 (512 bytes) are not stored: a
 write of a larger code stores the largest legal code. ``TAG_LIMIT`` values above the build's
-tag count act as the tag count.
+tag count act as the tag count. The limit is not applied while the port is flushing or
+contained.
 
 A port claims the ECAM buses from ``SECONDARY`` to ``SUBORDINATE``. A port whose secondary bus
 is 0 claims no bus, because bus 0 is the root bus, so at reset no port claims any bus.
