@@ -1174,3 +1174,70 @@ builds. The case was traced in the RTL and reproduced with the unit test below.
        ``cpl_reasm``, and ``make gate`` on ``e4be544``, whose synthesis of the min build meets
        1876 ps with +339.9 ps to spare. The min build's cell banks now take 32
        ``fakeram7_128x64`` macros instead of 16, because a bank word holds a whole cell
+
+Flushed tags, stale clean passes and issue during containment
+=============================================================
+
+Three containment cases were reported against the flush walk and the tag tracker, each with a
+top-level run that broke a rule of the requirements or of the interface specification. Each was
+reproduced with a new top-level test and a unit test of the containment unit or the tracker,
+which fail on the earlier RTL, and the rule chosen for the first is given under Flush in the
+interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-75
+     - The data link layer keeps the link up through containment. Port 0 has one one-beat
+       read of the same 64 bytes outstanding on every usable tag when it is triggered, and the
+       device holds the completions. After the release the host writes new data there and reads
+       it again as many times, and the device then sends the old completions, still inside
+       their tags' deadline plus one timeout period. A flush freed its tag at once, the new
+       pieces took the flushed tags, and the old completions were checked against them, so
+       every new read returned error beats (256 of 256 on the default build). An old
+       completion whose Byte Count and Lower Address matched would have been taken as data.
+     - high
+     - A flushed tag is quarantined as an expired one is. Each tag has a void flag in the
+       tracker, set at issue while the port is contained (the non-posted queue drops that
+       request) and on every tag once ``link_up_i`` is low while the port is contained (the
+       data link layer starts afresh). A void tag goes to FREE at retire and leaves quarantine
+       at the hand's next visit. ``TAG_LIMIT`` counts quarantined tags and is not applied while
+       the port is contained, so reads queued behind a quarantined tag are still answered in
+       time. A released port whose link stayed up is without its flushed tags for up to two
+       timeouts
+     - ``contain_late_completion_after_release`` (default and min), unit
+       ``void_tags_skip_quarantine``, formal ``tag_tracker``
+   * - DR-76
+     - Port B is contained after a clean pass while a read of ID 11 waits in the front end's
+       queue behind a read of port A. A's read returns RLAST, the held read reaches B and its
+       first piece takes a tag, and ``RELEASE`` lands 20 cycles after that RLAST. The release
+       tested the clean mark of the last pass, which stayed set through the pass in which the
+       piece took its tag, so it took effect with the piece waiting. Its MRd had been dropped,
+       and one timeout later every beat of the read returned SLVERR on a running port.
+     - high
+     - An issue while the port is flushing or contained clears the clean mark of the last
+       pass, and the release also waits out an issue in its own cycle and a flush still held
+       for an issued tag
+     - ``contain_release_behind_issued_piece`` (default and small), unit
+       ``release_behind_issue``, formal ``contain`` (``release_not_behind_issue``)
+   * - DR-77
+     - One port with ``TAG_LIMIT`` 1, the shortest tick and ``TIMEOUT.TICKS`` 2 has eight reads
+       of 1 KiB (two pieces each) queued when it is triggered a few cycles after the first MRd.
+       Each piece that issued while the port was flushing took the tag only after the piece
+       before had been answered, and nothing failed it until the walk came back to its tag,
+       so pieces were answered one walk pass apart, the last 1301 cycles after the trigger
+       against a bound of 1088 on the default build.
+     - medium
+     - The containment unit keeps the tag of the last issue while the port is flushing or
+       contained and hands it to the reassembly engine as a flush in the first cycle in which
+       the walk has no waiting tag. The walk keeps priority, so the bound of 4·``tags`` + 16
+       cycles for tags waiting at the trigger holds. With ``TAG_LIMIT`` lifted while contained
+       the queued pieces no longer wait for one another
+     - ``contain_answer_time_tag_limit`` and ``contain_answer_time_tag_limit_link_up`` (default
+       and min), unit ``issued_piece_flushed_at_once``, formal ``contain``

@@ -613,7 +613,10 @@ Link state
 
 ``link_up_i`` comes from the data link layer. ``link_disable_o`` is raised by containment to
 take the link down and is released when software releases the port. It is high exactly while
-the port is flushing or contained.
+the port is flushing or contained. A received TLP is dropped as late, and counted in
+``LATE_DROPPED``, when its first beat is received while ``link_disable_o`` is high, because the
+receive parser routes a TLP on its first beat with the same containment flag. A TLP whose last
+beat is received before ``link_disable_o`` rises is therefore always handled normally.
 
 A transmit beat that waits for ``tx_ready_i`` when the port is contained and ``link_up_i`` is
 low is withdrawn, and ``tx_valid_o`` falls without the beat being taken. This is the one

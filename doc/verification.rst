@@ -176,7 +176,11 @@ tests live in ``dv/unit`` and ``dv/common``.
      - ``all_owners_every_cycle``, ``mass_expiry_under_full_rate``, ``quarantine_and_reuse``,
        ``limit_and_ten_bit_tags``, ``reset_in_traffic``, ``admission_random``,
        ``revisit_when_queue_full``, ``crs_retry_event``, ``answer_meets_hand_free``,
-       ``prescaler_write_mid_tick``. A copy of the timer wheel whose hand
+       ``prescaler_write_mid_tick``, ``void_tags_skip_quarantine``. The last runs the
+       tracker through containment with the tag limit at 8. Tags issued while contained must
+       go to FREE at retire whatever the sequencer asks, more tags than the limit must be out,
+       every quarantined tag must be freed within a tick period once the link is lost, and a
+       tag issued afterwards must be held for its whole quarantine again. A copy of the timer wheel whose hand
        moves on instead of going back when the expiry queue is full was run against
        ``revisit_when_queue_full`` by hand, and the test failed it (ten expiries about 500
        cycles late). ``prescaler_write_mid_tick`` was run by hand on the wheel before DR-69,
@@ -242,8 +246,12 @@ tests live in ``dv/unit`` and ``dv/common``.
      - written
    * - Port error log and containment (``dv/unit/contain``)
      - ``error_records``, ``contain_triggers``, ``flush_walk``, ``release_rules``,
-       ``event_records`` and ``flush_slow_taker`` on a 32-tag build, and ``flush_walk`` also on a
-       256-tag build (``regress``). In ``flush_slow_taker`` received packets hold the reassembly
+       ``event_records``, ``flush_slow_taker``, ``release_behind_issue`` and
+       ``issued_piece_flushed_at_once`` on a 32-tag build, and ``flush_walk`` also on a
+       256-tag build (``regress``). ``release_behind_issue`` lets the queues empty from 3 cycles
+       before to 3 cycles after a piece takes a tag while RELEASE is pending, and the release
+       must wait for that piece's flush. In ``issued_piece_flushed_at_once`` pieces issue one
+       at a time while the port is contained, and each must be flushed within 8 cycles. In ``flush_slow_taker`` received packets hold the reassembly
        engine's event slot for 4 to 16 cycles at a time, so flushes wait at the walk. Every
        waiting tag must still be flushed, within 20·``tags`` + 16 cycles instead of the
        specification's 4·``tags`` + 16, and a second episode must stay contained for more than
@@ -949,7 +957,7 @@ The tests below cover device requests, messages, containment and error records.
        and data, while the read the port held at the trigger gets error beats. Handed to the
        contained port when its hold ends, it gets error beats and the release waits for it.
        Then every tag of the port times out, 24 reads wait in the port's list of the read
-       queue through an episode and its release, and each leaves as an MRd after the release
+       queue through an episode and its release with the link kept up, and each leaves as an MRd after the release
        and returns its data once the quarantine ends (DR-34)
      - written
    * - ``contain_aw_head_credit_stall``
@@ -960,6 +968,25 @@ The tests below cover device requests, messages, containment and error records.
        channel must take a write again within ``CREDIT_STALL`` plus the rows of the posted
        buffer, the TLPs they hold and 32 cycles of the port's last posted TLP (2030 cycles
        measured against 2320 at ``CREDIT_STALL`` 2000 and MPS 512)
+     - written
+   * - ``contain_late_completion_after_release``
+     - DR-75. The link stays up through containment while every usable tag holds a one-beat
+       read of the same bytes. After the release the host writes new data there and reads it
+       as many times, and the device sends the old completions inside their quarantine. Every
+       new read must return the bytes the device holds, with OKAY, and the old completions are
+       unexpected (default and min builds)
+     - written
+   * - ``contain_release_behind_issued_piece``
+     - DR-76. A read held by the per-ID target rule reaches a contained port once the read of
+       its ID at another port returns RLAST, and ``RELEASE`` is written 0 to 45 cycles after
+       that RLAST, sixteen episodes in all. The held read must be flushed before the release
+       or sent after it, and answered within 4000 cycles (default and small builds)
+     - written
+   * - ``contain_answer_time_tag_limit``, ``contain_answer_time_tag_limit_link_up``
+     - DR-77. ``TAG_LIMIT`` 1, the shortest tick, ``TIMEOUT.TICKS`` 2 and eight reads of two
+       pieces each queued at a trigger a few cycles after the first MRd, with the link taken
+       down or kept up. Every piece must be answered within the timeout plus 64 cycles of the
+       trigger (default and min builds)
      - written
    * - ``error_kinds``
      - Each completion error kind injected alone, with its status bit, count, header log, port

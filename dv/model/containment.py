@@ -7,6 +7,7 @@ from .errors import (COUNTER_KIND, FIRST_LOG_SKEW, KIND, STATE_CONTAINED, STATE_
 from .frontend import RESP_OKAY, RESP_SLVERR
 from .read_order import insert_in_order
 from .reassembly import expected_beat
+from .tracker import SLACK as TRACKER_SLACK
 
 # Cycles from a trigger, or from a release, within which a read may still see the old state.
 # A trigger reaches the front end, the sequencer and the receive parser through a few
@@ -51,6 +52,7 @@ class Episode:
     error_seen: bool = False
     picked_data: int = 0
     release_uncertain: bool = False
+    link_lost: bool = False
 
     def active_at(self, cycle):
         return self.trigger <= cycle and (self.release < 0 or cycle < self.release)
@@ -237,6 +239,8 @@ class ContainmentModel:
     # link_disable_o as sampled every cycle
     def observe_disable(self, port, value, cycle):
         episode = self.current(port)
+        if episode is not None and not self.model.registers.link_up[port]:
+            episode.link_lost = True
         was = self.disable_seen[port]
         self.disable_seen[port] = bool(value)
         if value and not was:
@@ -277,6 +281,11 @@ class ContainmentModel:
         self.blocks[port].release_pending = False
         self._drop_discarded_writes(port, episode)
         port_model = self.model.port_models[port]
+
+        # Once the link was down in the episode no completion of an earlier request can
+        # arrive, so no quarantine holds any longer
+        if episode.link_lost:
+            port_model.tracker.reuse_after.clear()
 
         # Reads accepted within the grace window before the release were taken as local
         # answers when their AR came in, because the release was not known yet. The front end
@@ -498,7 +507,21 @@ class ContainmentModel:
         model.last_answered[rid] = cycle
         port_model = model.port_models[piece.port]
         if piece.tag >= 0:
-            port_model.tracker.retire(piece, cycle, False)
+            # A flushed request that reached the link may still be answered over a link kept
+            # up, so its tag is quarantined. A piece that had failed keeps its own quarantine.
+            if piece.state in ("waiting", "crs_wait") and piece.tx_cycle >= 0:
+                piece.quarantine = True
+            port_model.tracker.retire(piece, cycle, getattr(piece, "quarantine", False))
+        elif getattr(piece, "contain_episode", None) is not None and piece.settings is not None:
+            episode = piece.contain_episode
+            # The port may have taken a tag for it before the trigger and dropped its MRd, and
+            # such a tag is quarantined from a deadline no later than one timeout after the
+            # trigger
+            settings = piece.settings
+            period = settings.tick_period(self.build)
+            port_model.tracker.hold_extra = max(
+                port_model.tracker.hold_extra,
+                episode.trigger + (2 * settings.timeout_ticks + 2) * period + TRACKER_SLACK)
         if piece in port_model.open:
             port_model.open.remove(piece)
         if piece in port_model.expected:

@@ -30,6 +30,7 @@ class TagTracker:
         self.cfg_open = None
         self.issued = 0
         self.reuse_hook = None
+        self.hold_extra = 0
 
     def reset(self):
         self.owner.clear()
@@ -69,7 +70,7 @@ class TagTracker:
 
     def held_until(self):
         """Latest cycle at which a quarantined tag may still be held."""
-        latest = 0
+        latest = self.hold_extra
         for piece in self.owner.values():
             if piece.state == "retired" and getattr(piece, "quarantine", False):
                 latest = max(latest, self.quarantine_latest(piece))

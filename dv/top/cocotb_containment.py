@@ -8,11 +8,11 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from cocotbext.pcie.core.tlp import Tlp, TlpType
 from cocotbext.pcie.core.utils import PcieId
 
-from env.device import CONFIG_WRITES, MSG_ERR_FATAL, ErrorInjector
+from env.device import CONFIG_WRITES, MSG_ERR_FATAL, ErrorInjector, Stream
 from env.events import link_down
 from env.link import FC_NONPOSTED, FC_POSTED
 from env.testbench import Testbench
-from env.testbench import ecam_address, port_buses
+from env.testbench import build_from_env, ecam_address, port_buses
 from model.containment import ANSWER_MARGIN
 from model.errors import (CONTAIN_CTRL, CONTAIN_COUNT, CONTAIN_STATUS, CREDIT_STALL,
                           ERR_SEVERITY0, LATE_DROPPED, STATE_FLUSHING,
@@ -26,7 +26,7 @@ from .contain_common import (Traffic, answer_report, check_error_block, check_re
                              credit_stall_trigger, grace, hold, read_state, request_release,
                              resume, trigger, wait_contained, wait_events, wait_for,
                              wait_released, wait_tasks)
-from .write_helpers import set_mps, writes_done
+from .write_helpers import set_mps, wait_b, writes_done
 
 TICKS = 40
 READ_BYTES = 256
@@ -1125,7 +1125,9 @@ QUEUED_READS = 24
 async def _release_out_of_tags(tb, port):
     """Every tag of the port times out and is quarantined, so later reads wait in the front
     end's list for the port. They are still there when the port is contained and released,
-    and reach the running port once the quarantine ends."""
+    and reach the running port once the quarantine ends. The link is kept up, because a link
+    that goes down while the port is contained ends every quarantine."""
+    tb.followers[port].enabled = False
     await tb.configure(timeout_ticks=QUEUED_TICKS, tick_prescaler=0, ports=[port])
     device = tb.devices[port]
     device.latency = 100
@@ -1160,6 +1162,7 @@ async def _release_out_of_tags(tb, port):
             tb.model.error(f"AR {piece.ar.serial} queued through the release was sent at "
                            f"{piece.tx_cycle} and answered {piece.outcome}, an MRd after the "
                            f"release at {release} and data expected")
+    tb.followers[port].enabled = True
 
 
 # Posted credits granted to the stalled port's partner, header and data
@@ -1244,3 +1247,137 @@ async def contain_aw_head_credit_stall(dut):
     tb.writer.write(address_in(port, 0x300000), 4, awid=0x20)
     await writes_done(tb, limit=40000)
     await _finish(tb)
+
+
+# Timeout of the late-completion case, long enough for every read to be outstanding at the
+# trigger, and a device latency past one timeout and inside the quarantine that follows
+LATE_TIMEOUT_CYCLES = 1024
+
+
+@cocotb.test()
+async def contain_late_completion_after_release(dut):
+    """The data link layer keeps the link up through containment. Every usable tag has a read
+    of the same bytes outstanding at the trigger, and the device answers them only after the
+    release, once the host has written new data there and read it again as many times. The
+    old completions are dropped as unexpected and the new reads return the new data."""
+    period = 2 * build_from_env().tags
+    ticks = max(4, LATE_TIMEOUT_CYCLES // period)
+    tb = await containment_testbench(dut, timeout_ticks=ticks, tick_prescaler=0)
+    port = 0
+    timeout = ticks * tb.model.ports[port].tick_period(tb.build)
+    device = tb.devices[port]
+    device.latency = timeout + timeout // 4
+    device.jitter = 0
+    tb.followers[port].enabled = False
+    usable = min(tb.build.tags, 256)
+    address = address_in(port, 0x20000)
+
+    old = [tb.read(address, 1, arid=index % 16) for index in range(usable)]
+    await wait_for(tb, lambda: len(device.requests) >= usable, 20000,
+                   f"{usable} reads issued on port {port}")
+    held = [Stream(stream.ready, list(stream.tlps), stream.tag) for stream in device.streams]
+    await trigger(tb, port)
+    await wait_events(tb, old)
+    await wait_contained(tb, port)
+    await request_release(tb, port)
+    await wait_released(tb, port)
+
+    # The device still holds the old completions, which the disable did not cancel here, and
+    # answers new requests at once
+    device.streams.extend(held)
+    device.latency = 100
+    write = tb.writer.write(address, 1, awid=0x31)
+    await wait_b(tb, write)
+    new = [tb.read(address, 1, arid=index % 16) for index in range(usable)]
+    await wait_events(tb, new, limit=6 * timeout + 20000)
+
+    # Expected bytes from the device's memory, which holds the write
+    expected = bytes(device.read_byte(address + offset) for offset in range(tb.build.beat_bytes))
+    wrong = [index for index, event in enumerate(new)
+             if int(event.data.resp) != 0 or bytes(event.data.data) != expected]
+    if wrong:
+        tb.model.error(f"{len(wrong)} of {usable} reads after the release did not return the "
+                       f"written data, first read {wrong[0]}: resp {int(new[wrong[0]].data.resp)}")
+    if min(stream.ready for stream in held) > min(piece.tx_cycle for piece in tb.model.pieces
+                                                  if piece.ar.serial > usable):
+        tb.model.error("the old completions came only after the new reads were sent")
+    dropped = await tb.read_register(error_register(port, LATE_DROPPED))
+    tb.log.info(f"late completions dropped while contained: {dropped}")
+    await _finish(tb)
+
+
+@cocotb.test()
+async def contain_release_behind_issued_piece(dut):
+    """A read of ID 11 is open at port A when the host reads port B with ID 11, so that read
+    waits in the front end's queue while B is triggered and reaches contained. A's device then
+    answers, and the held read reaches B, whose read engine issues its pieces while B is
+    contained. The release is written at distances from 0 to 45 cycles after A's RLAST. Each
+    time the held read is either flushed before the release or sent after it, and answered
+    well within a timeout."""
+    tb = await containment_testbench(dut, timeout_ticks=TICKS, tick_prescaler=0)
+    if tb.build.ports < 2:
+        return
+    first_port, port = 0, 1
+    tb.devices[first_port].latency = 600
+    tb.devices[first_port].jitter = 0
+    tb.devices[port].latency = 100
+    tb.devices[port].jitter = 0
+    beats = 16
+    for step, distance in enumerate(range(0, 48, 3)):
+        base = 0x100000 + 0x10000 * step
+        open_event, _ = await _issued_read(tb, address_in(first_port, base), 1, 11)
+        held_event, held = await _held_read(tb, address_in(port, base + 0x1000), beats, 11)
+        await trigger(tb, port)
+        await wait_contained(tb, port)
+        await wait_events(tb, [open_event])
+        await ClockCycles(dut.clk, distance)
+        release = await request_release(tb, port)
+        await wait_released(tb, port)
+        if not await wait_events(tb, [held_event], limit=4000):
+            tb.model.error(f"distance {distance}: held read not answered 4000 cycles after "
+                           f"the release written at {release}")
+        tb.log.info(f"distance {distance}: held read sent at {held.tx_cycle}, answered "
+                    f"{held.outcome} at {held.answered_cycle}, release written at {release}")
+    await _finish(tb)
+
+
+async def _answer_time_tag_limit(dut, link_up):
+    """One tag under TAG_LIMIT, the shortest tick and a timeout of two ticks. Eight reads of
+    two pieces each wait for that tag when the trigger comes a few cycles after the first
+    MRd, and every piece must be answered within the timeout plus 64 cycles."""
+    tb = await containment_testbench(dut, tag_limit=1, timeout_ticks=2, tick_prescaler=0,
+                                     mrrs=512 if build_from_env().beat_bytes == 64 else 128)
+    port = 0
+    device = tb.devices[port]
+    device.latency = 20000
+    device.jitter = 0
+    tb.followers[port].enabled = not link_up
+    beats = 16 if tb.build.beat_bytes == 64 else 8
+    events = [tb.read(address_in(port, 0x40000 + 0x1000 * index), beats, arid=index)
+              for index in range(8)]
+    await wait_for(tb, lambda: len(device.requests) >= 1, 4000, "first MRd")
+    await ClockCycles(dut.clk, 4)
+    cycle = await trigger(tb, port)
+    await wait_events(tb, events)
+    worst, margin, count = answer_report(tb)
+    if worst is not None:
+        tb.log.info(f"{count} answers, the last {worst[1]} cycles after the trigger at {cycle}, "
+                    f"margin {margin}")
+    await wait_contained(tb, port)
+    await request_release(tb, port)
+    await wait_released(tb, port)
+    device.latency = 100
+    await _finish(tb)
+
+
+@cocotb.test()
+async def contain_answer_time_tag_limit(dut):
+    """Pieces waiting for the one tag of TAG_LIMIT 1 are answered in time, link taken down."""
+    await _answer_time_tag_limit(dut, link_up=False)
+
+
+@cocotb.test()
+async def contain_answer_time_tag_limit_link_up(dut):
+    """As contain_answer_time_tag_limit, with the link kept up, so the first tag stays
+    quarantined."""
+    await _answer_time_tag_limit(dut, link_up=True)

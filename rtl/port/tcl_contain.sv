@@ -3,8 +3,10 @@
 // A trigger takes the port from running to flushing. While the port is flushing or contained we
 // walk the tag state flops one tag per cycle and hand a flush to the reassembly engine for every
 // waiting tag, and we keep walking so that a piece issued behind the walk is flushed on the next
-// pass. A pass that finds every tag free or quarantined, sees no issue and finds the queues empty
-// ends the flush. Release waits for such a pass and for the port's DMA transactions to return.
+// pass. A piece that issues meanwhile is also flushed on its own, in a cycle where the walk has no
+// waiting tag. A pass that finds every tag free or quarantined, sees no issue and finds the queues
+// empty ends the flush. Release waits for such a pass, with no issue since, and for the port's DMA
+// transactions to return.
 module tcl_contain
   import tcl_pkg::*;
 #(
@@ -21,12 +23,13 @@ module tcl_contain
     input logic release_request_i,
 
     // Port state
-    input logic                      link_up_i,
-    input logic                      dma_busy_i,
-    input logic                      queues_empty_i,
-    input logic                      write_idle_i,
-    input logic                      issue_valid_i,
-    input tcl_tag_state_e [Tags-1:0] tag_state_i,
+    input logic                         link_up_i,
+    input logic                         dma_busy_i,
+    input logic                         queues_empty_i,
+    input logic                         write_idle_i,
+    input logic                         issue_valid_i,
+    input logic           [TagBits-1:0] issue_tag_i,
+    input tcl_tag_state_e [   Tags-1:0] tag_state_i,
 
     // Flushes toward the reassembly engine
     output logic       flush_valid_o,
@@ -39,7 +42,8 @@ module tcl_contain
     output logic               link_disable_o,
     output logic               release_pending_o,
     output logic               entered_o,
-    output logic               link_down_o
+    output logic               link_down_o,
+    output logic               link_lost_o
 );
 
   typedef logic [TagBits-1:0] tag_t;
@@ -54,6 +58,9 @@ module tcl_contain
   logic               last_pass_clean_q;
   logic               flush_valid_q;
   tag_t               flush_tag_q;
+  logic               issued_valid_q;
+  tag_t               issued_tag_q;
+  logic               link_lost_q;
 
   logic               walking;
   tcl_tag_state_e     visit_state;
@@ -61,6 +68,8 @@ module tcl_contain
   logic               visit_settled;
   logic               flush_free;
   logic               load_flush;
+  logic               load_issued;
+  logic               issued_capture;
   logic               advance;
   logic               pass_end;
   logic               pass_clean;
@@ -80,12 +89,18 @@ module tcl_contain
   assign advance = walking && (!visit_waiting || flush_free);
   assign pass_end = advance && walk_tag_q == tag_t'(Tags - 1);
 
+  // Issued tags, flushed in the walk's idle slots so the walk never waits for them. An issue
+  // that finds the register full is left to the walk.
+  assign load_issued = issued_valid_q && flush_free && !(walking && visit_waiting);
+  assign issued_capture = (walking || enter) && issue_valid_i && (!issued_valid_q || load_issued);
+
   // An issue anywhere in the pass may have put a waiting tag behind the walk
   assign pass_clean = pass_clean_q && !issue_valid_i && queues_empty_i
       && (!advance || visit_settled);
 
   assign release_now = state_q == CONTAIN_CONTAINED && release_pending_q && last_pass_clean_q
-      && !flush_valid_q && queues_empty_i && write_idle_i && !dma_busy_i;
+      && !issue_valid_i && !issued_valid_q && !flush_valid_q && queues_empty_i && write_idle_i
+      && !dma_busy_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -94,6 +109,8 @@ module tcl_contain
       last_pass_clean_q <= 1'b0;
       flush_valid_q <= 1'b0;
       flush_tag_q <= '0;
+      issued_valid_q <= 1'b0;
+      issued_tag_q <= '0;
     end else begin
       if (enter) begin
         walk_tag_q <= '0;
@@ -106,13 +123,23 @@ module tcl_contain
           last_pass_clean_q <= pass_clean;
         end else begin
           pass_clean_q <= pass_clean;
+          if (issue_valid_i) last_pass_clean_q <= 1'b0;
         end
       end
       if (load_flush) begin
         flush_valid_q <= 1'b1;
         flush_tag_q   <= walk_tag_q;
+      end else if (load_issued) begin
+        flush_valid_q <= 1'b1;
+        flush_tag_q   <= issued_tag_q;
       end else if (flush_ready_i) begin
         flush_valid_q <= 1'b0;
+      end
+      if (issued_capture) begin
+        issued_valid_q <= 1'b1;
+        issued_tag_q   <= issue_tag_i;
+      end else if (load_issued) begin
+        issued_valid_q <= 1'b0;
       end
     end
   end
@@ -150,16 +177,19 @@ module tcl_contain
     end
   end
 
-  // Link down while running
+  // Link down while running, and link lost while contained. Once the link has been down while
+  // the port is flushing or contained, no completion of a request sent before can arrive.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       link_up_q   <= 1'b0;
       link_down_o <= 1'b0;
       entered_o   <= 1'b0;
+      link_lost_q <= 1'b0;
     end else begin
       link_up_q   <= link_up_i;
       link_down_o <= link_up_q && !link_up_i && state_q == CONTAIN_RUNNING;
       entered_o   <= enter;
+      link_lost_q <= walking && state_d != CONTAIN_RUNNING && !link_up_q;
     end
   end
 
@@ -167,6 +197,7 @@ module tcl_contain
   assign contained_o = contained_q;
   assign link_disable_o = contained_q;
   assign release_pending_o = release_pending_q;
+  assign link_lost_o = link_lost_q;
 
 `ifndef SYNTHESIS
   flush_held :
@@ -184,6 +215,18 @@ module tcl_contain
   state_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q inside {CONTAIN_RUNNING, CONTAIN_FLUSHING, CONTAIN_CONTAINED});
+
+  issued_only_when_walking :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issued_valid_q |-> walking);
+
+  link_lost_only_when_walking :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) link_lost_o |-> contained_q);
+
+  no_release_behind_issue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_now |-> !issue_valid_i && !issued_valid_q && $past(
+      !issue_valid_i
+  ));
 
   release_after_clean_pass :
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == CONTAIN_CONTAINED && $past(

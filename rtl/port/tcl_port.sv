@@ -278,6 +278,7 @@ module tcl_port
   tcl_contain_state_e                                             contain_state;
   logic                                                           contained;
   logic                                                           link_down;
+  logic                                                           link_lost;
   logic                                                           flush_valid;
   tag_event_t                                                     flush;
   logic                                                           flush_ready;
@@ -387,6 +388,8 @@ module tcl_port
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .ctrl_i          (ctrl_i),
+      .contained_i     (contained),
+      .link_lost_i     (link_lost),
       .free_valid_o    (free_valid),
       .free_tag_o      (free_tag),
       .issue_valid_i   (issue_valid),
@@ -842,6 +845,7 @@ module tcl_port
       .queues_empty_i   (queues_empty),
       .write_idle_i     (write_idle),
       .issue_valid_i    (issue_valid),
+      .issue_tag_i      (issue.tag),
       .tag_state_i      (tag_state),
       .flush_valid_o    (flush_valid),
       .flush_o          (flush),
@@ -851,7 +855,8 @@ module tcl_port
       .link_disable_o   (link_disable_o),
       .release_pending_o(release_pending),
       .entered_o        (contain_entered),
-      .link_down_o      (link_down)
+      .link_down_o      (link_down),
+      .link_lost_o      (link_lost)
   );
 
   assign contained_o = contained;

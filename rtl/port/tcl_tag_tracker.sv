@@ -5,7 +5,8 @@
 // reassembly engine, and the tag's state sits in flops that six owners write, each only out of
 // its own states. A timer wheel expires waiting tags and frees quarantined ones. The answer of a
 // configuration write shares the wheel's slot of the free lists and goes first, and the wheel
-// visits its tag again.
+// visits its tag again. A tag whose request can no longer be answered by the link is void, and
+// it skips quarantine at retire and leaves it at the hand's next visit.
 module tcl_tag_tracker #(
     parameter tcl_pkg::tcl_cfg_t Cfg = tcl_pkg::TclCfgDefault,
     parameter type tag_issue_t = logic,
@@ -19,6 +20,8 @@ module tcl_tag_tracker #(
     // Only the tag limit, 10-bit enable, timer and CRS delay fields are used here.
     input  tcl_pkg::tcl_port_ctrl_t                         ctrl_i,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic                                            contained_i,
+    input  logic                                            link_lost_i,
     output logic                                            free_valid_o,
     output logic                    [          TagBits-1:0] free_tag_o,
     input  logic                                            issue_valid_i,
@@ -64,8 +67,26 @@ module tcl_tag_tracker #(
   logic hand_ready;
 
   assign issue_write = issue_valid_i;
-  assign issue_tag = issue_i.tag;
-  assign retire_free = retire_write_i.valid && retire_write_i.state == TAG_FREE;
+  assign issue_tag   = issue_i.tag;
+
+  // Void requests. A piece issued while contained never reaches the link, because the
+  // non-posted queue drops it, and once the link has been down while contained nothing sent
+  // before can be answered.
+  logic [Tags-1:0] void_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      void_q <= '0;
+    end else begin
+      for (int unsigned tag = 0; tag < Tags; tag++) begin
+        if (issue_write && issue_tag == tag_t'(tag)) void_q[tag] <= contained_i;
+        else if (link_lost_i) void_q[tag] <= 1'b1;
+      end
+    end
+  end
+
+  assign retire_free = retire_write_i.valid &&
+      (retire_write_i.state == TAG_FREE || void_q[retire_write_i.tag]);
   assign answer_free = answer_write_i.valid && answer_write_i.state == TAG_FREE;
 
   // Second free list slot, the answer ahead of the hand
@@ -94,7 +115,7 @@ module tcl_tag_tracker #(
       state_d[tag] = tcl_tag_state_e'(({StateBits{issue_hit[tag]}} & StateBits'(TAG_WAITING))
           | ({StateBits{rmw_hit[tag]}} & StateBits'(rmw_write_i.state))
           | ({StateBits{pick_hit[tag]}} & StateBits'(pick_write_i.state))
-          | ({StateBits{retire_hit[tag]}} & StateBits'(retire_write_i.state))
+          | ({StateBits{retire_hit[tag]}} & StateBits'(void_q[tag] ? TAG_FREE : retire_write_i.state))
           | ({StateBits{answer_hit[tag]}} & StateBits'(answer_write_i.state))
           | ({StateBits{hand_hit[tag]}} & StateBits'(TAG_FREE)));
     end
@@ -199,9 +220,11 @@ module tcl_tag_tracker #(
   end
 
   // Head offered to the request engine
-  assign take_short   = short_valid;
-  assign free_valid_o = outstanding_q < limit_q && (short_valid || (long_enable_q && long_valid));
-  assign free_tag_o   = take_short ? short_tag : long_tag;
+  assign take_short = short_valid;
+  // The limit is for the device, and a contained port sends no request
+  assign free_valid_o = (outstanding_q < limit_q || contained_i)
+      && (short_valid || (long_enable_q && long_valid));
+  assign free_tag_o = take_short ? short_tag : long_tag;
 
   // Issue table. The reassembly engine reads a tag only after it was issued, so it never
   // needs the entry written in the same cycle.
@@ -239,6 +262,7 @@ module tcl_tag_tracker #(
       .issue_valid_i   (issue_write),
       .issue_tag_i     (issue_tag),
       .tag_state_i     (state_q),
+      .tag_void_i      (void_q),
       .free_valid_o    (hand_free),
       .free_tag_o      (hand_tag),
       .free_ready_i    (hand_ready),
@@ -359,7 +383,12 @@ module tcl_tag_tracker #(
       free_valid_o && 32'(free_tag_o) >= 256 |-> long_enable_q);
 
   under_limit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_write |-> outstanding_q < limit_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_write && !contained_i |-> outstanding_q < limit_q);
+
+  void_retire_frees :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      retire_write_i.valid && void_q[retire_write_i.tag] |-> retire_free);
 
   state_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(state_q));

@@ -3,7 +3,8 @@
 // A prescaler advances a 16-bit tick at least every two tag counts of cycles, and each tag's
 // deadline (tick at issue plus the timeout) is written to a RAM at issue. A hand reads one
 // deadline per cycle and, two cycles later, looks at the tag's state: a waiting tag past its
-// deadline is offered for expiry, and a quarantined tag one timeout past its deadline is freed.
+// deadline is offered for expiry, and a quarantined tag one timeout past its deadline, or void, is
+// freed.
 // When the expiry queue is full, or the tracker's free slot is taken by a configuration write's
 // answer, the hand goes back to that tag and visits it again. The one
 // configuration request that waits out a CRS delay has its own due tick, and its retry event
@@ -23,6 +24,7 @@ module tcl_timer_wheel #(
     input  logic                                            issue_valid_i,
     input  logic                    [          TagBits-1:0] issue_tag_i,
     input  tcl_pkg::tcl_tag_state_e [         Cfg.tags-1:0] tag_state_i,
+    input  logic                    [         Cfg.tags-1:0] tag_void_i,
     output logic                                            free_valid_o,
     output logic                    [          TagBits-1:0] free_tag_o,
     input  logic                                            free_ready_i,
@@ -160,7 +162,8 @@ module tcl_timer_wheel #(
       tag_state_i[act_tag_q] == tcl_pkg::TAG_RETRY;
   assign act_quarantined = tag_state_i[act_tag_q] == tcl_pkg::TAG_QUARANTINED;
   assign expire_want = act_valid_q && !act_stale_q && act_waiting && act_expired_q;
-  assign free_want = act_valid_q && !act_stale_q && act_quarantined && act_released_q;
+  assign free_want = act_valid_q && !act_stale_q && act_quarantined &&
+      (act_released_q || tag_void_i[act_tag_q]);
   assign revisit = expire_want && (expire_full || retry_push) || free_want && !free_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -815,7 +815,9 @@ module tcl_reasm_rmw #(
     done_o.second = list_after.second;
     done_o.count = list_after.count;
     done_o.fail = (fail_sop || fail_eop || event_fail) ? fail_kind : tcl_pkg::FAIL_NONE;
-    done_o.quarantine = fail_quarantine || (event_fail && s2_event_kind_q == tcl_pkg::EVENT_EXPIRE);
+    // A flushed request may still be answered over a link kept up, so it is quarantined like an
+    // expired one, and the tracker frees the tag at once where the request is void.
+    done_o.quarantine = fail_quarantine || event_fail;
   end
 
   // Event pulses

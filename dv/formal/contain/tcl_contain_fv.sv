@@ -6,17 +6,18 @@ module tcl_contain_fv #(
     localparam tcl_pkg::tcl_cfg_t Cfg = tcl_pkg::tcl_cfg_make(1, 512, Tags, 1, 1),
     localparam int unsigned TagBits = tcl_pkg::tcl_tag_bits(Cfg)
 ) (
-    input logic                               clk_i,
-    input logic                               rst_ni,
-    input logic                               trigger_i,
-    input logic                               release_request_i,
-    input logic                               link_up_i,
-    input logic                               dma_busy_i,
-    input logic                               queues_empty_i,
-    input logic                               write_idle_i,
-    input logic                               issue_valid_i,
-    input tcl_pkg::tcl_tag_state_e [Tags-1:0] tag_state_i,
-    input logic                               flush_ready_i
+    input logic                                  clk_i,
+    input logic                                  rst_ni,
+    input logic                                  trigger_i,
+    input logic                                  release_request_i,
+    input logic                                  link_up_i,
+    input logic                                  dma_busy_i,
+    input logic                                  queues_empty_i,
+    input logic                                  write_idle_i,
+    input logic                                  issue_valid_i,
+    input logic                    [TagBits-1:0] issue_tag_i,
+    input tcl_pkg::tcl_tag_state_e [   Tags-1:0] tag_state_i,
+    input logic                                  flush_ready_i
 );
 
   import tcl_pkg::*;
@@ -32,6 +33,7 @@ module tcl_contain_fv #(
   logic               release_pending;
   logic               entered;
   logic               link_down;
+  logic               link_lost;
 
   tcl_contain #(
       .Cfg        (Cfg),
@@ -46,6 +48,7 @@ module tcl_contain_fv #(
       .queues_empty_i   (queues_empty_i),
       .write_idle_i     (write_idle_i),
       .issue_valid_i    (issue_valid_i),
+      .issue_tag_i      (issue_tag_i),
       .tag_state_i      (tag_state_i),
       .flush_valid_o    (flush_valid),
       .flush_o          (flush),
@@ -55,7 +58,8 @@ module tcl_contain_fv #(
       .link_disable_o   (link_disable),
       .release_pending_o(release_pending),
       .entered_o        (entered),
-      .link_down_o      (link_down)
+      .link_down_o      (link_down),
+      .link_lost_o      (link_lost)
   );
 
   // Reset in the first cycle
@@ -140,8 +144,22 @@ module tcl_contain_fv #(
   flush_ends_in_two_passes :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(quiet_q) <= 2 * Tags);
 
-  // A new flush names a tag that was waiting when the walk loaded it
-  logic                      past_valid_q;
+  // A new flush names a tag that was waiting when the walk loaded it, or one issued while the
+  // port was walking
+  logic            past_valid_q;
+  logic [Tags-1:0] issued_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_q <= '0;
+    end else if (state == CONTAIN_RUNNING) begin
+      issued_q <= '0;
+      if (trigger_i && issue_valid_i) issued_q[issue_tag_i] <= 1'b1;
+    end else if (issue_valid_i) begin
+      issued_q[issue_tag_i] <= 1'b1;
+    end
+  end
+
   logic                      past_free_q;
   tcl_tag_state_e [Tags-1:0] past_state_q;
 
@@ -160,6 +178,28 @@ module tcl_contain_fv #(
   flush_only_waiting_tags :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(past_valid_q && flush_valid && past_free_q) ||
-      past_state_q[flush.tag] == TAG_WAITING || past_state_q[flush.tag] == TAG_RETRY);
+      past_state_q[flush.tag] == TAG_WAITING || past_state_q[flush.tag] == TAG_RETRY ||
+      issued_q[flush.tag]);
+
+  // A release never lands in or just after a cycle in which a piece took a tag
+  logic               past_issue_q;
+  tcl_contain_state_e past_contain_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_issue_q   <= 1'b0;
+      past_contain_q <= CONTAIN_RUNNING;
+    end else begin
+      past_issue_q   <= issue_valid_i;
+      past_contain_q <= state;
+    end
+  end
+
+  link_lost_only_contained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !link_lost || contained);
+
+  release_not_behind_issue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(state == CONTAIN_RUNNING && past_contain_q == CONTAIN_CONTAINED) || !past_issue_q);
 
 endmodule

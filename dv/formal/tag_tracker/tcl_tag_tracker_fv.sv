@@ -24,7 +24,9 @@ module tcl_tag_tracker_fv #(
     input logic                    [TagBits-1:0] answer_tag_i,
     input logic                                  answer_quarantine_i,
     input logic                                  expire_ready_i,
-    input logic                                  crs_wait_valid_i
+    input logic                                  crs_wait_valid_i,
+    input logic                                  contained_i,
+    input logic                                  link_lost_i
 );
 
   import tcl_pkg::*;
@@ -78,6 +80,8 @@ module tcl_tag_tracker_fv #(
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .ctrl_i          (ctrl_i),
+      .contained_i     (contained_i),
+      .link_lost_i     (link_lost_i),
       .free_valid_o    (free_valid),
       .free_tag_o      (free_tag),
       .issue_valid_i   (issue_valid_i),

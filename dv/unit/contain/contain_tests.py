@@ -68,6 +68,8 @@ class Bench:
         self.write_idle = True
         self.event_ready_rate = 1.0
         self.issue_rate = 0.0
+        self.issue_now = False
+        self.link_lost = 0
         self.records = []
         self.state = RUNNING
         self.state_changes = []
@@ -103,6 +105,7 @@ class Bench:
         dut.queues_empty_i.value = 1
         dut.write_idle_i.value = 1
         dut.issue_valid_i.value = 0
+        dut.issue_tag_i.value = 0
         dut.tag_state_i.value = 0
         dut.flush_ready_i.value = 0
         dut.event_ready_i.value = 1
@@ -136,11 +139,13 @@ class Bench:
             dut.reg_valid_i.value = 0
             dut.reg_write_i.value = 0
         issue_tag = None
-        if self.issue_rate and self.rng.random() < self.issue_rate:
+        if self.issue_now or (self.issue_rate and self.rng.random() < self.issue_rate):
             free = self.port.issue_candidates()
             if free:
                 issue_tag = self.rng.choice(free)
+        self.issue_now = False
         dut.issue_valid_i.value = int(issue_tag is not None)
+        dut.issue_tag_i.value = issue_tag if issue_tag is not None else 0
         dut.tag_state_i.value = self.port.packed_states()
         flush_ready = self.port.flush_ready()
         dut.flush_ready_i.value = int(flush_ready)
@@ -156,6 +161,9 @@ class Bench:
         # Outputs of this cycle
         state = int(dut.state_o.value)
         contained = int(dut.contained_o.value)
+        self.link_lost = int(dut.link_lost_o.value)
+        if self.link_lost and not contained:
+            self.error("link lost shown while running")
         if contained != int(state != RUNNING) or int(dut.link_disable_o.value) != contained:
             self.error(f"state {state} with contained {contained} and link disable "
                        f"{int(dut.link_disable_o.value)}")
@@ -709,4 +717,80 @@ async def event_records(dut):
     states = [data & 3 for _, _, data in bench.records if data >> 16 & 1]
     if states != [FLUSHING, CONTAINED, RUNNING]:
         bench.error(f"containment records show states {states}")
+    bench.finish()
+
+
+@cocotb.test()
+async def release_behind_issue(dut):
+    """A contained port with RELEASE pending is held back by the queues until the cycle in
+    which a piece takes a tag, or a few cycles before or after it. The release must wait for
+    the flush of that piece, whatever the distance."""
+    bench = await make_bench(dut)
+    tags = bench.tags
+    for distance in range(-3, 4):
+        await bench.write(CONTAIN_CTRL, CTRL_TRIGGER | CTRL_FATAL_MSG)
+        if not await wait_state(bench, CONTAINED, 4 * tags + 16):
+            bench.error(f"distance {distance}: flush did not finish")
+        await bench.idle(2 * tags + bench.rng.randrange(tags))
+        bench.queues_empty = False
+        await bench.write(CONTAIN_CTRL, CTRL_RELEASE | CTRL_FATAL_MSG)
+        await bench.idle(4)
+        if distance <= 0:
+            bench.issue_now = True
+            await bench.idle(-distance)
+            bench.queues_empty = True
+        else:
+            bench.queues_empty = True
+            await bench.idle(distance)
+            bench.issue_now = True
+        if not await wait_state(bench, RUNNING, 4 * tags + 16):
+            bench.error(f"distance {distance}: release did not take effect")
+        await bench.idle(8)
+    bench.require_flag_edges()
+    bench.finish()
+
+
+@cocotb.test()
+async def issued_piece_flushed_at_once(dut):
+    """Pieces that take a tag one at a time while the port is contained, as under a tag limit
+    of 1, are each flushed within a few cycles instead of when the walk comes back. Link lost
+    shows while link_up_i is low and the port contained, and clears at the release."""
+    bench = await make_bench(dut)
+    tags = bench.tags
+    bench.port.pick_rate = 1.0
+    await bench.write(CONTAIN_CTRL, CTRL_TRIGGER | CTRL_FATAL_MSG)
+    if not await wait_state(bench, CONTAINED, 4 * tags + 16):
+        bench.error("flush did not finish")
+    bound = 8
+    worst = 0
+    for _ in range(4 * tags):
+        bench.issue_now = True
+        await bench.tick()
+        issued = max(bench.issued_at, key=bench.issued_at.get)
+        start = bench.cycle
+        while not any(tag == issued and cycle >= bench.issued_at[issued]
+                      for cycle, tag in bench.flushes[-4:]):
+            if bench.cycle - start > 2 * tags + 8:
+                break
+            await bench.tick()
+        waited = bench.cycle - start
+        worst = max(worst, waited)
+        await bench.idle(bench.rng.randrange(2, 12))
+    if worst > bound:
+        bench.error(f"an issued piece waited {worst} cycles for its flush, bound {bound}")
+    dut._log.info("issued pieces flushed within %d cycles", worst)
+
+    # Link lost while the link is down and the port contained, cleared at the release
+    if bench.link_lost:
+        bench.error("link lost shown with the link up")
+    bench.link_up = False
+    await bench.idle(4)
+    if not bench.link_lost:
+        bench.error("link lost not shown 4 cycles after link_up_i fell while contained")
+    if not await release(bench):
+        bench.error("release did not take effect")
+    await bench.idle(2)
+    if bench.link_lost:
+        bench.error("link lost still shown after the release")
+    bench.require_flag_edges()
     bench.finish()

@@ -28,6 +28,7 @@ module tb_contain #(
     input  logic                                        queues_empty_i,
     input  logic                                        write_idle_i,
     input  logic                                        issue_valid_i,
+    input  logic [TagBits-1:0]                          issue_tag_i,
     input  logic [ Tags*3-1:0]                          tag_state_i,
     // Flushes
     output logic                                        flush_valid_o,
@@ -39,6 +40,7 @@ module tb_contain #(
     output logic                                        contained_o,
     output logic                                        link_disable_o,
     output logic                                        link_down_o,
+    output logic                                        link_lost_o,
     // IRQ_EVENT records
     output logic                                        event_valid_o,
     output logic [        3:0]                          event_kind_o,
@@ -114,6 +116,7 @@ module tb_contain #(
       .queues_empty_i   (queues_empty_i),
       .write_idle_i     (write_idle_i),
       .issue_valid_i    (issue_valid_i),
+      .issue_tag_i      (issue_tag_i),
       .tag_state_i      (tag_state),
       .flush_valid_o    (flush_valid_o),
       .flush_o          (flush),
@@ -123,7 +126,8 @@ module tb_contain #(
       .link_disable_o   (link_disable_o),
       .release_pending_o(release_pending),
       .entered_o        (entered),
-      .link_down_o      (link_down)
+      .link_down_o      (link_down),
+      .link_lost_o      (link_lost_o)
   );
 
   assign reg_rdata_o = reg_resp.rdata;

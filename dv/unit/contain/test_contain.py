@@ -36,6 +36,8 @@ TESTS = [
     ("tags32", "release_rules", 404, ()),
     ("tags32", "event_records", 405, ()),
     ("tags32", "flush_slow_taker", 406, ()),
+    ("tags32", "release_behind_issue", 407, ()),
+    ("tags32", "issued_piece_flushed_at_once", 408, ()),
     ("tags256", "flush_walk", 411, (pytest.mark.regress,)),
 ]
 

@@ -76,6 +76,12 @@ class TrackerModel:
         self.unavailable_cycles = 0
         self.expiries = []
         self.releases = []
+        # Containment inputs of the cycle, and tags whose request the link can no longer answer
+        self.contained = False
+        self.link_lost = False
+        self.void = [False] * self.tags
+        self.void_at = [None] * self.tags
+        self.void_releases = 0
 
     # Run-time settings, as the register block would set them
     def configure(self, tag_limit, ten_bit, timeout, prescaler):
@@ -132,11 +138,24 @@ class TrackerModel:
             if self.state[tag] not in allowed[0] or new not in allowed[1]:
                 raise ModelError(f"illegal write {STATE_NAMES[self.state[tag]]} -> "
                                  f"{STATE_NAMES[new]} on tag {tag}")
+            if write is retire and self.void[tag]:
+                new = FREE
             self._set(tag, new)
             if new == FREE:
                 self.outstanding -= 1
             if new == QUARANTINED:
                 self.quarantined_at[tag] = self.cycle
+
+        # Void flags: set at issue while contained, and on every tag while the link is lost
+        issued = issue[0] if issue is not None else None
+        if issued is not None:
+            self.void[issued] = self.contained
+            self.void_at[issued] = self.cycle if self.contained else None
+        if self.link_lost:
+            for tag in range(self.tags):
+                if tag != issued and not self.void[tag]:
+                    self.void[tag] = True
+                    self.void_at[tag] = self.cycle
 
     # Checks on the outputs seen after the edge
     def check_states(self, observed):
@@ -149,7 +168,10 @@ class TrackerModel:
             tag = low // 3
             seen = (observed >> (3 * tag)) & 7
             if self.state[tag] == QUARANTINED and seen == FREE:
-                self._check_release(tag)
+                if self.void[tag]:
+                    self.void_releases += 1
+                else:
+                    self._check_release(tag)
                 self._set(tag, FREE)
                 self.outstanding -= 1
                 released.append(tag)
@@ -172,6 +194,8 @@ class TrackerModel:
         bound = (2 * self.timeout + 1) * self.period + HAND_SLACK
         for tag in self.by_state[QUARANTINED].items:
             due = max(self.issued_at[tag] + bound, self.quarantined_at[tag] + self.period + HAND_SLACK)
+            if self.void[tag]:
+                due = max(self.quarantined_at[tag], self.void_at[tag]) + self.period + HAND_SLACK
             if self.cycle > due:
                 raise ModelError(f"cycle {self.cycle}: tag {tag} still quarantined, due at {due}")
 
@@ -180,7 +204,7 @@ class TrackerModel:
             raise ModelError(f"cycle {self.cycle}: outstanding {observed}, model {self.outstanding}")
 
     def available(self):
-        if self.outstanding >= self.limit():
+        if self.outstanding >= self.limit() and not self.contained:
             return False
         if self.ten_bit:
             return len(self.by_state[FREE]) > 0
@@ -190,7 +214,7 @@ class TrackerModel:
         if valid:
             if self.state[tag] != FREE:
                 raise ModelError(f"cycle {self.cycle}: free tag {tag} is {STATE_NAMES[self.state[tag]]}")
-            if self.outstanding >= self.limit():
+            if self.outstanding >= self.limit() and not self.contained:
                 raise ModelError(f"cycle {self.cycle}: tag offered at limit {self.limit()}")
             if tag >= 256 and not self.ten_bit:
                 raise ModelError(f"cycle {self.cycle}: 10-bit tag {tag} offered while disabled")

@@ -61,6 +61,9 @@ class Bench:
         self.take_rate = 0.8
         self.release_rate = 0.3
         self.issue_hold = False
+        self.contained = 0
+        self.link_lost = 0
+        self.flush_rate = 0.0
 
         self.stats = {
             "issue": 0, "rmw": 0, "pick": 0, "retire": 0, "hand": 0, "expire": 0,
@@ -94,7 +97,8 @@ class Bench:
                      "entry_read_tag_i", "rmw_tag_i", "rmw_state_i", "pick_tag_i",
                      "pick_state_i", "retire_tag_i", "retire_state_i", "reserve_cells_i",
                      "release_cells_i", "crs_retry_delay_i", "crs_wait_valid_i",
-                     "crs_wait_tag_i", "answer_valid_i", "answer_tag_i", "answer_state_i"):
+                     "crs_wait_tag_i", "answer_valid_i", "answer_tag_i", "answer_state_i",
+                     "contained_i", "link_lost_i"):
             getattr(dut, name).value = Immediate(0)
 
     async def start(self, **settings):
@@ -133,7 +137,10 @@ class Bench:
         rng = self.rng
         choice = {"issue": None, "rmw": None, "pick": None, "retire": None}
 
-        if not self.issue_hold and int(dut.free_valid_o.value) and rng.random() < self.issue_rate:
+        # free_valid_o follows contained_i, so no issue in the cycle that changes it
+        settled = self.contained == int(dut.contained_i.value)
+        if not self.issue_hold and settled and int(dut.free_valid_o.value) and \
+                rng.random() < self.issue_rate:
             tag = int(dut.free_tag_o.value)
             rest = self.issue_bits - self.tag_bits
             entry = (tag << rest) | rng.getrandbits(rest)
@@ -154,6 +161,9 @@ class Bench:
             elif roll < self.ur_rate + self.check_fail_rate:
                 choice["rmw"] = (tag, FAILED)
                 self.ending[tag] = "check"
+            elif roll < self.ur_rate + self.check_fail_rate + self.flush_rate:
+                choice["rmw"] = (tag, FAILED)
+                self.ending[tag] = "flush"
             else:
                 choice["rmw"] = (tag, COMPLETE)
                 self.ending[tag] = "ok"
@@ -173,12 +183,16 @@ class Bench:
         streaming = model.by_state[STREAMING]
         if len(streaming) and rng.random() < self.retire_rate:
             tag = streaming.pick(rng)
-            quarantine = self.ending[tag] in ("timeout", "check")
+            quarantine = self.ending[tag] in ("timeout", "check", "flush")
             choice["retire"] = (tag, QUARANTINED if quarantine else FREE)
         return choice
 
     def _drive(self, choice):
         dut = self.dut
+        dut.contained_i.value = self.contained
+        dut.link_lost_i.value = self.link_lost
+        self.model.contained = bool(self.contained)
+        self.model.link_lost = bool(self.link_lost)
         issue = choice["issue"]
         dut.issue_valid_i.value = int(issue is not None)
         if issue is not None:
@@ -926,3 +940,56 @@ async def prescaler_write_mid_tick(dut):
     # Timeouts and CRS delays across a write, both ways
     await _timeouts_across_write(dut, bench, watch, 4000, 1500, timeout, delay)
     await _timeouts_across_write(dut, bench, watch, 1100, 3000, timeout, delay)
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def void_tags_skip_quarantine(dut):
+    """While the port is contained the tag limit does not hold, and a tag issued then is freed
+    at retire even when the sequencer asks for quarantine. Once the link is lost every
+    quarantined tag leaves quarantine at the hand's next visit. A tag issued while running
+    afterwards is held for its whole quarantine again."""
+    bench = Bench(dut, seed=cocotb.RANDOM_SEED)
+    limit = 8
+    await bench.start(tag_limit=limit, timeout=3, ten_bit=1)
+    model = bench.model
+    period = model.period
+    bench.flush_rate = 0.3
+    bench.silent_rate = 0.1
+
+    # Running: flushed, failed and timed-out tags quarantine in full
+    await bench.run(3 * period)
+    assert model.by_state[QUARANTINED], "no tag quarantined while running"
+    held_running = list(model.by_state[QUARANTINED].items)
+
+    # Contained with the link up: past the limit, and issued tags skip quarantine
+    bench.contained = 1
+    most = 0
+    retired_void = 0
+    for _ in range(period):
+        before = {tag for tag in range(bench.tags) if model.void[tag]
+                  and model.state[tag] == STREAMING}
+        await bench.cycle_once()
+        retired_void += sum(1 for tag in before if model.state[tag] == FREE)
+        most = max(most, model.outstanding)
+    assert most > limit, f"at most {most} tags out while contained, limit {limit}"
+    assert retired_void > 0, "no tag issued while contained was retired"
+    still_held = [tag for tag in held_running
+                  if model.state[tag] == QUARANTINED and not model.void[tag]]
+    dut._log.info("contained: %d tags out at most, %d void retires, %d running quarantines "
+                  "still held", most, retired_void, len(still_held))
+
+    # Link lost: the hand frees every quarantined tag within a tick period
+    bench.link_lost = 1
+    bench.issue_hold = True
+    await bench.run(2 * period)
+    assert not model.by_state[QUARANTINED], "quarantined tags left after link loss"
+    assert model.void_releases > 0, "no quarantined tag freed for a lost link"
+
+    # Running again: quarantines are held in full, as the model checks at each release
+    bench.link_lost = 0
+    bench.contained = 0
+    bench.issue_hold = False
+    releases = len(model.releases)
+    await bench.run(9 * period)
+    assert len(model.releases) > releases, "no quarantine ended while running"
+    bench.report()
