@@ -2143,7 +2143,10 @@ for a read issued after the release. The quarantine is left out where no complet
 
 For example, a port with 40 reads outstanding whose link stays up through containment keeps
 those 40 tags quarantined for up to two timeouts after the trigger, and a port whose data link
-layer takes the link down gets them back within one tick period of link down.
+layer takes the link down gets them back within one tick period of link down. Note that a read
+which has no tag yet at the trigger needs a free tag to be answered. If the link stays up and
+every tag the port may use is quarantined, such a read waits until a tag leaves quarantine, up
+to two timeouts after the trigger, and the bound below does not hold for it.
 
 A pass is clean when every tag it visited was free or quarantined, no piece took a tag during the
 pass and the ordering queues were empty throughout. A piece that takes a tag after the port is

@@ -3028,6 +3028,13 @@ Known issues
 
    * - Issue
      - Reason
+   * - Reads without a tag on a contained port whose link stays up
+     - A flushed tag is quarantined while the link may still deliver its completion. If the
+       data link layer keeps the link up and every usable tag is quarantined at the trigger or
+       by the flush, a read queued in the port without a tag waits until a tag leaves
+       quarantine, up to two timeouts after the trigger, past the answer bound of the
+       requirements. With the link taken down the tags return within one tick period. No test
+       makes the case with the link up
    * - Inbound posted data FIFO size
      - 200 beats of 64 bytes (12.5 KiB) on a 512-bit build for 8 KiB of posted data credits,
        because a short posted TLP still takes a whole beat

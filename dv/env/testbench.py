@@ -174,6 +174,7 @@ class Testbench:
 
     async def read_register(self, address, idle=False):
         value, error = await self.apb.read(address)
+        self.model.registers.cycle = self.cycle
         self.model.registers.check_read(address, value, error, idle)
         return value
 

@@ -161,6 +161,7 @@ class RegisterModel:
         self.link_up = [False] * build.ports
         self.errors = port_models[0].errors if port_models else []
         self.containment = None
+        self.cycle = 0
         self.reset()
 
     # Reset values of every field
@@ -321,7 +322,9 @@ class RegisterModel:
         if offset == CELLS:
             return (build.cells | (0 << 16)) if idle else None
         if offset == TAGS_OUT:
-            return 0 if idle else None
+            # Quarantined tags count, and a flushed tag may still be held
+            held = self.port_models and self.port_models[port].tracker.held_until() > self.cycle
+            return 0 if idle and not held else None
         if offset == ORDER_WEIGHT:
             return self.order_weight[port]
         if offset == DMA_WEIGHT:

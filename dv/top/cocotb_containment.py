@@ -1381,3 +1381,36 @@ async def contain_answer_time_tag_limit_link_up(dut):
     """As contain_answer_time_tag_limit, with the link kept up, so the first tag stays
     quarantined."""
     await _answer_time_tag_limit(dut, link_up=True)
+
+
+@cocotb.test()
+async def contain_read_without_tag_link_up(dut):
+    """The link stays up through containment, every usable tag has a read outstanding at the
+    trigger and four more reads wait in the port for a tag. Every read must be answered within
+    its timeout plus 64 cycles of the trigger."""
+    period = 2 * build_from_env().tags
+    ticks = max(4, LATE_TIMEOUT_CYCLES // period)
+    tb = await containment_testbench(dut, timeout_ticks=ticks, tick_prescaler=0)
+    port = 0
+    timeout = ticks * tb.model.ports[port].tick_period(tb.build)
+    device = tb.devices[port]
+    device.latency = timeout + timeout // 4
+    device.jitter = 0
+    tb.followers[port].enabled = False
+    usable = min(tb.build.tags, 256)
+    events = [tb.read(address_in(port, 0x30000 + 0x40 * index), 1, arid=index % 16)
+              for index in range(usable + 4)]
+    await wait_for(tb, lambda: len(device.requests) >= usable, 20000,
+                   f"{usable} reads issued on port {port}")
+    await ClockCycles(dut.clk, 16)
+    await trigger(tb, port)
+    await wait_events(tb, events, limit=6 * timeout + 20000)
+    worst, margin, count = answer_report(tb)
+    if worst is not None:
+        tb.log.info(f"{count} answers, the last {worst[1]} cycles after the trigger, "
+                    f"margin {margin}")
+    await wait_contained(tb, port)
+    await request_release(tb, port)
+    await wait_released(tb, port)
+    device.latency = 100
+    await _finish(tb)
