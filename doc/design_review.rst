@@ -1212,7 +1212,10 @@ interface specification.
        time. A released port whose link stayed up is without its flushed tags for up to two
        timeouts
      - ``contain_late_completion_after_release`` (default and min), unit
-       ``void_tags_skip_quarantine``, formal ``tag_tracker``
+       ``void_tags_skip_quarantine``, formal ``tag_tracker``. On ``62f602e`` the new reads
+       took the flushed tags about 1250 cycles after the trigger, 2500 cycles before their
+       quarantine would have ended. ``contain_read_without_tag_link_up`` shows the cost that
+       remains (see Known issues in the verification document)
    * - DR-76
      - Port B is contained after a clean pass while a read of ID 11 waits in the front end's
        queue behind a read of port A. A's read returns RLAST, the held read reaches B and its
@@ -1225,7 +1228,9 @@ interface specification.
        pass, and the release also waits out an issue in its own cycle and a flush still held
        for an issued tag
      - ``contain_release_behind_issued_piece`` (default and small), unit
-       ``release_behind_issue``, formal ``contain`` (``release_not_behind_issue``)
+       ``release_behind_issue``, formal ``contain`` (``release_not_behind_issue``). On
+       ``62f602e`` the held read was still unanswered 4000 cycles after each release written 3
+       to 45 cycles after the RLAST
    * - DR-77
      - One port with ``TAG_LIMIT`` 1, the shortest tick and ``TIMEOUT.TICKS`` 2 has eight reads
        of 1 KiB (two pieces each) queued when it is triggered a few cycles after the first MRd.
@@ -1240,4 +1245,6 @@ interface specification.
        cycles for tags waiting at the trigger holds. With ``TAG_LIMIT`` lifted while contained
        the queued pieces no longer wait for one another
      - ``contain_answer_time_tag_limit`` and ``contain_answer_time_tag_limit_link_up`` (default
-       and min), unit ``issued_piece_flushed_at_once``, formal ``contain``
+       and min), unit ``issued_piece_flushed_at_once``, formal ``contain``. On the default build
+       the last piece is now answered 139 cycles after the trigger (3874 on ``62f602e``, pieces
+       257 cycles apart)

@@ -1286,7 +1286,7 @@ async def contain_late_completion_after_release(dut):
     # answers new requests at once
     device.streams.extend(held)
     device.latency = 100
-    write = tb.writer.write(address, 1, awid=0x31)
+    write = tb.writer.write(address, 1, awid=0x3)
     await wait_b(tb, write)
     new = [tb.read(address, 1, arid=index % 16) for index in range(usable)]
     await wait_events(tb, new, limit=6 * timeout + 20000)

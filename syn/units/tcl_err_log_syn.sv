@@ -10,7 +10,8 @@ module tcl_err_log_syn
     parameter int unsigned BUFFER_KIB = 64,
     parameter int unsigned AXI_ID_BITS = 8,
     localparam tcl_cfg_t Cfg = tcl_cfg_make(PORTS, DATA_BITS, TAGS, BUFFER_KIB, AXI_ID_BITS),
-    localparam type tag_event_t = tcl_unit_pkg::tcl_unit_types#(Cfg)::tag_event_t
+    localparam type tag_event_t = tcl_unit_pkg::tcl_unit_types#(Cfg)::tag_event_t,
+    localparam int unsigned TagBits = tcl_tag_bits(Cfg)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -31,13 +32,15 @@ module tcl_err_log_syn
     input  logic                          queues_empty_i,
     input  logic                          write_idle_i,
     input  logic                          issue_valid_i,
+    input  logic           [ TagBits-1:0] issue_tag_i,
     input  tcl_tag_state_e [Cfg.tags-1:0] tag_state_i,
     output logic                          flush_valid_o,
     output tag_event_t                    flush_o,
     input  logic                          flush_ready_i,
     output logic                          contained_o,
     output logic                          link_disable_o,
-    output logic                          link_down_o
+    output logic                          link_down_o,
+    output logic                          link_lost_o
 );
 
   logic               trigger;

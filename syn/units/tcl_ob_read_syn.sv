@@ -54,6 +54,8 @@ module tcl_ob_read_syn
     input  logic                          expire_ready_i,
     input  logic                          crs_wait_valid_i,
     input  logic           [ TagBits-1:0] crs_wait_tag_i,
+    input  logic                          contained_i,
+    input  logic                          link_lost_i,
     output logic           [MaxTagBits:0] outstanding_o,
     output logic                          tick_o
 );
