@@ -785,8 +785,9 @@ Beside the state, each tag has a void flag, set when no completion for its reque
 The flag is set at issue while the port is flushing or contained, because the non-posted queue
 drops that request, and it is set on every tag once ``link_up_i`` is seen low while the port is
 flushing or contained, because the data link layer starts afresh. An issue while the port is
-running clears it. The sequencer's retire and the hand look only at the flag of the tag they
-move, so the flag adds a multiplexer beside the state read and no new path between units.
+running clears it. The sequencer's retire and the hand each read the flag of the tag they
+move, through a multiplexer that runs beside their other inputs, so the flag adds no new path
+between units.
 
 An assertion checks that no two owners write one tag in a cycle and that each owner leaves only
 its own states. Timeouts, containment flushes and CRS retries enter the read-modify-write stage

@@ -1246,5 +1246,5 @@ interface specification.
        the queued pieces no longer wait for one another
      - ``contain_answer_time_tag_limit`` and ``contain_answer_time_tag_limit_link_up`` (default
        and min), unit ``issued_piece_flushed_at_once``, formal ``contain``. On the default build
-       the last piece is now answered 139 cycles after the trigger (3874 on ``62f602e``, pieces
-       257 cycles apart)
+       the last piece is now answered 139 cycles after the trigger against 1088 (3874 on
+       ``62f602e``, pieces 257 cycles apart), and on the min build 75 against 192 (510)
