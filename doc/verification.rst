@@ -988,6 +988,12 @@ The tests below cover device requests, messages, containment and error records.
        down or kept up. Every piece must be answered within the timeout plus 64 cycles of the
        trigger (default and min builds)
      - written
+   * - ``contain_read_without_tag_link_up``
+     - The link stays up through containment, every usable tag has a read outstanding at the
+       trigger and four more reads wait in the port for a tag. Every read must be answered
+       within its timeout plus 64 cycles of the trigger. The four get a tag only when the
+       first quarantine ends (3853 cycles after the trigger against 2112 on the default build)
+     - written, fails (see Known issues)
    * - ``error_kinds``
      - Each completion error kind injected alone, with its status bit, count, header log, port
        counter and ``IRQ_EVENT`` record. The payload check fails on a completion one DW longer
@@ -3033,8 +3039,8 @@ Known issues
        data link layer keeps the link up and every usable tag is quarantined at the trigger or
        by the flush, a read queued in the port without a tag waits until a tag leaves
        quarantine, up to two timeouts after the trigger, past the answer bound of the
-       requirements. With the link taken down the tags return within one tick period. No test
-       makes the case with the link up
+       requirements. With the link taken down the tags return within one tick period.
+       ``contain_read_without_tag_link_up`` makes the case
    * - Inbound posted data FIFO size
      - 200 beats of 64 bytes (12.5 KiB) on a 512-bit build for 8 KiB of posted data credits,
        because a short posted TLP still takes a whole beat
