@@ -1175,13 +1175,6 @@ builds. The case was traced in the RTL and reproduced with the unit test below.
        1876 ps with +339.9 ps to spare. The min build's cell banks now take 32
        ``fakeram7_128x64`` macros instead of 16, because a bank word holds a whole cell
 
-Credits across a link cycle and register holes
-==============================================
-
-Both cases were found by working input through the specification and the RTL and were then
-reproduced with the top-level tests below. For the credits we chose the rule that the partner
-of a new link sees only releases of its own TLPs, and the credit manager keeps the credits still
-held at the fall as a debt that later releases pay off before any is reported.
 Completion arrival and spilled rows in the reassembly engine
 ============================================================
 
@@ -1198,38 +1191,176 @@ budget of the architecture, and then checked on the unit bench as well.
      - Severity
      - Fix
      - Test or run
-   * - DR-81
-     - Twelve device writes wait in a port with AW held when ``link_up_i`` falls, and the port
-       is contained and released. The credit manager reset its allocation to the advertisement
-       at the fall and then added every release, also those of the old link's writes, while
-       the partner of the new link started from InitFC. In ``dma_link_cycle_credits`` (min
-       build) 10 releases came while the link was down and 2 after it rose, and the write past
-       the partner's 66 posted headers was taken without a receive overflow. With
-       ``LINK_DOWN`` masked the 12 old releases were reported to the new link as well
-       (``dma_link_cycle_uncontained``, min build).
+   * - DR-72
+     - One port, host memory holds the B of a device write for 600 cycles, and a one-beat host
+       read is answered by one completion. The engine stamped the completion with the posted
+       number of its check cycle, two cycles after the beat left the parser's FIFO, so a write
+       or a message received one or two cycles after the completion was counted as earlier.
+       The read waited for the write's B, and its first R beat came 609 cycles after the
+       completion instead of at most 8. A message received one or two cycles after the
+       completion held the read for 14 or 15 cycles.
      - high
-     - The credit manager counts the credits held by every TLP that has not been released.
-       At the fall they become a debt, paid first by every later release, header and data
-       credits separately, and only the rest is reported on ``fc_release_o`` and added to the
-       allocation. A sop taken while the link is down joins the debt. Release of a contained
-       port waits until the debt is paid. A link down that does not contain the port can leave
-       old TLPs queued at link up, and they hold the partner with ``rx_ready_o`` (see Credit
-       exchange in the interface specification).
-     - ``dma_link_cycle_credits`` and ``dma_link_cycle_uncontained`` (default and min), unit
-       ``old_link_debt`` and ``debt_example``, assertions ``release_within_held``,
-       ``owed_within_held`` and ``nothing_reported_while_down``
-   * - DR-82
-     - APB reads of 0x080 to 0x0A0 and 0x0C0 to 0x0E0 answered without PSLVERR with
-       ``DMA_CTRL`` to ``MSI_LIMIT_HI``, and a write of 0 to 0x080 cleared ``DMA_CTRL``. The
-       inbound word index was taken from the offset less 0x40 and cut to four bits, which
-       dropped bit 4 of the word number, so both holes decoded as the inbound words again.
+     - The parser writes the posted number of the completion's arrival cycle into its FIFO
+       entry, beside the beat, and the engine carries it through its stages to the barrier
+       check. Device reads already took their number in the parser. The rule is stated in Host
+       read completions of the interface specification.
+     - ``posted_after_completion`` (default and min builds, a write and a message one to four
+       cycles after the completion, 609 cycles worst on the earlier RTL and 8 now), unit
+       ``posted_after_arrival``, receive parser unit tests (the number carried by every
+       completion beat)
+   * - DR-73
+     - One port, a read of ID 1 held behind an earlier read of ID 1, answered by one CplD of 8
+       DWs at Lower Address 0x30, which fills two cells from one receive beat, and a one-beat
+       read of ID 2 whose completion beat follows in the next cycle. The engine held its input
+       for one cycle after every beat whose last row spills into a second cell row, so the
+       one-beat read reached the check stage a cycle late and its first R beat came 9 cycles
+       after its completion, with R free. 5- to 14-DW completions at unaligned Lower Addresses
+       did the same in random traffic.
+     - medium
+     - The spilled row is written in the slot of its own beat. The allocator hands out a second
+       cell from another bank in the same cycle, the cell buffer takes a second write and the
+       link table is split into halves for even and odd places in a list, so both links of a
+       spill are written at once. A 256-bit build writes a spill into the second row of the cell
+       that its beat starts where it can. The input waits one cycle only when the allocator has
+       not promised a second cell, which takes a nearly full buffer (see Known issues in the
+       verification document).
+     - ``spill_beside_one_beat_read`` (default, min and one-port 1024-tag builds, 9 cycles on
+       the earlier RTL and 8 now), unit ``spill_beside_one_beat_read`` and
+       ``spill_with_buffer_nearly_full`` (both data widths), assertions ``pair_apart``,
+       ``spill_bank_conflict``, ``link_halves_apart`` and ``spill_only_final``, formal
+       ``cell_alloc`` (``pair_taken_once``, full proof) and ``cpl_reasm``
+
+Peer reads on the receive stream
+================================
+
+Peer reads sent both ways between two ports were worked through the parser's credit release and
+the router's source queue, and the case was reproduced with the two tests below. We then
+checked the mend against every build size, 4 KiB reservations, and reads between two and
+between more ports, and looked for other peer traffic that can hold the receive stream.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-74
+     - On the default build the devices below ports 0 and 1 each sent 24 MRds of 4 KiB to the
+       other port's window within their non-posted credits and answered every read within 150
+       cycles. A 4 KiB read fills its requester port's peer completion buffer, so one read per
+       direction was forwarded. The parser released a peer read's header credit as the read
+       entered its peer read FIFO of four, so the credits bounded neither that FIFO nor the
+       router's source queue of two. Once both were full, ``rx_ready_o`` of both ports stayed
+       low with a peer read on offer, and the CplDs that would have freed the other port's
+       reservation waited behind it on the same stream. Only the router's timeouts moved the
+       reads, and host reads and device writes of both ports stalled with them.
      - high
-     - The inbound words are matched on offset bits 7 and 6 and indexed by bits 5 to 2. The
-       port, peer and error blocks were checked for the same cut and index their words
-       within their own group.
-     - ``registers``, which now writes all-ones and zero to every empty word of the global,
-       peer, port and error blocks and reads every register back, and the assertion on the
-       inbound decode
+     - The parser's peer read queue holds 34 headers with their target port (a FIFO in
+       ``tcl_ram_1r1w``, six ``fakeregfile_32x46``), the 32 advertised non-posted header
+       credits plus the two beats in flight, and a read's header credit is released when the
+       router's source queue takes it. A device that keeps to its credits never fills the
+       queue, and the router's source queue, table and reservation hold back only reads whose
+       credit has returned, so waiting reads never stop the stream. Neither the credits nor the
+       queue depend on ports, width or tags. A 4 KiB read reserves 128 of 128 lines on a
+       512-bit build and 192 of 256 on a 256-bit build, so it is forwarded once the buffer has
+       drained, and no port's reads wait for another port's receive stream, whatever the
+       number of ports. The rule is in the interface specification, section Peer-to-peer
+       (Decode), and in the architecture's Inbound path.
+     - ``peer_reads_both_ways`` (default build), which fails on the earlier RTL with a host
+       read of port 1 unanswered after 2000 cycles, and the parser's unit test
+       ``peer_reads_hold_credits``, which fails on it after four reads. The peer tests of
+       ``cocotb_p2p`` and ``peer_two_ports`` (small build), the parser's other unit tests,
+       assertions ``peer_pushes_fit`` and ``peer_release_in_range``
+   * - DR-84
+     - A peer-bound write keeps its posted credits until it enters its egress port's ordering
+       queues, but it waits in the parser's peer write queue of four beats and the router's
+       buffer of two largest TLPs. When the egress port has no posted credits, those fill and
+       ``rx_ready_o`` of the source port falls although its device keeps to its credits.
+     - low
+     - None. A non-posted request and a completion without RO or IDO must not pass the write
+       anyway, and a later write of the same device stays behind it in the inbound numbering,
+       so only requests with RO or IDO could have gone ahead. Holding every write for the
+       advertised 64 headers and 512 data credits would need a second posted data buffer per
+       port. The interface specification, section Peer-to-peer (Decode), states when
+       ``rx_ready_o`` falls for peer traffic.
+     - ``peer_write_then_host_read`` (a host read's completion behind a waiting peer write)
+
+Flushed tags, stale clean passes and issue during containment
+=============================================================
+
+Three containment cases were reported against the flush walk and the tag tracker, each with a
+top-level run that broke a rule of the requirements or of the interface specification. Each was
+reproduced with a new top-level test and a unit test of the containment unit or the tracker,
+which fail on the earlier RTL, and the rule chosen for the first is given under Flush in the
+interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-75
+     - The data link layer keeps the link up through containment. Port 0 has one one-beat
+       read of the same 64 bytes outstanding on every usable tag when it is triggered, and the
+       device holds the completions. After the release the host writes new data there and reads
+       it again as many times, and the device then sends the old completions, still inside
+       their tags' deadline plus one timeout period. A flush freed its tag at once, the new
+       pieces took the flushed tags, and the old completions were checked against them, so
+       every new read returned error beats (256 of 256 on the default build). An old
+       completion whose Byte Count and Lower Address matched would have been taken as data.
+     - high
+     - A flushed tag is quarantined as an expired one is. Each tag has a void flag in the
+       tracker, set at issue while the port is contained (the non-posted queue drops that
+       request) and on every tag once ``link_up_i`` is low while the port is contained (the
+       data link layer starts afresh). A void tag goes to FREE at retire and leaves quarantine
+       at the hand's next visit. ``TAG_LIMIT`` counts quarantined tags and is not applied while
+       the port is contained, so reads queued behind a quarantined tag are still answered in
+       time. A released port whose link stayed up is without its flushed tags for up to two
+       timeouts
+     - ``contain_late_completion_after_release`` (default and min), unit
+       ``void_tags_skip_quarantine``, formal ``tag_tracker``. On ``62f602e`` the new reads
+       took the flushed tags about 1250 cycles after the trigger, 2500 cycles before their
+       quarantine would have ended. ``contain_read_without_tag_link_up`` shows the cost that
+       remains (see Known issues in the verification document)
+   * - DR-76
+     - Port B is contained after a clean pass while a read of ID 11 waits in the front end's
+       queue behind a read of port A. A's read returns RLAST, the held read reaches B and its
+       first piece takes a tag, and ``RELEASE`` lands 20 cycles after that RLAST. The release
+       tested the clean mark of the last pass, which stayed set through the pass in which the
+       piece took its tag, so it took effect with the piece waiting. Its MRd had been dropped,
+       and one timeout later every beat of the read returned SLVERR on a running port.
+     - high
+     - An issue while the port is flushing or contained clears the clean mark of the last
+       pass, and the release also waits out an issue in its own cycle and a flush still held
+       for an issued tag
+     - ``contain_release_behind_issued_piece`` (default and small), unit
+       ``release_behind_issue``, formal ``contain`` (``release_not_behind_issue``). On
+       ``62f602e`` the held read was still unanswered 4000 cycles after each release written 3
+       to 45 cycles after the RLAST
+   * - DR-77
+     - One port with ``TAG_LIMIT`` 1, the shortest tick and ``TIMEOUT.TICKS`` 2 has eight reads
+       of 1 KiB (two pieces each) queued when it is triggered a few cycles after the first MRd.
+       Each piece that issued while the port was flushing took the tag only after the piece
+       before had been answered, and nothing failed it until the walk came back to its tag,
+       so pieces were answered one walk pass apart, the last 1301 cycles after the trigger
+       against a bound of 1088 on the default build.
+     - medium
+     - The containment unit keeps the tag of the last issue while the port is flushing or
+       contained and hands it to the reassembly engine as a flush in the first cycle in which
+       the walk has no waiting tag. The walk keeps priority, so the bound of 4·``tags`` + 16
+       cycles for tags waiting at the trigger holds. With ``TAG_LIMIT`` lifted while contained
+       the queued pieces no longer wait for one another
+     - ``contain_answer_time_tag_limit`` and ``contain_answer_time_tag_limit_link_up`` (default
+       and min), unit ``issued_piece_flushed_at_once``, formal ``contain``. On the default build
+       the last piece is now answered 139 cycles after the trigger against 1088 (3874 on
+       ``62f602e``, pieces 257 cycles apart), and on the min build 75 against 192 (510)
 
 Inbound error messages and the completion grant
 ===============================================
@@ -1294,13 +1425,13 @@ ordering queues, and it was worked through against the device read throughput ta
        read case at 100%), ``peer_read_reserve`` and ``peer_throughput`` (default), formal
        ``ob_order``
 
-Peer reads on the receive stream
-================================
+Credits across a link cycle and register holes
+==============================================
 
-Peer reads sent both ways between two ports were worked through the parser's credit release and
-the router's source queue, and the case was reproduced with the two tests below. We then
-checked the mend against every build size, 4 KiB reservations, and reads between two and
-between more ports, and looked for other peer traffic that can hold the receive stream.
+Both cases were found by working input through the specification and the RTL and were then
+reproduced with the top-level tests below. For the credits we chose the rule that the partner
+of a new link sees only releases of its own TLPs, and the credit manager keeps the credits still
+held at the fall as a debt that later releases pay off before any is reported.
 
 .. list-table::
    :header-rows: 1
@@ -1311,46 +1442,38 @@ between more ports, and looked for other peer traffic that can hold the receive 
      - Severity
      - Fix
      - Test or run
-   * - DR-74
-     - On the default build the devices below ports 0 and 1 each sent 24 MRds of 4 KiB to the
-       other port's window within their non-posted credits and answered every read within 150
-       cycles. A 4 KiB read fills its requester port's peer completion buffer, so one read per
-       direction was forwarded. The parser released a peer read's header credit as the read
-       entered its peer read FIFO of four, so the credits bounded neither that FIFO nor the
-       router's source queue of two. Once both were full, ``rx_ready_o`` of both ports stayed
-       low with a peer read on offer, and the CplDs that would have freed the other port's
-       reservation waited behind it on the same stream. Only the router's timeouts moved the
-       reads, and host reads and device writes of both ports stalled with them.
+   * - DR-81
+     - Twelve device writes wait in a port with AW held when ``link_up_i`` falls, and the port
+       is contained and released. The credit manager reset its allocation to the advertisement
+       at the fall and then added every release, also those of the old link's writes, while
+       the partner of the new link started from InitFC. In ``dma_link_cycle_credits`` (min
+       build) 10 releases came while the link was down and 2 after it rose, and the write past
+       the partner's 66 posted headers was taken without a receive overflow. With
+       ``LINK_DOWN`` masked the 12 old releases were reported to the new link as well
+       (``dma_link_cycle_uncontained``, min build).
      - high
-     - The parser's peer read queue holds 34 headers with their target port (a FIFO in
-       ``tcl_ram_1r1w``, six ``fakeregfile_32x46``), the 32 advertised non-posted header
-       credits plus the two beats in flight, and a read's header credit is released when the
-       router's source queue takes it. A device that keeps to its credits never fills the
-       queue, and the router's source queue, table and reservation hold back only reads whose
-       credit has returned, so waiting reads never stop the stream. Neither the credits nor the
-       queue depend on ports, width or tags. A 4 KiB read reserves 128 of 128 lines on a
-       512-bit build and 192 of 256 on a 256-bit build, so it is forwarded once the buffer has
-       drained, and no port's reads wait for another port's receive stream, whatever the
-       number of ports. The rule is in the interface specification, section Peer-to-peer
-       (Decode), and in the architecture's Inbound path.
-     - ``peer_reads_both_ways`` (default build), which fails on the earlier RTL with a host
-       read of port 1 unanswered after 2000 cycles, and the parser's unit test
-       ``peer_reads_hold_credits``, which fails on it after four reads. The peer tests of
-       ``cocotb_p2p`` and ``peer_two_ports`` (small build), the parser's other unit tests,
-       assertions ``peer_pushes_fit`` and ``peer_release_in_range``
-   * - DR-84
-     - A peer-bound write keeps its posted credits until it enters its egress port's ordering
-       queues, but it waits in the parser's peer write queue of four beats and the router's
-       buffer of two largest TLPs. When the egress port has no posted credits, those fill and
-       ``rx_ready_o`` of the source port falls although its device keeps to its credits.
-     - low
-     - None. A non-posted request and a completion without RO or IDO must not pass the write
-       anyway, and a later write of the same device stays behind it in the inbound numbering,
-       so only requests with RO or IDO could have gone ahead. Holding every write for the
-       advertised 64 headers and 512 data credits would need a second posted data buffer per
-       port. The interface specification, section Peer-to-peer (Decode), states when
-       ``rx_ready_o`` falls for peer traffic.
-     - ``peer_write_then_host_read`` (a host read's completion behind a waiting peer write)
+     - The credit manager counts the credits held by every TLP that has not been released.
+       At the fall they become a debt, paid first by every later release, header and data
+       credits separately, and only the rest is reported on ``fc_release_o`` and added to the
+       allocation. A sop taken while the link is down joins the debt. Release of a contained
+       port waits until the debt is paid. A link down that does not contain the port can leave
+       old TLPs queued at link up, and they hold the partner with ``rx_ready_o`` (see Credit
+       exchange in the interface specification).
+     - ``dma_link_cycle_credits`` and ``dma_link_cycle_uncontained`` (default and min), unit
+       ``old_link_debt`` and ``debt_example``, assertions ``release_within_held``,
+       ``owed_within_held`` and ``nothing_reported_while_down``
+   * - DR-82
+     - APB reads of 0x080 to 0x0A0 and 0x0C0 to 0x0E0 answered without PSLVERR with
+       ``DMA_CTRL`` to ``MSI_LIMIT_HI``, and a write of 0 to 0x080 cleared ``DMA_CTRL``. The
+       inbound word index was taken from the offset less 0x40 and cut to four bits, which
+       dropped bit 4 of the word number, so both holes decoded as the inbound words again.
+     - high
+     - The inbound words are matched on offset bits 7 and 6 and indexed by bits 5 to 2. The
+       port, peer and error blocks were checked for the same cut and index their words
+       within their own group.
+     - ``registers``, which now writes all-ones and zero to every empty word of the global,
+       peer, port and error blocks and reads every register back, and the assertion on the
+       inbound decode
 
 Unit port budgets
 =================
@@ -1389,41 +1512,3 @@ below was found. Its fix is in the timing chapter (section Port budgets).
      - ``make budgets`` on the syntheses of ``62f602e`` (no pin on a path past the period),
        ``make pnr UNIT=msg_unit`` with the budgets on ``54c612b`` (pass, worst setup +37.0 ps
        at WC, worst hold +11.5 ps at BC)
-   * - DR-72
-     - One port, host memory holds the B of a device write for 600 cycles, and a one-beat host
-       read is answered by one completion. The engine stamped the completion with the posted
-       number of its check cycle, two cycles after the beat left the parser's FIFO, so a write
-       or a message received one or two cycles after the completion was counted as earlier.
-       The read waited for the write's B, and its first R beat came 609 cycles after the
-       completion instead of at most 8. A message received one or two cycles after the
-       completion held the read for 14 or 15 cycles.
-     - high
-     - The parser writes the posted number of the completion's arrival cycle into its FIFO
-       entry, beside the beat, and the engine carries it through its stages to the barrier
-       check. Device reads already took their number in the parser. The rule is stated in Host
-       read completions of the interface specification.
-     - ``posted_after_completion`` (default and min builds, a write and a message one to four
-       cycles after the completion, 609 cycles worst on the earlier RTL and 8 now), unit
-       ``posted_after_arrival``, receive parser unit tests (the number carried by every
-       completion beat)
-   * - DR-73
-     - One port, a read of ID 1 held behind an earlier read of ID 1, answered by one CplD of 8
-       DWs at Lower Address 0x30, which fills two cells from one receive beat, and a one-beat
-       read of ID 2 whose completion beat follows in the next cycle. The engine held its input
-       for one cycle after every beat whose last row spills into a second cell row, so the
-       one-beat read reached the check stage a cycle late and its first R beat came 9 cycles
-       after its completion, with R free. 5- to 14-DW completions at unaligned Lower Addresses
-       did the same in random traffic.
-     - medium
-     - The spilled row is written in the slot of its own beat. The allocator hands out a second
-       cell from another bank in the same cycle, the cell buffer takes a second write and the
-       link table is split into halves for even and odd places in a list, so both links of a
-       spill are written at once. A 256-bit build writes a spill into the second row of the cell
-       that its beat starts where it can. The input waits one cycle only when the allocator has
-       not promised a second cell, which takes a nearly full buffer (see Known issues in the
-       verification document).
-     - ``spill_beside_one_beat_read`` (default, min and one-port 1024-tag builds, 9 cycles on
-       the earlier RTL and 8 now), unit ``spill_beside_one_beat_read`` and
-       ``spill_with_buffer_nearly_full`` (both data widths), assertions ``pair_apart``,
-       ``spill_bank_conflict``, ``link_halves_apart`` and ``spill_only_final``, formal
-       ``cell_alloc`` (``pair_taken_once``, full proof) and ``cpl_reasm``
