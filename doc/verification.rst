@@ -3107,8 +3107,10 @@ end), and a second draw added 16 rows for the write engine, the ordering queues,
 the message unit, the inbound path and the router once their own tests passed. Of those,
 ``m39`` has left with the message unit's old output skid, whose event ready line is gone, and
 ``m19`` with the old condition for holding writes in ``tcl_ram_1r1w``, which now holds the
-writes of packed register files as well (DR-64). The table holds 43 rows, 22 of them in
-control logic, and every unit's share runs in CI.
+writes of packed register files as well (DR-64). ``m26`` has left with the allocator's old
+single-cell pop, which the second cell of a spilled row replaced (DR-73), and ``m42`` with the
+execute-stage test for ERR_FATAL, which moved to the posted queue's input (DR-78). The table
+holds 41 rows, 20 of them in control logic, and every unit's share runs in CI.
 
 .. list-table::
    :header-rows: 1
@@ -3135,8 +3137,8 @@ control logic, and every unit's share runs in CI.
      - 3
      - none
    * - Reassembly engine
-     - 10
      - 9
+     - 8
      - ``m27``, proved equivalent by eqy (``dv/mutants/equivalent.tsv``)
    * - Write engine
      - 3
@@ -3155,8 +3157,8 @@ control logic, and every unit's share runs in CI.
      - 0
      - ``m40``, waived (``dv/mutants/waived.tsv``)
    * - Inbound path and DMA master
-     - 4
-     - 4
+     - 3
+     - 3
      - none
    * - Peer-to-peer router
      - 3
