@@ -573,6 +573,7 @@ well as the traffic, so they are how a dependence on initial values shows up.
        crosses a 64-byte cell boundary (8 DWs at Lower Address 0x30 first). A 64-byte read of
        ID 2 completes in the next cycle and must keep the latency target
      - default
+     - written
    * - ``posted_after_completion``
      - A one-beat read answered by one completion, and a device write (its B held by host
        memory for 600 cycles) or an ERR_COR message received 1 to 4 cycles after the
@@ -779,6 +780,7 @@ The tests below cover device requests, messages, containment and error records.
        partner sends its whole advertisement at once. It is held by ``rx_ready_o`` and never
        overflows, and once host memory takes writes the first write past the new link's
        credits is an RX_OVERFLOW (default and min builds)
+     - written
    * - ``rx_overflow_after_link_cycle``
      - Twelve device writes wait with AW held when the link drops, drain while it is down, and
        the link comes back with AW held again. No posted credit of the old link is released
@@ -882,6 +884,7 @@ The tests below cover device requests, messages, containment and error records.
        ERR_NONFATAL are in the error block 60 cycles later with no record yet, and their
        records follow once AW is free. ERR_FATAL with ``FATAL_MSG`` set starts containment
        within 60 cycles, and its record still leaves. Default and min builds
+     - written
    * - ``err_message_logged_behind_held_aw``
      - ERR_COR, ERR_NONFATAL and then ERR_FATAL from one device, each behind five device writes
        that host memory holds at AW. 24 cycles after the message's last beat its
