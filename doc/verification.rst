@@ -3202,6 +3202,29 @@ Known issues
        quarantine, up to two timeouts after the trigger, past the answer bound of the
        requirements. With the link taken down the tags return within one tick period.
        ``contain_read_without_tag_link_up`` makes the case
+   * - A new link while TLPs of the old one are still queued
+     - When link down does not contain the port (``LINK_DOWN`` masked or not fatal), TLPs of the
+       old link can still be queued when the link comes up again. The inbound queues hold only 4
+       headers of each class beyond the advertisement, so a partner that sends its whole new
+       advertisement at once is held by ``rx_ready_o`` until the old TLPs leave, although it
+       keeps to its credits. It never overflows (``dma_link_cycle_uncontained``). A contained
+       port is released only once the old link's credits are paid, so it is not affected
+   * - Peer-bound writes at an egress port without posted credits
+     - A peer write keeps its posted credits until it enters its egress port's ordering queues,
+       and waits in the receive parser's peer write queue of four beats and the router's buffer.
+       When the egress port has no posted credits those fill, and ``rx_ready_o`` of the source
+       port falls although its device keeps to its credits (DR-84). Only requests with RO or IDO
+       behind the write could have passed it, so no ordering rule is broken
+   * - Release with a device write whose AW waits in the reference model
+     - The model counts a device write as outstanding on the DMA master only once its AW is
+       accepted, while the port waits for every write it has offered. With AW held through a
+       containment the model allows a release that the port does not take, so
+       ``rx_overflow_after_link_cycle`` lets the old writes drain while the link is down. The
+       specification's section Release does not decide which of the two is meant
+   * - ``TAG_LIMIT`` and quarantined tags in the reference model
+     - The register map counts quarantined tags against ``TAG_LIMIT``, but the model's check of
+       the tags in use leaves them out, so it is weaker than the specification there. It never
+       reports a false failure
    * - Inbound posted data FIFO size
      - 200 beats of 64 bytes (12.5 KiB) on a 512-bit build for 8 KiB of posted data credits,
        because a short posted TLP still takes a whole beat
