@@ -1284,33 +1284,6 @@ async def contain_old_completions_after_release(dut):
     held = [tlp for _, tlp in device.requests[first:first + count]]
     issued = device.requests[first][0]
 
-# Timeout of the late-completion case, long enough for every read to be outstanding at the
-# trigger, and a device latency past one timeout and inside the quarantine that follows
-LATE_TIMEOUT_CYCLES = 1024
-
-
-@cocotb.test()
-async def contain_late_completion_after_release(dut):
-    """The data link layer keeps the link up through containment. Every usable tag has a read
-    of the same bytes outstanding at the trigger, and the device answers them only after the
-    release, once the host has written new data there and read it again as many times. The
-    old completions are dropped as unexpected and the new reads return the new data."""
-    period = 2 * build_from_env().tags
-    ticks = max(4, LATE_TIMEOUT_CYCLES // period)
-    tb = await containment_testbench(dut, timeout_ticks=ticks, tick_prescaler=0)
-    port = 0
-    timeout = ticks * tb.model.ports[port].tick_period(tb.build)
-    device = tb.devices[port]
-    device.latency = timeout + timeout // 4
-    device.jitter = 0
-    tb.followers[port].enabled = False
-    usable = min(tb.build.tags, 256)
-    address = address_in(port, 0x20000)
-
-    old = [tb.read(address, 1, arid=index % 16) for index in range(usable)]
-    await wait_for(tb, lambda: len(device.requests) >= usable, 20000,
-                   f"{usable} reads issued on port {port}")
-    held = [Stream(stream.ready, list(stream.tlps), stream.tag) for stream in device.streams]
     await trigger(tb, port)
     await wait_events(tb, old)
     await wait_contained(tb, port)
@@ -1510,6 +1483,41 @@ async def contain_release_after_late_hold_end(dut):
         tb.log.info(f"Y answered at {max(piece.answered_cycle for piece in pieces)} with "
                     f"{[piece.outcome for piece in pieces]}")
         await wait_released(tb, port)
+    await _finish(tb)
+
+
+# Timeout of the late-completion case, long enough for every read to be outstanding at the
+# trigger, and a device latency past one timeout and inside the quarantine that follows
+QUARANTINE_CASE_TIMEOUT = 1024
+
+
+@cocotb.test()
+async def contain_late_completion_after_release(dut):
+    """The data link layer keeps the link up through containment. Every usable tag has a read
+    of the same bytes outstanding at the trigger, and the device answers them only after the
+    release, once the host has written new data there and read it again as many times. The
+    old completions are dropped as unexpected and the new reads return the new data."""
+    period = 2 * build_from_env().tags
+    ticks = max(4, QUARANTINE_CASE_TIMEOUT // period)
+    tb = await containment_testbench(dut, timeout_ticks=ticks, tick_prescaler=0)
+    port = 0
+    timeout = ticks * tb.model.ports[port].tick_period(tb.build)
+    device = tb.devices[port]
+    device.latency = timeout + timeout // 4
+    device.jitter = 0
+    tb.followers[port].enabled = False
+    usable = min(tb.build.tags, 256)
+    address = address_in(port, 0x20000)
+
+    old = [tb.read(address, 1, arid=index % 16) for index in range(usable)]
+    await wait_for(tb, lambda: len(device.requests) >= usable, 20000,
+                   f"{usable} reads issued on port {port}")
+    held = [Stream(stream.ready, list(stream.tlps), stream.tag) for stream in device.streams]
+    await trigger(tb, port)
+    await wait_events(tb, old)
+    await wait_contained(tb, port)
+    await request_release(tb, port)
+    await wait_released(tb, port)
 
     # The device still holds the old completions, which the disable did not cancel here, and
     # answers new requests at once
@@ -1618,7 +1626,7 @@ async def contain_read_without_tag_link_up(dut):
     trigger and four more reads wait in the port for a tag. Every read must be answered within
     its timeout plus 64 cycles of the trigger."""
     period = 2 * build_from_env().tags
-    ticks = max(4, LATE_TIMEOUT_CYCLES // period)
+    ticks = max(4, QUARANTINE_CASE_TIMEOUT // period)
     tb = await containment_testbench(dut, timeout_ticks=ticks, tick_prescaler=0)
     port = 0
     timeout = ticks * tb.model.ports[port].tick_period(tb.build)

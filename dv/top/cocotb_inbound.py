@@ -22,9 +22,8 @@ from model.inbound import (DMA_CTRL, DMA_ENABLE, DMA_WINDOW, MSI_ENABLE, MSI_WIN
                            window_reads, window_writes)
 from model.errors import (CONTAIN_CTRL, CONTAIN_FATAL_MSG, KIND, error_count_register,
                           error_register)
-from model.errors import CONTAIN_STATE_IRQ, ERR_MASK, ERR_SEVERITY0
-from model.errors import CONTAIN_STATE_IRQ, ERR_SEVERITY0, STATE_RUNNING
-from model.errors import CONTAIN_STATE_IRQ, ERR_FIRST, ERR_FIRST_VALID, ERR_SEVERITY0, ERR_STATUS
+from model.errors import (CONTAIN_STATE_IRQ, ERR_FIRST, ERR_FIRST_VALID, ERR_MASK, ERR_SEVERITY0,
+                          ERR_STATUS, STATE_RUNNING)
 from model.interrupts import IntxRecords
 from env.events import IRQ_EVENT
 from model.dma import GRANULE_RESET, GRANULE_SHIFT, PORT_BITS, WRITE_ORDER
@@ -664,6 +663,8 @@ async def dma_link_cycle_uncontained(dut):
     if await _send_within_credits(tb, port, releases, up_before, 0x40000, first=64,
                                   limit=sent_before + 10):
         await wait_contained(tb, port)
+    resume(aw)
+    await _finish(tb)
 class ReceiveWatch:
     """Accepted sop beats and posted credit releases of one port, each release with
     link_up_i as the port had it in that cycle."""

@@ -530,6 +530,58 @@ async def posted_right_after_completion(dut):
             tb.model.error(f"{case}: RRESP {int(event.data.resp)}, "
                            f"{len(bytes(event.data.data))} bytes")
     budget.expect_alignment([gap for _, gap in trials], "posted request after the completion")
+    budget.report()
+    await settle_and_check(tb)
+
+
+@cocotb.test()
+async def two_cell_completion_then_read(dut):
+    """Read A of ID 1 waits behind read Y of the same ID, and its one CplD covers the end of
+    one 64-byte cell and the start of the next in one receive beat. Read B of ID 2, a 64-byte
+    read, completes in the cycle after A's final beat, heads its ID and finds R free, so its
+    first R beat must come within the budget."""
+    tb, watch, schedule, gates = await _corner_testbench(dut)
+    budget = Budget(tb, watch, "two_cell_completion_then_read")
+    port = 0
+    gate = gates[port]
+    tb.devices[port].split = "whole"
+    beat = tb.build.beat_bytes
+    b_beats = max(1, 64 // beat)
+
+    # A as (offset in its cell pair, AXI size, beats): 8 DWs at 0x30 as two 16-byte beats,
+    # then 5, 10 and 14 DWs across the same cell boundary
+    shapes = [(0x30, 4, 2), (0x3C, 2, 5), (0x28, 2, 10), (0x34, 2, 14)]
+    for index, (offset, size, beats) in enumerate(shapes):
+        base = address_in(port, 0x10000 * (index + 1))
+        y_address, a_address, b_address = base, base + 0x100 + offset, base + 0x200
+        case = (f"trial {index}, A of {beats << size} bytes at offset {offset:#x} and B "
+                f"completing right after it")
+        events = [tb.read(y_address, 1, arid=1),
+                  tb.read(a_address, beats, size=size, arid=1),
+                  tb.read(b_address, b_beats, arid=2)]
+        held = await gate.wait_held([memory_read_at(y_address), memory_read_at(a_address),
+                                     memory_read_at(b_address)], "MRds of Y, A and B")
+        y_stream, a_stream, b_stream = held
+        if len(a_stream.tlps) != 1:
+            raise AssertionError(f"{case}: A is answered by {len(a_stream.tlps)} completions, "
+                                 f"one expected")
+        a_first = tb.cycle + 16
+        a_final = a_first + completion_beats(tb, a_stream) - 1
+        gate.release(a_stream, a_first)
+        gate.release(b_stream, a_final + 1)
+        gate.release(y_stream, a_final + 200)
+        await _answered(tb, events, [], "reads Y, A and B")
+
+        budget.check(b_address, case)
+        done_a = watch.completions.get((port, a_stream.tag))
+        done_b = watch.completions.get((port, b_stream.tag))
+        budget.alignment.append(None if done_a is None or done_b is None
+                                else (done_a - a_final, done_b - done_a))
+    budget.expect_alignment([(0, b_beats)] * len(shapes), "B's completion right after A's")
+    budget.report()
+    await settle_and_check(tb)
+
+
 class ReceivedPosted:
     """Cycle in which each injected posted TLP's last beat is taken on a port."""
 
@@ -547,7 +599,6 @@ class ReceivedPosted:
 # holds, and an ERR_COR message
 POSTED_KINDS = ("write", "message")
 POSTED_GAPS = (1, 2, 3, 4)
-MSG_ERR_COR = 0x30
 WRITE_HELD_CYCLES = 600
 POSTED_READ_ID = 0x5
 
@@ -632,14 +683,6 @@ async def posted_after_completion(dut):
     await settle_and_check(tb)
 
 
-@cocotb.test()
-async def two_cell_completion_then_read(dut):
-    """Read A of ID 1 waits behind read Y of the same ID, and its one CplD covers the end of
-    one 64-byte cell and the start of the next in one receive beat. Read B of ID 2, a 64-byte
-    read, completes in the cycle after A's final beat, heads its ID and finds R free, so its
-    first R beat must come within the budget."""
-    tb, watch, schedule, gates = await _corner_testbench(dut)
-    budget = Budget(tb, watch, "two_cell_completion_then_read")
 # Reads of ID 1 whose one completion spills over into a second cell row of its own (start
 # offset in the cell, beats and AXI size), each behind a held read of ID 1
 SPILL_READS = ((0x30, 2, 4), (0x3C, 2, 4), (0x10, 2, 4), (0x18, 3, 3), (0x24, 11, 2))
@@ -659,38 +702,6 @@ async def spill_beside_one_beat_read(dut):
     gate = gates[port]
     tb.devices[port].split = "whole"
     beat = tb.build.beat_bytes
-    b_beats = max(1, 64 // beat)
-
-    # A as (offset in its cell pair, AXI size, beats): 8 DWs at 0x30 as two 16-byte beats,
-    # then 5, 10 and 14 DWs across the same cell boundary
-    shapes = [(0x30, 4, 2), (0x3C, 2, 5), (0x28, 2, 10), (0x34, 2, 14)]
-    for index, (offset, size, beats) in enumerate(shapes):
-        base = address_in(port, 0x10000 * (index + 1))
-        y_address, a_address, b_address = base, base + 0x100 + offset, base + 0x200
-        case = (f"trial {index}, A of {beats << size} bytes at offset {offset:#x} and B "
-                f"completing right after it")
-        events = [tb.read(y_address, 1, arid=1),
-                  tb.read(a_address, beats, size=size, arid=1),
-                  tb.read(b_address, b_beats, arid=2)]
-        held = await gate.wait_held([memory_read_at(y_address), memory_read_at(a_address),
-                                     memory_read_at(b_address)], "MRds of Y, A and B")
-        y_stream, a_stream, b_stream = held
-        if len(a_stream.tlps) != 1:
-            raise AssertionError(f"{case}: A is answered by {len(a_stream.tlps)} completions, "
-                                 f"one expected")
-        a_first = tb.cycle + 16
-        a_final = a_first + completion_beats(tb, a_stream) - 1
-        gate.release(a_stream, a_first)
-        gate.release(b_stream, a_final + 1)
-        gate.release(y_stream, a_final + 200)
-        await _answered(tb, events, [], "reads Y, A and B")
-
-        budget.check(b_address, case)
-        done_a = watch.completions.get((port, a_stream.tag))
-        done_b = watch.completions.get((port, b_stream.tag))
-        budget.alignment.append(None if done_a is None or done_b is None
-                                else (done_a - a_final, done_b - done_a))
-    budget.expect_alignment([(0, b_beats)] * len(shapes), "B's completion right after A's")
     for trial, (offset, beats, size) in enumerate(SPILL_READS):
         base = address_in(port, 0x10000 * (trial + 1))
         held_address = base

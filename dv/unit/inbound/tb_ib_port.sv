@@ -66,7 +66,7 @@ module tb_ib_port
     output logic [           1:0] take_class_o,
     output logic [FcDataBits-1:0] take_data_o,
 
-    output logic [PostedSeqBits-1:0] posted_seq_o,
+    output logic [PostedSeqBits-1:0] cpl_posted_seq_o,
     output logic [PostedSeqBits-1:0] visible_seq_o,
 
     output logic malformed_o,
@@ -174,7 +174,7 @@ module tb_ib_port
       .np_valid_o          (np_valid),
       .np_o                (np),
       .np_room_i           (np_room),
-      .posted_seq_o        (posted_seq_o),
+      .cpl_posted_seq_o    (cpl_posted_seq_o),
       .rx_take_valid_o     (take_valid_o),
       .rx_take_class_o     (take_class),
       .rx_take_data_o      (take_data_o),

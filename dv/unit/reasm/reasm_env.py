@@ -271,8 +271,8 @@ class Env:
 
     def release_tag(self, tag):
         """Return a tag to the free list. Completions of its old piece that the device has
-        not sent yet are dropped: a flushed port's link is down, and a quarantined tag has
-        waited out the completion timeout."""
+        not sent yet are dropped, because a flushed or failed tag has waited out its
+        quarantine."""
         self.pool.append(tag)
         self.pending.pop(tag, None)
 
@@ -491,7 +491,7 @@ class Env:
                 if (kind == "answer") != (piece is not None and piece.write):
                     self.fail(f"{kind} write on tag {tag}, configuration write "
                               f"{piece is not None and piece.write}")
-                want = m.QUARANTINED if piece.quarantine and not piece.fail == "flush" else m.FREE
+                want = m.QUARANTINED if piece.quarantine else m.FREE
                 if state != want:
                     self.fail(f"tag {tag} retired to {state}, model wants {want}")
             self.pending_writes.append((kind, tag, state))

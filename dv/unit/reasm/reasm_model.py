@@ -271,7 +271,9 @@ class CheckModel:
             self.events["timeout"] += 1
             self.finish(piece, "timeout", True)
         elif kind == FLUSH:
-            self.finish(piece, "flush", False)
+            # A flushed request may still be answered over a link kept up, so the engine
+            # retires its tag to quarantine and the tracker frees it where the request is void
+            self.finish(piece, "flush", True)
 
     def completion(self, cpl, tag_in_range=True, slot_cycle=None, posted=0):
         """Returns True when the completion ends its piece well."""
