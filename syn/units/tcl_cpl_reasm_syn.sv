@@ -44,7 +44,7 @@ module tcl_cpl_reasm_syn
     input  tag_event_t                              flush_i,
     output logic                                    flush_ready_o,
     input  logic                                    contained_i,
-    input  logic                      [SeqBits-1:0] inbound_posted_seq_i,
+    input  logic                      [SeqBits-1:0] cpl_posted_seq_i,
     input  logic                      [SeqBits-1:0] inbound_visible_seq_i,
     output logic                      [ CellBits:0] release_cells_o,
     output logic                                    rd_valid_o,

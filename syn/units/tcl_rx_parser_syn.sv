@@ -39,7 +39,7 @@ module tcl_rx_parser_syn
     output tcl_ib_np_t     np_o,
     input  logic           np_room_i,
 
-    output logic [PostedSeqBits-1:0] posted_seq_o,
+    output logic [PostedSeqBits-1:0] cpl_posted_seq_o,
 
     output logic                           rx_take_valid_o,
     output tcl_fc_class_e                  rx_take_class_o,
