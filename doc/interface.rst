@@ -1387,8 +1387,9 @@ posted requests (memory writes and messages) to a posted queue, and non-posted r
 non-posted queue. The queues are sized by the credits the port advertises, so a device that
 keeps to its credits never stalls the receive stream, and a posted request never waits behind a
 non-posted request or a completion. ``rx_ready_o`` comes from a flop. It falls only while the
-completion path toward the reassembly engine is full, or while a queue is full because the
-device sent more than its credits allow, and it rises in the third cycle after reset ends.
+completion path toward the reassembly engine is full, while a queue is full because the device
+sent more than its credits allow, and in the peer cases of section Peer-to-peer, and it rises
+in the third cycle after reset ends.
 
 Posted requests are handled one at a time in arrival order. Non-posted requests also leave in
 arrival order, each class on its own, and a read can leave every cycle, so single-beat reads
