@@ -239,9 +239,12 @@ foreach entry $boundary {
   set arrival ""
   set downstream ""
   if {$direction eq "input"} {
+    # A unit of two modules whose top leaves a join between them at its pins (the link-down
+    # report of containment into the error log) sees that path as a pin; it crosses no
+    # boundary, so the pin takes the allowance alone
     if {$driver ne "" && [lindex $driver 1] eq $region} {
-      puts "tcl_budget_error $region $name is driven from inside its own unit"
-      continue
+      puts "tcl_budget_internal $region $name is driven from inside its own unit"
+      set driver ""
     }
     if {$driver ne "" && [lindex $driver 1] eq "port"} {
       set kind port
