@@ -3202,6 +3202,15 @@ Known issues
        quarantine, up to two timeouts after the trigger, past the answer bound of the
        requirements. With the link taken down the tags return within one tick period.
        ``contain_read_without_tag_link_up`` makes the case
+   * - ``posted_after_completion`` on the min build
+     - In two ``make test`` runs of every test (``.ci/run`` of ``3121e9b`` and one on the same
+       RTL) the first R beat of every trial kept the latency target, but the ERR_COR of the
+       first message trial was received 57 cycles after its completion instead of 1, and the
+       test failed because it never made the case it aims at. Run alone, or with
+       ``-n 2``, the same build starts the first read 4 cycles later, every trial lands where
+       it aims and the test passes. The cause of the 4-cycle shift is not traced. It stays in
+       the suite as an expected failure, and ``posted_right_after_completion`` makes the same
+       case on the min build
    * - A new link while TLPs of the old one are still queued
      - When link down does not contain the port (``LINK_DOWN`` masked or not fatal), TLPs of the
        old link can still be queued when the link comes up again. The inbound queues hold only 4
