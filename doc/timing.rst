@@ -109,51 +109,53 @@ Results
 -------
 
 Both builds below were synthesized with ``make synth`` and the area script, on a machine shared
-with simulations and layouts. The min build ran on commit ``e4be544``, whose RTL differs from
-the current RTL only in the posted number that a completion carries from its arrival (DR-72) and
-the reassembly engine's spilled-row writes, with their second cell, second cell write and split
-link table (DR-73). The default build ran on ``e17ecb3``, whose RTL differs from the current RTL
-in the cell buffer's whole-cell writes on 256-bit builds (DR-71) and in the same two changes.
-Neither build has been synthesized again since. The min build's run is the first step
-of ``make gate``.
+with simulations and layouts, on the current RTL (commit ``7698aec``). The min build's run is
+the first step of ``make gate``. The path groups described after the table come from the
+earlier run on ``e17ecb3`` and have not been sorted again for ``7698aec``.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 35 35
 
    * - Result
-     - Default build, ``e17ecb3`` (``make synth``)
-     - Min build, ``e4be544`` (``make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32
+     - Default build, ``7698aec`` (``make synth``)
+     - Min build, ``7698aec`` (``make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32
        TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4``)
    * - Standard cells
-     - 2,009,001
-     - 361,200
+     - 2,041,208
+     - 362,750
    * - Flops
-     - 334,089
-     - 67,126
+     - 334,261
+     - 66,961
    * - Macros
-     - 684
-     - 147
+     - 712
+     - 154
    * - WNS and TNS at WC
      - 0 and 0
      - 0 and 0
    * - Worst setup slack at WC
-     - +237.0 ps
-     - +339.9 ps
+     - +92.4 ps, in each port's error log from ``mask_q`` into ``first_kind_q``
+     - +148.9 ps, from the R sequencer's ``beat_valid_q`` into a cell bank macro
    * - Endpoints below 188 ps (10% of the period)
-     - 0
-     - 0
+     - 8
+     - 25
    * - Yosys run time, canonicalize and synthesis
-     - 25 s and 36 min 28 s, of which 20 min 2 s in ABC
-     - 5 s and 7 min 59 s, of which 5 min 8 s in ABC
+     - 52 s and 27 min 5 s, of which 14 min 29 s in ABC
+     - 7 s and 9 min 33 s, of which 3 min 23 s in ABC
    * - Peak memory of Yosys
      - 4.9 GB
      - 1.0 GB
    * - Flow threads (``NUM_CORES``)
-     - 8
      - 2
+     - 1
 
-In the default build no path misses 1876 ps at WC before placement. The worst path (+237.0 ps,
+The error log and containment are now kept whole in synthesis, as units of their own (see Port
+budgets), which moves the default build's worst path into the error log. On ``e17ecb3`` the
+default build's figures were 2,009,001 cells, 334,089 flops, 684 macros and a worst setup slack
+of +237.0 ps, and the min build's on ``e4be544`` 361,200 cells, 67,126 flops, 147 macros and
++339.9 ps.
+
+On ``e17ecb3`` no path of the default build missed 1876 ps at WC before placement. The worst path (+237.0 ps,
 the same in every port) runs in the write engine from the read pointer of its descriptor FIFO
 (``u_ob_write/u_descs.read_ptr_q[0]``) into its free row count (``free_rows_q``). The 400 worst
 endpoints that ``report_timing.tcl`` lists fall into the groups below, and every other endpoint
@@ -734,16 +736,16 @@ timing.
    :widths: 40 60
 
    * - Result
-     - Min build, ``e4be544`` (``make gate``)
+     - Min build, ``7698aec`` (``make gate``)
    * - Netlist
-     - The min build of the synthesis results above (361,200 cells, 147 macros)
+     - The min build of the synthesis results above (362,750 cells, 154 macros)
    * - ``smoke``
      - Passed, 1,417 ns of simulated time
    * - Control outputs after reset
      - All 0 or 1 at the first clock edge and after it settled
    * - Run time on the shared machine
-     - About 16 minutes in all: 8 minutes of synthesis, the timing reports, the Icarus
-       compile and 181 s of simulation
+     - 4 minutes with the netlist already made by ``make synth``: the Icarus compile and
+       166 s of simulation
 
 What was not run
 ----------------
@@ -752,9 +754,10 @@ Placement, clock tree synthesis, routing and the flow's repair steps were not ru
 builds above, so there is no wire delay, no clock skew and no hold repair in these figures,
 and hold was not reported for either build. The RAM list above comes from the generic
 synthesis of ``make synth-size``, and its 684 macros match the flow's netlist of the default
-build on ``e17ecb3``. The netlist of the default build was not simulated. Builds with more than
+build on ``e17ecb3``, against 712 in the flow's netlist of ``7698aec``, whose RAM list has not been taken
+again. The netlist of the default build was not simulated. Builds with more than
 256 tags were not synthesized. Nothing in the RTL was refused by the flow, and slang read every
-file in both runs. ``make budgets`` has run on the netlists of ``62f602e`` only, and the port
+file in both runs. ``make budgets`` has run on the netlists of ``7698aec``, and the port
 budgets have not been checked against a placed whole block, which has never been built.
 
 Placement and routing
@@ -951,15 +954,14 @@ pin, and fails when a unit's modules are not in the netlist. In a unit layout ``
 names the unit's file in ``TCL_BUDGET_FILE``, and ``constraint.sdc`` stops when the file is
 missing, when a port of the layout has no budget or when a budget names no port.
 
-Budgets on ``62f602e``
+Budgets on ``7698aec``
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The budgets in the repository come from the flow's syntheses of ``62f602e``, the min build
-(361,200 cells, worst setup slack +339.9 ps at WC) for the units laid out at the smallest sizes
-and the default build (2,010,017 cells, 334,129 flops, 684 macros, worst setup slack +237.0 ps
-at WC) for the others. ``make budgets`` took about a minute and 1.2 GB for the min build and
-3 min 21 s and 6.6 GB for the default build. The table gives the pin with the largest T of each
-unit, the pin at which its budget is tightest, and the counts of pins by kind.
+The budgets in the repository come from the flow's syntheses of ``7698aec`` (see Results), the
+min build for the units laid out at the smallest sizes and the default build for the others.
+``make budgets`` took about a minute for the min build and a few minutes and about 6.6 GB for
+the default build. The table gives the pin with the largest T of each unit, the pin at which its
+budget is tightest, and the counts of pins by kind.
 
 .. list-table::
    :header-rows: 1
@@ -972,149 +974,108 @@ unit, the pin at which its budget is tightest, and the counts of pins by kind.
      - d
      - T
      - Pins derived, at a block port, on no timed path
+   * - ``err_log``
+     - default
+     - ``reg_resp_o[0]`` (port 3)
+     - 1069.3
+     - 631.7
+     - 1801.0
+     - 1,525, 2, 801
    * - ``regs``
      - default
-     - ``port_reg_resp_i[33]``
-     - 1101.6
-     - 632.0
-     - 1833.6
+     - ``port_reg_resp_i[99]``
+     - 1069.3
+     - 631.7
+     - 1801.0
      - 2,358, 92, 311
-   * - ``ob_order``
-     - min
-     - ``ib_cpl_reserve_dws_i[5]``
-     - 242.7
-     - 1399.7
-     - 1742.4
-     - 2,269, 375, 90 (and two buses removed)
    * - ``msg_unit``
      - default
-     - ``msg_valid_i[2]``
-     - 450.6
-     - 1147.4
-     - 1698.0
+     - ``msg_valid_i[1]``
+     - 479.9
+     - 1185.9
+     - 1765.8
      - 504, 125, 469
    * - ``ib_engine``
      - default
-     - ``msg_valid_o`` (port 1)
-     - 436.3
-     - 1158.3
-     - 1694.6
+     - ``msg_ready_i`` (port 3)
+     - 1126.1
+     - 533.8
+     - 1759.9
      - 2,127, 0, 29 (and eight buses removed)
    * - ``ob_read``
      - default
      - ``pick_write_i[11]``
-     - 1137.2
-     - 414.8
-     - 1652.0
-     - 1,337, 0, 427
+     - 1222.1
+     - 380.4
+     - 1702.5
+     - 1,339, 0, 427
+   * - ``ob_order``
+     - min
+     - ``np_valid_i``
+     - 1171.2
+     - 379.3
+     - 1650.6
+     - 2,269, 375, 90 (and two buses removed)
    * - ``cpl_reasm``
      - min
      - ``issue_valid_i``
-     - 1035.6
-     - 425.8
-     - 1561.5
+     - 1117.0
+     - 407.0
+     - 1624.0
      - 885, 0, 488
-   * - ``p2p_router``
-     - min
-     - ``reg_resp_o[0]``
-     - 846.7
-     - 478.6
-     - 1425.4
-     - 2,582, 0, 482
    * - ``ob_write``
      - min
      - ``posted_ready_i``
-     - 848.5
-     - 463.0
-     - 1411.5
+     - 852.2
+     - 448.4
+     - 1400.6
      - 875, 0, 407
+   * - ``p2p_router``
+     - min
+     - ``reg_resp_o[0]``
+     - 825.9
+     - 471.0
+     - 1396.9
+     - 2,319, 0, 745
    * - ``host_frontend``
      - min
-     - ``contained_i``
-     - 227.8
-     - 954.2
-     - 1282.0
+     - ``rd_req_ready_i``
+     - 727.2
+     - 546.7
+     - 1373.9
      - 1,001, 731, 188
    * - ``dma_master``
      - default
-     - ``w_ready_o[2]``
-     - 536.2
-     - 607.0
-     - 1243.1
+     - ``w_ready_o[0]``
+     - 506.5
+     - 665.3
+     - 1271.8
      - 3,465, 1,273, 64
    * - ``rx_parser``
      - min
-     - ``posted_seq_o[10]``
-     - 135.2
-     - 999.3
-     - 1234.5
-     - 2,141, 392, 572
-   * - ``err_log``
-     - default
-     - no budget (see below)
-     -
-     -
-     -
-     -
+     - ``peer_posted_o[6]``
+     - 313.5
+     - 739.7
+     - 1153.3
+     - 1,878, 392, 835
 
 No pin of either build lies on a path longer than the period with the allowance counted, so
-none is listed as failing. The registers are the tightest. Their worst pin is a bit of the
-answer of a port's registers (``port_reg_resp_i[33]``), on the path from the APB address (a
-block input with its 562.8 ps) through the register decode, the port's own register logic and
-back into the statistics registers of ``tcl_regs``. It has 42.4 ps to spare with both
-allowances counted.
+none is listed as failing. The registers and the error log are the tightest, on one path: the
+answer of a port's register block (``port_reg_resp_i`` at the registers, ``reg_resp_o`` at the
+error log), from the APB address (a block input with its 562.8 ps) through the register decode
+and the port's error block back into ``tcl_regs``. It has 75.0 ps to spare with both allowances
+counted.
 
-The reservation-grant loop between the inbound completer and the ordering queues is the
-tightest path of the ordering queues in both builds. It starts at the completer's reservation
-(``reserve_valid_q`` and the reserved DWs), runs through the ordering queues' reservation add,
-shift, add and compare to ``ib_cpl_grant_o`` and returns through ``cpl_grant_i`` and
-``granted_push`` into the completer's whole-completion FIFO. The figures below are those of
-the ordering queues' pins, the worst instance of each build, and the shares are what the two
-delays leave of the period.
+The reservation-grant loop between the inbound completer and the ordering queues is gone
+(DR-80). The ordering queues' ``ib_cpl_grant_o`` leaves a flop, with an arrival of 140.6 ps in
+the min build, and its worst path (T = 957.2 ps) runs from that flop into the completer. The
+reservation inputs now end at the ordering queues' flops, the worst of them
+``ib_cpl_reserve_valid_i`` with T = 1083.3 ps and an input delay of 750.5 ps.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 28 18 18 18 18
-
-   * - Pin of ``tcl_ob_order``
-     - Min build, a / d / T
-     - Min build, budget
-     - Default build, a / d / T
-     - Default build, budget
-   * - ``ib_cpl_reserve_valid_i``
-     - 355.3 / 836.5 / 1291.8
-     - 661.2 input
-     - 346.0 / 909.9 / 1355.9
-     - 617.0 input
-   * - ``ib_cpl_reserve_dws_i`` (worst bit)
-     - 242.7 / 1399.7 / 1742.4
-     - 369.0 input
-     - 242.6 / 1390.1 / 1732.7
-     - 370.9 input
-   * - ``ib_cpl_grant_o``
-     - 1025.2 / 617.0 / 1742.2
-     - 772.1 output
-     - 980.5 / 649.3 / 1729.8
-     - 812.6 output
-   * - Share of the feedthrough
-     - 
-     - 734.9
-     - 
-     - 692.5
-
-In the min build the worst path of the loop is the worst path of the whole build (+339.9 ps).
-It takes 242.7 ps in the completer up to the pin, 676.4 ps in the ordering queues and 617.1 ps
-back in the completer, setup included. With the two allowances the loop's worst pin has
-T = 1742.4 ps, 133.6 ps inside the period. The ordering queues' layout is run
-at the smallest sizes and reads the min build's budgets, which give its feedthrough 734.9 ps
-for 676.4 ps of logic before placement. That leaves 58.5 ps for its wires, the output load and
-buffering, against the 750.4 ps less the insertion delay of the earlier constraint, under
-which the unit missed by 522.6 ps. The completer belongs to no unit, so its two shares of the
-loop are bounded only by the whole-block synthesis.
-
-The error log and containment were flattened into the port in both netlists, so their unit has
-no budget file yet, and ``make pnr UNIT=err_log`` stops at its constraint until the block has
-been synthesized again with the new ``TCL_KEEP_UNITS`` and ``make budgets`` has run.
+The error log and containment form one unit. Containment's link-down report drives one bit of
+the error log's report input (``report_i[1155]`` in the default build) inside that unit, and
+its layout top leaves the join at its pins, so that pin takes the wire allowance alone
+(``tcl_budget_internal`` in the log of ``make budgets``).
 
 Flow settings
 ~~~~~~~~~~~~~

@@ -3266,57 +3266,36 @@ Known issues
      - A bounded check of depth 9 at 4 tags, not a full proof, and no push of a reused tag lies
        within it (one run at depth 12 outside ``make formal`` passed), see Formal
    * - 533 MHz on the default build (``make synth``)
-     - Met before placement only. The default build on commit ``e17ecb3`` (area script)
-       synthesizes to 2,009,001 cells, 334,089 flops and 684 macros with no
-       failing path at WC and a worst setup slack of +237.0 ps, after -536.5 ps on
-       ``f05f029``, whose one failing group DR-64 removed. The whole build has not been placed,
-       so wire delays and the clock tree are counted only in the unit layouts, each against the
-       port budgets that ``make budgets`` takes from this synthesis. A unit layout bounds its
-       own wires and clock tree, but the wires between units only by an allowance of 100 ps per
-       boundary, the skew between the trees of different units not at all, and the logic that
-       belongs to no unit (the inbound completer, the credit manager, admission control and the
-       port's own logic) only in this synthesis (see the timing chapter, section Port
-       budgets). The min build meets 1876 ps with 339.9 ps to spare before placement (``make
-       synth``, commit ``e4be544``, area script). The RTL of ``e17ecb3`` differs from the
-       current RTL only in the whole-cell writes of 256-bit builds (DR-71), and the default build
-       has not been synthesized again since
-       so wire delays and the clock tree are counted only in the unit layouts (see ``make
-       pnr``). The min build meets 1876 ps with 339.9 ps to spare before placement (``make
-       synth``, commit ``e4be544``, area script). The RTL of ``e4be544`` differs from the
-       current RTL in the posted number that a completion carries from its arrival (DR-72) and
-       the spilled-row writes of the reassembly engine (DR-73), and that of ``e17ecb3`` also in
-       the whole-cell writes of 256-bit builds (DR-71). Neither build has been synthesized again
-       since, so the spilled-row paths (second cell pick, second cell write, split link table)
-       have not been timed
+     - Met before placement only. The default build on the current RTL (commit ``7698aec``,
+       area script) synthesizes to 2,041,208 cells, 334,261 flops and 712 macros with no
+       failing path at WC and a worst setup slack of +92.4 ps, and the min build to 362,750
+       cells with +148.9 ps. The whole build has not been placed, so wire delays and the clock
+       tree are counted only in the unit layouts, each against the port budgets that ``make
+       budgets`` takes from these syntheses. A unit layout bounds its own wires and clock tree,
+       but the wires between units only by an allowance of 100 ps per boundary, the skew
+       between the trees of different units and hold between units not at all, and the logic
+       that belongs to no unit (the inbound completer, the credit manager, admission control
+       and the port's own logic) only in the whole-block synthesis (see the timing chapter,
+       section Port budgets)
    * - Flop stores of whole beats
      - After generic synthesis (``make synth-size``, commit ``511a5ce``) one default port holds
        70,502 flops and the shared units 58,467, mostly 512-bit beats in skid buffers, FIFO read buffers, FIFOs
        under the 4096-bit RAM limit and realigners (see the timing chapter). None could move
        into a RAM without adding cycles, so none has moved
    * - Gate-level check on larger builds
-     - ``make gate`` simulates the netlist of the min build only, which passes (commit
-       ``e4be544``). The default build's netlist has not been simulated
+     - ``make gate`` simulates the netlist of the min build only, which passes (netlist of
+       ``7698aec``). The default build's netlist has not been simulated
    * - ``make pnr``
-     - Not run to the end. The message unit passes with the port budgets (``make pnr
-       UNIT=msg_unit`` on ``54c612b``, worst setup +37.0 ps at WC and worst hold +11.5 ps at
-       BC), and no other unit has been laid out with them. The runs below used the earlier
+     - Not run to the end on the current RTL with the port budgets. PNR_DONE Every other unit
+       still needs a layout with the port budgets: the error log, the read engine, the
+       registers, the inbound engine, the reassembly engine, the write engine, the receive
+       parser, the ordering queues, the host front end and the peer router. Under the earlier
        constraint of 562.8 ps on every port, which let a path between units use more than the
-       period. The error log, the DMA master, the registers and the read engine passed under
-       it, on RTL whose logic for them is that of the current tree (``make pnr UNIT=err_log``,
-       ``dma_master``, ``regs`` and ``ob_read``, worst hold at BC +7.1, +6.9, +1.4 and
-       +9.8 ps). The write engine (setup +362.1 ps after global routing, then its detailed
-       router stopped for lack of memory at 9.5 GB), the receive parser (its detailed router
-       stopped for lack of memory at 11.0 and 12.4 GB), the inbound engine (-64.4 ps of setup
-       at WC on ``read_valid_o`` after global routing, best +2.1 ps after clock tree
-       synthesis) and the ordering queues (-522.6 ps of setup at WC on ``ib_cpl_grant_o``
-       after global routing) have had their two attempts. The reassembly engine had one, on
-       the RTL before DR-71 (-115.7 ps at WC on ``rmw_write_o[8]`` after global routing, router
-       stopped at 11.9 GB). The peer router reached global routing (-7.8 ps at WC on
-       ``peer_cpl_o[281]``) and the host front end has no layout on the current RTL. The
-       error log has no budget file until the block is synthesized again with it and
-       containment kept whole, so its layout stops at its constraint.
-       The detailed router's memory (up to 14.0 GB here) limits the machine to one router at a
-       time (see the timing chapter)
+       period, the error log, the read engine and the registers had passed on earlier RTL, and
+       the write engine, the receive parser, the inbound engine and the ordering queues had
+       spent two attempts each (best figures in the timing chapter). The detailed router's
+       memory (up to 14.0 GB here) limits the machine to one large unit at a time (see the
+       timing chapter)
    * - A TLP on the link when containment starts
      - It is cut after the beat in the transmit register, and the data link layer that
        containment disables must discard it

@@ -57,9 +57,14 @@ of each port.
 ## Results
 
 Measured on the default build by the make targets named in the table, in one `make targets`
-run on commit `2fc06c1`. The RTL has changed since only in the whole-cell writes of 256-bit
-builds (DR-71), the receive credits across a link down (DR-81) and the inbound window decode of
-the registers (DR-82), and `make targets` has not been run again. The R figures use
+run on commit `2fc06c1`, except two rows: the containment answer times come from `make
+target-containment` on `f019f6c` and the peer read figures from `make target-peer-throughput` on
+`7f789a2`, each a commit with one of the mends below and without the others. The RTL has
+changed since `2fc06c1` in the whole-cell writes of 256-bit builds (DR-71) and in the mends of
+DR-72 to DR-82 (completion arrival stamps, spilled-row writes, peer read credits, flushed-tag
+quarantine and issue flushes, error messages logged on arrival, registered completion grants,
+credits across a link cycle and the inbound window decode), and `make targets` has not been run
+on the current RTL. The R figures use
 256-byte reads unless the row says otherwise, completions split at 64 bytes in random tag order,
 800 cycles of device latency and an unthrottled TLP side.
 
@@ -86,28 +91,20 @@ the registers (DR-82), and `make targets` has not been run again. The R figures 
 | Peer reads at 2 us of target latency, 512, 256 and 128 bytes | none stated, the link would need 92.4% | 3.73, 3.76 and 3.78 bytes per cycle (6.3%, 6.4% and 6.4% of the link), bound by the 8 KiB peer completion reservation, whose 128 KiB link-rate size is not built | `make target-peer-throughput` |
 
 Synthesis through the OpenROAD flow on ASAP7 at 533 MHz, before placement, meets the clock in
-both builds with no failing path at WC. The min build ran on commit `e4be544`, whose RTL
-differs from the current one in the credit manager's receive debt (DR-81) and the inbound window
-decode (DR-82). The default build ran on `e17ecb3`, whose RTL differs from the current one in
-those two and in the whole-cell writes of 256-bit builds (DR-71), which leave the 512-bit logic
-as it was. Neither build has been synthesized again since. The default build's synthesis
-both builds with no failing path at WC. The min build ran on `e4be544`, whose RTL differs from
-the current one only in the posted number that a completion carries from its arrival (DR-72)
-and the spilled-row writes of the reassembly engine (DR-73). The default build ran on
-`e17ecb3`, whose RTL differs from the current one in the whole-cell writes of 256-bit builds
-(DR-71) and in the same two changes. Neither build has been synthesized again since. The default build's synthesis
-shares one module among the four ports and keeps the large units whole, so ABC maps one port
-once.
+both builds with no failing path at WC, on the current RTL (commit `7698aec`, whose RTL later
+commits leave as it is). The default build's synthesis shares one module among the four ports
+and keeps the large units whole, so ABC maps one port once.
 
 | Build | Commit, ABC script | Standard cells | Flops | Macros | Worst setup slack (WC) | TNS (WC) | Yosys time | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| Default, four ports | `e17ecb3`, area | 2,009,001 | 334,089 | 684 | +237.0 ps | 0 ps | 37 min | `make synth` |
-| Min, one port, 256 bits, 32 tags, 8 KiB | `e4be544`, area | 361,200 | 67,126 | 147 | +339.9 ps | 0 ps | 8 min | `make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32 TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4` |
+| Default, four ports | `7698aec`, area | 2,041,208 | 334,261 | 712 | +92.4 ps | 0 ps | 27 min | `make synth` |
+| Min, one port, 256 bits, 32 tags, 8 KiB | `7698aec`, area | 362,750 | 66,961 | 154 | +148.9 ps | 0 ps | 10 min | `make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32 TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4` |
 
-The synthesized netlist of the min build passes the top-level `smoke` test in Icarus Verilog,
+The worst path of the default build runs from an error mask into the first-error kind of a
+port's error log, and that of the min build from the R sequencer into a cell bank macro. The
+synthesized netlist of the min build passes the top-level `smoke` test in Icarus Verilog,
 started from X in every flop and RAM, with every control output known at the first clock edge
-after reset (`make gate` on `e4be544`, about 16 minutes on the shared machine, synthesis
-included).
+after reset (`make gate` on the netlist of `7698aec`, 4 minutes with the netlist already made).
 
 Placement and routing (`make pnr`) take the block unit by unit through the same flow, each unit
 a variant of `syn/orfs/config.mk` and `syn/orfs/constraint.sdc`, at the default sizes where the
@@ -115,61 +112,29 @@ unit synthesizes to fewer than about 40,000 cells and otherwise at the smallest 
 timing chapter of the specification lists the units and their sizes. A unit passes with every
 net routed, no router DRC violation and no negative setup or hold slack at WC and BC.
 
-The units below have been laid out with the settings in the repository, each with
-`make pnr UNIT=<unit>` at the sizes that the timing chapter gives, on the shared machine. The
-files that the message unit and the error log read have not changed since their runs, the
-registers ran before the inbound window decode of DR-82 and need a new run, and the read engine ran on `511a5ce`, whose read engine and tag tracker are the current ones. The DMA
-master's own file has not changed since `da829cd`, and of the common blocks it uses only
-`tcl_fifo` has, with an option that the DMA master leaves off:
 The port delays of each unit come from its budget file in `syn/orfs/budgets`, which
-`make budgets` derives from the whole-block synthesis of the build the unit is laid out at.
-Every path that crosses a unit boundary is split between the units in proportion to their
-logic, so that their shares and a wire allowance of 100 ps at each boundary add up to the
-period (the timing chapter, section Port budgets, gives the rule). A unit that passes bounds
-its own logic, wires and clock tree against its share of every path. It does not bound the
-wires between units beyond the allowance, the skew between the clock trees of different units,
-or the logic that belongs to no unit (the inbound completer, the credit manager, admission
-control and the port's own logic), which only the whole-block synthesis times, without wires.
+`make budgets` derives from the whole-block synthesis of the build the unit is laid out at (the
+files in the tree come from the two syntheses above). Every path that crosses a unit boundary is
+split between the units in proportion to their logic, so that their shares and a wire
+allowance of 100 ps at each boundary add up to the period (the timing chapter, section Port
+budgets, gives the rule). No pin of either build lies on a path that misses the period with the
+allowance counted. A unit that passes bounds its own logic, wires and clock tree against its
+share of every path. It does not bound the wires between units beyond the allowance, the skew
+between the clock trees of different units, hold between units, or the logic that belongs to
+no unit (the inbound completer, the credit manager, admission control and the port's own
+logic), which only the whole-block synthesis times, without wires.
 
-The message unit has been laid out with the port budgets in the repository
-(`make pnr UNIT=msg_unit PNR_CORES=2` on commit `54c612b`, with the budgets that `make budgets`
-took from the default build's synthesis of `62f602e`), on the shared machine:
+LAYOUT_TABLE
 
-| Unit | RTL and budgets | Cells | Unrouted | DRC | WNS and TNS at WC and BC | Worst setup at WC | Worst hold at WC and BC | Time | Peak memory | Result |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `msg_unit` | `54c612b`, budgets of `62f602e` | 3,028 | 0 | 0 | 0 and 0 at both | +37.0 ps | +28.1 and +11.5 ps | 12 min | 1.9 GB | pass |
-
-No other unit has been laid out with the port budgets, and the error log has no budget file
-until the block is synthesized again with it kept whole, because the netlists of `62f602e`
-flatten it into the port. The layouts below ran with the earlier
-constraint, which gave every port 562.8 ps and counted outputs from the ideal clock edge, so
-that a path between units could use more than the period and pass both layouts. They passed
-against that constraint, each with `make pnr UNIT=<unit>` at the sizes that the timing chapter
-gives. The files that the message unit, the error log and the registers read have not changed
-since their runs, and the read engine ran on `511a5ce`, whose read engine and tag tracker are
-the current ones. The DMA master's own file has not changed since `da829cd`, and of the common
-blocks it uses only `tcl_fifo` has, with an option that the DMA master leaves off:
-
-| Unit | RTL | Cells | Unrouted | DRC | WNS and TNS at WC and BC | Worst setup at WC | Worst hold at WC and BC | Time | Peak memory | Result |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `msg_unit` | `759eed9` | 3,027 | 0 | 0 | 0 and 0 at both | +31.8 ps | +23.2 and +9.3 ps | 41 min | 2.2 GB | pass |
-| `err_log` | `88dc718` | 19,933 | 0 | 0 | 0 and 0 at both | +35.6 ps | +20.3 and +7.1 ps | 103 min | 6.8 GB | pass |
-| `ob_read` | `511a5ce` | 20,159 | 0 | 0 | 0 and 0 at both | +39.3 ps | +15.2 and +9.8 ps | 110 min | 8.9 GB | pass |
-| `dma_master` | `da829cd` | 20,284 | 0 | 0 | 0 and 0 at both | +87.8 ps | +26.9 and +6.9 ps | 57 min | not recorded | pass |
-| `regs` | `83f42e9` | 44,261 | 0 | 0 | 0 and 0 at both | +86.7 ps | +9.2 and +1.4 ps | 110 min | 14.0 GB | pass |
-
-Units without a passing layout on the current RTL, each with its best figure under the earlier
-constraint (the timing chapter gives the runs):
-
-| Unit | Sizes | Attempts | Best figure | Where it stopped |
-| --- | --- | --- | --- | --- |
-| `ob_write` | smallest | 2 | setup +362.1 ps at WC after global routing (estimate) | detailed router stopped for lack of memory at 9.5 GB |
-| `rx_parser` | smallest | 2, a third held | no setup or hold violation after global routing | detailed router stopped for lack of memory at 11.0 and 12.4 GB |
-| `ib_engine` | default | 2 | setup +2.1 ps at WC after clock tree synthesis | 118 hold buffers not placed at 30%, -64.4 ps on `read_valid_o` after global routing at 20% |
-| `ob_order` | smallest | 2 | setup -522.6 ps at WC on `ib_cpl_grant_o` after global routing (estimate) | power grid channel at the first, setup at the second |
-| `cpl_reasm` | smallest | 1, on the RTL before DR-71 | setup -115.7 ps at WC on `rmw_write_o[8]` after global routing (estimate) | detailed router stopped at 11.9 GB to free memory |
-| `p2p_router` | smallest | 1, not finished | setup -7.8 ps at WC on `peer_cpl_o[281]` after global routing (estimate) | detailed router not started |
-| `host_frontend` | smallest | none on the current RTL | | |
+The layouts recorded before the port budgets used one delay of 562.8 ps on every port, which
+let a path between units use more than the period, so they are not counted as passes of the
+current constraint (the timing chapter keeps their figures). Under that constraint the error
+log, the read engine and the registers had passed on earlier RTL, and the write engine, the
+receive parser, the inbound engine, the ordering queues, the reassembly engine and the peer
+router had not (the ordering queues missed setup by 522.6 ps on `ib_cpl_grant_o`, a path that
+DR-80 has since registered). Every unit other than those in the table above still needs a
+layout with the port budgets on the current RTL, and the detailed router's memory (up to
+14.0 GB here) allows one large unit at a time.
 
 ## Running
 
