@@ -620,7 +620,7 @@ its limit for a table), so the banks' endpoints are flops and not the write-mask
 register-file macro.
 
 No stage was added, and ``make target-latency`` measures 8 cycles from the final completion
-beat to the first R beat on commit ``2fc06c1``, the current RTL. No path from the
+beat to the first R beat on commit ``3121e9b``, the current RTL. No path from the
 read-modify-write stage is among the 400 worst endpoints on ``e17ecb3``.
 
 Write mask of the barrier queue
@@ -1150,10 +1150,10 @@ runs one unit, and ``PNR_CORES`` (4 by default) sets the flow's threads. The flo
 Results
 ~~~~~~~
 
-With the port budgets the message unit passes. ``make pnr UNIT=msg_unit PNR_CORES=2`` ran on
-commit ``54c612b``, whose message unit is that of ``62f602e``, with the budget file in the
-repository, which ``make budgets`` took from the default build's synthesis of ``62f602e``. The
-machine was shared with other jobs, as for the runs below.
+With the port budgets the message unit and the DMA master pass on the current RTL. ``make pnr
+UNIT=msg_unit PNR_CORES=2`` and ``make pnr UNIT=dma_master PNR_CORES=3`` ran with the budget files in the repository, which ``make budgets`` took from the
+default build's synthesis of ``7698aec``. The machine was shared with other jobs, as for the
+runs below.
 
 .. list-table::
    :header-rows: 1
@@ -1171,24 +1171,32 @@ machine was shared with other jobs, as for the runs below.
      - Peak memory
      - Result
    * - ``msg_unit``
-     - ``54c612b``, budgets of ``62f602e``
-     - 3,028
+     - ``7698aec``, budgets of ``7698aec``
+     - 3,032
      - 0
      - 0
      - 0 and 0 at both
-     - +37.0
-     - +28.1 and +11.5
-     - 12 min
+     - +50.9
+     - +28.4 and +11.2
+     - 10 min
      - 1.9 GB
      - pass
+   * - ``dma_master``
+     - ``7698aec``, budgets of ``7698aec``
+     - 19,623
+     - 0
+     - 0
+     - 0 and 0 at both
+     - +73.6
+     - +28.3 and +9.9
+     - 43 min
+     - 10.6 GB
+     - pass
 
-The worst setup path at WC runs from ``msg_valid_i[3]`` through the arbiter to
-``msg_ready_o[1]``, with no flop on the way. Its input delay of 595.3 ps and output delay of
-687.1 ps both count from the clock at one flop of the unit, which the tree reaches 129.2 ps
-after the edge, so the path gets 593.6 ps and uses 556.6 ps of it. At BC the worst setup slack
-is +149.3 ps. The repair after global routing left +18.9 ps on the estimate, clock tree
-synthesis added one hold buffer, and the detailed router went from 878 violations after its
-first iteration to none after its fourth. The peak memory is that of the detailed router.
+The message unit's worst setup path at WC runs from ``msg_valid_i[3]`` through the arbiter to
+``event_ready_o[2]``, with no flop on the way, and arrives at 1454.2 ps against a required time
+of 1505.1 ps. At BC the worst setup slack is +141.5 ps. An earlier run with the budgets of
+``62f602e`` also passed (+37.0 ps of setup at WC, +11.5 ps of hold at BC).
 
 A first call with the same budgets, except that pins on no timed path had 988 ps then, was
 stopped after its floorplan step. There ``msg_i[475]``, a bit on no timed path of the whole

@@ -1394,9 +1394,7 @@ master. The fatal error that the block finds itself is a completion with the res
 for a read that has taken its first completion, with ``MALFORMED_TLP`` set to fatal. The credit
 stall needs a port whose device returns no NP credits, so that run contains one port, which
 carries no 4 KB reads, and its loaded reads never leave. ``make target-containment`` measured
-on commit ``2fc06c1``, whose RTL differs from the current RTL only in the whole-cell writes of
-256-bit builds (DR-71), the posted number that a completion carries from its arrival (DR-72) and
-the spilled-row writes of the reassembly engine (DR-73):
+on commit ``3121e9b``, the current RTL:
 
 .. list-table::
    :header-rows: 1
@@ -1408,27 +1406,27 @@ the spilled-row writes of the reassembly engine (DR-73):
      - Worst answer (cycles)
    * - ``TRIGGER`` write
      - ``contain_answer_time``, every port in turn
-     - 531 (519 and 12)
-     - 1115
+     - 534 (522 and 12)
+     - 1119
    * - Malformed completion
      - ``contain_answer_time_fatal_error_all_ports``
-     - 550 (538 and 12)
-     - 1011
+     - 540 (528 and 12)
+     - 1119
    * - ERR_FATAL
      - ``contain_answer_time_err_fatal_all_ports``
-     - 531 (519 and 12)
-     - 1125
+     - 534 (522 and 12)
+     - 1123
    * - Link down
      - ``contain_answer_time_link_down_all_ports``
-     - 530 (518 and 12)
-     - 1119
+     - 535 (523 and 12)
+     - 1125
    * - Credit stall
      - ``contain_answer_time_credit_stall``, port 0
      - 34 (31 and 3)
      - 203
 
 The one-port runs, which are also in the CI set, gave 739 cycles for the malformed completion
-on port 1, 773 for ERR_FATAL on port 2 and 743 for link down on port 3 in the same ``make
+on port 1, 765 for ERR_FATAL on port 2 and 743 for link down on port 3 in the same ``make
 target-containment`` run.
 
 The same share applies to the completions of device reads, because a device that reads host
@@ -1439,8 +1437,8 @@ bytes at MPS 128, 256 and 512, which have no stated target, kept their streams 1
 both builds too.
 
 The requirements give no peer-to-peer figure, so ``make target-peer-throughput`` prints what
-the design gives beside the specification's own figure. On commit ``2fc06c1`` (before DR-71) it measured
-peer writes at 100.0% of the data path at the egress port, and peer reads at 3.74, 3.76 and
+the design gives beside the specification's own figure. On commit ``3121e9b`` it measured
+peer writes at 100.0% of the data path at the egress port, and peer reads at 3.73, 3.76 and
 3.78 bytes per cycle for reads of 512, 256 and 128 bytes, against about 3.67 for each from the
 8, 16 and 32 reads that the 8 KiB reservation holds, each for the target latency and about 50
 cycles.
@@ -1451,7 +1449,7 @@ bytes at 100.0% of the W cycles at MPS 128, 256 and 512 with a B round trip of 5
 with it set, which is the one B round trip per 4 KiB granule that the interface specification
 gives. 4 KB reads that alternate between the slaves at 100 cycles of latency fill 100.0% of the
 cycles with completion beats, with up to 5 reads of the port on AXI under their own ARIDs
-(``make targets`` on ``2fc06c1``). With
+(``make targets`` on ``3121e9b``). With
 one ARID per port, before reads took one ID per slot, the same run gave 38.8%.
 
 Make targets
@@ -3204,13 +3202,13 @@ Known issues
        ``contain_read_without_tag_link_up`` makes the case
    * - ``posted_after_completion`` on the min build
      - In two ``make test`` runs of every test (``.ci/run`` of ``3121e9b`` and one on the same
-       RTL) the first R beat of every trial kept the latency target, but the ERR_COR of the
-       first message trial was received 57 cycles after its completion instead of 1, and the
-       test failed because it never made the case it aims at. Run alone, or with
-       ``-n 2``, the same build starts the first read 4 cycles later, every trial lands where
-       it aims and the test passes. The cause of the 4-cycle shift is not traced. It stays in
-       the suite as an expected failure, and ``posted_right_after_completion`` makes the same
-       case on the min build
+       RTL) no trial broke the latency target, but the ERR_COR of the first message trial was
+       received 57 cycles after its completion instead of 1, and the test failed because it
+       never made the case it aims at. In the ``.ci/run`` of ``3c8d28c`` it passed. Run alone,
+       or with ``-n 2``, the same build starts the first read 4 cycles later, every trial lands
+       where it aims and the test passes. The cause of the shift between runs of one build and
+       seed is not traced. The test stays in the suite as an expected failure that may pass,
+       and ``posted_right_after_completion`` makes the same case on the min build
    * - A new link while TLPs of the old one are still queued
      - When link down does not contain the port (``LINK_DOWN`` masked or not fatal), TLPs of the
        old link can still be queued when the link comes up again. The inbound queues hold only 4
@@ -3286,7 +3284,9 @@ Known issues
      - ``make gate`` simulates the netlist of the min build only, which passes (netlist of
        ``7698aec``). The default build's netlist has not been simulated
    * - ``make pnr``
-     - Not run to the end on the current RTL with the port budgets. PNR_DONE Every other unit
+     - Not run to the end on the current RTL with the port budgets. The message unit passes (``make pnr UNIT=msg_unit``, worst setup +50.9 ps at WC and worst
+       hold +11.2 ps at BC) and so does the DMA master (``make pnr UNIT=dma_master``, +73.6 ps and
+       +9.9 ps). Every other unit
        still needs a layout with the port budgets: the error log, the read engine, the
        registers, the inbound engine, the reassembly engine, the write engine, the receive
        parser, the ordering queues, the host front end and the peer router. Under the earlier
@@ -3364,13 +3364,11 @@ Known issues
        tags above 255 are used, and ``smoke_ten_bit_tags`` runs in ``make regress``. The host
        front end's unit tests also run in CI on an 8-port build with 1024 tags and 12-bit IDs
    * - CI time
-     - 22 min 16 s on a clean clone of ``b80d91d`` (the current RTL) with 8 cores while a
-       layout shared the machine: ``make test`` ran 464 tests and 2 expected failures in 12 min
-       2 s and ``make mutants`` took 6 min 38 s (42 passed, 2 waived). ``time`` counted 118
-       minutes of user and 7 of system time, so a 2-core machine needs at least an hour. A
-       2-core machine has not been timed. The 16 top-level runs added on the min, one-port and small
-       builds (Tests on other builds and ``peer_two_ports``) took 23 s on three pytest workers
-       with their builds compiled, and 39 s of user time
+     - 21 min 23 s on a clean clone of ``3c8d28c`` (the current RTL) with 8 cores while a
+       layout shared the machine: ``make test`` ran 518 tests, 3 expected failures and one
+       expected failure that passed in 12 min 7 s, and ``make mutants`` took 5 min 57 s (40
+       passed, 2 waived). ``time`` counted 103 minutes of user and 6 of system time, so a
+       2-core machine needs about an hour. A 2-core machine has not been timed
    * - ``mrrs_throughput_128`` below the full link
      - At MRRS 128 the 256 tags of the default build hold 32.8 KB, about half of the 64 KB
        that 2 us of device latency needs, and a piece may not exceed MRRS. The test measures

@@ -57,14 +57,8 @@ of each port.
 ## Results
 
 Measured on the default build by the make targets named in the table, in one `make targets`
-run on commit `2fc06c1`, except two rows: the containment answer times come from `make
-target-containment` on `f019f6c` and the peer read figures from `make target-peer-throughput` on
-`7f789a2`, each a commit with one of the mends below and without the others. The RTL has
-changed since `2fc06c1` in the whole-cell writes of 256-bit builds (DR-71) and in the mends of
-DR-72 to DR-82 (completion arrival stamps, spilled-row writes, peer read credits, flushed-tag
-quarantine and issue flushes, error messages logged on arrival, registered completion grants,
-credits across a link cycle and the inbound window decode), and `make targets` has not been run
-on the current RTL. The R figures use
+run on commit `3121e9b`, whose RTL is the current one (6 min 20 s with 5 jobs on the shared
+machine). The R figures use
 256-byte reads unless the row says otherwise, completions split at 64 bytes in random tag order,
 800 cycles of device latency and an unthrottled TLP side.
 
@@ -83,7 +77,7 @@ on the current RTL. The R figures use
 | Host writes into the link, full strobes, MPS 128, 256 and 512 | the 31.5 GB/s link (92.4% of the data path) | 100% of the data path at each MPS | `make target-write-throughput` |
 | Device reads at full host memory rate, 512 bytes and 4 KB at MPS 512, 4 KB at MPS 128 | the link (92.4% of the data path) | 100% of the cycles carry a completion beat, default and small build | `make target-dma-throughput` |
 | Device reads of one bus beat, device writes of MPS bytes at MPS 128, 256 and 512 | none stated, the link needs 92.4% | 100% of the cycles carry a completion or W beat, default and small build | `make target-dma-throughput` |
-| Answers after a fatal error, worst per trigger, each port contained in turn with reads of every size, writes waiting for W, a configuration write and a device read outstanding | within the timeout plus 64 cycles (4160 cycles at a timeout of 4096) | ERR_FATAL 1121, link down 1125, software 1119, malformed completion made fatal 1119, credit stall 203 (one port) | `make target-containment` |
+| Answers after a fatal error, worst per trigger, each port contained in turn with reads of every size, writes waiting for W, a configuration write and a device read outstanding | within the timeout plus 64 cycles (4160 cycles at a timeout of 4096) | ERR_FATAL 1123, link down 1125, software 1119, malformed completion made fatal 1119, credit stall 203 (one port) | `make target-containment` |
 | Device reads of 4 KB alternating between two slaves of 100 cycles behind an interconnect that serializes one ID across slaves | the link (92.4% of the data path) | 100% of the cycles carry a completion beat | `make target-dma-throughput` |
 | Device writes of MPS bytes at MPS 128, 256 and 512 with a B round trip of 533 cycles | the link (92.4% of the data path) | 100% of the cycles carry a W beat, at most 269 writes waiting for B | `make target-dma-throughput` |
 | Device writes of 512 bytes streaming over two slaves with a B round trip of 533 cycles, ordered-write mode off and on | none stated | 100% off, 10.6% on (one round trip per 4 KiB granule) | `make target-dma-throughput` |
@@ -124,7 +118,12 @@ between the clock trees of different units, hold between units, or the logic tha
 no unit (the inbound completer, the credit manager, admission control and the port's own
 logic), which only the whole-block synthesis times, without wires.
 
-LAYOUT_TABLE
+Laid out with the port budgets in the repository, on the current RTL, on the shared machine:
+
+| Unit | Command | Cells | Unrouted | DRC | WNS and TNS at WC and BC | Worst setup at WC and BC | Worst hold at WC and BC | Time | Peak memory | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `msg_unit` | `make pnr UNIT=msg_unit PNR_CORES=2` | 3,032 | 0 | 0 | 0 and 0 at both | +50.9 and +141.5 ps | +28.4 and +11.2 ps | 10 min | 1.9 GB | pass |
+| `dma_master` | `make pnr UNIT=dma_master PNR_CORES=3` | 19,623 | 0 | 0 | 0 and 0 at both | +73.6 and +220.4 ps | +28.3 and +9.9 ps | 43 min | 10.6 GB | pass |
 
 The layouts recorded before the port budgets used one delay of 562.8 ps on every port, which
 let a path between units use more than the period, so they are not counted as passes of the
@@ -155,18 +154,20 @@ targets run in the order shown even under `make -j`.
 point data from the same simulations. `make coverage` merges that data and fails below 90% of
 the lines or branches of `rtl/` or when a cover point was never hit, unless the miss is listed
 with its reason in `dv/coverage/known_misses.tsv`. The last `make test coverage` (in the
-`.ci/run` of `b80d91d`, the current RTL) measured 99.2% of the lines and 95.0% of the branches
-of the shipped RTL, with 157 of the 158 cover points hit and the one missed listed with its
-reason, after excluding the branches that no instance can take or Verilator cannot count
+`.ci/run` of `3c8d28c`, the current RTL) measured 99.2% of the lines and 94.9% of the branches
+of the shipped RTL, with every cover point hit but `read_yields_to_write`, which is listed with
+its reason, after excluding the branches that no instance can take or Verilator cannot count
 (`dv/coverage/exclusions.tsv`, each with its reason). Points of different benches merge only
 where every field of the record agrees, so a unit bench's hit never marks a branch of a
-top-level build. The last whole `.ci/run` passed in 22 minutes on 8 cores of a machine shared
-with a layout (commit `b80d91d`). `make formal` runs 42 SymbiYosys tasks: 26 full proofs, four bounded checks, four
-cover checks and eight planted faults that must fail, and held to two cores of the shared
-machine it took about two minutes (commit `f9a9caf`). `make regress` runs every test, the
+top-level build. The last whole `.ci/run` passed in 21 minutes on 8 cores of a machine shared
+with a layout (commit `3c8d28c`): `make test` ran 518 tests with 3 expected failures and one
+expected failure that passed, and `make mutants` killed or proved equivalent 40 rows and waived
+`m14` and `m40`. `make formal` runs 42 SymbiYosys tasks: 26 full proofs, four bounded checks, four
+cover checks and eight planted faults that must fail, and every task gave its expected result in
+that run. `make regress` runs every test, the
 regress set included, on seeds 1, 7 and 11, and is not part of CI. On `354c443`, before
 DR-71 and before the reference model checked the latency target (one command with 8 jobs on
-the shared machine), seed 1 gave 524 passed and 2 expected failures (11 min 1 s), seed 7 gave 524 passed and 2 expected failures (6 min 0 s), seed 11 gave 524 passed and 2 expected failures (6 min 3 s). It has not been run on the current RTL. Earlier runs are described in the verification chapter. `make model` runs the Murphi models (Debian package rumur), `make targets`
+the shared machine), seed 1 gave 524 passed and 2 expected failures (11 min 1 s), seed 7 gave 524 passed and 2 expected failures (6 min 0 s), seed 11 gave 524 passed and 2 expected failures (6 min 3 s). It has not been run on the current RTL, so the tests of the regress set have not run on it (the 1024-tag run of `spill_beside_one_beat_read` passed on the reassembly engine's own commit `cbd3117`). Earlier runs are described in the verification chapter. `make model` runs the Murphi models (Debian package rumur), `make targets`
 the measured targets, and `make help` lists the rest. The known issues are listed in the
 verification chapter of the specification.
 
