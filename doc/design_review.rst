@@ -1506,9 +1506,9 @@ below was found. Its fix is in the timing chapter (section Port budgets).
        split in proportion to the logic on each side, so that the shares and the wire add up to
        the period. Block ports keep 562.8 ps. Inputs are driven by a ``BUFx2``, outputs load
        26.5 fF, and a unit's outputs count from its own flop clock as its inputs do. The error
-       log and containment are kept whole in synthesis, so that they get a boundary too. The
-       loop takes 1742.4 ps with both allowances in the min build, which gives the ordering
-       queues 734.9 ps for their 676.4 ps of logic before placement.
-     - ``make budgets`` on the syntheses of ``62f602e`` (no pin on a path past the period),
-       ``make pnr UNIT=msg_unit`` with the budgets on ``54c612b`` (pass, worst setup +37.0 ps
-       at WC, worst hold +11.5 ps at BC)
+       log and containment are kept whole in synthesis, so that they get a boundary too. On
+       the RTL before DR-80 the loop took 1742.4 ps with both allowances in the min build; with
+       the grant registered its worst pin takes 1083.3 ps.
+     - ``make budgets`` on the syntheses of ``62f602e`` and of ``7698aec`` (no pin on a path past
+       the period in either), ``make pnr UNIT=msg_unit`` and ``make pnr UNIT=dma_master`` with
+       the budgets of ``7698aec`` (both pass, see the timing chapter)
