@@ -1120,7 +1120,7 @@ The tests below cover device requests, messages, containment and error records.
      - The link stays up through containment, every usable tag has a read outstanding at the
        trigger and four more reads wait in the port for a tag. Every read must be answered
        within its timeout plus 64 cycles of the trigger. The four get a tag only when the
-       first quarantine ends (3853 cycles after the trigger against 2112 on the default build)
+       first quarantine ends (3696 cycles after the trigger against 2112 on the default build, commit ``07a5dcd``)
      - written, fails (see Known issues)
    * - ``error_kinds``
      - Each completion error kind injected alone, with its status bit, count, header log, port

@@ -1491,12 +1491,11 @@ async def contain_release_after_late_hold_end(dut):
 QUARANTINE_CASE_TIMEOUT = 1024
 
 
-@cocotb.test()
-async def contain_late_completion_after_release(dut):
-    """The data link layer keeps the link up through containment. Every usable tag has a read
-    of the same bytes outstanding at the trigger, and the device answers them only after the
-    release, once the host has written new data there and read it again as many times. The
-    old completions are dropped as unexpected and the new reads return the new data."""
+async def _link_up_quarantine_testbench(dut):
+    """Port 0 with the link kept up through containment, a timeout of about
+    QUARANTINE_CASE_TIMEOUT cycles and a device that answers a quarter of a timeout past it,
+    inside the quarantine that follows. Returns the testbench, the port, its device, the
+    number of usable tags and the timeout in cycles."""
     period = 2 * build_from_env().tags
     ticks = max(4, QUARANTINE_CASE_TIMEOUT // period)
     tb = await containment_testbench(dut, timeout_ticks=ticks, tick_prescaler=0)
@@ -1506,7 +1505,16 @@ async def contain_late_completion_after_release(dut):
     device.latency = timeout + timeout // 4
     device.jitter = 0
     tb.followers[port].enabled = False
-    usable = min(tb.build.tags, 256)
+    return tb, port, device, min(tb.build.tags, 256), timeout
+
+
+@cocotb.test()
+async def contain_late_completion_after_release(dut):
+    """The data link layer keeps the link up through containment. Every usable tag has a read
+    of the same bytes outstanding at the trigger, and the device answers them only after the
+    release, once the host has written new data there and read it again as many times. The
+    old completions are dropped as unexpected and the new reads return the new data."""
+    tb, port, device, usable, timeout = await _link_up_quarantine_testbench(dut)
     address = address_in(port, 0x20000)
 
     old = [tb.read(address, 1, arid=index % 16) for index in range(usable)]
@@ -1625,16 +1633,7 @@ async def contain_read_without_tag_link_up(dut):
     """The link stays up through containment, every usable tag has a read outstanding at the
     trigger and four more reads wait in the port for a tag. Every read must be answered within
     its timeout plus 64 cycles of the trigger."""
-    period = 2 * build_from_env().tags
-    ticks = max(4, QUARANTINE_CASE_TIMEOUT // period)
-    tb = await containment_testbench(dut, timeout_ticks=ticks, tick_prescaler=0)
-    port = 0
-    timeout = ticks * tb.model.ports[port].tick_period(tb.build)
-    device = tb.devices[port]
-    device.latency = timeout + timeout // 4
-    device.jitter = 0
-    tb.followers[port].enabled = False
-    usable = min(tb.build.tags, 256)
+    tb, port, device, usable, timeout = await _link_up_quarantine_testbench(dut)
     events = [tb.read(address_in(port, 0x30000 + 0x40 * index), 1, arid=index % 16)
               for index in range(usable + 4)]
     await wait_for(tb, lambda: len(device.requests) >= usable, 20000,
