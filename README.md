@@ -56,11 +56,11 @@ of each port.
 
 ## Results
 
-Measured on the default build by the make targets named in the table, in one `make targets`
-run on commit `3121e9b`, whose RTL is the current one (6 min 20 s with 5 jobs on the shared
-machine). The R figures use
-256-byte reads unless the row says otherwise, completions split at 64 bytes in random tag order,
-800 cycles of device latency and an unthrottled TLP side.
+Measured on the default build, unless the row names another, by the make targets named in the
+table, in one `make targets` run on commit `3121e9b`, whose RTL is the current one (6 min 20 s
+with 5 jobs on the shared machine). The R figures use 256-byte reads unless the row says
+otherwise, completions split at 64 bytes in random tag order, 800 cycles of device latency and
+an unthrottled TLP side.
 
 | Target | Required | Measured | Make target |
 | --- | --- | --- | --- |
@@ -160,16 +160,20 @@ its reason, after excluding the branches that no instance can take or Verilator 
 (`dv/coverage/exclusions.tsv`, each with its reason). Points of different benches merge only
 where every field of the record agrees, so a unit bench's hit never marks a branch of a
 top-level build. The last whole `.ci/run` passed in 21 minutes on 8 cores of a machine shared
-with a layout (commit `3c8d28c`): `make test` ran 518 tests with 3 expected failures and one
-expected failure that passed, and `make mutants` killed or proved equivalent 40 rows and waived
-`m14` and `m40`. `make formal` runs 42 SymbiYosys tasks: 26 full proofs, four bounded checks, four
-cover checks and eight planted faults that must fail, and every task gave its expected result in
-that run. `make regress` runs every test, the
-regress set included, on seeds 1, 7 and 11, and is not part of CI. On `354c443`, before
-DR-71 and before the reference model checked the latency target (one command with 8 jobs on
-the shared machine), seed 1 gave 524 passed and 2 expected failures (11 min 1 s), seed 7 gave 524 passed and 2 expected failures (6 min 0 s), seed 11 gave 524 passed and 2 expected failures (6 min 3 s). It has not been run on the current RTL, so the tests of the regress set have not run on it (the 1024-tag run of `spill_beside_one_beat_read` passed on the reassembly engine's own commit `cbd3117`). Earlier runs are described in the verification chapter. `make model` runs the Murphi models (Debian package rumur), `make targets`
-the measured targets, and `make help` lists the rest. The known issues are listed in the
-verification chapter of the specification.
+with a layout (commit `3c8d28c`): `make test` ran 522 tests, of which 518 passed, 3 were
+expected failures and one an expected failure that passed, and `make mutants` killed or proved
+equivalent 39 of the 41 rows of its table and waived `m14` and `m40`. `make formal` runs 42
+SymbiYosys tasks: 26 full proofs, four bounded checks, four cover checks and eight planted
+faults that must fail, and every task gave its expected result in that run. `make regress` runs
+every test, the regress set included, on seeds 1, 7 and 11, and is not part of CI. Its last run,
+one command with 8 jobs on `354c443` (before DR-71 and before the reference model checked the
+latency target), gave 524 passed and 2 expected failures on each seed, in 11 min 1 s, 6 min 0 s
+and 6 min 3 s. It has not been run on the current RTL. Of the regress set, only the tests of
+`make targets` have run on it. The 1024-tag run of `spill_beside_one_beat_read` passed on
+`cbd3117`, the reassembly engine's own commit. Earlier runs are described in the verification
+chapter. `make model` runs the Murphi models (Debian package rumur), `make targets` the measured
+targets, and `make help` lists the rest. The known issues are listed in the verification chapter
+of the specification.
 
 ## Layout
 
