@@ -112,11 +112,14 @@ files in the tree come from the two syntheses above). Every path that crosses a 
 split between the units in proportion to their logic, so that their shares and a wire
 allowance of 100 ps at each boundary add up to the period (the timing chapter, section Port
 budgets, gives the rule). No pin of either build lies on a path that misses the period with the
-allowance counted. A unit that passes bounds its own logic, wires and clock tree against its
-share of every path. It does not bound the wires between units beyond the allowance, the skew
-between the clock trees of different units, hold between units, or the logic that belongs to
-no unit (the inbound completer, the credit manager, admission control and the port's own
-logic), which only the whole-block synthesis times, without wires.
+allowance counted.
+
+A unit that passes bounds its own logic, wires and clock tree against its share of every path.
+The wires between units are bounded only by the allowance of 100 ps at each boundary, because
+the unit layouts are never joined. No run bounds the skew between the clock trees of different
+units or hold between units. The logic that belongs to no unit (the inbound completer, the
+credit manager, admission control and the port's own logic) has no layout, and only the
+whole-block synthesis times it, without wires or a clock tree.
 
 Laid out with the port budgets in the repository, on the current RTL, on the shared machine:
 
