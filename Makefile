@@ -46,7 +46,7 @@ help:
 	@echo "make mutants  one-line RTL faults of the enabled units, each against its named test"
 	@echo "make targets  measured targets (target-r-busy, target-latency, target-timeout,"
 	@echo "            target-link-throughput, target-ur-flood, target-write-throughput,"
-	@echo "            target-containment and target-dma-throughput)"
+	@echo "            target-containment, target-dma-throughput and target-peer-throughput)"
 	@echo "make synth  OpenROAD flow synthesis and setup slack of one build (outside CI)"
 	@echo "make synth-size  cells, flops and macros per instance after generic synthesis"
 	@echo "make gate   smoke test on the min build's synthesized netlist in Icarus (outside CI)"
