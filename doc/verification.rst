@@ -3264,17 +3264,14 @@ Known issues
      - A bounded check of depth 9 at 4 tags, not a full proof, and no push of a reused tag lies
        within it (one run at depth 12 outside ``make formal`` passed), see Formal
    * - 533 MHz on the default build (``make synth``)
-     - Met before placement only. The default build on the current RTL (commit ``7698aec``,
-       area script) synthesizes to 2,041,208 cells, 334,261 flops and 712 macros with no
-       failing path at WC and a worst setup slack of +92.4 ps, and the min build to 362,750
-       cells with +148.9 ps. The whole build has not been placed, so wire delays and the clock
-       tree are counted only in the unit layouts, each against the port budgets that ``make
-       budgets`` takes from these syntheses. A unit layout bounds its own wires and clock tree,
-       but the wires between units only by an allowance of 100 ps per boundary, the skew
-       between the trees of different units and hold between units not at all, and the logic
-       that belongs to no unit (the inbound completer, the credit manager, admission control
-       and the port's own logic) only in the whole-block synthesis (see the timing chapter,
-       section Port budgets)
+     - Met before placement only, with +92.4 ps of setup at WC in the default build and
+       +148.9 ps in the min build (``make synth``, commit ``7698aec``). The whole block has not
+       been placed. A unit layout bounds its own logic, wires and clock tree against the port
+       budgets, and the wires between units only by the allowance of 100 ps at each boundary.
+       No run bounds the skew between the clock trees of different units or hold between
+       units, and the logic that belongs to no unit (the inbound completer, the credit
+       manager, admission control and the port's own logic) is timed only in the whole-block
+       synthesis (see the timing chapter, section Port budgets)
    * - Flop stores of whole beats
      - After generic synthesis (``make synth-size``, commit ``511a5ce``) one default port holds
        70,502 flops and the shared units 58,467, mostly 512-bit beats in skid buffers, FIFO read buffers, FIFOs
@@ -3293,7 +3290,7 @@ Known issues
        constraint of 562.8 ps on every port, which let a path between units use more than the
        period, the error log, the read engine and the registers had passed on earlier RTL, and
        the write engine, the receive parser, the inbound engine and the ordering queues had
-       spent two attempts each (best figures in the timing chapter). The detailed router's
+       not finished (best figures in the timing chapter). The detailed router's
        memory (up to 14.0 GB here) limits the machine to one large unit at a time (see the
        timing chapter)
    * - A TLP on the link when containment starts
@@ -3316,13 +3313,7 @@ Known issues
        beat every two cycles. A probe on the write engine's unit bench, outside the suite,
        measured 0.500 AW per cycle for 64-byte writes at 512 bits (1.000 before DR-61) and
        1.000 W beats per cycle for two-beat bursts. Bursts of two beats or more, and the 4 KB
-       writes of ``make target-write-throughput``, are not slowed. A change in which the front
-       end told every port a cycle ahead which request its AW head would hold reached one AW a
-       cycle (1.000 on the unit bench, and 100% of the data path for 64-byte writes on one port
-       and on every port in ``make target-write-throughput``). With it ``posted_mixed_reads`` on
-       the default build (seed 1) sent the MRd of a read on port 0 ahead of that of a read of
-       another ID that had reached the port 14 cycles earlier. The cause was not traced, so the
-       change was taken back
+       writes of ``make target-write-throughput``, are not slowed
    * - A write that waits at the head of AW (per-ID rule, no posted space, an ECAM write
        waiting for its W)
      - It holds every write behind it, because W arrives in AW order and the front end does
@@ -3360,15 +3351,17 @@ Known issues
        five-minute limit. With the promotion in the pick cycle it took 158 s in one run on a
        loaded machine
    * - Builds with 1024 tags and 12-bit IDs
-     - At the top level only the short ``smoke`` runs them in CI, with 280 reads outstanding on one port so that
-       tags above 255 are used, and ``smoke_ten_bit_tags`` runs in ``make regress``. The host
+     - At the top level only the short ``smoke`` runs them in CI, with 280 reads outstanding on
+       one port so that tags above 255 are used. ``smoke_ten_bit_tags`` and the one-port
+       1024-tag run of ``spill_beside_one_beat_read`` run in ``make regress``. The host
        front end's unit tests also run in CI on an 8-port build with 1024 tags and 12-bit IDs
    * - CI time
      - 21 min 23 s on a clean clone of ``3c8d28c`` (the current RTL) with 8 cores while a
-       layout shared the machine: ``make test`` ran 518 tests, 3 expected failures and one
-       expected failure that passed in 12 min 7 s, and ``make mutants`` took 5 min 57 s (40
-       passed, 2 waived). ``time`` counted 103 minutes of user and 6 of system time, so a
-       2-core machine needs about an hour. A 2-core machine has not been timed
+       layout shared the machine. ``make test`` ran 522 tests in 12 min 7 s (518 passed, 3
+       expected failures and one expected failure that passed), and ``make mutants`` took
+       5 min 57 s (39 of the 41 rows killed or proved equivalent, 2 waived). ``time`` counted
+       103 minutes of user and 6 of system time, so a 2-core machine needs about an hour. A
+       2-core machine has not been timed
    * - ``mrrs_throughput_128`` below the full link
      - At MRRS 128 the 256 tags of the default build hold 32.8 KB, about half of the 64 KB
        that 2 us of device latency needs, and a piece may not exceed MRRS. The test measures
@@ -3427,10 +3420,9 @@ Known issues
        its promise of a second cell (fewer than three banks with three free cells), and the
        reassembly engine then holds its input for one cycle after a completion whose last row
        spills into a second cell, so a completion right behind it can also be one cycle late
-       (DR-73). No test fills the buffer that far. This was found by reasoning while tracing
-       DR-71. None of the top-level runs taken after the change makes it, and the cover point ``read_yields_to_write`` is
-       listed as a known miss. The second-row yield of the 256-bit builds, which made
-       ``cpl_errors`` (min) and ``posted_mixed_reads`` (small) late, is gone (DR-71)
+       (DR-73). The unit test ``spill_with_buffer_nearly_full`` makes the withdrawn promise,
+       but no test leaves every free cell in the bank being read, so the cover point
+       ``read_yields_to_write`` is listed as a known miss
    * - Pieces that the model's latency check leaves out
      - The check binds only the pieces that the conditions of the latency target cover and
        that the model can see meet them (see the models document, section Latency check in
