@@ -1516,18 +1516,17 @@ There is no second coverage pass. Each bench is built once per configuration and
 under a lock that the pytest-xdist workers share, and every test of that configuration runs on
 the one model. The large build's C++ is compiled with ``-O0`` (``-CFLAGS -O0`` after the ``-Os``
 of Verilator's makefile), because it runs one short smoke and its compile was most of its cost.
-While a top-level build compiles, every other test of that build waits on its lock, which in one
-clean-clone run left the other seven workers waiting for over 25 minutes. ``dv/conftest.py``
-therefore puts the first test of each top-level build at the front of the suite, each followed
-by one unit test, and ``make test`` hands tests to the pytest-xdist workers in chunks of two
-(``--maxschedchunk 2``), so the builds start on workers of their own and compile side by side.
-The other top-level tests go to the end, after the unit tests.
+While a top-level build compiles, every other test of that build waits on its lock.
+``dv/conftest.py`` therefore puts the first test of each top-level build at the front of the
+suite, each followed by one unit test, and ``make test`` hands tests to the pytest-xdist workers
+in chunks of two (``--maxschedchunk 2``), so the builds start on workers of their own and
+compile side by side. The other top-level tests go to the end, after the unit tests.
 
 The CI set keeps at least one test of every feature in the README's feature table, every test
-that a row of the design review names except the target measurements in the table below (the
-inbound bench's throughput runs stay, through DR-24), and every test that carries a Murphi
-counterexample or planted fault of the models chapter (MF-1 to MF-7 and M11). The other tests carry the pytest marker ``regress`` and run only
-in ``make regress``:
+that a row of the design review names except those in the table below (the inbound bench's
+throughput runs stay, through DR-24), and every test that carries a Murphi counterexample or
+planted fault of the models chapter (MF-1 to MF-7 and M11). The other tests carry the pytest
+marker ``regress`` and run only in ``make regress``:
 
 .. list-table::
    :header-rows: 1
@@ -1562,9 +1561,11 @@ in ``make regress``:
      - A target measurement (DR-25) that took 161 seconds of simulation on seed 1. The master's
        weighted arbitration stays in CI through the unit test ``dma_weights``
    * - ``dma_read_sizes``, ``dma_write_sizes``, ``dma_throughput`` and ``msix_records`` on the
-       small build, ``smoke_ten_bit_tags`` on the large build
+       small build, ``smoke_ten_bit_tags`` on the large build, ``spill_beside_one_beat_read`` on
+       the one-port 1024-tag build
      - Extra builds of tests that run in CI on the default build. The small and large builds
-       keep their ``smoke`` in CI
+       keep their ``smoke`` in CI, and ``spill_beside_one_beat_read`` runs in CI on the default
+       and min builds
    * - The second seed of every host front end test
      - Extra seeds
    * - The tracker's 256- and 1024-tag builds, ``flush_walk`` on 256 tags
@@ -1646,24 +1647,13 @@ seconds, ``timeout_burst_under_load`` 25 seconds and ``contain_release_queued_re
 
 When the split was made, the CI set held 97 top-level tests, and the 75 of them with a recorded
 time add up to 57 minutes of such run time. The regress set's top-level tests that have one add
-up to 41 minutes. The CI set now holds 140 top-level tests.
+up to 41 minutes. The CI set now holds 179 top-level tests, and the regress set 22.
 
 ``make regress`` runs the whole suite once per seed with ``TCL_SEED`` set to 1, 7 and 11, which
 replaces the seed that each test lists (the host bench's second seed stays one above it). Its
-coverage data goes to ``build/regress`` and is not checked. It is not part of CI. It was run as
-one command, ``make regress JOBS=8``, on a clean clone of commit ``3251bc8``, on a machine with
-no other large job. The RTL has changed since (DR-60, DR-61, DR-63 and the peer ingress's use of
-``tcl_fifo``) and tests were added. ``make regress JOBS=7`` on a clean clone of ``e0b807f``,
-beside a layout, finished seed 1 with 462 passed, 4 expected failures and one
-failure, ``contain_link_down_traffic`` (27 min 1 s), whose cause was in the reference model
-(see below). Seeds 7 and 11 of that run had not finished when this was written. ``make regress
-JOBS=4`` on a clean clone of ``38a043d``, which has DR-62, DR-64, DR-65 and the model fixes
-below, finished seed 1 with 515 passed and 3 expected failures (31 min 30 s, beside a
-synthesis, two layouts and other tests). Seeds 7 and 11 of that run were stopped to give CI
-the machine. The RTL has changed since in the timer wheel (DR-69) and in assertions (DR-67),
-and the reference model in its timeout of a read in the non-posted queue. ``make regress
-JOBS=8`` on a clean clone of ``354c443``, which lacks DR-71 and the model's latency check,
-gave:
+coverage data goes to ``build/regress`` and is not checked. It is not part of CI, and it has not
+been run on the current RTL. Its last run, ``make regress JOBS=8`` on a clean clone of
+``354c443``, which lacks DR-71 and the model's latency check, gave:
 
 .. list-table::
    :header-rows: 1
@@ -1682,63 +1672,61 @@ gave:
      - 524 passed and 2 expected failures, 6 min 3 s
      - none
 
-The expected failures are ``mrrs_throughput_128`` and ``r_busy_one_id_one_port_64_bytes``.
-The table below gives the run on ``3251bc8``:
+The expected failures are ``mrrs_throughput_128`` and ``r_busy_one_id_one_port_64_bytes``. The
+earlier runs below were on older RTL with fewer tests.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 26 60
+   :widths: 14 36 50
 
-   * - Seed
+   * - Commit
+     - Run
      - Result
-     - Failures
-   * - 1
-     - 438 passed, 2 expected failures, 12 min 11 s
-     - none
-   * - 7
-     - 438 passed, 2 expected failures, 11 min 32 s
-     - none
-   * - 11
-     - 438 passed, 2 expected failures, 11 min 10 s
-     - none
+   * - ``3251bc8``
+     - ``make regress JOBS=8`` on a clean clone, with no other large job on the machine
+     - 438 passed and 2 expected failures on each seed (12 min 11 s, 11 min 32 s and
+       11 min 10 s)
+   * - ``e0b807f``
+     - ``make regress JOBS=7`` on a clean clone, beside a layout
+     - Seed 1 gave 462 passed, 4 expected failures and one failure,
+       ``contain_link_down_traffic`` (27 min 1 s). Seeds 7 and 11 did not finish
+   * - ``38a043d``
+     - ``make regress JOBS=4`` on a clean clone, beside a synthesis, two layouts and other
+       tests
+     - Seed 1 gave 515 passed and 3 expected failures (31 min 30 s). Seeds 7 and 11 were
+       stopped to give CI the machine
+   * - ``902b843``
+     - The three seeds as separate pytest commands
+     - ``test_tcl_misc`` on both builds (``reset_sync``) and ``posted_mixed_reads`` failed on
+       seed 7, and ``contain_repeat_random`` on seed 11
 
-An earlier run of the three seeds as separate pytest commands, on commit ``902b843``, failed
-``test_tcl_misc`` on both builds (``reset_sync``) and ``posted_mixed_reads`` on seed 7 and
-``contain_repeat_random`` on seed 11. The causes were in the testbench and the reference model,
-as the paragraphs below explain, and each now has a test that makes its case on seed 1.
+Every failure of those runs came from the testbench or the reference model, and each case now
+has a test that makes it on seed 1:
 
-The expected failures of that run are ``mrrs_throughput_128`` and
-``r_busy_one_id_one_port_64_bytes``.
+.. list-table::
+   :header-rows: 1
+   :widths: 26 48 26
 
-The failure of ``contain_repeat_random`` on seed 11 came from the write model. A write reached
-the head of AW while port 0 was contained and was answered SLVERR by the front end, as the
-specification requires, 15 cycles before a release that found the port idle. The model dropped
-only writes whose AW came at least 16 cycles before the release, so it kept waiting for MWr
-TLPs of this write, and every read on the port after it was reported as passing it. The model
-now treats every write whose B left by the release as finished, and
-``contain_write_refused_at_release`` makes the case on seed 1.
-
-``posted_mixed_reads`` failed on seed 7 because the model gave an MRd to a read of another ID
-that asked for the same bytes but was still held by the per-ID target rule. The RTL sent the
-reads in the order that the interface specification gives. ``held_read_same_bytes`` repeats
-the case on seed 1.
-
-``contain_link_down_traffic`` failed on seed 1 of the run on ``e0b807f`` because the model gave
-the per-ID target rule the decoded port as the target of every read, also of one that the front
-end answered because the port was contained. Port 2 was released in cycle 15148 while three ID
-0x26 reads accepted while it was contained still waited for their local answers on a busy R
-channel. The block held the ID 0x26 reads accepted after the release until the last of those
-answers returned RLAST in cycle 15742, and sent the MRds of ID 0x24 reads accepted in cycle
-15360 first, as the interface specification requires (section Release). The model took AR 3637
-of ID 0x26, accepted in cycle 15168, as never held, and reported the MRds of ID 0x24 and 0x27
-that left ahead of it. The model now gives such a read the local responder as its target, and
-``test_containment_model.py`` makes the case without a simulator. ``contain_link_down_traffic``
-passes on seed 1, run alone.
-
-``test_tcl_misc`` failed on seed 7 because the testbench's assertion gate armed at the first
-clock edge in reset and so checked the random start state of the synchronizer, where reset was
-already low at time 0 and no fall had cleared it. The gate now arms just after that edge, and
-the test checks the synchronizer from every start state.
+   * - Failure
+     - Cause
+     - Test of the case
+   * - ``contain_repeat_random``
+     - The write model finished only writes whose AW came at least 16 cycles before a release,
+       and a write answered SLVERR at the head of AW 15 cycles before it was not among them.
+       The model now treats every write whose B left by the release as finished
+     - ``contain_write_refused_at_release``
+   * - ``posted_mixed_reads``
+     - The model gave an MRd to a read of another ID that asked for the same bytes but was
+       still held by the per-ID target rule
+     - ``held_read_same_bytes``
+   * - ``contain_link_down_traffic``
+     - The model took the decoded port as the per-ID target of a read that the front end
+       answered because the port was contained. It now takes the local responder
+     - ``test_containment_model.py``, without a simulator
+   * - ``test_tcl_misc``
+     - The testbench's assertion gate armed at the first clock edge in reset and checked the
+       synchronizer's random start state. It now arms just after that edge
+     - ``test_tcl_misc``, from every start state of the synchronizer
 
 Coverage
 ========
