@@ -4,9 +4,10 @@ Timing
 Tincal-RC runs on one clock, ``clk_i``, at 533 MHz (1876 ps) on ASAP7, with the
 platform's fakeram and fakeregfile macros behind the RAM wrappers. We time it
 with the stock OpenROAD flow scripts, at the slow corner (WC: SS, 0.63 V,
-100 C) for setup and the fast corner (BC) for hold. This page records what the
-flow gives before placement, so that a path short of the period can be fixed
-in the RTL while the RTL is still open. All slacks are in picoseconds.
+100 C) for setup and the fast corner (BC) for hold. The whole block is
+synthesized and timed before placement, so that a path short of the period can
+be fixed in the RTL while the RTL is still open, and it is placed and routed
+unit by unit (see Placement and routing). All slacks are in picoseconds.
 
 Flow setup
 ----------
@@ -849,8 +850,8 @@ signals, as in ``tcl_port``. The other signals of both stay at the pins.
 The tops are read by slang in the flow, and ``make lint`` checks each of them with ``slang
 -Werror`` (``lint-units``). Verilator 5.052 does not accept a type parameter taken from a class
 (it reports dotted expressions in parameters), so the tops have no Verilator lint. A unit port
-that a top lacks stops its layout at the flow's first step, which is how the read engine's top
-fell behind the tracker's new answer port once.
+that a top lacks would stop its layout at the flow's first step, and ``lint-units`` finds it
+first.
 
 Port budgets
 ~~~~~~~~~~~~
@@ -932,17 +933,16 @@ insertion delay, which the earlier layouts of the write engine and the inbound e
 A unit that passes with its budgets bounds its own logic, wires and clock tree against its
 share of every path at WC and BC. It does not bound:
 
-* the wires between units, other than by the allowance, because the layouts are never joined;
+* the wires between units, other than by the allowance of 100 ps at each boundary, because the
+  layouts are never joined.
 * the skew between the clock trees of different units, because each unit's tree is built alone
   and both of its port delays count from that tree, as if every unit's tree had the same
-  insertion delay;
+  insertion delay.
+* hold between units, because the minimum delays stay at 0 from the unit's own clock, so each
+  unit meets hold only on its own paths.
 * the logic that belongs to no unit (the inbound completer, the credit manager, admission
-  control, the port's own logic and the reset synchronizer), which is timed only in the
-  whole-block synthesis, without wires;
-* hold between units, because the minimum delays stay at 0 from the unit's own clock, so that
-  each unit meets hold on its own paths, as before;
-* a path that grows in a layout beyond its share, for example through buffering, because the
-  budgets are taken from the synthesized netlist before placement.
+  control, the port's own logic and the reset synchronizer), which only the whole-block
+  synthesis times, without wires or a clock tree.
 
 ``make budgets`` runs the script outside CI on the netlists of ``make synth`` of both builds and
 writes ``syn/orfs/budgets/<unit>_<variant>.sdc`` for every unit at the sizes it is laid out at.
@@ -1417,9 +1417,7 @@ setup at WC (see the table of results).
 
 Two earlier layouts of the read engine ran on older tag trackers. One passed, and one stopped
 in clock tree synthesis because detailed placement found no site for a clock dummy load
-(``clkload2``). A first call on that RTL had also stopped at the flow's first step, because the
-unit's layout top lacked the tracker's new port. ``make lint`` now reads every layout top with
-slang, so a top that falls behind its unit fails there.
+(``clkload2``).
 
 The inbound engine (``make pnr UNIT=ib_engine PNR_CORES=3``, default sizes) was laid out twice
 on RTL whose logic for it is that of the current tree. The first run, on ``83f42e9`` at 30%
@@ -1473,8 +1471,8 @@ is that of the current tree. The repair after global routing left -7.8 ps of set
 ran and had not started when the session's runs ended, so it has no final report.
 
 The host front end (smallest sizes, 32,448 cells after synthesis) has no layout on the current
-RTL. Its run on that RTL was replaced before its detailed router by a run on the RTL with the
-announced AW head (see Known issues in the verification document), which failed setup at WC
+RTL. Its run on that RTL was replaced before its detailed router by a run on RTL in which the
+front end announced its next AW head to the write engine, which failed setup at WC
 after global routing by 73.2 ps on the new output ``wr_next_o`` and was stopped when that
 change was taken back. A third call of the write engine on the same RTL passed global routing
 at +10.4 ps and was stopped for the same reason. A third call of the receive parser, with one
