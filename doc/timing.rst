@@ -67,11 +67,10 @@ port 0 with generated names left out. It then sets ``keep_hierarchy`` on the uni
 ``TCL_KEEP_UNITS``: the port, the reassembly engine, the receive parser, the write and read
 engines, the inbound engine and completer, the ordering queues, the tag tracker, the host front
 end, the registers, the peer router, the DMA master, the message unit, the error log and
-containment. The error log and containment joined the list after the syntheses below, so
-their netlists have them flattened into the port. The flow also keeps
-modules above ``SYNTH_MINIMUM_KEEP_SIZE`` (set to 5,000 NAND2 equivalents), but in the runs
-below no further module reached it, and every other module was flattened into the unit around
-it. ABC then maps each kept module on its own, and one port only once.
+containment. The flow also keeps modules above ``SYNTH_MINIMUM_KEEP_SIZE`` (set to 5,000 NAND2
+equivalents), but in the runs below no further module reached it, and every other module was
+flattened into the unit around it. ABC then maps each kept module on its own, and one port
+only once.
 The ABC pass of this Yosys maps one module after another, so ``NUM_CORES`` does not shorten it.
 
 Every input except ``clk_i`` has an input delay of at most 562.8 ps (30% of
@@ -102,7 +101,7 @@ The flow reads the period from ``set clk_period`` in the SDC and passes it to AB
 1876``, which ``1_2_yosys.log`` shows on its ``abc`` command line. ``make synth`` maps with the
 flow's area script (``ABC_AREA=1``, set by ``SYNTH_ABC_AREA`` in ``syn/orfs/orfs.mk``), because
 with the speed script ABC spent 55 minutes on the host front end of the default build alone.
-With the area script ABC maps all 15 modules of the default build in about 20 minutes (see
+With the area script ABC maps every kept module of the default build in 14 min 29 s (see
 Results). The slacks below are those of OpenSTA on the mapped netlist, before placement and its
 timing repair.
 
@@ -189,12 +188,12 @@ and its timing peaked at 7.2 GB.
      - the same registered lookup
      - the state of an entry in a peer read table (``gen_reads[3].u_reads.state_q``)
 
-The min build's worst path (+339.9 ps) runs in the inbound completer from its grant register
-(``granted_in``) into its FIFO of whole completions (``u_whole_fifo``). Seven of its 400 worst
-endpoints are in that FIFO, the other 393 are paths from the APB address into the register block
-(+403.1 ps and up), and every other endpoint has at least 421.3 ps to spare. Yosys's warnings in
-both runs concern library cells only. It ignores the black-box clock gates and RAM macros and
-skips the cells of more than six inputs.
+On ``e4be544`` the min build's worst path (+339.9 ps) ran in the inbound completer from its
+grant register (``granted_in``) into its FIFO of whole completions (``u_whole_fifo``). Seven of
+its 400 worst endpoints are in that FIFO, the other 393 are paths from the APB address into the
+register block (+403.1 ps and up), and every other endpoint has at least 421.3 ps to spare.
+Yosys's warnings in both runs concern library cells only. It ignores the black-box clock gates
+and RAM macros and skips the cells of more than six inputs.
 
 RAM macros
 ----------
@@ -281,9 +280,10 @@ they take no macro.
      - 15 each, 120
 
 The four ports and the router give 684 macros, which is the count of ``make synth`` on
-``e17ecb3``, whose 512-bit RAM wrappers are those of the current RTL. A peer buffer of 16 beats of
-about 650 bits takes 15 macros of 32 words, half of each unused, because the register file
-macros are at most 64 bits wide. The flow's netlist of the min build on ``e4be544`` has 147
+``e17ecb3``. The flow's netlist of the current RTL has 712 (see Results), which have not been
+listed by instance. A peer buffer of 16 beats of about 650 bits takes 15 macros of 32 words,
+half of each unused, because the register file macros are at most 64 bits wide. The flow's
+netlist of the min build on ``e4be544`` has 147
 macros (32 ``fakeram7_128x64`` for the cells, 73 ``fakeregfile_128x64`` and 42
 ``fakeregfile_32x46``). Since DR-71 a bank word of a 256-bit build holds both rows of a cell,
 so a bank of 32 words of 512 bits takes eight ``fakeram7_128x64`` macros, each a quarter used,
@@ -406,9 +406,9 @@ without a change in behaviour. A ``tcl_fifo`` in RAM takes two cycles more from 
 its two-entry read buffer stays in flops, and several of the FIFOs above sit inside a credit
 loop sized to their depth (the row FIFO of the write engine's reader is one), so lowering the
 flop limit of ``tcl_fifo`` would cost throughput there. ``tcl_skid`` and ``tcl_read_buffer``
-need both of their entries for one transfer a cycle. The counts after this work are therefore
-those in the table. The stores above that could move are listed with their owners as known
-issues in the verification chapter.
+need both of their entries for one transfer a cycle. The counts therefore stay as in the
+table, and the known issues of the verification chapter list these stores (Flop stores of whole
+beats).
 
 Paths followed by name
 ----------------------
@@ -832,8 +832,12 @@ The cell counts come from the flow's synthesis report (``synth_stat.txt``) of ea
 default sizes. The host front end's synthesis at the default sizes was stopped in ABC after
 35 minutes, so it is set to the smallest sizes without a count. The router's count comes from
 the cell count of ``report_timing.tcl`` after its unit synthesis (see Router posted drop). Both
-carry the 512-bit paths of all four ports, more than the ordering queues carry for one. The credit manager, admission control, the inbound completer and the reset
-synchronizer are small and belong to no unit, so they are not laid out.
+carry the 512-bit paths of all four ports, more than the ordering queues carry for one.
+
+The credit manager, admission control, the inbound completer, the port's own logic and the
+reset synchronizer belong to no unit and are not laid out. All but the inbound completer are
+small, but the completer is one of the larger parts of a port (39,438 cells, 13,742 flops and 22
+macros in Size of the build), so it is the largest logic that no unit layout covers.
 
 Layout tops
 ~~~~~~~~~~~
@@ -946,9 +950,10 @@ share of every path at WC and BC. It does not bound:
 
 ``make budgets`` runs the script outside CI on the netlists of ``make synth`` of both builds and
 writes ``syn/orfs/budgets/<unit>_<variant>.sdc`` for every unit at the sizes it is laid out at.
-The first line of each file names the script, the build and the commit of the synthesis, and
-the second the period, allowance and defaults. ``BUDGET_SIZES=min`` or ``default`` runs one
-build, ``BUDGET_RESULTS_min`` and ``BUDGET_RESULTS_default`` name another synthesis and
+The first line of each file names the script, the build and the commit of the synthesis, which
+is the checked-out commit unless ``BUDGET_COMMIT`` names another, and the second line gives the
+period, allowance and defaults. ``BUDGET_SIZES=min`` or ``default`` runs one build,
+``BUDGET_RESULTS_min`` and ``BUDGET_RESULTS_default`` name another synthesis and
 ``BUDGET_COMMIT`` its commit. The script prints one line per unit with its counts and worst
 pin, and fails when a unit's modules are not in the netlist. In a unit layout ``config.mk``
 names the unit's file in ``TCL_BUDGET_FILE``, and ``constraint.sdc`` stops when the file is
@@ -960,8 +965,11 @@ Budgets on ``7698aec``
 The budgets in the repository come from the flow's syntheses of ``7698aec`` (see Results), the
 min build for the units laid out at the smallest sizes and the default build for the others.
 ``make budgets`` took about a minute for the min build and a few minutes and about 6.6 GB for
-the default build. The table gives the pin with the largest T of each unit, the pin at which its
-budget is tightest, and the counts of pins by kind.
+the default build. It ran without ``BUDGET_COMMIT`` on later commits whose RTL and synthesis
+setup are those of ``7698aec``, so the first line of each file names the commit of that run,
+``868ed90`` for the min build and ``cbd5f38`` for the default build. The table gives the pin
+with the largest T of each unit, the pin at which its budget is tightest, and the counts of pins
+by kind.
 
 .. list-table::
    :header-rows: 1
@@ -1082,8 +1090,8 @@ Flow settings
 
 The variants keep the settings of the whole block (``CORNERS = WC BC``, the macros' LEF and
 Liberty files, a macro halo of 2 um and a placement density of 0.55) except for the core
-utilization. A unit
-has many pins for its size (the error log has 2,320 for its 12,394 cells), so its core
+utilization and the ordering queues' macro halo (see Read engine and units not laid out). A
+unit has many pins for its size (the error log has 2,320 for its 12,394 cells), so its core
 utilization is 30% rather than 40% to give the pins more edge. The DMA master has 4,803 pins
 for about 16,000 cells, and at 30% the pin placer found room for only 3,656 of them at its
 spacing of two tracks on M4 and M5. Its core utilization is therefore 15%
@@ -1358,7 +1366,7 @@ that was refused in the previous cycle. A request offered for the first time is 
 only when the largest burst would fit. ``cfg_wr_done_ready_o``, which followed
 ``cfg_wr_done_valid_i`` and ``wr_resp_ready_i`` through two gates, now comes from the count of
 a FIFO for the configuration answers. No other output of the unit has a path from an input.
-The layout above ran on the RTL before this change and has not been run again.
+The layout above ran on the RTL before this change.
 
 We checked the change with the flow's synthesis of the unit at the smallest sizes, the synth
 step that ``make pnr UNIT=ob_write`` runs first, and OpenSTA on its result. The report of
@@ -1398,15 +1406,16 @@ routing (+362.1 ps on estimated parasitics after the flow's repair). Its
 detailed router was then stopped by the kernel for lack of memory, at 9.5 GB, four minutes and
 20% into its first iteration with no violation counted so far. The machine also held the CI
 run, a synthesis of the whole block and the read engine's layout at that time. The write
-engine therefore has no final report. These are its two attempts, and its best figure is the
-setup slack after global routing.
+engine therefore has no final report, and its best figure is the setup slack after global
+routing.
 
 Read engine and units not laid out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The read engine with its tag tracker (``make pnr UNIT=ob_read PNR_CORES=2``, default sizes,
-17,936 cells after synthesis) passes on the RTL of ``511a5ce``. The repair after global routing
-left +1.4 ps of setup at WC on ``issue_o`` (estimate), short of its 10 ps margin. The path
+17,936 cells after synthesis) passed on the RTL of ``511a5ce``, before DR-75 gave the tag
+tracker its void flags. The repair after global routing left +1.4 ps of setup at WC on
+``issue_o`` (estimate), short of its 10 ps margin. The path
 starts at the tag tracker's outstanding count, compares it with the limit (``outstanding_q <
 limit_q`` in ``free_valid_o`` of ``tcl_tag_tracker``) and runs through the read engine's issue
 decision to the pins. The kernel stopped the first call's detailed router for lack of memory at
@@ -1420,8 +1429,9 @@ in clock tree synthesis because detailed placement found no site for a clock dum
 (``clkload2``).
 
 The inbound engine (``make pnr UNIT=ib_engine PNR_CORES=3``, default sizes) was laid out twice
-on RTL whose logic for it is that of the current tree. The first run, on ``83f42e9`` at 30%
-utilization, stopped in clock tree synthesis. Setup repair had reached +2.1 ps at WC on
+on RTL before DR-78 moved its error message report to the posted queue's input. The first
+run, on ``83f42e9`` at 30% utilization, stopped in clock tree synthesis. Setup repair had
+reached +2.1 ps at WC on
 ``read_valid_o`` (-77.4 ps before it), and hold repair found 1,845 failing endpoints and added
 6,497 buffers, of which detailed placement could not place 118 (see Flow settings). The
 second run, on ``d9fb7b2`` at 20%, passed clock tree synthesis with 9,183 hold buffers, all
@@ -1433,7 +1443,7 @@ attempts, and its best figure is the +2.1 ps at WC after clock tree synthesis, b
 wire.
 
 The registers (``make pnr UNIT=regs``, default sizes, 46,421 instances in the router) ran on
-the RTL of ``83f42e9``, whose logic for them is that of the current tree. A first call with
+the RTL of ``83f42e9``, before DR-82 changed the decode of the inbound words. A first call with
 three threads passed placement, clock tree synthesis and global routing, and the kernel
 stopped its detailed router for lack of memory at 13.6 GB, 80% through its first iteration,
 beside a synthesis of the whole block and another layout. A second call with two threads
@@ -1444,7 +1454,7 @@ the fifth none, at a peak of 14.0 GB, and the extracted layout passes (see the t
 results).
 
 The ordering queues (``make pnr UNIT=ob_order PNR_CORES=2``, smallest sizes, 76,328 cells
-after synthesis) were laid out twice on RTL whose logic for them is that of the current tree.
+after synthesis) were laid out twice on RTL before DR-80 registered the completion grants.
 The first call stopped in the power grid step, because the macro placer had left a channel
 1.1 um high on M2 that the grid could not repair (PDN-0179). A macro halo of 4 um for this
 unit (``TCL_HALO_tcl_ob_order`` in ``syn/orfs/config.mk``) removed the channel in the second
@@ -1454,7 +1464,8 @@ tree synthesis and by 522.6 ps (141 endpoints) after the repair of global routin
 about 30 minutes on estimated parasitics. We stopped that call there to free its memory for
 the other layouts, and a unit of 76,000 cells would need a larger detailed router than the
 14.0 GB of the registers. These are its two attempts, and its best figure is -522.6 ps at WC
-after global routing. The path has not been analysed further.
+after global routing. DR-80 has since made ``ib_cpl_grant_o`` leave a flop (see Budgets on
+``7698aec``).
 
 The reassembly engine (``make pnr UNIT=cpl_reasm PNR_CORES=2``, smallest sizes, 29,380 cells
 after synthesis) was laid out once, on the RTL of ``511a5ce``, before DR-71 changed its cell
@@ -1472,12 +1483,13 @@ ran and had not started when the session's runs ended, so it has no final report
 
 The host front end (smallest sizes, 32,448 cells after synthesis) has no layout on the current
 RTL. Its run on that RTL was replaced before its detailed router by a run on RTL in which the
-front end announced its next AW head to the write engine, which failed setup at WC
-after global routing by 73.2 ps on the new output ``wr_next_o`` and was stopped when that
-change was taken back. A third call of the write engine on the same RTL passed global routing
-at +10.4 ps and was stopped for the same reason. A third call of the receive parser, with one
-thread (``PNR_CORES=1``), passed global routing with no setup or hold violation on the current
-RTL, and its detailed router was held before it had finished its pin access.
+front end announced its next AW head to the write engine, which failed setup at WC after global
+routing by 73.2 ps on the new output ``wr_next_o`` and was stopped when that change was taken
+back. A third call of the write engine on the same RTL passed global routing at +10.4 ps and was
+stopped for the same reason. A third call of the receive parser, with one thread
+(``PNR_CORES=1``), passed global routing with no setup or hold violation on the RTL before DR-72
+and DR-74 changed the parser, and its detailed router was held before it had finished its pin
+access.
 
 The detailed router's memory is what limits these runs. The registers' router grew to 14.0 GB
 and the reassembly engine's to 11.9 GB within a third of its first iteration, against 8.9 GB
