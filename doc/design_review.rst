@@ -1205,7 +1205,9 @@ budget of the architecture, and then checked on the unit bench as well.
        check. Device reads already took their number in the parser. The rule is stated in Host
        read completions of the interface specification.
      - ``posted_after_completion`` (default and min builds, a write and a message one to four
-       cycles after the completion, 609 cycles worst on the earlier RTL and 8 now), unit
+       cycles after the completion, 609 cycles worst on the earlier RTL and 8 now, the min
+       build's run listed as a known issue because its first message trial can miss its aim),
+       ``posted_right_after_completion`` (default and min), unit
        ``posted_after_arrival``, receive parser unit tests (the number carried by every
        completion beat)
    * - DR-73
@@ -1496,10 +1498,8 @@ below was found. Its fix is in the timing chapter (section Port budgets).
        load. A register-to-output path in one unit and the input-to-register path it feeds in
        the next each got 70% of the period and a feedthrough 40%, so a path across units could
        take about 140% of the period with no wire and pass both layouts. The reservation-grant
-       loop is one: the completer's ``reserve_valid_q`` through ``granted_push_ready`` to
-       ``cpl_reserve_valid_o``, the ordering queues' reservation add, shift, add and compare to
-       ``ib_cpl_grant_o``, and ``cpl_grant_i`` through ``granted_push`` back into the
-       completer. The ordering queues' layout missed its feedthrough by 522.6 ps.
+       loop of DR-80 is one, and the ordering queues' layout missed its feedthrough by
+       522.6 ps.
      - high
      - Port budgets from the whole-block synthesis. The worst path through each boundary pin,
        with a wire allowance of 100 ps at every unit boundary, is stretched to the period and
@@ -1507,7 +1507,7 @@ below was found. Its fix is in the timing chapter (section Port budgets).
        the period. Block ports keep 562.8 ps. Inputs are driven by a ``BUFx2``, outputs load
        26.5 fF, and a unit's outputs count from its own flop clock as its inputs do. The error
        log and containment are kept whole in synthesis, so that they get a boundary too. On
-       the RTL before DR-80 the loop took 1742.4 ps with both allowances in the min build; with
+       the RTL before DR-80 the loop took 1742.4 ps with both allowances in the min build. With
        the grant registered its worst pin takes 1083.3 ps.
      - ``make budgets`` on the syntheses of ``62f602e`` and of ``7698aec`` (no pin on a path past
        the period in either), ``make pnr UNIT=msg_unit`` and ``make pnr UNIT=dma_master`` with
