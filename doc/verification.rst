@@ -415,6 +415,11 @@ were also run on seeds 7 and 11 and passed, as were ``device_read_after_own_writ
 seeds change the random initial state as
 well as the traffic, so they are how a dependence on initial values shows up.
 
+A run of one build and seed must repeat cycle for cycle, so no test may steer by anything that
+follows the memory layout of the simulator's Python process. In particular, a table of TLPs or
+requests that lives through a test is keyed by the object itself rather than by ``id()``,
+because a new object can take the address of a freed one and find that one's entry.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 45 10 15
@@ -3200,15 +3205,6 @@ Known issues
        quarantine, up to two timeouts after the trigger, past the answer bound of the
        requirements. With the link taken down the tags return within one tick period.
        ``contain_read_without_tag_link_up`` makes the case
-   * - ``posted_after_completion`` on the min build
-     - In two ``make test`` runs of every test (``.ci/run`` of ``3121e9b`` and one on the same
-       RTL) no trial broke the latency target, but the ERR_COR of the first message trial was
-       received 57 cycles after its completion instead of 1, and the test failed because it
-       never made the case it aims at. In the ``.ci/run`` of ``3c8d28c`` it passed. Run alone,
-       or with ``-n 2``, the same build starts the first read 4 cycles later, every trial lands
-       where it aims and the test passes. The cause of the shift between runs of one build and
-       seed is not traced. The test stays in the suite as an expected failure that may pass,
-       and ``posted_right_after_completion`` makes the same case on the min build
    * - A new link while TLPs of the old one are still queued
      - When link down does not contain the port (``LINK_DOWN`` masked or not fatal), TLPs of the
        old link can still be queued when the link comes up again. The inbound queues hold only 4

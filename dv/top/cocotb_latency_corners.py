@@ -451,8 +451,10 @@ class PostedWatch:
         tb.links[port].rx_listeners.append(self)
 
     def on_rx_done(self, port, tlp, cycle):
+        # Keyed by the TLP itself, which keeps it alive. A new TLP can take the memory of a
+        # freed one, so a key of id(tlp) may find the cycle of an earlier TLP.
         if port == self.port and getattr(tlp, "injected", False):
-            self.cycles[id(tlp)] = cycle
+            self.cycles[tlp] = cycle
 
 
 def completion_beats(tb, stream):
@@ -519,7 +521,7 @@ async def posted_right_after_completion(dut):
         await ClockCycles(dut.clk, 16)
 
         piece = budget.check(address, case)
-        received = posted.cycles.get(id(sent[-1])) if sent else None
+        received = posted.cycles.get(sent[-1]) if sent else None
         completion = watch.completions.get((port, stream.tag))
         budget.alignment.append(None if received is None or completion is None
                                 else received - completion)
@@ -591,8 +593,9 @@ class ReceivedPosted:
             link.rx_listeners.append(self)
 
     def on_rx_done(self, port, tlp, cycle):
+        # Keyed by the TLP itself, as in PostedWatch
         if getattr(tlp, "injected", False) and tlp.kind in ("dma", "message"):
-            self.cycles[id(tlp)] = cycle
+            self.cycles[tlp] = cycle
 
 
 # Posted TLPs that arrive after a completion: a one-beat device write whose B host memory
@@ -628,8 +631,8 @@ async def posted_after_completion(dut):
             sent["tlp"] = barrier.injector.message(MSG_ERR_COR, requester_id=requester)
 
     async def arrival(sent, what):
-        await wait_for(tb, lambda: id(sent.get("tlp")) in received.cycles, 400, what)
-        return received.cycles.get(id(sent.get("tlp")))
+        await wait_for(tb, lambda: sent.get("tlp") in received.cycles, 400, what)
+        return received.cycles.get(sent.get("tlp"))
 
     # Cycles from queueing each kind on the link to its last beat being taken
     lead = {}

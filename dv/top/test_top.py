@@ -199,9 +199,7 @@ CASES = [
     ("cocotb_latency_corners", "posted_right_after_completion", DEFAULT, []),
     ("cocotb_latency_corners", "two_cell_completion_then_read", DEFAULT, []),
     ("cocotb_latency_corners", "posted_after_completion", DEFAULT, []),
-    ("cocotb_latency_corners", "posted_after_completion", MIN,
-     known("in make test the first ERR_COR trial lands 57 cycles after its completion "
-           "instead of 1, so the test misses its aim; run alone it lands and passes")),
+    ("cocotb_latency_corners", "posted_after_completion", MIN, []),
     ("cocotb_latency_corners", "spill_beside_one_beat_read", DEFAULT, []),
     ("cocotb_latency_corners", "spill_beside_one_beat_read", MIN, []),
     ("cocotb_latency_corners", "spill_beside_one_beat_read", ONE_PORT_TEN_BIT, [regress]),
