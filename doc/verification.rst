@@ -965,6 +965,13 @@ The tests below cover device requests, messages, containment and error records.
        cycles, and ``rx_ready_o`` of neither port refuses a beat for more than 64 cycles in a
        row
      - written, passing
+   * - ``read_taken_after_link_down``
+     - On the small build, a device read waits on port 0's receive stream behind peer writes
+       that port 1 has no posted credits for when port 0's link falls, and it is taken and
+       dropped with the link down once the router drops the contained port's writes. No
+       non-posted release may be reported for it, the release must take effect with the link
+       down, and a read of the new link must then return one header credit
+     - written, fails (see Known issues)
    * - ``peer_throughput``
      - Peer writes of 512 bytes from port 0 to port 1, and peer reads of 512, 256 and 128 bytes
        that port 1's device answers after 1066 cycles (2 us), against the link for writes and
@@ -1185,6 +1192,9 @@ test runs unchanged and is checked by the model as on the default build.
    * - ``cpl_errors``
      - min
      - written, fails the latency check (see Known issues)
+   * - ``read_taken_after_link_down``
+     - small only
+     - written, fails (see Known issues)
    * - ``dma_axi_error``
      - min, one-port
      - written
@@ -3216,6 +3226,15 @@ Known issues
        advertisement at once is held by ``rx_ready_o`` until the old TLPs leave, although it
        keeps to its credits. It never overflows (``dma_link_cycle_uncontained``). A contained
        port is released only once the old link's credits are paid, so it is not affected
+   * - A TLP taken while the link is down and dropped at its sop beat
+     - The parser reports the take and the release of such a TLP in the same cycle, and the
+       credit manager lets the release pay the debt before the take joins it. With no other TLP
+       of its class held, the release is reported on ``fc_release_o`` while the link is down,
+       and a debt of one header and the TLP's data credits is left that no TLP holds. The
+       assertions ``nothing_reported_while_down`` and ``owed_within_held`` fail, a contained
+       port is never released while its link stays down, and on a link that comes up the first
+       release of the class is kept back, so the partner loses that credit.
+       ``read_taken_after_link_down`` makes the case with a device read dropped while contained
    * - Peer-bound writes at an egress port without posted credits
      - A peer write keeps its posted credits until it enters its egress port's ordering queues,
        and waits in the receive parser's peer write queue of four beats and the router's buffer.

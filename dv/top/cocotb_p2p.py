@@ -7,6 +7,7 @@ from cocotbext.pcie.core.tlp import CplStatus, Tlp, TlpType
 from cocotbext.pcie.core.utils import PcieId
 
 from env.device import ErrorInjector, memory_bytes
+from env.events import link_down
 from env.link import FC_NONPOSTED, FC_POSTED
 from env.testbench import Testbench, port_low_window, port_window
 from model.config import Window
@@ -956,3 +957,106 @@ async def peer_throughput(dut):
     for size in (512, 256, 128):
         await _peer_read_share(tb, source, target, size)
     await finish(tb)
+
+
+class ReceiveLog:
+    """Sop beats taken and non-posted releases of one port, each with link_up_i of its cycle."""
+
+    def __init__(self, tb, port):
+        self.sig = tb.links[port].sig
+        self.sops = []
+        self.np_releases = []
+        tb.clock.samplers.append(self.step)
+
+    def step(self, cycle):
+        sig = self.sig
+        up = int(sig["link_up"].value)
+        if int(sig["rx_valid"].value) and int(sig["rx_ready"].value) and int(sig["rx_sop"].value):
+            self.sops.append((cycle, int(sig["rx_hdr"].value), up))
+        if int(sig["fc_release_nonposted_valid"].value):
+            self.np_releases.append((cycle, int(sig["fc_release_nonposted_hdr"].value), up))
+
+    def np_headers(self, since):
+        return sum(hdr for cycle, hdr, _ in self.np_releases if cycle >= since)
+
+
+@cocotb.test()
+async def read_taken_after_link_down(dut):
+    """A device read waits on port 0's receive stream behind peer writes that port 1 has no
+    posted credits for, and port 0's link falls. Link down contains the port, the router drops
+    the waiting writes and the read is taken with the link still down, so it belongs to the old
+    link and is dropped. Its release must never be reported, the port must be released once
+    every TLP of the old link has released its credits, and a read of the new link must then
+    return its header credit."""
+    tb = await peer_testbench(dut, grants={1: (1, 64)})
+    tb.model.containment.accept_completions = True
+    port = 0
+    link = tb.links[port]
+    log = ReceiveLog(tb, port)
+    catcher = CompletionCatcher(port)
+    link.listeners.append(catcher)
+    credits = Credits(tb, port)
+
+    def drained():
+        return link.rx_current is None and not link.rx_beats
+
+    # Port 1 sends the first write on its one posted credit, and the rest back up into port 0
+    for index in range(40):
+        size = 64 if index == 0 else 512 if index < 3 else 32
+        await write(tb, credits, port, peer_address(1, 0x1000 * index), bytes(range(size))
+                    if size < 256 else bytes(range(256)) * 2)
+        if not await wait_for(tb, drained, 4000, f"peer write {index} taken"):
+            raise AssertionError(f"peer write {index} was cut by rx_ready_o")
+        await ClockCycles(dut.clk, 40)
+        if not int(link.sig["rx_ready"].value):
+            break
+    else:
+        raise AssertionError("rx_ready_o of port 0 never fell behind the waiting peer writes")
+    tb.log.info(f"rx_ready_o low after {index + 1} peer writes")
+
+    # A device read offered while rx_ready_o is low, then link down
+    read_tlp = injector(tb, port).memory_read(0x2000, 64, requester_id=requester(tb, port),
+                                              tag=5)
+    await ClockCycles(dut.clk, 40)
+    if link.rx_current is None or not link.rx_current.sop or int(link.sig["rx_ready"].value):
+        raise AssertionError("the device read is not waiting on the receive stream")
+    fall = tb.cycle
+    link_down(tb, port)
+
+    # The write at the head of the router has begun to enter port 1, so port 1 needs credits
+    # before the router can drop the contained port's writes behind it
+    await wait_contained(tb, port)
+    return_posted(tb, 1)
+    if not await wait_for(tb, drained, 4000, "the device read taken after link down"):
+        raise AssertionError("the device read was never taken")
+    taken = [(cycle, up) for cycle, hdr, up in log.sops if cycle >= fall]
+    tb.log.info(f"link down at {fall}, device read {read_tlp.detail} taken at {taken}")
+    if not taken or taken[-1][1]:
+        raise AssertionError(f"the device read was not taken with the link down: {taken}")
+    await ClockCycles(dut.clk, 200)
+
+    # Interface specification, Credit exchange: a TLP whose sop beat is taken while the link is
+    # down belongs to the old link, and fc_release_o reports none of its credits
+    if log.np_headers(fall):
+        tb.model.error(f"non-posted releases {[r for r in log.np_releases if r[0] >= fall]} "
+                       f"reported after link down, with the device read the only non-posted "
+                       f"TLP since")
+
+    # Release (interface specification, Release): every TLP of the old link has released its
+    # credits, so the release takes effect with the link still down
+    await request_release(tb, port)
+    if not await wait_released(tb, port, limit=4000):
+        raise AssertionError("port 0 was not released with every TLP of the old link gone")
+
+    # A read of the new link returns its one header credit
+    rise = tb.cycle
+    await Credits(tb, port).room(FC_NONPOSTED, 24)
+    injector(tb, port).memory_read(0x3000, 64, requester_id=requester(tb, port), tag=6)
+    await wait_for(tb, lambda: 6 in catcher.by_tag, 4000, "the completion of the new link's read")
+    await wait_for(tb, lambda: log.np_headers(rise) >= 1, 4000,
+                   "the header credit of the new link's read")
+    if log.np_headers(rise) != 1:
+        tb.model.error(f"{log.np_headers(rise)} non-posted header credits reported for one read "
+                       f"of the new link")
+    return_posted(tb, 1)
+    await finish(tb, error_block=False)

@@ -224,6 +224,10 @@ CASES = [
     ("cocotb_ordering", "completion_credits_ro", SMALL, []),
     ("cocotb_ordering", "reset_write_traffic", SMALL, []),
     ("cocotb_two_ports", "peer_two_ports", SMALL, []),
+    ("cocotb_p2p", "read_taken_after_link_down", SMALL,
+     known("a TLP taken while the link is down and dropped at its sop beat is reported on "
+           "fc_release_o and leaves a debt that no TLP holds, so a contained port is never "
+           "released")),
     ("cocotb_config", "cfg_read_ur_crs", SMALL, []),
     ("cocotb_writes", "cfg_crs_retry", MIN, []),
     ("cocotb_writes", "cfg_crs_retry", SMALL, []),
