@@ -902,6 +902,13 @@ The tests below cover device requests, messages, containment and error records.
        release a device write and an MSI write of the port must go through. Also run on the
        min build
      - written
+   * - ``err_message_before_link_disable``
+     - ERR_FATAL and then eight ERR_COR back to back from their own requester IDs, so that
+       ``link_disable_o`` rises while the ERR_CORs arrive. Every ERR_COR taken before the rise,
+       one of them in the cycle before it, must be counted in ``ERR_COUNT`` and forwarded as an
+       ``IRQ_ERR_COR`` record, and every later one counted in ``LATE_DROPPED`` only. Min build
+       only
+     - written, fails (see Known issues)
    * - ``peer_write_basic``
      - MWr from a device below port 0 to the windows of ports 1, 2 and 3, MWr32 and MWr64, each
        leaving its egress port unchanged, the lowest port winning an overlap, and a write to the
@@ -1192,6 +1199,9 @@ test runs unchanged and is checked by the model as on the default build.
    * - ``cpl_errors``
      - min
      - written, fails the latency check (see Known issues)
+   * - ``err_message_before_link_disable``
+     - min only
+     - written, fails (see Known issues)
    * - ``read_taken_after_link_down``
      - small only
      - written, fails (see Known issues)
@@ -3235,6 +3245,13 @@ Known issues
        port is never released while its link stays down, and on a link that comes up the first
        release of the class is kept back, so the partner loses that credit.
        ``read_taken_after_link_down`` makes the case with a device read dropped while contained
+   * - Error message in the cycle before ``link_disable_o`` rises
+     - The inbound engine sees an error message one cycle after its last beat was taken, and
+       it neither logs nor forwards one that it sees while the port is contained. One whose
+       last beat is taken in the cycle before ``link_disable_o`` rises is therefore lost,
+       although the interface specification (Link state) has it handled normally, and the
+       parser does not count it in ``LATE_DROPPED`` either. ``err_message_before_link_disable``
+       makes the case with an ERR_COR right behind an ERR_FATAL
    * - Peer-bound writes at an egress port without posted credits
      - A peer write keeps its posted credits until it enters its egress port's ordering queues,
        and waits in the receive parser's peer write queue of four beats and the router's buffer.

@@ -23,7 +23,7 @@ from model.inbound import (DMA_CTRL, DMA_ENABLE, DMA_WINDOW, MSI_ENABLE, MSI_WIN
 from model.errors import (CONTAIN_CTRL, CONTAIN_FATAL_MSG, KIND, error_count_register,
                           error_register)
 from model.errors import (CONTAIN_STATE_IRQ, ERR_FIRST, ERR_FIRST_VALID, ERR_MASK, ERR_SEVERITY0,
-                          ERR_STATUS, STATE_RUNNING)
+                          ERR_STATUS, LATE_DROPPED, STATE_RUNNING)
 from model.interrupts import IntxRecords
 from env.events import IRQ_EVENT
 from model.dma import GRANULE_RESET, GRANULE_SHIFT, PORT_BITS, WRITE_ORDER
@@ -2522,4 +2522,82 @@ async def msg_withdraw_on_contain(dut):
     await _records_flow(tb, port, injector, requester, 1)
     await _contained_behind_held_stream(tb, port, intx_msi_cor)
     await _records_flow(tb, port, injector, requester, 2)
+    await _finish(tb)
+
+
+class DisableWatch:
+    """Error messages taken on one port's receive stream, each with link_disable_o of its
+    cycle, and the first cycle link_disable_o is seen high."""
+
+    def __init__(self, tb, port):
+        self.sig = tb.links[port].sig
+        self.taken = []
+        self.rise = None
+        tb.clock.samplers.append(self.step)
+
+    def step(self, cycle):
+        sig = self.sig
+        disabled = int(sig["link_disable"].value)
+        if disabled and self.rise is None:
+            self.rise = cycle
+        if int(sig["rx_valid"].value) and int(sig["rx_ready"].value) and int(sig["rx_sop"].value):
+            hdr = int(sig["rx_hdr"].value)
+            self.taken.append((cycle, hdr >> 48 & 0xFFFF, hdr >> 32 & 0xFF, disabled))
+
+
+@cocotb.test()
+async def err_message_before_link_disable(dut):
+    """ERR_FATAL and then eight ERR_COR back to back, each from its own requester ID. The
+    ERR_FATAL contains the port, and link_disable_o rises while the ERR_CORs are arriving. Every
+    ERR_COR taken before link_disable_o rose must be counted and forwarded, including the one
+    taken in the cycle before the rise, and every later one counted in LATE_DROPPED only."""
+    tb = await _start(dut)
+    port = 0
+    injector = ErrorInjector(tb.links[port], tb.model.ports[port].requester_id)
+    requester = _requester(tb, port)
+    watch = DisableWatch(tb, port)
+    count_address = error_count_register(port, "MSG_ERR_COR")
+    late_address = error_register(port, LATE_DROPPED)
+    count_before, _ = await tb.apb.read(count_address)
+    late_before, _ = await tb.apb.read(late_address)
+    records_before = len(tb.irq.of_kind(IRQ_ERR_COR))
+
+    injector.message(MSG_ERR_FATAL, requester_id=requester)
+    for index in range(8):
+        injector.message(MSG_ERR_COR, requester_id=requester | (index + 1))
+    link = tb.links[port]
+    await wait_for(tb, lambda: link.rx_current is None and not link.rx_beats, 2000,
+                   "the nine messages taken")
+    await wait_contained(tb, port)
+    await ClockCycles(dut.clk, 200)
+
+    cor = [entry for entry in watch.taken if entry[2] == MSG_ERR_COR
+           and entry[1] & 0xFF00 == requester]
+    before = sorted(entry[1] for entry in cor if not entry[3])
+    after = sorted(entry[1] for entry in cor if entry[3])
+    tb.log.info(f"link_disable_o rose at {watch.rise}, ERR_COR taken at "
+                f"{[(cycle, hex(rid), disabled) for cycle, rid, _, disabled in cor]}")
+    if len(cor) != 8 or watch.rise is None:
+        raise AssertionError(f"{len(cor)} ERR_COR seen, link_disable_o rise {watch.rise}")
+    if not any(cycle == watch.rise - 1 for cycle, _, _, _ in cor):
+        raise AssertionError("no ERR_COR was taken in the cycle before link_disable_o rose, so "
+                             "the test missed its case")
+
+    # Interface specification, Link state and Messages and interrupts: a TLP whose last beat is
+    # received before link_disable_o rises is handled normally, and one received while it is
+    # high is dropped and counted in LATE_DROPPED
+    count, _ = await tb.apb.read(count_address)
+    late, _ = await tb.apb.read(late_address)
+    forwarded = sorted(record[3] for record in tb.irq.of_kind(IRQ_ERR_COR)[records_before:])
+    if count - count_before != len(before):
+        tb.model.error(f"MSG_ERR_COR counted {count - count_before} times, {len(before)} ERR_COR "
+                       f"taken before link_disable_o rose")
+    if forwarded != before:
+        tb.model.error(f"IRQ_ERR_COR records from {[hex(rid) for rid in forwarded]}, expected "
+                       f"from {[hex(rid) for rid in before]}")
+    if late - late_before != len(after):
+        tb.model.error(f"LATE_DROPPED counted {late - late_before}, {len(after)} ERR_COR taken "
+                       f"while link_disable_o was high")
+    await request_release(tb, port)
+    await wait_released(tb, port)
     await _finish(tb)

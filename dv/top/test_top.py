@@ -153,6 +153,10 @@ CASES = [
     ("cocotb_inbound", "err_message_logged_behind_held_aw", MIN, []),
     ("cocotb_inbound", "msg_withdraw_on_contain", DEFAULT, []),
     ("cocotb_inbound", "msg_withdraw_on_contain", MIN, []),
+    ("cocotb_inbound", "err_message_before_link_disable", MIN,
+     known("an error message taken in the cycle before link_disable_o rises reaches the inbound "
+           "engine while the port is contained and is neither logged, forwarded nor counted as "
+           "late")),
     ("cocotb_inbound", "dma_read_sizes", SMALL, [regress]),
     ("cocotb_inbound", "dma_write_sizes", SMALL, [regress]),
     ("cocotb_inbound", "dma_throughput", SMALL, [regress]),
