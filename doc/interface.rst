@@ -2270,6 +2270,11 @@ until their deadline plus one timeout period, unless the link went down during c
 Flush), and a later completion for one of them is dropped as unexpected. Software can release as soon as it has written the trigger, and the port leaves
 containment by itself once it is idle.
 
+A device write is outstanding from the cycle its port offers it to the DMA master until its B
+returns, whether or not host memory has accepted its AW. For example, a write whose AW host
+memory holds on AWVALID through the whole containment holds the release until host memory
+has taken it and returned its B.
+
 Release does not wait for the front end's read queue. A read accepted on AR before the trigger
 that the port takes only after the release, for example one held all that time by the per-ID
 target rule, reaches a running port and is answered normally, with an MRd and its data.

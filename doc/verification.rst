@@ -325,7 +325,8 @@ tests live in ``dv/unit`` and ``dv/common``.
      - ``test_containment_model.py`` (severity reset, mask, messages, flush answers, local
        answers, release rule, reads accepted as the release falls and reads the port takes
        after it, reads of one ID held behind its local answers across a release, writes
-       answered SLVERR just before the release) and
+       answered SLVERR just before the release and a release held by a device write waiting
+       on AW) and
        ``test_inbound_model.py`` (the completer splitting checks), in Python without a
        simulator
      - written, passing
@@ -782,8 +783,10 @@ The tests below cover device requests, messages, containment and error records.
        credits is an RX_OVERFLOW (default and min builds)
      - written
    * - ``rx_overflow_after_link_cycle``
-     - Twelve device writes wait with AW held when the link drops, drain while it is down, and
-       the link comes back with AW held again. No posted credit of the old link is released
+     - Twelve device writes wait with AW held when the link drops. ``RELEASE`` is written, and
+       the port must stay contained for two clean passes of the walk while host memory holds
+       the write on AW. The writes then drain while the link is down, and the link comes back
+       with AW held again. No posted credit of the old link is released
        after link up, and the TLP after the 64 credits of the new link and those released since
        is an RX_OVERFLOW, with ``link_disable_o`` five cycles after its sop beat
      - written
@@ -1233,7 +1236,12 @@ A ``RELEASE`` write counts only once ``link_disable_o`` is high, and one that co
 allows must take effect, and a finished flush must show in ``CONTAIN_STATUS``, within
 2 * tags + 24 cycles, which is one clean pass of the tag walk and some slack. The count starts
 at the last of the release write, the last answer of the flush and the last DMA response of the
-port. The flush has finished once every host read the port held at the trigger has had its last
+port. A device read or write counts as outstanding from its first cycle of ARVALID or AWVALID
+until its RLAST or B, because the port cannot take back a request it has offered (interface
+specification, sections DMA master and Release). A request that waits inside the DMA master
+behind another one that host memory holds cannot be seen at the ports, so while AR or AW shows
+valid without ready the count for a late release starts again in the cycle after the channel
+moves. The flush has finished once every host read the port held at the trigger has had its last
 R beat. A read that never got a tag, while every tag of the port was quarantined from before the
 trigger until the cycle in question (by the earliest quarantine end the tracker allows), cannot
 have been taken by the port. It still waits in the front end's queue, so neither the flush nor
@@ -3222,12 +3230,6 @@ Known issues
        When the egress port has no posted credits those fill, and ``rx_ready_o`` of the source
        port falls although its device keeps to its credits (DR-84). Only requests with RO or IDO
        behind the write could have passed it, so no ordering rule is broken
-   * - Release with a device write whose AW waits in the reference model
-     - The model counts a device write as outstanding on the DMA master only once its AW is
-       accepted, while the port waits for every write it has offered. With AW held through a
-       containment the model allows a release that the port does not take, so
-       ``rx_overflow_after_link_cycle`` lets the old writes drain while the link is down. The
-       specification's section Release does not decide which of the two is meant
    * - ``TAG_LIMIT`` and quarantined tags in the reference model
      - The register map counts quarantined tags against ``TAG_LIMIT``, but the model's check of
        the tags in use leaves them out, so it is weaker than the specification there. It never

@@ -103,7 +103,9 @@ class IrqMonitor:
 
 
 class DmaMonitor:
-    """Counts DMA master transactions in flight per port, from the top ID bits."""
+    """Counts DMA master transactions in flight per port, from the top ID bits. The
+    containment model counts a request from its first cycle of valid, these counts from its
+    handshake."""
 
     def __init__(self, tb):
         self.tb = tb
@@ -123,15 +125,30 @@ class DmaMonitor:
     def port_of(self, identifier):
         return identifier >> self.slot_bits
 
+    def offered(self, prefix):
+        """Valid, ready and the port of a DMA request channel, None for an ID beyond the
+        build."""
+        dut = self.dut
+        valid = int(getattr(dut, f"m_axi_{prefix}valid").value)
+        ready = int(getattr(dut, f"m_axi_{prefix}ready").value)
+        port = None
+        if valid:
+            port = self.port_of(int(getattr(dut, f"m_axi_{prefix}id").value))
+            if port >= self.tb.build.ports:
+                port = None
+        return valid, ready, port
+
     def step(self, cycle):
         dut = self.dut
         containment = self.tb.model.containment
+        for prefix in ("ar", "aw"):
+            valid, ready, port = self.offered(prefix)
+            containment.observe_dma_request(prefix, port, valid, ready, cycle)
         if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
             port = self.port_of(int(dut.m_axi_arid.value))
             if port < self.tb.build.ports:
                 self.reads[port] += 1
                 self.issued[port] += 1
-                containment.dma_issue(port)
         if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value) and \
                 int(dut.m_axi_rlast.value):
             port = self.port_of(int(dut.m_axi_rid.value))
@@ -143,7 +160,6 @@ class DmaMonitor:
             if port < self.tb.build.ports:
                 self.writes[port] += 1
                 self.issued[port] += 1
-                containment.dma_issue(port)
         if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
             port = self.port_of(int(dut.m_axi_bid.value))
             if port < self.tb.build.ports:

@@ -93,6 +93,8 @@ class ContainmentModel:
         self.episodes = [[] for _ in range(self.build.ports)]
         self.dma_outstanding = [0] * self.build.ports
         self.dma_idle_since = [0] * self.build.ports
+        self.dma_offered = {"ar": False, "aw": False}
+        self.dma_held_until = -1
         self.disable_seen = [False] * self.build.ports
         self.irq_records = []
         self.now = lambda: 0
@@ -126,6 +128,8 @@ class ContainmentModel:
         self.episodes = [[] for _ in range(self.build.ports)]
         self.dma_outstanding = [0] * self.build.ports
         self.dma_idle_since = [0] * self.build.ports
+        self.dma_offered = {"ar": False, "aw": False}
+        self.dma_held_until = -1
         self.disable_seen = [False] * self.build.ports
         self.irq_expected = []
         self.ur_expected = []
@@ -296,7 +300,7 @@ class ContainmentModel:
                        f"{cycle - episode.trigger} cycles after the trigger ({episode.cause})")
         elif value and self.release_allowed(port, cycle) and not episode.release_uncertain:
             since = max(episode.release_request, episode.last_answer, episode.trigger,
-                        self.dma_idle_since[port])
+                        self.dma_idle_since[port], self.dma_held_until)
             if cycle > since + self.walk_limit():
                 episode.flagged = True
                 self.error(f"port {port} cycle {cycle}: release written at "
@@ -359,6 +363,22 @@ class ContainmentModel:
         return {STATE_FLUSHING, STATE_CONTAINED}
 
     # DMA master transactions per port, from the AXI monitor
+    def observe_dma_request(self, channel, port, valid, ready, cycle):
+        """AR or AW of the DMA master as sampled every cycle, with the port named by the ID
+        (None for an ID beyond the build). A port cannot take back a request it has offered, so
+        the request is outstanding from its first cycle of ARVALID or AWVALID until its RLAST
+        or B, whether or not it has been accepted yet.
+
+        While a channel is held, another port's request may wait behind the one on the bus,
+        out of sight of the model. A release may then be held by it, so the time allowed for a
+        release counts from the cycle after the channel moves again."""
+        if valid and not self.dma_offered[channel] and port is not None:
+            self.dma_issue(port)
+        held = bool(valid and not ready)
+        self.dma_offered[channel] = held
+        if held:
+            self.dma_held_until = cycle
+
     def dma_issue(self, port):
         self.dma_outstanding[port] += 1
 

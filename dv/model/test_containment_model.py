@@ -567,3 +567,60 @@ def test_link_down_in_an_episode_ends_timeout_quarantine():
     _, again = model.on_ar(ArRecord(4, base + 0x100, 0, 6, 1, False, cycle=3420))
     model.on_request(port, _request(model, port, again[0]), 3430)
     assert not model.errors
+
+
+# Device writes whose AW waits through an episode
+def _write_offered_through_episode(write_port=1):
+    """A device write of `write_port` waits on AWVALID from cycle 50 while port 1 is
+    contained at cycle 60, and RELEASE is written at cycle 80 with nothing to flush."""
+    model, clock = _model()
+    containment = model.containment
+    for cycle in range(50, 60):
+        containment.observe_dma_request("aw", write_port, 1, 0, cycle)
+    containment.trigger(1, 60, "software")
+    containment.observe_disable(1, 1, 64)
+    containment.request_release(1, 80)
+    return model, containment
+
+
+def _hold_aw(containment, write_port, first, last):
+    for cycle in range(first, last):
+        containment.observe_dma_request("aw", write_port, 1, 0, cycle)
+        containment.observe_disable(1, 1, cycle)
+
+
+def test_release_waits_for_a_write_offered_on_aw():
+    model, containment = _write_offered_through_episode()
+    late = 80 + 3 * containment.walk_limit()
+    _hold_aw(containment, 1, 60, late)
+    assert not containment.release_allowed(1, late)
+    assert not model.errors
+
+    # Accepted, answered on B, and then the release must follow within a clean pass
+    containment.observe_dma_request("aw", 1, 1, 1, late)
+    containment.dma_done(1, late + 20)
+    assert containment.release_allowed(1, late + 21)
+    containment.observe_disable(1, 0, late + 30)
+    assert not model.errors
+
+
+def test_release_while_a_write_waits_on_aw_is_early():
+    model, containment = _write_offered_through_episode()
+    _hold_aw(containment, 1, 60, 200)
+    containment.observe_disable(1, 0, 200)
+    assert any("released before the release rule allows" in text for text in model.errors)
+
+
+def test_release_not_judged_late_while_another_port_holds_aw():
+    """Port 0's write holds AW, so a write of port 1 may wait behind it unseen. The time for
+    the release counts from the cycle after AW moves."""
+    model, containment = _write_offered_through_episode(write_port=0)
+    late = 80 + 3 * containment.walk_limit()
+    _hold_aw(containment, 0, 60, late)
+    assert containment.release_allowed(1, late)
+    assert not model.errors
+    containment.observe_dma_request("aw", 0, 1, 1, late)
+    for cycle in range(late + 1, late + containment.walk_limit() + 2):
+        containment.observe_dma_request("aw", None, 0, 1, cycle)
+        containment.observe_disable(1, 1, cycle)
+    assert any("allowed, but not taken" in text for text in model.errors)

@@ -693,10 +693,11 @@ OVERFLOW_TO_DISABLE = 5
 
 @cocotb.test()
 async def rx_overflow_after_link_cycle(dut):
-    """Twelve device writes wait in port 0 with AW held when the link drops. They drain while
-    the link is down and the port is released, and the link comes back with AW held again.
-    The partner may send the 64 posted credits of the new link plus those the port releases
-    after link up, and the next TLP is a receive overflow."""
+    """Twelve device writes wait in port 0 with AW held when the link drops. RELEASE is
+    written, and the port must stay contained while host memory holds the write on AW. The
+    writes then drain while the link is down and the port is released, and the link comes
+    back with AW held again. The partner may send the 64 posted credits of the new link plus
+    those the port releases after link up, and the next TLP is a receive overflow."""
     tb = await _start(dut)
     port = 0
     link = tb.links[port]
@@ -714,13 +715,21 @@ async def rx_overflow_after_link_cycle(dut):
     await ClockCycles(dut.clk, 100)
     held = 12 - watch.released(0, 1)
 
-    # Link down, RELEASE, the old writes drain with the link still down
+    # Link down and RELEASE, held off by the write on AW for two clean passes of the walk
     follower.enabled = False
     fall = tb.cycle
     link_down(tb, port)
     await wait_for(tb, lambda: tb.model.containment.disable_seen[port], 100,
                    "link_disable_o after link down")
     await request_release(tb, port)
+    await ClockCycles(dut.clk, 2 * tb.model.containment.walk_limit())
+    if not int(dut.m_axi_awvalid.value):
+        tb.model.error("no device write waits on AW at the end of the hold")
+    if follower.falls:
+        tb.model.error(f"released at cycle {follower.falls[0]} while a device write waited "
+                       f"on AW")
+
+    # The old writes drain with the link still down
     resume(aw)
     await wait_for(tb, lambda: follower.falls and not tb.dma.writes[port], 20000,
                    "release with the link down")
