@@ -129,6 +129,14 @@ reuse of a tag shows the other one. ``posted_mixed_reads`` logs how often identi
 how often their order was free and how often the pairing was swapped. Outside containment, an R
 beat of a piece whose request never left its port is reported.
 
+Each MRd must also keep the port's tags that are not free within ``TAG_LIMIT``. The model counts
+every piece not yet answered and every quarantined tag until the earliest end of its quarantine
+that the tracker allows. It leaves out a tag whose piece has no more than three beats left to
+take on R, because those beats may already wait in the R output buffer with the tag free, and a
+tag freed without quarantine because its request became void. For example, with ``TAG_LIMIT`` 2
+and one tag quarantined after a timeout, a second MRd while the first is still waiting for its
+completion is reported.
+
 B must come after the last W beat of its burst, and after the completion for a configuration
 write, in AW order for each ID, and the memory-write B responses of one port in AW order. The ordering table is checked on every transmitted TLP: a
 non-posted request must not leave while a posted write whose B was seen before the request
@@ -325,8 +333,8 @@ tests live in ``dv/unit`` and ``dv/common``.
      - ``test_containment_model.py`` (severity reset, mask, messages, flush answers, local
        answers, release rule, reads accepted as the release falls and reads the port takes
        after it, reads of one ID held behind its local answers across a release, writes
-       answered SLVERR just before the release and a release held by a device write waiting
-       on AW) and
+       answered SLVERR just before the release, a release held by a device write waiting on
+       AW, and a flushed tag against ``TAG_LIMIT`` with the link kept up and taken down) and
        ``test_inbound_model.py`` (the completer splitting checks), in Python without a
        simulator
      - written, passing
@@ -345,7 +353,8 @@ tests live in ``dv/unit`` and ``dv/common``.
        releasing RLAST and 29 and 30 cycles after it, a posted write that a held read must
        follow, and a read that times out in the non-posted queue, answered with error beats
        from T-1 ticks after it reached the port and never earlier, whose MRd must still leave
-       and whose completion is then unexpected), in Python without a simulator
+       and whose completion is then unexpected, and ``TAG_LIMIT`` with a quarantined tag and
+       with a tag whose last beat waits in the R output buffer), in Python without a simulator
      - written, passing
 
 The router's testbench plays the receive parsers of four ports, a device below each port that
@@ -535,6 +544,12 @@ well as the traffic, so they are how a dependence on initial values shows up.
      - A split read failed by a bad Byte Count on its first completion, and its second
        completion, sent a timeout period after the failure, dropped as unexpected because the
        quarantine runs from the original deadline
+     - default
+     - written
+   * - ``tag_limit_with_quarantine``
+     - ``TAG_LIMIT`` 2 and the shortest tick. A read whose completion is lost times out, and
+       one-beat reads stream behind it. While its tag is quarantined they may hold only the
+       other tag, and at least three MRds must leave in that time
      - default
      - written
    * - ``cpl_to_r_latency``
@@ -1182,7 +1197,7 @@ test runs unchanged and is checked by the model as on the default build.
      - written
    * - ``contain_old_completions_after_release``, ``contain_answer_tag_limit_one``,
        ``contain_release_after_late_hold_end``, ``err_message_logged_behind_held_aw``,
-       ``msg_withdraw_on_contain``
+       ``msg_withdraw_on_contain``, ``tag_limit_with_quarantine``
      - min
      - written
    * - ``cpl_errors``
@@ -1654,7 +1669,7 @@ seconds, ``timeout_burst_under_load`` 25 seconds and ``contain_release_queued_re
 
 When the split was made, the CI set held 97 top-level tests, and the 75 of them with a recorded
 time add up to 57 minutes of such run time. The regress set's top-level tests that have one add
-up to 41 minutes. The CI set now holds 140 top-level tests.
+up to 41 minutes. The CI set now holds 181 top-level tests.
 
 ``make regress`` runs the whole suite once per seed with ``TCL_SEED`` set to 1, 7 and 11, which
 replaces the seed that each test lists (the host bench's second seed stays one above it). Its
@@ -3230,10 +3245,6 @@ Known issues
        When the egress port has no posted credits those fill, and ``rx_ready_o`` of the source
        port falls although its device keeps to its credits (DR-84). Only requests with RO or IDO
        behind the write could have passed it, so no ordering rule is broken
-   * - ``TAG_LIMIT`` and quarantined tags in the reference model
-     - The register map counts quarantined tags against ``TAG_LIMIT``, but the model's check of
-       the tags in use leaves them out, so it is weaker than the specification there. It never
-       reports a false failure
    * - Inbound posted data FIFO size
      - 200 beats of 64 bytes (12.5 KiB) on a 512-bit build for 8 KiB of posted data credits,
        because a short posted TLP still takes a whole beat

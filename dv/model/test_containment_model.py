@@ -473,13 +473,14 @@ def test_read_to_contained_port_waits_for_its_id_at_the_port():
     assert local.targets == {"local"} and local.held
 
 
-def _flushed_and_released(link_dropped):
-    """Port 1 answers a read through the flush and is released, with its link kept up or
-    taken down while it is contained. A new read then takes the flushed tag."""
+def _flushed_and_released(link_dropped, tag=5, tag_limit=0):
+    """Port 1 answers a read on tag 5 through the flush and is released, with its link kept up
+    or taken down while it is contained. A new read then takes `tag`."""
     model, clock = _model()
     containment = model.containment
     port = 1
     model.ports[port].timeout_ticks = 4
+    model.ports[port].tag_limit = tag_limit
     model.registers.link_up[port] = True
     base = model.ports[port].windows[0].base
     _, pieces = model.on_ar(ArRecord(3, base + 0x100, 0, 6, 1, False, cycle=10))
@@ -495,7 +496,9 @@ def _flushed_and_released(link_dropped):
     containment.observe_disable(port, 0, 400)
     assert not model.errors
     _, again = model.on_ar(ArRecord(4, base + 0x100, 0, 6, 1, False, cycle=420))
-    model.on_request(port, _request(model, port, again[0]), 430)
+    request = _request(model, port, again[0])
+    request.tag = tag
+    model.on_request(port, request, 430)
     return model, pieces[0]
 
 
@@ -508,6 +511,16 @@ def test_flushed_tag_quarantined_while_the_link_stays_up():
 def test_flushed_tag_free_after_a_link_down():
     model, flushed = _flushed_and_released(link_dropped=True)
     assert not getattr(flushed, "quarantine", False)
+    assert not model.errors
+
+
+def test_flushed_tag_counts_against_tag_limit_while_the_link_stays_up():
+    model, _ = _flushed_and_released(link_dropped=False, tag=6, tag_limit=1)
+    assert any("2 tags not free with tag_limit 1" in text for text in model.errors)
+
+
+def test_void_tag_leaves_tag_limit_room_after_a_link_down():
+    model, _ = _flushed_and_released(link_dropped=True, tag=6, tag_limit=1)
     assert not model.errors
 
 

@@ -361,3 +361,56 @@ def test_read_timed_out_in_the_queue_whose_mrd_never_leaves_is_reported():
     model.on_r(5, _beat(0xFF), SLVERR, 1, earliest)
     assert not model.errors
     assert "port 1: 1 pieces never sent" in model.check_idle()
+
+
+# TAG_LIMIT counts quarantined tags
+def _limit_case(limit):
+    """Port 1 with a timeout of 4 ticks and TAG_LIMIT `limit`. ID 5 times out on tag 3, so
+    the tag is quarantined once its error beat is taken."""
+    model = _model()
+    settings = model.ports[1]
+    settings.timeout_ticks = 4
+    settings.tag_limit = limit
+    _, pieces = _read(model, 5, 1, 0x40, 1, 10)
+    _send(model, 1, pieces[0], 3, 20)
+    answered = 10 + 4 * settings.tick_period(model.build)
+    model.on_r(5, _beat(0xFF), SLVERR, 1, answered)
+    tracker = model.port_models[1].tracker
+    assert pieces[0].state == "retired" and tracker.reuse_after[3] > answered
+    assert not model.errors
+    return model, tracker.reuse_after[3]
+
+
+def test_quarantined_tag_counts_against_tag_limit():
+    model, free_from = _limit_case(2)
+    _, second = _read(model, 6, 1, 0x1000, 1, free_from - 500)
+    _send(model, 1, second[0], 4, free_from - 490)
+    assert not model.errors
+    _, third = _read(model, 7, 1, 0x2000, 1, free_from - 400)
+    _send(model, 1, third[0], 5, free_from - 390)
+    assert any("3 tags not free with tag_limit 2" in error for error in model.errors)
+
+
+def test_tag_limit_room_once_the_quarantine_ends():
+    model, free_from = _limit_case(2)
+    _, second = _read(model, 6, 1, 0x1000, 1, free_from - 500)
+    _send(model, 1, second[0], 4, free_from - 490)
+    _, third = _read(model, 7, 1, 0x2000, 1, free_from - 10)
+    _send(model, 1, third[0], 5, free_from)
+    assert not model.errors
+
+
+def test_tag_limit_leaves_out_a_tag_answered_into_the_r_buffer():
+    """The last beat of ID 6 waits for RREADY, but its tag is free once the beat is in the
+    port's R output buffer, so with TAG_LIMIT 1 ID 7 may take another tag."""
+    model = _model()
+    model.ports[1].tag_limit = 1
+    _, first = _read(model, 6, 1, 0x1000, 1, 10)
+    _send(model, 1, first[0], 4, 20)
+    _completion(model, 1, first[0], 4, 0x44)
+    _, second = _read(model, 7, 1, 0x2000, 1, 30)
+    _send(model, 1, second[0], 5, 40)
+    assert not model.errors
+    _, third = _read(model, 8, 1, 0x3000, 1, 50)
+    _send(model, 1, third[0], 6, 60)
+    assert any("2 tags not free with tag_limit 1" in error for error in model.errors)

@@ -14,8 +14,9 @@ TAG_SLACK_BEATS = 3
 
 
 def _drained(piece):
-    left = len(piece.beats) - piece.beats_sent
-    return piece.state in ("complete", "failed") and left <= TAG_SLACK_BEATS
+    if piece.state not in ("complete", "failed"):
+        return False
+    return len(piece.beats) - piece.beats_sent <= TAG_SLACK_BEATS
 
 
 class TagTracker:
@@ -41,6 +42,23 @@ class TagTracker:
 
     def outstanding(self):
         return sum(1 for piece in self.owner.values() if piece.state not in ("retired",))
+
+    def in_use(self, cycle, skip=None):
+        """Tags that are certainly not free in this cycle, as TAG_LIMIT counts them: every
+        piece not yet answered, and every quarantined tag before the earliest end of its
+        quarantine. A piece whose last beats may sit in the R output buffer may have freed its
+        tag already, and a void tag is freed at once, so neither counts. The tag that a new
+        piece takes is left out with skip."""
+        count = 0
+        for tag, piece in self.owner.items():
+            if tag == skip:
+                continue
+            if piece.state == "retired":
+                reuse = self.reuse_after.get(tag)
+                count += reuse is not None and cycle < reuse
+            else:
+                count += not _drained(piece)
+        return count
 
     # Timeout window of a waiting piece
     def earliest_timeout(self, piece):
@@ -96,10 +114,11 @@ class TagTracker:
                                f"quarantine (allowed from cycle {reuse})")
         limit = min(piece.settings.tag_limit, self.build.tags)
         if limit:
-            live = self.outstanding()
+            live = self.in_use(cycle, skip=tag)
             if live + 1 > limit:
                 self.errors.append(f"port {self.port} cycle {cycle}: {live + 1} tags "
-                                   f"outstanding with tag_limit {limit}")
+                                   f"not free with tag_limit {limit}, quarantined tags "
+                                   f"included")
         if tlp.fmt_type.value[1] in (FMT_CFGRD0 & 0x1F, FMT_CFGRD1 & 0x1F) and tlp.fmt == 0:
             if self.cfg_open is not None and self.cfg_open.state == "waiting":
                 self.errors.append(f"port {self.port} cycle {cycle}: second configuration read "

@@ -250,6 +250,49 @@ async def stale_tag_reuse(dut):
     await settle_and_check(tb)
 
 
+@cocotb.test()
+async def tag_limit_with_quarantine(dut):
+    """TAG_LIMIT 2 while the tag of a timed-out read is quarantined. The one-beat reads behind
+    it may hold only the other tag until the quarantine ends."""
+    ticks = 4
+    tb = await new_testbench(dut, timeout_ticks=ticks, tick_prescaler=0, tag_limit=2)
+    period = tb.model.ports[0].tick_period(tb.build)
+    device = tb.devices[0]
+    device.latency = 40
+    device.fault_plan = lambda request, serial: {"kind": "drop"} if serial == 0 else None
+    tb.read(address_in(0, 0x100), 1, arid=1)
+    start = tb.cycle
+
+    # Eight reads at a time until the quarantine has ended for certain
+    index = 0
+    while tb.cycle < start + (2 * ticks + 4) * period:
+        events = [tb.read(address_in(0, 0x1000 + 0x40 * (index + step)), 1, arid=2)
+                  for step in range(8)]
+        index += 8
+        for event in events:
+            await event.wait()
+    await tb.wait_idle(limit=40 * period)
+
+    doomed = tb.model.pieces[0]
+    tracker = tb.model.port_models[0].tracker
+    if doomed.fail_reason != "timeout":
+        tb.model.error(f"the first read ended as {doomed.outcome} {doomed.fail_reason}, not "
+                       f"as a timeout")
+    low, high = doomed.answered_cycle, tracker.quarantine_end(doomed)
+    reads = [piece for piece in tb.model.pieces[1:] if piece.tx_cycle >= 0]
+    inside = [piece for piece in reads if low < piece.tx_cycle < high]
+    after = [piece for piece in reads if piece.tx_cycle >= high]
+    overlapping = sum(1 for piece in after for other in after
+                      if other.tx_cycle < piece.tx_cycle < other.final_rx_cycle)
+    tb.log.info(f"timeout answered at {low}, quarantine ends no earlier than {high}: "
+                f"{len(inside)} MRds inside it, {len(after)} after it, {overlapping} of those "
+                f"sent while another was waiting")
+    if len(inside) < 3:
+        tb.model.error(f"only {len(inside)} MRds left while the tag was quarantined")
+    await ClockCycles(dut.clk, 3 * ticks * period)
+    await settle_and_check(tb)
+
+
 class _LateCompletionWatch:
     """Arrival cycles of the failed read's second completion, with the unexpected count."""
 

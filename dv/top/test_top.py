@@ -45,6 +45,8 @@ CASES = [
     ("cocotb_errors", "ur_flood_32_tags", SMALL, []),
     ("cocotb_errors", "stale_tag_reuse", SMALL, []),
     ("cocotb_errors", "early_fail_late_completion", DEFAULT, []),
+    ("cocotb_errors", "tag_limit_with_quarantine", DEFAULT, []),
+    ("cocotb_errors", "tag_limit_with_quarantine", MIN, []),
     ("cocotb_targets", "cpl_to_r_latency", DEFAULT, []),
     ("cocotb_targets", "r_busy_many_ids_one_port", DEFAULT, []),
     ("cocotb_targets", "r_busy_many_ids_all_ports", DEFAULT, []),
