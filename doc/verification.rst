@@ -129,6 +129,14 @@ reuse of a tag shows the other one. ``posted_mixed_reads`` logs how often identi
 how often their order was free and how often the pairing was swapped. Outside containment, an R
 beat of a piece whose request never left its port is reported.
 
+Each MRd must also keep the port's tags that are not free within ``TAG_LIMIT``. The model counts
+every piece not yet answered and every quarantined tag until the earliest end of its quarantine
+that the tracker allows. It leaves out a tag whose piece has no more than three beats left to
+take on R, because those beats may already wait in the R output buffer with the tag free, and a
+tag freed without quarantine because its request became void. For example, with ``TAG_LIMIT`` 2
+and one tag quarantined after a timeout, a second MRd while the first is still waiting for its
+completion is reported.
+
 B must come after the last W beat of its burst, and after the completion for a configuration
 write, in AW order for each ID, and the memory-write B responses of one port in AW order. The ordering table is checked on every transmitted TLP: a
 non-posted request must not leave while a posted write whose B was seen before the request
@@ -325,7 +333,8 @@ tests live in ``dv/unit`` and ``dv/common``.
      - ``test_containment_model.py`` (severity reset, mask, messages, flush answers, local
        answers, release rule, reads accepted as the release falls and reads the port takes
        after it, reads of one ID held behind its local answers across a release, writes
-       answered SLVERR just before the release) and
+       answered SLVERR just before the release, a release held by a device write waiting on
+       AW, and a flushed tag against ``TAG_LIMIT`` with the link kept up and taken down) and
        ``test_inbound_model.py`` (the completer splitting checks), in Python without a
        simulator
      - written, passing
@@ -344,7 +353,8 @@ tests live in ``dv/unit`` and ``dv/common``.
        releasing RLAST and 29 and 30 cycles after it, a posted write that a held read must
        follow, and a read that times out in the non-posted queue, answered with error beats
        from T-1 ticks after it reached the port and never earlier, whose MRd must still leave
-       and whose completion is then unexpected), in Python without a simulator
+       and whose completion is then unexpected, and ``TAG_LIMIT`` with a quarantined tag and
+       with a tag whose last beat waits in the R output buffer), in Python without a simulator
      - written, passing
 
 The router's testbench plays the receive parsers of four ports, a device below each port that
@@ -539,6 +549,12 @@ because a new object can take the address of a freed one and find that one's ent
      - A split read failed by a bad Byte Count on its first completion, and its second
        completion, sent a timeout period after the failure, dropped as unexpected because the
        quarantine runs from the original deadline
+     - default
+     - written
+   * - ``tag_limit_with_quarantine``
+     - ``TAG_LIMIT`` 2 and the shortest tick. A read whose completion is lost times out, and
+       one-beat reads stream behind it. While its tag is quarantined they may hold only the
+       other tag, and at least three MRds must leave in that time
      - default
      - written
    * - ``cpl_to_r_latency``
@@ -787,8 +803,10 @@ The tests below cover device requests, messages, containment and error records.
        credits is an RX_OVERFLOW (default and min builds)
      - written
    * - ``rx_overflow_after_link_cycle``
-     - Twelve device writes wait with AW held when the link drops, drain while it is down, and
-       the link comes back with AW held again. No posted credit of the old link is released
+     - Twelve device writes wait with AW held when the link drops. ``RELEASE`` is written, and
+       the port must stay contained for two clean passes of the walk while host memory holds
+       the write on AW. The writes then drain while the link is down, and the link comes back
+       with AW held again. No posted credit of the old link is released
        after link up, and the TLP after the 64 credits of the new link and those released since
        is an RX_OVERFLOW, with ``link_disable_o`` five cycles after its sop beat
      - written
@@ -1198,7 +1216,7 @@ test runs unchanged and is checked by the model as on the default build.
      - written
    * - ``contain_old_completions_after_release``, ``contain_answer_tag_limit_one``,
        ``contain_release_after_late_hold_end``, ``err_message_logged_behind_held_aw``,
-       ``msg_withdraw_on_contain``
+       ``msg_withdraw_on_contain``, ``tag_limit_with_quarantine``
      - min
      - written
    * - ``cpl_errors``
@@ -1258,7 +1276,12 @@ A ``RELEASE`` write counts only once ``link_disable_o`` is high, and one that co
 allows must take effect, and a finished flush must show in ``CONTAIN_STATUS``, within
 2 * tags + 24 cycles, which is one clean pass of the tag walk and some slack. The count starts
 at the last of the release write, the last answer of the flush and the last DMA response of the
-port. The flush has finished once every host read the port held at the trigger has had its last
+port. A device read or write counts as outstanding from its first cycle of ARVALID or AWVALID
+until its RLAST or B, because the port cannot take back a request it has offered (interface
+specification, sections DMA master and Release). A request that waits inside the DMA master
+behind another one that host memory holds cannot be seen at the ports, so while AR or AW shows
+valid without ready the count for a late release starts again in the cycle after the channel
+moves. The flush has finished once every host read the port held at the trigger has had its last
 R beat. A read that never got a tag, while every tag of the port was quarantined from before the
 trigger until the cycle in question (by the earliest quarantine end the tracker allows), cannot
 have been taken by the port. It still waits in the front end's queue, so neither the flush nor
@@ -1672,7 +1695,7 @@ seconds, ``timeout_burst_under_load`` 25 seconds and ``contain_release_queued_re
 
 When the split was made, the CI set held 97 top-level tests, and the 75 of them with a recorded
 time add up to 57 minutes of such run time. The regress set's top-level tests that have one add
-up to 41 minutes. The CI set now holds 179 top-level tests, and the regress set 22.
+up to 41 minutes. The CI set now holds COUNTCI top-level tests, and the regress set COUNTREG.
 
 ``make regress`` runs the whole suite once per seed with ``TCL_SEED`` set to 1, 7 and 11, which
 replaces the seed that each test lists (the host bench's second seed stays one above it). Its
@@ -3242,16 +3265,6 @@ Known issues
        When the egress port has no posted credits those fill, and ``rx_ready_o`` of the source
        port falls although its device keeps to its credits (DR-84). Only requests with RO or IDO
        behind the write could have passed it, so no ordering rule is broken
-   * - Release with a device write whose AW waits in the reference model
-     - The model counts a device write as outstanding on the DMA master only once its AW is
-       accepted, while the port waits for every write it has offered. With AW held through a
-       containment the model allows a release that the port does not take, so
-       ``rx_overflow_after_link_cycle`` lets the old writes drain while the link is down. The
-       specification's section Release does not decide which of the two is meant
-   * - ``TAG_LIMIT`` and quarantined tags in the reference model
-     - The register map counts quarantined tags against ``TAG_LIMIT``, but the model's check of
-       the tags in use leaves them out, so it is weaker than the specification there. It never
-       reports a false failure
    * - Inbound posted data FIFO size
      - 200 beats of 64 bytes (12.5 KiB) on a 512-bit build for 8 KiB of posted data credits,
        because a short posted TLP still takes a whole beat

@@ -473,13 +473,14 @@ def test_read_to_contained_port_waits_for_its_id_at_the_port():
     assert local.targets == {"local"} and local.held
 
 
-def _flushed_and_released(link_dropped):
-    """Port 1 answers a read through the flush and is released, with its link kept up or
-    taken down while it is contained. A new read then takes the flushed tag."""
+def _flushed_and_released(link_dropped, tag=5, tag_limit=0):
+    """Port 1 answers a read on tag 5 through the flush and is released, with its link kept up
+    or taken down while it is contained. A new read then takes `tag`."""
     model, clock = _model()
     containment = model.containment
     port = 1
     model.ports[port].timeout_ticks = 4
+    model.ports[port].tag_limit = tag_limit
     model.registers.link_up[port] = True
     base = model.ports[port].windows[0].base
     _, pieces = model.on_ar(ArRecord(3, base + 0x100, 0, 6, 1, False, cycle=10))
@@ -495,7 +496,9 @@ def _flushed_and_released(link_dropped):
     containment.observe_disable(port, 0, 400)
     assert not model.errors
     _, again = model.on_ar(ArRecord(4, base + 0x100, 0, 6, 1, False, cycle=420))
-    model.on_request(port, _request(model, port, again[0]), 430)
+    request = _request(model, port, again[0])
+    request.tag = tag
+    model.on_request(port, request, 430)
     return model, pieces[0]
 
 
@@ -508,6 +511,16 @@ def test_flushed_tag_quarantined_while_the_link_stays_up():
 def test_flushed_tag_free_after_a_link_down():
     model, flushed = _flushed_and_released(link_dropped=True)
     assert not getattr(flushed, "quarantine", False)
+    assert not model.errors
+
+
+def test_flushed_tag_counts_against_tag_limit_while_the_link_stays_up():
+    model, _ = _flushed_and_released(link_dropped=False, tag=6, tag_limit=1)
+    assert any("2 tags not free with tag_limit 1" in text for text in model.errors)
+
+
+def test_void_tag_leaves_tag_limit_room_after_a_link_down():
+    model, _ = _flushed_and_released(link_dropped=True, tag=6, tag_limit=1)
     assert not model.errors
 
 
@@ -567,3 +580,60 @@ def test_link_down_in_an_episode_ends_timeout_quarantine():
     _, again = model.on_ar(ArRecord(4, base + 0x100, 0, 6, 1, False, cycle=3420))
     model.on_request(port, _request(model, port, again[0]), 3430)
     assert not model.errors
+
+
+# Device writes whose AW waits through an episode
+def _write_offered_through_episode(write_port=1):
+    """A device write of `write_port` waits on AWVALID from cycle 50 while port 1 is
+    contained at cycle 60, and RELEASE is written at cycle 80 with nothing to flush."""
+    model, clock = _model()
+    containment = model.containment
+    for cycle in range(50, 60):
+        containment.observe_dma_request("aw", write_port, 1, 0, cycle)
+    containment.trigger(1, 60, "software")
+    containment.observe_disable(1, 1, 64)
+    containment.request_release(1, 80)
+    return model, containment
+
+
+def _hold_aw(containment, write_port, first, last):
+    for cycle in range(first, last):
+        containment.observe_dma_request("aw", write_port, 1, 0, cycle)
+        containment.observe_disable(1, 1, cycle)
+
+
+def test_release_waits_for_a_write_offered_on_aw():
+    model, containment = _write_offered_through_episode()
+    late = 80 + 3 * containment.walk_limit()
+    _hold_aw(containment, 1, 60, late)
+    assert not containment.release_allowed(1, late)
+    assert not model.errors
+
+    # Accepted, answered on B, and then the release must follow within a clean pass
+    containment.observe_dma_request("aw", 1, 1, 1, late)
+    containment.dma_done(1, late + 20)
+    assert containment.release_allowed(1, late + 21)
+    containment.observe_disable(1, 0, late + 30)
+    assert not model.errors
+
+
+def test_release_while_a_write_waits_on_aw_is_early():
+    model, containment = _write_offered_through_episode()
+    _hold_aw(containment, 1, 60, 200)
+    containment.observe_disable(1, 0, 200)
+    assert any("released before the release rule allows" in text for text in model.errors)
+
+
+def test_release_not_judged_late_while_another_port_holds_aw():
+    """Port 0's write holds AW, so a write of port 1 may wait behind it unseen. The time for
+    the release counts from the cycle after AW moves."""
+    model, containment = _write_offered_through_episode(write_port=0)
+    late = 80 + 3 * containment.walk_limit()
+    _hold_aw(containment, 0, 60, late)
+    assert containment.release_allowed(1, late)
+    assert not model.errors
+    containment.observe_dma_request("aw", 0, 1, 1, late)
+    for cycle in range(late + 1, late + containment.walk_limit() + 2):
+        containment.observe_dma_request("aw", None, 0, 1, cycle)
+        containment.observe_disable(1, 1, cycle)
+    assert any("allowed, but not taken" in text for text in model.errors)
