@@ -168,13 +168,19 @@ tests live in ``dv/unit`` and ``dv/common``.
        ``release_after_short_hold``, ``cfg_write_beside_release``, ``cfg_writes_back_to_back``,
        ``cfg_write_behind_held_read``, ``cfg_write_held_at_containment``,
        ``posted_after_arrival``, ``spill_beside_one_beat_read``,
-       ``spill_with_buffer_nearly_full``, on the 512-bit build, and ``random_many_ids``,
+       ``spill_with_buffer_nearly_full``, ``expiry_beside_one_beat_read``,
+       ``spills_with_buffer_near_full``, on the 512-bit build, and ``random_many_ids``,
        ``latency``, ``expiry_every_cycle``, ``malformed_after_sop``, ``crs_retry``,
        ``release_meets_direct_commit``, ``release_after_short_hold``,
        ``first_read_beside_second_row``, ``posted_after_arrival``,
-       ``spill_beside_one_beat_read`` and ``spill_with_buffer_nearly_full`` on the 256-bit
-       build
-     - written
+       ``spill_beside_one_beat_read``, ``spill_with_buffer_nearly_full``,
+       ``expiry_beside_one_beat_read`` and ``spills_with_buffer_near_full`` on the 256-bit
+       build. ``spills_with_buffer_near_full`` answers 800 reads of up to 512 bytes with one
+       completion each while R is ready in one cycle of five and in nine of ten by turns, so
+       the promise of a second cell comes and goes under spills. A copy of the allocator that
+       promised with one free cell per bank instead of three was run against it by hand, and
+       ``pair_apart`` fired on the 512-bit build
+     - written, ``expiry_beside_one_beat_read`` fails (see Known issues)
    * - Tag tracker and admission (``dv/unit/tracker``)
      - ``all_owners_every_cycle``, ``mass_expiry_under_full_rate``, ``quarantine_and_reuse``,
        ``limit_and_ten_bit_tags``, ``reset_in_traffic``, ``admission_random``,
@@ -588,6 +594,15 @@ well as the traffic, so they are how a dependence on initial values shows up.
        keep the latency target, and the data of all three reads is checked
      - default, min, one port with 1024 tags
      - written
+   * - ``expiry_beside_one_beat_read``
+     - A read of ID 1 whose completion never comes expires behind an open read of ID 1 that
+       was issued with a longer timeout, and the only completion of a one-beat read of ID 3 is
+       placed from two cycles before to two cycles after the expiry's slot at the reassembly
+       engine's input, aimed from the timer wheel's hand and tick. The open read is answered
+       after the expiry, so no error beat takes R, and the one-beat read must keep the latency
+       target in every trial
+     - min
+     - written, fails (see Known issues)
    * - ``registers``
      - Reset values, access types, PSLVERR, counters and gauges of the global, port, peer and
        error blocks (the DMA and MSI windows, ``DMA_WEIGHT``, ``PEER_ENABLE`` and ``PEER_WEIGHT``
@@ -3431,6 +3446,19 @@ Known issues
        DR-71. None of the top-level runs taken after the change makes it, and the cover point ``read_yields_to_write`` is
        listed as a known miss. The second-row yield of the 256-bit builds, which made
        ``cpl_errors`` (min) and ``posted_mixed_reads`` (small) late, is gone (DR-71)
+   * - A final completion beat behind an event in the reassembly engine's input slot
+     - An expiry, a CRS re-issue or a flush takes the reassembly engine's input slot ahead of
+       the completion beat waiting there, and the beat waits one cycle. If it is the final
+       beat of a piece that heads its ID, has passed its barrier and finds R free, its first R
+       beat comes 9 cycles after the beat was received, against the 8 of the interface
+       specification (section R data and order), which names no exception for events. An
+       expiry or a flush of a read that heads its ID sends its error beat ahead and so keeps
+       the bound. The case needs an event that sends no R beat in time, such as the expiry of
+       a read behind an open read of its ID or of a configuration write, or a CRS re-issue
+       (the last two not tested). ``expiry_beside_one_beat_read`` (min build) measures 9
+       cycles in both trials whose beat reaches the engine in the expiry's slot and 8 or fewer
+       in the others, and the unit test of the same name fails on both data widths. It was
+       found by reasoning from the hold that DR-73 removed for spilled rows
    * - Pieces that the model's latency check leaves out
      - The check binds only the pieces that the conditions of the latency target cover and
        that the model can see meet them (see the models document, section Latency check in

@@ -733,3 +733,150 @@ async def spill_beside_one_beat_read(dut):
     budget.expect_alignment([1] * len(SPILL_READS), "one-beat read's completion after the spill")
     budget.report()
     await settle_and_check(tb)
+
+
+# Timeout of the read that expires beside another read's completion, in ticks of the shortest
+# length
+EXPIRY_TICKS = 3
+EXPIRY_HEAD_ID = 0x1
+EXPIRY_READ_ID = 0x3
+
+# Beat of the read at the engine's input, in cycles after the expiry's slot there, for each
+# aimed trial. The first trial only calibrates the aim, far from the slot.
+EXPIRY_OFFSETS = (-2, -1, 0, 1, 2, 0)
+CALIBRATION_OFFSET = 40
+
+# The open read ahead of the expiring one times out later and is answered this many cycles
+# after the expiry's slot
+HEAD_TICKS = 8
+HEAD_ANSWER = 10
+
+
+class ExpiryWatch:
+    """The timer wheel's hand and tick, the tick of every issue, and the reassembly engine's
+    event slots and completion input of one port. They are read inside the port only to aim a
+    completion at an expiry's slot and to show that it landed there."""
+
+    def __init__(self, tb, port):
+        unit = tb.dut.u_dut.gen_port[port].u_port
+        wheel = unit.u_tag_tracker.u_timer_wheel
+        rmw = unit.u_cpl_reasm.u_rmw
+        self.tags = tb.build.tags
+        self.hand = wheel.hand_q
+        self.tick = wheel.tick_q
+        self.issue_valid = wheel.issue_valid_i
+        self.issue_tag = wheel.issue_tag_i
+        self.event = (rmw.s1_valid_q, rmw.s1_event_q, rmw.s1_tag_q)
+        self.cpl_valid = rmw.cpl_valid_i
+        self.last = None
+        self.tick_changes = []
+        self.issue_ticks = {}
+        self.slots = {}
+        self.inputs = []
+        self.offered_q = None
+        tb.clock.samplers.append(self.step)
+
+    def step(self, cycle):
+        hand, tick = int(self.hand.value), int(self.tick.value)
+        if self.last is not None and tick != self.last[2]:
+            self.tick_changes.append((cycle, tick))
+        self.last = (cycle, hand, tick)
+        if int(self.issue_valid.value):
+            self.issue_ticks[int(self.issue_tag.value)] = tick
+        valid, is_event, tag = (int(signal.value) for signal in self.event)
+        if valid and is_event:
+            self.slots.setdefault(tag, []).append(cycle - 1)
+
+        # First cycle of every completion offer at the engine's input
+        if int(self.cpl_valid.value):
+            if self.offered_q != cycle - 1:
+                self.inputs.append(cycle)
+            self.offered_q = cycle
+
+    def period(self):
+        cycles = [cycle for cycle, _ in self.tick_changes[-3:]]
+        return cycles[-1] - cycles[-2] if len(cycles) >= 2 else None
+
+    def predict_slot(self, tag, deadline):
+        """Slot of the tag's expiry: the hand reads the deadline when it points at the tag,
+        compares it with the tick in the next cycle and queues the expiry in the one after, and
+        the engine holds it a cycle before the slot. The hand moves one tag a cycle."""
+        changes = [cycle for cycle, tick in self.tick_changes if tick == deadline - 1]
+        period = self.period()
+        if not changes or period is None:
+            return None
+        reached = changes[-1] + period
+        cycle, hand, _ = self.last
+        visit = reached - 1
+        visit += (tag - hand - (visit - cycle)) % self.tags
+        return visit + 4
+
+
+@cocotb.test()
+async def expiry_beside_one_beat_read(dut):
+    """A read whose completion never comes expires while the only completion of a one-beat read
+    of another ID reaches the reassembly engine. The expiring read waits behind an open read of
+    its ID, issued with a longer timeout and answered after the expiry, so its error beat does
+    not take R. The one-beat read heads its ID with no barrier to wait for, so its first R beat
+    must come within the budget whichever cycle the expiry takes."""
+    tb = await new_testbench(dut, timeout_ticks=EXPIRY_TICKS, tick_prescaler=0)
+    watch = PortWatch(tb)
+    budget = Budget(tb, watch, "expiry_beside_one_beat_read")
+    port = 0
+    gate = HeldCompletions(tb, port)
+    wheel = ExpiryWatch(tb, port)
+    delay = None
+    aimed = []
+    for trial, offset in enumerate((CALIBRATION_OFFSET, *EXPIRY_OFFSETS)):
+        base = address_in(port, 0x10000 * (trial + 1))
+        head_address, expired_address, read_address = base, base + 0x100, base + 0x200
+        await tb.configure(timeout_ticks=HEAD_TICKS, tick_prescaler=0)
+        head_event = tb.read(head_address, 1, arid=EXPIRY_HEAD_ID)
+        [head] = await gate.wait_held([memory_read_at(head_address)], "MRd of the head")
+        await tb.configure(timeout_ticks=EXPIRY_TICKS, tick_prescaler=0)
+        expired_event = tb.read(expired_address, 1, arid=EXPIRY_HEAD_ID)
+        [expired] = await gate.wait_held([memory_read_at(expired_address)],
+                                         "MRd of the expiring read")
+
+        # The one-beat read issues a tick or more later, so it expires later
+        await ClockCycles(dut.clk, (wheel.period() or 2 * tb.build.tags) + 8)
+        event = tb.read(read_address, 1, arid=EXPIRY_READ_ID)
+        [stream] = await gate.wait_held([memory_read_at(read_address)], "MRd of the read")
+        deadline = (wheel.issue_ticks[expired.tag] + EXPIRY_TICKS) & 0xFFFF
+        await wait_for(tb, lambda: any(tick == deadline - 1 for _, tick in wheel.tick_changes),
+                       8 * EXPIRY_TICKS * tb.build.tags, "the tick before the deadline")
+        slot = wheel.predict_slot(expired.tag, deadline)
+        if slot is None or slot - tb.cycle < 8:
+            raise AssertionError(f"trial {trial}: no aim for the expiry of tag {expired.tag}")
+
+        # The receive stream's beat reaches the engine's input one register later
+        gate.release(stream, slot + offset - (1 if delay is None else delay))
+        gate.release(head, slot + HEAD_ANSWER)
+        case = f"trial {trial}, read's beat {offset:+d} cycles from the expiry's slot"
+        await wait_for(tb, lambda: all(e.is_set() for e in (head_event, expired_event, event)),
+                       4000, f"answers of {case}")
+        gate.device.streams.remove(expired)
+        await ClockCycles(dut.clk, 16)
+
+        slots = wheel.slots.get(expired.tag, [])
+        received = watch.completions.get((port, stream.tag))
+        seen = [cycle for cycle in wheel.inputs if received is not None and cycle > received]
+        if not slots or not seen:
+            tb.model.error(f"{case}: expiry slot {slots}, completion input {seen}")
+            continue
+        if delay is None:
+            delay = seen[0] - received
+            if slots[-1] != slot:
+                tb.model.error(f"calibration: expiry slot in cycle {slots[-1]}, aimed at {slot}")
+            tb.log.info(f"expiry slot {slots[-1]}, aimed at {slot}; completion at the engine "
+                        f"{delay} cycles after the receive stream")
+            continue
+        budget.check(read_address, case)
+        check_data(tb, port, read_address, event, case)
+        aimed.append(offset)
+        budget.alignment.append(seen[0] - slots[-1])
+        tb.log.info(f"{case}: expiry slot {slots[-1]}, beat at the engine {seen[0]}, received "
+                    f"{received}")
+    budget.expect_alignment(aimed, "read's completion beside the expiry")
+    budget.report()
+    await settle_and_check(tb)

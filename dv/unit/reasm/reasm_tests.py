@@ -1912,3 +1912,102 @@ async def spill_with_buffer_nearly_full(dut):
     assert late == 1, f"the spilled row took {late} slots of its own"
     env.ready_prob = 1.0
     await run_until_answered(env, fillers + [spill], limit=4000)
+
+
+# Expiry offers from one cycle before to one cycle after the one-beat completion's offer
+EXPIRY_OFFSETS = (-1, 0, 1)
+
+
+@cocotb.test()
+async def expiry_beside_one_beat_read(dut):
+    """An expiry of a waiting tag is offered near the cycle in which the only completion of a
+    one-beat read reaches our input. The expired read waits behind a held read of its ID, so
+    its error answer does not take R. The one-beat read heads its ID and finds R free, so its
+    first R beat must come within 7 cycles of its beat's offer, the block's 8 less the parser's
+    output register, whatever cycle the expiry takes."""
+    env = Env(dut, SEED + 43, latency=None)
+    await env.start()
+    size = env.data_bytes.bit_length() - 1
+    shots = []
+    late = []
+    for round_index in range(2):
+        for offset in EXPIRY_OFFSETS:
+            held = line_piece(env, 1)
+            expired = line_piece(env, 1)
+            expired.lost = True
+            one_beat = m.Piece(id=2 + round_index, kind=m.MEM,
+                               addr=env.rng.randrange(0, 1 << 20, 64), size=size, beats=1)
+            for piece in (held, expired, one_beat):
+                env.add_piece(piece)
+            await env.run(200, until=lambda e: all(p.issued for p in (held, expired, one_beat)))
+            await env.run(4)
+            start = env.cycle + 2
+            env.inject.append((start, one_beat.completions[0]))
+            shots.append((start + offset, expired.tag))
+
+            def expiry(env_):
+                if shots and shots[0][0] <= env_.cycle:
+                    return (m.EXPIRE, shots.pop(0)[1])
+                return None
+
+            env.expire_source = expiry
+            seen = {}
+
+            def watch(env_):
+                if env_.get("cpl_valid_i") and "offer" not in seen:
+                    seen["offer"] = env_.cycle
+                if env_.get("u_reasm.u_rmw.take_event") and "event" not in seen:
+                    seen["event"] = env_.cycle
+                return one_beat.answered and expired.done
+
+            await env.run(200, until=watch)
+            env.expire_source = None
+            assert seen.get("offer") == start, \
+                f"the one-beat completion was offered in cycle {seen.get('offer')}, not {start}"
+            assert expired.fail == "timeout", f"the expired read ended with {expired.fail}"
+            first = one_beat.final_eop_cycle + dict(
+                (id(p), lat) for p, lat in env.latencies)[id(one_beat)]
+            latency = first - start
+            dut._log.info("expiry offered %+d, taken %+d, completion taken %+d, first R beat "
+                          "%d cycles after the offer", offset, seen["event"] - start,
+                          one_beat.final_eop_cycle - start, latency)
+            if latency > 7:
+                late.append((offset, latency))
+            answer(env, held)
+            await run_until_answered(env, [held, expired, one_beat], limit=200)
+    assert not late, ("first R beat of the one-beat read later than 7 cycles after its offer "
+                      f"(expiry offset, latency): {late}")
+
+
+@cocotb.test()
+async def spills_with_buffer_near_full(dut):
+    """Reads of up to 512 bytes, each answered by one completion whose last row often spills,
+    with R ready in one cycle of five and in nine of ten by turns, so that the buffer fills
+    and drains and the allocator's promise of a second cell comes and goes. Spills must be
+    written beside their beat while the promise holds and over two slots when it does not, and
+    every read must return its data, with every cell free again at the end."""
+    env = Env(dut, SEED + 44, latency=(2, 24), ready_prob=0.2)
+    await env.start()
+    for _ in range(800):
+        piece = m.make_mem_piece(env.rng, env.rng.randrange(12), env.data_bytes, 4, 512)
+        piece.last = env.rng.random() < 0.7
+        piece.completions = [whole_completion(env, piece)]
+        env.add_piece(piece)
+    counts = {"beside": 0, "late": 0, "unpromised": 0, "yield": 0}
+
+    def count(env_):
+        env_.ready_prob = 0.2 if env_.cycle // 1500 % 2 == 0 else 0.9
+        counts["beside"] += env_.get("u_reasm.u_rmw.pair_take_o") + \
+            env_.get("u_reasm.u_rmw.spill_row_o")
+        counts["late"] += env_.get("u_reasm.u_rmw.extra_pending_q")
+        counts["unpromised"] += 1 - env_.get("u_reasm.u_alloc.pair_ready_o")
+        counts["yield"] += env_.get("u_reasm.u_alloc.read_yield_o")
+
+    await env.run(400000, until=lambda e: e.outstanding == 0 and not e.issue_queue, hook=count)
+    env.ready_prob = 1.0
+    await env.drain()
+    dut._log.info("spills beside their beat %d, over two slots %d, cycles without a promise %d, "
+                  "read yields %d", counts["beside"], counts["late"], counts["unpromised"],
+                  counts["yield"])
+    assert counts["beside"] > 20, "too few spills written beside their beat"
+    assert counts["late"] > 5, "the promise was never missing when a spill came"
