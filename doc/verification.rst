@@ -513,6 +513,11 @@ well as the traffic, so they are how a dependence on initial values shows up.
      - A cocotbext-pcie endpoint behind the adapter answers configuration and memory reads
      - default
      - written
+   * - ``cfg_write_timeout``
+     - Three configuration writes whose completions the device never sends, each of which
+       must time out and get SLVERR on B
+     - min
+     - written, fails (see Known issues)
    * - ``cpl_errors``
      - Each completion check failing, UR, CA, poisoned beats, unexpected and malformed
        completions, both error response modes
@@ -3459,6 +3464,12 @@ Known issues
        cycles in both trials whose beat reaches the engine in the expiry's slot and 8 or fewer
        in the others, and the unit test of the same name fails on both data widths. It was
        found by reasoning from the hold that DR-73 removed for spilled rows
+   * - Configuration write timeouts in the reference model
+     - The model does not time out a configuration write whose completion never comes. It
+       keeps the write waiting, reports its SLVERR B as a B while the write waits and as
+       OKAY expected, counts no timeout and does not wait for the tag's quarantine before the
+       idle check. The block answers SLVERR as the interface specification requires (section
+       Configuration writes). ``cfg_write_timeout`` (min build) makes the case
    * - Pieces that the model's latency check leaves out
      - The check binds only the pieces that the conditions of the latency target cover and
        that the model can see meet them (see the models document, section Latency check in

@@ -129,3 +129,33 @@ async def cfg_endpoint(dut):
     if bytes(narrow.data.data) != bytes(endpoint.memory[0x2003:0x2008]):
         tb.model.error("endpoint narrow read differs from the endpoint's memory")
     await settle_and_check(tb)
+
+
+CFG_TIMEOUT_TICKS = 3
+CFG_TIMEOUT_ID = 0x5
+
+
+@cocotb.test()
+async def cfg_write_timeout(dut):
+    """Configuration writes on port 0 whose completion the device never sends. Each times out
+    and gets SLVERR on B (interface specification, section Configuration writes), and its tag
+    is quarantined and then freed, so the port is idle with every register as predicted."""
+    tb = await new_testbench(dut, timeout_ticks=CFG_TIMEOUT_TICKS, tick_prescaler=0)
+    port = 0
+    device = tb.devices[port]
+    device.fault_plan = lambda request, serial: {"kind": "drop"}
+    period = tb.model.ports[port].tick_period(tb.build)
+    for index in range(3):
+        register = 0x200 + 4 * index
+        handle = tb.writer.write(ecam_address(port_buses(port)[0], 0, 0, register), 1,
+                                 awid=CFG_TIMEOUT_ID, size=2)
+        limit = (CFG_TIMEOUT_TICKS + 2) * period + 400
+        for _ in range(limit // 16):
+            if handle.done.is_set():
+                break
+            await ClockCycles(dut.clk, 16)
+        if not handle.done.is_set():
+            tb.model.error(f"write {index}: no B within {limit} cycles")
+        elif handle.resp != 2:
+            tb.model.error(f"write {index}: BRESP {handle.resp} after a timeout, SLVERR expected")
+    await settle_and_check(tb)

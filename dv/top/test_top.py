@@ -214,6 +214,9 @@ CASES = [
     ("cocotb_errors", "cpl_errors", MIN, []),
     ("cocotb_error_records", "error_fatal_kinds", MIN, []),
     ("cocotb_config", "cfg_read_ur_crs", MIN, []),
+    ("cocotb_config", "cfg_write_timeout", MIN,
+     known("the reference model keeps a configuration write without a completion waiting, "
+           "expects OKAY and predicts no timeout")),
     ("cocotb_registers", "registers", MIN, []),
     ("cocotb_registers", "register_holes", MIN, []),
     ("cocotb_latency_corners", "posted_right_after_completion", MIN, []),
