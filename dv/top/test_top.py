@@ -209,12 +209,18 @@ CASES = [
     ("cocotb_latency_corners", "spill_beside_one_beat_read", DEFAULT, []),
     ("cocotb_latency_corners", "spill_beside_one_beat_read", MIN, []),
     ("cocotb_latency_corners", "spill_beside_one_beat_read", ONE_PORT_TEN_BIT, [regress]),
+    ("cocotb_latency_corners", "expiry_beside_one_beat_read", MIN,
+     known("an expiry takes the reassembly engine's input slot ahead of a final completion "
+           "beat, which then waits a cycle and returns its first R beat 9 cycles after it")),
     ("cocotb_inbound", "dma_backpressure", MIN, []),
     ("cocotb_inbound", "dma_axi_error", MIN, []),
     ("cocotb_inbound", "rx_overflow_after_link_cycle", MIN, []),
     ("cocotb_errors", "cpl_errors", MIN, []),
     ("cocotb_error_records", "error_fatal_kinds", MIN, []),
     ("cocotb_config", "cfg_read_ur_crs", MIN, []),
+    ("cocotb_config", "cfg_write_timeout", MIN,
+     known("the reference model keeps a configuration write without a completion waiting, "
+           "expects OKAY and predicts no timeout")),
     ("cocotb_registers", "registers", MIN, []),
     ("cocotb_registers", "register_holes", MIN, []),
     ("cocotb_latency_corners", "posted_right_after_completion", MIN, []),
