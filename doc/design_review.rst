@@ -1512,3 +1512,39 @@ below was found. Its fix is in the timing chapter (section Port budgets).
      - ``make budgets`` on the syntheses of ``62f602e`` and of ``7698aec`` (no pin on a path past
        the period in either), ``make pnr UNIT=msg_unit`` and ``make pnr UNIT=dma_master`` with
        the budgets of ``7698aec`` (both pass, see the timing chapter)
+
+Credits and messages at the edge of a link cycle
+================================================
+
+A reading of the credit debt (DR-81) and the error messages logged on arrival (DR-78) looked
+at the cycles where a take and a release meet, and where a message meets the start of
+containment. Both cases were made with top-level tests that fail on the RTL before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-85
+     - A TLP taken while the link is down and dropped at its first beat is taken and released
+       in the same cycle. The credit manager paid its release from the debt before the take
+       joined it, so the release showed on ``fc_release_o`` with the link down and left a debt
+       of one header that no TLP held. A contained port was then never released, and on a link
+       that did come up the first release of that class was swallowed.
+     - high
+     - A take of the old link joins the debt before a release of the same cycle pays it.
+     - ``read_taken_after_link_down`` (small build), the credit manager's assertions
+       ``nothing_reported_while_down`` and ``owed_within_held``
+   * - DR-86
+     - An error message whose first beat was received in the cycle before ``link_disable_o``
+       rose reached the inbound engine a cycle later, when the port was contained, and the
+       engine dropped it. It was neither logged, forwarded nor counted as late, although the
+       interface specification (section Link state) handles such a TLP normally.
+     - medium
+     - The engine takes the parser's drop mark, which follows the containment flag of the
+       first beat, and no longer tests containment itself for error messages.
+     - ``err_message_before_link_disable`` (min build)

@@ -951,7 +951,7 @@ The tests below cover device requests, messages, containment and error records.
        one of them in the cycle before it, must be counted in ``ERR_COUNT`` and forwarded as an
        ``IRQ_ERR_COR`` record, and every later one counted in ``LATE_DROPPED`` only. Min build
        only
-     - written, fails (see Known issues)
+     - written
    * - ``peer_write_basic``
      - MWr from a device below port 0 to the windows of ports 1, 2 and 3, MWr32 and MWr64, each
        leaving its egress port unchanged, the lowest port winning an overlap, and a write to the
@@ -1021,7 +1021,7 @@ The tests below cover device requests, messages, containment and error records.
        dropped with the link down once the router drops the contained port's writes. No
        non-posted release may be reported for it, the release must take effect with the link
        down, and a read of the new link must then return one header credit
-     - written, fails (see Known issues)
+     - written
    * - ``peer_throughput``
      - Peer writes of 512 bytes from port 0 to port 1, and peer reads of 512, 256 and 128 bytes
        that port 1's device answers after 1066 cycles (2 us), against the link for writes and
@@ -1244,10 +1244,10 @@ test runs unchanged and is checked by the model as on the default build.
      - written, fails the latency check (see Known issues)
    * - ``err_message_before_link_disable``
      - min only
-     - written, fails (see Known issues)
+     - written
    * - ``read_taken_after_link_down``
      - small only
-     - written, fails (see Known issues)
+     - written
    * - ``dma_axi_error``
      - min, one-port
      - written
@@ -3263,22 +3263,6 @@ Known issues
        advertisement at once is held by ``rx_ready_o`` until the old TLPs leave, although it
        keeps to its credits. It never overflows (``dma_link_cycle_uncontained``). A contained
        port is released only once the old link's credits are paid, so it is not affected
-   * - A TLP taken while the link is down and dropped at its sop beat
-     - The parser reports the take and the release of such a TLP in the same cycle, and the
-       credit manager lets the release pay the debt before the take joins it. With no other TLP
-       of its class held, the release is reported on ``fc_release_o`` while the link is down,
-       and a debt of one header and the TLP's data credits is left that no TLP holds. The
-       assertions ``nothing_reported_while_down`` and ``owed_within_held`` fail, a contained
-       port is never released while its link stays down, and on a link that comes up the first
-       release of the class is kept back, so the partner loses that credit.
-       ``read_taken_after_link_down`` makes the case with a device read dropped while contained
-   * - Error message in the cycle before ``link_disable_o`` rises
-     - The inbound engine sees an error message one cycle after its last beat was taken, and
-       it neither logs nor forwards one that it sees while the port is contained. One whose
-       last beat is taken in the cycle before ``link_disable_o`` rises is therefore lost,
-       although the interface specification (Link state) has it handled normally, and the
-       parser does not count it in ``LATE_DROPPED`` either. ``err_message_before_link_disable``
-       makes the case with an ERR_COR right behind an ERR_FATAL
    * - Peer-bound writes at an egress port without posted credits
      - A peer write keeps its posted credits until it enters its egress port's ordering queues,
        and waits in the receive parser's peer write queue of four beats and the router's buffer.

@@ -155,10 +155,7 @@ CASES = [
     ("cocotb_inbound", "err_message_logged_behind_held_aw", MIN, []),
     ("cocotb_inbound", "msg_withdraw_on_contain", DEFAULT, []),
     ("cocotb_inbound", "msg_withdraw_on_contain", MIN, []),
-    ("cocotb_inbound", "err_message_before_link_disable", MIN,
-     known("an error message taken in the cycle before link_disable_o rises reaches the inbound "
-           "engine while the port is contained and is neither logged, forwarded nor counted as "
-           "late")),
+    ("cocotb_inbound", "err_message_before_link_disable", MIN, []),
     ("cocotb_inbound", "dma_read_sizes", SMALL, [regress]),
     ("cocotb_inbound", "dma_write_sizes", SMALL, [regress]),
     ("cocotb_inbound", "dma_throughput", SMALL, [regress]),
@@ -234,10 +231,7 @@ CASES = [
     ("cocotb_ordering", "completion_credits_ro", SMALL, []),
     ("cocotb_ordering", "reset_write_traffic", SMALL, []),
     ("cocotb_two_ports", "peer_two_ports", SMALL, []),
-    ("cocotb_p2p", "read_taken_after_link_down", SMALL,
-     known("a TLP taken while the link is down and dropped at its sop beat is reported on "
-           "fc_release_o and leaves a debt that no TLP holds, so a contained port is never "
-           "released")),
+    ("cocotb_p2p", "read_taken_after_link_down", SMALL, []),
     ("cocotb_config", "cfg_read_ur_crs", SMALL, []),
     ("cocotb_writes", "cfg_crs_retry", MIN, []),
     ("cocotb_writes", "cfg_crs_retry", SMALL, []),

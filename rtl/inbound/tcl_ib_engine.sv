@@ -95,14 +95,6 @@ module tcl_ib_engine
   logic           [$clog2(PostedDataDepth+1)-1:0] data_count;
   logic                                           posted_push_ready;
   logic                                           data_push_ready;
-  tcl_ib_posted_t                                 posted_entry;
-
-  // Error messages are logged on arrival. One that arrives while contained is queued as
-  // dropped, and one logged before containment keeps its record through it.
-  always_comb begin
-    posted_entry = posted_i;
-    if (contained_i && posted_i.kind == IB_MSG_ERR) posted_entry.drop = 1'b1;
-  end
 
   /* verilator lint_off PINCONNECTEMPTY */
   tcl_fifo #(
@@ -114,7 +106,7 @@ module tcl_ib_engine
       .clear_i     (1'b0),
       .push_valid_i(posted_valid_i),
       .push_ready_o(posted_push_ready),
-      .push_data_i (posted_entry),
+      .push_data_i (posted_i),
       .pop_valid_o (posted_head_valid),
       .pop_ready_i (posted_pop),
       .pop_data_o  (posted_head),
@@ -686,8 +678,10 @@ module tcl_ib_engine
   logic arrival_err;
   logic pe_unsupported_now;
 
-  assign arrival_err = posted_valid_i && !posted_i.drop && !contained_i &&
-      posted_i.kind == IB_MSG_ERR;
+  // Error messages are logged on arrival. The parser has already marked one whose first beat
+  // came while contained, and the engine sees a message a cycle later, so contained_i here
+  // would lose one received in the cycle before containment.
+  assign arrival_err = posted_valid_i && !posted_i.drop && posted_i.kind == IB_MSG_ERR;
   assign pe_unsupported_now = pe_load && pe_unsupported;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

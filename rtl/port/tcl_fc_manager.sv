@@ -191,6 +191,9 @@ module tcl_fc_manager
     data_t data_reset;
     hdr_t  hdr_held;
     data_t data_held;
+    logic  take_old;
+    hdr_t  hdr_owed_in;
+    data_t data_owed_in;
     logic  hdr_paid;
     logic  data_paid;
     hdr_t  hdr_owed;
@@ -223,29 +226,28 @@ module tcl_fc_manager
     end
 
     // Debt: header and data are paid off separately, so the sum reported never exceeds what
-    // the TLPs of the new link have released
-    assign hdr_paid = rx_hdr_owed_q[c] == '0;
-    assign data_paid = rx_data_owed_q[c] <= rx_release_data_i;
+    // the TLPs of the new link have released. An old-link take joins the debt before a
+    // release of the same cycle pays it, since a TLP dropped at its sop is taken and released
+    // together.
+    assign take_old = take && !take_new;
+    assign hdr_owed_in = rx_hdr_owed_q[c] + hdr_t'(take_old);
+    assign data_owed_in = rx_data_owed_q[c] + (take_old ? rx_take_data_i : '0);
+    assign hdr_paid = hdr_owed_in == '0;
+    assign data_paid = data_owed_in <= rx_release_data_i;
     assign report_valid[c] = release_now && !link_down &&
-        (hdr_paid || (data_paid && rx_release_data_i != rx_data_owed_q[c]));
+        (hdr_paid || (data_paid && rx_release_data_i != data_owed_in));
     assign report_hdr[c] = hdr_t'(hdr_paid);
-    assign report_data[c] = data_paid ? rx_release_data_i - rx_data_owed_q[c] : '0;
+    assign report_data[c] = data_paid ? rx_release_data_i - data_owed_in : '0;
 
     always_comb begin
-      hdr_owed  = rx_hdr_owed_q[c];
-      data_owed = rx_data_owed_q[c];
+      hdr_owed  = hdr_owed_in;
+      data_owed = data_owed_in;
       if (link_down) begin
         hdr_owed  = hdr_held;
         data_owed = data_held;
-      end else begin
-        if (release_now) begin
-          hdr_owed  = hdr_paid ? '0 : rx_hdr_owed_q[c] - 1'b1;
-          data_owed = data_paid ? '0 : rx_data_owed_q[c] - rx_release_data_i;
-        end
-        if (take && !take_new) begin
-          hdr_owed  = hdr_owed + 1'b1;
-          data_owed = data_owed + rx_take_data_i;
-        end
+      end else if (release_now) begin
+        hdr_owed  = hdr_paid ? '0 : hdr_owed_in - 1'b1;
+        data_owed = data_paid ? '0 : data_owed_in - rx_release_data_i;
       end
     end
 
