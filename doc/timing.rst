@@ -1158,10 +1158,14 @@ runs one unit, and ``PNR_CORES`` (4 by default) sets the flow's threads. The flo
 Results
 ~~~~~~~
 
-With the port budgets the message unit and the DMA master pass on the current RTL. ``make pnr
-UNIT=msg_unit PNR_CORES=2`` and ``make pnr UNIT=dma_master PNR_CORES=3`` ran with the budget files in the repository, which ``make budgets`` took from the
-default build's synthesis of ``7698aec``. The machine was shared with other jobs, as for the
-runs below.
+With the port budgets only the message unit and the DMA master pass. Every other unit was laid
+out once with them, on commit ``8306cb6``, whose RTL is that of ``7698aec`` and the current RTL
+of every unit but the inbound engine (DR-86 changed it since). Each ran ``make pnr
+UNIT=<unit>`` with the budget files in the repository, which ``make budgets`` took from the
+syntheses of ``7698aec``, first to global routing and then to its final report, with the
+thread counts given, on the shared machine (up to ten layouts, a regression and other tests at
+once, load average about 20). The error log, the read engine and the peer router reached a
+final report and fail.
 
 .. list-table::
    :header-rows: 1
@@ -1200,6 +1204,39 @@ runs below.
      - 43 min
      - 10.6 GB
      - pass
+   * - ``err_log`` (``PNR_CORES=4``)
+     - ``8306cb6``, budgets of ``7698aec``
+     - 18,606
+     - 0
+     - 0
+     - -26.5 and -2462.5 at WC, 0 at BC
+     - -26.5
+     - -23.0 and -15.6
+     - 58 min
+     - 7.0 GB
+     - fail
+   * - ``ob_read`` (``PNR_CORES=3``)
+     - ``8306cb6``, budgets of ``7698aec``
+     - 23,921
+     - 0
+     - 0
+     - -89.1 and -40422.2 at WC, -28.5 and -321.9 at BC
+     - -89.1
+     - +28.6 and -9.0
+     - 80 min
+     - 10.4 GB
+     - fail
+   * - ``p2p_router`` (``PNR_CORES=3``)
+     - ``8306cb6``, budgets of ``7698aec``
+     - 39,785
+     - 0
+     - 0
+     - -44.4 and -75.5 at WC, 0 at BC
+     - -44.4
+     - +35.6 and +4.1
+     - 80 min
+     - 14.5 GB
+     - fail
 
 The message unit's worst setup path at WC runs from ``msg_valid_i[3]`` through the arbiter to
 ``event_ready_o[2]``, with no flop on the way, and arrives at 1454.2 ps against a required time
@@ -1211,6 +1248,88 @@ stopped after its floorplan step. There ``msg_i[475]``, a bit on no timed path o
 block, reached ``msg_ready_o[0]`` through logic that the unit's own synthesis keeps, and the
 path missed by 375.0 ps before any repair. The block has no such path, which is why these pins
 now take the allowance alone (see Port budgets).
+
+The error log misses setup at WC from the flop ``credit_stall_cycles_o[0]`` straight to its
+output, and hold at both corners from ``report_i[1223]`` straight into ``report_q[1223]``. The
+read engine misses setup from ``pick_write_i[11]`` into ``tag_state_o[529]`` of the tag tracker
+and hold at BC from ``entry_read_tag_i[3]`` into the issue table's macro. The peer router
+misses setup from ``reg_req_i[43]`` to ``reg_resp_o[0]``, a path through the unit with no flop.
+
+The other units stopped before a final report, and their best figures are the flow's own after
+its repair on estimated parasitics:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 30 12 10 26
+
+   * - Unit (``make pnr UNIT=``)
+     - Sizes
+     - Where it stopped
+     - Worst setup at WC
+     - Worst hold
+     - Limiting path
+   * - ``rx_parser``
+     - min
+     - after global routing (27 min), not routed: the router was held for lack of memory
+     - met
+     - met
+     - none failing
+   * - ``ob_write``
+     - min
+     - detailed router stopped by the kernel for lack of memory at 11.1 GB, 40% through its
+       first iteration, beside two other routers
+     - met (+10.3 after global routing)
+     - met
+     - none failing
+   * - ``host_frontend``
+     - min
+     - after global routing (26 min), not routed
+     - -13.0
+     - met
+     - to ``wr_resp_ready_o``
+   * - ``regs``
+     - default
+     - after global routing (65 min), not routed
+     - -261.8
+     - -5.2
+     - into ``statistic_q``, the APB read data
+   * - ``ob_order``
+     - min
+     - after global routing (86 min), not routed
+     - -154.3
+     - -42.3
+     - into ``entry_q`` of the completion slices and the completion queue macros
+   * - ``ib_engine``
+     - default
+     - clock tree synthesis, 30 of 3,109 hold buffers found no site (DPL-0036)
+     - -60.5 (placement estimate)
+     - -149.2
+     - ``posted_i`` straight into the posted FIFO's macros
+   * - ``cpl_reasm``
+     - min
+     - detailed router stopped at 19.4 GB in its third iteration, with 1,569 violations left
+       after the second, to free the machine
+     - -41.3
+     - met (+0.3)
+     - to ``rd_valid_o``
+
+The ordering queues no longer fail on ``ib_cpl_grant_o`` (-522.6 ps under the earlier
+constraint), which DR-80 registered.
+
+Most of the failing paths share one shape (the peer router's runs through the unit with no
+flop). The budgets take each side's share from the whole-block
+synthesis, which counts no wire or port buffer inside a unit, so a pin that feeds a flop or a
+macro straight from the boundary, or drives the boundary straight from a flop, keeps almost
+nothing on its own side. The inbound engine's ``posted_i`` keeps 129.6 ps (input delay
+1746.4 ps). On the error view of its clock tree step its input buffer and placement buffer
+took 64.2 ps, the wire 6 ps and the macro's setup 50 ps, and the macro's clock came 55 ps
+before the flop clock that the inputs count from, so setup failed by 60.5 ps at WC. The hold
+failures have the same root. Minimum delays are 0 from the clock of one flop of the unit
+(``constraint.sdc`` takes the first register), and macros and other flops are clocked up to
+140 ps later at BC, which only a delay on the path can make up, and a path with no room for
+setup cannot take one. A budget rule that keeps an allowance for the port buffer and the wire
+on each side, and minimum delays taken from the whole-block netlist at BC, would address both,
+or the RTL can register these pins. Neither has been done.
 
 The table below gives the layouts that ran before the port budgets, with 562.8 ps on every port
 and outputs counted from the ideal clock edge. They passed against that constraint, which let

@@ -3302,8 +3302,9 @@ Known issues
        within it (one run at depth 12 outside ``make formal`` passed), see Formal
    * - 533 MHz on the default build (``make synth``)
      - Met before placement only, with +92.4 ps of setup at WC in the default build and
-       +148.9 ps in the min build (``make synth``, commit ``7698aec``). The whole block has not
-       been placed. A unit layout bounds its own logic, wires and clock tree against the port
+       +148.9 ps in the min build (``make synth``, commit ``7698aec``). DR-85 and DR-86 changed the
+       credit manager and the inbound engine since, and have not been synthesized. The whole block
+       has not been placed. A unit layout bounds its own logic, wires and clock tree against the port
        budgets, and the wires between units only by the allowance of 100 ps at each boundary.
        No run bounds the skew between the clock trees of different units or hold between
        units, and the logic that belongs to no unit (the inbound completer, the credit
@@ -3318,18 +3319,23 @@ Known issues
      - ``make gate`` simulates the netlist of the min build only, which passes (netlist of
        ``7698aec``). The default build's netlist has not been simulated
    * - ``make pnr``
-     - Not run to the end on the current RTL with the port budgets. The message unit passes (``make pnr UNIT=msg_unit``, worst setup +50.9 ps at WC and worst
-       hold +11.2 ps at BC) and so does the DMA master (``make pnr UNIT=dma_master``, +73.6 ps and
-       +9.9 ps). Every other unit
-       still needs a layout with the port budgets: the error log, the read engine, the
-       registers, the inbound engine, the reassembly engine, the write engine, the receive
-       parser, the ordering queues, the host front end and the peer router. Under the earlier
-       constraint of 562.8 ps on every port, which let a path between units use more than the
-       period, the error log, the read engine and the registers had passed on earlier RTL, and
-       the write engine, the receive parser, the inbound engine and the ordering queues had
-       not finished (best figures in the timing chapter). The detailed router's
-       memory (up to 14.0 GB here) limits the machine to one large unit at a time (see the
-       timing chapter)
+     - Misses with the port budgets. The message unit (``make pnr UNIT=msg_unit``, worst setup
+       +50.9 ps at WC, worst hold +11.2 ps at BC) and the DMA master (+73.6 ps and +9.9 ps)
+       pass. Laid out once each with the budgets, the error log (setup -26.5 ps at WC, hold
+       -23.0 ps at WC), the read engine (-89.1 ps, -9.0 ps at BC) and the peer router
+       (-44.4 ps, hold met) fail at their final reports. The reassembly engine missed by 41.3 ps after global routing and its router was stopped at 19.4 GB. The receive parser and
+       the write engine met setup and hold after global routing but have no routed result,
+       the write engine's router having been stopped by the kernel for lack of memory at
+       11.1 GB. The host front end (-13.0 ps), the registers (-261.8 ps), the ordering queues
+       (-154.3 ps) and the inbound engine (-60.5 ps at WC and -149.2 ps of hold, stopped in
+       clock tree synthesis) miss on the flow's estimates. The inbound engine's layout ran on
+       the RTL before DR-86. The failing paths run straight between a pin and a flop or
+       macro, where the budgets leave the unit almost no share, and hold fails where macros
+       and flops are clocked later than the flop that the minimum delays count from (timing
+       chapter, section Results). Neither the budget rule nor the RTL of these pins has been
+       changed, so this is one attempt with the budgets, after two for most units under the
+       earlier constraint of 562.8 ps on every port. The detailed router's memory (up to
+       14.5 GB here) allows one large unit at a time
    * - A TLP on the link when containment starts
      - It is cut after the beat in the transmit register, and the data link layer that
        containment disables must discard it

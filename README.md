@@ -94,7 +94,8 @@ and keeps the large units whole, so ABC maps one port once.
 | Default, four ports | `7698aec`, area | 2,041,208 | 334,261 | 712 | +92.4 ps | 0 ps | 27 min | `make synth` |
 | Min, one port, 256 bits, 32 tags, 8 KiB | `7698aec`, area | 362,750 | 66,961 | 154 | +148.9 ps | 0 ps | 10 min | `make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32 TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4` |
 
-The worst path of the default build runs from an error mask into the first-error kind of a
+The RTL has changed since these syntheses in two small mends (DR-85 in the credit manager's debt
+and DR-86 in the inbound engine's error message check), which have not been synthesized. The worst path of the default build runs from an error mask into the first-error kind of a
 port's error log, and that of the min build from the R sequencer into a cell bank macro. The
 synthesized netlist of the min build passes the top-level `smoke` test in Icarus Verilog,
 started from X in every flop and RAM, with every control output known at the first clock edge
@@ -121,22 +122,40 @@ units or hold between units. The logic that belongs to no unit (the inbound comp
 credit manager, admission control and the port's own logic) has no layout, and only the
 whole-block synthesis times it, without wires or a clock tree.
 
-Laid out with the port budgets in the repository, on the current RTL, on the shared machine:
+Laid out with the port budgets in the repository on the shared machine, each unit on the RTL of
+`7698aec` (commit `8306cb6` for the ten units below the DMA master), which is the current RTL of
+every unit except the inbound engine:
 
 | Unit | Command | Cells | Unrouted | DRC | WNS and TNS at WC and BC | Worst setup at WC and BC | Worst hold at WC and BC | Time | Peak memory | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `msg_unit` | `make pnr UNIT=msg_unit PNR_CORES=2` | 3,032 | 0 | 0 | 0 and 0 at both | +50.9 and +141.5 ps | +28.4 and +11.2 ps | 10 min | 1.9 GB | pass |
 | `dma_master` | `make pnr UNIT=dma_master PNR_CORES=3` | 19,623 | 0 | 0 | 0 and 0 at both | +73.6 and +220.4 ps | +28.3 and +9.9 ps | 43 min | 10.6 GB | pass |
+| `err_log` | `make pnr UNIT=err_log PNR_CORES=4` | 18,606 | 0 | 0 | -26.5 and -2462.5 ps at WC, 0 at BC | -26.5 and +6.9 ps | -23.0 and -15.6 ps | 58 min | 7.0 GB | fail |
+| `ob_read` | `make pnr UNIT=ob_read PNR_CORES=3` | 23,921 | 0 | 0 | -89.1 and -40422.2 ps at WC, -28.5 and -321.9 ps at BC | -89.1 and -28.5 ps | +28.6 and -9.0 ps | 80 min | 10.4 GB | fail |
+| `p2p_router` | `make pnr UNIT=p2p_router PNR_CORES=3` | 39,785 | 0 | 0 | -44.4 and -75.5 ps at WC, 0 at BC | -44.4 and +49.0 ps | +35.6 and +4.1 ps | 80 min | 14.5 GB | fail |
 
-The layouts recorded before the port budgets used one delay of 562.8 ps on every port, which
-let a path between units use more than the period, so they are not counted as passes of the
-current constraint (the timing chapter keeps their figures). Under that constraint the error
-log, the read engine and the registers had passed on earlier RTL, and the write engine, the
-receive parser, the inbound engine, the ordering queues, the reassembly engine and the peer
-router had not (the ordering queues missed setup by 522.6 ps on `ib_cpl_grant_o`, a path that
-DR-80 has since registered). Every unit other than those in the table above still needs a
-layout with the port budgets on the current RTL, and the detailed router's memory (up to
-14.0 GB here) allows one large unit at a time.
+The other units stopped before a final report. Their figures are the flow's own after its
+repair on estimated parasitics, which is the best each reached:
+
+| Unit | Sizes | Where it stopped | Worst setup at WC | Worst hold | Limiting path |
+| --- | --- | --- | --- | --- | --- |
+| `cpl_reasm` | min | detailed router stopped at 19.4 GB in its third iteration (1,569 violations left after the second), to free the machine | -41.3 ps | met (+0.3 ps) | to `rd_valid_o` |
+| `rx_parser` | min | after global routing, not routed for lack of memory | met | met | none failing |
+| `ob_write` | min | detailed router stopped by the kernel for lack of memory at 11.1 GB, 40% through its first iteration | met (+10.3 ps after global routing) | met | none failing |
+| `host_frontend` | min | after global routing, not routed | -13.0 ps | met | `wr_resp_ready_o` |
+| `regs` | default | after global routing, not routed | -261.8 ps | -5.2 ps | into `statistic_q`, the APB read path |
+| `ob_order` | min | after global routing, not routed | -154.3 ps | -42.3 ps | into the completion slices' `entry_q` and the completion queue macros |
+| `ib_engine` | default | clock tree synthesis: 30 of 3,109 hold buffers found no site | -60.5 ps (on the placement estimate) | -149.2 ps | `posted_i` straight into the posted FIFO's macros |
+
+The budgets give a pin that feeds a flop or a macro straight from the boundary, or drives the
+boundary straight from a flop, almost nothing on its own side, because the whole-block
+synthesis counts no wire or port buffer there. Most failing paths above are of that kind (the
+peer router's is a path through the unit with no flop), for
+example 129.6 ps for `posted_i` of the inbound engine, which its input buffer, the wire to the
+macro and the macro's 50 ps setup exceed. The hold failures come from minimum delays of 0
+counted from one flop's clock while macros and other flops of the unit are clocked up to
+140 ps later. No unit has passed with the budgets beyond the two in the first table, so the
+block has no sign-off layout at 533 MHz (see the known issues).
 
 ## Running
 
