@@ -1719,9 +1719,9 @@ up to 41 minutes. The CI set now holds 183 top-level tests, and the regress set 
 
 ``make regress`` runs the whole suite once per seed with ``TCL_SEED`` set to 1, 7 and 11, which
 replaces the seed that each test lists (the host bench's second seed stays one above it). Its
-coverage data goes to ``build/regress`` and is not checked. It is not part of CI, and it has not
-been run on the current RTL. Its last run, ``make regress JOBS=8`` on a clean clone of
-``354c443``, which lacks DR-71 and the model's latency check, gave:
+coverage data goes to ``build/regress`` and is not checked. It is not part of CI. Its last run,
+``make regress JOBS=2`` on a clean clone of ``8306cb6`` beside the unit layouts (112 minutes in
+all), which lacks DR-85 and DR-86 and the test fixes that followed, gave:
 
 .. list-table::
    :header-rows: 1
@@ -1731,17 +1731,21 @@ been run on the current RTL. Its last run, ``make regress JOBS=8`` on a clean cl
      - Result
      - Failures
    * - 1
-     - 524 passed and 2 expected failures, 11 min 1 s
-     - none
+     - 598 passed, 3 expected failures and one that passed, 70 min 18 s
+     - ``posted_after_completion`` (default build), whose lookup by ``id()`` found an earlier
+       TLP's arrival (mended in the test, see Top-level tests)
    * - 7
-     - 524 passed and 2 expected failures, 6 min 0 s
-     - none
+     - 598 passed and 4 expected failures, 21 min 1 s
+     - ``smoke`` (small build), whose reference model placed a read accepted behind released
+       reads of its ID as if it were not held (mended in the model, see the models document,
+       section Read order in the transaction model)
    * - 11
-     - 524 passed and 2 expected failures, 6 min 3 s
-     - none
+     - 598 passed and 4 expected failures, 20 min 49 s
+     - ``posted_after_completion`` (default build), as on seed 1
 
-The expected failures are ``mrrs_throughput_128`` and ``r_busy_one_id_one_port_64_bytes``. The
-earlier runs below were on older RTL with fewer tests.
+The expected failures are ``mrrs_throughput_128``, ``r_busy_one_id_one_port_64_bytes``,
+``contain_read_without_tag_link_up`` and, then, ``posted_after_completion`` on the min build.
+The earlier runs below were on older RTL with fewer tests.
 
 .. list-table::
    :header-rows: 1
@@ -1750,6 +1754,9 @@ earlier runs below were on older RTL with fewer tests.
    * - Commit
      - Run
      - Result
+   * - ``354c443``
+     - ``make regress JOBS=8`` on a clean clone, before DR-71 and the model's latency check
+     - 524 passed and 2 expected failures on each seed (11 min 1 s, 6 min 0 s and 6 min 3 s)
    * - ``3251bc8``
      - ``make regress JOBS=8`` on a clean clone, with no other large job on the machine
      - 438 passed and 2 expected failures on each seed (12 min 11 s, 11 min 32 s and

@@ -188,11 +188,10 @@ equivalent 39 of the 41 rows of its table and waived `m14` and `m40`. `make form
 SymbiYosys tasks: 26 full proofs, four bounded checks, four cover checks and eight planted
 faults that must fail, and every task gave its expected result in that run. `make regress` runs
 every test, the regress set included, on seeds 1, 7 and 11, and is not part of CI. Its last run,
-one command with 8 jobs on `354c443` (before DR-71 and before the reference model checked the
-latency target), gave 524 passed and 2 expected failures on each seed, in 11 min 1 s, 6 min 0 s
-and 6 min 3 s. It has not been run on the current RTL. Of the regress set, only the tests of
-`make targets` have run on it. The 1024-tag run of `spill_beside_one_beat_read` passed on
-`cbd3117`, the reassembly engine's own commit. Earlier runs are described in the verification
+`make regress JOBS=2` on `8306cb6` (the current RTL but for DR-85 and DR-86), gave 598 passed
+on each seed, with one failure on each: `posted_after_completion` on the default build on
+seeds 1 and 11, a fault of the test since mended, and `smoke` on the small build on seed 7, a fault of the reference model since mended. The 1024-tag run
+of `spill_beside_one_beat_read` passed in it. Earlier runs are described in the verification
 chapter. `make model` runs the Murphi models (Debian package rumur), `make targets` the measured
 targets, and `make help` lists the rest. The known issues are listed in the verification chapter
 of the specification.
