@@ -486,6 +486,11 @@ window instead of a cycle:
        to 32·(k+1) − 3 cycles after the RLAST, where k counts the reads of its ID released
        ahead of it by the same RLAST. A read accepted 2 cycles or less before the RLAST reaches
        the queue after it, and its window ends 32·(k+1) cycles after its own AR
+   * - Behind released reads of its ID, accepted before the window of the last of them ends
+     - From its own AR to 32·(k+2) − 3 cycles after the RLAST that released them, or 32·(k+2)
+       cycles after its own AR if that is later, where k is the count of that last read. The
+       read joins their chain in the held set when they have not moved yet, and it can then
+       move only once the rotation comes round to it again
    * - Possibly held, behind a read of its ID that containment may have sent to either target
      - From its AR, or 1 cycle before the first RLAST that may end its hold when it was held for
        certain, to the end of a held read's window, counted from the RLAST that ends its hold
@@ -496,7 +501,10 @@ when neither was held and A was accepted first, or when A's window ends before B
 For example, ID 8 is held at port 1 until its port 0 read returns RLAST in cycle 100. A read of
 ID 7 for port 1 accepted in cycle 98 must reach the port ahead of the released read, one
 accepted in any cycle from 99 to 129 may reach it before or after, and one accepted in cycle
-130 or later must follow it. A piece may leave only when no unsent piece of a read that must
+130 or later must follow it. If ID 8 had a second read released by the same RLAST, that
+read's window ends in cycle 161, and a further read of ID 8 accepted by then may still find it
+in the held set. A read of ID 7 released later may then reach the port before the further read,
+which the model allows. A piece may leave only when no unsent piece of a read that must
 reach the port ahead of it is left, and the pieces of one burst leave in the order of the cut.
 Inside overlapping windows the order is free. A TLP that leaves ahead of a piece that must go
 first is reported, and so is one that matches only a read still held. Pieces that containment

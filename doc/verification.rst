@@ -3457,8 +3457,9 @@ Known issues
        that containment may have dropped bind no order. A read behind one of its ID that
        containment may have sent to either target gets a window that opens at its AR, or 1 cycle
        before the first RLAST that may end its hold, and closes after the RLAST that ends it for
-       certain. The wait of a read whose ID already has 2·tags − 1 reads outstanding is not
-       modelled
+       certain. A read accepted while released reads of its ID may still wait aside gets a
+       window from its AR to one rotation past the window of the last of them. The wait of a
+       read whose ID already has 2·tags − 1 reads outstanding is not modelled
    * - Timing of the peer decode
      - The router's window decode result reaches the inbound engine's inputs through logic in
        the receive parser. In the min build every path from the receive parser through the

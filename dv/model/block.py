@@ -9,7 +9,7 @@ from .frontend import decode
 from .latency import LatencyCheck
 from .outbound import Piece, cut, ranges_cover_burst
 from .peer import PeerRouter
-from .read_order import ID_LOW_BITS, RequestOrder
+from .read_order import ID_LOW_BITS, RequestOrder, arrival
 from .reassembly import begin, check_completion, expected_beat
 from .registers import RegisterModel
 from .tracker import TagTracker
@@ -145,6 +145,8 @@ class TclModel:
         ar.targets = self.containment.front_end_targets(ar, target)
         bursts = self.open_bursts[self._id_key(ar)]
         ar.held, ar.hold_open = _blocked(ar, bursts)
+        if not (ar.held or ar.hold_open):
+            _join_released(ar, bursts)
         bursts.append(ar)
 
     def burst_answered(self, ar, cycle):
@@ -435,6 +437,21 @@ def _blocked(ar, earlier):
     possible = any(other.hold_open or other.targets != ar.targets or len(ar.targets) > 1
                    for other in earlier)
     return certain, possible
+
+
+def _join_released(ar, earlier):
+    """A released read of the ID that may not have left the held set yet still holds this
+    read, which joins its chain and leaves at the earliest at its own AR. Its window ends one
+    rotation after the window of that read."""
+    pending = [other for other in earlier
+               if not other.hold_open and other.hold_late >= 0 and arrival(other)[1] >= ar.cycle]
+    if not pending:
+        return
+    last = max(pending, key=lambda other: arrival(other)[1])
+    ar.hold_end = ar.cycle
+    ar.hold_late = last.hold_late
+    ar.hold_rank = last.hold_rank + 1
+    ar.behind_release = True
 
 
 def _beats(ar):

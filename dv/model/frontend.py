@@ -28,6 +28,7 @@ class ArRecord:
     hold_end: int = -1
     hold_late: int = -1
     hold_rank: int = 0
+    behind_release: bool = False
 
 
 @dataclass

@@ -84,7 +84,9 @@ def _estimate(piece):
 
 def _history(ar):
     text = f"AR in cycle {ar.cycle}"
-    if ar.hold_end >= 0 and ar.hold_late == ar.hold_end:
+    if ar.behind_release:
+        text += f" behind reads of its ID released in cycle {ar.hold_late}"
+    elif ar.hold_end >= 0 and ar.hold_late == ar.hold_end:
         text += f" held until cycle {ar.hold_end}"
     elif waited(ar):
         early = ar.hold_end if ar.hold_end >= 0 else ar.cycle

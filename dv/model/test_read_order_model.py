@@ -158,6 +158,30 @@ def test_read_accepted_a_rotation_after_a_releasing_rlast(passing_cycle):
         assert "left ahead of AR 2 (id 0x8" in model.errors[0]
 
 
+@pytest.mark.parametrize("late_cycle,joined", [(140, True), (170, False)])
+def test_read_behind_released_reads_of_its_id(late_cycle, joined):
+    """Two reads of ID 8 released by one RLAST in cycle 100 may wait aside until 161, and a
+    read of ID 8 accepted by then joins them, so a read of ID 7 released in cycle 200 may
+    reach the port before it. One accepted later goes straight to the port's list."""
+    model = _model()
+    blocking, _ = _read(model, 8, 0, 0x0, 1, 10)
+    other_blocking, _ = _read(model, 7, 0, 0x40, 1, 12)
+    first = _read(model, 8, 1, 0x1000, 1, 20)[1][0]
+    second = _read(model, 8, 1, 0x1040, 1, 21)[1][0]
+    released = _read(model, 7, 1, 0x2000, 1, 22)[1][0]
+    model.burst_answered(blocking, 100)
+    late, late_pieces = _read(model, 8, 1, 0x3000, 1, late_cycle)
+    assert late.behind_release == joined
+    model.burst_answered(other_blocking, 200)
+    for tag, piece in enumerate([first, second, released, late_pieces[0]]):
+        assert _send(model, 1, piece, tag + 1, 210 + tag) is piece
+    if joined:
+        assert not model.errors
+    else:
+        assert len(model.errors) == 1
+        assert "left ahead of AR 6 (id 0x8" in model.errors[0]
+
+
 # Reads of two IDs that were never held
 @pytest.mark.parametrize("in_order", [True, False])
 def test_reads_of_two_ids_keep_ar_order(in_order):
