@@ -29,8 +29,8 @@ from env.events import IRQ_EVENT
 from model.dma import GRANULE_RESET, GRANULE_SHIFT, PORT_BITS, WRITE_ORDER
 from model.registers import CTRL, GLOBAL_DMA_CTRL, counter_register, port_register
 
-from .common import (address_in, containment_testbench, pause_pattern, settle_and_check,
-                     target_line)
+from .common import (ReceiveWatch, address_in, containment_testbench, pause_pattern,
+                     settle_and_check, target_line)
 from .contain_common import (check_error_block, check_records, clear_errors, enable_records,
                              hold, message_bits, read_state, request_release, resume, trigger,
                              wait_contained, wait_events, wait_for, wait_released)
@@ -665,25 +665,6 @@ async def dma_link_cycle_uncontained(dut):
         await wait_contained(tb, port)
     resume(aw)
     await _finish(tb)
-class ReceiveWatch:
-    """Accepted sop beats and posted credit releases of one port, each release with
-    link_up_i as the port had it in that cycle."""
-
-    def __init__(self, tb, port):
-        self.sig = tb.links[port].sig
-        self.sops = []
-        self.releases = []
-        tb.clock.samplers.append(self.step)
-
-    def step(self, cycle):
-        sig = self.sig
-        if int(sig["rx_valid"].value) and int(sig["rx_ready"].value) and int(sig["rx_sop"].value):
-            self.sops.append(cycle)
-        if int(sig["fc_release_posted_valid"].value):
-            self.releases.append((cycle, int(sig["link_up"].value)))
-
-    def released(self, since, up):
-        return sum(1 for cycle, level in self.releases if cycle >= since and level == up)
 
 
 # Interface, Containment: the credit manager reports two cycles after the sop beat of an
@@ -713,7 +694,7 @@ async def rx_overflow_after_link_cycle(dut):
                               requester_id=_requester(tb, port))
     await wait_for(tb, lambda: len(watch.sops) >= 12, 2000, "twelve device writes taken")
     await ClockCycles(dut.clk, 100)
-    held = 12 - watch.released(0, 1)
+    held = 12 - watch.reports(0, 1)
 
     # Link down and RELEASE, held off by the write on AW for two clean passes of the walk
     follower.enabled = False
@@ -741,11 +722,11 @@ async def rx_overflow_after_link_cycle(dut):
     link_up(tb, port)
     await wait_for(tb, lambda: not link.pending_updates, 100, "InitFC of the new link")
     await ClockCycles(dut.clk, 20)
-    tb.log.info(f"{held} writes held at link down, {watch.released(fall, 0)} posted releases "
-                f"with the link down and {watch.released(rise, 1)} after it rose, released at "
+    tb.log.info(f"{held} writes held at link down, {watch.reports(fall, 0)} posted releases "
+                f"with the link down and {watch.reports(rise, 1)} after it rose, released at "
                 f"{follower.falls[-1]}, link up at {rise}")
-    if watch.released(rise, 1):
-        tb.model.error(f"{watch.released(rise, 1)} posted credits of TLPs received on the old "
+    if watch.reports(rise, 1):
+        tb.model.error(f"{watch.reports(rise, 1)} posted credits of TLPs received on the old "
                        f"link released after the link rose")
 
     # The new link's credits, then one more
@@ -756,9 +737,9 @@ async def rx_overflow_after_link_cycle(dut):
         if not await wait_for(tb, lambda: len(watch.sops) >= first + sent, 2000,
                               f"TLP {sent} of the new link taken"):
             raise AssertionError(f"TLP {sent} of the new link not taken, "
-                                 f"{watch.released(rise, 1)} posted credits released since the "
+                                 f"{watch.reports(rise, 1)} posted credits released since the "
                                  f"link rose")
-        granted = 64 + watch.released(rise, 1)
+        granted = 64 + watch.reports(rise, 1)
         record = injector.memory_write(0x20000 + 0x40 * sent, pattern(0x20000, 64),
                                        requester_id=_requester(tb, port))
         sent += 1
@@ -768,7 +749,7 @@ async def rx_overflow_after_link_cycle(dut):
     await wait_for(tb, lambda: len(watch.sops) >= first + sent, 2000,
                    f"overflowing TLP {overflow} taken")
     await ClockCycles(dut.clk, 2 * OVERFLOW_TO_DISABLE)
-    sop = watch.sops[first + sent - 1]
+    sop = watch.sops[first + sent - 1][0]
     rises = [cycle for cycle in follower.rises if cycle > rise]
     if not rises or rises[0] != sop + OVERFLOW_TO_DISABLE:
         raise AssertionError(f"TLP {overflow} of the new link, past its {overflow - 1} "
@@ -2534,26 +2515,6 @@ async def msg_withdraw_on_contain(dut):
     await _finish(tb)
 
 
-class DisableWatch:
-    """Error messages taken on one port's receive stream, each with link_disable_o of its
-    cycle, and the first cycle link_disable_o is seen high."""
-
-    def __init__(self, tb, port):
-        self.sig = tb.links[port].sig
-        self.taken = []
-        self.rise = None
-        tb.clock.samplers.append(self.step)
-
-    def step(self, cycle):
-        sig = self.sig
-        disabled = int(sig["link_disable"].value)
-        if disabled and self.rise is None:
-            self.rise = cycle
-        if int(sig["rx_valid"].value) and int(sig["rx_ready"].value) and int(sig["rx_sop"].value):
-            hdr = int(sig["rx_hdr"].value)
-            self.taken.append((cycle, hdr >> 48 & 0xFFFF, hdr >> 32 & 0xFF, disabled))
-
-
 @cocotb.test()
 async def err_message_before_link_disable(dut):
     """ERR_FATAL and then eight ERR_COR back to back, each from its own requester ID. The
@@ -2564,7 +2525,7 @@ async def err_message_before_link_disable(dut):
     port = 0
     injector = ErrorInjector(tb.links[port], tb.model.ports[port].requester_id)
     requester = _requester(tb, port)
-    watch = DisableWatch(tb, port)
+    watch = ReceiveWatch(tb, port)
     count_address = error_count_register(port, "MSG_ERR_COR")
     late_address = error_register(port, LATE_DROPPED)
     count_before, _ = await tb.apb.read(count_address)
@@ -2580,15 +2541,17 @@ async def err_message_before_link_disable(dut):
     await wait_contained(tb, port)
     await ClockCycles(dut.clk, 200)
 
-    cor = [entry for entry in watch.taken if entry[2] == MSG_ERR_COR
+    taken = [(cycle, hdr >> 48 & 0xFFFF, hdr >> 32 & 0xFF, disabled)
+             for cycle, hdr, _, disabled in watch.sops]
+    cor = [entry for entry in taken if entry[2] == MSG_ERR_COR
            and entry[1] & 0xFF00 == requester]
     before = sorted(entry[1] for entry in cor if not entry[3])
     after = sorted(entry[1] for entry in cor if entry[3])
-    tb.log.info(f"link_disable_o rose at {watch.rise}, ERR_COR taken at "
+    tb.log.info(f"link_disable_o rose at {watch.disable_rise}, ERR_COR taken at "
                 f"{[(cycle, hex(rid), disabled) for cycle, rid, _, disabled in cor]}")
-    if len(cor) != 8 or watch.rise is None:
-        raise AssertionError(f"{len(cor)} ERR_COR seen, link_disable_o rise {watch.rise}")
-    if not any(cycle == watch.rise - 1 for cycle, _, _, _ in cor):
+    if len(cor) != 8 or watch.disable_rise is None:
+        raise AssertionError(f"{len(cor)} ERR_COR seen, link_disable_o rise {watch.disable_rise}")
+    if not any(cycle == watch.disable_rise - 1 for cycle, _, _, _ in cor):
         raise AssertionError("no ERR_COR was taken in the cycle before link_disable_o rose, so "
                              "the test missed its case")
 

@@ -19,7 +19,7 @@ from model.registers import (CTRL, CTRL_MPS_SHIFT, GLOBAL_DMA_LIMIT_HI, GLOBAL_D
                              port_register)
 
 from .cocotb_inbound import CompletionCatcher
-from .common import address_in, settle_and_check, target_line
+from .common import ReceiveWatch, address_in, settle_and_check, target_line
 from .contain_common import (check_error_block, request_release, trigger, wait_contained,
                              wait_events, wait_for, wait_released)
 
@@ -959,27 +959,6 @@ async def peer_throughput(dut):
     await finish(tb)
 
 
-class ReceiveLog:
-    """Sop beats taken and non-posted releases of one port, each with link_up_i of its cycle."""
-
-    def __init__(self, tb, port):
-        self.sig = tb.links[port].sig
-        self.sops = []
-        self.np_releases = []
-        tb.clock.samplers.append(self.step)
-
-    def step(self, cycle):
-        sig = self.sig
-        up = int(sig["link_up"].value)
-        if int(sig["rx_valid"].value) and int(sig["rx_ready"].value) and int(sig["rx_sop"].value):
-            self.sops.append((cycle, int(sig["rx_hdr"].value), up))
-        if int(sig["fc_release_nonposted_valid"].value):
-            self.np_releases.append((cycle, int(sig["fc_release_nonposted_hdr"].value), up))
-
-    def np_headers(self, since):
-        return sum(hdr for cycle, hdr, _ in self.np_releases if cycle >= since)
-
-
 @cocotb.test()
 async def read_taken_after_link_down(dut):
     """A device read waits on port 0's receive stream behind peer writes that port 1 has no
@@ -992,7 +971,7 @@ async def read_taken_after_link_down(dut):
     tb.model.containment.accept_completions = True
     port = 0
     link = tb.links[port]
-    log = ReceiveLog(tb, port)
+    log = ReceiveWatch(tb, port, release="nonposted")
     catcher = CompletionCatcher(port)
     link.listeners.append(catcher)
     credits = Credits(tb, port)
@@ -1029,7 +1008,7 @@ async def read_taken_after_link_down(dut):
     return_posted(tb, 1)
     if not await wait_for(tb, drained, 4000, "the device read taken after link down"):
         raise AssertionError("the device read was never taken")
-    taken = [(cycle, up) for cycle, hdr, up in log.sops if cycle >= fall]
+    taken = [(cycle, up) for cycle, _, up, _ in log.sops if cycle >= fall]
     tb.log.info(f"link down at {fall}, device read {read_tlp.detail} taken at {taken}")
     if not taken or taken[-1][1]:
         raise AssertionError(f"the device read was not taken with the link down: {taken}")
@@ -1037,8 +1016,8 @@ async def read_taken_after_link_down(dut):
 
     # Interface specification, Credit exchange: a TLP whose sop beat is taken while the link is
     # down belongs to the old link, and fc_release_o reports none of its credits
-    if log.np_headers(fall):
-        tb.model.error(f"non-posted releases {[r for r in log.np_releases if r[0] >= fall]} "
+    if log.headers(fall):
+        tb.model.error(f"non-posted releases {[r for r in log.releases if r[0] >= fall]} "
                        f"reported after link down, with the device read the only non-posted "
                        f"TLP since")
 
@@ -1053,10 +1032,10 @@ async def read_taken_after_link_down(dut):
     await Credits(tb, port).room(FC_NONPOSTED, 24)
     injector(tb, port).memory_read(0x3000, 64, requester_id=requester(tb, port), tag=6)
     await wait_for(tb, lambda: 6 in catcher.by_tag, 4000, "the completion of the new link's read")
-    await wait_for(tb, lambda: log.np_headers(rise) >= 1, 4000,
+    await wait_for(tb, lambda: log.headers(rise) >= 1, 4000,
                    "the header credit of the new link's read")
-    if log.np_headers(rise) != 1:
-        tb.model.error(f"{log.np_headers(rise)} non-posted header credits reported for one read "
+    if log.headers(rise) != 1:
+        tb.model.error(f"{log.headers(rise)} non-posted header credits reported for one read "
                        f"of the new link")
     return_posted(tb, 1)
     await finish(tb, error_block=False)

@@ -67,3 +67,35 @@ def target_line(tb, name, value, target):
     line = f"TARGET {name}: {value} ({target})"
     tb.log.info(line)
     return line
+
+
+class ReceiveWatch:
+    """Sop beats taken on one port's receive stream and the port's credit releases of one
+    class, each with link_up_i and link_disable_o as the port had them in that cycle."""
+
+    def __init__(self, tb, port, release="posted"):
+        self.sig = tb.links[port].sig
+        self.release = release
+        self.sops = []
+        self.releases = []
+        self.disable_rise = None
+        tb.clock.samplers.append(self.step)
+
+    def step(self, cycle):
+        sig = self.sig
+        up = int(sig["link_up"].value)
+        disabled = int(sig["link_disable"].value)
+        if disabled and self.disable_rise is None:
+            self.disable_rise = cycle
+        if int(sig["rx_valid"].value) and int(sig["rx_ready"].value) and int(sig["rx_sop"].value):
+            self.sops.append((cycle, int(sig["rx_hdr"].value), up, disabled))
+        if int(sig[f"fc_release_{self.release}_valid"].value):
+            self.releases.append((cycle, int(sig[f"fc_release_{self.release}_hdr"].value), up))
+
+    def reports(self, since, up):
+        """Release reports from cycle since on with link_up_i at up"""
+        return sum(1 for cycle, _, level in self.releases if cycle >= since and level == up)
+
+    def headers(self, since):
+        """Header credits released from cycle since on"""
+        return sum(hdr for cycle, hdr, _ in self.releases if cycle >= since)
