@@ -3,10 +3,10 @@
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from env.device import CONFIG_WRITES, MEMORY_READS, MSG_ERR_COR, ErrorInjector
+from env.device import CONFIG_READS, CONFIG_WRITES, MEMORY_READS, MSG_ERR_COR, ErrorInjector
 from env.events import IRQ_ERR_COR
 from env.testbench import build_from_env, ecam_address, port_buses
-from model.registers import CELLS, TIMEOUT, port_register
+from model.registers import CELLS, CRS_RETRY, TIMEOUT, port_register
 
 from .common import address_in, new_testbench, settle_and_check, target_line
 from .contain_common import hold, resume, wait_for
@@ -122,6 +122,10 @@ class HeldCompletions:
 
 def memory_read_at(address):
     return lambda tlp: tlp.fmt_type in MEMORY_READS and tlp.address == address
+
+
+def config_read_at(register):
+    return lambda tlp: tlp.fmt_type in CONFIG_READS and tlp.address == register
 
 
 def config_write_at(register):
@@ -1129,5 +1133,201 @@ async def expiry_among_completion_stream(dut):
     if len(bound) < len(stream) // 2:
         tb.model.error(f"{name}: the target binds only {len(bound)} of {len(stream)} reads")
     budget.latencies = bound
+    budget.report()
+    await settle_and_check(tb)
+
+
+# A spilled row with the free cells in two banks or fewer. Each level is the count of cells
+# that no read has reserved once the buffer is filled, and S and B need three of them.
+FEW_FREE_LEVELS = (3, 4)
+
+# S as (offset in its cell, beats, AXI size): one completion of 32 bytes whose last row lands
+# in a second cell on both data widths
+FEW_FREE_SPILLS = ((0x30, 2, 4), (0x3C, 2, 4), (0x38, 4, 3))
+
+
+@cocotb.test()
+async def spill_with_two_banks_free(dut):
+    """Reads of ID 1 fill the buffer behind an open read Y of ID 1 until only three or four
+    cells are unreserved. Read S of ID 1 is answered by one CplD whose last row spills into a
+    second cell, and the completion of one-beat read B of ID 2 follows it in the next cycle.
+    B heads its ID and finds R free, so its first R beat must come within the budget.
+
+    The specification does not say which bank a cell write picks, so the fill cannot aim at
+    banks. It gets there by counting instead. Y's cell is reserved but not written, so with n
+    cells unreserved the banks hold n + 1 free cells, 4 or 5 here, as CELLS confirms before S.
+    Three banks with two free cells each would need 6, so fewer than three banks hold two free
+    cells when S spills, whatever the placement. Each level is run with three spill shapes."""
+    period = 2 * build_from_env().tags
+    tb = await new_testbench(dut, mrrs=4096, timeout_ticks=FULL_TIMEOUT_CYCLES // period,
+                             tick_prescaler=0)
+    watch = PortWatch(tb)
+    name = "spill_with_two_banks_free"
+    budget = Budget(tb, watch, name)
+    port = 0
+    gate = HeldCompletions(tb, port)
+    device = gate.device
+    device.split = "whole"
+    device.latency = FULL_FILL_LATENCY
+    device.jitter = 0
+    beat = tb.build.beat_bytes
+    cells = tb.build.cells
+    trial = 0
+    aimed = []
+    for free in FEW_FREE_LEVELS:
+        for offset, beats, size in FEW_FREE_SPILLS:
+            base = address_in(port, 0x1000000 * (trial + 1))
+            y_address = base
+            s_address = base + 0x800000 + offset
+            b_address = base + 0x900000
+            fill_bytes = (cells - free - 1) * CELL_BYTES
+            fills = [(base + 0x10000 + start, min(FULL_FILL_BYTES, fill_bytes - start))
+                     for start in range(0, fill_bytes, FULL_FILL_BYTES)]
+            device.fault_plan = _plan_by_address({y_address: NEVER, s_address: NEVER,
+                                                  b_address: NEVER})
+            case = (f"trial {trial}, {free} cells unreserved, S of {beats << size} bytes at "
+                    f"cell offset {offset:#x}")
+
+            # Y, then the reads that fill the buffer behind it
+            y_event = tb.read(y_address, 1, arid=FULL_Y_ID)
+            events = [tb.read(address, length // beat, arid=FULL_Y_ID)
+                      for address, length in fills]
+            addresses = {address for address, _ in fills}
+
+            def filled():
+                pieces = [piece for piece in tb.model.pieces if piece.ar.addr in addresses]
+                return (len({piece.ar.serial for piece in pieces}) == len(fills)
+                        and all(piece.final_rx_cycle >= 0 for piece in pieces))
+            await wait_for(tb, filled, 40000, f"completions of the reads that fill the "
+                           f"buffer ({case})")
+
+            # S and B held at the device, then their completions one cycle apart
+            s_event = tb.read(s_address, beats, size=size, arid=FULL_Y_ID)
+            b_event = tb.read(b_address, 1, arid=FULL_B_ID)
+            y_stream, s_stream, b_stream = await gate.wait_held(
+                [memory_read_at(y_address), memory_read_at(s_address),
+                 memory_read_at(b_address)], "MRds of Y, S and B")
+            value, _ = await tb.apb.read(port_register(port, CELLS))
+            seen = (value & 0x1FFF, (value >> 16) & 0x1FFF)
+            expect = (free + 1, cells - free + 3)
+            tb.log.info(f"{case}: CELLS {seen[0]} free, {seen[1]} reserved before S's "
+                        f"completion")
+            if seen != expect:
+                tb.model.error(f"{case}: CELLS shows {seen[0]} free and {seen[1]} reserved, "
+                               f"the fill aimed at {expect[0]} and {expect[1]}")
+            if len(s_stream.tlps) != 1:
+                tb.model.error(f"{case}: S is answered by {len(s_stream.tlps)} completions, "
+                               f"one expected")
+            start = tb.cycle + 16
+            s_final = start + completion_beats(tb, s_stream) - 1
+            gate.release(s_stream, start)
+            gate.release(b_stream, s_final + 1)
+            await wait_for(tb, lambda: b_event.is_set(), 4000, f"R of B ({case})")
+            gate.release(y_stream, tb.cycle + 4)
+            await _answered(tb, [y_event, s_event, b_event] + events, [], f"reads of {case}")
+
+            budget.check(b_address, case)
+            check_data(tb, port, b_address, b_event, case)
+            check_data(tb, port, y_address, y_event, case)
+            s_done = watch.completions.get((port, s_stream.tag))
+            b_done = watch.completions.get((port, b_stream.tag))
+            aimed.append(1)
+            budget.alignment.append(None if s_done is None or b_done is None
+                                    else b_done - s_done)
+            tb.log.info(f"{case}: S completed in cycle {s_done}, B in cycle {b_done}")
+            trial += 1
+    budget.expect_alignment(aimed, "B's completion in the cycle after S's")
+    budget.report()
+    await settle_and_check(tb)
+
+
+# A CRS re-issue among one-beat completions. The configuration read meets CRS once and is
+# re-issued at once, so its retry event wants the engine's input slot a few cycles after the
+# CRS completion while completions of other IDs arrive in every cycle.
+CRS_READ_ID = 0x1
+CRS_STREAM_FIRST_ID = 0x2
+CRS_BEFORE = 2
+CRS_AFTER = (6, 8, 10, 12)
+CRS_REGISTER = 0x10
+CRS_LIMIT = 4
+
+
+@cocotb.test()
+async def crs_reissue_among_completion_stream(dut):
+    """A configuration read of ID 1 on port 0 is answered CRS with CRS_RETRY.DELAY 0, in a run
+    of one-beat completions of other IDs, one in every cycle from two cycles before the CRS
+    completion to 6, 8, 10 or 12 cycles after it. The retry event sends no R beat. Every read of
+    the run heads its ID with no barrier to wait for, so its first R beat must come within the
+    budget, or, where R carries beats of reads that completed earlier, in the cycle after
+    them. The re-issue is answered normally and the read returns its data."""
+    tb, watch, schedule, gates = await _corner_testbench(dut)
+    name = "crs_reissue_among_completion_stream"
+    budget = Budget(tb, watch, name)
+    port = 0
+    gate = gates[port]
+    device = gate.device
+    await tb.write_register(port_register(port, CRS_RETRY), CRS_LIMIT << 16)
+    received = CompletionCycles(tb, port)
+    secondary = port_buses(port)[0]
+    beat = tb.build.beat_bytes
+    ids = list(range(CRS_STREAM_FIRST_ID, 1 << tb.build.axi_id_bits))
+    config_serials = []
+
+    def plan(request, serial):
+        if request.fmt_type in CONFIG_READS:
+            config_serials.append(serial)
+            if len(config_serials) % 2:
+                return {"kind": "crs", "latency": NEVER}
+            return None
+        return {"kind": "hold_tail", "latency": NEVER}
+    device.fault_plan = plan
+
+    aimed = []
+    for trial, after in enumerate(CRS_AFTER):
+        reads = CRS_BEFORE + after
+        if reads > len(ids):
+            raise AssertionError(f"{reads} stream reads need more IDs than {len(ids)}")
+        register = CRS_REGISTER + 4 * trial
+        addresses = [address_in(port, 0x10000 * (trial + 1) + 2 * beat * index)
+                     for index in range(reads)]
+        requests = len(device.requests)
+        config_event = tb.read(ecam_address(secondary, 0, 0, register), 1, size=2,
+                               arid=CRS_READ_ID)
+        events = [tb.read(address, 1, arid=arid) for address, arid in zip(addresses, ids)]
+        [crs] = await gate.wait_held([config_read_at(register)], "CfgRd")
+        streams = await gate.wait_held([memory_read_at(address) for address in addresses],
+                                       "MRds")
+        start = tb.cycle + 16
+        gate.release(crs, start)
+        for index, stream in enumerate(streams):
+            offset = index - CRS_BEFORE
+            gate.release(stream, start + offset + (offset >= 0))
+        case = (f"trial {trial}, CRS completion with {CRS_BEFORE} completions before it and "
+                f"{after} after it")
+        await _answered(tb, [config_event] + events, [], f"reads of {case}")
+
+        pieces = [budget.check(address, case, behind_release=True) for address in addresses]
+        for address, event in zip(addresses, events):
+            check_data(tb, port, address, event, case)
+        if int(config_event.data.resp) != 0:
+            tb.model.error(f"{case}: configuration read answered RRESP "
+                           f"{int(config_event.data.resp)}")
+        configs = [tlp for _, tlp in device.requests[requests:]
+                   if tlp.fmt_type in CONFIG_READS]
+        if len(configs) != 2:
+            tb.model.error(f"{case}: the configuration read was sent {len(configs)} times, "
+                           f"twice expected")
+        if None in pieces:
+            continue
+
+        # Completions on the receive stream in every cycle of the run, the CRS one included
+        finals = sorted(piece.final_rx_cycle for piece in pieces)
+        first = finals[0]
+        run = [cycle for cycle in received.cycles if first <= cycle <= finals[-1]]
+        aimed.append((reads + 1, 2))
+        budget.alignment.append((len(run), finals[CRS_BEFORE] - finals[CRS_BEFORE - 1]))
+        tb.log.info(f"{case}: stream completions in cycles {first} to {finals[-1]}, "
+                    f"{len(run)} completions taken there")
+    budget.expect_alignment(aimed, "run of completions around the CRS completion")
     budget.report()
     await settle_and_check(tb)

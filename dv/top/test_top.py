@@ -224,6 +224,22 @@ CASES = [
     ("cocotb_latency_corners", "expiry_among_completion_stream", MIN,
      known("an event that has waited four cycles takes the reassembly engine's input slot "
            "ahead of a final completion beat, whose first R beat then comes 9 cycles after it")),
+    ("cocotb_latency_corners", "spill_with_two_banks_free", DEFAULT,
+     known("a completion whose last row spills into a second cell while fewer than three "
+           "cell banks hold two free cells holds the reassembly engine's input for a cycle, so "
+           "the completion behind it has its first R beat 9 cycles after it")),
+    ("cocotb_latency_corners", "spill_with_two_banks_free", MIN,
+     known("a completion whose last row spills into a second cell while fewer than three "
+           "cell banks hold two free cells holds the reassembly engine's input for a cycle, so "
+           "the completion behind it has its first R beat 9 cycles after it")),
+    ("cocotb_latency_corners", "crs_reissue_among_completion_stream", DEFAULT,
+     known("a CRS re-issue that has waited four cycles takes the reassembly engine's input "
+           "slot ahead of a final completion beat, whose first R beat then comes 9 cycles "
+           "after it")),
+    ("cocotb_latency_corners", "crs_reissue_among_completion_stream", MIN,
+     known("a CRS re-issue that has waited four cycles takes the reassembly engine's input "
+           "slot ahead of a final completion beat, whose first R beat then comes 9 cycles "
+           "after it")),
     ("cocotb_inbound", "dma_backpressure", MIN, []),
     ("cocotb_inbound", "dma_axi_error", MIN, []),
     ("cocotb_inbound", "rx_overflow_after_link_cycle", MIN, []),
