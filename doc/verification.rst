@@ -664,6 +664,23 @@ because a new object can take the address of a freed one and find that one's ent
        that the model's latency check binds must keep the target
      - default, min
      - written, fails (see Known issues)
+   * - ``spill_with_two_banks_free``
+     - Reads of ID 1 fill the buffer behind an open read of ID 1 until 3 or 4 cells are left
+       unreserved, which ``CELLS`` must show. The banks then hold 4 or 5 free cells, so fewer
+       than three of them can hold two, wherever the cells were placed. A read of ID 1 is
+       answered by one CplD of 32 bytes at cell offset 0x30, 0x38 or 0x3C whose last row
+       spills into a second cell, and a one-beat read of ID 2 completes in the next cycle. The
+       one-beat read heads its ID and must keep the latency target
+     - default, min
+     - written, fails (see Known issues)
+   * - ``crs_reissue_among_completion_stream``
+     - A configuration read of ID 1 meets CRS with ``CRS_RETRY.DELAY`` 0, and one-beat reads of
+       other IDs complete in every cycle from two cycles before the CRS completion to 6, 8, 10
+       or 12 cycles after it. Every read of the run must keep the latency target or start in
+       the cycle after the R beats of the reads that completed before it. The re-issue is
+       answered and the configuration read returns OKAY
+     - default, min
+     - written, fails (see Known issues)
    * - ``registers``
      - Reset values, access types, PSLVERR, counters and gauges of the global, port, peer and
        error blocks (the DMA and MSI windows, ``DMA_WEIGHT``, ``PEER_ENABLE`` and ``PEER_WEIGHT``
@@ -3538,9 +3555,14 @@ Known issues
        received, against the 8 of the interface specification (section R data and order). The
        first case takes a nearly full buffer whose free cells sit in one or two banks, and the
        second a completion beat in each of five cycles in a row or events that follow each
-       other. ``expiry_among_completion_stream`` makes the second case and fails on both
-       builds (9 cycles worst, on the default build over a stream with a completion in every
-       cycle of the expiry's window). The first case is not tested (DR-88)
+       other. ``spill_with_two_banks_free`` makes the first case, and
+       ``expiry_among_completion_stream`` and ``crs_reissue_among_completion_stream`` the
+       second. All three fail on both builds with 9 cycles worst. The spill delays the
+       one-beat read in each of its six trials, and the CRS re-issue delays a read where
+       completions go on for 10 cycles or more after the CRS completion. A containment flush
+       among completions is not tested. The receive parser drops every TLP that starts while
+       the port is flushing, so a flush meets only completions that were already received,
+       and the model leaves pieces near containment out of the latency check (DR-88)
    * - Configuration write timeouts in the reference model
      - The model does not time out a configuration write whose completion never comes. It
        keeps the write waiting, reports its SLVERR B as a B while the write waits and as
