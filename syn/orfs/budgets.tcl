@@ -187,59 +187,35 @@ dict for {key leaves} $nets {
 }
 puts "tcl_budget_wires $assigned"
 
-# Worst arrival at a driver and worst delay from a load to its capturing flops
-proc tcl_arrival {pin} {
+# Worst arrival at a driver, the latest at WC (max) or the earliest at BC (min)
+proc tcl_arrival {pin side} {
   set worst ""
   foreach rf {rise fall} {
-    set value [get_property $pin arrival_max_$rf]
-    if {[tcl_finite $value] && ($worst eq "" || $value > $worst)} {
+    set value [get_property $pin arrival_${side}_$rf]
+    if {[tcl_finite $value] &&
+        ($worst eq "" || ($side eq "max" ? $value > $worst : $value < $worst))} {
       set worst $value
     }
   }
   return $worst
 }
 
-proc tcl_downstream {pin} {
+# Worst delay from a load to its capturing flops at WC (max), or the least hold margin that
+# the load leaves to the arrival at its pin at BC (min), which is the minimum output delay of
+# the driving side
+proc tcl_downstream {pin side} {
   set worst ""
   foreach rf {rise fall} {
-    set arrival [get_property $pin arrival_max_$rf]
-    set slack [get_property $pin slack_max_$rf]
+    set arrival [get_property $pin arrival_${side}_$rf]
+    set slack [get_property $pin slack_${side}_$rf]
     if {[tcl_finite $arrival] && [tcl_finite $slack]} {
-      set value [expr {$::period - $arrival - $slack}]
-      if {$worst eq "" || $value > $worst} {
+      set value [expr {$side eq "max" ? $::period - $arrival - $slack : $slack - $arrival}]
+      if {$worst eq "" || ($side eq "max" ? $value > $worst : $value < $worst)} {
         set worst $value
       }
     }
   }
   return $worst
-}
-
-# Earliest arrival at a driver at BC, and the least hold margin that a load leaves to the
-# arrival at its pin, which is the minimum output delay of the driving side
-proc tcl_arrival_min {pin} {
-  set best ""
-  foreach rf {rise fall} {
-    set value [get_property $pin arrival_min_$rf]
-    if {[tcl_finite $value] && ($best eq "" || $value < $best)} {
-      set best $value
-    }
-  }
-  return $best
-}
-
-proc tcl_hold_after {pin} {
-  set best ""
-  foreach rf {rise fall} {
-    set arrival [get_property $pin arrival_min_$rf]
-    set slack [get_property $pin slack_min_$rf]
-    if {[tcl_finite $arrival] && [tcl_finite $slack]} {
-      set value [expr {$slack - $arrival}]
-      if {$best eq "" || $value < $best} {
-        set best $value
-      }
-    }
-  }
-  return $best
 }
 
 # Budget of each boundary pin. The input delay at the receiving side stands for the logic
@@ -285,10 +261,10 @@ foreach entry $boundary {
       set kind port
       set value $io_max
     } elseif {$driver ne ""} {
-      set arrival [tcl_arrival [lindex $driver 0]]
-      set minimum [tcl_arrival_min [lindex $driver 0]]
+      set arrival [tcl_arrival [lindex $driver 0] max]
+      set minimum [tcl_arrival [lindex $driver 0] min]
       foreach pin $near {
-        set delay [tcl_downstream $pin]
+        set delay [tcl_downstream $pin max]
         if {$delay ne "" && ($downstream eq "" || $delay > $downstream)} {
           set downstream $delay
         }
@@ -300,7 +276,7 @@ foreach entry $boundary {
       continue
     }
     if {$driver ne ""} {
-      set arrival [tcl_arrival [lindex $driver 0]]
+      set arrival [tcl_arrival [lindex $driver 0] max]
     }
     set port_load 0
     foreach leaf $far {
@@ -308,11 +284,11 @@ foreach entry $boundary {
         set port_load 1
         continue
       }
-      set delay [tcl_downstream [lindex $leaf 0]]
+      set delay [tcl_downstream [lindex $leaf 0] max]
       if {$delay ne "" && ($downstream eq "" || $delay > $downstream)} {
         set downstream $delay
       }
-      set margin [tcl_hold_after [lindex $leaf 0]]
+      set margin [tcl_downstream [lindex $leaf 0] min]
       if {$margin ne "" && ($minimum eq "" || $margin < $minimum)} {
         set minimum $margin
       }
