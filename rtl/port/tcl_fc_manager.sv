@@ -206,10 +206,10 @@ module tcl_fc_manager
     hdr_t  hdr_reset;
     data_t data_reset;
     data_t data_minimum;
-    logic  hdr_over;
-    logic  data_over;
-    hdr_t  hdr_deficit;
-    data_t data_deficit;
+    hdr_t  hdr_held;
+    data_t data_held;
+    hdr_t  hdr_held_now;
+    data_t data_held_now;
     data_t take_data;
     data_t release_data;
     hdr_t  hdr_free;
@@ -254,23 +254,23 @@ module tcl_fc_manager
       end
     end
 
-    // What the next link may use. A take of this cycle is not yet in the free count but
-    // already belongs to the link that went down. The free count goes below zero, and so wraps
-    // past the table, once the spare room is in use.
-    assign hdr_left = rx_hdr_free_q[c] - hdr_t'(take);
-    assign data_left = rx_data_free_q[c] - take_data;
-    assign hdr_over = hdr_left > hdr_reset;
-    assign data_over = data_left > data_reset;
-    assign hdr_deficit = -hdr_left;
-    assign data_deficit = -data_left;
+    // Credits held by unreleased TLPs. A take of this cycle is not yet in the free count but
+    // already belongs to the link that went down, so the advertisement, the hold and the debt
+    // count it. The held count passes the table once the spare room is in use.
+    assign hdr_held = hdr_reset - rx_hdr_free_q[c];
+    assign data_held = data_reset - rx_data_free_q[c];
+    assign hdr_held_now = hdr_held + hdr_t'(take);
+    assign data_held_now = data_held + take_data;
 
-    // Never below the minimum, because zero would read as infinite
-    assign advert_hdr[c] = hdr_over || hdr_left == '0 ? hdr_t'(1) : hdr_left;
-    assign advert_data[c] = data_over || data_left < data_minimum ? data_minimum : data_left;
+    // What the next link may use, never below the minimum because zero would read as infinite
+    assign hdr_left = hdr_reset - hdr_held_now;
+    assign data_left = data_reset - data_held_now;
+    assign advert_hdr[c] = hdr_held_now >= hdr_reset ? hdr_t'(1) : hdr_left;
+    assign advert_data[c] = data_held_now > data_reset - data_minimum ? data_minimum : data_left;
 
     // Minimum no longer fits in the spare room
-    assign advert_short[c] = (hdr_over && hdr_deficit > HdrSpare - 1'b1) ||
-        (c == 0 && data_over && data_deficit > PostedDataSpare - data_minimum);
+    assign advert_short[c] = hdr_held_now > hdr_reset + HdrSpare - 1'b1 ||
+        (c == 0 && data_held_now > data_reset + PostedDataSpare - data_minimum);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -293,8 +293,8 @@ module tcl_fc_manager
       hdr_owed  = hdr_owed_in;
       data_owed = data_owed_in;
       if (link_down) begin
-        hdr_owed  = hdr_reset - hdr_free;
-        data_owed = data_reset - data_free;
+        hdr_owed  = hdr_held_now - hdr_t'(release_now);
+        data_owed = data_held_now - release_data;
       end else if (release_now) begin
         hdr_owed  = hdr_owed_in == '0 ? '0 : hdr_owed_in - 1'b1;
         data_owed = data_owed_in <= rx_release_data_i ? '0 : data_owed_in - rx_release_data_i;
@@ -448,32 +448,29 @@ module tcl_fc_manager
   for (genvar c = 0; c < 2; c++) begin : gen_rx_checks
     held_within_spare :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !overflow_seen_q |-> (rx_hdr_free_q[c] <= gen_rx[c].hdr_reset ||
-        hdr_t'(-rx_hdr_free_q[c]) <= HdrSpare) && (c != 0 ||
-        rx_data_free_q[c] <= gen_rx[c].data_reset ||
-        data_t'(-rx_data_free_q[c]) <= PostedDataSpare));
+        !overflow_seen_q |-> gen_rx[c].hdr_held <= gen_rx[c].hdr_reset + HdrSpare &&
+        (c != 0 || gen_rx[c].data_held <= gen_rx[c].data_reset + PostedDataSpare));
 
     // A TLP may be dropped, and so released, in the cycle it is taken
     release_within_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        gen_rx[c].release_now |-> rx_hdr_free_q[c] != gen_rx[c].hdr_reset || gen_rx[c].take);
+        gen_rx[c].release_now |-> gen_rx[c].hdr_held != '0 || gen_rx[c].take);
 
     release_data_within_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        gen_rx[c].release_now |-> 13'(gen_rx[c].data_reset - rx_data_free_q[c]) +
-        13'(gen_rx[c].take_data) >= 13'(rx_release_data_i));
+        gen_rx[c].release_now |->
+        13'(gen_rx[c].data_held) + 13'(gen_rx[c].take_data) >= 13'(rx_release_data_i));
 
     owed_within_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        rx_hdr_owed_q[c] <= hdr_t'(gen_rx[c].hdr_reset - rx_hdr_free_q[c]) &&
-        rx_data_owed_q[c] <= data_t'(gen_rx[c].data_reset - rx_data_free_q[c]));
+        rx_hdr_owed_q[c] <= gen_rx[c].hdr_held && rx_data_owed_q[c] <= gen_rx[c].data_held);
 
     // With no link every held credit is owed, so the debt is exactly what the advertisement
     // leaves out
     owed_is_held_while_down :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !link_up_q |-> rx_hdr_owed_q[c] == hdr_t'(gen_rx[c].hdr_reset - rx_hdr_free_q[c]) &&
-        rx_data_owed_q[c] == data_t'(gen_rx[c].data_reset - rx_data_free_q[c]));
+        !link_up_q |-> rx_hdr_owed_q[c] == gen_rx[c].hdr_held &&
+        rx_data_owed_q[c] == gen_rx[c].data_held);
 
     // The data link layer keeps the link down while link_disable_o is high, so a new link
     // never starts with its minimum beyond the spare room
