@@ -567,6 +567,30 @@ async def _send_within_credits(tb, port, releases, up_before, base, first=0, lim
     return False
 
 
+async def _start_uncontained(dut, port):
+    """The testbench with LINK_DOWN masked on the port, so a link cycle leaves it running."""
+    tb = await _start(dut)
+    await tb.write_register(error_register(port, ERR_MASK), 1 << KIND["LINK_DOWN"].code)
+    return tb
+
+
+async def _uncontained_link_cycle(tb, port, expected, down_cycles=60):
+    """Take the link down and up again on a port started with _start_uncontained, and check
+    the fields of fc_advert_o in expected as the port fixed them at the rise. Returns the
+    cycle of the fall and the cycle by which the new link's InitFC was sent."""
+    link = tb.links[port]
+    link_down(tb, port)
+    await ClockCycles(tb.dut.clk, down_cycles)
+    link_up(tb, port)
+    await wait_for(tb, lambda: link.port_up, 200, "link up")
+    await wait_for(tb, lambda: not link.pending_updates, 100, "InitFC of the new link")
+    for field, value in expected.items():
+        if link.advert[field] != value:
+            tb.model.error(f"fc_advert {field} {link.advert[field]} at link up, expected "
+                           f"{value}")
+    return link.ledger.fall, tb.cycle
+
+
 @cocotb.test()
 async def dma_link_cycle_credits(dut):
     """Device writes wait in the port with AW held when the link goes down. After the release
@@ -625,9 +649,8 @@ async def dma_link_cycle_uncontained(dut):
     so the new partner sends its whole advertisement at once and is never held by rx_ready_o.
     Once host memory takes writes, the old writes are reported with the new ones, and the
     first write past the new link's credits is an RX_OVERFLOW."""
-    tb = await _start(dut)
     port = 0
-    await tb.write_register(error_register(port, ERR_MASK), 1 << KIND["LINK_DOWN"].code)
+    tb = await _start_uncontained(dut, port)
     aw = tb.memory.write_if.aw_channel
     hold(aw)
     link = tb.links[port]
@@ -641,21 +664,13 @@ async def dma_link_cycle_uncontained(dut):
                    "writes of the old link taken")
     await ClockCycles(dut.clk, 50)
     up_before = releases.while_up
-    link_down(tb, port)
-    await ClockCycles(dut.clk, 40)
-    link_up(tb, port)
-    await wait_for(tb, lambda: link.advert is not None and link.port_up, 200, "link up")
-    rise = tb.cycle
 
     # The writes that the DMA master took before AW was held were reported before the fall.
     # Nothing leaves with AW held, so the advertisement is short by the rest.
     held = 12 - up_before
-    expected = {"posted_hdr": POSTED_HEADERS - held,
-                "posted_data": POSTED_DATA_CREDITS - held * 4}
-    for field, value in expected.items():
-        if link.advert[field] != value:
-            tb.model.error(f"fc_advert {field} {link.advert[field]} at link up with {held} "
-                           f"writes of 4 data credits held, expected {value}")
+    _, rise = await _uncontained_link_cycle(
+        tb, port, {"posted_hdr": POSTED_HEADERS - held,
+                   "posted_data": POSTED_DATA_CREDITS - held * 4}, down_cycles=40)
     await ClockCycles(dut.clk, 40)
 
     # The whole advertisement at once while the old writes still wait
@@ -718,18 +733,6 @@ class AwWatch:
             self.ar.append((cycle, int(dut.m_axi_araddr.value)))
 
 
-async def _uncontained_link_cycle(tb, port, down_cycles=60):
-    """Take the link down and up again with LINK_DOWN masked, and return the cycle in which
-    the port saw link_up_i rise."""
-    link = tb.links[port]
-    link_down(tb, port)
-    await ClockCycles(tb.dut.clk, down_cycles)
-    link_up(tb, port)
-    await wait_for(tb, lambda: link.port_up, 200, "link up")
-    await wait_for(tb, lambda: not link.pending_updates, 100, "InitFC of the new link")
-    return link.ledger.fall, tb.cycle
-
-
 def _check_reads(tb, catcher, requests):
     for request in requests:
         completions = catcher.by_tag.get(request.tag, [])
@@ -744,9 +747,8 @@ async def dma_link_cycle_reads_held(dut):
     them out, so the new partner sends exactly the reads it allows and then a write without a
     stall on rx_ready_o, and the write reaches AW while the reads still wait for AR. Every read
     is answered with memory's data once AR is taken."""
-    tb = await _start(dut)
     port = 0
-    await tb.write_register(error_register(port, ERR_MASK), 1 << KIND["LINK_DOWN"].code)
+    tb = await _start_uncontained(dut, port)
     link = tb.links[port]
     catcher = CompletionCatcher(port)
     link.listeners.append(catcher)
@@ -764,14 +766,12 @@ async def dma_link_cycle_reads_held(dut):
     await wait_for(tb, lambda: len(watch.sops) >= old, 2000, "reads of the old link taken")
     await wait_for(tb, lambda: int(dut.m_axi_arvalid.value), 2000, "a device read on AR")
     await ClockCycles(dut.clk, 50)
-    held = old - watch.reports(0, 1)
-    fall, rise = await _uncontained_link_cycle(tb, port)
 
     # Reads that the DMA master took before AR was held were reported before the fall.
     # Nothing leaves with AR held, so the advertisement is short by the rest.
-    if link.advert["nonposted_hdr"] != NONPOSTED_HEADERS - held:
-        tb.model.error(f"fc_advert nonposted_hdr {link.advert['nonposted_hdr']} at link up "
-                       f"with {held} reads held, expected {NONPOSTED_HEADERS - held}")
+    held = old - watch.reports(0, 1)
+    fall, rise = await _uncontained_link_cycle(
+        tb, port, {"nonposted_hdr": NONPOSTED_HEADERS - held})
     if watch.reports(fall, 1) or watch.reports(fall, 0):
         tb.model.error("non-posted releases reported while AR was held")
 
@@ -821,9 +821,8 @@ async def dma_link_cycle_writes_held(dut):
     port when the link goes down for 60 cycles. The new partner sends its whole posted
     advertisement and then a read, none of which overflows or meets a low rx_ready_o. Once
     host memory takes AW every write lands and the read returns memory's data."""
-    tb = await _start(dut)
     port = 0
-    await tb.write_register(error_register(port, ERR_MASK), 1 << KIND["LINK_DOWN"].code)
+    tb = await _start_uncontained(dut, port)
     link = tb.links[port]
     catcher = CompletionCatcher(port)
     link.listeners.append(catcher)
@@ -846,13 +845,9 @@ async def dma_link_cycle_writes_held(dut):
     await wait_for(tb, lambda: len(watch.sops) >= old, 2000, "writes of the old link taken")
     await ClockCycles(dut.clk, 50)
     held = old - watch.reports(0, 1)
-    fall, rise = await _uncontained_link_cycle(tb, port)
-    expected_advert = {"posted_hdr": POSTED_HEADERS - held,
-                       "posted_data": POSTED_DATA_CREDITS - 4 * held}
-    for field, value in expected_advert.items():
-        if link.advert[field] != value:
-            tb.model.error(f"fc_advert {field} {link.advert[field]} at link up with {held} "
-                           f"writes of 4 data credits held, expected {value}")
+    fall, rise = await _uncontained_link_cycle(
+        tb, port, {"posted_hdr": POSTED_HEADERS - held,
+                   "posted_data": POSTED_DATA_CREDITS - 4 * held})
 
     # The whole posted advertisement, then a read
     granted, data_room = link.rx_room(FC_POSTED)
@@ -891,9 +886,8 @@ async def dma_link_cycle_credit_hold(dut):
     credits, and the new partner's write within them is taken with rx_ready_o high. Two such
     link cycles leave 549 posted data credits held, and at the next fall link_disable_o must
     hold the link down, without containing the port, until host memory takes a write."""
-    tb = await _start(dut)
     port = 0
-    await tb.write_register(error_register(port, ERR_MASK), 1 << KIND["LINK_DOWN"].code)
+    tb = await _start_uncontained(dut, port)
     await _set_mps(tb, port, 512)
     link = tb.links[port]
     follower = tb.followers[port]
@@ -923,12 +917,9 @@ async def dma_link_cycle_credit_hold(dut):
 
     # Two link cycles at the minimum advertisement, each with one new write inside it
     for length in (512, 80):
-        fall, rise = await _uncontained_link_cycle(tb, port)
-        for field, value in held.items():
-            advert = max(MINIMUM[field], ADVERTISEMENT[field] - value)
-            if link.advert[field] != advert:
-                tb.model.error(f"fc_advert {field} {link.advert[field]} at link up with "
-                               f"{value} held, expected {advert}")
+        fall, rise = await _uncontained_link_cycle(
+            tb, port, {field: max(MINIMUM[field], ADVERTISEMENT[field] - value)
+                       for field, value in held.items()})
         first = len(watch.sops)
         write(length)
         await wait_for(tb, lambda: len(watch.sops) > first, 500, "the new link's write taken")
