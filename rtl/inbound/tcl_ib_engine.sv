@@ -84,6 +84,30 @@ module tcl_ib_engine
   typedef logic [PostedSeqBits-1:0] seq_t;
   typedef logic [BeatCountBits-1:0] beat_count_t;
 
+  // Queue landing registers
+  // Both pushes land in flops with no enable before they reach the FIFOs, because the FIFO
+  // macros are clocked late in the unit's tree and a pin straight into them fails hold. The
+  // header and its beats land together, so a header still follows its last beat.
+  logic           posted_land_valid_q;
+  tcl_ib_posted_t posted_land_q;
+  logic           data_land_valid_q;
+  data_t          data_land_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      posted_land_valid_q <= 1'b0;
+      data_land_valid_q   <= 1'b0;
+    end else begin
+      posted_land_valid_q <= posted_valid_i;
+      data_land_valid_q   <= posted_data_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    posted_land_q <= posted_i;
+    data_land_q   <= posted_data_i;
+  end
+
   // Queues
   tcl_ib_posted_t                                 posted_head;
   logic                                           posted_head_valid;
@@ -104,9 +128,9 @@ module tcl_ib_engine
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (1'b0),
-      .push_valid_i(posted_valid_i),
+      .push_valid_i(posted_land_valid_q),
       .push_ready_o(posted_push_ready),
-      .push_data_i (posted_i),
+      .push_data_i (posted_land_q),
       .pop_valid_o (posted_head_valid),
       .pop_ready_i (posted_pop),
       .pop_data_o  (posted_head),
@@ -124,9 +148,9 @@ module tcl_ib_engine
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (1'b0),
-      .push_valid_i(posted_data_valid_i),
+      .push_valid_i(data_land_valid_q),
       .push_ready_o(data_push_ready),
-      .push_data_i (posted_data_i),
+      .push_data_i (data_land_q),
       .pop_valid_o (data_head_valid),
       .pop_ready_i (data_pop),
       .pop_data_o  (data_head),
@@ -137,13 +161,14 @@ module tcl_ib_engine
   /* verilator lint_on PINCONNECTEMPTY */
 
 
-  // The parser registers its pushes, so room covers the pushes already on their way
+  // The parser registers its pushes, so room covers the pushes already on their way. A push in
+  // a landing register counts as queued, which keeps the slack what it was without them.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       posted_room_o <= 1'b0;
     end else begin
-      posted_room_o <= 32'(posted_count) + RoomSlack <= PostedDepth &&
-          32'(data_count) + RoomSlack <= PostedDataDepth;
+      posted_room_o <= 32'(posted_count) + 32'(posted_land_valid_q) + RoomSlack <= PostedDepth &&
+          32'(data_count) + 32'(data_land_valid_q) + RoomSlack <= PostedDataDepth;
     end
   end
 
@@ -310,17 +335,30 @@ module tcl_ib_engine
   // Peer-bound writes
   // A peer write is queued here without payload only to hold its posted number, which retires
   // with the router's pulse for it. Pulses may come before their entry, so they are counted.
+  // The pulse is registered before the count, so its write retires a cycle later, which only
+  // holds back the reads and records behind it. The match only selects between two sums formed
+  // from flops, because it follows release_ready_i.
   seq_t peer_retired_q;
+  logic peer_retire_q;
+  seq_t peer_kept;
+  seq_t peer_taken;
   logic peer_wait;
   logic peer_match;
 
   assign peer_wait = pe_valid_q && pe_q.kind == IB_PEER_WRITE;
   assign peer_match = peer_wait && peer_retired_q != '0 &&
       (!posted_release_q || posted_release_taken);
+  assign peer_kept = peer_retired_q + seq_t'(peer_retire_q);
+  assign peer_taken = peer_retire_q ? peer_retired_q : peer_retired_q - 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) peer_retired_q <= '0;
-    else peer_retired_q <= peer_retired_q + seq_t'(peer_retire_i) - seq_t'(peer_match);
+    if (!rst_ni) begin
+      peer_retire_q  <= 1'b0;
+      peer_retired_q <= '0;
+    end else begin
+      peer_retire_q  <= peer_retire_i;
+      peer_retired_q <= peer_match ? peer_taken : peer_kept;
+    end
   end
 
   // Posted execute stage
@@ -719,7 +757,7 @@ module tcl_ib_engine
 `ifndef SYNTHESIS
   posted_never_overflows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (posted_valid_i |-> posted_push_ready) and (posted_data_valid_i |-> data_push_ready));
+      (posted_land_valid_q |-> posted_push_ready) and (data_land_valid_q |-> data_push_ready));
 
   b_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_i |-> !writes_empty);
@@ -751,6 +789,10 @@ module tcl_ib_engine
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       aw_issue && ib_ctrl_i.write_order && !writes_empty |->
       (pd_write_issue ? pd_join : pe_join));
+
+  peer_count_no_wrap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(peer_retire_q && !peer_match && peer_retired_q == '1));
 
   write_data_follows_aw :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_pop |-> pe_aw_started);
