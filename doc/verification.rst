@@ -253,7 +253,9 @@ tests live in ``dv/unit`` and ``dv/common``.
        ``axi_decerr``, ``containment_with_dma_in_flight``, ``reset_in_traffic``,
        ``throughput_64``, ``throughput_512``, ``throughput_4096``, ``throughput_4096_mps128``,
        ``write_throughput_128``, ``write_throughput_512``, ``dma_weights``,
-       ``posted_pass_blocked_reads``, ``write_depth_slow_b_128``, ``_256`` and ``_512`` (B 533
+       ``posted_pass_blocked_reads``, ``posted_queue_fills`` (both posted queues fill behind a
+       record that the message unit holds off, every write inside the advertised posted credits
+       is taken and none is lost), ``write_depth_slow_b_128``, ``_256`` and ``_512`` (B 533
        cycles after the last W beat), ``ordered_writes_two_slaves`` and
        ``unordered_writes_two_slaves`` (a flag on a fast slave against its data on a slow one,
        with ``WRITE_ORDER`` set and clear), ``ordered_write_throughput``,

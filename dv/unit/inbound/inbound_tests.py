@@ -835,6 +835,53 @@ async def posted_pass_blocked_reads(dut):
     scenario.credits_balanced()
 
 
+async def fill_posted_queue(env, scenario, sizes, least):
+    """Writes queued behind an INTx record that the message unit does not take, so the posted
+    queue never pops. The stream must take at least `least` writes before it stops, and
+    everything must land once the record is taken."""
+    port = env.ports[0]
+    port.msg_ready_rate = 0.0
+    port.send(pack_beats(message_header(DEVICE_ID, 0b100, 0x20), [], env.beat_dws))
+    scenario.records[0].append(dict(kind=IRQ_INTX, port=0, requester_id=DEVICE_ID, address=0,
+                                    data=0x100))
+    taken = len(port.eop_cycles)
+    records = len(port.records)
+    base = MEM_SIZE // 8
+    for index, size in enumerate(sizes):
+        scenario.write(0, base + 0x200 * index, bytes(env.rng.getrandbits(8) for _ in range(size)))
+    still = 0
+    seen = taken
+    while still < 300:
+        await env.cycles(1)
+        still = still + 1 if len(port.eop_cycles) == seen else 0
+        seen = len(port.eop_cycles)
+    writes = seen - taken - 1
+    assert not port.quiet() and not int(port.dut.rx_ready_o.value), \
+        f"all {len(sizes)} writes were taken behind a held record"
+    assert writes >= least, f"the stream stopped after {writes} writes, {least} fit the credits"
+    assert len(port.records) == records, "the record left while the message unit held it off"
+    port.msg_ready_rate = 1.0
+    await env.drain()
+    return writes
+
+
+@cocotb.test()
+async def posted_queue_fills(dut):
+    """The posted queues fill up to their room behind a record that cannot leave: 40 writes of
+    512 bytes for the payload queue and 100 one-beat writes for the header queue. Every write
+    inside the advertised posted credits (512 data, 64 headers) is taken, the receive stream
+    then stops with nothing lost, and all of it lands in order."""
+    env = await make_env(dut, 37)
+    scenario = Scenario(env)
+    data_writes = await fill_posted_queue(env, scenario, [512] * 40, 8192 // 512)
+    one_beat = [env.rng.randrange(1, env.beat_bytes + 1) for _ in range(100)]
+    header_writes = await fill_posted_queue(env, scenario, one_beat, 64)
+    dut._log.info("stream stopped after %d writes of 512 bytes and %d one-beat writes",
+                  data_writes, header_writes)
+    scenario.check()
+    scenario.credits_balanced()
+
+
 async def make_slaves_env(dut, seed, **options):
     env = InboundEnv(dut, seed, data_bits=len(dut.m_axi_rdata))
     memory = TwoSlaveMemory(dut, MEM_SIZE, dut.clk_i, dut.rst_ni, **options)

@@ -37,6 +37,7 @@ TESTS = [
     ("data512", "write_throughput_512", ()),
     ("data512", "dma_weights", ()),
     ("data512", "posted_pass_blocked_reads", ()),
+    ("data512", "posted_queue_fills", ()),
     ("data512", "write_depth_slow_b_128", ()),
     ("data512", "write_depth_slow_b_256", ()),
     ("data512", "write_depth_slow_b_512", ()),
@@ -56,6 +57,7 @@ TESTS = [
     ("data256", "error_messages_on_arrival", ()),
     ("data256", "throughput_4096", ()),
     ("data256", "slot_reads_two_slaves", ()),
+    ("data256", "posted_queue_fills", ()),
 ]
 
 
