@@ -1388,12 +1388,23 @@ global routing):
 
 The inbound engine's worst setup path runs from ``peer_retire_i`` through the increment of the
 count ``peer_retired_q``, with no flop before the adder. Its input delay of 1463.6 ps leaves the
-unit 412.4 ps, and the path took 519.7 ps from the pin to the flop, so it needs a register in the
-RTL. Its clock tree reached the sinks 439 to 681 ps after the edge, the macros last, and the port
-delays count from the median sink at 478 ps. ``posted_i`` goes straight into the posted FIFO's
-macros, which are clocked up to 200 ps after that reference, so hold repair would have to add that
-much delay on every bit. It left -71.2 ps after 3,606 buffers. A register on ``posted_i`` would
-turn these into paths inside the unit, which its own tree times.
+unit 412.4 ps, and the path took 519.7 ps from the pin to the flop. Its clock tree reached the
+sinks 439 to 681 ps after the edge, the macros last, and the port delays count from the median
+sink at 478 ps. ``posted_i`` goes straight into the posted FIFO's macros, which are clocked up to
+200 ps after that reference, so hold repair would have to add that much delay on every bit. It
+left -71.2 ps after 3,606 buffers.
+
+The inbound engine has since registered both inputs, and it has not been laid out again.
+``peer_retire_i`` lands in a flop, and ``peer_retired_q`` takes one of two sums formed from flops,
+selected by the match of a waiting peer write. The posted header and payload pushes
+(``posted_i`` and ``posted_data_i`` with their valids) land in registers with no enable in front of
+their FIFOs, so the paths into the macros start inside the unit, which its own tree times. The
+header still follows its last beat, because both land together. A push in a landing register
+counts toward ``posted_room_o``, so the room slack and ``rx_ready_o`` are as before. A posted
+request reaches the engine one cycle later, so its AW or its record leaves a cycle later, and a
+peer write retires one cycle later after the router's pulse. Posted numbers are still taken by the
+parser at the last beat, so the barriers of device reads and host read completions hold exactly
+the posted requests they held before, each until it retires.
 
 The receive parser met setup and hold after global routing with 389 hold buffers in all, and
 its router was not started because the peer router held the router's memory. The write
