@@ -1308,7 +1308,9 @@ and the output buffer that drives the pin load took 134.9 ps. The floor of Port 
 each pin and does not reach such a path, so it needs either a floor of its own in the budget
 rule or a flop in the RTL. Its clock tree reached the sinks 255 to 283 ps after the edge, and
 hold passed at both corners after 75 hold buffers. The detailed router went from 8,595
-violations after its first iteration to none, at a peak of 12.1 GB.
+violations after its first iteration to none, at a peak of 12.1 GB. The front end has since put
+the B of each port into a slice of its own in front of the B merge, so ``wr_resp_ready_o``
+leaves a flop and a port's B reaches the host one cycle later. That RTL has not been laid out.
 
 The peer router misses setup at WC by 48.8 ps on one endpoint, the path from ``reg_req_i[42]`` to
 ``reg_resp_o[0]`` through the unit with no flop, which the floor does not reach either. Its budgets

@@ -3,8 +3,8 @@
 // The decoded AW at the head goes to its port once the per-ID target rule allows it and the
 // port takes it, or is answered here, and leaves a route record that W beats follow in AW order.
 // An ECAM write waits at the head until its one W beat is in front of the router, so its strobes
-// are checked before the port sees it. B from the ports and the local answers is merged
-// round-robin.
+// are checked before the port sees it. B from each port lands in a slice of its own, and those
+// slices and the local answers are merged round-robin.
 module tcl_host_write
   import tcl_pkg::*;
 #(
@@ -107,6 +107,11 @@ module tcl_host_write
   logic                              w_fire;
   logic   [$clog2(RouteDepth+1)-1:0] route_count;
   logic                              route_full;
+
+  // Port B slices
+  logic   [               Ports-1:0] port_b_valid;
+  b_t     [               Ports-1:0] port_b;
+  logic   [               Ports-1:0] port_b_ready;
 
   // Local answers and B merge
   logic                              local_b_valid;
@@ -293,8 +298,31 @@ module tcl_host_write
     end
   end
 
+  // Port B slices
+  // The ready toward a port comes from its slice's flop, because a ready taken from the
+  // arbiter's grant would run from the port's valid back to the port within one cycle.
+  for (genvar port = 0; port < Ports; port++) begin : gen_port_b
+    b_t port_b_in;
+
+    assign port_b_in.id   = wr_resp_i[port].id;
+    assign port_b_in.resp = wr_resp_i[port].resp;
+
+    tcl_skid #(
+        .T(b_t)
+    ) u_slice (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (wr_resp_valid_i[port]),
+        .in_ready_o (wr_resp_ready_o[port]),
+        .in_data_i  (port_b_in),
+        .out_valid_o(port_b_valid[port]),
+        .out_ready_i(port_b_ready[port]),
+        .out_data_o (port_b[port])
+    );
+  end
+
   // B merge
-  assign b_request = {local_b_valid, wr_resp_valid_i};
+  assign b_request = {local_b_valid, port_b_valid};
 
   tcl_rr_arb #(
       .Requesters(Sources)
@@ -313,14 +341,13 @@ module tcl_host_write
     b_pick = b_pick_local;
     for (int unsigned port = 0; port < Ports; port++) begin
       if (b_grant[port]) begin
-        b_pick.id   = wr_resp_i[port].id;
-        b_pick.resp = wr_resp_i[port].resp;
+        b_pick = port_b[port];
       end
     end
   end
 
-  assign wr_resp_ready_o = b_grant[Ports-1:0] & {Ports{b_slot_ready}};
-  assign local_b_pop = b_grant[Ports] && b_slot_ready;
+  assign port_b_ready = b_grant[Ports-1:0] & {Ports{b_slot_ready}};
+  assign local_b_pop  = b_grant[Ports] && b_slot_ready;
 
   tcl_skid #(
       .T(b_t)
@@ -362,6 +389,15 @@ module tcl_host_write
         wr_data_o[port]
     ))
     else $error("port write data changed while stalled");
+  end
+
+  // B from the ports, held while stalled
+  for (genvar port = 0; port < Ports; port++) begin : gen_b_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        wr_resp_valid_i[port] && !wr_resp_ready_o[port] |=> wr_resp_valid_i[port] && $stable(
+        wr_resp_i[port]
+    ))
+    else $error("port B changed while stalled");
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
