@@ -298,7 +298,8 @@ owns, and the table is updated with it.
      - Drops and answers for a contained port, and the time base of its peer reads
    * - Registers to router
      - ``tcl_reg_req_t``, ``tcl_reg_resp_t``
-     - The peer-to-peer block (``PEER_ENABLE``, ``PEER_WEIGHT``)
+     - The peer-to-peer block (``PEER_ENABLE``, ``PEER_WEIGHT``), answered from a register of
+       the router in the cycle after the request
    * - Ordering queues to containment
      - ``credit_stall`` (pulse), ``queues_empty`` (level)
      - A queue head has waited for credits for the programmed limit, and every queue is empty

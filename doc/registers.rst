@@ -827,9 +827,10 @@ Peer-to-peer block
 ------------------
 
 The peer-to-peer router keeps its settings in a block of its own at ``0x2000``, behind a
-register sub-bus and answered in the cycle of the access. Offsets below are from the block's
-base, and an offset that holds no register, including a word for a port beyond the build's port
-count, completes with PSLVERR.
+register sub-bus. The router registers its answer at the end of the setup phase, and the
+register block returns it in the access phase, so these accesses also complete with zero wait
+states. Offsets below are from the block's base, and an offset that holds no register,
+including a word for a port beyond the build's port count, completes with PSLVERR.
 
 .. list-table::
    :header-rows: 1

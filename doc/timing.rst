@@ -1320,7 +1320,8 @@ Hold repair in clock tree synthesis added 835 buffers, and hold passed at both c
 up to global routing ran with three threads. The first call's detailed router was held while
 another router ran and was then ended by a signal (15) at the start of its first iteration, so a
 second call routed the same global routing with four threads, from 7,896 violations after its first
-iteration to none after its seventh, at a peak of 14.7 GB.
+iteration to none after its seventh, at a peak of 14.7 GB. The router has since registered
+``reg_resp_o``, and that RTL has not been laid out.
 
 The error log misses setup at WC from the flop ``credit_stall_cycles_o[0]`` straight to its
 output, and hold at both corners from ``report_i[1223]`` straight into ``report_q[1223]``. The
@@ -1405,11 +1406,13 @@ The ordering queues no longer fail on ``ib_cpl_grant_o`` (-522.6 ps under the ea
 constraint), which DR-80 registered.
 
 The register block and the ordering queues have since changed where these paths end. The
-register block registers the answers of the port error blocks and the peer router as they
-arrive and picks the answering block behind the flops, and its local writes no longer decode
-those answers, so the error bit of a port block no longer reaches the clears of the
-statistics. The input slices of the ordering queues take the router's beats into a landing
-register with no enable. Neither unit has been laid out again. The table gives the worst setup
+register block registers the answers of the port error blocks as they arrive and picks the
+answering block behind the flops, and its local writes no longer decode those answers, so the
+error bit of a port block no longer reaches the clears of the statistics. The peer router now
+registers its own answer, so the register block passes that answer from its input to the APB
+read data and PSLVERR in the access phase, and ``peer_resp_q`` of the table below is gone. The
+input slices of the ordering queues take the router's beats into a landing register with no
+enable. Neither unit has been laid out again. The table gives the worst setup
 slack at WC on the floorplan estimate (``floorplan`` target of the flow with ``NUM_CORES=2``,
 after its repair), before and after the change.
 

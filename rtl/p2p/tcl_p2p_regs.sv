@@ -22,12 +22,13 @@ module tcl_p2p_regs
   localparam int unsigned WordsBits = MaxPortBits;
   localparam logic [SourceWeightBits-1:0] WeightReset = SourceWeightBits'(1);
 
-  logic [ApbDataBits-1:0] strobe_mask;
-  logic [ApbDataBits-1:0] wdata;
-  logic [  WordsBits-1:0] index;
-  logic                   enable_hit;
-  logic                   weight_hit;
-  logic                   write;
+  logic      [ApbDataBits-1:0] strobe_mask;
+  logic      [ApbDataBits-1:0] wdata;
+  logic      [  WordsBits-1:0] index;
+  logic                        enable_hit;
+  logic                        weight_hit;
+  logic                        write;
+  reg_resp_t                   answer;
 
   always_comb begin
     for (int unsigned lane = 0; lane < ApbDataBits / 8; lane++) begin
@@ -72,17 +73,28 @@ module tcl_p2p_regs
     end
   end
 
-  // Read word, answered in the cycle of the access
+  // Read word
+  // The answer is registered in every cycle, valid or not, so it comes out in the cycle after
+  // the request from a flop. The register block takes it in the access phase, which follows
+  // the setup phase that carried the offset.
   always_comb begin
-    reg_resp_o = '0;
-    reg_resp_o.error = !enable_hit && !weight_hit;
+    answer = '0;
+    answer.error = !enable_hit && !weight_hit;
     for (int unsigned port = 0; port < Ports; port++) begin
       if (enable_hit && 32'(index) == port) begin
-        reg_resp_o.rdata = ApbDataBits'(enable_o[port]);
+        answer.rdata = ApbDataBits'(enable_o[port]);
       end
       if (weight_hit && 32'(index) == port) begin
-        reg_resp_o.rdata = ApbDataBits'(weight_o[port]);
+        answer.rdata = ApbDataBits'(weight_o[port]);
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reg_resp_o <= '0;
+    end else begin
+      reg_resp_o <= answer;
     end
   end
 

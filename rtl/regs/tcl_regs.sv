@@ -3,9 +3,9 @@
 // A global block at 0x0000 holds identification, build readback and the ECAM window, and each
 // port has a block at 0x1000 + 0x100 * port with its settings, gauges and counters. The peer
 // router's block at 0x2000 and each port's error block at 0x3000 + 0x100 * port sit in their
-// units behind a register sub-bus. The
-// read word is picked in the APB setup phase and registered, so an access completes with zero
-// wait states once the block is out of reset. An address that holds no register answers PSLVERR.
+// units behind a register sub-bus. The read word is picked in the APB setup phase and
+// registered, here or in the peer router, so an access completes with zero wait states once the
+// block is out of reset. An address that holds no register answers PSLVERR.
 module tcl_regs
   import tcl_pkg::*;
 #(
@@ -189,7 +189,6 @@ module tcl_regs
   logic                                                peer_read_q;
   logic          [ MaxPortBits-1:0]                    port_q;
   tcl_reg_resp_t [       Ports-1:0]                    unit_resp_q;
-  tcl_reg_resp_t                                       peer_resp_q;
   tcl_reg_resp_t                                       unit_resp;
   logic                                                unit_answer;
   logic                                                peer_answer;
@@ -336,8 +335,9 @@ module tcl_regs
     end
   end
 
-  // The sub-bus answers arrive late in the cycle, so they are registered as they come, one per
-  // block, and the answering block is picked behind the flops.
+  // The port blocks answer late in the cycle, so their answers are registered as they come, one
+  // per block, and the answering block is picked behind the flops. The peer router registers its
+  // answer itself, so that answer is used as it arrives in the access phase.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q    <= 1'b0;
@@ -348,7 +348,6 @@ module tcl_regs
       peer_read_q <= 1'b0;
       port_q      <= '0;
       unit_resp_q <= '0;
-      peer_resp_q <= '0;
     end else begin
       active_q <= 1'b1;
       if (capture) begin
@@ -359,7 +358,6 @@ module tcl_regs
         peer_read_q <= apb_req_i.paddr[1:0] == '0 && peer_hit;
         port_q      <= port;
         unit_resp_q <= port_reg_resp_i;
-        peer_resp_q <= peer_reg_resp_i;
       end
     end
   end
@@ -374,13 +372,13 @@ module tcl_regs
   end
 
   assign unit_answer = unit_read_q && !unit_resp.error;
-  assign peer_answer = peer_read_q && !peer_resp_q.error;
+  assign peer_answer = peer_read_q && !peer_reg_resp_i.error;
 
   assign apb_resp_o.pready = active_q;
   assign apb_resp_o.prdata = rdata_q | (unit_answer && !write_q ? unit_resp.rdata : '0)
-      | (peer_answer && !write_q ? peer_resp_q.rdata : '0);
+      | (peer_answer && !write_q ? peer_reg_resp_i.rdata : '0);
   assign apb_resp_o.pslverr = unmapped_q || (unit_read_q && unit_resp.error)
-      || (peer_read_q && peer_resp_q.error);
+      || (peer_read_q && peer_reg_resp_i.error);
 
   // Global settings
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -626,6 +624,13 @@ module tcl_regs
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) apb_req_i.penable |-> apb_req_i.psel)
   else $error("APB PENABLE without PSEL");
+
+  // The peer router's answer belongs to the request of the cycle before
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_req_i.psel && apb_req_i.penable && active_q && peer_read_q |-> $past(
+      capture
+  ))
+  else $error("peer answer used outside the cycle after its setup phase");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       inbound_hit |-> offset >= OffsetInbound && 32'(offset) < 32'(OffsetInbound) + 4 * InboundWords)

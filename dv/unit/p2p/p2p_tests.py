@@ -155,6 +155,7 @@ class Bench:
         self.reserved_dws = [0] * PORTS
         self.reserved_tlps = [0] * PORTS
         self.reg_ops = deque()
+        self.reg_issued = None
         self.reg_reads = []
         self.reserve_asks = [[] for _ in range(PORTS)]
         self.retired = [0] * PORTS
@@ -281,9 +282,13 @@ class Bench:
 
     def check(self):
         dut = self.dut
+        # The answer to a register access leaves a flop in the next cycle
+        if self.reg_issued is not None:
+            self.reg_reads.append((self.reg_issued, int(dut.reg_rdata_o.value),
+                                   int(dut.reg_error_o.value)))
+        self.reg_issued = None
         if self.reg_ops:
-            write, offset, _, _ = self.reg_ops.popleft()
-            self.reg_reads.append((offset, int(dut.reg_rdata_o.value), int(dut.reg_error_o.value)))
+            _, self.reg_issued, _, _ = self.reg_ops.popleft()
         for name in ("posted", "np", "cpl"):
             valid = int(getattr(dut, f"{name}_valid_i").value)
             ready = int(getattr(dut, f"{name}_ready_o").value)
@@ -402,7 +407,7 @@ class Bench:
             value = sum(self.weights[egress][source] << (WEIGHT_BITS * source)
                         for source in range(PORTS))
             self.reg_ops.append((True, 0x20 + 4 * egress, value, 0xF))
-        while self.reg_ops:
+        while self.reg_ops or self.reg_issued is not None:
             await self.cycle()
 
     async def tick(self, ports, count=1):
@@ -1086,7 +1091,7 @@ async def register_block(dut):
     bench.reg_ops.extend(reads)
     unmapped = [0x4 * PORTS, 0x20 + 4 * PORTS, 0x40, 0x80, 0xFC, 0x02]
     bench.reg_ops.extend((False, offset, 0, 0xF) for offset in unmapped)
-    while bench.reg_ops:
+    while bench.reg_ops or bench.reg_issued is not None:
         await bench.cycle()
     reset_enable = [0] * PORTS
     reset_weight = [sum(1 << (WEIGHT_BITS * s) for s in range(PORTS))] * PORTS
