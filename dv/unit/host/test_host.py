@@ -41,6 +41,7 @@ TESTS = [
     "test_write_decode",
     "test_write_routing",
     "test_write_b_order",
+    "test_port_b_back_to_back",
     "test_write_cfg_then_mem",
     "test_error_counts",
     "test_read_side_buffer",

@@ -615,6 +615,32 @@ async def test_write_b_order(dut):
 
 
 @cocotb.test()
+async def test_port_b_back_to_back(dut):
+    """B of one port held up by the host then reaches it once a cycle, in port order."""
+    env = await setup(dut, 32)
+    await env.standard_map()
+    env.b_ready_chance = 0.0
+    full_size = (env.build.data_bits // 8).bit_length() - 1
+    base = env.decoder.win[1][0][0]
+    writes = [env.send_write(Aw(index % 4, base + 0x40 * index, 0, size=full_size))
+              for index in range(24)]
+    for _ in range(2000):
+        await RisingEdge(dut.clk_i)
+        if all(aw.w_taken == 1 for aw in writes):
+            break
+    await ClockCycles(dut.clk_i, 20)
+    assert not env.b_log, "B reached the host while BREADY was low"
+
+    env.b_ready_chance = 1.0
+    await env.drain(2000)
+    cycles = [cycle for cycle, _ in env.b_log]
+    assert [aw.serial for _, aw in env.b_log] == [aw.serial for aw in writes]
+    gaps = [later - earlier for earlier, later in zip(cycles, cycles[1:])]
+    assert gaps == [1] * (len(writes) - 1), f"B cycles {cycles}"
+    env.finish()
+
+
+@cocotb.test()
 async def test_write_cfg_then_mem(dut):
     """DR-3: a posted write after a configuration write of its ID waits for that B."""
     env = await setup(dut, 14)
