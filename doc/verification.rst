@@ -1369,11 +1369,9 @@ until its RLAST or B, because the port cannot take back a request it has offered
 specification, sections DMA master and Release). A request that waits inside the DMA master
 behind another one that host memory holds cannot be seen at the ports, so while AR or AW shows
 valid without ready the count for a late release starts again in the cycle after the channel
-moves. The flush has finished once every host read the port held at the trigger has had its last
-R beat. A read that never got a tag, while every tag of the port was quarantined from before the
-trigger until the cycle in question (by the earliest quarantine end the tracker allows), cannot
-have been taken by the port. It still waits in the front end's queue, so neither the flush nor
-the release waits for it, and it must leave as an MRd after the release.
+moves. The flush has finished once every host read the port held at the trigger, or took while
+contained, has had its last R beat. A read that finds every tag quarantined is no exception,
+because its piece borrows a quarantined tag and is answered with error beats before the release.
 
 A tag that the flush answered is free again after the release when the link went down during
 the episode, because the device then lost every completion it held. For the same reason a new

@@ -194,9 +194,9 @@ class ContainmentModel:
 
     def flush_done(self, port, cycle):
         """Every read the port held at the trigger or took while contained is answered. A
-        read handed over within the grace window may still be in flight to the port. While
-        every tag is quarantined the port can take no read, so a read that never got a tag
-        still waits in the front end's queue, and the release does not wait for it."""
+        read handed over within the grace window may still be in flight to the port. A piece
+        that finds no free tag while the port is contained borrows a quarantined one, so a
+        read without a tag holds the flush like any other."""
         episode = self.current(port)
         if episode is None:
             return True
@@ -204,25 +204,7 @@ class ContainmentModel:
                   if piece.ar.hold_late < cycle - GRACE]
         pending = [piece for piece in episode.affected + handed
                    if piece.beats_sent < len(piece.beats) or piece.answered_cycle > cycle]
-        if not pending:
-            return True
-        if any(piece.tx_cycle >= 0 for piece in pending):
-            return False
-        return self.tags_quarantined(port, episode.trigger, cycle)
-
-    def tags_quarantined(self, port, since, until):
-        """True when every tag the port may hand out was quarantined before `since` and stays
-        quarantined past `until`, by the earliest end the tracker allows."""
-        tracker = self.model.port_models[port].tracker
-        settings = self.model.ports[port]
-        usable = self.build.tags if settings.ten_bit_tags else min(self.build.tags, 256)
-        for tag in range(usable):
-            owner = tracker.owner.get(tag)
-            reuse = tracker.reuse_after.get(tag)
-            answered = getattr(owner, "answered_cycle", -1)
-            if reuse is None or answered < 0 or answered > since or reuse <= until:
-                return False
-        return True
+        return not pending
 
     def flushed_held(self, port):
         """TAGS_OUT of an idle port while flushed tags may still be quarantined, which they are

@@ -368,7 +368,10 @@ def test_read_held_in_the_front_end_at_release():
     assert not containment.release_allowed(1, 150 + GRACE + 1)
 
 
-def test_release_leaves_a_read_waiting_for_a_tag():
+def test_release_waits_for_a_read_without_a_tag():
+    """Every tag is quarantined when the port is contained, and a read waits in the port for
+    a tag. It borrows a quarantined one and is answered with errors, so the flush is not done
+    before that answer, whatever the quarantines."""
     model, clock = _model()
     containment = model.containment
     port = 2
@@ -389,11 +392,12 @@ def test_release_leaves_a_read_waiting_for_a_tag():
     _, waiting = model.on_ar(ArRecord(9, base + 0x10000, 0, 6, 1, False, cycle=30))
     containment.trigger(port, 7000, "software")
     assert waiting[0] in containment.current(port).affected
-    assert containment.flush_done(port, 7500)
-
-    # A tag whose quarantine may have ended lets the port take the read
-    tracker.reuse_after[17] = 7400
     assert not containment.flush_done(port, 7500)
+
+    # Answered with errors on a borrowed tag
+    waiting[0].beats_sent = len(waiting[0].beats)
+    waiting[0].answered_cycle = 7400
+    assert containment.flush_done(port, 7500)
 
 
 # Reads of one ID on both sides of a release
