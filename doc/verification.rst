@@ -1247,6 +1247,25 @@ The tests below cover device requests, messages, containment and error records.
        answered within the timeout plus 64 cycles of the trigger (DR-87). After the release the device sends the old completions, and reads of the
        same bytes must return what the host wrote after the release (default and min builds)
      - written
+   * - ``contain_release_during_loan``
+     - The link of port B stays up through containment and every usable tag holds a one-beat
+       read that the device keeps, so the flush quarantines them all. A read of ID 11 waits in
+       the front end behind a read of ID 11 at port A, and A's answer hands it to the contained
+       port, whose piece must borrow a tag. ``RELEASE`` is written at every cycle from 6
+       before to 23 after A's RLAST, one episode each. The held read must be answered once,
+       either with error beats and no MRd by the fall of ``link_disable_o`` (plus 8 cycles for
+       the R output buffer) or with OKAY, its own MRd after that fall and the device's bytes.
+       The old completions are sent after each release and must never come back as data, and
+       the sweep must see both outcomes (default and small builds)
+     - written
+   * - ``contain_release_with_reads_without_tag``
+     - The link stays up, every usable tag has timed out into quarantine, and eight reads wait
+       in the port for a tag when software writes ``TRIGGER`` and at once ``RELEASE``. Each
+       must be answered with error beats and no MRd within its timeout plus 64 cycles of the
+       trigger, and ``link_disable_o`` must not fall before the last of them (8 cycles of
+       slack for the R output buffer). After the release a new read waits for a quarantine to
+       end and returns the device's bytes (default and small builds)
+     - written
    * - ``error_kinds``
      - Each completion error kind injected alone, with its status bit, count, header log, port
        counter and ``IRQ_EVENT`` record. The payload check fails on a completion one DW longer

@@ -1762,3 +1762,201 @@ async def contain_queued_reads_link_up(dut):
 @cocotb.test()
 async def contain_queued_reads_link_up_err_fatal(dut):
     await _queued_reads_link_up(dut, "err_fatal")
+
+
+# A release written around the moment a piece of a contained port waits for a loan. The
+# timeout is about LOAN_TIMEOUT cycles on every build, and port A's device answers the read
+# that holds the swept read this many cycles after its MRd, once port B is contained.
+LOAN_TIMEOUT = 2048
+LOAN_HOLD_LATENCY = 1536
+LOAN_OFFSETS = range(-6, 24)
+LOAN_ID = 11
+
+# A piece answered with errors before the release can still have beats in the port's R
+# output buffer when link_disable_o falls, three at most, and the R merge adds a few cycles.
+LOAN_R_SLACK = 8
+
+# Device latency for requests sent after the release
+LOAN_NEW_LATENCY = 100
+
+
+async def _loan_step(tb, first_port, port, usable, offset, step):
+    """One release of the sweep: returns the held read's piece, the cycle of the trigger, the
+    fall of link_disable_o, the RLAST that ended the hold and the cycle the release write
+    finished."""
+    device = tb.devices[port]
+    base = 0x200000 + 0x40000 * step
+
+    # Port A holds a read of the swept ID, so the read of port B waits in the front end
+    tb.devices[first_port].latency = LOAN_HOLD_LATENCY
+    open_event, opener = await _issued_read(tb, address_in(first_port, base), 1, LOAN_ID)
+    held_event, held = await _held_read(tb, address_in(port, base + 0x1000), 1, LOAN_ID)
+
+    # Every usable tag of B holds a one-beat read of the same Lower Address, which the device
+    # keeps until after the release
+    device.latency = 10 ** 7
+    first = len(device.requests)
+    fill = [tb.read(address_in(port, base + 0x2000 + 0x80 * index), 1, arid=index % 8)
+            for index in range(usable)]
+    await wait_for(tb, lambda: len(device.requests) >= first + usable, 20000,
+                   f"{usable} reads issued on port {port}")
+    device.latency = LOAN_NEW_LATENCY
+    streams = [Stream(stream.ready, list(stream.tlps), stream.tag) for stream in device.streams]
+
+    cycle = await trigger(tb, port)
+    await wait_events(tb, fill)
+    await wait_contained(tb, port)
+
+    # The release write lands `offset` cycles after the expected RLAST of A's read
+    due = opener.tx_cycle + LOAN_HOLD_LATENCY + offset
+    if tb.cycle >= due:
+        tb.model.error(f"offset {offset}: port {port} contained only at {tb.cycle}, after the "
+                       f"release was due at {due}")
+    else:
+        await ClockCycles(tb.dut.clk, due - tb.cycle)
+    release = await request_release(tb, port)
+    await wait_released(tb, port)
+    fall = tb.followers[port].falls[-1]
+
+    # The completions of the flushed reads come after the release, to quarantined tags
+    for stream in streams:
+        stream.ready = tb.cycle
+    device.streams.extend(streams)
+    await wait_events(tb, [open_event, held_event], limit=4 * LOAN_TIMEOUT + 20000)
+    return held, held_event, cycle, fall, opener.answered_cycle, release
+
+
+def _check_loan_step(tb, port, offset, held, event, trigger_cycle, fall, rlast, release):
+    """The held read is answered once, either with error beats before the release or with
+    its own MRd after it and the device's bytes."""
+    settings = tb.model.ports[port]
+    limit = settings.timeout_ticks * settings.tick_period(tb.build) + ANSWER_MARGIN
+    resp = int(event.data.resp)
+    outcome = "normal" if resp == 0 else "error"
+    tb.log.info(f"offset {offset}: RLAST of the holding read at {rlast}, release written at "
+                f"{release} ({release - rlast:+d}), link_disable_o fell at {fall}, held read "
+                f"sent at {held.tx_cycle} and answered {outcome} at {held.answered_cycle}")
+    if outcome == "error":
+        if held.tx_cycle >= 0:
+            tb.model.error(f"offset {offset}: held read answered with errors after its MRd at "
+                           f"{held.tx_cycle}")
+        if held.answered_cycle > fall + LOAN_R_SLACK:
+            tb.model.error(f"offset {offset}: held read answered with errors at "
+                           f"{held.answered_cycle}, after the release at {fall}")
+        if held.answered_cycle - trigger_cycle > limit:
+            tb.model.error(f"offset {offset}: held read answered "
+                           f"{held.answered_cycle - trigger_cycle} cycles after the trigger, "
+                           f"limit {limit}")
+        return outcome
+    if held.tx_cycle < fall:
+        tb.model.error(f"offset {offset}: held read answered OKAY, but its MRd left at "
+                       f"{held.tx_cycle}, before the release at {fall}")
+    device = tb.devices[port]
+    expected = bytes(device.read_byte(held.ar.addr + index)
+                     for index in range(tb.build.beat_bytes))
+    if bytes(event.data.data) != expected:
+        tb.model.error(f"offset {offset}: held read answered OKAY with bytes that are not the "
+                       f"device's at {held.ar.addr:#x}")
+    return outcome
+
+
+@cocotb.test()
+async def contain_release_during_loan(dut):
+    """Port B keeps its link up through containment, every usable tag is flushed into
+    quarantine, and a read of ID 11 waits in the front end behind a read of that ID at port A.
+    A's answer hands the read to B, whose piece finds no free tag and borrows a quarantined
+    one. RELEASE is written at every cycle from 6 before to 23 after A's RLAST. The
+    held read must be answered exactly once, with error beats before the release or with its
+    own MRd and the device's bytes after it, and the old completions that arrive after the
+    release must never be returned as data."""
+    period = 2 * build_from_env().tags
+    ticks = max(4, LOAN_TIMEOUT // period)
+    tb = await containment_testbench(dut, timeout_ticks=ticks, tick_prescaler=0)
+    if tb.build.ports < 2:
+        return
+    first_port, port = 0, 1
+    usable = min(tb.build.tags, 256)
+    for device in (tb.devices[first_port], tb.devices[port]):
+        device.jitter = 0
+        device.order = "fifo"
+    tb.followers[port].enabled = False
+    tracker = tb.model.port_models[port].tracker
+    outcomes = []
+    for step, offset in enumerate(LOAN_OFFSETS):
+        result = await _loan_step(tb, first_port, port, usable, offset, step)
+        outcomes.append(_check_loan_step(tb, port, offset, *result))
+
+        # Every quarantine of this step ends before the next one fills the tags again
+        wait = tracker.held_until() - tb.cycle
+        if wait > 0:
+            await ClockCycles(dut.clk, wait)
+        if len(tb.model.errors) > 40:
+            break
+    tb.log.info(f"outcomes by offset: {list(zip(LOAN_OFFSETS, outcomes))}")
+    if len(set(outcomes)) < 2:
+        tb.model.error(f"every held read was answered {outcomes[0]}, so the sweep missed the "
+                       f"moment the read reaches the port")
+    await _finish(tb)
+
+
+# Reads that wait in the port for a tag while every tag is quarantined
+NO_TAG_READS = 8
+
+
+@cocotb.test()
+async def contain_release_with_reads_without_tag(dut):
+    """Every usable tag of a port with its link up has timed out into quarantine, and eight
+    reads wait in the port for a tag when software writes TRIGGER and at once RELEASE. Each
+    waiting read must borrow a quarantined tag and be answered with error beats without an
+    MRd, within its timeout plus 64 cycles of the trigger, and the release must not take
+    effect before the last of them is answered. After the release a new read waits for a
+    quarantine to end and returns the device's bytes."""
+    tb = await containment_testbench(dut, timeout_ticks=QUEUED_TICKS, tick_prescaler=0)
+    port = 0
+    tb.followers[port].enabled = False
+    device = tb.devices[port]
+    device.latency = 100
+    device.jitter = 0
+    usable = min(tb.build.tags, 256)
+    first = len(device.requests)
+    last = first + usable
+    device.fault_plan = lambda request, serial: {"kind": "drop"} if serial < last else None
+    doomed = [tb.read(address_in(port, 0xA0000 + 0x40 * index), 1, arid=index % 8)
+              for index in range(usable)]
+    await wait_for(tb, lambda: len(device.requests) >= last, 20000,
+                   f"{usable} reads issued on port {port}")
+    await wait_events(tb, doomed)
+
+    serial = tb.model.ar_count
+    waiting = [tb.read(address_in(port, 0xB0000 + 0x100 * index), 2, arid=8 + index % 2)
+               for index in range(NO_TAG_READS)]
+    await wait_for(tb, lambda: tb.model.ar_count >= serial + NO_TAG_READS, 2000,
+                   f"{NO_TAG_READS} reads accepted for port {port}")
+    pieces = [piece for piece in tb.model.pieces if piece.ar.serial > serial]
+    await ClockCycles(dut.clk, 200)
+    cycle = await trigger(tb, port)
+    await request_release(tb, port)
+    await wait_events(tb, waiting)
+    await wait_released(tb, port)
+    fall = tb.followers[port].falls[-1]
+    settings = tb.model.ports[port]
+    limit = settings.timeout_ticks * settings.tick_period(tb.build) + ANSWER_MARGIN
+    answers = [piece.answered_cycle for piece in pieces]
+    tb.log.info(f"trigger at {cycle}, waiting reads answered at {answers}, link_disable_o fell "
+                f"at {fall}")
+    for piece in pieces:
+        if piece.tx_cycle >= 0 or piece.outcome != "error":
+            tb.model.error(f"AR {piece.ar.serial} without a tag at the trigger was sent at "
+                           f"{piece.tx_cycle} and answered {piece.outcome}, error beats "
+                           f"without an MRd expected")
+        if piece.answered_cycle > fall + LOAN_R_SLACK:
+            tb.model.error(f"AR {piece.ar.serial} answered at {piece.answered_cycle}, after the "
+                           f"release at {fall}")
+        if piece.answered_cycle - cycle > limit:
+            tb.model.error(f"AR {piece.ar.serial} answered {piece.answered_cycle - cycle} cycles "
+                           f"after the trigger, limit {limit}")
+
+    device.fault_plan = None
+    event = tb.read(address_in(port, 0xC0000), 2, arid=10)
+    await wait_events(tb, [event], limit=4 * limit + 20000)
+    await _finish(tb)
