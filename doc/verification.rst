@@ -881,6 +881,16 @@ The tests below cover device requests, messages, containment and error records.
        300 cycles without containment while the partner wants the link up. Once host memory
        takes AW the link comes up and every write lands (default and min builds)
      - written
+   * - ``dma_link_cycle_credit_hold_reads``
+     - ``LINK_DOWN`` masked and AR held, the device sends 4 KiB reads up to its non-posted
+       credits on each link while the link goes down and up again. Each new link advertises 32
+       non-posted headers less the held reads but at least one, until more than 35 are held.
+       At the next fall ``link_disable_o`` must stay high for 20,000 cycles without
+       containment while the partner wants the link up. The interface specification bounds
+       neither the hold nor the wait for host memory, so the test then lets AR go, and the
+       link must come up, every read must return memory's data and a new write and read must
+       be served (default and small builds)
+     - written
    * - ``rx_overflow_after_link_cycle``
      - Twelve device writes wait with AW held when the link drops. ``RELEASE`` is written, and
        the port must stay contained for two clean passes of the walk while host memory holds
@@ -1003,6 +1013,14 @@ The tests below cover device requests, messages, containment and error records.
        must leave (checked by the model), and after the
        release a device write and an MSI write of the port must go through. Also run on the
        min build
+     - written
+   * - ``msg_offer_stable_on_contain``
+     - ``irq_ready_i`` is high in a quarter of the cycles while the devices below ports 0 and 1
+       send MSI writes, INTx messages and ERR_COR, and port 0 is contained 0 to 38 cycles after
+       them, twenty episodes. A record on offer must stay on the stream unchanged until it is
+       taken, no MSI record may be taken twice or be one no device sent, none of port 1's may be
+       lost, and every ERR_COR whose first beat was taken with ``link_disable_o`` low must be
+       forwarded (default and small builds)
      - written
    * - ``err_message_before_link_disable``
      - ERR_FATAL and then eight ERR_COR back to back from their own requester IDs, so that

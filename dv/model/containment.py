@@ -813,7 +813,12 @@ class ContainmentModel:
         problems = self.check_event_records(seen)
         seen = [record for record in seen if record[1] != IRQ_EVENT_KIND]
         left = list(seen)
-        for cycle, kind, port, requester, address, data in self.irq_expected:
+
+        # Records that may have been dropped take what the certain ones leave, so an uncertain
+        # expectation never takes the record of a certain one
+        expected = sorted(self.irq_expected,
+                          key=lambda item: self.may_be_dropped(item[2], item[0]))
+        for cycle, kind, port, requester, address, data in expected:
             match = None
             for index, record in enumerate(left):
                 if record[1] != kind or record[2] != port:

@@ -20,11 +20,11 @@ from env.tlp_codec import Beat, header_int
 from model.inbound import (DMA_CTRL, DMA_ENABLE, DMA_WINDOW, MSI_ENABLE, MSI_WINDOW,
                            InboundRecords, ReferenceCompleter, mps_cut_lengths, split_problems,
                            window_reads, window_writes)
-from model.errors import (CONTAIN_CTRL, CONTAIN_FATAL_MSG, KIND, error_count_register,
-                          error_register)
+from model.errors import (CONTAIN_CTRL, CONTAIN_FATAL_MSG, CONTAIN_STATUS, KIND,
+                          error_count_register, error_register)
 from model.errors import (CONTAIN_STATE_IRQ, ERR_FIRST, ERR_FIRST_VALID, ERR_MASK, ERR_SEVERITY0,
                           ERR_STATUS, LATE_DROPPED, STATE_RUNNING)
-from model.credits import ADVERTISEMENT, MINIMUM
+from model.credits import ADVERTISEMENT, HOLD_LIMIT, MINIMUM
 from model.interrupts import IntxRecords
 from env.events import IRQ_EVENT
 from model.dma import GRANULE_RESET, GRANULE_SHIFT, PORT_BITS, WRITE_ORDER
@@ -971,6 +971,124 @@ async def dma_link_cycle_credit_hold(dut):
     for address, data in expected.items():
         if tb.memory.read(address, len(data)) != data:
             raise AssertionError(f"device write at {address:#x} not in memory")
+
+
+# Cycles host memory keeps AR held once the link is held down, about six completion timeouts
+# of the tests' setting, and the cycles allowed for the hold to end once AR moves again. The
+# specification gives no bound for either, so the second only tells a hang from a slow end.
+READ_HOLD_CYCLES = 20000
+READ_HOLD_END_LIMIT = 20000
+READ_HOLD_BYTES = 4096
+
+
+class DisableLow:
+    """Cycles in which one port drives link_disable_o low."""
+
+    def __init__(self, tb, port):
+        self.signal = tb.links[port].sig["link_disable"]
+        self.cycles = []
+        tb.clock.samplers.append(self.step)
+
+    def step(self, cycle):
+        if not int(self.signal.value):
+            self.cycles.append(cycle)
+
+
+@cocotb.test()
+async def dma_link_cycle_credit_hold_reads(dut):
+    """LINK_DOWN masked and host memory holding AR, the device below port 0 sends 4 KiB reads
+    up to its non-posted credits on each link, and the link goes down and up again while they
+    wait. The new links get the table less the held reads, but at least one header, so the
+    held reads grow by one per link until they pass the hold limit of 35 non-posted headers.
+    From that fall link_disable_o must stay high for as long as AR is held, with no
+    containment, because the specification bounds neither the hold nor host memory. Once
+    host memory takes AR again the hold must end, the link come up, every read be answered
+    with memory's data and new requests be served."""
+    tb = await _start(dut)
+    port = 0
+    await tb.write_register(error_register(port, ERR_MASK), 1 << KIND["LINK_DOWN"].code)
+    link = tb.links[port]
+    catcher = CompletionCatcher(port)
+    link.listeners.append(catcher)
+    watch = ReceiveWatch(tb, port, release="nonposted")
+    ar_channel = tb.memory.read_if.ar_channel
+    hold(ar_channel)
+    injector = ErrorInjector(link, tb.model.ports[port].requester_id)
+    requester = _requester(tb, port)
+    requests = []
+    limit = HOLD_LIMIT["nonposted_hdr"]
+
+    # Reads up to the credits of each link, then a link cycle, until the held reads pass
+    # the limit
+    held = 0
+    for link_number in range(12):
+        granted, _ = link.rx_room(FC_NONPOSTED)
+        for _ in range(granted):
+            index = len(requests)
+            requests.append(injector.memory_read(0x10000 + READ_HOLD_BYTES * index,
+                                                 READ_HOLD_BYTES, requester_id=requester,
+                                                 tag=index).tlp)
+        await wait_for(tb, lambda: len(watch.sops) >= len(requests), 2000,
+                       f"reads of link {link_number} taken")
+        await ClockCycles(dut.clk, 50)
+        held = len(requests) - watch.reports(0, 1)
+        tb.log.info(f"link {link_number}: {granted} reads sent, {held} held")
+        if held > limit:
+            break
+        fall, rise = await _uncontained_link_cycle(tb, port)
+        expected = max(MINIMUM["nonposted_hdr"], NONPOSTED_HEADERS - held)
+        if link.advert["nonposted_hdr"] != expected:
+            tb.model.error(f"fc_advert nonposted_hdr {link.advert['nonposted_hdr']} at link up "
+                           f"with {held} reads held, expected {expected}")
+    if held <= limit:
+        raise AssertionError(f"only {held} reads held after 12 link cycles")
+    if tb.followers[port].rises:
+        tb.model.error(f"link_disable_o rose at {tb.followers[port].rises} before the held "
+                       f"reads passed the limit")
+
+    # The next fall is held for as long as host memory holds AR
+    low = DisableLow(tb, port)
+    link_down(tb, port)
+    fall = tb.cycle
+    await ClockCycles(dut.clk, 3)
+    link_up(tb, port)
+    await ClockCycles(dut.clk, READ_HOLD_CYCLES)
+    down_low = [cycle for cycle in low.cycles if cycle > fall + 3]
+    if down_low:
+        tb.model.error(f"link_disable_o low in {len(down_low)} cycles with {held} reads held "
+                       f"and AR held, first at {down_low[0]}")
+    if link.port_up:
+        tb.model.error(f"link up with {held} reads held")
+    if tb.model.containment.episodes[port]:
+        tb.model.error("the credit hold contained the port")
+    await tb.read_register(error_register(port, CONTAIN_STATUS))
+
+    # Host memory takes AR, the hold ends and the reads are answered
+    resumed = tb.cycle
+    resume(ar_channel)
+    await wait_for(tb, lambda: link.port_up, READ_HOLD_END_LIMIT, "link up after the hold")
+    falls = tb.followers[port].falls
+    target_line(tb, "dma_link_cycle_credit_hold_reads",
+                f"link_disable_o high for {falls[-1] - fall if falls else None} cycles from the "
+                f"fall, link up {tb.cycle - resumed} cycles after AR resumed",
+                "no bound in the specification")
+    def answered(tag):
+        return any(int(cpl.status) or cpl.byte_count == len(cpl.data)
+                   for cpl in catcher.by_tag.get(tag, []))
+
+    await wait_for(tb, lambda: all(answered(request.tag) for request in requests), 40000,
+                   "the last completion of every device read")
+    _check_reads(tb, catcher, requests)
+
+    # Traffic of the new link
+    write_address = 0xF0000
+    injector.memory_write(write_address, b"\x5A\xA5\x3C\xC3", requester_id=requester)
+    late = injector.memory_read(0xF1000, 64, requester_id=requester, tag=200).tlp
+    await wait_for(tb, lambda: late.tag in catcher.by_tag, 5000, "the new link's read")
+    _check_reads(tb, catcher, [late])
+    await wait_for(tb, lambda: tb.memory.read(write_address, 4) == b"\x5A\xA5\x3C\xC3",
+                   2000, "the new link's write in memory")
+    await _finish(tb)
 
 
 # Interface, Containment: the credit manager reports two cycles after the sop beat of an
@@ -2819,6 +2937,114 @@ async def msg_withdraw_on_contain(dut):
     await _records_flow(tb, port, injector, requester, 1)
     await _contained_behind_held_stream(tb, port, intx_msi_cor)
     await _records_flow(tb, port, injector, requester, 2)
+    await _finish(tb)
+
+
+class OfferWatch:
+    """A record on offer must stay on irq_record_o, with irq_valid_o high, until it is taken
+    (Interface, Signal conventions and Messages and interrupts)."""
+
+    def __init__(self, tb):
+        self.dut = tb.dut
+        self.irq = tb.irq
+        self.offered = None
+        self.changed = []
+        self.dropped = []
+        self.offers = 0
+        tb.clock.samplers.append(self.step)
+
+    def step(self, cycle):
+        record = _on_offer(self.dut)
+        if self.offered is not None:
+            if record is None:
+                self.dropped.append((cycle, self.offered))
+            elif record != self.offered:
+                self.changed.append((cycle, self.offered, record))
+        if record is not None and not self.offered:
+            self.offers += 1
+        # The record monitor samples first and logs the handshake of this cycle
+        records = self.irq.records
+        taken = record is not None and records and records[-1][0] == cycle
+        self.offered = None if taken else record
+
+
+# Trigger delays of the sweep, in cycles after the records are queued
+OFFER_DELAYS = range(0, 40, 2)
+
+
+@cocotb.test()
+async def msg_offer_stable_on_contain(dut):
+    """The record stream is taken a quarter of the cycles while the devices below ports 0 and
+    1 send MSI writes, INTx messages and ERR_COR, and port 0 is contained at a sweep of delays
+    after them. The inbound engine may withdraw port 0's waiting records, but a record already
+    on offer must never change or leave the stream before it is taken, and no record may be
+    taken twice or be one that no device sent."""
+    tb = await _start(dut)
+    await _open_msi_window(tb, MSI_BASE_32, MSI_BASE_32 + 0xFFF)
+    port, other = 0, 1
+    injectors = {number: ErrorInjector(tb.links[number], tb.model.ports[number].requester_id)
+                 for number in (port, other)}
+    watch = OfferWatch(tb)
+    received = ReceiveWatch(tb, port)
+    triggers = []
+    tb.irq.random = random.Random(tb.seed + 5)
+    tb.irq.ready_prob = 0.25
+    sent = set()
+    for step, delay in enumerate(OFFER_DELAYS):
+        for number, injector in injectors.items():
+            requester = _requester(tb, number)
+            for index in range(3):
+                data = 0xB0000 + (step << 8) + (number << 4) + index
+                address = MSI_BASE_32 + 4 * index
+                _msi(injector, address, data, requester)
+                sent.add((IRQ_MSI, number, requester, address, data))
+                if number == port:
+                    injector.intx(index % 4, index != 1, requester_id=requester)
+            if number == port:
+                injector.message(MSG_ERR_COR, requester_id=requester)
+        await ClockCycles(dut.clk, delay)
+        triggers.append(await trigger(tb, port))
+        await wait_contained(tb, port)
+        await ClockCycles(dut.clk, 100)
+        await request_release(tb, port)
+        await wait_released(tb, port)
+        await ClockCycles(dut.clk, 100)
+    tb.irq.ready_prob = 1.0
+    dut.irq_ready.value = 1
+    await ClockCycles(dut.clk, 200)
+
+    for cycle, before, after in watch.changed[:4]:
+        tb.model.error(f"cycle {cycle}: record on offer {before} changed to {after} before it "
+                       f"was taken")
+    for cycle, before in watch.dropped[:4]:
+        tb.model.error(f"cycle {cycle}: record on offer {before} left the stream before it was "
+                       f"taken")
+    msi = [tuple(record[1:]) for record in tb.irq.of_kind(IRQ_MSI)]
+    unknown = [record for record in msi if record not in sent]
+    repeated = {record for record in msi if msi.count(record) > 1}
+    if unknown:
+        tb.model.error(f"{len(unknown)} MSI records that no device sent, first {unknown[0]}")
+    if repeated:
+        tb.model.error(f"MSI records taken twice: {sorted(repeated)[:3]}")
+    lost = [record for record in sent if record[1] == other and record not in msi]
+    if lost:
+        tb.model.error(f"{len(lost)} MSI records of the running port {other} lost")
+    tb.log.info(f"{watch.offers} records offered, {len(msi)} MSI records taken of "
+                f"{len(sent)} sent")
+
+    # Interface, Link state: a TLP whose first beat is taken while link_disable_o is low is
+    # handled normally, so every such ERR_COR is forwarded
+    cor = [(cycle, disabled) for cycle, hdr, _, disabled in received.sops
+           if hdr & 0xFF00_0000 == 0x3000_0000 and hdr >> 32 & 0xFF == MSG_ERR_COR]
+    forwarded = [record for record in tb.irq.of_kind(IRQ_ERR_COR) if record[2] == port]
+    before = [cycle for cycle, disabled in cor if not disabled]
+    tb.log.info(f"triggers at {triggers}, link_disable_o rose at {tb.followers[port].rises}, "
+                f"ERR_COR taken at {cor}, forwarded at {[record[0] for record in forwarded]}")
+    if len(forwarded) != len(before):
+        tb.model.error(f"{len(forwarded)} ERR_COR records of port {port} forwarded, "
+                       f"{len(before)} ERR_COR taken with link_disable_o low")
+    if watch.changed or watch.dropped:
+        tb.log.info(f"first changes {watch.changed[:2]}, first drops {watch.dropped[:2]}")
     await _finish(tb)
 
 
