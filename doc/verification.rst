@@ -1085,6 +1085,14 @@ The tests below cover device requests, messages, containment and error records.
        requester, or for a bus no port claims, dropped and counted at port 2, and the entry
        they missed then completes
      - written
+   * - ``peer_read_credit_behind_drops``
+     - A device below port 0 sends a peer read to port 1 followed at once by 96 one-beat MRd
+       with Length 1 and a Last BE, which the parser drops, and then the same with 96 such
+       MWr. Each drop must show on ``fc_release_o`` two cycles after its beat, one release at
+       most trailing, and the peer read's non-posted header credit must show there no later
+       than the cycle after its MRd has left port 1 (default and small builds, fails, see Known
+       issues)
+     - written, fails
    * - ``peer_reads_both_ways``
      - DR-74, the devices below ports 0 and 1 each send 24 reads of 4 KiB to the other port
        within their credits while both ports carry host reads and device writes. Every read
@@ -3369,6 +3377,21 @@ Known issues
        ``contain_release_queued_read`` no longer releases with reads in the list. A read held
        by the per-ID rule that joins the list in the cycle of a release would hit it, and no
        test times one so. ``dv/coverage/known_misses.tsv`` lists the point
+   * - A peer read's credit behind dropped TLPs
+     - ``peer_read_credit_behind_drops`` fails on both builds. On the default build a peer read
+       from port 0 was taken at cycle 414 and its MRd left port 1 at 426, but its non-posted
+       header credit showed on ``fc_release_o`` only at 513, after the 96 posted TLPs dropped
+       behind it had released one per cycle (87 cycles after the MRd on the small build too).
+       The interface specification releases the credit when the router takes the read, and a
+       dropped TLP in the cycle after its beat, with one TLP per cycle on ``fc_release_o``. It
+       says neither which goes first when they meet nor how long the other may wait, so a
+       device that keeps sending dropped TLPs holds the credit for as long as it does
+   * - No bound on the credit hold or on host memory
+     - A port whose old links' TLPs hold more than the spare room keeps ``link_disable_o``
+       high for as long as host memory holds them, and no error or containment ends it.
+       ``dma_link_cycle_credit_hold_reads`` holds the link down for 20,000 cycles with AR
+       held. The interface specification gives no time limit for the hold, nor for a device
+       read or write that host memory never answers, so a data link layer may wait forever
    * - Peer-bound writes at an egress port without posted credits
      - A peer write keeps its posted credits until it enters its egress port's ordering queues,
        and waits in the receive parser's peer write queue of four beats and the router's buffer.

@@ -1039,3 +1039,121 @@ async def read_taken_after_link_down(dut):
                        f"of the new link")
     return_posted(tb, 1)
     await finish(tb, error_block=False)
+
+
+# Malformed one-beat TLPs sent back to back behind a peer read
+DROP_RUN = 96
+
+
+class RequestWatch:
+    """Cycle of every non-posted request that leaves one port."""
+
+    def __init__(self, tb, port):
+        self.port = port
+        self.requests = []
+        tb.links[port].listeners.append(self)
+
+    def on_tx_tlp(self, port, tlp, cycle):
+        if port == self.port and tlp.is_nonposted():
+            self.requests.append((cycle, tlp))
+
+
+def _malformed(tb, source, cls, index):
+    """A one-beat request that the parser drops: Length 1 with a Last BE."""
+    address = 0x32000 + 0x40 * index
+    tlp = Tlp()
+    tlp.fmt_type = TlpType.MEM_READ if cls == FC_NONPOSTED else TlpType.MEM_WRITE
+    tlp.requester_id = PcieId.from_int(requester(tb, source))
+    tlp.tag = 0x40 + index % 32
+    tlp.address = address
+    if cls == FC_POSTED:
+        tlp.data = bytearray(b"\x5a\xa5\x3c\xc3")
+    tlp.length = 1
+    tlp.first_be = 0xF
+    tlp.last_be = 0x1
+    return injector(tb, source)._send_tlp("malformed", tlp, f"Length 1 with Last BE, {index}")
+
+
+def _shown_by(releases, since, cycle):
+    return sum(hdr for at, hdr, _ in releases if since <= at <= cycle)
+
+
+async def _peer_read_behind_drops(tb, credits, cls, tag):
+    """A peer read from port 0 to port 1 followed at once by DROP_RUN dropped TLPs of class
+    cls. Returns nothing; mismatches go to the model's error list."""
+    source, target = 0, 1
+    name = "non-posted" if cls == FC_NONPOSTED else "posted"
+    nonposted = ReceiveWatch(tb, source, release="nonposted")
+    posted = ReceiveWatch(tb, source, release="posted")
+    leaving = RequestWatch(tb, target)
+    await ClockCycles(tb.dut.clk, 50)
+    start = tb.cycle
+    await read(tb, credits, source, peer_address(target, 0x9000 + 0x100 * tag), 64, tag)
+    for index in range(DROP_RUN):
+        _malformed(tb, source, cls, index)
+    await wait_for(tb, lambda: links_drained(tb), 4000, "the peer read and the dropped TLPs")
+    await wait_for(tb, lambda: leaving.requests, 4000, f"peer read {tag} leaving port {target}")
+    await ClockCycles(tb.dut.clk, 50)
+
+    # Interface, Credit exchange: a TLP dropped at its first beat is released in the cycle
+    # after that beat, and fc_release_o shows it one cycle later. Device requests and
+    # Peer-to-peer: the peer read's header credit is released when the router takes it,
+    # which is before its MRd leaves the target port.
+    sops = [cycle for cycle, _, _, _ in nonposted.sops if cycle >= start]
+    peer_sop, drops = sops[0], sops[1:]
+    left = leaving.requests[0][0]
+    watch = nonposted if cls == FC_NONPOSTED else posted
+    if len(drops) != DROP_RUN:
+        tb.model.error(f"{len(drops)} dropped {name} TLPs seen, {DROP_RUN} sent")
+    # With drops of the same class the releases cannot be told apart, so only their count is
+    # bound: one release may trail, because fc_release_o shows one TLP a cycle.
+    lagging = []
+    late_peer = None
+    for cycle in range(peer_sop, tb.cycle):
+        due_drops = sum(1 for sop in drops if sop + 2 <= cycle)
+        shown = _shown_by(watch.releases, start, cycle)
+        peer_due = int(cycle >= left + 1)
+        if cls == FC_NONPOSTED:
+            if due_drops + peer_due - shown > 1:
+                lagging.append(cycle)
+            continue
+        if due_drops - shown > 1:
+            lagging.append(cycle)
+        if peer_due and late_peer is None and _shown_by(nonposted.releases, start, cycle) < 1:
+            late_peer = cycle
+    final = _shown_by(nonposted.releases, start, tb.cycle)
+    tb.log.info(f"{name} run: peer read taken at {peer_sop}, left port {target} at {left}, "
+                f"{len(drops)} drops from {drops[0] if drops else None} to "
+                f"{drops[-1] if drops else None}, non-posted releases shown at "
+                f"{[at for at, _, _ in nonposted.releases if at >= start][:6]}...")
+    if late_peer is not None:
+        peer_shown = sorted(at for at, _, _ in nonposted.releases if at >= start)
+        shown_at = peer_shown[-1] if peer_shown else None
+        tb.model.error(f"{name} run: the peer read's non-posted credit was not on fc_release_o "
+                       f"by cycle {late_peer}, one after its MRd left port {target}; the last "
+                       f"non-posted release of the run showed at {shown_at}, "
+                       f"{None if shown_at is None else shown_at - left} cycles after the MRd")
+    if lagging:
+        tb.model.error(f"{name} run: releases of dropped TLPs more than one behind the cycle "
+                       f"after their beat in {len(lagging)} cycles, first {lagging[0]}")
+    expected = 1 + (DROP_RUN if cls == FC_NONPOSTED else 0)
+    if final != expected:
+        tb.model.error(f"{name} run: {final} non-posted header credits released, {expected} "
+                       f"expected")
+    for watcher in (nonposted, posted):
+        tb.clock.samplers.remove(watcher.step)
+    tb.links[target].listeners.remove(leaving)
+
+
+@cocotb.test()
+async def peer_read_credit_behind_drops(dut):
+    """A device below port 0 sends a peer read to port 1 and, right behind it, a run of
+    one-beat requests that the parser drops as malformed, first non-posted and then posted.
+    The drops release their credits on fc_release_o one at a time, and the peer read's header
+    credit must still show there by the time its MRd has left port 1."""
+    tb = await peer_testbench(dut)
+    tb.devices[1].latency = 100
+    credits = Credits(tb, 0)
+    await _peer_read_behind_drops(tb, credits, FC_NONPOSTED, 1)
+    await _peer_read_behind_drops(tb, credits, FC_POSTED, 2)
+    await finish(tb)

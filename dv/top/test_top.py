@@ -214,6 +214,12 @@ CASES = [
     ("cocotb_p2p", "peer_unexpected_cpl", DEFAULT, []),
     ("cocotb_p2p", "peer_reads_both_ways", DEFAULT, []),
     ("cocotb_p2p", "peer_throughput", DEFAULT, [regress]),
+    ("cocotb_p2p", "peer_read_credit_behind_drops", DEFAULT,
+     known("a peer read's non-posted credit shows on fc_release_o only after a run of dropped "
+           "TLPs behind it has released, 87 cycles after its MRd left the target port")),
+    ("cocotb_p2p", "peer_read_credit_behind_drops", SMALL,
+     known("a peer read's non-posted credit shows on fc_release_o only after a run of dropped "
+           "TLPs behind it has released, 87 cycles after its MRd left the target port")),
     ("cocotb_latency_corners", "cfg_write_beside_one_beat_reads", DEFAULT, []),
     ("cocotb_latency_corners", "barrier_release_beside_commit", DEFAULT, []),
     ("cocotb_latency_corners", "posted_right_after_completion", DEFAULT, []),
