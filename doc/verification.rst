@@ -889,7 +889,7 @@ The tests below cover device requests, messages, containment and error records.
        containment while the partner wants the link up. The interface specification bounds
        neither the hold nor the wait for host memory, so the test then lets AR go, and the
        link must come up, every read must return memory's data and a new write and read must
-       be served (default and small builds)
+       be served (default, small and min builds)
      - written
    * - ``rx_overflow_after_link_cycle``
      - Twelve device writes wait with AW held when the link drops. ``RELEASE`` is written, and
@@ -1290,7 +1290,7 @@ The tests below cover device requests, messages, containment and error records.
        must be answered with error beats and no MRd within its timeout plus 64 cycles of the
        trigger, and ``link_disable_o`` must not fall before the last of them (8 cycles of
        slack for the R output buffer). After the release a new read waits for a quarantine to
-       end and returns the device's bytes (default and small builds)
+       end and returns the device's bytes (default, small and min builds)
      - written
    * - ``error_kinds``
      - Each completion error kind injected alone, with its status bit, count, header log, port
