@@ -900,6 +900,16 @@ The tests below cover device requests, messages, containment and error records.
        300 cycles without containment while the partner wants the link up. Once host memory
        takes AW the link comes up and every write lands (default and min builds)
      - written
+   * - ``dma_link_cycle_credit_hold_reads``
+     - ``LINK_DOWN`` masked and AR held, the device sends 4 KiB reads up to its non-posted
+       credits on each link while the link goes down and up again. Each new link advertises 32
+       non-posted headers less the held reads but at least one, until more than 35 are held.
+       At the next fall ``link_disable_o`` must stay high for 20,000 cycles without
+       containment while the partner wants the link up. The interface specification bounds
+       neither the hold nor the wait for host memory, so the test then lets AR go, and the
+       link must come up, every read must return memory's data and a new write and read must
+       be served (default, small and min builds)
+     - written
    * - ``rx_overflow_after_link_cycle``
      - Twelve device writes wait with AW held when the link drops. ``RELEASE`` is written, and
        the port must stay contained for two clean passes of the walk while host memory holds
@@ -1023,6 +1033,14 @@ The tests below cover device requests, messages, containment and error records.
        release a device write and an MSI write of the port must go through. Also run on the
        min build
      - written
+   * - ``msg_offer_stable_on_contain``
+     - ``irq_ready_i`` is high in a quarter of the cycles while the devices below ports 0 and 1
+       send MSI writes, INTx messages and ERR_COR, and port 0 is contained 0 to 38 cycles after
+       them, twenty episodes. A record on offer must stay on the stream unchanged until it is
+       taken, no MSI record may be taken twice or be one no device sent, none of port 1's may be
+       lost, and every ERR_COR whose first beat was taken with ``link_disable_o`` low must be
+       forwarded (default and small builds)
+     - written
    * - ``err_message_before_link_disable``
      - ERR_FATAL and then eight ERR_COR back to back from their own requester IDs, so that
        ``link_disable_o`` rises while the ERR_CORs arrive. Every ERR_COR taken before the rise,
@@ -1086,6 +1104,14 @@ The tests below cover device requests, messages, containment and error records.
        requester, or for a bus no port claims, dropped and counted at port 2, and the entry
        they missed then completes
      - written
+   * - ``peer_read_credit_behind_drops``
+     - A device below port 0 sends a peer read to port 1 followed at once by 96 one-beat MRd
+       with Length 1 and a Last BE, which the parser drops, and then the same with 96 such
+       MWr. Each drop must show on ``fc_release_o`` two cycles after its beat, one release at
+       most trailing, and the peer read's non-posted header credit must show there no later
+       than the cycle after its MRd has left port 1 (default and small builds, fails, see Known
+       issues)
+     - written, fails
    * - ``peer_reads_both_ways``
      - DR-74, the devices below ports 0 and 1 each send 24 reads of 4 KiB to the other port
        within their credits while both ports carry host reads and device writes. Every read
@@ -1266,6 +1292,25 @@ The tests below cover device requests, messages, containment and error records.
        answered within the timeout plus 64 cycles of the trigger (DR-87). After the release the device sends the old completions, and reads of the
        same bytes must return what the host wrote after the release (default and min builds)
      - written
+   * - ``contain_release_during_loan``
+     - The link of port B stays up through containment and every usable tag holds a one-beat
+       read that the device keeps, so the flush quarantines them all. A read of ID 11 waits in
+       the front end behind a read of ID 11 at port A, and A's answer hands it to the contained
+       port, whose piece must borrow a tag. ``RELEASE`` is written at every cycle from 6
+       before to 23 after A's RLAST, one episode each. The held read must be answered once,
+       either with error beats and no MRd by the fall of ``link_disable_o`` (plus 8 cycles for
+       the R output buffer) or with OKAY, its own MRd after that fall and the device's bytes.
+       The old completions are sent after each release and must never come back as data, and
+       the sweep must see both outcomes (default and small builds)
+     - written
+   * - ``contain_release_with_reads_without_tag``
+     - The link stays up, every usable tag has timed out into quarantine, and eight reads wait
+       in the port for a tag when software writes ``TRIGGER`` and at once ``RELEASE``. Each
+       must be answered with error beats and no MRd within its timeout plus 64 cycles of the
+       trigger, and ``link_disable_o`` must not fall before the last of them (8 cycles of
+       slack for the R output buffer). After the release a new read waits for a quarantine to
+       end and returns the device's bytes (default, small and min builds)
+     - written
    * - ``error_kinds``
      - Each completion error kind injected alone, with its status bit, count, header log, port
        counter and ``IRQ_EVENT`` record. The payload check fails on a completion one DW longer
@@ -1388,11 +1433,9 @@ until its RLAST or B, because the port cannot take back a request it has offered
 specification, sections DMA master and Release). A request that waits inside the DMA master
 behind another one that host memory holds cannot be seen at the ports, so while AR or AW shows
 valid without ready the count for a late release starts again in the cycle after the channel
-moves. The flush has finished once every host read the port held at the trigger has had its last
-R beat. A read that never got a tag, while every tag of the port was quarantined from before the
-trigger until the cycle in question (by the earliest quarantine end the tracker allows), cannot
-have been taken by the port. It still waits in the front end's queue, so neither the flush nor
-the release waits for it, and it must leave as an MRd after the release.
+moves. The flush has finished once every host read the port held at the trigger, or took while
+contained, has had its last R beat. A read that finds every tag quarantined is no exception,
+because its piece borrows a quarantined tag and is answered with error beats before the release.
 
 A tag that the flush answered is free again after the release when the link went down during
 the episode, because the device then lost every completion it held. For the same reason a new
@@ -3353,6 +3396,21 @@ Known issues
        ``contain_release_queued_read`` no longer releases with reads in the list. A read held
        by the per-ID rule that joins the list in the cycle of a release would hit it, and no
        test times one so. ``dv/coverage/known_misses.tsv`` lists the point
+   * - A peer read's credit behind dropped TLPs
+     - ``peer_read_credit_behind_drops`` fails on both builds. On the default build a peer read
+       from port 0 was taken at cycle 414 and its MRd left port 1 at 426, but its non-posted
+       header credit showed on ``fc_release_o`` only at 513, after the 96 posted TLPs dropped
+       behind it had released one per cycle (87 cycles after the MRd on the small build too).
+       The interface specification releases the credit when the router takes the read, and a
+       dropped TLP in the cycle after its beat, with one TLP per cycle on ``fc_release_o``. It
+       says neither which goes first when they meet nor how long the other may wait, so a
+       device that keeps sending dropped TLPs holds the credit for as long as it does
+   * - No bound on the credit hold or on host memory
+     - A port whose old links' TLPs hold more than the spare room keeps ``link_disable_o``
+       high for as long as host memory holds them, and no error or containment ends it.
+       ``dma_link_cycle_credit_hold_reads`` holds the link down for 20,000 cycles with AR
+       held. The interface specification gives no time limit for the hold, nor for a device
+       read or write that host memory never answers, so a data link layer may wait forever
    * - Peer-bound writes at an egress port without posted credits
      - A peer write keeps its posted credits until it enters its egress port's ordering queues,
        and waits in the receive parser's peer write queue of four beats and the router's buffer.
