@@ -1311,11 +1311,12 @@ is kept in two halves, one for cells at even places in their list and one for od
 the sequencer reads the half of the cell it frees.
 
 The allocator promises a second cell one cycle ahead, while at least three banks hold two free
-cells or more. It is formed from the banks' free counts, which are flops, and stays off the
-path of the cycle's take. A bank gives at most one cell a cycle, and only the
-takes of the promise cycle lie between the counts and the write, so at least two of those banks
-still have a cell away from the one being read. For example, with eight cells free as 1, 2, 2
-and 2 across the banks, the promise holds. A nearly full buffer whose free cells sit in one or
+cells or more. It is formed from per-bank counts of the free cells that a take can reach, which
+are flops, and stays off the path of the cycle's take. A cell freed into a free FIFO kept in
+RAM reaches the FIFO's head two cycles after the free, so it joins that count two cycles late.
+A bank gives at most one cell a cycle, and only the takes of the promise cycle lie between the
+counts and the write, so at least two of those banks still have a cell away from the one being
+read. For example, with eight cells free as 1, 2, 2 and 2 across the banks, the promise holds. A nearly full buffer whose free cells sit in one or
 two banks withdraws it. The engine then holds its input for one cycle and writes the spill in
 the empty slot behind the beat, and the next completion's first R beat can be one cycle late
 (see the verification document, section Known issues).

@@ -1659,3 +1659,18 @@ architecture and made on the unit bench, where each fails on the earlier RTL.
        ``spills_with_buffer_near_full``, assertions
        ``event_wait_bounded`` and ``lone_event_gives_way``, formal ``cell_alloc`` (full proof),
        ``cpl_reasm`` and ``reasm_latency``, ``make target-latency`` (8 cycles)
+   * - DR-91
+     - ``spills_with_buffer_near_full`` on the 512-bit unit bench, with the completion stream
+       shaped by the receive gaps of DR-90. A bank counted two free cells while one of them had
+       been freed into its RAM free FIFO in the cycle before, and such a cell reaches the FIFO's
+       head only two cycles after the free. The pair promise held, the bank lost its only
+       visible cell to the first take, and the spilled row found no second bank away from the
+       read (assertion ``pair_apart``). The cell taken would have been a stale FIFO head. The
+       8 KiB build keeps its free FIFOs in flops and cannot meet the case.
+     - high
+     - The promise and the doubt flag read a second count per bank, which takes a cell freed
+       into a RAM FIFO two cycles after the free and every take at once. The gauge keeps the
+       plain count. The count is a flop, so the promise gains no gate level.
+     - unit ``spills_with_buffer_near_full`` (512-bit, failed with the gaps of DR-90 and the
+       plain count, passes with seeds 1 to 6), assertions ``take_of_ready_cell`` and ``ready_within_free``, formal ``cell_alloc``
+       (flop FIFOs only, where both counts agree)

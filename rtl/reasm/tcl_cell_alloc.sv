@@ -13,7 +13,8 @@ module tcl_cell_alloc #(
     localparam int unsigned Banks = tcl_pkg::CellBanks,
     localparam int unsigned BankBits = $clog2(Banks),
     localparam int unsigned IndexBits = CellBits - BankBits,
-    localparam int unsigned BankCells = Cells / Banks
+    localparam int unsigned BankCells = Cells / Banks,
+    localparam bit FreeInRam = BankCells * IndexBits > tcl_common_pkg::FlopTableMaxBits
 ) (
     input  logic                clk_i,
     input  logic                rst_ni,
@@ -52,6 +53,7 @@ module tcl_cell_alloc #(
   logic [IndexBits-1:0]                pair_index;
   logic [    Banks-1:0]                bank_take;
   logic [    Banks-1:0][  IndexBits:0] bank_free_q;
+  logic [    Banks-1:0][  IndexBits:0] bank_ready_q;
   logic [    Banks-1:0]                bank_pair;
   logic [         12:0]                free_cells_q;
   logic                                take;
@@ -68,14 +70,14 @@ module tcl_cell_alloc #(
     assign fifo_pop[b] = bank_take[b] && !fresh[b];
 
     // The fill counter and the reservation bound the FIFO, so its flags are not needed. A
-    // freed cell reaches the head of a RAM FIFO a cycle later than in flops. That is harmless,
-    // because the space is handed back to admission with the cell, and the read it admits
-    // needs a round trip on the link before it writes a cell.
+    // freed cell reaches the head of a RAM FIFO two cycles later than in flops. That is
+    // harmless for a single cell, because the space is handed back to admission with the
+    // cell, and the read it admits needs a round trip on the link before it writes a cell.
     /* verilator lint_off PINCONNECTEMPTY */
     tcl_fifo #(
         .T     (logic [IndexBits-1:0]),
         .Depth (BankCells),
-        .UseRam(BankCells * IndexBits > tcl_common_pkg::FlopTableMaxBits)
+        .UseRam(FreeInRam)
     ) u_free (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
@@ -100,7 +102,7 @@ module tcl_cell_alloc #(
       end
     end
 
-    // Free cells of the bank, counted apart from the FIFO so the pair check reads flops
+    // Free cells of the bank, counted apart from the FIFO for the gauge
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         bank_free_q[b] <= (IndexBits + 1)'(BankCells);
@@ -109,7 +111,34 @@ module tcl_cell_alloc #(
       end
     end
 
-    assign bank_pair[b] = bank_free_q[b] >= (IndexBits + 1)'(2);
+    // Free cells that a take can reach now or in the cycles after. A cell freed into a RAM
+    // FIFO joins them two cycles late, when it can be at the head, because the pair promise
+    // counts on the cells it sees being there in the next cycle.
+    logic settle;
+
+    if (FreeInRam) begin : gen_settle_late
+      logic [1:0] freed_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) freed_q <= '0;
+        else freed_q <= {freed_q[0], push};
+      end
+
+      assign settle = freed_q[1];
+    end else begin : gen_settle_now
+      assign settle = push;
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bank_ready_q[b] <= (IndexBits + 1)'(BankCells);
+      end else begin
+        bank_ready_q[b] <= bank_ready_q[b] + (IndexBits + 1)'(settle) -
+            (IndexBits + 1)'(bank_take[b]);
+      end
+    end
+
+    assign bank_pair[b] = bank_ready_q[b] >= (IndexBits + 1)'(2);
   end
 
   // Bank choice, rotating from the last bank used
@@ -201,6 +230,14 @@ module tcl_cell_alloc #(
   always_comb begin
     bank_free_sum = 0;
     for (int unsigned b = 0; b < Banks; b++) bank_free_sum += 32'(bank_free_q[b]);
+  end
+
+  for (genvar b = 0; b < Banks; b++) begin : gen_ready_checks
+    ready_within_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) bank_ready_q[b] <= bank_free_q[b]);
+
+    take_of_ready_cell :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) bank_take[b] |-> bank_ready_q[b] != '0);
   end
 
   bank_gauge :

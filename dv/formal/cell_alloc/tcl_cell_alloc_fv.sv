@@ -158,10 +158,14 @@ module tcl_cell_alloc_fv #(
     fifo_bounded :
     assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_count[b] <= (IndexBits + 1)'(BankCells));
 
-    // The pair promise reads these counts
     bank_free_agrees :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         dut.bank_free_q[b] == (IndexBits + 1)'(BankCells) - fill[b] + fifo_count[b]);
+
+    // The pair promise reads the reachable count, which is the plain one while the free FIFOs
+    // are flops, as at this size
+    bank_ready_agrees :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) dut.bank_ready_q[b] == dut.bank_free_q[b]);
   end
 
   held_count_matches :
