@@ -673,19 +673,31 @@ read is popped in the cycle after its commit, and the third read's first R beat 
 after its final beat at the engine's input, the engine's share of the 8 (unit test
 ``cfg_write_ahead_of_head_read``).
 
-The budget has no cycle to spare, so a beat must not wait at the engine's input. Expiries,
+The budget has no cycle to spare, so a beat must never wait at the engine's input. Expiries,
 flushes and CRS re-issues share that input slot with completions, one event at most every other
-cycle, and never in the middle of a completion. An event that starts a run gives way to a
-waiting completion beat for up to four cycles and takes the first cycle without one, because the
-beat may be the final beat of a piece that is due on R. It starts a run when it is the only
-event held, no event was taken in the two cycles before, and none was queued behind it in the
-cycle before. Later events of a run take the slot every other cycle as before, so the rates that
-the timer wheel and the flush walk count on are unchanged. The choice is made from flops, and
-the parser's ready does not wait for the expiry and flush valids, which arrive late in the
-cycle. Only the tag read address waits for the completion valid. For example, an expiry of a
-read behind an open read of its ID is handed over while one-beat completions of other IDs arrive
-in three cycles in a row. It waits three cycles and takes the fourth, and each of the three
-reads keeps its 8 cycles.
+cycle, and never in the middle of a completion. An event takes only a cycle in which no
+completion beat is offered, and the receive parser makes such cycles for it. The engine holds
+up to two events of each source and tells the parser, one cycle after it accepts an event,
+that one more gap is owed. The parser then lowers ``rx_ready_o`` for one cycle at the next TLP
+boundary, never in two cycles in a row for events, and the engine input is empty one cycle
+after that gap. For example, an expiry accepted in cycle 10 is reported in cycle 11, the parser
+refuses the link's beat in cycle 12 if a TLP ends in cycle 11, and the expiry takes the slot in
+cycle 13. The completion beats taken from the link in cycles 10 and 11 pass ahead of it, and
+the beat refused in cycle 12 is taken in cycle 13, where its budget starts. An event that has
+let eight completion beats go ahead of it takes the slot anyway, which bounds its wait even if
+gaps go missing. A gap costs one receive cycle for every event, and the parser counts at most
+four owed gaps, because the engine holds no more events than that.
+
+A spilled row needs a second cell in another bank, beside the beat's own row. When the
+allocator cannot promise one, the engine writes the row in the next cycle of its check stage,
+and it needs its input empty in the cycle after the beat. The parser sees the beat two cycles
+before that, so the allocator keeps a registered doubt flag, set while fewer than three banks
+hold five free cells. Up to three takes of one cell per bank fall between the counts behind the
+flag and the promise, so three banks with five free cells still hold two each when the
+promise is read. While the flag is set, the parser lowers ``rx_ready_o`` for the cycle after
+every final completion beat whose payload needs one more row than it has beats. With 1024
+cells the flag is set only when the buffer is nearly full, for example with eight free cells
+spread over the four banks.
 
 Completion checks
 -----------------
@@ -862,7 +874,9 @@ engine. The FIFO's input side is the parser's output register of the completion-
 the budget stays at eight cycles. Posted payload beats are pushed into the inbound posted data FIFO as
 they arrive, and a request's header follows once its last beat is in, so the engine sees only
 whole requests. ``rx_ready_o`` is a flop set from the completion FIFO's count and the queues'
-room levels, and it promises room for the next beat.
+room levels, and it promises room for the next beat. It also falls for the gaps that the
+reassembly engine needs for its events and spilled rows (see Completion-to-R budget), so the
+FIFO never holds more than one beat.
 
 Peer-bound TLPs leave the parser through three queues toward the router. Peer writes and peer
 completions have four beats each. A peer read waits in a queue of 38 headers and keeps its
@@ -1316,10 +1330,10 @@ are flops, and stays off the path of the cycle's take. A cell freed into a free 
 RAM reaches the FIFO's head two cycles after the free, so it joins that count two cycles late.
 A bank gives at most one cell a cycle, and only the takes of the promise cycle lie between the
 counts and the write, so at least two of those banks still have a cell away from the one being
-read. For example, with eight cells free as 1, 2, 2 and 2 across the banks, the promise holds. A nearly full buffer whose free cells sit in one or
-two banks withdraws it. The engine then holds its input for one cycle and writes the spill in
-the empty slot behind the beat, and the next completion's first R beat can be one cycle late
-(see the verification document, section Known issues).
+read. For example, with eight cells free as 1, 2, 2 and 2 across the banks, the promise holds.
+A nearly full buffer whose free cells sit in one or two banks withdraws it. The engine then
+writes the spill in the empty slot behind the beat, which the receive parser has left free
+(see Completion-to-R budget).
 
 Reset and containment
 =====================

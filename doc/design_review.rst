@@ -1616,7 +1616,8 @@ The input slot of the reassembly engine
 
 Two more cases of a completion beat made to wait at the reassembly engine's input were reported
 with their failing cases. Both were traced against the completion-to-R budget of the
-architecture and made on the unit bench, where each fails on the earlier RTL.
+architecture and made on the unit bench, where each fails on the earlier RTL. DR-90 closes what
+DR-88 left open, by moving the waits onto the receive stream.
 
 .. list-table::
    :header-rows: 1
@@ -1640,25 +1641,48 @@ architecture and made on the unit bench, where each fails on the earlier RTL.
      - medium
      - The promise is formed in its own cycle from the banks' free counts, so only that
        cycle's take lies before the write and it needs three banks with two free cells
-       instead of three. An event that starts a run (held alone, none taken in the two cycles before
-       and none queued behind it in the cycle before) gives way to a completion beat for up to
-       four cycles. Later events of a run keep their slot every other cycle, so the wheel's and
-       the walk's rates and the containment bound stand. A beat
-       can still wait behind a spill when fewer than three banks hold two free cells, and
-       behind an event in a run of five beats or behind events that follow each other (see
-       Known issues in the verification document). The new logic is a compare
-       and a count of four flags from the count flops into the input hold, and five flops (a
-       3-bit wait counter and two history flags) whose gates reach the parser's ready from
-       flops only. The completion valid adds two gate levels to the select of the tag read
-       address. In the min build's synthesis (``make synth``, before placement) every path
-       into the engine's input slot flops and into the progress table's read address keeps
-       over 1,100 ps of slack, and the block's worst path is unchanged at +154.6 ps.
-     - unit ``spill_beside_read_with_buffer_nearly_full`` (new, both data widths, the beat
-       taken 2 cycles after the spill on the earlier RTL and 1 now), unit and top-level (min)
-       ``expiry_beside_one_beat_read``, unit ``spill_with_buffer_nearly_full`` and
-       ``spills_with_buffer_near_full``, assertions
-       ``event_wait_bounded`` and ``lone_event_gives_way``, formal ``cell_alloc`` (full proof),
-       ``cpl_reasm`` and ``reasm_latency``, ``make target-latency`` (8 cycles)
+       instead of three. The event case and a spill without the promise are mended by the
+       receive gaps of DR-90, which replaced the rule that let a lone event give way to
+       completion beats for up to four cycles.
+     - unit ``spill_beside_read_with_buffer_nearly_full`` (both data widths), unit and
+       top-level (min) ``expiry_beside_one_beat_read``, unit ``spill_with_buffer_nearly_full``
+       and ``spills_with_buffer_near_full``, formal ``cell_alloc`` (full proof), ``cpl_reasm``
+       and ``reasm_latency``, ``make target-latency`` (8 cycles)
+   * - DR-90
+     - With the rule of DR-88, an expiry that had waited four cycles beside a stream of
+       one-beat completions, or that followed another event, still took the input slot ahead
+       of a completion beat, and ``expiry_among_completion_stream`` measured a first R beat 9
+       cycles after its final beat on both builds. A completion whose spilled row found no
+       promised cell (fewer than three banks with two free cells) still held the beat behind
+       it for a cycle, with the same result.
+     - medium
+     - The engine never makes a completion beat wait, and the receive parser leaves the input
+       cycles that events and spilled rows need. The engine queues two events per source and
+       reports every event it accepts. For each report the parser lowers ``rx_ready_o`` for
+       one cycle at the next TLP boundary, never for two events in a row, and the event takes
+       the empty input cycle that follows. The allocator registers a doubt flag, set while
+       fewer than three banks hold five free cells, so it holds for the promise two cycles
+       later. While it is set, the parser lowers ``rx_ready_o`` for the cycle after a final
+       completion beat whose payload needs one more row than it has beats. A refused beat
+       starts its 8 cycles when it is taken. Each event costs one receive cycle, and events
+       keep their rate of one every other cycle, so the wheel's and the walk's rates, the
+       timeout window and the containment bound stand. An event takes the slot anyway after
+       eight completion beats have passed it, which bounds its wait if gaps go missing. The
+       parser's ready gains one AND term from the doubt flag and the spill flag of the beat,
+       formed beside the existing completion route, and one from the owed-gap count and the
+       TLP boundary. The engine's ready reads the events only for the forced slot, from flops,
+       and the event tag reaches the tag read address through one more 2-to-1 multiplexer
+       (the two-entry queue).
+     - ``expiry_among_completion_stream`` (default and min, both failed before), unit
+       ``events_among_completion_stream`` and ``spill_without_pair_beside_one_beat_read``
+       (both data widths, both fail on the earlier RTL, where a beat waits at the input and
+       its first R beat comes 8 cycles after its offer), ``spill_beside_read_buffer_nearly_full``
+       and ``expiry_beside_one_beat_read`` (aimed from the beat's offer), unit
+       ``gaps_for_reassembly`` and ``gaps_for_reassembly_wide`` of the receive parser,
+       cover point ``event_between_completions``, assertions
+       ``spill_gap_kept``, ``event_only_in_gap``, ``doubt_covers_promise``, ``owed_bounded``
+       and ``event_gap_at_boundary``, formal ``cell_alloc``, ``cpl_reasm``, ``reasm_latency``
+       and ``reasm_order``, ``make target-latency``
    * - DR-91
      - ``spills_with_buffer_near_full`` on the 512-bit unit bench, with the completion stream
        shaped by the receive gaps of DR-90. A bank counted two free cells while one of them had

@@ -1170,16 +1170,17 @@ piece that passes its barrier on arrival goes ahead of a held piece that is rele
 configuration write sends no R beat, does not make R busy and never delays a piece.
 
 Expiries, flushes and CRS re-issues of a port share one slot with its completion beats at the
-reassembly engine, one event at most every other cycle. An event that comes after two cycles
-without one, while no other event of the port waits, waits for a cycle without a completion
-beat, for up to four cycles. A final completion beat is therefore delayed by an event only when
-completion beats arrive in five cycles in a row or events follow each other. A completion whose
-last row spills into a second buffer cell delays the completion right behind it only when fewer
-than three of the port's four cell banks hold two free cells. In these two cases the first R
-beat can come 9 cycles after the final beat (see the verification document, section Known
-issues). For example, an expiry that sends no R beat, handed over in the cycle before a one-beat
-completion that heads its ID, is taken in the cycle after that completion, whose first R beat
-comes 8 cycles after it.
+reassembly engine, one event at most every other cycle, and an event lets completion beats go
+first. For every event that the engine accepts, ``rx_ready_o`` is low for one cycle at the next
+TLP boundary on the receive stream, never in two cycles in a row for events, and the event
+takes the slot that this leaves free. Only an event that eight completion beats have passed
+takes the slot ahead of a beat, which these gaps prevent. A completion whose payload, placed at
+its address, needs one more buffer row than it has beats is followed by one cycle with
+``rx_ready_o`` low while fewer than three of the port's four cell banks hold five free cells,
+so that its last row can take a slot of its own. A beat refused in these cycles is taken once
+``rx_ready_o`` is high again, and its latency counts from there. For example, an expiry that the
+engine accepts in cycle 10, during a stream of one-beat completions, makes ``rx_ready_o`` low
+in cycle 12, and every completion of the stream keeps the 8 cycles from the cycle it is taken.
 
 The target for throughput is R at least 85% busy in the default build
 for 256-byte reads with completions split at 64 bytes in random tag order, 800 cycles of device
@@ -1470,12 +1471,14 @@ The receive parser sorts every received TLP by class. Completions go to the reas
 posted requests (memory writes and messages) to a posted queue, and non-posted requests to a
 non-posted queue. Each queue holds the table of Credit exchange and its spare room, which is
 all the credits the port advertises can fill, also after a link cycle. A device that keeps to
-its credits therefore stalls the receive stream only in the peer cases of section
+its credits therefore stalls the receive stream only for the single cycles that the
+reassembly engine asks for (see R data and order) and in the peer cases of section
 Peer-to-peer, and a posted request never waits behind a non-posted request or a completion.
 ``rx_ready_o`` comes from a flop. It falls only while the completion path toward the
 reassembly engine is full, while a queue is full because the device sent more than its credits
-allow, and in the peer cases of section Peer-to-peer, and it rises in the third cycle after
-reset ends.
+allow, in the peer cases of section Peer-to-peer, and for the single cycles that the reassembly
+engine needs for its events and spilled rows (see R data and order). It rises in the third
+cycle after reset ends.
 
 Posted requests are handled one at a time in arrival order. Non-posted requests also leave in
 arrival order, each class on its own, and a read can leave every cycle, so single-beat reads
@@ -2338,11 +2341,10 @@ its error beats.
 Every tag that is waiting when containment starts leaves WAITING within 4·``tags`` + 16 cycles
 of the trigger. The walk visits one tag per cycle, and while it hands over flushes one after
 another the reassembly engine takes a flush at least every fourth cycle, because it takes an
-event at most every other cycle and alternates between expiries and flushes. A flush that comes
-after a quiet spell can wait up to four cycles for a cycle without a completion beat (see R data
-and order), but the walk goes on meanwhile and the wait ends in the cycle after the walk offers
-the next flush. The wheel tick is at least 2·``tags`` cycles, so with
-``TIMEOUT.TICKS`` of 2 or more every read is answered within its timeout plus 64 cycles of the
+event at most every other cycle and alternates between expiries and flushes. A contained port
+hands no new completion to the engine, so a flush waits at most for the rest of a completion
+that was being received when containment started (see R data and order). The wheel tick is at
+least 2·``tags`` cycles, so with ``TIMEOUT.TICKS`` of 2 or more every read is answered within its timeout plus 64 cycles of the
 trigger, as long as the host takes R.
 
 Release

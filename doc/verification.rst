@@ -183,17 +183,25 @@ tests live in ``dv/unit`` and ``dv/common``.
        ``cfg_write_behind_held_read``, ``cfg_write_held_at_containment``,
        ``posted_after_arrival``, ``spill_beside_one_beat_read``,
        ``spill_with_buffer_nearly_full``, ``expiry_beside_one_beat_read``,
-       ``spills_with_buffer_near_full``, ``spill_beside_read_with_buffer_nearly_full``, on the
+       ``spills_with_buffer_near_full``, ``spill_beside_read_with_buffer_nearly_full``,
+       ``events_among_completion_stream``, ``spill_without_pair_beside_one_beat_read``, on the
        512-bit build, and ``random_many_ids``,
        ``latency``, ``expiry_every_cycle``, ``malformed_after_sop``, ``crs_retry``,
        ``release_meets_direct_commit``, ``release_after_short_hold``,
        ``first_read_beside_second_row``, ``posted_after_arrival``,
        ``spill_beside_one_beat_read``, ``spill_with_buffer_nearly_full``,
-       ``expiry_beside_one_beat_read``, ``spills_with_buffer_near_full`` and
-       ``spill_beside_read_with_buffer_nearly_full`` on the 256-bit build.
-       ``spill_beside_read_with_buffer_nearly_full`` fills the buffer behind a held read until at
-       most eight cells are free and fewer than three banks hold three, and then checks the
-       latency of a one-beat read whose completion follows a spilled row in the next cycle.
+       ``expiry_beside_one_beat_read``, ``spills_with_buffer_near_full``,
+       ``spill_beside_read_with_buffer_nearly_full``, ``events_among_completion_stream`` and
+       ``spill_without_pair_beside_one_beat_read`` on the 256-bit build. The completion driver
+       stands in for the receive parser and leaves the input empty where the parser's gaps
+       would. ``spill_beside_read_with_buffer_nearly_full`` fills the buffer behind a held read
+       until at most eight cells are free and fewer than three banks hold three, and then
+       checks the latency of a one-beat read whose completion follows a spilled row.
+       ``spill_without_pair_beside_one_beat_read`` fills it until fewer than three banks hold
+       two, so the spilled row takes a slot of its own, and
+       ``events_among_completion_stream`` offers three expiries and two flushes at once in a
+       stream of one-beat completions. Both check that no beat waits at the input and that
+       every first R beat comes within 7 cycles of its beat's offer.
        ``spills_with_buffer_near_full`` answers 800 reads of up to 512 bytes with one
        completion each while R is ready in one cycle of five and in nine of ten by turns, so
        the promise of a second cell comes and goes under spills. A copy of the allocator that
@@ -239,7 +247,10 @@ tests live in ``dv/unit`` and ``dv/common``.
        ``late_faults`` and ``late_faults_wide``, with requests whose payload ends early or late
        or whose middle beat is short, so the fault shows only after sop, and
        ``peer_reads_hold_credits`` (DR-74), 32 peer reads that the router does not take never
-       hold the stream, and each returns its header credit only when the router takes it
+       hold the stream, and each returns its header credit only when the router takes it, and
+       ``gaps_for_reassembly`` and ``gaps_for_reassembly_wide`` (DR-90), where random event
+       reports and spill doubt meet a stream of every kind of TLP, and ``rx_ready_o`` is checked
+       in every cycle against the gap rule of the interface specification
      - written
    * - Inbound engine, completer and DMA master (``dv/unit/inbound``)
      - ``reads_every_size`` (every size class and alignment, MPS 128 to 512, checked for RCB 64
@@ -643,7 +654,8 @@ because a new object can take the address of a freed one and find that one's ent
        was issued with a longer timeout, and the only completion of a one-beat read of ID 3 is
        placed from two cycles before to two cycles after the first cycle in which the expiry
        could take the reassembly engine's input slot, aimed from the timer wheel's hand and
-       tick. The open read is answered
+       tick. The aim counts from the beat's offer on the receive stream, because the gap left
+       for the expiry can hold it for a cycle. The open read is answered
        after the expiry, so no error beat takes R, and the one-beat read must keep the latency
        target in every trial
      - min
@@ -652,8 +664,9 @@ because a new object can take the address of a freed one and find that one's ent
      - Reads of ID 1 fill the buffer behind an open read of ID 1 until 8 cells are left. A read
        of ID 1 of two 16-byte beats at offset 0x30 is answered by one CplD of 8 DWs whose last
        row spills into a second cell, and a one-beat read of ID 2 issued 0 to 2 cycles after
-       it completes 1 or 2 cycles later. The one-beat read heads its ID and must keep the
-       latency target
+       it completes 1 or 2 cycles later, not counting the cycle that ``rx_ready_o`` leaves
+       empty behind the spill. The one-beat read heads its ID and must keep the latency
+       target
      - default, min
      - written
    * - ``expiry_among_completion_stream``
@@ -663,7 +676,7 @@ because a new object can take the address of a freed one and find that one's ent
        rounds until the expiry windows have held 1000 completions). Every read of the stream
        that the model's latency check binds must keep the target
      - default, min
-     - written, fails (see Known issues)
+     - written
    * - ``registers``
      - Reset values, access types, PSLVERR, counters and gauges of the global, port, peer and
        error blocks (the DMA and MSI windows, ``DMA_WEIGHT``, ``PEER_ENABLE`` and ``PEER_WEIGHT``
@@ -2370,8 +2383,8 @@ therefore reach the reassembly engine's checks, and ``error_kinds`` sends one of
      - ``completion_after_reuse``
      - ``stale_tag_reuse`` (small) (2)
    * - ``dv/tb/tcl_cover_rmw.sv``
-     - ``event_ahead_of_completion``
-     - ``timeout_burst_under_load`` (default) (1)
+     - ``event_between_completions``
+     - ``expiry_among_completion_stream`` (min) (11)
    * - ``dv/tb/tcl_cover_tag_tracker.sv``
      - ``free_to_waiting``
      - ``smoke`` (min) (61)
@@ -3529,18 +3542,6 @@ Known issues
        interface specification allows (section R data and order). All free cells can sit in
        one bank only when the buffer is nearly full. No test leaves every free cell in the bank
        being read, so the cover point ``read_yields_to_write`` is listed as a known miss
-   * - A final completion beat behind a spilled row or a forced event
-     - The reassembly engine still holds its input for one cycle after a completion whose last
-       row spills into a second cell when fewer than three of the port's four cell banks hold
-       two free cells, and an expiry, flush or CRS re-issue still takes the input slot ahead
-       of a completion beat once it has waited four cycles, or when it follows another event.
-       A final beat delayed in this way can have its first R beat 9 cycles after it is
-       received, against the 8 of the interface specification (section R data and order). The
-       first case takes a nearly full buffer whose free cells sit in one or two banks, and the
-       second a completion beat in each of five cycles in a row or events that follow each
-       other. ``expiry_among_completion_stream`` makes the second case and fails on both
-       builds (9 cycles worst, on the default build over a stream with a completion in every
-       cycle of the expiry's window). The first case is not tested (DR-88)
    * - Configuration write timeouts in the reference model
      - The model does not time out a configuration write whose completion never comes. It
        keeps the write waiting, reports its SLVERR B as a B while the write waits and as

@@ -108,9 +108,16 @@ module tcl_cover_rmw #(
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       (bc_error || la_error) && reused_q[slot_tag]);
 
-  // Slot arbitration
-  event_ahead_of_completion :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) take_event && cpl_valid_i);
+  // Slot arbitration: an event in a gap that the parser left inside a completion stream
+  logic cpl_before_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cpl_before_q <= 1'b0;
+    else cpl_before_q <= cpl_valid_i;
+  end
+
+  event_between_completions :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) take_event && cpl_before_q);
 
 endmodule
 

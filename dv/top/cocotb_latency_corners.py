@@ -52,16 +52,19 @@ class Schedule:
 
 class PortWatch:
     """Completions taken per port and tag, DMA master B handshakes, host B handshakes by ID,
-    R beats and cycles with RREADY low."""
+    R beats, cycles with RREADY low and cycles in which a port's receive stream offered a beat
+    that rx_ready_o refused."""
 
     def __init__(self, tb):
         self.dut = tb.dut
+        self.links = tb.links
         self.completions = {}
         self.dma_b = []
         self.host_b = {}
         self.r_beats = set()
         self.r_stalls = []
-        tb.clock.samplers.append(self.step)
+        self.rx_refused = {port: set() for port in range(len(tb.links))}
+        tb.clock.samplers.insert(0, self.step)
         for link in tb.links:
             link.rx_listeners.append(self)
 
@@ -80,6 +83,16 @@ class PortWatch:
             self.r_stalls.append(cycle)
         elif int(dut.s_axi_rvalid.value):
             self.r_beats.add(cycle)
+        for port, link in enumerate(self.links):
+            if link.rx_valid_now and not int(link.sig["rx_ready"].value):
+                self.rx_refused[port].add(cycle)
+
+    def held_before(self, port, cycle):
+        """Cycles in a row, up to the given one, in which rx_ready_o refused the port's beat."""
+        held = 0
+        while cycle - 1 - held in self.rx_refused[port]:
+            held += 1
+        return held
 
 
 class HeldCompletions:
@@ -879,9 +892,10 @@ async def expiry_beside_one_beat_read(dut):
         budget.check(read_address, case)
         check_data(tb, port, read_address, event, case)
         aimed.append(offset)
-        # The expiry may give way to the beat, so the beat is placed against the cycle in which
-        # the expiry could first take the slot, which the calibration trial confirmed
-        budget.alignment.append(seen[0] - slot)
+        # The beat is placed against the cycle in which the expiry could first take the slot,
+        # which the calibration trial confirmed. The gap that the parser leaves for the expiry
+        # can hold the beat on the receive stream, and the aim counts from its offer.
+        budget.alignment.append(seen[0] - slot - watch.held_before(port, received))
         tb.log.info(f"{case}: expiry slot {slots[-1]}, aimed at {slot}, beat at the engine "
                     f"{seen[0]}, received {received}")
     budget.expect_alignment(aimed, "read's completion beside the expiry")
@@ -977,7 +991,9 @@ async def spill_beside_read_buffer_nearly_full(dut):
                 if tlp.fmt_type in MEMORY_READS and tlp.address in (s_address, b_address)}
         s_done = watch.completions.get((port, tags.get(s_address)))
         b_done = watch.completions.get((port, tags.get(b_address)))
-        pairs.append(None if s_done is None or b_done is None else b_done - s_done)
+        # Behind a spill that the allocator may not pair, the parser leaves one cycle empty
+        pairs.append(None if s_done is None or b_done is None else
+                     b_done - s_done - watch.held_before(port, b_done))
         tb.log.info(f"{case}: S completed in cycle {s_done}, B in cycle {b_done}")
     tb.log.info(f"B's completion after S's by {pairs} cycles for AR gaps {list(FULL_GAPS)}")
     if 1 not in pairs:

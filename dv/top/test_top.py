@@ -218,12 +218,8 @@ CASES = [
     ("cocotb_latency_corners", "expiry_beside_one_beat_read", MIN, []),
     ("cocotb_latency_corners", "spill_beside_read_buffer_nearly_full", DEFAULT, []),
     ("cocotb_latency_corners", "spill_beside_read_buffer_nearly_full", MIN, []),
-    ("cocotb_latency_corners", "expiry_among_completion_stream", DEFAULT,
-     known("an event that has waited four cycles takes the reassembly engine's input slot "
-           "ahead of a final completion beat, whose first R beat then comes 9 cycles after it")),
-    ("cocotb_latency_corners", "expiry_among_completion_stream", MIN,
-     known("an event that has waited four cycles takes the reassembly engine's input slot "
-           "ahead of a final completion beat, whose first R beat then comes 9 cycles after it")),
+    ("cocotb_latency_corners", "expiry_among_completion_stream", DEFAULT, []),
+    ("cocotb_latency_corners", "expiry_among_completion_stream", MIN, []),
     ("cocotb_inbound", "dma_backpressure", MIN, []),
     ("cocotb_inbound", "dma_axi_error", MIN, []),
     ("cocotb_inbound", "rx_overflow_after_link_cycle", MIN, []),

@@ -223,6 +223,8 @@ module tcl_port
   cpl_beat_t                                                      cpl;
   logic                                                           cpl_malformed;
   logic                                                           cpl_ready;
+  logic               [                1:0]                       event_asks;
+  logic                                                           pair_doubt;
   logic                                                           rx_malformed;
   logic                                                           rx_dropped_request;
   tcl_port_events_t                                               reasm_events;
@@ -464,6 +466,8 @@ module tcl_port
       .flush_valid_i        (flush_valid),
       .flush_i              (flush),
       .flush_ready_o        (flush_ready),
+      .event_asks_o         (event_asks),
+      .pair_doubt_o         (pair_doubt),
       .contained_i          (contained),
       .cpl_posted_seq_i     (cpl_posted_seq),
       .inbound_visible_seq_i(inbound_visible_seq),
@@ -589,6 +593,8 @@ module tcl_port
       .cpl_o               (cpl),
       .cpl_malformed_o     (cpl_malformed),
       .cpl_ready_i         (cpl_ready),
+      .event_asks_i        (event_asks),
+      .pair_doubt_i        (pair_doubt),
       .cpl_posted_seq_o    (cpl_posted_seq),
       .posted_data_valid_o (ib_posted_data_valid),
       .posted_data_o       (ib_posted_data),

@@ -37,6 +37,10 @@ module tcl_rx_parser
     output logic      cpl_malformed_o,
     input  logic      cpl_ready_i,
 
+    // Gaps for the reassembly engine: events it accepted and its doubt about a spill cell
+    input logic [1:0] event_asks_i,
+    input logic       pair_doubt_i,
+
     // Inbound posted number current at each completion's arrival
     output logic [PostedSeqBits-1:0] cpl_posted_seq_o,
 
@@ -295,13 +299,28 @@ module tcl_rx_parser
   logic [$clog2(PeerDepth+1)-1:0] peer_posted_count;
   logic [$clog2(PeerReadDepth+1)-1:0] peer_np_count;
 
+  // Gaps for the reassembly engine
+  localparam int unsigned LaneBits = $clog2(BeatDws);
+  localparam int unsigned OwedBits = 3;
+  localparam int unsigned MaxOwed = 4;
+
+  logic sop_spills;
+  logic spills_q;
+  logic spill_gap;
+  logic next_first;
+  logic event_gap;
+  logic event_gap_made;
+  logic event_gap_q;
+  logic [OwedBits-1:0] owed_q;
+  logic [OwedBits-1:0] owed_next;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       running_q <= 1'b0;
       ready_q   <= 1'b0;
     end else begin
       running_q <= 1'b1;
-      ready_q <= running_q && posted_room_i && np_room_i &&
+      ready_q <= running_q && posted_room_i && np_room_i && !spill_gap && !event_gap &&
           32'(cpl_count) + 32'(cpl_push) < CplDepth &&
           32'(peer_cpl_count) + 32'(peer_cpl_push) < PeerDepth &&
           32'(peer_posted_count) + 32'(peer_posted_push) + 32'(accept) < PeerDepth &&
@@ -369,6 +388,35 @@ module tcl_rx_parser
   end
 
   assign cpl_push = accept && current_route == ROUTE_CPL;
+
+  // Gaps in the receive stream for the reassembly engine. A completion beat taken in cycle t is
+  // at the engine's input in t+1 and the engine never makes it wait, so a cycle with ready low
+  // is a free input slot one cycle later. A completion whose last row spills into a second cell
+  // gets that slot right behind it while the allocator doubts it can give both cells at once,
+  // so the engine can write the row there. Each event the engine accepts gets one such slot at
+  // the next TLP boundary, never two in a row, so an event never pushes a completion beat back.
+  assign sop_spills = has_data &&
+      ({1'b0, dw2[2+:LaneBits]} + {1'b0, LaneBits'(length - LengthBits'(1))}) >=
+      (LaneBits + 1)'(BeatDws);
+  assign spill_gap = cpl_push && rx_i.eop && (first ? sop_spills : spills_q) && pair_doubt_i;
+  assign next_first = accept ? rx_i.eop : first;
+  assign event_gap = (owed_q != '0 || event_asks_i != '0) && next_first && !event_gap_q;
+  // A gap that the spill needs does not count for an event
+  assign event_gap_made = event_gap && !spill_gap;
+  assign owed_next = owed_q + OwedBits'(event_asks_i) - OwedBits'(event_gap_made);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spills_q <= 1'b0;
+      event_gap_q <= 1'b0;
+      owed_q <= '0;
+    end else begin
+      if (accept && first) spills_q <= sop_spills;
+      event_gap_q <= event_gap_made;
+      // Asks beyond the events the engine can hold are already covered
+      owed_q <= owed_next > OwedBits'(MaxOwed) ? OwedBits'(MaxOwed) : owed_next;
+    end
+  end
 
   /* verilator lint_off PINCONNECTEMPTY */
   tcl_fifo #(
@@ -775,6 +823,12 @@ module tcl_rx_parser
 
   peer_release_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(peer_release_q) <= PeerReadDepth + 2);
+
+  owed_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) owed_q <= OwedBits'(MaxOwed));
+
+  event_gap_at_boundary :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) event_gap_q |-> first && !rx_ready_o);
 
   malformed_only_at_eop :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

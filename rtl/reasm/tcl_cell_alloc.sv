@@ -14,6 +14,7 @@ module tcl_cell_alloc #(
     localparam int unsigned BankBits = $clog2(Banks),
     localparam int unsigned IndexBits = CellBits - BankBits,
     localparam int unsigned BankCells = Cells / Banks,
+    localparam int unsigned PairAhead = 5,
     localparam bit FreeInRam = BankCells * IndexBits > tcl_common_pkg::FlopTableMaxBits
 ) (
     input  logic                clk_i,
@@ -27,6 +28,7 @@ module tcl_cell_alloc #(
     input  logic                take_pair_i,
     output logic [CellBits-1:0] pair_cell_o,
     output logic                pair_ready_o,
+    output logic                pair_doubt_o,
     // Sequencer read of this cycle
     input  logic                read_want_i,
     input  logic [BankBits-1:0] read_bank_i,
@@ -55,6 +57,8 @@ module tcl_cell_alloc #(
   logic [    Banks-1:0][  IndexBits:0] bank_free_q;
   logic [    Banks-1:0][  IndexBits:0] bank_ready_q;
   logic [    Banks-1:0]                bank_pair;
+  logic [    Banks-1:0]                bank_ahead;
+  logic                                pair_doubt_q;
   logic [         12:0]                free_cells_q;
   logic                                take;
 
@@ -138,7 +142,8 @@ module tcl_cell_alloc #(
       end
     end
 
-    assign bank_pair[b] = bank_ready_q[b] >= (IndexBits + 1)'(2);
+    assign bank_pair[b]  = bank_ready_q[b] >= (IndexBits + 1)'(2);
+    assign bank_ahead[b] = bank_ready_q[b] >= (IndexBits + 1)'(PairAhead);
   end
 
   // Bank choice, rotating from the last bank used
@@ -188,6 +193,20 @@ module tcl_cell_alloc #(
   // draws on the counts, at most one cell a bank, so three banks with two free cells leave
   // two apart from the read. The promise reads the count flops and stays off the take path.
   assign pair_ready_o = $countones(bank_pair) >= 3;
+
+  // The receive parser leaves a gap behind a spilling completion while we are in doubt, and it
+  // decides that two cycles before the promise above is read. Up to three takes fall between
+  // the counts seen here and that promise, at most one per bank and cycle, so a bank needs
+  // five free cells to keep two. The flag leaves a flop because the parser's ready reads it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_doubt_q <= 1'b1;
+    end else begin
+      pair_doubt_q <= $countones(bank_ahead) < 3;
+    end
+  end
+
+  assign pair_doubt_o = pair_doubt_q;
 
   // Free cell gauge
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -270,6 +289,17 @@ module tcl_cell_alloc #(
   cell_found_without_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       want_cell_i && !read_want_i |-> !read_yield_o);
+
+  // A spill that the parser let through without a gap finds the promise two cycles later
+  logic [1:0] doubt_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) doubt_seen_q <= '1;
+    else doubt_seen_q <= {doubt_seen_q[0], pair_doubt_q};
+  end
+
+  doubt_covers_promise :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !doubt_seen_q[1] |-> pair_ready_o);
 `endif
 
 endmodule

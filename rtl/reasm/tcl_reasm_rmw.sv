@@ -59,6 +59,7 @@ module tcl_reasm_rmw #(
     input  logic                                     flush_valid_i,
     input  tag_event_t                               flush_i,
     output logic                                     flush_ready_o,
+    output logic                      [         1:0] event_asks_o,
     input  logic                      [ SeqBits-1:0] inbound_visible_seq_i,
     // CRS retry
     output logic                                     crs_wait_valid_o,
@@ -116,14 +117,22 @@ module tcl_reasm_rmw #(
 
   // Input slot
 
-  localparam int unsigned EventPatience = 4;
+  localparam int unsigned EventDepth = 2;
+  localparam int unsigned EventPatience = 8;
   localparam int unsigned EventWaitBits = $clog2(EventPatience + 1);
 
   logic                                             run_q;
-  logic                                             expire_held_q;
-  logic                                             flush_held_q;
-  tag_event_t                                       expire_q;
-  tag_event_t                                       flush_q;
+  logic                                             expire_held;
+  logic                                             flush_held;
+  logic                                             expire_push;
+  logic                                             flush_push;
+  logic                                             expire_pop;
+  logic                                             flush_pop;
+  logic                                             expire_room;
+  logic                                             flush_room;
+  tag_event_t                                       expire_head;
+  tag_event_t                                       flush_head;
+  logic                  [                     1:0] event_asks_q;
   logic                                             last_event_q;
   logic                                             flush_turn_q;
   logic                                             use_expire;
@@ -135,11 +144,8 @@ module tcl_reasm_rmw #(
   logic                                             extra_hold;
   logic                  [       BeatCountBits-1:0] in_beats_left_q;
   logic                                             event_pending;
-  logic                                             event_alone;
-  logic                                             event_may_yield;
   logic                                             event_eligible;
-  logic                                             prior_event_q;
-  logic                                             event_behind_q;
+  logic                                             event_forced;
   logic                  [       EventWaitBits-1:0] event_wait_q;
   logic                                             event_slot;
   logic                                             take_event;
@@ -172,30 +178,77 @@ module tcl_reasm_rmw #(
   logic                                             s1_valid_q;
   logic                                             s1_extra_q;
 
+  // Events wait two deep per source, so a source can hand over its next event while the
+  // last one still waits for its gap
+  /* verilator lint_off PINCONNECTEMPTY */
+  tcl_fifo #(
+      .T          (tag_event_t),
+      .Depth      (EventDepth),
+      .FallThrough(1'b0),
+      .UseRam     (1'b0)
+  ) u_expire_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(expire_valid_i && run_q),
+      .push_ready_o(expire_room),
+      .push_data_i (expire_i),
+      .pop_valid_o (expire_held),
+      .pop_ready_i (expire_pop),
+      .pop_data_o  (expire_head),
+      .count_o     (),
+      .full_o      (),
+      .empty_o     ()
+  );
+
+  tcl_fifo #(
+      .T          (tag_event_t),
+      .Depth      (EventDepth),
+      .FallThrough(1'b0),
+      .UseRam     (1'b0)
+  ) u_flush_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(flush_valid_i && run_q),
+      .push_ready_o(flush_room),
+      .push_data_i (flush_i),
+      .pop_valid_o (flush_held),
+      .pop_ready_i (flush_pop),
+      .pop_data_o  (flush_head),
+      .count_o     (),
+      .full_o      (),
+      .empty_o     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   // A spilled row is written beside its beat while the allocator promises a second cell.
   // Otherwise the input waits one cycle, so the check stage has an empty slot for that row.
+  // The parser has already left that cycle empty, because it saw our doubt two cycles earlier.
   assign extra_hold = s1_valid_q && s1_extra_q && !pair_ready_i;
-  assign event_pending = expire_held_q || flush_held_q;
+  assign event_pending = expire_held || flush_held;
 
-  // An event that starts a run gives way to a waiting completion beat for up to EventPatience
-  // cycles, because the beat may be the final one of a piece that is due on R. Later events of
-  // the run keep their slot every other cycle, so the rates that the timer wheel and the flush
-  // walk rely on are unchanged. The choice reads flops only, so the ready stays off the
-  // late valid inputs.
-  assign event_alone = expire_held_q != flush_held_q;
-  assign event_may_yield = event_alone && !prior_event_q && !event_behind_q &&
-      event_wait_q != EventWaitBits'(EventPatience);
+  // An event takes only a cycle without a completion beat, because any beat may be the final
+  // one of a piece due on R. Every event we accept asks the parser for one such gap at a TLP
+  // boundary. The forced slot after EventPatience yields only bounds the wait against a source
+  // that ignores the asks.
   assign event_eligible = event_pending && !in_packet_q && !last_event_q;
-  assign event_slot = event_eligible && (!event_may_yield || !cpl_valid_i);
+  assign event_forced = event_wait_q == EventWaitBits'(EventPatience);
+  assign event_slot = event_eligible && (event_forced || !cpl_valid_i);
   assign take_event = run_q && event_slot && !extra_hold;
-  assign cpl_ready_o = run_q && !extra_hold && !(event_eligible && !event_may_yield);
+  assign cpl_ready_o = run_q && !extra_hold && !(event_eligible && event_forced);
   assign take_cpl = cpl_valid_i && cpl_ready_o;
   assign take = take_event || take_cpl;
-  assign expire_ready_o = run_q && !expire_held_q;
-  assign flush_ready_o = run_q && !flush_held_q;
+  assign expire_ready_o = run_q && expire_room;
+  assign flush_ready_o = run_q && flush_room;
+  assign expire_push = expire_valid_i && expire_ready_o;
+  assign flush_push = flush_valid_i && flush_ready_o;
   // Expiries and flushes take turns when both wait
-  assign use_expire = expire_held_q && (!flush_held_q || !flush_turn_q);
-  assign event_now = use_expire ? expire_q : flush_q;
+  assign use_expire = expire_held && (!flush_held || !flush_turn_q);
+  assign expire_pop = take_event && use_expire;
+  assign flush_pop = take_event && !use_expire;
+  assign event_now = use_expire ? expire_head : flush_head;
+  assign event_asks_o = event_asks_q;
   // Tag bits above the build's count must be zero
   if (TagBits < tcl_pkg::MaxTagBits) begin : gen_tag_range
     assign cpl_range = cpl_i.hdr.tag[tcl_pkg::MaxTagBits-1:TagBits] == '0;
@@ -206,13 +259,8 @@ module tcl_reasm_rmw #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       run_q <= 1'b0;
-      expire_held_q <= 1'b0;
-      flush_held_q <= 1'b0;
-      expire_q <= '0;
-      flush_q <= '0;
+      event_asks_q <= '0;
       last_event_q <= 1'b0;
-      prior_event_q <= 1'b0;
-      event_behind_q <= 1'b0;
       event_wait_q <= '0;
       flush_turn_q <= 1'b0;
       in_packet_q <= 1'b0;
@@ -223,30 +271,14 @@ module tcl_reasm_rmw #(
       in_beats_left_q <= '0;
     end else begin
       run_q <= 1'b1;
+      event_asks_q <= 2'(expire_push) + 2'(flush_push);
       last_event_q <= take_event;
       if (take_event) flush_turn_q <= use_expire;
 
-      prior_event_q  <= last_event_q;
-      event_behind_q <= (expire_held_q && expire_valid_i) || (flush_held_q && flush_valid_i);
-
       if (take_event) begin
         event_wait_q <= '0;
-      end else if (run_q && event_eligible && event_may_yield && cpl_valid_i) begin
+      end else if (run_q && event_eligible && cpl_valid_i && !event_forced) begin
         event_wait_q <= event_wait_q + 1'b1;
-      end
-
-      if (expire_valid_i && expire_ready_o) begin
-        expire_held_q <= 1'b1;
-        expire_q <= expire_i;
-      end else if (take_event && use_expire) begin
-        expire_held_q <= 1'b0;
-      end
-
-      if (flush_valid_i && flush_ready_o) begin
-        flush_held_q <= 1'b1;
-        flush_q <= flush_i;
-      end else if (take_event && !use_expire) begin
-        flush_held_q <= 1'b0;
       end
 
       if (take_cpl) begin
@@ -958,9 +990,17 @@ module tcl_reasm_rmw #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       event_wait_q <= EventWaitBits'(EventPatience));
 
-  lone_event_gives_way :
+  event_only_in_gap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      run_q && cpl_valid_i && event_eligible && event_may_yield && !extra_hold |-> take_cpl);
+      take_event |-> !cpl_valid_i || event_forced);
+
+  // The parser keeps the cycle after a doubtful spill free of completion beats
+  spill_gap_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) extra_hold |-> !cpl_valid_i)
+  else $error("tcl_reasm_rmw: completion beat offered behind a spill without a second cell");
+
+  event_slot_forced :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) take_event && cpl_valid_i);
 
   one_outcome_per_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(

@@ -43,6 +43,8 @@ module tcl_cpl_reasm_syn
     input  logic                                    flush_valid_i,
     input  tag_event_t                              flush_i,
     output logic                                    flush_ready_o,
+    output logic                      [        1:0] event_asks_o,
+    output logic                                    pair_doubt_o,
     input  logic                                    contained_i,
     input  logic                      [SeqBits-1:0] cpl_posted_seq_i,
     input  logic                      [SeqBits-1:0] inbound_visible_seq_i,

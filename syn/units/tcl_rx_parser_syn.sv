@@ -25,10 +25,12 @@ module tcl_rx_parser_syn
     input  tlp_beat_t rx_i,
     output logic      rx_ready_o,
 
-    output logic      cpl_valid_o,
-    output cpl_beat_t cpl_o,
-    output logic      cpl_malformed_o,
-    input  logic      cpl_ready_i,
+    output logic            cpl_valid_o,
+    output cpl_beat_t       cpl_o,
+    output logic            cpl_malformed_o,
+    input  logic            cpl_ready_i,
+    input  logic      [1:0] event_asks_i,
+    input  logic            pair_doubt_i,
 
     output logic           posted_data_valid_o,
     output data_t          posted_data_o,

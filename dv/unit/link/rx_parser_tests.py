@@ -320,6 +320,7 @@ class RxBench:
         self.posted_pushed = 0
         self.posted_added = 0
         self.since_reset = 0
+        self.gap_expected = False
 
     def idle(self):
         dut = self.dut
@@ -335,6 +336,8 @@ class RxBench:
         dut.rx_eop_i.value = 0
         dut.rx_dw_count_i.value = 0
         dut.cpl_ready_i.value = 0
+        dut.event_asks_i.value = 0
+        dut.pair_doubt_i.value = 0
         dut.peer_hit_i.value = 0
         dut.peer_np_ready_i.value = 1
 
@@ -404,7 +407,8 @@ class RxBench:
     def check(self):
         dut = self.dut
         if int(dut.rx_valid_i.value):
-            if not int(dut.rx_ready_o.value) and self.since_reset > 2:
+            if not int(dut.rx_ready_o.value) and self.since_reset > 2 and \
+                    not self.gap_expected:
                 # Only a completion that cannot leave may hold the stream
                 assert int(dut.cpl_valid_o.value), "receive stream held with room everywhere"
             if int(dut.rx_ready_o.value):
@@ -681,3 +685,98 @@ async def peer_reads_hold_credits(dut):
     assert taken == headers, f"{len(taken)} reads reached the router, {credits} expected in order"
     assert releases == [FC_NONPOSTED] * credits, (
         f"releases {releases}, one non-posted header credit per read expected")
+
+
+def spills(header, beat_dws):
+    """A completion whose payload, placed at its address, needs one more row than it has
+    beats, so that the reassembly engine writes one row more than the beats it takes."""
+    if not header["with_data"]:
+        return False
+    length = header["length"] or 1024
+    shift = (header["lower_addr"] >> 2) & (beat_dws - 1)
+    return shift + ((length - 1) & (beat_dws - 1)) >= beat_dws
+
+
+# The reassembly engine holds two events per source, so no more gaps than that are ever owed
+MAX_OWED = 4
+
+
+async def gaps_on(dut, seed, **options):
+    bench = await make_bench(dut, seed, **options)
+    dut = bench.dut
+    rng = bench.rng
+    bench.gap = 0.0
+    bench.cpl_ready_rate = 1.0
+    for _ in range(800):
+        bench.add(build_case(rng, bench.beat_dws))
+    owed = 0
+    last_event_gap = False
+    doubt = 0
+    counts = dict(event_gaps=0, spill_gaps=0, asks=0, cycles=0)
+    for _ in range(40000):
+        await FallingEdge(bench.top.clk_i)
+        bench.since_reset += 1
+        bench.drive()
+        if rng.random() < 0.05:
+            doubt ^= 1
+        asks = rng.choice((0, 0, 0, 0, 1, 1, 2)) if bench.since_reset > 3 else 0
+        dut.event_asks_i.value = asks
+        dut.pair_doubt_i.value = doubt
+        await ReadOnly()
+        ready = int(dut.rx_ready_o.value)
+        if bench.since_reset > 2:
+            assert ready == int(not bench.gap_expected), \
+                f"rx_ready_o {ready} where the gap rule expects {int(not bench.gap_expected)}"
+            counts["cycles"] += 1
+
+        # The rule for the next cycle, from this cycle's beat and inputs
+        case = bench.current
+        accept = case is not None and bench.offered and ready
+        beat = case["beats"][bench.beat_index] if case is not None else None
+        eop = bool(beat[3]) if beat is not None else False
+        first = case is None or bench.beat_index == 0
+        next_first = eop if accept else first
+        spill_gap = (accept and eop and case["forward"] is not None and doubt
+                     and spills(case["forward"]["header"], bench.beat_dws))
+        owed += asks
+        counts["asks"] += asks
+        event_gap = owed > 0 and next_first and not last_event_gap
+        last_event_gap = event_gap and not spill_gap
+        owed = min(owed - last_event_gap, MAX_OWED)
+        counts["event_gaps"] += last_event_gap
+        counts["spill_gaps"] += bool(spill_gap)
+
+        bench.check()
+        bench.gap_expected = bool(spill_gap or event_gap)
+        if not bench.cases and bench.current is None and not bench.expected_beats and \
+                not bench.expected_posted and not bench.expected_np:
+            break
+    else:
+        raise AssertionError("stream did not drain")
+    await FallingEdge(bench.top.clk_i)
+    bench.drive()
+    dut.event_asks_i.value = 0
+    await ReadOnly()
+    bench.check()
+    for _ in range(3):
+        await bench.cycle()
+    bench.compare_events()
+    dut._log.info("%s", counts)
+    assert counts["spill_gaps"] > 20, "too few completions spilled while in doubt"
+    assert counts["event_gaps"] > 200, "too few gaps for events"
+
+
+@cocotb.test()
+async def gaps_for_reassembly(dut):
+    """Events reported by the reassembly engine and its doubt about a spill cell, under a
+    stream of every kind of TLP with no gaps of its own. rx_ready_o must fall for exactly one
+    cycle per reported event at a TLP boundary, never for two events in a row, and for the
+    cycle after a final completion beat that spills while the doubt is reported, and be high in
+    every other cycle."""
+    await gaps_on(dut, 48)
+
+
+@cocotb.test()
+async def gaps_for_reassembly_wide(dut):
+    """The same on the 256-bit build."""
+    await gaps_on(dut, 49, name="u_rx_parser_wide", beat_dws=8)

@@ -42,6 +42,8 @@ module tb_rx_parser
     output logic [  DwCountBits-1:0] cpl_dw_count_o,
     output logic                     cpl_malformed_o,
     input  logic                     cpl_ready_i,
+    input  logic [              1:0] event_asks_i,
+    input  logic                     pair_doubt_i,
     output logic [PostedSeqBits-1:0] cpl_posted_seq_o,
 
     output logic                             posted_data_valid_o,
@@ -123,6 +125,8 @@ module tb_rx_parser
       .cpl_o               (cpl),
       .cpl_malformed_o     (cpl_malformed_o),
       .cpl_ready_i         (cpl_ready_i),
+      .event_asks_i        (event_asks_i),
+      .pair_doubt_i        (pair_doubt_i),
       .cpl_posted_seq_o    (cpl_posted_seq_o),
       .posted_data_valid_o (posted_data_valid_o),
       .posted_data_o       (posted_data_o),

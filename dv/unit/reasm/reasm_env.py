@@ -5,7 +5,9 @@ cycle of latency, admission count, quarantine hand), a device model sends the
 completions of every issued piece, and the R beats are checked against the
 reference model. The engine decides when an injected event takes its slot, so
 the order of slots is read from its input register, and the model decides what
-each slot does.
+each slot does. The completion driver stands in for the receive parser and its
+completion FIFO, and leaves the input empty in the cycles that the parser's
+gaps would empty (see gap_rule).
 """
 
 import random
@@ -51,7 +53,7 @@ class Env:
     def __init__(self, dut, seed, rcb=64, error_all_ones=False, contained=False,
                  ready_prob=1.0, valid_prob=1.0, latency=(8, 40), quarantine_cycles=3000,
                  issue_prob=1.0, order="random", barrier=False, crs_visible=False,
-                 crs_limit=0, crs_delay=(20, 60)):
+                 crs_limit=0, crs_delay=(20, 60), gaps=True):
         self.dut = dut
         self.rng = random.Random(seed)
         self.data_bits = len(dut.rd_data_o)
@@ -75,6 +77,8 @@ class Env:
         self.crs_visible = crs_visible
         self.crs_limit = crs_limit
         self.crs_delay = crs_delay
+        self.gaps = gaps
+        self.gap_ports = hasattr(dut, "event_asks_o")
         self.memory = self.rng.randbytes((1 << 20) + 8192)
         self.handles = {}
         self.written = {}
@@ -124,6 +128,13 @@ class Env:
         self.cfg_issues = 0
         self.answered = []
         self.latencies = []
+        self.gap_now = False
+        self.event_gap_last = False
+        self.gaps_owed = 0
+        self.asks_seen = 0
+        self.doubt_seen = 1
+        self.gaps_made = 0
+        self.refused = 0
         self.outstanding = 0
         self.rd_ready = 1
         self.posted = 0xFFC0 if self.barrier else 0
@@ -361,11 +372,18 @@ class Env:
         # A beat once offered stays on the bus until it is taken
         held = self.written.get("cpl_valid_i") == 1 and not self.cpl_taken
         self.cpl_taken = False
-        if self.packet is None or (self.packet_index > 0 and not held and
-                                   self.rng.random() > self.valid_prob):
+        gap = self.gap_now and not held
+        if gap or self.packet is None or (self.packet_index > 0 and not held and
+                                          self.rng.random() > self.valid_prob):
             self.put("cpl_valid_i", 0)
+            self.gap_rule(None)
             return
         beat = self.packet["beats"][self.packet_index]
+        self.gap_rule(self.packet)
+        cpl = self.packet["cpl"]
+        if (self.packet_index == len(self.packet["beats"]) - 1 and not held
+                and cpl.piece is not None and cpl.final_of_piece):
+            cpl.piece.final_offer_cycle = self.cycle
         self.put("cpl_valid_i", 1)
         self.put("cpl_sop_i", int(self.packet_index == 0))
         self.put("cpl_eop_i", int(self.packet_index == len(self.packet["beats"]) - 1))
@@ -376,6 +394,34 @@ class Env:
                                         self.packet_index == len(self.packet["beats"]) - 1))
         # The parser hands each beat on with the posted number current at its arrival
         self.put("cpl_posted_seq_i", self.posted)
+
+    def gap_rule(self, packet):
+        """The receive parser's gaps, one cycle ahead. The beat offered now was taken from the
+        link in the cycle before, when the parser chose its ready for the cycle after. A final
+        beat whose payload needs one more row than it has beats is followed by a gap while the
+        engine doubts its second cell. Each event the engine accepted gets a gap of its own at
+        a TLP boundary, never right after another event's gap."""
+        self.gap_now = False
+        if not self.gaps:
+            return
+        if packet is None:
+            boundary = self.packet is None or self.packet_index == 0
+            spill = False
+        else:
+            boundary = self.packet_index == len(packet["beats"]) - 1
+            cpl = packet["cpl"]
+            length = (cpl.length & 0x3FF) or 1024
+            shift = (cpl.lower_addr >> 2) & (self.lanes - 1)
+            spill = (boundary and bool(cpl.with_data)
+                     and shift + ((length - 1) & (self.lanes - 1)) >= self.lanes)
+        self.gaps_owed += self.asks_seen
+        spill_gap = spill and bool(self.doubt_seen)
+        event_gap = self.gaps_owed > 0 and boundary and not self.event_gap_last
+        self.event_gap_last = event_gap and not spill_gap
+        if self.event_gap_last:
+            self.gaps_owed -= 1
+        self.gap_now = spill_gap or event_gap
+        self.gaps_made += self.gap_now
 
     def make_beats(self, cpl, tag_field=None):
         tag_field = cpl.tag if tag_field is None else tag_field
@@ -414,6 +460,16 @@ class Env:
                                       item["posted"])
             else:
                 self.model.event(*item, slot_cycle=self.cycle - 2)
+
+        # The parser's gap inputs. A bench built before them sees no asks and no doubt.
+        if self.gaps and self.gap_ports:
+            self.asks_seen = get("event_asks_o")
+            self.doubt_seen = get("pair_doubt_o")
+        elif self.gaps:
+            self.asks_seen = 0
+            self.doubt_seen = 0
+        if self.written.get("cpl_valid_i") and not get("cpl_ready_o"):
+            self.refused += 1
 
         # Completion handshake
         if self.written.get("cpl_valid_i") and get("cpl_ready_o"):

@@ -81,6 +81,7 @@ class Piece:
     remaining: int = 0
     expected_la: int = 0
     final_eop_cycle: int = None
+    final_offer_cycle: int = None
     stamp: int = None
     issue_cycle: int = None
     answered: bool = False

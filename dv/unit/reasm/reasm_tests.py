@@ -1979,9 +1979,12 @@ async def spill_beside_read_with_buffer_nearly_full(dut):
         return one_beat.answered
 
     await env.run(200, until=count)
-    gap = one_beat.final_eop_cycle - spill.final_eop_cycle
-    assert gap == 1, (f"the one-beat read's beat was taken {gap} cycles after the spill, so it "
-                      "waited at the input")
+    # Behind a spill that the allocator may not pair, the parser leaves one cycle empty, and the
+    # beat taken after it starts its budget there
+    waited = one_beat.final_eop_cycle - one_beat.final_offer_cycle
+    assert waited == 0, f"the one-beat read's beat waited {waited} cycles at the input"
+    gap = one_beat.final_offer_cycle - spill.final_eop_cycle
+    assert gap <= 2, f"the one-beat read's beat was offered {gap} cycles after the spill"
     assert spilled == 1, f"the spill took {spilled} row writes of its own"
     check_first_beats(env, [(one_beat.final_eop_cycle + COMMIT_AFTER_FINAL, PASS_LANE,
                              one_beat)])
@@ -2086,3 +2089,151 @@ async def spills_with_buffer_near_full(dut):
                   counts["yield"])
     assert counts["beside"] > 20, "too few spills written beside their beat"
     assert counts["late"] > 5, "the promise was never missing when a spill came"
+
+
+def offered_first_beats(env, pieces):
+    """Fail on any read whose first R beat comes more than 7 cycles after the cycle its final
+    beat was first offered, or later than the reads ahead of it on R allow. The offer is the
+    parser's output register, so a beat that waits at our input counts against it."""
+    entries = [(p.final_offer_cycle + COMMIT_AFTER_FINAL, PASS_LANE, p) for p in pieces]
+    latest = latest_first_beats(entries)
+    seen = first_beats(env)
+    late = []
+    for _, _, piece in entries:
+        assert id(piece) in seen, f"tag {piece.tag} has no first R beat"
+        if seen[id(piece)] > latest[id(piece)]:
+            late.append((piece.tag, seen[id(piece)] - piece.final_offer_cycle))
+    return late
+
+
+# Events of one round, offered from this cycle of the completion burst on
+EVENT_STARTS = (0, 1, 2, 3, 5)
+
+
+@cocotb.test()
+async def events_among_completion_stream(dut):
+    """One-beat reads of twelve IDs complete in every cycle while three expiries and two
+    flushes of reads held behind an open read of ID 1 are offered at once, so the events follow
+    each other in the middle of the stream. Each event must take a cycle that the parser left
+    empty, so no completion beat waits at our input, and every one-beat read heads its ID, so
+    its first R beat must come within 7 cycles of its beat's offer once R is free."""
+    env = Env(dut, SEED + 46, latency=None, quarantine_cycles=50)
+    await env.start()
+    size = env.data_bytes.bit_length() - 1
+    late = []
+    taken_in_stream = 0
+    for round_index, event_start in enumerate(EVENT_STARTS * 2):
+        held = line_piece(env, 1)
+        lost = [line_piece(env, 1) for _ in range(5)]
+        for piece in lost:
+            piece.lost = True
+        stream = [m.Piece(id=2 + index, kind=m.MEM, addr=env.rng.randrange(0, 1 << 20, 64),
+                          size=size, beats=1)
+                  for index in range(12)]
+        pieces = [held] + lost + stream
+        for piece in pieces:
+            env.add_piece(piece)
+        await env.run(400, until=lambda e: all(p.issued for p in pieces))
+        await env.run(4)
+        start = env.cycle + 2
+        for piece in stream:
+            env.inject.append((start, piece.completions[0]))
+        expiries = [(m.EXPIRE, piece.tag) for piece in lost[:3]]
+        flushes = [(m.FLUSH, piece.tag) for piece in lost[3:]]
+
+        def source(events):
+            return lambda env_: events.pop() if events and \
+                env_.cycle >= start + event_start else None
+
+        env.expire_source = source(expiries)
+        env.flush_source = source(flushes)
+        takes = []
+
+        def watch(env_):
+            if env_.get("u_reasm.u_rmw.take_event"):
+                takes.append(env_.cycle)
+            return all(p.answered for p in stream) and all(p.done for p in lost)
+
+        await env.run(400, until=watch)
+        env.expire_source = None
+        env.flush_source = None
+        first, last = min(p.final_eop_cycle for p in stream), max(
+            p.final_eop_cycle for p in stream)
+        taken_in_stream += sum(first < cycle < last for cycle in takes)
+        assert [p.fail for p in lost] == ["timeout"] * 3 + ["flush"] * 2, \
+            f"round {round_index}: the held reads ended with {[p.fail for p in lost]}"
+        late += offered_first_beats(env, stream)
+        answer(env, held)
+        await run_until_answered(env, pieces, limit=400)
+    dut._log.info("events taken inside the completion stream %d, gaps made %d, beats refused %d",
+                  taken_in_stream, env.gaps_made, env.refused)
+    assert env.refused == 0, f"{env.refused} completion beats waited at our input"
+    assert taken_in_stream >= len(EVENT_STARTS) * 2, "too few events met the stream"
+    assert not late, f"first R beats late after the offer (tag, cycles): {late}"
+
+
+@cocotb.test()
+async def spill_without_pair_beside_one_beat_read(dut):
+    """Reads of ID 1 held behind an unanswered read of that ID fill the buffer until fewer than
+    three banks hold two free cells, so the allocator cannot pair a spilled row. A read of ID 1
+    whose one completion spills its last row is answered, and right behind it the completion of
+    a one-beat read of ID 2, which heads its ID and finds R free. The spilled row takes a slot
+    of its own, which the parser leaves empty, so the one-beat read's beat never waits at our
+    input and its first R beat comes within 7 cycles of its offer."""
+    env = Env(dut, SEED + 47, latency=None)
+    await env.start()
+    size = env.data_bytes.bit_length() - 1
+    held = line_piece(env, 1)
+    spill = m.Piece(id=1, kind=m.MEM, addr=env.rng.randrange(0, 1 << 20, 4096) + 0x30, size=4,
+                    beats=2)
+    spill.completions = [whole_completion(env, spill)]
+    one_beat = m.Piece(id=2, kind=m.MEM, addr=env.rng.randrange(0, 1 << 20, 64), size=size,
+                       beats=1)
+    fillers = [m.Piece(id=1, kind=m.MEM, addr=env.rng.randrange(0, 1 << 20, 64), size=size,
+                       beats=320 >> size)
+               for _ in range((env.cells - 8) // 5)]
+    assert len(fillers) + 7 <= env.tags, "too few tags for the fillers"
+    pieces = [held, spill, one_beat] + fillers
+    for piece in pieces:
+        env.add_piece(piece)
+    await env.run(8000, until=lambda e: all(p.issued for p in pieces))
+    start = env.cycle + 2
+    for piece in fillers:
+        for cpl in piece.completions:
+            env.inject.append((start, cpl))
+    await env.run(8000, until=lambda e: all(p.done for p in fillers))
+
+    # Lines of ID 1 take cells until no three banks hold two
+    for _ in range(32):
+        await env.run(4)
+        if not env.get("u_reasm.u_alloc.pair_ready_o"):
+            break
+        extra = line_piece(env, 1)
+        env.add_piece(extra)
+        fillers.append(extra)
+        await env.run(400, until=lambda e: extra.issued)
+        answer(env, extra)
+        await env.run(400, until=lambda e: extra.done)
+    banks = bank_free_cells(env)
+    dut._log.info("free cells by bank %s", banks)
+    assert sum(count >= 2 for count in banks) < 3, f"three banks hold two free cells: {banks}"
+
+    start = env.cycle + 2
+    env.inject.append((start, spill.completions[0]))
+    env.inject.append((start, one_beat.completions[0]))
+    slots = 0
+
+    def count(env_):
+        nonlocal slots
+        slots += env_.get("u_reasm.u_rmw.extra_pending_q")
+        return one_beat.answered
+
+    await env.run(200, until=count)
+    assert slots == 1, f"the spilled row took {slots} slots of its own"
+    assert one_beat.final_offer_cycle - spill.final_eop_cycle <= 2, \
+        "the one-beat read's beat was not offered right behind the spill and its gap"
+    late = offered_first_beats(env, [one_beat])
+    assert env.refused == 0, f"{env.refused} completion beats waited at our input"
+    assert not late, f"first R beat of the one-beat read late after its offer: {late}"
+    answer(env, held)
+    await run_until_answered(env, pieces + fillers, limit=8000)

@@ -63,6 +63,8 @@ TESTS = [
     ("data512", "expiry_beside_one_beat_read"),
     ("data512", "spills_with_buffer_near_full"),
     ("data512", "spill_beside_read_with_buffer_nearly_full"),
+    ("data512", "events_among_completion_stream"),
+    ("data512", "spill_without_pair_beside_one_beat_read"),
     ("min256", "random_many_ids"),
     ("min256", "latency"),
     ("min256", "expiry_every_cycle"),
@@ -77,6 +79,8 @@ TESTS = [
     ("min256", "expiry_beside_one_beat_read"),
     ("min256", "spills_with_buffer_near_full"),
     ("min256", "spill_beside_read_with_buffer_nearly_full"),
+    ("min256", "events_among_completion_stream"),
+    ("min256", "spill_without_pair_beside_one_beat_read"),
 ]
 
 
