@@ -13,7 +13,9 @@ module tcl_cell_alloc #(
     localparam int unsigned Banks = tcl_pkg::CellBanks,
     localparam int unsigned BankBits = $clog2(Banks),
     localparam int unsigned IndexBits = CellBits - BankBits,
-    localparam int unsigned BankCells = Cells / Banks
+    localparam int unsigned BankCells = Cells / Banks,
+    localparam int unsigned PairAhead = 5,
+    localparam bit FreeInRam = BankCells * IndexBits > tcl_common_pkg::FlopTableMaxBits
 ) (
     input  logic                clk_i,
     input  logic                rst_ni,
@@ -26,6 +28,7 @@ module tcl_cell_alloc #(
     input  logic                take_pair_i,
     output logic [CellBits-1:0] pair_cell_o,
     output logic                pair_ready_o,
+    output logic                pair_doubt_o,
     // Sequencer read of this cycle
     input  logic                read_want_i,
     input  logic [BankBits-1:0] read_bank_i,
@@ -52,7 +55,10 @@ module tcl_cell_alloc #(
   logic [IndexBits-1:0]                pair_index;
   logic [    Banks-1:0]                bank_take;
   logic [    Banks-1:0][  IndexBits:0] bank_free_q;
+  logic [    Banks-1:0][  IndexBits:0] bank_ready_q;
   logic [    Banks-1:0]                bank_pair;
+  logic [    Banks-1:0]                bank_ahead;
+  logic                                pair_doubt_q;
   logic [         12:0]                free_cells_q;
   logic                                take;
 
@@ -68,14 +74,14 @@ module tcl_cell_alloc #(
     assign fifo_pop[b] = bank_take[b] && !fresh[b];
 
     // The fill counter and the reservation bound the FIFO, so its flags are not needed. A
-    // freed cell reaches the head of a RAM FIFO a cycle later than in flops. That is harmless,
-    // because the space is handed back to admission with the cell, and the read it admits
-    // needs a round trip on the link before it writes a cell.
+    // freed cell reaches the head of a RAM FIFO two cycles later than in flops. That is
+    // harmless for a single cell, because the space is handed back to admission with the
+    // cell, and the read it admits needs a round trip on the link before it writes a cell.
     /* verilator lint_off PINCONNECTEMPTY */
     tcl_fifo #(
         .T     (logic [IndexBits-1:0]),
         .Depth (BankCells),
-        .UseRam(BankCells * IndexBits > tcl_common_pkg::FlopTableMaxBits)
+        .UseRam(FreeInRam)
     ) u_free (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
@@ -100,7 +106,7 @@ module tcl_cell_alloc #(
       end
     end
 
-    // Free cells of the bank, counted apart from the FIFO so the pair check reads flops
+    // Free cells of the bank, counted apart from the FIFO for the gauge
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         bank_free_q[b] <= (IndexBits + 1)'(BankCells);
@@ -109,7 +115,35 @@ module tcl_cell_alloc #(
       end
     end
 
-    assign bank_pair[b] = bank_free_q[b] >= (IndexBits + 1)'(2);
+    // Free cells that a take can reach now or in the cycles after. A cell freed into a RAM
+    // FIFO joins them two cycles late, when it can be at the head, because the pair promise
+    // counts on the cells it sees being there in the next cycle.
+    logic settle;
+
+    if (FreeInRam) begin : gen_settle_late
+      logic [1:0] freed_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) freed_q <= '0;
+        else freed_q <= {freed_q[0], push};
+      end
+
+      assign settle = freed_q[1];
+    end else begin : gen_settle_now
+      assign settle = push;
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bank_ready_q[b] <= (IndexBits + 1)'(BankCells);
+      end else begin
+        bank_ready_q[b] <= bank_ready_q[b] + (IndexBits + 1)'(settle) -
+            (IndexBits + 1)'(bank_take[b]);
+      end
+    end
+
+    assign bank_pair[b]  = bank_ready_q[b] >= (IndexBits + 1)'(2);
+    assign bank_ahead[b] = bank_ready_q[b] >= (IndexBits + 1)'(PairAhead);
   end
 
   // Bank choice, rotating from the last bank used
@@ -160,6 +194,20 @@ module tcl_cell_alloc #(
   // two apart from the read. The promise reads the count flops and stays off the take path.
   assign pair_ready_o = $countones(bank_pair) >= 3;
 
+  // The receive parser leaves a gap behind a spilling completion while we are in doubt, and it
+  // decides that two cycles before the promise above is read. Up to three takes fall between
+  // the counts seen here and that promise, at most one per bank and cycle, so a bank needs
+  // five free cells to keep two. The flag leaves a flop because the parser's ready reads it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_doubt_q <= 1'b1;
+    end else begin
+      pair_doubt_q <= $countones(bank_ahead) < 3;
+    end
+  end
+
+  assign pair_doubt_o = pair_doubt_q;
+
   // Free cell gauge
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -203,6 +251,14 @@ module tcl_cell_alloc #(
     for (int unsigned b = 0; b < Banks; b++) bank_free_sum += 32'(bank_free_q[b]);
   end
 
+  for (genvar b = 0; b < Banks; b++) begin : gen_ready_checks
+    ready_within_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) bank_ready_q[b] <= bank_free_q[b]);
+
+    take_of_ready_cell :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) bank_take[b] |-> bank_ready_q[b] != '0);
+  end
+
   bank_gauge :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(free_cells_q) == bank_free_sum);
 
@@ -233,6 +289,17 @@ module tcl_cell_alloc #(
   cell_found_without_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       want_cell_i && !read_want_i |-> !read_yield_o);
+
+  // A spill that the parser let through without a gap finds the promise two cycles later
+  logic [1:0] doubt_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) doubt_seen_q <= '1;
+    else doubt_seen_q <= {doubt_seen_q[0], pair_doubt_q};
+  end
+
+  doubt_covers_promise :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !doubt_seen_q[1] |-> pair_ready_o);
 `endif
 
 endmodule
