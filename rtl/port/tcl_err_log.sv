@@ -107,6 +107,7 @@ module tcl_err_log
   word_t                                 strobe_mask;
   word_t                                 wdata;
   logic                                  counter_hit;
+  reg_resp_t                             answer;
   logic            [       KindBits-1:0] counter_index;
 
   always_comb begin
@@ -379,37 +380,48 @@ module tcl_err_log
 
   assign event_valid_o = event_valid_q;
 
-  // Read word, straight from the flops
+  // Read word
+  // The answer is registered in every cycle, valid or not, so it leaves the unit from a flop in
+  // the cycle after the request. The register block takes it in the APB access phase, which
+  // follows the setup phase that carried the offset.
   always_comb begin
-    reg_resp_o.rdata = '0;
-    reg_resp_o.error = 1'b0;
+    answer.rdata = '0;
+    answer.error = 1'b0;
     case (reg_req_i.offset)
-      OffsetStatus: reg_resp_o.rdata = word_t'(status_q);
-      OffsetMask: reg_resp_o.rdata = word_t'(mask_q);
-      OffsetSeverity0: reg_resp_o.rdata = severity_q[31:0];
-      OffsetSeverity1: reg_resp_o.rdata = word_t'(severity_q[2*ErrKinds-1:32]);
-      OffsetFirst: reg_resp_o.rdata = {first_valid_q, 26'h0, first_kind_q};
-      OffsetHeader0: reg_resp_o.rdata = tcl_hdr_dw(first_hdr_q, 0);
-      OffsetHeader1: reg_resp_o.rdata = tcl_hdr_dw(first_hdr_q, 1);
-      OffsetHeader2: reg_resp_o.rdata = tcl_hdr_dw(first_hdr_q, 2);
-      OffsetHeader3: reg_resp_o.rdata = tcl_hdr_dw(first_hdr_q, 3);
-      OffsetIrqEnable: reg_resp_o.rdata = word_t'(irq_enable_q);
+      OffsetStatus: answer.rdata = word_t'(status_q);
+      OffsetMask: answer.rdata = word_t'(mask_q);
+      OffsetSeverity0: answer.rdata = severity_q[31:0];
+      OffsetSeverity1: answer.rdata = word_t'(severity_q[2*ErrKinds-1:32]);
+      OffsetFirst: answer.rdata = {first_valid_q, 26'h0, first_kind_q};
+      OffsetHeader0: answer.rdata = tcl_hdr_dw(first_hdr_q, 0);
+      OffsetHeader1: answer.rdata = tcl_hdr_dw(first_hdr_q, 1);
+      OffsetHeader2: answer.rdata = tcl_hdr_dw(first_hdr_q, 2);
+      OffsetHeader3: answer.rdata = tcl_hdr_dw(first_hdr_q, 3);
+      OffsetIrqEnable: answer.rdata = word_t'(irq_enable_q);
       OffsetContainCtrl: begin
-        reg_resp_o.rdata[CtrlRelease] = release_pending_i
+        answer.rdata[CtrlRelease] = release_pending_i
             || (release_request_o && contain_state_i != CONTAIN_RUNNING);
-        reg_resp_o.rdata[CtrlFatalMsg] = fatal_msg_q;
-        reg_resp_o.rdata[CtrlNonfatalMsg] = nonfatal_msg_q;
-        reg_resp_o.rdata[CtrlStateIrq] = state_irq_q;
+        answer.rdata[CtrlFatalMsg] = fatal_msg_q;
+        answer.rdata[CtrlNonfatalMsg] = nonfatal_msg_q;
+        answer.rdata[CtrlStateIrq] = state_irq_q;
       end
-      OffsetContainStatus: reg_resp_o.rdata = word_t'(contain_state_i);
-      OffsetCreditStall: reg_resp_o.rdata = word_t'(credit_stall_q);
-      OffsetContainCount: reg_resp_o.rdata = contain_count_q;
-      OffsetLateDropped: reg_resp_o.rdata = late_dropped_q;
+      OffsetContainStatus: answer.rdata = word_t'(contain_state_i);
+      OffsetCreditStall: answer.rdata = word_t'(credit_stall_q);
+      OffsetContainCount: answer.rdata = contain_count_q;
+      OffsetLateDropped: answer.rdata = late_dropped_q;
       default: begin
-        if (counter_hit) reg_resp_o.rdata = count_q[counter_index];
-        else reg_resp_o.error = 1'b1;
+        if (counter_hit) answer.rdata = count_q[counter_index];
+        else answer.error = 1'b1;
       end
     endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reg_resp_o <= '0;
+    end else begin
+      reg_resp_o <= answer;
+    end
   end
 
 `ifndef SYNTHESIS

@@ -4,8 +4,8 @@
 // port has a block at 0x1000 + 0x100 * port with its settings, gauges and counters. The peer
 // router's block at 0x2000 and each port's error block at 0x3000 + 0x100 * port sit in their
 // units behind a register sub-bus. The read word is picked in the APB setup phase and
-// registered, here or in the peer router, so an access completes with zero wait states once the
-// block is out of reset. An address that holds no register answers PSLVERR.
+// registered, here, in the error block or in the peer router, so an access completes with zero
+// wait states once the block is out of reset. An address that holds no register answers PSLVERR.
 module tcl_regs
   import tcl_pkg::*;
 #(
@@ -188,7 +188,6 @@ module tcl_regs
   logic                                                unit_read_q;
   logic                                                peer_read_q;
   logic          [ MaxPortBits-1:0]                    port_q;
-  tcl_reg_resp_t [       Ports-1:0]                    unit_resp_q;
   tcl_reg_resp_t                                       unit_resp;
   logic                                                unit_answer;
   logic                                                peer_answer;
@@ -335,9 +334,8 @@ module tcl_regs
     end
   end
 
-  // The port blocks answer late in the cycle, so their answers are registered as they come, one
-  // per block, and the answering block is picked behind the flops. The peer router registers its
-  // answer itself, so that answer is used as it arrives in the access phase.
+  // The error blocks and the peer router register their answers themselves, so those answers
+  // are used as they arrive in the access phase.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q    <= 1'b0;
@@ -347,7 +345,6 @@ module tcl_regs
       unit_read_q <= 1'b0;
       peer_read_q <= 1'b0;
       port_q      <= '0;
-      unit_resp_q <= '0;
     end else begin
       active_q <= 1'b1;
       if (capture) begin
@@ -357,7 +354,6 @@ module tcl_regs
         unit_read_q <= apb_req_i.paddr[1:0] == '0 && unit_hit;
         peer_read_q <= apb_req_i.paddr[1:0] == '0 && peer_hit;
         port_q      <= port;
-        unit_resp_q <= port_reg_resp_i;
       end
     end
   end
@@ -366,7 +362,7 @@ module tcl_regs
     unit_resp = '0;
     for (int unsigned index = 0; index < Ports; index++) begin
       if (port_q == MaxPortBits'(index)) begin
-        unit_resp = unit_resp_q[index];
+        unit_resp = port_reg_resp_i[index];
       end
     end
   end
@@ -625,12 +621,12 @@ module tcl_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni) apb_req_i.penable |-> apb_req_i.psel)
   else $error("APB PENABLE without PSEL");
 
-  // The peer router's answer belongs to the request of the cycle before
+  // A sub-bus answer belongs to the request of the cycle before
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      apb_req_i.psel && apb_req_i.penable && active_q && peer_read_q |-> $past(
+      apb_req_i.psel && apb_req_i.penable && active_q && (unit_read_q || peer_read_q) |-> $past(
       capture
   ))
-  else $error("peer answer used outside the cycle after its setup phase");
+  else $error("sub-bus answer used outside the cycle after its setup phase");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       inbound_hit |-> offset >= OffsetInbound && 32'(offset) < 32'(OffsetInbound) + 4 * InboundWords)

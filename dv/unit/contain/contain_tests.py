@@ -77,6 +77,8 @@ class Bench:
         self.issued_at = {}
         self.read_value = None
         self.read_error = None
+        self.read_state = None
+        self.answer_due = None
         self.problems = []
 
     async def start(self):
@@ -187,11 +189,11 @@ class Bench:
         if int(dut.event_valid_o.value) and event_ready:
             self.records.append((self.cycle, int(dut.event_kind_o.value),
                                  int(dut.event_data_o.value)))
-        if self.access is not None:
-            write, offset, _, _ = self.access
-            if not write:
+        if self.answer_due is not None:
+            if not self.answer_due:
                 self.read_value = int(dut.reg_rdata_o.value)
             self.read_error = int(dut.reg_error_o.value)
+        self.answer_due = None if self.access is None else self.access[0]
 
         if issue_tag is not None:
             self.issued_at[issue_tag] = self.cycle
@@ -207,22 +209,26 @@ class Bench:
             await self.tick()
 
     async def read(self, offset):
+        # The answer leaves the error block in the cycle after its request
         self.access = (False, offset, 0, 0)
+        await self.tick()
+        self.read_state = self.state
         await self.tick()
         return self.read_value, self.read_error
 
     async def write(self, offset, value, strb=0xF):
         self.access = (True, offset, value, strb)
         await self.tick()
+        self.model.write(offset, value)
+        await self.tick()
         if self.read_error:
             self.error(f"write to {offset:#x} answered with an error")
-        self.model.write(offset, value)
 
     async def check_registers(self, release_pending=False):
         await self.idle(4)
         for offset in self.model.readable_offsets():
             value, error = await self.read(offset)
-            expected = self.model.read(offset, self.state, release_pending)
+            expected = self.model.read(offset, self.read_state, release_pending)
             if error or value != expected:
                 self.error(f"register {offset:#x} reads {value:#x} (error {error}), "
                            f"expected {expected:#x}")
