@@ -1026,11 +1026,8 @@ async def dma_link_cycle_credit_hold_reads(dut):
         tb.log.info(f"link {link_number}: {granted} reads sent, {held} held")
         if held > limit:
             break
-        fall, rise = await _uncontained_link_cycle(tb, port)
         expected = max(MINIMUM["nonposted_hdr"], NONPOSTED_HEADERS - held)
-        if link.advert["nonposted_hdr"] != expected:
-            tb.model.error(f"fc_advert nonposted_hdr {link.advert['nonposted_hdr']} at link up "
-                           f"with {held} reads held, expected {expected}")
+        await _uncontained_link_cycle(tb, port, {"nonposted_hdr": expected})
     if held <= limit:
         raise AssertionError(f"only {held} reads held after 12 link cycles")
     if tb.followers[port].rises:
