@@ -684,8 +684,10 @@ because a new object can take the address of a freed one and find that one's ent
        unreserved, which ``CELLS`` must show. The banks then hold 4 or 5 free cells, so fewer
        than three of them can hold two, wherever the cells were placed. A read of ID 1 is
        answered by one CplD of 32 bytes at cell offset 0x30, 0x38 or 0x3C whose last row
-       spills into a second cell, and a one-beat read of ID 2 completes in the next cycle. The
-       one-beat read heads its ID and must keep the latency target
+       spills into a second cell, and the completion of a one-beat read of ID 2 is offered in
+       the next cycle, which the receive parser may refuse once to leave the spilled row its
+       slot. The one-beat read heads its ID and must keep the latency target from the cycle
+       its completion is taken
      - default, min
      - written
    * - ``crs_reissue_among_completion_stream``

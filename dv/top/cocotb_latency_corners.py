@@ -1166,8 +1166,10 @@ FEW_FREE_SPILLS = ((0x30, 2, 4), (0x3C, 2, 4), (0x38, 4, 3))
 async def spill_with_two_banks_free(dut):
     """Reads of ID 1 fill the buffer behind an open read Y of ID 1 until only three or four
     cells are unreserved. Read S of ID 1 is answered by one CplD whose last row spills into a
-    second cell, and the completion of one-beat read B of ID 2 follows it in the next cycle.
-    B heads its ID and finds R free, so its first R beat must come within the budget.
+    second cell, and the completion of one-beat read B of ID 2 is offered in the next cycle.
+    The receive parser may refuse B for a cycle to leave the spilled row its slot. B heads its
+    ID and finds R free, so its first R beat must come within the budget of the cycle B is
+    taken.
 
     The specification does not say which bank a cell write picks, so the fill cannot aim at
     banks. It gets there by counting instead. Y's cell is reserved but not written, so with n
@@ -1248,9 +1250,13 @@ async def spill_with_two_banks_free(dut):
             s_done = watch.completions.get((port, s_stream.tag))
             b_done = watch.completions.get((port, b_stream.tag))
             aimed.append(1)
+            # The parser may leave the cycle behind the spill empty, which holds B on the
+            # receive stream, so the aim counts from B's offer
+            held = None if b_done is None else watch.held_before(port, b_done)
             budget.alignment.append(None if s_done is None or b_done is None
-                                    else b_done - s_done)
-            tb.log.info(f"{case}: S completed in cycle {s_done}, B in cycle {b_done}")
+                                    else b_done - s_done - held)
+            tb.log.info(f"{case}: S completed in cycle {s_done}, B in cycle {b_done} after "
+                        f"{held} refused cycles")
             trial += 1
     budget.expect_alignment(aimed, "B's completion in the cycle after S's")
     budget.report()
