@@ -685,7 +685,7 @@ after that gap. For example, an expiry accepted in cycle 10 is reported in cycle
 refuses the link's beat in cycle 12 if a TLP ends in cycle 11, and the expiry takes the slot in
 cycle 13. The completion beats taken from the link in cycles 10 and 11 pass ahead of it, and
 the beat refused in cycle 12 is taken in cycle 13, where its budget starts. An event that has
-let eight completion beats go ahead of it takes the slot anyway, which bounds its wait even if
+let eight completions start ahead of it takes the slot anyway, which bounds its wait even if
 gaps go missing. A gap costs one receive cycle for every event, and the parser counts at most
 four owed gaps, because the engine holds no more events than that.
 

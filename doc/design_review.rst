@@ -1667,13 +1667,14 @@ DR-88 left open, by moving the waits onto the receive stream.
        starts its 8 cycles when it is taken. Each event costs one receive cycle, and events
        keep their rate of one every other cycle, so the wheel's and the walk's rates, the
        timeout window and the containment bound stand. An event takes the slot anyway after
-       eight completion beats have passed it, which bounds its wait if gaps go missing. The
+       eight completions have started ahead of it, which bounds its wait if gaps go missing. The
        parser's ready gains one AND term from the doubt flag and the spill flag of the beat,
        formed beside the existing completion route, and one from the owed-gap count and the
        TLP boundary. The engine's ready reads the events only for the forced slot, from flops,
        and the event tag reaches the tag read address through one more 2-to-1 multiplexer
        (the two-entry queue).
-     - ``expiry_among_completion_stream`` (default and min, both failed before), unit
+     - ``expiry_among_completion_stream``, ``spill_with_two_banks_free`` and
+       ``crs_reissue_among_completion_stream`` (default and min, all failed before), unit
        ``events_among_completion_stream`` and ``spill_without_pair_beside_one_beat_read``
        (both data widths, both fail on the earlier RTL, where a beat waits at the input and
        its first R beat comes 8 cycles after its offer), ``spill_beside_read_buffer_nearly_full``

@@ -1173,8 +1173,8 @@ Expiries, flushes and CRS re-issues of a port share one slot with its completion
 reassembly engine, one event at most every other cycle, and an event lets completion beats go
 first. For every event that the engine accepts, ``rx_ready_o`` is low for one cycle at the next
 TLP boundary on the receive stream, never in two cycles in a row for events, and the event
-takes the slot that this leaves free. Only an event that eight completion beats have passed
-takes the slot ahead of a beat, which these gaps prevent. A completion whose payload, placed at
+takes the slot that this leaves free. Only an event that eight completions have started ahead
+of takes the slot ahead of a beat, which these gaps prevent. A completion whose payload, placed at
 its address, needs one more buffer row than it has beats is followed by one cycle with
 ``rx_ready_o`` low while fewer than three of the port's four cell banks hold five free cells,
 so that its last row can take a slot of its own. A beat refused in these cycles is taken once

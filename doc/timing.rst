@@ -758,8 +758,9 @@ synthesis of ``make synth-size``, and its 684 macros match the flow's netlist of
 build on ``e17ecb3``, against 712 in the flow's netlist of ``7698aec``, whose RAM list has not been taken
 again. The netlist of the default build was not simulated. Builds with more than
 256 tags were not synthesized. Nothing in the RTL was refused by the flow, and slang read every
-file in both runs. ``make budgets`` has run on the netlists of ``af51cba``, and the port
-budgets have not been checked against a placed whole block, which has never been built.
+file in both runs. ``make budgets`` has run on the default netlist of ``c47ee46`` and the min
+netlist of ``31f163e``, and the port budgets have not been checked against a placed whole
+block, which has never been built.
 
 Placement and routing
 ---------------------
@@ -989,16 +990,22 @@ pin, and fails when a unit's modules are not in the netlist. In a unit layout ``
 names the unit's file in ``TCL_BUDGET_FILE``, and ``constraint.sdc`` stops when the file is
 missing, when a port of the layout has no budget or when a budget names no port.
 
-Budgets on ``af51cba``
-~~~~~~~~~~~~~~~~~~~~~~
+Budgets in the repository
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The budgets in the repository come from the flow's syntheses of ``af51cba`` with the area
-script, the min build for the units laid out at the smallest sizes and the default build for
-the others (``make budgets BUDGET_COMMIT=af51cba`` with ``BUDGET_RESULTS_min`` and
-``BUDGET_RESULTS_default`` naming those syntheses). ``make budgets`` took about a minute for
-the min build and about four minutes for the default build. The table gives the pin with the
-largest T of each unit, the number of the unit's pins whose own share sits at the floor (an
-input or output delay of 1676.0 ps), and the counts of pins by kind.
+The budgets in the repository come from the flow's syntheses with the area script: those of
+the units laid out at the default sizes from the default build of ``c47ee46``, and those of the
+units laid out at the smallest sizes from the min build of ``31f163e`` (``make budgets
+BUDGET_COMMIT=c47ee46`` and ``make budgets BUDGET_SIZES=min BUDGET_COMMIT=31f163e``, with
+``BUDGET_RESULTS_default`` and ``BUDGET_RESULTS_min`` naming those syntheses). The min netlist
+is the one with the reassembly engine's and receive parser's pins of the receive gaps
+(DR-90). The later register stages at the pins of the inbound engine, the host front end, the
+peer router and the error log (see Results) are not in either netlist, so those pins keep the
+split of the logic they had before, which leaves the registered side more than it now uses.
+``make budgets`` took about a minute for the min build and about four minutes for the default
+build. The table gives the pin with the largest T of each unit, the number of the unit's pins
+whose own share sits at the floor (an input or output delay of 1676.0 ps), and the counts of
+pins by kind.
 
 .. list-table::
    :header-rows: 1
@@ -1014,120 +1021,117 @@ input or output delay of 1676.0 ps), and the counts of pins by kind.
      - Pins derived, at a block port, on no timed path
    * - ``msg_unit``
      - default
-     - ``msg_valid_i[1]``
-     - 610.7
-     - 1114.3
-     - 1825.0
-     - 1
+     - ``msg_valid_i[2]``
+     - 627.3
+     - 1114.0
+     - 1841.3
+     - 0
      - 504, 125, 469
    * - ``ib_engine``
      - default
      - ``msg_ready_i`` (port 3)
-     - 1258.8
-     - 464.0
-     - 1822.8
-     - 23
+     - 1265.3
+     - 476.0
+     - 1841.3
+     - 22
      - 2,127, 0, 29 (and eight buses removed)
-   * - ``ob_read``
-     - default
-     - ``np_ready_i`` (port 2)
-     - 630.1
-     - 1089.7
-     - 1819.8
-     - 785
-     - 1,339, 0, 427
    * - ``err_log``
      - default
-     - ``reg_resp_o[0]`` (port 3)
-     - 1069.3
-     - 631.7
-     - 1801.0
-     - 224
-     - 1,525, 2, 801
+     - ``contained_o`` (port 1)
+     - 234.9
+     - 1494.4
+     - 1829.3
+     - 221
+     - 1,526, 2, 801
    * - ``regs``
      - default
-     - ``port_reg_resp_i[99]``
-     - 1069.3
-     - 631.7
-     - 1801.0
-     - 154
+     - ``decode_error_i``
+     - 1186.1
+     - 568.8
+     - 1854.9
+     - 253
      - 2,358, 92, 311
+   * - ``ob_read``
+     - default
+     - ``np_ready_i`` (port 0)
+     - 559.9
+     - 1041.7
+     - 1701.6
+     - 785
+     - 1,340, 0, 427
    * - ``ob_order``
      - min
-     - ``np_valid_i``
-     - 1172.5
-     - 379.3
-     - 1651.8
-     - 1,352
+     - ``contained_i``
+     - 252.2
+     - 1255.5
+     - 1607.6
+     - 1,496
      - 2,269, 375, 90 (and two buses removed)
    * - ``cpl_reasm``
      - min
-     - ``pick_write_o[8]``
-     - 1146.6
-     - 361.9
-     - 1608.5
-     - 33
-     - 885, 0, 488
-   * - ``p2p_router``
-     - min
-     - ``reg_req_i[40]``
-     - 585.8
-     - 751.7
-     - 1437.5
-     - 12
-     - 2,319, 0, 745
+     - ``issue_i[58]``
+     - 1114.6
+     - 382.1
+     - 1596.7
+     - 1
+     - 888, 0, 488
    * - ``ob_write``
      - min
      - ``posted_ready_i``
-     - 856.4
-     - 448.4
-     - 1404.9
-     - 1
+     - 881.4
+     - 454.0
+     - 1435.5
+     - 2
      - 875, 0, 407
+   * - ``p2p_router``
+     - min
+     - ``peer_cpl_ready_i``
+     - 667.8
+     - 617.1
+     - 1384.9
+     - 2
+     - 2,319, 0, 745
+   * - ``rx_parser``
+     - min
+     - ``rx_take_valid_o``
+     - 106.2
+     - 1156.3
+     - 1362.5
+     - 14
+     - 1,881, 392, 835
    * - ``host_frontend``
      - min
-     - ``rd_req_ready_i``
-     - 727.2
-     - 530.8
-     - 1358.0
+     - ``wr_req_valid_o``
+     - 684.3
+     - 549.6
+     - 1333.9
      - 0
      - 1,001, 731, 188
    * - ``dma_master``
      - default
      - ``w_ready_o[0]``
      - 506.5
-     - 625.6
-     - 1232.1
+     - 618.6
+     - 1225.1
      - 0
      - 3,465, 1,273, 64
-   * - ``rx_parser``
-     - min
-     - ``peer_posted_o[6]``
-     - 313.5
-     - 759.0
-     - 1172.6
-     - 13
-     - 1,878, 392, 835
 
 No pin of either build lies on a path longer than the period with the allowance counted, and
 none leaves too little for both floors, so none is listed as failing. The floor matters most
-where a unit's pins meet flops or macros with no logic on the unit's side: 1,352 pins of the
-ordering queues, 785 of the read engine (the tag tracker's state and issue table), 224 of the
-error log (``report_i`` straight into ``report_q``, and ``credit_stall_cycles_o`` straight from
-its flops) and 154 of the registers. The minimum delays run from −50.0 ps (a pin that feeds a
-macro straight, whose hold time is 50 ps) to 218.0 ps.
+where a unit's pins meet flops or macros with no logic on the unit's side: 1,496 pins of the
+ordering queues, 785 of the read engine (the tag tracker's state and issue table), 253 of the
+registers and 221 of the error log (``report_i`` straight into ``report_q``, and
+``credit_stall_cycles_o`` straight from its flops). The minimum delays run from −50.0 ps (a pin
+that feeds a macro straight, whose hold time is 50 ps) to 218.0 ps.
 
-The registers and the error log are the tightest at a boundary, on one path: the answer of a
-port's register block (``port_reg_resp_i`` at the registers, ``reg_resp_o`` at the error log),
-from the APB address (a block input with its 562.8 ps) through the register decode and the
-port's error block back into ``tcl_regs``. It has 75.0 ps to spare with both allowances
-counted.
+The tightest boundary is the registers' ``decode_error_i``, on the path from the host front
+end's write decode into the registers' decode error count, the block's worst path in
+synthesis too. It has 21.1 ps to spare with the allowance counted.
 
 The ordering queues' ``ib_cpl_grant_o`` leaves a flop, with an arrival of 140.6 ps in the min
-build, and its worst path (T = 946.0 ps) runs from that flop into the inbound completer. The
-reservation inputs end at the ordering queues' flops, the worst of them
-``ib_cpl_reserve_valid_i`` with T = 1087.8 ps, an input delay of 755.2 ps and a minimum of
-63.3 ps.
+build, and its worst path (T = 985.0 ps) runs from that flop into the inbound completer. The
+reservation input ``ib_cpl_reserve_valid_i`` ends at the ordering queues' flops with T =
+1112.1 ps, an input delay of 816.5 ps and a minimum of 71.3 ps.
 
 The error log and containment form one unit. Containment's link-down report drives one bit of
 the error log's report input (``report_i[1155]`` in the default build) inside that unit, and
@@ -1727,8 +1731,8 @@ tree synthesis and by 522.6 ps (141 endpoints) after the repair of global routin
 about 30 minutes on estimated parasitics. We stopped that call there to free its memory for
 the other layouts, and a unit of 76,000 cells would need a larger detailed router than the
 14.0 GB of the registers. These are its two attempts, and its best figure is -522.6 ps at WC
-after global routing. DR-80 has since made ``ib_cpl_grant_o`` leave a flop (see Budgets on
-``af51cba``).
+after global routing. DR-80 has since made ``ib_cpl_grant_o`` leave a flop (see Budgets in the
+repository).
 
 The reassembly engine (``make pnr UNIT=cpl_reasm PNR_CORES=2``, smallest sizes, 29,380 cells
 after synthesis) was laid out once, on the RTL of ``511a5ce``, before DR-71 changed its cell
