@@ -166,6 +166,8 @@ module tb_ib_port
       .cpl_o               (host_cpl),
       .cpl_malformed_o     (host_cpl_malformed),
       .cpl_ready_i         (host_cpl_ready_i),
+      .event_asks_i        ('0),
+      .pair_doubt_i        (1'b0),
       .posted_data_valid_o (posted_data_valid),
       .posted_data_o       (posted_data),
       .posted_valid_o      (posted_valid),
