@@ -109,7 +109,10 @@ Results
 -------
 
 Both builds below were synthesized with ``make synth`` and the area script, on a machine shared
-with simulations and layouts, both on commit ``c47ee46`` (the current RTL). The min build's run is the first step of ``make gate``. The path
+with simulations and layouts, the default build on commit ``c47ee46`` and the min build on
+``c7cf854``, the current RTL, as the first step of ``make gate``. The default build has not
+been synthesized since the receive gaps of DR-90, the pair count of DR-91 and the register
+stages at the pins of the inbound engine, host front end, peer router and error log. The path
 groups described after the table come from the earlier run on ``e17ecb3`` and have not been
 sorted again.
 
@@ -119,14 +122,14 @@ sorted again.
 
    * - Result
      - Default build, ``c47ee46`` (``make synth``)
-     - Min build, ``c47ee46`` (``make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32
+     - Min build, ``c7cf854`` (``make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32
        TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4``)
    * - Standard cells
      - 2,083,025
-     - 372,339
+     - 370,580
    * - Flops
      - 343,484
-     - 68,301
+     - 68,711
    * - Macros
      - 712
      - 154
@@ -135,19 +138,19 @@ sorted again.
      - 0 and 0
    * - Worst setup slack at WC
      - +121.1 ps, from the host front end's write decode into the registers' ``decode_errors_q``
-     - +93.2 ps, in the error log from ``report_q`` into ``first_kind_q``
+     - +149.3 ps, in the error log from ``mask_q`` into ``first_kind_q``
    * - Endpoints below 188 ps (10% of the period)
      - 6
-     - 74
+     - 2
    * - Yosys run time, canonicalize and synthesis
      - 25 s and 32 min 14 s
-     - 4 s and 6 min 4 s
+     - 5 s and 7 min 17 s
    * - Peak memory of Yosys
      - 4.7 GB
      - 1.0 GB
    * - Flow threads (``NUM_CORES``)
      - 3
-     - 2
+     - 8
 
 The error log and containment are now kept whole in synthesis, as units of their own (see Port
 budgets), which moves the default build's worst path into the error log. On ``e17ecb3`` the
@@ -737,16 +740,16 @@ timing.
    :widths: 40 60
 
    * - Result
-     - Min build, ``7698aec`` (``make gate``)
+     - Min build, ``c7cf854`` (``make gate``)
    * - Netlist
-     - The min build of the synthesis results above (362,750 cells, 154 macros)
+     - The min build of the synthesis results above (370,580 cells, 154 macros)
    * - ``smoke``
      - Passed, 1,417 ns of simulated time
    * - Control outputs after reset
      - All 0 or 1 at the first clock edge and after it settled
    * - Run time on the shared machine
-     - 4 minutes with the netlist already made by ``make synth``: the Icarus compile and
-       166 s of simulation
+     - 14 minutes 22 seconds with the synthesis: 7 minutes 17 seconds of Yosys, then the
+       Icarus compile and 185 s of simulation
 
 What was not run
 ----------------
