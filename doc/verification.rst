@@ -184,15 +184,16 @@ tests live in ``dv/unit`` and ``dv/common``.
        ``posted_after_arrival``, ``spill_beside_one_beat_read``,
        ``spill_with_buffer_nearly_full``, ``expiry_beside_one_beat_read``,
        ``spills_with_buffer_near_full``, ``spill_beside_read_with_buffer_nearly_full``,
-       ``events_among_completion_stream``, ``spill_without_pair_beside_one_beat_read``, on the
-       512-bit build, and ``random_many_ids``,
+       ``events_among_completion_stream``, ``spill_without_pair_beside_one_beat_read``,
+       ``event_forced_without_gaps``, on the 512-bit build, and ``random_many_ids``,
        ``latency``, ``expiry_every_cycle``, ``malformed_after_sop``, ``crs_retry``,
        ``release_meets_direct_commit``, ``release_after_short_hold``,
        ``first_read_beside_second_row``, ``posted_after_arrival``,
        ``spill_beside_one_beat_read``, ``spill_with_buffer_nearly_full``,
        ``expiry_beside_one_beat_read``, ``spills_with_buffer_near_full``,
-       ``spill_beside_read_with_buffer_nearly_full``, ``events_among_completion_stream`` and
-       ``spill_without_pair_beside_one_beat_read`` on the 256-bit build. The completion driver
+       ``spill_beside_read_with_buffer_nearly_full``, ``events_among_completion_stream``,
+       ``spill_without_pair_beside_one_beat_read`` and ``event_forced_without_gaps`` on the
+       256-bit build. The completion driver
        stands in for the receive parser and leaves the input empty where the parser's gaps
        would. ``spill_beside_read_with_buffer_nearly_full`` fills the buffer behind a held read
        until at most eight cells are free and fewer than three banks hold three, and then
@@ -202,6 +203,9 @@ tests live in ``dv/unit`` and ``dv/common``.
        ``events_among_completion_stream`` offers three expiries and two flushes at once in a
        stream of one-beat completions. Both check that no beat waits at the input and that
        every first R beat comes within 7 cycles of its beat's offer.
+       ``event_forced_without_gaps`` leaves the gaps out and checks that an expiry offered at
+       the start of a stream of one-beat completions takes the slot ahead of a beat once eight
+       completions have started ahead of it (cover point ``event_slot_forced``).
        ``spills_with_buffer_near_full`` answers 800 reads of up to 512 bytes with one
        completion each while R is ready in one cycle of five and in nine of ten by turns, so
        the promise of a second cell comes and goes under spills. A copy of the allocator that

@@ -2173,6 +2173,56 @@ async def events_among_completion_stream(dut):
 
 
 @cocotb.test()
+async def event_forced_without_gaps(dut):
+    """The bench leaves out the parser's gaps, and one-beat reads of thirteen IDs complete in
+    every cycle while an expiry of a read held behind an open read of ID 1 is offered at the
+    start of the stream. With no empty input cycle the expiry must still take the slot, ahead
+    of a completion beat, once eight completions have started ahead of it, and every read must
+    be answered with its data."""
+    env = Env(dut, SEED + 48, latency=None, quarantine_cycles=50, gaps=False)
+    await env.start()
+    size = env.data_bytes.bit_length() - 1
+    held = line_piece(env, 1)
+    lost = line_piece(env, 1)
+    lost.lost = True
+    stream = [m.Piece(id=2 + index, kind=m.MEM, addr=env.rng.randrange(0, 1 << 20, 64),
+                      size=size, beats=1)
+              for index in range(13)]
+    pieces = [held, lost] + stream
+    for piece in pieces:
+        env.add_piece(piece)
+    await env.run(400, until=lambda e: all(p.issued for p in pieces))
+    await env.run(4)
+    start = env.cycle + 2
+    for piece in stream:
+        env.inject.append((start, piece.completions[0]))
+    events = [(m.EXPIRE, lost.tag)]
+    env.expire_source = lambda env_: events.pop() if events and env_.cycle >= start else None
+    takes = []
+    forced = []
+
+    def watch(env_):
+        if env_.get("u_reasm.u_rmw.take_event"):
+            takes.append(env_.cycle)
+            if env_.get("u_reasm.u_rmw.cpl_valid_i"):
+                forced.append(env_.cycle)
+        return all(p.answered for p in stream) and lost.done
+
+    await env.run(400, until=watch)
+    env.expire_source = None
+    dut._log.info("expiry offered in cycle %d, taken in %s, ahead of a beat in %s, beats "
+                  "refused %d", start, takes, forced, env.refused)
+    assert lost.fail == "timeout", f"the held read ended with {lost.fail}"
+    assert takes and forced == takes, \
+        f"the expiry took cycles {takes}, ahead of a completion beat in {forced}"
+    # Accepted a cycle after its offer, then eight completions go first
+    assert takes[0] <= start + 1 + 8 + 2, \
+        f"the expiry waited from cycle {start} to {takes[0]} beside the stream"
+    answer(env, held)
+    await run_until_answered(env, pieces, limit=400)
+
+
+@cocotb.test()
 async def spill_without_pair_beside_one_beat_read(dut):
     """Reads of ID 1 held behind an unanswered read of that ID fill the buffer until fewer than
     three banks hold two free cells, so the allocator cannot pair a spilled row. A read of ID 1

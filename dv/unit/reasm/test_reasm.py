@@ -65,6 +65,7 @@ TESTS = [
     ("data512", "spill_beside_read_with_buffer_nearly_full"),
     ("data512", "events_among_completion_stream"),
     ("data512", "spill_without_pair_beside_one_beat_read"),
+    ("data512", "event_forced_without_gaps"),
     ("min256", "random_many_ids"),
     ("min256", "latency"),
     ("min256", "expiry_every_cycle"),
@@ -81,6 +82,7 @@ TESTS = [
     ("min256", "spill_beside_read_with_buffer_nearly_full"),
     ("min256", "events_among_completion_stream"),
     ("min256", "spill_without_pair_beside_one_beat_read"),
+    ("min256", "event_forced_without_gaps"),
 ]
 
 
