@@ -1609,7 +1609,8 @@ made with a top-level test that fails on the RTL before the fix.
        comes 530 cycles after the trigger against a bound of 2112 on the default build, unit ``lend_quarantined_tags``, which
        fails on ``af51cba`` with no tag lent, formal ``tag_tracker``.
        ``contain_release_queued_read`` now expects the reads that wait for a tag at the trigger
-       to get error beats, so its cover point ``release_with_read_queued`` is a known miss
+       to get error beats, and ``contain_release_during_loan`` hits its cover point
+       ``release_with_read_queued`` with a release written as a held read joins the list
 
 The input slot of the reassembly engine
 =======================================
