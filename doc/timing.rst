@@ -283,7 +283,7 @@ they take no macro.
      - 15 each, 120
 
 The four ports and the router give 684 macros, which is the count of ``make synth`` on
-``e17ecb3``. The flow's netlist of the current RTL has 712 (see Results), which have not been
+``e17ecb3``. The flow's netlist of ``c47ee46`` has 712 (see Results), which have not been
 listed by instance. A peer buffer of 16 beats of about 650 bits takes 15 macros of 32 words,
 half of each unused, because the register file macros are at most 64 bits wide. The flow's
 netlist of the min build on ``e4be544`` has 147
@@ -624,7 +624,7 @@ its limit for a table), so the banks' endpoints are flops and not the write-mask
 register-file macro.
 
 No stage was added, and ``make target-latency`` measures 8 cycles from the final completion
-beat to the first R beat on commit ``3121e9b``, the current RTL. No path from the
+beat to the first R beat on commit ``df85072``, the current RTL. No path from the
 read-modify-write stage is among the 400 worst endpoints on ``e17ecb3``.
 
 Write mask of the barrier queue
@@ -1206,14 +1206,15 @@ runs one unit, and ``PNR_CORES`` (4 by default) sets the flow's threads. The flo
 Results
 ~~~~~~~
 
-The message unit and the DMA master pass with the port budgets, and no other unit has passed
-with them. The rows on ``af51cba`` ran with the budgets in the repository (see Budgets on
-``af51cba``). The rows on ``7698aec`` and ``8306cb6`` (whose RTL is that of ``7698aec``) ran
-with budgets that ``make budgets`` took from the syntheses of ``7698aec`` before the floor, the
-minimum delays and the median reference (see Port budgets). The error log and the read engine
-have not been laid out with the budgets of ``af51cba``. Each row comes from ``make pnr
-UNIT=<unit>`` with the thread count given, on the shared machine, and every figure but the
-peak memory from ``syn/orfs/pnr_report.py``.
+Every row below comes from ``make pnr UNIT=<unit>`` with the thread count given, on the shared
+machine, and every figure but the peak memory from ``syn/orfs/pnr_report.py``. The first table
+holds the units laid out on their current RTL. Those on ``472f23a``, ``f6aeaf6`` and ``e256b72``
+ran with the budgets in the repository, taken from ``c47ee46`` for the default sizes and from
+``31f163e`` for the smallest (see Budgets in the repository), and those on ``7698aec`` with
+budgets that ``make budgets`` took from the syntheses of ``7698aec`` before the floor, the
+minimum delays and the median reference. The RTL of the message unit, the DMA master and the
+write engine has not changed since ``7698aec``, and that of the read engine with its tag tracker
+not since ``c47ee46``.
 
 .. list-table::
    :header-rows: 1
@@ -1252,6 +1253,183 @@ peak memory from ``syn/orfs/pnr_report.py``.
      - 43 min
      - 10.6 GB
      - pass
+   * - ``err_log`` (``PNR_CORES=4``)
+     - ``f6aeaf6``, budgets of ``c47ee46``
+     - 17,638
+     - 0
+     - 0
+     - 0 and 0 at both
+     - +9.8
+     - +14.5 and +4.6
+     - 27 min
+     - 6.5 GB
+     - pass
+   * - ``host_frontend`` (``PNR_CORES=4``)
+     - ``f6aeaf6``, budgets of ``31f163e``
+     - 33,008
+     - 0
+     - 0
+     - 0 and 0 at both
+     - +39.3
+     - +30.0 and +15.5
+     - 61 min
+     - 12.4 GB
+     - pass
+   * - ``ob_read`` (``PNR_CORES=2``)
+     - ``472f23a``, budgets of ``c47ee46``
+     - 27,406 (7 macros)
+     - 0
+     - 0
+     - -96.2 and -11243.1 at WC, 0 at BC
+     - -96.2
+     - +47.7 and +11.7
+     - 115 min
+     - 10.4 GB
+     - fail
+
+The message unit's worst setup path at WC runs from ``msg_valid_i[3]`` through the arbiter to
+``event_ready_o[2]``, with no flop on the way, and arrives at 1454.2 ps against a required time
+of 1505.1 ps. At BC the worst setup slack is +141.5 ps.
+
+The error log passes now that it registers its register answer (``reg_resp_o``). On the RTL of
+``c47ee46`` it failed by 18.1 ps at WC on the path from ``reg_req_i[37]`` to ``reg_resp_o[13]``
+through the unit with no flop, which the floor of Port budgets does not reach (see the earlier
+runs below). Its clock tree reaches the sinks 185 to 218 ps after the edge.
+
+The host front end passes now that each port's B lands in a slice of its own before the B
+merge, so ``wr_resp_ready_o`` leaves a flop. Its worst setup path at WC ends in the read
+queue's entries (``u_ar_queue.entry_q``) from ``rd_req_ready_i``, and its clock tree reaches the
+sinks 294 to 333 ps after the edge. The detailed router went from 8,579 violations after its
+first iteration to none, at a peak of 12.4 GB.
+
+The peer router registers its register answer (``reg_resp_o``), on whose path through the
+unit with no flop it missed on ``af51cba``. On its current RTL its detailed router was stopped
+20% into its first iteration, when less than 0.9 GB of the machine was left beside the host
+front end's router, so its figures are those after global routing: -42.6 ps of setup at WC on the estimate
+(TNS -97.7 ps) from ``cpl_i[170]`` through the completion payload's subtractor into the
+register-file macros of the completion beat FIFO, and hold met (+10.1 ps). The path with no
+flop no longer appears. The completion input wants a landing register in the RTL before the
+macros, as the inbound engine's posted input has, which has not been added.
+
+The read engine misses setup at WC from ``retire_write_i[11]``, a tag's retire, through the
+tag tracker's short list into its write slot (``u_short_list.write_slot_q``). The pin's input
+delay of 1315.3 ps leaves the unit 505.2 ps, and the slot pick took 601.7 ps through nine gates.
+Hold passes at both corners. The path wants a register in the RTL in front of the short list,
+which has not been added. The detailed router went from 9,946 violations after its first
+iteration to none after its sixth, with two threads beside another layout, at a peak of 10.4 GB.
+
+The other units have no final report on their current RTL. Their best figures are the flow's
+own after its repair on estimated parasitics, or after clock tree synthesis where the unit
+stopped before global routing ended. The peer router's and the inbound engine's rows are of
+their current RTL, and the others are of RTL that has changed since in each of them but the write engine: the receive
+parser by the spare room of its peer read queue (DR-89) and the receive gaps (DR-90), the
+registers and the ordering queues by the register stages described below, and the reassembly
+engine by DR-88, DR-90 and DR-91.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 13 7 13 25 11 10 21
+
+   * - Unit (``make pnr UNIT=``)
+     - Sizes
+     - RTL and budgets
+     - Where it stopped
+     - Worst setup at WC
+     - Worst hold
+     - Limiting path
+   * - ``p2p_router``
+     - min
+     - ``f6aeaf6``, budgets of ``31f163e``
+     - detailed router (``PNR_CORES=4``) stopped 20% into its first iteration, 38 min after
+       the start, when less than 0.9 GB of the machine was left beside another router
+     - -42.6 after global routing
+     - met (+10.1)
+     - ``cpl_i`` through the payload subtractor into the completion beat FIFO's macros
+   * - ``ib_engine``
+     - default
+     - ``e256b72``, budgets of ``c47ee46``
+     - in the repair after global routing, 52 min after the start, stopped to give the machine
+       to the error log and the host front end
+     - -112.0 after clock tree synthesis, -283.9 on the estimate when stopped
+     - -2.4 at BC after clock tree synthesis
+     - ``msg_ready_i`` through the read enable of the posted header FIFO into its macros
+   * - ``rx_parser``
+     - min
+     - ``af51cba``, budgets of ``af51cba``
+     - after global routing (12 min, 1.2 GB), not routed
+     - met (+10.1)
+     - met (+10.7)
+     - none failing
+   * - ``ob_write``
+     - min
+     - ``8306cb6``, budgets of ``7698aec``
+     - detailed router stopped by the kernel for lack of memory at 11.1 GB, 40% through its
+       first iteration, beside two other routers
+     - met (+10.3 after global routing)
+     - met
+     - none failing
+   * - ``regs``
+     - default
+     - ``8306cb6``, budgets of ``7698aec``
+     - after global routing (65 min), not routed
+     - -261.8
+     - -5.2
+     - into ``statistic_q``, the APB read data
+   * - ``ob_order``
+     - min
+     - ``8306cb6``, budgets of ``7698aec``
+     - after global routing (86 min), not routed
+     - -154.3
+     - -42.3
+     - into ``entry_q`` of the completion slices and the completion queue macros
+   * - ``cpl_reasm``
+     - min
+     - ``8306cb6``, budgets of ``7698aec``
+     - detailed router stopped at 19.4 GB in its third iteration, with 1,569 violations left
+       after the second, to free the machine
+     - -41.3
+     - met (+0.3)
+     - to ``rd_valid_o``
+
+The inbound engine registers ``peer_retire_i`` before the count ``peer_retired_q``, which now
+takes one of two sums formed from flops, and its posted header and payload pushes (``posted_i``
+and ``posted_data_i`` with their valids) land in registers with no enable in front of their
+FIFOs. A push in a landing register counts toward ``posted_room_o``, so the room and
+``rx_ready_o`` are as before, and the header still follows its last beat. A posted request
+reaches the engine one cycle later, and a peer write retires one cycle later after the router's
+pulse, while posted numbers are still taken by the parser at the last beat. Neither input
+appears among its failing paths any more. Its clock tree reaches the posted data FIFO's macros
+up to 533 ps after the edge, 178 ps after the flops of that FIFO's read buffer, and its worst
+path now runs from ``msg_ready_i``, whose
+input delay is the largest of the unit's, through the posted header FIFO's read enable into
+the macros. The FIFOs read their macros in the cycle a ready arrives, so the path wants a
+registered read (a prefetch stage) in the RTL, which has not been added. The earlier run on
+``af51cba`` stopped at -168.4 ps of setup (``peer_retire_i``) and -71.2 ps of hold (``posted_i``
+straight into the macros) after clock tree synthesis.
+
+The receive parser met setup and hold after global routing with 389 hold buffers in all, and
+its router was not started because the peer router held the router's memory.
+
+The ordering queues no longer fail on ``ib_cpl_grant_o`` (-522.6 ps under the earlier
+constraint), which DR-80 registered.
+
+Earlier runs with the port budgets, on RTL that has changed since in the unit named:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 13 12 7 7 5 13 9 12 7 8 7
+
+   * - Unit (``make pnr UNIT=``)
+     - RTL and budgets
+     - Cells
+     - Unrouted nets
+     - DRC
+     - WNS and TNS at WC and BC
+     - Worst setup at WC
+     - Worst hold at WC and BC
+     - Time
+     - Peak memory
+     - Result
    * - ``host_frontend`` (``PNR_CORES=4``)
      - ``af51cba``, budgets of ``af51cba``
      - 32,765
@@ -1273,6 +1451,17 @@ peak memory from ``syn/orfs/pnr_report.py``.
      - +34.8 and +13.6
      - 56 min
      - 14.7 GB
+     - fail
+   * - ``err_log`` (``PNR_CORES=3``)
+     - ``472f23a``, budgets of ``c47ee46``
+     - 17,660
+     - 0
+     - 0
+     - -18.1 and -126.2 at WC, 0 at BC
+     - -18.1
+     - +11.5 and +0.8
+     - 50 min
+     - 6.5 GB
      - fail
    * - ``err_log`` (``PNR_CORES=4``)
      - ``8306cb6``, budgets of ``7698aec``
@@ -1297,142 +1486,23 @@ peak memory from ``syn/orfs/pnr_report.py``.
      - 10.4 GB
      - fail
 
-The message unit's worst setup path at WC runs from ``msg_valid_i[3]`` through the arbiter to
-``event_ready_o[2]``, with no flop on the way, and arrives at 1454.2 ps against a required time
-of 1505.1 ps. At BC the worst setup slack is +141.5 ps. An earlier run with the budgets of
-``62f602e`` also passed (+37.0 ps of setup at WC, +11.5 ps of hold at BC).
+On ``af51cba`` the host front end missed by 3.7 ps on the path from ``wr_resp_valid_i`` to
+``wr_resp_ready_o``, and the peer router by 48.8 ps on the path from ``reg_req_i[42]`` to
+``reg_resp_o[0]``, both through the unit with no flop. The runs on ``8306cb6`` missed on pins
+that the floor of the current budget rule covers (``credit_stall_cycles_o[0]`` and
+``report_i[1223]`` of the error log, ``pick_write_i[11]`` and ``entry_read_tag_i[3]`` of the
+read engine).
 
-A first call with the same budgets, except that pins on no timed path had 988 ps then, was
-stopped after its floorplan step. There ``msg_i[475]``, a bit on no timed path of the whole
-block, reached ``msg_ready_o[0]`` through logic that the unit's own synthesis keeps, and the
-path missed by 375.0 ps before any repair. The block has no such path, which is why these pins
-now take the allowance alone (see Port budgets).
-
-The host front end misses setup at WC by 3.7 ps on its only failing endpoint, the path from
-``wr_resp_valid_i`` to ``wr_resp_ready_o`` with no flop on the way. Its budgets leave that
-path 131.2 ps (input delay 560.9 ps, output delay 1183.9 ps), and the input buffer, two gates
-and the output buffer that drives the pin load took 134.9 ps. The floor of Port budgets holds at
-each pin and does not reach such a path, so it needs either a floor of its own in the budget
-rule or a flop in the RTL. Its clock tree reached the sinks 255 to 283 ps after the edge, and
-hold passed at both corners after 75 hold buffers. The detailed router went from 8,595
-violations after its first iteration to none, at a peak of 12.1 GB. The front end has since put
-the B of each port into a slice of its own in front of the B merge, so ``wr_resp_ready_o``
-leaves a flop and a port's B reaches the host one cycle later. That RTL has not been laid out.
-
-The peer router misses setup at WC by 48.8 ps on one endpoint, the path from ``reg_req_i[42]`` to
-``reg_resp_o[0]`` through the unit with no flop, which the floor does not reach either. Its budgets
-leave that path 144.5 ps (input delay 958.1 ps, output delay 773.4 ps), and it took 193.3 ps from
-the input pin to the output pin. It had missed by 53.8 ps on the estimate after global routing.
-Hold repair in clock tree synthesis added 835 buffers, and hold passed at both corners. The steps
-up to global routing ran with three threads. The first call's detailed router was held while
-another router ran and was then ended by a signal (15) at the start of its first iteration, so a
-second call routed the same global routing with four threads, from 7,896 violations after its first
-iteration to none after its seventh, at a peak of 14.7 GB. The router has since registered
-``reg_resp_o``, and that RTL has not been laid out.
-
-The error log misses setup at WC from the flop ``credit_stall_cycles_o[0]`` straight to its
-output, and hold at both corners from ``report_i[1223]`` straight into ``report_q[1223]``. The
-read engine misses setup from ``pick_write_i[11]`` into ``tag_state_o[529]`` of the tag tracker
-and hold at BC from ``entry_read_tag_i[3]`` into the issue table's macro. These are the pins
-that the floor now covers. The budgets of ``af51cba`` give ``credit_stall_cycles_o[0]`` an
-output delay of 1676.0 ps (1722.7 ps in the budgets of ``7698aec``) and ``report_i[1223]`` an
-input delay of 1676.0 ps (1836.3 ps) with a minimum of 69.9 ps.
-
-The other units stopped before a final report, and their best figures are the flow's own after
-its repair on estimated parasitics (after clock tree synthesis where the unit stopped before
-global routing):
-
-.. list-table::
-   :header-rows: 1
-   :widths: 13 7 13 25 11 10 21
-
-   * - Unit (``make pnr UNIT=``)
-     - Sizes
-     - RTL and budgets
-     - Where it stopped
-     - Worst setup at WC
-     - Worst hold
-     - Limiting path
-   * - ``rx_parser``
-     - min
-     - ``af51cba``, budgets of ``af51cba``
-     - after global routing (12 min, 1.2 GB), not routed
-     - met (+10.1)
-     - met (+10.7)
-     - none failing
-   * - ``ib_engine``
-     - default
-     - ``af51cba``, budgets of ``af51cba``
-     - stopped in global routing after clock tree synthesis with 3,606 hold buffers, to give its turn to the peer router
-     - -168.4
-     - -71.2
-     - ``peer_retire_i`` into ``peer_retired_q``, and ``posted_i`` straight into the posted FIFO's macros
-   * - ``ob_write``
-     - min
-     - ``8306cb6``, budgets of ``7698aec``
-     - detailed router stopped by the kernel for lack of memory at 11.1 GB, 40% through its first iteration, beside two other routers
-     - met (+10.3 after global routing)
-     - met
-     - none failing
-   * - ``regs``
-     - default
-     - ``8306cb6``, budgets of ``7698aec``
-     - after global routing (65 min), not routed
-     - -261.8
-     - -5.2
-     - into ``statistic_q``, the APB read data
-   * - ``ob_order``
-     - min
-     - ``8306cb6``, budgets of ``7698aec``
-     - after global routing (86 min), not routed
-     - -154.3
-     - -42.3
-     - into ``entry_q`` of the completion slices and the completion queue macros
-   * - ``cpl_reasm``
-     - min
-     - ``8306cb6``, budgets of ``7698aec``
-     - detailed router stopped at 19.4 GB in its third iteration, with 1,569 violations left after the second, to free the machine
-     - -41.3
-     - met (+0.3)
-     - to ``rd_valid_o``
-
-The inbound engine's worst setup path runs from ``peer_retire_i`` through the increment of the
-count ``peer_retired_q``, with no flop before the adder. Its input delay of 1463.6 ps leaves the
-unit 412.4 ps, and the path took 519.7 ps from the pin to the flop. Its clock tree reached the
-sinks 439 to 681 ps after the edge, the macros last, and the port delays count from the median
-sink at 478 ps. ``posted_i`` goes straight into the posted FIFO's macros, which are clocked up to
-200 ps after that reference, so hold repair would have to add that much delay on every bit. It
-left -71.2 ps after 3,606 buffers.
-
-The inbound engine has since registered both inputs, and it has not been laid out again.
-``peer_retire_i`` lands in a flop, and ``peer_retired_q`` takes one of two sums formed from flops,
-selected by the match of a waiting peer write. The posted header and payload pushes
-(``posted_i`` and ``posted_data_i`` with their valids) land in registers with no enable in front of
-their FIFOs, so the paths into the macros start inside the unit, which its own tree times. The
-header still follows its last beat, because both land together. A push in a landing register
-counts toward ``posted_room_o``, so the room slack and ``rx_ready_o`` are as before. A posted
-request reaches the engine one cycle later, so its AW or its record leaves a cycle later, and a
-peer write retires one cycle later after the router's pulse. Posted numbers are still taken by the
-parser at the last beat, so the barriers of device reads and host read completions hold exactly
-the posted requests they held before, each until it retires.
-
-The receive parser met setup and hold after global routing with 389 hold buffers in all, and
-its router was not started because the peer router held the router's memory. The write
-engine was not laid out with the budgets of ``af51cba``.
-
-The ordering queues no longer fail on ``ib_cpl_grant_o`` (-522.6 ps under the earlier
-constraint), which DR-80 registered.
 
 The register block and the ordering queues have since changed where these paths end. The
-register block registers the answers of the port error blocks as they arrive and picks the
-answering block behind the flops, and its local writes no longer decode those answers, so the
-error bit of a port block no longer reaches the clears of the statistics. The peer router now
-registers its own answer, so the register block passes that answer from its input to the APB
-read data and PSLVERR in the access phase, and ``peer_resp_q`` of the table below is gone. The
-input slices of the ordering queues take the router's beats into a landing register with no
-enable. Neither unit has been laid out again. The table gives the worst setup
-slack at WC on the floorplan estimate (``floorplan`` target of the flow with ``NUM_CORES=2``,
-after its repair), before and after the change.
+register block's local writes no longer decode the answers of the port blocks, so the error
+bit of a port block no longer reaches the clears of the statistics. The error blocks and the
+peer router now register their own answers, so the register block passes the answer from its
+input to the APB read data and PSLVERR in the access phase, and ``unit_resp_q`` and
+``peer_resp_q`` of the table below are gone. The input slices of the ordering queues take the router's beats into a landing register
+with no enable. Neither unit has been laid out again. The table gives the worst setup slack at
+WC on the floorplan estimate (``floorplan`` target of the flow with ``NUM_CORES=2``, after its
+repair), before and after the change, the register block's with those two flops in place.
 
 .. list-table::
    :header-rows: 1
@@ -1476,8 +1546,8 @@ after its repair), before and after the change.
      - +565.7
      - +462.7
 
-The new flops of both units take their inputs after 1715.6 ps (``port_reg_resp_i``) and
-1789.6 ps (``peer_cpl_i``) of input delay, so their margin is that of the port budget. The
+The landing flops of the ordering queues take their inputs after 1789.6 ps (``peer_cpl_i``) of
+input delay, so their margin is that of the port budget. The
 slices touch neither ``np_ready_o`` nor the worst flop to flop path (from ``posted_sent_seq_o``
 into ``reserved_dws_q``). Both moved with a different mapping of the unit in synthesis, which
 gave ``contained_i`` two more buffers before ``np_ready_o``.
@@ -1746,13 +1816,13 @@ global routing left 17 endpoints failing setup at WC on the estimate, worst -115
 block. This is one attempt, on RTL that has changed since.
 
 The peer router (``make pnr UNIT=p2p_router PNR_CORES=2``, smallest sizes, 34,500 cells after
-synthesis) passed placement, clock tree synthesis and global routing on RTL whose logic for it
-is that of the current tree. The repair after global routing left -7.8 ps of setup at WC on
+synthesis) passed placement, clock tree synthesis and global routing on RTL that has changed
+since. The repair after global routing left -7.8 ps of setup at WC on
 ``peer_cpl_o[281]``, an output (estimate). Its detailed router was held while other routers
 ran and had not started when the session's runs ended, so it has no final report.
 
-The host front end (smallest sizes, 32,448 cells after synthesis) has no layout on the current
-RTL. Its run on that RTL was replaced before its detailed router by a run on RTL in which the
+The host front end (smallest sizes, 32,448 cells after synthesis) had no layout under that
+constraint. Its run was replaced before its detailed router by a run on RTL in which the
 front end announced its next AW head to the write engine, which failed setup at WC after global
 routing by 73.2 ps on the new output ``wr_next_o`` and was stopped when that change was taken
 back. A third call of the write engine on the same RTL passed global routing at +10.4 ps and was

@@ -1611,7 +1611,7 @@ master. The fatal error that the block finds itself is a completion with the res
 for a read that has taken its first completion, with ``MALFORMED_TLP`` set to fatal. The credit
 stall needs a port whose device returns no NP credits, so that run contains one port, which
 carries no 4 KB reads, and its loaded reads never leave. ``make target-containment`` measured
-on commit ``3121e9b``, the current RTL:
+on commit ``df85072``, the current RTL:
 
 .. list-table::
    :header-rows: 1
@@ -1627,15 +1627,15 @@ on commit ``3121e9b``, the current RTL:
      - 1119
    * - Malformed completion
      - ``contain_answer_time_fatal_error_all_ports``
-     - 540 (528 and 12)
-     - 1119
+     - 541 (529 and 12)
+     - 1121
    * - ERR_FATAL
      - ``contain_answer_time_err_fatal_all_ports``
      - 534 (522 and 12)
      - 1123
    * - Link down
      - ``contain_answer_time_link_down_all_ports``
-     - 535 (523 and 12)
+     - 534 (522 and 12)
      - 1125
    * - Credit stall
      - ``contain_answer_time_credit_stall``, port 0
@@ -1654,7 +1654,7 @@ bytes at MPS 128, 256 and 512, which have no stated target, kept their streams 1
 both builds too.
 
 The requirements give no peer-to-peer figure, so ``make target-peer-throughput`` prints what
-the design gives beside the specification's own figure. On commit ``3121e9b`` it measured
+the design gives beside the specification's own figure. On commit ``df85072`` it measured
 peer writes at 100.0% of the data path at the egress port, and peer reads at 3.73, 3.76 and
 3.78 bytes per cycle for reads of 512, 256 and 128 bytes, against about 3.67 for each from the
 8, 16 and 32 reads that the 8 KiB reservation holds, each for the target latency and about 50
@@ -1666,7 +1666,7 @@ bytes at 100.0% of the W cycles at MPS 128, 256 and 512 with a B round trip of 5
 with it set, which is the one B round trip per 4 KiB granule that the interface specification
 gives. 4 KB reads that alternate between the slaves at 100 cycles of latency fill 100.0% of the
 cycles with completion beats, with up to 5 reads of the port on AXI under their own ARIDs
-(``make targets`` on ``3121e9b``). With
+(``make targets`` on ``df85072``). With
 one ARID per port, before reads took one ID per slot, the same run gave 38.8%.
 
 Make targets
@@ -2248,7 +2248,7 @@ therefore reach the reassembly engine's checks, and ``error_kinds`` sends one of
      - ``contain_aw_head_credit_stall`` (default) (7)
    * - ``dv/tb/tcl_cover_frontend.sv``
      - ``release_with_read_queued``
-     - none, a known miss since DR-87 (see Known issues)
+     - ``contain_release_during_loan`` (default and small) (2)
    * - ``dv/tb/tcl_cover_frontend.sv``
      - ``per_id_rule_holds_read``
      - ``smoke`` (small) (9)
@@ -3408,13 +3408,6 @@ Known issues
 
    * - Issue
      - Reason
-   * - A release with reads in the port's list of the read queue
-     - The cover point ``release_with_read_queued`` is not hit. Since DR-87 a contained port
-       takes every read that waits for it in the front end's list and answers it with errors
-       on a borrowed tag, and the release waits for those pieces, so
-       ``contain_release_queued_read`` no longer releases with reads in the list. A read held
-       by the per-ID rule that joins the list in the cycle of a release would hit it, and no
-       test times one so. ``dv/coverage/known_misses.tsv`` lists the point
    * - A peer read's credit behind dropped TLPs
      - ``peer_read_credit_behind_drops`` fails on both builds. On the default build a peer read
        from port 0 was taken at cycle 414 and its MRd left port 1 at 426, but its non-posted
@@ -3487,21 +3480,21 @@ Known issues
      - ``make gate`` simulates the netlist of the min build only, which passes (netlist of
        ``c7cf854``). The default build's netlist has not been simulated
    * - ``make pnr``
-     - Misses with the port budgets. The message unit (``make pnr UNIT=msg_unit``, worst setup
-       +50.9 ps at WC, worst hold +11.2 ps at BC) and the DMA master (+73.6 ps and +9.9 ps)
-       pass with budgets of ``7698aec``. On ``af51cba`` with its budgets, the host front end
-       fails its final report by 3.7 ps of setup at WC (hold +14.4 ps at BC) on a path from
-       ``wr_resp_valid_i`` to ``wr_resp_ready_o`` with no flop. The peer router fails by
-       48.8 ps (hold +13.6 ps at BC) on such a path (``reg_req_i`` to ``reg_resp_o``). The inbound engine missed
-       by 168.4 ps of setup (``peer_retire_i`` into a counter's adder) and 71.2 ps of hold
-       (``posted_i`` straight into macros clocked about 200 ps after the median sink) after
-       clock tree synthesis, and was stopped there. The receive parser met setup and hold after
-       global routing but has no routed result. The error log (setup -26.5 ps, hold -23.0 ps)
-       and the read engine (-89.1 ps, -9.0 ps at BC) fail and the reassembly engine, the write
-       engine, the registers and the ordering queues stopped short with budgets of
-       ``7698aec`` taken before the floor and minimum delays of the current rule (timing
-       chapter, sections Port budgets and Results). The detailed router's memory (up to
-       14.7 GB on ``af51cba``, 19.4 GB before) allows one large unit at a time
+     - Misses with the port budgets. On the current RTL of each unit, the message unit, the
+       DMA master, the error log and the host front end pass (the error log with +9.8 ps of
+       setup at WC and +4.6 ps of hold at BC, the host front end with +39.3 ps and +15.5 ps, on
+       ``f6aeaf6`` with the budgets in the repository). The read
+       engine fails by 96.2 ps of setup at WC on the path from a tag's retire
+       (``retire_write_i``) through the tag tracker's short list, and the inbound engine was
+       stopped in the repair after global routing at -112.0 ps after clock tree synthesis
+       (``msg_ready_i`` through the posted header FIFO's read enable into its macros). Both
+       want a register in the RTL. The peer router's detailed router was stopped for memory beside
+       another router, at -42.6 ps of setup on the estimate after global routing (its
+       completion input into FIFO macros). The receive parser, the reassembly engine, the
+       registers and the ordering queues have not been laid out on their current RTL, and the
+       write engine's router was stopped by the kernel for lack of memory (timing chapter,
+       section Results). The detailed router's memory (up to 14.7 GB, and 19.4 GB for the
+       reassembly engine before it was stopped) allows one large unit at a time
    * - A TLP on the link when containment starts
      - It is cut after the beat in the transmit register, and the data link layer that
        containment disables must discard it

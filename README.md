@@ -57,8 +57,8 @@ of each port.
 ## Results
 
 Measured on the default build, unless the row names another, by the make targets named in the
-table, in one `make targets` run on commit `3121e9b`, whose RTL is the current one (6 min 20 s
-with 5 jobs on the shared machine). The R figures use 256-byte reads unless the row says
+table, in one `make targets` run on commit `df85072`, whose RTL is the current one (30 min with
+3 jobs on a machine shared with `.ci/run` and two unit layouts). The R figures use 256-byte reads unless the row says
 otherwise, completions split at 64 bytes in random tag order, 800 cycles of device latency and
 an unthrottled TLP side.
 
@@ -77,7 +77,7 @@ an unthrottled TLP side.
 | Host writes into the link, full strobes, MPS 128, 256 and 512 | the 31.5 GB/s link (92.4% of the data path) | 100% of the data path at each MPS | `make target-write-throughput` |
 | Device reads at full host memory rate, 512 bytes and 4 KB at MPS 512, 4 KB at MPS 128 | the link (92.4% of the data path) | 100% of the cycles carry a completion beat, default and small build | `make target-dma-throughput` |
 | Device reads of one bus beat, device writes of MPS bytes at MPS 128, 256 and 512 | none stated, the link needs 92.4% | 100% of the cycles carry a completion or W beat, default and small build | `make target-dma-throughput` |
-| Answers after a fatal error, worst per trigger, each port contained in turn with reads of every size, writes waiting for W, a configuration write and a device read outstanding | within the timeout plus 64 cycles (4160 cycles at a timeout of 4096) | ERR_FATAL 1123, link down 1125, software 1119, malformed completion made fatal 1119, credit stall 203 (one port) | `make target-containment` |
+| Answers after a fatal error, worst per trigger, each port contained in turn with reads of every size, writes waiting for W, a configuration write and a device read outstanding | within the timeout plus 64 cycles (4160 cycles at a timeout of 4096) | ERR_FATAL 1123, link down 1125, software 1119, malformed completion made fatal 1121, credit stall 203 (one port) | `make target-containment` |
 | Device reads of 4 KB alternating between two slaves of 100 cycles behind an interconnect that serializes one ID across slaves | the link (92.4% of the data path) | 100% of the cycles carry a completion beat | `make target-dma-throughput` |
 | Device writes of MPS bytes at MPS 128, 256 and 512 with a B round trip of 533 cycles | the link (92.4% of the data path) | 100% of the cycles carry a W beat, at most 269 writes waiting for B | `make target-dma-throughput` |
 | Device writes of 512 bytes streaming over two slaves with a B round trip of 533 cycles, ordered-write mode off and on | none stated | 100% off, 10.6% on (one round trip per 4 KiB granule) | `make target-dma-throughput` |
@@ -112,14 +112,14 @@ net routed, no router DRC violation and no negative setup or hold slack at WC an
 
 The port delays of each unit come from its budget file in `syn/orfs/budgets`, which
 `make budgets` derives from the whole-block synthesis of the build the unit is laid out at (the
-files in the tree come from the syntheses of `af51cba`). Every path that crosses a unit
-boundary is split between the units in proportion to their logic, so that their shares and a
-wire allowance of 100 ps at each boundary add up to the period, and each side keeps at least
-200 ps for its port buffer, wire and flop. The minimum delays stand for the other side's
-fastest logic in the block at BC. Both count from the clock at the sink of the unit's own tree
-with the median insertion delay (the timing chapter, section Port budgets, gives the rule). No
-pin of either build lies on a path that misses the period with the allowance counted or that
-cannot give both sides their floor.
+files in the tree come from the default build of `c47ee46` and the min build of `31f163e`).
+Every path that crosses a unit boundary is split between the units in proportion to their
+logic, so that their shares and a wire allowance of 100 ps at each boundary add up to the
+period, and each side keeps at least 200 ps for its port buffer, wire and flop. The minimum
+delays stand for the other side's fastest logic in the block at BC. Both count from the clock at
+the sink of the unit's own tree with the median insertion delay (the timing chapter, section
+Port budgets, gives the rule). No pin of either build lies on a path that misses the period with
+the allowance counted or that cannot give both sides their floor.
 
 A unit that passes bounds its own logic, wires and clock tree against its share of every path,
 and its hold against the other side's fastest logic. The wires between units are bounded only
@@ -128,47 +128,42 @@ bounds the skew between the clock trees of different units. The logic that belon
 (the inbound completer, the credit manager, admission control and the port's own logic) has no
 layout, and only the whole-block synthesis times it, without wires or a clock tree.
 
-Laid out with the port budgets on the shared machine. The rows on `af51cba` use the budgets in
-the tree, and the rows on `7698aec` and `8306cb6` (the same RTL) use budgets of `7698aec`
-taken before the floor, the minimum delays and the median reference:
+Laid out with the port budgets on the shared machine, each on the current RTL of its unit. The
+rows on `472f23a` and `f6aeaf6` use the budgets in the tree, and those on `7698aec` budgets of
+`7698aec` taken before the floor, the minimum delays and the median reference:
 
 | Unit | Command | RTL and budgets | Cells | Unrouted | DRC | WNS and TNS at WC and BC | Worst setup at WC and BC | Worst hold at WC and BC | Time | Peak memory | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `msg_unit` | `make pnr UNIT=msg_unit PNR_CORES=2` | `7698aec`, `7698aec` | 3,032 | 0 | 0 | 0 and 0 at both | +50.9 and +141.5 ps | +28.4 and +11.2 ps | 10 min | 1.9 GB | pass |
 | `dma_master` | `make pnr UNIT=dma_master PNR_CORES=3` | `7698aec`, `7698aec` | 19,623 | 0 | 0 | 0 and 0 at both | +73.6 and +220.4 ps | +28.3 and +9.9 ps | 43 min | 10.6 GB | pass |
-| `host_frontend` | `make pnr UNIT=host_frontend PNR_CORES=4` | `af51cba`, `af51cba` | 32,765 | 0 | 0 | -3.7 and -3.7 ps at WC, 0 at BC | -3.7 and +64.2 ps | +28.7 and +14.4 ps | 55 min | 12.1 GB | fail |
-| `p2p_router` | `make pnr UNIT=p2p_router PNR_CORES=3`, router with 4 | `af51cba`, `af51cba` | 37,214 | 0 | 0 | -48.8 and -48.8 ps at WC, 0 at BC | -48.8 and +55.2 ps | +34.8 and +13.6 ps | 56 min | 14.7 GB | fail |
-| `err_log` | `make pnr UNIT=err_log PNR_CORES=4` | `8306cb6`, `7698aec` | 18,606 | 0 | 0 | -26.5 and -2462.5 ps at WC, 0 at BC | -26.5 and +6.9 ps | -23.0 and -15.6 ps | 58 min | 7.0 GB | fail |
-| `ob_read` | `make pnr UNIT=ob_read PNR_CORES=3` | `8306cb6`, `7698aec` | 23,921 | 0 | 0 | -89.1 and -40422.2 ps at WC, -28.5 and -321.9 ps at BC | -89.1 and -28.5 ps | +28.6 and -9.0 ps | 80 min | 10.4 GB | fail |
+| `err_log` | `make pnr UNIT=err_log PNR_CORES=4` | `f6aeaf6`, `c47ee46` | 17,638 | 0 | 0 | 0 and 0 at both | +9.8 and +109.4 ps | +14.5 and +4.6 ps | 27 min | 6.5 GB | pass |
+| `host_frontend` | `make pnr UNIT=host_frontend PNR_CORES=4` | `f6aeaf6`, `31f163e` | 33,008 | 0 | 0 | 0 and 0 at both | +39.3 and +157.2 ps | +30.0 and +15.5 ps | 61 min | 12.4 GB | pass |
+| `ob_read` | `make pnr UNIT=ob_read PNR_CORES=2` | `472f23a`, `c47ee46` | 27,406 | 0 | 0 | -96.2 and -11243.1 ps at WC, 0 at BC | -96.2 and +68.9 ps | +47.7 and +11.7 ps | 115 min | 10.4 GB | fail |
 
-The other units stopped before a final report. Their figures are the flow's own after its
-repair on estimated parasitics (after clock tree synthesis for the inbound engine), which is
-the best each reached:
+The other units have no final report on their current RTL. Their figures are the flow's own
+after its repair on estimated parasitics (after clock tree synthesis for the inbound engine),
+the best each reached. All but the peer router's, the inbound engine's and the write engine's
+rows are of RTL that has changed since in the unit:
 
 | Unit | Sizes | RTL and budgets | Where it stopped | Worst setup at WC | Worst hold | Limiting path |
 | --- | --- | --- | --- | --- | --- | --- |
-| `rx_parser` | min | `af51cba`, `af51cba` | after global routing, not routed for lack of memory | met (+10.1 ps) | met | none failing |
-| `ib_engine` | default | `af51cba`, `af51cba` | in global routing, stopped to free the machine | -168.4 ps | -71.2 ps | `peer_retire_i` into its count, and `posted_i` straight into the posted FIFO's macros |
+| `p2p_router` | min | `f6aeaf6`, `31f163e` | detailed router stopped when less than 0.9 GB of the machine was left beside another router | -42.6 ps | met | `cpl_i` through the payload subtractor into the completion beat FIFO's macros |
+| `ib_engine` | default | `e256b72`, `c47ee46` | in the repair after global routing, stopped to free the machine | -112.0 ps | -2.4 ps | `msg_ready_i` through the posted header FIFO's read enable into its macros |
 | `ob_write` | min | `8306cb6`, `7698aec` | detailed router stopped by the kernel for lack of memory at 11.1 GB | met (+10.3 ps after global routing) | met | none failing |
+| `rx_parser` | min | `af51cba`, `af51cba` | after global routing, not routed for lack of memory | met (+10.1 ps) | met | none failing |
 | `cpl_reasm` | min | `8306cb6`, `7698aec` | detailed router stopped at 19.4 GB in its third iteration, to free the machine | -41.3 ps | met (+0.3 ps) | to `rd_valid_o` |
 | `regs` | default | `8306cb6`, `7698aec` | after global routing, not routed | -261.8 ps | -5.2 ps | into `statistic_q`, the APB read path |
 | `ob_order` | min | `8306cb6`, `7698aec` | after global routing, not routed | -154.3 ps | -42.3 ps | into the completion slices' `entry_q` and the completion queue macros |
 
-The host front end and the peer router miss on a path from an input to an output with no flop
-in between, which the floor of each pin does not reach. The inbound engine misses setup where
-an input feeds a counter's adder and hold where an input goes straight into macros that its
-clock tree reaches about 200 ps after the median sink. No unit has passed with the budgets
-beyond the two in the first table, so the block has no sign-off layout at 533 MHz (see the
-known issues).
-
-The RTL of six of these units has changed since `af51cba`, and none of them has been laid out
-on it: the error log (the link hold of the credit manager reaches containment, DR-89), the read
-engine (quarantined tags lent while contained, DR-87), the reassembly engine (the input slot,
-DR-88), the receive parser (a peer read queue with spare room, DR-89), and the registers and
-ordering queues (answers and peer beats registered as they arrive, for the paths in the table
-above). Their rows are of the RTL they name. The budget files in the tree have no budget for
-the error log's new `link_hold_i` pin, so `make budgets` must run on a synthesis of the
-current RTL before the error log can be laid out again.
+The read engine misses setup from a tag's retire (`retire_write_i`) through the tag tracker's
+short list into its write slot, the inbound engine from `msg_ready_i` into the read enable of
+FIFO macros, and the peer router from its completion input into FIFO macros. Each wants a
+register in the RTL, which has not been added. The error log and the host front end pass since
+they register the paths with no flop on which they missed on `c47ee46` and `af51cba`, and the
+peer router no longer shows its path of that kind (the timing chapter, section Results, has the
+earlier runs). The receive parser, the reassembly engine, the registers and the ordering queues
+have not been laid out on their current RTL. Four units pass and the others miss or have no
+final report, so the block has no sign-off layout at 533 MHz (see the known issues).
 
 ## Running
 
@@ -189,21 +184,22 @@ targets run in the order shown even under `make -j`.
 point data from the same simulations. `make coverage` merges that data and fails below 90% of
 the lines or branches of `rtl/` or when a cover point was never hit, unless the miss is listed
 with its reason in `dv/coverage/known_misses.tsv`. The last `make test coverage` (in the
-`.ci/run` of `5055d80`, the current RTL) measured 99.2% of the lines and 95.0% of the branches
-of the shipped RTL, with every cover point hit but `read_yields_to_write` and
-`release_with_read_queued`, which are listed with their reasons, after excluding the branches
-that no instance can take or Verilator cannot count (`dv/coverage/exclusions.tsv`, each with
-its reason). Points of different benches merge only where every field of the record agrees, so
-a unit bench's hit never marks a branch of a top-level build. The last whole `.ci/run` passed
-in 27 minutes on 8 cores of a machine shared with a synthesis (commit `5055d80`): `make test`
-ran 567 tests, of which 562 passed and 5 were expected failures, and `make mutants` killed or
-proved equivalent 40 of the 42 rows it ran and waived `m14` and `m40`. `make formal` runs 42
-SymbiYosys tasks: 26 full proofs, four bounded checks, four cover checks and eight planted
-faults that must fail, and every task gave its expected result in that run. `make regress` runs
-every test, the regress set included, on seeds 1, 7 and 11, and is not part of CI. Its last run,
-`make regress JOBS=2` on `8306cb6` (before DR-85 to DR-89, which it has not run on), gave 598 passed
-on each seed, with one failure on each: `posted_after_completion` on the default build on
-seeds 1 and 11, a fault of the test since mended, and `smoke` on the small build on seed 7, a fault of the reference model since mended. The 1024-tag run
+`.ci/run` of `b3f94a6`, the current RTL) measured 99.2% of the lines and 95.2% of the branches
+of the shipped RTL, with every cover point hit but `read_yields_to_write`, which is listed with
+its reason, after excluding the branches that no instance can take or Verilator cannot count
+(`dv/coverage/exclusions.tsv`, each with its reason). Points of different benches merge only
+where every field of the record agrees, so a unit bench's hit never marks a branch of a
+top-level build. The last whole `.ci/run` passed in 37 minutes on 8 cores of a machine shared
+with two unit layouts and `make targets` (commit `b3f94a6`): `make test` ran 593 tests, of which
+588 passed and 5 were expected failures, and `make mutants` killed or proved equivalent 40 of
+the 42 rows it ran and waived `m14` and `m40`. `make formal` runs 42 SymbiYosys tasks: 26 full
+proofs, four bounded checks, four cover checks and eight planted faults that must fail, and
+every task gave its expected result in that run. `make regress` runs every test, the regress
+set included, on seeds 1, 7 and 11, and is not part of CI. Its last run, `make regress JOBS=2`
+on `8306cb6`, before DR-85 to DR-91 and the register stages at unit pins, which it has not run
+on, gave 598 passed on each seed, with one failure on each: `posted_after_completion` on the
+default build on seeds 1 and 11, a fault of the test since mended, and `smoke` on the small
+build on seed 7, a fault of the reference model since mended. The 1024-tag run
 of `spill_beside_one_beat_read` passed in it. Earlier runs are described in the verification
 chapter. `make model` runs the Murphi models (Debian package rumur), `make targets` the measured
 targets, and `make help` lists the rest. The known issues are listed in the verification chapter
