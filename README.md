@@ -184,13 +184,13 @@ targets run in the order shown even under `make -j`.
 point data from the same simulations. `make coverage` merges that data and fails below 90% of
 the lines or branches of `rtl/` or when a cover point was never hit, unless the miss is listed
 with its reason in `dv/coverage/known_misses.tsv`. The last `make test coverage` (in the
-`.ci/run` of `b3f94a6`, the current RTL) measured 99.2% of the lines and 95.2% of the branches
+`.ci/run` of `cd75f5d`, the current RTL) measured 99.2% of the lines and 95.2% of the branches
 of the shipped RTL, with every cover point hit but `read_yields_to_write`, which is listed with
 its reason, after excluding the branches that no instance can take or Verilator cannot count
 (`dv/coverage/exclusions.tsv`, each with its reason). Points of different benches merge only
 where every field of the record agrees, so a unit bench's hit never marks a branch of a
-top-level build. The last whole `.ci/run` passed in 37 minutes on 8 cores of a machine shared
-with two unit layouts and `make targets` (commit `b3f94a6`): `make test` ran 593 tests, of which
+top-level build. The last whole `.ci/run` passed in 24 minutes on 8 cores of a machine shared
+with a unit layout (commit `cd75f5d`): `make test` ran 593 tests, of which
 588 passed and 5 were expected failures, and `make mutants` killed or proved equivalent 40 of
 the 42 rows it ran and waived `m14` and `m40`. `make formal` runs 42 SymbiYosys tasks: 26 full
 proofs, four bounded checks, four cover checks and eight planted faults that must fail, and
