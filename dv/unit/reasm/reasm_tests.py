@@ -2106,6 +2106,14 @@ def offered_first_beats(env, pieces):
     return late
 
 
+def one_beat_stream(env, count):
+    """One-beat reads of IDs 2 and up, one per ID, at random lines."""
+    size = env.data_bytes.bit_length() - 1
+    return [m.Piece(id=2 + index, kind=m.MEM, addr=env.rng.randrange(0, 1 << 20, 64),
+                    size=size, beats=1)
+            for index in range(count)]
+
+
 # Events of one round, offered from this cycle of the completion burst on
 EVENT_STARTS = (0, 1, 2, 3, 5)
 
@@ -2119,7 +2127,6 @@ async def events_among_completion_stream(dut):
     its first R beat must come within 7 cycles of its beat's offer once R is free."""
     env = Env(dut, SEED + 46, latency=None, quarantine_cycles=50)
     await env.start()
-    size = env.data_bytes.bit_length() - 1
     late = []
     taken_in_stream = 0
     for round_index, event_start in enumerate(EVENT_STARTS * 2):
@@ -2127,9 +2134,7 @@ async def events_among_completion_stream(dut):
         lost = [line_piece(env, 1) for _ in range(5)]
         for piece in lost:
             piece.lost = True
-        stream = [m.Piece(id=2 + index, kind=m.MEM, addr=env.rng.randrange(0, 1 << 20, 64),
-                          size=size, beats=1)
-                  for index in range(12)]
+        stream = one_beat_stream(env, 12)
         pieces = [held] + lost + stream
         for piece in pieces:
             env.add_piece(piece)
@@ -2181,13 +2186,10 @@ async def event_forced_without_gaps(dut):
     be answered with its data."""
     env = Env(dut, SEED + 48, latency=None, quarantine_cycles=50, gaps=False)
     await env.start()
-    size = env.data_bytes.bit_length() - 1
     held = line_piece(env, 1)
     lost = line_piece(env, 1)
     lost.lost = True
-    stream = [m.Piece(id=2 + index, kind=m.MEM, addr=env.rng.randrange(0, 1 << 20, 64),
-                      size=size, beats=1)
-              for index in range(13)]
+    stream = one_beat_stream(env, 13)
     pieces = [held, lost] + stream
     for piece in pieces:
         env.add_piece(piece)
