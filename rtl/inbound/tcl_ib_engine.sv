@@ -80,6 +80,7 @@ module tcl_ib_engine
   localparam int unsigned GranuleLow = 8;
   localparam int unsigned IntxLevelBit = 8;
   localparam int unsigned BeatCountBits = 11 - LaneBits + 1;
+  localparam int unsigned QueueFrontBits = 1;
 
   typedef logic [PostedSeqBits-1:0] seq_t;
   typedef logic [BeatCountBits-1:0] beat_count_t;
@@ -120,10 +121,16 @@ module tcl_ib_engine
   logic                                           posted_push_ready;
   logic                                           data_push_ready;
 
+  // Both FIFOs read their macros ahead of the pop, because the pop follows msg_ready_i,
+  // release_ready_i, w_ready_i and contained_i late in the cycle. Nothing is decided on a head
+  // before it leaves, so one bit shifts and the rest waits in body registers that a pop never
+  // enables.
   /* verilator lint_off PINCONNECTEMPTY */
   tcl_fifo #(
-      .T    (tcl_ib_posted_t),
-      .Depth(PostedDepth)
+      .T        (tcl_ib_posted_t),
+      .Depth    (PostedDepth),
+      .Prefetch (1'b1),
+      .FrontBits(QueueFrontBits)
   ) u_posted_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -142,8 +149,10 @@ module tcl_ib_engine
 
   /* verilator lint_off PINCONNECTEMPTY */
   tcl_fifo #(
-      .T    (data_t),
-      .Depth(PostedDataDepth)
+      .T        (data_t),
+      .Depth    (PostedDataDepth),
+      .Prefetch (1'b1),
+      .FrontBits(QueueFrontBits)
   ) u_posted_data_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -185,23 +194,47 @@ module tcl_ib_engine
   logic oldest_valid;
   logic b_error;
 
+  // Write numbers land in a register before their FIFO, because the issue follows contained_i
+  // and the control inputs. The landed number counts as waiting, so writes_empty and the room
+  // for 512 writes are as without it. The head shows a number four cycles after its issue, and
+  // its B comes back no sooner than five, through the AW slice, the DMA master's W order FIFO
+  // and its W and B slices.
+  logic write_land_valid_q;
+  seq_t write_land_q;
+  logic writes_fifo_empty;
+  logic [$clog2(WriteSlots+1)-1:0] writes_count;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) write_land_valid_q <= 1'b0;
+    else write_land_valid_q <= aw_issue;
+  end
+
+  always_ff @(posedge clk_i) begin
+    write_land_q <= pd_write_issue ? issued_seq_q + seq_t'(2) : issued_seq_q + seq_t'(1);
+  end
+
+  assign writes_push_ready = 32'(writes_count) + 32'(write_land_valid_q) < WriteSlots;
+  assign writes_empty = writes_fifo_empty && !write_land_valid_q;
+
+  // B pops straight from the pin, so the macro is read ahead
   /* verilator lint_off PINCONNECTEMPTY */
   tcl_fifo #(
-      .T    (seq_t),
-      .Depth(WriteSlots)
+      .T       (seq_t),
+      .Depth   (WriteSlots),
+      .Prefetch(1'b1)
   ) u_write_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (1'b0),
-      .push_valid_i(aw_issue),
-      .push_ready_o(writes_push_ready),
-      .push_data_i (issued_seq_q + (pd_write_issue ? seq_t'(2) : seq_t'(1))),
+      .push_valid_i(write_land_valid_q),
+      .push_ready_o(),
+      .push_data_i (write_land_q),
       .pop_valid_o (oldest_valid),
       .pop_ready_i (b_valid_i),
       .pop_data_o  (oldest_write),
-      .count_o     (),
+      .count_o     (writes_count),
       .full_o      (),
-      .empty_o     (writes_empty)
+      .empty_o     (writes_fifo_empty)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -211,8 +244,7 @@ module tcl_ib_engine
       visible_seq_q <= '0;
     end else begin
       if (posted_done) issued_seq_q <= issued_seq_q + 1'b1;
-      // The RAM FIFO shows a new head two cycles after its push, and the held value stays
-      // below every number still waiting
+      // The held value stays below every number still waiting
       if (writes_empty) visible_seq_q <= issued_seq_q;
       else if (oldest_valid) visible_seq_q <= oldest_write - 1'b1;
     end
@@ -553,16 +585,17 @@ module tcl_ib_engine
   end
 
   // AW, from the execute stage or early from the decode stage
-  logic [AddrBits-1:0] aw_addr;
-  logic [10:0] aw_dws;
+  // Both lengths are formed from flops, so the choice, which follows contained_i, only selects.
+  logic [7:0] pd_len;
+  logic [7:0] pe_len;
 
-  assign aw_addr = pd_write_issue ? pd_addr : pe_addr;
-  assign aw_dws  = pd_write_issue ? pd_dws : pe_dws;
+  assign pd_len = tcl_burst_len(10'(pd_addr[2+:LaneBits]), pd_dws, LaneBits);
+  assign pe_len = tcl_burst_len(10'(pe_lane), pe_dws, LaneBits);
 
   always_comb begin
     aw_next = '0;
-    aw_next.addr = aw_addr;
-    aw_next.len = tcl_burst_len(10'(aw_addr[2+:LaneBits]), aw_dws, LaneBits);
+    aw_next.addr = pd_write_issue ? pd_addr : pe_addr;
+    aw_next.len = pd_write_issue ? pd_len : pe_len;
   end
 
   tcl_skid #(
@@ -758,6 +791,10 @@ module tcl_ib_engine
   posted_never_overflows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (posted_land_valid_q |-> posted_push_ready) and (data_land_valid_q |-> data_push_ready));
+
+  write_never_overflows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_land_valid_q |-> 32'(writes_count) < WriteSlots);
 
   b_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_i |-> !writes_empty);

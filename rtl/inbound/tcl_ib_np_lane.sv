@@ -47,6 +47,7 @@ module tcl_ib_np_lane
   localparam int unsigned LaneBits = $clog2(tcl_beat_dws(Cfg));
   localparam int unsigned NpDepth = 40;
   localparam int unsigned RoomSlack = 4;
+  localparam int unsigned QueueFrontBits = 1;
 
   typedef logic [PostedSeqBits-1:0] seq_t;
 
@@ -60,17 +61,34 @@ module tcl_ib_np_lane
   logic       [       FcDataBits-1:0] np_release_data_q;
   logic                               np_done;
 
+  // The push lands in flops before the FIFO macros, as the posted pushes do, and the pop
+  // follows read_ready_i and contained_i, so the macros are read ahead. Only one bit shifts in
+  // the prefetch buffer, because nothing is decided on the head before the decode register.
+  logic                               np_land_valid_q;
+  tcl_ib_np_t                         np_land_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) np_land_valid_q <= 1'b0;
+    else np_land_valid_q <= np_valid_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    np_land_q <= np_i;
+  end
+
   /* verilator lint_off PINCONNECTEMPTY */
   tcl_fifo #(
-      .T    (tcl_ib_np_t),
-      .Depth(NpDepth)
+      .T        (tcl_ib_np_t),
+      .Depth    (NpDepth),
+      .Prefetch (1'b1),
+      .FrontBits(QueueFrontBits)
   ) u_np_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (1'b0),
-      .push_valid_i(np_valid_i),
+      .push_valid_i(np_land_valid_q),
       .push_ready_o(np_push_ready),
-      .push_data_i (np_i),
+      .push_data_i (np_land_q),
       .pop_valid_o (np_head_valid),
       .pop_ready_i (np_pop),
       .pop_data_o  (np_head),
@@ -80,10 +98,11 @@ module tcl_ib_np_lane
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // The parser registers its pushes, so room covers the pushes already on their way
+  // The parser registers its pushes, so room covers the pushes already on their way. A push in
+  // the landing register counts as queued.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) np_room_o <= 1'b0;
-    else np_room_o <= 32'(np_count) + RoomSlack <= NpDepth;
+    else np_room_o <= 32'(np_count) + 32'(np_land_valid_q) + RoomSlack <= NpDepth;
   end
 
   // Non-posted decode stage
@@ -230,7 +249,7 @@ module tcl_ib_np_lane
 
 `ifndef SYNTHESIS
   np_never_overflows :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) np_valid_i |-> np_push_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) np_land_valid_q |-> np_push_ready);
 
   read_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
