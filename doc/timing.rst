@@ -1400,10 +1400,14 @@ reaches the engine one cycle later, and a peer write retires one cycle later aft
 pulse, while posted numbers are still taken by the parser at the last beat. Neither input
 appears among its failing paths any more. Its clock tree reaches the posted data FIFO's macros
 up to 533 ps after the edge, 178 ps after the flops of that FIFO's read buffer, and its worst
-path now runs from ``msg_ready_i``, whose
-input delay is the largest of the unit's, through the posted header FIFO's read enable into
-the macros. The FIFOs read their macros in the cycle a ready arrives, so the path wants a
-registered read (a prefetch stage) in the RTL, which has not been added. The earlier run on
+path ran from ``msg_ready_i``, whose input delay is the largest of the unit's, through the
+posted header FIFO's read enable into the macros, because the FIFOs read their macros in the
+cycle a ready arrived. The engine's four RAM FIFOs (posted headers, posted data, non-posted
+headers and the writes waiting for B) now have ``Prefetch``, so their read enables and read
+addresses come from flops and no pop reaches a macro. The non-posted push and the number of
+each issued write also land in registers in front of their FIFOs, as the posted pushes do. A
+device read therefore reaches the non-posted decode register one cycle later, and nothing else
+changes at the unit's pins. This RTL has not been laid out yet. The earlier run on
 ``af51cba`` stopped at -168.4 ps of setup (``peer_retire_i``) and -71.2 ps of hold (``posted_i``
 straight into the macros) after clock tree synthesis.
 
