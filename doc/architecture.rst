@@ -131,7 +131,8 @@ posted barrier queue (``tcl_reasm_barrier``), the per-ID chains and ready FIFO
 (``tcl_reasm_order``, with the FIFO in ``tcl_reasm_ready``) and the R sequencer (``tcl_r_sequencer``). The top
 level (``tcl_rc_top``) holds the reset synchronizer, the front end, the registers, one
 ``tcl_port`` per root port and the peer router. The router consists of one window decode per source
-(``tcl_p2p_decode``), a store-and-forward buffer per source and class (``tcl_p2p_ingress``),
+(``tcl_p2p_decode``), a landing slice and a store-and-forward buffer per source and class
+(``tcl_skid`` and ``tcl_p2p_ingress``),
 one peer read table per requester port (``tcl_p2p_reads``) and its register block
 (``tcl_p2p_regs``). The common blocks (FIFO, read and prefetch buffers, skid buffer,
 single-port and 1R1W RAM wrappers, DW realigner, round-robin and weighted arbiters, reset
@@ -1252,7 +1253,7 @@ macros are our own behavioural models (``tcl_asap7_sram_model`` and
      - One ``tcl_fifo`` with RAM storage and ``Prefetch`` per source and class, whose prefetch
        buffer shifts sop, eop and the fields decided on and keeps the rest of each beat in three
        body registers used in turn, beside a FIFO of one verdict bit per TLP whose head is held
-       in a flop
+       in a flop. Beats reach it from the source pins through a ``tcl_skid`` slice
    * - Peer read tables (once per block)
      - 32 entries per requester port (``ReadEntries`` of the router), about 94 bits each
      - Flops, with one key compare per entry for every completing port and a registered

@@ -399,6 +399,7 @@ data FIFO (1,027). Of the shared units, the peer router keeps a prefetch buffer 
 and three body registers behind each of its eight RAM beat FIFOs (1,987 flops for completions
 and 1,954 for posted writes) and a two-entry non-posted FIFO per source (1,302 each). A peer
 beat is thus held in the receive parser, in the router's RAM and in its prefetch buffer. The
+router's landing slices (two beats per source and class) came after that synthesis. The
 host front end's per-ID tables have wide read multiplexers. The read queue (``tcl_ar_queue``
 with its ``tcl_id_target``) is 9,862 flops and 73,157 cells, and the write side
 (``tcl_host_write`` with its own) 3,523 flops and 22,322 cells. They need up to five reads a
@@ -1308,8 +1309,10 @@ unit with no flop it missed on ``af51cba``. On its current RTL its detailed rout
 front end's router, so its figures are those after global routing: -42.6 ps of setup at WC on the estimate
 (TNS -97.7 ps) from ``cpl_i[170]`` through the completion payload's subtractor into the
 register-file macros of the completion beat FIFO, and hold met (+10.1 ps). The path with no
-flop no longer appears. The completion input wants a landing register in the RTL before the
-macros, as the inbound engine's posted input has, which has not been added.
+flop no longer appears. Since that run every source's posted and completion inputs land in a
+``tcl_skid`` slice in front of their buffers, so no source pin reaches the macros through logic,
+and the completion payload is worked out behind the slice. The router has not been laid out
+again on that RTL.
 
 The read engine misses setup at WC from ``retire_write_i[11]``, a tag's retire, through the
 tag tracker's short list into its write slot (``u_short_list.write_slot_q``). The pin's input
@@ -1320,8 +1323,8 @@ iteration to none after its sixth, with two threads beside another layout, at a 
 
 The other units have no final report on their current RTL. Their best figures are the flow's
 own after its repair on estimated parasitics, or after clock tree synthesis where the unit
-stopped before global routing ended. The peer router's and the inbound engine's rows are of
-their current RTL, and the others are of RTL that has changed since in each of them but the write engine: the receive
+stopped before global routing ended. The inbound engine's row is of its current RTL, the peer
+router's of its RTL before the landing slices, and the others are of RTL that has changed since in each of them but the write engine: the receive
 parser by the spare room of its peer read queue (DR-89) and the receive gaps (DR-90), the
 registers and the ordering queues by the register stages described below, and the reassembly
 engine by DR-88, DR-90 and DR-91.

@@ -2,9 +2,10 @@
 //
 // A TLP is offered at the head only once its last beat is buffered, so a source that stops or
 // is contained halfway can never leave an egress merge locked on a partial TLP. Every TLP gets
-// a verdict when its last beat enters, and it is bad if its source was contained at any of its
-// beats or its source marks its last beat bad. When containment cuts a TLP, a filler beat ends it
-// at once, and beats that arrive without an open TLP are the tail of a cut TLP and are dropped.
+// a verdict when its last beat enters, and it is bad if any of its beats comes with its
+// containment flag set or its source marks its last beat bad. While the containment level is
+// high, a filler beat ends an open TLP at once, and beats that arrive without an open TLP are the
+// tail of a cut TLP and are dropped.
 // Beats sit in a tcl_fifo with RAM storage and a prefetch buffer, whose read start comes from
 // flops. Only sop, eop and the narrow fields that the router decides on (head_t) shift through
 // its front, and the wide body lands in three registers used in turn, so the pop reaches neither
@@ -24,6 +25,7 @@ module tcl_p2p_ingress #(
     input  head_t in_head_i,
     input  body_t in_body_i,
     input  logic  in_bad_i,
+    input  logic  in_contained_i,
     input  logic  in_sop_i,
     input  logic  in_eop_i,
     output logic  in_ready_o,
@@ -82,7 +84,7 @@ module tcl_p2p_ingress #(
   assign push_slot.body = filler ? '0 : in_body_i;
   assign in_ready_o = !filler && (tail || push_ready);
   assign verdict_push = push_valid && push_ready && push_slot.front.eop;
-  assign verdict_bad = filler || bad_q || contained_i || in_bad_i;
+  assign verdict_bad = filler || bad_q || in_contained_i || in_bad_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -90,7 +92,7 @@ module tcl_p2p_ingress #(
       bad_q  <= 1'b0;
     end else if (push_valid && push_ready) begin
       open_q <= !push_slot.front.eop;
-      bad_q  <= !push_slot.front.eop && (bad_q || contained_i);
+      bad_q  <= !push_slot.front.eop && (bad_q || in_contained_i);
     end
   end
 
@@ -163,6 +165,20 @@ module tcl_p2p_ingress #(
   assign pop = head_valid_o && head_ready_i;
 
 `ifndef SYNTHESIS
+  logic flagged_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flagged_q <= 1'b0;
+    end else if (push_valid && push_ready) begin
+      flagged_q <= !push_slot.front.eop && (flagged_q || (!filler && in_contained_i));
+    end
+  end
+
+  flagged_tlp_bad :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      verdict_push && (flagged_q || (!filler && in_contained_i)) |-> verdict_bad);
+
   verdict_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) verdict_push |-> verdict_ready);
 

@@ -98,6 +98,20 @@ module tcl_p2p_router
 
   typedef logic [LengthBits-1:0] length_t;
 
+  // Beats as they land from the source pins, with the containment level of the cycle taken
+  typedef struct packed {
+    tlp_beat_t           beat;
+    logic [PortBits-1:0] target;
+    logic                bad;
+    logic                contained;
+  } posted_land_t;
+
+  typedef struct packed {
+    tlp_beat_t beat;
+    logic      bad;
+    logic      contained;
+  } cpl_land_t;
+
   // Completion fields decided on, with the payload bytes worked out before the buffer
   typedef struct packed {
     tcl_tlp_hdr_t             hdr;
@@ -349,18 +363,74 @@ module tcl_p2p_router
   logic         [Ports-1:0][    EntryBits-1:0] source_index;
 
   for (genvar source = 0; source < Ports; source++) begin : gen_source
-    posted_body_t posted_in;
-    payload_t     cpl_in;
-    cpl_head_t    cpl_in_head;
+    posted_land_t posted_in;
+    posted_land_t posted_land;
+    logic         posted_land_valid;
+    logic         posted_land_ready;
+    posted_body_t posted_land_body;
+    cpl_land_t    cpl_in;
+    cpl_land_t    cpl_land;
+    logic         cpl_land_valid;
+    logic         cpl_land_ready;
+    payload_t     cpl_land_body;
+    cpl_head_t    cpl_land_head;
+    logic         contained_q;
     routed_t      np_in;
 
-    assign posted_in.hdr = posted_i[source].hdr;
-    assign posted_in.payload.data = posted_i[source].data;
-    assign posted_in.payload.dw_count = posted_i[source].dw_count;
-    assign cpl_in.data = cpl_i[source].data;
-    assign cpl_in.dw_count = cpl_i[source].dw_count;
-    assign cpl_in_head.hdr = cpl_i[source].hdr;
-    assign cpl_in_head.payload = completion_payload(cpl_i[source].hdr);
+    // Landing slices
+    // Posted and completion beats are registered before anything looks at them, so that no
+    // source pin reaches the buffer RAMs through logic. Each beat takes its containment level
+    // along, and the level for fillers is registered too, which keeps every TLP's verdict what
+    // it would be at the pins.
+    assign posted_in.beat = posted_i[source];
+    assign posted_in.target = posted_target_i[source];
+    assign posted_in.bad = posted_bad_i[source];
+    assign posted_in.contained = contained_i[source];
+    assign cpl_in.beat = cpl_i[source];
+    assign cpl_in.bad = cpl_bad_i[source];
+    assign cpl_in.contained = contained_i[source];
+
+    tcl_skid #(
+        .T(posted_land_t)
+    ) u_posted_land (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (posted_valid_i[source]),
+        .in_ready_o (posted_ready_o[source]),
+        .in_data_i  (posted_in),
+        .out_valid_o(posted_land_valid),
+        .out_ready_i(posted_land_ready),
+        .out_data_o (posted_land)
+    );
+
+    tcl_skid #(
+        .T(cpl_land_t)
+    ) u_cpl_land (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (cpl_valid_i[source]),
+        .in_ready_o (cpl_ready_o[source]),
+        .in_data_i  (cpl_in),
+        .out_valid_o(cpl_land_valid),
+        .out_ready_i(cpl_land_ready),
+        .out_data_o (cpl_land)
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        contained_q <= 1'b0;
+      end else begin
+        contained_q <= contained_i[source];
+      end
+    end
+
+    assign posted_land_body.hdr = posted_land.beat.hdr;
+    assign posted_land_body.payload.data = posted_land.beat.data;
+    assign posted_land_body.payload.dw_count = posted_land.beat.dw_count;
+    assign cpl_land_body.data = cpl_land.beat.data;
+    assign cpl_land_body.dw_count = cpl_land.beat.dw_count;
+    assign cpl_land_head.hdr = cpl_land.beat.hdr;
+    assign cpl_land_head.payload = completion_payload(cpl_land.beat.hdr);
     assign np_in.beat = np_i[source];
     assign np_in.target = np_target_i[source];
 
@@ -369,23 +439,24 @@ module tcl_p2p_router
         .body_t(posted_body_t),
         .Depth (IngressDepth)
     ) u_posted (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .contained_i (contained_i[source]),
-        .in_valid_i  (posted_valid_i[source]),
-        .in_head_i   (posted_target_i[source]),
-        .in_body_i   (posted_in),
-        .in_bad_i    (posted_bad_i[source]),
-        .in_sop_i    (posted_i[source].sop),
-        .in_eop_i    (posted_i[source].eop),
-        .in_ready_o  (posted_ready_o[source]),
-        .head_valid_o(posted_head_valid[source]),
-        .head_sop_o  (posted_sop[source]),
-        .head_eop_o  (posted_eop[source]),
-        .head_o      (posted_head_target[source]),
-        .body_o      (posted_body[source]),
-        .head_bad_o  (posted_head_bad[source]),
-        .head_ready_i(posted_pop[source])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .contained_i   (contained_q),
+        .in_valid_i    (posted_land_valid),
+        .in_head_i     (posted_land.target),
+        .in_body_i     (posted_land_body),
+        .in_bad_i      (posted_land.bad),
+        .in_contained_i(posted_land.contained),
+        .in_sop_i      (posted_land.beat.sop),
+        .in_eop_i      (posted_land.beat.eop),
+        .in_ready_o    (posted_land_ready),
+        .head_valid_o  (posted_head_valid[source]),
+        .head_sop_o    (posted_sop[source]),
+        .head_eop_o    (posted_eop[source]),
+        .head_o        (posted_head_target[source]),
+        .body_o        (posted_body[source]),
+        .head_bad_o    (posted_head_bad[source]),
+        .head_ready_i  (posted_pop[source])
     );
 
     tcl_p2p_ingress #(
@@ -393,23 +464,24 @@ module tcl_p2p_router
         .body_t(payload_t),
         .Depth (IngressDepth)
     ) u_cpl (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .contained_i (contained_i[source]),
-        .in_valid_i  (cpl_valid_i[source]),
-        .in_head_i   (cpl_in_head),
-        .in_body_i   (cpl_in),
-        .in_bad_i    (cpl_bad_i[source]),
-        .in_sop_i    (cpl_i[source].sop),
-        .in_eop_i    (cpl_i[source].eop),
-        .in_ready_o  (cpl_ready_o[source]),
-        .head_valid_o(cpl_head_valid[source]),
-        .head_sop_o  (cpl_sop[source]),
-        .head_eop_o  (cpl_eop[source]),
-        .head_o      (cpl_head[source]),
-        .body_o      (cpl_body[source]),
-        .head_bad_o  (cpl_head_bad[source]),
-        .head_ready_i(cpl_pop[source])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .contained_i   (contained_q),
+        .in_valid_i    (cpl_land_valid),
+        .in_head_i     (cpl_land_head),
+        .in_body_i     (cpl_land_body),
+        .in_bad_i      (cpl_land.bad),
+        .in_contained_i(cpl_land.contained),
+        .in_sop_i      (cpl_land.beat.sop),
+        .in_eop_i      (cpl_land.beat.eop),
+        .in_ready_o    (cpl_land_ready),
+        .head_valid_o  (cpl_head_valid[source]),
+        .head_sop_o    (cpl_sop[source]),
+        .head_eop_o    (cpl_eop[source]),
+        .head_o        (cpl_head[source]),
+        .body_o        (cpl_body[source]),
+        .head_bad_o    (cpl_head_bad[source]),
+        .head_ready_i  (cpl_pop[source])
     );
 
     // Beats as they leave
