@@ -583,13 +583,14 @@ entries, the compare of the answer's entry with the hand's (``hand_busy``) and t
 decision into that adder (-36.5 ps in the router's unit run).
 
 The answer's and the hand's shares are now registered before the adder, as an ended entry's
-share already was (DR-63). The entry states, the hand's select, the answer's pick and the
-arbiter end at those registers, and the adder's operands come from flops apart from the held
-grant, which is given back when the head read goes away or needs more. The space of an
-answered or quarantined entry reaches the owed counts one cycle later. Only failed reads and a
-contained requester port give back on these two paths, so no rate or order that the interface
-specification states depends on that cycle. A forwarded completion's share and the held
-grant's are as before. No path into the owed counts is among the 400 worst endpoints on
+share already was (DR-63). A held grant that the head can no longer use is registered in the
+same way, because the head goes away when the requester port's containment pin rises. The entry
+states, the hand's select, the answer's pick, the arbiter and the containment pin end at those
+registers, and every operand of the adder comes from a flop. The space of an answered or
+quarantined entry and of a held grant given back reaches the owed counts one cycle later. Only
+failed reads, a contained requester port and a head read that changed give back on these
+paths, so no rate or order that the interface specification states depends on that cycle. A
+forwarded completion's share is as before. No path into the owed counts is among the 400 worst endpoints on
 ``e17ecb3``.
 
 Commit into the ready FIFO

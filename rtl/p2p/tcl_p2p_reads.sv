@@ -335,9 +335,9 @@ module tcl_p2p_reads
 
   // Space given back
   // An ended entry, an answer, the hand and a held grant can all give back in one cycle, so the
-  // sum is owed and sent in pieces of at most one reservation's width. The shares of an ended
-  // entry, an answer and the hand are registered first, to keep the egress arbiter, the answer
-  // pick and the hand's entry select out of the adders.
+  // sum is owed and sent in pieces of at most one reservation's width. Every share is registered
+  // first, to keep the egress arbiter, the answer pick, the hand's entry select and the
+  // containment pin out of the adders.
   logic                   update_end_q;
   logic [  CplDwBits-1:0] update_left_dws_q;
   logic [ CplTlpBits-1:0] update_left_tlps_q;
@@ -347,6 +347,9 @@ module tcl_p2p_reads
   logic                   hand_give_q;
   logic [  CplDwBits-1:0] hand_left_dws_q;
   logic [ CplTlpBits-1:0] hand_left_tlps_q;
+  logic                   held_give_q;
+  logic [  CplDwBits-1:0] held_left_dws_q;
+  logic [ CplTlpBits-1:0] held_left_tlps_q;
   logic [ OwedDwBits-1:0] owed_dws_q;
   logic [OwedTlpBits-1:0] owed_tlps_q;
   logic [ OwedDwBits-1:0] give_dws;
@@ -368,6 +371,9 @@ module tcl_p2p_reads
       hand_give_q <= 1'b0;
       hand_left_dws_q <= '0;
       hand_left_tlps_q <= '0;
+      held_give_q <= 1'b0;
+      held_left_dws_q <= '0;
+      held_left_tlps_q <= '0;
     end else begin
       update_end_q <= update_end;
       update_left_dws_q <= update_dws_i;
@@ -378,6 +384,9 @@ module tcl_p2p_reads
       hand_give_q <= hand_quiet;
       hand_left_dws_q <= hand_entry.dws;
       hand_left_tlps_q <= hand_entry.tlps;
+      held_give_q <= give_held;
+      held_left_dws_q <= held_dws_q;
+      held_left_tlps_q <= held_tlps_q;
     end
   end
 
@@ -396,9 +405,9 @@ module tcl_p2p_reads
       give_dws  = give_dws + OwedDwBits'(hand_left_dws_q);
       give_tlps = give_tlps + OwedTlpBits'(hand_left_tlps_q);
     end
-    if (give_held) begin
-      give_dws  = give_dws + OwedDwBits'(held_dws_q);
-      give_tlps = give_tlps + OwedTlpBits'(held_tlps_q);
+    if (held_give_q) begin
+      give_dws  = give_dws + OwedDwBits'(held_left_dws_q);
+      give_tlps = give_tlps + OwedTlpBits'(held_left_tlps_q);
     end
   end
 
