@@ -165,6 +165,8 @@ class Bench:
         self.cycle_count = 0
         self.ticks = [False] * PORTS
         self.leaks = []
+        # TLPs with a beat taken while their source was contained, which must never leave
+        self.tainted = {name: [] for name in ("posted", "cpl")}
 
     # Stimulus
 
@@ -238,9 +240,10 @@ class Bench:
             for port in range(PORTS):
                 if self.current[name][port] is None and self.inputs[name][port]:
                     beats, target, *bad = self.inputs[name][port].popleft()
-                    self.current[name][port] = [deque(beats), target, bool(bad and bad[0])]
+                    self.current[name][port] = [deque(beats), target, bool(bad and bad[0]),
+                                                list(beats)]
                 if self.current[name][port] is not None:
-                    beats, target, bad = self.current[name][port]
+                    beats, target, bad, _ = self.current[name][port]
                     valid |= 1 << port
                     value |= beats[0] << (port * BEAT_BITS)
                     targets |= target << (port * PORT_BITS)
@@ -294,7 +297,10 @@ class Bench:
             ready = int(getattr(dut, f"{name}_ready_o").value)
             for port in range(PORTS):
                 if valid >> port & 1 and ready >> port & 1:
-                    beats = self.current[name][port][0]
+                    beats, _, _, whole = self.current[name][port]
+                    if name in self.tainted and self.model.contained[port] and \
+                            whole not in self.tainted[name]:
+                        self.tainted[name].append(whole)
                     beats.popleft()
                     if not beats:
                         self.current[name][port] = None
@@ -975,8 +981,9 @@ async def containment_source_and_target(dut):
 @cocotb.test()
 async def containment_fence_cycles(dut):
     """Ports are contained and released at random under writes, reads and completions. In no
-    cycle does a first beat of a contained source or to a contained target leave, every write
-    retires, and what leaves is the sent TLPs of each pair in order."""
+    cycle does a first beat of a contained source or to a contained target leave, no TLP with a
+    beat taken while its source was contained leaves, every write retires, and what leaves is the
+    sent TLPs of each pair in order."""
     bench = await make_bench(dut, 15)
     rng = bench.rng
     bench.strict = False
@@ -1022,6 +1029,13 @@ async def containment_fence_cycles(dut):
     assert changes > 100
     assert not bench.leaks, f"first beats left across containment: {bench.leaks[:8]}"
     assert bench.retired == bench.numbered, f"retired {bench.retired} of {bench.numbered}"
+    # A TLP is dropped whole if any of its beats was taken while its source was contained
+    for name, tainted in bench.tainted.items():
+        assert tainted, f"no {name} beat taken from a contained source"
+        for egress in range(PORTS):
+            for beats in bench.received[name][egress]:
+                assert beats not in tainted, \
+                    f"{name} TLP at port {egress} had a beat taken while its source was contained"
     delivered = 0
     for egress in range(PORTS):
         for source in range(PORTS):
