@@ -244,13 +244,15 @@ class TclModel:
             self.containment.completion_result(port_index, "malformed", tlp, cycle)
             return "malformed"
         if int(tlp.requester_id) != port.settings.requester_id:
-            if self.peer.on_completion(port_index, tlp, cycle,
-                                       contained == "maybe") == "forwarded":
+            routed = self.peer.on_completion(port_index, tlp, cycle, contained == "maybe")
+            if routed == "forwarded":
                 return "peer"
+            if routed == "dropped":
+                return "dropped"
+            maybe = contained == "maybe" or routed == "uncertain"
             counters["unexpected"] += 1
-            self.containment.completion_result(port_index, "unexpected", tlp, cycle,
-                                               contained == "maybe")
-            if contained == "maybe":
+            self.containment.completion_result(port_index, "unexpected", tlp, cycle, maybe)
+            if maybe:
                 self.registers.uncertain[port_index].add("unexpected")
             return "unexpected"
         piece = port.tracker.lookup(tlp.tag)

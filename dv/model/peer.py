@@ -77,6 +77,7 @@ class PeerEntry:
         self.state = "waiting"
         self.ended_cycle = None
         self.answer = None
+        self.before_last = (self.remaining, self.next_address)
 
     def __repr__(self):
         return (f"peer read {self.requester_id:#06x} tag {self.tag} from port "
@@ -140,6 +141,13 @@ class PeerRouter:
                 return True
         return False
 
+    def _after_trigger(self, port, cycle):
+        """Within the window after a trigger of the port whose outcome is uncertain."""
+        episodes = self.model.containment.episodes[port]
+        return any(episode.trigger <= cycle <= episode.trigger + GRACE
+                   and (episode.release < 0 or cycle < episode.release - GRACE)
+                   for episode in episodes)
+
     # Requests from a device, at their last beat on the receive stream
     def on_request(self, source, tlp, cycle, header=0):
         """Handles a memory request that decodes to a peer window. Returns True when the
@@ -172,6 +180,14 @@ class PeerRouter:
             return True
         entry = PeerEntry(source, target, tlp, cycle)
         self.entries[source].append(entry)
+        if source_state is None and self._after_trigger(source, cycle):
+            # Forwarded or dropped, the read meets its requester port contained, which ends
+            # the entry without an answer, as a trigger does for the entries already waiting
+            entry.state = "quarantined"
+            entry.ended_cycle = cycle
+            self.expected[target].append(Expected(source, NONPOSTED, tlp, cycle, entry=entry,
+                                                  optional=True))
+            return True
         if target_state is True:
             self._answer(entry, CplStatus.UR, cycle, optional=optional)
             return True
@@ -232,9 +248,31 @@ class PeerRouter:
                         if item.entry is entry:
                             item.optional = True
         for egress, queue in enumerate(self.expected):
-            for item in queue:
+            for item in list(queue):
+                if item.source == port and item.cls == COMPLETION and item.entry is not None \
+                        and item.cycle >= cycle - GRACE and item.entry.state == "free" \
+                        and item.entry.target == port:
+                    self._alternative_answer(item.entry, cycle)
                 if egress == port or item.source == port:
                     item.optional = True
+
+    def _alternative_answer(self, entry, cycle):
+        """The router's UR answer for the bytes that the entry's last completion carried, in
+        case that completion had not left the router when its completing port was contained.
+        Either one may reach the requester."""
+        remaining, next_address = entry.before_last
+        answer = Tlp()
+        answer.fmt_type = TlpType.CPL
+        answer.status = CplStatus.UR
+        answer.completer_id = PcieId.from_int(self.ports[entry.target].requester_id)
+        answer.requester_id = PcieId.from_int(entry.requester_id)
+        answer.tag = entry.tag
+        answer.tc = entry.request.tc
+        answer.attr = entry.request.attr
+        answer.byte_count = remaining & 0xFFF
+        answer.lower_address = next_address & 0x7F
+        self.expected[entry.requester_port].append(
+            Expected("router", COMPLETION, answer, cycle, entry=entry, optional=True))
 
     def _drop_expected(self, entry):
         for queue in self.expected:
@@ -244,8 +282,9 @@ class PeerRouter:
 
     # Completions received on a port for another requester ID
     def on_completion(self, port, tlp, cycle, uncertain=False):
-        """'forwarded' or 'unexpected' for a completion whose requester ID is not the port's
-        own."""
+        """For a completion whose requester ID is not the port's own: 'forwarded',
+        'unexpected', 'dropped' where a contained port drops it without a count, or 'uncertain'
+        where a trigger or release nearby leaves the count open."""
         requester = int(tlp.requester_id)
         requester_port = self.requester_port(requester, port)
         if requester_port is None or not self.registers.peer_connected:
@@ -256,8 +295,15 @@ class PeerRouter:
                     and candidate.target == port and candidate.state != "free":
                 entry = candidate
                 break
+        if entry is not None and entry.state == "answering" and uncertain \
+                and entry.target == port:
+            return "dropped"
         if entry is None or entry.state != "waiting":
-            return "unexpected"
+            # A contained requester port drops its completions without a count
+            requester_state = self.contained(requester_port, cycle)
+            if requester_state is True:
+                return "dropped"
+            return "unexpected" if requester_state is False else "uncertain"
         if entry.tx_cycle is None:
             self.error(f"port {port} cycle {cycle}: completion for {entry} before its read left "
                        f"port {port}")
@@ -270,6 +316,7 @@ class PeerRouter:
         status = int(tlp.status)
         if byte_count != entry.remaining:
             return "unexpected"
+        entry.before_last = (entry.remaining, entry.next_address)
         if status == int(CplStatus.SC):
             if not tlp.has_data() or tlp.lower_address != entry.next_address & 0x7F:
                 return "unexpected"
