@@ -603,6 +603,19 @@ because a new object can take the address of a freed one and find that one's ent
        other tag, and at least three MRds must leave in that time
      - default
      - written
+   * - ``tag_limit_one_stream``, ``tag_limit_two_stream``
+     - ``TAG_LIMIT`` 1 or 2 and 96 one-beat reads of four IDs, answered by the device after a
+       fixed 120 cycles. A monitor pairs the MRds on the transmit stream with the completions
+       taken on the receive stream and reports a tag sent again before the completions of its
+       last use have ended, or more MRds waiting than the limit, and the limit must be reached.
+       Every read must return the device's bytes with OKAY and its first R beat within 8
+       cycles of its final completion beat, plus one cycle for each R beat of another read in
+       between. The turnaround from a read's final completion beat to the MRd that the limit
+       held back must stay within 404 cycles, because the R target of the requirements lets
+       each of 256 tags carry its 4 beats in at most 1204 cycles, of which the device takes
+       800. The test prints the turnaround, 10 cycles on ``b0bae93``
+     - default, min
+     - written
    * - ``cpl_to_r_latency``
      - Cycles from the final completion beat to the first R beat of reads of 1 to 16 beats
        sent one at a time to every port, with completions split at RCB and whole. The model's
@@ -1024,6 +1037,16 @@ The tests below cover device requests, messages, containment and error records.
      - The record stream held under 60 MSI writes holds the posted path of their port only,
        and no record is dropped
      - written
+   * - ``posted_mix_backpressure``
+     - Device writes of 64 and 128 bytes, MSI writes and ERR_COR messages in random order on
+       two ports (one on the min build), each device sending whenever the posted credits it
+       was advertised and released allow. AW, W and B of host memory and ``irq_ready_i`` are
+       held in random runs, so that the posted queues fill, drain and refill. Every record
+       must be taken after the B of every write its port received before it, the records of
+       each port keep its order, every write lands, the released posted credits add up to
+       those sent, and ``rx_ready_o`` never refuses a beat. The test fails unless some send
+       waited for credits and the record stream was held. Also run on the min build
+     - written
    * - ``err_messages``
      - ERR_COR, ERR_NONFATAL and ERR_FATAL from several functions below every port: records
        in port order, the error log, and containment on ERR_FATAL only with ``FATAL_MSG`` set.
@@ -1117,6 +1140,20 @@ The tests below cover device requests, messages, containment and error records.
    * - ``peer_contained_source``
      - Writes of a contained source are dropped whole, one cut by the trigger and one whose tail
        comes after release, while another source's write to the same port passes
+     - written
+   * - ``peer_contain_sweep_write``, ``peer_contain_sweep_read``,
+       ``peer_contain_sweep_completion``
+     - Port 0 is triggered and released once per TLP, with the sop beat of a 256-byte peer
+       write, a peer read or a 256-byte completion for a peer read of port 1 placed at every
+       cycle from a few cycles before the whole TLP precedes the rise of ``link_disable_o`` to
+       3 cycles after it (from 25 cycles before for reads). A TLP with a beat taken at or after
+       the rise must never reach port 1, none may reach it twice or changed, and
+       ``LATE_DROPPED`` of port 0 must rise by one exactly when the sop beat came at or after
+       the rise. Each peer read of port 1 gets exactly one answer, the whole completion or
+       the router's UR for its 256 bytes. A control write sent 400 cycles ahead must arrive.
+       The tests print which offsets got through, on ``b0bae93`` writes and completions whose
+       last beat came at least 4 cycles before the rise and reads at least 9 cycles before.
+       Also run on the small build
      - written
    * - ``peer_unexpected_cpl``
      - Completions for a requester below port 0 with a wrong tag, Byte Count, Lower Address or
@@ -1420,6 +1457,13 @@ test runs unchanged and is checked by the model as on the default build.
    * - ``completion_credits_ro``, ``reset_write_traffic``, ``error_mask_severity``
      - small
      - written
+   * - ``posted_mix_backpressure``
+     - min
+     - written
+   * - ``peer_contain_sweep_write``, ``peer_contain_sweep_read``,
+       ``peer_contain_sweep_completion``
+     - small
+     - written
 
 Other tests stay on the default build. Of those tried on these builds, most name ports that
 the builds lack or count on 256 tags (``timeout_burst_under_load`` expires 128 at once).
@@ -1439,6 +1483,13 @@ the window. A contained answer is all-ones data with SLVERR, or with OKAY where 
 ``DECODE_ERRORS``. Completions received more than 16 cycles after a trigger must be dropped
 and counted in ``LATE_DROPPED``, and no TLP of any kind may leave a port from 16 cycles after
 its trigger until its release.
+
+Peer traffic near a trigger follows the same window. A peer read whose source port is
+triggered within it may or may not reach its target, and its entry ends without an answer
+either way. A completion that ended its entry within 16 cycles before its completing port was
+triggered may still have been in the router, so the requester may get either that completion
+or the router's UR answer for the bytes it carried. A peer completion for an entry that is no
+longer waiting is dropped without a count while its requester port is contained.
 
 The trigger is the cycle the APB write completes, the last beat of the fatal TLP on the receive
 stream, or the fall of ``link_up_i``, and ``link_disable_o`` must rise within 16 cycles of it.

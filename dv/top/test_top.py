@@ -268,6 +268,18 @@ CASES = [
     ("cocotb_writes", "cfg_crs_retry", SMALL, []),
     ("cocotb_writes", "cfg_write_status", SMALL, []),
     ("cocotb_error_records", "error_mask_severity", SMALL, []),
+    ("cocotb_stage_corners", "tag_limit_one_stream", DEFAULT, []),
+    ("cocotb_stage_corners", "tag_limit_one_stream", MIN, []),
+    ("cocotb_stage_corners", "tag_limit_two_stream", DEFAULT, []),
+    ("cocotb_stage_corners", "tag_limit_two_stream", MIN, []),
+    ("cocotb_stage_corners", "posted_mix_backpressure", DEFAULT, []),
+    ("cocotb_stage_corners", "posted_mix_backpressure", MIN, []),
+    ("cocotb_stage_corners", "peer_contain_sweep_write", DEFAULT, []),
+    ("cocotb_stage_corners", "peer_contain_sweep_write", SMALL, []),
+    ("cocotb_stage_corners", "peer_contain_sweep_read", DEFAULT, []),
+    ("cocotb_stage_corners", "peer_contain_sweep_read", SMALL, []),
+    ("cocotb_stage_corners", "peer_contain_sweep_completion", DEFAULT, []),
+    ("cocotb_stage_corners", "peer_contain_sweep_completion", SMALL, []),
 ]
 
 
