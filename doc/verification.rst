@@ -1045,7 +1045,8 @@ The tests below cover device requests, messages, containment and error records.
        must be taken after the B of every write its port received before it, the records of
        each port keep its order, every write lands, the released posted credits add up to
        those sent, and ``rx_ready_o`` never refuses a beat. The test fails unless some send
-       waited for credits and the record stream was held. Also run on the min build
+       waited for credits, the record stream was held and some record arrived before the B
+       that it had to wait for. Also run on the min build
      - written
    * - ``err_messages``
      - ERR_COR, ERR_NONFATAL and ERR_FATAL from several functions below every port: records

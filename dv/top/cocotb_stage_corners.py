@@ -238,6 +238,18 @@ class PostedCredits:
         self.sent[1] += data
 
 
+class ReceivedAt:
+    """Cycle of the last beat of every TLP taken on the receive streams, by TLP object."""
+
+    def __init__(self, tb):
+        self.cycles = {}
+        for link in tb.links:
+            link.rx_listeners.append(self)
+
+    def on_rx_done(self, port, tlp, cycle):
+        self.cycles[id(tlp)] = cycle
+
+
 class IrqReady:
     """Drives irq_ready_i from a pause pattern and counts the cycles a record was refused."""
 
@@ -274,9 +286,10 @@ async def posted_mix_backpressure(dut):
     watches = {port: ReceiveWatch(tb, port) for port in ports}
     b_watches = {port: PortBWatch(tb, port) for port in ports}
     credits = {port: PostedCredits(tb, port) for port in ports}
+    received = ReceivedAt(tb)
     start = tb.cycle
 
-    # Per port, each record with the number of writes received before it
+    # Per port, each record's TLP with the number of writes received before it
     plans = {port: [] for port in ports}
     writes = {port: [] for port in ports}
 
@@ -297,14 +310,14 @@ async def posted_mix_backpressure(dut):
                 address = MSI_BASE_32 + 0x100 * port + 4 * generator.randrange(64)
                 data = generator.getrandbits(32)
                 await credits[port].take(1)
-                sender.memory_write(address, struct.pack("<L", data), requester_id=who)
+                sent = sender.memory_write(address, struct.pack("<L", data), requester_id=who)
                 records.expect(port, IRQ_MSI, who, address, data)
-                plans[port].append(len(writes[port]))
+                plans[port].append((len(writes[port]), sent))
             else:
                 await credits[port].take(0)
-                sender.message(MSG_ERR_COR, requester_id=who)
+                sent = sender.message(MSG_ERR_COR, requester_id=who)
                 records.expect(port, IRQ_ERR_COR, who, 0, 0)
-                plans[port].append(len(writes[port]))
+                plans[port].append((len(writes[port]), sent))
             if generator.random() < 0.1:
                 await ClockCycles(dut.clk, generator.randrange(1, 30))
 
@@ -321,6 +334,7 @@ async def posted_mix_backpressure(dut):
     await ClockCycles(dut.clk, 400)
 
     # Records after the B of every earlier write of their port, in each port's order
+    barrier_waits = 0
     for problem in records.problems(tb.irq.records, set(kinds)):
         tb.model.error(problem)
     for port in ports:
@@ -330,12 +344,16 @@ async def posted_mix_backpressure(dut):
         if len(b_cycles) != len(writes[port]):
             tb.model.error(f"port {port}: {len(b_cycles)} B responses for "
                            f"{len(writes[port])} device writes")
-        for index, (cycle, before) in enumerate(zip(taken, plans[port])):
-            if before and (len(b_cycles) < before or cycle <= b_cycles[before - 1]):
+        for index, (cycle, (before, sent)) in enumerate(zip(taken, plans[port])):
+            if not before:
+                continue
+            if len(b_cycles) < before or cycle <= b_cycles[before - 1]:
                 seen = b_cycles[before - 1] if len(b_cycles) >= before else None
                 tb.model.error(f"port {port} record {index} taken at cycle {cycle}, before the B "
                                f"of write {before - 1} received ahead of it (B at {seen})")
                 break
+            if b_cycles[before - 1] > received.cycles.get(id(sent), cycle):
+                barrier_waits += 1
         for address, size in writes[port]:
             if tb.memory.read(address, size) != pattern(address ^ 0x3C, size):
                 tb.model.error(f"port {port} device write at {address:#x} not in memory")
@@ -354,9 +372,12 @@ async def posted_mix_backpressure(dut):
 
     # The corners this test is about must have been reached
     waits = sum(credit.waits for credit in credits.values())
-    tb.log.info(f"{total} records, {sum(len(w) for w in writes.values())} writes, "
-                f"{waits} sends waited for credits, record stream held {irq_ready.held} "
-                f"cycles, {tb.cycle - start} cycles")
+    tb.log.info(f"{total} records, {barrier_waits} of them received before the B they "
+                f"waited for, {sum(len(w) for w in writes.values())} writes, {waits} sends "
+                f"waited for credits, record stream held {irq_ready.held} cycles, "
+                f"{tb.cycle - start} cycles")
+    if not barrier_waits:
+        tb.model.error("no record arrived before the B of a write ahead of it")
     if not waits:
         tb.model.error("no device ever waited for posted credits, so the posted queues never "
                        "filled")
