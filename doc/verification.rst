@@ -1043,8 +1043,9 @@ The tests below cover device requests, messages, containment and error records.
        was advertised and released allow. AW, W and B of host memory and ``irq_ready_i`` are
        held in random runs, so that the posted queues fill, drain and refill. Every record
        must be taken after the B of every write its port received before it, the records of
-       each port keep its order, every write lands, the released posted credits add up to
-       those sent, and ``rx_ready_o`` never refuses a beat. The test fails unless some send
+       each port keep its order, every write lands, each posted TLP is reported on
+       ``fc_release_o`` once, in arrival order and after its last beat, with one header and
+       its data credits, and ``rx_ready_o`` never refuses a beat. The test fails unless some send
        waited for credits, the record stream was held and some record arrived before the B
        that it had to wait for. Also run on the min build
      - written

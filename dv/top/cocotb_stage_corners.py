@@ -250,6 +250,21 @@ class ReceivedAt:
         self.cycles[id(tlp)] = cycle
 
 
+class PostedReleases:
+    """Every posted release reported on one port's fc_release_o, as (cycle, hdr, data)."""
+
+    def __init__(self, tb, port):
+        self.sig = tb.links[port].sig
+        self.reports = []
+        tb.clock.samplers.append(self.step)
+
+    def step(self, cycle):
+        sig = self.sig
+        if int(sig["fc_release_posted_valid"].value):
+            self.reports.append((cycle, int(sig["fc_release_posted_hdr"].value),
+                                 int(sig["fc_release_posted_data"].value)))
+
+
 class IrqReady:
     """Drives irq_ready_i from a pause pattern and counts the cycles a record was refused."""
 
@@ -287,6 +302,8 @@ async def posted_mix_backpressure(dut):
     b_watches = {port: PortBWatch(tb, port) for port in ports}
     credits = {port: PostedCredits(tb, port) for port in ports}
     received = ReceivedAt(tb)
+    releases = {port: PostedReleases(tb, port) for port in ports}
+    posted = {port: [] for port in ports}
     start = tb.cycle
 
     # Per port, each record's TLP with the number of writes received before it
@@ -304,8 +321,10 @@ async def posted_mix_backpressure(dut):
                 size = generator.choice(WRITE_SIZES)
                 address = base + 0x80 * index
                 await credits[port].take(size // 16)
-                sender.memory_write(address, pattern(address ^ 0x3C, size), requester_id=who)
+                sent = sender.memory_write(address, pattern(address ^ 0x3C, size),
+                                           requester_id=who)
                 writes[port].append((address, size))
+                posted[port].append((sent, size // 16))
             elif choice < 0.85:
                 address = MSI_BASE_32 + 0x100 * port + 4 * generator.randrange(64)
                 data = generator.getrandbits(32)
@@ -313,11 +332,13 @@ async def posted_mix_backpressure(dut):
                 sent = sender.memory_write(address, struct.pack("<L", data), requester_id=who)
                 records.expect(port, IRQ_MSI, who, address, data)
                 plans[port].append((len(writes[port]), sent))
+                posted[port].append((sent, 1))
             else:
                 await credits[port].take(0)
                 sent = sender.message(MSG_ERR_COR, requester_id=who)
                 records.expect(port, IRQ_ERR_COR, who, 0, 0)
                 plans[port].append((len(writes[port]), sent))
+                posted[port].append((sent, 0))
             if generator.random() < 0.1:
                 await ClockCycles(dut.clk, generator.randrange(1, 30))
 
@@ -359,11 +380,24 @@ async def posted_mix_backpressure(dut):
                 tb.model.error(f"port {port} device write at {address:#x} not in memory")
                 break
 
-        # Every posted TLP reports its header and data credits once
+        # Every posted TLP reports its header and data credits once, in arrival order and
+        # after its last beat
         released = credits[port].released()
         if released != tuple(credits[port].sent):
             tb.model.error(f"port {port}: {released} posted header and data credits released "
                            f"for {tuple(credits[port].sent)} sent")
+        reports = releases[port].reports
+        if len(reports) != len(posted[port]):
+            tb.model.error(f"port {port}: {len(reports)} posted release reports for "
+                           f"{len(posted[port])} posted TLPs")
+        for index, ((cycle, hdr, data), (sent, credit)) in enumerate(zip(reports,
+                                                                         posted[port])):
+            last_beat = received.cycles.get(id(sent))
+            if (hdr, data) != (1, credit) or last_beat is None or cycle <= last_beat:
+                tb.model.error(f"port {port} posted release {index} at cycle {cycle}: {hdr} "
+                               f"header and {data} data credits, expected 1 and {credit} after "
+                               f"the TLP's last beat at {last_beat}")
+                break
         stalls = watches[port].stalls_since(start)
         if stalls:
             tb.model.error(f"port {port}: rx_ready_o low in {len(stalls)} cycles with a beat "
