@@ -101,8 +101,6 @@ module tcl_tag_tracker #(
     end
   end
 
-  assign retire_free = retire_write_i.valid && (void_q[retire_write_i.tag] ||
-      (retire_write_i.state == TAG_FREE && !lent_q[retire_write_i.tag]));
   assign answer_free = answer_write_i.valid && answer_write_i.state == TAG_FREE &&
       !lent_q[answer_write_i.tag];
 
@@ -155,6 +153,24 @@ module tcl_tag_tracker #(
 
   assign tag_state_o = state_q;
 
+  // Retire return, one cycle behind the state write. The retire reaches us late in the cycle,
+  // so the free list push starts from a register. The tag's state flop, just written by the
+  // retire alone, says whether it was freed, which spares a lookup of the void and lent flags.
+  logic retire_valid_q;
+  tag_t retire_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_valid_q <= 1'b0;
+      retire_tag_q   <= '0;
+    end else begin
+      retire_valid_q <= retire_write_i.valid;
+      if (retire_write_i.valid) retire_tag_q <= retire_write_i.tag;
+    end
+  end
+
+  assign retire_free = retire_valid_q && state_q[retire_tag_q] == TAG_FREE;
+
   // Run-time limits
   limit_t limit_q;
   logic   long_enable_q;
@@ -195,10 +211,8 @@ module tcl_tag_tracker #(
   logic [ LongCountBits-1:0] long_count;
   logic                      take_short;
 
-  assign short_push = {
-    slot_free && 32'(slot_tag) < 256, retire_free && 32'(retire_write_i.tag) < 256
-  };
-  assign long_push = {slot_free, retire_free} & ~short_push;
+  assign short_push = {slot_free && 32'(slot_tag) < 256, retire_free && 32'(retire_tag_q) < 256};
+  assign long_push  = {slot_free, retire_free} & ~short_push;
 
   tcl_tag_free_list #(
       .TagBits(TagBits),
@@ -208,7 +222,7 @@ module tcl_tag_tracker #(
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(short_push),
-      .push_tag_i  ({slot_tag, retire_write_i.tag}),
+      .push_tag_i  ({slot_tag, retire_tag_q}),
       .head_valid_o(short_valid),
       .head_tag_o  (short_tag),
       .pop_i       (issue_write && take_short),
@@ -224,7 +238,7 @@ module tcl_tag_tracker #(
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .push_valid_i(long_push),
-        .push_tag_i  ({slot_tag, retire_write_i.tag}),
+        .push_tag_i  ({slot_tag, retire_tag_q}),
         .head_valid_o(long_valid),
         .head_tag_o  (long_tag),
         .pop_i       (issue_write && !take_short && !take_loan),
@@ -353,7 +367,7 @@ module tcl_tag_tracker #(
 
   lent_tag_back_to_quarantine :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      retire_write_i.valid && lent_q[retire_write_i.tag] && !void_q[retire_write_i.tag] |->
+      retire_write_i.valid && lent_q[retire_write_i.tag] && !void_q[retire_write_i.tag] |=>
       !retire_free);
 
   issue_takes_head :
@@ -423,7 +437,19 @@ module tcl_tag_tracker #(
 
   void_retire_frees :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      retire_write_i.valid && void_q[retire_write_i.tag] |-> retire_free);
+      retire_write_i.valid && void_q[retire_write_i.tag] |=> retire_free);
+
+  // The retire's return is read from the state flop it wrote
+  logic retire_frees_tag;
+
+  assign retire_frees_tag = void_q[retire_write_i.tag] ||
+      retire_write_i.state == TAG_FREE && !lent_q[retire_write_i.tag];
+
+  retire_return_as_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      retire_write_i.valid |=> retire_free == $past(
+      retire_frees_tag
+  ));
 
   state_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(state_q));
@@ -443,8 +469,10 @@ module tcl_tag_tracker #(
     end
   end
 
+  // A retired tag counts as outstanding until its return reaches the free list
   outstanding_counts_busy_tags :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) outstanding_q == busy_tags);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      outstanding_q == busy_tags + LimitBits'(retire_free));
 
   quarantined_offered_only_as_loan :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

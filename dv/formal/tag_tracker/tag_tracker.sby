@@ -1,6 +1,6 @@
 [options]
 mode prove
-depth 4
+depth 5
 timeout 420
 
 [engines]

@@ -210,8 +210,27 @@ module tcl_tag_tracker_fv #(
   steps_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !past_valid_q || &step_legal);
 
+  // A retire returns its tag to the free list one cycle after it writes the state, and the tag
+  // counts as outstanding until then
+  logic retire_past_q;
+  tag_t retire_tag_past_q;
+  logic returning;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_past_q     <= 1'b0;
+      retire_tag_past_q <= '0;
+    end else begin
+      retire_past_q     <= retire_valid_i;
+      retire_tag_past_q <= retire_tag_i;
+    end
+  end
+
+  assign returning = retire_past_q && state[retire_tag_past_q] == TAG_FREE;
+
   outstanding_counts_busy_tags :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(outstanding) == 32'(busy_tags));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(outstanding) == 32'(busy_tags) + 32'(returning));
 
   // At idle, when every tag still counted as outstanding is quarantined, no tag is in flight
   logic [TagBits:0] quarantined_tags;
@@ -228,7 +247,8 @@ module tcl_tag_tracker_fv #(
       32'(outstanding) != 32'(quarantined_tags) || &settled);
 
   // No free tag is lost: with room under the limit, a free tag is offered within two cycles,
-  // the read latency of the free list's RAM
+  // the read latency of the free list's RAM. A retired tag is still outstanding in the cycle
+  // before it reaches the list.
   logic       head_wanted;
   logic [1:0] head_wait_q;
 
@@ -247,8 +267,9 @@ module tcl_tag_tracker_fv #(
   free_tag_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni) head_wait_q < 2'd3);
 
-  // Every free tag sits exactly once in the free list: behind the fill counter, in a FIFO slot,
-  // in the read in flight or in the output buffer. Busy tags sit nowhere in it.
+  // Every free tag sits exactly once in the free list: in the return register, behind the fill
+  // counter, in a FIFO slot, in the read in flight or in the output buffer. Busy tags sit nowhere
+  // in it.
   localparam int unsigned SlotBits = TagBits;
   localparam int unsigned Rows = Tags / 2;
 
@@ -288,7 +309,7 @@ module tcl_tag_tracker_fv #(
   always_comb begin
     for (int unsigned tag = 0; tag < Tags; tag++) begin
       logic [4:0] places;
-      places = 5'(fill_next <= (TagBits + 1)'(tag));
+      places = 5'(fill_next <= (TagBits + 1)'(tag)) + 5'(returning && retire_tag_past_q == tag_t'(tag));
       for (int unsigned e = 0; e < Tags; e++) begin
         logic [SlotBits-1:0] slot;
         slot = read_slot + SlotBits'(e);

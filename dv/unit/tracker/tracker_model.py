@@ -71,6 +71,7 @@ class TrackerModel:
         self.left_waiting_at = [None] * self.tags
         self.short_free = min(self.tags, 256)
         self.outstanding = 0
+        self.returning = 0
         self.unexpired = {}
         self.cycle = cycle
         self.unavailable_cycles = 0
@@ -114,6 +115,10 @@ class TrackerModel:
 
     # Owner writes applied at one clock edge
     def apply(self, issue, rmw, pick, retire):
+        # A retired tag reaches the free list, and leaves the outstanding count, one cycle after
+        # its state turns FREE
+        self.outstanding -= self.returning
+        self.returning = 0
         writes = {}
         for owner, write in (("issue", issue), ("rmw", rmw), ("pick", pick), ("retire", retire)):
             if write is not None:
@@ -155,7 +160,7 @@ class TrackerModel:
                 new = QUARANTINED
             self._set(tag, new)
             if new == FREE:
-                self.outstanding -= 1
+                self.returning += 1
             if new == QUARANTINED:
                 self.quarantined_at[tag] = self.cycle
 
