@@ -47,6 +47,7 @@ TESTS = [
     ("tags512", "prescaler_write_mid_tick", 110, ()),
     ("tags512", "void_tags_skip_quarantine", 111, ()),
     ("tags512", "lend_quarantined_tags", 112, ()),
+    ("tags512", "limit_one_reuse", 113, ()),
     ("tags256", "all_owners_every_cycle", 201, (REGRESS,)),
     ("tags256", "mass_expiry_under_full_rate", 202, (REGRESS,)),
     ("tags256", "quarantine_and_reuse", 203, (REGRESS,)),

@@ -518,6 +518,34 @@ async def limit_and_ten_bit_tags(dut):
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
+async def limit_one_reuse(dut):
+    """At a tag limit of one, every read takes a tag in the first cycle that the limit allows."""
+    bench = Bench(dut, seed=cocotb.RANDOM_SEED)
+    model = bench.model
+    await bench.start(timeout=8, tag_limit=1)
+    bench.ur_rate = 0.0
+    bench.check_fail_rate = 0.0
+
+    # Past the fill counter, so the later tags come back through the FIFO banks
+    short_tags = min(bench.tags, 256)
+    issued = []
+    for _ in range(6 * short_tags):
+        await bench.cycle_once()
+        offered = int(dut.free_valid_o.value)
+        if offered != int(model.available()):
+            raise ModelError(f"cycle {bench.cycle}: free_valid_o {offered}, but the limit "
+                             f"{'allows' if model.available() else 'forbids'} a tag")
+        if bench.last_issue is not None:
+            issued.append(bench.cycle)
+
+    gaps = sorted({later - earlier for earlier, later in zip(issued, issued[1:])})
+    dut._log.info("%d reads at limit 1, cycles between issues %s", len(issued), gaps)
+    assert len(issued) > short_tags, len(issued)
+    assert len(gaps) == 1, gaps
+    bench.report()
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def reset_in_traffic(dut):
     """Reset in mid-traffic, then a request in the first cycle after reset."""
     bench = Bench(dut, seed=cocotb.RANDOM_SEED)
