@@ -403,6 +403,13 @@ tag 30 when the write engine takes the answer in cycle 22, tag 7 goes back to th
 that cycle and tag 30 two cycles later (unit tests ``cfg_writes_back_to_back`` and
 ``answer_meets_hand_free``).
 
+The retire comes late in the cycle, so the tracker registers its tag and pushes it one cycle
+after the tag's state has turned FREE. Whether it pushes is read from the state that the
+retire wrote, because a void, lent or quarantined tag does not go back to the list. Until the
+push the tag still counts as outstanding, so ``TAG_LIMIT`` and ``TAGS_OUT`` release it one
+cycle later than its state does. For example, at ``TAG_LIMIT`` 1, when a read's tag retires in cycle 40,
+the next read can take a tag in cycle 42 (unit test ``limit_one_reuse``).
+
 Host read path
 ==============
 
@@ -821,9 +828,9 @@ Beside the state, each tag has a void flag, set when no completion for its reque
 The flag is set when a piece takes a free tag while the port is flushing or contained, because
 the non-posted queue drops that request, and it is set on every tag once ``link_up_i`` is seen
 low while the port is flushing or contained, because the data link layer starts afresh. An issue while the port is
-running clears it. The sequencer's retire and the hand each read the flag of the tag they
-move, through a multiplexer that runs beside their other inputs, so the flag adds no new path
-between units.
+running clears it. The hand reads the flag of the tag it moves through a multiplexer that runs
+beside its other inputs, so the flag adds no new path between units. The sequencer's retire
+reads no flag at all, because each tag's state write uses the tag's own flag.
 
 While the port is contained a piece that finds both free lists empty borrows a quarantined
 tag. The hand puts a quarantined tag that it passes, neither void nor due, into a one-entry

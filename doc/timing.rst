@@ -658,6 +658,42 @@ only those gates, so only the two-word rows of the barrier queue put an address 
 the mask pins. On ``e17ecb3`` none of the 400 worst endpoints starts in the barrier queue or ends
 at a macro's write mask.
 
+Retire into the tag free lists
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The R sequencer's retire of a tag (``retire_write_i``) reaches the read engine's unit late, with
+505 ps of the period left at its pin (an input delay of 1315.3 ps in the budgets of
+``c47ee46``). It used to look up the tag's void and lent flags, decide whether the tag was
+freed and pack that push with the answer's or the hand's into the short list's write slot, its
+bank write and its count, and into the outstanding count. That path missed by 96.2 ps in the
+read engine's layout on ``472f23a``.
+
+The tracker now registers the retire's valid and tag and pushes the tag onto its free list one
+cycle later. Whether the retire freed the tag is read from the tag's state flop, which only the
+retire wrote in that cycle, so the push needs no lookup of the flags. From the pin, the retire
+now reaches only the tag state flops, through the tag decode and the state select, and the
+return register. The tag still turns FREE in the cycle after the retire, as the reassembly
+engine and containment expect, but it counts as outstanding for one more cycle, until it is on
+the list. A read that waits for the tag limit therefore takes its tag one cycle later, and a
+retired tag that finds the short list empty reaches its head three cycles after it turns FREE
+instead of two.
+
+The read engine's other late pins were checked with OpenSTA on the routed netlist and
+parasitics of the same layout, at WC. The pick (``pick_write_i``, 469 ps left) and the
+read-modify-write stage (``rmw_write_i``, 489 ps) also end at the tag state flops through the
+decode and the state select, the pick with -56.8 ps and the read-modify-write stage with
++3.8 ps, and the retire's own path into the state flops had -6.2 ps. These paths hold only the
+decode of the tag and the select of the owners in front of the flop, with no adder or pointer
+behind them, so they are not registered. The pick path still misses, and a state write one
+cycle later would change what the reassembly engine and containment read, so it wants a larger
+share of the period at that pin instead. The answer of a configuration write
+(``answer_write_i``) shares the free lists' second slot with the hand but arrives early enough
+(+138.3 ps), as do ``expire_ready_i`` (+434.5 ps), ``crs_wait_valid_i`` (+81.1 ps) and
+``crs_wait_tag_i`` (+143.2 ps), which land in registers of the timer wheel. In the same layout
+the tag state outputs (``tag_state_o``) missed by up to 28.5 ps. Their budget leaves the unit
+the floor of 200 ps, and the state flop, an asynchronous-reset flop with an inverted output,
+takes about 110 ps to its output before the inverter and the output buffer.
+
 Structures to watch
 -------------------
 
@@ -1311,12 +1347,13 @@ register-file macros of the completion beat FIFO, and hold met (+10.1 ps). The p
 flop no longer appears. The completion input wants a landing register in the RTL before the
 macros, as the inbound engine's posted input has, which has not been added.
 
-The read engine misses setup at WC from ``retire_write_i[11]``, a tag's retire, through the
-tag tracker's short list into its write slot (``u_short_list.write_slot_q``). The pin's input
-delay of 1315.3 ps leaves the unit 505.2 ps, and the slot pick took 601.7 ps through nine gates.
-Hold passes at both corners. The path wants a register in the RTL in front of the short list,
-which has not been added. The detailed router went from 9,946 violations after its first
-iteration to none after its sixth, with two threads beside another layout, at a peak of 10.4 GB.
+The read engine misses setup at WC from ``retire_write_i[11]``, a tag's retire, through the tag
+tracker's short list into its write slot (``u_short_list.write_slot_q``). The pin's input delay
+of 1315.3 ps leaves the unit 505.2 ps, and the slot pick took 601.7 ps through nine gates. Hold
+passes at both corners. The RTL now registers the retire in front of the free lists (see Retire
+into the tag free lists), and that RTL has not been laid out. The detailed router went from
+9,946 violations after its first iteration to none after its sixth, with two threads beside
+another layout, at a peak of 10.4 GB.
 
 The other units have no final report on their current RTL. Their best figures are the flow's
 own after its repair on estimated parasitics, or after clock tree synthesis where the unit

@@ -218,7 +218,10 @@ tests live in ``dv/unit`` and ``dv/common``.
        ``limit_and_ten_bit_tags``, ``reset_in_traffic``, ``admission_random``,
        ``revisit_when_queue_full``, ``crs_retry_event``, ``answer_meets_hand_free``,
        ``prescaler_write_mid_tick``, ``void_tags_skip_quarantine``,
-       ``lend_quarantined_tags``. ``void_tags_skip_quarantine`` runs the
+       ``lend_quarantined_tags``, ``limit_one_reuse``. ``limit_one_reuse`` runs every owner at
+       full rate with the tag limit at 1, past the fill counter, and the tracker must offer a
+       tag in exactly the cycles in which the limit allows one, which is two cycles after the
+       retire that returned the last tag. ``void_tags_skip_quarantine`` runs the
        tracker through containment with the tag limit at 8. Tags issued while contained must
        go to FREE at retire whatever the sequencer asks, more tags than the limit must be out,
        every quarantined tag must be freed within a tick period once the link is lost, and a
@@ -2689,15 +2692,16 @@ check gives its depth and the reason it is not a full proof.
      - ``issue_only_free``: a piece takes a FREE tag. ``quarantined_never_issued``: the offered
        tag is never QUARANTINED. ``steps_legal``: every state change is one of the tag states
        table. ``free_tags_listed_once``: a FREE tag sits exactly once in the free list and a busy
-       tag not at all. ``outstanding_counts_busy_tags`` and ``idle_settled``: the outstanding
-       count is the number of tags not FREE, so when it equals the quarantined tags every tag is
-       free or quarantined. ``free_tag_offered``: with a free tag and room under the limit, a tag
-       is offered within two cycles. The answer of a configuration write and the timer hand
-       share a slot of the free list, so ``free_tags_listed_once`` also shows that neither free
-       is lost
-     - k-induction, Bitwuzla, depth 4
+       tag not at all, a retired tag counting as listed from the cycle after its retire.
+       ``outstanding_counts_busy_tags`` and ``idle_settled``: the outstanding count is the
+       number of tags not FREE and the retired tag still on its way to the list, so when it
+       equals the quarantined tags every tag is free or quarantined. ``free_tag_offered``: with
+       a free tag and room under the limit, a tag is offered within two cycles. The answer of a
+       configuration write and the timer hand share a slot of the free list, so
+       ``free_tags_listed_once`` also shows that neither free is lost
+     - k-induction, Bitwuzla, depth 5
      - full proof
-     - 27 s
+     - 25 s, in a run of this task alone and not in the run below
    * - ``tcl_order_queue``
      - ``first_beat_waits_for_barrier``: the first beat of an entry leaves only once both
        retired posted counts have reached the counts it recorded, compared modulo 2^32.
