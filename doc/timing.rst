@@ -678,6 +678,12 @@ the list. A read that waits for the tag limit therefore takes its tag one cycle 
 retired tag that finds the short list empty reaches its head three cycles after it turns FREE
 instead of two.
 
+We checked the change with the synth step of ``make pnr UNIT=ob_read`` and OpenSTA before
+placement, with ideal clocks and no wires, at WC with the budgets in the repository. On the
+layout's own synthesis of ``472f23a`` the worst path from ``retire_write_i`` ended in the short
+list's count at -38.9 ps. With the return register it ends in a tag state flop at +146.9 ps,
+and the worst path from the register, into the outstanding count, keeps 997.9 ps.
+
 The read engine's other late pins were checked with OpenSTA on the routed netlist and
 parasitics of the same layout, at WC. The pick (``pick_write_i``, 469 ps left) and the
 read-modify-write stage (``rmw_write_i``, 489 ps) also end at the tag state flops through the
