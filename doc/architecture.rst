@@ -1484,7 +1484,7 @@ Pieces of one beat of one ID (64-byte reads, FIXED bursts) leave the ready FIFO 
 too. They cannot keep R 85% busy at 800 cycles of latency, though, because each
 64-byte read holds a tag for the whole round trip. 85% would need about 720 tags in flight, and
 the 256 tags of the default build carry about a third of R
-(``r_busy_one_id_one_port_64_bytes`` measures 32.4% in ``make target-r-busy``). In that test R streams the pieces of each
+(``r_busy_one_id_one_port_64_bytes`` measures 32.3% in ``make target-r-busy``). In that test R streams the pieces of each
 round trip of the tags back to back and then waits, 24 times, about 557 cycles for the next.
 
 Peer reads are not sized for the link. A peer read keeps its table entry and its reservation

@@ -3570,12 +3570,12 @@ Known issues
    * - ``mrrs_throughput_128`` below the full link
      - At MRRS 128 the 256 tags of the default build hold 32.8 KB, about half of the 64 KB
        that 2 us of device latency needs, and a piece may not exceed MRRS. The test measures
-       51.0% of the link against 97% (``make target-link-throughput``), as the architecture's
+       50.9% of the link against 97% (``make target-link-throughput``), as the architecture's
        budget predicts. MRRS 256 and above pass
    * - ``r_busy_one_id_one_port_64_bytes`` below 85%
      - A 64-byte read holds one tag for the whole round trip, so the 256 tags of the default
        build keep at most about 256 reads in 800 cycles in flight, about a third of R. The test
-       measures 32.4% (``make target-r-busy``), and 32.0% with the promotion one cycle after
+       measures 32.3% (``make target-r-busy``), and 32.0% with the promotion one cycle after
        the pick. R sits idle in 24 gaps of about 557 cycles, one per round trip of the tags,
        and between them streams each round's pieces one per cycle, as the unit test
        ``one_id_one_beat_stream`` also shows. Reaching 85% would take about 720 tags
