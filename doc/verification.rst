@@ -218,7 +218,10 @@ tests live in ``dv/unit`` and ``dv/common``.
        ``limit_and_ten_bit_tags``, ``reset_in_traffic``, ``admission_random``,
        ``revisit_when_queue_full``, ``crs_retry_event``, ``answer_meets_hand_free``,
        ``prescaler_write_mid_tick``, ``void_tags_skip_quarantine``,
-       ``lend_quarantined_tags``. ``void_tags_skip_quarantine`` runs the
+       ``lend_quarantined_tags``, ``limit_one_reuse``. ``limit_one_reuse`` runs every owner at
+       full rate with the tag limit at 1, past the fill counter, and the tracker must offer a
+       tag in exactly the cycles in which the limit allows one, which is two cycles after the
+       retire that returned the last tag. ``void_tags_skip_quarantine`` runs the
        tracker through containment with the tag limit at 8. Tags issued while contained must
        go to FREE at retire whatever the sequencer asks, more tags than the limit must be out,
        every quarantined tag must be freed within a tick period once the link is lost, and a
@@ -2742,15 +2745,16 @@ check gives its depth and the reason it is not a full proof.
      - ``issue_only_free``: a piece takes a FREE tag. ``quarantined_never_issued``: the offered
        tag is never QUARANTINED. ``steps_legal``: every state change is one of the tag states
        table. ``free_tags_listed_once``: a FREE tag sits exactly once in the free list and a busy
-       tag not at all. ``outstanding_counts_busy_tags`` and ``idle_settled``: the outstanding
-       count is the number of tags not FREE, so when it equals the quarantined tags every tag is
-       free or quarantined. ``free_tag_offered``: with a free tag and room under the limit, a tag
-       is offered within two cycles. The answer of a configuration write and the timer hand
-       share a slot of the free list, so ``free_tags_listed_once`` also shows that neither free
-       is lost
-     - k-induction, Bitwuzla, depth 4
+       tag not at all, a retired tag counting as listed from the cycle after its retire.
+       ``outstanding_counts_busy_tags`` and ``idle_settled``: the outstanding count is the
+       number of tags not FREE and the retired tag still on its way to the list, so when it
+       equals the quarantined tags every tag is free or quarantined. ``free_tag_offered``: with
+       a free tag and room under the limit, a tag is offered within two cycles. The answer of a
+       configuration write and the timer hand share a slot of the free list, so
+       ``free_tags_listed_once`` also shows that neither free is lost
+     - k-induction, Bitwuzla, depth 5
      - full proof
-     - 27 s
+     - 25 s, in a run of this task alone and not in the run below
    * - ``tcl_order_queue``
      - ``first_beat_waits_for_barrier``: the first beat of an entry leaves only once both
        retired posted counts have reached the counts it recorded, compared modulo 2^32.
@@ -3619,12 +3623,12 @@ Known issues
    * - ``mrrs_throughput_128`` below the full link
      - At MRRS 128 the 256 tags of the default build hold 32.8 KB, about half of the 64 KB
        that 2 us of device latency needs, and a piece may not exceed MRRS. The test measures
-       51.0% of the link against 97% (``make target-link-throughput``), as the architecture's
+       50.9% of the link against 97% (``make target-link-throughput``), as the architecture's
        budget predicts. MRRS 256 and above pass
    * - ``r_busy_one_id_one_port_64_bytes`` below 85%
      - A 64-byte read holds one tag for the whole round trip, so the 256 tags of the default
        build keep at most about 256 reads in 800 cycles in flight, about a third of R. The test
-       measures 32.4% (``make target-r-busy``), and 32.0% with the promotion one cycle after
+       measures 32.3% (``make target-r-busy``), and 32.0% with the promotion one cycle after
        the pick. R sits idle in 24 gaps of about 557 cycles, one per round trip of the tags,
        and between them streams each round's pieces one per cycle, as the unit test
        ``one_id_one_beat_stream`` also shows. Reaching 85% would take about 720 tags
