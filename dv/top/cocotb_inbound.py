@@ -878,6 +878,53 @@ async def dma_link_cycle_writes_held(dut):
             raise AssertionError(f"device write at {address:#x} not in memory")
 
 
+class DisableLow:
+    """Cycles in which one port drives link_disable_o low, and every cycle sampled."""
+
+    def __init__(self, tb, port):
+        self.signal = tb.links[port].sig["link_disable"]
+        self.sampled = []
+        self.cycles = []
+
+    def step(self, cycle):
+        self.sampled.append(cycle)
+        if not int(self.signal.value):
+            self.cycles.append(cycle)
+
+
+async def _held_link_cycle(tb, port, cycles, held):
+    """Take the link down and let the partner ask for it again 3 cycles later. Over the next
+    `cycles` cycles link_disable_o must hold the link down without containing the port.
+    Returns the cycle of the fall."""
+    link = tb.links[port]
+    low = DisableLow(tb, port)
+    link_down(tb, port)
+    fall = tb.cycle
+    await ClockCycles(tb.dut.clk, 3)
+    link_up(tb, port)
+    tb.clock.samplers.append(low.step)
+    await ClockCycles(tb.dut.clk, cycles)
+    if link.port_up:
+        tb.model.error(f"link up with {held}")
+    if tb.model.containment.episodes[port]:
+        tb.model.error("the credit hold contained the port")
+    await tb.read_register(error_register(port, CONTAIN_STATUS))
+
+    # The sampler stays on past the window, because the cycle counter and this coroutine wake
+    # on an edge in no fixed order
+    tb.clock.samplers.remove(low.step)
+    window = range(fall + 4, fall + 4 + cycles)
+    sampled = [cycle for cycle in low.sampled if cycle in window]
+    if len(sampled) != cycles:
+        tb.model.error(f"link_disable_o sampled in {len(sampled)} of the {cycles} cycles after "
+                       f"the partner asked for the link")
+    down_low = [cycle for cycle in low.cycles if cycle in window]
+    if down_low:
+        tb.model.error(f"link_disable_o low in {len(down_low)} cycles with {held}, first at "
+                       f"{down_low[0]}")
+    return fall
+
+
 @cocotb.test()
 async def dma_link_cycle_credit_hold(dut):
     """LINK_DOWN masked, MPS 512 and host memory holding AW, device writes of 128 bytes fill
@@ -936,22 +983,7 @@ async def dma_link_cycle_credit_hold(dut):
                        f"the limits")
 
     # Past the posted data limit the link is held down, though the partner wants it up
-    link_down(tb, port)
-    fall = tb.cycle
-    await ClockCycles(dut.clk, 3)
-    link_up(tb, port)
-    low = []
-    for _ in range(300):
-        await ClockCycles(dut.clk, 1)
-        if not int(link.sig["link_disable"].value):
-            low.append(tb.cycle)
-    if low:
-        tb.model.error(f"link_disable_o low in {len(low)} cycles with {held} held, first at "
-                       f"{low[0]}")
-    if link.port_up:
-        tb.model.error(f"link up with {held} held")
-    if tb.model.containment.episodes[port]:
-        tb.model.error("the credit hold contained the port")
+    fall = await _held_link_cycle(tb, port, 300, f"{held} held")
 
     # Host memory takes the writes, the hold ends and the link comes up
     resume(aw)
@@ -970,19 +1002,6 @@ async def dma_link_cycle_credit_hold(dut):
 READ_HOLD_CYCLES = 20000
 READ_HOLD_END_LIMIT = 20000
 READ_HOLD_BYTES = 4096
-
-
-class DisableLow:
-    """Cycles in which one port drives link_disable_o low."""
-
-    def __init__(self, tb, port):
-        self.signal = tb.links[port].sig["link_disable"]
-        self.cycles = []
-        tb.clock.samplers.append(self.step)
-
-    def step(self, cycle):
-        if not int(self.signal.value):
-            self.cycles.append(cycle)
 
 
 @cocotb.test()
@@ -1035,21 +1054,7 @@ async def dma_link_cycle_credit_hold_reads(dut):
                        f"reads passed the limit")
 
     # The next fall is held for as long as host memory holds AR
-    low = DisableLow(tb, port)
-    link_down(tb, port)
-    fall = tb.cycle
-    await ClockCycles(dut.clk, 3)
-    link_up(tb, port)
-    await ClockCycles(dut.clk, READ_HOLD_CYCLES)
-    down_low = [cycle for cycle in low.cycles if cycle > fall + 3]
-    if down_low:
-        tb.model.error(f"link_disable_o low in {len(down_low)} cycles with {held} reads held "
-                       f"and AR held, first at {down_low[0]}")
-    if link.port_up:
-        tb.model.error(f"link up with {held} reads held")
-    if tb.model.containment.episodes[port]:
-        tb.model.error("the credit hold contained the port")
-    await tb.read_register(error_register(port, CONTAIN_STATUS))
+    fall = await _held_link_cycle(tb, port, READ_HOLD_CYCLES, f"{held} reads and AR held")
 
     # Host memory takes AR, the hold ends and the reads are answered
     resumed = tb.cycle
