@@ -29,6 +29,7 @@ from model.interrupts import IntxRecords
 from env.events import IRQ_EVENT
 from model.dma import GRANULE_RESET, GRANULE_SHIFT, PORT_BITS, WRITE_ORDER
 from model.registers import CTRL, GLOBAL_DMA_CTRL, counter_register, port_register
+from model.writes import max_payload_bytes
 
 from .common import (ReceiveWatch, address_in, containment_testbench, pause_pattern,
                      settle_and_check, target_line)
@@ -734,10 +735,13 @@ class AwWatch:
 
 
 def _check_reads(tb, catcher, requests):
+    """Completer rules and data of the device reads, at RCB 64 and the port's MPS in the
+    model."""
+    mps = max_payload_bytes(tb.model.ports[catcher.port])
     for request in requests:
-        completions = catcher.by_tag.get(request.tag, [])
-        for problem in split_problems(request, completions, 64, 128, pattern_byte):
-            tb.model.error(f"device read at {request.address:#x}: {problem}")
+        for problem in split_problems(request, catcher.by_tag.get(request.tag, []), 64, mps,
+                                      pattern_byte):
+            tb.model.error(f"port {catcher.port} device read at {request.address:#x}: {problem}")
 
 
 @cocotb.test()
@@ -2424,13 +2428,6 @@ async def _reads_to(tb, port, addresses, length, first_tag=0):
         link.reads_sent += 1
         await ClockCycles(tb.dut.clk, 1)
     return requests
-
-
-def _check_reads(tb, catcher, requests, mps=512):
-    for request in requests:
-        for problem in split_problems(request, catcher.by_tag.get(request.tag, []), 64, mps,
-                                      pattern_byte):
-            tb.model.error(f"port {catcher.port} device read at {request.address:#x}: {problem}")
 
 
 def _rate_of(cycles, start, beats):
