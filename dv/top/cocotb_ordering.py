@@ -13,7 +13,7 @@ from model.inbound import split_problems
 from model.ordering import ATTR_IDO, ATTR_RO
 
 from .cocotb_inbound import CompletionCatcher
-from .common import address_in, new_testbench, throttle, unthrottle
+from .common import address_in, hold_reset, new_testbench, throttle, unthrottle
 from .contain_common import wait_for
 from .write_helpers import (posted_pending, random_strobes, set_mps, settle_writes_and_check,
                             throttle_writes, unthrottle_writes, wait_b, writes_done)
@@ -243,18 +243,9 @@ async def reset_write_traffic(dut):
     await ClockCycles(dut.clk, 300)
 
     # Reset in mid-burst: everything in flight is dropped without responses
-    tb.scoreboard.enabled = False
     tb.write_monitor.enabled = False
-    dut.rst_n.value = 0
-    for link in tb.links:
-        link.take_down()
-        link.reset_state()
-    for device in tb.devices:
-        device.streams.clear()
-    await ClockCycles(dut.clk, 5)
-    unthrottle(tb)
+    await hold_reset(tb)
     unthrottle_writes(tb)
-    tb.model.reset()
     tb.writer.reset_state()
     problems = []
 

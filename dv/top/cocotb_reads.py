@@ -6,7 +6,8 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from env.testbench import ECAM_BASE, ecam_address, port_buses
 from model.config import Window
 
-from .common import (address_in, new_testbench, settle_and_check, throttle, unthrottle)
+from .common import (address_in, hold_reset, new_testbench, settle_and_check, throttle,
+                     unthrottle)
 
 
 @cocotb.test()
@@ -169,16 +170,7 @@ async def reset_traffic(dut):
     await ClockCycles(dut.clk, 400)
 
     # Reset under traffic: outstanding reads are dropped without responses
-    tb.scoreboard.enabled = False
-    dut.rst_n.value = 0
-    for link in tb.links:
-        link.take_down()
-        link.reset_state()
-    for device in tb.devices:
-        device.streams.clear()
-    await ClockCycles(dut.clk, 5)
-    unthrottle(tb)
-    tb.model.reset()
+    await hold_reset(tb)
     problems = []
 
     # Offer an AR, an APB access and a completion in the first cycle after reset. The link

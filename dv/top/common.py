@@ -28,6 +28,21 @@ def unthrottle(tb):
         link.tx_ready_prob = 1.0
 
 
+async def hold_reset(tb, cycles=5):
+    """Assert rst_n under traffic with the scoreboard off, the links down and the devices'
+    queued completions dropped, then clear the throttles and the model. rst_n stays low."""
+    tb.scoreboard.enabled = False
+    tb.dut.rst_n.value = 0
+    for link in tb.links:
+        link.take_down()
+        link.reset_state()
+    for device in tb.devices:
+        device.streams.clear()
+    await ClockCycles(tb.dut.clk, cycles)
+    unthrottle(tb)
+    tb.model.reset()
+
+
 def address_in(port, offset, low=False):
     base = port_low_window(port)[0] if low else port_window(port)[0]
     return base + offset
