@@ -7,7 +7,7 @@ from env.testbench import ecam_address, port_buses
 from model.frontend import BURST_FIXED, BURST_INCR, BURST_WRAP
 
 from .common import address_in, new_testbench, throttle, unthrottle
-from .write_helpers import (every_nth_byte, random_strobes, set_crs_retry, set_mps,
+from .write_helpers import (every_nth_byte, fault_plan, random_strobes, set_crs_retry, set_mps,
                             settle_writes_and_check, throttle_writes, unthrottle_writes,
                             wait_b, writes_done)
 
@@ -172,12 +172,8 @@ async def cfg_write_offsets(dut):
 async def cfg_write_status(dut):
     tb = await new_testbench(dut, timeout_ticks=4000)
     await set_crs_retry(tb, delay=2, limit=2, prescaler=16)
-    device = tb.devices[0]
     secondary = port_buses(0)[0]
-    plan = []
-    device.fault_plan = lambda request, serial: ({"kind": plan[serial]}
-                                                 if serial < len(plan) and plan[serial]
-                                                 else None)
+    plan = fault_plan(tb.devices[0])
     for error_all_ones in (False, True):
         await tb.configure(error_all_ones=error_all_ones, timeout_ticks=4000)
         await set_crs_retry(tb, delay=2, limit=2, prescaler=16)
@@ -278,12 +274,8 @@ async def read_before_write_data(dut):
 async def cfg_crs_retry(dut):
     """CRS on configuration reads and writes: visibility, re-issue delay and limit."""
     tb = await new_testbench(dut, timeout_ticks=4000)
-    device = tb.devices[0]
     secondary = port_buses(0)[0]
-    plan = []
-    device.fault_plan = lambda request, serial: ({"kind": plan[serial]}
-                                                 if serial < len(plan) and plan[serial]
-                                                 else None)
+    plan = fault_plan(tb.devices[0])
     for visible in (True, False):
         await tb.configure(crs_visible=visible, timeout_ticks=4000)
         await set_crs_retry(tb, delay=3, limit=2, prescaler=16)

@@ -25,6 +25,16 @@ async def set_crs_retry(tb, delay, limit, prescaler=None, ports=None):
             await tb.write_register(port_register(port, PRESCALER), prescaler)
 
 
+def fault_plan(device):
+    """The list of fault kinds the device applies to its requests in arrival order. None,
+    or a request past the end of the list, gets a normal answer."""
+    plan = []
+    device.fault_plan = lambda request, serial: ({"kind": plan[serial]}
+                                                 if serial < len(plan) and plan[serial]
+                                                 else None)
+    return plan
+
+
 def throttle_writes(tb, w_stall=0.3, b_stall=0.3, aw_stall=0.1):
     seed = tb.seed
     tb.writer.throttle(pause_pattern(seed + 21, aw_stall) if aw_stall else None,
