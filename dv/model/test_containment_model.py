@@ -29,6 +29,15 @@ def _model():
     return model, clock
 
 
+def _contained(port, disable_cycle=102):
+    """A model whose port is contained by software in cycle 100, with link_disable_o seen
+    high in disable_cycle."""
+    model, _ = _model()
+    model.containment.trigger(port, 100, "software")
+    model.containment.observe_disable(port, 1, disable_cycle)
+    return model, model.ports[port].windows[0].base
+
+
 def _request(model, port, piece):
     tlp = Tlp()
     tlp.fmt_type = TlpType.MEM_READ_64
@@ -179,12 +188,9 @@ def test_picked_piece_waits_behind_busy_r():
 
 
 def test_read_accepted_as_the_release_falls():
-    model, clock = _model()
-    containment = model.containment
     port = 3
-    base = model.ports[port].windows[0].base
-    containment.trigger(port, 100, "software")
-    containment.observe_disable(port, 1, 102)
+    model, base = _contained(port)
+    containment = model.containment
     containment.request_release(port, 110)
 
     # Taken as a local answer until the release shows in the same cycle
@@ -283,12 +289,9 @@ def test_write_refused_just_before_the_release():
     while the port is contained, 15 cycles before a release that finds the port idle. It sends
     no TLP, so a read issued after its B goes out after the release without waiting for it,
     and a TLP of it after the release is an error."""
-    model, clock = _model()
-    containment = model.containment
     port = 0
-    base = model.ports[port].windows[0].base
-    containment.trigger(port, 100, "software")
-    containment.observe_disable(port, 1, 102)
+    model, base = _contained(port)
+    containment = model.containment
     refused = _write(model, 0x70, base + 0x1000, 400)
     model.writes.on_b(0x70, RESP_SLVERR, 409)
     containment.request_release(port, 411)
@@ -311,12 +314,9 @@ def test_write_refused_just_before_the_release():
 def test_write_refused_with_its_b_after_the_release():
     """A write answered SLVERR at the head of AW just before the release whose B comes after
     it sends no TLP either, while a write accepted after the release must still send its own."""
-    model, clock = _model()
-    containment = model.containment
     port = 1
-    base = model.ports[port].windows[0].base
-    containment.trigger(port, 100, "software")
-    containment.observe_disable(port, 1, 102)
+    model, base = _contained(port)
+    containment = model.containment
     containment.request_release(port, 300)
     refused = _write(model, 0x71, base + 0x1000, 410)
     containment.observe_disable(port, 0, 415)
@@ -404,12 +404,9 @@ def test_release_waits_for_a_read_without_a_tag():
 def _local_answer_across_release(release_cycle=300, local_cycle=200):
     """Port 2 is contained from cycle 100 and released at `release_cycle`. ID 4 reads it while
     it is contained, and after the release ID 4 and then ID 5 read it again."""
-    model, clock = _model()
-    containment = model.containment
     port = 2
-    base = model.ports[port].windows[0].base
-    containment.trigger(port, 100, "software")
-    containment.observe_disable(port, 1, 104)
+    model, base = _contained(port, disable_cycle=104)
+    containment = model.containment
     local = ArRecord(4, base + 0x40, 0, 6, 1, False, cycle=local_cycle)
     model.on_ar(local)
     containment.request_release(port, 110)
@@ -477,11 +474,10 @@ def test_read_to_contained_port_waits_for_its_id_at_the_port():
     assert local.targets == {"local"} and local.held
 
 
-def _flushed_and_released(link_dropped, tag=5, tag_limit=0):
-    """Port 1 answers a read on tag 5 through the flush and is released, with its link kept up
-    or taken down while it is contained. A new read then takes `tag`."""
+def _open_read(tag_limit=0):
+    """Port 1 with its link up and a timeout of 4 ticks, and one read of ID 3 sent as an MRd
+    in cycle 14."""
     model, clock = _model()
-    containment = model.containment
     port = 1
     model.ports[port].timeout_ticks = 4
     model.ports[port].tag_limit = tag_limit
@@ -489,6 +485,15 @@ def _flushed_and_released(link_dropped, tag=5, tag_limit=0):
     base = model.ports[port].windows[0].base
     _, pieces = model.on_ar(ArRecord(3, base + 0x100, 0, 6, 1, False, cycle=10))
     model.on_request(port, _request(model, port, pieces[0]), 14)
+    return model, clock, base, pieces[0]
+
+
+def _flushed_and_released(link_dropped, tag=5, tag_limit=0):
+    """Port 1 answers a read on tag 5 through the flush and is released, with its link kept up
+    or taken down while it is contained. A new read then takes `tag`."""
+    model, _, base, flushed = _open_read(tag_limit)
+    containment = model.containment
+    port = 1
     containment.trigger(port, 100, "software")
     containment.observe_disable(port, 1, 104)
     if link_dropped:
@@ -503,7 +508,7 @@ def _flushed_and_released(link_dropped, tag=5, tag_limit=0):
     request = _request(model, port, again[0])
     request.tag = tag
     model.on_request(port, request, 430)
-    return model, pieces[0]
+    return model, flushed
 
 
 def test_flushed_tag_quarantined_while_the_link_stays_up():
@@ -529,14 +534,9 @@ def test_void_tag_leaves_tag_limit_room_after_a_link_down():
 
 
 def test_flushed_tags_count_in_tags_out_while_the_link_stays_up():
-    model, clock = _model()
+    model, clock, _, _ = _open_read()
     containment = model.containment
     port = 1
-    model.ports[port].timeout_ticks = 4
-    model.registers.link_up[port] = True
-    base = model.ports[port].windows[0].base
-    _, pieces = model.on_ar(ArRecord(3, base + 0x100, 0, 6, 1, False, cycle=10))
-    model.on_request(port, _request(model, port, pieces[0]), 14)
     containment.trigger(port, 100, "software")
     containment.observe_disable(port, 1, 104)
     model.on_r(3, ONES, 2, 1, 100 + GRACE + 6)
@@ -562,18 +562,12 @@ def test_error_message_record_kept_through_containment():
 
 
 def test_link_down_in_an_episode_ends_timeout_quarantine():
-    model, clock = _model()
+    model, _, base, piece = _open_read()
     containment = model.containment
     port = 1
-    model.ports[port].timeout_ticks = 4
-    model.registers.link_up[port] = True
-    base = model.ports[port].windows[0].base
-    tracker = model.port_models[port].tracker
-    _, pieces = model.on_ar(ArRecord(3, base + 0x100, 0, 6, 1, False, cycle=10))
-    model.on_request(port, _request(model, port, pieces[0]), 14)
-    pieces[0].beats_sent = len(pieces[0].beats)
-    pieces[0].answered_cycle = 3000
-    tracker.retire(pieces[0], 3000, True)
+    piece.beats_sent = len(piece.beats)
+    piece.answered_cycle = 3000
+    model.port_models[port].tracker.retire(piece, 3000, True)
     containment.trigger(port, 3100, "software")
     containment.observe_disable(port, 1, 3104)
     model.registers.link_up[port] = False
