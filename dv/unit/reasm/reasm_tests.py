@@ -1134,6 +1134,28 @@ async def answered(env, piece):
     await env.run(200, until=lambda e: piece.answered)
 
 
+async def issue_and_answer_fillers(env, pieces, fillers):
+    """Issue every piece, then offer the completions of the fillers together."""
+    for piece in pieces:
+        env.add_piece(piece)
+    await env.run(8000, until=lambda e: all(p.issued for p in pieces))
+    start = env.cycle + 2
+    for piece in fillers:
+        for cpl in piece.completions:
+            env.inject.append((start, cpl))
+    await env.run(8000, until=lambda e: all(p.done for p in fillers))
+
+
+async def add_line(env, ident, fillers):
+    """One more line of the ID, issued and answered, kept with the fillers."""
+    extra = line_piece(env, ident)
+    env.add_piece(extra)
+    fillers.append(extra)
+    await env.run(400, until=lambda e: extra.issued)
+    answer(env, extra)
+    await env.run(400, until=lambda e: extra.done)
+
+
 async def meet_pick(env, watch, kind, head, ident, delay):
     """Answer the head and issue a tag on the ID some cycles later, and wait for the head's
     answer. Over delays of 0 to 11 the issue and the link of the new tag sweep across the pick
@@ -1876,14 +1898,7 @@ async def spill_with_buffer_nearly_full(dut):
                        size=size, beats=320 >> size)
                for index in range((env.cells - spill.cells) // 5)]
     assert len(fillers) < env.tags, "too few tags for the fillers"
-    for piece in fillers + [spill]:
-        env.add_piece(piece)
-    await env.run(8000, until=lambda e: all(p.issued for p in fillers + [spill]))
-    start = env.cycle + 2
-    for piece in fillers:
-        for cpl in piece.completions:
-            env.inject.append((start, cpl))
-    await env.run(8000, until=lambda e: all(p.done for p in fillers))
+    await issue_and_answer_fillers(env, fillers + [spill], fillers)
 
     # Cells that R drained into its output stages are filled again, until no three banks
     # hold two free cells
@@ -1891,12 +1906,7 @@ async def spill_with_buffer_nearly_full(dut):
         await env.run(20)
         if not env.get("u_reasm.u_alloc.pair_ready_o"):
             break
-        extra = line_piece(env, 14)
-        env.add_piece(extra)
-        fillers.append(extra)
-        await env.run(400, until=lambda e: extra.issued)
-        answer(env, extra)
-        await env.run(400, until=lambda e: extra.done)
+        await add_line(env, 14, fillers)
     free = env.get("free_cells_o")
     assert not env.get("u_reasm.u_alloc.pair_ready_o"), \
         f"a second cell is still promised with {free} cells free"
@@ -1944,23 +1954,11 @@ async def spill_beside_read_with_buffer_nearly_full(dut):
                for _ in range((env.cells - free_target) // 5)]
     assert len(fillers) + 3 < env.tags, "too few tags for the fillers"
     pieces = [held, spill, one_beat] + fillers
-    for piece in pieces:
-        env.add_piece(piece)
-    await env.run(8000, until=lambda e: all(p.issued for p in pieces))
-    start = env.cycle + 2
-    for piece in fillers:
-        for cpl in piece.completions:
-            env.inject.append((start, cpl))
-    await env.run(8000, until=lambda e: all(p.done for p in fillers))
+    await issue_and_answer_fillers(env, pieces, fillers)
 
     # Lines of ID 1 take the last cells down to the target
     while env.get("free_cells_o") > free_target:
-        extra = line_piece(env, 1)
-        env.add_piece(extra)
-        fillers.append(extra)
-        await env.run(400, until=lambda e: extra.issued)
-        answer(env, extra)
-        await env.run(400, until=lambda e: extra.done)
+        await add_line(env, 1, fillers)
     await env.run(4)
     banks = bank_free_cells(env)
     dut._log.info("free cells by bank %s", banks)
@@ -2246,26 +2244,14 @@ async def spill_without_pair_beside_one_beat_read(dut):
                for _ in range((env.cells - 8) // 5)]
     assert len(fillers) + 7 <= env.tags, "too few tags for the fillers"
     pieces = [held, spill, one_beat] + fillers
-    for piece in pieces:
-        env.add_piece(piece)
-    await env.run(8000, until=lambda e: all(p.issued for p in pieces))
-    start = env.cycle + 2
-    for piece in fillers:
-        for cpl in piece.completions:
-            env.inject.append((start, cpl))
-    await env.run(8000, until=lambda e: all(p.done for p in fillers))
+    await issue_and_answer_fillers(env, pieces, fillers)
 
     # Lines of ID 1 take cells until no three banks hold two
     for _ in range(32):
         await env.run(4)
         if not env.get("u_reasm.u_alloc.pair_ready_o"):
             break
-        extra = line_piece(env, 1)
-        env.add_piece(extra)
-        fillers.append(extra)
-        await env.run(400, until=lambda e: extra.issued)
-        answer(env, extra)
-        await env.run(400, until=lambda e: extra.done)
+        await add_line(env, 1, fillers)
     banks = bank_free_cells(env)
     dut._log.info("free cells by bank %s", banks)
     assert sum(count >= 2 for count in banks) < 3, f"three banks hold two free cells: {banks}"
