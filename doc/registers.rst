@@ -354,7 +354,7 @@ host front end directly.
      - 10:0
      - RO
      - 0
-     - Tags that are not free, quarantined tags included
+     - Tags not back on a free list, quarantined tags included
    * - 0x50
      - ``ORDER_WEIGHT``
      - 3:0
