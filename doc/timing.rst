@@ -626,7 +626,7 @@ its limit for a table), so the banks' endpoints are flops and not the write-mask
 register-file macro.
 
 No stage was added, and ``make target-latency`` measures 8 cycles from the final completion
-beat to the first R beat on commit ``df85072``, the current RTL. No path from the
+beat to the first R beat on commit ``4900490``, the current RTL. No path from the
 read-modify-write stage is among the 400 worst endpoints on ``e17ecb3``.
 
 Write mask of the barrier queue

@@ -1667,7 +1667,7 @@ master. The fatal error that the block finds itself is a completion with the res
 for a read that has taken its first completion, with ``MALFORMED_TLP`` set to fatal. The credit
 stall needs a port whose device returns no NP credits, so that run contains one port, which
 carries no 4 KB reads, and its loaded reads never leave. ``make target-containment`` measured
-on commit ``df85072``, the current RTL:
+on commit ``4900490``, the current RTL:
 
 .. list-table::
    :header-rows: 1
@@ -1710,9 +1710,9 @@ bytes at MPS 128, 256 and 512, which have no stated target, kept their streams 1
 both builds too.
 
 The requirements give no peer-to-peer figure, so ``make target-peer-throughput`` prints what
-the design gives beside the specification's own figure. On commit ``df85072`` it measured
+the design gives beside the specification's own figure. On commit ``4900490`` it measured
 peer writes at 100.0% of the data path at the egress port, and peer reads at 3.73, 3.76 and
-3.78 bytes per cycle for reads of 512, 256 and 128 bytes, against about 3.67 for each from the
+3.77 bytes per cycle for reads of 512, 256 and 128 bytes, against about 3.67 for each from the
 8, 16 and 32 reads that the 8 KiB reservation holds, each for the target latency and about 50
 cycles.
 
@@ -1722,7 +1722,7 @@ bytes at 100.0% of the W cycles at MPS 128, 256 and 512 with a B round trip of 5
 with it set, which is the one B round trip per 4 KiB granule that the interface specification
 gives. 4 KB reads that alternate between the slaves at 100 cycles of latency fill 100.0% of the
 cycles with completion beats, with up to 5 reads of the port on AXI under their own ARIDs
-(``make targets`` on ``df85072``). With
+(``make targets`` on ``4900490``). With
 one ARID per port, before reads took one ID per slot, the same run gave 38.8%.
 
 Make targets

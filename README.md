@@ -57,8 +57,8 @@ of each port.
 ## Results
 
 Measured on the default build, unless the row names another, by the make targets named in the
-table, in one `make targets` run on commit `df85072`, whose RTL is the current one (30 min with
-3 jobs on a machine shared with `.ci/run` and two unit layouts). The R figures use 256-byte reads unless the row says
+table, in one `make targets` run on commit `4900490`, whose RTL is the current one (23 min with
+3 jobs on a machine shared with a synthesis and five unit layouts). The R figures use 256-byte reads unless the row says
 otherwise, completions split at 64 bytes in random tag order, 800 cycles of device latency and
 an unthrottled TLP side.
 
@@ -67,12 +67,12 @@ an unthrottled TLP side.
 | AXI R busy, many IDs, one port | at least 85% | 94.8% | `make target-r-busy` |
 | AXI R busy, many IDs, four ports | at least 85% | 100% | `make target-r-busy` |
 | AXI R busy, one ID, one port | at least 85% | 87.8% | `make target-r-busy` |
-| AXI R busy, one ID, one port, 64-byte reads | at least 85% | 32.4%, missed, because 256 tags of 64 bytes hold about a third of what 800 cycles need | `make target-r-busy` |
+| AXI R busy, one ID, one port, 64-byte reads | at least 85% | 32.3%, missed, because 256 tags of 64 bytes hold about a third of what 800 cycles need | `make target-r-busy` |
 | AXI R busy, one ID per port, four ports | at least 85% | 100% | `make target-r-busy` |
 | Final completion beat to first R beat, ID at its head | at most 8 cycles | 8 cycles | `make target-latency` |
 | Timeout window, including 128 tags expiring in one tick of 1024 cycles under load | within one tick | within one tick | `make target-timeout` |
 | Link throughput at 2 us device latency, MRRS 256, 512, 1024, 2048 and 4096 | full link (97% in the test) | 100% at each MRRS | `make target-link-throughput` |
-| Link throughput at 2 us device latency, MRRS 128 | full link (97% in the test) | 51.0%, missed, because 256 tags of 128 bytes hold half of what 2 us needs | `make target-link-throughput` |
+| Link throughput at 2 us device latency, MRRS 128 | full link (97% in the test) | 50.9%, missed, because 256 tags of 128 bytes hold half of what 2 us needs | `make target-link-throughput` |
 | UR reads beyond the tag count of a 32-tag build | answered without a timeout | 128 reads in 256 cycles | `make target-ur-flood` |
 | Host writes into the link, full strobes, MPS 128, 256 and 512 | the 31.5 GB/s link (92.4% of the data path) | 100% of the data path at each MPS | `make target-write-throughput` |
 | Device reads at full host memory rate, 512 bytes and 4 KB at MPS 512, 4 KB at MPS 128 | the link (92.4% of the data path) | 100% of the cycles carry a completion beat, default and small build | `make target-dma-throughput` |
@@ -82,7 +82,7 @@ an unthrottled TLP side.
 | Device writes of MPS bytes at MPS 128, 256 and 512 with a B round trip of 533 cycles | the link (92.4% of the data path) | 100% of the cycles carry a W beat, at most 269 writes waiting for B | `make target-dma-throughput` |
 | Device writes of 512 bytes streaming over two slaves with a B round trip of 533 cycles, ordered-write mode off and on | none stated | 100% off, 10.6% on (one round trip per 4 KiB granule) | `make target-dma-throughput` |
 | Peer writes of 512 bytes between two ports | the link (92.4% of the data path) | 100% of the data path | `make target-peer-throughput` |
-| Peer reads at 2 us of target latency, 512, 256 and 128 bytes | none stated, the link would need 92.4% | 3.73, 3.76 and 3.78 bytes per cycle (6.3%, 6.4% and 6.4% of the link), bound by the 8 KiB peer completion reservation, whose 128 KiB link-rate size is not built | `make target-peer-throughput` |
+| Peer reads at 2 us of target latency, 512, 256 and 128 bytes | none stated, the link would need 92.4% | 3.73, 3.76 and 3.77 bytes per cycle (6.3%, 6.4% and 6.4% of the link), bound by the 8 KiB peer completion reservation, whose 128 KiB link-rate size is not built | `make target-peer-throughput` |
 
 Synthesis through the OpenROAD flow on ASAP7 at 533 MHz, before placement, meets the clock in
 both builds with no failing path at WC. The default build's synthesis shares one module among
