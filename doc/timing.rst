@@ -109,27 +109,24 @@ Results
 -------
 
 Both builds below were synthesized with ``make synth`` and the area script, on a machine shared
-with simulations and layouts, the default build on commit ``c47ee46`` and the min build on
-``c7cf854``, the current RTL, as the first step of ``make gate``. The default build has not
-been synthesized since the receive gaps of DR-90, the pair count of DR-91 and the register
-stages at the pins of the inbound engine, host front end, peer router and error log. The path
-groups described after the table come from the earlier run on ``e17ecb3`` and have not been
-sorted again.
+with simulations and layouts, on commit ``4898663``, the current RTL, the min build as the first
+step of ``make gate``. The path groups described after the
+table come from the earlier run on ``e17ecb3`` and have not been sorted again.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 35 35
 
    * - Result
-     - Default build, ``c47ee46`` (``make synth``)
-     - Min build, ``c7cf854`` (``make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32
+     - Default build, ``4898663`` (``make synth``)
+     - Min build, ``4898663`` (``make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32
        TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4``)
    * - Standard cells
-     - 2,083,025
-     - 370,580
+     - 2,145,755
+     - 379,479
    * - Flops
-     - 343,484
-     - 68,711
+     - 360,820
+     - 71,045
    * - Macros
      - 712
      - 154
@@ -137,23 +134,28 @@ sorted again.
      - 0 and 0
      - 0 and 0
    * - Worst setup slack at WC
-     - +121.1 ps, from the host front end's write decode into the registers' ``decode_errors_q``
-     - +149.3 ps, in the error log from ``mask_q`` into ``first_kind_q``
+     - +99.1 ps, in the error log of every port from ``mask_q`` into ``first_kind_q``
+     - +147.6 ps, in the error log from ``mask_q`` into ``first_kind_q``
    * - Endpoints below 188 ps (10% of the period)
-     - 6
+     - 12
      - 2
    * - Yosys run time, canonicalize and synthesis
-     - 25 s and 32 min 14 s
-     - 5 s and 7 min 17 s
+     - 36 s and 25 min 10 s
+     - 5 s and 9 min 40 s
    * - Peak memory of Yosys
-     - 4.7 GB
+     - 5.4 GB
      - 1.0 GB
    * - Flow threads (``NUM_CORES``)
-     - 3
-     - 8
+     - 2
+     - 2
 
-The error log and containment are now kept whole in synthesis, as units of their own (see Port
-budgets), which moves the default build's worst path into the error log. On ``e17ecb3`` the
+The error log and containment are kept whole in synthesis, as units of their own (see Port
+budgets), and the default build's worst path lies in the error log, as the min build's does.
+Its 12 endpoints below 188 ps are that path in each port and the write engine's path from its
+descriptor FIFO's read pointer into its free row count (+182.9 and +184.1 ps in each port). The
+default build on ``c47ee46``, before the register stages at unit pins and DR-90 and DR-91, had
+2,083,025 cells, 343,484 flops and a worst slack of +121.1 ps from the host front end's write
+decode into the registers' decode error count. On ``e17ecb3`` the
 default build's figures were 2,009,001 cells, 334,089 flops, 684 macros and a worst setup slack
 of +237.0 ps, and the min build's on ``e4be544`` 361,200 cells, 67,126 flops, 147 macros and
 +339.9 ps.
@@ -283,7 +285,7 @@ they take no macro.
      - 15 each, 120
 
 The four ports and the router give 684 macros, which is the count of ``make synth`` on
-``e17ecb3``. The flow's netlist of ``c47ee46`` has 712 (see Results), which have not been
+``e17ecb3``. The flow's netlists of ``c47ee46`` and ``4898663`` have 712 (see Results), which have not been
 listed by instance. A peer buffer of 16 beats of about 650 bits takes 15 macros of 32 words,
 half of each unused, because the register file macros are at most 64 bits wide. The flow's
 netlist of the min build on ``e4be544`` has 147
@@ -784,16 +786,16 @@ timing.
    :widths: 40 60
 
    * - Result
-     - Min build, ``c7cf854`` (``make gate``)
+     - Min build, ``4898663`` (``make gate``)
    * - Netlist
-     - The min build of the synthesis results above (370,580 cells, 154 macros)
+     - The min build of the synthesis results above (379,479 cells, 154 macros)
    * - ``smoke``
      - Passed, 1,417 ns of simulated time
    * - Control outputs after reset
      - All 0 or 1 at the first clock edge and after it settled
    * - Run time on the shared machine
-     - 14 minutes 22 seconds with the synthesis: 7 minutes 17 seconds of Yosys, then the
-       Icarus compile and 185 s of simulation
+     - 16 minutes 51 seconds with the synthesis: 9 minutes 40 seconds of Yosys, then the
+       Icarus compile and 166 s of simulation
 
 What was not run
 ----------------
@@ -1129,7 +1131,7 @@ pins by kind.
      - 454.0
      - 1435.5
      - 2
-     - 875, 0, 407
+     - 275, 0, 407
    * - ``p2p_router``
      - min
      - ``peer_cpl_ready_i``

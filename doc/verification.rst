@@ -3518,14 +3518,12 @@ Known issues
      - A bounded check of depth 9 at 4 tags, not a full proof, and no push of a reused tag lies
        within it (one run at depth 12 outside ``make formal`` passed), see Formal
    * - 533 MHz on the default build (``make synth``)
-     - Met before placement only, with +121.1 ps of setup at WC in the default build
-       (``make synth``, commit ``c47ee46``) and +149.3 ps in the min build (``make synth``,
-       commit ``c7cf854``, the current RTL). The default build has not been synthesized on the
-       current RTL, whose changes since ``c47ee46`` are the receive gaps of DR-90, the pair
-       count of DR-91 and register stages at unit pins. The whole block has not been placed. A unit layout bounds its own logic, wires and clock tree against the port
-       budgets, and the wires between units only by the allowance of 100 ps at each boundary.
-       No run bounds the skew between the clock trees of different units or hold between
-       units, and the logic that belongs to no unit (the inbound completer, the credit
+     - Met before placement only, with +99.1 ps of setup at WC in the default build and
+       +147.6 ps in the min build (``make synth``, commit ``4898663``, the current RTL). The whole
+       block has not been placed. A unit layout bounds its own logic, wires and clock tree
+       against the port budgets, and the wires between units only by the allowance of 100 ps at
+       each boundary. No run bounds the skew between the clock trees of different units or hold
+       between units, and the logic that belongs to no unit (the inbound completer, the credit
        manager, admission control and the port's own logic) is timed only in the whole-block
        synthesis (see the timing chapter, section Port budgets)
    * - Flop stores of whole beats
@@ -3535,7 +3533,7 @@ Known issues
        into a RAM without adding cycles, so none has moved
    * - Gate-level check on larger builds
      - ``make gate`` simulates the netlist of the min build only, which passes (netlist of
-       ``c7cf854``). The default build's netlist has not been simulated
+       ``4898663``). The default build's netlist has not been simulated
    * - ``make pnr``
      - Misses with the port budgets. On the current RTL of each unit, the message unit, the
        DMA master, the error log and the host front end pass (the error log with +9.8 ps of

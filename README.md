@@ -90,19 +90,14 @@ the four ports and keeps the large units whole, so ABC maps one port once.
 
 | Build | Commit, ABC script | Standard cells | Flops | Macros | Worst setup slack (WC) | TNS (WC) | Yosys time | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| Default, four ports | `c47ee46`, area | 2,083,025 | 343,484 | 712 | +121.1 ps | 0 ps | 32 min | `make synth` |
-| Min, one port, 256 bits, 32 tags, 8 KiB | `c7cf854` (the current RTL), area | 370,580 | 68,711 | 154 | +149.3 ps | 0 ps | 7 min | `make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32 TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4` |
+| Default, four ports | `4898663` (the current RTL), area | 2,145,755 | 360,820 | 712 | +99.1 ps | 0 ps | 25 min | `make synth` |
+| Min, one port, 256 bits, 32 tags, 8 KiB | `4898663` (the current RTL), area | 379,479 | 71,045 | 154 | +147.6 ps | 0 ps | 10 min | `make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32 TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4` |
 
-The worst path of the default build runs from the host front end's write decode into the
-register block's decode error count, and that of the min build from the error log's mask
-register into its first-error kind. The default build has not been synthesized since
-`c47ee46`. Its RTL has since changed in the reassembly engine and receive parser (the receive
-gaps of DR-90 and the pair count of DR-91), the inbound engine, host front end, peer router,
-error log and registers (register stages at unit pins for their layouts, see below) and the
-credit manager (the held credits named once, the same logic). The synthesized netlist of the
+The worst path of each build runs in the error log, from its mask register into its first-error
+kind. The synthesized netlist of the
 min build passes the top-level `smoke` test in Icarus Verilog, started from X in every flop
 and RAM, with every control output known at the first clock edge after reset (`make gate` on
-the netlist of `c7cf854`).
+the netlist of `4898663`).
 
 Placement and routing (`make pnr`) take the block unit by unit through the same flow, each unit
 a variant of `syn/orfs/config.mk` and `syn/orfs/constraint.sdc`, at the default sizes where the
