@@ -807,8 +807,8 @@ synthesis of ``make synth-size``, and its 684 macros match the flow's netlist of
 build on ``e17ecb3``, against 712 in the flow's netlist of ``7698aec``, whose RAM list has not been taken
 again. The netlist of the default build was not simulated. Builds with more than
 256 tags were not synthesized. Nothing in the RTL was refused by the flow, and slang read every
-file in both runs. ``make budgets`` has run on the default netlist of ``c47ee46`` and the min
-netlist of ``31f163e``, and the port budgets have not been checked against a placed whole
+file in both runs. ``make budgets`` has run on both netlists of ``4898663``, and the port
+budgets have not been checked against a placed whole
 block, which has never been built.
 
 Placement and routing
@@ -1042,16 +1042,15 @@ missing, when a port of the layout has no budget or when a budget names no port.
 Budgets in the repository
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The budgets in the repository come from the flow's syntheses with the area script: those of
-the units laid out at the default sizes from the default build of ``c47ee46``, and those of the
-units laid out at the smallest sizes from the min build of ``31f163e`` (``make budgets
-BUDGET_COMMIT=c47ee46`` and ``make budgets BUDGET_SIZES=min BUDGET_COMMIT=31f163e``, with
-``BUDGET_RESULTS_default`` and ``BUDGET_RESULTS_min`` naming those syntheses). The min netlist
-is the one with the reassembly engine's and receive parser's pins of the receive gaps
-(DR-90). The later register stages at the pins of the inbound engine, the host front end, the
-peer router and the error log (see Results) are not in either netlist, so those pins keep the
-split of the logic they had before, which leaves the registered side more than it now uses.
-``make budgets`` took about a minute for the min build and about four minutes for the default
+The budgets in the repository come from the flow's syntheses of commit ``4898663``, the current
+RTL, with the area script: those of the units laid out at the default sizes from the default
+build, and those of the units laid out at the smallest sizes from the min build (``make budgets
+BUDGET_COMMIT=4898663``, with ``BUDGET_RESULTS_default`` and ``BUDGET_RESULTS_min`` naming those
+syntheses). The unit layouts in Results ran with the earlier budgets of ``c47ee46`` (default
+sizes) and ``31f163e`` (min sizes), which did not yet see the register stages at the pins of
+the inbound engine, the host front end, the peer router and the error log, nor the register
+block taking the port blocks' answers to its APB port in the access phase. ``make budgets``
+took about a minute for the min build and three and a half minutes for the default
 build. The table gives the pin with the largest T of each unit, the number of the unit's pins
 whose own share sits at the floor (an input or output delay of 1676.0 ps), and the counts of
 pins by kind.
@@ -1070,117 +1069,118 @@ pins by kind.
      - Pins derived, at a block port, on no timed path
    * - ``msg_unit``
      - default
-     - ``msg_valid_i[2]``
-     - 627.3
-     - 1114.0
-     - 1841.3
+     - ``msg_valid_i[1]``
+     - 610.3
+     - 1100.9
+     - 1811.1
      - 0
      - 504, 125, 469
    * - ``ib_engine``
      - default
      - ``msg_ready_i`` (port 3)
-     - 1265.3
-     - 476.0
-     - 1841.3
-     - 22
+     - 1256.9
+     - 453.1
+     - 1810.0
+     - 680
      - 2,127, 0, 29 (and eight buses removed)
    * - ``err_log``
      - default
-     - ``contained_o`` (port 1)
-     - 234.9
-     - 1494.4
-     - 1829.3
-     - 221
+     - ``contained_o`` (port 3)
+     - 239.9
+     - 1460.3
+     - 1800.2
+     - 256
      - 1,526, 2, 801
    * - ``regs``
      - default
-     - ``decode_error_i``
-     - 1186.1
-     - 568.8
-     - 1854.9
-     - 253
+     - ``ctrl_o[99]``
+     - 157.9
+     - 1333.4
+     - 1591.3
+     - 100
      - 2,358, 92, 311
    * - ``ob_read``
      - default
-     - ``np_ready_i`` (port 0)
-     - 559.9
-     - 1041.7
-     - 1701.6
+     - ``pick_write_i[11]`` (port 0)
+     - 1242.6
+     - 444.5
+     - 1787.1
      - 785
      - 1,340, 0, 427
    * - ``ob_order``
      - min
-     - ``contained_i``
-     - 252.2
-     - 1255.5
-     - 1607.6
-     - 1,496
+     - ``np_ready_o``
+     - 606.4
+     - 944.5
+     - 1650.9
+     - 1,501
      - 2,269, 375, 90 (and two buses removed)
    * - ``cpl_reasm``
      - min
-     - ``issue_i[58]``
-     - 1114.6
-     - 382.1
-     - 1596.7
-     - 1
+     - ``issue_valid_i``
+     - 1108.8
+     - 364.9
+     - 1573.7
+     - 33
      - 888, 0, 488
    * - ``ob_write``
      - min
      - ``posted_ready_i``
-     - 881.4
-     - 454.0
-     - 1435.5
-     - 2
-     - 275, 0, 407
+     - 830.1
+     - 423.6
+     - 1353.6
+     - 0
+     - 875, 0, 407
    * - ``p2p_router``
      - min
-     - ``peer_cpl_ready_i``
-     - 667.8
-     - 617.1
-     - 1384.9
-     - 2
+     - ``peer_cpl_reserve_dws_o[9]``
+     - 127.7
+     - 1084.1
+     - 1311.8
+     - 12
      - 2,319, 0, 745
    * - ``rx_parser``
      - min
      - ``rx_take_valid_o``
-     - 106.2
-     - 1156.3
-     - 1362.5
+     - 98.5
+     - 1173.6
+     - 1372.0
      - 14
      - 1,881, 392, 835
    * - ``host_frontend``
      - min
-     - ``wr_req_valid_o``
-     - 684.3
-     - 549.6
-     - 1333.9
+     - ``rd_req_ready_i``
+     - 725.7
+     - 539.7
+     - 1365.4
      - 0
      - 1,001, 731, 188
    * - ``dma_master``
      - default
      - ``w_ready_o[0]``
-     - 506.5
-     - 618.6
-     - 1225.1
+     - 508.8
+     - 552.3
+     - 1161.1
      - 0
      - 3,465, 1,273, 64
 
 No pin of either build lies on a path longer than the period with the allowance counted, and
 none leaves too little for both floors, so none is listed as failing. The floor matters most
-where a unit's pins meet flops or macros with no logic on the unit's side: 1,496 pins of the
-ordering queues, 785 of the read engine (the tag tracker's state and issue table), 253 of the
-registers and 221 of the error log (``report_i`` straight into ``report_q``, and
-``credit_stall_cycles_o`` straight from its flops). The minimum delays run from −50.0 ps (a pin
+where a unit's pins meet flops or macros with no logic on the unit's side: 1,501 pins of the
+ordering queues, 785 of the read engine (the tag tracker's state and issue table), 680 of the
+inbound engine (its landing registers), 256 of the error log (``report_i`` straight into
+``report_q``, and ``credit_stall_cycles_o`` straight from its flops) and 100 of the registers. The minimum delays run from −50.0 ps (a pin
 that feeds a macro straight, whose hold time is 50 ps) to 218.0 ps.
 
-The tightest boundary is the registers' ``decode_error_i``, on the path from the host front
-end's write decode into the registers' decode error count, the block's worst path in
-synthesis too. It has 21.1 ps to spare with the allowance counted.
+The tightest boundaries are the message unit's ``msg_valid_i[1]`` (T = 1811.1 ps) and the
+inbound engine's ``msg_ready_i`` (T = 1810.0 ps), with about 65 ps to spare with the allowance
+counted. The registers' ``decode_error_i``, the tightest in the budgets of ``c47ee46`` with 21.1
+ps to spare, is no longer among them.
 
-The ordering queues' ``ib_cpl_grant_o`` leaves a flop, with an arrival of 140.6 ps in the min
-build, and its worst path (T = 985.0 ps) runs from that flop into the inbound completer. The
+The ordering queues' ``ib_cpl_grant_o`` leaves a flop, with an arrival of 142.8 ps in the min
+build, and its worst path (T = 907.6 ps) runs from that flop into the inbound completer. The
 reservation input ``ib_cpl_reserve_valid_i`` ends at the ordering queues' flops with T =
-1112.1 ps, an input delay of 816.5 ps and a minimum of 71.3 ps.
+1075.2 ps, an input delay of 771.9 ps and a minimum of 68.7 ps.
 
 The error log and containment form one unit. Containment's link-down report drives one bit of
 the error log's report input (``report_i[1155]`` in the default build) inside that unit, and
@@ -1254,13 +1254,11 @@ Results
 
 Every row below comes from ``make pnr UNIT=<unit>`` with the thread count given, on the shared
 machine, and every figure but the peak memory from ``syn/orfs/pnr_report.py``. The first table
-holds the units laid out on their current RTL. Those on ``472f23a``, ``f6aeaf6`` and ``e256b72``
-ran with the budgets in the repository, taken from ``c47ee46`` for the default sizes and from
-``31f163e`` for the smallest (see Budgets in the repository), and those on ``7698aec`` with
-budgets that ``make budgets`` took from the syntheses of ``7698aec`` before the floor, the
-minimum delays and the median reference. The RTL of the message unit, the DMA master and the
-write engine has not changed since ``7698aec``, and that of the read engine with its tag tracker
-not since ``c47ee46``.
+holds the units laid out on their current RTL. Those on ``472f23a`` and later ran with the
+budgets that ``make budgets`` took from the default build of ``c47ee46`` and the min build of
+``31f163e``, and those on ``7698aec`` with budgets that it took from the syntheses of ``7698aec``
+before the floor, the minimum delays and the median reference. The RTL of the message unit, the
+DMA master and the write engine has not changed since ``7698aec``.
 
 .. list-table::
    :header-rows: 1
@@ -1321,17 +1319,17 @@ not since ``c47ee46``.
      - 61 min
      - 12.4 GB
      - pass
-   * - ``ob_read`` (``PNR_CORES=2``)
-     - ``472f23a``, budgets of ``c47ee46``
-     - 27,406 (7 macros)
+   * - ``rx_parser`` (``PNR_CORES=2``)
+     - ``b0bae93``, budgets of ``31f163e``
+     - 29,516 (6 macros)
      - 0
      - 0
-     - -96.2 and -11243.1 at WC, 0 at BC
-     - -96.2
-     - +47.7 and +11.7
-     - 115 min
-     - 10.4 GB
-     - fail
+     - 0 and 0 at both
+     - +19.3
+     - +35.9 and +0.8
+     - 82 min
+     - 11.3 GB
+     - pass
 
 The message unit's worst setup path at WC runs from ``msg_valid_i[3]`` through the arbiter to
 ``event_ready_o[2]``, with no flop on the way, and arrives at 1454.2 ps against a required time
@@ -1348,32 +1346,17 @@ queue's entries (``u_ar_queue.entry_q``) from ``rd_req_ready_i``, and its clock 
 sinks 294 to 333 ps after the edge. The detailed router went from 8,579 violations after its
 first iteration to none, at a peak of 12.4 GB.
 
-The peer router registers its register answer (``reg_resp_o``), on whose path through the
-unit with no flop it missed on ``af51cba``. On its current RTL its detailed router was stopped
-20% into its first iteration, when less than 0.9 GB of the machine was left beside the host
-front end's router, so its figures are those after global routing: -42.6 ps of setup at WC on the estimate
-(TNS -97.7 ps) from ``cpl_i[170]`` through the completion payload's subtractor into the
-register-file macros of the completion beat FIFO, and hold met (+10.1 ps). The path with no
-flop no longer appears. Since that run every source's posted and completion inputs land in a
-``tcl_skid`` slice in front of their buffers, so no source pin reaches the macros through logic,
-and the completion payload is worked out behind the slice. The router has not been laid out
-again on that RTL.
-
-The read engine misses setup at WC from ``retire_write_i[11]``, a tag's retire, through the tag
-tracker's short list into its write slot (``u_short_list.write_slot_q``). The pin's input delay
-of 1315.3 ps leaves the unit 505.2 ps, and the slot pick took 601.7 ps through nine gates. Hold
-passes at both corners. The RTL now registers the retire in front of the free lists (see Retire
-into the tag free lists), and that RTL has not been laid out. The detailed router went from
-9,946 violations after its first iteration to none after its sixth, with two threads beside
-another layout, at a peak of 10.4 GB.
+The receive parser passes on the RTL of its peer read queue's spare room (DR-89) and the receive
+gaps (DR-90). Its worst setup path at WC leaves the unit from the class register of the taken
+TLP (``class_q``) at ``rx_take_class_o``, and its worst hold slack is +0.8 ps at BC. Its
+detailed router peaked at 11.3 GB, and with two threads beside three other layouts it took 54
+of the 82 minutes.
 
 The other units have no final report on their current RTL. Their best figures are the flow's
-own after its repair on estimated parasitics, or after clock tree synthesis where the unit
-stopped before global routing ended. The inbound engine's row is of its current RTL, the peer
-router's of its RTL before the landing slices, and the others are of RTL that has changed since in each of them but the write engine: the receive
-parser by the spare room of its peer read queue (DR-89) and the receive gaps (DR-90), the
-registers and the ordering queues by the register stages described below, and the reassembly
-engine by DR-88, DR-90 and DR-91.
+own after its repair on estimated parasitics after global routing, the point each reached
+before its detailed router was stopped. Every row but the write engine's and the reassembly
+engine's is of the unit's current RTL. The machine's 24 GB hold one detailed router of these
+units at a time, and each of them needs 10 to 14 GB or more.
 
 .. list-table::
    :header-rows: 1
@@ -1388,49 +1371,49 @@ engine by DR-88, DR-90 and DR-91.
      - Limiting path
    * - ``p2p_router``
      - min
-     - ``f6aeaf6``, budgets of ``31f163e``
-     - detailed router (``PNR_CORES=4``) stopped 20% into its first iteration, 38 min after
-       the start, when less than 0.9 GB of the machine was left beside another router
-     - -42.6 after global routing
-     - met (+10.1)
-     - ``cpl_i`` through the payload subtractor into the completion beat FIFO's macros
+     - ``fd4195d``, budgets of ``31f163e``
+     - detailed router stopped by the kernel for lack of memory at 13.5 GB, in its first
+       iteration, beside the inbound engine's router and a synthesis of the whole block
+     - met (+4.9)
+     - met
+     - none failing
    * - ``ib_engine``
      - default
-     - ``e256b72``, budgets of ``c47ee46``
-     - in the repair after global routing, 52 min after the start, stopped to give the machine
-       to the error log and the host front end
-     - -112.0 after clock tree synthesis, -283.9 on the estimate when stopped
-     - -2.4 at BC after clock tree synthesis
-     - ``msg_ready_i`` through the read enable of the posted header FIFO into its macros
-   * - ``rx_parser``
+     - ``bdeb115``, budgets of ``c47ee46``
+     - detailed router stopped at 14.2 GB, 70% through its first iteration, to free the machine
+     - -108.0 (447 endpoints, TNS -34737.5)
+     - one endpoint, -4.0
+     - ``msg_ready_i`` through the load of the posted execute stage into the error record
+       (``error_hdr_q``)
+   * - ``ob_read``
+     - default
+     - ``4900490``, budgets of ``c47ee46``
+     - detailed router stopped for memory in its first iteration
+     - -47.4 (577 endpoints, TNS -6200.1)
+     - met
+     - from the tag state flops to ``tag_state_o``, which the budget gives the floor of 200 ps
+   * - ``ob_order``
      - min
-     - ``af51cba``, budgets of ``af51cba``
-     - after global routing (12 min, 1.2 GB), not routed
-     - met (+10.1)
-     - met (+10.7)
-     - none failing
+     - ``b0bae93``, budgets of ``31f163e``
+     - detailed router stopped for memory at its start
+     - -205.4 (4,354 endpoints, TNS -364040.4)
+     - met
+     - ``ib_cpl_i`` through the reservation's sums into ``reserved_dws_q``
+   * - ``regs``
+     - default
+     - ``b0bae93``, budgets of ``c47ee46``
+     - detailed router stopped at its start, to free the machine
+     - -801.7 (34 endpoints, TNS -26080.6)
+     - met
+     - ``port_reg_resp_i`` through the APB answer to ``apb_resp_o``, with no flop on the way
    * - ``ob_write``
      - min
      - ``8306cb6``, budgets of ``7698aec``
      - detailed router stopped by the kernel for lack of memory at 11.1 GB, 40% through its
        first iteration, beside two other routers
-     - met (+10.3 after global routing)
+     - met (+10.3)
      - met
      - none failing
-   * - ``regs``
-     - default
-     - ``8306cb6``, budgets of ``7698aec``
-     - after global routing (65 min), not routed
-     - -261.8
-     - -5.2
-     - into ``statistic_q``, the APB read data
-   * - ``ob_order``
-     - min
-     - ``8306cb6``, budgets of ``7698aec``
-     - after global routing (86 min), not routed
-     - -154.3
-     - -42.3
-     - into ``entry_q`` of the completion slices and the completion queue macros
    * - ``cpl_reasm``
      - min
      - ``8306cb6``, budgets of ``7698aec``
@@ -1456,12 +1439,41 @@ headers and the writes waiting for B) now have ``Prefetch``, so their read enabl
 addresses come from flops and no pop reaches a macro. The non-posted push and the number of
 each issued write also land in registers in front of their FIFOs, as the posted pushes do. A
 device read therefore reaches the non-posted decode register one cycle later, and nothing else
-changes at the unit's pins. This RTL has not been laid out yet. The earlier run on
-``af51cba`` stopped at -168.4 ps of setup (``peer_retire_i``) and -71.2 ps of hold (``posted_i``
-straight into the macros) after clock tree synthesis.
+changes at the unit's pins. On that RTL no pop reaches a macro any more, and the worst path
+still starts at ``msg_ready_i``, whose input delay of 1391 ps leaves the unit 485 ps. A taken
+message loads the posted execute stage, and the load selects the next value of the stage's
+registers and of the error record (``error_hdr_q``). The path takes 535 ps from the pin through
+eight gates and five buffers, two of which fan the load out. It wants the
+load decided from flops, or a larger share of the period at that pin, neither of which has been
+done. The earlier runs stopped at -168.4 ps of setup (``peer_retire_i``) and -71.2 ps of hold
+(``posted_i`` straight into the macros) after clock tree synthesis on ``af51cba``, and at
+-112.0 ps (``msg_ready_i`` into the posted header FIFO's macros) on ``e256b72``.
 
-The receive parser met setup and hold after global routing with 389 hold buffers in all, and
-its router was not started because the peer router held the router's memory.
+The read engine no longer fails on the retire (``retire_write_i``), which now lands in a
+register in front of the free lists (see Retire into the tag free lists). Its worst path after
+global routing is the tag state output, from its flop through the output buffer, whose budget
+is the floor of 200 ps, and the pick (``pick_write_i``) into the tag state flops follows it.
+Both want either a larger share of the period at those pins or a state flop nearer the pin,
+and neither has been done. On ``472f23a`` the unit had failed by 96.2 ps at WC after routing,
+on the retire.
+
+The peer router meets setup and hold after global routing on the RTL with its landing slices,
+where on ``f6aeaf6`` its completion input had missed by 42.6 ps into the completion beat FIFO's
+macros. Its detailed router grew to 13.5 GB in its first iteration and was stopped by the
+kernel, so the router has no final report.
+
+The ordering queues fail after global routing on the completion reservation, from the inbound
+completer's completion input (``ib_cpl_i``) through the sums of the reservation into
+``reserved_dws_q``, and the register block on a path that runs from a port block's answer
+(``port_reg_resp_i``) to the APB answer (``apb_resp_o``) with no flop on the way. The budgets
+of ``c47ee46`` give that input 1676 ps of input delay, because then the error log answered
+through logic and the register block took the answer into a flop. Now the error log and the
+peer router register their answers and the register block passes them to the APB port in the
+access phase, so the input delay and the 562.8 ps of the block port add up to more than the
+period before the 439 ps that the path takes in the unit. The budgets now in the repository
+give that input 391.0 ps (see Budgets in the repository), which on the same path would leave
++483 ps. The ordering queues have not been changed for their path, and neither unit has been
+laid out with the current budgets.
 
 The ordering queues no longer fail on ``ib_cpl_grant_o`` (-522.6 ps under the earlier
 constraint), which DR-80 registered.

@@ -2065,7 +2065,7 @@ written beside it, a listed point must still exist, and every miss that is not l
    :header-rows: 1
    :widths: 40 20 20 20
 
-   * - ``make test coverage`` with three jobs
+   * - ``make test coverage`` in ``.ci/run`` (8 jobs)
      - Measured
      - Limit
      - Result
@@ -2078,12 +2078,12 @@ written beside it, a listed point must still exist, and every miss that is not l
      - 90%
      - met
    * - Cover points
-     - 157 of 158 hit
+     - 159 of 160 hit
      - every point
      - met, with ``read_yields_to_write`` listed
 
-The figures come from the ``make test coverage`` of the ``.ci/run`` of ``b80d91d``, the current
-RTL (4,232 of 4,266 lines and 29,948 of 31,510 branches), with the exclusions above. One cover
+The figures come from the ``make test coverage`` of the ``.ci/run`` of ``6922fcb``, the current
+RTL (4,459 of 4,493 lines and 31,583 of 33,240 branches), with the exclusions above. One cover
 point, ``read_yields_to_write``, was not hit and is listed in ``known_misses.tsv`` (see Known
 issues). The checker before commit
 ``8870419`` read the same data as 99.2% of the lines and 95.5% of the branches (19,189 of
@@ -2094,8 +2094,9 @@ instance. Earlier figures were taken with that checker: 99.2% and 95.5% on commi
 ``flush_slow_taker`` and ``peer_two_ports`` were added), and 97.1% and 86.7% in an earlier run
 without the exclusions.
 
-Of the 1,562 branches still missed, 346 sit in the large build only, which runs only ``smoke``,
-and 671 in the one-port builds only. Of those 671, 232 are in the peer router, which can never
+The run misses 1,657 branches. In the run of ``b80d91d``, the last one sorted, 346 of the 1,562
+then missed sat in the large build only, which runs only ``smoke``, and 671 in the one-port
+builds only. Of those 671, 232 are in the peer router, which can never
 carry a peer TLP in a one-port build. A further 292 are in the unit benches. No exclusion covers
 those, because a row excludes a line in every instance.
 
@@ -3370,7 +3371,7 @@ ten minutes, before it was waived. The kill of ``m15`` in that run came from the
 register header, and a repeat with the header in place was killed by ``test_registers`` itself.
 The inbound rows, ``m41`` to ``m44``, were first run against the per-slot read path in the
 ``.ci/run`` of ``a9e54a4`` (see Known issues, CI time), where every row then in the table was
-killed, proved equivalent or waived. In the ``.ci/run`` of ``b80d91d`` (the current RTL) every
+killed, proved equivalent or waived. In the ``.ci/run`` of ``6922fcb`` (the current RTL) every
 row was killed or proved equivalent, and ``m14`` and ``m40`` were waived. Seven rows in the
 reassembly engine moved to new line numbers with DR-71, their text unchanged.
 
@@ -3536,20 +3537,18 @@ Known issues
        ``4898663``). The default build's netlist has not been simulated
    * - ``make pnr``
      - Misses with the port budgets. On the current RTL of each unit, the message unit, the
-       DMA master, the error log and the host front end pass (the error log with +9.8 ps of
-       setup at WC and +4.6 ps of hold at BC, the host front end with +39.3 ps and +15.5 ps, on
-       ``f6aeaf6`` with the budgets in the repository). The read
-       engine fails by 96.2 ps of setup at WC on the path from a tag's retire
-       (``retire_write_i``) through the tag tracker's short list, and the inbound engine was
-       stopped in the repair after global routing at -112.0 ps after clock tree synthesis
-       (``msg_ready_i`` through the posted header FIFO's read enable into its macros). Both
-       want a register in the RTL. The peer router's detailed router was stopped for memory beside
-       another router, at -42.6 ps of setup on the estimate after global routing (its
-       completion input into FIFO macros). The receive parser, the reassembly engine, the
-       registers and the ordering queues have not been laid out on their current RTL, and the
-       write engine's router was stopped by the kernel for lack of memory (timing chapter,
-       section Results). The detailed router's memory (up to 14.7 GB, and 19.4 GB for the
-       reassembly engine before it was stopped) allows one large unit at a time
+       DMA master, the error log, the host front end and the receive parser pass (the receive
+       parser with +19.3 ps of setup at WC and +0.8 ps of hold at BC on ``b0bae93``). The
+       others have no final report, because their detailed routers (10 to 14 GB and more
+       each, on a machine of 24 GB) were stopped for memory, and after global routing the
+       peer router meets setup and hold while the read engine misses by 47.4 ps (its tag
+       state outputs, whose budget is the floor), the inbound engine by 108.0 ps
+       (``msg_ready_i`` into the posted execute stage's load), the ordering queues by 205.4 ps
+       (the completion reservation from ``ib_cpl_i``) and the registers by 801.7 ps (a port
+       block's answer to the APB answer, whose two port delays exceed the period in the
+       budgets of ``c47ee46``). The write engine's detailed router was stopped by the kernel
+       on its current RTL after it met setup and hold after global routing, and the reassembly
+       engine has not been laid out on its current RTL (timing chapter, section Results)
    * - A TLP on the link when containment starts
      - It is cut after the beat in the transmit register, and the data link layer that
        containment disables must discard it

@@ -107,7 +107,7 @@ net routed, no router DRC violation and no negative setup or hold slack at WC an
 
 The port delays of each unit come from its budget file in `syn/orfs/budgets`, which
 `make budgets` derives from the whole-block synthesis of the build the unit is laid out at (the
-files in the tree come from the default build of `c47ee46` and the min build of `31f163e`).
+files in the tree come from both builds of `4898663`, the current RTL).
 Every path that crosses a unit boundary is split between the units in proportion to their
 logic, so that their shares and a wire allowance of 100 ps at each boundary add up to the
 period, and each side keeps at least 200 ps for its port buffer, wire and flop. The minimum
@@ -124,8 +124,9 @@ bounds the skew between the clock trees of different units. The logic that belon
 layout, and only the whole-block synthesis times it, without wires or a clock tree.
 
 Laid out with the port budgets on the shared machine, each on the current RTL of its unit. The
-rows on `472f23a` and `f6aeaf6` use the budgets in the tree, and those on `7698aec` budgets of
-`7698aec` taken before the floor, the minimum delays and the median reference:
+rows on `472f23a` and later use the budgets of `c47ee46` (default sizes) and `31f163e` (min
+sizes), and those on `7698aec` budgets of `7698aec` taken before the floor, the minimum delays
+and the median reference:
 
 | Unit | Command | RTL and budgets | Cells | Unrouted | DRC | WNS and TNS at WC and BC | Worst setup at WC and BC | Worst hold at WC and BC | Time | Peak memory | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -133,32 +134,36 @@ rows on `472f23a` and `f6aeaf6` use the budgets in the tree, and those on `7698a
 | `dma_master` | `make pnr UNIT=dma_master PNR_CORES=3` | `7698aec`, `7698aec` | 19,623 | 0 | 0 | 0 and 0 at both | +73.6 and +220.4 ps | +28.3 and +9.9 ps | 43 min | 10.6 GB | pass |
 | `err_log` | `make pnr UNIT=err_log PNR_CORES=4` | `f6aeaf6`, `c47ee46` | 17,638 | 0 | 0 | 0 and 0 at both | +9.8 and +109.4 ps | +14.5 and +4.6 ps | 27 min | 6.5 GB | pass |
 | `host_frontend` | `make pnr UNIT=host_frontend PNR_CORES=4` | `f6aeaf6`, `31f163e` | 33,008 | 0 | 0 | 0 and 0 at both | +39.3 and +157.2 ps | +30.0 and +15.5 ps | 61 min | 12.4 GB | pass |
-| `ob_read` | `make pnr UNIT=ob_read PNR_CORES=2` | `472f23a`, `c47ee46` | 27,406 | 0 | 0 | -96.2 and -11243.1 ps at WC, 0 at BC | -96.2 and +68.9 ps | +47.7 and +11.7 ps | 115 min | 10.4 GB | fail |
+| `rx_parser` | `make pnr UNIT=rx_parser PNR_CORES=2` | `b0bae93`, `31f163e` | 29,516 | 0 | 0 | 0 and 0 at both | +19.3 and +102.4 ps | +35.9 and +0.8 ps | 82 min | 11.3 GB | pass |
 
 The other units have no final report on their current RTL. Their figures are the flow's own
-after its repair on estimated parasitics (after clock tree synthesis for the inbound engine),
-the best each reached. All but the peer router's, the inbound engine's and the write engine's
-rows are of RTL that has changed since in the unit:
+after its repair on estimated parasitics after global routing, where each stopped when its
+detailed router could not have the machine's memory (each needs 10 to 14 GB or more, and the
+machine has 24 GB). All but the write engine's and the reassembly engine's rows are of the
+unit's current RTL:
 
 | Unit | Sizes | RTL and budgets | Where it stopped | Worst setup at WC | Worst hold | Limiting path |
 | --- | --- | --- | --- | --- | --- | --- |
-| `p2p_router` | min | `f6aeaf6`, `31f163e` | detailed router stopped when less than 0.9 GB of the machine was left beside another router | -42.6 ps | met | `cpl_i` through the payload subtractor into the completion beat FIFO's macros |
-| `ib_engine` | default | `e256b72`, `c47ee46` | in the repair after global routing, stopped to free the machine | -112.0 ps | -2.4 ps | `msg_ready_i` through the posted header FIFO's read enable into its macros |
-| `ob_write` | min | `8306cb6`, `7698aec` | detailed router stopped by the kernel for lack of memory at 11.1 GB | met (+10.3 ps after global routing) | met | none failing |
-| `rx_parser` | min | `af51cba`, `af51cba` | after global routing, not routed for lack of memory | met (+10.1 ps) | met | none failing |
+| `p2p_router` | min | `fd4195d`, `31f163e` | detailed router stopped by the kernel for lack of memory at 13.5 GB | met (+4.9 ps) | met | none failing |
+| `ib_engine` | default | `bdeb115`, `c47ee46` | detailed router stopped at 14.2 GB to free the machine | -108.0 ps | -4.0 ps | `msg_ready_i` through the load of the posted execute stage into the error record |
+| `ob_read` | default | `4900490`, `c47ee46` | detailed router stopped for memory | -47.4 ps | met | tag state flops to `tag_state_o`, whose budget is the 200 ps floor |
+| `ob_order` | min | `b0bae93`, `31f163e` | detailed router stopped for memory | -205.4 ps | met | `ib_cpl_i` through the reservation's sums into `reserved_dws_q` |
+| `regs` | default | `b0bae93`, `c47ee46` | detailed router stopped for memory | -801.7 ps | met | `port_reg_resp_i` to `apb_resp_o` with no flop, whose two port delays alone exceed the period in those budgets |
+| `ob_write` | min | `8306cb6`, `7698aec` | detailed router stopped by the kernel for lack of memory at 11.1 GB | met (+10.3 ps) | met | none failing |
 | `cpl_reasm` | min | `8306cb6`, `7698aec` | detailed router stopped at 19.4 GB in its third iteration, to free the machine | -41.3 ps | met (+0.3 ps) | to `rd_valid_o` |
-| `regs` | default | `8306cb6`, `7698aec` | after global routing, not routed | -261.8 ps | -5.2 ps | into `statistic_q`, the APB read path |
-| `ob_order` | min | `8306cb6`, `7698aec` | after global routing, not routed | -154.3 ps | -42.3 ps | into the completion slices' `entry_q` and the completion queue macros |
 
-The read engine misses setup from a tag's retire (`retire_write_i`) through the tag tracker's
-short list into its write slot, the inbound engine from `msg_ready_i` into the read enable of
-FIFO macros, and the peer router from its completion input into FIFO macros. Each wants a
-register in the RTL, which has not been added. The error log and the host front end pass since
-they register the paths with no flop on which they missed on `c47ee46` and `af51cba`, and the
-peer router no longer shows its path of that kind (the timing chapter, section Results, has the
-earlier runs). The receive parser, the reassembly engine, the registers and the ordering queues
-have not been laid out on their current RTL. Four units pass and the others miss or have no
-final report, so the block has no sign-off layout at 533 MHz (see the known issues).
+The read engine no longer misses on a tag's retire, the inbound engine no longer on a FIFO
+macro's read enable and the peer router no longer on its completion input, since each
+registers them (a retire register, read-ahead FIFOs and landing slices). The read engine's tag
+state outputs and the inbound engine's `msg_ready_i` want a larger share of the period at those
+pins or a further register, and the ordering queues a register on the completion reservation.
+The register block's failing path pairs the input delay that the budgets of `c47ee46` gave a
+port block's answer, when the register block still took it into a flop, with the APB port's
+delay. The budgets now in the tree give that input 391.0 ps instead of 1676.0 ps, which on the
+same path after global routing leaves +483 ps. None of these units has been laid out again,
+and none of the RTL changes named has been made. Five units pass and the others
+miss or have no final report, so the block has no sign-off layout at 533 MHz (see the known
+issues).
 
 ## Running
 
@@ -179,14 +184,14 @@ targets run in the order shown even under `make -j`.
 point data from the same simulations. `make coverage` merges that data and fails below 90% of
 the lines or branches of `rtl/` or when a cover point was never hit, unless the miss is listed
 with its reason in `dv/coverage/known_misses.tsv`. The last `make test coverage` (in the
-`.ci/run` of `cd75f5d`, the current RTL) measured 99.2% of the lines and 95.2% of the branches
+`.ci/run` of `6922fcb`, the current RTL) measured 99.2% of the lines and 95.0% of the branches
 of the shipped RTL, with every cover point hit but `read_yields_to_write`, which is listed with
 its reason, after excluding the branches that no instance can take or Verilator cannot count
 (`dv/coverage/exclusions.tsv`, each with its reason). Points of different benches merge only
 where every field of the record agrees, so a unit bench's hit never marks a branch of a
-top-level build. The last whole `.ci/run` passed in 24 minutes on 8 cores of a machine shared
-with a unit layout (commit `cd75f5d`): `make test` ran 593 tests, of which
-588 passed and 5 were expected failures, and `make mutants` killed or proved equivalent 40 of
+top-level build. The last whole `.ci/run` passed in 30 minutes on 8 cores of a machine shared
+with unit layouts, syntheses and budgets (commit `6922fcb`): `make test` ran 606 tests, of which
+601 passed and 5 were expected failures, and `make mutants` killed or proved equivalent 40 of
 the 42 rows it ran and waived `m14` and `m40`. `make formal` runs 42 SymbiYosys tasks: 26 full
 proofs, four bounded checks, four cover checks and eight planted faults that must fail, and
 every task gave its expected result in that run. `make regress` runs every test, the regress
