@@ -1354,8 +1354,8 @@ of the 82 minutes.
 
 The other units have no final report on their current RTL. Their best figures are the flow's
 own after its repair on estimated parasitics after global routing, the point each reached
-before its detailed router was stopped. Every row but the write engine's and the reassembly
-engine's is of the unit's current RTL. The machine's 24 GB hold one detailed router of these
+before its detailed router was stopped. Every row but the reassembly engine's is of the unit's
+current RTL. The machine's 24 GB hold one detailed router of these
 units at a time, and each of them needs 10 to 14 GB or more.
 
 .. list-table::

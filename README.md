@@ -139,8 +139,7 @@ and the median reference:
 The other units have no final report on their current RTL. Their figures are the flow's own
 after its repair on estimated parasitics after global routing, where each stopped when its
 detailed router could not have the machine's memory (each needs 10 to 14 GB or more, and the
-machine has 24 GB). All but the write engine's and the reassembly engine's rows are of the
-unit's current RTL:
+machine has 24 GB). All but the reassembly engine's row are of the unit's current RTL:
 
 | Unit | Sizes | RTL and budgets | Where it stopped | Worst setup at WC | Worst hold | Limiting path |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -152,9 +151,9 @@ unit's current RTL:
 | `ob_write` | min | `8306cb6`, `7698aec` | detailed router stopped by the kernel for lack of memory at 11.1 GB | met (+10.3 ps) | met | none failing |
 | `cpl_reasm` | min | `8306cb6`, `7698aec` | detailed router stopped at 19.4 GB in its third iteration, to free the machine | -41.3 ps | met (+0.3 ps) | to `rd_valid_o` |
 
-The read engine no longer misses on a tag's retire, the inbound engine no longer on a FIFO
-macro's read enable and the peer router no longer on its completion input, since each
-registers them (a retire register, read-ahead FIFOs and landing slices). The read engine's tag
+After global routing the read engine no longer misses on a tag's retire, the inbound engine no
+longer on a FIFO macro's read enable and the peer router no longer on its completion input,
+since each registers them (a retire register, read-ahead FIFOs and landing slices). The read engine's tag
 state outputs and the inbound engine's `msg_ready_i` want a larger share of the period at those
 pins or a further register, and the ordering queues a register on the completion reservation.
 The register block's failing path pairs the input delay that the budgets of `c47ee46` gave a
