@@ -616,7 +616,7 @@ because a new object can take the address of a freed one and find that one's ent
        between. The turnaround from a read's final completion beat to the MRd that the limit
        held back must stay within 404 cycles, because the R target of the requirements lets
        each of 256 tags carry its 4 beats in at most 1204 cycles, of which the device takes
-       800. The test prints the turnaround, 10 cycles on ``b0bae93``
+       800. The test prints the turnaround, 11 cycles on ``6922fcb``
      - default, min
      - written
    * - ``cpl_to_r_latency``
@@ -1156,8 +1156,8 @@ The tests below cover device requests, messages, containment and error records.
        ``LATE_DROPPED`` of port 0 must rise by one exactly when the sop beat came at or after
        the rise. Each peer read of port 1 gets exactly one answer, the whole completion or
        the router's UR for its 256 bytes. A control write sent 400 cycles ahead must arrive.
-       The tests print which offsets got through, on ``b0bae93`` writes and completions whose
-       last beat came at least 4 cycles before the rise and reads at least 9 cycles before.
+       The tests print which offsets got through, on ``6922fcb`` writes and completions whose
+       last beat came at least 5 cycles before the rise and reads at least 9 cycles before.
        Also run on the small build
      - written
    * - ``peer_unexpected_cpl``
