@@ -1330,6 +1330,17 @@ DMA master and the write engine has not changed since ``7698aec``.
      - 82 min
      - 11.3 GB
      - pass
+   * - ``p2p_router`` (``PNR_CORES=2``, router 4)
+     - ``fd4195d``, budgets of ``31f163e``
+     - 46,164 (18 macros)
+     - 0
+     - 0
+     - 0 and 0 at both
+     - +12.6
+     - +16.1 and +10.8
+     - 81 min
+     - 17.8 GB
+     - pass
 
 The message unit's worst setup path at WC runs from ``msg_valid_i[3]`` through the arbiter to
 ``event_ready_o[2]``, with no flop on the way, and arrives at 1454.2 ps against a required time
@@ -1356,7 +1367,7 @@ The other units have no final report on their current RTL. Their best figures ar
 own after its repair on estimated parasitics after global routing, the point each reached
 before its detailed router was stopped. Every row but the reassembly engine's is of the unit's
 current RTL. The machine's 24 GB hold one detailed router of these
-units at a time, and each of them needs 10 to 14 GB or more.
+units at a time, and each of them needs from 10 GB to more than 19 GB.
 
 .. list-table::
    :header-rows: 1
@@ -1369,14 +1380,6 @@ units at a time, and each of them needs 10 to 14 GB or more.
      - Worst setup at WC
      - Worst hold
      - Limiting path
-   * - ``p2p_router``
-     - min
-     - ``fd4195d``, budgets of ``31f163e``
-     - detailed router stopped by the kernel for lack of memory at 13.5 GB, in its first
-       iteration, beside the inbound engine's router and a synthesis of the whole block
-     - met (+4.9)
-     - met
-     - none failing
    * - ``ib_engine``
      - default
      - ``bdeb115``, budgets of ``c47ee46``
@@ -1457,10 +1460,14 @@ Both want either a larger share of the period at those pins or a state flop near
 and neither has been done. On ``472f23a`` the unit had failed by 96.2 ps at WC after routing,
 on the retire.
 
-The peer router meets setup and hold after global routing on the RTL with its landing slices,
-where on ``f6aeaf6`` its completion input had missed by 42.6 ps into the completion beat FIFO's
-macros. Its detailed router grew to 13.5 GB in its first iteration and was stopped by the
-kernel, so the router has no final report.
+The peer router passes on the RTL with its landing slices, where on ``f6aeaf6`` its completion
+input had missed by 42.6 ps after global routing into the completion beat FIFO's macros. Its
+worst setup path at WC leaves the unit from a peer read table's reservation register at
+``peer_cpl_reserve_dws_o``. The first call ran with two threads up to the detailed router,
+which the kernel stopped at 13.5 GB in its first iteration beside the inbound engine's router
+and a synthesis of the whole block. A second call resumed from there with four threads, alone
+among the layouts, and its detailed router went from 8,711 violations after its first
+iteration to none, at a peak of 17.8 GB.
 
 The ordering queues fail after global routing on the completion reservation, from the inbound
 completer's completion input (``ib_cpl_i``) through the sums of the reservation into

@@ -1924,9 +1924,9 @@ up to 41 minutes. The CI set now holds 183 top-level tests, and the regress set 
 
 ``make regress`` runs the whole suite once per seed with ``TCL_SEED`` set to 1, 7 and 11, which
 replaces the seed that each test lists (the host bench's second seed stays one above it). Its
-coverage data goes to ``build/regress`` and is not checked. It is not part of CI. Its last run,
-``make regress JOBS=2`` on a clean clone of ``8306cb6`` beside the unit layouts (112 minutes in
-all), which lacks DR-85 and DR-86 and the test fixes that followed, gave:
+coverage data goes to ``build/regress`` and is not checked. It is not part of CI. Its last run
+was on a clean clone of ``6922fcb``, the current RTL, with five jobs beside a unit layout, as
+``make regress REGRESS_SEEDS=1 JOBS=5`` and then ``make regress REGRESS_SEEDS="7 11" JOBS=5``:
 
 .. list-table::
    :header-rows: 1
@@ -1934,19 +1934,23 @@ all), which lacks DR-85 and DR-86 and the test fixes that followed, gave:
 
    * - Seed
      - Result
-     - Failures
+     - Expected failures
    * - 1
-     - 598 passed, 3 expected failures and one that passed, 70 min 18 s
-     - ``posted_after_completion`` (default build), whose lookup by ``id()`` found an earlier
-       TLP's arrival (mended in the test, see Top-level tests)
+     - 684 passed and 5 expected failures, 15 min 44 s
+     - ``r_busy_one_id_one_port_64_bytes`` and ``mrrs_throughput_128`` (default build),
+       ``peer_read_credit_behind_drops`` (default and small builds) and ``cfg_write_timeout``
+       (min build), each a listed known issue
    * - 7
-     - 598 passed and 4 expected failures, 21 min 1 s
-     - ``smoke`` (small build), whose reference model placed a read accepted behind released
-       reads of its ID as if it were not held (mended in the model, see the models document,
-       section Read order in the transaction model)
+     - 684 passed and 5 expected failures, 15 min 27 s
+     - the same five
    * - 11
-     - 598 passed and 4 expected failures, 20 min 49 s
-     - ``posted_after_completion`` (default build), as on seed 1
+     - 684 passed and 5 expected failures, 13 min 47 s
+     - the same five
+
+The run before it, ``make regress JOBS=2`` on ``8306cb6``, gave 598 passed on each seed with
+one failure on each, ``posted_after_completion`` (default build) on seeds 1 and 11, a fault of
+the test since mended, and ``smoke`` (small build) on seed 7, a fault of the reference model
+since mended.
 
 The expected failures are ``mrrs_throughput_128``, ``r_busy_one_id_one_port_64_bytes``,
 ``contain_read_without_tag_link_up`` and, then, ``posted_after_completion`` on the min build.
@@ -3537,11 +3541,12 @@ Known issues
        ``4898663``). The default build's netlist has not been simulated
    * - ``make pnr``
      - Misses with the port budgets. On the current RTL of each unit, the message unit, the
-       DMA master, the error log, the host front end and the receive parser pass (the receive
-       parser with +19.3 ps of setup at WC and +0.8 ps of hold at BC on ``b0bae93``). The
-       others have no final report, because their detailed routers (10 to 14 GB and more
-       each, on a machine of 24 GB) were stopped for memory, and after global routing the
-       peer router meets setup and hold while the read engine misses by 47.4 ps (its tag
+       DMA master, the error log, the host front end, the receive parser and the peer router
+       pass (the receive parser with +19.3 ps of setup at WC and +0.8 ps of hold at BC on
+       ``b0bae93``, the peer router with +12.6 ps and +10.8 ps on ``fd4195d``). The others
+       have no final report, because their detailed routers (10 GB to more than 19 GB, on a machine
+       of 24 GB) were stopped for memory, and after global routing the read engine misses by
+       47.4 ps (its tag
        state outputs, whose budget is the floor), the inbound engine by 108.0 ps
        (``msg_ready_i`` into the posted execute stage's load), the ordering queues by 205.4 ps
        (the completion reservation from ``ib_cpl_i``) and the registers by 801.7 ps (a port

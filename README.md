@@ -135,15 +135,15 @@ and the median reference:
 | `err_log` | `make pnr UNIT=err_log PNR_CORES=4` | `f6aeaf6`, `c47ee46` | 17,638 | 0 | 0 | 0 and 0 at both | +9.8 and +109.4 ps | +14.5 and +4.6 ps | 27 min | 6.5 GB | pass |
 | `host_frontend` | `make pnr UNIT=host_frontend PNR_CORES=4` | `f6aeaf6`, `31f163e` | 33,008 | 0 | 0 | 0 and 0 at both | +39.3 and +157.2 ps | +30.0 and +15.5 ps | 61 min | 12.4 GB | pass |
 | `rx_parser` | `make pnr UNIT=rx_parser PNR_CORES=2` | `b0bae93`, `31f163e` | 29,516 | 0 | 0 | 0 and 0 at both | +19.3 and +102.4 ps | +35.9 and +0.8 ps | 82 min | 11.3 GB | pass |
+| `p2p_router` | `make pnr UNIT=p2p_router PNR_CORES=2`, then `PNR_CORES=4` from the detailed router | `fd4195d`, `31f163e` | 46,164 | 0 | 0 | 0 and 0 at both | +12.6 and +101.9 ps | +16.1 and +10.8 ps | 81 min | 17.8 GB | pass |
 
 The other units have no final report on their current RTL. Their figures are the flow's own
 after its repair on estimated parasitics after global routing, where each stopped when its
-detailed router could not have the machine's memory (each needs 10 to 14 GB or more, and the
+detailed router could not have the machine's memory (each needs from 10 GB to more than 19 GB, and the
 machine has 24 GB). All but the reassembly engine's row are of the unit's current RTL:
 
 | Unit | Sizes | RTL and budgets | Where it stopped | Worst setup at WC | Worst hold | Limiting path |
 | --- | --- | --- | --- | --- | --- | --- |
-| `p2p_router` | min | `fd4195d`, `31f163e` | detailed router stopped by the kernel for lack of memory at 13.5 GB | met (+4.9 ps) | met | none failing |
 | `ib_engine` | default | `bdeb115`, `c47ee46` | detailed router stopped at 14.2 GB to free the machine | -108.0 ps | -4.0 ps | `msg_ready_i` through the load of the posted execute stage into the error record |
 | `ob_read` | default | `4900490`, `c47ee46` | detailed router stopped for memory | -47.4 ps | met | tag state flops to `tag_state_o`, whose budget is the 200 ps floor |
 | `ob_order` | min | `b0bae93`, `31f163e` | detailed router stopped for memory | -205.4 ps | met | `ib_cpl_i` through the reservation's sums into `reserved_dws_q` |
@@ -151,16 +151,16 @@ machine has 24 GB). All but the reassembly engine's row are of the unit's curren
 | `ob_write` | min | `8306cb6`, `7698aec` | detailed router stopped by the kernel for lack of memory at 11.1 GB | met (+10.3 ps) | met | none failing |
 | `cpl_reasm` | min | `8306cb6`, `7698aec` | detailed router stopped at 19.4 GB in its third iteration, to free the machine | -41.3 ps | met (+0.3 ps) | to `rd_valid_o` |
 
-After global routing the read engine no longer misses on a tag's retire, the inbound engine no
-longer on a FIFO macro's read enable and the peer router no longer on its completion input,
-since each registers them (a retire register, read-ahead FIFOs and landing slices). The read engine's tag
+The peer router passes since its source inputs land in slices, and after global routing the
+read engine no longer misses on a tag's retire and the inbound engine no longer on a FIFO
+macro's read enable, since they register them (a retire register and read-ahead FIFOs). The read engine's tag
 state outputs and the inbound engine's `msg_ready_i` want a larger share of the period at those
 pins or a further register, and the ordering queues a register on the completion reservation.
 The register block's failing path pairs the input delay that the budgets of `c47ee46` gave a
 port block's answer, when the register block still took it into a flop, with the APB port's
 delay. The budgets now in the tree give that input 391.0 ps instead of 1676.0 ps, which on the
 same path after global routing leaves +483 ps. None of these units has been laid out again,
-and none of the RTL changes named has been made. Five units pass and the others
+and none of the RTL changes named has been made. Six units pass and the others
 miss or have no final report, so the block has no sign-off layout at 533 MHz (see the known
 issues).
 
@@ -194,12 +194,10 @@ with unit layouts, syntheses and budgets (commit `6922fcb`): `make test` ran 606
 the 42 rows it ran and waived `m14` and `m40`. `make formal` runs 42 SymbiYosys tasks: 26 full
 proofs, four bounded checks, four cover checks and eight planted faults that must fail, and
 every task gave its expected result in that run. `make regress` runs every test, the regress
-set included, on seeds 1, 7 and 11, and is not part of CI. Its last run, `make regress JOBS=2`
-on `8306cb6`, before DR-85 to DR-91 and the register stages at unit pins, which it has not run
-on, gave 598 passed on each seed, with one failure on each: `posted_after_completion` on the
-default build on seeds 1 and 11, a fault of the test since mended, and `smoke` on the small
-build on seed 7, a fault of the reference model since mended. The 1024-tag run
-of `spill_beside_one_beat_read` passed in it. Earlier runs are described in the verification
+set included, on seeds 1, 7 and 11, and is not part of CI. Its last run, on a clean clone of `6922fcb`
+(the current RTL) with five jobs beside a unit layout, `make regress REGRESS_SEEDS=1` and then
+`make regress REGRESS_SEEDS="7 11"`, gave 684 passed and 5 expected failures on each seed,
+every expected failure a listed known issue. Earlier runs are described in the verification
 chapter. `make model` runs the Murphi models (Debian package rumur), `make targets` the measured
 targets, and `make help` lists the rest. The known issues are listed in the verification chapter
 of the specification.
