@@ -188,8 +188,8 @@ of the shipped RTL, with every cover point hit but `read_yields_to_write`, which
 its reason, after excluding the branches that no instance can take or Verilator cannot count
 (`dv/coverage/exclusions.tsv`, each with its reason). Points of different benches merge only
 where every field of the record agrees, so a unit bench's hit never marks a branch of a
-top-level build. The last whole `.ci/run` passed in 30 minutes on 8 cores of a machine shared
-with unit layouts, syntheses and budgets (commit `6922fcb`): `make test` ran 606 tests, of which
+top-level build. The last whole `.ci/run` passed in 23 minutes on 8 cores of an otherwise idle
+machine (commit `27a68c7`, the same RTL and tests as `6922fcb`): `make test` ran 606 tests, of which
 601 passed and 5 were expected failures, and `make mutants` killed or proved equivalent 40 of
 the 42 rows it ran and waived `m14` and `m40`. `make formal` runs 42 SymbiYosys tasks: 26 full
 proofs, four bounded checks, four cover checks and eight planted faults that must fail, and
