@@ -218,7 +218,12 @@ tests live in ``dv/unit`` and ``dv/common``.
        ``limit_and_ten_bit_tags``, ``reset_in_traffic``, ``admission_random``,
        ``revisit_when_queue_full``, ``crs_retry_event``, ``answer_meets_hand_free``,
        ``prescaler_write_mid_tick``, ``void_tags_skip_quarantine``,
-       ``lend_quarantined_tags``, ``limit_one_reuse``. ``limit_one_reuse`` runs every owner at
+       ``lend_quarantined_tags``, ``limit_one_reuse``, ``empty_short_list_refill``.
+       ``empty_short_list_refill`` takes every tag below 256 with ``TEN_BIT_TAGS`` clear on the
+       512-tag build (and on the 1024-tag build in ``make regress``), then returns one tag to the
+       empty list by the retire, by a configuration write's answer and by the hand in turn. The
+       tracker must offer that tag and no tag from 256 up, and the tag must be issued again.
+       ``limit_one_reuse`` runs every owner at
        full rate with the tag limit at 1, past the fill counter, and the tracker must offer a
        tag in exactly the cycles in which the limit allows one, which is two cycles after the
        retire that returned the last tag. ``void_tags_skip_quarantine`` runs the
@@ -455,7 +460,8 @@ ports, 512 bits, 256 tags, 64 KiB and 8 ID bits, small is 2 ports, 256 bits, 32 
 ID bits, min is the same with 1 port, one-port is the default with 1 port, and large is 8 ports,
 512 bits, 1024 tags, 256 KiB and 12 ID bits).
 
-The large build gets one short ``smoke`` run in ``make test``. It took 8 minutes 10 seconds to
+The large build gets two short runs in ``make test``, ``smoke`` and
+``eight_bit_tags_exhausted``. It took 8 minutes 10 seconds to
 compile with two jobs and full optimisation, so its C++ is now compiled with ``-O0`` (see CI and
 regression). The min, one-port and small builds run ``smoke`` and the tests of the table Tests
 on other builds below.
@@ -618,6 +624,17 @@ because a new object can take the address of a freed one and find that one's ent
        each of 256 tags carry its 4 beats in at most 1204 cycles, of which the device takes
        800. The test prints the turnaround, 11 cycles on ``6922fcb``
      - default, min
+     - written
+   * - ``eight_bit_tags_exhausted``
+     - ``TEN_BIT_TAGS`` clear and ``TAG_LIMIT`` 0 on a build of 1024 tags. The device holds
+       every completion while one-beat reads of 16 IDs take tags 0 to 255 on port 0 and four
+       more wait, so ``TAGS_OUT`` must read 256 and no further MRd may leave. The device then
+       answers the head read of one ID. Exactly one MRd must follow, for the first waiting
+       read, with the freed tag and after its completion, within the 404 cycles of
+       ``tag_limit_one_stream``. Once the rest are answered, every read must return the
+       device's bytes with OKAY in per-ID order, no MRd may carry a tag above 255, and at most
+       256 MRds may wait at once
+     - large in CI, one port of 256 bits with 1024 tags, 256 KiB and 8 ID bits in regress
      - written
    * - ``cpl_to_r_latency``
      - Cycles from the final completion beat to the first R beat of reads of 1 to 16 beats
@@ -1788,7 +1805,7 @@ that check the block also give the coverage data, one file per run under ``build
 There is no second coverage pass. Each bench is built once per configuration and source state,
 under a lock that the pytest-xdist workers share, and every test of that configuration runs on
 the one model. The large build's C++ is compiled with ``-O0`` (``-CFLAGS -O0`` after the ``-Os``
-of Verilator's makefile), because it runs one short smoke and its compile was most of its cost.
+of Verilator's makefile), because it runs two short tests and its compile was most of its cost.
 While a top-level build compiles, every other test of that build waits on its lock.
 ``dv/conftest.py`` therefore puts the first test of each top-level build at the front of the
 suite, each followed by one unit test, and ``make test`` hands tests to the pytest-xdist workers
@@ -1835,10 +1852,11 @@ marker ``regress`` and run only in ``make regress``:
        weighted arbitration stays in CI through the unit test ``dma_weights``
    * - ``dma_read_sizes``, ``dma_write_sizes``, ``dma_throughput`` and ``msix_records`` on the
        small build, ``smoke_ten_bit_tags`` on the large build, ``spill_beside_one_beat_read`` on
-       the one-port 1024-tag build
+       the one-port 1024-tag build, ``eight_bit_tags_exhausted`` on the one-port 256-bit
+       1024-tag build
      - Extra builds of tests that run in CI on the default build. The small and large builds
-       keep their ``smoke`` in CI, and ``spill_beside_one_beat_read`` runs in CI on the default
-       and min builds
+       keep their ``smoke`` in CI, ``spill_beside_one_beat_read`` runs in CI on the default
+       and min builds, and ``eight_bit_tags_exhausted`` on the large build
    * - The second seed of every host front end test
      - Extra seeds
    * - The tracker's 256- and 1024-tag builds, ``flush_walk`` on 256 tags
@@ -1920,7 +1938,7 @@ seconds, ``timeout_burst_under_load`` 25 seconds and ``contain_release_queued_re
 
 When the split was made, the CI set held 97 top-level tests, and the 75 of them with a recorded
 time add up to 57 minutes of such run time. The regress set's top-level tests that have one add
-up to 41 minutes. The CI set now holds 183 top-level tests, and the regress set 22.
+up to 41 minutes. The CI set now holds 229 top-level tests, and the regress set 23.
 
 ``make regress`` runs the whole suite once per seed with ``TCL_SEED`` set to 1, 7 and 11, which
 replaces the seed that each test lists (the host bench's second seed stays one above it). Its
@@ -2753,8 +2771,11 @@ check gives its depth and the reason it is not a full proof.
        tag not at all, a retired tag counting as listed from the cycle after its retire.
        ``outstanding_counts_busy_tags`` and ``idle_settled``: the outstanding count is the
        number of tags not FREE and the retired tag still on its way to the list, so when it
-       equals the quarantined tags every tag is free or quarantined. ``free_tag_offered``: with
-       a free tag and room under the limit, a tag is offered within two cycles. The answer of a
+       equals the quarantined tags every tag is free or quarantined. ``free_tag_offered``: while
+       a free list that may be used holds a tag and the limit allows another, a tag is offered
+       within two cycles. The tracker's own copy of the property is checked in every
+       simulation, which also reaches the list of tags from 256 up that the proof does not.
+       The answer of a
        configuration write and the timer hand share a slot of the free list, so
        ``free_tags_listed_once`` also shows that neither free is lost
      - k-induction, Bitwuzla, depth 5
@@ -3596,6 +3617,12 @@ Known issues
        but no top-level test makes it, so it has no cover point. The reassembly unit tests
        ``cfg_writes`` and ``cfg_writes_all_ones`` make it and check the state write, and the
        tracker's proof allows it
+   * - The answer of a lent configuration write whose request turned void
+     - The architecture sends such a tag to FREE, as the tag states table gives for the answer
+       of a configuration write, but the tracker writes QUARANTINED for the answer of every
+       lent tag, void or not. The tag then leaves quarantine at the hand's next visit, because
+       its request is void, so it is freed late but never lost. Found by reading, no test makes
+       the case
    * - Inbound posted barrier with IDO
      - A completion with IDO and without RO waits for the full barrier, because the
        reassembly engine sees no posted number per requester ID. It never passes wrongly
@@ -3612,9 +3639,11 @@ Known issues
        five-minute limit. With the promotion in the pick cycle it took 158 s in one run on a
        loaded machine
    * - Builds with 1024 tags and 12-bit IDs
-     - At the top level only the short ``smoke`` runs them in CI, with 280 reads outstanding on
-       one port so that tags above 255 are used. ``smoke_ten_bit_tags`` and the one-port
-       1024-tag run of ``spill_beside_one_beat_read`` run in ``make regress``. The host
+     - At the top level only ``smoke`` and ``eight_bit_tags_exhausted`` run them in CI. The
+       first has 280 reads outstanding on one port so that tags above 255 are used, and the
+       second uses up tags 0 to 255 with ``TEN_BIT_TAGS`` clear. ``smoke_ten_bit_tags``, the
+       one-port 1024-tag run of ``spill_beside_one_beat_read`` and the one-port 256-bit run of
+       ``eight_bit_tags_exhausted`` run in ``make regress``. The host
        front end's unit tests also run in CI on an 8-port build with 1024 tags and 12-bit IDs
    * - CI time
      - 27 min 1 s on a clean clone of ``5055d80`` (the current RTL) with 8 cores while a

@@ -17,10 +17,11 @@ from env.tlp_codec import memory_read_tlp, memory_write_tlp
 from model.errors import LATE_DROPPED, error_register
 from model.inbound import InboundRecords
 from model.peer import same_tlp
+from model.registers import TAGS_OUT, port_register
 
 from .cocotb_inbound import (MSI_BASE_32, PortBWatch, _open_msi_window, _requester, _start,
                              pattern)
-from .cocotb_latency_corners import Schedule
+from .cocotb_latency_corners import NEVER, HeldCompletions, Schedule, memory_read_at
 from .cocotb_p2p import (Credits, finish, injector, peer_address, peer_testbench, read,
                          requester, wait_peer_idle)
 from .common import ReceiveWatch, address_in, new_testbench, settle_and_check, target_line
@@ -69,7 +70,7 @@ class TagWatch:
         self.most = max(self.most, len(self.outstanding))
         if len(self.outstanding) > self.limit:
             self.tb.model.error(f"cycle {cycle}: {len(self.outstanding)} MRds wait for "
-                                f"completions with TAG_LIMIT {self.limit}")
+                                f"completions, more than the {self.limit} tags allowed")
 
     def on_rx_done(self, port, tlp, cycle):
         if port != self.port or not hasattr(tlp, "is_completion") or not tlp.is_completion():
@@ -185,6 +186,136 @@ async def tag_limit_one_stream(dut):
 async def tag_limit_two_stream(dut):
     """As tag_limit_one_stream with TAG_LIMIT 2, two MRds waiting at a time."""
     await _tag_limit_stream(dut, 2)
+
+
+# Tags 0 to 255, the only ones a port hands out while TEN_BIT_TAGS is clear
+EIGHT_BIT_TAGS = 256
+WAITING_READS = 4
+EXHAUST_IDS = 16
+
+# Cycles in which a port with every usable tag out is watched for an MRd that must not come
+STALL_WATCH = 400
+
+
+async def _tags_out(tb, port):
+    value, error = await tb.apb.read(port_register(port, TAGS_OUT))
+    if error:
+        tb.model.error(f"PSLVERR reading TAGS_OUT of port {port}")
+    return value & 0x7FF
+
+
+@cocotb.test()
+async def eight_bit_tags_exhausted(dut):
+    """TEN_BIT_TAGS clear and TAG_LIMIT 0 on a build of more than 256 tags. One-beat reads
+    whose completions the device holds take every tag below 256, and four more wait. One
+    answered read frees one tag, so exactly one waiting MRd follows with that tag, then the
+    rest are answered. No MRd carries a tag above 255 or reuses a tag still in use, and every
+    read returns its data with OKAY in per-ID order."""
+    tb = await new_testbench(dut, tag_limit=0, ten_bit_tags=False)
+    if tb.build.tags <= EIGHT_BIT_TAGS:
+        raise AssertionError(f"a build of {tb.build.tags} tags has no tag above 255")
+    gate = HeldCompletions(tb, 0)
+    device = gate.device
+    watch = TagWatch(tb, 0, EIGHT_BIT_TAGS)
+    beat = tb.build.beat_bytes
+    ids = min(EXHAUST_IDS, 1 << tb.build.axi_id_bits)
+    total = EIGHT_BIT_TAGS + WAITING_READS
+    addresses = [address_in(0, 0x10000 + beat * index) for index in range(total)]
+    expected = {address: memory_bytes(0, address, beat) for address in addresses}
+    first_beats = FirstBeatWatch(tb, expected)
+    arids = [index % ids for index in range(total)]
+    events = [tb.read(address, 1, arid=arid) for address, arid in zip(addresses, arids)]
+
+    # Every tag below 256 out, the last reads waiting for one
+    await wait_for(tb, lambda: len(watch.reads) >= EIGHT_BIT_TAGS, 20000,
+                   f"{EIGHT_BIT_TAGS} MRds")
+    await ClockCycles(dut.clk, STALL_WATCH)
+    tags = sorted(record["tag"] for record in watch.reads)
+    if tags != list(range(EIGHT_BIT_TAGS)):
+        tb.model.error(f"{len(watch.reads)} MRds went out with every completion held, tags "
+                       f"{tags[:4]} to {tags[-4:]}, expected tags 0 to 255 once each")
+    if any(event.is_set() for event in events):
+        tb.model.error("a read was answered while every completion was held")
+    tags_out = await _tags_out(tb, 0)
+    if tags_out != EIGHT_BIT_TAGS:
+        tb.model.error(f"TAGS_OUT {tags_out} with every tag below 256 out, expected "
+                       f"{EIGHT_BIT_TAGS}")
+
+    # One read answered, the head of an ID picked by the seed. Its tag is then the only free
+    # tag below 256, so the first waiting read must take it.
+    chosen = addresses[tb.random.randrange(ids)]
+    answered = next(record for record in watch.reads if record["address"] == chosen)
+    stream = gate.held(memory_read_at(chosen))
+    if stream is None:
+        raise AssertionError(f"no held completion for the read at {chosen:#x}")
+    gate.release(stream, tb.cycle + 8)
+    await wait_for(tb, lambda: len(watch.reads) > EIGHT_BIT_TAGS,
+                   4 * TAG_TURNAROUND_BOUND, "the MRd of the first waiting read")
+    await ClockCycles(dut.clk, STALL_WATCH)
+    if len(watch.reads) != EIGHT_BIT_TAGS + 1:
+        tb.model.error(f"{len(watch.reads) - EIGHT_BIT_TAGS} MRds of waiting reads after one "
+                       f"read was answered, expected 1")
+    if len(watch.reads) > EIGHT_BIT_TAGS:
+        follower = watch.reads[EIGHT_BIT_TAGS]
+        where = f"the MRd of the first waiting read at cycle {follower['mrd']}"
+        if follower["address"] != addresses[EIGHT_BIT_TAGS]:
+            tb.model.error(f"{where} is for {follower['address']:#x}, expected "
+                           f"{addresses[EIGHT_BIT_TAGS]:#x}")
+        if follower["tag"] != answered["tag"]:
+            tb.model.error(f"{where} carries tag {follower['tag']}, expected {answered['tag']}, "
+                           f"the only tag below 256 back")
+        if answered["cpl"] is None or follower["mrd"] <= answered["cpl"]:
+            tb.model.error(f"{where} went out before the completion of tag {answered['tag']} "
+                           f"(taken at {answered['cpl']})")
+        else:
+            turnaround = follower["mrd"] - answered["cpl"]
+            target_line(tb, "tag turnaround with every tag below 256 out",
+                        f"{turnaround} cycles", f"at most {TAG_TURNAROUND_BOUND}")
+            if turnaround > TAG_TURNAROUND_BOUND:
+                tb.model.error(f"{where} came {turnaround} cycles after the completion that "
+                               f"freed its tag, more than {TAG_TURNAROUND_BOUND}")
+    if not events[addresses.index(chosen)].is_set():
+        tb.model.error(f"the answered read at {chosen:#x} got no R")
+    tags_out = await _tags_out(tb, 0)
+    if tags_out != EIGHT_BIT_TAGS:
+        tb.model.error(f"TAGS_OUT {tags_out} with the freed tag reused, expected "
+                       f"{EIGHT_BIT_TAGS}")
+
+    # The rest answered in random order, later MRds after the device's latency
+    device.fault_plan = None
+    device.order = "random"
+    for held in device.streams:
+        if held.ready >= NEVER:
+            held.ready = tb.cycle + 4
+    await wait_for(tb, lambda: all(event.is_set() for event in events), 40000,
+                   f"answers to {total} reads")
+
+    # Data, OKAY and per-ID order
+    for address, event in zip(addresses, events):
+        if not event.is_set():
+            continue
+        response = event.data
+        if int(response.resp) != 0:
+            tb.model.error(f"read at {address:#x}: resp {int(response.resp)}")
+        elif bytes(response.data) != expected[address]:
+            tb.model.error(f"read at {address:#x}: data differs from the device's bytes")
+    for arid in range(ids):
+        cycles = [first_beats.first.get(address) for address, read_id in zip(addresses, arids)
+                  if read_id == arid]
+        if None in cycles or cycles != sorted(cycles):
+            tb.model.error(f"ID {arid}: R beats at {cycles}, not in AR order")
+
+    # Tags and outstanding MRds over the whole run
+    if len(watch.reads) != total:
+        tb.model.error(f"{len(watch.reads)} MRds for {total} one-beat reads")
+    high = [record for record in watch.reads if record["tag"] >= EIGHT_BIT_TAGS]
+    if high:
+        tb.model.error(f"{len(high)} MRds with tags above 255 while TEN_BIT_TAGS is clear, "
+                       f"first tag {high[0]['tag']} at cycle {high[0]['mrd']}")
+    if watch.most != EIGHT_BIT_TAGS:
+        tb.model.error(f"at most {watch.most} MRds waited at once, expected {EIGHT_BIT_TAGS}")
+    tb.log.info(f"{total} reads, {watch.most} MRds waiting at most, {tb.cycle} cycles")
+    await settle_and_check(tb)
 
 
 # Inbound posted requests

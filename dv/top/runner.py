@@ -30,7 +30,7 @@ VERILATOR_ARGS = [
     "-Wno-SYNCASYNCNET",
 ] + COVERAGE_ARGS
 
-# The large build spends most of its compile in gcc and runs one short smoke, so its C++ is
+# The large build spends most of its compile in gcc and runs two short tests, so its C++ is
 # compiled without optimisation. The -O0 in CFLAGS follows the Makefile's -Os and wins.
 CHEAP_COMPILE_TAG_SLOTS = 8 * 1024
 CHEAP_COMPILE_ARGS = ["-CFLAGS", "-O0"]

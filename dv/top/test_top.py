@@ -12,6 +12,8 @@ ONE_PORT = BuildConfig(ports=1, data_bits=512, tags=256, buffer_kib=64, axi_id_b
 LARGE = BuildConfig(ports=8, data_bits=512, tags=1024, buffer_kib=256, axi_id_bits=12)
 MIN = BuildConfig(ports=1, data_bits=256, tags=32, buffer_kib=8, axi_id_bits=4)
 ONE_PORT_TEN_BIT = BuildConfig(ports=1, data_bits=512, tags=1024, buffer_kib=256, axi_id_bits=12)
+ONE_PORT_NARROW_TEN_BIT = BuildConfig(ports=1, data_bits=256, tags=1024, buffer_kib=256,
+                                      axi_id_bits=8)
 
 # Left out of make test: target measurements, long soaks, repeats and extra builds
 regress = pytest.mark.regress
@@ -272,6 +274,8 @@ CASES = [
     ("cocotb_stage_corners", "tag_limit_one_stream", MIN, []),
     ("cocotb_stage_corners", "tag_limit_two_stream", DEFAULT, []),
     ("cocotb_stage_corners", "tag_limit_two_stream", MIN, []),
+    ("cocotb_stage_corners", "eight_bit_tags_exhausted", LARGE, []),
+    ("cocotb_stage_corners", "eight_bit_tags_exhausted", ONE_PORT_NARROW_TEN_BIT, [regress]),
     ("cocotb_stage_corners", "posted_mix_backpressure", DEFAULT, []),
     ("cocotb_stage_corners", "posted_mix_backpressure", MIN, []),
     ("cocotb_stage_corners", "peer_contain_sweep_write", DEFAULT, []),

@@ -509,15 +509,16 @@ module tcl_tag_tracker #(
     ));
   end
 
-  // A tag returned to the short list reaches its head two cycles later, after the bank read
+  // A returned tag joins its list's count one cycle after the push and reaches the head two
+  // cycles later, after the bank read
+  logic head_wanted;
+
+  assign head_wanted = (short_count != '0 || long_enable_q && long_count != '0) &&
+      outstanding_q < limit_q && !free_valid_o;
+
   free_tag_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(busy_tags < LimitBits'(ShortTags) && outstanding_q < limit_q && !free_valid_o &&
-        $past(
-      busy_tags < LimitBits'(ShortTags) && outstanding_q < limit_q && !free_valid_o
-  ) && $past(
-      busy_tags < LimitBits'(ShortTags) && outstanding_q < limit_q && !free_valid_o, 2
-  )));
+      !(head_wanted && $past(head_wanted) && $past(head_wanted, 2)));
 
   initial begin
     assert (tcl_is_pow2(Tags) && Tags >= 32 && Tags <= 1024)

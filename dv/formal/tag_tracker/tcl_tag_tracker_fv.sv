@@ -246,13 +246,14 @@ module tcl_tag_tracker_fv #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(outstanding) != 32'(quarantined_tags) || &settled);
 
-  // No free tag is lost: with room under the limit, a free tag is offered within two cycles,
-  // the read latency of the free list's RAM. A retired tag is still outstanding in the cycle
-  // before it reaches the list.
+  // No free tag is lost: with a tag in a list that may be used and room under the limit, a tag
+  // is offered within two cycles, the read latency of the free list's RAM. A retired tag joins
+  // its list's count one cycle after its retire.
   logic       head_wanted;
   logic [1:0] head_wait_q;
 
-  assign head_wanted = 32'(busy_tags) < Tags && outstanding < dut.limit_q && !free_valid;
+  assign head_wanted = (dut.short_count != '0 || dut.long_enable_q && dut.long_count != '0) &&
+      outstanding < dut.limit_q && !free_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -48,12 +48,14 @@ TESTS = [
     ("tags512", "void_tags_skip_quarantine", 111, ()),
     ("tags512", "lend_quarantined_tags", 112, ()),
     ("tags512", "limit_one_reuse", 113, ()),
+    ("tags512", "empty_short_list_refill", 114, ()),
     ("tags256", "all_owners_every_cycle", 201, (REGRESS,)),
     ("tags256", "mass_expiry_under_full_rate", 202, (REGRESS,)),
     ("tags256", "quarantine_and_reuse", 203, (REGRESS,)),
     ("tags256", "reset_in_traffic", 204, (REGRESS,)),
     ("tags1024", "limit_and_ten_bit_tags", 301, (REGRESS,)),
     ("tags1024", "admission_random", 302, (REGRESS,)),
+    ("tags1024", "empty_short_list_refill", 303, (REGRESS,)),
 ]
 
 BENCH = tcl_runner.SharedBuilds("unit_tracker", "tb_tracker", "tracker_tests", SOURCES, BUILDS)

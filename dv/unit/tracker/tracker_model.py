@@ -114,13 +114,14 @@ class TrackerModel:
             self.left_waiting_at[tag] = None
 
     # Owner writes applied at one clock edge
-    def apply(self, issue, rmw, pick, retire):
+    def apply(self, issue, rmw, pick, retire, answer=None):
         # A retired tag reaches the free list, and leaves the outstanding count, one cycle after
         # its state turns FREE
         self.outstanding -= self.returning
         self.returning = 0
         writes = {}
-        for owner, write in (("issue", issue), ("rmw", rmw), ("pick", pick), ("retire", retire)):
+        for owner, write in (("issue", issue), ("rmw", rmw), ("pick", pick), ("retire", retire),
+                             ("answer", answer)):
             if write is not None:
                 if write[0] in writes:
                     raise ModelError(f"stimulus wrote tag {write[0]} twice")
@@ -147,6 +148,7 @@ class TrackerModel:
             (rmw, ((WAITING,), (COMPLETE, FAILED))),
             (pick, ((COMPLETE, FAILED), (STREAMING,))),
             (retire, ((STREAMING,), (FREE, QUARANTINED))),
+            (answer, ((COMPLETE, FAILED), (FREE, QUARANTINED))),
         ):
             if write is None:
                 continue
@@ -156,10 +158,14 @@ class TrackerModel:
                                  f"{STATE_NAMES[new]} on tag {tag}")
             if write is retire and self.void[tag]:
                 new = FREE
-            elif write is retire and self.lent[tag]:
+            elif self.lent[tag] and (write is retire or write is answer and not self.void[tag]):
                 new = QUARANTINED
             self._set(tag, new)
-            if new == FREE:
+            # The answer of a configuration write takes the hand's slot of the free list, so it
+            # leaves the outstanding count at once
+            if new == FREE and write is answer:
+                self.outstanding -= 1
+            elif new == FREE:
                 self.returning += 1
             if new == QUARANTINED:
                 self.quarantined_at[tag] = self.cycle

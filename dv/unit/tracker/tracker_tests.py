@@ -11,6 +11,7 @@ from tracker_model import (
     COMPLETE,
     EVENT_CRS_RETRY,
     EVENT_EXPIRE,
+    FREE_LIST_LATENCY,
     HAND_SLACK,
     FAILED,
     FREE,
@@ -66,7 +67,7 @@ class Bench:
         self.flush_rate = 0.0
 
         self.stats = {
-            "issue": 0, "rmw": 0, "pick": 0, "retire": 0, "hand": 0, "expire": 0,
+            "issue": 0, "rmw": 0, "pick": 0, "retire": 0, "answer": 0, "hand": 0, "expire": 0,
             "all_owners": 0, "two_returns": 0, "take": 0, "grant_refused": 0,
         }
         self._reset_standin()
@@ -135,7 +136,7 @@ class Bench:
         dut = self.dut
         model = self.model
         rng = self.rng
-        choice = {"issue": None, "rmw": None, "pick": None, "retire": None}
+        choice = {"issue": None, "rmw": None, "pick": None, "retire": None, "answer": None}
 
         # free_valid_o follows contained_i, so no issue in the cycle that changes it
         settled = self.contained == int(dut.contained_i.value)
@@ -197,7 +198,7 @@ class Bench:
         dut.issue_valid_i.value = int(issue is not None)
         if issue is not None:
             dut.issue_i.value = issue[1]
-        for owner in ("rmw", "pick", "retire"):
+        for owner in ("rmw", "pick", "retire", "answer"):
             write = choice[owner]
             getattr(dut, f"{owner}_valid_i").value = int(write is not None)
             if write is not None:
@@ -265,7 +266,8 @@ class Bench:
         await RisingEdge(dut.clk_i)
         self.cycle += 1
         model.cycle = self.cycle
-        model.apply(choice["issue"], choice["rmw"], choice["pick"], choice["retire"])
+        model.apply(choice["issue"], choice["rmw"], choice["pick"], choice["retire"],
+                    choice["answer"])
         issue = choice["issue"]
         self.last_issue = issue
         if issue is not None:
@@ -282,7 +284,7 @@ class Bench:
         released = model.check_states(dut.tag_state_o.value.to_unsigned())
         if len(released) > 1:
             raise ModelError(f"cycle {self.cycle}: hand freed {len(released)} tags at once")
-        for owner in ("issue", "rmw", "pick", "retire"):
+        for owner in ("issue", "rmw", "pick", "retire", "answer"):
             if choice[owner] is not None:
                 self.stats[owner] += 1
         self.stats["hand"] += len(released)
@@ -543,6 +545,124 @@ async def limit_one_reuse(dut):
     assert len(issued) > short_tags, len(issued)
     assert len(gaps) == 1, gaps
     bench.report()
+
+
+async def _issue_offered(bench, write):
+    """One cycle in which the request engine takes the offered tag, for a read or a
+    configuration write, and no other owner writes."""
+    write_bit = bench.issue_bits - bench.tag_bits - 12
+    original = bench._choose
+
+    def forced():
+        choice = original()
+        if choice["issue"] is not None:
+            tag, entry = choice["issue"]
+            entry = entry & ~(1 << write_bit) | int(write) << write_bit
+            choice["issue"] = (tag, entry)
+        return choice
+
+    saved = (bench.answer_rate, bench.pick_rate, bench.retire_rate)
+    bench.answer_rate = bench.pick_rate = bench.retire_rate = 0.0
+    bench.issue_hold = False
+    bench._choose = forced
+    await bench.cycle_once()
+    bench._choose = original
+    bench.issue_hold = True
+    bench.answer_rate, bench.pick_rate, bench.retire_rate = saved
+    return bench.last_issue
+
+
+async def _expect_none_offered(bench, cycles):
+    for _ in range(cycles):
+        await bench.cycle_once()
+        assert not bench.model.available(), f"cycle {bench.cycle}: the model has a free tag"
+        assert not int(bench.dut.free_valid_o.value), \
+            f"cycle {bench.cycle}: tag {int(bench.dut.free_tag_o.value)} offered, none free"
+
+
+async def _reissue_returned(bench, tag, how, write=False):
+    """The returned tag is the only free tag below 256. Wait for its offer, issue it and check
+    that the short list is empty again."""
+    dut = bench.dut
+    model = bench.model
+    short_tags = min(bench.tags, 256)
+    listed = sorted(free for free in model.by_state[FREE].items if free < 256)
+    assert listed == [tag], f"free tags below 256 {listed}, expected only {tag}"
+    returned = bench.cycle
+    counts = [model.outstanding]
+    while not int(dut.free_valid_o.value):
+        assert bench.cycle - returned <= FREE_LIST_LATENCY, f"tag {tag} never offered"
+        await bench.cycle_once()
+        counts.append(model.outstanding)
+    offered = int(dut.free_tag_o.value)
+    assert offered == tag, f"tag {offered} offered, the model has only tag {tag} free"
+    assert model.outstanding == short_tags - 1, counts
+    dut._log.info("%s: tag %d offered %d cycles after its state turned FREE, outstanding %s",
+                  how, tag, bench.cycle - returned, counts)
+
+    issued = await _issue_offered(bench, write)
+    assert issued is not None and issued[0] == tag, f"issued {issued}, offered {tag}"
+    assert model.state[tag] == WAITING and model.outstanding == short_tags
+    await bench.run_until(lambda: model.state[tag] == COMPLETE, 8, f"answer of tag {tag}")
+    await _expect_none_offered(bench, 8)
+    return counts
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def empty_short_list_refill(dut):
+    """With 10-bit tags off, the tag limit at the build's tag count and every tag below 256
+    out, one tag comes back to the empty short list by each return path in turn: the
+    sequencer's retire, the answer of a configuration write and the hand at the end of a
+    quarantine. Each time the tracker must offer that tag again, it must be issued, and no tag
+    from 256 up may stand in for it. On builds above 256 tags the limit never hides the wait."""
+    bench = Bench(dut, seed=cocotb.RANDOM_SEED)
+    model = bench.model
+    timeout = 2
+    await bench.start(timeout=timeout, tag_limit=0, ten_bit=0)
+    period = model.period
+    short_tags = min(bench.tags, 256)
+
+    # Every short tag out, answered and parked in COMPLETE
+    bench.pick_rate = 0.0
+    bench.retire_rate = 0.0
+    bench.ur_rate = 0.0
+    bench.check_fail_rate = 0.0
+    await bench.run_until(lambda: model.outstanding == short_tags, 4 * short_tags,
+                          "all short tags out")
+    bench.issue_hold = True
+    await bench.run_until(lambda: len(model.by_state[COMPLETE]) == short_tags, 64,
+                          "all short tags answered")
+    assert model.outstanding == short_tags and model.limit() == bench.tags
+    await _expect_none_offered(bench, 8)
+
+    # Sequencer: pick, then retire to FREE. The tag is reissued as a configuration write.
+    victim = model.by_state[COMPLETE].pick(bench.rng)
+    await _step_owner(bench, "pick", victim, STREAMING)
+    await _step_owner(bench, "retire", victim, FREE)
+    counts = await _reissue_returned(bench, victim, "retire", write=True)
+    assert counts[0] == short_tags, f"retired tag left the outstanding count early: {counts}"
+
+    # Configuration write answer, straight from COMPLETE to FREE
+    await _step_owner(bench, "answer", victim, FREE)
+    counts = await _reissue_returned(bench, victim, "answer")
+    assert counts[0] == short_tags - 1, counts
+
+    # Timer hand at the end of a quarantine
+    victim = model.by_state[COMPLETE].pick(bench.rng)
+    await _step_owner(bench, "pick", victim, STREAMING)
+    await _step_owner(bench, "retire", victim, QUARANTINED)
+    for _ in range((2 * timeout + 2) * period):
+        await bench.cycle_once()
+        if model.state[victim] != QUARANTINED:
+            break
+        assert not int(dut.free_valid_o.value), f"tag offered while tag {victim} is quarantined"
+    assert model.state[victim] == FREE, f"quarantine of tag {victim} never ended"
+    counts = await _reissue_returned(bench, victim, "hand")
+    assert counts[0] == short_tags - 1, counts
+
+    bench.report()
+    assert bench.stats["answer"] == 1 and bench.stats["hand"] == 1, bench.stats
+    assert model.outstanding == short_tags
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
