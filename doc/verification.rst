@@ -705,8 +705,9 @@ because a new object can take the address of a freed one and find that one's ent
        row spills into a second cell, and a one-beat read of ID 2 issued 0 to 2 cycles after
        it completes 1 or 2 cycles later, not counting the cycle that ``rx_ready_o`` leaves
        empty behind the spill. The one-beat read heads its ID and must keep the latency
-       target
-     - default, min
+       target. On builds of more than 256 tags it sets ``TEN_BIT_TAGS``, because 256 tags of
+       1 KiB pieces cannot hold a 256 KiB buffer within 8 cells of full
+     - default, min, and the one-port 256-bit 1024-tag build in ``make regress``
      - written
    * - ``expiry_among_completion_stream``
      - A read of ID 1 issued with a timeout of 2 ticks gets no completion and expires behind an
@@ -724,8 +725,9 @@ because a new object can take the address of a freed one and find that one's ent
        spills into a second cell, and the completion of a one-beat read of ID 2 is offered in
        the next cycle, which the receive parser may refuse once to leave the spilled row its
        slot. The one-beat read heads its ID and must keep the latency target from the cycle
-       its completion is taken
-     - default, min
+       its completion is taken. ``TEN_BIT_TAGS`` is set on builds of more than 256 tags, as in
+       ``spill_beside_read_buffer_nearly_full``
+     - default, min, and the one-port 256-bit 1024-tag build in ``make regress``
      - written
    * - ``crs_reissue_among_completion_stream``
      - A configuration read of ID 1 meets CRS with ``CRS_RETRY.DELAY`` 0, and one-beat reads of
@@ -1852,8 +1854,15 @@ marker ``regress`` and run only in ``make regress``:
        weighted arbitration stays in CI through the unit test ``dma_weights``
    * - ``dma_read_sizes``, ``dma_write_sizes``, ``dma_throughput`` and ``msix_records`` on the
        small build, ``smoke_ten_bit_tags`` on the large build, ``spill_beside_one_beat_read`` on
-       the one-port 1024-tag build, ``eight_bit_tags_exhausted`` on the one-port 256-bit
-       1024-tag build
+       the one-port 1024-tag build. On the one-port 256-bit build of 1024 tags, 256 KiB and 8 ID
+       bits: ``eight_bit_tags_exhausted``, ``smoke``, ``smoke_ten_bit_tags``, ``read_random``,
+       ``timeout_burst_under_load``, ``cpl_errors``, ``stale_tag_reuse``,
+       ``tag_limit_with_quarantine``, ``late_completion_after_reuse``,
+       ``contain_read_without_tag_link_up``, ``contain_queued_reads_link_up``,
+       ``contain_answer_time_tag_limit_link_up``, ``spill_beside_read_buffer_nearly_full``,
+       ``spill_with_two_banks_free``, ``tag_limit_one_stream`` and ``tag_limit_two_stream``.
+       On a two-port 256-bit build of 512 tags, 64 KiB and 8 ID bits: ``read_random`` and
+       ``timeout_burst_under_load``
      - Extra builds of tests that run in CI on the default build. The small and large builds
        keep their ``smoke`` in CI, ``spill_beside_one_beat_read`` runs in CI on the default
        and min builds, and ``eight_bit_tags_exhausted`` on the large build
@@ -1938,7 +1947,7 @@ seconds, ``timeout_burst_under_load`` 25 seconds and ``contain_release_queued_re
 
 When the split was made, the CI set held 97 top-level tests, and the 75 of them with a recorded
 time add up to 57 minutes of such run time. The regress set's top-level tests that have one add
-up to 41 minutes. The CI set now holds 229 top-level tests, and the regress set 23.
+up to 41 minutes. The CI set now holds 229 top-level tests, and the regress set 40.
 
 ``make regress`` runs the whole suite once per seed with ``TCL_SEED`` set to 1, 7 and 11, which
 replaces the seed that each test lists (the host bench's second seed stays one above it). Its
@@ -3642,8 +3651,8 @@ Known issues
      - At the top level only ``smoke`` and ``eight_bit_tags_exhausted`` run them in CI. The
        first has 280 reads outstanding on one port so that tags above 255 are used, and the
        second uses up tags 0 to 255 with ``TEN_BIT_TAGS`` clear. ``smoke_ten_bit_tags``, the
-       one-port 1024-tag run of ``spill_beside_one_beat_read`` and the one-port 256-bit run of
-       ``eight_bit_tags_exhausted`` run in ``make regress``. The host
+       one-port 1024-tag run of ``spill_beside_one_beat_read`` and the tests of the one-port
+       256-bit 1024-tag build (see CI and regression) run in ``make regress``. The host
        front end's unit tests also run in CI on an 8-port build with 1024 tags and 12-bit IDs
    * - CI time
      - 27 min 1 s on a clean clone of ``5055d80`` (the current RTL) with 8 cores while a

@@ -289,9 +289,12 @@ def check_order(tb, pieces, case):
                        f"order {[hex(piece.ar.id) for piece in done]}")
 
 
-async def _answered(tb, events, handles, what):
+ANSWER_CYCLES = 6000
+
+
+async def _answered(tb, events, handles, what, limit=ANSWER_CYCLES):
     await wait_for(tb, lambda: all(event.is_set() for event in events)
-                   and all(handle.done.is_set() for handle in handles), 6000,
+                   and all(handle.done.is_set() for handle in handles), limit,
                    f"answers to the {what}")
     await ClockCycles(tb.dut.clk, 16)
 
@@ -928,6 +931,22 @@ def _plan_by_address(plans):
     return plan
 
 
+async def _full_buffer_testbench(dut):
+    # A piece keeps its tag until its cells drain, so with TEN_BIT_TAGS clear a build of 256 KiB
+    # and 1024 tags holds at most 256 pieces of 1 KiB, Y's among them, and the fill never gets
+    # within eight cells of full. Builds of more than 256 tags therefore set TEN_BIT_TAGS here.
+    build = build_from_env()
+    period = 2 * build.tags
+    return await new_testbench(dut, mrrs=4096, timeout_ticks=FULL_TIMEOUT_CYCLES // period,
+                               tick_prescaler=0, ten_bit_tags=build.tags > 256)
+
+
+def _drain_limit(tb):
+    # Y's answer sends the whole buffer out on R, 8192 beats on a 256-bit build of 256 KiB, so
+    # the wait allows twice the buffer's beats where that is longer than the usual limit.
+    return max(ANSWER_CYCLES, 2 * tb.build.cells * CELL_BYTES // tb.build.beat_bytes)
+
+
 @cocotb.test()
 async def spill_beside_read_buffer_nearly_full(dut):
     """Read S of ID 1, two 16-byte beats at offset 0x30, waits behind an open read Y of ID 1
@@ -936,9 +955,7 @@ async def spill_beside_read_buffer_nearly_full(dut):
     after their MRds, so B's completion follows S's on the receive stream. B heads its ID and
     finds R free, so its first R beat must come within the budget. Y is answered once B has
     returned, and the buffer drains before the next trial."""
-    period = 2 * build_from_env().tags
-    tb = await new_testbench(dut, mrrs=4096, timeout_ticks=FULL_TIMEOUT_CYCLES // period,
-                             tick_prescaler=0)
+    tb = await _full_buffer_testbench(dut)
     watch = PortWatch(tb)
     name = "spill_beside_read_buffer_nearly_full"
     budget = Budget(tb, watch, name)
@@ -986,7 +1003,8 @@ async def spill_beside_read_buffer_nearly_full(dut):
         for stream in device.streams:
             if stream.ready >= NEVER:
                 stream.ready = tb.cycle + 4
-        await _answered(tb, [y_event, s_event, b_event] + events, [], f"reads of {case}")
+        await _answered(tb, [y_event, s_event, b_event] + events, [], f"reads of {case}",
+                        _drain_limit(tb))
 
         budget.check(b_address, case)
         check_data(tb, port, b_address, b_event, case)
@@ -1176,9 +1194,7 @@ async def spill_with_two_banks_free(dut):
     cells unreserved the banks hold n + 1 free cells, 4 or 5 here, as CELLS confirms before S.
     Three banks with two free cells each would need 6, so fewer than three banks hold two free
     cells when S spills, whatever the placement. Each level is run with three spill shapes."""
-    period = 2 * build_from_env().tags
-    tb = await new_testbench(dut, mrrs=4096, timeout_ticks=FULL_TIMEOUT_CYCLES // period,
-                             tick_prescaler=0)
+    tb = await _full_buffer_testbench(dut)
     watch = PortWatch(tb)
     name = "spill_with_two_banks_free"
     budget = Budget(tb, watch, name)
@@ -1242,7 +1258,8 @@ async def spill_with_two_banks_free(dut):
             gate.release(b_stream, s_final + 1)
             await wait_for(tb, lambda: b_event.is_set(), 4000, f"R of B ({case})")
             gate.release(y_stream, tb.cycle + 4)
-            await _answered(tb, [y_event, s_event, b_event] + events, [], f"reads of {case}")
+            await _answered(tb, [y_event, s_event, b_event] + events, [], f"reads of {case}",
+                            _drain_limit(tb))
 
             budget.check(b_address, case)
             check_data(tb, port, b_address, b_event, case)

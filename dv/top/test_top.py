@@ -14,6 +14,8 @@ MIN = BuildConfig(ports=1, data_bits=256, tags=32, buffer_kib=8, axi_id_bits=4)
 ONE_PORT_TEN_BIT = BuildConfig(ports=1, data_bits=512, tags=1024, buffer_kib=256, axi_id_bits=12)
 ONE_PORT_NARROW_TEN_BIT = BuildConfig(ports=1, data_bits=256, tags=1024, buffer_kib=256,
                                       axi_id_bits=8)
+TWO_PORT_NARROW_512_TAGS = BuildConfig(ports=2, data_bits=256, tags=512, buffer_kib=64,
+                                       axi_id_bits=8)
 
 # Left out of make test: target measurements, long soaks, repeats and extra builds
 regress = pytest.mark.regress
@@ -284,6 +286,26 @@ CASES = [
     ("cocotb_stage_corners", "peer_contain_sweep_read", SMALL, []),
     ("cocotb_stage_corners", "peer_contain_sweep_completion", DEFAULT, []),
     ("cocotb_stage_corners", "peer_contain_sweep_completion", SMALL, []),
+    ("cocotb_smoke", "smoke", ONE_PORT_NARROW_TEN_BIT, [regress]),
+    ("cocotb_smoke", "smoke_ten_bit_tags", ONE_PORT_NARROW_TEN_BIT, [regress]),
+    ("cocotb_reads", "read_random", ONE_PORT_NARROW_TEN_BIT, [regress]),
+    ("cocotb_errors", "timeout_burst_under_load", ONE_PORT_NARROW_TEN_BIT, [regress]),
+    ("cocotb_errors", "cpl_errors", ONE_PORT_NARROW_TEN_BIT, [regress]),
+    ("cocotb_errors", "stale_tag_reuse", ONE_PORT_NARROW_TEN_BIT, [regress]),
+    ("cocotb_errors", "tag_limit_with_quarantine", ONE_PORT_NARROW_TEN_BIT, [regress]),
+    ("cocotb_error_records", "late_completion_after_reuse", ONE_PORT_NARROW_TEN_BIT, [regress]),
+    ("cocotb_containment", "contain_read_without_tag_link_up", ONE_PORT_NARROW_TEN_BIT,
+     [regress]),
+    ("cocotb_containment", "contain_queued_reads_link_up", ONE_PORT_NARROW_TEN_BIT, [regress]),
+    ("cocotb_containment", "contain_answer_time_tag_limit_link_up", ONE_PORT_NARROW_TEN_BIT,
+     [regress]),
+    ("cocotb_latency_corners", "spill_beside_read_buffer_nearly_full", ONE_PORT_NARROW_TEN_BIT,
+     [regress]),
+    ("cocotb_latency_corners", "spill_with_two_banks_free", ONE_PORT_NARROW_TEN_BIT, [regress]),
+    ("cocotb_stage_corners", "tag_limit_one_stream", ONE_PORT_NARROW_TEN_BIT, [regress]),
+    ("cocotb_stage_corners", "tag_limit_two_stream", ONE_PORT_NARROW_TEN_BIT, [regress]),
+    ("cocotb_reads", "read_random", TWO_PORT_NARROW_512_TAGS, [regress]),
+    ("cocotb_errors", "timeout_burst_under_load", TWO_PORT_NARROW_512_TAGS, [regress]),
 ]
 
 
