@@ -110,7 +110,8 @@ Results
 
 Both builds below were synthesized with ``make synth`` and the area script, on a machine shared
 with simulations and layouts, on commit ``4898663``, the current RTL, the min build as the first
-step of ``make gate``. The path groups described after the
+step of ``make gate``. Later commits change only simulation assertions, which synthesis does
+not read. The path groups described after the
 table come from the earlier run on ``e17ecb3`` and have not been sorted again.
 
 .. list-table::

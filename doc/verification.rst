@@ -1952,8 +1952,9 @@ up to 41 minutes. The CI set now holds 229 top-level tests, and the regress set 
 ``make regress`` runs the whole suite once per seed with ``TCL_SEED`` set to 1, 7 and 11, which
 replaces the seed that each test lists (the host bench's second seed stays one above it). Its
 coverage data goes to ``build/regress`` and is not checked. It is not part of CI. Its last run
-was on a clean clone of ``6922fcb``, the current RTL, with five jobs beside a unit layout, as
-``make regress REGRESS_SEEDS=1 JOBS=5`` and then ``make regress REGRESS_SEEDS="7 11" JOBS=5``:
+was on a clean clone of ``f404507`` with seven jobs on an otherwise idle machine, as
+``make regress REGRESS_SEEDS=1 JOBS=7`` and then ``make regress REGRESS_SEEDS="7 11" JOBS=7``
+(the first seed's time includes every build):
 
 .. list-table::
    :header-rows: 1
@@ -1963,18 +1964,20 @@ was on a clean clone of ``6922fcb``, the current RTL, with five jobs beside a un
      - Result
      - Expected failures
    * - 1
-     - 684 passed and 5 expected failures, 15 min 44 s
+     - 705 passed and 5 expected failures, 23 min 38 s
      - ``r_busy_one_id_one_port_64_bytes`` and ``mrrs_throughput_128`` (default build),
        ``peer_read_credit_behind_drops`` (default and small builds) and ``cfg_write_timeout``
        (min build), each a listed known issue
    * - 7
-     - 684 passed and 5 expected failures, 15 min 27 s
+     - 705 passed and 5 expected failures, 13 min 43 s
      - the same five
    * - 11
-     - 684 passed and 5 expected failures, 13 min 47 s
+     - 705 passed and 5 expected failures, 13 min 58 s
      - the same five
 
-The run before it, ``make regress JOBS=2`` on ``8306cb6``, gave 598 passed on each seed with
+The run before it, on a clean clone of ``6922fcb`` with five jobs beside a unit layout, gave
+684 passed and the same five expected failures on each seed. The one before that,
+``make regress JOBS=2`` on ``8306cb6``, gave 598 passed on each seed with
 one failure on each, ``posted_after_completion`` (default build) on seeds 1 and 11, a fault of
 the test since mended, and ``smoke`` (small build) on seed 7, a fault of the reference model
 since mended.
@@ -2113,8 +2116,8 @@ written beside it, a listed point must still exist, and every miss that is not l
      - every point
      - met, with ``read_yields_to_write`` listed
 
-The figures come from the ``make test coverage`` of the ``.ci/run`` of ``6922fcb``, the current
-RTL (4,459 of 4,493 lines and 31,583 of 33,240 branches), with the exclusions above. One cover
+The figures come from the ``make test coverage`` of the ``.ci/run`` of ``f404507`` (4,459 of
+4,493 lines and 31,583 of 33,240 branches), with the exclusions above. One cover
 point, ``read_yields_to_write``, was not hit and is listed in ``known_misses.tsv`` (see Known
 issues). The checker before commit
 ``8870419`` read the same data as 99.2% of the lines and 95.5% of the branches (19,189 of
@@ -3405,7 +3408,7 @@ ten minutes, before it was waived. The kill of ``m15`` in that run came from the
 register header, and a repeat with the header in place was killed by ``test_registers`` itself.
 The inbound rows, ``m41`` to ``m44``, were first run against the per-slot read path in the
 ``.ci/run`` of ``a9e54a4`` (see Known issues, CI time), where every row then in the table was
-killed, proved equivalent or waived. In the ``.ci/run`` of ``6922fcb`` (the current RTL) every
+killed, proved equivalent or waived. In the ``.ci/run`` of ``f404507`` every
 row was killed or proved equivalent, and ``m14`` and ``m40`` were waived. Seven rows in the
 reassembly engine moved to new line numbers with DR-71, their text unchanged.
 
@@ -3655,11 +3658,11 @@ Known issues
        256-bit 1024-tag build (see CI and regression) run in ``make regress``. The host
        front end's unit tests also run in CI on an 8-port build with 1024 tags and 12-bit IDs
    * - CI time
-     - 27 min 1 s on a clean clone of ``5055d80`` (the current RTL) with 8 cores while a
-       synthesis shared the machine. ``make test`` ran 567 tests in 14 min (562 passed and 5
-       expected failures), and ``make mutants`` took 7 min (40 of the 42 rows it ran killed or
-       proved equivalent, 2 waived). ``time`` counted 129 minutes of user and 7 of system time,
-       so a 2-core machine needs about an hour and a quarter. A 2-core machine has not been timed
+     - 27 min 26 s on a clean clone of ``f404507`` with 8 cores of an otherwise idle machine.
+       ``make test`` ran 608 tests in 16 min 40 s (603 passed and 5 expected failures), and
+       ``make mutants`` took 6 min 36 s (40 of the 42 rows it ran killed or proved equivalent,
+       2 waived). ``time`` counted 150 minutes of user and 8 of system time, so a 2-core
+       machine needs about an hour and a half. A 2-core machine has not been timed
    * - ``mrrs_throughput_128`` below the full link
      - At MRRS 128 the 256 tags of the default build hold 32.8 KB, about half of the 64 KB
        that 2 us of device latency needs, and a piece may not exceed MRRS. The test measures

@@ -93,7 +93,9 @@ the four ports and keeps the large units whole, so ABC maps one port once.
 | Default, four ports | `4898663` (the current RTL), area | 2,145,755 | 360,820 | 712 | +99.1 ps | 0 ps | 25 min | `make synth` |
 | Min, one port, 256 bits, 32 tags, 8 KiB | `4898663` (the current RTL), area | 379,479 | 71,045 | 154 | +147.6 ps | 0 ps | 10 min | `make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32 TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4` |
 
-The worst path of each build runs in the error log, from its mask register into its first-error
+Later commits change the RTL's simulation assertions only, which synthesis does not read, so
+these figures, the budgets and the unit layouts below stand for the RTL in the tree. The worst
+path of each build runs in the error log, from its mask register into its first-error
 kind. The synthesized netlist of the
 min build passes the top-level `smoke` test in Icarus Verilog, started from X in every flop
 and RAM, with every control output known at the first clock edge after reset (`make gate` on
@@ -183,21 +185,21 @@ targets run in the order shown even under `make -j`.
 point data from the same simulations. `make coverage` merges that data and fails below 90% of
 the lines or branches of `rtl/` or when a cover point was never hit, unless the miss is listed
 with its reason in `dv/coverage/known_misses.tsv`. The last `make test coverage` (in the
-`.ci/run` of `6922fcb`, the current RTL) measured 99.2% of the lines and 95.0% of the branches
+`.ci/run` of `f404507`) measured 99.2% of the lines and 95.0% of the branches
 of the shipped RTL, with every cover point hit but `read_yields_to_write`, which is listed with
 its reason, after excluding the branches that no instance can take or Verilator cannot count
 (`dv/coverage/exclusions.tsv`, each with its reason). Points of different benches merge only
 where every field of the record agrees, so a unit bench's hit never marks a branch of a
-top-level build. The last whole `.ci/run` passed in 23 minutes on 8 cores of an otherwise idle
-machine (commit `27a68c7`, the same RTL and tests as `6922fcb`): `make test` ran 606 tests, of which
-601 passed and 5 were expected failures, and `make mutants` killed or proved equivalent 40 of
+top-level build. The last whole `.ci/run` passed in 27 minutes on 8 cores of an otherwise idle
+machine (commit `f404507`): `make test` ran 608 tests, of which 603 passed and 5 were expected
+failures, and `make mutants` killed or proved equivalent 40 of
 the 42 rows it ran and waived `m14` and `m40`. `make formal` runs 42 SymbiYosys tasks: 26 full
 proofs, four bounded checks, four cover checks and eight planted faults that must fail, and
 every task gave its expected result in that run. `make regress` runs every test, the regress
-set included, on seeds 1, 7 and 11, and is not part of CI. Its last run, on a clean clone of `6922fcb`
-(the current RTL) with five jobs beside a unit layout, `make regress REGRESS_SEEDS=1` and then
-`make regress REGRESS_SEEDS="7 11"`, gave 684 passed and 5 expected failures on each seed,
-every expected failure a listed known issue. Earlier runs are described in the verification
+set included, on seeds 1, 7 and 11, and is not part of CI. Its last run, on a clean clone of `f404507`
+with seven jobs, `make regress REGRESS_SEEDS=1` and then `make regress REGRESS_SEEDS="7 11"`,
+gave 705 passed and 5 expected failures on each seed, every expected failure a listed known
+issue. Earlier runs are described in the verification
 chapter. `make model` runs the Murphi models (Debian package rumur), `make targets` the measured
 targets, and `make help` lists the rest. The known issues are listed in the verification chapter
 of the specification.
