@@ -94,7 +94,8 @@ the four ports and keeps the large units whole, so ABC maps one port once.
 | Min, one port, 256 bits, 32 tags, 8 KiB | `4898663` (the current RTL), area | 379,479 | 71,045 | 154 | +147.6 ps | 0 ps | 10 min | `make synth TCL_PORTS=1 TCL_DATA_BITS=256 TCL_TAGS=32 TCL_BUFFER_KIB=8 TCL_AXI_ID_BITS=4` |
 
 Later commits change the RTL's simulation assertions only, which synthesis does not read, so
-these figures, the budgets and the unit layouts below stand for the RTL in the tree. The worst
+these figures and the budgets stand for the RTL in the tree, and each unit layout below is of
+the RTL it names. The worst
 path of each build runs in the error log, from its mask register into its first-error
 kind. The synthesized netlist of the
 min build passes the top-level `smoke` test in Icarus Verilog, started from X in every flop
